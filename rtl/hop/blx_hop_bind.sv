@@ -1,0 +1,42 @@
+// Attach the hop sequencer assertions
+`ifndef SYNTHESIS
+bind blx_hop_seq blx_hop_seq_checker #(
+    .NUM_ANTENNAS(NUM_ANTENNAS)
+) u_hop_seq_checker (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .hop_sched_event_valid(hop_sched_event_valid),
+    .hop_sched_event      (hop_sched_event),
+    .hop_sched_event_num  (hop_sched_event_num),
+    .m_axis_retune_tvalid (m_axis_retune_tvalid),
+    .m_axis_retune_tready (m_axis_retune_tready),
+    .m_axis_retune_tdata  (m_axis_retune_tdata)
+);
+
+bind blx_hop_link blx_hop_link_checker #(
+    .NUM_ANTENNAS(NUM_ANTENNAS),
+    .LINK        (LINK)
+) u_hop_link_checker (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .sync_fire        (sync_fire),
+    .sync_left        (sync_left),
+    .new_closed       (new_closed),
+    .data_left        (data_left),
+    .pend_data_hop_q  (pend_data_hop_q),
+    .pend_data_epoch_q(pend_data_epoch_q),
+    .pend_data_count_q(pend_data_count_q),
+    .data_closed_q    (data_closed_q),
+    .cur_hop          (cur_q.hop),
+    .cur_epoch        (cur_q.epoch),
+    .result_valid     (result_valid),
+    .result_take      (result_take),
+    .result_hop       (result.hop),
+    .result_epoch     (result.epoch),
+    .result_hit       (result.hit),
+    .result_offset    (result.offset),
+    .apply_forced     (apply_forced),
+    .running_q        (running_q),
+    .link_pos         (link_pos)
+);
+`endif

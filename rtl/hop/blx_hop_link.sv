@@ -1,0 +1,614 @@
+// Timebase of one link.
+// Each stream's position advances on its own ticks, and the link sits at its later stream. Every
+// cycle the registered position is compared against the sync close, the data closes of the current
+// hop (once its search outcome is in) and the apply point, and whatever fires is queued here until
+// the event port takes it. The search outcome, the drift filter, the hop generator, the hop records
+// and the retune request of the link are kept here as well.
+module blx_hop_link
+  import blx_pkg::*;
+  import blx_hop_pkg::*;
+#(
+    parameter int NUM_ANTENNAS = 1,
+    parameter int LINK = 0
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                         tick_valid,
+    input logic                         tick_antenna,
+    input logic signed [LINK_POS_W-1:0] tick_diff,
+
+    input logic          cmd_valid,
+    // The link field is decoded by the parent, and boundary_b is unused in the single build
+    /* verilator lint_off UNUSEDSIGNAL */
+    input blx_cmd_t      cmd,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input blx_link_cfg_t cfg_shadow,
+
+    input logic               result_valid,
+    // Only the fields that concern the timebase are read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input blx_search_result_t result,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    input logic sched_busy,
+    input logic event_presented,
+
+    input  logic                      event_grant,
+    output logic                      event_pending,
+    output blx_event_t                event_head,
+    output logic       [SYMBOL_W-1:0] event_num,
+
+    input  logic retune_load,
+    input  logic retune_done,
+    output logic retune_pending,
+
+    output blx_hop_info_t    info_cur,
+    output blx_hop_info_t    info_prev,
+    output logic             regs_apply,
+    output blx_link_status_t status,
+    output blx_link_events_t events
+);
+
+  typedef logic signed [LINK_POS_W-1:0] pos_t;
+
+  localparam pos_t NOT_SEEN = {1'b1, {(LINK_POS_W - 1) {1'b0}}};
+  localparam pos_t SYNC_CLOSE_POS = pos_t'(SYNC_WIN_LAST_POS);
+  localparam pos_t LATEST_APPLY_POS = pos_t'(LATEST_DATA_LAST_POS + MAX_OFFSET);
+  localparam logic [SYMBOL_W-1:0] ALL_DATA = SYMBOL_W'(NUM_DATA_SYMBOLS);
+
+  // Link state
+  logic                                running_q;
+  logic                                skew_q;
+  logic             [NUM_ANTENNAS-1:0] reached_q;
+  pos_t                                pos_q             [NUM_ANTENNAS];
+  logic                                sync_done_q;
+  logic             [    SYMBOL_W-1:0] data_closed_q;
+  logic             [       POS_W-1:0] slot_len_q;
+  logic signed      [     DRIFT_W-1:0] drift_q;
+  logic             [      SEED_W-1:0] gen_q;
+  logic                                cold_mode_q;
+  logic                                cold_cmd_q;
+  logic             [     EPOCH_W-1:0] epoch_q;
+  logic             [MISS_COUNT_W-1:0] miss_count_q;
+  logic                                last_hit_q;
+  blx_hop_info_t                       cur_q;
+  blx_hop_info_t                       prev_q;
+  logic                                apply_q;
+
+  // Event queue
+  logic                                pend_sync_q;
+  logic             [       HOP_W-1:0] pend_sync_hop_q;
+  logic             [     EPOCH_W-1:0] pend_sync_epoch_q;
+  logic             [    SYMBOL_W-1:0] pend_data_count_q;
+  logic             [    SYMBOL_W-1:0] pend_data_first_q;
+  logic             [       HOP_W-1:0] pend_data_hop_q;
+  logic             [     EPOCH_W-1:0] pend_data_epoch_q;
+  logic                                pend_data_older_q;
+
+  // Retune request
+  logic                                retune_pend_q;
+  logic                                retune_wait_q;
+  logic                                retune_late_q;
+  logic             [RETUNE_AGE_W-1:0] retune_age_q;
+
+  logic                                idle_q;
+  blx_link_events_t                    events_q;
+
+  // Commands
+  logic                                cmd_start;
+  logic                                cmd_stop;
+  logic                                cmd_cold;
+
+  assign cmd_start = cmd_valid && (cmd.cmd == CMD_START);
+  assign cmd_stop  = cmd_valid && (cmd.cmd == CMD_STOP);
+  assign cmd_cold  = cmd_valid && (cmd.cmd == CMD_COLD);
+
+  // Link position and skew
+  pos_t link_pos;
+  logic skew_now;
+
+  if (NUM_ANTENNAS == 2) begin : g_pair
+    pos_t                       seen_pos[NUM_ANTENNAS];
+    logic signed [LINK_POS_W:0] pos_gap;
+
+    // A stream with no tick since the start is taken as just short of its boundary
+    for (genvar a = 0; a < NUM_ANTENNAS; a++) begin : g_seen
+      assign seen_pos[a] = (pos_q[a] == NOT_SEEN) ? -pos_t'(1) : pos_q[a];
+    end
+
+    assign link_pos = (pos_q[0] < pos_q[1]) ? pos_q[0] : pos_q[1];
+    assign pos_gap = (LINK_POS_W + 1)'(seen_pos[0]) - (LINK_POS_W + 1)'(seen_pos[1]);
+    assign skew_now = running_q && (reached_q != '0) &&
+        ((pos_gap > (LINK_POS_W + 1)'(SKEW_MAX)) || (pos_gap < -(LINK_POS_W + 1)'(SKEW_MAX)));
+  end else begin : g_single
+    assign link_pos = pos_q[0];
+    assign skew_now = 1'b0;
+  end
+
+  logic active;
+
+  assign active = running_q && !skew_now;
+
+  // Sync window close
+  logic sync_fire;
+
+  assign sync_fire = active && !sync_done_q && (link_pos >= SYNC_CLOSE_POS);
+
+  // Apply point
+  logic outcome_known;
+  pos_t hop_offset;
+  pos_t short_apply_pos;
+  pos_t late_apply_pos;
+  pos_t apply_pos;
+  logic apply_fire;
+  logic apply_forced;
+
+  assign outcome_known = cur_q.outcome_known;
+  assign hop_offset = pos_t'({{(LINK_POS_W - OFFSET_W) {cur_q.offset[OFFSET_W-1]}}, cur_q.offset});
+  assign short_apply_pos = pos_t'(slot_len_q) - pos_t'(1);
+  assign late_apply_pos  = outcome_known ? pos_t'(LATEST_DATA_LAST_POS) + hop_offset : LATEST_APPLY_POS;
+  assign apply_pos = (late_apply_pos > short_apply_pos) ? late_apply_pos : short_apply_pos;
+  assign apply_fire = active && cur_q.valid && (link_pos >= apply_pos);
+  assign apply_forced = apply_fire && !outcome_known;
+
+  // Data symbol closes
+  logic                close_enable;
+  pos_t                close_pos;
+  logic [SYMBOL_W-1:0] closed_total;
+  logic [SYMBOL_W-1:0] new_closed;
+
+  assign close_enable = cur_q.valid && !skew_q && !skew_now && (outcome_known || apply_forced);
+  assign close_pos    = apply_forced ? link_pos : link_pos - hop_offset;
+
+  always_comb begin
+    closed_total = '0;
+    for (int d = 0; d < NUM_DATA_SYMBOLS; d++) begin
+      if (close_pos >= pos_t'(DATA0_LAST_POS + DATA_CLOSE_STEP * d)) begin
+        closed_total = SYMBOL_W'(d + 1);
+      end
+    end
+    if (apply_forced) begin
+      closed_total = ALL_DATA;
+    end
+  end
+
+  assign new_closed = (close_enable && (closed_total > data_closed_q)) ?
+      closed_total - data_closed_q : '0;
+
+  // Search outcome
+  logic result_match;
+  logic result_take;
+  logic result_hit;
+  logic result_miss;
+
+  assign result_match = result_valid && cur_q.valid && !cur_q.outcome_known &&
+      (result.epoch == cur_q.epoch) && (result.hop == cur_q.hop);
+  assign result_take = result_match && !apply_fire && !cmd_start;
+  assign result_hit = result_take && result.hit;
+  assign result_miss = result_take && !result.hit;
+
+  // Consecutive misses
+  logic [MISS_COUNT_W-1:0] miss_count_next;
+  logic                    goes_cold;
+
+  assign miss_count_next = (miss_count_q == '1) ? miss_count_q : miss_count_q + 1'b1;
+  assign goes_cold = result_miss && !cur_q.cold && (cur_q.cfg.miss_limit != '0) &&
+      (miss_count_next >= cur_q.cfg.miss_limit);
+
+  // Drift filter
+  logic signed [  DRIFT_W:0] drift_target;
+  logic signed [  DRIFT_W:0] drift_error;
+  logic signed [DRIFT_W-1:0] drift_after_hit;
+  logic signed [DRIFT_W-1:0] drift_after_apply;
+  logic        [  POS_W-1:0] next_slot_len;
+
+  assign drift_target = {
+    {(DRIFT_W + 1 - OFFSET_W - DRIFT_FRAC) {result.offset[OFFSET_W-1]}},
+    result.offset,
+    {DRIFT_FRAC{1'b0}}
+  };
+  assign drift_error = drift_target - (DRIFT_W + 1)'(drift_q);
+  assign drift_after_hit = drift_q + DRIFT_W'(drift_error >>> DRIFT_SHIFT);
+
+  always_comb begin
+    if (drift_q >= DRIFT_W'(DRIFT_THRESHOLD)) begin
+      next_slot_len     = POS_W'(NOMINAL_SLOT_LEN + 1);
+      drift_after_apply = drift_q - DRIFT_W'(DRIFT_STEP);
+    end else if (drift_q <= -DRIFT_W'(DRIFT_THRESHOLD)) begin
+      next_slot_len     = POS_W'(NOMINAL_SLOT_LEN - 1);
+      drift_after_apply = drift_q + DRIFT_W'(DRIFT_STEP);
+    end else begin
+      next_slot_len     = POS_W'(NOMINAL_SLOT_LEN);
+      drift_after_apply = drift_q;
+    end
+  end
+
+  // Next hop record
+  logic                       cold_cmd_now;
+  logic                       next_cold;
+  logic          [ HYP_W-1:0] next_cold_round;
+  logic          [SEED_W-1:0] start_seed;
+  logic          [SEED_W-1:0] start_gen;
+  logic          [SEED_W-1:0] apply_gen;
+  blx_hop_info_t              start_info;
+  blx_hop_info_t              apply_info;
+  blx_hop_info_t              ended_info;
+
+  assign cold_cmd_now = cold_cmd_q || cmd_cold;
+  assign next_cold = cold_mode_q || cold_cmd_now;
+
+  always_comb begin
+    next_cold_round = '0;
+    if (next_cold && cur_q.cold && (cur_q.cold_round != HYP_W'(COLD_ROUNDS - 1))) begin
+      next_cold_round = cur_q.cold_round + 1'b1;
+    end
+  end
+
+  assign start_seed = (cmd.seed == '0) ? SEED_W'(1) : cmd.seed;
+  assign start_gen  = blx_hop_gen_step(start_seed);
+  assign apply_gen  = blx_hop_gen_step(gen_q);
+
+  always_comb begin
+    start_info               = '0;
+    start_info.valid         = 1'b1;
+    start_info.hop           = cmd.hop;
+    start_info.epoch         = epoch_q + 1'b1;
+    start_info.freq          = blx_hop_freq(start_gen[31:16]);
+    start_info.cold          = 1'b1;
+    start_info.slot_base_a   = cmd.boundary_a;
+    start_info.slot_base_b   = (NUM_ANTENNAS == 2) ? cmd.boundary_b : '0;
+    start_info.cfg           = cur_q.cfg;
+
+    apply_info               = cur_q;
+    apply_info.hop           = cur_q.hop + 1'b1;
+    apply_info.epoch         = cold_cmd_now ? epoch_q + 1'b1 : epoch_q;
+    apply_info.freq          = blx_hop_freq(apply_gen[31:16]);
+    apply_info.cold          = next_cold;
+    apply_info.cold_round    = next_cold_round;
+    apply_info.outcome_known = 1'b0;
+    apply_info.acq_miss      = 1'b0;
+    apply_info.offset        = '0;
+    apply_info.slot_base_a   = cur_q.slot_base_a + COUNT_W'(slot_len_q);
+    apply_info.slot_base_b   = (NUM_ANTENNAS == 2) ? cur_q.slot_base_b + COUNT_W'(slot_len_q) : '0;
+
+    // A hop that reaches its latest apply point without an outcome ends as a miss at offset 0
+    ended_info               = cur_q;
+    if (apply_forced) begin
+      ended_info.outcome_known = 1'b1;
+      ended_info.acq_miss      = 1'b1;
+      ended_info.offset        = '0;
+    end
+  end
+
+  // Hop records
+  blx_hop_info_t cur_d;
+
+  always_comb begin
+    cur_d = cur_q;
+    if (cmd_start) begin
+      cur_d = start_info;
+    end else if (apply_fire) begin
+      cur_d = apply_info;
+    end else if (result_take) begin
+      cur_d.outcome_known = 1'b1;
+      cur_d.acq_miss      = !result.hit;
+      cur_d.offset        = result.hit ? result.offset : '0;
+    end
+
+    // The configuration lands with the apply strobe, one cycle after the rest of the record
+    if (apply_q) begin
+      cur_d.cfg = cfg_shadow;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cur_q <= '0;
+    end else if (cmd_start || apply_fire || result_take || apply_q) begin
+      cur_q <= cur_d;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prev_q <= '0;
+    end else if (cmd_start) begin
+      prev_q <= '0;
+    end else if (apply_fire) begin
+      prev_q <= ended_info;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apply_q <= 1'b0;
+    end else begin
+      apply_q <= cmd_start || apply_fire;
+    end
+  end
+
+  // Run state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running_q <= 1'b0;
+      skew_q    <= 1'b0;
+    end else if (cmd_start) begin
+      running_q <= 1'b1;
+      skew_q    <= 1'b0;
+    end else if (cmd_stop) begin
+      running_q <= 1'b0;
+    end else if (skew_now) begin
+      running_q <= 1'b0;
+      skew_q    <= 1'b1;
+    end
+  end
+
+  // Stream positions
+  for (genvar a = 0; a < NUM_ANTENNAS; a++) begin : g_stream
+    logic tick_here;
+    pos_t pos_ticked;
+    logic reached_d;
+    pos_t pos_d;
+
+    assign tick_here = tick_valid && running_q && (NUM_ANTENNAS == 1 || tick_antenna == 1'(a));
+
+    always_comb begin
+      pos_ticked = pos_q[a];
+      reached_d  = reached_q[a];
+      if (tick_here) begin
+        if (reached_q[a]) begin
+          pos_ticked = pos_q[a] + pos_t'(1);
+        end else begin
+          pos_ticked = tick_diff;
+          reached_d  = (tick_diff >= 0);
+        end
+      end
+      pos_d = apply_fire ? pos_ticked - pos_t'(slot_len_q) : pos_ticked;
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pos_q[a]     <= NOT_SEEN;
+        reached_q[a] <= 1'b0;
+      end else if (cmd_start) begin
+        pos_q[a]     <= NOT_SEEN;
+        reached_q[a] <= 1'b0;
+      end else if (tick_here || apply_fire) begin
+        pos_q[a]     <= pos_d;
+        reached_q[a] <= reached_d;
+      end
+    end
+  end
+
+  // Slot progress
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sync_done_q   <= 1'b0;
+      data_closed_q <= '0;
+    end else if (cmd_start || apply_fire) begin
+      sync_done_q   <= 1'b0;
+      data_closed_q <= '0;
+    end else begin
+      if (sync_fire) begin
+        sync_done_q <= 1'b1;
+      end
+      if (new_closed != '0) begin
+        data_closed_q <= data_closed_q + new_closed;
+      end
+    end
+  end
+
+  // Slot length, drift and generator
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_len_q <= POS_W'(NOMINAL_SLOT_LEN);
+      drift_q    <= '0;
+      gen_q      <= SEED_W'(1);
+    end else if (cmd_start) begin
+      slot_len_q <= POS_W'(NOMINAL_SLOT_LEN);
+      drift_q    <= '0;
+      gen_q      <= start_gen;
+    end else if (apply_fire) begin
+      slot_len_q <= next_slot_len;
+      drift_q    <= drift_after_apply;
+      gen_q      <= apply_gen;
+    end else if (result_hit) begin
+      drift_q <= drift_after_hit;
+    end
+  end
+
+  // Acquisition mode and misses
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cold_mode_q  <= 1'b1;
+      miss_count_q <= '0;
+      last_hit_q   <= 1'b0;
+    end else if (cmd_start) begin
+      cold_mode_q  <= 1'b1;
+      miss_count_q <= '0;
+      last_hit_q   <= 1'b0;
+    end else if (apply_fire) begin
+      cold_mode_q <= next_cold;
+    end else if (result_hit) begin
+      cold_mode_q  <= 1'b0;
+      miss_count_q <= '0;
+      last_hit_q   <= 1'b1;
+    end else if (result_miss) begin
+      last_hit_q <= 1'b0;
+      if (goes_cold) begin
+        cold_mode_q  <= 1'b1;
+        miss_count_q <= '0;
+      end else if (!cur_q.cold) begin
+        miss_count_q <= miss_count_next;
+      end
+    end
+  end
+
+  // Epoch and pending cold restart
+  logic [EPOCH_W-1:0] epoch_step;
+
+  assign epoch_step = EPOCH_W'(cmd_start || cmd_stop) + EPOCH_W'(apply_fire && cold_cmd_now);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      epoch_q    <= '0;
+      cold_cmd_q <= 1'b0;
+    end else begin
+      if (epoch_step != '0) begin
+        epoch_q <= epoch_q + epoch_step;
+      end
+      if (cmd_start || cmd_stop || apply_fire) begin
+        cold_cmd_q <= 1'b0;
+      end else if (cmd_cold) begin
+        cold_cmd_q <= 1'b1;
+      end
+    end
+  end
+
+  // Event queue
+  logic                head_is_data;
+  logic                sync_left;
+  logic [SYMBOL_W-1:0] data_left;
+  logic                data_new_entry;
+
+  assign head_is_data = (pend_data_count_q != '0) && (!pend_sync_q || pend_data_older_q);
+  assign sync_left = pend_sync_q && !(event_grant && !head_is_data);
+  assign data_left = (event_grant && head_is_data) ? '0 : pend_data_count_q;
+  assign data_new_entry = (new_closed != '0) && (data_left == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pend_sync_q       <= 1'b0;
+      pend_data_count_q <= '0;
+      pend_data_older_q <= 1'b0;
+    end else begin
+      pend_sync_q       <= sync_left || sync_fire;
+      pend_data_count_q <= data_left + new_closed;
+      if (data_new_entry) begin
+        pend_data_older_q <= !(sync_left || sync_fire);
+      end else if (sync_fire) begin
+        pend_data_older_q <= (data_left != '0);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sync_fire) begin
+      pend_sync_hop_q   <= cur_q.hop;
+      pend_sync_epoch_q <= cur_q.epoch;
+    end
+    if (data_new_entry) begin
+      pend_data_first_q <= data_closed_q;
+      pend_data_hop_q   <= cur_q.hop;
+      pend_data_epoch_q <= cur_q.epoch;
+    end
+  end
+
+  assign event_pending = pend_sync_q || (pend_data_count_q != '0);
+
+  always_comb begin
+    event_head.link = LINK_W'(LINK);
+    if (head_is_data) begin
+      event_head.kind   = EV_DATA;
+      event_head.hop    = pend_data_hop_q;
+      event_head.symbol = pend_data_first_q;
+      event_head.epoch  = pend_data_epoch_q;
+      event_num         = pend_data_count_q;
+    end else begin
+      event_head.kind   = EV_SYNC;
+      event_head.hop    = pend_sync_hop_q;
+      event_head.symbol = '0;
+      event_head.epoch  = pend_sync_epoch_q;
+      event_num         = SYMBOL_W'(1);
+    end
+  end
+
+  // Retune request
+  logic retune_new;
+  logic retune_latest_done;
+  logic retune_age_tick;
+  logic late_on_replace;
+  logic late_by_age;
+
+  assign retune_new = cmd_start || apply_fire;
+  assign retune_latest_done = retune_done && !retune_pend_q;
+  assign retune_age_tick = tick_valid && (tick_antenna == 1'b0) && retune_wait_q &&
+      (retune_age_q != RETUNE_AGE_W'(RETUNE_LATE_SAMPLES));
+  assign late_on_replace = retune_new && retune_wait_q && !retune_late_q && !retune_latest_done;
+  assign late_by_age = retune_age_tick && !retune_late_q && !retune_latest_done &&
+      (retune_age_q == RETUNE_AGE_W'(RETUNE_LATE_SAMPLES - 1));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retune_pend_q <= 1'b0;
+      retune_wait_q <= 1'b0;
+      retune_late_q <= 1'b0;
+      retune_age_q  <= '0;
+    end else if (retune_new) begin
+      retune_pend_q <= 1'b1;
+      retune_wait_q <= 1'b1;
+      retune_late_q <= 1'b0;
+      retune_age_q  <= '0;
+    end else begin
+      if (retune_load) begin
+        retune_pend_q <= 1'b0;
+      end
+      if (retune_latest_done) begin
+        retune_wait_q <= 1'b0;
+      end
+      if (late_by_age) begin
+        retune_late_q <= 1'b1;
+      end
+      if (retune_age_tick) begin
+        retune_age_q <= retune_age_q + 1'b1;
+      end
+    end
+  end
+
+  assign retune_pending = retune_pend_q;
+
+  // Status
+  logic search_outstanding;
+  logic idle_now;
+
+  assign search_outstanding = cur_q.valid && !skew_q && !outcome_known && sync_done_q;
+  assign idle_now = !running_q && !sched_busy && !event_pending && !event_presented &&
+      !search_outstanding && (new_closed == '0) && !cmd_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_q <= 1'b0;
+    end else begin
+      idle_q <= idle_now;
+    end
+  end
+
+  assign status.idle       = idle_q;
+  assign status.running    = running_q;
+  assign status.locked     = last_hit_q && !cold_mode_q;
+  assign status.cold       = cold_mode_q;
+  assign status.skew_error = skew_q;
+  assign status.epoch      = epoch_q;
+  assign status.hop        = cur_q.hop;
+
+  // Statistics strobes
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      events_q <= '0;
+    end else begin
+      events_q.search_hit  <= result_hit;
+      events_q.search_miss <= result_miss;
+      events_q.went_cold   <= goes_cold;
+      events_q.dropped     <= 1'b0;
+      events_q.retune_late <= late_on_replace || late_by_age;
+      events_q.skew_error  <= skew_now;
+    end
+  end
+
+  assign events     = events_q;
+  assign info_cur   = cur_q;
+  assign info_prev  = prev_q;
+  assign regs_apply = apply_q;
+
+endmodule

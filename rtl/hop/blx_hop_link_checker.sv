@@ -1,0 +1,71 @@
+// Assertions for one link's timebase
+`ifndef SYNTHESIS
+module blx_hop_link_checker
+  import blx_pkg::*;
+  import blx_hop_pkg::*;
+#(
+    parameter int NUM_ANTENNAS = 1,
+    parameter int LINK = 0
+) (
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         sync_fire,
+    input logic                         sync_left,
+    input logic        [  SYMBOL_W-1:0] new_closed,
+    input logic        [  SYMBOL_W-1:0] data_left,
+    input logic        [     HOP_W-1:0] pend_data_hop_q,
+    input logic        [   EPOCH_W-1:0] pend_data_epoch_q,
+    input logic        [  SYMBOL_W-1:0] pend_data_count_q,
+    input logic        [  SYMBOL_W-1:0] data_closed_q,
+    input logic        [     HOP_W-1:0] cur_hop,
+    input logic        [   EPOCH_W-1:0] cur_epoch,
+    input logic                         result_valid,
+    input logic                         result_take,
+    input logic        [     HOP_W-1:0] result_hop,
+    input logic        [   EPOCH_W-1:0] result_epoch,
+    input logic                         result_hit,
+    input logic        [  OFFSET_W-1:0] result_offset,
+    input logic                         apply_forced,
+    input logic                         running_q,
+    input logic signed [LINK_POS_W-1:0] link_pos
+);
+
+  // Events are queued, never dropped
+  a_no_lost_sync :
+  assert property (@(posedge clk) disable iff (!rst_n) !(sync_fire && sync_left))
+  else $error("link %0d: sync event lost, one still queued", LINK);
+
+  a_no_lost_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (new_closed != '0 && data_left != '0) |->
+        (pend_data_hop_q == cur_hop && pend_data_epoch_q == cur_epoch))
+  else $error("link %0d: data event of a newer hop while an older one is queued", LINK);
+
+  a_closed_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    data_closed_q <= SYMBOL_W'(NUM_DATA_SYMBOLS) && pend_data_count_q <= SYMBOL_W'(NUM_DATA_SYMBOLS));
+
+  // Results belong to the current hop and come once
+  a_result_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) result_valid |-> result_take)
+  else
+    $error("link %0d: search result for hop %0d epoch %0d ignored", LINK, result_hop, result_epoch);
+
+  a_offset_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) result_take && result_hit |-> int'($signed(
+      result_offset
+  )) >= -MAX_OFFSET && int'($signed(
+      result_offset
+  )) <= MAX_OFFSET);
+
+  // Every hop has its outcome before its latest apply point
+  a_outcome_before_apply :
+  assert property (@(posedge clk) disable iff (!rst_n) !apply_forced)
+  else $error("link %0d: hop %0d reached its apply point without a search outcome", LINK, cur_hop);
+
+  a_position_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    running_q |-> link_pos <= LINK_POS_W'(LATEST_DATA_LAST_POS + MAX_OFFSET + 1));
+
+endmodule
+`endif

@@ -1,0 +1,272 @@
+// Hop sequencer and timebase.
+// Ticks from the ingest are turned into a position within the receiving stream's slot, first as a
+// count difference against the slot base (needed until a started stream reaches its boundary) and
+// then by one per-link timebase each. Links queue their own window events and retune requests, and
+// two rotating arbiters hand them out one per cycle on the event port and the retune stream.
+module blx_hop_seq
+  import blx_pkg::*;
+  import blx_hop_pkg::*;
+#(
+    parameter int NUM_ANTENNAS = 1
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic init_busy,
+
+    input logic      ingest_hop_tick_valid,
+    input blx_tick_t ingest_hop_tick,
+
+    input logic                          regs_hop_cmd_valid,
+    input blx_cmd_t                      regs_hop_cmd,
+    // Links 16 to 31 are absent in the diversity build
+    /* verilator lint_off UNUSEDSIGNAL */
+    input blx_link_cfg_t [MAX_LINKS-1:0] regs_cfg_shadow,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    input logic               pool_result_valid,
+    input blx_search_result_t pool_result,
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [MAX_LINKS-1:0] sched_link_busy,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    output logic                             hop_sched_event_valid,
+    output blx_event_t                       hop_sched_event,
+    output logic             [ SYMBOL_W-1:0] hop_sched_event_num,
+    output blx_hop_info_t    [MAX_LINKS-1:0] hop_info_cur,
+    output blx_hop_info_t    [MAX_LINKS-1:0] hop_info_prev,
+    output logic             [MAX_LINKS-1:0] hop_regs_apply,
+    output blx_link_status_t [MAX_LINKS-1:0] hop_regs_status,
+    output blx_link_events_t [MAX_LINKS-1:0] hop_stats_events,
+
+    output logic        m_axis_retune_tvalid,
+    input  logic        m_axis_retune_tready,
+    output logic [31:0] m_axis_retune_tdata
+);
+
+  localparam int NUM_LINKS = MAX_LINKS / NUM_ANTENNAS;
+
+  typedef logic signed [LINK_POS_W-1:0] pos_t;
+
+  // Inputs are ignored during the context clear
+  logic tick_valid;
+  logic cmd_valid;
+  logic result_valid;
+
+  assign tick_valid   = ingest_hop_tick_valid && !init_busy;
+  assign cmd_valid    = regs_hop_cmd_valid && !init_busy;
+  assign result_valid = pool_result_valid && !init_busy;
+
+  // Tick decode
+  logic [LINK_W-1:0] tick_link;
+  logic              tick_antenna;
+
+  if (NUM_ANTENNAS == 2) begin : g_pair_decode
+    assign tick_link    = LINK_W'(ingest_hop_tick.stream >> 1);
+    assign tick_antenna = ingest_hop_tick.stream[0];
+  end else begin : g_single_decode
+    assign tick_link    = ingest_hop_tick.stream;
+    assign tick_antenna = 1'b0;
+  end
+
+  // Slot base of the ticking stream. A start taken in this cycle is forwarded, because its base
+  // is written only at the end of the cycle and the tick would otherwise meet the old one.
+  logic [COUNT_W-1:0] tick_base;
+  logic               start_same_link;
+
+  assign start_same_link = cmd_valid && (regs_hop_cmd.cmd == CMD_START) &&
+      (regs_hop_cmd.link == tick_link);
+
+  always_comb begin
+    if (start_same_link) begin
+      tick_base = tick_antenna ? regs_hop_cmd.boundary_b : regs_hop_cmd.boundary_a;
+    end else begin
+      tick_base = tick_antenna ? hop_info_cur[tick_link].slot_base_b :
+          hop_info_cur[tick_link].slot_base_a;
+    end
+  end
+
+  // Count difference, saturated to the position range
+  logic signed [COUNT_W-1:0] tick_diff_full;
+  pos_t                      tick_diff;
+
+  assign tick_diff_full = ingest_hop_tick.count - tick_base;
+
+  always_comb begin
+    if (tick_diff_full > COUNT_W'(DIFF_LIMIT)) begin
+      tick_diff = pos_t'(DIFF_LIMIT);
+    end else if (tick_diff_full < -COUNT_W'(DIFF_LIMIT + 1)) begin
+      tick_diff = -pos_t'(DIFF_LIMIT + 1);
+    end else begin
+      tick_diff = pos_t'(tick_diff_full);
+    end
+  end
+
+  // Tick stage
+  logic              tick_valid_s1;
+  logic [LINK_W-1:0] tick_link_s1;
+  logic              tick_antenna_s1;
+  pos_t              tick_diff_s1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tick_valid_s1 <= 1'b0;
+    end else begin
+      tick_valid_s1 <= tick_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (tick_valid) begin
+      tick_link_s1    <= tick_link;
+      tick_antenna_s1 <= tick_antenna;
+      tick_diff_s1    <= tick_diff;
+    end
+  end
+
+  // Per-link timebases
+  logic        [MAX_LINKS-1:0]               event_pending;
+  blx_event_t  [MAX_LINKS-1:0]               event_head;
+  logic        [MAX_LINKS-1:0][SYMBOL_W-1:0] event_num;
+  logic        [MAX_LINKS-1:0]               retune_pending;
+  // Grants to absent links never occur, because they never request
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [MAX_LINKS-1:0]               event_grant;
+  logic        [MAX_LINKS-1:0]               retune_load;
+  logic        [MAX_LINKS-1:0]               retune_done;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  blx_retune_t                               retune_q;
+
+  for (genvar k = 0; k < MAX_LINKS; k++) begin : g_link
+    if (k < NUM_LINKS) begin : g_present
+      logic event_presented;
+
+      assign event_presented = hop_sched_event_valid && (hop_sched_event.link == LINK_W'(k));
+
+      blx_hop_link #(
+          .NUM_ANTENNAS(NUM_ANTENNAS),
+          .LINK        (k)
+      ) u_link (
+          .clk            (clk),
+          .rst_n          (rst_n),
+          .tick_valid     (tick_valid_s1 && (tick_link_s1 == LINK_W'(k))),
+          .tick_antenna   (tick_antenna_s1),
+          .tick_diff      (tick_diff_s1),
+          .cmd_valid      (cmd_valid && (regs_hop_cmd.link == LINK_W'(k))),
+          .cmd            (regs_hop_cmd),
+          .cfg_shadow     (regs_cfg_shadow[k]),
+          .result_valid   (result_valid && (pool_result.link == LINK_W'(k))),
+          .result         (pool_result),
+          .sched_busy     (sched_link_busy[k]),
+          .event_presented(event_presented),
+          .event_grant    (event_grant[k]),
+          .event_pending  (event_pending[k]),
+          .event_head     (event_head[k]),
+          .event_num      (event_num[k]),
+          .retune_load    (retune_load[k]),
+          .retune_done    (retune_done[k]),
+          .retune_pending (retune_pending[k]),
+          .info_cur       (hop_info_cur[k]),
+          .info_prev      (hop_info_prev[k]),
+          .regs_apply     (hop_regs_apply[k]),
+          .status         (hop_regs_status[k]),
+          .events         (hop_stats_events[k])
+      );
+    end else begin : g_absent
+      assign event_pending[k]    = 1'b0;
+      assign event_head[k]       = '0;
+      assign event_num[k]        = '0;
+      assign retune_pending[k]   = 1'b0;
+      assign hop_info_cur[k]     = '0;
+      assign hop_info_prev[k]    = '0;
+      assign hop_regs_apply[k]   = 1'b0;
+      assign hop_regs_status[k]  = '0;
+      assign hop_stats_events[k] = '0;
+    end
+  end
+
+  // Event port
+  logic              event_any;
+  logic [LINK_W-1:0] event_index;
+
+  blx_rr_arbiter #(
+      .N(MAX_LINKS)
+  ) u_event_arbiter (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .req         (event_pending),
+      .grant_accept(1'b1),
+      .grant       (event_grant),
+      .grant_valid (event_any),
+      .grant_index (event_index)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hop_sched_event_valid <= 1'b0;
+    end else begin
+      hop_sched_event_valid <= event_any;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hop_sched_event     <= '0;
+      hop_sched_event_num <= '0;
+    end else if (event_any) begin
+      hop_sched_event     <= event_head[event_index];
+      hop_sched_event_num <= event_num[event_index];
+    end
+  end
+
+  // Retune stream
+  logic                 retune_free;
+  logic                 retune_any;
+  logic [   LINK_W-1:0] retune_index;
+  logic                 retune_valid_q;
+  logic [MAX_LINKS-1:0] retune_load_grant;
+
+  assign retune_free = !retune_valid_q || m_axis_retune_tready;
+
+  blx_rr_arbiter #(
+      .N(MAX_LINKS)
+  ) u_retune_arbiter (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .req         (retune_pending),
+      .grant_accept(retune_free),
+      .grant       (retune_load_grant),
+      .grant_valid (retune_any),
+      .grant_index (retune_index)
+  );
+
+  assign retune_load = retune_free ? retune_load_grant : '0;
+
+  for (genvar k = 0; k < MAX_LINKS; k++) begin : g_retune_done
+    assign retune_done[k] = retune_valid_q && m_axis_retune_tready && (retune_q.link == LINK_W'(k));
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retune_valid_q <= 1'b0;
+    end else if (retune_free) begin
+      retune_valid_q <= retune_any;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retune_q <= '0;
+    end else if (retune_free && retune_any) begin
+      retune_q.reserved <= '0;
+      retune_q.hop      <= hop_info_cur[retune_index].hop;
+      retune_q.freq     <= hop_info_cur[retune_index].freq;
+      retune_q.link     <= retune_index;
+    end
+  end
+
+  assign m_axis_retune_tvalid = retune_valid_q;
+  assign m_axis_retune_tdata  = retune_q;
+
+endmodule

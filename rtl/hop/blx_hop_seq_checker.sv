@@ -1,0 +1,90 @@
+// Assertions for the hop sequencer ports
+`ifndef SYNTHESIS
+module blx_hop_seq_checker
+  import blx_pkg::*;
+#(
+    parameter int NUM_ANTENNAS = 1
+) (
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      hop_sched_event_valid,
+    input blx_event_t                hop_sched_event,
+    input logic       [SYMBOL_W-1:0] hop_sched_event_num,
+    input logic                      m_axis_retune_tvalid,
+    input logic                      m_axis_retune_tready,
+    input logic       [        31:0] m_axis_retune_tdata
+);
+
+  localparam int NUM_LINKS = MAX_LINKS / NUM_ANTENNAS;
+
+  // Retune stream handshake
+  a_retune_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axis_retune_tvalid && !m_axis_retune_tready |=> m_axis_retune_tvalid);
+
+  a_retune_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axis_retune_tvalid && !m_axis_retune_tready |=> $stable(
+      m_axis_retune_tdata
+  ));
+
+  a_retune_link :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axis_retune_tvalid |-> int'(m_axis_retune_tdata[LINK_W-1:0]) < NUM_LINKS);
+
+  // Window events
+  a_event_link :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hop_sched_event_valid |-> int'(hop_sched_event.link) < NUM_LINKS);
+
+  a_event_num :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hop_sched_event_valid |->
+        (hop_sched_event.kind == EV_SYNC && hop_sched_event_num == SYMBOL_W'(1)) ||
+        (hop_sched_event.kind == EV_DATA && hop_sched_event_num != '0 &&
+         hop_sched_event.symbol + hop_sched_event_num <= SYMBOL_W'(NUM_DATA_SYMBOLS)));
+
+  // Data events of a link follow symbol order within an epoch
+  logic [MAX_LINKS-1:0]               order_valid;
+  logic [MAX_LINKS-1:0][   HOP_W-1:0] next_hop;
+  logic [MAX_LINKS-1:0][SYMBOL_W-1:0] next_symbol;
+  logic [MAX_LINKS-1:0][ EPOCH_W-1:0] last_epoch;
+
+  logic [   LINK_W-1:0]               link;
+  logic [          4:0]               symbol_end;
+
+  assign link = hop_sched_event.link;
+  assign symbol_end = 5'(hop_sched_event.symbol) + 5'(hop_sched_event_num);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_valid <= '0;
+    end else if (hop_sched_event_valid && hop_sched_event.kind == EV_DATA &&
+                 int'(link) < NUM_LINKS) begin
+      order_valid[link] <= 1'b1;
+      last_epoch[link]  <= hop_sched_event.epoch;
+      if (symbol_end == 5'(NUM_DATA_SYMBOLS)) begin
+        next_hop[link]    <= hop_sched_event.hop + 1'b1;
+        next_symbol[link] <= '0;
+      end else begin
+        next_hop[link]    <= hop_sched_event.hop;
+        next_symbol[link] <= SYMBOL_W'(symbol_end);
+      end
+    end
+  end
+
+  a_data_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hop_sched_event_valid && hop_sched_event.kind == EV_DATA && order_valid[link] &&
+        last_epoch[link] == hop_sched_event.epoch |->
+        hop_sched_event.hop == next_hop[link] && hop_sched_event.symbol == next_symbol[link])
+  else
+    $error(
+        "link %0d: data event hop %0d symbol %0d out of order",
+        link,
+        hop_sched_event.hop,
+        hop_sched_event.symbol
+    );
+
+endmodule
+`endif

@@ -1,0 +1,6 @@
+blx_hop_pkg.sv
+blx_hop_link.sv
+blx_hop_seq.sv
+blx_hop_link_checker.sv
+blx_hop_seq_checker.sv
+blx_hop_bind.sv
