@@ -1,0 +1,3 @@
+rtl/blx_pkg.sv
+-F rtl/common/common.f
+dv/unit/common_axis_checker/tb_common_axis_checker.sv

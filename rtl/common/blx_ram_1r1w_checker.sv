@@ -1,0 +1,23 @@
+// Assertions for blx_ram_1r1w
+`ifndef SYNTHESIS
+module blx_ram_1r1w_checker #(
+    parameter int DEPTH = 128
+) (
+    input logic                     clk,
+    input logic                     wr_en,
+    input logic [$clog2(DEPTH)-1:0] wr_addr,
+    input logic                     rd_en,
+    input logic [$clog2(DEPTH)-1:0] rd_addr
+);
+
+  // The wrapper has no reset, so enables are only checked once they are known
+  a_wr_addr_range :
+  assert property (@(posedge clk) wr_en === 1'b1 |-> !$isunknown(wr_addr) && (32'(wr_addr) < DEPTH))
+  else $error("write address %0d out of range", wr_addr);
+
+  a_rd_addr_range :
+  assert property (@(posedge clk) rd_en === 1'b1 |-> !$isunknown(rd_addr) && (32'(rd_addr) < DEPTH))
+  else $error("read address %0d out of range", rd_addr);
+
+endmodule
+`endif
