@@ -1,0 +1,132 @@
+# Bellatrix-OFDM receiver: lint, tests, elaboration and mutant runs
+
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := all
+
+BUILD := build
+BUILDS := single diversity
+UNITS := ingest hop sched acq track fft eq out regs
+TOP := blx_ofdm_rx
+JOBS ?= $(shell nproc)
+TEST_TIMEOUT ?= 900
+
+include $(sort $(wildcard tools/*.mk))
+
+COMMON_MODULES := blx_ram_1r1w blx_ram_1rw blx_sync_fifo blx_rr_arbiter blx_reset_sync \
+  blx_init_seq blx_cordic_vec blx_axis_checker blx_axil_checker
+COMMON_LIST := rtl/blx_pkg.sv -F rtl/common/common.f
+VERILATOR_LINT := verilator --lint-only --quiet -Wall lint/verilator.vlt
+SLANG_LINT := slang --quiet
+
+.PHONY: all check-tools filelists lint lint-common $(addprefix lint-,$(BUILDS)) test elab \
+  $(addprefix elab-,$(BUILDS)) mutants clean
+
+all: lint test elab
+
+check-tools:
+	@for tool in verilator slang python3 shuf $(SIM_TOOLS) $(ELAB_TOOLS); do \
+	  command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; \
+	done
+
+# Every unit list must exist before a whole build can be read
+filelists:
+	@missing=0; \
+	for unit in $(UNITS); do \
+	  [ -f rtl/$$unit/$$unit.f ] || { echo "missing unit file list rtl/$$unit/$$unit.f"; missing=1; }; \
+	done; \
+	exit $$missing
+
+# Lint: the shared blocks one by one, then each build whole, with and without the checkers
+lint: lint-common $(addprefix lint-,$(BUILDS))
+
+lint-common:
+	@for module in $(COMMON_MODULES); do \
+	  echo "lint $$module"; \
+	  $(VERILATOR_LINT) lint/verilator_checkers.vlt $(COMMON_LIST) --top-module $$module; \
+	  $(SLANG_LINT) $(COMMON_LIST) --top $$module; \
+	done
+
+$(addprefix lint-,$(BUILDS)): lint-%: filelists
+	@echo "lint $* build"
+	$(VERILATOR_LINT) -DSYNTHESIS -f rtl/build_$*.f --top-module $(TOP)
+	$(VERILATOR_LINT) lint/verilator_checkers.vlt -f rtl/build_$*.f --top-module $(TOP)
+	$(SLANG_LINT) -f rtl/build_$*.f --top $(TOP)
+
+# Tests: every dv/unit/*/tb.f with each seed of its seeds file, and the lines of dv/top/tests.txt
+# ("<name> <tb.f> <top> <seed> [plusargs]"). TEST=<name> runs one test alone.
+UNIT_TESTS := $(patsubst dv/unit/%/tb.f,%,$(wildcard dv/unit/*/tb.f))
+unit_seeds = $(or $(shell sed -e 's/\#.*//' dv/unit/$(1)/seeds 2>/dev/null),1)
+UNIT_RUNS := $(foreach test,$(UNIT_TESTS),$(foreach seed,$(call unit_seeds,$(test)),unit/$(test)/$(seed)))
+TOP_RUNS := $(shell [ -f dv/top/tests.txt ] && awk '!/^[[:space:]]*(\#|$$)/ {print "top/" $$1 "/" $$4}' dv/top/tests.txt)
+TEST_RUNS := $(if $(TEST),$(filter unit/$(TEST)/% top/$(TEST)/%,$(UNIT_RUNS) $(TOP_RUNS)),$(UNIT_RUNS) $(TOP_RUNS))
+
+# One run: elaborate, simulate under a wall-clock limit, and leave PASS, FAIL, BUILD or TIMEOUT in
+# its result file. The run itself never fails make, so the summary sees every run.
+define run_test
+	@folder=$(BUILD)/test/$(1)/seed$(2); mkdir -p $$folder; \
+	if ! $(call sim_elab,$(3),$(4)) > $$folder/elab.log 2>&1; then \
+	  echo BUILD > $$folder/result; \
+	else \
+	  status=0; \
+	  timeout --kill-after=10 $(TEST_TIMEOUT) $(call sim_run,$(3),$(4),$(2),$(5)) > $$folder/sim.log 2>&1 || status=$$?; \
+	  if [ $$status -eq 124 ] || [ $$status -eq 137 ]; then echo TIMEOUT; \
+	  elif [ $$status -eq 0 ] && grep -q "TEST PASSED" $$folder/sim.log; then echo PASS; \
+	  else echo FAIL; fi > $$folder/result; \
+	fi
+endef
+
+run_name = $(word 1,$(subst /, ,$*))
+run_seed = $(word 2,$(subst /, ,$*))
+top_field = $(shell awk -v name=$(1) -v seed=$(2) '$$1 == name && $$4 == seed {print $$$(3); exit}' dv/top/tests.txt)
+top_plusargs = $(shell awk -v name=$(1) -v seed=$(2) '$$1 == name && $$4 == seed {$$1 = $$2 = $$3 = $$4 = ""; print; exit}' dv/top/tests.txt)
+
+.PHONY: $(UNIT_RUNS) $(TOP_RUNS)
+
+$(UNIT_RUNS): unit/%:
+	$(call run_test,$(run_name),$(run_seed),dv/unit/$(run_name)/tb.f,tb_$(run_name),)
+
+$(TOP_RUNS): top/%:
+	$(call run_test,$(run_name),$(run_seed),$(call top_field,$(run_name),$(run_seed),2),$(call top_field,$(run_name),$(run_seed),3),$(call top_plusargs,$(run_name),$(run_seed)))
+
+test:
+	@[ -f dv/top/tests.txt ] || echo "dv/top/tests.txt absent, no top-level tests"
+	@[ -n "$(strip $(TEST_RUNS))" ] || { echo "no tests found"; echo "0 passed, 1 failed"; exit 1; }
+	@rm -rf $(addprefix $(BUILD)/test/,$(sort $(foreach run,$(TEST_RUNS),$(word 2,$(subst /, ,$(run))))))
+	@$(MAKE) --no-print-directory -j $(JOBS) $(TEST_RUNS)
+	@passed=0; failed=0; known=0; \
+	for run in $(TEST_RUNS); do \
+	  name=$$(echo $$run | cut -d/ -f2); seed=$$(echo $$run | cut -d/ -f3); \
+	  folder=$(BUILD)/test/$$name/seed$$seed; \
+	  result=$$(cat $$folder/result 2>/dev/null || echo FAIL); \
+	  reason=$$(awk -v name=$$name '$$1 == name {$$1 = ""; print substr($$0, 2); exit}' dv/known_failures.txt 2> /dev/null || true); \
+	  if [ -n "$$reason" ] && [ $$result = PASS ]; then \
+	    echo "NOW PASSES  $$name seed $$seed: take it out of dv/known_failures.txt"; passed=$$((passed + 1)); \
+	  elif [ -n "$$reason" ]; then \
+	    echo "KNOWN FAIL  $$name seed $$seed ($$result, $$reason)"; known=$$((known + 1)); \
+	  elif [ $$result = PASS ]; then \
+	    echo "PASS        $$name seed $$seed"; passed=$$((passed + 1)); \
+	  else \
+	    echo "$$(printf '%-11s' $$result) $$name seed $$seed, see $$folder"; failed=$$((failed + 1)); \
+	  fi; \
+	done; \
+	[ $$known -eq 0 ] || echo "$$known known failures not counted"; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+# The synthesis tool reads each build and refuses latches, loops and bad drivers
+elab: $(addprefix elab-,$(BUILDS))
+
+$(addprefix elab-,$(BUILDS)): elab-%: filelists
+	@mkdir -p $(BUILD)/elab
+	@echo "elab $* build"
+	@$(call elab_command,rtl/build_$*.f) > $(BUILD)/elab/$*.log 2>&1 || \
+	  { cat $(BUILD)/elab/$*.log; echo "elab $* build FAILED"; exit 1; }
+	@echo "elab $* build clean"
+
+# Mutants of the units listed in dv/mutants/units.txt, each run on its own copy of the tree
+mutants:
+	python3 scripts/run_mutants.py --jobs $(JOBS)
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,95 @@
+#!/usr/bin/env python3
+"""Applies each mutant of the listed units to its own copy of the tree and runs the test named for it."""
+
+import argparse
+import concurrent.futures
+import pathlib
+import shutil
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+UNITS = ROOT / "dv" / "mutants" / "units.txt"
+WORK = ROOT / "build" / "mutants"
+HEADER = ["id", "unit", "file", "line", "old", "new", "test"]
+
+
+def read_rows():
+    rows = []
+    for line in TABLE.read_text().splitlines()[1:]:
+        if line.strip():
+            rows.append(dict(zip(HEADER, line.split("\t"))))
+    return rows
+
+
+def apply_mutant(row, tree):
+    path = tree / row["file"]
+    lines = path.read_text().split("\n")
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return False
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"]
+    path.write_text("\n".join(lines))
+    return True
+
+
+def run_mutant(row, args):
+    tree = WORK / row["id"]
+    if tree.exists():
+        shutil.rmtree(tree)
+    tree.mkdir(parents=True)
+    for folder in ("rtl", "dv", "tools"):
+        shutil.copytree(ROOT / folder, tree / folder)
+    shutil.copy(ROOT / "Makefile", tree / "Makefile")
+    if not apply_mutant(row, tree):
+        return row, "STALE"
+    subprocess.run(
+        ["make", "-C", str(tree), "test", f"TEST={row['test']}", "JOBS=1", f"TEST_TIMEOUT={args.timeout}"],
+        stdout=subprocess.DEVNULL,
+        stderr=subprocess.DEVNULL,
+    )
+    results = {path.read_text().strip() for path in (tree / "build" / "test" / row["test"]).glob("seed*/result")}
+    for status, outcome in (("FAIL", "KILLED"), ("TIMEOUT", "TIMEOUT"), ("BUILD", "BUILD ERROR"), ("PASS", "SURVIVED")):
+        if status in results:
+            return row, outcome
+    return row, "BUILD ERROR"
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--timeout", type=int, default=600, help="wall-clock limit per test run, seconds")
+    args = parser.parse_args()
+
+    if not TABLE.is_file() or not UNITS.is_file():
+        print("dv/mutants/mutants.tsv or dv/mutants/units.txt is missing")
+        print("0 passed, 1 failed")
+        return 1
+    units = {line.split("#", 1)[0].strip() for line in UNITS.read_text().splitlines()} - {""}
+    rows = [row for row in read_rows() if row["unit"] in units]
+    if not rows:
+        print("no mutants for the units in dv/mutants/units.txt")
+        print("0 passed, 1 failed")
+        return 1
+
+    counts = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        for row, outcome in pool.map(lambda row: run_mutant(row, args), rows):
+            counts[outcome] = counts.get(outcome, 0) + 1
+            print(f"{outcome:<12} {row['id']} {row['file']}:{row['line']} ({row['test']}) {row['new']}")
+            sys.stdout.flush()
+
+    killed = counts.get("KILLED", 0)
+    not_killed = len(rows) - killed
+    print(
+        f"{killed} killed, {counts.get('SURVIVED', 0)} survived, {counts.get('BUILD ERROR', 0)} build errors, "
+        f"{counts.get('TIMEOUT', 0)} timed out, {counts.get('STALE', 0)} stale"
+    )
+    print(f"{killed} passed, {not_killed} failed")
+    return 1 if not_killed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
