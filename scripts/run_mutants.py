@@ -10,6 +10,7 @@ import sys
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+WAIVERS = TABLE.parent / "waivers.tsv"
 UNITS = ROOT / "dv" / "mutants" / "units.txt"
 WORK = ROOT / "build" / "mutants"
 HEADER = ["id", "unit", "file", "line", "old", "new", "test"]
@@ -57,6 +58,22 @@ def run_mutant(row, args):
     return row, "BUILD ERROR"
 
 
+def read_waivers():
+    """Survivors waived with a written reason, at most two in the whole table."""
+    waivers = {}
+    if WAIVERS.is_file():
+        for line in WAIVERS.read_text().splitlines():
+            if not line.strip() or line.startswith("#"):
+                continue
+            mutant, reason = line.split("\t", 1)
+            if not reason.strip():
+                raise SystemExit(f"waiver of {mutant} has no reason")
+            waivers[mutant] = reason.strip()
+    if len(waivers) > 2:
+        raise SystemExit("more than two mutants waived")
+    return waivers
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--jobs", type=int, default=2)
@@ -74,20 +91,24 @@ def main():
         print("0 passed, 1 failed")
         return 1
 
+    waivers = read_waivers()
     counts = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         for row, outcome in pool.map(lambda row: run_mutant(row, args), rows):
+            if outcome == "SURVIVED" and row["id"] in waivers:
+                outcome = "WAIVED"
             counts[outcome] = counts.get(outcome, 0) + 1
             print(f"{outcome:<12} {row['id']} {row['file']}:{row['line']} ({row['test']}) {row['new']}")
             sys.stdout.flush()
 
     killed = counts.get("KILLED", 0)
-    not_killed = len(rows) - killed
+    waived = counts.get("WAIVED", 0)
+    not_killed = len(rows) - killed - waived
     print(
         f"{killed} killed, {counts.get('SURVIVED', 0)} survived, {counts.get('BUILD ERROR', 0)} build errors, "
-        f"{counts.get('TIMEOUT', 0)} timed out, {counts.get('STALE', 0)} stale"
+        f"{counts.get('TIMEOUT', 0)} timed out, {counts.get('STALE', 0)} stale, {waived} waived"
     )
-    print(f"{killed} passed, {not_killed} failed")
+    print(f"{killed + waived} passed, {not_killed} failed")
     return 1 if not_killed else 0
 
 
