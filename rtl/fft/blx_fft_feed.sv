@@ -1,0 +1,382 @@
+// FFT feed: window read, gain and derotation, and the cyclic-prefix lane for tracking.
+// The main lane reads a job's 32 window samples per antenna on consecutive cycles from tile
+// client 0 and passes them through the gain and derotation block into the core. When a pass
+// ends, the second lane reads that pass's 20 raw CP and tail samples from client 1 while the main
+// lane moves on to another stream, so the two lanes never meet on a tile.
+module blx_fft_feed
+  import blx_pkg::*;
+#(
+    parameter int NUM_ANTENNAS = 1,
+    parameter int GRANT_LATENCY_MAX = 4
+) (
+    input  logic                                         clk,
+    input  logic                                         rst_n,
+    input  logic                                         init_busy,
+    input  logic                                         trk_fft_job_valid,
+    // The descriptor goes whole to the output stage, and the feed reads only its window, gain and
+    // NCO fields
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  blx_fft_job_t                                 trk_fft_job,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                                         fft_sched_ready,
+    output logic          [            1:0]              fft_buf_rd_valid,
+    output blx_tile_req_t [            1:0]              fft_buf_rd_req,
+    input  logic          [            1:0][   IQ_W-1:0] buf_fft_rd_data,
+    // The counts are read by the bound checker only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic          [NUM_STREAMS-1:0][COUNT_W-1:0] ingest_count,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                                         feed_core_valid,
+    output logic          [            4:0]              feed_core_index,
+    output logic                                         feed_core_antenna,
+    output logic signed   [   SAMPLE_W-1:0]              feed_core_re,
+    output logic signed   [   SAMPLE_W-1:0]              feed_core_im,
+    output logic                                         fft_trk_cp_valid,
+    output blx_cp_beat_t                                 fft_trk_cp
+);
+
+  localparam int DEROTATE_LATENCY = 6;
+  localparam int READ_LATENCY = 2;
+  localparam int PASS_LEN = FFT_LEN;
+  localparam int JOB_LEN = PASS_LEN * NUM_ANTENNAS;
+  localparam int REMAIN_W = $clog2(JOB_LEN + 1);
+  localparam int AGE_W = $clog2(GRANT_LATENCY_MAX + 1);
+  localparam int CP_SAMPLES = 20;
+  localparam int CP_HEAD = 10;
+  localparam int CP_INDEX_W = 5;
+  localparam logic [TILE_ADDR_W-1:0] CP_HEAD_OFFSET = TILE_ADDR_W'(CP_HEAD - FFT_BACKOFF);
+  localparam logic [TILE_ADDR_W-1:0] CP_TAIL_GAP = TILE_ADDR_W'(FFT_LEN - CP_HEAD);
+
+  function automatic logic [STREAM_W-1:0] stream_of(input logic [LINK_W-1:0] link,
+                                                    input logic antenna);
+    if (NUM_ANTENNAS == 2) begin
+      return {link[LINK_W-2:0], antenna};
+    end
+    return link;
+  endfunction
+
+  // What the lanes keep of a job
+  typedef struct packed {
+    logic [LINK_W-1:0]      link;
+    logic [EPOCH_W-1:0]     epoch;
+    logic [HOP_W-1:0]       hop;
+    logic [GAIN_W-1:0]      gain_a;
+    logic [GAIN_W-1:0]      gain_b;
+    logic [TILE_ADDR_W-1:0] base_a;
+    logic [TILE_ADDR_W-1:0] base_b;
+    logic [TILE_ADDR_W-1:0] cp_base_a;
+    logic [TILE_ADDR_W-1:0] cp_base_b;
+    logic [PHASE_W-1:0]     nco_phase;
+    logic [PHASE_W-1:0]     nco_inc;
+  } lane_job_t;
+
+  // The shift step is left to the estimator
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic lane_job_t lane_job_of(input blx_fft_job_t fft_job);
+    lane_job_t result;
+    logic [TILE_ADDR_W-1:0] shift;
+    shift = TILE_ADDR_W'($signed(fft_job.shift));
+    result.link = fft_job.job.link;
+    result.epoch = fft_job.job.epoch;
+    result.hop = fft_job.job.hop;
+    result.gain_a = fft_job.job.cfg.gain_a;
+    result.gain_b = fft_job.job.cfg.gain_b;
+    result.base_a = fft_job.job.win_start_a[TILE_ADDR_W-1:0] + shift;
+    result.base_b = fft_job.job.win_start_b[TILE_ADDR_W-1:0] + shift;
+    result.cp_base_a = fft_job.job.win_start_a[TILE_ADDR_W-1:0] - CP_HEAD_OFFSET;
+    result.cp_base_b = fft_job.job.win_start_b[TILE_ADDR_W-1:0] - CP_HEAD_OFFSET;
+    result.nco_phase = fft_job.nco_phase;
+    result.nco_inc = fft_job.nco_inc;
+    return result;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Main lane state
+  logic lane_active;
+  logic [4:0] lane_index;
+  logic lane_antenna;
+  lane_job_t lane_job;
+  logic [PHASE_W-1:0] lane_phase;
+  logic lane_pass_end;
+  logic lane_job_end;
+  logic [REMAIN_W-1:0] lane_remaining;
+
+  logic pending_valid;
+  lane_job_t pending_job;
+
+  logic offer_pending;
+  logic [AGE_W-1:0] offer_age;
+
+  assign lane_pass_end = lane_active && (lane_index == 5'(PASS_LEN - 1));
+  assign lane_job_end  = lane_pass_end && (NUM_ANTENNAS == 1 || lane_antenna);
+
+  always_comb begin
+    lane_remaining = '0;
+    if (lane_active) begin
+      lane_remaining = REMAIN_W'(PASS_LEN) - REMAIN_W'(lane_index);
+      if (NUM_ANTENNAS == 2 && !lane_antenna) begin
+        lane_remaining = lane_remaining + REMAIN_W'(PASS_LEN);
+      end
+    end
+  end
+
+  // Offers to the scheduler
+  // A job granted in an offer cycle reaches us 1 to GRANT_LATENCY_MAX cycles later. We keep one
+  // offer open at a time, so a second grant can never arrive before the first is placed.
+  logic lane_free_soon;
+  logic job_to_lane;
+  logic pending_to_lane;
+  logic lane_load;
+  lane_job_t load_job;
+
+  assign lane_free_soon = lane_remaining <= REMAIN_W'(1);
+  assign fft_sched_ready = !init_busy && !offer_pending && !pending_valid
+      && (lane_remaining <= REMAIN_W'(GRANT_LATENCY_MAX + 1));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_pending <= 1'b0;
+      offer_age <= '0;
+    end else if (fft_sched_ready) begin
+      offer_pending <= 1'b1;
+      offer_age <= AGE_W'(1);
+    end else if (offer_pending) begin
+      if (trk_fft_job_valid || offer_age == AGE_W'(GRANT_LATENCY_MAX)) begin
+        offer_pending <= 1'b0;
+      end else begin
+        offer_age <= offer_age + AGE_W'(1);
+      end
+    end
+  end
+
+  // Job placement
+  assign job_to_lane = trk_fft_job_valid && !pending_valid && lane_free_soon;
+  assign pending_to_lane = pending_valid && lane_free_soon;
+  assign lane_load = job_to_lane || pending_to_lane;
+  assign load_job = pending_valid ? pending_job : lane_job_of(trk_fft_job);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_valid <= 1'b0;
+    end else if (pending_to_lane) begin
+      pending_valid <= 1'b0;
+    end else if (trk_fft_job_valid && !job_to_lane) begin
+      pending_valid <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (trk_fft_job_valid && !job_to_lane) begin
+      pending_job <= lane_job_of(trk_fft_job);
+    end
+  end
+
+  // Main lane
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_active  <= 1'b0;
+      lane_index   <= '0;
+      lane_antenna <= 1'b0;
+    end else if (lane_load) begin
+      lane_active  <= 1'b1;
+      lane_index   <= '0;
+      lane_antenna <= 1'b0;
+    end else if (lane_active) begin
+      lane_index <= lane_index + 5'd1;
+      if (lane_job_end) begin
+        lane_active <= 1'b0;
+      end else if (lane_pass_end) begin
+        lane_antenna <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (lane_load) begin
+      lane_job   <= load_job;
+      lane_phase <= load_job.nco_phase;
+    end else if (lane_active) begin
+      lane_phase <= lane_pass_end ? lane_job.nco_phase : lane_phase + lane_job.nco_inc;
+    end
+  end
+
+  // Main lane request and its side pipeline
+  typedef struct packed {
+    logic               valid;
+    logic [4:0]         index;
+    logic               antenna;
+    logic [GAIN_W-1:0]  gain;
+    logic [PHASE_W-1:0] phase;
+  } main_side_t;
+
+  main_side_t main_side_q[READ_LATENCY+1];
+  main_side_t main_side;
+
+  always_comb begin
+    main_side.valid = lane_active;
+    main_side.index = lane_index;
+    main_side.antenna = lane_antenna;
+    main_side.gain = lane_antenna ? lane_job.gain_b : lane_job.gain_a;
+    main_side.phase = lane_phase;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int step = 0; step <= READ_LATENCY; step++) begin
+        main_side_q[step] <= '0;
+      end
+    end else begin
+      main_side_q[0] <= main_side;
+      for (int step = 1; step <= READ_LATENCY; step++) begin
+        main_side_q[step] <= main_side_q[step-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fft_buf_rd_valid[0] <= 1'b0;
+    end else begin
+      fft_buf_rd_valid[0] <= lane_active;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (lane_active) begin
+      fft_buf_rd_req[0].stream <= stream_of(lane_job.link, lane_antenna);
+      fft_buf_rd_req[0].addr <= (lane_antenna ? lane_job.base_b : lane_job.base_a)
+          + TILE_ADDR_W'(lane_index);
+    end
+  end
+
+  // Gain and derotation
+  logic rotated_valid;
+  logic [IQ_W-1:0] rotated_sample;
+
+  blx_gain_derotate u_derotate (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_valid  (main_side_q[READ_LATENCY].valid),
+      .in_sample (buf_fft_rd_data[0]),
+      .in_gain   (main_side_q[READ_LATENCY].gain),
+      .in_phase  (main_side_q[READ_LATENCY].phase),
+      .out_valid (rotated_valid),
+      .out_sample(rotated_sample)
+  );
+
+  logic [DEROTATE_LATENCY-1:0][4:0] rotated_index_q;
+  logic [DEROTATE_LATENCY-1:0] rotated_antenna_q;
+
+  always_ff @(posedge clk) begin
+    rotated_index_q <= {rotated_index_q[DEROTATE_LATENCY-2:0], main_side_q[READ_LATENCY].index};
+    rotated_antenna_q <= {
+      rotated_antenna_q[DEROTATE_LATENCY-2:0], main_side_q[READ_LATENCY].antenna
+    };
+  end
+
+  assign feed_core_valid = rotated_valid;
+  assign feed_core_index = rotated_index_q[DEROTATE_LATENCY-1];
+  assign feed_core_antenna = rotated_antenna_q[DEROTATE_LATENCY-1];
+  assign feed_core_re = rotated_sample[SAMPLE_W-1:0];
+  assign feed_core_im = rotated_sample[IQ_W-1:SAMPLE_W];
+
+  // CP lane, one pass behind the main lane
+  logic cp_active;
+  logic [CP_INDEX_W-1:0] cp_index;
+  logic cp_antenna;
+  logic cp_final;
+  logic [LINK_W-1:0] cp_link;
+  logic [EPOCH_W-1:0] cp_epoch;
+  logic [HOP_W-1:0] cp_hop;
+  logic [TILE_ADDR_W-1:0] cp_base;
+  logic cp_lane_end;
+
+  assign cp_lane_end = cp_active && (cp_index == CP_INDEX_W'(CP_SAMPLES - 1));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cp_active <= 1'b0;
+      cp_index  <= '0;
+    end else if (lane_pass_end) begin
+      cp_active <= 1'b1;
+      cp_index  <= '0;
+    end else if (cp_active) begin
+      cp_index <= cp_index + CP_INDEX_W'(1);
+      if (cp_lane_end) begin
+        cp_active <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (lane_pass_end) begin
+      cp_antenna <= lane_antenna;
+      cp_final <= lane_job_end;
+      cp_link <= lane_job.link;
+      cp_epoch <= lane_job.epoch;
+      cp_hop <= lane_job.hop;
+      cp_base <= lane_antenna ? lane_job.cp_base_b : lane_job.cp_base_a;
+    end
+  end
+
+  typedef struct packed {
+    logic                  valid;
+    logic [CP_INDEX_W-1:0] index;
+    logic                  last;
+  } cp_side_t;
+
+  cp_side_t cp_side_q[READ_LATENCY+1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int step = 0; step <= READ_LATENCY; step++) begin
+        cp_side_q[step] <= '0;
+      end
+    end else begin
+      cp_side_q[0].valid <= cp_active;
+      cp_side_q[0].index <= cp_index;
+      cp_side_q[0].last  <= cp_lane_end && cp_final;
+      for (int step = 1; step <= READ_LATENCY; step++) begin
+        cp_side_q[step] <= cp_side_q[step-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fft_buf_rd_valid[1] <= 1'b0;
+    end else begin
+      fft_buf_rd_valid[1] <= cp_active;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cp_active) begin
+      fft_buf_rd_req[1].stream <= stream_of(cp_link, cp_antenna);
+      fft_buf_rd_req[1].addr <= cp_base + TILE_ADDR_W'(cp_index)
+          + ((cp_index >= CP_INDEX_W'(CP_HEAD)) ? CP_TAIL_GAP : '0);
+    end
+  end
+
+  // CP beats to tracking
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fft_trk_cp_valid <= 1'b0;
+    end else begin
+      fft_trk_cp_valid <= cp_side_q[READ_LATENCY].valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cp_side_q[READ_LATENCY].valid) begin
+      fft_trk_cp.link <= cp_link;
+      fft_trk_cp.epoch <= cp_epoch;
+      fft_trk_cp.hop <= cp_hop;
+      fft_trk_cp.antenna <= cp_antenna;
+      fft_trk_cp.index <= cp_side_q[READ_LATENCY].index;
+      fft_trk_cp.sample <= buf_fft_rd_data[1];
+      fft_trk_cp.last <= cp_side_q[READ_LATENCY].last;
+    end
+  end
+
+endmodule
