@@ -1,0 +1,198 @@
+Acquisition engine pool
+=======================
+
+The pool (``blx_acq_pool``) holds four identical engines that find each hop's sync symbol. An
+engine reads the link's 64-sample sync window from the sample buffer, applies the stream gain,
+derotates by the link's carried CFO and correlates with the known sync body at the 33 lags from
+-16 to +16. The strongest lag gives the hop's timing offset, and the phase between the two halves
+of its correlation gives the residual CFO. A cold search repeats this for up to three integer
+CFO hypotheses and keeps the best. Engines keep no state between searches, so which engine runs
+a search never changes its result.
+
+Ports
+-----
+
+================================================ ====== =========================================
+port                                             dir    use
+================================================ ====== =========================================
+``sched_pool_grant_valid``, ``_grant``           in     search grant (``blx_search_t``)
+``pool_sched_ready``                             out    an engine is idle, ``init_busy`` is low
+``acq_buf_rd_valid[c]``, ``acq_buf_rd_req[c]``   out    tile read requests, client c = 2e + antenna
+``buf_acq_rd_data[c]``                           in     read data, 2 cycles after the request
+``pool_result_valid``, ``pool_result``           out    one result per grant
+================================================ ====== =========================================
+
+Grants and results
+------------------
+
+A grant is taken in a cycle in which ``sched_pool_grant_valid`` and ``pool_sched_ready`` are
+both high, by the lowest-numbered idle engine. The engine stays busy until its result has left,
+so there is never more than one result waiting per engine and nothing is queued in the pool.
+Results leave one per cycle on ``pool_result_valid``. When several engines finish in the same
+cycle they leave in rotating engine order, one cycle apart, and none is lost.
+
+Counted from the cycle in which the grant is taken to the cycle in which the result is valid, a
+search takes a fixed time.
+
+============ ============ ============ ================
+search       passes       cycles       bound
+============ ============ ============ ================
+warm         1            105 to 108   160
+cold         3            232 to 235   300
+============ ============ ============ ================
+
+The upper figure applies when all four engines finish together.
+
+The pool has no sample counts, so it cannot tell whether the window is still intact. The
+scheduler grants a search only when, for every stream of the link, the count of samples accepted
+minus the window's first count, plus the 16-sample margin, is at most 128. At the fastest stated
+input rate the margin covers the reads of a cold search, so the pool asserts nothing about
+intactness.
+
+Window read
+-----------
+
+Engine e reads antenna A on client 2e and, in the diversity build, antenna B on client 2e + 1.
+Antenna A of link k is stream k in the single build and stream 2k in the diversity build, and
+antenna B is stream 2k + 1. Window sample i (i = 0 to 63) of an antenna is read at tile address
+(win_start + i) mod 128, with ``win_start_a`` or ``win_start_b`` of the grant. It sits at slot
+position 32 + i. A pass reads the 64 samples on consecutive cycles, both antennas in the same
+cycles, and the passes of a cold search follow each other without a gap.
+
+Gain and derotation
+-------------------
+
+Each antenna has its own ``blx_gain_derotate`` (FFT section), with the gain ``gain_a`` or
+``gain_b`` of the grant. Sample i of a pass is derotated by the phase i * inc (mod 2^24), where
+
+.. code-block:: text
+
+   warm pass:  inc = inc(cfo_norm)                      (tracking section, at the grant's freq)
+   cold pass:  inc = m * 2^19                           (m the pass's hypothesis)
+
+m * 2^19 is m subcarriers of 48 kHz. A cold search ignores the carried CFO, because it runs at a
+start or after a run of misses, when the carried value cannot be trusted.
+
+Correlation
+-----------
+
+The sync body x[n] (n = 0 to 31) is the time-domain sum of the bin values of the numerology
+section, x[n] = sum_k X[k] exp(j 2 pi k n / 32). ``scripts/gen_sync_table.py`` scales it so that
+the largest real or imaginary part is 7, rounds each part to the nearest integer and writes the
+reference q[n] with 4-bit parts into ``rtl/acq/blx_sync_table_pkg.sv``. The reference energy
+(the sum of ``|q[n]|^2``) is 572. For lag L the body starts at window sample 16 + L, and with y the derotated
+samples
+
+.. code-block:: text
+
+   C1(L) = sum_{n=0..15} y[16 + L + n] * conj(q[n])
+   C2(L) = sum_{n=0..15} y[32 + L + n] * conj(q[16 + n])
+
+Both sums are exact (20 bits). Each half is a transposed FIR on the sample stream, and C1 is
+delayed by 16 samples to meet C2 of the same lag, so one lag completes per cycle from window
+sample 31 on. Splitting the body keeps a CFO of 20 kHz, which turns the phase by 75 degrees over a
+half, from costing more than 0.6 dB.
+
+Metric, peak and threshold
+--------------------------
+
+With each correlation truncated to 16 bits, C' = C >>> 4, lag L of pass p has
+
+.. code-block:: text
+
+   metric(L) = sum over antennas of |C1'|^2 + |C2'|^2       (33 bits)
+   cross(L)  = sum over antennas of C2' * conj(C1')         (33 bits per part)
+
+The peak is the largest metric over the lags of every pass. A later lag or pass replaces the peak
+only with a strictly larger metric, so ties go to the earliest lag of the earliest pass. The
+window energy is E = sum over antennas and the 64 samples of the first pass of ``|y|^2`` (31 bits).
+The peak is a hit when
+
+.. code-block:: text
+
+   metric > (E * threshold * 572) >> 18
+
+that is, when the normalized metric metric * 256 / (E * 572) exceeds threshold / 1024. An ideal
+noise-free body gives 1/4, which threshold = 256 would reach. Noise alone rarely passes 0.10, and
+the body at 8 dB over a flat channel rarely falls under 0.15, so we use threshold = 113 in the tests.
+
+Residual CFO
+------------
+
+The phase of the peak's cross term is the CFO left after derotation, accumulated over the 16
+samples between the halves. Both parts of cross are shifted right arithmetically by the smallest
+n (0 to 15) that brings both into 18 bits, and the shared CORDIC (IN_W = 18) gives the angle a in
+units of 2 pi / 2^16. The residual increment is
+
+.. code-block:: text
+
+   residual_inc = a * 2^4                 (24 bits, 2 pi / 2^24 per sample)
+
+which covers +-48 kHz. A cold hit also needs ``|a| <= 24576``, three quarters of a half turn. When
+the true offset lies a whole subcarrier or more from every hypothesis of the round, the angle is
+near a half turn and ambiguous, so the search reports a miss instead of a wrong integer CFO.
+
+Cold schedule
+-------------
+
+A cold search makes three passes, the most that fit in 300 cycles. The five hypotheses are taken
+in the cyclic order 0, -1, +1, -2, +2, and round r starts at entry 3r mod 5.
+
+=========== ====================== =====================
+cold_round  hypotheses, in order   note
+=========== ====================== =====================
+0           0, -1, +1
+1           -2, +2, 0
+2           -1, +1, -2
+3 to 7      as round 0             not produced by the timebase
+=========== ====================== =====================
+
+Rounds 0 and 1 together test all five, so any three consecutive cold hops do.
+
+Result
+------
+
+================= ===================================================================
+field             value
+================= ===================================================================
+link, epoch, hop  from the grant
+freq, cold        from the grant
+hit               the threshold test, and for a cold search the angle test
+offset            the peak's lag L on a hit, 0 on a miss
+int_cfo           the peak's hypothesis on a cold hit, 0 otherwise
+residual_inc      as above on a hit, 0 on a miss
+metric            the peak metric >> 17 (16 bits), hit or miss
+================= ===================================================================
+
+The total CFO that a hit measures is inc of the derotation plus residual_inc, per sample.
+
+Verification
+------------
+
+``dv/unit/acq_pool`` runs both builds against a transmitter of the slot (random QPSK symbols
+around the sync symbol), a flat or two-path channel, CFO, AWGN and 12-bit quantization, all
+written as SystemVerilog classes. Signal power is 700^2 per sample. A search counts as acquired
+when it is a hit with exactly the true lag and a total CFO within 10 kHz of the truth. In the
+diversity build with antenna B one sample behind antenna A, either of the two lags counts. Every
+miss is printed.
+
+================================================== ====================== ===================
+case                                               required               seen (seed 1)
+================================================== ====================== ===================
+2,000 searches at 8 dB, lag and CFO (+-20 kHz)     99 %                   2,000 of 2,000
+random per search, single build
+200 such searches, diversity build                 99 %                   200 of 200
+lags -16, 0, +16 and CFO +-20 kHz at 20 dB         all                    all
+carried CFO of 61 and -83 kHz, warm                all                    all
+gain of 4.0 on a quiet stream                      all                    all
+two-path channel, second path 0.5 at 1 or 2        all                    all
+samples
+cold, m = -2 to +2 in every round                  tested m hits with     all
+                                                   int_cfo = m, others
+                                                   miss or hit right
+noise alone                                        no hit                 none of 20
+diversity, peaks one sample apart                  one lag, one CFO       10 of 10
+cold and warm results in the same cycle            both delivered         both
+search latency                                     160 warm, 300 cold     105, 232
+grant in the first ready cycle after a reset       acquired               acquired
+================================================== ====================== ===================

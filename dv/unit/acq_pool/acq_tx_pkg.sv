@@ -1,0 +1,183 @@
+// Sync-symbol transmitter and channel for the acquisition pool testbench
+package acq_tx_pkg;
+
+  localparam real PI = 3.14159265358979323846;
+  localparam real SAMPLE_RATE = 1.536e6;
+  localparam int WINDOW = 64;
+  localparam int TX_LEN = 200;
+
+  // Sync body bins -12..-1 and 1..12
+  localparam int SYNC_BINS[24] = '{
+      1,
+      1,
+      1,
+      -1,
+      -1,
+      1,
+      1,
+      -1,
+      1,
+      -1,
+      1,
+      -1,
+      1,
+      -1,
+      -1,
+      1,
+      1,
+      -1,
+      1,
+      1,
+      1,
+      -1,
+      -1,
+      1
+  };
+
+  function automatic real gaussian();
+    real u1;
+    real u2;
+    u1 = (real'($urandom) + 1.0) / 4294967297.0;
+    u2 = real'($urandom) / 4294967296.0;
+    return $sqrt(-2.0 * $ln(u1)) * $cos(2.0 * PI * u2);
+  endfunction
+
+  function automatic real uniform(real low, real high);
+    return low + (high - low) * real'($urandom) / 4294967296.0;
+  endfunction
+
+  function automatic int quantize(real value);
+    int rounded;
+    rounded = int'($floor(value + 0.5));
+    if (rounded > 2047) return 2047;
+    if (rounded < -2048) return -2048;
+    return rounded;
+  endfunction
+
+  // One search: what was sent and what the window holds
+  class acq_case;
+    int id;
+    int build;
+    int link;
+    int lag;
+    real cfo_hz;
+    real snr_db;
+    bit two_path;
+    int path_delay;
+    int antenna_skew;
+    bit noise_only;
+    bit cold;
+    int cold_round;
+    int freq;
+    int cfo_norm;
+    int threshold;
+    int gain;
+    real amplitude;
+    int win_start;
+    int num_antennas;
+    logic [23:0] window[2][WINDOW];
+  endclass
+
+  class acq_sync_tx;
+    real cos_table[32];
+    real sin_table[32];
+
+    function new();
+      for (int m = 0; m < 32; m++) begin
+        cos_table[m] = $cos(2.0 * PI * m / 32.0);
+        sin_table[m] = $sin(2.0 * PI * m / 32.0);
+      end
+    endfunction
+
+    // Symbol with cyclic prefix, x[n] = sum_k X[k] exp(+j 2 pi k n / 32)
+    function void make_symbol(bit sync, output real re[40], output real im[40]);
+      real bin_re [24];
+      real bin_im [24];
+      real body_re[32];
+      real body_im[32];
+      for (int b = 0; b < 24; b++) begin
+        if (sync) begin
+          bin_re[b] = SYNC_BINS[b];
+          bin_im[b] = 0.0;
+        end else begin
+          bin_re[b] = ($urandom_range(1) == 1 ? 1.0 : -1.0) / $sqrt(2.0);
+          bin_im[b] = ($urandom_range(1) == 1 ? 1.0 : -1.0) / $sqrt(2.0);
+        end
+      end
+      for (int n = 0; n < 32; n++) begin
+        body_re[n] = 0.0;
+        body_im[n] = 0.0;
+        for (int b = 0; b < 24; b++) begin
+          int k;
+          int m;
+          k = (b < 12) ? b - 12 : b - 11;
+          m = ((k * n) % 32 + 32) % 32;
+          body_re[n] += bin_re[b] * cos_table[m] - bin_im[b] * sin_table[m];
+          body_im[n] += bin_re[b] * sin_table[m] + bin_im[b] * cos_table[m];
+        end
+      end
+      for (int n = 0; n < 40; n++) begin
+        re[n] = body_re[(n+24)%32];
+        im[n] = body_im[(n+24)%32];
+      end
+    endfunction
+
+    // Fill the window of every antenna; window sample i sits at slot position 32 + i
+    function void build(acq_case c);
+      real tx_re[TX_LEN];
+      real tx_im[TX_LEN];
+      real sym_re[40];
+      real sym_im[40];
+      real scale;
+      real noise_sd;
+      real raw;
+      // The engine applies the gain, so the tile holds the level before it
+      raw = 256.0 / real'(c.gain);
+      scale = raw * c.amplitude / $sqrt(24.0);
+      noise_sd = raw * c.amplitude * $sqrt(0.5 * $pow(10.0, -c.snr_db / 10.0));
+      for (int a = 0; a < c.num_antennas; a++) begin
+        real phase;
+        real second_phase;
+        int  delay;
+        for (int s = 0; s < 5; s++) begin
+          make_symbol(s == 2 && !c.noise_only, sym_re, sym_im);
+          for (int n = 0; n < 40; n++) begin
+            tx_re[40*s+n] = c.noise_only ? 0.0 : sym_re[n] * scale;
+            tx_im[40*s+n] = c.noise_only ? 0.0 : sym_im[n] * scale;
+          end
+        end
+        phase = uniform(0.0, 2.0 * PI);
+        second_phase = uniform(0.0, 2.0 * PI);
+        delay = (a == 1) ? c.antenna_skew : 0;
+        for (int i = 0; i < WINDOW; i++) begin
+          int  t;
+          real y_re;
+          real y_im;
+          real rot;
+          real out_re;
+          real out_im;
+          t = 32 + i + 40 - c.lag - delay;
+          y_re = tx_re[t];
+          y_im = tx_im[t];
+          if (c.two_path) begin
+            y_re += 0.5 * ($cos(
+                second_phase
+            ) * tx_re[t-c.path_delay] - $sin(
+                second_phase
+            ) * tx_im[t-c.path_delay]);
+            y_im += 0.5 * ($sin(
+                second_phase
+            ) * tx_re[t-c.path_delay] + $cos(
+                second_phase
+            ) * tx_im[t-c.path_delay]);
+          end
+          rot = phase + 2.0 * PI * c.cfo_hz * real'(c.win_start + i) / SAMPLE_RATE;
+          out_re = $cos(rot) * y_re - $sin(rot) * y_im + noise_sd * gaussian();
+          out_im = $sin(rot) * y_re + $cos(rot) * y_im + noise_sd * gaussian();
+          c.window[a][i] = {12'(quantize(out_im)), 12'(quantize(out_re))};
+        end
+      end
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,455 @@
+// Acquisition pool testbench: both builds against a sync transmitter and channel model
+module tb_acq_pool;
+  import blx_pkg::*;
+  import acq_tx_pkg::*;
+
+  localparam int BUILDS = 2;
+  localparam int CLIENTS = NUM_ENGINES * MAX_ANTENNAS;
+  localparam int RANDOM_SEARCHES = 2000;
+  localparam int DIVERSITY_SEARCHES = 200;
+  localparam real CFO_TOLERANCE_HZ = 10.0e3;
+  localparam int DEFAULT_THRESHOLD = 113;
+  localparam int WATCHDOG_CYCLES = 2_000_000;
+
+  logic   clk = 1'b0;
+  logic   rst_n = 1'b0;
+  logic   init_busy = 1'b1;
+  longint cycle = 0;
+
+  always #1 clk = ~clk;
+
+  always_ff @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $fatal(1, "watchdog: no finish after %0d cycles", WATCHDOG_CYCLES);
+    end
+  end
+
+  // Two benches, single and diversity
+  logic [BUILDS-1:0] grant_valid;
+  blx_search_t [BUILDS-1:0] grant;
+  logic [BUILDS-1:0] ready;
+  logic [BUILDS-1:0] result_valid;
+  blx_search_result_t [BUILDS-1:0] result;
+  logic [BUILDS-1:0][MAX_ANTENNAS-1:0] wr_valid;
+  logic [BUILDS-1:0][MAX_ANTENNAS-1:0][STREAM_W-1:0] wr_stream;
+  logic [BUILDS-1:0][MAX_ANTENNAS-1:0][TILE_ADDR_W-1:0] wr_addr;
+  logic [BUILDS-1:0][MAX_ANTENNAS-1:0][IQ_W-1:0] wr_data;
+
+  for (genvar b = 0; b < BUILDS; b++) begin : g_bench
+    logic [CLIENTS-1:0] rd_valid;
+    blx_tile_req_t [CLIENTS-1:0] rd_req;
+    logic [CLIENTS-1:0][IQ_W-1:0] rd_data;
+
+    acq_tile_model u_tiles (
+        .clk      (clk),
+        .wr_valid (wr_valid[b]),
+        .wr_stream(wr_stream[b]),
+        .wr_addr  (wr_addr[b]),
+        .wr_data  (wr_data[b]),
+        .rd_valid (rd_valid),
+        .rd_req   (rd_req),
+        .rd_data  (rd_data)
+    );
+
+    blx_acq_pool #(
+        .NUM_ANTENNAS(b + 1)
+    ) u_pool (
+        .clk                   (clk),
+        .rst_n                 (rst_n),
+        .init_busy             (init_busy),
+        .sched_pool_grant_valid(grant_valid[b]),
+        .sched_pool_grant      (grant[b]),
+        .pool_sched_ready      (ready[b]),
+        .acq_buf_rd_valid      (rd_valid),
+        .acq_buf_rd_req        (rd_req),
+        .buf_acq_rd_data       (rd_data),
+        .pool_result_valid     (result_valid[b]),
+        .pool_result           (result[b])
+    );
+  end
+
+  // Scoreboard state
+  acq_case pending[int];
+  longint grant_cycle[int];
+  int checked[BUILDS];
+  int acquired[BUILDS];
+  int failures;
+  int max_warm_latency;
+  int max_cold_latency;
+  int group_checked;
+  int group_acquired;
+  bit expect_acquired;
+  int last_int_cfo;
+  bit last_hit;
+  real last_cfo_error;
+  acq_sync_tx tx;
+  int next_id;
+
+  function automatic int freq_scale(int freq);
+    real ratio;
+    ratio = (2402.0e6 + 2.0e6 * freq) * 128.0 / SAMPLE_RATE;
+    return int'($floor(ratio + 0.5));
+  endfunction
+
+  function automatic int cfo_norm_for(real hz, int freq);
+    real carrier;
+    carrier = 2402.0e6 + 2.0e6 * freq;
+    return int'($floor(hz / carrier * 137438953472.0 + 0.5));
+  endfunction
+
+  // Total CFO the search reports, in Hz
+  function automatic real reported_cfo(acq_case c, blx_search_result_t r);
+    longint base;
+    longint total;
+    if (c.cold) begin
+      base = longint'(r.int_cfo) <<< 19;
+    end else begin
+      base = (longint'(c.cfo_norm) * freq_scale(c.freq) + (longint'(1) <<< 19)) >>> 20;
+    end
+    total = base + longint'(r.residual_inc);
+    return real'(total) * SAMPLE_RATE / 16777216.0;
+  endfunction
+
+  function automatic bit offset_allowed(acq_case c, int offset);
+    if (offset == c.lag) return 1'b1;
+    return c.antenna_skew == 1 && offset == c.lag + 1;
+  endfunction
+
+  task automatic check_result(int b, blx_search_result_t r);
+    int key;
+    acq_case c;
+    int latency;
+    real error;
+    bit good;
+    key = {b[0], 15'(r.hop)};
+    if (!pending.exists(key)) begin
+      $error("build %0d: result for hop %0d that was never granted", b, r.hop);
+      failures++;
+      return;
+    end
+    c = pending[key];
+    latency = int'(cycle - grant_cycle[key]);
+    pending.delete(key);
+    if (c.cold) begin
+      if (latency > max_cold_latency) max_cold_latency = latency;
+      if (latency > COLD_SEARCH_CYCLES) begin
+        $error("cold search %0d took %0d cycles", c.id, latency);
+        failures++;
+      end
+    end else begin
+      if (latency > max_warm_latency) max_warm_latency = latency;
+      if (latency > WARM_SEARCH_CYCLES) begin
+        $error("warm search %0d took %0d cycles", c.id, latency);
+        failures++;
+      end
+    end
+    if (r.link != LINK_W'(c.link) || r.epoch != EPOCH_W'(c.id) || r.freq != FREQ_W'(c.freq) ||
+        r.cold != c.cold) begin
+      $error(
+          "search %0d: result fields link %0d epoch %0d freq %0d cold %0d do not match the grant",
+          c.id, r.link, r.epoch, r.freq, r.cold);
+      failures++;
+    end
+    error = reported_cfo(c, r) - c.cfo_hz;
+    good = r.hit && offset_allowed(c, int'(r.offset)) && error <= CFO_TOLERANCE_HZ &&
+        error >= -CFO_TOLERANCE_HZ;
+    last_hit = r.hit;
+    last_int_cfo = int'(r.int_cfo);
+    last_cfo_error = error;
+    checked[b]++;
+    group_checked++;
+    if (good) begin
+      acquired[b]++;
+      group_acquired++;
+    end
+    if (good != expect_acquired || (!good && c.snr_db < 10.0)) begin
+      $display(
+          "%s search %0d build %0d: lag %0d cfo %0.0f Hz snr %0.1f dB cold %0d round %0d -> hit %0d offset %0d int %0d cfo error %0.0f Hz metric %0d",
+          good ? "UNEXPECTED HIT" : "MISS", c.id, b, c.lag, c.cfo_hz, c.snr_db, c.cold,
+          c.cold_round, r.hit, int'(r.offset), int'(r.int_cfo), error, r.metric);
+    end
+  endtask
+
+  for (genvar b = 0; b < BUILDS; b++) begin : g_monitor
+    always @(posedge clk) begin
+      if (rst_n && result_valid[b]) begin
+        check_result(b, result[b]);
+      end
+    end
+  end
+
+  // Write the window into the tiles, then grant the search
+  task automatic run_search(acq_case c, bit wait_grant = 1'b1);
+    int b;
+    b = c.build;
+    tx.build(c);
+    for (int i = 0; i < WINDOW; i++) begin
+      @(negedge clk);
+      for (int a = 0; a < MAX_ANTENNAS; a++) begin
+        wr_valid[b][a]  = a < c.num_antennas;
+        wr_stream[b][a] = STREAM_W'(c.num_antennas == 2 ? 2 * c.link + a : c.link);
+        wr_addr[b][a]   = TILE_ADDR_W'(c.win_start + i);
+        wr_data[b][a]   = c.window[a][i];
+      end
+    end
+    @(negedge clk);
+    wr_valid[b] = '0;
+    if (wait_grant) begin
+      grant_search(c);
+    end
+  endtask
+
+  task automatic grant_search(acq_case c);
+    int b;
+    int key;
+    b   = c.build;
+    key = {b[0], 15'(c.id)};
+    while (!ready[b]) @(negedge clk);
+    grant_valid[b] = 1'b1;
+    grant[b] = '0;
+    grant[b].link = LINK_W'(c.link);
+    grant[b].epoch = EPOCH_W'(c.id);
+    grant[b].hop = HOP_W'(c.id);
+    grant[b].freq = FREQ_W'(c.freq);
+    grant[b].cold = c.cold;
+    grant[b].cold_round = HYP_W'(c.cold_round);
+    grant[b].win_start_a = COUNT_W'(c.win_start);
+    grant[b].win_start_b = COUNT_W'(c.win_start);
+    grant[b].gain_a = GAIN_W'(c.gain);
+    grant[b].gain_b = GAIN_W'(c.gain);
+    grant[b].threshold = 8'(c.threshold);
+    grant[b].cfo_norm = CFO_W'(c.cfo_norm);
+    pending[key] = c;
+    grant_cycle[key] = cycle;
+    @(negedge clk);
+    grant_valid[b] = 1'b0;
+  endtask
+
+  function automatic acq_case new_case(int build, real snr_db, int lag, real cfo_hz);
+    acq_case c;
+    c = new();
+    c.id = next_id++;
+    c.build = build;
+    c.num_antennas = build + 1;
+    c.link = c.id % (MAX_LINKS / c.num_antennas);
+    c.snr_db = snr_db;
+    c.lag = lag;
+    c.cfo_hz = cfo_hz;
+    c.freq = $urandom_range(NUM_FREQS - 1);
+    c.threshold = DEFAULT_THRESHOLD;
+    c.gain = 256;
+    c.amplitude = 700.0;
+    c.win_start = $urandom;
+    return c;
+  endfunction
+
+  task automatic drain();
+    while (pending.size() != 0) @(negedge clk);
+    repeat (4) @(negedge clk);
+  endtask
+
+  task automatic start_group();
+    group_checked  = 0;
+    group_acquired = 0;
+  endtask
+
+  task automatic expect_group(string name, int minimum);
+    drain();
+    $display("%s: %0d of %0d acquired", name, group_acquired, group_checked);
+    if (group_acquired < minimum) begin
+      $error("%s: %0d acquired, at least %0d expected", name, group_acquired, minimum);
+      failures++;
+    end
+  endtask
+
+  initial begin
+    acq_case c;
+    tx = new();
+    next_id = 1;
+    failures = 0;
+    grant_valid = '0;
+    grant = '0;
+    wr_valid = '0;
+    wr_stream = '0;
+    wr_addr = '0;
+    wr_data = '0;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (3) @(negedge clk);
+    init_busy = 1'b0;
+
+    // Lags at the edges and the centre
+    expect_acquired = 1'b1;
+    start_group();
+    for (int lag = -16; lag <= 16; lag += 16) begin
+      run_search(new_case(0, 20.0, lag, 0.0));
+    end
+    expect_group("lags -16, 0, +16", 3);
+
+    // CFO at the ends of the warm range
+    start_group();
+    for (int sign = -1; sign <= 1; sign += 2) begin
+      run_search(new_case(0, 20.0, $urandom_range(32) - 16, 20.0e3 * sign));
+    end
+    expect_group("CFO +-20 kHz", 2);
+
+    // Carried CFO scaled to the hop frequency
+    start_group();
+    for (int i = 0; i < 8; i++) begin
+      real carried;
+      carried = (i % 2 == 0) ? 61.0e3 : -83.0e3;
+      c = new_case(0, 20.0, $urandom_range(32) - 16, 0.0);
+      c.cfo_norm = cfo_norm_for(carried, c.freq);
+      c.cfo_hz = carried + uniform(-15.0e3, 15.0e3);
+      run_search(c);
+    end
+    expect_group("carried CFO", 8);
+
+    // Gain applied to a quiet stream
+    start_group();
+    c = new_case(0, 20.0, 5, 7.0e3);
+    c.gain = 1024;
+    run_search(c);
+    expect_group("gain 4.0", 1);
+
+    // Two-path channel
+    start_group();
+    for (int i = 0; i < 20; i++) begin
+      c = new_case(0, 20.0, $urandom_range(32) - 16, uniform(-20.0e3, 20.0e3));
+      c.two_path = 1'b1;
+      c.path_delay = 1 + i % 2;
+      run_search(c);
+    end
+    expect_group("two-path", 20);
+
+    // Cold search over the rounds: a tested hypothesis must win, an untested one may only
+    // give a hit with the right CFO
+    for (int m = -2; m <= 2; m++) begin
+      int found;
+      found = 0;
+      for (int round = 0; round < 3; round++) begin
+        bit tested;
+        tested = 1'b0;
+        case (round)
+          0: tested = m >= -1 && m <= 1;
+          1: tested = m == -2 || m == 2 || m == 0;
+          default: tested = m >= -2 && m <= 1 && m != 0;
+        endcase
+        c = new_case(0, 20.0, $urandom_range(32) - 16, 48.0e3 * m + uniform(-10.0e3, 10.0e3));
+        c.cold = 1'b1;
+        c.cold_round = round;
+        c.cfo_norm = cfo_norm_for(30.0e3, c.freq);
+        start_group();
+        expect_acquired = tested;
+        run_search(c);
+        drain();
+        if (tested && (!last_hit || last_int_cfo != m || group_acquired != 1)) begin
+          $error("cold m=%0d round %0d: hit %0d int %0d cfo error %0.0f", m, round, last_hit,
+                 last_int_cfo, last_cfo_error);
+          failures++;
+        end
+        if (!tested && last_hit && group_acquired != 1) begin
+          $error("cold m=%0d round %0d: untested hypothesis gave a wrong CFO (%0.0f Hz off)", m,
+                 round, last_cfo_error);
+          failures++;
+        end
+        found += group_acquired;
+      end
+      if (found == 0) begin
+        $error("cold m=%0d not found within three rounds", m);
+        failures++;
+      end
+    end
+    expect_acquired = 1'b1;
+
+    // Noise alone must not pass the threshold
+    start_group();
+    expect_acquired = 1'b0;
+    for (int i = 0; i < 20; i++) begin
+      c = new_case(0, 8.0, 0, 0.0);
+      c.noise_only = 1'b1;
+      run_search(c);
+    end
+    drain();
+    if (group_acquired != 0) begin
+      $error("noise alone acquired %0d times", group_acquired);
+      failures++;
+    end
+    $display("noise only: %0d of %0d acquired", group_acquired, group_checked);
+    expect_acquired = 1'b1;
+
+    // Diversity build, antenna B one sample behind antenna A
+    start_group();
+    for (int i = 0; i < 10; i++) begin
+      c = new_case(1, 15.0, $urandom_range(31) - 16, uniform(-20.0e3, 20.0e3));
+      c.antenna_skew = 1;
+      run_search(c);
+    end
+    expect_group("diversity, peaks one sample apart", 10);
+
+    // Two results in the same cycle: a cold and a warm search timed to finish together
+    start_group();
+    begin
+      acq_case cold_case;
+      acq_case warm_case;
+      cold_case = new_case(0, 20.0, 3, 2.0e3);
+      cold_case.cold = 1'b1;
+      warm_case = new_case(0, 20.0, -7, -3.0e3);
+      run_search(cold_case, 1'b0);
+      run_search(warm_case, 1'b0);
+      fork
+        grant_search(cold_case);
+        begin
+          repeat (max_cold_latency - max_warm_latency) @(negedge clk);
+          grant_search(warm_case);
+        end
+      join
+    end
+    expect_group("simultaneous results", 2);
+
+    // Low-SNR target, single build
+    start_group();
+    for (int i = 0; i < RANDOM_SEARCHES; i++) begin
+      run_search(new_case(0, 8.0, $urandom_range(32) - 16, uniform(-20.0e3, 20.0e3)));
+    end
+    expect_group("8 dB, single build", (RANDOM_SEARCHES * 99 + 99) / 100);
+
+    // Low-SNR target, diversity build
+    start_group();
+    for (int i = 0; i < DIVERSITY_SEARCHES; i++) begin
+      run_search(new_case(1, 8.0, $urandom_range(32) - 16, uniform(-20.0e3, 20.0e3)));
+    end
+    expect_group("8 dB, diversity build", (DIVERSITY_SEARCHES * 99 + 99) / 100);
+
+    // Reset in mid-search, then a grant in the first ready cycle
+    for (int i = 0; i < 3; i++) begin
+      run_search(new_case(0, 20.0, 0, 0.0));
+    end
+    @(negedge clk);
+    rst_n = 1'b0;
+    init_busy = 1'b1;
+    pending.delete();
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+    if (ready[0] || ready[1]) begin
+      $error("pool ready during the context clear");
+      failures++;
+    end
+    init_busy = 1'b0;
+    start_group();
+    c = new_case(0, 20.0, -9, 11.0e3);
+    run_search(c);
+    expect_group("first grant after reset", 1);
+
+    $display("latency: warm %0d cycles, cold %0d cycles", max_warm_latency, max_cold_latency);
+    if (failures == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $error("%0d failures", failures);
+    end
+    $finish;
+  end
+
+endmodule

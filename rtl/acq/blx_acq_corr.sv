@@ -1,0 +1,155 @@
+// Sync-body correlator of one antenna: two 16-tap matched filters and the sample power.
+// Both halves of the quantized reference run as transposed FIRs on the same sample stream, so
+// the first-half output is delayed by 16 samples to line up with the second half of the same lag.
+// Every output lags its input sample by exactly four valid cycles, and the stream must be
+// contiguous within a search for the delay line to hold the right samples.
+module blx_acq_corr
+  import blx_pkg::*;
+  import blx_sync_table_pkg::*;
+#(
+    parameter int PROD_W  = 16,
+    parameter int ACC_W   = 20,
+    parameter int POWER_W = 24
+) (
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  logic                      in_valid,
+    input  logic        [   IQ_W-1:0] in_sample,
+    output logic                      out_valid,
+    output logic signed [  ACC_W-1:0] out_c1_re,
+    output logic signed [  ACC_W-1:0] out_c1_im,
+    output logic signed [  ACC_W-1:0] out_c2_re,
+    output logic signed [  ACC_W-1:0] out_c2_im,
+    output logic        [POWER_W-1:0] out_power
+);
+
+  localparam int HALF_LEN = FFT_LEN / 2;
+  localparam int SQUARE_W = 2 * SAMPLE_W - 1;
+
+  logic valid_s0;
+  logic valid_s1;
+  logic valid_s2;
+  logic valid_s3;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s0 <= 1'b0;
+      valid_s1 <= 1'b0;
+      valid_s2 <= 1'b0;
+      valid_s3 <= 1'b0;
+    end else begin
+      valid_s0 <= in_valid;
+      valid_s1 <= valid_s0;
+      valid_s2 <= valid_s1;
+      valid_s3 <= valid_s2;
+    end
+  end
+
+  // Input register
+  logic signed [SAMPLE_W-1:0] sample_re_s0;
+  logic signed [SAMPLE_W-1:0] sample_im_s0;
+
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      sample_re_s0 <= in_sample[SAMPLE_W-1:0];
+      sample_im_s0 <= in_sample[IQ_W-1:SAMPLE_W];
+    end
+  end
+
+  // Tap products and sample power
+  logic signed [PROD_W-1:0] first_re_s1[HALF_LEN];
+  logic signed [PROD_W-1:0] first_im_s1[HALF_LEN];
+  logic signed [PROD_W-1:0] second_re_s1[HALF_LEN];
+  logic signed [PROD_W-1:0] second_im_s1[HALF_LEN];
+  logic [SQUARE_W-1:0] square_re_s1;
+  logic [SQUARE_W-1:0] square_im_s1;
+
+  for (genvar m = 0; m < HALF_LEN; m++) begin : g_tap
+    // Register m of a transposed FIR holds tap 15 - m
+    localparam int FIRST_RE = SYNC_REF_RE[HALF_LEN-1-m];
+    localparam int FIRST_IM = SYNC_REF_IM[HALF_LEN-1-m];
+    localparam int SECOND_RE = SYNC_REF_RE[FFT_LEN-1-m];
+    localparam int SECOND_IM = SYNC_REF_IM[FFT_LEN-1-m];
+
+    // Multiply by the conjugate of the reference
+    always_ff @(posedge clk) begin
+      if (valid_s0) begin
+        first_re_s1[m]  <= PROD_W'(sample_re_s0 * FIRST_RE + sample_im_s0 * FIRST_IM);
+        first_im_s1[m]  <= PROD_W'(sample_im_s0 * FIRST_RE - sample_re_s0 * FIRST_IM);
+        second_re_s1[m] <= PROD_W'(sample_re_s0 * SECOND_RE + sample_im_s0 * SECOND_IM);
+        second_im_s1[m] <= PROD_W'(sample_im_s0 * SECOND_RE - sample_re_s0 * SECOND_IM);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s0) begin
+      square_re_s1 <= SQUARE_W'(sample_re_s0 * sample_re_s0);
+      square_im_s1 <= SQUARE_W'(sample_im_s0 * sample_im_s0);
+    end
+  end
+
+  // Transposed accumulator chains
+  logic signed [ACC_W-1:0] first_re_acc[HALF_LEN];
+  logic signed [ACC_W-1:0] first_im_acc[HALF_LEN];
+  logic signed [ACC_W-1:0] second_re_acc[HALF_LEN];
+  logic signed [ACC_W-1:0] second_im_acc[HALF_LEN];
+  logic [POWER_W-1:0] power_s2;
+
+  for (genvar m = 0; m < HALF_LEN; m++) begin : g_acc
+    if (m == HALF_LEN - 1) begin : g_last
+      always_ff @(posedge clk) begin
+        if (valid_s1) begin
+          first_re_acc[m]  <= ACC_W'(first_re_s1[m]);
+          first_im_acc[m]  <= ACC_W'(first_im_s1[m]);
+          second_re_acc[m] <= ACC_W'(second_re_s1[m]);
+          second_im_acc[m] <= ACC_W'(second_im_s1[m]);
+        end
+      end
+    end else begin : g_mid
+      always_ff @(posedge clk) begin
+        if (valid_s1) begin
+          first_re_acc[m]  <= first_re_acc[m+1] + ACC_W'(first_re_s1[m]);
+          first_im_acc[m]  <= first_im_acc[m+1] + ACC_W'(first_im_s1[m]);
+          second_re_acc[m] <= second_re_acc[m+1] + ACC_W'(second_re_s1[m]);
+          second_im_acc[m] <= second_im_acc[m+1] + ACC_W'(second_im_s1[m]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s1) begin
+      power_s2 <= POWER_W'(square_re_s1) + POWER_W'(square_im_s1);
+    end
+  end
+
+  // First-half delay of 16 samples
+  logic signed [ACC_W-1:0] delay_re[HALF_LEN];
+  logic signed [ACC_W-1:0] delay_im[HALF_LEN];
+
+  always_ff @(posedge clk) begin
+    if (valid_s2) begin
+      delay_re[0] <= first_re_acc[0];
+      delay_im[0] <= first_im_acc[0];
+      for (int i = 1; i < HALF_LEN; i++) begin
+        delay_re[i] <= delay_re[i-1];
+        delay_im[i] <= delay_im[i-1];
+      end
+    end
+  end
+
+  // Aligned output
+  always_ff @(posedge clk) begin
+    if (valid_s2) begin
+      out_c1_re <= delay_re[HALF_LEN-1];
+      out_c1_im <= delay_im[HALF_LEN-1];
+      out_c2_re <= second_re_acc[0];
+      out_c2_im <= second_im_acc[0];
+      out_power <= power_s2;
+    end
+  end
+
+  assign out_valid = valid_s3;
+
+endmodule

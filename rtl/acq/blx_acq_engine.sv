@@ -1,0 +1,584 @@
+// One sync search engine of the acquisition pool.
+// It reads the link's 64-sample sync window from each antenna tile once per CFO hypothesis, applies
+// the stream gain and derotates by the carried CFO plus the hypothesis, and correlates against
+// the two reference halves at the 33 lags. The strongest lag over all hypotheses is tested against
+// the window energy, and the angle between its two half correlations gives the residual CFO.
+module blx_acq_engine
+  import blx_pkg::*;
+  import blx_sync_table_pkg::*;
+  import blx_track_table_pkg::*;
+#(
+    parameter int NUM_ANTENNAS = 1
+) (
+    input  logic                                            clk,
+    input  logic                                            rst_n,
+    input  logic                                            pool_engine_start,
+    input  blx_search_t                                     pool_engine_search,
+    output logic                                            engine_pool_idle,
+    output logic               [MAX_ANTENNAS-1:0]           engine_buf_rd_valid,
+    output blx_tile_req_t      [MAX_ANTENNAS-1:0]           engine_buf_rd_req,
+    // Antenna B's data is unused in the single build
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic               [MAX_ANTENNAS-1:0][IQ_W-1:0] buf_engine_rd_data,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                                            engine_pool_result_valid,
+    input  logic                                            pool_engine_result_ready,
+    output blx_search_result_t                              engine_pool_result
+);
+
+  localparam int PROD_W = 16;
+  localparam int ACC_W = 20;
+  localparam int POWER_W = 24;
+  localparam int CORR_SHIFT = 4;
+  localparam int TRUNC_W = ACC_W - CORR_SHIFT;
+  localparam int SQUARE_W = 2 * TRUNC_W - 2;
+  localparam int METRIC_FULL_W = SQUARE_W + 3;
+  localparam int CROSS_W = 2 * TRUNC_W + 1;
+  localparam int ENERGY_W = POWER_W + 7;
+  localparam int THR_PRODUCT_W = ENERGY_W + 8;
+  localparam int THR_SCALED_W = THR_PRODUCT_W + 10;
+  localparam int THR_SHIFT = 18;
+  localparam int METRIC_SHIFT = 17;
+  localparam int CORDIC_IN_W = 18;
+  localparam int ANGLE_W = 16;
+  localparam int NORM_MAX = CROSS_W - CORDIC_IN_W;
+  localparam int RESIDUAL_SHIFT = PHASE_W - ANGLE_W - 4;
+  localparam int SCALE_PRODUCT_W = CFO_W + FREQ_SCALE_W + 1;
+  localparam int SCALE_SHIFT = 20;
+  localparam logic signed [SCALE_PRODUCT_W-1:0] SCALE_ROUND = 1 <<< (SCALE_SHIFT - 1);
+  localparam int HYP_STEP_SHIFT = PHASE_W - 5;
+  localparam int WARM_PASSES = 1;
+  localparam int COLD_PASSES = 3;
+  localparam int PASS_W = 2;
+  localparam int INDEX_W = 6;
+  localparam int LAST_INDEX = SYNC_WIN_LEN - 1;
+  localparam int FIRST_LAG_INDEX = FFT_LEN - 1;
+  localparam int LAG_BASE = FFT_LEN + MAX_OFFSET - 1;
+  // Three quarters of a half turn, in CORDIC angle units
+  localparam logic signed [ANGLE_W-1:0] COLD_ANGLE_LIMIT = 16'sd24576;
+
+  typedef enum logic [2:0] {
+    ST_IDLE,
+    ST_SCALE,
+    ST_ROUND,
+    ST_READ,
+    ST_DRAIN,
+    ST_DONE
+  } state_e;
+
+  // Cold hypotheses in the order 0, -1, +1, -2, +2; round r starts at entry 3r mod 5
+  function automatic logic signed [HYP_W-1:0] cold_hypothesis(input logic [HYP_W-1:0] round,
+                                                              input logic [PASS_W-1:0] pass);
+    logic [2:0] start;
+    logic [2:0] entry;
+    case (round)
+      3'd1: start = 3'd3;
+      3'd2: start = 3'd1;
+      default: start = 3'd0;
+    endcase
+    entry = start + 3'(pass);
+    if (entry >= 3'd5) begin
+      entry = entry - 3'd5;
+    end
+    case (entry)
+      3'd1: return -3'sd1;
+      3'd2: return 3'sd1;
+      3'd3: return -3'sd2;
+      3'd4: return 3'sd2;
+      default: return 3'sd0;
+    endcase
+  endfunction
+
+  state_e state;
+  blx_search_t search_q;
+  logic [PASS_W-1:0] read_pass;
+  logic [INDEX_W-1:0] read_index;
+  logic [PASS_W-1:0] last_pass;
+  logic signed [SCALE_PRODUCT_W-1:0] scale_product_q;
+  logic signed [PHASE_W-1:0] inc_base_q;
+  logic final_done;
+
+  assign last_pass = search_q.cold ? PASS_W'(COLD_PASSES - 1) : PASS_W'(WARM_PASSES - 1);
+
+  // Control
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state <= ST_IDLE;
+      read_pass <= '0;
+      read_index <= '0;
+    end else begin
+      case (state)
+        ST_IDLE: begin
+          if (pool_engine_start) begin
+            state <= ST_SCALE;
+          end
+        end
+        ST_SCALE: begin
+          state <= ST_ROUND;
+        end
+        ST_ROUND: begin
+          state <= ST_READ;
+          read_pass <= '0;
+          read_index <= '0;
+        end
+        ST_READ: begin
+          read_index <= read_index + 1'b1;
+          if (read_index == INDEX_W'(LAST_INDEX)) begin
+            read_pass <= read_pass + 1'b1;
+            if (read_pass == last_pass) begin
+              state <= ST_DRAIN;
+            end
+          end
+        end
+        ST_DRAIN: begin
+          if (final_done) begin
+            state <= ST_DONE;
+          end
+        end
+        ST_DONE: begin
+          if (pool_engine_result_ready) begin
+            state <= ST_IDLE;
+          end
+        end
+        default: state <= ST_IDLE;
+      endcase
+    end
+  end
+
+  assign engine_pool_idle = state == ST_IDLE;
+
+  always_ff @(posedge clk) begin
+    if (state == ST_IDLE && pool_engine_start) begin
+      search_q <= pool_engine_search;
+    end
+  end
+
+  // Carried CFO scaled to the hop frequency
+  always_ff @(posedge clk) begin
+    if (state == ST_SCALE) begin
+      scale_product_q <= search_q.cfo_norm *
+          $signed({1'b0, FREQ_SCALE_W'(FREQ_SCALE[search_q.freq])});
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state == ST_ROUND) begin
+      if (search_q.cold) begin
+        inc_base_q <= '0;
+      end else begin
+        inc_base_q <= PHASE_W'((scale_product_q + SCALE_ROUND) >>> SCALE_SHIFT);
+      end
+    end
+  end
+
+  // Tile reads
+  logic reading;
+  logic signed [HYP_W-1:0] read_hypothesis;
+  logic [PHASE_W-1:0] read_inc;
+  logic [TILE_ADDR_W-1:0] read_addr;
+  logic [STREAM_W-1:0] stream_a;
+
+  assign reading = state == ST_READ;
+  assign read_hypothesis = search_q.cold ? cold_hypothesis(search_q.cold_round, read_pass) : '0;
+  assign read_inc = inc_base_q + (PHASE_W'(read_hypothesis) <<< HYP_STEP_SHIFT);
+  assign read_addr = search_q.win_start_a[TILE_ADDR_W-1:0] + TILE_ADDR_W'(read_index);
+  assign stream_a = (NUM_ANTENNAS == 2) ? STREAM_W'({search_q.link, 1'b0}) : STREAM_W'(search_q.link);
+
+  always_comb begin
+    engine_buf_rd_valid = '0;
+    engine_buf_rd_req = '0;
+    engine_buf_rd_valid[0] = reading;
+    engine_buf_rd_req[0].stream = stream_a;
+    engine_buf_rd_req[0].addr = read_addr;
+    if (NUM_ANTENNAS == 2) begin
+      engine_buf_rd_valid[1] = reading;
+      engine_buf_rd_req[1].stream = stream_a | STREAM_W'(1);
+      engine_buf_rd_req[1].addr = search_q.win_start_b[TILE_ADDR_W-1:0] + TILE_ADDR_W'(read_index);
+    end
+  end
+
+  // Read data returns two cycles after the request
+  logic [1:0] return_valid;
+  logic [1:0] return_first;
+  logic [PHASE_W-1:0] return_inc[2];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      return_valid <= '0;
+    end else begin
+      return_valid <= {return_valid[0], reading};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    return_first  <= {return_first[0], read_index == '0};
+    return_inc[0] <= read_inc;
+    return_inc[1] <= return_inc[0];
+  end
+
+  // Derotator inputs from flops
+  logic derotate_valid;
+  logic [PHASE_W-1:0] derotate_phase;
+  logic [NUM_ANTENNAS-1:0][IQ_W-1:0] derotate_sample;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      derotate_valid <= 1'b0;
+    end else begin
+      derotate_valid <= return_valid[1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (return_valid[1]) begin
+      derotate_sample <= buf_engine_rd_data[NUM_ANTENNAS-1:0];
+      derotate_phase  <= return_first[1] ? '0 : derotate_phase + return_inc[1];
+    end
+  end
+
+  // Gain, derotation and correlation per antenna
+  logic [NUM_ANTENNAS-1:0] rotated_valid;
+  logic [NUM_ANTENNAS-1:0][IQ_W-1:0] rotated_sample;
+  // Both antennas run in lockstep, so only antenna A's valid is read
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NUM_ANTENNAS-1:0] corr_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic signed [ACC_W-1:0] c1_re[MAX_ANTENNAS];
+  logic signed [ACC_W-1:0] c1_im[MAX_ANTENNAS];
+  logic signed [ACC_W-1:0] c2_re[MAX_ANTENNAS];
+  logic signed [ACC_W-1:0] c2_im[MAX_ANTENNAS];
+  logic [POWER_W-1:0] power[MAX_ANTENNAS];
+
+  for (genvar a = 0; a < MAX_ANTENNAS; a++) begin : g_antenna
+    if (a < NUM_ANTENNAS) begin : g_used
+      blx_gain_derotate u_derotate (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .in_valid  (derotate_valid),
+          .in_sample (derotate_sample[a]),
+          .in_gain   ((a == 0) ? search_q.gain_a : search_q.gain_b),
+          .in_phase  (derotate_phase),
+          .out_valid (rotated_valid[a]),
+          .out_sample(rotated_sample[a])
+      );
+
+      blx_acq_corr #(
+          .PROD_W (PROD_W),
+          .ACC_W  (ACC_W),
+          .POWER_W(POWER_W)
+      ) u_corr (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .in_valid (rotated_valid[a]),
+          .in_sample(rotated_sample[a]),
+          .out_valid(corr_valid[a]),
+          .out_c1_re(c1_re[a]),
+          .out_c1_im(c1_im[a]),
+          .out_c2_re(c2_re[a]),
+          .out_c2_im(c2_im[a]),
+          .out_power(power[a])
+      );
+    end else begin : g_unused
+      assign c1_re[a] = '0;
+      assign c1_im[a] = '0;
+      assign c2_re[a] = '0;
+      assign c2_im[a] = '0;
+      assign power[a] = '0;
+    end
+  end
+
+  // Position of each correlator output within its pass
+  logic [INDEX_W-1:0] corr_index;
+  logic [ PASS_W-1:0] corr_pass;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      corr_index <= '0;
+      corr_pass  <= '0;
+    end else if (state == ST_IDLE) begin
+      corr_index <= '0;
+      corr_pass  <= '0;
+    end else if (corr_valid[0]) begin
+      corr_index <= corr_index + 1'b1;
+      if (corr_index == INDEX_W'(LAST_INDEX)) begin
+        corr_pass <= corr_pass + 1'b1;
+      end
+    end
+  end
+
+  // Window energy over the first pass
+  logic [ENERGY_W-1:0] energy_q;
+  logic [POWER_W:0] power_sum;
+
+  assign power_sum = (POWER_W + 1)'(power[0]) + (POWER_W + 1)'(power[MAX_ANTENNAS-1]);
+
+  always_ff @(posedge clk) begin
+    if (corr_valid[0] && corr_pass == '0) begin
+      energy_q <= (corr_index == '0) ? ENERGY_W'(power_sum) : energy_q + ENERGY_W'(power_sum);
+    end
+  end
+
+  // Lag metric and cross product, stage 1: products of the truncated correlations
+  logic lag_valid_p1;
+  logic lag_last_p1;
+  logic lag_first_p1;
+  logic [INDEX_W-1:0] lag_index_p1;
+  logic [PASS_W-1:0] lag_pass_p1;
+  logic [SQUARE_W-1:0] square_p1[MAX_ANTENNAS][4];
+  logic signed [2*TRUNC_W-1:0] cross_p1[MAX_ANTENNAS][4];
+  logic lag_in_range;
+
+  assign lag_in_range = corr_valid[0] && corr_index >= INDEX_W'(FIRST_LAG_INDEX);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lag_valid_p1 <= 1'b0;
+    end else begin
+      lag_valid_p1 <= lag_in_range;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (lag_in_range) begin
+      lag_index_p1 <= corr_index;
+      lag_pass_p1  <= corr_pass;
+      lag_first_p1 <= corr_pass == '0 && corr_index == INDEX_W'(FIRST_LAG_INDEX);
+      lag_last_p1  <= corr_pass == last_pass && corr_index == INDEX_W'(LAST_INDEX);
+    end
+  end
+
+  for (genvar a = 0; a < MAX_ANTENNAS; a++) begin : g_lag_products
+    logic signed [TRUNC_W-1:0] c1_re_t;
+    logic signed [TRUNC_W-1:0] c1_im_t;
+    logic signed [TRUNC_W-1:0] c2_re_t;
+    logic signed [TRUNC_W-1:0] c2_im_t;
+
+    assign c1_re_t = TRUNC_W'(c1_re[a] >>> CORR_SHIFT);
+    assign c1_im_t = TRUNC_W'(c1_im[a] >>> CORR_SHIFT);
+    assign c2_re_t = TRUNC_W'(c2_re[a] >>> CORR_SHIFT);
+    assign c2_im_t = TRUNC_W'(c2_im[a] >>> CORR_SHIFT);
+
+    always_ff @(posedge clk) begin
+      if (lag_in_range) begin
+        square_p1[a][0] <= SQUARE_W'(c1_re_t * c1_re_t);
+        square_p1[a][1] <= SQUARE_W'(c1_im_t * c1_im_t);
+        square_p1[a][2] <= SQUARE_W'(c2_re_t * c2_re_t);
+        square_p1[a][3] <= SQUARE_W'(c2_im_t * c2_im_t);
+        cross_p1[a][0]  <= c2_re_t * c1_re_t;
+        cross_p1[a][1]  <= c2_im_t * c1_im_t;
+        cross_p1[a][2]  <= c2_im_t * c1_re_t;
+        cross_p1[a][3]  <= c2_re_t * c1_im_t;
+      end
+    end
+  end
+
+  // Stage 2: per-antenna sums
+  logic lag_valid_p2;
+  logic lag_last_p2;
+  logic lag_first_p2;
+  logic [INDEX_W-1:0] lag_index_p2;
+  logic [PASS_W-1:0] lag_pass_p2;
+  logic [METRIC_FULL_W-2:0] metric_p2[MAX_ANTENNAS];
+  logic signed [CROSS_W-2:0] cross_re_p2[MAX_ANTENNAS];
+  logic signed [CROSS_W-2:0] cross_im_p2[MAX_ANTENNAS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lag_valid_p2 <= 1'b0;
+    end else begin
+      lag_valid_p2 <= lag_valid_p1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (lag_valid_p1) begin
+      lag_index_p2 <= lag_index_p1;
+      lag_pass_p2  <= lag_pass_p1;
+      lag_first_p2 <= lag_first_p1;
+      lag_last_p2  <= lag_last_p1;
+      for (int a = 0; a < MAX_ANTENNAS; a++) begin
+        metric_p2[a] <= (METRIC_FULL_W - 1)'(square_p1[a][0]) + (METRIC_FULL_W - 1)'(square_p1[a][1])
+            + (METRIC_FULL_W - 1)'(square_p1[a][2]) + (METRIC_FULL_W - 1)'(square_p1[a][3]);
+        cross_re_p2[a] <= (CROSS_W - 1)'(cross_p1[a][0]) + (CROSS_W - 1)'(cross_p1[a][1]);
+        cross_im_p2[a] <= (CROSS_W - 1)'(cross_p1[a][2]) - (CROSS_W - 1)'(cross_p1[a][3]);
+      end
+    end
+  end
+
+  // Stage 3: sum over antennas
+  logic lag_valid_p3;
+  logic lag_last_p3;
+  logic lag_first_p3;
+  logic [INDEX_W-1:0] lag_index_p3;
+  logic [PASS_W-1:0] lag_pass_p3;
+  logic [METRIC_FULL_W-1:0] metric_p3;
+  logic signed [CROSS_W-1:0] cross_re_p3;
+  logic signed [CROSS_W-1:0] cross_im_p3;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lag_valid_p3 <= 1'b0;
+    end else begin
+      lag_valid_p3 <= lag_valid_p2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (lag_valid_p2) begin
+      lag_index_p3 <= lag_index_p2;
+      lag_pass_p3 <= lag_pass_p2;
+      lag_first_p3 <= lag_first_p2;
+      lag_last_p3 <= lag_last_p2;
+      metric_p3 <= METRIC_FULL_W'(metric_p2[0]) + METRIC_FULL_W'(metric_p2[MAX_ANTENNAS-1]);
+      cross_re_p3 <= CROSS_W'(cross_re_p2[0]) + CROSS_W'(cross_re_p2[MAX_ANTENNAS-1]);
+      cross_im_p3 <= CROSS_W'(cross_im_p2[0]) + CROSS_W'(cross_im_p2[MAX_ANTENNAS-1]);
+    end
+  end
+
+  // Stage 4: running peak, the earliest lag and hypothesis keep a tie
+  logic [METRIC_FULL_W-1:0] best_metric;
+  logic signed [CROSS_W-1:0] best_cross_re;
+  logic signed [CROSS_W-1:0] best_cross_im;
+  logic [INDEX_W-1:0] best_index;
+  logic [PASS_W-1:0] best_pass;
+  logic peak_done;
+
+  always_ff @(posedge clk) begin
+    if (lag_valid_p3 && (lag_first_p3 || metric_p3 > best_metric)) begin
+      best_metric <= metric_p3;
+      best_cross_re <= cross_re_p3;
+      best_cross_im <= cross_im_p3;
+      best_index <= lag_index_p3;
+      best_pass <= lag_pass_p3;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      peak_done <= 1'b0;
+    end else begin
+      peak_done <= lag_valid_p3 && lag_last_p3;
+    end
+  end
+
+  // Final stage 1: threshold product and cross normalization shift
+  logic final_valid_f1;
+  logic [THR_PRODUCT_W-1:0] thr_product_f1;
+  logic [$clog2(NORM_MAX+1)-1:0] norm_shift_f1;
+  logic [$clog2(NORM_MAX+1)-1:0] norm_shift;
+
+  // Smallest right shift that brings both cross components into the CORDIC input width
+  localparam logic signed [CROSS_W-1:0] CORDIC_MAX = (1 <<< (CORDIC_IN_W - 1)) - 1;
+  localparam logic signed [CROSS_W-1:0] CORDIC_MIN = -(1 <<< (CORDIC_IN_W - 1));
+
+  always_comb begin
+    logic signed [CROSS_W-1:0] shifted_re;
+    logic signed [CROSS_W-1:0] shifted_im;
+    norm_shift = ($clog2(NORM_MAX + 1))'(NORM_MAX);
+    for (int n = NORM_MAX; n >= 0; n--) begin
+      shifted_re = best_cross_re >>> n;
+      shifted_im = best_cross_im >>> n;
+      if (shifted_re <= CORDIC_MAX && shifted_re >= CORDIC_MIN && shifted_im <= CORDIC_MAX &&
+          shifted_im >= CORDIC_MIN) begin
+        norm_shift = ($clog2(NORM_MAX + 1))'(n);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      final_valid_f1 <= 1'b0;
+    end else begin
+      final_valid_f1 <= peak_done;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (peak_done) begin
+      thr_product_f1 <= energy_q * search_q.threshold;
+      norm_shift_f1  <= norm_shift;
+    end
+  end
+
+  // Final stage 2: reference energy and CORDIC input
+  logic final_valid_f2;
+  logic [THR_SCALED_W-1:0] thr_scaled_f2;
+  logic signed [CORDIC_IN_W-1:0] cordic_x;
+  logic signed [CORDIC_IN_W-1:0] cordic_y;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      final_valid_f2 <= 1'b0;
+    end else begin
+      final_valid_f2 <= final_valid_f1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (final_valid_f1) begin
+      thr_scaled_f2 <= THR_SCALED_W'(thr_product_f1) * THR_SCALED_W'(SYNC_REF_ENERGY);
+      cordic_x <= CORDIC_IN_W'(best_cross_re >>> norm_shift_f1);
+      cordic_y <= CORDIC_IN_W'(best_cross_im >>> norm_shift_f1);
+    end
+  end
+
+  // Final stage 3: threshold test
+  logic metric_pass;
+
+  always_ff @(posedge clk) begin
+    if (final_valid_f2) begin
+      metric_pass <= best_metric > METRIC_FULL_W'(thr_scaled_f2 >> THR_SHIFT);
+    end
+  end
+
+  // Residual angle of the winning lag
+  logic angle_valid;
+  // The magnitude output of the CORDIC is not needed here
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [CORDIC_IN_W:0] angle_magnitude;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic signed [ANGLE_W-1:0] angle;
+
+  blx_cordic_vec #(
+      .IN_W   (CORDIC_IN_W),
+      .ANGLE_W(ANGLE_W)
+  ) u_cordic (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (final_valid_f2),
+      .in_x     (cordic_x),
+      .in_y     (cordic_y),
+      .out_valid(angle_valid),
+      .out_mag  (angle_magnitude),
+      .out_angle(angle)
+  );
+
+  assign final_done = angle_valid;
+
+  // Result
+  logic angle_ok;
+  logic hit;
+  logic signed [HYP_W-1:0] best_hypothesis;
+
+  assign angle_ok = angle >= -COLD_ANGLE_LIMIT && angle <= COLD_ANGLE_LIMIT;
+  assign hit = metric_pass && (!search_q.cold || angle_ok);
+  assign best_hypothesis = search_q.cold ? cold_hypothesis(search_q.cold_round, best_pass) : '0;
+
+  always_ff @(posedge clk) begin
+    if (angle_valid) begin
+      engine_pool_result.link <= search_q.link;
+      engine_pool_result.epoch <= search_q.epoch;
+      engine_pool_result.hop <= search_q.hop;
+      engine_pool_result.freq <= search_q.freq;
+      engine_pool_result.cold <= search_q.cold;
+      engine_pool_result.hit <= hit;
+      engine_pool_result.offset <= hit ? OFFSET_W'(best_index) - OFFSET_W'(LAG_BASE) : '0;
+      engine_pool_result.int_cfo <= hit ? best_hypothesis : '0;
+      engine_pool_result.residual_inc <= hit ? PHASE_W'(angle) <<< RESIDUAL_SHIFT : '0;
+      engine_pool_result.metric <= METRIC_W'(best_metric >> METRIC_SHIFT);
+    end
+  end
+
+  assign engine_pool_result_valid = state == ST_DONE;
+
+endmodule

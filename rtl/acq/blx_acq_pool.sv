@@ -1,0 +1,86 @@
+// Pool of four identical sync search engines.
+// A grant goes to the lowest-numbered idle engine, and finished results leave one per cycle in
+// rotating engine order. An engine stays busy until its result has left, so every grant yields
+// exactly one result and no result waits in a shared queue.
+module blx_acq_pool
+  import blx_pkg::*;
+#(
+    parameter int NUM_ANTENNAS = 1
+) (
+    input  logic                                                        clk,
+    input  logic                                                        rst_n,
+    input  logic                                                        init_busy,
+    input  logic                                                        sched_pool_grant_valid,
+    input  blx_search_t                                                 sched_pool_grant,
+    output logic                                                        pool_sched_ready,
+    output logic               [NUM_ENGINES*MAX_ANTENNAS-1:0]           acq_buf_rd_valid,
+    output blx_tile_req_t      [NUM_ENGINES*MAX_ANTENNAS-1:0]           acq_buf_rd_req,
+    input  logic               [NUM_ENGINES*MAX_ANTENNAS-1:0][IQ_W-1:0] buf_acq_rd_data,
+    output logic                                                        pool_result_valid,
+    output blx_search_result_t                                          pool_result
+);
+
+  logic [NUM_ENGINES-1:0] engine_idle;
+  logic [NUM_ENGINES-1:0] engine_start;
+  logic [NUM_ENGINES-1:0] engine_result_valid;
+  logic [NUM_ENGINES-1:0] engine_result_ready;
+  blx_search_result_t [NUM_ENGINES-1:0] engine_result;
+
+  // Grant dispatch
+  logic grant_accept;
+  logic [NUM_ENGINES-1:0] first_idle;
+
+  assign pool_sched_ready = !init_busy && (|engine_idle);
+  assign grant_accept = sched_pool_grant_valid && pool_sched_ready;
+  assign first_idle = engine_idle & (~engine_idle + 1'b1);
+  assign engine_start = grant_accept ? first_idle : '0;
+
+  for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_engine
+    blx_acq_engine #(
+        .NUM_ANTENNAS(NUM_ANTENNAS)
+    ) u_engine (
+        .clk                     (clk),
+        .rst_n                   (rst_n),
+        .pool_engine_start       (engine_start[e]),
+        .pool_engine_search      (sched_pool_grant),
+        .engine_pool_idle        (engine_idle[e]),
+        .engine_buf_rd_valid     (acq_buf_rd_valid[MAX_ANTENNAS*e+:MAX_ANTENNAS]),
+        .engine_buf_rd_req       (acq_buf_rd_req[MAX_ANTENNAS*e+:MAX_ANTENNAS]),
+        .buf_engine_rd_data      (buf_acq_rd_data[MAX_ANTENNAS*e+:MAX_ANTENNAS]),
+        .engine_pool_result_valid(engine_result_valid[e]),
+        .pool_engine_result_ready(engine_result_ready[e]),
+        .engine_pool_result      (engine_result[e])
+    );
+  end
+
+  // Result arbitration
+  logic result_any;
+  logic [$clog2(NUM_ENGINES)-1:0] result_index;
+
+  blx_rr_arbiter #(
+      .N(NUM_ENGINES)
+  ) u_result_arbiter (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .req         (engine_result_valid),
+      .grant_accept(1'b1),
+      .grant       (engine_result_ready),
+      .grant_valid (result_any),
+      .grant_index (result_index)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pool_result_valid <= 1'b0;
+    end else begin
+      pool_result_valid <= result_any;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (result_any) begin
+      pool_result <= engine_result[result_index];
+    end
+  end
+
+endmodule

@@ -1,0 +1,445 @@
+// Per-link CFO, NCO phase, fine timing and common-phase loop.
+// A granted job leaves for the FFT exactly three cycles later with its NCO phase, increment and
+// window shift. A hop's first data job takes the search result that waits for it and restarts
+// the loop, and every later job continues the NCO phase from the previous job of the link.
+// Feedback from the CP correlator and the CPE loop lands before the link's next grant.
+
+// The CP beats name their antenna, so the build parameter is not needed here. init_busy and some
+// result fields are only read by the checker.
+/* verilator lint_off UNUSEDPARAM */
+/* verilator lint_off UNUSEDSIGNAL */
+module blx_tracking
+  import blx_pkg::*;
+  import blx_track_table_pkg::*;
+#(
+    parameter int NUM_ANTENNAS = 1
+) (
+    input  logic                                          clk,
+    input  logic                                          rst_n,
+    input  logic                                          init_busy,
+    input  logic                                          sched_trk_job_valid,
+    input  blx_job_t                                      sched_trk_job,
+    output logic                                          trk_fft_job_valid,
+    output blx_fft_job_t                                  trk_fft_job,
+    input  logic                                          pool_result_valid,
+    input  blx_search_result_t                            pool_result,
+    input  logic                                          fft_trk_cp_valid,
+    input  blx_cp_beat_t                                  fft_trk_cp,
+    input  logic                                          est_trk_cpe_valid,
+    input  blx_cpe_t                                      est_trk_cpe,
+    output logic               [MAX_LINKS-1:0][CFO_W-1:0] trk_cfo_norm,
+    output logic               [MAX_LINKS-1:0]            trk_regs_locked
+);
+
+  localparam int ANCHOR_W = 12;
+  localparam int LOOP_W = 32;
+  localparam int LOOP_SHIFT = 8;
+  localparam int KICK_SHIFT = 7;
+  localparam int ANGLE_W = 16;
+  localparam int HYST_W = 2;
+  localparam int HYST_SYMBOLS = 3;
+  localparam int SCALE_PRODUCT_W = CFO_W + FREQ_SCALE_W + 1;
+  localparam int SCALE_SHIFT = 20;
+  localparam int RECIP_PRODUCT_W = PHASE_W + FREQ_RECIP_W + 1;
+  localparam int RECIP_SHIFT = 14;
+  localparam int HYP_STEP_SHIFT = PHASE_W - 5;
+  localparam int FOLD_W = RECIP_PRODUCT_W + 2;
+  localparam logic signed [SHIFT_W-1:0] SHIFT_MIN = -SHIFT_W'(MAX_SHIFT);
+  // The late hypothesis of a shift above +1 needs a sample after the symbol closed
+  localparam logic signed [SHIFT_W-1:0] SHIFT_LATEST = SHIFT_W'(1);
+  localparam logic signed [CFO_W-1:0] CFO_MAX = {1'b0, {(CFO_W - 1) {1'b1}}};
+  localparam logic signed [CFO_W-1:0] CFO_MIN = {1'b1, {(CFO_W - 1) {1'b0}}};
+  localparam logic signed [LOOP_W-1:0] LOOP_MAX = {1'b0, {(LOOP_W - 1) {1'b1}}};
+  localparam logic signed [LOOP_W-1:0] LOOP_MIN = {1'b1, {(LOOP_W - 1) {1'b0}}};
+  localparam logic signed [LOOP_W:0] LOOP_ROUND = 1 <<< (LOOP_SHIFT - 1);
+
+  typedef enum logic [1:0] {
+    VOTE_NONE  = 2'd0,
+    VOTE_EARLY = 2'd1,
+    VOTE_LATE  = 2'd2
+  } vote_e;
+
+  typedef struct packed {
+    logic                    valid;
+    logic [HOP_W-1:0]        hop;
+    logic [EPOCH_W-1:0]      epoch;
+    logic                    hit;
+    logic signed [CFO_W-1:0] cfo;
+  } pending_t;
+
+  // Per-link state
+  logic signed [CFO_W-1:0] cfo[MAX_LINKS];
+  logic signed [LOOP_W-1:0] loop_freq[MAX_LINKS];
+  logic signed [ANGLE_W-1:0] phase_error[MAX_LINKS];
+  logic signed [PHASE_W-1:0] kick[MAX_LINKS];
+  logic [PHASE_W-1:0] anchor_phase[MAX_LINKS];
+  logic [ANCHOR_W-1:0] anchor_count[MAX_LINKS];
+  logic [PHASE_W-1:0] anchor_inc[MAX_LINKS];
+  logic signed [MAX_LINKS-1:0][SHIFT_W-1:0] shift;
+  logic signed [SHIFT_W-1:0] last_shift[MAX_LINKS];
+  vote_e hyst_vote[MAX_LINKS];
+  logic [HYST_W-1:0] hyst_count[MAX_LINKS];
+  logic [MAX_LINKS-1:0] locked;
+  logic [EPOCH_W-1:0] job_epoch[MAX_LINKS];
+  logic [HOP_W-1:0] job_hop[MAX_LINKS];
+  pending_t pending[MAX_LINKS][2];
+
+  // Grant stage 0: link state lookup
+  blx_job_t job;
+  logic [LINK_W-1:0] job_link;
+  logic job_first;
+  pending_t job_pending;
+  logic take_result;
+  logic signed [SHIFT_W-1:0] job_shift;
+  logic [ANCHOR_W-1:0] window_first;
+
+  assign job = sched_trk_job;
+  assign job_link = job.link;
+  assign job_first = job.first_of_hop;
+  assign job_pending = pending[job_link][job.hop[0]];
+  assign take_result = job_first && job_pending.valid && job_pending.hop == job.hop &&
+      job_pending.epoch == job.epoch;
+  assign job_shift = job_first ? '0 : shift[job_link];
+  assign window_first = job.win_start_a[ANCHOR_W-1:0] + ANCHOR_W'(job_shift);
+
+  logic grant_s1;
+  blx_job_t job_s1;
+  logic take_s1;
+  logic hit_s1;
+  logic signed [SHIFT_W-1:0] shift_s1;
+  logic signed [1:0] step_s1;
+  logic signed [CFO_W-1:0] cfo_s1;
+  logic [FREQ_SCALE_W-1:0] scale_s1;
+  logic [ANCHOR_W-1:0] window_first_s1;
+  logic [ANCHOR_W-1:0] delta_s1;
+  logic [PHASE_W-1:0] inc_s1;
+  logic [PHASE_W-1:0] phase_s1;
+  logic signed [PHASE_W-1:0] kick_s1;
+  logic signed [LOOP_W-1:0] loop_s1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grant_s1 <= 1'b0;
+    end else begin
+      grant_s1 <= sched_trk_job_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sched_trk_job_valid) begin
+      job_s1 <= job;
+      take_s1 <= take_result;
+      hit_s1 <= take_result && job_pending.hit;
+      shift_s1 <= job_shift;
+      step_s1 <= job_first ? '0 : 2'(job_shift - last_shift[job_link]);
+      cfo_s1 <= (take_result && job_pending.hit) ? job_pending.cfo : cfo[job_link];
+      scale_s1 <= FREQ_SCALE_W'(FREQ_SCALE[job.freq]);
+      window_first_s1 <= window_first;
+      delta_s1 <= window_first - anchor_count[job_link];
+      inc_s1 <= job_first ? '0 : anchor_inc[job_link];
+      phase_s1 <= job_first ? '0 : anchor_phase[job_link];
+      kick_s1 <= job_first ? '0 : kick[job_link];
+      loop_s1 <= job_first ? '0 : loop_freq[job_link];
+    end
+  end
+
+  // Grant stage 1: frequency scaling and phase advance
+  logic grant_s2;
+  blx_job_t job_s2;
+  logic take_s2;
+  logic hit_s2;
+  logic signed [SHIFT_W-1:0] shift_s2;
+  logic signed [1:0] step_s2;
+  logic signed [CFO_W-1:0] cfo_s2;
+  logic [ANCHOR_W-1:0] window_first_s2;
+  logic signed [SCALE_PRODUCT_W-1:0] scale_product_s2;
+  logic [PHASE_W-1:0] advance_s2;
+  logic [PHASE_W-1:0] phase_s2;
+  logic signed [PHASE_W-1:0] kick_s2;
+  logic [PHASE_W-1:0] loop_inc_s2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grant_s2 <= 1'b0;
+    end else begin
+      grant_s2 <= grant_s1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (grant_s1) begin
+      job_s2 <= job_s1;
+      take_s2 <= take_s1;
+      hit_s2 <= hit_s1;
+      shift_s2 <= shift_s1;
+      step_s2 <= step_s1;
+      cfo_s2 <= cfo_s1;
+      window_first_s2 <= window_first_s1;
+      scale_product_s2 <= cfo_s1 * $signed({1'b0, scale_s1});
+      advance_s2 <= PHASE_W'(inc_s1 * delta_s1);
+      phase_s2 <= phase_s1;
+      kick_s2 <= kick_s1;
+      loop_inc_s2 <= PHASE_W'(((LOOP_W + 1)'(loop_s1) + LOOP_ROUND) >>> LOOP_SHIFT);
+    end
+  end
+
+  // Grant stage 2: increment and phase of the window's first sample
+  logic [PHASE_W-1:0] nco_inc;
+  logic [PHASE_W-1:0] nco_phase;
+
+  assign nco_inc = PHASE_W'(scale_product_s2 >>> SCALE_SHIFT) +
+      PHASE_W'(scale_product_s2[SCALE_SHIFT-1]) + loop_inc_s2;
+  assign nco_phase = phase_s2 + advance_s2 + kick_s2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trk_fft_job_valid <= 1'b0;
+    end else begin
+      trk_fft_job_valid <= grant_s2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (grant_s2) begin
+      trk_fft_job.job <= job_s2;
+      trk_fft_job.shift <= shift_s2;
+      trk_fft_job.shift_step <= step_s2;
+      trk_fft_job.nco_phase <= nco_phase;
+      trk_fft_job.nco_inc <= nco_inc;
+    end
+  end
+
+  // Search result intake: fold the residual back to the carrier and add the base
+  logic result_s1;
+  logic [LINK_W-1:0] result_link_s1;
+  logic [HOP_W-1:0] result_hop_s1;
+  logic [EPOCH_W-1:0] result_epoch_s1;
+  logic result_hit_s1;
+  logic result_cold_s1;
+  logic signed [RECIP_PRODUCT_W-1:0] residual_product_s1;
+  logic signed [RECIP_PRODUCT_W-1:0] hypothesis_product_s1;
+  logic signed [HYP_W-1:0] result_hypothesis;
+
+  assign result_hypothesis = pool_result.cold ? pool_result.int_cfo : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      result_s1 <= 1'b0;
+    end else begin
+      result_s1 <= pool_result_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pool_result_valid) begin
+      result_link_s1 <= pool_result.link;
+      result_hop_s1 <= pool_result.hop;
+      result_epoch_s1 <= pool_result.epoch;
+      result_hit_s1 <= pool_result.hit;
+      result_cold_s1 <= pool_result.cold;
+      residual_product_s1 <= pool_result.residual_inc * $signed(
+          {1'b0, FREQ_RECIP_W'(FREQ_RECIP[pool_result.freq])}
+      );
+      hypothesis_product_s1 <= result_hypothesis * $signed(
+          {1'b0, FREQ_RECIP_W'(FREQ_RECIP[pool_result.freq])}
+      );
+    end
+  end
+
+  logic signed [FOLD_W-1:0] fold_sum;
+  logic signed [FOLD_W-RECIP_SHIFT-1:0] fold_cfo;
+  logic signed [CFO_W-1:0] result_cfo;
+
+  assign fold_sum = (result_cold_s1 ? '0 : (FOLD_W'(cfo[result_link_s1]) <<< RECIP_SHIFT)) +
+      FOLD_W'(residual_product_s1) + (FOLD_W'(hypothesis_product_s1) <<< HYP_STEP_SHIFT) +
+      FOLD_W'(1 <<< (RECIP_SHIFT - 1));
+  assign fold_cfo = fold_sum[FOLD_W-1:RECIP_SHIFT];
+  assign result_cfo = (fold_cfo > (FOLD_W - RECIP_SHIFT)'(CFO_MAX)) ? CFO_MAX :
+      (fold_cfo < (FOLD_W - RECIP_SHIFT)'(CFO_MIN)) ? CFO_MIN : CFO_W'(fold_cfo);
+
+  // CP vote and CPE angle
+  logic cp_current;
+  logic cp_vote_valid;
+  logic [LINK_W-1:0] cp_vote_link;
+  logic cp_vote_early;
+  logic cp_vote_late;
+
+  assign cp_current = fft_trk_cp.epoch == job_epoch[fft_trk_cp.link] &&
+      fft_trk_cp.hop == job_hop[fft_trk_cp.link];
+
+  blx_trk_cp_corr u_cp_corr (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .fft_trk_cp_valid(fft_trk_cp_valid),
+      .fft_trk_cp      (fft_trk_cp),
+      .cp_beat_current (cp_current),
+      .link_shift      (shift),
+      .cp_vote_valid   (cp_vote_valid),
+      .cp_vote_link    (cp_vote_link),
+      .cp_vote_early   (cp_vote_early),
+      .cp_vote_late    (cp_vote_late)
+  );
+
+  logic cpe_accept;
+  logic cpe_busy;
+  logic angle_valid;
+  logic [LINK_W-1:0] angle_link;
+  logic [EPOCH_W-1:0] angle_epoch;
+  logic [HOP_W-1:0] angle_hop;
+  logic signed [ANGLE_W-1:0] angle;
+
+  // A hop's first symbol has no reference, so its CPE is not used
+  assign cpe_accept = est_trk_cpe_valid && !est_trk_cpe.first_of_hop;
+
+  blx_trk_cpe #(
+      .ANGLE_W(ANGLE_W)
+  ) u_cpe (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cpe_valid  (cpe_accept),
+      .cpe        (est_trk_cpe),
+      .cpe_busy   (cpe_busy),
+      .angle_valid(angle_valid),
+      .angle_link (angle_link),
+      .angle_epoch(angle_epoch),
+      .angle_hop  (angle_hop),
+      .angle      (angle)
+  );
+
+  // Loop stage 1: accumulated phase error
+  logic error_valid;
+  logic [LINK_W-1:0] error_link;
+  logic signed [ANGLE_W-1:0] error;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      error_valid <= 1'b0;
+    end else begin
+      error_valid <= angle_valid && angle_epoch == job_epoch[angle_link] &&
+          angle_hop == job_hop[angle_link];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (angle_valid) begin
+      error_link <= angle_link;
+      error <= phase_error[angle_link] + angle;
+    end
+  end
+
+  logic signed [LOOP_W:0] loop_sum;
+
+  assign loop_sum = (LOOP_W + 1)'(loop_freq[error_link]) + ((LOOP_W + 1)'(error) <<< LOOP_SHIFT);
+
+  // CP vote with hysteresis
+  vote_e vote;
+  logic vote_repeat;
+  logic signed [SHIFT_W-1:0] vote_shift;
+
+  assign vote_shift = shift[cp_vote_link];
+  always_comb begin
+    vote = VOTE_NONE;
+    if (cp_vote_early && vote_shift > SHIFT_MIN) begin
+      vote = VOTE_EARLY;
+    end else if (cp_vote_late && vote_shift < SHIFT_LATEST) begin
+      vote = VOTE_LATE;
+    end
+  end
+  assign vote_repeat = vote != VOTE_NONE && vote == hyst_vote[cp_vote_link];
+
+  // Per-link state updates
+  logic [LINK_W-1:0] grant_link_s2;
+
+  assign grant_link_s2 = job_s2.link;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int l = 0; l < MAX_LINKS; l++) begin
+        cfo[l] <= '0;
+        loop_freq[l] <= '0;
+        phase_error[l] <= '0;
+        kick[l] <= '0;
+        anchor_phase[l] <= '0;
+        anchor_count[l] <= '0;
+        anchor_inc[l] <= '0;
+        shift[l] <= '0;
+        last_shift[l] <= '0;
+        hyst_vote[l] <= VOTE_NONE;
+        hyst_count[l] <= '0;
+        job_epoch[l] <= '0;
+        job_hop[l] <= '0;
+        pending[l][0] <= '0;
+        pending[l][1] <= '0;
+      end
+      locked <= '0;
+    end else begin
+      // Search results wait for their hop's first data job
+      if (result_s1) begin
+        pending[result_link_s1][result_hop_s1[0]] <= '{
+            valid: 1'b1,
+            hop: result_hop_s1,
+            epoch: result_epoch_s1,
+            hit: result_hit_s1,
+            cfo: result_hit_s1 ? result_cfo : '0
+        };
+      end
+
+      // Fine-timing votes
+      if (cp_vote_valid) begin
+        if (vote == VOTE_NONE) begin
+          hyst_vote[cp_vote_link]  <= VOTE_NONE;
+          hyst_count[cp_vote_link] <= '0;
+        end else if (vote_repeat && hyst_count[cp_vote_link] == HYST_W'(HYST_SYMBOLS - 1)) begin
+          shift[cp_vote_link] <= (vote == VOTE_EARLY) ? vote_shift - 1'b1 : vote_shift + 1'b1;
+          hyst_vote[cp_vote_link] <= VOTE_NONE;
+          hyst_count[cp_vote_link] <= '0;
+        end else if (vote_repeat) begin
+          hyst_count[cp_vote_link] <= hyst_count[cp_vote_link] + 1'b1;
+        end else begin
+          hyst_vote[cp_vote_link]  <= vote;
+          hyst_count[cp_vote_link] <= HYST_W'(1);
+        end
+      end
+
+      // Common-phase loop
+      if (error_valid) begin
+        phase_error[error_link] <= error;
+        kick[error_link] <= PHASE_W'(error) <<< KICK_SHIFT;
+        loop_freq[error_link] <= (loop_sum > (LOOP_W + 1)'(LOOP_MAX)) ? LOOP_MAX :
+            (loop_sum < (LOOP_W + 1)'(LOOP_MIN)) ? LOOP_MIN : LOOP_W'(loop_sum);
+      end
+
+      // Grant, last so that it wins over feedback that arrives too late
+      if (grant_s2) begin
+        anchor_phase[grant_link_s2] <= nco_phase;
+        anchor_count[grant_link_s2] <= window_first_s2;
+        anchor_inc[grant_link_s2] <= nco_inc;
+        kick[grant_link_s2] <= '0;
+        last_shift[grant_link_s2] <= shift_s2;
+        job_epoch[grant_link_s2] <= job_s2.epoch;
+        job_hop[grant_link_s2] <= job_s2.hop;
+        if (job_s2.first_of_hop) begin
+          cfo[grant_link_s2] <= cfo_s2;
+          loop_freq[grant_link_s2] <= '0;
+          phase_error[grant_link_s2] <= '0;
+          shift[grant_link_s2] <= '0;
+          hyst_vote[grant_link_s2] <= VOTE_NONE;
+          hyst_count[grant_link_s2] <= '0;
+          locked[grant_link_s2] <= hit_s2;
+          if (take_s2) begin
+            pending[grant_link_s2][job_s2.hop[0]].valid <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar l = 0; l < MAX_LINKS; l++) begin : g_export
+    assign trk_cfo_norm[l] = cfo[l];
+  end
+
+  assign trk_regs_locked = locked;
+
+endmodule
+/* verilator lint_on UNUSEDSIGNAL */
+/* verilator lint_on UNUSEDPARAM */

@@ -1,0 +1,155 @@
+// Assertions for blx_tracking
+`ifndef SYNTHESIS
+/* verilator lint_off UNUSEDSIGNAL */
+module blx_tracking_checker
+  import blx_pkg::*;
+(
+    input logic                                            clk,
+    input logic                                            rst_n,
+    input logic                                            init_busy,
+    input logic                                            sched_trk_job_valid,
+    input blx_job_t                                        sched_trk_job,
+    input logic                                            trk_fft_job_valid,
+    input blx_fft_job_t                                    trk_fft_job,
+    input logic                                            pool_result_valid,
+    input blx_search_result_t                              pool_result,
+    input logic                                            fft_trk_cp_valid,
+    input blx_cp_beat_t                                    fft_trk_cp,
+    input logic                                            est_trk_cpe_valid,
+    input blx_cpe_t                                        est_trk_cpe,
+    input logic                                            take_result,
+    input logic                                            cp_current,
+    input logic                                            cpe_busy,
+    input logic                                            cp_vote_valid,
+    input logic               [   LINK_W-1:0]              cp_vote_link,
+    input logic                                            angle_valid,
+    input logic               [   LINK_W-1:0]              angle_link,
+    input logic               [  EPOCH_W-1:0]              angle_epoch,
+    input logic               [    HOP_W-1:0]              angle_hop,
+    input logic                                            error_valid,
+    input logic               [   LINK_W-1:0]              error_link,
+    input logic               [  EPOCH_W-1:0]              job_epoch          [MAX_LINKS],
+    input logic               [    HOP_W-1:0]              job_hop            [MAX_LINKS],
+    input logic signed        [MAX_LINKS-1:0][SHIFT_W-1:0] shift,
+    input logic                                            result_s1,
+    input logic               [   LINK_W-1:0]              result_link_s1
+);
+
+  localparam int LATENCY = 3;
+
+  a_fixed_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) sched_trk_job_valid |-> ##LATENCY
+      trk_fft_job_valid && trk_fft_job.job == $past(
+      sched_trk_job, LATENCY
+  ))
+  else $error("job did not leave exactly %0d cycles after its grant", LATENCY);
+
+  a_no_spurious_job :
+  assert property (@(posedge clk) disable iff (!rst_n) trk_fft_job_valid |-> $past(
+      sched_trk_job_valid, LATENCY
+  ))
+  else $error("job left without a grant");
+
+  a_control_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {trk_fft_job_valid, cp_vote_valid, error_valid}
+  ))
+  else $error("unknown tracking control");
+
+  a_job_known :
+  assert property (@(posedge clk) disable iff (!rst_n) trk_fft_job_valid |-> !$isunknown(
+      trk_fft_job
+  ))
+  else $error("unknown job fields");
+
+  a_quiet_in_init :
+  assert property (@(posedge clk) disable iff (!rst_n) init_busy |->
+      !sched_trk_job_valid && !pool_result_valid && !fft_trk_cp_valid && !est_trk_cpe_valid)
+  else $error("input during the context clear");
+
+  a_result_before_first_job :
+  assert property (@(posedge clk) disable iff (!rst_n) sched_trk_job_valid &&
+      sched_trk_job.first_of_hop |-> take_result)
+  else
+    $error(
+        "first job of link %0d hop %0d found no search result",
+        sched_trk_job.link,
+        sched_trk_job.hop
+    );
+
+  a_result_settled :
+  assert property (@(posedge clk) disable iff (!rst_n) sched_trk_job_valid &&
+      sched_trk_job.first_of_hop |->
+      !(pool_result_valid && pool_result.link == sched_trk_job.link) &&
+      !(result_s1 && result_link_s1 == sched_trk_job.link))
+  else $error("first job of link %0d within two cycles of its search result", sched_trk_job.link);
+
+  a_cp_current :
+  assert property (@(posedge clk) disable iff (!rst_n) fft_trk_cp_valid |-> cp_current)
+  else $error("CP beat of link %0d from an old epoch or hop", fft_trk_cp.link);
+
+  a_cpe_current :
+  assert property (@(posedge clk) disable iff (!rst_n) angle_valid |->
+      angle_epoch == job_epoch[angle_link] && angle_hop == job_hop[angle_link])
+  else $error("CPE of link %0d from an old epoch or hop", angle_link);
+
+  a_cpe_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) est_trk_cpe_valid &&
+      !est_trk_cpe.first_of_hop |-> !cpe_busy)
+  else $error("CPE while the previous angle is still in the CORDIC");
+
+  for (genvar l = 0; l < MAX_LINKS; l++) begin : g_link
+    logic cp_open;
+    logic cpe_open;
+    logic vote_open;
+    logic loop_open;
+
+    // Feedback of the link's last job, from its arrival until it has been applied
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        cp_open   <= 1'b0;
+        cpe_open  <= 1'b0;
+        vote_open <= 1'b0;
+        loop_open <= 1'b0;
+      end else begin
+        if (trk_fft_job_valid && trk_fft_job.job.link == LINK_W'(l)) begin
+          cp_open  <= 1'b1;
+          cpe_open <= !trk_fft_job.job.first_of_hop;
+        end else begin
+          if (fft_trk_cp_valid && fft_trk_cp.last && fft_trk_cp.link == LINK_W'(l)) begin
+            cp_open <= 1'b0;
+          end
+          if (est_trk_cpe_valid && est_trk_cpe.link == LINK_W'(l)) begin
+            cpe_open <= 1'b0;
+          end
+        end
+        if (fft_trk_cp_valid && fft_trk_cp.last && fft_trk_cp.link == LINK_W'(l)) begin
+          vote_open <= 1'b1;
+        end else if (cp_vote_valid && cp_vote_link == LINK_W'(l)) begin
+          vote_open <= 1'b0;
+        end
+        if (est_trk_cpe_valid && !est_trk_cpe.first_of_hop && est_trk_cpe.link == LINK_W'(l)) begin
+          loop_open <= 1'b1;
+        end else if (error_valid && error_link == LINK_W'(l)) begin
+          loop_open <= 1'b0;
+        end
+      end
+    end
+
+    a_feedback_before_grant :
+    assert property (@(posedge clk) disable iff (!rst_n) sched_trk_job_valid &&
+        sched_trk_job.link == LINK_W'(l) |-> !cp_open && !cpe_open && !vote_open && !loop_open)
+    else $error("link %0d granted before the feedback of its previous job landed", l);
+
+    a_shift_range :
+    assert property (@(posedge clk) disable iff (!rst_n) $signed(
+        shift[l]
+    ) >= -SHIFT_W'(MAX_SHIFT) && $signed(
+        shift[l]
+    ) <= SHIFT_W'(1))
+    else $error("shift of link %0d out of range", l);
+  end
+
+endmodule
+/* verilator lint_on UNUSEDSIGNAL */
+`endif

@@ -1,0 +1,5 @@
+blx_trk_cp_corr.sv
+blx_trk_cpe.sv
+blx_tracking.sv
+blx_tracking_checker.sv
+blx_track_bind.sv
