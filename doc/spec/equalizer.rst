@@ -1,0 +1,302 @@
+Pilot estimation and equalization
+=================================
+
+The equalizer takes each antenna symbol from the FFT as twelve raw estimation bins, a block
+exponent with the job descriptor, and twenty data bins. From the null bins it estimates the
+noise, from the four pilots it estimates the channel, and it equalizes every data bin with a
+one-tap MMSE weight. Its output to the demapper is
+
+.. math::
+
+   z = \frac{\sum_a H_a^* Y_a / s^2_a}{\sum_a |H_a|^2 / s^2_a + 1}, \qquad
+   \mathrm{csi} = \sum_a |H_a|^2 / s^2_a
+
+with transmitted pilots and data at unit power and s2_a the noise variance per bin of antenna
+a. It also sends tracking a common-phase correlation per job and link statistics a pilot SNR.
+
+The unit top is blx_equalizer. Inside it, blx_chan_est handles one antenna symbol at a time
+(capture, per-stream state, per-bin terms, CPE and SNR), blx_combiner adds antennas A and B in
+the diversity build, and blx_mmse divides and formats the result. The path never stalls, and a
+new antenna symbol can start every 32 cycles.
+
+Ports
+-----
+
+================== ===== ================ ==================================================
+port               dir   type             meaning
+================== ===== ================ ==================================================
+init_busy          in    1                context clear running, no beats arrive
+init_clear_valid   in    1                clear the state of stream init_clear_index
+init_clear_index   in    5                stream to clear
+fft_est_valid      in    1                null or pilot bin
+fft_est_antenna    in    1                antenna of the bin (checked only)
+fft_est_bin        in    blx_raw_bin_t    bin k and raw Y[k], 18-bit integers
+fft_exp_valid      in    1                exponent beat
+fft_exp_antenna    in    1                antenna of the symbol
+fft_exp            in    3                block exponent E
+fft_exp_job        in    blx_fft_job_t    descriptor of the job
+fft_data_valid     in    1                data bin
+fft_data_antenna   in    1                antenna of the bin (checked only)
+fft_data_bin       in    blx_bin_t        16-bit mantissas m, value m 2^E
+est_trk_cpe_valid  out   1                one per job
+est_trk_cpe        out   blx_cpe_t        pilot correlation, normalized to 16 bits
+est_stats_valid    out   1                one per job
+est_stats_link     out   5                link
+est_stats_snr      out   16               pilot SNR, unsigned Q10.6
+mmse_demap_valid   out   1                equalized bin
+mmse_demap_first   out   1                on data bin j = 0
+mmse_demap_last    out   1                on data bin j = 19
+mmse_demap_hdr     out   blx_sym_hdr_t    link, epoch, hop, symbol, mod16, acq_miss
+mmse_demap_bin     out   blx_eq_bin_t     z in signed Q3.12, csi in unsigned Q10.6
+================== ===== ================ ==================================================
+
+The stream of a symbol is its link in the single build, and 2 link + antenna in the
+diversity build.
+
+Input order and output timing
+-----------------------------
+
+Every antenna symbol sends its 12 estimation beats in any order and with any gaps, then its
+exponent beat, then its 20 data beats in data bin order on consecutive cycles. The unit relies
+on the following, and its checker asserts each rule:
+
+- a symbol closes on its twelfth estimation beat, and its exponent beat comes in that cycle or
+  later, before the next symbol closes,
+- the next symbol's estimation beats may start before this symbol's exponent beat or in the
+  same cycle,
+- exponent beats are at least 32 cycles apart,
+- the first data beat comes 1 to 13 cycles after the exponent beat, and no data beat shares a
+  cycle with an exponent beat,
+- in the diversity build, antenna A and then antenna B of the same job arrive,
+- nothing arrives while init_busy is high.
+
+Counted from the exponent beat of the job's last antenna (antenna B in the diversity build),
+the outputs come at fixed times. The FFT sends the first data beat two cycles after the
+exponent beat, which puts the last data beat at +21.
+
+=============================== ================== ==================
+output                          single build       diversity build
+=============================== ================== ==================
+est_trk_cpe_valid               +24                +24
+est_stats_valid                 +26                +26
+last equalized bin              +54                +57
+last data beat to last bin      33 cycles          36 cycles
+=============================== ================== ==================
+
+The equalized bins of a symbol leave on 20 consecutive cycles, and a job's three outputs leave
+in job order.
+
+Number formats
+--------------
+
+We round half up, written rnd(x) = floor(x + 1/2), and >>> is an arithmetic shift to the right
+(rounding towards minus infinity). sat_n(x) clamps x to the range of an n-bit signed number.
+All values below are integers unless a format is named.
+
+Raw bins are in the FFT's own units, Y[k] = sum y[n] exp(-j 2 pi k n / 32) without scaling.
+A data bin is worth m 2^E in the same units. The estimation bins carry no exponent, so the noise
+estimate and the stored pilots are kept in raw units and need no realignment when E changes from
+one symbol to the next. E only enters through the data bins.
+
+Noise estimate
+--------------
+
+For each antenna symbol the null power sum is
+
+.. math::
+
+   S = \sum_{k \in \{-16,-15,-14,-13,0,13,14,15\}} (\mathrm{Re}\,Y[k])^2 + (\mathrm{Im}\,Y[k])^2
+
+which fits 39 bits. Each stream keeps a running estimate N (39 bits) and a symbol count c
+(4 bits). On a job with first_of_hop set, c' = 1 and N' = S. Otherwise c' = min(c + 1, 15) and
+
+.. math::
+
+   N' = N + ((S - N) \ggg w), \qquad w = 0, 1, 2, 3 \text{ for } c' = 1, 2..3, 4..7, \ge 8
+
+so the first two symbols of a hop give their plain mean and later ones a one-pole average. N'
+and c' are stored. The value used for the symbol is N_f = max(N', 64). The floor of 64 (8 per
+null bin) keeps the reciprocal bounded when the nulls are empty. The noise variance per bin is
+s2 = N_f / 8.
+
+The reciprocal of N_f is taken once per symbol (see the reciprocal below), giving a mantissa
+y_n and a position L_n with 1/N_f = y_n 2^-(15 + L_n).
+
+Pilots and smoothing
+--------------------
+
+The pilots are at bins -11, -4, 4 and 11 with values +1, +1, +1 and -1, so the LS value of a
+pilot is its raw bin, negated at bin 11 (19 bits). Each stream stores one reference R_p per
+pilot (20-bit signed components).
+
+When shift_step is +1 or -1 and first_of_hop is clear, the window has moved by one sample since
+the reference was stored, which turns bin k by exp(+-j 2 pi k / 32). The reference is turned to
+match:
+
+.. math::
+
+   R'_p = \mathrm{sat}_{20}\big((R_p (C_p \pm j S_p) + 2^{13}(1 + j)) \ggg 14\big)
+
+per component, with C_p = rnd(2^14 cos(2 pi k_p / 32)) and S_p = rnd(2^14 sin(2 pi k_p / 32))
+from the generated table, and the sign of S_p that of shift_step. Otherwise R'_p = R_p.
+
+With smoothing (cfg.smooth_en set and first_of_hop clear) the new reference is
+
+.. math::
+
+   P_p = R'_p + ((LS_p - R'_p) \ggg \mathrm{cfg.smooth\_shift})
+
+per component, and without it P_p = LS_p. P_p is stored as the stream's new reference, so the
+CPE reference of the next symbol is the smoothed value when smoothing is on. A shift of 0 means
+no smoothing at all. For example, with smooth_shift = 2 each new LS value moves the estimate a
+quarter of the way.
+
+For the interpolation the four pilots share one exponent. With M the largest bit length of v
+(for v >= 0) or of -v - 1 (for v < 0) over the eight components of P, the pilot exponent is
+e_P = max(0, M - 14), from 0 to 5, and each component becomes the mantissa
+
+.. math::
+
+   \mathit{Pm} = (v + h) \ggg e_P, \qquad h = 2^{e_P - 1} \text{ for } e_P > 0, \; h = 0 \text{ otherwise}
+
+which lies in [-2^14, 2^14].
+
+Interpolation
+-------------
+
+We model the channel as four taps at window delays 1 to 4 samples. The FFT window starts two
+samples before the body that the hop's offset places, so these are delays -1 to +2 samples
+relative to that timing. The four pilots then determine the channel exactly, and bin k of the
+model is H(k) = B(k) A^-1 P with A[p][d] = exp(-j 2 pi k_p d / 32) and
+B(k)[d] = exp(-j 2 pi k d / 32) for d = 1 to 4. Channels with taps outside that range are
+interpolated with an error, so test channels must keep every tap at channel delays -1 to +2
+samples from the hop's timing. Note that a one-sample window move shifts the taps by one sample
+within the model.
+
+scripts/gen_eq_tables.py writes the 20 x 4 coefficients C[j][p] = B(k_j) A^-1 for the data bins
+as rnd(2^14 x) per component into rtl/eq/blx_eq_tables_pkg.sv. Per data bin j,
+
+.. math::
+
+   H = \big(\textstyle\sum_p C[j][p] \, \mathit{Pm}_p + 2^{13}(1 + j)\big) \ggg 14
+
+per component, which fits 18 bits, and the channel in raw units is H 2^e_P.
+
+Per-bin terms
+-------------
+
+The weight G = H / s2 is formed from H and y_n, and then both terms of the bin:
+
+.. math::
+
+   G = (H \, y_n + 2^{14}(1 + j)) \ggg 15, \qquad
+   c_{int} = \mathrm{Re}\,G \, \mathrm{Re}\,H + \mathrm{Im}\,G \, \mathrm{Im}\,H, \qquad
+   u_{int} = G^* \, m
+
+with m the data bin's mantissa. G has the sign of H in each component, so c_int >= 0. In real
+terms, |H|^2/s2 = c_int 2^(2 e_P + 3 - L_n) and H* Y/s2 = u_int 2^(e_P + E + 3 - L_n).
+
+Both are brought to 12 fraction bits. With q the bit length of c_int,
+a_c = 2 e_P + 15 - L_n and a_u = e_P + E + 15 - L_n, a bin whose csi would reach 2^16 is scaled
+down together with its signal by 2^t, which keeps their ratio:
+
+.. math::
+
+   t = \max(0, q + a_c - 28), \qquad
+   \mathit{csi}_a = \mathrm{rnd}(c_{int} 2^{a_c - t}), \qquad
+   \mathit{sig}_a = \mathrm{sat}_{34}(\mathrm{rnd}(u_{int} 2^{a_u - t}))
+
+per component. csi_a is unsigned Q17.12 below 2^28 + 1, sig_a is signed Q21.12, and t (0 to 25)
+travels with the bin. A scale-down only happens above 48 dB, where csi saturates anyway and
+the +1 of the MMSE no longer matters.
+
+Combining
+---------
+
+In the single build the per-antenna terms go straight on. In the diversity build the combiner
+holds antenna A's 20 terms until antenna B's arrive and adds each pair after bringing both to
+t = max(t_A, t_B):
+
+.. math::
+
+   \mathit{csi} = (\mathit{csi}_A \gg (t - t_A)) + (\mathit{csi}_B \gg (t - t_B)), \qquad
+   \mathit{sig} = (\mathit{sig}_A \ggg (t - t_A)) + (\mathit{sig}_B \ggg (t - t_B))
+
+These shifts truncate. csi is then below 2^29 + 2 (30 bits) and sig fits 35 bits.
+
+MMSE and output
+---------------
+
+The divisor is d = csi + 4096 (csi + 1 in Q.12), and its reciprocal gives y_d and L_d. The
+signal is brought to the divisor's scale and multiplied:
+
+.. math::
+
+   n = \mathrm{sat}_{20}(\lfloor \mathit{sig} \, 2^{15 - L_d} \rfloor), \qquad
+   z = \mathrm{sat}_{16}((n \, y_d + 2^{17}) \ggg 18)
+
+per component, which is z in Q3.12. The output CSI is
+csi_out = min((csi + 32) >> 6, 65535), unsigned Q10.6. For example, a QPSK symbol at 30 dB on
+one antenna leaves with csi_out near 64000 and z near (+-2896, +-2896) times 1000/1001.
+
+The reciprocal
+--------------
+
+blx_nr_recip serves both the noise and the divisor. For an input x >= 1 of W bits (W >= 16),
+with L the position of its leading one:
+
+1. the mantissa is x_m = floor(x 2^(15 - L)), so 2^15 <= x_m < 2^16,
+2. the seed is y_0 = rnd(2^23 / (257 + 2i)), i = bits 14 to 8 of x_m, from a 128-entry table,
+3. t = x_m y_0, and e = 2^31 - 1 - t, which is the one's complement of t's low 31 bits,
+4. the result is y = (y_0 (e >> 14)) >> 16.
+
+Then 1/x is about y 2^-(15 + L), within a relative error of 2^-13, and y <= 2^15 - 1. The
+latency is 5 cycles. The error term is one LSB short of 2 - x y_0, which saves an adder.
+
+Common phase and pilot SNR
+--------------------------
+
+Per antenna symbol, with R' the aligned reference from above,
+
+.. math::
+
+   \rho = \sum_p LS_p \, R'^*_p, \qquad P = \sum_p |LS_p|^2
+
+and in the diversity build the two antennas' rho are added. The CPE output is rho >>> s per
+component, where s = max(0, M - 15) and M is the largest bit length of v or -v - 1 over the two
+components, so both fit 16 bits. On a job with first_of_hop set the correlation is sent as zero
+with first_of_hop set, and tracking makes no loop update.
+
+The pilot SNR of an antenna symbol is 2 P / N_f (mean pilot power over s2, so it includes the
+pilots' own noise). With b = max(0, bitlen(P) - 16),
+
+.. math::
+
+   \mathit{snr}_a = \min\big(65535, \lfloor (P \gg b) \, y_n \, 2^{b - L_n - 8} \rfloor\big)
+
+in Q10.6. The diversity build reports min(65535, snr_A + snr_B), the SNR after maximal-ratio
+combining.
+
+State and reset
+---------------
+
+Each of the 32 streams keeps N, c and the four references, 203 bits in all, in one word of a
+32-entry RAM behind the RAM wrapper (blx_ram_1r1w). The state is read when a symbol's exponent beat has passed the capture stages and written back five cycles
+later. A job with first_of_hop set ignores all of it. After reset, the context clear writes
+zeros to stream init_clear_index in each of its 32 cycles. Control flops and the valid pipeline
+are reset, so a reset in mid-symbol loses the symbols in flight and nothing else.
+
+Verification
+------------
+
+The unit testbench runs both builds side by side against a transaction-level model of this
+section, bit for bit on every equalized bin, CPE and SNR. The model computes the interpolation
+matrix, the turn constants and the seeds itself instead of reading the generated table. A
+float model of the same algorithms bounds the fixed-point error, and the output timing above is
+checked on every job. It covers a single path, two paths at delays 0 and 2, a pilot in an exact
+channel null, no noise, full-scale signal and noise, the smallest inputs, all-zero bins,
+smoothing with poles 0 to 3, window moves with smoothing on, short hops, back-to-back jobs of 16
+links, random settings with idle gaps and larger exponents, and a reset in mid-traffic. The
+float deviation stays below -40 dB in all but the smallest inputs, where the integer pilots
+limit it. blx_nr_recip has its own test over every mantissa, all powers of two and random
+inputs of both widths used.

@@ -1,0 +1,633 @@
+// Stimulus, driver and scoreboard of the equalizer testbench
+package eq_env_pkg;
+  import blx_pkg::*;
+  import eq_model_pkg::*;
+
+  // Output times after the exponent beat of a job's last antenna
+  localparam int CPE_LATENCY = 24;
+  localparam int STATS_LATENCY = 26;
+
+  typedef enum int {
+    CH_SINGLE,
+    CH_TWO_PATH,
+    CH_PILOT_NULL,
+    CH_RANDOM
+  } channel_e;
+
+  typedef struct {
+    string    name;
+    int       jobs;
+    int       num_links;
+    int       hop_len;
+    channel_e channel;
+    real      amplitude;
+    real      snr_db;
+    bit       zero_noise;
+    bit       zero_input;
+    int       smooth;        // 0 off, 1 on, 2 random
+    int       smooth_shift;  // -1 random
+    bit       moves;
+    bit       mod16_random;
+    bit       exp_random;
+    int       idle_max;      // idle cycles between antenna symbols, 0 for back to back
+    real      tolerance_db;  // float model deviation allowed
+  } scenario_s;
+
+  typedef struct {
+    int k;
+    int re;
+    int im;
+    bit antenna;
+  } est_beat_s;
+
+  typedef struct {
+    int           job_index;
+    bit           antenna;
+    int           bin_exp;
+    blx_fft_job_t job;
+  } exp_beat_s;
+
+  typedef struct {
+    int job_index;
+    bit antenna;
+    int k;
+    int re;
+    int im;
+  } data_beat_s;
+
+  function automatic real gaussian();
+    real u1 = (real'($urandom) + 1.0) / 4294967297.0;
+    real u2 = real'($urandom) / 4294967296.0;
+    return $sqrt(-2.0 * $ln(u1)) * $cos(2.0 * PI * u2);
+  endfunction
+
+  function automatic int clamp_int(real value, int low, int high);
+    longint rounded = longint'($floor(value + 0.5));
+    if (rounded < low) return low;
+    if (rounded > high) return high;
+    return int'(rounded);
+  endfunction
+
+  function automatic int bit_reverse5(int value);
+    int result = 0;
+    for (int b = 0; b < 5; b++) result |= ((value >> b) & 1) << (4 - b);
+    return result;
+  endfunction
+
+  // Per-link state of the stimulus
+  class eq_link_state;
+    int hop;
+    int symbol;
+    int epoch;
+    int window_shift;
+    real tap_re[2][8];
+    real tap_im[2][8];
+    real noise_sigma[2];
+  endclass
+
+  class eq_env;
+    virtual eq_if vif;
+    string        label;
+    int           num_antennas;
+    eq_model      model;
+    eq_link_state links                [MAX_LINKS];
+
+    // Schedule by cycle
+    est_beat_s    est_at[longint];
+    exp_beat_s    exp_at[longint];
+    data_beat_s   data_at[longint];
+    longint       schedule_end;
+    longint       slot_base;
+    longint       last_exp_cycle;
+
+    // Expected results, in job order
+    eq_job        pending_bins         [        $];
+    eq_job        pending_cpe          [        $];
+    eq_job        pending_stats        [        $];
+    longint       last_data_cycle[int];
+    longint       last_exp_of_job      [        $];
+    longint       last_exp_for_stats   [        $];
+    eq_job        jobs_by_index[int];
+    int           next_job_index;
+
+    // Results
+    int           errors;
+    int           bins_checked;
+    int           jobs_checked;
+    int           latency_min;
+    int           latency_max;
+    int           latency_all_min;
+    int           latency_all_max;
+    real          deviation_power;
+    real          reference_power;
+    real          csi_worst;
+
+    function new(virtual eq_if vif, string label, int num_antennas);
+      this.vif          = vif;
+      this.label        = label;
+      this.num_antennas = num_antennas;
+      model             = new(num_antennas);
+      for (int l = 0; l < MAX_LINKS; l++) links[l] = new();
+      errors          = 0;
+      bins_checked    = 0;
+      jobs_checked    = 0;
+      latency_min     = 1 << 30;
+      latency_max     = 0;
+      latency_all_min = 1 << 30;
+      latency_all_max = 0;
+      next_job_index  = 0;
+      slot_base       = 0;
+      schedule_end    = 0;
+      last_exp_cycle  = 0;
+    endfunction
+
+    function int link_count();
+      return (num_antennas == 2) ? MAX_LINKS / 2 : MAX_LINKS;
+    endfunction
+
+    // Channel of one hop
+    function void new_channel(eq_link_state state, scenario_s scen);
+      for (int a = 0; a < 2; a++) begin
+        real phase = 2.0 * PI * ($urandom % 1024) / 1024.0;
+        real power = 0.0;
+        for (int d = 0; d < 8; d++) begin
+          state.tap_re[a][d] = 0.0;
+          state.tap_im[a][d] = 0.0;
+        end
+        case (scen.channel)
+          CH_SINGLE: begin
+            state.tap_re[a][2] = $cos(phase);
+            state.tap_im[a][2] = $sin(phase);
+          end
+          CH_TWO_PATH: begin
+            real second = 2.0 * PI * ($urandom % 1024) / 1024.0;
+            state.tap_re[a][2] = 0.8 * $cos(phase);
+            state.tap_im[a][2] = 0.8 * $sin(phase);
+            state.tap_re[a][4] = 0.6 * $cos(second);
+            state.tap_im[a][4] = 0.6 * $sin(second);
+          end
+          CH_PILOT_NULL: begin
+            // Equal taps at delays 2 and 3 that cancel exactly at bin 4
+            real r = 1.0 / $sqrt(2.0);
+            state.tap_re[a][2] = r * $cos(phase);
+            state.tap_im[a][2] = r * $sin(phase);
+            state.tap_re[a][3] = -r * $cos(phase + PI / 4.0);
+            state.tap_im[a][3] = -r * $sin(phase + PI / 4.0);
+          end
+          default: begin
+            for (int d = 1; d <= 4; d++) begin
+              state.tap_re[a][d] = gaussian();
+              state.tap_im[a][d] = gaussian();
+              power += state.tap_re[a][d] ** 2 + state.tap_im[a][d] ** 2;
+            end
+            for (int d = 1; d <= 4; d++) begin
+              state.tap_re[a][d] /= $sqrt(power);
+              state.tap_im[a][d] /= $sqrt(power);
+            end
+          end
+        endcase
+        state.noise_sigma[a] = scen.zero_noise ? 0.0 : scen.amplitude /
+            $sqrt(10.0 ** (scen.snr_db / 10.0)) * (0.7 + 0.6 * ($urandom % 100) / 100.0);
+      end
+      state.window_shift = 0;
+    endfunction
+
+    // Bins of one antenna symbol as the FFT would deliver them
+    function eq_antenna_symbol make_symbol(eq_link_state state, int antenna, bit mod16,
+                                           scenario_s scen);
+      eq_antenna_symbol sym = new();
+      real y_re[32];
+      real y_im[32];
+      int data_index = 0;
+      int est_index = 0;
+      int bin_exp;
+      bit fits;
+
+      for (int k = -16; k < 16; k++) begin
+        real x_re = 0.0;
+        real x_im = 0.0;
+        real h_re = 0.0;
+        real h_im = 0.0;
+        foreach (PilotBins[p]) begin
+          if (k == PilotBins[p]) x_re = PilotSign[p];
+        end
+        foreach (DataBins[j]) begin
+          if (k == DataBins[j]) begin
+            if (mod16) begin
+              x_re = real'(2 * int'($urandom % 4) - 3) / $sqrt(10.0);
+              x_im = real'(2 * int'($urandom % 4) - 3) / $sqrt(10.0);
+            end else begin
+              x_re = (($urandom % 2) ? 1.0 : -1.0) / $sqrt(2.0);
+              x_im = (($urandom % 2) ? 1.0 : -1.0) / $sqrt(2.0);
+            end
+            sym.tx_re[j] = x_re;
+            sym.tx_im[j] = x_im;
+          end
+        end
+        // A later window by s samples moves every tap s samples earlier
+        for (int d = 0; d < 8; d++) begin
+          real angle = -2.0 * PI * k * (d - state.window_shift) / 32.0;
+          h_re += state.tap_re[antenna][d] * $cos(angle) - state.tap_im[antenna][d] * $sin(angle);
+          h_im += state.tap_re[antenna][d] * $sin(angle) + state.tap_im[antenna][d] * $cos(angle);
+        end
+        y_re[k+16] = scen.amplitude * (h_re * x_re - h_im * x_im) +
+                     state.noise_sigma[antenna] / $sqrt(2.0) * gaussian();
+        y_im[k+16] = scen.amplitude * (h_re * x_im + h_im * x_re) +
+                     state.noise_sigma[antenna] / $sqrt(2.0) * gaussian();
+        if (scen.zero_input) begin
+          y_re[k+16] = 0.0;
+          y_im[k+16] = 0.0;
+        end
+      end
+
+      // Estimation bins in core output order
+      for (int c = 0; c < 32; c++) begin
+        int index = bit_reverse5(c);
+        int k = (index < 16) ? index : index - 32;
+        bit wanted = 0;
+        foreach (PilotBins[p]) if (k == PilotBins[p]) wanted = 1;
+        foreach (NullBins[n]) if (k == NullBins[n]) wanted = 1;
+        if (wanted) begin
+          sym.est_bin[est_index] = k;
+          sym.est_re[est_index]  = clamp_int(y_re[k+16], -131072, 131071);
+          sym.est_im[est_index]  = clamp_int(y_im[k+16], -131072, 131071);
+          est_index++;
+        end
+      end
+
+      // Data bins with the smallest exponent that fits, or a larger one
+      bin_exp = 0;
+      do begin
+        fits = 1;
+        foreach (DataBins[j]) begin
+          real scale = 2.0 ** bin_exp;
+          int  k = DataBins[j];
+          if ($floor(
+                  y_re[k+16] / scale + 0.5
+              ) > 32767.0 || $floor(
+                  y_re[k+16] / scale + 0.5
+              ) < -32768.0 || $floor(
+                  y_im[k+16] / scale + 0.5
+              ) > 32767.0 || $floor(
+                  y_im[k+16] / scale + 0.5
+              ) < -32768.0)
+            fits = 0;
+        end
+        if (!fits) bin_exp++;
+      end while (!fits && bin_exp < 7);
+      if (scen.exp_random) begin
+        bin_exp += $urandom % 3;
+        if (bin_exp > 7) bin_exp = 7;
+      end
+      sym.bin_exp = bin_exp;
+      foreach (DataBins[j]) begin
+        real scale = 2.0 ** bin_exp;
+        int  k = DataBins[j];
+        sym.data_re[j] = clamp_int(y_re[k+16] / scale, -32768, 32767);
+        sym.data_im[j] = clamp_int(y_im[k+16] / scale, -32768, 32767);
+      end
+      return sym;
+    endfunction
+
+    // Next job of a link: hop and symbol counting, settings, window moves
+    function eq_job make_job(int link, scenario_s scen);
+      eq_job        job = new();
+      eq_link_state state = links[link];
+      bit           first = (state.symbol == 0);
+
+      if (first) new_channel(state, scen);
+      job.link         = link;
+      job.epoch        = state.epoch;
+      job.hop          = state.hop;
+      job.symbol       = state.symbol;
+      job.first_of_hop = first;
+      job.acq_miss     = ($urandom % 8) == 0;
+      job.mod16        = scen.mod16_random ? $urandom % 2 : 0;
+      job.smooth_en    = (scen.smooth == 2) ? $urandom % 2 : scen.smooth;
+      job.smooth_shift = (scen.smooth_shift < 0) ? $urandom % 8 : scen.smooth_shift;
+      job.shift_step   = 0;
+      if (scen.moves && ($urandom % 3) == 0) begin
+        int step = ($urandom % 2) ? 1 : -1;
+        if (state.window_shift + step > 1 || state.window_shift + step < -1) step = -step;
+        job.shift_step = step;
+        if (!first) state.window_shift += step;
+      end
+      for (int a = 0; a < num_antennas; a++) begin
+        job.antenna[a] = make_symbol(state, a, job.mod16, scen);
+      end
+      state.symbol++;
+      if (state.symbol == scen.hop_len) begin
+        state.symbol = 0;
+        state.hop    = (state.hop + 1) % 65536;
+      end
+      return job;
+    endfunction
+
+    // Place one job's beats on the schedule
+    function void schedule_job(eq_job job, int idle_max);
+      int index = next_job_index++;
+      jobs_by_index[index] = job;
+      for (int a = 0; a < num_antennas; a++) begin
+        eq_antenna_symbol sym = job.antenna[a];
+        longint base = slot_base;
+        longint exp_cycle = base + 32 + $urandom % 3;
+        longint data_cycle;
+        exp_beat_s exp_beat;
+        int est_index = 0;
+
+        // The exponent beat may trail the next symbol's first estimation beats, never the next exponent
+        if (exp_cycle < last_exp_cycle + 32) exp_cycle = last_exp_cycle + 32;
+        last_exp_cycle = exp_cycle;
+        data_cycle = exp_cycle + 1 + $urandom % 4;
+        for (int c = 0; c < 32; c++) begin
+          int bin_index = bit_reverse5(c);
+          int k = (bin_index < 16) ? bin_index : bin_index - 32;
+          if (est_index < NUM_EST && sym.est_bin[est_index] == k) begin
+            est_at[base+c] = '{
+                k: k,
+                re: sym.est_re[est_index],
+                im: sym.est_im[est_index],
+                antenna: a[0]
+            };
+            est_index++;
+          end
+        end
+        exp_beat.job_index                = index;
+        exp_beat.antenna                  = a[0];
+        exp_beat.bin_exp                  = sym.bin_exp;
+        exp_beat.job                      = '0;
+        exp_beat.job.job.link             = LINK_W'(job.link);
+        exp_beat.job.job.epoch            = EPOCH_W'(job.epoch);
+        exp_beat.job.job.hop              = HOP_W'(job.hop);
+        exp_beat.job.job.symbol           = SYMBOL_W'(job.symbol);
+        exp_beat.job.job.first_of_hop     = job.first_of_hop;
+        exp_beat.job.job.acq_miss         = job.acq_miss;
+        exp_beat.job.job.cfg.mod16        = job.mod16;
+        exp_beat.job.job.cfg.smooth_en    = job.smooth_en;
+        exp_beat.job.job.cfg.smooth_shift = 3'(job.smooth_shift);
+        exp_beat.job.job.freq             = FREQ_W'($urandom % 40);
+        exp_beat.job.shift_step           = 2'(job.shift_step);
+        exp_beat.job.shift                = 3'($urandom % 5 - 2);
+        exp_at[exp_cycle]                 = exp_beat;
+        for (int j = 0; j < NUM_DATA; j++) begin
+          data_at[data_cycle+j] = '{
+              job_index: index,
+              antenna: a[0],
+              k: DataBins[j],
+              re: sym.data_re[j],
+              im: sym.data_im[j]
+          };
+        end
+        if (a == num_antennas - 1) begin
+          last_data_cycle[index] = data_cycle + NUM_DATA - 1;
+          last_exp_of_job.push_back(exp_cycle);
+          last_exp_for_stats.push_back(exp_cycle);
+        end
+        schedule_end = data_cycle + NUM_DATA;
+        slot_base += 32 + ((idle_max > 0) ? $urandom % (idle_max + 1) : 0);
+      end
+      model.run_job(job);
+      pending_bins.push_back(job);
+      pending_cpe.push_back(job);
+      pending_stats.push_back(job);
+    endfunction
+
+    function void check(bit condition, string what);
+      if (!condition) begin
+        errors++;
+        $error("%s: %s", label, what);
+      end
+    endfunction
+
+    // Drive the schedule from the negative edge
+    task drive(longint from_cycle);
+      while (vif.cycle <= schedule_end || vif.cycle < from_cycle) begin
+        @(negedge vif.clk);
+        vif.fft_est_valid  <= 1'b0;
+        vif.fft_exp_valid  <= 1'b0;
+        vif.fft_data_valid <= 1'b0;
+        if (est_at.exists(vif.cycle)) begin
+          est_beat_s beat = est_at[vif.cycle];
+          vif.fft_est_valid   <= 1'b1;
+          vif.fft_est_antenna <= beat.antenna;
+          vif.fft_est_bin.bin <= 5'(beat.k);
+          vif.fft_est_bin.re  <= 18'(beat.re);
+          vif.fft_est_bin.im  <= 18'(beat.im);
+          est_at.delete(vif.cycle);
+        end else begin
+          vif.fft_est_bin <= blx_raw_bin_t'($urandom);
+        end
+        if (exp_at.exists(vif.cycle)) begin
+          exp_beat_s beat = exp_at[vif.cycle];
+          vif.fft_exp_valid   <= 1'b1;
+          vif.fft_exp_antenna <= beat.antenna;
+          vif.fft_exp         <= 3'(beat.bin_exp);
+          vif.fft_exp_job     <= beat.job;
+          exp_at.delete(vif.cycle);
+        end
+        if (data_at.exists(vif.cycle)) begin
+          data_beat_s beat = data_at[vif.cycle];
+          vif.fft_data_valid   <= 1'b1;
+          vif.fft_data_antenna <= beat.antenna;
+          vif.fft_data_bin.bin <= 5'(beat.k);
+          vif.fft_data_bin.re  <= 16'(beat.re);
+          vif.fft_data_bin.im  <= 16'(beat.im);
+          data_at.delete(vif.cycle);
+        end else begin
+          vif.fft_data_bin <= blx_bin_t'($urandom);
+        end
+      end
+      @(negedge vif.clk);
+      vif.fft_est_valid  <= 1'b0;
+      vif.fft_exp_valid  <= 1'b0;
+      vif.fft_data_valid <= 1'b0;
+    endtask
+
+    function void clear_schedule();
+      est_at.delete();
+      exp_at.delete();
+      data_at.delete();
+      pending_bins.delete();
+      pending_cpe.delete();
+      pending_stats.delete();
+      last_exp_of_job.delete();
+      last_exp_for_stats.delete();
+      last_exp_cycle = 0;
+    endfunction
+
+    // Compare outputs as they come
+    task monitor();
+      int     bin_index = 0;
+      longint previous_cycle = 0;
+      forever begin
+        @(negedge vif.clk);
+        if (!vif.rst_n) begin
+          bin_index = 0;
+          continue;
+        end
+        if (vif.mmse_demap_valid) begin
+          if (pending_bins.size() == 0) begin
+            check(0, "equalized bin with no job pending");
+          end else begin
+            eq_job job = pending_bins[0];
+            real z_re = real'($signed(vif.mmse_demap_bin.re)) / 4096.0;
+            real z_im = real'($signed(vif.mmse_demap_bin.im)) / 4096.0;
+            real zf_re = (job.zf_re[bin_index] > 7.9997) ? 7.9997 :
+                         (job.zf_re[bin_index] < -8.0) ? -8.0 : job.zf_re[bin_index];
+            real zf_im = (job.zf_im[bin_index] > 7.9997) ? 7.9997 :
+                         (job.zf_im[bin_index] < -8.0) ? -8.0 : job.zf_im[bin_index];
+            real csif = (job.csif[bin_index] > 1023.98) ? 1023.98 : job.csif[bin_index];
+            real csi_error = (real'(vif.mmse_demap_bin.csi) / 64.0 - csif);
+            if (csi_error < 0) csi_error = -csi_error;
+            csi_error = csi_error / (csif + 1.0);
+            if (csi_error > csi_worst) csi_worst = csi_error;
+            check(vif.mmse_demap_first == (bin_index == 0), $sformatf(
+                  "first flag on bin %0d", bin_index));
+            check(vif.mmse_demap_last == (bin_index == NUM_DATA - 1), $sformatf(
+                  "last flag on bin %0d", bin_index));
+            check(bin_index == 0 || vif.cycle == previous_cycle + 1, "gap inside a symbol");
+            check(
+                vif.mmse_demap_hdr.link == LINK_W'(job.link) &&
+                  vif.mmse_demap_hdr.epoch == EPOCH_W'(job.epoch) &&
+                  vif.mmse_demap_hdr.hop == HOP_W'(job.hop) &&
+                  vif.mmse_demap_hdr.symbol == SYMBOL_W'(job.symbol) &&
+                  vif.mmse_demap_hdr.mod16 == job.mod16 &&
+                  vif.mmse_demap_hdr.acq_miss == job.acq_miss,
+                $sformatf("header of link %0d symbol %0d", job.link, job.symbol));
+            check($signed(vif.mmse_demap_bin.re) == job.z_re[bin_index] && $signed(
+                  vif.mmse_demap_bin.im
+                  ) == job.z_im[bin_index] && vif.mmse_demap_bin.csi == 16'(job.csi[bin_index]),
+                  $sformatf(
+                  "link %0d hop %0d symbol %0d bin %0d: got z %0d %0d csi %0d, expected %0d %0d csi %0d",
+                  job.link,
+                  job.hop,
+                  job.symbol,
+                  bin_index,
+                  int'($signed(
+                      vif.mmse_demap_bin.re
+                  )),
+                  int'($signed(
+                      vif.mmse_demap_bin.im
+                  )),
+                  vif.mmse_demap_bin.csi,
+                  job.z_re[bin_index],
+                  job.z_im[bin_index],
+                  job.csi[bin_index]
+                  ));
+            deviation_power += (z_re - zf_re) ** 2 + (z_im - zf_im) ** 2;
+            reference_power += zf_re ** 2 + zf_im ** 2;
+            bins_checked++;
+            previous_cycle = vif.cycle;
+            if (bin_index == NUM_DATA - 1) begin
+              int index = -1;
+              foreach (jobs_by_index[i]) if (jobs_by_index[i] == job) index = i;
+              if (index >= 0) begin
+                int latency = int'(vif.cycle - last_data_cycle[index]);
+                if (latency < latency_min) latency_min = latency;
+                if (latency > latency_max) latency_max = latency;
+                if (latency < latency_all_min) latency_all_min = latency;
+                if (latency > latency_all_max) latency_all_max = latency;
+                jobs_by_index.delete(index);
+                last_data_cycle.delete(index);
+              end
+              void'(pending_bins.pop_front());
+              jobs_checked++;
+              bin_index = 0;
+            end else begin
+              bin_index++;
+            end
+          end
+        end
+        if (vif.est_trk_cpe_valid) begin
+          if (pending_cpe.size() == 0) begin
+            check(0, "CPE with no job pending");
+          end else begin
+            eq_job  job = pending_cpe.pop_front();
+            longint exp_cycle = last_exp_of_job.pop_front();
+            check(vif.cycle == exp_cycle + CPE_LATENCY, $sformatf(
+                  "CPE %0d cycles after the exponent beat", vif.cycle - exp_cycle));
+            check(
+                vif.est_trk_cpe.link == LINK_W'(job.link) &&
+                  vif.est_trk_cpe.epoch == EPOCH_W'(job.epoch) &&
+                  vif.est_trk_cpe.hop == HOP_W'(job.hop) &&
+                  vif.est_trk_cpe.symbol == SYMBOL_W'(job.symbol) &&
+                  vif.est_trk_cpe.first_of_hop == job.first_of_hop,
+                "CPE header");
+            check($signed(vif.est_trk_cpe.corr_re) == job.cpe_re && $signed(vif.est_trk_cpe.corr_im
+                  ) == job.cpe_im, $sformatf(
+                  "CPE of link %0d symbol %0d: got %0d %0d, expected %0d %0d",
+                  job.link,
+                  job.symbol,
+                  int'($signed(
+                      vif.est_trk_cpe.corr_re
+                  )),
+                  int'($signed(
+                      vif.est_trk_cpe.corr_im
+                  )),
+                  job.cpe_re,
+                  job.cpe_im
+                  ));
+          end
+        end
+        if (vif.est_stats_valid) begin
+          if (pending_stats.size() == 0) begin
+            check(0, "statistics with no job pending");
+          end else begin
+            eq_job  job = pending_stats.pop_front();
+            longint exp_cycle = last_exp_for_stats.pop_front();
+            check(vif.cycle == exp_cycle + STATS_LATENCY, $sformatf(
+                  "statistics %0d cycles after the exponent beat", vif.cycle - exp_cycle));
+            check(
+                vif.est_stats_link == LINK_W'(job.link) && vif.est_stats_snr == 16'(job.snr),
+                $sformatf(
+                "pilot SNR of link %0d: got %0d, expected %0d", job.link, vif.est_stats_snr, job.snr
+                ));
+          end
+        end
+      end
+    endtask
+
+    // One scenario: jobs of rotating links, then wait until every result is out
+    task run(scenario_s scen);
+      int errors_before = errors;
+      int jobs_before = jobs_checked;
+      real deviation_db;
+      int link_order[$];
+      longint start;
+
+      deviation_power = 0.0;
+      reference_power = 0.0;
+      csi_worst       = 0.0;
+      latency_min     = 1 << 30;
+      latency_max     = 0;
+      for (int l = 0; l < scen.num_links; l++) begin
+        int link = (l * 7 + 3) % link_count();
+        links[link].symbol = 0;
+        links[link].hop    = $urandom % 65536;
+        links[link].epoch  = $urandom % 16;
+        link_order.push_back(link);
+      end
+      start = vif.cycle + 4;
+      slot_base = start;
+      for (int n = 0; n < scen.jobs; n++) begin
+        schedule_job(make_job(link_order[n%scen.num_links], scen), scen.idle_max);
+      end
+      drive(start);
+      repeat (200) @(negedge vif.clk);
+      check(pending_bins.size() == 0 && pending_cpe.size() == 0 && pending_stats.size() == 0,
+            $sformatf("%0d jobs still missing output", pending_bins.size()));
+      deviation_db = 10.0 * $log10((deviation_power + 1e-30) / (reference_power + 1e-30));
+      check(deviation_db <= scen.tolerance_db, $sformatf(
+            "%s: float model deviation %.1f dB above %.1f dB",
+            scen.name,
+            deviation_db,
+            scen.tolerance_db
+            ));
+      $display(
+          "%s %s jobs %0d, errors %0d, float deviation %.1f dB, worst csi error %.4f, latency %0d..%0d",
+          label, scen.name, jobs_checked - jobs_before, errors - errors_before, deviation_db,
+          csi_worst, latency_min, latency_max);
+    endtask
+  endclass
+
+endpackage

@@ -1,0 +1,508 @@
+// Transaction-level reference model of the equalizer's fixed-point definition, and a float model
+package eq_model_pkg;
+  import blx_pkg::NUM_PILOTS;
+  import blx_pkg::NUM_NULLS;
+  import blx_pkg::NUM_STREAMS;
+
+  localparam int NUM_DATA = 20;
+  localparam int NUM_EST = NUM_NULLS + NUM_PILOTS;
+  localparam real PI = 3.14159265358979323846;
+
+  localparam int PilotBins[NUM_PILOTS] = '{-11, -4, 4, 11};
+  localparam int PilotSign[NUM_PILOTS] = '{1, 1, 1, -1};
+  localparam int NullBins[NUM_NULLS] = '{-16, -15, -14, -13, 0, 13, 14, 15};
+  localparam int DataBins[NUM_DATA] = '{
+      -12,
+      -10,
+      -9,
+      -8,
+      -7,
+      -6,
+      -5,
+      -3,
+      -2,
+      -1,
+      1,
+      2,
+      3,
+      5,
+      6,
+      7,
+      8,
+      9,
+      10,
+      12
+  };
+  localparam int FirstDelay = 1;
+
+  // Integer helpers
+  function automatic int bitlen(longint unsigned value);
+    int length = 0;
+    while (value != 0) begin
+      length++;
+      value >>= 1;
+    end
+    return length;
+  endfunction
+
+  function automatic longint unsigned fitmag(longint value);
+    return (value < 0) ? longint'(~value) : value;
+  endfunction
+
+  function automatic longint clamp(longint value, longint low, longint high);
+    if (value < low) return low;
+    if (value > high) return high;
+    return value;
+  endfunction
+
+  // floor(value * 2^move + 1/2)
+  function automatic longint round_move(longint value, int move);
+    if (move >= 0) return value <<< move;
+    return (value + (longint'(1) <<< (-move - 1))) >>> (-move);
+  endfunction
+
+  // floor(value * 2^move)
+  function automatic longint floor_move(longint value, int move);
+    if (move >= 0) return value <<< move;
+    if (-move >= 63) return (value < 0) ? -1 : 0;
+    return value >>> (-move);
+  endfunction
+
+  function automatic longint round_real(real value);
+    return longint'($floor(value + 0.5));
+  endfunction
+
+  // Newton-Raphson reciprocal as specified
+  function automatic void recip(longint value, output longint mantissa, output int lead);
+    longint xm;
+    longint seed;
+    longint check;
+    longint error;
+    lead = bitlen(value) - 1;
+    xm = floor_move(value, 15 - lead);
+    seed = round_real(32768.0 * 256.0 / real'(256 + 2 * ((xm >> 8) & 127) + 1));
+    check = xm * seed;
+    error = (longint'(1) <<< 31) - 1 - check;
+    mantissa = (seed * (error >>> 14)) >>> 16;
+  endfunction
+
+  // Interpolation matrix from the delay-domain model, solved by Gauss-Jordan elimination
+  class eq_coefs;
+    longint interp_re[NUM_DATA][NUM_PILOTS];
+    longint interp_im[NUM_DATA][NUM_PILOTS];
+    longint rot_cos[NUM_PILOTS];
+    longint rot_sin[NUM_PILOTS];
+    real    float_re[NUM_DATA][NUM_PILOTS];
+    real    float_im[NUM_DATA][NUM_PILOTS];
+
+    function new();
+      real a_re[NUM_PILOTS][2*NUM_PILOTS];
+      real a_im[NUM_PILOTS][2*NUM_PILOTS];
+      // Augmented matrix [A | I], A[p][d] = exp(-j 2 pi k_p (d + FirstDelay) / 32)
+      for (int p = 0; p < NUM_PILOTS; p++) begin
+        for (int d = 0; d < NUM_PILOTS; d++) begin
+          real angle = -2.0 * PI * PilotBins[p] * (d + FirstDelay) / 32.0;
+          a_re[p][d] = $cos(angle);
+          a_im[p][d] = $sin(angle);
+          a_re[p][NUM_PILOTS+d] = (p == d) ? 1.0 : 0.0;
+          a_im[p][NUM_PILOTS+d] = 0.0;
+        end
+      end
+      for (int col = 0; col < NUM_PILOTS; col++) begin
+        real pr = a_re[col][col];
+        real pi_ = a_im[col][col];
+        real mag = pr * pr + pi_ * pi_;
+        for (int c = 0; c < 2 * NUM_PILOTS; c++) begin
+          real vr = a_re[col][c];
+          real vi = a_im[col][c];
+          a_re[col][c] = (vr * pr + vi * pi_) / mag;
+          a_im[col][c] = (vi * pr - vr * pi_) / mag;
+        end
+        for (int r = 0; r < NUM_PILOTS; r++) begin
+          if (r != col) begin
+            real fr = a_re[r][col];
+            real fi = a_im[r][col];
+            for (int c = 0; c < 2 * NUM_PILOTS; c++) begin
+              a_re[r][c] -= fr * a_re[col][c] - fi * a_im[col][c];
+              a_im[r][c] -= fr * a_im[col][c] + fi * a_re[col][c];
+            end
+          end
+        end
+      end
+      // Row j of B A^-1, B[j][d] = exp(-j 2 pi k_j (d + FirstDelay) / 32)
+      for (int j = 0; j < NUM_DATA; j++) begin
+        for (int p = 0; p < NUM_PILOTS; p++) begin
+          real sr = 0.0;
+          real si = 0.0;
+          for (int d = 0; d < NUM_PILOTS; d++) begin
+            real angle = -2.0 * PI * DataBins[j] * (d + FirstDelay) / 32.0;
+            real br = $cos(angle);
+            real bi = $sin(angle);
+            sr += br * a_re[d][NUM_PILOTS+p] - bi * a_im[d][NUM_PILOTS+p];
+            si += br * a_im[d][NUM_PILOTS+p] + bi * a_re[d][NUM_PILOTS+p];
+          end
+          float_re[j][p]  = sr;
+          float_im[j][p]  = si;
+          interp_re[j][p] = round_real(sr * 16384.0);
+          interp_im[j][p] = round_real(si * 16384.0);
+        end
+      end
+      for (int p = 0; p < NUM_PILOTS; p++) begin
+        rot_cos[p] = round_real($cos(2.0 * PI * PilotBins[p] / 32.0) * 16384.0);
+        rot_sin[p] = round_real($sin(2.0 * PI * PilotBins[p] / 32.0) * 16384.0);
+      end
+    endfunction
+  endclass
+
+  // One antenna symbol as the FFT delivers it
+  class eq_antenna_symbol;
+    int est_bin[NUM_EST];
+    int est_re[NUM_EST];
+    int est_im[NUM_EST];
+    int bin_exp;
+    int data_re[NUM_DATA];
+    int data_im[NUM_DATA];
+    // Transmitted data and the true channel, for the float checks
+    real tx_re[NUM_DATA];
+    real tx_im[NUM_DATA];
+  endclass
+
+  class eq_job;
+    int link;
+    int epoch;
+    int hop;
+    int symbol;
+    bit first_of_hop;
+    bit acq_miss;
+    bit mod16;
+    bit smooth_en;
+    int smooth_shift;
+    int shift_step;
+    eq_antenna_symbol antenna[2];
+    // Expected outputs
+    int z_re[NUM_DATA];
+    int z_im[NUM_DATA];
+    int csi[NUM_DATA];
+    int cpe_re;
+    int cpe_im;
+    int snr;
+    // Float model outputs
+    real zf_re[NUM_DATA];
+    real zf_im[NUM_DATA];
+    real csif[NUM_DATA];
+  endclass
+
+  // Per-antenna bin terms
+  typedef struct {
+    longint csi;
+    longint re;
+    longint im;
+    int     scale;
+  } eq_term_s;
+
+  class eq_model;
+    int      num_antennas;
+    eq_coefs coefs;
+
+    // Stream state
+    longint  noise        [NUM_STREAMS];
+    int      count        [NUM_STREAMS];
+    longint  ref_re       [NUM_STREAMS] [NUM_PILOTS];
+    longint  ref_im       [NUM_STREAMS] [NUM_PILOTS];
+
+    // Float model state
+    real     fnoise       [NUM_STREAMS];
+    real     fref_re      [NUM_STREAMS] [NUM_PILOTS];
+    real     fref_im      [NUM_STREAMS] [NUM_PILOTS];
+
+    function new(int num_antennas);
+      this.num_antennas = num_antennas;
+      coefs = new();
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        noise[s]  = 0;
+        count[s]  = 0;
+        fnoise[s] = 0.0;
+        for (int p = 0; p < NUM_PILOTS; p++) begin
+          ref_re[s][p]  = 0;
+          ref_im[s][p]  = 0;
+          fref_re[s][p] = 0.0;
+          fref_im[s][p] = 0.0;
+        end
+      end
+    endfunction
+
+    function int stream_of(int link, int antenna);
+      return (num_antennas == 2) ? 2 * link + antenna : link;
+    endfunction
+
+    // Bit-exact antenna symbol: per-bin terms, correlation and SNR
+    function void antenna_terms(eq_job job, int antenna, output eq_term_s terms[NUM_DATA],
+                                output longint corr_re, output longint corr_im, output int snr);
+      eq_antenna_symbol sym = job.antenna[antenna];
+      int               stream = stream_of(job.link, antenna);
+      longint           noise_sum = 0;
+      longint           ls_re                                 [NUM_PILOTS];
+      longint           ls_im                                 [NUM_PILOTS];
+      longint           al_re                                 [NUM_PILOTS];
+      longint           al_im                                 [NUM_PILOTS];
+      longint           pn_re                                 [NUM_PILOTS];
+      longint           pn_im                                 [NUM_PILOTS];
+      longint           pm_re                                 [NUM_PILOTS];
+      longint           pm_im                                 [NUM_PILOTS];
+      longint           noise_new;
+      longint           noise_floored;
+      longint           recip_noise;
+      int               lead_noise;
+      int               new_count;
+      int               weight_shift;
+      int               step;
+      int               pilot_exp;
+      longint unsigned  magnitude;
+      longint           power;
+      int               power_drop;
+      longint           snr_value;
+
+      // Capture
+      for (int b = 0; b < NUM_EST; b++) begin
+        bit is_null = 0;
+        foreach (NullBins[n]) if (sym.est_bin[b] == NullBins[n]) is_null = 1;
+        if (is_null)
+          noise_sum += longint'(sym.est_re[b]) * sym.est_re[b] +
+                                  longint'(sym.est_im[b]) * sym.est_im[b];
+        foreach (PilotBins[p]) begin
+          if (sym.est_bin[b] == PilotBins[p]) begin
+            ls_re[p] = PilotSign[p] * sym.est_re[b];
+            ls_im[p] = PilotSign[p] * sym.est_im[b];
+          end
+        end
+      end
+
+      // Noise
+      new_count = job.first_of_hop ? 1 : ((count[stream] >= 15) ? 15 : count[stream] + 1);
+      weight_shift = (new_count >= 8) ? 3 : (new_count >= 4) ? 2 : (new_count >= 2) ? 1 : 0;
+      noise_new = job.first_of_hop ? noise_sum :
+                  noise[stream] + ((noise_sum - noise[stream]) >>> weight_shift);
+      noise_floored = (noise_new < 64) ? 64 : noise_new;
+      recip(noise_floored, recip_noise, lead_noise);
+
+      // Reference alignment
+      step = job.first_of_hop ? 0 : job.shift_step;
+      for (int p = 0; p < NUM_PILOTS; p++) begin
+        if (step == 0) begin
+          al_re[p] = ref_re[stream][p];
+          al_im[p] = ref_im[stream][p];
+        end else begin
+          longint s = step * coefs.rot_sin[p];
+          longint c = coefs.rot_cos[p];
+          al_re[p] = clamp(
+              (ref_re[stream][p] * c - ref_im[stream][p] * s + 8192) >>> 14,
+              -(1 << 19),
+              (1 << 19) - 1
+          );
+          al_im[p] = clamp(
+              (ref_re[stream][p] * s + ref_im[stream][p] * c + 8192) >>> 14,
+              -(1 << 19),
+              (1 << 19) - 1
+          );
+        end
+      end
+
+      // Correlation and power
+      corr_re = 0;
+      corr_im = 0;
+      power   = 0;
+      for (int p = 0; p < NUM_PILOTS; p++) begin
+        corr_re += ls_re[p] * al_re[p] + ls_im[p] * al_im[p];
+        corr_im += ls_im[p] * al_re[p] - ls_re[p] * al_im[p];
+        power += ls_re[p] * ls_re[p] + ls_im[p] * ls_im[p];
+      end
+      power_drop = (bitlen(power) > 16) ? bitlen(power) - 16 : 0;
+      snr_value = floor_move((power >> power_drop) * recip_noise, power_drop - lead_noise - 8);
+      snr = int'((snr_value > 65535) ? 65535 : snr_value);
+
+      // Smoothing and the new state
+      for (int p = 0; p < NUM_PILOTS; p++) begin
+        if (!job.first_of_hop && job.smooth_en) begin
+          pn_re[p] = al_re[p] + ((ls_re[p] - al_re[p]) >>> job.smooth_shift);
+          pn_im[p] = al_im[p] + ((ls_im[p] - al_im[p]) >>> job.smooth_shift);
+        end else begin
+          pn_re[p] = ls_re[p];
+          pn_im[p] = ls_im[p];
+        end
+        ref_re[stream][p] = pn_re[p];
+        ref_im[stream][p] = pn_im[p];
+      end
+      noise[stream] = noise_new;
+      count[stream] = new_count;
+
+      // Pilot mantissas
+      magnitude = 0;
+      for (int p = 0; p < NUM_PILOTS; p++) begin
+        magnitude |= fitmag(pn_re[p]);
+        magnitude |= fitmag(pn_im[p]);
+      end
+      pilot_exp = (bitlen(magnitude) > 14) ? bitlen(magnitude) - 14 : 0;
+      for (int p = 0; p < NUM_PILOTS; p++) begin
+        pm_re[p] = round_move(pn_re[p], -pilot_exp);
+        pm_im[p] = round_move(pn_im[p], -pilot_exp);
+      end
+
+      // Bins
+      for (int j = 0; j < NUM_DATA; j++) begin
+        longint acc_re = 0;
+        longint acc_im = 0;
+        longint h_re, h_im, g_re, g_im, c_int, u_re, u_im;
+        int c_shift, u_shift, scale;
+        for (int p = 0; p < NUM_PILOTS; p++) begin
+          acc_re += coefs.interp_re[j][p] * pm_re[p] - coefs.interp_im[j][p] * pm_im[p];
+          acc_im += coefs.interp_re[j][p] * pm_im[p] + coefs.interp_im[j][p] * pm_re[p];
+        end
+        h_re = (acc_re + 8192) >>> 14;
+        h_im = (acc_im + 8192) >>> 14;
+        g_re = (h_re * recip_noise + 16384) >>> 15;
+        g_im = (h_im * recip_noise + 16384) >>> 15;
+        c_int = g_re * h_re + g_im * h_im;
+        u_re = g_re * sym.data_re[j] + g_im * sym.data_im[j];
+        u_im = g_re * sym.data_im[j] - g_im * sym.data_re[j];
+        c_shift = 2 * pilot_exp - lead_noise + 15;
+        u_shift = pilot_exp + sym.bin_exp - lead_noise + 15;
+        scale = bitlen(c_int) + c_shift - 28;
+        if (scale < 0) scale = 0;
+        terms[j].csi = round_move(c_int, c_shift - scale);
+        terms[j].re =
+            clamp(round_move(u_re, u_shift - scale), -(longint'(1) << 33), (longint'(1) << 33) - 1);
+        terms[j].im =
+            clamp(round_move(u_im, u_shift - scale), -(longint'(1) << 33), (longint'(1) << 33) - 1);
+        terms[j].scale = scale;
+      end
+    endfunction
+
+    // Bit-exact job: combining, MMSE, CPE and SNR
+    function void run_job(eq_job job);
+      eq_term_s terms[2][NUM_DATA];
+      longint corr_re[2], corr_im[2];
+      int snr[2];
+      longint total_re = 0, total_im = 0;
+      int total_snr = 0;
+      int drop;
+
+      for (int a = 0; a < num_antennas; a++) begin
+        antenna_terms(job, a, terms[a], corr_re[a], corr_im[a], snr[a]);
+        total_re += corr_re[a];
+        total_im += corr_im[a];
+        total_snr += snr[a];
+      end
+      job.snr = (total_snr > 65535) ? 65535 : total_snr;
+      drop = bitlen(fitmag(total_re) | fitmag(total_im)) - 15;
+      if (drop < 0) drop = 0;
+      job.cpe_re = job.first_of_hop ? 0 : int'(total_re >>> drop);
+      job.cpe_im = job.first_of_hop ? 0 : int'(total_im >>> drop);
+
+      for (int j = 0; j < NUM_DATA; j++) begin
+        longint c, u_re, u_im, den, recip_den, num_re, num_im, csi;
+        int lead;
+        if (num_antennas == 2) begin
+          int scale = (terms[0][j].scale > terms[1][j].scale) ? terms[0][j].scale :
+                                                                terms[1][j].scale;
+          int drop_a = scale - terms[0][j].scale;
+          int drop_b = scale - terms[1][j].scale;
+          c = (terms[0][j].csi >>> drop_a) + (terms[1][j].csi >>> drop_b);
+          u_re = (terms[0][j].re >>> drop_a) + (terms[1][j].re >>> drop_b);
+          u_im = (terms[0][j].im >>> drop_a) + (terms[1][j].im >>> drop_b);
+        end else begin
+          c = terms[0][j].csi;
+          u_re = terms[0][j].re;
+          u_im = terms[0][j].im;
+        end
+        den = c + 4096;
+        recip(den, recip_den, lead);
+        num_re = clamp(floor_move(u_re, 15 - lead), -(1 << 19), (1 << 19) - 1);
+        num_im = clamp(floor_move(u_im, 15 - lead), -(1 << 19), (1 << 19) - 1);
+        job.z_re[j] = int'(clamp((num_re * recip_den + (1 << 17)) >>> 18, -32768, 32767));
+        job.z_im[j] = int'(clamp((num_im * recip_den + (1 << 17)) >>> 18, -32768, 32767));
+        csi = (c + 32) >>> 6;
+        job.csi[j] = int'((csi > 65535) ? 65535 : csi);
+      end
+      run_float(job);
+    endfunction
+
+    // Float model of the same algorithms (no rounding, exact coefficients, no saturation)
+    function void run_float(eq_job job);
+      real num_re[NUM_DATA];
+      real num_im[NUM_DATA];
+      real den[NUM_DATA];
+      for (int j = 0; j < NUM_DATA; j++) begin
+        num_re[j] = 0.0;
+        num_im[j] = 0.0;
+        den[j] = 0.0;
+      end
+      for (int a = 0; a < num_antennas; a++) begin
+        eq_antenna_symbol sym = job.antenna[a];
+        int stream = stream_of(job.link, a);
+        real scale = 2.0 ** sym.bin_exp;
+        real noise_sum = 0.0;
+        real ls_re[NUM_PILOTS];
+        real ls_im[NUM_PILOTS];
+        real s2;
+        int new_count;
+        int weight_shift;
+        for (int b = 0; b < NUM_EST; b++) begin
+          foreach (NullBins[n]) begin
+            if (sym.est_bin[b] == NullBins[n]) begin
+              noise_sum += real'(sym.est_re[b]) ** 2 + real'(sym.est_im[b]) ** 2;
+            end
+          end
+          foreach (PilotBins[p]) begin
+            if (sym.est_bin[b] == PilotBins[p]) begin
+              ls_re[p] = PilotSign[p] * sym.est_re[b];
+              ls_im[p] = PilotSign[p] * sym.est_im[b];
+            end
+          end
+        end
+        // Weights follow the same count schedule as the fixed-point model, whose state was updated first
+        new_count = count[stream];
+        weight_shift = (new_count >= 8) ? 3 : (new_count >= 4) ? 2 : (new_count >= 2) ? 1 : 0;
+        if (job.first_of_hop) fnoise[stream] = noise_sum;
+        else fnoise[stream] += (noise_sum - fnoise[stream]) / real'(1 << weight_shift);
+        s2 = ((fnoise[stream] < 64.0) ? 64.0 : fnoise[stream]) / 8.0;
+        for (int p = 0; p < NUM_PILOTS; p++) begin
+          real ar = fref_re[stream][p];
+          real ai = fref_im[stream][p];
+          if (!job.first_of_hop && job.shift_step != 0) begin
+            real angle = 2.0 * PI * PilotBins[p] * job.shift_step / 32.0;
+            ar = fref_re[stream][p] * $cos(angle) - fref_im[stream][p] * $sin(angle);
+            ai = fref_re[stream][p] * $sin(angle) + fref_im[stream][p] * $cos(angle);
+          end
+          if (!job.first_of_hop && job.smooth_en) begin
+            fref_re[stream][p] = ar + (ls_re[p] - ar) / real'(1 << job.smooth_shift);
+            fref_im[stream][p] = ai + (ls_im[p] - ai) / real'(1 << job.smooth_shift);
+          end else begin
+            fref_re[stream][p] = ls_re[p];
+            fref_im[stream][p] = ls_im[p];
+          end
+        end
+        for (int j = 0; j < NUM_DATA; j++) begin
+          real h_re = 0.0;
+          real h_im = 0.0;
+          real y_re = sym.data_re[j] * scale;
+          real y_im = sym.data_im[j] * scale;
+          for (int p = 0; p < NUM_PILOTS; p++) begin
+            h_re += coefs.float_re[j][p] * fref_re[stream][p] -
+                    coefs.float_im[j][p] * fref_im[stream][p];
+            h_im += coefs.float_re[j][p] * fref_im[stream][p] +
+                    coefs.float_im[j][p] * fref_re[stream][p];
+          end
+          num_re[j] += (h_re * y_re + h_im * y_im) / s2;
+          num_im[j] += (h_re * y_im - h_im * y_re) / s2;
+          den[j] += (h_re * h_re + h_im * h_im) / s2;
+        end
+      end
+      for (int j = 0; j < NUM_DATA; j++) begin
+        job.zf_re[j] = num_re[j] / (den[j] + 1.0);
+        job.zf_im[j] = num_im[j] / (den[j] + 1.0);
+        job.csif[j]  = den[j];
+      end
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,271 @@
+// Equalizer unit testbench: both builds side by side against the reference model
+module tb_equalizer;
+  import blx_pkg::*;
+  import eq_model_pkg::*;
+  import eq_env_pkg::*;
+
+  localparam longint WATCHDOG_CYCLES = 400_000;
+  localparam int LATENCY_LIMIT = 40;
+
+  logic   clk = 1'b0;
+  longint cycle = 0;
+
+  always #5 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: no finish after %0d cycles", cycle);
+  end
+
+  eq_if single_if (.clk(clk));
+  eq_if diversity_if (.clk(clk));
+
+  assign single_if.cycle    = cycle;
+  assign diversity_if.cycle = cycle;
+
+  blx_equalizer #(
+      .NUM_ANTENNAS(1)
+  ) u_dut_single (
+      .clk              (clk),
+      .rst_n            (single_if.rst_n),
+      .init_busy        (single_if.init_busy),
+      .init_clear_valid (single_if.init_clear_valid),
+      .init_clear_index (single_if.init_clear_index),
+      .fft_est_valid    (single_if.fft_est_valid),
+      .fft_est_antenna  (single_if.fft_est_antenna),
+      .fft_est_bin      (single_if.fft_est_bin),
+      .fft_exp_valid    (single_if.fft_exp_valid),
+      .fft_exp_antenna  (single_if.fft_exp_antenna),
+      .fft_exp          (single_if.fft_exp),
+      .fft_exp_job      (single_if.fft_exp_job),
+      .fft_data_valid   (single_if.fft_data_valid),
+      .fft_data_antenna (single_if.fft_data_antenna),
+      .fft_data_bin     (single_if.fft_data_bin),
+      .est_trk_cpe_valid(single_if.est_trk_cpe_valid),
+      .est_trk_cpe      (single_if.est_trk_cpe),
+      .est_stats_valid  (single_if.est_stats_valid),
+      .est_stats_link   (single_if.est_stats_link),
+      .est_stats_snr    (single_if.est_stats_snr),
+      .mmse_demap_valid (single_if.mmse_demap_valid),
+      .mmse_demap_first (single_if.mmse_demap_first),
+      .mmse_demap_last  (single_if.mmse_demap_last),
+      .mmse_demap_hdr   (single_if.mmse_demap_hdr),
+      .mmse_demap_bin   (single_if.mmse_demap_bin)
+  );
+
+  blx_equalizer #(
+      .NUM_ANTENNAS(2)
+  ) u_dut_diversity (
+      .clk              (clk),
+      .rst_n            (diversity_if.rst_n),
+      .init_busy        (diversity_if.init_busy),
+      .init_clear_valid (diversity_if.init_clear_valid),
+      .init_clear_index (diversity_if.init_clear_index),
+      .fft_est_valid    (diversity_if.fft_est_valid),
+      .fft_est_antenna  (diversity_if.fft_est_antenna),
+      .fft_est_bin      (diversity_if.fft_est_bin),
+      .fft_exp_valid    (diversity_if.fft_exp_valid),
+      .fft_exp_antenna  (diversity_if.fft_exp_antenna),
+      .fft_exp          (diversity_if.fft_exp),
+      .fft_exp_job      (diversity_if.fft_exp_job),
+      .fft_data_valid   (diversity_if.fft_data_valid),
+      .fft_data_antenna (diversity_if.fft_data_antenna),
+      .fft_data_bin     (diversity_if.fft_data_bin),
+      .est_trk_cpe_valid(diversity_if.est_trk_cpe_valid),
+      .est_trk_cpe      (diversity_if.est_trk_cpe),
+      .est_stats_valid  (diversity_if.est_stats_valid),
+      .est_stats_link   (diversity_if.est_stats_link),
+      .est_stats_snr    (diversity_if.est_stats_snr),
+      .mmse_demap_valid (diversity_if.mmse_demap_valid),
+      .mmse_demap_first (diversity_if.mmse_demap_first),
+      .mmse_demap_last  (diversity_if.mmse_demap_last),
+      .mmse_demap_hdr   (diversity_if.mmse_demap_hdr),
+      .mmse_demap_bin   (diversity_if.mmse_demap_bin)
+  );
+
+  eq_env env_single;
+  eq_env env_diversity;
+
+  // Reset, then the 32-cycle context clear
+  task automatic reset_and_clear(virtual eq_if vif);
+    @(negedge clk);
+    vif.rst_n            <= 1'b0;
+    vif.init_busy        <= 1'b0;
+    vif.init_clear_valid <= 1'b0;
+    vif.init_clear_index <= '0;
+    vif.fft_est_valid    <= 1'b0;
+    vif.fft_exp_valid    <= 1'b0;
+    vif.fft_data_valid   <= 1'b0;
+    repeat (4) @(negedge clk);
+    vif.rst_n     <= 1'b1;
+    vif.init_busy <= 1'b1;
+    for (int i = 0; i < NUM_STREAMS; i++) begin
+      @(negedge clk);
+      vif.init_clear_valid <= 1'b1;
+      vif.init_clear_index <= LINK_W'(i);
+    end
+    @(negedge clk);
+    vif.init_clear_valid <= 1'b0;
+    vif.init_busy        <= 1'b0;
+  endtask
+
+  function automatic scenario_s scenario(string name, int jobs, int num_links, int hop_len,
+                                         channel_e channel, real amplitude, real snr_db,
+                                         real tolerance_db);
+    scenario_s scen;
+    scen.name         = name;
+    scen.jobs         = jobs;
+    scen.num_links    = num_links;
+    scen.hop_len      = hop_len;
+    scen.channel      = channel;
+    scen.amplitude    = amplitude;
+    scen.snr_db       = snr_db;
+    scen.zero_noise   = 0;
+    scen.zero_input   = 0;
+    scen.smooth       = 0;
+    scen.smooth_shift = 1;
+    scen.moves        = 0;
+    scen.mod16_random = 1;
+    scen.exp_random   = 0;
+    scen.idle_max     = 0;
+    scen.tolerance_db = tolerance_db;
+    return scen;
+  endfunction
+
+  task automatic run_both(scenario_s scen);
+    fork
+      env_single.run(scen);
+      env_diversity.run(scen);
+    join
+  endtask
+
+  // Reset in mid-traffic: whatever was in flight is lost, and the next jobs start from cleared state
+  task automatic reset_in_traffic(eq_env env, virtual eq_if vif, scenario_s scen);
+    longint start = cycle + 4;
+    env.slot_base = start;
+    for (int n = 0; n < 12; n++) begin
+      env.schedule_job(env.make_job(n % 3, scen), 0);
+    end
+    fork
+      env.drive(start);
+    join_none
+    repeat (150) @(negedge clk);
+    disable fork;
+    vif.rst_n <= 1'b0;
+    @(negedge clk);
+    env.clear_schedule();
+    reset_and_clear(vif);
+    env.model = new(env.num_antennas);
+    for (int l = 0; l < MAX_LINKS; l++) env.links[l].symbol = 0;
+  endtask
+
+  initial begin
+    scenario_s scen;
+    scenario_s scenarios[$];
+
+    single_if.rst_n    = 1'b0;
+    diversity_if.rst_n = 1'b0;
+    env_single    = new(single_if, "single   ", 1);
+    env_diversity = new(diversity_if, "diversity", 2);
+    fork
+      reset_and_clear(single_if);
+      reset_and_clear(diversity_if);
+    join
+    fork
+      env_single.monitor();
+      env_diversity.monitor();
+    join_none
+
+    // Single path, no smoothing, QPSK and 16-QAM
+    scenarios.push_back(scenario("single path", 28, 2, 14, CH_SINGLE, 2000.0, 30.0, -40.0));
+
+    // Two paths inside the interpolation range
+    scenarios.push_back(scenario("two paths", 28, 2, 14, CH_TWO_PATH, 2000.0, 30.0, -40.0));
+
+    // A pilot at the bottom of a null
+    scenarios.push_back(scenario("pilot in a null", 28, 2, 14, CH_PILOT_NULL, 2000.0, 30.0, -40.0));
+
+    // No noise: the floor sets the reciprocal, and the CSI saturates
+    scen = scenario("zero noise", 20, 2, 7, CH_RANDOM, 3000.0, 30.0, -40.0);
+    scen.zero_noise = 1;
+    scenarios.push_back(scen);
+
+    // Full-scale bins, signal and noise
+    scenarios.push_back(scenario("full-scale signal", 20, 2, 7, CH_RANDOM, 90000.0, 30.0, -40.0));
+    scenarios.push_back(scenario("full-scale noise", 20, 2, 7, CH_RANDOM, 90000.0, 0.0, -40.0));
+
+    // Smallest inputs, and nothing at all
+    scenarios.push_back(scenario("smallest inputs", 20, 2, 7, CH_RANDOM, 2.0, 10.0, -10.0));
+    scen = scenario("all-zero bins", 8, 2, 4, CH_SINGLE, 2.0, 10.0, 0.0);
+    scen.zero_input = 1;
+    scenarios.push_back(scen);
+
+    // Smoothing on with each pole, then mixed
+    for (int shift = 0; shift < 4; shift++) begin
+      scen = scenario($sformatf("smoothing shift %0d", shift), 28, 2, 14, CH_RANDOM, 2000.0, 20.0,
+                      -40.0);
+      scen.smooth = 1;
+      scen.smooth_shift = shift;
+      scenarios.push_back(scen);
+    end
+
+    // Window moves with smoothing on
+    scen = scenario("window moves, smoothing", 42, 3, 14, CH_SINGLE, 2000.0, 25.0, -40.0);
+    scen.smooth = 1;
+    scen.smooth_shift = 2;
+    scen.moves = 1;
+    scenarios.push_back(scen);
+
+    // Short hops, so first_of_hop comes often
+    scen = scenario("short hops", 30, 3, 3, CH_RANDOM, 2000.0, 25.0, -40.0);
+    scen.smooth = 2;
+    scenarios.push_back(scen);
+
+    // Back-to-back jobs of many links
+    scen = scenario("many links back to back", 64, 16, 14, CH_RANDOM, 1500.0, 25.0, -40.0);
+    scen.smooth = 2;
+    scen.smooth_shift = -1;
+    scen.moves = 1;
+    scenarios.push_back(scen);
+
+    // Everything random, idle gaps, larger exponents than needed
+    scen              = scenario("random", 60, 6, 5, CH_RANDOM, 3000.0, 15.0, -35.0);
+    scen.smooth       = 2;
+    scen.smooth_shift = -1;
+    scen.moves        = 1;
+    scen.exp_random   = 1;
+    scen.idle_max     = 40;
+    scenarios.push_back(scen);
+
+    foreach (scenarios[i]) run_both(scenarios[i]);
+
+    // Reset while jobs are in flight, then traffic from the first cycle after the clear
+    fork
+      reset_in_traffic(env_single, single_if, scenarios[0]);
+      reset_in_traffic(env_diversity, diversity_if, scenarios[0]);
+    join
+    run_both(scenario("after reset", 16, 2, 14, CH_TWO_PATH, 2000.0, 30.0, -40.0));
+
+    $display(
+        "latency from the last data bin to the last equalized bin: single %0d..%0d, diversity %0d..%0d cycles",
+        env_single.latency_all_min, env_single.latency_all_max, env_diversity.latency_all_min,
+        env_diversity.latency_all_max);
+    if (env_single.latency_all_max > LATENCY_LIMIT) begin
+      $error("single build latency %0d above %0d", env_single.latency_all_max, LATENCY_LIMIT);
+    end
+    if (env_diversity.latency_all_max > LATENCY_LIMIT) begin
+      $error("diversity build latency %0d above %0d", env_diversity.latency_all_max, LATENCY_LIMIT);
+    end
+    if (env_single.errors == 0 && env_diversity.errors == 0 && env_single.bins_checked > 0 &&
+        env_diversity.bins_checked > 0 &&
+        env_single.latency_all_max <= LATENCY_LIMIT &&
+        env_diversity.latency_all_max <= LATENCY_LIMIT) begin
+      $display("checked %0d + %0d jobs", env_single.jobs_checked, env_diversity.jobs_checked);
+      $display("TEST PASSED");
+    end else begin
+      $error("TEST FAILED: %0d + %0d mismatches", env_single.errors, env_diversity.errors);
+    end
+    $finish;
+  end
+
+endmodule

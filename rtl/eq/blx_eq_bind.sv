@@ -1,0 +1,26 @@
+// Attaches the equalizer checker
+bind blx_equalizer blx_eq_checker #(
+    .NUM_ANTENNAS(NUM_ANTENNAS)
+) u_eq_checker (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .init_busy        (init_busy),
+    .fft_est_valid    (fft_est_valid),
+    .fft_est_antenna  (fft_est_antenna),
+    .fft_exp_valid    (fft_exp_valid),
+    .fft_exp_antenna  (fft_exp_antenna),
+    .fft_exp_job      (fft_exp_job),
+    .fft_data_valid   (fft_data_valid),
+    .fft_data_antenna (fft_data_antenna),
+    .mmse_demap_valid (mmse_demap_valid),
+    .mmse_demap_first (mmse_demap_first),
+    .mmse_demap_last  (mmse_demap_last),
+    .capture_marker   (u_chan_est.u_capture.marker_r3),
+    .capture_closing  (u_chan_est.u_capture.close_now),
+    .symbol_loading   (u_chan_est.u_prep.recip_valid),
+    .bin_coef_valid   (u_chan_est.u_bin_path.coef_valid),
+    .noise_recip_valid(u_chan_est.u_prep.valid_pipe[3]),
+    .noise_recip_zero (u_chan_est.u_prep.noise_floored_p4 == '0),
+    .den_recip_valid  (u_mmse.valid_m1),
+    .den_recip_zero   (u_mmse.den_m1 == '0)
+);

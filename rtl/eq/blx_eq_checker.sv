@@ -1,0 +1,200 @@
+// Assertions of the equalizer unit
+module blx_eq_checker
+  import blx_pkg::*;
+#(
+    parameter int NUM_ANTENNAS = 1
+) (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         init_busy,
+    input logic         fft_est_valid,
+    input logic         fft_est_antenna,
+    input logic         fft_exp_valid,
+    input logic         fft_exp_antenna,
+    input blx_fft_job_t fft_exp_job,
+    input logic         fft_data_valid,
+    input logic         fft_data_antenna,
+    input logic         mmse_demap_valid,
+    input logic         mmse_demap_first,
+    input logic         mmse_demap_last,
+    input logic         capture_marker,
+    input logic         capture_closing,
+    input logic         symbol_loading,
+    input logic         bin_coef_valid,
+    input logic         noise_recip_valid,
+    input logic         noise_recip_zero,
+    input logic         den_recip_valid,
+    input logic         den_recip_zero
+);
+
+  localparam int MAX_DATA_GAP = 13;
+  localparam int BIN_DELAY = blx_eq_pkg::EQ_DATA_DELAY + 1;
+  localparam int MIN_EXP_SPACING = 32;
+
+  // Cycles since the last exponent beat, and data beats since then
+  logic [7:0] since_exp;
+  logic [4:0] data_count;
+  logic       exp_seen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_exp  <= '0;
+      data_count <= '0;
+      exp_seen   <= 1'b0;
+    end else begin
+      if (fft_exp_valid) begin
+        since_exp <= 8'd1;
+        exp_seen  <= 1'b1;
+      end else if (since_exp != 8'hff) begin
+        since_exp <= since_exp + 1'b1;
+      end
+      if (fft_exp_valid) data_count <= '0;
+      else if (fft_data_valid) data_count <= data_count + 1'b1;
+    end
+  end
+
+  // Input order
+  a_quiet_in_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      init_busy |-> !fft_est_valid && !fft_exp_valid && !fft_data_valid);
+
+  logic exp_antenna;
+
+  always_ff @(posedge clk) begin
+    if (fft_exp_valid) exp_antenna <= fft_exp_antenna;
+  end
+
+  a_data_antenna :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fft_data_valid |-> fft_data_antenna == exp_antenna);
+
+  c_est_antenna_b :
+  cover property (@(posedge clk) disable iff (!rst_n) fft_est_valid && fft_est_antenna);
+
+  a_exp_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fft_exp_valid && exp_seen |-> since_exp >= 8'(MIN_EXP_SPACING));
+
+  a_exp_not_with_data :
+  assert property (@(posedge clk) disable iff (!rst_n) !(fft_exp_valid && fft_data_valid));
+
+  a_data_after_exp :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fft_data_valid |-> exp_seen && data_count < 5'(NUM_DATA_BINS));
+
+  a_first_data_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fft_data_valid && data_count == 0 |-> since_exp <= 8'(MAX_DATA_GAP));
+
+  a_data_consecutive :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fft_data_valid && data_count < 5'(NUM_DATA_BINS - 1) |=> fft_data_valid);
+
+  // Every exponent beat takes a symbol whose twelve estimation beats are in, and no closed symbol is
+  // overwritten before its exponent beat
+  logic capture_closed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) capture_closed <= 1'b0;
+    else if (capture_closing) capture_closed <= 1'b1;
+    else if (capture_marker) capture_closed <= 1'b0;
+  end
+
+  a_symbol_complete :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      capture_marker |-> capture_closed || capture_closing);
+
+  a_symbol_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      capture_closing && capture_closed |-> capture_marker);
+
+  // Each bin meets its own symbol's pilots: count symbols in at the exponent beat and symbol contexts
+  // out of the estimator, and follow each bin's symbol number through the bin delay
+  logic [          7:0] symbols_in;
+  logic [          7:0] symbols_ready;
+  logic [          7:0] bin_symbol    [BIN_DELAY];
+  logic [BIN_DELAY-1:0] bin_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      symbols_in    <= '0;
+      symbols_ready <= '0;
+      bin_valid     <= '0;
+    end else begin
+      if (fft_exp_valid) symbols_in <= symbols_in + 1'b1;
+      if (symbol_loading) symbols_ready <= symbols_ready + 1'b1;
+      bin_valid <= {bin_valid[BIN_DELAY-2:0], fft_data_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    bin_symbol[0] <= symbols_in;
+    for (int s = 1; s < BIN_DELAY; s++) bin_symbol[s] <= bin_symbol[s-1];
+  end
+
+  a_bin_symbol_match :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bin_coef_valid |-> bin_valid[BIN_DELAY-1] && bin_symbol[BIN_DELAY-1] == symbols_ready);
+
+  // The noise floor and the +1 keep both reciprocals away from zero
+  a_noise_recip_input :
+  assert property (@(posedge clk) disable iff (!rst_n) noise_recip_valid |-> !noise_recip_zero);
+
+  a_den_recip_input :
+  assert property (@(posedge clk) disable iff (!rst_n) den_recip_valid |-> !den_recip_zero);
+
+  // Output packets: 20 consecutive beats
+  logic [4:0] out_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) out_count <= '0;
+    else if (mmse_demap_valid) out_count <= mmse_demap_last ? '0 : out_count + 1'b1;
+  end
+
+  a_out_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mmse_demap_valid |-> mmse_demap_first == (out_count == 0));
+
+  a_out_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mmse_demap_valid |-> mmse_demap_last == (out_count == 5'(NUM_DATA_BINS - 1)));
+
+  a_out_consecutive :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mmse_demap_valid && !mmse_demap_last |=> mmse_demap_valid);
+
+  // Diversity jobs come as antenna A then antenna B of one job
+  if (NUM_ANTENNAS == 2) begin : g_pairs
+    logic         expect_b;
+    blx_fft_job_t job_a;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        expect_b <= 1'b0;
+      end else if (fft_exp_valid) begin
+        expect_b <= !fft_exp_antenna;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (fft_exp_valid && !fft_exp_antenna) job_a <= fft_exp_job;
+    end
+
+    a_antenna_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        fft_exp_valid |-> fft_exp_antenna == expect_b);
+
+    a_same_job :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        fft_exp_valid && fft_exp_antenna |->
+        fft_exp_job.job.link == job_a.job.link && fft_exp_job.job.symbol == job_a.job.symbol &&
+        fft_exp_job.job.hop == job_a.job.hop);
+  end else begin : g_single
+    a_antenna_a :
+    assert property (@(posedge clk) disable iff (!rst_n) fft_exp_valid |-> !fft_exp_antenna);
+  end
+
+  c_est_with_exp :
+  cover property (@(posedge clk) disable iff (!rst_n) fft_est_valid && fft_exp_valid);
+
+endmodule

@@ -1,0 +1,315 @@
+// Common-phase correlation and pilot SNR of each job.
+// One complex multiplier walks the four pilots of an antenna symbol, correlating the new LS values with
+// the aligned reference and summing their power. In the diversity build antenna A's results wait for B's.
+module blx_eq_cpe
+  import blx_pkg::*;
+  import blx_eq_pkg::*;
+#(
+    parameter int NUM_ANTENNAS = 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                            prep_cpe_valid,
+    input blx_eq_ls_t     [NUM_PILOTS-1:0] prep_cpe_ls,
+    input blx_eq_ref_t    [NUM_PILOTS-1:0] prep_cpe_ref,
+    input logic           [EQ_RECIP_W-1:0] prep_cpe_recip,
+    input logic           [ EQ_LEAD_W-1:0] prep_cpe_lead,
+    input logic                            prep_cpe_antenna,
+    input blx_eq_job_id_t                  prep_cpe_job,
+
+    output logic                  est_trk_cpe_valid,
+    output blx_cpe_t              est_trk_cpe,
+    output logic                  est_stats_valid,
+    output logic     [LINK_W-1:0] est_stats_link,
+    output logic     [      15:0] est_stats_snr
+);
+
+  localparam int CORR_PROD_W = EQ_LS_W + EQ_REF_W;
+  localparam int POW_PROD_W = 2 * EQ_LS_W;
+  localparam int SNR_W = 16;
+  localparam int SNR_MANT_W = 16;
+  localparam int SNR_PROD_W = SNR_MANT_W + EQ_RECIP_W;
+  localparam int SNR_WIDE_W = SNR_PROD_W + 9;
+  localparam int SNR_ALIGN = EQ_RECIP_FRAC - 1 - EQ_SNR_FRAC;
+  localparam int CPE_W = BIN_W;
+
+  // Pilot walk
+  logic [NUM_PILOTS-1:0] walk;
+  logic [           1:0] walk_index;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) walk <= '0;
+    else walk <= {walk[NUM_PILOTS-2:0], prep_cpe_valid};
+  end
+
+  always_comb begin
+    walk_index = 2'd0;
+    for (int p = 0; p < NUM_PILOTS; p++) begin
+      if (walk[p]) walk_index = 2'(p);
+    end
+  end
+
+  // Products
+  logic                          valid_m1;
+  logic                          start_m1;
+  logic signed [CORR_PROD_W-1:0] corr_rr_m1;
+  logic signed [CORR_PROD_W-1:0] corr_ii_m1;
+  logic signed [CORR_PROD_W-1:0] corr_ir_m1;
+  logic signed [CORR_PROD_W-1:0] corr_ri_m1;
+  logic        [ POW_PROD_W-1:0] pow_re_m1;
+  logic        [ POW_PROD_W-1:0] pow_im_m1;
+  blx_eq_ls_t                    ls_pick;
+  blx_eq_ref_t                   ref_pick;
+
+  assign ls_pick  = prep_cpe_ls[walk_index];
+  assign ref_pick = prep_cpe_ref[walk_index];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_m1 <= 1'b0;
+      start_m1 <= 1'b0;
+    end else begin
+      valid_m1 <= |walk;
+      start_m1 <= walk[0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (|walk) begin
+      corr_rr_m1 <= ls_pick.re * ref_pick.re;
+      corr_ii_m1 <= ls_pick.im * ref_pick.im;
+      corr_ir_m1 <= ls_pick.im * ref_pick.re;
+      corr_ri_m1 <= ls_pick.re * ref_pick.im;
+      pow_re_m1  <= POW_PROD_W'(ls_pick.re * ls_pick.re);
+      pow_im_m1  <= POW_PROD_W'(ls_pick.im * ls_pick.im);
+    end
+  end
+
+  // LS times conj(reference), and |LS|^2
+  logic                        valid_m2;
+  logic                        start_m2;
+  logic signed [CORR_PROD_W:0] corr_re_m2;
+  logic signed [CORR_PROD_W:0] corr_im_m2;
+  logic        [EQ_PPOW_W-1:0] pow_m2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_m2 <= 1'b0;
+      start_m2 <= 1'b0;
+    end else begin
+      valid_m2 <= valid_m1;
+      start_m2 <= start_m1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_m1) begin
+      corr_re_m2 <= (CORR_PROD_W + 1)'(corr_rr_m1) + (CORR_PROD_W + 1)'(corr_ii_m1);
+      corr_im_m2 <= (CORR_PROD_W + 1)'(corr_ir_m1) - (CORR_PROD_W + 1)'(corr_ri_m1);
+      pow_m2     <= EQ_PPOW_W'(pow_re_m1) + EQ_PPOW_W'(pow_im_m1);
+    end
+  end
+
+  // Accumulate over the pilots
+  logic                         last_m2;
+  logic                         done_acc;
+  logic signed [ EQ_CORR_W-1:0] corr_re_acc;
+  logic signed [ EQ_CORR_W-1:0] corr_im_acc;
+  logic        [ EQ_PPOW_W-1:0] pow_acc;
+  logic        [NUM_PILOTS-1:0] count_m2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_m2 <= '0;
+      done_acc <= 1'b0;
+    end else begin
+      if (valid_m2) count_m2 <= start_m2 ? NUM_PILOTS'(1) : count_m2 + 1'b1;
+      done_acc <= last_m2;
+    end
+  end
+
+  assign last_m2 = valid_m2 && !start_m2 && (count_m2 == NUM_PILOTS'(NUM_PILOTS - 1));
+
+  always_ff @(posedge clk) begin
+    if (valid_m2) begin
+      if (start_m2) begin
+        corr_re_acc <= EQ_CORR_W'(corr_re_m2);
+        corr_im_acc <= EQ_CORR_W'(corr_im_m2);
+        pow_acc     <= pow_m2;
+      end else begin
+        corr_re_acc <= corr_re_acc + EQ_CORR_W'(corr_re_m2);
+        corr_im_acc <= corr_im_acc + EQ_CORR_W'(corr_im_m2);
+        pow_acc     <= pow_acc + pow_m2;
+      end
+    end
+  end
+
+  // Sum over antennas
+  logic                        antenna_sum;
+  logic                        hold_only;
+  logic signed [EQ_CORR_W-1:0] held_corr_re;
+  logic signed [EQ_CORR_W-1:0] held_corr_im;
+  logic                        valid_n1;
+  logic signed [EQ_CORR_W-1:0] total_re_n1;
+  logic signed [EQ_CORR_W-1:0] total_im_n1;
+
+  assign antenna_sum = (NUM_ANTENNAS == 2) && prep_cpe_antenna;
+  assign hold_only   = (NUM_ANTENNAS == 2) && !prep_cpe_antenna;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) valid_n1 <= 1'b0;
+    else valid_n1 <= done_acc && !hold_only;
+  end
+
+  always_ff @(posedge clk) begin
+    if (done_acc && hold_only) begin
+      held_corr_re <= corr_re_acc;
+      held_corr_im <= corr_im_acc;
+    end
+    if (done_acc && !hold_only) begin
+      total_re_n1 <= antenna_sum ? corr_re_acc + held_corr_re : corr_re_acc;
+      total_im_n1 <= antenna_sum ? corr_im_acc + held_corr_im : corr_im_acc;
+    end
+  end
+
+  // Normalize the correlation to 16 bits, truncating
+  logic                        valid_n2;
+  logic signed [EQ_CORR_W-1:0] total_re_n2;
+  logic signed [EQ_CORR_W-1:0] total_im_n2;
+  logic        [          6:0] drop_n2;
+  logic        [          6:0] corr_length;
+
+  assign corr_length = eq_bitlen(
+      eq_fit_magnitude(64'(total_re_n1)) | eq_fit_magnitude(64'(total_im_n1))
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) valid_n2 <= 1'b0;
+    else valid_n2 <= valid_n1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_n1) begin
+      total_re_n2 <= total_re_n1;
+      total_im_n2 <= total_im_n1;
+      drop_n2     <= (corr_length > 7'(CPE_W - 1)) ? corr_length - 7'(CPE_W - 1) : '0;
+    end
+  end
+
+  logic first_of_hop;
+
+  assign first_of_hop = prep_cpe_job.first_of_hop;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) est_trk_cpe_valid <= 1'b0;
+    else est_trk_cpe_valid <= valid_n2;
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_n2) begin
+      est_trk_cpe.link         <= prep_cpe_job.link;
+      est_trk_cpe.epoch        <= prep_cpe_job.epoch;
+      est_trk_cpe.hop          <= prep_cpe_job.hop;
+      est_trk_cpe.symbol       <= prep_cpe_job.symbol;
+      est_trk_cpe.first_of_hop <= first_of_hop;
+      // A hop's first symbol has no reference
+      est_trk_cpe.corr_re      <= first_of_hop ? '0 : CPE_W'(total_re_n2 >>> drop_n2);
+      est_trk_cpe.corr_im      <= first_of_hop ? '0 : CPE_W'(total_im_n2 >>> drop_n2);
+    end
+  end
+
+  // Pilot SNR: 2 * sum |LS|^2 / N in Q10.6, per antenna symbol
+  logic                 valid_s1;
+  logic [EQ_PPOW_W-1:0] pow_s1;
+  logic [          5:0] pow_drop_s1;
+  logic [          6:0] pow_length;
+
+  assign pow_length = eq_bitlen(64'(pow_acc));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) valid_s1 <= 1'b0;
+    else valid_s1 <= done_acc;
+  end
+
+  always_ff @(posedge clk) begin
+    if (done_acc) begin
+      pow_s1      <= pow_acc;
+      pow_drop_s1 <= (pow_length > 7'(SNR_MANT_W)) ? 6'(pow_length - 7'(SNR_MANT_W)) : '0;
+    end
+  end
+
+  logic                  valid_s2;
+  logic [SNR_MANT_W-1:0] pow_mant_s2;
+  logic [           5:0] pow_drop_s2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) valid_s2 <= 1'b0;
+    else valid_s2 <= valid_s1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s1) begin
+      pow_mant_s2 <= SNR_MANT_W'(pow_s1 >> pow_drop_s1);
+      pow_drop_s2 <= pow_drop_s1;
+    end
+  end
+
+  logic                         valid_s3;
+  logic        [SNR_PROD_W-1:0] snr_prod_s3;
+  logic signed [EQ_SHIFT_W-1:0] snr_move_s3;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) valid_s3 <= 1'b0;
+    else valid_s3 <= valid_s2;
+  end
+
+  // The product carries the reciprocal's 15 fraction bits. Taking 2/N to Q10.6 drops 15 - 1 - 6 of them.
+  always_ff @(posedge clk) begin
+    if (valid_s2) begin
+      snr_prod_s3 <= pow_mant_s2 * prep_cpe_recip;
+      snr_move_s3 <= EQ_SHIFT_W'(pow_drop_s2) - EQ_SHIFT_W'(prep_cpe_lead) - EQ_SHIFT_W'(SNR_ALIGN);
+    end
+  end
+
+  function automatic logic [SNR_W-1:0] scale_snr(input logic [SNR_PROD_W-1:0] value,
+                                                 input logic signed [EQ_SHIFT_W-1:0] move);
+    logic [SNR_WIDE_W-1:0] moved;
+    if (move >= 0) moved = SNR_WIDE_W'(value) << move;
+    else moved = SNR_WIDE_W'(value) >> (-move);
+    if (moved > SNR_WIDE_W'({SNR_W{1'b1}})) return {SNR_W{1'b1}};
+    return SNR_W'(moved);
+  endfunction
+
+  logic             valid_s4;
+  logic [SNR_W-1:0] snr_s4;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) valid_s4 <= 1'b0;
+    else valid_s4 <= valid_s3;
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s3) snr_s4 <= scale_snr(snr_prod_s3, snr_move_s3);
+  end
+
+  logic [SNR_W-1:0] held_snr;
+  logic [  SNR_W:0] snr_total;
+
+  assign snr_total = antenna_sum ? (SNR_W + 1)'(snr_s4) + (SNR_W + 1)'(held_snr) :
+                                   (SNR_W + 1)'(snr_s4);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) est_stats_valid <= 1'b0;
+    else est_stats_valid <= valid_s4 && !hold_only;
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s4 && hold_only) held_snr <= snr_s4;
+    if (valid_s4 && !hold_only) begin
+      est_stats_link <= prep_cpe_job.link;
+      est_stats_snr  <= snr_total[SNR_W] ? {SNR_W{1'b1}} : snr_total[SNR_W-1:0];
+    end
+  end
+
+endmodule

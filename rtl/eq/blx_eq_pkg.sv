@@ -1,0 +1,133 @@
+// Equalizer internal widths, types and helpers
+package blx_eq_pkg;
+  import blx_pkg::*;
+
+  // Noise estimate, in the units of a sum of |Y|^2 over the 8 null bins
+  localparam int EQ_NOISE_W = 39;
+  localparam int EQ_NOISE_FLOOR = 64;
+  localparam int EQ_COUNT_W = 4;
+
+  // Pilots: LS values, stored references and normalized mantissas
+  localparam int EQ_LS_W = RAW_BIN_W + 1;
+  localparam int EQ_REF_W = RAW_BIN_W + 2;
+  localparam int EQ_PM_W = 16;
+  localparam int EQ_PM_LIMIT_BITS = 14;
+  localparam int EQ_PEXP_W = 3;
+  localparam int EQ_COEF_W = 16;
+  localparam int EQ_COEF_FRAC = 14;
+
+  // Newton-Raphson reciprocal
+  localparam int EQ_RECIP_W = 16;
+  localparam int EQ_RECIP_FRAC = 15;
+  localparam int EQ_LEAD_W = 6;
+  localparam int EQ_SEED_INDEX_W = 7;
+  localparam int EQ_RECIP_LATENCY = 5;
+
+  // Per-bin channel, weight and products
+  localparam int EQ_H_W = 18;
+  localparam int EQ_CINT_W = 34;
+  localparam int EQ_UINT_W = 34;
+
+  // Per-antenna terms and combined terms, fixed point with EQ_FRAC fraction bits
+  localparam int EQ_FRAC = 12;
+  localparam int EQ_TERM_C_LIMIT_BITS = 28;
+  localparam int EQ_TERM_C_W = 29;
+  localparam int EQ_TERM_U_W = 34;
+  localparam int EQ_SCALE_W = 5;
+  localparam int EQ_SHIFT_W = 8;
+  localparam int EQ_COMB_C_W = EQ_TERM_C_W + 1;
+  localparam int EQ_COMB_U_W = EQ_TERM_U_W + 1;
+
+  // MMSE
+  localparam int EQ_DEN_W = EQ_COMB_C_W + 1;
+  localparam int EQ_NUM_W = 20;
+  localparam int EQ_NUM_LEAD = 15;
+
+  // CPE and pilot SNR
+  localparam int EQ_CORR_W = 42;
+  localparam int EQ_PPOW_W = 38;
+  localparam int EQ_SNR_FRAC = 6;
+
+  // Pipeline placement, in cycles
+  localparam int EQ_DATA_DELAY = 12;
+
+  typedef struct packed {
+    logic signed [EQ_LS_W-1:0] re;
+    logic signed [EQ_LS_W-1:0] im;
+  } blx_eq_ls_t;
+
+  typedef struct packed {
+    logic signed [EQ_REF_W-1:0] re;
+    logic signed [EQ_REF_W-1:0] im;
+  } blx_eq_ref_t;
+
+  typedef struct packed {
+    logic signed [EQ_PM_W-1:0] re;
+    logic signed [EQ_PM_W-1:0] im;
+  } blx_eq_pm_t;
+
+  // Per-stream state carried from one symbol of a hop to the next
+  typedef struct packed {
+    logic [EQ_NOISE_W-1:0]        noise;
+    logic [EQ_COUNT_W-1:0]        count;
+    blx_eq_ref_t [NUM_PILOTS-1:0] pilot;
+  } blx_eq_state_t;
+
+  // One antenna symbol as captured from the estimation beats
+  typedef struct packed {
+    logic [EQ_NOISE_W-1:0]       noise_sum;
+    blx_eq_ls_t [NUM_PILOTS-1:0] ls;
+    logic [EXP_W-1:0]            bin_exp;
+    logic                        antenna;
+    blx_fft_job_t                job;
+  } blx_eq_capture_t;
+
+  // What the bin path needs of one antenna symbol
+  typedef struct packed {
+    blx_eq_pm_t [NUM_PILOTS-1:0]  pilot;
+    logic [EQ_RECIP_W-1:0]        recip;
+    logic signed [EQ_SHIFT_W-1:0] c_shift;
+    logic signed [EQ_SHIFT_W-1:0] u_shift;
+    logic                         antenna;
+    blx_sym_hdr_t                 hdr;
+  } blx_eq_sym_t;
+
+  // What the CPE and statistics outputs name of a job
+  typedef struct packed {
+    logic [LINK_W-1:0]   link;
+    logic [EPOCH_W-1:0]  epoch;
+    logic [HOP_W-1:0]    hop;
+    logic [SYMBOL_W-1:0] symbol;
+    logic                first_of_hop;
+  } blx_eq_job_id_t;
+
+  // Per-antenna bin terms: csi = |H|^2/s2, signal = conj(H) Y / s2, both scaled down by 2^scale
+  typedef struct packed {
+    logic [EQ_TERM_C_W-1:0]        csi;
+    logic signed [EQ_TERM_U_W-1:0] re;
+    logic signed [EQ_TERM_U_W-1:0] im;
+    logic [EQ_SCALE_W-1:0]         scale;
+  } blx_eq_term_t;
+
+  typedef struct packed {
+    logic [EQ_COMB_C_W-1:0]        csi;
+    logic signed [EQ_COMB_U_W-1:0] re;
+    logic signed [EQ_COMB_U_W-1:0] im;
+  } blx_eq_comb_t;
+
+  // Bit length of an unsigned value (0 for zero)
+  function automatic logic [6:0] eq_bitlen(input logic [63:0] value);
+    logic [6:0] length;
+    length = '0;
+    for (int i = 0; i < 64; i++) begin
+      if (value[i]) length = 7'(i + 1);
+    end
+    return length;
+  endfunction
+
+  // Bit length of the magnitude that decides whether a signed value fits a narrower word
+  function automatic logic [63:0] eq_fit_magnitude(input logic signed [63:0] value);
+    return value[63] ? ~value : value;
+  endfunction
+
+endpackage

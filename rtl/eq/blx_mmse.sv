@@ -1,0 +1,194 @@
+// One-tap MMSE: divides the combined signal by the combined CSI plus one and passes the CSI on.
+// The divisor's reciprocal comes from the Newton-Raphson unit, and the signal is brought to the divisor's
+// scale by the reciprocal's leading-one position before the final multiply.
+module blx_mmse
+  import blx_pkg::*;
+  import blx_eq_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic         comb_mmse_valid,
+    input logic         comb_mmse_first,
+    input logic         comb_mmse_last,
+    input blx_sym_hdr_t comb_mmse_hdr,
+    input blx_eq_comb_t comb_mmse_term,
+
+    output logic         mmse_demap_valid,
+    output logic         mmse_demap_first,
+    output logic         mmse_demap_last,
+    output blx_sym_hdr_t mmse_demap_hdr,
+    output blx_eq_bin_t  mmse_demap_bin
+);
+
+  localparam int WAIT = EQ_RECIP_LATENCY;
+  localparam int SHIFT_WIDE_W = EQ_COMB_U_W + 4;
+  localparam int Z_PROD_W = EQ_NUM_W + EQ_RECIP_W + 1;
+  localparam int Z_SHIFT = EQ_RECIP_FRAC + EQ_NUM_LEAD - EQ_FRAC;
+  localparam int CSI_DROP = EQ_FRAC - EQ_SNR_FRAC;
+
+  typedef struct packed {
+    logic                          first;
+    logic                          last;
+    blx_sym_hdr_t                  hdr;
+    logic [EQ_COMB_C_W-1:0]        csi;
+    logic signed [EQ_COMB_U_W-1:0] re;
+    logic signed [EQ_COMB_U_W-1:0] im;
+  } carry_t;
+
+  typedef struct packed {
+    logic         first;
+    logic         last;
+    blx_sym_hdr_t hdr;
+  } tag_t;
+
+  // Divisor
+  logic                  valid_m1;
+  logic   [EQ_DEN_W-1:0] den_m1;
+  carry_t                carry_m1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) valid_m1 <= 1'b0;
+    else valid_m1 <= comb_mmse_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (comb_mmse_valid) begin
+      den_m1 <= EQ_DEN_W'(comb_mmse_term.csi) + EQ_DEN_W'(1 << EQ_FRAC);
+      carry_m1 <= '{
+          first: comb_mmse_first,
+          last: comb_mmse_last,
+          hdr: comb_mmse_hdr,
+          csi: comb_mmse_term.csi,
+          re: comb_mmse_term.re,
+          im: comb_mmse_term.im
+      };
+    end
+  end
+
+  // Reciprocal of the divisor
+  logic                  recip_valid;
+  logic [EQ_RECIP_W-1:0] recip_value;
+  logic [ EQ_LEAD_W-1:0] recip_lead;
+
+  blx_nr_recip #(
+      .IN_W(EQ_DEN_W)
+  ) u_den_recip (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (valid_m1),
+      .in_value (den_m1),
+      .out_valid(recip_valid),
+      .out_recip(recip_value),
+      .out_lead (recip_lead)
+  );
+
+  logic   [WAIT-1:0] wait_valid;
+  carry_t            wait_carry [WAIT];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) wait_valid <= '0;
+    else wait_valid <= {wait_valid[WAIT-2:0], valid_m1};
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_m1) wait_carry[0] <= carry_m1;
+    for (int s = 1; s < WAIT; s++) begin
+      if (wait_valid[s-1]) wait_carry[s] <= wait_carry[s-1];
+    end
+  end
+
+  // Signal to the divisor's scale, truncating and saturating
+  function automatic logic signed [EQ_NUM_W-1:0] scale_signal(
+      input logic signed [EQ_COMB_U_W-1:0] value, input logic [EQ_LEAD_W-1:0] lead);
+    localparam logic signed [SHIFT_WIDE_W-1:0] Max = (1 <<< (EQ_NUM_W - 1)) - 1;
+    localparam logic signed [SHIFT_WIDE_W-1:0] Min = -(1 <<< (EQ_NUM_W - 1));
+    logic signed [SHIFT_WIDE_W-1:0] moved;
+    if (lead <= EQ_LEAD_W'(EQ_NUM_LEAD)) begin
+      moved = SHIFT_WIDE_W'(value) <<< (EQ_LEAD_W'(EQ_NUM_LEAD) - lead);
+    end else begin
+      moved = SHIFT_WIDE_W'(value) >>> (lead - EQ_LEAD_W'(EQ_NUM_LEAD));
+    end
+    if (moved > Max) return EQ_NUM_W'(Max);
+    if (moved < Min) return EQ_NUM_W'(Min);
+    return EQ_NUM_W'(moved);
+  endfunction
+
+  logic                          valid_m7;
+  tag_t                          tag_m7;
+  logic signed [   EQ_NUM_W-1:0] num_re_m7;
+  logic signed [   EQ_NUM_W-1:0] num_im_m7;
+  logic        [ EQ_RECIP_W-1:0] recip_m7;
+  logic        [      CSI_W-1:0] csi_m7;
+  logic        [EQ_COMB_C_W-1:0] csi_rounded;
+
+  assign csi_rounded = (wait_carry[WAIT-1].csi + EQ_COMB_C_W'(1 << (CSI_DROP - 1))) >> CSI_DROP;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) valid_m7 <= 1'b0;
+    else valid_m7 <= recip_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (recip_valid) begin
+      tag_m7 <= '{
+          first: wait_carry[WAIT-1].first,
+          last: wait_carry[WAIT-1].last,
+          hdr: wait_carry[WAIT-1].hdr
+      };
+      num_re_m7 <= scale_signal(wait_carry[WAIT-1].re, recip_lead);
+      num_im_m7 <= scale_signal(wait_carry[WAIT-1].im, recip_lead);
+      recip_m7 <= recip_value;
+      csi_m7 <= (csi_rounded > EQ_COMB_C_W'({CSI_W{1'b1}})) ? {CSI_W{1'b1}} : CSI_W'(csi_rounded);
+    end
+  end
+
+  // Multiply by the reciprocal
+  logic                       valid_m8;
+  tag_t                       tag_m8;
+  logic signed [Z_PROD_W-1:0] z_re_m8;
+  logic signed [Z_PROD_W-1:0] z_im_m8;
+  logic        [   CSI_W-1:0] csi_m8;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) valid_m8 <= 1'b0;
+    else valid_m8 <= valid_m7;
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_m7) begin
+      tag_m8  <= tag_m7;
+      z_re_m8 <= num_re_m7 * $signed({1'b0, recip_m7});
+      z_im_m8 <= num_im_m7 * $signed({1'b0, recip_m7});
+      csi_m8  <= csi_m7;
+    end
+  end
+
+  // Round half up and saturate to Q3.12
+  function automatic logic signed [EQ_W-1:0] round_z(input logic signed [Z_PROD_W-1:0] value);
+    localparam logic signed [Z_PROD_W-1:0] Max = (1 <<< (EQ_W - 1)) - 1;
+    localparam logic signed [Z_PROD_W-1:0] Min = -(1 <<< (EQ_W - 1));
+    logic signed [Z_PROD_W-1:0] rounded;
+    rounded = (value + Z_PROD_W'(1 <<< (Z_SHIFT - 1))) >>> Z_SHIFT;
+    if (rounded > Max) return EQ_W'(Max);
+    if (rounded < Min) return EQ_W'(Min);
+    return EQ_W'(rounded);
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) mmse_demap_valid <= 1'b0;
+    else mmse_demap_valid <= valid_m8;
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_m8) begin
+      mmse_demap_first   <= tag_m8.first;
+      mmse_demap_last    <= tag_m8.last;
+      mmse_demap_hdr     <= tag_m8.hdr;
+      mmse_demap_bin.re  <= round_z(z_re_m8);
+      mmse_demap_bin.im  <= round_z(z_im_m8);
+      mmse_demap_bin.csi <= csi_m8;
+    end
+  end
+
+endmodule

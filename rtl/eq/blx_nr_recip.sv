@@ -1,0 +1,116 @@
+// Newton-Raphson reciprocal of a positive integer, as a Q1.15 mantissa and the input's leading-one position.
+// The input is normalized by its leading one, a 128-entry seed table gives the first guess and one
+// iteration y0 (2 - x y0) refines it, so 1/in_value is about out_recip * 2^-(15 + out_lead).
+module blx_nr_recip
+  import blx_eq_pkg::*;
+  import blx_eq_tables_pkg::*;
+#(
+    parameter int IN_W = 39
+) (
+    input  logic                  clk,
+    input  logic                  rst_n,
+    input  logic                  in_valid,
+    input  logic [      IN_W-1:0] in_value,
+    output logic                  out_valid,
+    output logic [EQ_RECIP_W-1:0] out_recip,
+    output logic [ EQ_LEAD_W-1:0] out_lead
+);
+
+  localparam int LATENCY = EQ_RECIP_LATENCY;
+  localparam int MANT_W = 16;
+  localparam int PRODUCT_W = 2 * MANT_W;
+  localparam int ERROR_KEEP = 17;
+
+  if (IN_W < MANT_W) begin : g_width_check
+    $error("blx_nr_recip needs IN_W >= 16");
+  end
+
+  logic [LATENCY-1:0] valid_pipe;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_pipe <= '0;
+    end else begin
+      valid_pipe <= {valid_pipe[LATENCY-2:0], in_valid};
+    end
+  end
+
+  // Leading one
+  logic [     IN_W-1:0] value_s1;
+  logic [EQ_LEAD_W-1:0] lead_s1;
+  logic [          6:0] length_in;
+
+  assign length_in = eq_bitlen(64'(in_value));
+
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      value_s1 <= in_value;
+      lead_s1  <= EQ_LEAD_W'(length_in - 7'd1);
+    end
+  end
+
+  // Normalize to Q1.15
+  // Bits below the mantissa are dropped here and after each multiply
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [     IN_W-1:0] normalized;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [   MANT_W-1:0] mant_s2;
+  logic [EQ_LEAD_W-1:0] lead_s2;
+
+  assign normalized = value_s1 << (EQ_LEAD_W'(IN_W - 1) - lead_s1);
+
+  always_ff @(posedge clk) begin
+    if (valid_pipe[0]) begin
+      mant_s2 <= normalized[IN_W-1-:MANT_W];
+      lead_s2 <= lead_s1;
+    end
+  end
+
+  // Seed
+  logic [    MANT_W-1:0] mant_s3;
+  logic [EQ_RECIP_W-1:0] seed_s3;
+  logic [ EQ_LEAD_W-1:0] lead_s3;
+
+  always_ff @(posedge clk) begin
+    if (valid_pipe[1]) begin
+      mant_s3 <= mant_s2;
+      seed_s3 <= EQ_RECIP_SEED[mant_s2[MANT_W-2-:EQ_SEED_INDEX_W]];
+      lead_s3 <= lead_s2;
+    end
+  end
+
+  // x * y0
+  logic [ PRODUCT_W-2:0] check_s4;
+  logic [EQ_RECIP_W-1:0] seed_s4;
+  logic [ EQ_LEAD_W-1:0] lead_s4;
+
+  always_ff @(posedge clk) begin
+    if (valid_pipe[2]) begin
+      check_s4 <= (PRODUCT_W - 1)'(mant_s3 * seed_s3);
+      seed_s4  <= seed_s3;
+      lead_s4  <= lead_s3;
+    end
+  end
+
+  // y0 * (2 - x y0)
+  // The one's complement of the low 31 bits is 2 - x*y0 less one LSB, which saves the adder.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [ PRODUCT_W-2:0] error_full;
+  logic [   PRODUCT_W:0] refined;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [ERROR_KEEP-1:0] error_kept;
+
+  assign error_full = ~check_s4;
+  assign error_kept = error_full[PRODUCT_W-2-:ERROR_KEEP];
+  assign refined    = seed_s4 * error_kept;
+
+  always_ff @(posedge clk) begin
+    if (valid_pipe[3]) begin
+      out_recip <= refined[PRODUCT_W-1-:EQ_RECIP_W];
+      out_lead  <= lead_s4;
+    end
+  end
+
+  assign out_valid = valid_pipe[LATENCY-1];
+
+endmodule

@@ -1,0 +1,11 @@
+blx_eq_tables_pkg.sv
+blx_eq_pkg.sv
+blx_nr_recip.sv
+blx_eq_capture.sv
+blx_eq_prep.sv
+blx_eq_cpe.sv
+blx_eq_bin_path.sv
+blx_chan_est.sv
+blx_combiner.sv
+blx_mmse.sv
+blx_equalizer.sv
