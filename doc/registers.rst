@@ -1,0 +1,229 @@
+.. Register map, included in the interface specification under "Control and interrupt".
+
+Software sees the block as 4 KB of 32-bit registers behind the AXI4-Lite slave. The global page
+at 0x000 identifies the block and shows global status, the interrupt summary and every stream's
+sample count. Link k has its own page of 16 registers at 0x100 + 0x40 k, for k below the build's
+link count (32 in the single build, 16 in the diversity build). A link's page holds its shadow
+configuration, the active configuration, the start arguments, the command register, status,
+statistics and its interrupt registers.
+
+A link's settings are written into its shadow set and take effect at the link's next apply point
+(numerology section, hop boundary and apply point), so a change never lands in the middle of a
+hop and never touches another link. For example, to switch link 3 to 16-QAM, software writes
+CFG at 0x1C0 with bit 0 set. CFG_ACTIVE at 0x1C8 keeps showing QPSK until the hop sequencer
+reaches link 3's next apply point, and every symbol of the new hop is demapped as 16-QAM.
+
+Bus behaviour
+~~~~~~~~~~~~~
+
+Addresses are byte addresses, and bits 1:0 are ignored, so every access reads or writes a whole
+register. AWPROT and ARPROT are ignored.
+
+The write address and the write data may arrive in either order or in the same cycle. The slave
+holds whichever comes first, and the write takes effect at the clock edge that completes the
+later of the two handshakes. We call the cycle before that edge the write cycle. BVALID rises
+after the write cycle, and AWREADY and WREADY stay low from the write cycle until the B
+handshake, so one write is outstanding at a time. A read is sampled in the cycle of its AR
+handshake, and RVALID rises after it. ARREADY stays low while RVALID is high. Reads have no
+side effects.
+
+AWREADY, WREADY and ARREADY are low while rst_n is low and while init_busy is high (reset and
+the context clear). An access presented during that time is accepted in the first cycle after
+init_busy falls.
+
+Bytes of a read-write register whose WSTRB bit is clear keep their value. The command and
+interrupt status registers act on byte 0 only, and a write to them with WSTRB[0] clear does
+nothing. A write with no strobes to a read-write register changes nothing and is answered OKAY.
+
+Reserved bits read as zero, and writes to them are ignored. Every write to a read-only register
+is answered with SLVERR, whatever its strobes, and changes nothing.
+
+============================================================= ========== ========================
+access                                                        response   effect
+============================================================= ========== ========================
+read or write of a mapped register, as its access type allows OKAY       as described
+read of an unmapped address                                   SLVERR     RDATA is zero
+write to an unmapped address                                  SLVERR     none
+write to a read-only register                                 SLVERR     none
+start command while the link's idle bit is clear              SLVERR     none
+============================================================= ========== ========================
+
+Unmapped addresses are the gaps of the global page, offset 0x3C of every link page, the pages
+of links beyond the build's link count (0x500 to 0x8FF in the diversity build) and 0x900 to
+0xFFF.
+
+The access types are:
+
+====== ==================================================================================
+type   meaning
+====== ==================================================================================
+RW     read and write
+RO     read only
+WO     write only, reads return zero with OKAY
+W1C    read, and a write of 1 to a bit clears it
+====== ==================================================================================
+
+Global page
+~~~~~~~~~~~
+
+============ ================ ====== ============ ===========================================
+offset       name             access reset        content
+============ ================ ====== ============ ===========================================
+0x000        ID               RO     0x424C5852   block identifier, "BLXR" in ASCII
+0x004        VERSION          RO     0x00010000   major version in 31:16, minor in 15:0
+0x008        BUILD            RO     see below    links in 7:0, antennas per link in 9:8
+0x00C        SCRATCH          RW     0x00000000   free for software
+0x010        GLOBAL_STATUS    RO     0x00000001   bit 0 init_done, the context clear is over
+0x014        IRQ_SUMMARY      RO     0x00000000   bit k is set while link k has an enabled
+                                                  cause pending
+0x080 + 4 s  SAMPLE_COUNT[s]  RO     0x00000000   accepted samples of stream s, s = 0 to 31
+============ ================ ====== ============ ===========================================
+
+BUILD reads 0x00000120 in the single build and 0x00000210 in the diversity build. GLOBAL_STATUS
+always reads 1, because no read is accepted before the context clear ends. SAMPLE_COUNT[s] is
+the 32-bit count that the numerology section defines, read as it stands in the read cycle.
+
+Link page
+~~~~~~~~~
+
+The page of link k starts at 0x100 + 0x40 k. Offsets are within the page.
+
+====== ============== ====== ============ ===================================================
+offset name           access reset        content
+====== ============== ====== ============ ===================================================
+0x00   CFG            RW     0x00400420   shadow configuration, fields below
+0x04   GAIN           RW     0x01000100   shadow digital gains
+0x08   CFG_ACTIVE     RO     0x00400420   active configuration, same fields as CFG
+0x0C   GAIN_ACTIVE    RO     0x01000100   active gains, same fields as GAIN
+0x10   BOUNDARY_A     RW     0x00000000   start argument, first slot base of antenna A
+0x14   BOUNDARY_B     RW     0x00000000   start argument, first slot base of antenna B
+0x18   START_HOP      RW     0x00000000   start argument, hop counter in 15:0
+0x1C   SEED           RW     0x00000000   start argument, hop generator seed
+0x20   COMMAND        WO     \-           command in 1:0
+0x24   STATUS         RO     see below    link status
+0x28   SEARCH_COUNT   RO     0x00000000   search hits in 15:0, misses in 31:16
+0x2C   EVENT_COUNT    RO     0x00000000   dropped symbols in 15:0, late retunes in 31:16
+0x30   QUALITY        RO     0x00000000   pilot SNR in 15:0, EVM estimate in 31:16
+0x34   IRQ_STATUS     W1C    0x00000000   interrupt causes, bits below
+0x38   IRQ_ENABLE     RW     0x00000000   interrupt enables, same bits as IRQ_STATUS
+====== ============== ====== ============ ===================================================
+
+BOUNDARY_A and BOUNDARY_B are sample counts of the link's streams. In the single build only
+BOUNDARY_A is used, and BOUNDARY_B can still be written and read.
+
+CFG and CFG_ACTIVE:
+
+====== =============== ======= ==============================================================
+bits   field           reset   meaning
+====== =============== ======= ==============================================================
+0      mod16           0       1 for 16-QAM, 0 for QPSK
+1      smooth_en       0       one-pole smoothing of the pilot estimates
+6:4    smooth_shift    2       smoothing pole as a shift, see the estimator section
+11:8   miss_limit      4       searches missed in a row before the link goes cold, 0 never
+23:16  acq_threshold   0x40    search threshold, see the acquisition section
+====== =============== ======= ==============================================================
+
+GAIN and GAIN_ACTIVE hold unsigned Q4.8 gains, so 0x100 is a gain of 1.0:
+
+====== =============== ======= ==============================================================
+bits   field           reset   meaning
+====== =============== ======= ==============================================================
+11:0   gain_a          0x100   gain of antenna A, the link's only stream in the single build
+27:16  gain_b          0x100   gain of antenna B
+====== =============== ======= ==============================================================
+
+COMMAND:
+
+====== =============== =====================================================================
+value  command         effect
+====== =============== =====================================================================
+0      none            no command is issued
+1      start           taken only while the STATUS idle bit is set
+2      stop            always taken
+3      cold restart    always taken
+====== =============== =====================================================================
+
+STATUS shows the hop sequencer's status of the link, the lock state of tracking and the
+scheduler's busy flag. It has no fixed reset value because it follows those units.
+
+====== =============== ==============================================================
+bits   field           meaning
+====== =============== ==============================================================
+0      idle            stopped with nothing in flight, a start is taken
+1      running         the link follows its slot timing
+2      locked          the last search hit and the link is not cold
+3      cold            the next search is a cold search
+4      skew_error      the antenna streams drifted apart beyond the skew limit
+5      trk_locked      tracking is locked
+6      busy            the scheduler holds a window, search or job of the link
+11:8   epoch           the link's command epoch
+31:16  hop             the hop counter of the current hop
+====== =============== ==============================================================
+
+IRQ_STATUS and IRQ_ENABLE:
+
+====== =============== ==============================================================
+bit    cause           set by
+====== =============== ==============================================================
+0      search_miss     a search of the link missed
+1      went_cold       the link went back to cold acquisition after missed searches
+2      dropped         a symbol of the link was dropped
+3      retune_late     a retune request of the link was not accepted in time
+4      skew_error      the link's antenna streams drifted apart beyond the skew limit
+====== =============== ==============================================================
+
+The counters, the SNR and the EVM estimate are defined in the link statistics section.
+
+Shadow and active configuration
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The active set of link k is loaded from its shadow set in the cycle that hop_regs_apply[k] is
+high, and the hop sequencer records the same values for the new hop. Nothing else changes the
+active set. Both copies take the shadow values as they stood before that cycle, so a CFG or GAIN
+write whose write cycle is the apply cycle is stored in the shadow set and reaches the active set
+only at the following apply point. A write one cycle earlier is applied at once.
+
+Commands
+~~~~~~~~
+
+A write of start, stop or cold restart to COMMAND produces one regs_hop_cmd_valid pulse in the
+cycle after the write cycle. It carries the link, the command and the link's BOUNDARY_A,
+BOUNDARY_B, START_HOP and SEED as they stand in the write cycle. The hop sequencer advances the
+link's epoch, and STATUS shows it.
+
+A start is taken only while the idle bit of STATUS is set, and is answered with SLVERR and
+ignored otherwise. After a taken start the idle bit reads 0 until the hop sequencer has shown
+the link as not idle, or until a stop is written, so a second start can never slip in behind
+the first. A taken start also clears the link's counters, SNR and EVM
+estimate at the write cycle. Interrupt status and enables are kept.
+
+Stop and cold restart are taken in any state, also while a search or a job of the link is in
+flight. The work in flight completes as the hop sequencer section describes.
+
+Interrupts
+~~~~~~~~~~
+
+A cause sets its IRQ_STATUS bit at the clock edge that ends the cycle in which the cause is
+reported, and the bit stays set until software writes 1 to it. IRQ_SUMMARY bit k is the OR of
+link k's IRQ_STATUS and IRQ_ENABLE bits. The irq output is the OR of every IRQ_SUMMARY bit,
+registered, so it follows IRQ_SUMMARY one cycle later. For example, a late retune reported in
+cycle n sets IRQ_STATUS bit 3 in cycle n + 1, and with that bit enabled irq is high from cycle
+n + 2.
+
+Where requests meet
+~~~~~~~~~~~~~~~~~~~
+
+=============================================================== ===================================
+case                                                            outcome
+=============================================================== ===================================
+CFG or GAIN write cycle is the link's apply cycle               stored in the shadow set, applied
+                                                                at the following apply point
+command while a search or a job of the link is in flight        taken, the work in flight completes
+start while the idle bit is clear                               SLVERR, no effect
+W1C write cycle is the cycle a cause sets the same bit          the bit stays set
+read cycle is the cycle a counter increments                    the value before the increment,
+                                                                and the increment is kept
+start write cycle is the cycle a counter increments             the counter reads zero afterwards
+write and read handshakes in the same cycle                     the read returns the value from
+                                                                before the write
+=============================================================== ===================================

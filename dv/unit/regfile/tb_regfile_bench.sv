@@ -1,0 +1,752 @@
+// One build of the register file with its stimulus and checks
+module tb_regfile_bench
+  import blx_pkg::*;
+  import link_stats_model_pkg::*;
+  import tb_regfile_pkg::*;
+#(
+    parameter int NUM_ANTENNAS = 1
+) (
+    input  logic clk,
+    output bit   done,
+    output int   errors
+);
+
+  localparam int NUM_LINKS = NUM_STREAMS / NUM_ANTENNAS;
+  localparam int INIT_CYCLES = 32;
+  localparam int NUM_WORDS = 1024;
+
+  logic                                              rst_n;
+  logic                                              init_busy;
+  logic                                              s_axil_awvalid;
+  logic                                              s_axil_awready;
+  logic               [AXIL_ADDR_W-1:0]              s_axil_awaddr;
+  logic               [            2:0]              s_axil_awprot;
+  logic                                              s_axil_wvalid;
+  logic                                              s_axil_wready;
+  logic               [AXIL_DATA_W-1:0]              s_axil_wdata;
+  logic               [            3:0]              s_axil_wstrb;
+  logic                                              s_axil_bvalid;
+  logic                                              s_axil_bready;
+  logic               [            1:0]              s_axil_bresp;
+  logic                                              s_axil_arvalid;
+  logic                                              s_axil_arready;
+  logic               [AXIL_ADDR_W-1:0]              s_axil_araddr;
+  logic               [            2:0]              s_axil_arprot;
+  logic                                              s_axil_rvalid;
+  logic                                              s_axil_rready;
+  logic               [AXIL_DATA_W-1:0]              s_axil_rdata;
+  logic               [            1:0]              s_axil_rresp;
+  blx_link_cfg_t      [  MAX_LINKS-1:0]              regs_cfg_shadow;
+  blx_link_cfg_t      [  MAX_LINKS-1:0]              regs_cfg_active;
+  logic                                              regs_hop_cmd_valid;
+  blx_cmd_t                                          regs_hop_cmd;
+  logic               [  MAX_LINKS-1:0]              hop_regs_apply;
+  blx_link_status_t   [  MAX_LINKS-1:0]              hop_regs_status;
+  logic               [  MAX_LINKS-1:0]              sched_link_busy;
+  logic               [  MAX_LINKS-1:0]              trk_regs_locked;
+  logic               [NUM_STREAMS-1:0][COUNT_W-1:0] ingest_count;
+  blx_link_events_t   [  MAX_LINKS-1:0]              hop_stats_events;
+  logic               [  MAX_LINKS-1:0]              sched_stats_dropped;
+  logic                                              pool_result_valid;
+  blx_search_result_t                                pool_result;
+  logic                                              est_stats_valid;
+  logic               [     LINK_W-1:0]              est_stats_link;
+  logic               [           15:0]              est_stats_snr;
+  logic                                              demap_stats_valid;
+  logic               [     LINK_W-1:0]              demap_stats_link;
+  logic               [           15:0]              demap_stats_err;
+  logic                                              irq;
+
+  blx_regfile #(
+      .NUM_ANTENNAS(NUM_ANTENNAS)
+  ) u_dut (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .init_busy          (init_busy),
+      .s_axil_awvalid     (s_axil_awvalid),
+      .s_axil_awready     (s_axil_awready),
+      .s_axil_awaddr      (s_axil_awaddr),
+      .s_axil_awprot      (s_axil_awprot),
+      .s_axil_wvalid      (s_axil_wvalid),
+      .s_axil_wready      (s_axil_wready),
+      .s_axil_wdata       (s_axil_wdata),
+      .s_axil_wstrb       (s_axil_wstrb),
+      .s_axil_bvalid      (s_axil_bvalid),
+      .s_axil_bready      (s_axil_bready),
+      .s_axil_bresp       (s_axil_bresp),
+      .s_axil_arvalid     (s_axil_arvalid),
+      .s_axil_arready     (s_axil_arready),
+      .s_axil_araddr      (s_axil_araddr),
+      .s_axil_arprot      (s_axil_arprot),
+      .s_axil_rvalid      (s_axil_rvalid),
+      .s_axil_rready      (s_axil_rready),
+      .s_axil_rdata       (s_axil_rdata),
+      .s_axil_rresp       (s_axil_rresp),
+      .regs_cfg_shadow    (regs_cfg_shadow),
+      .regs_cfg_active    (regs_cfg_active),
+      .regs_hop_cmd_valid (regs_hop_cmd_valid),
+      .regs_hop_cmd       (regs_hop_cmd),
+      .hop_regs_apply     (hop_regs_apply),
+      .hop_regs_status    (hop_regs_status),
+      .sched_link_busy    (sched_link_busy),
+      .trk_regs_locked    (trk_regs_locked),
+      .ingest_count       (ingest_count),
+      .hop_stats_events   (hop_stats_events),
+      .sched_stats_dropped(sched_stats_dropped),
+      .pool_result_valid  (pool_result_valid),
+      .pool_result        (pool_result),
+      .est_stats_valid    (est_stats_valid),
+      .est_stats_link     (est_stats_link),
+      .est_stats_snr      (est_stats_snr),
+      .demap_stats_valid  (demap_stats_valid),
+      .demap_stats_link   (demap_stats_link),
+      .demap_stats_err    (demap_stats_err),
+      .irq                (irq)
+  );
+
+  regfile_model model;
+  blx_cmd_t     seen_cmds  [$];
+  string        build_name;
+
+  function automatic void fail(string message);
+    errors++;
+    $error("[%s] %s", build_name, message);
+  endfunction
+
+  // Monitors
+  always @(posedge clk) begin
+    if (regs_hop_cmd_valid === 1'b1) seen_cmds.push_back(regs_hop_cmd);
+    if (rst_n === 1'b1 && init_busy === 1'b1 &&
+        (s_axil_awready !== 1'b0 || s_axil_wready !== 1'b0 || s_axil_arready !== 1'b0)) begin
+      fail("AXI4-Lite ready high while init_busy is high");
+    end
+    if (model != null) model.status_edge();
+  end
+
+  // AXI4-Lite master
+  task automatic axi_write(input int addr, input bit [31:0] data, input bit [3:0] strobe,
+                           input int aw_delay, input int w_delay, input int b_delay,
+                           output bit [1:0] resp);
+    fork
+      begin
+        repeat (aw_delay) @(negedge clk);
+        s_axil_awvalid = 1'b1;
+        s_axil_awaddr  = AXIL_ADDR_W'(addr);
+        s_axil_awprot  = 3'($urandom());
+        do @(posedge clk); while (s_axil_awready !== 1'b1);
+        @(negedge clk);
+        s_axil_awvalid = 1'b0;
+        s_axil_awaddr  = AXIL_ADDR_W'($urandom());
+      end
+      begin
+        repeat (w_delay) @(negedge clk);
+        s_axil_wvalid = 1'b1;
+        s_axil_wdata  = data;
+        s_axil_wstrb  = strobe;
+        do @(posedge clk); while (s_axil_wready !== 1'b1);
+        @(negedge clk);
+        s_axil_wvalid = 1'b0;
+        s_axil_wdata  = $urandom();
+      end
+    join
+    repeat (b_delay) @(negedge clk);
+    s_axil_bready = 1'b1;
+    do @(posedge clk); while (s_axil_bvalid !== 1'b1);
+    resp = s_axil_bresp;
+    @(negedge clk);
+    s_axil_bready = 1'b0;
+  endtask
+
+  task automatic axi_read(input int addr, input int ar_delay, input int r_delay,
+                          output bit [31:0] data, output bit [1:0] resp);
+    repeat (ar_delay) @(negedge clk);
+    s_axil_arvalid = 1'b1;
+    s_axil_araddr  = AXIL_ADDR_W'(addr);
+    s_axil_arprot  = 3'($urandom());
+    do @(posedge clk); while (s_axil_arready !== 1'b1);
+    @(negedge clk);
+    s_axil_arvalid = 1'b0;
+    s_axil_araddr  = AXIL_ADDR_W'($urandom());
+    repeat (r_delay) @(negedge clk);
+    s_axil_rready = 1'b1;
+    do @(posedge clk); while (s_axil_rvalid !== 1'b1);
+    data = s_axil_rdata;
+    resp = s_axil_rresp;
+    @(negedge clk);
+    s_axil_rready = 1'b0;
+  endtask
+
+  // Write with random channel order and delays, checked against the model
+  task automatic write_check(input int addr, input bit [31:0] data, input bit [3:0] strobe);
+    bit [1:0] resp;
+    bit [1:0] expected_resp;
+    bit [4:0] ack;
+    axi_write(addr, data, strobe, $urandom_range(2), $urandom_range(2), $urandom_range(2), resp);
+    expected_resp = model.write(addr, data, strobe, ack);
+    if (addr >= 'h100 && expected_resp == OKAY) begin
+      model.stats.irq_cycle((addr - 'h100) / 'h40, '0, ack);
+    end
+    if (resp !== expected_resp) begin
+      fail($sformatf(
+           "write 0x%03h data 0x%08h strobe %04b: resp %0d, expected %0d",
+           addr,
+           data,
+           strobe,
+           resp,
+           expected_resp
+           ));
+    end
+    check_command();
+  endtask
+
+  task automatic read_check(input int addr);
+    bit [31:0] data;
+    bit [ 1:0] resp;
+    bit [31:0] expected_data;
+    bit [ 1:0] expected_resp;
+    axi_read(addr, $urandom_range(2), $urandom_range(2), data, resp);
+    model.read(addr, expected_data, expected_resp);
+    if (resp !== expected_resp || data !== expected_data) begin
+      fail($sformatf(
+           "read 0x%03h: data 0x%08h resp %0d, expected 0x%08h resp %0d",
+           addr,
+           data,
+           resp,
+           expected_data,
+           expected_resp
+           ));
+    end
+  endtask
+
+  // Exactly the command the model expects, or none
+  task automatic check_command();
+    repeat (2) @(negedge clk);
+    if (model.cmd_expected) begin
+      if (seen_cmds.size() != 1) begin
+        fail($sformatf("expected one command pulse, saw %0d", seen_cmds.size()));
+      end else if (seen_cmds[0] !== model.cmd) begin
+        fail($sformatf("command %p, expected %p", seen_cmds[0], model.cmd));
+      end
+    end else if (seen_cmds.size() != 0) begin
+      fail($sformatf("unexpected command pulse %p", seen_cmds[0]));
+    end
+    seen_cmds.delete();
+    model.cmd_expected = 0;
+  endtask
+
+  task automatic check_cfg_ports();
+    for (int link = 0; link < MAX_LINKS; link++) begin
+      blx_link_cfg_t shadow;
+      blx_link_cfg_t active;
+      shadow = regfile_model::cfg_struct(model.cfg[link], model.gain[link]);
+      active = regfile_model::cfg_struct(model.cfg_active[link], model.gain_active[link]);
+      if (regs_cfg_shadow[link] !== shadow) begin
+        fail($sformatf("regs_cfg_shadow[%0d] %p, expected %p", link, regs_cfg_shadow[link], shadow
+             ));
+      end
+      if (regs_cfg_active[link] !== active) begin
+        fail($sformatf("regs_cfg_active[%0d] %p, expected %p", link, regs_cfg_active[link], active
+             ));
+      end
+    end
+  endtask
+
+  // Inputs from the other units
+  task automatic quiet_inputs();
+    hop_regs_apply      = '0;
+    hop_stats_events    = '0;
+    sched_stats_dropped = '0;
+    pool_result_valid   = 1'b0;
+    pool_result         = '0;
+    est_stats_valid     = 1'b0;
+    est_stats_link      = '0;
+    est_stats_snr       = '0;
+    demap_stats_valid   = 1'b0;
+    demap_stats_link    = '0;
+    demap_stats_err     = '0;
+  endtask
+
+  task automatic randomize_levels();
+    for (int link = 0; link < MAX_LINKS; link++) begin
+      blx_link_status_t status;
+      status = blx_link_status_t'({$urandom(), $urandom()});
+      status.idle = 1'b1;
+      set_status(link, status);
+      sched_link_busy[link] = 1'($urandom_range(1));
+      trk_regs_locked[link] = 1'($urandom_range(1));
+      model.busy[link] = sched_link_busy[link];
+      model.trk_locked[link] = trk_regs_locked[link];
+    end
+    for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+      ingest_count[stream] = $urandom();
+      model.sample_count[stream] = ingest_count[stream];
+    end
+  endtask
+
+  task automatic set_status(input int link, input blx_link_status_t status);
+    hop_regs_status[link] = status;
+    if (link < NUM_LINKS) model.status[link] = status;
+  endtask
+
+  // One cycle of statistics events on one link, applied to the model with its acknowledge
+  task automatic pulse_events(input int link, input blx_link_events_t events, input bit drop,
+                              input int result_kind);
+    hop_stats_events[link]    = events;
+    sched_stats_dropped[link] = drop;
+    if (result_kind >= 0) begin
+      pool_result_valid = 1'b1;
+      pool_result.link  = LINK_W'(link);
+      pool_result.hit   = result_kind[0];
+      model.stats.search_result(link, result_kind[0]);
+    end
+    if (drop) model.stats.symbol_dropped(link);
+    if (events.retune_late) model.stats.retune_late(link);
+    model.stats.irq_cycle(link, link_stats_model::causes_of(events, drop), '0);
+    @(negedge clk);
+    hop_stats_events[link]    = '0;
+    sched_stats_dropped[link] = 1'b0;
+    pool_result_valid         = 1'b0;
+  endtask
+
+  task automatic random_events(input int count);
+    repeat (count) begin
+      blx_link_events_t events;
+      events = blx_link_events_t'($urandom());
+      pulse_events($urandom_range(NUM_LINKS - 1), events, 1'($urandom_range(1)), $urandom_range(2
+                   ) - 1);
+    end
+  endtask
+
+  // Reset, with accesses waiting from the first cycle of the context clear
+  task automatic reset_and_init(input bit mid_traffic);
+    bit [ 4:0] ack;
+    bit [ 1:0] resp;
+    bit [31:0] data;
+    bit [31:0] expected_data;
+    bit [ 1:0] expected_resp;
+
+    if (mid_traffic) begin
+      // A write with only its address in and a read whose data is not taken
+      s_axil_awvalid = 1'b1;
+      s_axil_awaddr  = AXIL_ADDR_W'(ADDR_SCRATCH);
+      s_axil_arvalid = 1'b1;
+      s_axil_araddr  = 12'h000;
+      s_axil_rready  = 1'b0;
+      @(negedge clk);
+      s_axil_arvalid = 1'b0;
+      @(negedge clk);
+    end
+
+    rst_n = 1'b0;
+    init_busy = 1'b1;
+    @(negedge clk);
+    if (s_axil_bvalid !== 1'b0 || s_axil_rvalid !== 1'b0 || regs_hop_cmd_valid !== 1'b0 ||
+        irq !== 1'b0) begin
+      fail("outputs not idle in reset");
+    end
+    model.reset();
+    quiet_inputs();
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    s_axil_awvalid = 1'b1;
+    s_axil_awaddr = AXIL_ADDR_W'(ADDR_SCRATCH);
+    s_axil_wvalid = 1'b1;
+    s_axil_wdata = 32'hA5C3_5A3C;
+    s_axil_wstrb = 4'hF;
+    s_axil_arvalid = 1'b1;
+    s_axil_araddr = 12'h000;
+    repeat (INIT_CYCLES) @(negedge clk);
+    init_busy = 1'b0;
+
+    // The access must be taken in the first cycle after the clear
+    @(posedge clk);
+    if (s_axil_awready !== 1'b1 || s_axil_wready !== 1'b1 || s_axil_arready !== 1'b1) begin
+      fail("access not accepted in the first cycle after init_busy fell");
+    end
+    @(negedge clk);
+    s_axil_awvalid = 1'b0;
+    s_axil_wvalid  = 1'b0;
+    s_axil_arvalid = 1'b0;
+    s_axil_bready  = 1'b1;
+    s_axil_rready  = 1'b1;
+    @(posedge clk);
+    if (s_axil_bvalid !== 1'b1 || s_axil_bresp !== OKAY) fail("no OKAY response to first write");
+    if (s_axil_rvalid !== 1'b1 || s_axil_rresp !== OKAY || s_axil_rdata !== ID_VALUE) begin
+      fail($sformatf("first read returned 0x%08h resp %0d", s_axil_rdata, s_axil_rresp));
+    end
+    @(negedge clk);
+    s_axil_bready = 1'b0;
+    s_axil_rready = 1'b0;
+    void'(model.write(ADDR_SCRATCH, 32'hA5C3_5A3C, 4'hF, ack));
+    model.cmd_expected = 0;
+    axi_read(ADDR_SCRATCH, 0, 0, data, resp);
+    model.read(ADDR_SCRATCH, expected_data, expected_resp);
+    if (data !== expected_data) fail("scratch write in the first cycle was lost");
+  endtask
+
+  // Every word address: reset value, or the response of an unmapped one
+  task automatic sweep_reads();
+    for (int word = 0; word < NUM_WORDS; word++) read_check(word * 4 + $urandom_range(3));
+  endtask
+
+  // Every word address except the command registers: random write, then read back
+  task automatic sweep_writes();
+    for (int word = 0; word < NUM_WORDS; word++) begin
+      int addr;
+      addr = word * 4;
+      if (addr >= 'h100 && (addr - 'h100) % 'h40 == OFFSET_COMMAND) continue;
+      write_check(addr, $urandom(), 4'($urandom()));
+      read_check(addr);
+    end
+  endtask
+
+  task automatic strobe_lanes();
+    write_check(ADDR_SCRATCH, 32'hFFFF_FFFF, 4'hF);
+    for (int lane = 0; lane < 4; lane++) begin
+      write_check(ADDR_SCRATCH, 32'h0, 4'(1 << lane));
+      read_check(ADDR_SCRATCH);
+    end
+    write_check(ADDR_SCRATCH, 32'h1234_5678, 4'h0);
+    read_check(ADDR_SCRATCH);
+    write_check(link_addr(1, OFFSET_GAIN), 32'h0ABC_0DEF, 4'b0110);
+    read_check(link_addr(1, OFFSET_GAIN));
+  endtask
+
+  task automatic apply_pulse(input int link);
+    hop_regs_apply[link] = 1'b1;
+    model.apply(link);
+    @(negedge clk);
+    hop_regs_apply[link] = 1'b0;
+  endtask
+
+  // Shadow values reach the active set only at the link's apply strobe
+  task automatic shadow_apply();
+    int link;
+    link = $urandom_range(NUM_LINKS - 1);
+    write_check(link_addr(link, OFFSET_CFG), $urandom(), 4'hF);
+    write_check(link_addr(link, OFFSET_GAIN), $urandom(), 4'hF);
+    read_check(link_addr(link, OFFSET_CFG_ACTIVE));
+    read_check(link_addr(link, OFFSET_GAIN_ACTIVE));
+    check_cfg_ports();
+    apply_pulse((link + 1) % NUM_LINKS);
+    check_cfg_ports();
+    apply_pulse(link);
+    read_check(link_addr(link, OFFSET_CFG_ACTIVE));
+    read_check(link_addr(link, OFFSET_GAIN_ACTIVE));
+    check_cfg_ports();
+  endtask
+
+  // Shadow write whose handshake completes one cycle before, in, or after the apply cycle
+  task automatic write_near_apply(input int link, input int apply_offset);
+    bit [31:0] data;
+    bit [ 4:0] ack;
+    data = $urandom();
+    if (apply_offset < 0) apply_pulse(link);
+
+    // Both channels at once, so the handshake is at the next edge
+    s_axil_awvalid = 1'b1;
+    s_axil_awaddr  = AXIL_ADDR_W'(link_addr(link, OFFSET_CFG));
+    s_axil_wvalid  = 1'b1;
+    s_axil_wdata   = data;
+    s_axil_wstrb   = 4'hF;
+    if (apply_offset == 0) begin
+      hop_regs_apply[link] = 1'b1;
+      model.apply(link);
+    end
+    @(posedge clk);
+    if (s_axil_awready !== 1'b1 || s_axil_wready !== 1'b1) fail("write not taken at once");
+    void'(model.write(link_addr(link, OFFSET_CFG), data, 4'hF, ack));
+    @(negedge clk);
+    s_axil_awvalid = 1'b0;
+    s_axil_wvalid = 1'b0;
+    hop_regs_apply[link] = 1'b0;
+    if (apply_offset > 0) apply_pulse(link);
+    s_axil_bready = 1'b1;
+    do @(posedge clk); while (s_axil_bvalid !== 1'b1);
+    if (s_axil_bresp !== OKAY) fail("write near apply answered SLVERR");
+    @(negedge clk);
+    s_axil_bready = 1'b0;
+    check_cfg_ports();
+    read_check(link_addr(link, OFFSET_CFG_ACTIVE));
+    apply_pulse(link);
+    check_cfg_ports();
+    read_check(link_addr(link, OFFSET_CFG_ACTIVE));
+  endtask
+
+  task automatic apply_cycle_writes();
+    int link;
+    link = $urandom_range(NUM_LINKS - 1);
+    for (int offset = -1; offset <= 1; offset++) write_near_apply(link, offset);
+  endtask
+
+  // Start arguments, every command, and start refused while not idle
+  task automatic commands();
+    int link;
+    bit [31:0] command_word;
+    blx_link_status_t status;
+    link = $urandom_range(NUM_LINKS - 1);
+    write_check(link_addr(link, OFFSET_BOUNDARY_A), $urandom(), 4'hF);
+    write_check(link_addr(link, OFFSET_BOUNDARY_B), $urandom(), 4'hF);
+    write_check(link_addr(link, OFFSET_START_HOP), $urandom(), 4'hF);
+    write_check(link_addr(link, OFFSET_SEED), $urandom(), 4'hF);
+    random_events(20);
+    repeat (4) pulse_events(link, '0, 1'b1, 1);
+
+    // Start on an idle link, then again before the hop sequencer shows it
+    status = hop_regs_status[link];
+    status.idle = 1'b1;
+    set_status(link, status);
+    write_check(link_addr(link, OFFSET_COMMAND), 32'(CMD_START), 4'hF);
+    read_check(link_addr(link, OFFSET_STATUS));
+    read_check(link_addr(link, OFFSET_SEARCH_COUNT));
+    read_check(link_addr(link, OFFSET_EVENT_COUNT));
+    write_check(link_addr(link, OFFSET_COMMAND), 32'(CMD_START), 4'hF);
+
+    // Running link: start refused, stop and cold restart taken
+    status.idle = 1'b0;
+    status.running = 1'b1;
+    set_status(link, status);
+    @(negedge clk);
+    read_check(link_addr(link, OFFSET_STATUS));
+    write_check(link_addr(link, OFFSET_COMMAND), 32'(CMD_START), 4'hF);
+    write_check(link_addr(link, OFFSET_COMMAND), 32'(CMD_COLD), 4'hF);
+    write_check(link_addr(link, OFFSET_COMMAND), 32'(CMD_STOP), 4'hF);
+    write_check(link_addr(link, OFFSET_COMMAND), 32'(CMD_NONE), 4'hF);
+    command_word = $urandom() & ~32'h3 | 32'(CMD_STOP);
+    write_check(link_addr(link, OFFSET_COMMAND), command_word, 4'hE);
+    read_check(link_addr(link, OFFSET_COMMAND));
+
+    // Idle again after the stop: start taken with fresh arguments
+    status.idle = 1'b1;
+    status.running = 1'b0;
+    set_status(link, status);
+    write_check(link_addr(link, OFFSET_SEED), $urandom(), 4'hF);
+    write_check(link_addr(link, OFFSET_COMMAND), $urandom() & ~32'h3 | 32'(CMD_START), 4'h1);
+
+    // Stop clears a start the hop sequencer has not shown yet
+    write_check(link_addr(link, OFFSET_COMMAND), 32'(CMD_STOP), 4'hF);
+    write_check(link_addr(link, OFFSET_COMMAND), 32'(CMD_START), 4'hF);
+    status.idle = 1'b0;
+    set_status(link, status);
+    @(negedge clk);
+    status.idle = 1'b1;
+    set_status(link, status);
+  endtask
+
+  // A read whose address handshake falls in the cycle a counter increments
+  task automatic read_in_increment_cycle(input int offset);
+    int link;
+    bit [31:0] expected_data;
+    bit [1:0] expected_resp;
+    blx_link_events_t events;
+    link = $urandom_range(NUM_LINKS - 1);
+    model.read(link_addr(link, offset), expected_data, expected_resp);
+    events = '0;
+    events.retune_late = 1'b1;
+
+    s_axil_arvalid = 1'b1;
+    s_axil_araddr = AXIL_ADDR_W'(link_addr(link, offset));
+    if (offset == OFFSET_SEARCH_COUNT) pulse_events(link, '0, 1'b0, 1);
+    else pulse_events(link, events, 1'b1, -1);
+    s_axil_arvalid = 1'b0;
+    s_axil_rready  = 1'b1;
+    do @(posedge clk); while (s_axil_rvalid !== 1'b1);
+    if (s_axil_rdata !== expected_data) begin
+      fail($sformatf(
+           "read in increment cycle returned 0x%08h, expected 0x%08h", s_axil_rdata, expected_data
+           ));
+    end
+    @(negedge clk);
+    s_axil_rready = 1'b0;
+    read_check(link_addr(link, offset));
+  endtask
+
+  // W1C write committing in the cycle the same cause sets again
+  task automatic w1c_in_set_cycle();
+    int link;
+    blx_link_events_t events;
+    bit [4:0] ack;
+    link = $urandom_range(NUM_LINKS - 1);
+    events = '0;
+    events.search_miss = 1'b1;
+    events.went_cold = 1'b1;
+    pulse_events(link, events, 1'b0, -1);
+    read_check(link_addr(link, OFFSET_IRQ_STATUS));
+
+    s_axil_awvalid = 1'b1;
+    s_axil_awaddr = AXIL_ADDR_W'(link_addr(link, OFFSET_IRQ_STATUS));
+    s_axil_wvalid = 1'b1;
+    s_axil_wdata = 32'h1F;
+    s_axil_wstrb = 4'hF;
+    events = '0;
+    events.search_miss = 1'b1;
+    hop_stats_events[link] = events;
+    @(posedge clk);
+    if (s_axil_awready !== 1'b1 || s_axil_wready !== 1'b1) fail("W1C write not taken at once");
+    void'(model.write(link_addr(link, OFFSET_IRQ_STATUS), 32'h1F, 4'hF, ack));
+    model.stats.irq_cycle(link, link_stats_model::causes_of(events, 1'b0), ack);
+    @(negedge clk);
+    s_axil_awvalid = 1'b0;
+    s_axil_wvalid = 1'b0;
+    hop_stats_events[link] = '0;
+    s_axil_bready = 1'b1;
+    do @(posedge clk); while (s_axil_bvalid !== 1'b1);
+    @(negedge clk);
+    s_axil_bready = 1'b0;
+    read_check(link_addr(link, OFFSET_IRQ_STATUS));
+    if (model.stats.irq_status[link] != 5'b00001) fail("model: W1C in set cycle");
+  endtask
+
+  // irq is the registered OR over links of status and enable
+  task automatic interrupt_line();
+    int link;
+    blx_link_events_t events;
+    link = $urandom_range(NUM_LINKS - 1);
+
+    // Clear every status and enable
+    for (int other = 0; other < NUM_LINKS; other++) begin
+      write_check(link_addr(other, OFFSET_IRQ_ENABLE), 32'h0, 4'hF);
+      write_check(link_addr(other, OFFSET_IRQ_STATUS), 32'h1F, 4'hF);
+    end
+    @(negedge clk);
+    if (irq !== 1'b0) fail("irq high with nothing enabled");
+
+    // Cause without enable, then enabled
+    events = '0;
+    events.skew_error = 1'b1;
+    pulse_events(link, events, 1'b0, -1);
+    @(negedge clk);
+    if (irq !== 1'b0) fail("irq high for a cause that is not enabled");
+    read_check(ADDR_IRQ_SUMMARY);
+    write_check(link_addr(link, OFFSET_IRQ_ENABLE), 32'h10, 4'hF);
+    read_check(ADDR_IRQ_SUMMARY);
+    if (irq !== 1'b1) fail("irq low with an enabled cause pending");
+
+    // Timing of the line against the status bit
+    write_check(link_addr(link, OFFSET_IRQ_STATUS), 32'h10, 4'hF);
+    @(negedge clk);
+    if (irq !== 1'b0) fail("irq still high after W1C");
+    write_check(link_addr(link, OFFSET_IRQ_ENABLE), 32'h1F, 4'hF);
+    events = '0;
+    events.retune_late = 1'b1;
+    pulse_events(link, events, 1'b0, -1);
+    if (irq !== 1'b0) fail("irq rose in the cycle the status bit set");
+    @(negedge clk);
+    if (irq !== 1'b1) fail("irq did not rise one cycle after the status bit");
+    read_check(link_addr(link, OFFSET_IRQ_STATUS));
+    read_check(ADDR_IRQ_SUMMARY);
+    write_check(link_addr(link, OFFSET_IRQ_STATUS), 32'h08, 4'hF);
+    @(negedge clk);
+    if (irq !== 1'b0) fail("irq still high after the last W1C");
+  endtask
+
+  // Write and read of one register with both handshakes in one cycle
+  task automatic write_and_read_together();
+    bit [31:0] old_value;
+    bit [31:0] new_value;
+    bit [ 4:0] ack;
+    bit [ 1:0] resp;
+    model.read(ADDR_SCRATCH, old_value, resp);
+    new_value = ~old_value;
+    s_axil_awvalid = 1'b1;
+    s_axil_awaddr = AXIL_ADDR_W'(ADDR_SCRATCH);
+    s_axil_wvalid = 1'b1;
+    s_axil_wdata = new_value;
+    s_axil_wstrb = 4'hF;
+    s_axil_arvalid = 1'b1;
+    s_axil_araddr = AXIL_ADDR_W'(ADDR_SCRATCH);
+    @(posedge clk);
+    if (s_axil_awready !== 1'b1 || s_axil_wready !== 1'b1 || s_axil_arready !== 1'b1) begin
+      fail("write and read not taken together");
+    end
+    @(negedge clk);
+    s_axil_awvalid = 1'b0;
+    s_axil_wvalid  = 1'b0;
+    s_axil_arvalid = 1'b0;
+    s_axil_bready  = 1'b1;
+    s_axil_rready  = 1'b1;
+    @(posedge clk);
+    if (s_axil_rdata !== old_value) begin
+      fail($sformatf(
+           "read beside a write returned 0x%08h, expected the old 0x%08h", s_axil_rdata, old_value
+           ));
+    end
+    @(negedge clk);
+    s_axil_bready = 1'b0;
+    s_axil_rready = 1'b0;
+    void'(model.write(ADDR_SCRATCH, new_value, 4'hF, ack));
+    read_check(ADDR_SCRATCH);
+  endtask
+
+  // Pilot SNR and the EVM filter through the registers
+  task automatic quality();
+    int link;
+    link = $urandom_range(NUM_LINKS - 1);
+    repeat (40) begin
+      est_stats_valid   = 1'b1;
+      est_stats_link    = LINK_W'(link);
+      est_stats_snr     = 16'($urandom());
+      demap_stats_valid = 1'b1;
+      demap_stats_link  = LINK_W'(link);
+      demap_stats_err   = 16'($urandom_range(4000));
+      model.stats.pilot_snr(link, est_stats_snr);
+      model.stats.decision_error(link, demap_stats_err);
+      @(negedge clk);
+      est_stats_valid   = 1'b0;
+      demap_stats_valid = 1'b0;
+      repeat (3) @(negedge clk);
+    end
+    repeat (5) model.stats.evm_edge();
+    read_check(link_addr(link, OFFSET_QUALITY));
+  endtask
+
+  initial begin
+    build_name = $sformatf("NUM_ANTENNAS=%0d", NUM_ANTENNAS);
+    done = 1'b0;
+    errors = 0;
+    model = new(NUM_ANTENNAS);
+    rst_n = 1'b0;
+    init_busy = 1'b1;
+    s_axil_awvalid = 1'b0;
+    s_axil_awaddr = '0;
+    s_axil_awprot = '0;
+    s_axil_wvalid = 1'b0;
+    s_axil_wdata = '0;
+    s_axil_wstrb = '0;
+    s_axil_bready = 1'b0;
+    s_axil_arvalid = 1'b0;
+    s_axil_araddr = '0;
+    s_axil_arprot = '0;
+    s_axil_rready = 1'b0;
+    quiet_inputs();
+    @(negedge clk);
+    randomize_levels();
+
+    reset_and_init(1'b0);
+    sweep_reads();
+    sweep_writes();
+    sweep_reads();
+    strobe_lanes();
+    shadow_apply();
+    apply_cycle_writes();
+    commands();
+    read_in_increment_cycle(OFFSET_SEARCH_COUNT);
+    read_in_increment_cycle(OFFSET_EVENT_COUNT);
+    w1c_in_set_cycle();
+    interrupt_line();
+    write_and_read_together();
+    quality();
+    randomize_levels();
+    sweep_reads();
+
+    // Reset in mid-traffic, then the reset values again
+    reset_and_init(1'b1);
+    sweep_reads();
+    check_cfg_ports();
+
+    $display("[%s] done, %0d errors", build_name, errors);
+    done = 1'b1;
+  end
+
+endmodule

@@ -1,0 +1,179 @@
+// AXI4-Lite slave front end of the register file.
+// Write address and write data are taken in either order and held until both are in, and the
+// write is handed to the register file in the cycle the later of the two handshakes completes.
+// A read is handed over in its address handshake cycle and answered from a registered response.
+// One write and one read may be outstanding, and nothing is accepted while init_busy is high.
+module blx_axil_slave
+  import blx_pkg::*;
+  import blx_regs_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic init_busy,
+
+    input  logic                   s_axil_awvalid,
+    output logic                   s_axil_awready,
+    input  logic [AXIL_ADDR_W-1:0] s_axil_awaddr,
+    input  logic                   s_axil_wvalid,
+    output logic                   s_axil_wready,
+    input  logic [AXIL_DATA_W-1:0] s_axil_wdata,
+    input  logic [            3:0] s_axil_wstrb,
+    output logic                   s_axil_bvalid,
+    input  logic                   s_axil_bready,
+    output logic [            1:0] s_axil_bresp,
+    input  logic                   s_axil_arvalid,
+    output logic                   s_axil_arready,
+    input  logic [AXIL_ADDR_W-1:0] s_axil_araddr,
+    output logic                   s_axil_rvalid,
+    input  logic                   s_axil_rready,
+    output logic [AXIL_DATA_W-1:0] s_axil_rdata,
+    output logic [            1:0] s_axil_rresp,
+
+    // Register access, decoded by the register file in the same cycle
+    output logic                   slave_regs_wr_valid,
+    output logic [WORD_ADDR_W-1:0] slave_regs_wr_addr,
+    output logic [AXIL_DATA_W-1:0] slave_regs_wr_data,
+    output logic [            3:0] slave_regs_wr_strb,
+    input  logic                   regs_slave_wr_error,
+    output logic [WORD_ADDR_W-1:0] slave_regs_rd_addr,
+    input  logic [AXIL_DATA_W-1:0] regs_slave_rd_data,
+    input  logic                   regs_slave_rd_error
+);
+
+  localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
+
+  logic                   accept_q;
+  logic                   aw_held_q;
+  logic [WORD_ADDR_W-1:0] aw_addr_q;
+  logic                   w_held_q;
+  logic [AXIL_DATA_W-1:0] w_data_q;
+  logic [            3:0] w_strb_q;
+  logic                   bvalid_q;
+  logic [            1:0] bresp_q;
+  logic                   rvalid_q;
+  logic [AXIL_DATA_W-1:0] rdata_q;
+  logic [            1:0] rresp_q;
+
+  logic                   aw_handshake;
+  logic                   w_handshake;
+  logic                   ar_handshake;
+  logic                   write_fire;
+
+  // Registers are word aligned, and the byte offset is ignored.
+  logic                   unused_byte_offset;
+  assign unused_byte_offset = ^{s_axil_awaddr[1:0], s_axil_araddr[1:0]};
+
+  // Accept gate, low in reset and during the context clear
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accept_q <= 1'b0;
+    end else begin
+      accept_q <= 1'b1;
+    end
+  end
+
+  assign s_axil_awready = accept_q & ~init_busy & ~aw_held_q & ~bvalid_q;
+  assign s_axil_wready = accept_q & ~init_busy & ~w_held_q & ~bvalid_q;
+  assign s_axil_arready = accept_q & ~init_busy & ~rvalid_q;
+
+  assign aw_handshake = s_axil_awvalid & s_axil_awready;
+  assign w_handshake = s_axil_wvalid & s_axil_wready;
+  assign ar_handshake = s_axil_arvalid & s_axil_arready;
+
+  // Write pairing
+  assign write_fire = (aw_held_q | aw_handshake) & (w_held_q | w_handshake);
+
+  assign slave_regs_wr_valid = write_fire;
+  assign slave_regs_wr_addr = aw_held_q ? aw_addr_q : s_axil_awaddr[AXIL_ADDR_W-1:2];
+  assign slave_regs_wr_data = w_held_q ? w_data_q : s_axil_wdata;
+  assign slave_regs_wr_strb = w_held_q ? w_strb_q : s_axil_wstrb;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_held_q <= 1'b0;
+    end else if (write_fire) begin
+      aw_held_q <= 1'b0;
+    end else if (aw_handshake) begin
+      aw_held_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_addr_q <= '0;
+    end else if (aw_handshake) begin
+      aw_addr_q <= s_axil_awaddr[AXIL_ADDR_W-1:2];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w_held_q <= 1'b0;
+    end else if (write_fire) begin
+      w_held_q <= 1'b0;
+    end else if (w_handshake) begin
+      w_held_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w_data_q <= '0;
+      w_strb_q <= '0;
+    end else if (w_handshake) begin
+      w_data_q <= s_axil_wdata;
+      w_strb_q <= s_axil_wstrb;
+    end
+  end
+
+  // Write response
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bvalid_q <= 1'b0;
+    end else if (write_fire) begin
+      bvalid_q <= 1'b1;
+    end else if (s_axil_bready) begin
+      bvalid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bresp_q <= RESP_OKAY;
+    end else if (write_fire) begin
+      bresp_q <= regs_slave_wr_error ? RESP_SLVERR : RESP_OKAY;
+    end
+  end
+
+  assign s_axil_bvalid = bvalid_q;
+  assign s_axil_bresp = bresp_q;
+
+  // Read
+  assign slave_regs_rd_addr = s_axil_araddr[AXIL_ADDR_W-1:2];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rvalid_q <= 1'b0;
+    end else if (ar_handshake) begin
+      rvalid_q <= 1'b1;
+    end else if (s_axil_rready) begin
+      rvalid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rdata_q <= '0;
+      rresp_q <= RESP_OKAY;
+    end else if (ar_handshake) begin
+      rdata_q <= regs_slave_rd_error ? '0 : regs_slave_rd_data;
+      rresp_q <= regs_slave_rd_error ? RESP_SLVERR : RESP_OKAY;
+    end
+  end
+
+  assign s_axil_rvalid = rvalid_q;
+  assign s_axil_rdata  = rdata_q;
+  assign s_axil_rresp  = rresp_q;
+
+endmodule

@@ -1,0 +1,227 @@
+// Counters of search hits and misses, dropped symbols and late retunes saturate at 0xFFFF and
+// are cleared when the link is started. The pilot SNR is the link's last estimate, and the EVM
+// estimate is a one-pole filter with a pole of 1/16 over the demapper's decision error.
+// Each interrupt cause sets a sticky status bit, and irq is the registered OR of status and enable.
+module blx_link_stats
+  import blx_pkg::*;
+  import blx_regs_pkg::*;
+#(
+    parameter int NUM_LINKS = MAX_LINKS
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Event sources
+    input logic                               pool_result_valid,
+    // Only the link and the hit flag of a result are counted.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input blx_search_result_t                 pool_result,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input blx_link_events_t   [MAX_LINKS-1:0] hop_stats_events,
+    input logic               [MAX_LINKS-1:0] sched_stats_dropped,
+    input logic                               est_stats_valid,
+    input logic               [   LINK_W-1:0] est_stats_link,
+    input logic               [         15:0] est_stats_snr,
+    input logic                               demap_stats_valid,
+    input logic               [   LINK_W-1:0] demap_stats_link,
+    input logic               [         15:0] demap_stats_err,
+
+    // From the register file
+    input logic            [MAX_LINKS-1:0] regs_stats_clear,
+    input blx_irq_causes_t [MAX_LINKS-1:0] regs_stats_irq_ack,
+    input blx_irq_causes_t [MAX_LINKS-1:0] regs_stats_irq_enable,
+
+    // To the register file
+    output blx_link_stats_t [MAX_LINKS-1:0] stats_regs_info,
+    output blx_irq_causes_t [MAX_LINKS-1:0] stats_regs_irq_status,
+    output logic            [MAX_LINKS-1:0] stats_regs_irq_pending,
+    output logic                            irq
+);
+
+  // EVM filter pipeline
+  logic                                           evm_in_valid_q;
+  logic        [     LINK_W-1:0]                  evm_in_link_q;
+  logic        [           15:0]                  evm_in_err_q;
+  logic                                           evm_diff_valid_q;
+  logic        [     LINK_W-1:0]                  evm_diff_link_q;
+  logic signed [  EVM_STATE_W:0]                  evm_diff_q;
+  logic        [  MAX_LINKS-1:0][EVM_STATE_W-1:0] evm_state;
+
+  logic        [EVM_STATE_W-1:0]                  evm_state_sel;
+  logic signed [  EVM_STATE_W:0]                  evm_diff_next;
+  logic signed [  EVM_STATE_W:0]                  evm_step;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evm_in_valid_q <= 1'b0;
+    end else begin
+      evm_in_valid_q <= demap_stats_valid & ~regs_stats_clear[demap_stats_link];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evm_in_link_q <= '0;
+      evm_in_err_q  <= '0;
+    end else if (demap_stats_valid) begin
+      evm_in_link_q <= demap_stats_link;
+      evm_in_err_q  <= demap_stats_err;
+    end
+  end
+
+  assign evm_state_sel = evm_state[evm_in_link_q];
+  assign evm_diff_next = $signed(
+      {1'b0, evm_in_err_q, {EVM_FRAC{1'b0}}}
+  ) - $signed(
+      {1'b0, evm_state_sel}
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evm_diff_valid_q <= 1'b0;
+    end else begin
+      evm_diff_valid_q <= evm_in_valid_q & ~regs_stats_clear[evm_in_link_q];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evm_diff_link_q <= '0;
+      evm_diff_q      <= '0;
+    end else if (evm_in_valid_q) begin
+      evm_diff_link_q <= evm_in_link_q;
+      evm_diff_q      <= evm_diff_next;
+    end
+  end
+
+  assign evm_step = evm_diff_q >>> EVM_SHIFT;
+
+  // Per-link state
+  for (genvar link = 0; link < MAX_LINKS; link++) begin : g_link
+    if (link < NUM_LINKS) begin : g_used
+      logic                               hit_event;
+      logic                               miss_event;
+      logic            [STAT_COUNT_W-1:0] hits_q;
+      logic            [STAT_COUNT_W-1:0] misses_q;
+      logic            [STAT_COUNT_W-1:0] dropped_q;
+      logic            [STAT_COUNT_W-1:0] late_q;
+      logic            [            15:0] snr_q;
+      logic            [ EVM_STATE_W-1:0] evm_q;
+      blx_irq_causes_t                    cause_set;
+      blx_irq_causes_t                    status_q;
+
+      assign hit_event = pool_result_valid & (pool_result.link == LINK_W'(link)) & pool_result.hit;
+      assign miss_event = pool_result_valid & (pool_result.link == LINK_W'(link)) & ~pool_result.hit;
+
+      // Counters
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          hits_q <= '0;
+        end else if (regs_stats_clear[link]) begin
+          hits_q <= '0;
+        end else if (hit_event && (hits_q != '1)) begin
+          hits_q <= hits_q + 1'b1;
+        end
+      end
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          misses_q <= '0;
+        end else if (regs_stats_clear[link]) begin
+          misses_q <= '0;
+        end else if (miss_event && (misses_q != '1)) begin
+          misses_q <= misses_q + 1'b1;
+        end
+      end
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          dropped_q <= '0;
+        end else if (regs_stats_clear[link]) begin
+          dropped_q <= '0;
+        end else if (sched_stats_dropped[link] && (dropped_q != '1)) begin
+          dropped_q <= dropped_q + 1'b1;
+        end
+      end
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          late_q <= '0;
+        end else if (regs_stats_clear[link]) begin
+          late_q <= '0;
+        end else if (hop_stats_events[link].retune_late && (late_q != '1)) begin
+          late_q <= late_q + 1'b1;
+        end
+      end
+
+      // Pilot SNR
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          snr_q <= '0;
+        end else if (regs_stats_clear[link]) begin
+          snr_q <= '0;
+        end else if (est_stats_valid && (est_stats_link == LINK_W'(link))) begin
+          snr_q <= est_stats_snr;
+        end
+      end
+
+      // EVM filter state
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          evm_q <= '0;
+        end else if (regs_stats_clear[link]) begin
+          evm_q <= '0;
+        end else if (evm_diff_valid_q && (evm_diff_link_q == LINK_W'(link))) begin
+          evm_q <= EVM_STATE_W'($signed({1'b0, evm_q}) + evm_step);
+        end
+      end
+
+      assign evm_state[link]                     = evm_q;
+
+      assign stats_regs_info[link].search_hits   = hits_q;
+      assign stats_regs_info[link].search_misses = misses_q;
+      assign stats_regs_info[link].dropped       = dropped_q;
+      assign stats_regs_info[link].retunes_late  = late_q;
+      assign stats_regs_info[link].snr           = snr_q;
+      assign stats_regs_info[link].evm           = evm_q[EVM_STATE_W-1:EVM_FRAC];
+
+      // Interrupt causes
+      assign cause_set.search_miss               = hop_stats_events[link].search_miss;
+      assign cause_set.went_cold                 = hop_stats_events[link].went_cold;
+      assign cause_set.dropped                   = sched_stats_dropped[link];
+      assign cause_set.retune_late               = hop_stats_events[link].retune_late;
+      assign cause_set.skew_error                = hop_stats_events[link].skew_error;
+
+      // A cause that sets in the cycle of its acknowledge stays set.
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          status_q <= '0;
+        end else begin
+          status_q <= (status_q & ~regs_stats_irq_ack[link]) | cause_set;
+        end
+      end
+
+      assign stats_regs_irq_status[link]  = status_q;
+      assign stats_regs_irq_pending[link] = |(status_q & regs_stats_irq_enable[link]);
+    end else begin : g_unused
+      logic unused_link_inputs;
+      assign unused_link_inputs = ^{hop_stats_events[link], sched_stats_dropped[link],
+          regs_stats_clear[link], regs_stats_irq_ack[link], regs_stats_irq_enable[link]};
+
+      assign evm_state[link] = '0;
+      assign stats_regs_info[link] = '0;
+      assign stats_regs_irq_status[link] = '0;
+      assign stats_regs_irq_pending[link] = 1'b0;
+    end
+  end
+
+  // Interrupt line
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq <= 1'b0;
+    end else begin
+      irq <= |stats_regs_irq_pending;
+    end
+  end
+
+endmodule

@@ -1,0 +1,455 @@
+// Register file: AXI4-Lite control of the block, one global page and one page per link.
+// Each link's settings are written into a shadow set that is copied to the active set in the
+// cycle the hop sequencer raises hop_regs_apply for the link, so a write never changes the hop
+// in progress. Command writes become one regs_hop_cmd_valid pulse carrying the start arguments.
+// Statistics and interrupt causes are kept by blx_link_stats below this module.
+module blx_regfile
+  import blx_pkg::*;
+  import blx_regs_pkg::*;
+#(
+    parameter int NUM_ANTENNAS = 1
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic init_busy,
+
+    // AXI4-Lite slave
+    input  logic                   s_axil_awvalid,
+    output logic                   s_axil_awready,
+    input  logic [AXIL_ADDR_W-1:0] s_axil_awaddr,
+    input  logic [            2:0] s_axil_awprot,
+    input  logic                   s_axil_wvalid,
+    output logic                   s_axil_wready,
+    input  logic [AXIL_DATA_W-1:0] s_axil_wdata,
+    input  logic [            3:0] s_axil_wstrb,
+    output logic                   s_axil_bvalid,
+    input  logic                   s_axil_bready,
+    output logic [            1:0] s_axil_bresp,
+    input  logic                   s_axil_arvalid,
+    output logic                   s_axil_arready,
+    input  logic [AXIL_ADDR_W-1:0] s_axil_araddr,
+    input  logic [            2:0] s_axil_arprot,
+    output logic                   s_axil_rvalid,
+    input  logic                   s_axil_rready,
+    output logic [AXIL_DATA_W-1:0] s_axil_rdata,
+    output logic [            1:0] s_axil_rresp,
+
+    // Configuration and commands
+    output blx_link_cfg_t    [  MAX_LINKS-1:0]              regs_cfg_shadow,
+    output blx_link_cfg_t    [  MAX_LINKS-1:0]              regs_cfg_active,
+    output logic                                            regs_hop_cmd_valid,
+    output blx_cmd_t                                        regs_hop_cmd,
+    input  logic             [  MAX_LINKS-1:0]              hop_regs_apply,
+    input  blx_link_status_t [  MAX_LINKS-1:0]              hop_regs_status,
+    input  logic             [  MAX_LINKS-1:0]              sched_link_busy,
+    input  logic             [  MAX_LINKS-1:0]              trk_regs_locked,
+    input  logic             [NUM_STREAMS-1:0][COUNT_W-1:0] ingest_count,
+
+    // Statistics sources
+    input blx_link_events_t   [MAX_LINKS-1:0] hop_stats_events,
+    input logic               [MAX_LINKS-1:0] sched_stats_dropped,
+    input logic                               pool_result_valid,
+    input blx_search_result_t                 pool_result,
+    input logic                               est_stats_valid,
+    input logic               [   LINK_W-1:0] est_stats_link,
+    input logic               [         15:0] est_stats_snr,
+    input logic                               demap_stats_valid,
+    input logic               [   LINK_W-1:0] demap_stats_link,
+    input logic               [         15:0] demap_stats_err,
+
+    output logic irq
+);
+
+  localparam int NUM_LINKS = NUM_STREAMS / NUM_ANTENNAS;
+  localparam int PAGE_INDEX_W = AXIL_ADDR_W - 6;
+
+  // Register access from the slave
+  logic                   wr_valid;
+  logic [WORD_ADDR_W-1:0] wr_addr;
+  logic [AXIL_DATA_W-1:0] wr_data;
+  logic [            3:0] wr_strb;
+  logic                   wr_error;
+  logic [WORD_ADDR_W-1:0] rd_addr;
+  logic [AXIL_DATA_W-1:0] rd_data;
+  logic                   rd_error;
+
+  blx_axil_slave u_axil_slave (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .init_busy          (init_busy),
+      .s_axil_awvalid     (s_axil_awvalid),
+      .s_axil_awready     (s_axil_awready),
+      .s_axil_awaddr      (s_axil_awaddr),
+      .s_axil_wvalid      (s_axil_wvalid),
+      .s_axil_wready      (s_axil_wready),
+      .s_axil_wdata       (s_axil_wdata),
+      .s_axil_wstrb       (s_axil_wstrb),
+      .s_axil_bvalid      (s_axil_bvalid),
+      .s_axil_bready      (s_axil_bready),
+      .s_axil_bresp       (s_axil_bresp),
+      .s_axil_arvalid     (s_axil_arvalid),
+      .s_axil_arready     (s_axil_arready),
+      .s_axil_araddr      (s_axil_araddr),
+      .s_axil_rvalid      (s_axil_rvalid),
+      .s_axil_rready      (s_axil_rready),
+      .s_axil_rdata       (s_axil_rdata),
+      .s_axil_rresp       (s_axil_rresp),
+      .slave_regs_wr_valid(wr_valid),
+      .slave_regs_wr_addr (wr_addr),
+      .slave_regs_wr_data (wr_data),
+      .slave_regs_wr_strb (wr_strb),
+      .regs_slave_wr_error(wr_error),
+      .slave_regs_rd_addr (rd_addr),
+      .regs_slave_rd_data (rd_data),
+      .regs_slave_rd_error(rd_error)
+  );
+
+  // Protection bits carry no meaning here
+  logic unused_prot;
+  assign unused_prot = ^{s_axil_awprot, s_axil_arprot};
+
+  // Statistics
+  blx_link_stats_t [MAX_LINKS-1:0] stats_info;
+  blx_irq_causes_t [MAX_LINKS-1:0] stats_irq_status;
+  logic            [MAX_LINKS-1:0] stats_irq_pending;
+  logic            [MAX_LINKS-1:0] stats_clear;
+  blx_irq_causes_t [MAX_LINKS-1:0] stats_irq_ack;
+  blx_irq_causes_t [MAX_LINKS-1:0] irq_enable;
+
+  blx_link_stats #(
+      .NUM_LINKS(NUM_LINKS)
+  ) u_link_stats (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .pool_result_valid     (pool_result_valid),
+      .pool_result           (pool_result),
+      .hop_stats_events      (hop_stats_events),
+      .sched_stats_dropped   (sched_stats_dropped),
+      .est_stats_valid       (est_stats_valid),
+      .est_stats_link        (est_stats_link),
+      .est_stats_snr         (est_stats_snr),
+      .demap_stats_valid     (demap_stats_valid),
+      .demap_stats_link      (demap_stats_link),
+      .demap_stats_err       (demap_stats_err),
+      .regs_stats_clear      (stats_clear),
+      .regs_stats_irq_ack    (stats_irq_ack),
+      .regs_stats_irq_enable (irq_enable),
+      .stats_regs_info       (stats_info),
+      .stats_regs_irq_status (stats_irq_status),
+      .stats_regs_irq_pending(stats_irq_pending),
+      .irq                   (irq)
+  );
+
+  // Write decode
+  logic                             wr_global;
+  logic          [PAGE_INDEX_W-1:0] wr_page;
+  logic                             wr_in_links;
+  logic          [      LINK_W-1:0] wr_link;
+  blx_link_reg_e                    wr_reg;
+  logic                             wr_link_writable;
+  logic                             wr_command;
+  blx_cmd_e                         wr_cmd_code;
+  logic                             wr_start_refused;
+  logic                             wr_ok;
+  logic          [ AXIL_DATA_W-1:0] wr_mask;
+  logic          [   MAX_LINKS-1:0] link_idle;
+
+  assign wr_global = (wr_addr[WORD_ADDR_W-1:6] == '0);
+  assign wr_page = wr_addr[WORD_ADDR_W-1:4];
+  assign wr_in_links = (wr_page >= PAGE_INDEX_W'(LINK_PAGE_FIRST)) &&
+      (wr_page < PAGE_INDEX_W'(LINK_PAGE_FIRST + NUM_LINKS));
+  assign wr_link = LINK_W'(wr_page - PAGE_INDEX_W'(LINK_PAGE_FIRST));
+  assign wr_reg = blx_link_reg_e'(wr_addr[3:0]);
+  assign wr_mask = blx_strobe_mask(wr_strb);
+
+  always_comb begin
+    unique case (wr_reg)
+      LREG_CFG, LREG_GAIN, LREG_BOUNDARY_A, LREG_BOUNDARY_B, LREG_START_HOP, LREG_SEED,
+      LREG_COMMAND, LREG_IRQ_STATUS, LREG_IRQ_ENABLE:
+      wr_link_writable = 1'b1;
+      default: wr_link_writable = 1'b0;
+    endcase
+  end
+
+  // Commands use byte 0, so a write without that strobe issues none.
+  assign wr_command       = (wr_reg == LREG_COMMAND) && wr_strb[0];
+  assign wr_cmd_code      = blx_cmd_e'(wr_data[1:0]);
+  assign wr_start_refused = wr_command && (wr_cmd_code == CMD_START) && !link_idle[wr_link];
+
+  always_comb begin
+    if (wr_global) begin
+      wr_error = (wr_addr != REG_SCRATCH[AXIL_ADDR_W-1:2]);
+    end else begin
+      wr_error = !(wr_in_links && wr_link_writable) || wr_start_refused;
+    end
+  end
+
+  assign wr_ok = wr_valid && !wr_error;
+
+  // Global scratch register
+  logic [AXIL_DATA_W-1:0] scratch_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scratch_q <= '0;
+    end else if (wr_ok && wr_global) begin
+      scratch_q <= (scratch_q & ~wr_mask) | (wr_data & wr_mask);
+    end
+  end
+
+  // Per-link registers
+  logic [MAX_LINKS-1:0][COUNT_W-1:0] boundary_a;
+  logic [MAX_LINKS-1:0][COUNT_W-1:0] boundary_b;
+  logic [MAX_LINKS-1:0][  HOP_W-1:0] start_hop;
+  logic [MAX_LINKS-1:0][ SEED_W-1:0] seed;
+  logic [MAX_LINKS-1:0][       31:0] link_rd_word;
+  logic [MAX_LINKS-1:0]              start_issue;
+
+  for (genvar link = 0; link < MAX_LINKS; link++) begin : g_link
+    if (link < NUM_LINKS) begin : g_used
+      logic                          page_write;
+      // Reserved bits of the merged words are dropped.
+      /* verilator lint_off UNUSEDSIGNAL */
+      logic            [       31:0] cfg_merged;
+      logic            [       31:0] gain_merged;
+      /* verilator lint_on UNUSEDSIGNAL */
+      blx_link_cfg_t                 shadow_q;
+      blx_link_cfg_t                 active_q;
+      logic            [COUNT_W-1:0] boundary_a_q;
+      logic            [COUNT_W-1:0] boundary_b_q;
+      logic            [  HOP_W-1:0] start_hop_q;
+      logic            [ SEED_W-1:0] seed_q;
+      blx_irq_causes_t               irq_enable_q;
+      logic                          start_pending_q;
+      logic                          stop_issue;
+      logic            [       31:0] status_word;
+
+      assign page_write  = wr_ok && !wr_global && (wr_link == LINK_W'(link));
+      assign cfg_merged  = (blx_cfg_word(shadow_q) & ~wr_mask) | (wr_data & wr_mask);
+      assign gain_merged = (blx_gain_word(shadow_q) & ~wr_mask) | (wr_data & wr_mask);
+
+      // Shadow set
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          shadow_q <= CFG_RESET;
+        end else if (page_write && (wr_reg == LREG_CFG)) begin
+          shadow_q.mod16         <= cfg_merged[0];
+          shadow_q.smooth_en     <= cfg_merged[1];
+          shadow_q.smooth_shift  <= cfg_merged[6:4];
+          shadow_q.miss_limit    <= cfg_merged[11:8];
+          shadow_q.acq_threshold <= cfg_merged[23:16];
+        end else if (page_write && (wr_reg == LREG_GAIN)) begin
+          shadow_q.gain_a <= gain_merged[11:0];
+          shadow_q.gain_b <= gain_merged[27:16];
+        end
+      end
+
+      // Active set, copied at the apply point before any write of this cycle lands
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          active_q <= CFG_RESET;
+        end else if (hop_regs_apply[link]) begin
+          active_q <= shadow_q;
+        end
+      end
+
+      // Start arguments
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          boundary_a_q <= '0;
+        end else if (page_write && (wr_reg == LREG_BOUNDARY_A)) begin
+          boundary_a_q <= (boundary_a_q & ~wr_mask) | (wr_data & wr_mask);
+        end
+      end
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          boundary_b_q <= '0;
+        end else if (page_write && (wr_reg == LREG_BOUNDARY_B)) begin
+          boundary_b_q <= (boundary_b_q & ~wr_mask) | (wr_data & wr_mask);
+        end
+      end
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          start_hop_q <= '0;
+        end else if (page_write && (wr_reg == LREG_START_HOP)) begin
+          start_hop_q <= (start_hop_q & ~wr_mask[HOP_W-1:0]) | (wr_data[HOP_W-1:0] & wr_mask[HOP_W-1:0]);
+        end
+      end
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          seed_q <= '0;
+        end else if (page_write && (wr_reg == LREG_SEED)) begin
+          seed_q <= (seed_q & ~wr_mask) | (wr_data & wr_mask);
+        end
+      end
+
+      // Interrupt enables
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          irq_enable_q <= '0;
+        end else if (page_write && (wr_reg == LREG_IRQ_ENABLE) && wr_strb[0]) begin
+          irq_enable_q <= wr_data[NUM_IRQ_CAUSES-1:0];
+        end
+      end
+
+      assign stats_irq_ack[link] = (page_write && (wr_reg == LREG_IRQ_STATUS) && wr_strb[0]) ?
+          wr_data[NUM_IRQ_CAUSES-1:0] : '0;
+
+      // Commands
+      assign start_issue[link] = page_write && wr_command && (wr_cmd_code == CMD_START);
+      assign stop_issue = page_write && wr_command && (wr_cmd_code == CMD_STOP);
+
+      // The hop sequencer shows a start one or two cycles after the pulse, so we hold the link
+      // busy here until its idle bit has dropped to keep a second start from slipping through.
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          start_pending_q <= 1'b0;
+        end else if (start_issue[link]) begin
+          start_pending_q <= 1'b1;
+        end else if (stop_issue || !hop_regs_status[link].idle) begin
+          start_pending_q <= 1'b0;
+        end
+      end
+
+      assign link_idle[link] = hop_regs_status[link].idle && !start_pending_q;
+
+      // Read view
+      always_comb begin
+        status_word        = '0;
+        status_word[0]     = link_idle[link];
+        status_word[1]     = hop_regs_status[link].running;
+        status_word[2]     = hop_regs_status[link].locked;
+        status_word[3]     = hop_regs_status[link].cold;
+        status_word[4]     = hop_regs_status[link].skew_error;
+        status_word[5]     = trk_regs_locked[link];
+        status_word[6]     = sched_link_busy[link];
+        status_word[11:8]  = hop_regs_status[link].epoch;
+        status_word[31:16] = hop_regs_status[link].hop;
+      end
+
+      always_comb begin
+        unique case (blx_link_reg_e'(rd_addr[3:0]))
+          LREG_CFG:         link_rd_word[link] = blx_cfg_word(shadow_q);
+          LREG_GAIN:        link_rd_word[link] = blx_gain_word(shadow_q);
+          LREG_CFG_ACTIVE:  link_rd_word[link] = blx_cfg_word(active_q);
+          LREG_GAIN_ACTIVE: link_rd_word[link] = blx_gain_word(active_q);
+          LREG_BOUNDARY_A:  link_rd_word[link] = boundary_a_q;
+          LREG_BOUNDARY_B:  link_rd_word[link] = boundary_b_q;
+          LREG_START_HOP:   link_rd_word[link] = 32'(start_hop_q);
+          LREG_SEED:        link_rd_word[link] = seed_q;
+          LREG_STATUS:      link_rd_word[link] = status_word;
+          LREG_SEARCH_COUNT: begin
+            link_rd_word[link] = {stats_info[link].search_misses, stats_info[link].search_hits};
+          end
+          LREG_EVENT_COUNT: begin
+            link_rd_word[link] = {stats_info[link].retunes_late, stats_info[link].dropped};
+          end
+          LREG_QUALITY:     link_rd_word[link] = {stats_info[link].evm, stats_info[link].snr};
+          LREG_IRQ_STATUS:  link_rd_word[link] = 32'(stats_irq_status[link]);
+          LREG_IRQ_ENABLE:  link_rd_word[link] = 32'(irq_enable_q);
+          default:          link_rd_word[link] = '0;
+        endcase
+      end
+
+      assign regs_cfg_shadow[link] = shadow_q;
+      assign regs_cfg_active[link] = active_q;
+      assign boundary_a[link]      = boundary_a_q;
+      assign boundary_b[link]      = boundary_b_q;
+      assign start_hop[link]       = start_hop_q;
+      assign seed[link]            = seed_q;
+      assign irq_enable[link]      = irq_enable_q;
+      assign stats_clear[link]     = start_issue[link];
+    end else begin : g_unused
+      logic unused_link_inputs;
+      assign unused_link_inputs = ^{sched_link_busy[link], trk_regs_locked[link], stats_info[link],
+          stats_irq_status[link], stats_irq_pending[link], start_issue[link], hop_regs_apply[link],
+          hop_regs_status[link]};
+
+      assign regs_cfg_shadow[link] = CFG_RESET;
+      assign regs_cfg_active[link] = CFG_RESET;
+      assign boundary_a[link] = '0;
+      assign boundary_b[link] = '0;
+      assign start_hop[link] = '0;
+      assign seed[link] = '0;
+      assign irq_enable[link] = '0;
+      assign stats_irq_ack[link] = '0;
+      assign stats_clear[link] = 1'b0;
+      assign start_issue[link] = 1'b0;
+      assign link_idle[link] = 1'b0;
+      assign link_rd_word[link] = '0;
+    end
+  end
+
+  // Command pulse
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_hop_cmd_valid <= 1'b0;
+    end else begin
+      regs_hop_cmd_valid <= wr_ok && !wr_global && wr_command && (wr_cmd_code != CMD_NONE);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_hop_cmd <= '0;
+    end else if (wr_ok && !wr_global && wr_command) begin
+      regs_hop_cmd.link       <= wr_link;
+      regs_hop_cmd.cmd        <= wr_cmd_code;
+      regs_hop_cmd.boundary_a <= boundary_a[wr_link];
+      regs_hop_cmd.boundary_b <= boundary_b[wr_link];
+      regs_hop_cmd.hop        <= start_hop[wr_link];
+      regs_hop_cmd.seed       <= seed[wr_link];
+    end
+  end
+
+  // Read decode
+  logic                    rd_global;
+  logic [PAGE_INDEX_W-1:0] rd_page;
+  logic                    rd_in_links;
+  logic [      LINK_W-1:0] rd_link;
+  logic [            31:0] global_rd_word;
+  logic                    global_rd_mapped;
+
+  assign rd_global = (rd_addr[WORD_ADDR_W-1:6] == '0);
+  assign rd_page = rd_addr[WORD_ADDR_W-1:4];
+  assign rd_in_links = (rd_page >= PAGE_INDEX_W'(LINK_PAGE_FIRST)) &&
+      (rd_page < PAGE_INDEX_W'(LINK_PAGE_FIRST + NUM_LINKS));
+  assign rd_link = LINK_W'(rd_page - PAGE_INDEX_W'(LINK_PAGE_FIRST));
+
+  always_comb begin
+    global_rd_mapped = 1'b1;
+    global_rd_word   = '0;
+    if (rd_addr[5] == REG_SAMPLE_COUNT[7]) begin
+      global_rd_word = ingest_count[rd_addr[4:0]];
+    end else begin
+      unique case ({
+        rd_addr[4:0], 2'b00
+      })
+        REG_ID[6:0]:            global_rd_word = BLX_ID_VALUE;
+        REG_VERSION[6:0]:       global_rd_word = BLX_VERSION_VALUE;
+        REG_BUILD[6:0]: begin
+          global_rd_word[7:0] = 8'(NUM_LINKS);
+          global_rd_word[9:8] = 2'(NUM_ANTENNAS);
+        end
+        REG_SCRATCH[6:0]:       global_rd_word = scratch_q;
+        REG_GLOBAL_STATUS[6:0]: global_rd_word[0] = !init_busy;
+        REG_IRQ_SUMMARY[6:0]:   global_rd_word = stats_irq_pending;
+        default:                global_rd_mapped = 1'b0;
+      endcase
+    end
+  end
+
+  always_comb begin
+    if (rd_global) begin
+      rd_error = !global_rd_mapped;
+      rd_data  = global_rd_word;
+    end else begin
+      rd_error = !rd_in_links || (rd_addr[3:0] == LREG_RESERVED);
+      rd_data  = link_rd_word[rd_link];
+    end
+  end
+
+endmodule

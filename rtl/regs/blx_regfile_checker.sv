@@ -1,0 +1,141 @@
+// Assertions on the register file's AXI4-Lite port, commands and shadow apply
+`ifndef SYNTHESIS
+module blx_regfile_checker
+  import blx_pkg::*;
+#(
+    parameter int NUM_ANTENNAS = 1
+) (
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic                               init_busy,
+    input logic                               s_axil_awvalid,
+    input logic                               s_axil_awready,
+    input logic             [AXIL_ADDR_W-1:0] s_axil_awaddr,
+    input logic             [            2:0] s_axil_awprot,
+    input logic                               s_axil_wvalid,
+    input logic                               s_axil_wready,
+    input logic             [AXIL_DATA_W-1:0] s_axil_wdata,
+    input logic             [            3:0] s_axil_wstrb,
+    input logic                               s_axil_bvalid,
+    input logic                               s_axil_bready,
+    input logic             [            1:0] s_axil_bresp,
+    input logic                               s_axil_arvalid,
+    input logic                               s_axil_arready,
+    input logic             [AXIL_ADDR_W-1:0] s_axil_araddr,
+    input logic             [            2:0] s_axil_arprot,
+    input logic                               s_axil_rvalid,
+    input logic                               s_axil_rready,
+    input logic             [AXIL_DATA_W-1:0] s_axil_rdata,
+    input logic             [            1:0] s_axil_rresp,
+    // Only some fields of the command and status are checked.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input blx_link_cfg_t    [  MAX_LINKS-1:0] regs_cfg_shadow,
+    input blx_link_cfg_t    [  MAX_LINKS-1:0] regs_cfg_active,
+    input logic                               regs_hop_cmd_valid,
+    input blx_cmd_t                           regs_hop_cmd,
+    input logic             [  MAX_LINKS-1:0] hop_regs_apply,
+    input blx_link_status_t [  MAX_LINKS-1:0] hop_regs_status
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  localparam int NUM_LINKS = NUM_STREAMS / NUM_ANTENNAS;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // Channel rules of both sides
+  blx_axil_checker #(
+      .ADDR_W(AXIL_ADDR_W),
+      .DATA_W(AXIL_DATA_W)
+  ) u_axil_checker (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_awaddr (s_axil_awaddr),
+      .s_axil_awprot (s_axil_awprot),
+      .s_axil_wvalid (s_axil_wvalid),
+      .s_axil_wready (s_axil_wready),
+      .s_axil_wdata  (s_axil_wdata),
+      .s_axil_wstrb  (s_axil_wstrb),
+      .s_axil_bvalid (s_axil_bvalid),
+      .s_axil_bready (s_axil_bready),
+      .s_axil_bresp  (s_axil_bresp),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_araddr (s_axil_araddr),
+      .s_axil_arprot (s_axil_arprot),
+      .s_axil_rvalid (s_axil_rvalid),
+      .s_axil_rready (s_axil_rready),
+      .s_axil_rdata  (s_axil_rdata),
+      .s_axil_rresp  (s_axil_rresp)
+  );
+
+  // Nothing accepted during the context clear
+  a_no_accept_in_init :
+  assert property (init_busy |-> !s_axil_awready && !s_axil_wready && !s_axil_arready);
+
+  // One write and one read outstanding
+  a_one_write :
+  assert property (s_axil_bvalid |-> !s_axil_awready && !s_axil_wready);
+  a_one_read :
+  assert property (s_axil_rvalid |-> !s_axil_arready);
+
+  // Responses held until taken
+  a_b_held :
+  assert property (s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(s_axil_bresp));
+  a_r_held :
+  assert property (s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
+      s_axil_rdata
+  ) && $stable(
+      s_axil_rresp
+  ));
+
+  // No unknown handshake signals
+  a_known_ready :
+  assert property (!$isunknown({s_axil_awready, s_axil_wready, s_axil_arready}));
+  a_known_valid :
+  assert property (!$isunknown({s_axil_bvalid, s_axil_rvalid, regs_hop_cmd_valid}));
+
+  // Commands
+  a_cmd_pulse :
+  assert property (regs_hop_cmd_valid |=> !regs_hop_cmd_valid);
+  a_cmd_answered :
+  assert property (regs_hop_cmd_valid |-> s_axil_bvalid && s_axil_bresp == 2'b00);
+  a_cmd_kind :
+  assert property (regs_hop_cmd_valid |-> regs_hop_cmd.cmd != CMD_NONE);
+  a_cmd_link :
+  assert property (regs_hop_cmd_valid |-> int'(regs_hop_cmd.link) < NUM_LINKS);
+  logic [MAX_LINKS-1:0] status_idle;
+  logic [MAX_LINKS-1:0] status_idle_q;
+
+  for (genvar link = 0; link < MAX_LINKS; link++) begin : g_idle
+    assign status_idle[link] = hop_regs_status[link].idle;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      status_idle_q <= '0;
+    end else begin
+      status_idle_q <= status_idle;
+    end
+  end
+
+  a_start_idle :
+  assert property (regs_hop_cmd_valid && regs_hop_cmd.cmd == CMD_START |->
+      status_idle_q[regs_hop_cmd.link]);
+
+  // Shadow to active copy
+  for (genvar link = 0; link < NUM_LINKS; link++) begin : g_link
+    a_apply_copy :
+    assert property (hop_regs_apply[link] |=> regs_cfg_active[link] == $past(
+        regs_cfg_shadow[link]
+    ));
+    a_active_hold :
+    assert property (!hop_regs_apply[link] |=> $stable(regs_cfg_active[link]));
+  end
+
+endmodule
+`endif

@@ -1,0 +1,114 @@
+// Register map, field layouts and statistics types of the register file
+package blx_regs_pkg;
+  import blx_pkg::*;
+
+  localparam int WORD_ADDR_W = AXIL_ADDR_W - 2;
+  localparam int PAGE_REG_W = 4;
+
+  // Identification
+  localparam logic [31:0] BLX_ID_VALUE = 32'h424C_5852;
+  localparam logic [31:0] BLX_VERSION_VALUE = 32'h0001_0000;
+
+  // Global page, byte offsets
+  localparam logic [AXIL_ADDR_W-1:0] REG_ID = 12'h000;
+  localparam logic [AXIL_ADDR_W-1:0] REG_VERSION = 12'h004;
+  localparam logic [AXIL_ADDR_W-1:0] REG_BUILD = 12'h008;
+  localparam logic [AXIL_ADDR_W-1:0] REG_SCRATCH = 12'h00C;
+  localparam logic [AXIL_ADDR_W-1:0] REG_GLOBAL_STATUS = 12'h010;
+  localparam logic [AXIL_ADDR_W-1:0] REG_IRQ_SUMMARY = 12'h014;
+  localparam logic [AXIL_ADDR_W-1:0] REG_SAMPLE_COUNT = 12'h080;
+
+  // Link pages
+  localparam logic [AXIL_ADDR_W-1:0] LINK_PAGE_BASE = 12'h100;
+  localparam int LINK_PAGE_STRIDE = 'h40;
+  localparam int LINK_PAGE_FIRST = int'(LINK_PAGE_BASE) / LINK_PAGE_STRIDE;
+
+  // Link page registers, word index within the page
+  typedef enum logic [PAGE_REG_W-1:0] {
+    LREG_CFG          = 4'h0,
+    LREG_GAIN         = 4'h1,
+    LREG_CFG_ACTIVE   = 4'h2,
+    LREG_GAIN_ACTIVE  = 4'h3,
+    LREG_BOUNDARY_A   = 4'h4,
+    LREG_BOUNDARY_B   = 4'h5,
+    LREG_START_HOP    = 4'h6,
+    LREG_SEED         = 4'h7,
+    LREG_COMMAND      = 4'h8,
+    LREG_STATUS       = 4'h9,
+    LREG_SEARCH_COUNT = 4'hA,
+    LREG_EVENT_COUNT  = 4'hB,
+    LREG_QUALITY      = 4'hC,
+    LREG_IRQ_STATUS   = 4'hD,
+    LREG_IRQ_ENABLE   = 4'hE,
+    LREG_RESERVED     = 4'hF
+  } blx_link_reg_e;
+
+  // Configuration reset values
+  localparam logic [2:0] SMOOTH_SHIFT_RESET = 3'd2;
+  localparam logic [3:0] MISS_LIMIT_RESET = 4'd4;
+  localparam logic [7:0] ACQ_THRESHOLD_RESET = 8'h40;
+  localparam logic [GAIN_W-1:0] GAIN_RESET = GAIN_W'(1 << GAIN_FRAC);
+
+  localparam blx_link_cfg_t CFG_RESET = '{
+      mod16: 1'b0,
+      smooth_en: 1'b0,
+      smooth_shift: SMOOTH_SHIFT_RESET,
+      gain_a: GAIN_RESET,
+      gain_b: GAIN_RESET,
+      acq_threshold: ACQ_THRESHOLD_RESET,
+      miss_limit: MISS_LIMIT_RESET
+  };
+
+  // Interrupt causes, bit order of IRQ_STATUS and IRQ_ENABLE
+  localparam int NUM_IRQ_CAUSES = 5;
+
+  typedef struct packed {
+    logic skew_error;
+    logic retune_late;
+    logic dropped;
+    logic went_cold;
+    logic search_miss;
+  } blx_irq_causes_t;
+
+  // Statistics of one link
+  localparam int STAT_COUNT_W = 16;
+  localparam int EVM_FRAC = 4;
+  localparam int EVM_SHIFT = 4;
+  localparam int EVM_STATE_W = 16 + EVM_FRAC;
+
+  typedef struct packed {
+    logic [STAT_COUNT_W-1:0] search_hits;
+    logic [STAT_COUNT_W-1:0] search_misses;
+    logic [STAT_COUNT_W-1:0] dropped;
+    logic [STAT_COUNT_W-1:0] retunes_late;
+    logic [15:0]             snr;
+    logic [15:0]             evm;
+  } blx_link_stats_t;
+
+  // Field packing of the configuration words. Each word holds only part of the struct.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [31:0] blx_cfg_word(input blx_link_cfg_t cfg);
+    logic [31:0] word;
+    word = '0;
+    word[0] = cfg.mod16;
+    word[1] = cfg.smooth_en;
+    word[6:4] = cfg.smooth_shift;
+    word[11:8] = cfg.miss_limit;
+    word[23:16] = cfg.acq_threshold;
+    return word;
+  endfunction
+
+  function automatic logic [31:0] blx_gain_word(input blx_link_cfg_t cfg);
+    logic [31:0] word;
+    word = '0;
+    word[11:0] = cfg.gain_a;
+    word[27:16] = cfg.gain_b;
+    return word;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic [31:0] blx_strobe_mask(input logic [3:0] strobe);
+    return {{8{strobe[3]}}, {8{strobe[2]}}, {8{strobe[1]}}, {8{strobe[0]}}};
+  endfunction
+
+endpackage

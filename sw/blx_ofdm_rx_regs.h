@@ -1,0 +1,141 @@
+/* Bellatrix-OFDM receiver register map, byte offsets from the block's base address */
+#ifndef BLX_OFDM_RX_REGS_H
+#define BLX_OFDM_RX_REGS_H
+
+#define BLX_ID_VALUE            0x424C5852u
+#define BLX_VERSION_VALUE       0x00010000u
+
+/* Global page */
+#define BLX_ID                  0x000u
+#define BLX_VERSION             0x004u
+#define BLX_VERSION_MINOR_MASK  0x0000FFFFu
+#define BLX_VERSION_MINOR_SHIFT 0
+#define BLX_VERSION_MAJOR_MASK  0xFFFF0000u
+#define BLX_VERSION_MAJOR_SHIFT 16
+
+#define BLX_BUILD               0x008u
+#define BLX_BUILD_LINKS_MASK    0x000000FFu
+#define BLX_BUILD_LINKS_SHIFT   0
+#define BLX_BUILD_ANTENNAS_MASK 0x00000300u
+#define BLX_BUILD_ANTENNAS_SHIFT 8
+
+#define BLX_SCRATCH             0x00Cu
+
+#define BLX_GLOBAL_STATUS       0x010u
+#define BLX_GLOBAL_STATUS_INIT_DONE_MASK  0x00000001u
+#define BLX_GLOBAL_STATUS_INIT_DONE_SHIFT 0
+
+/* Bit k is link k */
+#define BLX_IRQ_SUMMARY         0x014u
+
+#define BLX_NUM_STREAMS         32u
+#define BLX_SAMPLE_COUNT(s)     (0x080u + 4u * (unsigned)(s))
+
+/* Link pages */
+#define BLX_LINK_BASE           0x100u
+#define BLX_LINK_STRIDE         0x040u
+#define BLX_MAX_LINKS           32u
+#define BLX_LINK_REG(k, offset) (BLX_LINK_BASE + BLX_LINK_STRIDE * (unsigned)(k) + (offset))
+
+/* Link page offsets */
+#define BLX_CFG                 0x00u
+#define BLX_GAIN                0x04u
+#define BLX_CFG_ACTIVE          0x08u
+#define BLX_GAIN_ACTIVE         0x0Cu
+#define BLX_BOUNDARY_A          0x10u
+#define BLX_BOUNDARY_B          0x14u
+#define BLX_START_HOP           0x18u
+#define BLX_SEED                0x1Cu
+#define BLX_COMMAND             0x20u
+#define BLX_STATUS              0x24u
+#define BLX_SEARCH_COUNT        0x28u
+#define BLX_EVENT_COUNT         0x2Cu
+#define BLX_QUALITY             0x30u
+#define BLX_IRQ_STATUS          0x34u
+#define BLX_IRQ_ENABLE          0x38u
+
+/* CFG and CFG_ACTIVE */
+#define BLX_CFG_MOD16_MASK              0x00000001u
+#define BLX_CFG_MOD16_SHIFT             0
+#define BLX_CFG_SMOOTH_EN_MASK          0x00000002u
+#define BLX_CFG_SMOOTH_EN_SHIFT         1
+#define BLX_CFG_SMOOTH_SHIFT_MASK       0x00000070u
+#define BLX_CFG_SMOOTH_SHIFT_SHIFT      4
+#define BLX_CFG_MISS_LIMIT_MASK         0x00000F00u
+#define BLX_CFG_MISS_LIMIT_SHIFT        8
+#define BLX_CFG_ACQ_THRESHOLD_MASK      0x00FF0000u
+#define BLX_CFG_ACQ_THRESHOLD_SHIFT     16
+#define BLX_CFG_RESET                   0x00400420u
+
+/* GAIN and GAIN_ACTIVE, unsigned Q4.8 */
+#define BLX_GAIN_A_MASK                 0x00000FFFu
+#define BLX_GAIN_A_SHIFT                0
+#define BLX_GAIN_B_MASK                 0x0FFF0000u
+#define BLX_GAIN_B_SHIFT                16
+#define BLX_GAIN_ONE                    0x100u
+#define BLX_GAIN_RESET                  0x01000100u
+
+/* START_HOP */
+#define BLX_START_HOP_HOP_MASK          0x0000FFFFu
+#define BLX_START_HOP_HOP_SHIFT         0
+
+/* COMMAND */
+#define BLX_COMMAND_CMD_MASK            0x00000003u
+#define BLX_COMMAND_CMD_SHIFT           0
+#define BLX_CMD_NONE                    0u
+#define BLX_CMD_START                   1u
+#define BLX_CMD_STOP                    2u
+#define BLX_CMD_COLD                    3u
+
+/* STATUS */
+#define BLX_STATUS_IDLE_MASK            0x00000001u
+#define BLX_STATUS_IDLE_SHIFT           0
+#define BLX_STATUS_RUNNING_MASK         0x00000002u
+#define BLX_STATUS_RUNNING_SHIFT        1
+#define BLX_STATUS_LOCKED_MASK          0x00000004u
+#define BLX_STATUS_LOCKED_SHIFT         2
+#define BLX_STATUS_COLD_MASK            0x00000008u
+#define BLX_STATUS_COLD_SHIFT           3
+#define BLX_STATUS_SKEW_ERROR_MASK      0x00000010u
+#define BLX_STATUS_SKEW_ERROR_SHIFT     4
+#define BLX_STATUS_TRK_LOCKED_MASK      0x00000020u
+#define BLX_STATUS_TRK_LOCKED_SHIFT     5
+#define BLX_STATUS_BUSY_MASK            0x00000040u
+#define BLX_STATUS_BUSY_SHIFT           6
+#define BLX_STATUS_EPOCH_MASK           0x00000F00u
+#define BLX_STATUS_EPOCH_SHIFT          8
+#define BLX_STATUS_HOP_MASK             0xFFFF0000u
+#define BLX_STATUS_HOP_SHIFT            16
+
+/* SEARCH_COUNT */
+#define BLX_SEARCH_COUNT_HITS_MASK      0x0000FFFFu
+#define BLX_SEARCH_COUNT_HITS_SHIFT     0
+#define BLX_SEARCH_COUNT_MISSES_MASK    0xFFFF0000u
+#define BLX_SEARCH_COUNT_MISSES_SHIFT   16
+
+/* EVENT_COUNT */
+#define BLX_EVENT_COUNT_DROPPED_MASK    0x0000FFFFu
+#define BLX_EVENT_COUNT_DROPPED_SHIFT   0
+#define BLX_EVENT_COUNT_LATE_MASK       0xFFFF0000u
+#define BLX_EVENT_COUNT_LATE_SHIFT      16
+
+/* QUALITY */
+#define BLX_QUALITY_SNR_MASK            0x0000FFFFu
+#define BLX_QUALITY_SNR_SHIFT           0
+#define BLX_QUALITY_EVM_MASK            0xFFFF0000u
+#define BLX_QUALITY_EVM_SHIFT           16
+
+/* IRQ_STATUS and IRQ_ENABLE */
+#define BLX_IRQ_SEARCH_MISS_MASK        0x00000001u
+#define BLX_IRQ_SEARCH_MISS_SHIFT       0
+#define BLX_IRQ_WENT_COLD_MASK          0x00000002u
+#define BLX_IRQ_WENT_COLD_SHIFT         1
+#define BLX_IRQ_DROPPED_MASK            0x00000004u
+#define BLX_IRQ_DROPPED_SHIFT           2
+#define BLX_IRQ_RETUNE_LATE_MASK        0x00000008u
+#define BLX_IRQ_RETUNE_LATE_SHIFT       3
+#define BLX_IRQ_SKEW_ERROR_MASK         0x00000010u
+#define BLX_IRQ_SKEW_ERROR_SHIFT        4
+#define BLX_IRQ_ALL_MASK                0x0000001Fu
+
+#endif
