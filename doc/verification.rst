@@ -1,0 +1,210 @@
+Verification plan
+=================
+
+The top-level testbench drives the receiver only through its ports. Its expected values come
+from a transmitter model and a reference model written from the specification, and nothing in it
+reads the RTL. When a test and the design disagree, the specification decides which one is
+fixed.
+
+Testbench
+---------
+
+The testbench is a set of plain SystemVerilog classes, with no UVM, so it runs in the simulator
+and in Verilator 5.052 alike. Every agent is called from one clocked loop in a fixed order. At
+each rising edge the agents first sample the handshakes of that edge and then drive the next
+values with nonblocking assignments, which keeps them free of races with the design and with
+each other. Tests run in a second thread and reach the agents through tasks and mailboxes.
+
+================= ======================================= =========================================
+class             file                                    job
+================= ======================================= =========================================
+blx_link_tx       dv/tb/blx_link_tx.svh                   transmitter and channel of one link
+blx_channel       dv/tb/blx_sample_driver.svh             AWGN and 12-bit quantization of a stream
+blx_sample_driver dv/tb/blx_sample_driver.svh             interleaves the streams on TDEST, keeps
+                                                          every stream's count and accept cycles
+blx_rf_model      dv/tb/blx_rf_model.svh                  RF front end on the retune stream
+blx_llr_monitor   dv/tb/blx_llr_monitor.svh               LLR sink with random backpressure
+blx_axil_driver   dv/tb/blx_axil_driver.svh               AXI4-Lite master, one write and one read
+blx_regs          dv/tb/blx_regs.svh                      register map of the register section
+blx_scoreboard    dv/tb/blx_scoreboard.svh                per-link order, count, TUSER, signs and
+                                                          latency
+blx_coverage      dv/tb/blx_coverage.svh                  the cover points below
+blx_env           dv/tb/blx_env.svh                       builds the agents, runs the loop, checks
+                                                          the ports around reset
+================= ======================================= =========================================
+
+Stimulus
+~~~~~~~~
+
+For every hop, a link's transmitter draws a timing offset of -16 to +16 samples and a second
+path of up to half the first path's amplitude. The second path has a random phase and a delay of
+1 or 2 samples, because the equalizer section requires every tap to lie within -1 to +2 samples of
+the hop's timing. A carrier phase is also drawn per hop. The CFO is drawn once per link in parts
+per million, so it stays within +-20 kHz over the band and scales with the hop frequency as an
+oscillator offset does. Data bits, guard noise and AWGN are hashed from the link, the hop and the
+sample count, so a stream's samples do not depend on when they are sent. The SNR is 30 dB.
+
+Offsets are taken against the slot that the receiver schedules. The transmitter runs its own copy
+of the timebase (hop generator, drift filter and slot lengths) and starts hop h at the scheduled
+base plus the hop's offset. The drift filter needs each hop's search outcome, which is read from
+the acq_miss flag of the hop's first packet. A hop with no packet out by its apply point is taken
+as a hit.
+
+The channel follows accepted retunes. A stream carries only the signal on the frequency its link
+was last tuned to, so a symbol sent before a retune is received whole and one sent after a late
+retune is lost.
+
+Every stream is paced by a token bucket of depth 8 that refills at one sample per 64 to 250
+cycles, with random gaps on the port. This keeps within the input limit of the numerology section
+(T/64 + 8 samples in any T cycles). The two streams of a diversity link share one rate. A link's
+stimulus ends at position 380 of its last hop. That point lies between the close of data symbol 6
+and the earliest close of symbol 7 at any offset, so the set of closed symbols is known whatever
+offset the search found. Streams of links that are not running carry noise.
+
+Every start first writes CFG with the search threshold of 113 that the acquisition section uses
+for tests, because a start copies the shadow settings into the first hop.
+
+Checks
+~~~~~~
+
+The scoreboard keeps the next expected hop counter and symbol index of every link. Each packet
+must be that one, and a gap, a repeat or a swap is reported with both values. For every packet it
+checks:
+
+- 4 beats for QPSK, 8 for 16-QAM and 1 for a dropped symbol, with TLAST on the last,
+- TUSER constant over the packet, mod16 equal to the hop's setting, reserved bits zero,
+- one acq_miss value per hop, and no miss at 20 dB or more after the first three hops,
+- zero LLRs with mod16 and acq_miss clear in a dropped packet, and no drop within the limits,
+- no LLR of -32,
+- the latency from the cycle the symbol's last sample was accepted (the later antenna's in the
+  diversity build) to the cycle its last beat was accepted, and
+- LLR signs against the sent bits on hops whose retune was accepted before the sync window and
+  whose search hit. At most 0.5% may be wrong or zero.
+
+When a test ends, every symbol that closed must have come out.
+
+The RF model keeps its own hop generator per link. Every request must name a running link, the
+next hop counter and that hop's frequency, and it must appear after the apply sample of the
+previous hop was accepted. For a lone link it must appear within 16 cycles of that sample, where
+the timebase section gives 6 at the earliest. A request accepted after 40 or more further link
+samples is counted as late.
+
+Around every reset the environment checks that sample TREADY, AWREADY, WREADY and ARREADY are low,
+and that the LLR and retune TVALID are low, in reset and up to cycle 34 after rst_n rises.
+Once sample TREADY has risen it must stay high. The edge at time zero is not checked, because
+from a random start state the reset synchronizer may already read 0, so no reset edge reaches the
+flops behind it before the first clock. The exact first accepting cycle is checked by the reset
+test. The AXI4-Stream and AXI4-Lite handshakes carry concurrent assertions in the interfaces
+(dv/tb/blx_*_if.sv).
+
+Reference model
+---------------
+
+The expected LLRs come from the project's bit-accurate reference model, blx_ref_rx in
+dv/model/ref. The sample driver hands it every accepted sample in acceptance order, and the tests
+hand it every settings write and start command as they complete, so it follows sample counts
+exactly as the block does. For every packet the scoreboard takes the model's next packet of the
+same link and compares TUSER and every beat. A dropped packet takes the model's packet without a
+comparison. The check is on by default and is turned off with +BITEXACT=0.
+
+The LLR signs are also checked against the sent bits, which keeps a check that does not depend on
+the model.
+
+dv/model/blx_model_pkg.sv holds what the transmitter and the RF model need from the numerology
+section (hop generator, drift filter, slot lengths, apply point, constellations, sync and pilots),
+with the gain, derotation and FFT core of the FFT section for the self-test.
+
+The environment self-test (dv/top/tb_env_selftest.sv, not part of the regression) checks the
+model and the transmitter alone. It compares the hop generator and the drift filter with
+dv/tests/cases/hop_gen.txt and timebase.txt, which gen_numerology_cases.py in the same folder
+computes independently in Python. It demodulates every transmitted symbol with a double-precision
+DFT, compares the FFT model with that DFT over 200 inputs (impulses, full-scale tones and random
+levels) and the derotator with its formula. It runs with the simulator and with Verilator, from
+the repository root, with the file list dv/top/tb_env_selftest.f.
+
+Tests
+-----
+
+Each line of dv/top/tests.txt names a test, its file list, the top module tb_top, a seed and its
+plusargs. The test itself is chosen with +TEST.
+
+================ ================================================================ ================
+test             what it checks                                                   covers
+================ ================================================================ ================
+e2e              one link over four hops at 64 to 250 cycles a sample with       invariants, R7,
+                 bursts, the first modulation written before start and a new     R11
+                 one mid-hop, random backpressure on the LLR and retune streams.
+                 Order, count, TUSER, signs and every retune. Also run at 64
+                 cycles a sample and in the diversity build.
+latency          one link alone at the nominal rate, LLR output always ready,    latency target,
+                 16-QAM from the second hop. Every data symbol against 200       R9
+                 cycles, with minimum, mean and maximum reported. Both builds.
+retune_late      the RF model holds the third hop's request until the link has   R7
+                 sent 120 more samples. Counted late by the model and by
+                 EVENT_COUNT, irq rises after the 40th sample and before the
+                 acceptance, clears with the W1C write, later hops are clean.
+reset            reset asserted asynchronously in mid-traffic. Ports quiet in    R5, reset
+                 reset and in the context clear, a sample beat and a register    requirement
+                 write and read waiting at release are taken in cycle 35 and
+                 served, SAMPLE_COUNT restarts from 0, CFG_ACTIVE is back to its
+                 reset value, then the link restarts and runs three hops.
+shadow           modulation and smoothing written early, mid-hop and late in a   shadow apply,
+                 hop. TUSER and packet length change exactly at the next hop,    corner case
+                 and CFG_ACTIVE is read before and after every apply point.
+smooth           16-QAM with smoothing at smooth_shift 4 from the first hop on   equalizer
+multi            four links started at random points, each changing modulation   invariants
+                 every hop. Both builds.
+================ ================================================================ ================
+
+The random initial state run is e2e on three hops, with the simulator's two-state random start
+applied to the design. Its options belong to the simulator, so they are not in tests.txt. The run
+needs a hook in tools/ that passes them through.
+
+Cover points
+------------
+
+========================================== ====================================================
+cover point                                where
+========================================== ====================================================
+every data symbol index in both modulations packet_cg, symbol_by_mod
+offsets -16, negative, 0, positive, +16     hop_cg, hits only
+slot lengths 639, 640 and 641              hop_cg
+apply point after position 639            hop_cg
+retune accepted late, and at once          retune_cg
+shadow write within 40 samples of apply    shadow_cg
+LLR TREADY low inside a packet             counted by the LLR monitor
+register access in the first ready cycle   counted by the reset test
+========================================== ====================================================
+
+The coverage of each run is printed at its end.
+
+Results
+-------
+
+All lines of dv/top/tests.txt were run in the simulator, the e2e test also in Verilator (before
+the bit-exact check was added), and the random initial state run as described above. Seven of
+the eleven lines pass. The four below fail and stay in the list as known issues.
+
+=============== =========================================== =========================== ==============
+test            stimulus and expected result                seen                        deciding text
+=============== =========================================== =========================== ==============
+top_reset       rst_n rises, ports first accept in the      cycle 36 for sample TREADY, interface,
+                35th cycle (2 synchronizer, 32 clear)       AWREADY, WREADY, ARREADY    Reset
+top_reset       restart after a reset in mid-traffic,       LLR 0 of the first symbol   interface,
+                LLRs as from a fresh block                  -31, model -30              Reset
+top_smooth      16-QAM, smooth_shift 4, 30 dB, paths at 0   from data symbol 1 on, LLRs equalizer,
+                and 1 or 2 samples, LLRs as the model       of up to twice the model's  Pilots and
+                                                            size, 0.6% to 8% wrong      smoothing
+                                                            signs
+top_retune_late third hop's retune accepted 120 samples     every symbol of the missed  tracking and
+                late, the hop's search misses, LLRs as the  hop differs, LLRs several   equalizer
+                model                                       times the model's size
+top_e2e_div     diversity link, 16-QAM, LLRs as the model   2 of 35 packets, one LLR    equalizer
+                                                            each, 31 against 28         (combining)
+=============== =========================================== =========================== ==============
+
+Every other packet of every run was identical to the model's (35 to 63 per link).
+
+The lone-link latency was 160 to 167 cycles in the single build and 195 to 200 cycles in the
+diversity build, against 200. With random backpressure on the LLR output a diversity symbol took
+up to 201 cycles, which does not count against the target because it assumes the output is ready.

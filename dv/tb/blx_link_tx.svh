@@ -1,0 +1,266 @@
+// Transmitter and channel state of one hop of one link
+class blx_tx_hop;
+  blx_slot slot;
+  int index;
+  int offset;
+  blx_link_cfg_t cfg;
+  bit guard_noise;
+  bit bits[];
+  real wave_re[];
+  real wave_im[];
+
+  // Two-path channel per antenna
+  real path_gain[MAX_ANTENNAS];
+  real path_phase[MAX_ANTENNAS];
+  int path_delay[MAX_ANTENNAS];
+  real carrier_phase[MAX_ANTENNAS];
+
+  // Retune request for this hop
+  longint pending_count;
+  longint pending_cycle;
+  bit request_seen;
+  longint request_cycle;
+  bit accepted;
+  longint accept_count;
+  longint accept_cycle;
+  bit late;
+
+  // What the output said about the search
+  bit outcome_seen;
+  bit acq_miss;
+  bit outcome_assumed;
+  int packets;
+
+  function bit bit_of(int symbol, int number);
+    return bits[symbol*bits_per_symbol(cfg.mod16)+number];
+  endfunction
+
+  // The hop's LLR signs are checked only when its retune landed before the sync window
+  function bit whole();
+    return accepted && $signed(accept_count - longint'(slot.base)) <= SYNC_WIN_FIRST_POS;
+  endfunction
+endclass
+
+// One link as the far-end transmitter sends it, seen through its receive channel
+class blx_link_tx;
+  int link;
+  int num_antennas;
+  blx_tb_cfg cfg;
+  bit [31:0] key;
+
+  bit running;
+  int session;
+  blx_timebase timebase;
+  blx_tx_hop hops[$];
+  int hops_planned;
+  bit [COUNT_W-1:0] delta[MAX_ANTENNAS];
+  longint end_count;
+  bit ended;
+
+  blx_link_cfg_t cfg_shadow;
+  real cfo_ppm;
+  int tuned_freq;
+
+  function new(int link, int num_antennas, blx_tb_cfg cfg);
+    this.link = link;
+    this.num_antennas = num_antennas;
+    this.cfg = cfg;
+    timebase = new();
+    tuned_freq = -1;
+    cfg_shadow = link_cfg_reset();
+  endfunction
+
+  function int stream(int antenna);
+    return link * num_antennas + antenna;
+  endfunction
+
+  // Start of a session, as the start command loads it
+  function void start(bit [COUNT_W-1:0] boundary_a, bit [COUNT_W-1:0] boundary_b,
+                      bit [HOP_W-1:0] hop, bit [SEED_W-1:0] seed, int planned);
+    session++;
+    key = blx_noise::mix({link[7:0], session[7:0], seed[15:0]});
+    cfo_ppm = (2.0 * blx_noise::uniform(key, 32'hc0f0) - 1.0) * cfg.cfo_hz_max /
+        freq_mhz(NUM_FREQS - 1);
+    delta[0] = '0;
+    delta[1] = boundary_b - boundary_a;
+    hops.delete();
+    hops_planned = planned;
+    ended = 0;
+    end_count = -1;
+    tuned_freq = -1;
+    timebase.start(boundary_a, hop, seed);
+    add_hop(timebase.slots[$], -1, -1);
+    running = 1;
+  endfunction
+
+  function void stop();
+    running = 0;
+  endfunction
+
+  function real cfo_hz(int freq);
+    return cfo_ppm * freq_mhz(freq);
+  endfunction
+
+  // Draw and modulate a new hop
+  function void add_hop(blx_slot slot, longint pending_count, longint pending_cycle);
+    blx_tx_hop hop;
+    bit [31:0] hop_key;
+    int num_bits;
+    real scale;
+    hop = new();
+    hop.slot = slot;
+    hop.index = hops.size();
+    hop.cfg = cfg_shadow;
+    hop.pending_count = pending_count;
+    hop.pending_cycle = pending_cycle;
+    hop_key = blx_noise::mix(key ^ {16'h4b1d, slot.hop});
+    hop.offset = int'(blx_noise::mix(hop_key ^ 32'h0ff5) % (2 * cfg.offset_max + 1)) -
+        cfg.offset_max;
+    hop.guard_noise = (blx_noise::mix(hop_key ^ 32'h6a7d) % 100) < cfg.guard_noise_pct;
+    for (int antenna = 0; antenna < MAX_ANTENNAS; antenna++) begin
+      bit [31:0] antenna_key;
+      antenna_key = blx_noise::mix(hop_key + 32'(antenna));
+      hop.path_gain[antenna] = cfg.path_gain_max * blx_noise::uniform(antenna_key, 1);
+      hop.path_phase[antenna] = 2.0 * PI * blx_noise::uniform(antenna_key, 2);
+      hop.path_delay[antenna] = cfg.delay_min +
+          int'(blx_noise::mix(antenna_key ^ 32'd3) % (cfg.delay_max - cfg.delay_min + 1));
+      hop.carrier_phase[antenna] = 2.0 * PI * blx_noise::uniform(antenna_key, 4);
+    end
+
+    // Bits of every data symbol
+    num_bits = bits_per_symbol(hop.cfg.mod16);
+    hop.bits = new[NUM_DATA_SYMBOLS * num_bits];
+    foreach (hop.bits[i]) hop.bits[i] = blx_noise::mix(hop_key ^ 32'hb175 ^ 32'(i << 8)) >> 31;
+
+    // Sync and data symbols from position 40 on
+    scale = cfg.rms / $sqrt(real'(NUM_USED));
+    hop.wave_re = new[(NUM_DATA_SYMBOLS + 1) * SYMBOL_LEN];
+    hop.wave_im = new[(NUM_DATA_SYMBOLS + 1) * SYMBOL_LEN];
+    for (int symbol = 0; symbol <= NUM_DATA_SYMBOLS; symbol++) begin
+      real bin_re [FFT_LEN];
+      real bin_im [FFT_LEN];
+      real time_re[FFT_LEN];
+      real time_im[FFT_LEN];
+      foreach (bin_re[k]) begin
+        bin_re[k] = 0.0;
+        bin_im[k] = 0.0;
+      end
+      if (symbol == 0) begin
+        for (int i = 0; i < NUM_USED; i++) bin_re[fft_index(used_bin(i))] = SYNC_VALUE[i];
+      end else begin
+        bit symbol_bits[];
+        symbol_bits = new[num_bits];
+        foreach (symbol_bits[n]) symbol_bits[n] = hop.bits[(symbol-1)*num_bits+n];
+        for (int p = 0; p < NUM_PILOTS; p++) bin_re[fft_index(PILOT_BIN[p])] = PILOT_VALUE[p];
+        for (int j = 0; j < NUM_DATA_BINS; j++) begin
+          blx_cplx_t point;
+          point = map_bin(hop.cfg.mod16, symbol_bits, j);
+          bin_re[fft_index(DATA_BIN[j])] = point.re;
+          bin_im[fft_index(DATA_BIN[j])] = point.im;
+        end
+      end
+      blx_dft::transform(bin_re, bin_im, 1, time_re, time_im);
+      for (int n = 0; n < SYMBOL_LEN; n++) begin
+        int source;
+        source = (n < CP_LEN) ? n + FFT_LEN - CP_LEN : n - CP_LEN;
+        hop.wave_re[symbol*SYMBOL_LEN+n] = scale * time_re[source];
+        hop.wave_im[symbol*SYMBOL_LEN+n] = scale * time_im[source];
+      end
+    end
+    hops.push_back(hop);
+  endfunction
+
+  // Called before a sample of antenna A with this count is generated. At the apply sample the
+  // next hop is drawn with the shadow settings as they stand, as the receiver copies them there.
+  function void prepare(bit [COUNT_W-1:0] count, longint cycle);
+    blx_tx_hop last;
+    int pos;
+    if (!running) return;
+    forever begin
+      last = hops[$];
+      pos  = int'($signed(count - last.slot.base));
+      if (!last.slot.outcome_known && pos >= NOMINAL_SLOT_LEN - 2) begin
+        timebase.set_outcome(last.slot, 1'b1, last.offset);
+        last.outcome_assumed = 1;
+      end
+      if (last.index == hops_planned - 1) begin
+        if (!ended) begin
+          end_count = longint'(last.slot.base) + cfg.end_pos;
+          ended = 1;
+        end
+        return;
+      end
+      if (!last.slot.outcome_known || pos < last.slot.apply_pos()) return;
+      add_hop(timebase.advance(), longint'(last.slot.base) + last.slot.apply_pos(), cycle);
+    end
+  endfunction
+
+  // Output of the search, as the LLR packets show it
+  function void note_outcome(blx_tx_hop hop, bit acq_miss);
+    if (hop.outcome_seen) return;
+    hop.outcome_seen = 1;
+    hop.acq_miss = acq_miss;
+    if (!hop.slot.outcome_known) timebase.set_outcome(hop.slot, !acq_miss, hop.offset);
+  endfunction
+
+  function blx_tx_hop find_hop(bit [HOP_W-1:0] hop);
+    foreach (hops[i]) if (hops[i].slot.hop == hop) return hops[i];
+    return null;
+  endfunction
+
+  function bit sending(int antenna, bit [COUNT_W-1:0] count);
+    if (!running || !ended) return running;
+    return $signed(count - delta[antenna]) < $signed(COUNT_W'(end_count));
+  endfunction
+
+  function real guard_sample(blx_tx_hop hop, int antenna, int pos, bit imag);
+    real re;
+    real im;
+    if (!hop.guard_noise) return 0.0;
+    blx_noise::gaussian(key ^ 32'h9a4d ^ 32'(antenna << 4), {hop.slot.hop, 16'(pos)}, re, im);
+    return (imag ? im : re) * cfg.rms / $sqrt(2.0);
+  endfunction
+
+  // Noise-free received signal of one antenna at a stream count, on the tuned frequency
+  function void signal(int antenna, bit [COUNT_W-1:0] count, output real re, output real im);
+    re = 0.0;
+    im = 0.0;
+    if (!running || tuned_freq < 0) return;
+    for (int i = hops.size() - 1; i >= 0 && i >= hops.size() - 3; i--) begin
+      blx_tx_hop hop;
+      real hop_re;
+      real hop_im;
+      real angle;
+      hop = hops[i];
+      if (hop.slot.freq != tuned_freq) continue;
+      hop_re = 0.0;
+      hop_im = 0.0;
+      for (int tap = 0; tap < 2; tap++) begin
+        int  pos;
+        real x_re;
+        real x_im;
+        real gain_re;
+        real gain_im;
+        pos = int'($signed(count - hop.slot.base - delta[antenna] - COUNT_W'(hop.offset)));
+        if (tap == 1) pos -= hop.path_delay[antenna];
+        if (pos >= ACTIVE_FIRST_POS && pos < NOMINAL_SLOT_LEN) begin
+          x_re = hop.wave_re[pos-ACTIVE_FIRST_POS];
+          x_im = hop.wave_im[pos-ACTIVE_FIRST_POS];
+        end else if (pos >= 0 && pos < ACTIVE_FIRST_POS) begin
+          x_re = guard_sample(hop, antenna, pos, 0);
+          x_im = guard_sample(hop, antenna, pos, 1);
+        end else begin
+          continue;
+        end
+        gain_re = (tap == 0) ? 1.0 : hop.path_gain[antenna] * $cos(hop.path_phase[antenna]);
+        gain_im = (tap == 0) ? 0.0 : hop.path_gain[antenna] * $sin(hop.path_phase[antenna]);
+        hop_re += gain_re * x_re - gain_im * x_im;
+        hop_im += gain_re * x_im + gain_im * x_re;
+      end
+      angle = hop.carrier_phase[antenna] +
+          2.0 * PI * cfo_hz(hop.slot.freq) * real'(count) / SAMPLE_RATE_HZ;
+      re += hop_re * $cos(angle) - hop_im * $sin(angle);
+      im += hop_re * $sin(angle) + hop_im * $cos(angle);
+    end
+  endfunction
+endclass

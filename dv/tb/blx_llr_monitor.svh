@@ -1,0 +1,90 @@
+// One symbol's LLR packet as it left the block
+class blx_llr_packet;
+  blx_llr_user_t user;
+  bit [LLR_DATA_W-1:0] beats[$];
+  longint first_cycle;
+  longint last_cycle;
+
+  function int llr(int number);
+    bit [LLR_W-1:0] field;
+    field = beats[number/LLRS_PER_BEAT][(number%LLRS_PER_BEAT)*LLR_W+:LLR_W];
+    return int'($signed(field));
+  endfunction
+
+  function string describe();
+    return $sformatf(
+        "link %0d hop %0d symbol %0d (%0d beats, mod16 %0b, miss %0b, dropped %0b)",
+        user.link,
+        user.hop,
+        user.symbol,
+        beats.size(),
+        user.mod16,
+        user.acq_miss,
+        user.dropped
+    );
+  endfunction
+endclass
+
+// LLR stream sink with random backpressure
+class blx_llr_monitor;
+  virtual blx_llr_if vif;
+  blx_tb_cfg cfg;
+  std::mailbox #(blx_llr_packet) packets;
+  blx_coverage coverage;
+  blx_llr_packet current;
+  int ready_pct;
+  int stall_left;
+  longint beats;
+  int errors;
+
+  function new(virtual blx_llr_if vif, blx_tb_cfg cfg);
+    this.vif  = vif;
+    this.cfg  = cfg;
+    packets   = new();
+    ready_pct = cfg.llr_ready_pct;
+  endfunction
+
+  function void reset();
+    current = null;
+    vif.tready <= 1'b0;
+  endfunction
+
+  function void observe(longint cycle);
+    blx_llr_user_t user;
+    if (vif.tvalid === 1'b1 && vif.tready !== 1'b1 && current != null)
+      coverage.llr_stalls_in_packet++;
+    if (vif.tvalid !== 1'b1 || vif.tready !== 1'b1) return;
+    user = vif.tuser;
+    if (current == null) begin
+      current = new();
+      current.user = user;
+      current.first_cycle = cycle;
+    end else if (user != current.user) begin
+      errors++;
+      $error("LLR output: TUSER changed inside the packet of %s", current.describe());
+    end
+    current.beats.push_back(vif.tdata);
+    beats++;
+    if (vif.tlast === 1'b1) begin
+      current.last_cycle = cycle;
+      void'(packets.try_put(current));
+      current = null;
+    end else if (current.beats.size() > BEATS_QAM16) begin
+      errors++;
+      $error("LLR output: no TLAST after %0d beats of %s", current.beats.size(),
+             current.describe());
+      current = null;
+    end
+  endfunction
+
+  function void drive();
+    bit ready;
+    if (stall_left > 0) begin
+      stall_left--;
+      ready = 0;
+    end else begin
+      ready = $urandom_range(99, 0) < ready_pct;
+    end
+    vif.tready <= ready;
+  endfunction
+endclass

@@ -1,0 +1,141 @@
+// Receive channel of one stream: link signal, noise and 12-bit quantization
+class blx_channel;
+  int stream;
+  int antenna;
+  blx_link_tx link;
+  bit [31:0] key;
+  real sigma;
+  bit noise_when_idle;
+
+  function new(int stream, int antenna, blx_link_tx link, blx_tb_cfg cfg);
+    this.stream = stream;
+    this.antenna = antenna;
+    this.link = link;
+    key = blx_noise::mix(32'h51a7_0000 + 32'(stream));
+    sigma = cfg.rms / $sqrt(2.0 * $pow(10.0, cfg.snr_db / 10.0));
+    noise_when_idle = cfg.idle_streams_noise;
+  endfunction
+
+  static function bit [SAMPLE_W-1:0] quantize(real value);
+    int level;
+    level = (value >= 0.0) ? int'($floor(value + 0.5)) : -int'($floor(-value + 0.5));
+    if (level > 2047) level = 2047;
+    if (level < -2048) level = -2048;
+    return SAMPLE_W'(level);
+  endfunction
+
+  function bit [31:0] word(bit [COUNT_W-1:0] count);
+    real re;
+    real im;
+    real noise_re;
+    real noise_im;
+    link.signal(antenna, count, re, im);
+    if (link.running || noise_when_idle) begin
+      blx_noise::gaussian(key ^ 32'(link.session << 20), count, noise_re, noise_im);
+      re += sigma * noise_re;
+      im += sigma * noise_im;
+    end
+    return {4'd0, quantize(im), 4'd0, quantize(re)};
+  endfunction
+endclass
+
+// Interleaves the streams on the sample input and keeps every stream's accepted count
+class blx_sample_driver;
+  virtual blx_sample_if vif;
+  blx_tb_cfg cfg;
+  blx_channel channels[NUM_STREAMS];
+  blx_ref_rx reference;
+
+  // Pacing, a token bucket per stream
+  bit active[NUM_STREAMS];
+  int period[NUM_STREAMS];
+  real tokens[NUM_STREAMS];
+  real capacity;
+  int rotate;
+
+  // Accepted samples
+  bit [COUNT_W-1:0] count[NUM_STREAMS];
+  longint accept_cycle[NUM_STREAMS][bit [COUNT_W-1:0]];
+  longint accepted_total;
+
+  // Beat on the port
+  bit beat_valid;
+  int beat_stream;
+  bit [31:0] beat_word;
+
+  function new(virtual blx_sample_if vif, blx_tb_cfg cfg);
+    this.vif = vif;
+    this.cfg = cfg;
+    capacity = (cfg.burst > 1) ? real'(cfg.burst) : 1.0;
+    // Both antennas of a link run at one rate, so they stay within the skew limit
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      if (s % cfg.num_antennas == 0) begin
+        period[s] = $urandom_range(cfg.period_max, cfg.period_min);
+        tokens[s] = real'($urandom_range(99, 0)) / 100.0;
+      end else begin
+        period[s] = period[s-1];
+        tokens[s] = tokens[s-1];
+      end
+      active[s] = cfg.idle_streams_noise;
+    end
+  endfunction
+
+  function void reset();
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      count[s] = '0;
+      accept_cycle[s].delete();
+    end
+    beat_valid = 0;
+    vif.tvalid <= 1'b0;
+  endfunction
+
+  function longint cycle_of(int stream, bit [COUNT_W-1:0] sample_count);
+    if (!accept_cycle[stream].exists(sample_count)) return -1;
+    return accept_cycle[stream][sample_count];
+  endfunction
+
+  function void observe(longint cycle);
+    if (vif.tvalid !== 1'b1 || vif.tready !== 1'b1) return;
+    accept_cycle[beat_stream][count[beat_stream]] = cycle;
+    if (reference != null) reference.push_sample(beat_stream, {vif.tdata[27:16], vif.tdata[11:0]});
+    if (accept_cycle[beat_stream].exists(count[beat_stream] - 32'd16384))
+      accept_cycle[beat_stream].delete(count[beat_stream] - 32'd16384);
+    count[beat_stream]++;
+    accepted_total++;
+    beat_valid = 0;
+  endfunction
+
+  function bit wants(int stream);
+    blx_channel channel;
+    channel = channels[stream];
+    if (channel.link.running) return channel.link.sending(channel.antenna, count[stream]);
+    return active[stream];
+  endfunction
+
+  function void drive(longint cycle);
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      tokens[s] += 1.0 / real'(period[s]);
+      if (tokens[s] > capacity) tokens[s] = capacity;
+    end
+    if (!beat_valid && ($urandom_range(99, 0) >= cfg.gap_pct)) begin
+      for (int i = 0; i < NUM_STREAMS; i++) begin
+        int s;
+        s = (rotate + i) % NUM_STREAMS;
+        if (tokens[s] >= 1.0 && wants(s)) begin
+          blx_channel channel;
+          channel = channels[s];
+          channel.link.prepare(count[s] - channel.link.delta[channel.antenna], cycle);
+          beat_word   = channel.word(count[s]);
+          beat_stream = s;
+          beat_valid  = 1;
+          tokens[s] -= 1.0;
+          rotate = s + 1;
+          break;
+        end
+      end
+    end
+    vif.tvalid <= beat_valid;
+    vif.tdata  <= beat_word;
+    vif.tdest  <= STREAM_W'(beat_stream);
+  endfunction
+endclass

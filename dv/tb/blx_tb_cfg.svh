@@ -1,0 +1,121 @@
+// Test knobs, read from plusargs
+class blx_tb_cfg;
+  string test_name = "e2e";
+  int num_antennas = 1;
+  int num_links = MAX_LINKS;
+  int run_links[$];
+  int num_run_links = 1;
+  int hops = 4;
+  int end_pos = 380;
+
+  // Input pacing, in cycles per sample of one stream
+  int period_min = MIN_CYCLES_PER_SAMPLE;
+  int period_max = 250;
+  int burst = BURST_SAMPLES;
+  int gap_pct = 20;
+  bit idle_streams_noise = 1;
+
+  // Channel
+  real snr_db = 30.0;
+  real cfo_hz_max = 20.0e3;
+  int offset_max = MAX_OFFSET;
+  int delay_min = 1;
+  int delay_max = 2;
+  real path_gain_max = 0.5;
+  real rms = 300.0;
+  int guard_noise_pct = 50;
+
+  // Shadow test: toggle smoothing along with the modulation
+  bit toggle_smoothing = 1;
+
+  // Search threshold, the value the acquisition section uses in tests
+  int acq_threshold = 113;
+
+  // Far ends
+  int rf_ready_pct = 60;
+  int llr_ready_pct = 75;
+
+  // Checks
+  bit bit_exact = 1;
+  int latency_max = 0;
+  real sign_error_max = 0.005;
+  int drops_allowed = 0;
+  int cold_hops = 3;
+  int retune_issue_max = 16;
+
+  function void read_plusargs();
+    int value;
+    string text;
+    if ($value$plusargs("TEST=%s", text)) test_name = text;
+    if ($value$plusargs("ANTENNAS=%d", value)) num_antennas = value;
+    num_links = NUM_STREAMS / num_antennas;
+    if ($value$plusargs("HOPS=%d", value)) hops = value;
+    if ($value$plusargs("PERIOD_MIN=%d", value)) period_min = value;
+    if ($value$plusargs("PERIOD_MAX=%d", value)) period_max = value;
+    if ($value$plusargs("BURST=%d", value)) burst = value;
+    if ($value$plusargs("GAP_PCT=%d", value)) gap_pct = value;
+    if ($value$plusargs("IDLE_NOISE=%d", value)) idle_streams_noise = value != 0;
+    if ($value$plusargs("SNR_DB=%d", value)) snr_db = value;
+    if ($value$plusargs("CFO_HZ=%d", value)) cfo_hz_max = value;
+    if ($value$plusargs("OFFSET_MAX=%d", value)) offset_max = value;
+    if ($value$plusargs("DELAY_MIN=%d", value)) delay_min = value;
+    if ($value$plusargs("DELAY_MAX=%d", value)) delay_max = value;
+    if ($value$plusargs("RMS=%d", value)) rms = value;
+    if ($value$plusargs("ACQ_THRESHOLD=%d", value)) acq_threshold = value;
+    if ($value$plusargs("TOGGLE_SMOOTHING=%d", value)) toggle_smoothing = value != 0;
+    if ($value$plusargs("RF_READY_PCT=%d", value)) rf_ready_pct = value;
+    if ($value$plusargs("LLR_READY_PCT=%d", value)) llr_ready_pct = value;
+    if ($value$plusargs("LATENCY_MAX=%d", value)) latency_max = value;
+    if ($value$plusargs("BITEXACT=%d", value)) bit_exact = value != 0;
+    if ($value$plusargs("DROPS_ALLOWED=%d", value)) drops_allowed = value;
+    if ($value$plusargs("LINKS=%d", value)) num_run_links = value;
+    if ($value$plusargs("LINK=%d", value)) begin
+      run_links.delete();
+      run_links.push_back(value);
+    end
+  endfunction
+
+  // Links for the test, distinct and at random unless given
+  function void pick_links();
+    while (run_links.size() < num_run_links) begin
+      int link;
+      bit taken;
+      link  = $urandom_range(num_links - 1, 0);
+      taken = 0;
+      foreach (run_links[i]) if (run_links[i] == link) taken = 1;
+      if (!taken) run_links.push_back(link);
+    end
+  endfunction
+
+  function void show();
+    $display("[cfg] test %s, %0d antenna(s), %0d hops, %0d to %0d cycles a sample, SNR %0.1f dB",
+             test_name, num_antennas, hops, period_min, period_max, snr_db);
+  endfunction
+endclass
+
+// Counter-based noise, so a stream's samples never depend on when they are sent
+class blx_noise;
+  static function bit [31:0] mix(bit [31:0] x);
+    x = x ^ (x >> 16);
+    x = x * 32'h7feb_352d;
+    x = x ^ (x >> 15);
+    x = x * 32'h846c_a68b;
+    x = x ^ (x >> 16);
+    return x;
+  endfunction
+
+  static function real uniform(bit [31:0] key, bit [31:0] count);
+    bit [31:0] word;
+    word = mix(key ^ mix(count + 32'h9e37_79b9));
+    return (real'(word) + 0.5) / 4294967296.0;
+  endfunction
+
+  static function void gaussian(bit [31:0] key, bit [31:0] count, output real re, output real im);
+    real radius;
+    real angle;
+    radius = $sqrt(-2.0 * $ln(uniform(key, count)));
+    angle = 2.0 * PI * uniform(key ^ 32'h5bd1_e995, count);
+    re = radius * $cos(angle);
+    im = radius * $sin(angle);
+  endfunction
+endclass

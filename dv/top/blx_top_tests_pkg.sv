@@ -1,0 +1,445 @@
+// Top-level tests
+package blx_top_tests_pkg;
+  import blx_pkg::*;
+  import blx_model_pkg::*;
+  import blx_tb_pkg::*;
+
+  // Knobs each test starts from, before plusargs override them
+  function automatic void apply_test_defaults(blx_tb_cfg cfg);
+    case (cfg.test_name)
+      "latency": begin
+        cfg.hops = 3;
+        cfg.period_min = 250;
+        cfg.period_max = 250;
+        cfg.burst = 1;
+        cfg.gap_pct = 0;
+        cfg.llr_ready_pct = 100;
+        cfg.idle_streams_noise = 0;
+        cfg.latency_max = 200;
+      end
+      "retune_late": cfg.hops = 5;
+      "reset": begin
+        cfg.hops = 3;
+        cfg.idle_streams_noise = 1;
+      end
+      "shadow": cfg.hops = 5;
+      "multi": cfg.num_run_links = 4;
+      "smooth": cfg.hops = 4;
+      default: begin
+      end
+    endcase
+  endfunction
+
+  class blx_top_test;
+    blx_env env;
+    blx_tb_cfg cfg;
+    blx_regs regs;
+    int errors;
+    int conclusive;
+
+    localparam int APPLY_ALLOWANCE = 16;
+
+    function new(blx_env env);
+      this.env = env;
+      cfg = env.cfg;
+      regs = new(env.axil, cfg);
+    endfunction
+
+    function void fail(string text);
+      errors++;
+      $error("test %s: %s", cfg.test_name, text);
+    endfunction
+
+    task check_resp(bit [1:0] resp, string what);
+      if (resp !== 2'b00) fail($sformatf("%s answered %b", what, resp));
+    endtask
+
+    task expect_read(bit [AXIL_ADDR_W-1:0] addr, bit [AXIL_DATA_W-1:0] value, string what);
+      bit [AXIL_DATA_W-1:0] word;
+      bit [1:0] resp;
+      env.axil.read(addr, word, resp);
+      check_resp(resp, what);
+      if (word !== value) fail($sformatf("%s reads %h, expected %h", what, word, value));
+    endtask
+
+    // Reset, wait for the context clear, and check the block identifies itself
+    task bring_up();
+      env.ctrl_vif.rst_n = 1'b0;
+      env.wait_cycles(8);
+      @(negedge env.ctrl_vif.clk);
+      env.ctrl_vif.rst_n = 1'b1;
+      env.wait_ready();
+      env.wait_cycles(4);
+      $display("[test] after release: sample TREADY high from cycle %0d, AWREADY %0d, ARREADY %0d",
+               env.first_sample_ready, env.first_awready, env.first_arready);
+      expect_read(regs.ID, regs.ID_VALUE, "ID");
+      expect_read(regs.BUILD, (cfg.num_antennas == 2) ? 32'h0000_0210 : 32'h0000_0120, "BUILD");
+      expect_read(regs.GLOBAL_STATUS, 32'h1, "GLOBAL_STATUS");
+    endtask
+
+    // Start with the boundary a few samples ahead. Start copies the shadow settings into the
+    // first hop, so the search threshold is written first.
+    task start_link(int link, int planned);
+      blx_link_tx tx;
+      bit [1:0] resp;
+      bit [AXIL_DATA_W-1:0] status;
+      bit [COUNT_W-1:0] boundary[MAX_ANTENNAS];
+      bit [HOP_W-1:0] hop;
+      bit [SEED_W-1:0] seed;
+      blx_link_cfg_t settings;
+      tx = env.links[link];
+      settings = tx.cfg_shadow;
+      settings.acq_threshold = 8'(cfg.acq_threshold);
+      write_shadow(link, settings);
+      regs.read_status(link, status, resp);
+      check_resp(resp, "STATUS read");
+      if (!status[regs.STATUS_IDLE]) fail($sformatf("link %0d is not idle before its start", link));
+      hop  = HOP_W'($urandom());
+      seed = $urandom();
+      for (int antenna = 0; antenna < cfg.num_antennas; antenna++)
+        boundary[antenna] = env.samples.count[tx.stream(antenna)] + regs.start_margin();
+      tx.start(boundary[0], boundary[cfg.num_antennas-1], hop, seed, planned);
+      env.rf.session_started(link, seed);
+      env.scoreboard.session_started(link);
+      regs.start(link, boundary[0], boundary[cfg.num_antennas-1], hop, seed, resp);
+      check_resp(resp, "start command");
+      if (env.reference != null) begin
+        blx_cmd_t command;
+        command = '0;
+        command.link = LINK_W'(link);
+        command.cmd = CMD_START;
+        command.boundary_a = boundary[0];
+        command.boundary_b = boundary[cfg.num_antennas-1];
+        command.hop = hop;
+        command.seed = seed;
+        env.reference.command(command);
+      end
+      regs.read_status(link, status, resp);
+      if (status[regs.STATUS_IDLE]) fail($sformatf("link %0d still idle after its start", link));
+      $display("[test] link %0d started, boundary %0d, hop %0d, seed %h", link, boundary[0], hop,
+               seed);
+    endtask
+
+    task write_shadow(int link, blx_link_cfg_t settings);
+      bit [1:0] resp;
+      regs.write_link_cfg(link, settings, resp);
+      check_resp(resp, "shadow write");
+      env.links[link].cfg_shadow = settings;
+      if (env.reference != null) env.reference.set_config(link, settings);
+    endtask
+
+    // CFG_ACTIVE around a hop's apply point: the old set up to the apply sample, the new one
+    // from a few cycles after it. Reads that land in between decide nothing.
+    task check_active(int link, int hop_index, bit [AXIL_DATA_W-1:0] old_word,
+                      bit [AXIL_DATA_W-1:0] new_word);
+      bit [AXIL_DATA_W-1:0] word;
+      bit [1:0] resp;
+      longint read_cycle;
+      longint apply_cycle;
+      blx_tx_hop hop;
+      hop = env.links[link].hops[hop_index];
+      env.axil.read_at(regs.link_reg(link, regs.CFG_ACTIVE), word, resp, read_cycle);
+      check_resp(resp, "CFG_ACTIVE read");
+      apply_cycle =
+          env.samples.cycle_of(env.links[link].stream(0), hop.slot.count_at(hop.slot.apply_pos()));
+      if (apply_cycle < 0 || read_cycle <= apply_cycle) begin
+        conclusive++;
+        if (word != old_word)
+          fail($sformatf(
+               "hop %0d: CFG_ACTIVE reads %h before the apply point, expected %h",
+               hop.slot.hop,
+               word,
+               old_word
+               ));
+      end else if (read_cycle > apply_cycle + APPLY_ALLOWANCE) begin
+        conclusive++;
+        if (word != new_word)
+          fail($sformatf(
+               "hop %0d: CFG_ACTIVE reads %h after the apply point, expected %h",
+               hop.slot.hop,
+               word,
+               new_word
+               ));
+      end
+    endtask
+
+    task finish();
+      int total;
+      env.report();
+      total = env.total_errors() + errors;
+      if (total == 0) $display("TEST PASSED");
+      else $error("TEST FAILED with %0d errors", total);
+    endtask
+
+    task run();
+      cfg.show();
+      case (cfg.test_name)
+        "e2e": test_e2e();
+        "latency": test_latency();
+        "retune_late": test_retune_late();
+        "reset": test_reset();
+        "shadow": test_shadow();
+        "multi": test_multi();
+        "smooth": test_smooth();
+        default: $fatal(1, "unknown test %s", cfg.test_name);
+      endcase
+      finish();
+    endtask
+
+    // Several hops of one link, the modulation written mid-hop at random
+    task test_e2e();
+      int link;
+      blx_link_cfg_t settings;
+      link = cfg.run_links[0];
+      bring_up();
+      settings = env.links[link].cfg_shadow;
+      settings.mod16 = 1'($urandom());
+      write_shadow(link, settings);
+      start_link(link, cfg.hops);
+      change_every_hop(link, 1'b1);
+      env.drain(4000);
+    endtask
+
+    // One link alone at the nominal rate, 16-QAM from the second hop on
+    task test_latency();
+      int link;
+      blx_link_cfg_t settings;
+      link = cfg.run_links[0];
+      bring_up();
+      start_link(link, cfg.hops);
+      env.wait_position(link, 0, 300);
+      settings = env.links[link].cfg_shadow;
+      settings.mod16 = 1'b1;
+      write_shadow(link, settings);
+      env.drain(2000);
+    endtask
+
+    // The RF model holds the third hop's request until the link has sent 120 more samples
+    task test_retune_late();
+      int link;
+      int late;
+      bit [1:0] resp;
+      bit [AXIL_DATA_W-1:0] word;
+      blx_tx_hop held;
+      longint early_cycle;
+      link = cfg.run_links[0];
+      env.rf.hold_link = link;
+      env.rf.hold_index = 2;
+      env.rf.hold_samples = 120;
+      bring_up();
+      env.axil.write(regs.link_reg(link, regs.IRQ_ENABLE), 32'(1 << regs.IRQ_RETUNE_LATE), resp);
+      check_resp(resp, "IRQ_ENABLE write");
+      start_link(link, cfg.hops);
+      env.drain(4000);
+
+      held = env.links[link].hops[2];
+      if (env.rf.late_count[link] != 1)
+        fail($sformatf(
+             "the RF model saw %0d late requests, the test made one", env.rf.late_count[link]));
+      if (!held.request_seen || !held.accepted) fail("the held request never went through");
+      regs.read_late_count(link, late, resp);
+      check_resp(resp, "EVENT_COUNT read");
+      if (late != env.rf.late_count[link])
+        fail($sformatf(
+             "late counter reads %0d, the RF model counted %0d", late, env.rf.late_count[link]));
+
+      // The interrupt rises once the request is 40 samples old, and never before
+      early_cycle = env.samples.cycle_of(env.links[link].stream(0),
+                                         COUNT_W'(held.pending_count + RETUNE_LATE_SAMPLES - 2));
+      if (env.irq_first_high < 0) fail("irq never rose for the late retune");
+      else if (early_cycle < 0 || env.irq_first_high <= early_cycle)
+        fail($sformatf(
+             "irq rose in cycle %0d, before the request was 40 samples old (cycle %0d)",
+             env.irq_first_high,
+             early_cycle
+             ));
+      else if (env.irq_first_high > held.accept_cycle)
+        fail("irq rose only after the held request was accepted");
+      env.axil.read(regs.link_reg(link, regs.IRQ_STATUS), word, resp);
+      if (!word[regs.IRQ_RETUNE_LATE]) fail($sformatf("IRQ_STATUS reads %h", word));
+      expect_read(regs.IRQ_SUMMARY, 32'(1) << link, "IRQ_SUMMARY");
+      env.axil.write(regs.link_reg(link, regs.IRQ_STATUS), 32'(1 << regs.IRQ_RETUNE_LATE), resp);
+      check_resp(resp, "IRQ_STATUS clear");
+      env.wait_cycles(3);
+      if (env.ctrl_vif.irq !== 1'b0) fail("irq still high after the cause was cleared");
+      expect_read(regs.IRQ_SUMMARY, 32'h0, "IRQ_SUMMARY after clear");
+    endtask
+
+    // Reset in mid-traffic with accesses waiting at every port as it ends, then a restart
+    task test_reset();
+      int link;
+      bit [1:0] write_resp;
+      bit [1:0] read_resp;
+      bit [AXIL_DATA_W-1:0] read_data;
+      bit [AXIL_ADDR_W-1:0] probe_addr;
+      bit [AXIL_DATA_W-1:0] probe_data;
+      bit [AXIL_DATA_W-1:0] count_word;
+      bit [COUNT_W-1:0] count_before;
+      blx_link_cfg_t settings;
+      longint release_cycle;
+      longint first_sample;
+      link = cfg.run_links[0];
+      bring_up();
+      start_link(link, cfg.hops);
+      env.wait_position(link, 0, 200);
+      settings = env.links[link].cfg_shadow;
+      settings.mod16 = 1'b1;
+      write_shadow(link, settings);
+      env.wait_position(link, 1, $urandom_range(420, 140));
+
+      regs.reset_probe(link, probe_addr, probe_data);
+      env.apply_reset($urandom_range(20, 2));
+      release_cycle = env.cycle;
+      fork
+        env.axil.write(probe_addr, probe_data, write_resp);
+        env.axil.read(regs.id_addr(), read_data, read_resp);
+      join
+      check_resp(write_resp, "write waiting at reset release");
+      check_resp(read_resp, "read waiting at reset release");
+      if (read_data != regs.id_value())
+        fail($sformatf("read waiting at reset release returned %h", read_data));
+      regs.check_probe(link, probe_addr, probe_data, errors);
+
+      first_sample = -1;
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        longint cycle;
+        cycle = env.samples.cycle_of(s, '0);
+        if (cycle >= 0 && (first_sample < 0 || cycle < first_sample)) first_sample = cycle;
+      end
+      $display(
+          "[test] after release: sample TREADY in cycle %0d, AWREADY %0d, WREADY %0d, ARREADY %0d",
+          env.first_sample_ready, env.first_awready, env.first_wready, env.first_arready);
+      if (env.first_sample_ready != env.READY_CYCLE)
+        fail($sformatf(
+             "sample TREADY first high in cycle %0d after release, not %0d",
+             env.first_sample_ready,
+             env.READY_CYCLE
+             ));
+      if (first_sample < 0 || first_sample - release_cycle != env.READY_CYCLE)
+        fail($sformatf(
+             "first sample after release accepted in cycle %0d", first_sample - release_cycle));
+      if (env.first_awready == env.first_sample_ready) env.coverage.first_cycle_accesses++;
+      if (env.first_arready == env.first_sample_ready) env.coverage.first_cycle_accesses++;
+      if (env.first_awready != env.READY_CYCLE || env.first_wready != env.READY_CYCLE ||
+          env.first_arready != env.READY_CYCLE)
+        fail("a register access waiting at release was not taken in the first accepting cycle");
+
+      // Counts start again from zero
+      count_before = env.samples.count[env.links[link].stream(0)];
+      env.axil.read(regs.SAMPLE_COUNT + AXIL_ADDR_W'(4 * env.links[link].stream(0)), count_word,
+                    read_resp);
+      check_resp(read_resp, "SAMPLE_COUNT read");
+      if (count_word < count_before || count_word > env.samples.count[env.links[link].stream(0)])
+        fail($sformatf(
+             "SAMPLE_COUNT reads %0d, the stream had %0d to %0d samples",
+             count_word,
+             count_before,
+             env.samples.count[env.links[link].stream(
+                 0
+             )]
+             ));
+      expect_read(regs.link_reg(link, regs.CFG_ACTIVE), regs.cfg_word(link_cfg_reset()),
+                  "CFG_ACTIVE after reset");
+
+      start_link(link, cfg.hops);
+      change_every_hop(link, 1'b0);
+      env.drain(4000);
+    endtask
+
+    // Modulation and smoothing written early, in the middle and late in a hop, with CFG_ACTIVE
+    // read on both sides of every apply point
+    task test_shadow();
+      int link;
+      blx_link_cfg_t settings;
+      link = cfg.run_links[0];
+      bring_up();
+      start_link(link, cfg.hops);
+      for (int h = 0; h < cfg.hops - 1; h++) begin
+        bit [AXIL_DATA_W-1:0] old_word;
+        int apply_pos;
+        settings = env.links[link].cfg_shadow;
+        settings.mod16 = !settings.mod16;
+        if (cfg.toggle_smoothing) begin
+          settings.smooth_en = !settings.smooth_en;
+          settings.smooth_shift = 3'($urandom_range(4, 1));
+        end
+        case (h % 3)
+          0: env.wait_position(link, h, $urandom_range(60, 42));
+          1: env.wait_position(link, h, $urandom_range(400, 200));
+          default: env.wait_position(link, h, $urandom_range(625, 600));
+        endcase
+        old_word = regs.cfg_word(env.links[link].hops[h].cfg);
+        write_shadow(link, settings);
+        env.coverage.sample_shadow(env.links[link].hops[h].slot.apply_pos() - env.position(link, h
+                                   ));
+        check_active(link, h, old_word, regs.cfg_word(settings));
+        env.wait_position(link, h, 630);
+        apply_pos = env.links[link].hops[h].slot.apply_pos();
+        env.wait_position(link, h, apply_pos - 2);
+        check_active(link, h, old_word, regs.cfg_word(settings));
+        env.wait_position(link, h, apply_pos);
+        env.wait_cycles(APPLY_ALLOWANCE + 1);
+        check_active(link, h, old_word, regs.cfg_word(settings));
+      end
+      env.drain(4000);
+      $display("[test] %0d conclusive CFG_ACTIVE reads", conclusive);
+      if (conclusive < 2 * (cfg.hops - 1))
+        fail("too few CFG_ACTIVE reads fell clear of an apply point");
+    endtask
+
+    // 16-QAM with the heaviest smoothing the tests use, from the first hop on
+    task test_smooth();
+      int link;
+      int shift;
+      blx_link_cfg_t settings;
+      link  = cfg.run_links[0];
+      shift = 4;
+      void'($value$plusargs("SMOOTH_SHIFT=%d", shift));
+      bring_up();
+      settings = env.links[link].cfg_shadow;
+      settings.mod16 = 1'b1;
+      settings.smooth_en = shift > 0;
+      settings.smooth_shift = 3'(shift);
+      write_shadow(link, settings);
+      start_link(link, cfg.hops);
+      env.drain(4000);
+    endtask
+
+    // Several links started at random points, each changing modulation once per hop
+    task test_multi();
+      int finished;
+      bring_up();
+      foreach (cfg.run_links[i]) begin
+        start_link(cfg.run_links[i], cfg.hops);
+        env.wait_cycles($urandom_range(20000, 100));
+      end
+      finished = 0;
+      foreach (cfg.run_links[i]) begin
+        automatic int link = cfg.run_links[i];
+        fork
+          begin
+            change_every_hop(link, 1'b0);
+            finished++;
+          end
+        join_none
+      end
+      while (finished < cfg.run_links.size()) env.wait_cycles(1);
+      env.drain(4000);
+    endtask
+
+    // A modulation write in the middle of every hop but the last, skipping hops already past
+    task change_every_hop(int link, bit first_is_qam);
+      blx_link_cfg_t settings;
+      for (int h = 0; h < cfg.hops - 1; h++) begin
+        int pos;
+        pos = $urandom_range(450, 150);
+        if (env.links[link].hops.size() > h + 1) continue;
+        if (env.links[link].hops.size() == h + 1 && env.position(link, h) >= pos) continue;
+        env.wait_position(link, h, pos);
+        settings = env.links[link].cfg_shadow;
+        settings.mod16 = (h == 0 && first_is_qam) ? 1'b1 : 1'($urandom());
+        write_shadow(link, settings);
+      end
+    endtask
+  endclass
+endpackage

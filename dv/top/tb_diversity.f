@@ -1,0 +1,4 @@
+-f rtl/build_diversity.f
+-f dv/tb/tb.f
+dv/top/blx_top_tests_pkg.sv
+dv/top/tb_top.sv
