@@ -29,7 +29,8 @@ class blx_env;
   longint irq_first_high;
   int errors;
 
-  localparam int READY_CYCLE = 35;
+  // Edge of the first transfer, counting from the first edge with rst_n high (interface, Reset)
+  localparam int READY_CYCLE = 36;
 
   function new(blx_tb_cfg cfg, virtual blx_ctrl_if ctrl_vif, virtual blx_sample_if sample_vif,
                virtual blx_llr_if llr_vif, virtual blx_retune_if retune_vif,
