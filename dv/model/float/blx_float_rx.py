@@ -1,0 +1,399 @@
+#!/usr/bin/env python3
+"""Double-precision model of the receiver's algorithms for one link of one or two antennas.
+
+Usage: blx_float_rx.py RUN_FILE RESULT_FILE
+
+The run file names the link, its antennas, the start arguments, the settings changes (by sample
+index), the sample file (one line per sample count: I and Q of antenna A, then of antenna B) and
+the file of sent constellation points ("hop symbol bin re im ..." per line). Both antennas share
+the slot base. The result file gets the EVM of the equalized data bins against the sent points,
+the symbol and hit counts, and one line per hop.
+"""
+
+import sys
+
+import numpy as np
+
+SAMPLE_RATE = 1.536e6
+FFT_LEN = 32
+SYMBOL_LEN = 40
+SLOT_LEN = 640
+NUM_DATA_SYMBOLS = 14
+SYNC_WIN_FIRST = 32
+SYNC_WIN_LAST = 95
+DATA0_LAST = 119
+MAX_OFFSET = 16
+NOISE_FLOOR = 64.0
+
+DATA_BINS = np.array([-12, -10, -9, -8, -7, -6, -5, -3, -2, -1, 1, 2, 3, 5, 6, 7, 8, 9, 10, 12])
+PILOT_BINS = np.array([-11, -4, 4, 11])
+PILOT_VALUES = np.array([1.0, 1.0, 1.0, -1.0])
+NULL_BINS = np.array([-16, -15, -14, -13, 0, 13, 14, 15])
+SYNC_VALUES = [1, 1, 1, -1, -1, 1, 1, -1, 1, -1, 1, -1,
+               1, -1, -1, 1, 1, -1, 1, 1, 1, -1, -1, 1]
+COLD_ORDER = [0, -1, 1, -2, 2]
+
+
+def carrier_hz(freq):
+    return 2402.0e6 + 2.0e6 * freq
+
+
+def wrap_turn(value):
+    return (value + 0.5) % 1.0 - 0.5
+
+
+def sync_body():
+    bins = [b for b in range(-12, 13) if b != 0]
+    n = np.arange(FFT_LEN)
+    body = np.zeros(FFT_LEN, dtype=complex)
+    for value, k in zip(SYNC_VALUES, bins):
+        body += value * np.exp(2j * np.pi * k * n / FFT_LEN)
+    peak = max(np.abs(body.real).max(), np.abs(body.imag).max())
+    return body * 7.0 / peak
+
+
+def interpolation_matrix():
+    delays = np.arange(1, 5)
+    pilot_matrix = np.exp(-2j * np.pi * np.outer(PILOT_BINS, delays) / FFT_LEN)
+    data_matrix = np.exp(-2j * np.pi * np.outer(DATA_BINS, delays) / FFT_LEN)
+    return data_matrix @ np.linalg.inv(pilot_matrix)
+
+
+BODY = sync_body()
+BODY_ENERGY = float(np.sum(np.abs(BODY) ** 2))
+INTERP = interpolation_matrix()
+
+
+class HopGenerator:
+    def __init__(self, seed):
+        self.state = seed if seed != 0 else 1
+
+    def step(self):
+        state = self.state
+        state ^= (state << 13) & 0xFFFFFFFF
+        state ^= state >> 17
+        state ^= (state << 5) & 0xFFFFFFFF
+        self.state = state
+
+    def freq(self):
+        return ((self.state >> 16) * 40) >> 16
+
+
+class Settings:
+    def __init__(self, mod16=0, smooth_en=0, smooth_shift=2, threshold=64, miss_limit=4,
+                 gain=256):
+        self.mod16 = mod16
+        self.smooth_en = smooth_en
+        self.smooth_shift = smooth_shift
+        self.threshold = threshold
+        self.miss_limit = miss_limit
+        self.gain = gain
+
+
+class Hop:
+    def __init__(self, hop, freq, base, cold, cold_round, settings):
+        self.hop = hop
+        self.freq = freq
+        self.base = base
+        self.cold = cold
+        self.cold_round = cold_round
+        self.settings = settings
+        self.outcome_known = False
+        self.hit = False
+        self.offset = 0
+        self.cfo = 0.0
+
+
+def search(windows, hop, carried_cfo):
+    """Split-body correlation at the 33 lags of one or three passes, summed over antennas."""
+    gain = hop.settings.gain / 256.0
+    index = np.arange(windows.shape[1])
+    passes = [COLD_ORDER[(3 * (hop.cold_round if hop.cold_round <= 2 else 0) + p) % 5]
+              for p in range(3)] if hop.cold else [0]
+    peak = (-1.0, 0, 0, 0.0)
+    energy = None
+    for hypothesis in passes:
+        step = hypothesis / 32.0 if hop.cold else carried_cfo * carrier_hz(hop.freq) / SAMPLE_RATE
+        samples = windows * gain * np.exp(-2j * np.pi * step * index)
+        if energy is None:
+            energy = float(np.sum(np.abs(samples) ** 2))
+        for lag in range(-MAX_OFFSET, MAX_OFFSET + 1):
+            first = samples[:, 16 + lag:32 + lag] @ np.conj(BODY[:16])
+            second = samples[:, 32 + lag:48 + lag] @ np.conj(BODY[16:])
+            metric = float(np.sum(np.abs(first) ** 2 + np.abs(second) ** 2))
+            if metric > peak[0]:
+                peak = (metric, lag, hypothesis, np.sum(second * np.conj(first)))
+    metric, lag, hypothesis, cross = peak
+    angle = np.angle(cross) / (2 * np.pi)
+    hit = metric / (energy * BODY_ENERGY) > hop.settings.threshold / 1024.0
+    if hop.cold and abs(angle) > 0.375:
+        hit = False
+    residual = angle / 16.0
+    if hop.cold:
+        cfo = (hypothesis / 32.0 + residual) * SAMPLE_RATE / carrier_hz(hop.freq)
+    else:
+        cfo = carried_cfo + residual * SAMPLE_RATE / carrier_hz(hop.freq)
+    return hit, lag if hit else 0, cfo
+
+
+class Link:
+    """Timebase, search, tracking and equalizer of one link, all in double precision."""
+
+    def __init__(self, samples):
+        self.samples = samples
+        self.settings = Settings()
+        self.carried_cfo = 0.0
+        self.jobs = []
+        self.hops = []
+        self.running = False
+        # tracking
+        self.cfo = 0.0
+        self.shift = 0
+        self.prev_shift = 0
+        self.vote = 0
+        self.vote_count = 0
+        self.phase_error = 0.0
+        self.kick = 0.0
+        self.loop_freq = 0.0
+        self.anchor = (0.0, 0, 0.0)
+        self.last_hop = None
+        # estimator, per antenna
+        antennas = samples.shape[0]
+        self.noise = np.zeros(antennas)
+        self.noise_count = 0
+        self.reference = np.zeros((antennas, 4), dtype=complex)
+
+    def start(self, boundary, hop, seed):
+        self.running = True
+        self.generator = HopGenerator(seed)
+        self.generator.step()
+        self.hop_counter = hop
+        self.base = boundary
+        self.slot_len = SLOT_LEN
+        self.drift = 0
+        self.cold_mode = True
+        self.misses = 0
+        self.position = -(1 << 30)
+        self.current = Hop(hop, self.generator.freq(), boundary, True, 0, self.settings)
+        self.data_closed = 0
+
+    def apply(self):
+        ended = self.current
+        next_round = (ended.cold_round + 1) % 3 if ended.cold else 0
+        self.hop_counter = (self.hop_counter + 1) & 0xFFFF
+        self.generator.step()
+        self.base += self.slot_len
+        self.position -= self.slot_len
+        self.current = Hop(self.hop_counter, self.generator.freq(), self.base, self.cold_mode,
+                           next_round if self.cold_mode else 0, self.settings)
+        self.data_closed = 0
+        if self.drift >= 8:
+            self.slot_len, self.drift = SLOT_LEN + 1, self.drift - 16
+        elif self.drift <= -8:
+            self.slot_len, self.drift = SLOT_LEN - 1, self.drift + 16
+        else:
+            self.slot_len = SLOT_LEN
+
+    def take_result(self, hit, offset, cfo):
+        hop = self.current
+        hop.outcome_known = True
+        hop.hit = hit
+        hop.offset = offset
+        hop.cfo = cfo
+        if hit:
+            self.carried_cfo = cfo
+            self.misses = 0
+            self.drift += (16 * offset - self.drift) >> 3
+            self.cold_mode = False
+        elif not hop.cold:
+            self.misses += 1
+            if hop.settings.miss_limit and self.misses >= hop.settings.miss_limit:
+                self.cold_mode = True
+                self.misses = 0
+        self.hops.append(hop)
+
+    def reach(self, pos):
+        self.position = pos
+        hop = self.current
+        if pos == SYNC_WIN_LAST:
+            first = hop.base + SYNC_WIN_FIRST
+            self.take_result(*search(self.samples[:, first:first + 64], hop, self.carried_cfo))
+        while (hop.outcome_known and self.data_closed < NUM_DATA_SYMBOLS
+               and DATA0_LAST + SYMBOL_LEN * self.data_closed + hop.offset <= pos):
+            self.jobs.append((hop, self.data_closed))
+            self.data_closed += 1
+        apply_pos = max(self.slot_len - 1, SLOT_LEN - 1 + hop.offset)
+        if hop.outcome_known and self.data_closed == NUM_DATA_SYMBOLS and pos >= apply_pos:
+            self.apply()
+
+    def tick(self, count):
+        if not self.running:
+            return
+        lowest = count - self.base
+        if lowest < 0:
+            self.position = lowest
+            return
+        self.position = max(self.position, -1)
+        while self.running and self.position < count - self.base:
+            self.reach(self.position + 1)
+
+    def cp_vote(self, heads, tails):
+        center = min(self.shift, 0)
+        penalty = []
+        energy = []
+        for window in range(3):
+            pairs = range(center + 2 + window, center + 8 + window)
+            corr = sum(np.sum(heads[:, j] * np.conj(tails[:, j])) for j in pairs)
+            total = sum(np.sum(np.abs(heads[:, j]) ** 2 + np.abs(tails[:, j]) ** 2) for j in pairs)
+            penalty.append(total / 2.0 - abs(corr))
+            energy.append(total)
+        margin = energy[1] / 16.0
+        vote = 0
+        if penalty[0] - penalty[2] > margin and self.shift < 1:
+            vote = 1
+        elif penalty[2] - penalty[0] > margin and self.shift > -2:
+            vote = -1
+        if vote == 0:
+            self.vote, self.vote_count = 0, 0
+        elif vote == self.vote:
+            self.vote_count += 1
+        else:
+            self.vote, self.vote_count = vote, 1
+        if self.vote_count == 3:
+            self.shift += self.vote
+            self.vote_count = 0
+
+    def process(self, hop, symbol):
+        """One data job: tracking terms, FFT, estimation and MMSE. Returns the 20 equalized bins."""
+        first = self.last_hop is not hop
+        self.last_hop = hop
+        if first:
+            if hop.hit:
+                self.cfo = hop.cfo
+            self.shift = self.prev_shift = 0
+            self.vote = self.vote_count = 0
+            self.loop_freq = self.phase_error = self.kick = 0.0
+        settings = hop.settings
+        win_start = hop.base + 86 + SYMBOL_LEN * symbol + hop.offset
+        window_count = win_start + self.shift
+        base_inc = self.cfo * carrier_hz(hop.freq) / SAMPLE_RATE
+        if first:
+            phase, inc = 0.0, base_inc
+        else:
+            anchor_phase, anchor_count, anchor_inc = self.anchor
+            phase = anchor_phase + anchor_inc * (window_count - anchor_count) + self.kick
+            inc = base_inc + self.loop_freq
+        shift_step = self.shift - self.prev_shift
+        self.anchor = (phase, window_count, inc)
+        self.kick = 0.0
+        self.prev_shift = self.shift
+
+        # FFT of the gained, derotated window
+        index = np.arange(FFT_LEN)
+        window = self.samples[:, window_count:window_count + FFT_LEN] * settings.gain / 256.0
+        spectrum = np.fft.fft(window * np.exp(-2j * np.pi * (phase + inc * index)), axis=1)
+
+        # Fine timing from the raw prefix and tail
+        body_start = win_start + 2
+        heads = self.samples[:, body_start - 10:body_start]
+        tails = self.samples[:, body_start + 22:body_start + 32]
+        self.cp_vote(heads, tails)
+
+        # Noise
+        null_sum = np.sum(np.abs(spectrum[:, NULL_BINS % FFT_LEN]) ** 2, axis=1)
+        if first:
+            self.noise_count, self.noise = 1, null_sum.copy()
+        else:
+            self.noise_count = min(self.noise_count + 1, 15)
+            count = self.noise_count
+            weight = 0 if count == 1 else 1 if count <= 3 else 2 if count <= 7 else 3
+            self.noise += (null_sum - self.noise) / 2.0 ** weight
+        variance = np.maximum(self.noise, NOISE_FLOOR)[:, None] / 8.0
+
+        # Pilots, alignment, smoothing and the common phase
+        least_squares = spectrum[:, PILOT_BINS % FFT_LEN] * PILOT_VALUES
+        aligned = self.reference.copy()
+        if not first and shift_step != 0:
+            aligned = aligned * np.exp(2j * np.pi * PILOT_BINS * shift_step / FFT_LEN)
+        if settings.smooth_en and not first:
+            pilots = aligned + (least_squares - aligned) / 2.0 ** settings.smooth_shift
+        else:
+            pilots = least_squares
+        self.reference = pilots
+        if not first:
+            rho = np.sum(least_squares * np.conj(aligned))
+            angle = np.angle(rho) / (2 * np.pi)
+            self.phase_error = wrap_turn(self.phase_error + angle)
+            self.kick = self.phase_error / 2.0
+            self.loop_freq += self.phase_error / 256.0
+
+        # Interpolation, maximal-ratio sum and MMSE
+        channel = pilots @ INTERP.T
+        data = spectrum[:, DATA_BINS % FFT_LEN]
+        csi = np.sum(np.abs(channel) ** 2 / variance, axis=0)
+        signal = np.sum(np.conj(channel) * data / variance, axis=0)
+        return signal / (csi + 1.0), csi
+
+
+def read_run(path):
+    run = {"config": []}
+    with open(path) as handle:
+        for line in handle:
+            fields = line.split()
+            if not fields:
+                continue
+            if fields[0] == "config":
+                run["config"].append([int(value) for value in fields[1:]])
+            elif fields[0] in ("samples", "points"):
+                run[fields[0]] = fields[1]
+            else:
+                run[fields[0]] = [int(value) for value in fields[1:]]
+    return run
+
+
+def main():
+    run = read_run(sys.argv[1])
+    raw = np.loadtxt(run["samples"], dtype=np.int64, ndmin=2)
+    samples = (raw[:, 0::2] + 1j * raw[:, 1::2]).T
+    sent = {}
+    for row in np.loadtxt(run["points"], ndmin=2):
+        sent[(int(row[0]), int(row[1]), int(row[2]))] = row[3] + 1j * row[4]
+
+    link = Link(samples)
+    changes = sorted(run["config"])
+    boundary, first_hop, seed = run["start"]
+    outputs = []
+    for count in range(samples.shape[1]):
+        while changes and changes[0][0] == count:
+            _, mod16, smooth_en, smooth_shift, threshold, miss_limit, gain = changes.pop(0)
+            link.settings = Settings(mod16, smooth_en, smooth_shift, threshold, miss_limit, gain)
+        if count == 0:
+            link.start(boundary, first_hop, seed)
+        link.tick(count)
+        while link.jobs:
+            hop, symbol = link.jobs.pop(0)
+            equalized, _ = link.process(hop, symbol)
+            outputs.append(((hop.hop - first_hop) & 0xFFFF, symbol, equalized))
+
+    error_power = 0.0
+    signal_power = 0.0
+    for hop_index, symbol, equalized in outputs:
+        for j, value in enumerate(equalized):
+            point = sent.get((hop_index, symbol, j))
+            if point is None:
+                continue
+            error_power += abs(value - point) ** 2
+            signal_power += abs(point) ** 2
+    evm_db = 10.0 * np.log10(error_power / signal_power) if signal_power > 0 else 100.0
+
+    with open(sys.argv[2], "w") as handle:
+        handle.write(f"evm_db {evm_db:.4f}\n")
+        handle.write(f"symbols {len(outputs)}\n")
+        handle.write(f"hits {sum(hop.hit for hop in link.hops)}\n")
+        for number, hop in enumerate(link.hops):
+            cfo_hz = hop.cfo * carrier_hz(hop.freq)
+            handle.write(f"hop{number} {hop.offset} {int(hop.hit)} {cfo_hz:.1f}\n")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,161 @@
+// Acquisition search: split-body correlation over 33 lags, peak, threshold and residual CFO
+
+class blx_ref_acq;
+  localparam int HALF_LEN = 16;
+  localparam int CORR_SHIFT = 4;
+  localparam int ANGLE_LIMIT = 24576;
+  localparam int COLD_PASSES = 3;
+
+  static blx_ref_cint_t body[FFT_LEN];
+  static longint body_energy;
+  static bit built;
+
+  // Sync bin values, bins -12 to -1 and then 1 to 12
+  static function int sync_value(int bin);
+    int values[NUM_USED];
+    values = '{1, 1, 1, -1, -1, 1, 1, -1, 1, -1, 1, -1, 1, -1, -1, 1, 1, -1, 1, 1, 1, -1, -1, 1};
+    return (bin < 0) ? values[bin+12] : values[bin+11];
+  endfunction
+
+  // Quantized time-domain body, largest part scaled to 7
+  static function void build();
+    real re[FFT_LEN];
+    real im[FFT_LEN];
+    real peak;
+    peak = 0.0;
+    for (int n = 0; n < FFT_LEN; n++) begin
+      re[n] = 0.0;
+      im[n] = 0.0;
+      for (int k = -12; k <= 12; k++) begin
+        if (k == 0) continue;
+        re[n] += sync_value(k) * $cos(2.0 * REF_PI * k * n / FFT_LEN);
+        im[n] += sync_value(k) * $sin(2.0 * REF_PI * k * n / FFT_LEN);
+      end
+      if (re[n] > peak) peak = re[n];
+      if (-re[n] > peak) peak = -re[n];
+      if (im[n] > peak) peak = im[n];
+      if (-im[n] > peak) peak = -im[n];
+    end
+    body_energy = 0;
+    for (int n = 0; n < FFT_LEN; n++) begin
+      body[n] = ref_cint(ref_round_away(7.0 * re[n] / peak), ref_round_away(7.0 * im[n] / peak));
+      body_energy += body[n].re * body[n].re + body[n].im * body[n].im;
+    end
+    built = 1;
+  endfunction
+
+  static function int cold_hypothesis(int round, int pass);
+    int order[5];
+    order = '{0, -1, 1, -2, 2};
+    if (round > 2) round = 0;
+    return order[(3*round+pass)%5];
+  endfunction
+
+  // One search on the 64-sample windows of the link's antennas
+  static function blx_search_result_t search(
+      input blx_search_t grant, input blx_ref_cint_t window[MAX_ANTENNAS][SYNC_WIN_LEN],
+      input int num_antennas);
+    blx_search_result_t result;
+    longint energy;
+    longint peak_metric;
+    int peak_lag;
+    int peak_hypothesis;
+    blx_ref_cint_t peak_cross;
+    int passes;
+    longint angle;
+    bit hit;
+    if (!built) build();
+
+    passes = grant.cold ? COLD_PASSES : 1;
+    energy = 0;
+    peak_metric = -1;
+    peak_lag = 0;
+    peak_hypothesis = 0;
+    peak_cross = ref_cint(0, 0);
+
+    for (int pass = 0; pass < passes; pass++) begin
+      blx_ref_cint_t y[MAX_ANTENNAS][SYNC_WIN_LEN];
+      longint inc;
+      int hypothesis;
+      hypothesis = grant.cold ? cold_hypothesis(int'(grant.cold_round), pass) : 0;
+      if (grant.cold) inc = ref_umod(longint'(hypothesis) <<< 19, PHASE_W);
+      else inc = blx_ref_freq::inc(longint'(grant.cfo_norm), int'(grant.freq));
+
+      // Gain and derotation
+      for (int a = 0; a < num_antennas; a++) begin
+        longint gain;
+        gain = (a == 0) ? longint'(grant.gain_a) : longint'(grant.gain_b);
+        for (int i = 0; i < SYNC_WIN_LEN; i++) begin
+          y[a][i] = blx_ref_gain::apply(window[a][i], gain, ref_umod(inc * i, PHASE_W));
+          if (pass == 0) energy += y[a][i].re * y[a][i].re + y[a][i].im * y[a][i].im;
+        end
+      end
+
+      // Lags in arrival order
+      for (int lag = -MAX_OFFSET; lag <= MAX_OFFSET; lag++) begin
+        longint metric;
+        blx_ref_cint_t cross_term;
+        metric = 0;
+        cross_term = ref_cint(0, 0);
+        for (int a = 0; a < num_antennas; a++) begin
+          blx_ref_cint_t first;
+          blx_ref_cint_t second;
+          blx_ref_cint_t product;
+          first  = ref_cint(0, 0);
+          second = ref_cint(0, 0);
+          for (int n = 0; n < HALF_LEN; n++) begin
+            product = ref_cmul_conj(y[a][16+lag+n], body[n]);
+            first.re += product.re;
+            first.im += product.im;
+            product = ref_cmul_conj(y[a][32+lag+n], body[HALF_LEN+n]);
+            second.re += product.re;
+            second.im += product.im;
+          end
+          first  = ref_cint(first.re >>> CORR_SHIFT, first.im >>> CORR_SHIFT);
+          second = ref_cint(second.re >>> CORR_SHIFT, second.im >>> CORR_SHIFT);
+          metric += first.re * first.re + first.im * first.im + second.re * second.re +
+              second.im * second.im;
+          product = ref_cmul_conj(second, first);
+          cross_term.re += product.re;
+          cross_term.im += product.im;
+        end
+        if (metric > peak_metric) begin
+          peak_metric = metric;
+          peak_lag = lag;
+          peak_hypothesis = hypothesis;
+          peak_cross = cross_term;
+        end
+      end
+    end
+
+    // Angle of the peak's cross_term term, both parts brought into 18 bits
+    begin
+      int shift;
+      longint magnitude;
+      shift = 0;
+      while (shift < 15 && (ref_sbitlen(
+          peak_cross.re >>> shift
+      ) > 17 || ref_sbitlen(
+          peak_cross.im >>> shift
+      ) > 17))
+      shift++;
+      blx_ref_cordic::vector(peak_cross.re >>> shift, peak_cross.im >>> shift, magnitude, angle);
+    end
+
+    hit = peak_metric > ((energy * longint'(grant.threshold) * body_energy) >>> 18);
+    if (grant.cold && (angle > ANGLE_LIMIT || angle < -ANGLE_LIMIT)) hit = 0;
+
+    result = '0;
+    result.link = grant.link;
+    result.epoch = grant.epoch;
+    result.hop = grant.hop;
+    result.freq = grant.freq;
+    result.cold = grant.cold;
+    result.hit = hit;
+    result.offset = hit ? OFFSET_W'(peak_lag) : '0;
+    result.int_cfo = (hit && grant.cold) ? HYP_W'(peak_hypothesis) : '0;
+    result.residual_inc = hit ? PHASE_W'(angle <<< 4) : '0;
+    result.metric = METRIC_W'(peak_metric >>> 17);
+    return result;
+  endfunction
+endclass

@@ -1,0 +1,382 @@
+// Whole receiver: timebase and searches in sample order, then each closed data window through
+// tracking, FFT, estimation, MMSE and the demapper
+
+class blx_ref_packet;
+  int link;
+  int hop;
+  int symbol;
+  int epoch;
+  bit mod16;
+  bit acq_miss;
+  bit dropped;
+  int llr[];
+
+  // What led to the LLRs
+  bit first_of_hop;
+  int shift;
+  longint nco_phase;
+  longint nco_inc;
+  int exponent[MAX_ANTENNAS];
+  blx_ref_cint_t z[NUM_DATA_BINS];
+  longint csi[NUM_DATA_BINS];
+  blx_ref_cint_t cpe;
+  longint snr;
+
+  function int num_beats();
+    if (dropped) return BEATS_DROPPED;
+    return mod16 ? BEATS_QAM16 : BEATS_QPSK;
+  endfunction
+
+  function logic [LLR_USER_W-1:0] user();
+    blx_llr_user_t fields;
+    fields = '0;
+    fields.link = LINK_W'(link);
+    fields.symbol = SYMBOL_W'(symbol);
+    fields.hop = HOP_W'(hop);
+    fields.mod16 = mod16;
+    fields.acq_miss = acq_miss;
+    fields.dropped = dropped;
+    return fields;
+  endfunction
+
+  function logic [LLR_DATA_W-1:0] beat(int index);
+    logic [LLR_DATA_W-1:0] data;
+    data = '0;
+    for (int i = 0; i < LLRS_PER_BEAT; i++) begin
+      int number;
+      number = LLRS_PER_BEAT * index + i;
+      if (number < llr.size()) data[LLR_W*i+:LLR_W] = LLR_W'(llr[number]);
+    end
+    return data;
+  endfunction
+
+  function string sprint();
+    return $sformatf(
+        "link %0d hop %0d symbol %0d%s%s%s",
+        link,
+        hop,
+        symbol,
+        mod16 ? " 16-QAM" : " QPSK",
+        acq_miss ? " acq_miss" : "",
+        dropped ? " dropped" : ""
+    );
+  endfunction
+endclass
+
+class blx_ref_retune;
+  int link;
+  int freq;
+  int hop;
+
+  function logic [31:0] payload();
+    blx_retune_t fields;
+    fields = '0;
+    fields.link = LINK_W'(link);
+    fields.freq = FREQ_W'(freq);
+    fields.hop = HOP_W'(hop);
+    return fields;
+  endfunction
+endclass
+
+class blx_ref_search;
+  blx_search_t grant;
+  blx_search_result_t result;
+  longint cfo_norm;
+  real cfo_hz;
+endclass
+
+// A closed data window with the samples that its job may read
+class blx_ref_job;
+  localparam int FIRST_BEFORE_START = 10;
+  localparam int SPAN = 44;
+
+  blx_job_t job;
+  blx_ref_cint_t samples[MAX_ANTENNAS][SPAN];
+endclass
+
+class blx_ref_rx extends blx_ref_searcher;
+  localparam int HISTORY = 512;
+
+  int num_antennas;
+  int num_links;
+  bit auto_process;
+
+  blx_ref_timebase timebase[MAX_LINKS];
+  blx_ref_tracking tracking[MAX_LINKS];
+  blx_ref_eq_stream eq_state[NUM_STREAMS];
+  bit [COUNT_W-1:0] count[NUM_STREAMS];
+  logic [IQ_W-1:0] history[NUM_STREAMS][HISTORY];
+  longint carried_cfo[MAX_LINKS];
+  blx_ref_result_slot results[MAX_LINKS][int];
+  bit last_valid[MAX_LINKS];
+  bit [HOP_W-1:0] last_hop[MAX_LINKS];
+  bit [EPOCH_W-1:0] last_epoch[MAX_LINKS];
+
+  blx_ref_job jobs[MAX_LINKS][$];
+  blx_ref_packet packets[MAX_LINKS][$];
+  blx_ref_retune retunes[MAX_LINKS][$];
+  blx_ref_search searches[MAX_LINKS][$];
+
+  function new(int num_antennas);
+    blx_link_cfg_t reset_cfg;
+    this.num_antennas = num_antennas;
+    num_links = NUM_STREAMS / num_antennas;
+    auto_process = 1;
+    reset_cfg = '0;
+    reset_cfg.smooth_shift = 3'd2;
+    reset_cfg.miss_limit = 4'd4;
+    reset_cfg.acq_threshold = 8'h40;
+    reset_cfg.gain_a = GAIN_W'(12'h100);
+    reset_cfg.gain_b = GAIN_W'(12'h100);
+    for (int k = 0; k < MAX_LINKS; k++) begin
+      timebase[k] = new(k, num_antennas, reset_cfg);
+      timebase[k].searcher = this;
+      tracking[k] = new();
+    end
+    for (int s = 0; s < NUM_STREAMS; s++) eq_state[s] = new();
+  endfunction
+
+  function void set_config(int link, blx_link_cfg_t shadow);
+    timebase[link].shadow = shadow;
+  endfunction
+
+  function void command(blx_cmd_t cmd);
+    int link;
+    link = int'(cmd.link);
+    if (link >= num_links) return;
+    case (cmd.cmd)
+      CMD_START: timebase[link].start(cmd);
+      CMD_STOP:  timebase[link].stop();
+      CMD_COLD:  timebase[link].cold_restart();
+      default:   ;
+    endcase
+    drain(link);
+  endfunction
+
+  // One accepted sample, {Q, I} as the tile word holds it
+  function void push_sample(int stream, logic [IQ_W-1:0] iq);
+    bit [COUNT_W-1:0] sample_count;
+    int link;
+    sample_count = count[stream];
+    history[stream][sample_count%HISTORY] = iq;
+    count[stream] = count[stream] + 1;
+    link = stream / num_antennas;
+    if (link >= num_links) return;
+    timebase[link].tick(stream % num_antennas, sample_count);
+    drain(link);
+  endfunction
+
+  function blx_ref_cint_t sample_at(int stream, bit [COUNT_W-1:0] sample_count);
+    return ref_unpack_iq(history[stream][sample_count%HISTORY]);
+  endfunction
+
+  function void drain(int link);
+    while (timebase[link].events.size() > 0) begin
+      blx_ref_event item;
+      item = timebase[link].events.pop_front();
+      case (item.kind)
+        REF_EV_RETUNE: begin
+          blx_ref_retune request;
+          request = new();
+          request.link = link;
+          request.freq = int'(item.info.freq);
+          request.hop = int'(item.info.hop);
+          retunes[link].push_back(request);
+        end
+        REF_EV_DATA: begin
+          close_window(link, item);
+          if (auto_process) packets[link].push_back(process_next(link, 0));
+        end
+        default: ;
+      endcase
+    end
+  endfunction
+
+  // Sync search of the link's current hop, answered when its window closes
+  virtual function blx_search_result_t search(int link, blx_hop_info_t info);
+    blx_ref_search record;
+    blx_ref_cint_t window[MAX_ANTENNAS][SYNC_WIN_LEN];
+    blx_ref_result_slot slot;
+    record = new();
+    record.grant = '0;
+    record.grant.link = LINK_W'(link);
+    record.grant.epoch = info.epoch;
+    record.grant.hop = info.hop;
+    record.grant.freq = info.freq;
+    record.grant.cold = info.cold;
+    record.grant.cold_round = info.cold_round;
+    record.grant.win_start_a = info.slot_base_a + SYNC_WIN_FIRST_POS;
+    record.grant.win_start_b = (num_antennas == 2) ? info.slot_base_b + SYNC_WIN_FIRST_POS : '0;
+    record.grant.gain_a = info.cfg.gain_a;
+    record.grant.gain_b = info.cfg.gain_b;
+    record.grant.threshold = info.cfg.acq_threshold;
+    record.grant.cfo_norm = CFO_W'(carried_cfo[link]);
+
+    for (int a = 0; a < num_antennas; a++) begin
+      for (int i = 0; i < SYNC_WIN_LEN; i++) begin
+        window[a][i] = sample_at(
+            link * num_antennas + a,
+            (a == 0 ? record.grant.win_start_a : record.grant.win_start_b) + i
+        );
+      end
+    end
+    record.result = blx_ref_acq::search(record.grant, window, num_antennas);
+
+    // Tracking folds the result at once and keeps it for the hop's first data job
+    slot = new();
+    slot.hit = record.result.hit;
+    slot.cfo = blx_ref_freq::fold(record.result, carried_cfo[link]);
+    if (slot.hit) carried_cfo[link] = slot.cfo;
+    results[link][result_key(info.epoch, info.hop)] = slot;
+    record.cfo_norm = slot.cfo;
+    record.cfo_hz = blx_ref_freq::cfo_hz(slot.cfo, int'(info.freq));
+    searches[link].push_back(record);
+    return record.result;
+  endfunction
+
+  function int result_key(bit [EPOCH_W-1:0] epoch, bit [HOP_W-1:0] hop);
+    return (int'(epoch) << HOP_W) | int'(hop);
+  endfunction
+
+  function void close_window(int link, blx_ref_event item);
+    blx_ref_job window;
+    int offset;
+    window = new();
+    offset = int'(item.info.offset);
+    window.job = '0;
+    window.job.link = LINK_W'(link);
+    window.job.epoch = item.info.epoch;
+    window.job.hop = item.info.hop;
+    window.job.symbol = SYMBOL_W'(item.symbol);
+    window.job.freq = item.info.freq;
+    window.job.acq_miss = item.info.acq_miss;
+    window.job.cfg = item.info.cfg;
+    window.job.win_start_a = item.info.slot_base_a + COUNT_W'(86 + SYMBOL_LEN * item.symbol + offset);
+    if (num_antennas == 2)
+      window.job.win_start_b = item.info.slot_base_b + COUNT_W'(86 + SYMBOL_LEN * item.symbol + offset);
+    for (int a = 0; a < num_antennas; a++) begin
+      bit [COUNT_W-1:0] first;
+      first = ((a == 0) ? window.job.win_start_a : window.job.win_start_b) -
+          COUNT_W'(blx_ref_job::FIRST_BEFORE_START);
+      for (int i = 0; i < blx_ref_job::SPAN; i++) begin
+        window.samples[a][i] = sample_at(link * num_antennas + a, first + i);
+      end
+    end
+    jobs[link].push_back(window);
+  endfunction
+
+  // The oldest closed window of a link, processed or, when the design dropped it, only counted
+  function blx_ref_packet process_next(int link, bit dropped);
+    blx_ref_job window;
+    blx_ref_packet packet;
+    blx_job_t job;
+    blx_fft_job_t fft_job;
+    blx_ref_result_slot slot;
+    blx_ref_eq_terms terms[MAX_ANTENNAS];
+    blx_ref_cint_t cp[MAX_ANTENNAS][20];
+    blx_ref_cint_t rho;
+    blx_cpe_t cpe;
+    longint csi[NUM_DATA_BINS];
+    blx_ref_cint_t sig[NUM_DATA_BINS];
+    int key;
+
+    if (jobs[link].size() == 0) return null;
+    window = jobs[link].pop_front();
+    job = window.job;
+    packet = new();
+    packet.link = link;
+    packet.hop = int'(job.hop);
+    packet.symbol = int'(job.symbol);
+    packet.epoch = int'(job.epoch);
+
+    if (dropped) begin
+      packet.dropped = 1;
+      packet.llr = new[LLRS_PER_BEAT];
+      foreach (packet.llr[i]) packet.llr[i] = 0;
+      return packet;
+    end
+
+    // Grant: first of hop and tracking terms
+    job.first_of_hop = !last_valid[link] || job.hop != last_hop[link] ||
+        job.epoch != last_epoch[link];
+    last_valid[link] = 1;
+    last_hop[link] = job.hop;
+    last_epoch[link] = job.epoch;
+    key = result_key(job.epoch, job.hop);
+    slot = null;
+    if (job.first_of_hop && results[link].exists(key)) begin
+      slot = results[link][key];
+      results[link].delete(key);
+    end
+    tracking[link].grant(job, slot, fft_job);
+    packet.first_of_hop = job.first_of_hop;
+    packet.shift = int'($signed(fft_job.shift));
+    packet.nco_phase = longint'(fft_job.nco_phase);
+    packet.nco_inc = longint'(fft_job.nco_inc);
+    packet.mod16 = job.cfg.mod16;
+    packet.acq_miss = job.acq_miss;
+
+    // FFT and estimation per antenna
+    rho = ref_cint(0, 0);
+    packet.snr = 0;
+    for (int a = 0; a < num_antennas; a++) begin
+      blx_ref_cint_t input_samples[FFT_LEN];
+      blx_ref_cint_t spectrum[FFT_LEN];
+      blx_ref_cint_t mantissa[NUM_DATA_BINS];
+      longint gain;
+      int exponent;
+      gain = (a == 0) ? longint'(job.cfg.gain_a) : longint'(job.cfg.gain_b);
+      for (int i = 0; i < FFT_LEN; i++) begin
+        input_samples[i] = blx_ref_gain::apply(
+            window.samples[a][blx_ref_job::FIRST_BEFORE_START+packet.shift+i],
+            gain,
+            longint'(fft_job.nco_phase) + longint'(fft_job.nco_inc) * i
+        );
+      end
+      blx_ref_fft::core(input_samples, spectrum);
+      exponent = blx_ref_fft::exponent(spectrum);
+      packet.exponent[a] = exponent;
+      for (int j = 0; j < NUM_DATA_BINS; j++) begin
+        blx_ref_cint_t value;
+        value = spectrum[blx_ref_fft::bin_index(blx_ref_eq::data_bin_of(j))];
+        mantissa[j] = ref_cint(blx_ref_fft::mantissa(value.re, exponent),
+                               blx_ref_fft::mantissa(value.im, exponent));
+      end
+      terms[a] =
+          blx_ref_eq::antenna(eq_state[link*num_antennas+a], fft_job, spectrum, mantissa, exponent);
+      rho.re += terms[a].rho.re;
+      rho.im += terms[a].rho.im;
+      packet.snr += blx_ref_eq::snr(terms[a]);
+
+      // Raw prefix and tail for fine timing
+      for (int j = 0; j < 10; j++) begin
+        cp[a][j] = window.samples[a][j+2];
+        cp[a][j+10] = window.samples[a][j+34];
+      end
+    end
+    if (packet.snr > 65535) packet.snr = 65535;
+
+    // Feedback to tracking, both before the link's next job
+    tracking[link].cp_vote(cp, num_antennas);
+    cpe = '0;
+    cpe.link = LINK_W'(link);
+    cpe.epoch = job.epoch;
+    cpe.hop = job.hop;
+    cpe.symbol = job.symbol;
+    cpe.first_of_hop = job.first_of_hop;
+    if (!job.first_of_hop) begin
+      packet.cpe  = blx_ref_eq::cpe_output(rho);
+      cpe.corr_re = BIN_W'(packet.cpe.re);
+      cpe.corr_im = BIN_W'(packet.cpe.im);
+    end
+    tracking[link].cpe(cpe);
+
+    // Combining, MMSE and the demapper
+    blx_ref_eq::combine(terms, num_antennas, csi, sig);
+    for (int j = 0; j < NUM_DATA_BINS; j++) begin
+      blx_ref_eq::mmse(csi[j], sig[j], packet.z[j], packet.csi[j]);
+    end
+    blx_ref_demap::symbol(job.cfg.mod16, packet.z, packet.csi, packet.llr);
+    return packet;
+  endfunction
+endclass

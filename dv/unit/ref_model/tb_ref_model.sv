@@ -1,0 +1,416 @@
+// Self-test of the receiver reference model against a transmitter and the float model
+module tb_ref_model;
+  import blx_pkg::*;
+  import blx_ref_pkg::*;
+  import blx_ref_tx_pkg::*;
+
+  localparam int NUM_HOPS = 14;
+  localparam int WATCHDOG_CYCLES = 10_000;
+  localparam real EVM_MARGIN_DB = 0.5;
+  localparam real CFO_TOLERANCE_HZ = 10_000.0;
+
+  logic clk;
+  int   cycles;
+  int   errors;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  // Watchdog
+  initial begin
+    cycles = 0;
+    forever begin
+      @(posedge clk);
+      cycles++;
+      if (cycles > WATCHDOG_CYCLES) $fatal(1, "watchdog: no end after %0d cycles", cycles);
+    end
+  end
+
+  function automatic void fail(string text);
+    errors++;
+    $error("%s", text);
+  endfunction
+
+  // Blocks whose outputs the specification gives as examples or bounds
+  function automatic void check_blocks();
+    longint magnitude;
+    longint angle;
+    blx_ref_cint_t samples[FFT_LEN];
+    blx_ref_cint_t spectrum[FFT_LEN];
+    blx_ref_hop_gen generator_zero;
+    blx_ref_hop_gen generator_one;
+
+    blx_ref_cordic::vector(0, 0, magnitude, angle);
+    if (magnitude != 0 || angle != 18182 || blx_ref_cordic::gain != 159188)
+      fail($sformatf("CORDIC of (0, 0): %0d %0d, gain %0d", magnitude, angle, blx_ref_cordic::gain
+           ));
+    blx_ref_cordic::vector(-1, 0, magnitude, angle);
+    if (angle != -32272) fail($sformatf("CORDIC angle of (-1, 0) is %0d", angle));
+    blx_ref_cordic::vector(-131072, -131072, magnitude, angle);
+    if (angle < -24576 - 3 || angle > -24576 + 3 || magnitude < 185363 - 2 || magnitude > 185363 + 2)
+      fail($sformatf("CORDIC of the negative corner: %0d %0d", magnitude, angle));
+
+    blx_ref_acq::build();
+    if (blx_ref_acq::body_energy != 572)
+      fail($sformatf("sync reference energy %0d", blx_ref_acq::body_energy));
+
+    // FFT core against a double-precision DFT
+    for (int trial = 0; trial < 50; trial++) begin
+      foreach (samples[n]) begin
+        samples[n] = ref_cint($urandom_range(4095) - 2048, $urandom_range(4095) - 2048);
+      end
+      blx_ref_fft::core(samples, spectrum);
+      for (int k = 0; k < FFT_LEN; k++) begin
+        real re;
+        real im;
+        re = 0.0;
+        im = 0.0;
+        for (int n = 0; n < FFT_LEN; n++) begin
+          re += samples[n].re * $cos(
+              2.0 * REF_PI * k * n / FFT_LEN
+          ) + samples[n].im * $sin(
+              2.0 * REF_PI * k * n / FFT_LEN
+          );
+          im += samples[n].im * $cos(
+              2.0 * REF_PI * k * n / FFT_LEN
+          ) - samples[n].re * $sin(
+              2.0 * REF_PI * k * n / FFT_LEN
+          );
+        end
+        if (spectrum[k].re - re > 8.0 || re - spectrum[k].re > 8.0 ||
+            spectrum[k].im - im > 8.0 || im - spectrum[k].im > 8.0)
+          fail($sformatf(
+               "FFT bin %0d: %0d %0d against %.1f %.1f", k, spectrum[k].re, spectrum[k].im, re, im
+               ));
+        if (spectrum[k].re >= (1 << 17) || spectrum[k].re < -(1 << 17))
+          fail($sformatf("FFT bin %0d leaves 18 bits", k));
+      end
+    end
+
+    // Reciprocal within 2^-13
+    for (int trial = 0; trial < 2000; trial++) begin
+      longint x;
+      longint mantissa;
+      int lead;
+      real error;
+      x = (trial < 40) ? (longint'(1) <<< trial) :
+          longint'($urandom) * ($urandom_range(255) + 1) + 1;
+      blx_ref_recip::recip(x, mantissa, lead);
+      error = real'(mantissa) * (2.0 ** (-(15 + lead))) * real'(x) - 1.0;
+      if (error > 2.0 ** -13 || error < -(2.0 ** -13) || mantissa > 32767)
+        fail($sformatf("reciprocal of %0d: %0d at %0d", x, mantissa, lead));
+    end
+
+    generator_zero = new();
+    generator_one  = new();
+    generator_zero.load(0);
+    generator_one.load(1);
+    for (int step = 0; step < 100; step++) begin
+      generator_zero.step();
+      generator_one.step();
+      if (generator_zero.freq() != generator_one.freq() || generator_one.freq() >= NUM_FREQS)
+        fail("hop generator with seed 0 differs from seed 1");
+    end
+  endfunction
+
+  // Runs of different seeds may share the build folder, so each run writes into its own
+  string folder;
+
+  function automatic string build_path(string name, string suffix);
+    return {folder, "/", name, "_", suffix, ".txt"};
+  endfunction
+
+  // Only the dropped hop may differ, and its next symbol restarts the hop
+  function automatic void check_drop(string name, blx_ref_rx model, blx_ref_packet lazy_packets[$],
+                                     int link, int dropped_hop);
+    if (lazy_packets.size() != model.packets[link].size()) begin
+      fail($sformatf(
+           "%s: %0d packets after a drop, %0d without",
+           name,
+           lazy_packets.size(),
+           model.packets[link].size()
+           ));
+      return;
+    end
+    foreach (lazy_packets[index]) begin
+      blx_ref_packet dropped;
+      blx_ref_packet kept;
+      dropped = lazy_packets[index];
+      kept = model.packets[link][index];
+      if (dropped.hop != kept.hop || dropped.symbol != kept.symbol) begin
+        fail($sformatf("%s: packet %0d is %s after a drop", name, index, dropped.sprint()));
+      end else if (dropped.hop == dropped_hop && dropped.symbol == 0) begin
+        if (!dropped.dropped || dropped.num_beats() != 1 || dropped.beat(
+                0
+            ) != '0 || dropped.user() !=
+                LLR_USER_W'({1'b1, 2'b00, HOP_W'(dropped_hop), 4'd0, LINK_W'(link)}))
+          fail($sformatf(
+               "%s: dropped packet is %s with user %h", name, dropped.sprint(), dropped.user()));
+      end else if (dropped.hop == dropped_hop && dropped.symbol == 1) begin
+        if (!dropped.first_of_hop)
+          fail($sformatf("%s: symbol 1 after a drop is not first of hop", name));
+      end else if (dropped.hop != dropped_hop && dropped.llr != kept.llr) begin
+        fail($sformatf("%s: %s differs after a drop in an earlier hop", name, dropped.sprint()));
+      end
+    end
+  endfunction
+
+  // One link through the model and the float model
+  task automatic run_link(string name, int num_antennas, bit two_path, bit smoothing);
+    blx_ref_tx tx;
+    blx_ref_rx model;
+    blx_ref_rx lazy;
+    blx_ref_packet lazy_packets[$];
+    blx_link_cfg_t cfg;
+    blx_cmd_t cmd;
+    int total;
+    int mod_switch_at;
+    int smooth_at;
+    int run_file;
+    int sample_file;
+    int point_file;
+    real error_power;
+    real signal_power;
+    real evm_db;
+    real float_evm_db;
+    int float_symbols;
+    int float_hits;
+    int sign_errors;
+    int bits_checked;
+    int packet_count;
+    int link;
+
+    link = (num_antennas == 2) ? 5 : 3;
+    tx = new();
+    tx.num_antennas = num_antennas;
+    tx.boundary = 200 + $urandom_range(300);
+    tx.first_hop = $urandom_range(65535);
+    tx.seed = $urandom;
+    tx.num_hops = NUM_HOPS;
+    tx.rms = 600.0;
+    tx.snr_db = 30.0;
+    tx.ppm = uniform(-18.0, 18.0);
+    tx.two_path = two_path;
+    tx.second_gain = 0.35;
+    tx.switch_hop = NUM_HOPS / 2;
+    total = tx.boundary + NUM_HOPS * (SLOT_LEN + 1) + 40;
+    tx.generate_samples(total);
+    @(posedge clk);
+
+    cfg = '0;
+    cfg.smooth_shift = 3'd2;
+    cfg.miss_limit = 4'd4;
+    cfg.acq_threshold = 8'd113;
+    cfg.gain_a = GAIN_W'(12'h100);
+    cfg.gain_b = GAIN_W'(12'h100);
+    model = new(num_antennas);
+    model.set_config(link, cfg);
+
+    // A second model follows a design that dropped data symbol 0 of the third hop
+    lazy = new(num_antennas);
+    lazy.auto_process = 0;
+    lazy.set_config(link, cfg);
+    cmd = '0;
+    cmd.link = LINK_W'(link);
+    cmd.cmd = CMD_START;
+    cmd.boundary_a = COUNT_W'(tx.boundary);
+    cmd.boundary_b = COUNT_W'(tx.boundary);
+    cmd.hop = HOP_W'(tx.first_hop);
+    cmd.seed = tx.seed;
+    model.command(cmd);
+    lazy.command(cmd);
+
+    // Settings change in the middle of the hop before the one that must see them
+    mod_switch_at = tx.hops[tx.switch_hop-1].slot_base + 300;
+    smooth_at = smoothing ? tx.hops[3].slot_base + 300 : -1;
+
+    run_file = $fopen(build_path(name, "run"), "w");
+    $fdisplay(run_file, "link %0d", link);
+    $fdisplay(run_file, "antennas %0d", num_antennas);
+    $fdisplay(run_file, "start %0d %0d %0d", tx.boundary, tx.first_hop, tx.seed);
+    $fdisplay(run_file, "config 0 0 0 2 113 4 256");
+    sample_file = $fopen(build_path(name, "samples"), "w");
+    for (int n = 0; n < total; n++) begin
+      if (n == smooth_at) begin
+        cfg.smooth_en = 1'b1;
+        model.set_config(link, cfg);
+        lazy.set_config(link, cfg);
+        $fdisplay(run_file, "config %0d %0d 1 2 113 4 256", n, cfg.mod16);
+      end
+      if (n == mod_switch_at) begin
+        cfg.mod16 = 1'b1;
+        model.set_config(link, cfg);
+        lazy.set_config(link, cfg);
+        $fdisplay(run_file, "config %0d 1 %0d 2 113 4 256", n, cfg.smooth_en);
+      end
+      for (int antenna = 0; antenna < num_antennas; antenna++) begin
+        model.push_sample(link * num_antennas + antenna, IQ_W'(tx.samples[antenna][n]));
+        lazy.push_sample(link * num_antennas + antenna, IQ_W'(tx.samples[antenna][n]));
+        while (lazy.jobs[link].size() > 0) begin
+          bit drop;
+          drop = lazy.jobs[link][0].job.hop == HOP_W'(tx.hops[2].hop) &&
+              lazy.jobs[link][0].job.symbol == 0;
+          lazy_packets.push_back(lazy.process_next(link, drop));
+        end
+        $fwrite(sample_file, "%0d %0d ", tx.component(antenna, n, 0), tx.component(antenna, n, 1));
+      end
+      $fwrite(sample_file, "\n");
+    end
+    $fclose(sample_file);
+    $fdisplay(run_file, "samples %s", build_path(name, "samples"));
+    $fdisplay(run_file, "points %s", build_path(name, "points"));
+    $fclose(run_file);
+    @(posedge clk);
+
+    // Every hop acquired at its true lag, with its CFO
+    if (model.searches[link].size() != NUM_HOPS)
+      fail($sformatf("%s: %0d searches for %0d hops", name, model.searches[link].size(), NUM_HOPS));
+    foreach (model.searches[link][h]) begin
+      blx_ref_search search;
+      real cfo_error;
+      if (h >= NUM_HOPS) break;
+      search = model.searches[link][h];
+      cfo_error = search.cfo_hz - tx.hops[h].cfo_hz;
+      $display("%s hop %0d freq %0d: %s lag %0d (sent %0d), CFO %.0f Hz (sent %.0f), metric %0d",
+               name, h, search.grant.freq, search.result.hit ? "hit" : "miss",
+               $signed(search.result.offset), tx.hops[h].offset, search.cfo_hz, tx.hops[h].cfo_hz,
+               search.result.metric);
+      if (!search.result.hit || $signed(search.result.offset) != tx.hops[h].offset)
+        fail($sformatf("%s hop %0d not acquired at lag %0d", name, h, tx.hops[h].offset));
+      if (cfo_error > CFO_TOLERANCE_HZ || cfo_error < -CFO_TOLERANCE_HZ)
+        fail($sformatf("%s hop %0d CFO off by %.0f Hz", name, h, cfo_error));
+      if (int'(search.grant.freq) != tx.hops[h].freq || int'(search.grant.hop) != tx.hops[h].hop)
+        fail($sformatf(
+             "%s hop %0d searched on hop %0d freq %0d", name, h, search.grant.hop, search.grant.freq
+             ));
+    end
+
+    // Retunes: the start and every apply point
+    if (model.retunes[link].size() != NUM_HOPS + 1)
+      fail($sformatf("%s: %0d retunes", name, model.retunes[link].size()));
+    for (int h = 0; h < NUM_HOPS && h < model.retunes[link].size(); h++) begin
+      if (model.retunes[link][h].hop != tx.hops[h].hop || model.retunes[link][h].freq != tx.hops[h].freq)
+        fail($sformatf(
+             "%s retune %0d: hop %0d freq %0d",
+             name,
+             h,
+             model.retunes[link][h].hop,
+             model.retunes[link][h].freq
+             ));
+    end
+
+    // Packets in order, LLR signs and EVM
+    point_file   = $fopen(build_path(name, "points"), "w");
+    error_power  = 0.0;
+    signal_power = 0.0;
+    sign_errors  = 0;
+    bits_checked = 0;
+    packet_count = model.packets[link].size();
+    if (packet_count != NUM_HOPS * NUM_DATA_SYMBOLS)
+      fail($sformatf(
+           "%s: %0d packets for %0d symbols", name, packet_count, NUM_HOPS * NUM_DATA_SYMBOLS));
+    for (int index = 0; index < packet_count && index < NUM_HOPS * NUM_DATA_SYMBOLS; index++) begin
+      blx_ref_packet packet;
+      blx_tx_hop hop;
+      int symbol;
+      packet = model.packets[link][index];
+      hop = tx.hops[index/NUM_DATA_SYMBOLS];
+      symbol = index % NUM_DATA_SYMBOLS;
+      if (packet.hop != hop.hop || packet.symbol != symbol || packet.dropped || packet.acq_miss ||
+          packet.mod16 != hop.mod16 || packet.llr.size() != hop.bits[symbol].size()) begin
+        fail($sformatf(
+             "%s packet %0d is %s, expected hop %0d symbol %0d",
+             name,
+             index,
+             packet.sprint(),
+             hop.hop,
+             symbol
+             ));
+        continue;
+      end
+      foreach (packet.llr[b]) begin
+        bits_checked++;
+        if ((packet.llr[b] > 0) != (hop.bits[symbol][b] == 0) || packet.llr[b] == 0) sign_errors++;
+      end
+      for (int j = 0; j < NUM_DATA_BINS; j++) begin
+        real re;
+        real im;
+        re = real'(packet.z[j].re) / 4096.0 - hop.points[symbol][j].re;
+        im = real'(packet.z[j].im) / 4096.0 - hop.points[symbol][j].im;
+        error_power += re * re + im * im;
+        signal_power += hop.points[symbol][j].re ** 2 + hop.points[symbol][j].im ** 2;
+        $fdisplay(point_file, "%0d %0d %0d %.9f %.9f %0d %0d", hop.index, symbol, j,
+                  hop.points[symbol][j].re, hop.points[symbol][j].im, packet.z[j].re,
+                  packet.z[j].im);
+      end
+    end
+    $fclose(point_file);
+    check_drop(name, model, lazy_packets, link, tx.hops[2].hop);
+    if (sign_errors != 0)
+      fail($sformatf("%s: %0d of %0d LLR signs wrong", name, sign_errors, bits_checked));
+    if (bits_checked == 0) fail($sformatf("%s: no bits checked", name));
+    evm_db = 10.0 * $log10(error_power / signal_power);
+
+    // Float model on the same samples
+    begin
+      int status;
+      int result_file;
+      string key;
+      real value;
+      float_evm_db = 100.0;
+      float_symbols = 0;
+      float_hits = 0;
+      status = $system(
+          {
+            "python3 dv/model/float/blx_float_rx.py ",
+            build_path(name, "run"),
+            " ",
+            build_path(name, "float")
+          }
+      );
+      if (status != 0) fail($sformatf("%s: float model exited with %0d", name, status));
+      result_file = $fopen(build_path(name, "float"), "r");
+      if (result_file == 0) begin
+        fail($sformatf("%s: no float model result", name));
+      end else begin
+        while ($fscanf(
+            result_file, "%s %f", key, value
+        ) == 2) begin
+          if (key == "evm_db") float_evm_db = value;
+          if (key == "symbols") float_symbols = int'(value);
+          if (key == "hits") float_hits = int'(value);
+        end
+        $fclose(result_file);
+      end
+    end
+
+    $display("%s: %0d bits, %0d sign errors, EVM %.2f dB, float model %.2f dB over %0d symbols",
+             name, bits_checked, sign_errors, evm_db, float_evm_db, float_symbols);
+    if (float_symbols != NUM_HOPS * NUM_DATA_SYMBOLS || float_hits != NUM_HOPS)
+      fail($sformatf("%s: float model saw %0d symbols and %0d hits", name, float_symbols, float_hits
+           ));
+    if (evm_db - float_evm_db > EVM_MARGIN_DB || float_evm_db - evm_db > EVM_MARGIN_DB)
+      fail($sformatf(
+           "%s: EVM %.2f dB is more than %.1f dB from the float model's %.2f dB",
+           name,
+           evm_db,
+           EVM_MARGIN_DB,
+           float_evm_db
+           ));
+  endtask
+
+  initial begin
+    folder = $sformatf("build/model/run_%08x", $urandom);
+    if ($system({"mkdir -p ", folder}) != 0) $fatal(1, "cannot make %s", folder);
+    check_blocks();
+    run_link("flat", 1, 1'b0, 1'b0);
+    run_link("two_path", 1, 1'b1, 1'b0);
+    run_link("diversity", 2, 1'b1, 1'b0);
+    run_link("two_path_smooth", 1, 1'b1, 1'b1);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED with %0d errors", errors);
+    $finish;
+  end
+endmodule
