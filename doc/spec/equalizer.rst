@@ -126,19 +126,20 @@ Pilots and smoothing
 --------------------
 
 The pilots are at bins -11, -4, 4 and 11 with values +1, +1, +1 and -1, so the LS value of a
-pilot is its raw bin, negated at bin 11 (19 bits). Each stream stores one reference R_p per
-pilot (20-bit signed components).
+pilot is its raw bin, negated at bin 11 (19 bits). Each stream stores two values per pilot: the
+reference R_p that the interpolation uses (20-bit signed components), and the previous symbol's
+own LS value L_p (19-bit signed components), which is the reference of the common phase.
 
 When shift_step is +1 or -1 and first_of_hop is clear, the window has moved by one sample since
-the reference was stored, which turns bin k by exp(+-j 2 pi k / 32). The reference is turned to
-match:
+they were stored, which turns bin k by exp(+-j 2 pi k / 32). Both are turned to match:
 
 .. math::
 
    R'_p = \mathrm{sat}_{20}\big((R_p (C_p \pm j S_p) + 2^{13}(1 + j)) \ggg 14\big)
 
 per component, with C_p = rnd(2^14 cos(2 pi k_p / 32)) and S_p = rnd(2^14 sin(2 pi k_p / 32))
-from the generated table, and the sign of S_p that of shift_step. Otherwise R'_p = R_p.
+from the generated table, and the sign of S_p that of shift_step. L'_p is formed from L_p in the
+same way, also saturated to 20 bits. Otherwise R'_p = R_p and L'_p = L_p.
 
 With smoothing (cfg.smooth_en set and first_of_hop clear) the new reference is
 
@@ -146,10 +147,15 @@ With smoothing (cfg.smooth_en set and first_of_hop clear) the new reference is
 
    P_p = R'_p + ((LS_p - R'_p) \ggg \mathrm{cfg.smooth\_shift})
 
-per component, and without it P_p = LS_p. P_p is stored as the stream's new reference, so the
-CPE reference of the next symbol is the smoothed value when smoothing is on. A shift of 0 means
-no smoothing at all. For example, with smooth_shift = 2 each new LS value moves the estimate a
-quarter of the way.
+per component, and without it P_p = LS_p. P_p is stored as the stream's new R_p and LS_p as its
+new L_p. A shift of 0 means no smoothing at all. For example, with smooth_shift = 2 each new LS
+value moves the estimate a quarter of the way, and every value of the 3-bit field from 0 to 7 is
+valid.
+
+Note that the smoothed pilots lag a common phase turn from one symbol to the next. Tracking
+takes the turn out within a few symbols of a hop's start, and until then a heavy pole costs
+bits. In the top-level smoothing test at 30 dB, a cold search that left a 2.1 kHz error gave
+1% wrong signs in data symbols 1 to 4 of that hop at smooth_shift 4, and none in later hops.
 
 For the interpolation the four pilots share one exponent. With M the largest bit length of v
 (for v >= 0) or of -v - 1 (for v < 0) over the eight components of P, the pilot exponent is
@@ -256,16 +262,20 @@ latency is 5 cycles. The error term is one LSB short of 2 - x y_0, which saves a
 Common phase and pilot SNR
 --------------------------
 
-Per antenna symbol, with R' the aligned reference from above,
+Per antenna symbol, with L' the turned LS values of the previous symbol from above,
 
 .. math::
 
-   \rho = \sum_p LS_p \, R'^*_p, \qquad P = \sum_p |LS_p|^2
+   \rho = \sum_p LS_p \, L'^*_p, \qquad P = \sum_p |LS_p|^2
 
 and in the diversity build the two antennas' rho are added. The CPE output is rho >>> s per
 component, where s = max(0, M - 15) and M is the largest bit length of v or -v - 1 over the two
 components, so both fit 16 bits. On a job with first_of_hop set the correlation is sent as zero
 with first_of_hop set, and tracking makes no loop update.
+
+Tracking adds up these angles as the phase steps from one symbol to the next, so rho must not
+use the smoothed reference. Against R' a phase offset that the smoothing has not yet followed
+would be counted again on every symbol, and the loop oscillates from smooth_shift 4 on.
 
 The pilot SNR of an antenna symbol is 2 P / N_f (mean pilot power over s2, so it includes the
 pilots' own noise). With b = max(0, bitlen(P) - 16),
@@ -280,23 +290,25 @@ combining.
 State and reset
 ---------------
 
-Each of the 32 streams keeps N, c and the four references, 203 bits in all, in one word of a
-32-entry RAM behind the RAM wrapper (blx_ram_1r1w). The state is read when a symbol's exponent beat has passed the capture stages and written back five cycles
-later. A job with first_of_hop set ignores all of it. After reset, the context clear writes
-zeros to stream init_clear_index in each of its 32 cycles. Control flops and the valid pipeline
-are reset, so a reset in mid-symbol loses the symbols in flight and nothing else.
+Each of the 32 streams keeps N, c, the four references and the four previous LS values, 355 bits
+in all, in one word of a 32-entry RAM behind the RAM wrapper (blx_ram_1r1w). The state is read
+when a symbol's exponent beat has passed the capture stages and written back five cycles later.
+A job with first_of_hop set ignores all of it. After reset, the context clear writes zeros to
+stream init_clear_index in each of its 32 cycles. Control flops and the valid pipeline are
+reset, so a reset in mid-symbol loses the symbols in flight and nothing else.
 
 Verification
 ------------
 
 The unit testbench runs both builds side by side against a transaction-level model of this
 section, bit for bit on every equalized bin, CPE and SNR. The model computes the interpolation
-matrix, the turn constants and the seeds itself instead of reading the generated table. A
-float model of the same algorithms bounds the fixed-point error, and the output timing above is
+matrix, the turn constants and the seeds itself instead of reading the generated table. A float
+model of the same algorithms bounds the fixed-point error, and the output timing above is
 checked on every job. It covers a single path, two paths at delays 0 and 2, a pilot in an exact
 channel null, no noise, full-scale signal and noise, the smallest inputs, all-zero bins,
-smoothing with poles 0 to 3, window moves with smoothing on, short hops, back-to-back jobs of 16
-links, random settings with idle gaps and larger exponents, and a reset in mid-traffic. The
-float deviation stays below -40 dB in all but the smallest inputs, where the integer pilots
-limit it. blx_nr_recip has its own test over every mantissa, all powers of two and random
-inputs of both widths used.
+smoothing with every shift from 0 to 7, a channel that turns 0.2 rad per symbol with window
+moves and every shift (where the CPE angle must match the turn within 0.1 rad), window moves
+with smoothing on, short hops, back-to-back jobs of 16 links, random settings with idle gaps and
+larger exponents, and a reset in mid-traffic. The float deviation stays below -40 dB in all but
+the smallest inputs, where the integer pilots limit it. blx_nr_recip has its own test over every
+mantissa, all powers of two and random inputs of both widths used.

@@ -1,4 +1,5 @@
 // Attaches the equalizer checker
+`ifndef SYNTHESIS
 bind blx_equalizer blx_eq_checker #(
     .NUM_ANTENNAS(NUM_ANTENNAS)
 ) u_eq_checker (
@@ -24,3 +25,4 @@ bind blx_equalizer blx_eq_checker #(
     .den_recip_valid  (u_mmse.valid_m1),
     .den_recip_zero   (u_mmse.den_m1 == '0)
 );
+`endif

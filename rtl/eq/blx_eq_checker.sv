@@ -1,4 +1,5 @@
 // Assertions of the equalizer unit
+`ifndef SYNTHESIS
 module blx_eq_checker
   import blx_pkg::*;
 #(
@@ -198,3 +199,4 @@ module blx_eq_checker
   cover property (@(posedge clk) disable iff (!rst_n) fft_est_valid && fft_exp_valid);
 
 endmodule
+`endif

@@ -1,6 +1,6 @@
 // Common-phase correlation and pilot SNR of each job.
 // One complex multiplier walks the four pilots of an antenna symbol, correlating the new LS values with
-// the aligned reference and summing their power. In the diversity build antenna A's results wait for B's.
+// the previous symbol's LS values, turned for a window move, and summing their power. In the diversity build antenna A's results wait for B's.
 module blx_eq_cpe
   import blx_pkg::*;
   import blx_eq_pkg::*;

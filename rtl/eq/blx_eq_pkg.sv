@@ -66,11 +66,13 @@ package blx_eq_pkg;
     logic signed [EQ_PM_W-1:0] im;
   } blx_eq_pm_t;
 
-  // Per-stream state carried from one symbol of a hop to the next
+  // Per-stream state carried from one symbol of a hop to the next. The smoothed pilots feed the
+  // interpolation and the previous symbol's own LS values feed the common-phase correlation.
   typedef struct packed {
     logic [EQ_NOISE_W-1:0]        noise;
     logic [EQ_COUNT_W-1:0]        count;
     blx_eq_ref_t [NUM_PILOTS-1:0] pilot;
+    blx_eq_ls_t [NUM_PILOTS-1:0]  previous;
   } blx_eq_state_t;
 
   // One antenna symbol as captured from the estimation beats

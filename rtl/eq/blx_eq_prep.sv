@@ -1,6 +1,7 @@
 // Per-symbol estimation: the noise estimate and its reciprocal, and the pilot references of each stream.
-// The stream's state is read when a symbol arrives, the stored pilots are turned for a window move and
-// smoothed with the new LS values, and the result is written back and normalized for interpolation.
+// The stream's state is read when a symbol arrives, the stored pilots and the previous symbol's LS values
+// are turned for a window move, the pilots are smoothed with the new LS values, and the result is written
+// back and normalized for interpolation. The turned LS values are the reference of the CPE.
 module blx_eq_prep
   import blx_pkg::*;
   import blx_eq_pkg::*;
@@ -130,21 +131,40 @@ module blx_eq_prep
   end
 
   // Pilot turn step 1: products with the pilot's constant
+  // The multipliers take the stored pilots in the first cycle and the previous LS values in the next,
+  // so both turns share them.
   logic signed [ROT_PRODUCT_W-1:0] rot_re_cos_p2[NUM_PILOTS];
   logic signed [ROT_PRODUCT_W-1:0] rot_im_sin_p2[NUM_PILOTS];
   logic signed [ROT_PRODUCT_W-1:0] rot_re_sin_p2[NUM_PILOTS];
   logic signed [ROT_PRODUCT_W-1:0] rot_im_cos_p2[NUM_PILOTS];
   blx_eq_ref_t [   NUM_PILOTS-1:0] ref_p2;
+  blx_eq_ref_t [   NUM_PILOTS-1:0] previous_p2;
+  blx_eq_ref_t [   NUM_PILOTS-1:0] turn_operand;
   logic                            step_p2;
   logic                            step_down_p2;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PILOTS; p++) begin
+      turn_operand[p] = valid_pipe[0] ? state_p1.pilot[p] : previous_p2[p];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_pipe[0] || valid_pipe[1]) begin
+      for (int p = 0; p < NUM_PILOTS; p++) begin
+        rot_re_cos_p2[p] <= turn_operand[p].re * EQ_ROT_COS[p];
+        rot_im_sin_p2[p] <= turn_operand[p].im * EQ_ROT_SIN[p];
+        rot_re_sin_p2[p] <= turn_operand[p].re * EQ_ROT_SIN[p];
+        rot_im_cos_p2[p] <= turn_operand[p].im * EQ_ROT_COS[p];
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (valid_pipe[0]) begin
       for (int p = 0; p < NUM_PILOTS; p++) begin
-        rot_re_cos_p2[p] <= state_p1.pilot[p].re * EQ_ROT_COS[p];
-        rot_im_sin_p2[p] <= state_p1.pilot[p].im * EQ_ROT_SIN[p];
-        rot_re_sin_p2[p] <= state_p1.pilot[p].re * EQ_ROT_SIN[p];
-        rot_im_cos_p2[p] <= state_p1.pilot[p].im * EQ_ROT_COS[p];
+        previous_p2[p].re <= EQ_REF_W'(state_p1.previous[p].re);
+        previous_p2[p].im <= EQ_REF_W'(state_p1.previous[p].im);
       end
       ref_p2       <= state_p1.pilot;
       step_p2      <= step_p1;
@@ -171,7 +191,7 @@ module blx_eq_prep
   logic                         step_p3;
 
   always_ff @(posedge clk) begin
-    if (valid_pipe[1]) begin
+    if (valid_pipe[1] || valid_pipe[2]) begin
       for (int p = 0; p < NUM_PILOTS; p++) begin
         if (step_down_p2) begin
           rot_sum_re_p3[p] <= ROT_SUM_W'(rot_re_cos_p2[p]) + ROT_SUM_W'(rot_im_sin_p2[p]) +
@@ -185,6 +205,8 @@ module blx_eq_prep
                               ROT_SUM_W'(1 <<< (EQ_COEF_FRAC - 1));
         end
       end
+    end
+    if (valid_pipe[1]) begin
       ref_p3  <= ref_p2;
       step_p3 <= step_p2;
     end
@@ -216,8 +238,9 @@ module blx_eq_prep
       .out_lead (recip_lead)
   );
 
-  // Aligned reference: turned, or as stored
+  // Aligned reference and previous LS values: turned, or as stored
   blx_eq_ref_t [NUM_PILOTS-1:0] ref_aligned;
+  blx_eq_ref_t [NUM_PILOTS-1:0] previous_aligned;
 
   always_ff @(posedge clk) begin
     if (valid_pipe[2]) begin
@@ -227,6 +250,19 @@ module blx_eq_prep
           ref_aligned[p].im <= saturate_ref(rot_sum_im_p3[p][ROT_SUM_W-1:EQ_COEF_FRAC]);
         end else begin
           ref_aligned[p] <= ref_p3[p];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_pipe[3]) begin
+      for (int p = 0; p < NUM_PILOTS; p++) begin
+        if (step_p3) begin
+          previous_aligned[p].re <= saturate_ref(rot_sum_re_p3[p][ROT_SUM_W-1:EQ_COEF_FRAC]);
+          previous_aligned[p].im <= saturate_ref(rot_sum_im_p3[p][ROT_SUM_W-1:EQ_COEF_FRAC]);
+        end else begin
+          previous_aligned[p] <= previous_p2[p];
         end
       end
     end
@@ -270,11 +306,12 @@ module blx_eq_prep
     if (valid_pipe[4]) pilot_p6 <= pilot_next;
   end
 
-  assign state_write            = valid_pipe[4];
-  assign state_write_index      = stream_p1;
-  assign state_write_data.noise = noise_p3;
-  assign state_write_data.count = count_p2;
-  assign state_write_data.pilot = pilot_next;
+  assign state_write               = valid_pipe[4];
+  assign state_write_index         = stream_p1;
+  assign state_write_data.noise    = noise_p3;
+  assign state_write_data.count    = count_p2;
+  assign state_write_data.pilot    = pilot_next;
+  assign state_write_data.previous = symbol_p1.ls;
 
   // Normalizing shift: the pilots are brought below 2^14 in magnitude
   logic        [ EQ_PEXP_W-1:0] pilot_exp_p7;
@@ -355,7 +392,7 @@ module blx_eq_prep
           acq_miss: symbol_p1.job.job.acq_miss
       };
       prep_cpe_ls <= symbol_p1.ls;
-      prep_cpe_ref <= ref_aligned;
+      prep_cpe_ref <= previous_aligned;
       prep_cpe_recip <= recip_value;
       prep_cpe_lead <= recip_lead;
       prep_cpe_antenna <= symbol_p1.antenna;

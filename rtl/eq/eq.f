@@ -9,3 +9,5 @@ blx_chan_est.sv
 blx_combiner.sv
 blx_mmse.sv
 blx_equalizer.sv
+blx_eq_checker.sv
+blx_eq_bind.sv

@@ -7,6 +7,9 @@ package eq_env_pkg;
   localparam int CPE_LATENCY = 24;
   localparam int STATS_LATENCY = 26;
 
+  // Largest CPE angle error against the stimulus's phase step, in radians
+  localparam real CPE_ANGLE_TOLERANCE = 0.1;
+
   typedef enum int {
     CH_SINGLE,
     CH_TWO_PATH,
@@ -30,6 +33,7 @@ package eq_env_pkg;
     bit       mod16_random;
     bit       exp_random;
     int       idle_max;      // idle cycles between antenna symbols, 0 for back to back
+    real      phase_step;    // common phase turn of the channel per symbol, in radians
     real      tolerance_db;  // float model deviation allowed
   } scenario_s;
 
@@ -295,7 +299,19 @@ package eq_env_pkg;
       eq_link_state state = links[link];
       bit           first = (state.symbol == 0);
 
-      if (first) new_channel(state, scen);
+      if (first) begin
+        new_channel(state, scen);
+      end else if (scen.phase_step != 0.0) begin
+        for (int a = 0; a < 2; a++) begin
+          for (int d = 0; d < 8; d++) begin
+            real tap_re = state.tap_re[a][d];
+            real tap_im = state.tap_im[a][d];
+            state.tap_re[a][d] = tap_re * $cos(scen.phase_step) - tap_im * $sin(scen.phase_step);
+            state.tap_im[a][d] = tap_re * $sin(scen.phase_step) + tap_im * $cos(scen.phase_step);
+          end
+        end
+      end
+      job.phase_step   = scen.phase_step;
       job.link         = link;
       job.epoch        = state.epoch;
       job.hop          = state.hop;
@@ -567,6 +583,22 @@ package eq_env_pkg;
                   job.cpe_re,
                   job.cpe_im
                   ));
+            // Against the stimulus: the angle to the previous symbol is the channel's phase step,
+            // whatever the smoothing
+            if (job.phase_step != 0.0 && !job.first_of_hop) begin
+              real angle = $atan2(
+                  real'($signed(vif.est_trk_cpe.corr_im)), real'($signed(vif.est_trk_cpe.corr_re))
+              );
+              real angle_error = angle - job.phase_step;
+              if (angle_error < 0.0) angle_error = -angle_error;
+              check(angle_error <= CPE_ANGLE_TOLERANCE, $sformatf(
+                    "CPE angle of link %0d symbol %0d is %.3f rad, the channel turned %.3f",
+                    job.link,
+                    job.symbol,
+                    angle,
+                    job.phase_step
+                    ));
+            end
           end
         end
         if (vif.est_stats_valid) begin

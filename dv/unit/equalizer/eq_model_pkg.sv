@@ -178,6 +178,7 @@ package eq_model_pkg;
     bit smooth_en;
     int smooth_shift;
     int shift_step;
+    real phase_step;  // common phase turn per symbol in the stimulus, 0 when there is none
     eq_antenna_symbol antenna[2];
     // Expected outputs
     int z_re[NUM_DATA];
@@ -209,6 +210,8 @@ package eq_model_pkg;
     int      count        [NUM_STREAMS];
     longint  ref_re       [NUM_STREAMS] [NUM_PILOTS];
     longint  ref_im       [NUM_STREAMS] [NUM_PILOTS];
+    longint  prev_re      [NUM_STREAMS] [NUM_PILOTS];
+    longint  prev_im      [NUM_STREAMS] [NUM_PILOTS];
 
     // Float model state
     real     fnoise       [NUM_STREAMS];
@@ -225,6 +228,8 @@ package eq_model_pkg;
         for (int p = 0; p < NUM_PILOTS; p++) begin
           ref_re[s][p]  = 0;
           ref_im[s][p]  = 0;
+          prev_re[s][p] = 0;
+          prev_im[s][p] = 0;
           fref_re[s][p] = 0.0;
           fref_im[s][p] = 0.0;
         end
@@ -233,6 +238,20 @@ package eq_model_pkg;
 
     function int stream_of(int link, int antenna);
       return (num_antennas == 2) ? 2 * link + antenna : link;
+    endfunction
+
+    // Pilot p turned by one sample of window move, rounded and saturated to 20 bits
+    function void turn(longint in_re, longint in_im, int p, int step, output longint out_re,
+                       output longint out_im);
+      longint s = step * coefs.rot_sin[p];
+      longint c = coefs.rot_cos[p];
+      if (step == 0) begin
+        out_re = in_re;
+        out_im = in_im;
+        return;
+      end
+      out_re = clamp((in_re * c - in_im * s + 8192) >>> 14, -(1 << 19), (1 << 19) - 1);
+      out_im = clamp((in_re * s + in_im * c + 8192) >>> 14, -(1 << 19), (1 << 19) - 1);
     endfunction
 
     // Bit-exact antenna symbol: per-bin terms, correlation and SNR
@@ -245,6 +264,8 @@ package eq_model_pkg;
       longint           ls_im                                 [NUM_PILOTS];
       longint           al_re                                 [NUM_PILOTS];
       longint           al_im                                 [NUM_PILOTS];
+      longint           pv_re                                 [NUM_PILOTS];
+      longint           pv_im                                 [NUM_PILOTS];
       longint           pn_re                                 [NUM_PILOTS];
       longint           pn_im                                 [NUM_PILOTS];
       longint           pm_re                                 [NUM_PILOTS];
@@ -285,35 +306,20 @@ package eq_model_pkg;
       noise_floored = (noise_new < 64) ? 64 : noise_new;
       recip(noise_floored, recip_noise, lead_noise);
 
-      // Reference alignment
+      // Alignment of the smoothed reference and of the previous symbol's LS values
       step = job.first_of_hop ? 0 : job.shift_step;
       for (int p = 0; p < NUM_PILOTS; p++) begin
-        if (step == 0) begin
-          al_re[p] = ref_re[stream][p];
-          al_im[p] = ref_im[stream][p];
-        end else begin
-          longint s = step * coefs.rot_sin[p];
-          longint c = coefs.rot_cos[p];
-          al_re[p] = clamp(
-              (ref_re[stream][p] * c - ref_im[stream][p] * s + 8192) >>> 14,
-              -(1 << 19),
-              (1 << 19) - 1
-          );
-          al_im[p] = clamp(
-              (ref_re[stream][p] * s + ref_im[stream][p] * c + 8192) >>> 14,
-              -(1 << 19),
-              (1 << 19) - 1
-          );
-        end
+        turn(ref_re[stream][p], ref_im[stream][p], p, step, al_re[p], al_im[p]);
+        turn(prev_re[stream][p], prev_im[stream][p], p, step, pv_re[p], pv_im[p]);
       end
 
-      // Correlation and power
+      // Correlation against the previous LS values, and power
       corr_re = 0;
       corr_im = 0;
       power   = 0;
       for (int p = 0; p < NUM_PILOTS; p++) begin
-        corr_re += ls_re[p] * al_re[p] + ls_im[p] * al_im[p];
-        corr_im += ls_im[p] * al_re[p] - ls_re[p] * al_im[p];
+        corr_re += ls_re[p] * pv_re[p] + ls_im[p] * pv_im[p];
+        corr_im += ls_im[p] * pv_re[p] - ls_re[p] * pv_im[p];
         power += ls_re[p] * ls_re[p] + ls_im[p] * ls_im[p];
       end
       power_drop = (bitlen(power) > 16) ? bitlen(power) - 16 : 0;
@@ -329,8 +335,10 @@ package eq_model_pkg;
           pn_re[p] = ls_re[p];
           pn_im[p] = ls_im[p];
         end
-        ref_re[stream][p] = pn_re[p];
-        ref_im[stream][p] = pn_im[p];
+        ref_re[stream][p]  = pn_re[p];
+        ref_im[stream][p]  = pn_im[p];
+        prev_re[stream][p] = ls_re[p];
+        prev_im[stream][p] = ls_im[p];
       end
       noise[stream] = noise_new;
       count[stream] = new_count;

@@ -128,6 +128,7 @@ module tb_equalizer;
     scen.mod16_random = 1;
     scen.exp_random   = 0;
     scen.idle_max     = 0;
+    scen.phase_step   = 0.0;
     scen.tolerance_db = tolerance_db;
     return scen;
   endfunction
@@ -162,6 +163,7 @@ module tb_equalizer;
   initial begin
     scenario_s scen;
     scenario_s scenarios[$];
+    string name;
 
     single_if.rst_n    = 1'b0;
     diversity_if.rst_n = 1'b0;
@@ -201,11 +203,23 @@ module tb_equalizer;
     scenarios.push_back(scen);
 
     // Smoothing on with each pole, then mixed
-    for (int shift = 0; shift < 4; shift++) begin
+    for (int shift = 0; shift < 8; shift++) begin
       scen = scenario($sformatf("smoothing shift %0d", shift), 28, 2, 14, CH_RANDOM, 2000.0, 20.0,
                       -40.0);
       scen.smooth = 1;
       scen.smooth_shift = shift;
+      scenarios.push_back(scen);
+    end
+
+    // Channel turning 0.2 rad a symbol with each pole, and window moves: the CPE must read the
+    // turn against the previous symbol, not against the lagging smoothed pilots
+    for (int shift = 0; shift < 8; shift++) begin
+      name = $sformatf("phase drift, smoothing shift %0d", shift);
+      scen = scenario(name, 28, 2, 14, CH_SINGLE, 2000.0, 30.0, -30.0);
+      scen.smooth = 1;
+      scen.smooth_shift = shift;
+      scen.moves = 1;
+      scen.phase_step = 0.2;
       scenarios.push_back(scen);
     end
 
