@@ -75,7 +75,6 @@ module blx_ofdm_rx
 
   // Register file outputs
   blx_link_cfg_t [MAX_LINKS-1:0] regs_cfg_shadow;
-  blx_link_cfg_t [MAX_LINKS-1:0] regs_cfg_active;
   logic                          regs_hop_cmd_valid;
   blx_cmd_t                      regs_hop_cmd;
 
@@ -193,7 +192,7 @@ module blx_ofdm_rx
     .s_axil_rdata       (s_axil_rdata),
     .s_axil_rresp       (s_axil_rresp),
     .regs_cfg_shadow    (regs_cfg_shadow),
-    .regs_cfg_active    (regs_cfg_active),
+    .regs_cfg_active    (),
     .regs_hop_cmd_valid (regs_hop_cmd_valid),
     .regs_hop_cmd       (regs_hop_cmd),
     .hop_regs_apply     (hop_regs_apply),
