@@ -4,8 +4,7 @@
 // the loop, and every later job continues the NCO phase from the previous job of the link.
 // Feedback from the CP correlator and the CPE loop lands before the link's next grant.
 
-// The CP beats name their antenna, so the build parameter is not needed here. init_busy and some
-// result fields are only read by the checker.
+// CP beats name their antenna, so NUM_ANTENNAS is unused, and init_busy only feeds the checker.
 /* verilator lint_off UNUSEDPARAM */
 /* verilator lint_off UNUSEDSIGNAL */
 module blx_tracking
@@ -69,6 +68,7 @@ module blx_tracking
 
   // Per-link state
   logic signed [CFO_W-1:0] cfo[MAX_LINKS];
+  logic signed [CFO_W-1:0] carried_cfo[MAX_LINKS];
   logic signed [LOOP_W-1:0] loop_freq[MAX_LINKS];
   logic signed [ANGLE_W-1:0] phase_error[MAX_LINKS];
   logic signed [PHASE_W-1:0] kick[MAX_LINKS];
@@ -132,7 +132,7 @@ module blx_tracking
       hit_s1 <= take_result && job_pending.hit;
       shift_s1 <= job_shift;
       step_s1 <= job_first ? '0 : 2'(job_shift - last_shift[job_link]);
-      cfo_s1 <= (take_result && job_pending.hit) ? job_pending.cfo : cfo[job_link];
+      cfo_s1 <= take_result ? job_pending.cfo : cfo[job_link];
       scale_s1 <= FREQ_SCALE_W'(FREQ_SCALE[job.freq]);
       window_first_s1 <= window_first;
       delta_s1 <= window_first - anchor_count[job_link];
@@ -250,7 +250,7 @@ module blx_tracking
   logic signed [FOLD_W-RECIP_SHIFT-1:0] fold_cfo;
   logic signed [CFO_W-1:0] result_cfo;
 
-  assign fold_sum = (result_cold_s1 ? '0 : (FOLD_W'(cfo[result_link_s1]) <<< RECIP_SHIFT)) +
+  assign fold_sum = (result_cold_s1 ? '0 : (FOLD_W'(carried_cfo[result_link_s1]) <<< RECIP_SHIFT)) +
       FOLD_W'(residual_product_s1) + (FOLD_W'(hypothesis_product_s1) <<< HYP_STEP_SHIFT) +
       FOLD_W'(1 <<< (RECIP_SHIFT - 1));
   assign fold_cfo = fold_sum[FOLD_W-1:RECIP_SHIFT];
@@ -380,7 +380,7 @@ module blx_tracking
             hop: result_hop_s1,
             epoch: result_epoch_s1,
             hit: result_hit_s1,
-            cfo: result_hit_s1 ? result_cfo : '0
+            cfo: result_hit_s1 ? result_cfo : carried_cfo[result_link_s1]
         };
       end
 
@@ -434,8 +434,21 @@ module blx_tracking
     end
   end
 
+  // The next warm search derotates with the carried CFO, which follows the search results alone.
+  // Taking it from the first data job instead would let a hop whose every data symbol was dropped
+  // under output backpressure change the searches of every later hop.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int l = 0; l < MAX_LINKS; l++) begin
+        carried_cfo[l] <= '0;
+      end
+    end else if (result_s1 && result_hit_s1) begin
+      carried_cfo[result_link_s1] <= result_cfo;
+    end
+  end
+
   for (genvar l = 0; l < MAX_LINKS; l++) begin : g_export
-    assign trk_cfo_norm[l] = cfo[l];
+    assign trk_cfo_norm[l] = carried_cfo[l];
   end
 
   assign trk_regs_locked = locked;

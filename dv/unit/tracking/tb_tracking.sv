@@ -305,9 +305,9 @@ module tb_tracking;
     for (int l = 0; l < MAX_LINKS; l++) begin
       if (longint'($signed(
               trk_cfo_norm[l]
-          )) != model.link[l].cfo || trk_regs_locked[l] != model.link[l].locked) begin
+          )) != model.link[l].carried || trk_regs_locked[l] != model.link[l].locked) begin
         $error("link %0d: cfo %0d locked %0d, expected %0d %0d", l, $signed(trk_cfo_norm[l]),
-               trk_regs_locked[l], model.link[l].cfo, model.link[l].locked);
+               trk_regs_locked[l], model.link[l].carried, model.link[l].locked);
         failures++;
       end
     end
@@ -399,6 +399,36 @@ module tb_tracking;
       run_symbol(5, 0, 0.0);
       if (trk_regs_locked[5]) begin
         $error("link 5 locked after a miss");
+        failures++;
+      end
+    end
+
+    // A hop whose data symbols were all dropped still hands its CFO to the next search, and a
+    // missed hop after it flywheels on that CFO
+    begin
+      int link;
+      real carrier[3];
+      real cfo_hz;
+      longint expected_inc;
+      longint seen_inc;
+      link = 7;
+      carrier = '{2402.0e6 + 2.0e6 * 12, 2402.0e6 + 2.0e6 * 30, 2402.0e6 + 2.0e6 * 6};
+      start_hop(link, 12);
+      send_result(link, 1'b1, 1'b1, -1, phase_units(-2.5e3));
+      run_symbol(link, 0, 0.0);
+      start_hop(link, 30);
+      send_result(link, 1'b1, 1'b0, 0, phase_units(1.5e3));
+      check_exports();
+      start_hop(link, 6);
+      send_result(link, 1'b0, 1'b0, 0, 0);
+      run_symbol(link, 0, 0.0);
+      cfo_hz = -50.5e3 * carrier[1] / carrier[0] + 1.5e3;
+      expected_inc = phase_units(cfo_hz * carrier[2] / carrier[1]);
+      seen_inc = to_signed(longint'(last_job.nco_inc), PHASE_W);
+      $display("Dropped hop: increment %0d after a miss, %0d expected from %0.0f Hz", seen_inc,
+               expected_inc, cfo_hz);
+      if (seen_inc - expected_inc > 4 || expected_inc - seen_inc > 4) begin
+        $error("the CFO of a hop without data jobs did not reach the next hops");
         failures++;
       end
     end

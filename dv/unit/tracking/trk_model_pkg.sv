@@ -39,6 +39,7 @@ package trk_model_pkg;
 
   class trk_link_state;
     longint cfo;
+    longint carried;
     longint loop_freq;
     longint phase_error;
     longint kick;
@@ -73,20 +74,22 @@ package trk_model_pkg;
       foreach (link[l]) link[l] = new();
     endfunction
 
-    // Residual folded back to the carrier, on top of the carried CFO for a warm search
+    // Residual folded back to the carrier, on top of the carried CFO for a warm search. A miss
+    // keeps the carried CFO for its hop.
     function void result(blx_search_result_t r);
       trk_link_state st;
       longint sum;
       int slot;
       st = link[r.link];
       slot = r.hop[0];
-      sum = (r.cold ? 0 : st.cfo <<< 14) + longint'(r.residual_inc) * freq_recip(r.freq) +
+      sum = (r.cold ? 0 : st.carried <<< 14) + longint'(r.residual_inc) * freq_recip(r.freq) +
           ((r.cold ? longint'(r.int_cfo) : 0) * freq_recip(r.freq) <<< 19) + (1 << 13);
+      if (r.hit) st.carried = saturate(sum >>> 14, CFO_W);
       st.pending_valid[slot] = 1'b1;
-      st.pending_hop[slot] = r.hop;
+      st.pending_hop[slot]   = r.hop;
       st.pending_epoch[slot] = r.epoch;
-      st.pending_hit[slot] = r.hit;
-      st.pending_cfo[slot] = r.hit ? saturate(sum >>> 14, CFO_W) : 0;
+      st.pending_hit[slot]   = r.hit;
+      st.pending_cfo[slot]   = st.carried;
     endfunction
 
     function trk_expected grant(blx_job_t job);
@@ -113,7 +116,7 @@ package trk_model_pkg;
       e.shift_step = first ? 0 : e.shift - st.last_shift;
       window_first = wrap(longint'(job.win_start_a) + e.shift, 12);
       delta = wrap(window_first - st.anchor_count, 12);
-      cfo_used = hit ? st.pending_cfo[slot] : st.cfo;
+      cfo_used = take ? st.pending_cfo[slot] : st.cfo;
       scaled = cfo_used * freq_scale(job.freq);
       inc = (scaled >>> 20) + ((scaled >>> 19) & 1);
       if (!first) begin
