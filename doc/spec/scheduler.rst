@@ -1,0 +1,245 @@
+Datapath scheduler
+==================
+
+The scheduler (blx_scheduler) decides which link uses the two shared resources next. The FFT path
+(FFT, estimator, combiner, MMSE and demapper) takes one data job at a time and never stalls once a
+job is in. The acquisition pool takes one sync search per free engine. Both are served
+oldest-first, which is earliest-deadline-first because every request has the same budget for its
+kind and events reach us in the order their windows close. We keep the order in an age matrix per
+resource instead of comparing time stamps.
+
+A link keeps the data windows that have closed but not been served as an ordered run, and at
+most one search. The head of each run is looked up in the link's hop records and checked for
+intactness. When its turn comes it is granted as an FFT job if it can still be read, or handed to
+the demapper as a dropped symbol if it cannot. Either way every closed window leaves the scheduler
+exactly once and in symbol order.
+
+Ports
+-----
+
+======================== ===== ===================== ==============================================
+port                     dir   type                  meaning
+======================== ===== ===================== ==============================================
+init_busy                in    1                     context clear running, nothing is granted
+hop_sched_event_valid    in    1                     window event
+hop_sched_event          in    blx_event_t           link, kind, hop, first symbol, epoch
+hop_sched_event_num      in    4                     windows closed by an EV_DATA event, 1 to 14
+hop_info_cur             in    blx_hop_info_t x 32   current hop record of every link
+hop_info_prev            in    blx_hop_info_t x 32   previous hop record of every link
+ingest_count             in    32 x 32               accepted samples per stream
+trk_cfo_norm             in    24 x 32               carried CFO per link, copied into search grants
+sched_pool_grant_valid   out   1                     search grant, held until taken
+sched_pool_grant         out   blx_search_t          search descriptor
+pool_sched_ready         in    1                     an engine takes the grant in this cycle
+pool_result_valid        in    1                     a search has finished
+pool_result              in    blx_search_result_t   only the link is used here
+sched_trk_job_valid      out   1                     FFT job granted, one cycle
+sched_trk_job            out   blx_job_t             job descriptor
+fft_sched_ready          in    1                     FFT offer, a job may be granted in this cycle
+demap_sched_credit       in    1                     one output FIFO beat was read
+demap_sched_done_valid   in    1                     a job's last beat was written into the FIFO
+demap_sched_done_link    in    5                     link of that job
+sched_demap_drop_valid   out   1                     dropped symbol, held until taken
+sched_demap_drop_ready   in    1                     the demapper writes the dropped symbol now
+sched_demap_drop         out   blx_drop_t            link, epoch, hop and symbol of the dropped window
+sched_link_busy          out   32                    the link still has work in the scheduler or the path
+sched_stats_dropped      out   32                    one-cycle pulse per dropped symbol of the link
+======================== ===== ===================== ==============================================
+
+The parameters are NUM_ANTENNAS (1 or 2), NUM_LINKS (32 / NUM_ANTENNAS, smaller only in the proof
+harness) and RUN_W (12, the width of a run's window count). Links at or above NUM_LINKS drive zero
+on every per-link output. Link k reads stream k in the single build and streams 2k and 2k+1 in the
+diversity build.
+
+Runs of data windows
+--------------------
+
+An EV_DATA event carries the first closed symbol and the number of symbols closed with it. A link's
+run is its oldest unserved window (hop counter and symbol index) and a count. An event on an empty
+run starts it at the event's hop and symbol. An event on a non-empty run only adds to the count,
+because the timebase raises the events of one link in symbol order. When the head is served it
+moves to the next symbol, and the symbol after 13 is symbol 0 of the next hop. A run of 12 bits
+holds 4,095 windows, about 290 hops, which is far more than any stall of the output can build up
+before windows are overwritten. An assertion flags an overflow.
+
+Head lookup and intactness
+--------------------------
+
+The head's hop counter is compared with hop_info_cur and then hop_info_prev of the link. The first
+valid record with the same hop counter supplies the slot bases, offset, frequency, configuration,
+miss flag and epoch. The FFT window of data symbol d of that hop starts, on each stream s of the
+link, at
+
+   win_start_s = slot_base_s + 86 + 40 d + o
+
+where o is the hop's offset (numerology section, slot layout). The FFT feed reads from 10 samples
+before win_start (the cyclic-prefix samples for tracking, plus the fine shift), so the head is
+readable when, for every stream of the link,
+
+   ingest_count_s - (win_start_s - 10) + 16 <= 128
+
+evaluated as a signed 32-bit difference. The 16-sample margin covers the read time at the
+numerology section's input limits. A head whose hop has no record, because the window is older
+than the previous hop, can never be intact. A head that has no record or is not readable is
+served as a dropped symbol.
+
+The lookup and the check run in a three-stage pipeline per link, so a new head can be admitted
+from the third cycle after it became the head, at the earliest. Readability is judged on the
+ingest_count of the cycle before the grant. ingest_count may run ahead of the tile writes, which
+only makes the check stricter.
+
+Admission of data jobs
+----------------------
+
+A link's head is a candidate when all of the following hold:
+
+* the context clear is over and the head has passed the lookup pipeline,
+* the link has nothing in the FFT path (no job granted and not yet completed by
+  demap_sched_done, and no dropped symbol waiting in the drop register), and
+* for a job, no search of the link owns the link's tiles.
+
+Among the candidates only the oldest in the age order may be admitted. A job needs an FFT offer
+(fft_sched_ready) and output credits for all its beats (4 in QPSK, 8 in 16-QAM). A dropped
+symbol needs one credit and a free drop register. At most one job or dropped symbol is admitted
+per cycle. When the oldest candidate lacks credits nothing is admitted, so a 16-QAM job waiting
+for eight credits is not starved by younger QPSK jobs that would take every freed credit. Heads
+that wait for their own link's previous job are not candidates and block nobody.
+
+A link enters the age order when its run becomes non-empty, behind every link already there. When
+its head is served, the link keeps its place while the next window closed in the same event (a
+late search outcome closes several windows together, and they are all equally due). Otherwise a
+link whose run is still non-empty re-enters at the back. Links that enter in the same cycle (a
+re-entry and a new event) are ordered by link number starting at a pointer, and the pointer moves
+up by one after every such tie. A request that is not yet a candidate keeps its age.
+
+The scheduler starts with 64 credits after reset, one per output FIFO beat. It reserves the beats
+of a job or dropped symbol at admission and gets one back per demap_sched_credit pulse.
+
+The job descriptor (blx_job_t) is registered and shown for one cycle on sched_trk_job_valid, the
+cycle after admission:
+
+============= ======================================================================
+field         value
+============= ======================================================================
+link          link of the head
+epoch         epoch of the matching hop record
+hop, symbol   the head's hop counter and symbol index
+freq, cfg     frequency index and configuration of the matching hop record
+acq_miss      miss flag of the matching hop record
+win_start_a   win_start of antenna A, before tracking's fine shift
+win_start_b   win_start of antenna B in the diversity build, zero in the single build
+first_of_hop  set when the hop counter or the epoch differs from those of the link's last
+              admitted job, or when the link has admitted no job since reset
+============= ======================================================================
+
+Dropped symbols do not count as admitted jobs for first_of_hop, so the first job of a hop is
+flagged even when the hop's earlier symbols were dropped. The job holds the link's FFT path
+until demap_sched_done_valid names the link, and the link can have its next head admitted from
+the cycle after.
+
+A dropped symbol is loaded into the drop register in the cycle after admission and
+sched_stats_dropped pulses for its link in that cycle. The demapper writes it into the output FIFO
+in the cycle it raises sched_demap_drop_ready, so the handshake is the completion and the link is
+free again from the next cycle. Because it waits for the link's FFT path like a job, it lands in
+its place in the link's order.
+
+Searches
+--------
+
+An EV_SYNC event makes the link's search due. In the next cycle we copy what the grant needs from
+hop_info_cur of the link, and from the cycle after that the search is in the search age order. A
+search is a candidate while the link has no job in the FFT path. The oldest candidate is loaded
+into the grant register when the register is empty or is being taken in the same cycle, unless
+the same link is admitted an FFT job in that cycle, in which case the search waits for the job.
+The grant stays on sched_pool_grant until pool_sched_ready.
+
+================= =====================================================
+field             value
+================= =====================================================
+link, epoch, hop  the event's link and hop, the record's epoch
+freq              the record's frequency index
+cold, cold_round  the record's acquisition mode
+win_start_a/b     slot_base_a/b + 32, the first sample of the sync window
+gain_a/b          the record's configured gains
+threshold         the record's acq_threshold
+cfo_norm          trk_cfo_norm of the link in the cycle the grant is loaded
+================= =====================================================
+
+The link's tiles belong to the search from the load until a pool_result with the link's number,
+and no FFT job of the link is admitted in that time. Each link has at most one search open, and an
+assertion flags an EV_SYNC for a link whose previous search is still open.
+
+Every search is granted, even when its window is no longer readable by the time its turn comes,
+because the timebase needs an outcome for every hop before it can close the hop's data windows. At
+the numerology section's input limits this never happens: the sync window stays readable for 48
+samples (3,072 cycles at the fastest rate) after it closes, against the search wait bound below.
+Beyond those limits the pool may search an overwritten window and report a false hit, and the
+search grant has no field to tell it otherwise.
+
+Busy flag
+---------
+
+sched_link_busy is registered. It is set from the cycle after a window event of the link until the
+link's run is empty, its search is closed, its FFT job has completed and its dropped symbol has
+been taken. The timebase uses it to decide when a stopped link is idle.
+
+Wait bounds
+-----------
+
+A request's wait is counted from the cycle it becomes a candidate until its admission, and a data
+request's wait skips cycles in which the oldest candidate lacks credits. With J = 32 x NUM_ANTENNAS
+cycles per job, N links and E windows of other links that were closed in the same event as
+another window of their link and are still waiting, the FFT wait is at most
+
+   W_fft = (N - 1 + E) J + 2 J + 8 cycles
+
+Each older request is served once before ours, except same-event windows that keep their place,
+and each takes at most J cycles of the FFT. The FFT may be busy with a running and a waiting job
+when we become a candidate, which is the 2 J. The 8 cycles cover the FFT's offer spacing and the
+drop handshake. With one window due per link, which is normal operation, E is 0, and W_fft is
+1,064 cycles in the single build (N = 32, J = 32) and 1,096 cycles in the diversity build
+(N = 16, J = 64).
+
+A search waits for at most the searches ahead of it, four engines at a time, each engine taking at
+most 300 cycles per search:
+
+   W_search = ceil((N - 1) / 4) x 300 + 4 cycles
+
+which is 2,404 cycles in the single build and 1,204 in the diversity build. The bound assumes the
+pool raises pool_sched_ready within a cycle of an engine finishing. The scheduler checker counts
+both waits per link and asserts both bounds in every simulation.
+
+Timing
+------
+
+================================================ ===========================================
+event in cycle t                                 effect
+================================================ ===========================================
+EV_DATA on an empty run                          head in t + 1, admissible from t + 4
+admission of a job                               sched_trk_job_valid in t + 1
+admission of a dropped symbol                    sched_demap_drop_valid and sched_stats_dropped in t + 1
+demap_sched_done_valid or drop handshake         the link's next head admissible from t + 1
+EV_SYNC                                          search a candidate from t + 2
+search loaded                                    sched_pool_grant_valid from t + 1
+demap_sched_credit                               credit usable from t + 1
+================================================ ===========================================
+
+Verification
+------------
+
+The unit test (dv/unit/scheduler) runs 32 links with a model of the timebase, four engines, an
+FFT that makes offers as the FFT section describes, the output FIFO with random TREADY, and a
+cycle model of the rules above. Every cycle it compares admissions, descriptors, dropped symbols,
+drop pulses and the search grant with the model, and a per-link scoreboard checks that every
+closed window leaves once and in order. The phases are full load with all 32 links closing their
+windows together, random offsets with drop-port stalls, a long output stall in which the oldest
+16-QAM jobs hold back younger QPSK ones, and one stream overflowing while the others are at their
+deadline. It runs on three seeds.
+
+The proof harness (formal/sched) checks, at four links with two engines, jobs of 3 cycles and
+searches of at most 3 cycles, that every job and dropped symbol is its link's oldest window, that
+no window is granted twice, that the waits stay within the bounds above for those sizes
+(N J + 3 = 15 and 16 cycles), that a link's tiles never have two owners and that the reserved
+beats never exceed the FIFO. Events there carry one window each. The proof is bounded at a depth
+of 22 cycles, and it is not an unbounded proof. The same properties are asserted as concurrent
+SVA in blx_scheduler_checker in every simulation.

@@ -1,0 +1,25 @@
+// Attach the demapper assertions
+`ifndef SYNTHESIS
+bind blx_demapper blx_demapper_checker #(
+    .FIFO_COUNT_W(FIFO_COUNT_W)
+) u_demapper_checker (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .init_busy             (init_busy),
+    .mmse_demap_valid      (mmse_demap_valid),
+    .mmse_demap_first      (mmse_demap_first),
+    .mmse_demap_last       (mmse_demap_last),
+    .sched_demap_drop_valid(sched_demap_drop_valid),
+    .sched_demap_drop_ready(sched_demap_drop_ready),
+    .demap_sched_credit    (demap_sched_credit),
+    .demap_sched_done_valid(demap_sched_done_valid),
+    .m_axis_llr_tvalid     (m_axis_llr_tvalid),
+    .m_axis_llr_tready     (m_axis_llr_tready),
+    .m_axis_llr_tdata      (m_axis_llr_tdata),
+    .m_axis_llr_tlast      (m_axis_llr_tlast),
+    .m_axis_llr_tuser      (m_axis_llr_tuser),
+    .beat_valid            (beat_valid),
+    .fifo_write            (fifo_write),
+    .fifo_count            (fifo_count)
+);
+`endif

@@ -1,0 +1,509 @@
+// Datapath scheduler: admits FFT jobs and sync searches oldest-first.
+// Every link keeps its closed data windows as an ordered run and at most one due search. The head
+// of each run is looked up in the link's hop records and checked for intactness in a short
+// per-link pipeline, then the oldest candidate in an age matrix is granted as an FFT job or, when
+// it can no longer be read, handed to the demapper as a dropped symbol. Searches go to the pool
+// through a one-entry grant register, also oldest-first.
+module blx_scheduler
+  import blx_pkg::*;
+#(
+    parameter int NUM_ANTENNAS = 1,
+    parameter int NUM_LINKS = MAX_LINKS / NUM_ANTENNAS,
+    parameter int RUN_W = 12
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic init_busy,
+
+    // Window events and hop records
+    input logic                                         hop_sched_event_valid,
+    input blx_event_t                                   hop_sched_event,
+    input logic          [   SYMBOL_W-1:0]              hop_sched_event_num,
+    input blx_hop_info_t [  MAX_LINKS-1:0]              hop_info_cur,
+    // Records of links that the diversity build does not have are not read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input blx_hop_info_t [  MAX_LINKS-1:0]              hop_info_prev,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic          [NUM_STREAMS-1:0][COUNT_W-1:0] ingest_count,
+    input logic          [  MAX_LINKS-1:0][  CFO_W-1:0] trk_cfo_norm,
+
+    // Acquisition pool
+    output logic               sched_pool_grant_valid,
+    output blx_search_t        sched_pool_grant,
+    input  logic               pool_sched_ready,
+    input  logic               pool_result_valid,
+    // Only the link of a result is needed
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  blx_search_result_t pool_result,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // FFT path
+    output logic     sched_trk_job_valid,
+    output blx_job_t sched_trk_job,
+    input  logic     fft_sched_ready,
+
+    // Output credits, completions and dropped symbols
+    input  logic                   demap_sched_credit,
+    input  logic                   demap_sched_done_valid,
+    input  logic      [LINK_W-1:0] demap_sched_done_link,
+    output logic                   sched_demap_drop_valid,
+    input  logic                   sched_demap_drop_ready,
+    output blx_drop_t              sched_demap_drop,
+
+    output logic [MAX_LINKS-1:0] sched_link_busy,
+    output logic [MAX_LINKS-1:0] sched_stats_dropped
+);
+
+  localparam int SETTLE_CYCLES = 3;
+  localparam int SETTLE_W = 2;
+  localparam int WIN_LOOKBACK = 10;
+  localparam int WIN_FIRST_POS = DATA0_LAST_POS - FFT_LEN + 1 - FFT_BACKOFF;
+  localparam int DATA_LIMIT = TILE_DEPTH - INTACT_MARGIN - WIN_LOOKBACK;
+  localparam int SPAN_W = POS_W + 1;
+
+  // Event decode
+  logic event_data;
+  logic event_sync;
+
+  assign event_data = hop_sched_event_valid && (hop_sched_event.kind == EV_DATA) && !init_busy;
+  assign event_sync = hop_sched_event_valid && (hop_sched_event.kind == EV_SYNC) && !init_busy;
+
+  // Per-link run and head state
+  logic [NUM_LINKS-1:0][HOP_W-1:0] run_hop;
+  logic [NUM_LINKS-1:0][SYMBOL_W-1:0] run_symbol;
+  logic [NUM_LINKS-1:0][RUN_W-1:0] run_count;
+  logic [NUM_LINKS-1:0][SYMBOL_W-1:0] run_keep;
+  logic [NUM_LINKS-1:0][EPOCH_W-1:0] run_epoch;
+  logic [NUM_LINKS-1:0][SETTLE_W-1:0] head_settle;
+
+  logic [NUM_LINKS-1:0] head_matched_s1;
+  blx_hop_info_t [NUM_LINKS-1:0] head_record_s1;
+  logic [NUM_LINKS-1:0][SPAN_W-1:0] head_start_span_s1;
+  logic [NUM_LINKS-1:0][SPAN_W-1:0] head_limit_span_s1;
+  logic [NUM_LINKS-1:0][MAX_ANTENNAS-1:0][COUNT_W-1:0] head_win_start_s2;
+  logic [NUM_LINKS-1:0][MAX_ANTENNAS-1:0][COUNT_W-1:0] head_limit_s2;
+  logic [NUM_LINKS-1:0] head_readable_now;
+  logic [NUM_LINKS-1:0] head_readable_s3;
+
+  // Per-link admission state
+  logic [NUM_LINKS-1:0] job_in_path;
+  logic [NUM_LINKS-1:0] link_busy;
+  logic [NUM_LINKS-1:0] link_dropped;
+  logic [NUM_LINKS-1:0] last_valid;
+  logic [NUM_LINKS-1:0][HOP_W-1:0] last_hop;
+  logic [NUM_LINKS-1:0][EPOCH_W-1:0] last_epoch;
+
+  // Per-link search state
+  logic [NUM_LINKS-1:0] search_pending;
+  logic [NUM_LINKS-1:0] search_inflight;
+  blx_search_t [NUM_LINKS-1:0] search_request;
+
+  // Selection
+  logic [NUM_LINKS-1:0] path_busy;
+  logic [NUM_LINKS-1:0] head_ready;
+  logic [NUM_LINKS-1:0] head_is_job;
+  logic [NUM_LINKS-1:0] data_candidate;
+  logic [NUM_LINKS-1:0] data_insert;
+  logic [NUM_LINKS-1:0] data_oldest;
+  logic [NUM_LINKS-1:0] data_pop;
+  logic [NUM_LINKS-1:0] search_candidate;
+  logic [NUM_LINKS-1:0] search_insert;
+  logic [NUM_LINKS-1:0] search_oldest;
+  logic [NUM_LINKS-1:0] search_load_onehot;
+
+  logic [CREDIT_W-1:0] credits;
+  logic [3:0] select_beats;
+  logic select_any;
+  logic select_is_job;
+  logic credit_ok;
+  // Read by the checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic credit_hold;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic grant_job;
+  logic grant_drop;
+  logic grant_any;
+  logic search_load;
+
+  blx_job_t select_job;
+  blx_drop_t select_drop;
+  logic select_first_of_hop;
+  logic select_last_valid;
+  logic [HOP_W-1:0] select_last_hop;
+  logic [EPOCH_W-1:0] select_last_epoch;
+  blx_search_t search_select;
+
+  logic capture_valid;
+  logic [LINK_W-1:0] capture_link;
+  logic [HOP_W-1:0] capture_hop;
+  // A search needs only part of the hop record
+  /* verilator lint_off UNUSEDSIGNAL */
+  blx_hop_info_t capture_record;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic int stream_of(input int link, input int antenna);
+    return link * NUM_ANTENNAS + antenna;
+  endfunction
+
+  // Signed difference test on wrapping counts
+  function automatic logic not_after(input logic [COUNT_W-1:0] count,
+                                     input logic [COUNT_W-1:0] limit);
+    logic [COUNT_W-1:0] difference;
+    difference = limit - count;
+    return !difference[COUNT_W-1];
+  endfunction
+
+  for (genvar link = 0; link < NUM_LINKS; link++) begin : g_link
+    logic event_here;
+    logic run_empty;
+    logic [RUN_W-1:0] run_count_next;
+    logic match_cur;
+    logic match_prev;
+
+    assign event_here = event_data && (hop_sched_event.link == LINK_W'(link));
+    assign run_empty = run_count[link] == '0;
+    assign run_count_next = run_count[link] - RUN_W'(data_pop[link])
+        + (event_here ? RUN_W'(hop_sched_event_num) : '0);
+    assign data_insert[link] = (event_here && run_empty)
+        || (data_pop[link] && (run_keep[link] <= SYMBOL_W'(1)) && (run_count_next != '0));
+
+    // Run bookkeeping
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        run_hop[link] <= '0;
+        run_symbol[link] <= '0;
+        run_count[link] <= '0;
+        run_keep[link] <= '0;
+        run_epoch[link] <= '0;
+        head_settle[link] <= '0;
+      end else begin
+        if (event_here || data_pop[link]) begin
+          run_count[link] <= run_count_next;
+        end
+
+        if (event_here) begin
+          run_epoch[link] <= hop_sched_event.epoch;
+        end
+
+        if (event_here && run_empty) begin
+          run_hop[link] <= hop_sched_event.hop;
+          run_symbol[link] <= hop_sched_event.symbol;
+          run_keep[link] <= hop_sched_event_num;
+        end else if (data_pop[link]) begin
+          if (run_symbol[link] == SYMBOL_W'(NUM_DATA_SYMBOLS - 1)) begin
+            run_symbol[link] <= '0;
+            run_hop[link] <= run_hop[link] + 1'b1;
+          end else begin
+            run_symbol[link] <= run_symbol[link] + 1'b1;
+          end
+          run_keep[link] <= (run_keep[link] > SYMBOL_W'(1)) ? run_keep[link] - 1'b1 : SYMBOL_W'(1);
+        end
+
+        if ((event_here && run_empty) || data_pop[link]) begin
+          head_settle[link] <= SETTLE_W'(SETTLE_CYCLES);
+        end else if (head_settle[link] != '0) begin
+          head_settle[link] <= head_settle[link] - 1'b1;
+        end
+      end
+    end
+
+    // Head stage 1: hop record and slot offsets
+    assign match_cur  = hop_info_cur[link].valid && (hop_info_cur[link].hop == run_hop[link]);
+    assign match_prev = hop_info_prev[link].valid && (hop_info_prev[link].hop == run_hop[link]);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        head_matched_s1[link] <= 1'b0;
+        head_record_s1[link] <= '0;
+        head_start_span_s1[link] <= '0;
+        head_limit_span_s1[link] <= '0;
+      end else begin
+        head_matched_s1[link] <= match_cur || match_prev;
+        head_record_s1[link] <= match_cur ? hop_info_cur[link] : hop_info_prev[link];
+        head_start_span_s1[link] <= SPAN_W'(WIN_FIRST_POS)
+            + SPAN_W'(SYMBOL_LEN) * SPAN_W'(run_symbol[link])
+            + SPAN_W'(match_cur ? hop_info_cur[link].offset : hop_info_prev[link].offset);
+        head_limit_span_s1[link] <= SPAN_W'(WIN_FIRST_POS + DATA_LIMIT)
+            + SPAN_W'(SYMBOL_LEN) * SPAN_W'(run_symbol[link])
+            + SPAN_W'(match_cur ? hop_info_cur[link].offset : hop_info_prev[link].offset);
+      end
+    end
+
+    // Head stages 2 and 3: window start, then intactness per stream
+    for (genvar antenna = 0; antenna < MAX_ANTENNAS; antenna++) begin : g_antenna
+      logic [COUNT_W-1:0] slot_base;
+
+      assign slot_base = (antenna == 0) ? head_record_s1[link].slot_base_a
+                                        : head_record_s1[link].slot_base_b;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          head_win_start_s2[link][antenna] <= '0;
+          head_limit_s2[link][antenna] <= '0;
+        end else begin
+          head_win_start_s2[link][antenna] <= slot_base + COUNT_W'(head_start_span_s1[link]);
+          head_limit_s2[link][antenna] <= slot_base + COUNT_W'(head_limit_span_s1[link]);
+        end
+      end
+    end
+
+    always_comb begin
+      head_readable_now[link] = 1'b1;
+      for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
+        head_readable_now[link] &=
+            not_after(ingest_count[stream_of(link, antenna)], head_limit_s2[link][antenna]);
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        head_readable_s3[link] <= 1'b0;
+      end else begin
+        head_readable_s3[link] <= head_readable_now[link];
+      end
+    end
+
+    // Candidate conditions
+    assign head_ready[link] = !run_empty && (head_settle[link] == '0);
+    assign head_is_job[link] = head_matched_s1[link] && head_readable_s3[link];
+    assign path_busy[link] = job_in_path[link]
+        || (sched_demap_drop_valid && (sched_demap_drop.link == LINK_W'(link)));
+    assign data_candidate[link] = !init_busy && head_ready[link] && !path_busy[link]
+        && !(head_is_job[link] && search_inflight[link]);
+    assign data_pop[link] = grant_any && data_oldest[link];
+
+    // FFT path occupancy and the last admitted job
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        job_in_path[link] <= 1'b0;
+      end else if (grant_job && data_oldest[link]) begin
+        job_in_path[link] <= 1'b1;
+      end else if (demap_sched_done_valid && (demap_sched_done_link == LINK_W'(link))) begin
+        job_in_path[link] <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        last_valid[link] <= 1'b0;
+        last_hop[link]   <= '0;
+        last_epoch[link] <= '0;
+      end else if (grant_job && data_oldest[link]) begin
+        last_valid[link] <= 1'b1;
+        last_hop[link]   <= select_job.hop;
+        last_epoch[link] <= select_job.epoch;
+      end
+    end
+
+    // Search request capture and ownership of the link's tiles
+    assign search_insert[link] = capture_valid && (capture_link == LINK_W'(link));
+    assign search_candidate[link] = !init_busy && search_pending[link] && !job_in_path[link];
+    assign search_load_onehot[link] = search_load && search_oldest[link];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        search_pending[link] <= 1'b0;
+        search_request[link] <= '0;
+      end else if (search_insert[link]) begin
+        search_pending[link] <= 1'b1;
+        search_request[link].link <= LINK_W'(link);
+        search_request[link].epoch <= capture_record.epoch;
+        search_request[link].hop <= capture_hop;
+        search_request[link].freq <= capture_record.freq;
+        search_request[link].cold <= capture_record.cold;
+        search_request[link].cold_round <= capture_record.cold_round;
+        search_request[link].win_start_a <= capture_record.slot_base_a + COUNT_W'(SYNC_WIN_FIRST_POS);
+        search_request[link].win_start_b <= capture_record.slot_base_b + COUNT_W'(SYNC_WIN_FIRST_POS);
+        search_request[link].gain_a <= capture_record.cfg.gain_a;
+        search_request[link].gain_b <= capture_record.cfg.gain_b;
+        search_request[link].threshold <= capture_record.cfg.acq_threshold;
+        search_request[link].cfo_norm <= '0;
+      end else if (search_load_onehot[link]) begin
+        search_pending[link] <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        search_inflight[link] <= 1'b0;
+      end else if (search_load_onehot[link]) begin
+        search_inflight[link] <= 1'b1;
+      end else if (pool_result_valid && (pool_result.link == LINK_W'(link))) begin
+        search_inflight[link] <= 1'b0;
+      end
+    end
+
+    // Busy and drop statistics
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        link_busy[link] <= 1'b0;
+        link_dropped[link] <= 1'b0;
+      end else begin
+        link_busy[link] <= !run_empty || event_here || search_pending[link]
+            || search_inflight[link] || search_insert[link] || path_busy[link]
+            || (event_sync && (hop_sched_event.link == LINK_W'(link)));
+        link_dropped[link] <= grant_drop && data_oldest[link];
+      end
+    end
+  end
+
+  assign sched_link_busy = MAX_LINKS'(link_busy);
+  assign sched_stats_dropped = MAX_LINKS'(link_dropped);
+
+  // Age order of data heads
+  blx_sched_age_matrix #(
+      .N(NUM_LINKS)
+  ) u_data_age (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .insert   (data_insert),
+      .candidate(data_candidate),
+      .oldest   (data_oldest)
+  );
+
+  // Oldest candidate's descriptor
+  always_comb begin
+    select_any = 1'b0;
+    select_is_job = 1'b0;
+    select_job = '0;
+    select_drop = '0;
+    select_last_valid = 1'b0;
+    select_last_hop = '0;
+    select_last_epoch = '0;
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      if (data_oldest[link]) begin
+        select_any |= 1'b1;
+        select_is_job |= head_is_job[link];
+        select_job.link |= LINK_W'(link);
+        select_job.epoch |= head_record_s1[link].epoch;
+        select_job.hop |= run_hop[link];
+        select_job.symbol |= run_symbol[link];
+        select_job.freq |= head_record_s1[link].freq;
+        select_job.acq_miss |= head_record_s1[link].acq_miss;
+        select_job.cfg |= head_record_s1[link].cfg;
+        select_job.win_start_a |= head_win_start_s2[link][0];
+        select_job.win_start_b |= head_win_start_s2[link][MAX_ANTENNAS-1];
+        select_drop.link |= LINK_W'(link);
+        select_drop.epoch |= head_matched_s1[link] ? head_record_s1[link].epoch : run_epoch[link];
+        select_drop.hop |= run_hop[link];
+        select_drop.symbol |= run_symbol[link];
+        select_last_valid |= last_valid[link];
+        select_last_hop |= last_hop[link];
+        select_last_epoch |= last_epoch[link];
+      end
+    end
+    select_first_of_hop = !select_last_valid || (select_last_hop != select_job.hop)
+        || (select_last_epoch != select_job.epoch);
+    select_job.first_of_hop = select_first_of_hop;
+    if (NUM_ANTENNAS == 1) begin
+      select_job.win_start_b = '0;
+    end
+  end
+
+  // Admission
+  assign select_beats = select_is_job ? blx_beats(select_job.cfg.mod16) : 4'(BEATS_DROPPED);
+  assign credit_ok = credits >= CREDIT_W'(select_beats);
+  assign credit_hold = select_any && !credit_ok;
+  assign grant_job = select_any && select_is_job && credit_ok && fft_sched_ready;
+  assign grant_drop = select_any && !select_is_job && credit_ok && !sched_demap_drop_valid;
+  assign grant_any = grant_job || grant_drop;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credits <= CREDIT_W'(OUT_FIFO_DEPTH);
+    end else if (grant_any || demap_sched_credit) begin
+      credits <= credits + CREDIT_W'(demap_sched_credit)
+          - (grant_any ? CREDIT_W'(select_beats) : '0);
+    end
+  end
+
+  // Job descriptor to tracking
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sched_trk_job_valid <= 1'b0;
+    end else begin
+      sched_trk_job_valid <= grant_job;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sched_trk_job <= '0;
+    end else if (grant_job) begin
+      sched_trk_job <= select_job;
+    end
+  end
+
+  // Dropped symbol register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sched_demap_drop_valid <= 1'b0;
+      sched_demap_drop <= '0;
+    end else if (grant_drop) begin
+      sched_demap_drop_valid <= 1'b1;
+      sched_demap_drop <= select_drop;
+    end else if (sched_demap_drop_ready) begin
+      sched_demap_drop_valid <= 1'b0;
+    end
+  end
+
+  // Search capture from the current hop record
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      capture_valid <= 1'b0;
+    end else begin
+      capture_valid <= event_sync && (int'(hop_sched_event.link) < NUM_LINKS);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      capture_link <= '0;
+      capture_hop <= '0;
+      capture_record <= '0;
+    end else if (event_sync) begin
+      capture_link <= hop_sched_event.link;
+      capture_hop <= hop_sched_event.hop;
+      capture_record <= hop_info_cur[hop_sched_event.link];
+    end
+  end
+
+  // Age order of searches
+  blx_sched_age_matrix #(
+      .N(NUM_LINKS)
+  ) u_search_age (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .insert   (search_insert),
+      .candidate(search_candidate),
+      .oldest   (search_oldest)
+  );
+
+  // A search loses its turn for one cycle when its link is granted a job in the same cycle, so
+  // that a link's tiles never have two readers.
+  assign search_load = |(search_oldest & ~(data_oldest & {NUM_LINKS{grant_job}}))
+      && (!sched_pool_grant_valid || pool_sched_ready);
+
+  always_comb begin
+    search_select = '0;
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      if (search_oldest[link]) begin
+        search_select |= search_request[link];
+        search_select.cfo_norm |= trk_cfo_norm[link];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sched_pool_grant_valid <= 1'b0;
+      sched_pool_grant <= '0;
+    end else if (search_load) begin
+      sched_pool_grant_valid <= 1'b1;
+      sched_pool_grant <= search_select;
+    end else if (pool_sched_ready) begin
+      sched_pool_grant_valid <= 1'b0;
+    end
+  end
+
+endmodule

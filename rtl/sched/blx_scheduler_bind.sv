@@ -1,0 +1,46 @@
+// Attach the scheduler assertions
+`ifndef SYNTHESIS
+bind blx_scheduler blx_scheduler_checker #(
+    .NUM_ANTENNAS(NUM_ANTENNAS),
+    .NUM_LINKS   (NUM_LINKS),
+    .RUN_W       (RUN_W)
+) u_scheduler_checker (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .init_busy             (init_busy),
+    .hop_sched_event_valid (hop_sched_event_valid),
+    .hop_sched_event       (hop_sched_event),
+    .hop_sched_event_num   (hop_sched_event_num),
+    .sched_pool_grant_valid(sched_pool_grant_valid),
+    .sched_pool_grant      (sched_pool_grant),
+    .pool_sched_ready      (pool_sched_ready),
+    .pool_result_valid     (pool_result_valid),
+    .pool_result           (pool_result),
+    .sched_trk_job_valid   (sched_trk_job_valid),
+    .sched_trk_job         (sched_trk_job),
+    .fft_sched_ready       (fft_sched_ready),
+    .demap_sched_credit    (demap_sched_credit),
+    .demap_sched_done_valid(demap_sched_done_valid),
+    .demap_sched_done_link (demap_sched_done_link),
+    .sched_demap_drop_valid(sched_demap_drop_valid),
+    .sched_demap_drop_ready(sched_demap_drop_ready),
+    .sched_demap_drop      (sched_demap_drop),
+    .sched_stats_dropped   (sched_stats_dropped),
+    .run_hop               (run_hop),
+    .run_symbol            (run_symbol),
+    .run_count             (run_count),
+    .run_keep              (run_keep),
+    .data_candidate        (data_candidate),
+    .data_oldest           (data_oldest),
+    .data_pop              (data_pop),
+    .search_oldest         (search_oldest),
+    .search_candidate      (search_candidate),
+    .search_pending        (search_pending),
+    .search_inflight       (search_inflight),
+    .job_in_path           (job_in_path),
+    .grant_job             (grant_job),
+    .grant_drop            (grant_drop),
+    .credit_hold           (credit_hold),
+    .credits               (credits)
+);
+`endif

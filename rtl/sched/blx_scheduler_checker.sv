@@ -1,0 +1,312 @@
+// Assertions for the datapath scheduler
+`ifndef SYNTHESIS
+module blx_scheduler_checker
+  import blx_pkg::*;
+#(
+    parameter int NUM_ANTENNAS = 1,
+    parameter int NUM_LINKS = MAX_LINKS / NUM_ANTENNAS,
+    parameter int JOB_CYCLES = FFT_LEN * NUM_ANTENNAS,
+    parameter int SEARCH_CYCLES = COLD_SEARCH_CYCLES,
+    parameter int RUN_W = 12
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic init_busy,
+
+    input logic                      hop_sched_event_valid,
+    // Only parts of the event and the descriptor are checked here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input blx_event_t                hop_sched_event,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic       [SYMBOL_W-1:0] hop_sched_event_num,
+
+    input logic               sched_pool_grant_valid,
+    input blx_search_t        sched_pool_grant,
+    input logic               pool_sched_ready,
+    input logic               pool_result_valid,
+    // Only the link of a result is needed here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input blx_search_result_t pool_result,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    input logic     sched_trk_job_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input blx_job_t sched_trk_job,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic     fft_sched_ready,
+
+    input logic                   demap_sched_credit,
+    input logic                   demap_sched_done_valid,
+    input logic      [LINK_W-1:0] demap_sched_done_link,
+    input logic                   sched_demap_drop_valid,
+    input logic                   sched_demap_drop_ready,
+    input blx_drop_t              sched_demap_drop,
+
+    input logic [MAX_LINKS-1:0] sched_stats_dropped,
+
+    // Internal state
+    input logic [NUM_LINKS-1:0][   HOP_W-1:0] run_hop,
+    input logic [NUM_LINKS-1:0][SYMBOL_W-1:0] run_symbol,
+    input logic [NUM_LINKS-1:0][   RUN_W-1:0] run_count,
+    input logic [NUM_LINKS-1:0][SYMBOL_W-1:0] run_keep,
+    input logic [NUM_LINKS-1:0]               data_candidate,
+    input logic [NUM_LINKS-1:0]               data_oldest,
+    input logic [NUM_LINKS-1:0]               data_pop,
+    input logic [NUM_LINKS-1:0]               search_oldest,
+    input logic [NUM_LINKS-1:0]               search_candidate,
+    input logic [NUM_LINKS-1:0]               search_pending,
+    input logic [NUM_LINKS-1:0]               search_inflight,
+    input logic [NUM_LINKS-1:0]               job_in_path,
+    input logic                               grant_job,
+    input logic                               grant_drop,
+    input logic                               credit_hold,
+    input logic [ CREDIT_W-1:0]               credits
+);
+
+  localparam int LINEAR_W = 24;
+  localparam int WAIT_W = 16;
+  localparam int ENGINE_ROUNDS = (NUM_LINKS - 1 + NUM_ENGINES - 1) / NUM_ENGINES;
+  localparam int SEARCH_WAIT_BOUND = ENGINE_ROUNDS * SEARCH_CYCLES + 4;
+  localparam int FFT_WAIT_SLACK = 8;
+
+  function automatic logic [LINEAR_W-1:0] linear(input logic [HOP_W-1:0] hop,
+                                                 input logic [SYMBOL_W-1:0] symbol);
+    return LINEAR_W'(hop) * LINEAR_W'(NUM_DATA_SYMBOLS) + LINEAR_W'(symbol);
+  endfunction
+
+  logic [NUM_LINKS-1:0][LINEAR_W-1:0] shadow_head;
+  logic [NUM_LINKS-1:0][RUN_W-1:0] shadow_count;
+  logic [NUM_LINKS-1:0][WAIT_W-1:0] data_wait;
+  logic [NUM_LINKS-1:0][WAIT_W-1:0] data_wait_bound;
+  logic [NUM_LINKS-1:0][WAIT_W-1:0] search_wait;
+  logic [WAIT_W-1:0] batch_extra;
+  logic [LINK_W-1:0] popped_link;
+  logic [LINEAR_W-1:0] popped_position;
+
+  // Same-event windows of other links may legally go first
+  always_comb begin
+    batch_extra = '0;
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      if ((run_count[link] != '0) && (run_keep[link] > SYMBOL_W'(1))) begin
+        batch_extra += WAIT_W'(run_keep[link]) - 1'b1;
+      end
+    end
+  end
+
+  for (genvar link = 0; link < NUM_LINKS; link++) begin : g_link
+    logic event_here;
+
+    assign event_here = hop_sched_event_valid && (hop_sched_event.kind == EV_DATA)
+        && (hop_sched_event.link == LINK_W'(link));
+
+    // Shadow run
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        shadow_head[link]  <= '0;
+        shadow_count[link] <= '0;
+      end else begin
+        if (event_here && (shadow_count[link] == '0) && !data_pop[link]) begin
+          shadow_head[link] <= linear(hop_sched_event.hop, hop_sched_event.symbol);
+        end else if (data_pop[link]) begin
+          shadow_head[link] <= shadow_head[link] + 1'b1;
+        end
+        shadow_count[link] <= shadow_count[link] - RUN_W'(data_pop[link])
+            + (event_here ? RUN_W'(hop_sched_event_num) : '0);
+      end
+    end
+
+    a_event_contiguous :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      event_here && (shadow_count[link] != '0)
+      |-> linear(
+        hop_sched_event.hop, hop_sched_event.symbol
+    ) == shadow_head[link] + LINEAR_W'(shadow_count[link]))
+    else $error("link %0d: data event does not continue the run", link);
+
+    a_run_no_loss :
+    assert property (@(posedge clk) disable iff (!rst_n) run_count[link] == shadow_count[link])
+    else
+      $error(
+          "link %0d: run holds %0d windows, %0d expected", link, run_count[link], shadow_count[link]
+      );
+
+    a_pop_in_order :
+    assert property (@(posedge clk) disable iff (!rst_n) data_pop[link] |-> linear(
+        run_hop[link], run_symbol[link]
+    ) == shadow_head[link])
+    else $error("link %0d: window granted out of order", link);
+
+    a_run_no_overflow :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      event_here |-> (RUN_W + 1)'(run_count[link]) + (RUN_W + 1)'(hop_sched_event_num)
+          < (RUN_W + 1)'(1 << RUN_W))
+    else $error("link %0d: run count overflows", link);
+
+    a_tiles_one_owner :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !(job_in_path[link] && search_inflight[link]))
+    else $error("link %0d: FFT job and search own the tiles together", link);
+
+    a_one_search_per_hop :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      hop_sched_event_valid && (hop_sched_event.kind == EV_SYNC)
+      && (hop_sched_event.link == LINK_W'(link))
+      |-> !search_pending[link] && !search_inflight[link])
+    else $error("link %0d: sync event while its previous search is open", link);
+
+    a_done_in_path :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      demap_sched_done_valid && (demap_sched_done_link == LINK_W'(link)) |-> job_in_path[link])
+    else $error("link %0d: completion without a job in the FFT path", link);
+
+    a_result_in_flight :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      pool_result_valid && (pool_result.link == LINK_W'(link)) |-> search_inflight[link])
+    else $error("link %0d: search result without a search in flight", link);
+
+    // FFT wait bound
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        data_wait[link] <= '0;
+        data_wait_bound[link] <= '0;
+      end else if (!data_candidate[link] || data_pop[link]) begin
+        data_wait[link] <= '0;
+        data_wait_bound[link] <= WAIT_W'((NUM_LINKS + 1) * JOB_CYCLES + FFT_WAIT_SLACK)
+            + batch_extra * WAIT_W'(JOB_CYCLES);
+      end else if (!credit_hold) begin
+        data_wait[link] <= data_wait[link] + 1'b1;
+      end
+    end
+
+    a_fft_wait_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) data_wait[link] <= data_wait_bound[link])
+    else
+      $error(
+          "link %0d: waited %0d cycles for the FFT path, bound %0d",
+          link,
+          data_wait[link],
+          data_wait_bound[link]
+      );
+
+    // Search wait bound
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        search_wait[link] <= '0;
+      end else if (search_candidate[link]
+                   || (sched_pool_grant_valid && !pool_sched_ready
+                       && (sched_pool_grant.link == LINK_W'(link)))) begin
+        search_wait[link] <= search_wait[link] + 1'b1;
+      end else begin
+        search_wait[link] <= '0;
+      end
+    end
+
+    a_search_wait_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      search_wait[link] <= WAIT_W'(SEARCH_WAIT_BOUND))
+    else
+      $error(
+          "link %0d: search waited %0d cycles, bound %0d",
+          link,
+          search_wait[link],
+          SEARCH_WAIT_BOUND
+      );
+  end
+
+  // Granted window, for the descriptor checks
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      popped_link <= '0;
+      popped_position <= '0;
+    end else begin
+      for (int link = 0; link < NUM_LINKS; link++) begin
+        if (data_pop[link]) begin
+          popped_link <= LINK_W'(link);
+          popped_position <= linear(run_hop[link], run_symbol[link]);
+        end
+      end
+    end
+  end
+
+  a_job_descriptor :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sched_trk_job_valid |-> (sched_trk_job.link == popped_link)
+        && (linear(
+      sched_trk_job.hop, sched_trk_job.symbol
+  ) == popped_position))
+  else $error("job descriptor does not match the granted window");
+
+  a_drop_descriptor :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      sched_demap_drop_valid
+  ) |-> (sched_demap_drop.link == popped_link) && (linear(
+      sched_demap_drop.hop, sched_demap_drop.symbol
+  ) == popped_position))
+  else $error("dropped symbol does not match the granted window");
+
+  // Admission rules
+  a_oldest_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(data_oldest))
+  else $error("more than one oldest data request");
+
+  a_search_oldest_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(search_oldest))
+  else $error("more than one oldest search");
+
+  a_grant_is_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      data_pop
+  ) && ((data_pop & ~data_oldest) == '0))
+  else $error("a request other than the oldest was admitted");
+
+  a_credit_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) credit_hold |-> !grant_job && !grant_drop)
+  else $error("admission while the oldest request waits for credits");
+
+  a_credits_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) credits <= CREDIT_W'(OUT_FIFO_DEPTH))
+  else $error("more credits than output FIFO entries");
+
+  a_credit_return :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    demap_sched_credit |-> credits < CREDIT_W'(OUT_FIFO_DEPTH) || grant_job || grant_drop)
+  else $error("credit returned with none outstanding");
+
+  a_job_needs_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_job |-> fft_sched_ready)
+  else $error("job granted while the FFT was not ready");
+
+  a_no_grant_in_init :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    init_busy |-> !grant_job && !grant_drop && !sched_pool_grant_valid)
+  else $error("grant during the context clear");
+
+  a_event_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hop_sched_event_valid && (hop_sched_event.kind == EV_DATA) |-> hop_sched_event_num != '0)
+  else $error("data event without windows");
+
+  a_drop_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sched_demap_drop_valid && !sched_demap_drop_ready
+    |=> sched_demap_drop_valid && $stable(
+      sched_demap_drop
+  ))
+  else $error("dropped symbol changed before it was taken");
+
+  a_grant_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sched_pool_grant_valid && !pool_sched_ready
+    |=> sched_pool_grant_valid && $stable(
+      sched_pool_grant
+  ))
+  else $error("search grant changed before it was taken");
+
+  a_drop_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      sched_demap_drop_valid
+  ) |-> sched_stats_dropped[sched_demap_drop.link])
+  else $error("dropped symbol not counted");
+
+endmodule
+`endif
