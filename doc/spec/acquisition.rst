@@ -37,8 +37,8 @@ search takes a fixed time.
 ============ ============ ============ ================
 search       passes       cycles       bound
 ============ ============ ============ ================
-warm         1            105 to 108   160
-cold         3            232 to 235   300
+warm         1            106 to 109   160
+cold         3            233 to 236   300
 ============ ============ ============ ================
 
 The upper figure applies when all four engines finish together.
@@ -119,18 +119,43 @@ the body at 8 dB over a flat channel rarely falls under 0.15, so we use threshol
 Residual CFO
 ------------
 
-The phase of the peak's cross term is the CFO left after derotation, accumulated over the 16
-samples between the halves. Both parts of cross are shifted right arithmetically by the smallest
-n (0 to 15) that brings both into 18 bits, and the shared CORDIC (IN_W = 18) gives the angle a in
-units of 2 pi / 2^16. The residual increment is
+The phase of the peak's cross term is the CFO left after derotation, accumulated over the distance
+between the two halves. That distance is not 16 samples. The reference puts its energy unevenly
+over each half, so a CFO turns C1 and C2 by its phase step times the weight centroid of their own
+half, and the cross term turns by the step times
 
 .. code-block:: text
 
-   residual_inc = a * 2^4                 (24 bits, 2 pi / 2^24 per sample)
+   D    = 16 + c2 - c1 = 13.98490 samples
+   c1   = sum_{n=0..15} n * w[n] / sum_{n=0..15} w[n]
+   c2   = sum_{n=0..15} n * w[16 + n] / sum_{n=0..15} w[16 + n]
+   w[n] = Re(x[n] * conj(q[n]))
 
-which covers +-48 kHz. A cold hit also needs ``|a| <= 24576``, three quarters of a half turn. When
-the true offset lies a whole subcarrier or more from every hypothesis of the round, the angle is
-near a half turn and ambiguous, so the search reports a miss instead of a wrong integer CFO.
+With 16 in place of D every CFO reads about 13 % low, so that 20 kHz reads 17.3 kHz.
+
+Both parts of cross are shifted right arithmetically by the smallest n (0 to 15) that brings both
+into 18 bits, and the shared CORDIC (IN_W = 18) gives the angle a in units of 2 pi / 2^16. The
+residual increment is
+
+.. code-block:: text
+
+   residual_inc = (a * 18745 + 2^9) >>> 10      (24 bits, 2 pi / 2^24 per sample)
+
+18745 is 2^18 / D rounded to the nearest integer, a signed 16-bit constant that
+``scripts/gen_sync_table.py`` computes and writes into the table as ``SYNC_CFO_SCALE``. The
+product of the signed 16-bit angle and the constant is exact in 32 bits. Adding 2^9 before the
+arithmetic shift rounds to the nearest step, with halves rounded up. The multiply has its own
+pipeline stage after the CORDIC, and the rounding add feeds the result register. A half turn gives
+599,840, so the increment covers +-54.9 kHz.
+
+Some error remains with a noise-free flat channel. The 4-bit reference leaves the two half
+correlations 0.011 rad apart at zero CFO, so the total CFO reads about 190 Hz low at any offset,
+and the curvature of the angle adds up to 25 Hz over +-20 kHz. The CORDIC, the constant and the
+rounding add less than 5 Hz.
+
+A cold hit also needs ``|a| <= 24576``, three quarters of a half turn. When the true offset lies a
+whole subcarrier or more from every hypothesis of the round, the angle is near a half turn and
+ambiguous, so the search reports a miss instead of a wrong integer CFO.
 
 Cold schedule
 -------------
@@ -183,6 +208,8 @@ case                                               required               seen (
 random per search, single build
 200 such searches, diversity build                 99 %                   200 of 200
 lags -16, 0, +16 and CFO +-20 kHz at 20 dB         all                    all
+noise-free, CFO -20, -7, 0, +7 and +20 kHz, warm   total CFO within       -209 to -167 Hz
+and cold (round 0)                                 500 Hz
 carried CFO of 61 and -83 kHz, warm                all                    all
 gain of 4.0 on a quiet stream                      all                    all
 two-path channel, second path 0.5 at 1 or 2        all                    all
@@ -193,6 +220,6 @@ cold, m = -2 to +2 in every round                  tested m hits with     all
 noise alone                                        no hit                 none of 20
 diversity, peaks one sample apart                  one lag, one CFO       10 of 10
 cold and warm results in the same cycle            both delivered         both
-search latency                                     160 warm, 300 cold     105, 232
+search latency                                     160 warm, 300 cold     106, 233
 grant in the first ready cycle after a reset       acquired               acquired
 ================================================== ====================== ===================

@@ -42,7 +42,9 @@ module blx_acq_engine
   localparam int CORDIC_IN_W = 18;
   localparam int ANGLE_W = 16;
   localparam int NORM_MAX = CROSS_W - CORDIC_IN_W;
-  localparam int RESIDUAL_SHIFT = PHASE_W - ANGLE_W - 4;
+  localparam int RESIDUAL_PRODUCT_W = ANGLE_W + SYNC_CFO_SCALE_W;
+  localparam logic signed [SYNC_CFO_SCALE_W-1:0] RESIDUAL_SCALE = SYNC_CFO_SCALE_W'(SYNC_CFO_SCALE);
+  localparam logic signed [RESIDUAL_PRODUCT_W-1:0] RESIDUAL_ROUND = 1 <<< (SYNC_CFO_SCALE_SHIFT - 1);
   localparam int SCALE_PRODUCT_W = CFO_W + FREQ_SCALE_W + 1;
   localparam int SCALE_SHIFT = 20;
   localparam logic signed [SCALE_PRODUCT_W-1:0] SCALE_ROUND = 1 <<< (SCALE_SHIFT - 1);
@@ -553,28 +555,52 @@ module blx_acq_engine
       .out_angle(angle)
   );
 
-  assign final_done = angle_valid;
-
-  // Result
+  // Hit test and residual scaling
   logic angle_ok;
   logic hit;
-  logic signed [HYP_W-1:0] best_hypothesis;
+  logic scale_valid;
+  logic scale_hit;
+  logic signed [RESIDUAL_PRODUCT_W-1:0] residual_product;
 
   assign angle_ok = angle >= -COLD_ANGLE_LIMIT && angle <= COLD_ANGLE_LIMIT;
   assign hit = metric_pass && (!search_q.cold || angle_ok);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scale_valid <= 1'b0;
+    end else begin
+      scale_valid <= angle_valid;
+    end
+  end
+
+  // The halves' correlation centroids are D = 13.98 samples apart, not 16, so the angle is
+  // scaled by 2^8 / D to give the phase step per sample.
+  always_ff @(posedge clk) begin
+    if (angle_valid) begin
+      scale_hit <= hit;
+      residual_product <= angle * RESIDUAL_SCALE;
+    end
+  end
+
+  assign final_done = scale_valid;
+
+  // Result
+  logic signed [HYP_W-1:0] best_hypothesis;
+
   assign best_hypothesis = search_q.cold ? cold_hypothesis(search_q.cold_round, best_pass) : '0;
 
   always_ff @(posedge clk) begin
-    if (angle_valid) begin
+    if (scale_valid) begin
       engine_pool_result.link <= search_q.link;
       engine_pool_result.epoch <= search_q.epoch;
       engine_pool_result.hop <= search_q.hop;
       engine_pool_result.freq <= search_q.freq;
       engine_pool_result.cold <= search_q.cold;
-      engine_pool_result.hit <= hit;
-      engine_pool_result.offset <= hit ? OFFSET_W'(best_index) - OFFSET_W'(LAG_BASE) : '0;
-      engine_pool_result.int_cfo <= hit ? best_hypothesis : '0;
-      engine_pool_result.residual_inc <= hit ? PHASE_W'(angle) <<< RESIDUAL_SHIFT : '0;
+      engine_pool_result.hit <= scale_hit;
+      engine_pool_result.offset <= scale_hit ? OFFSET_W'(best_index) - OFFSET_W'(LAG_BASE) : '0;
+      engine_pool_result.int_cfo <= scale_hit ? best_hypothesis : '0;
+      engine_pool_result.residual_inc <= scale_hit ?
+          PHASE_W'((residual_product + RESIDUAL_ROUND) >>> SYNC_CFO_SCALE_SHIFT) : '0;
       engine_pool_result.metric <= METRIC_W'(best_metric >> METRIC_SHIFT);
     end
   end

@@ -6,6 +6,11 @@ package blx_sync_table_pkg;
   localparam int SYNC_REF_W = 4;
   localparam int SYNC_REF_ENERGY = 572;
 
+  // Residual CFO scale 2^18 / D rounded, D = 13.98490 samples
+  localparam int SYNC_CFO_SCALE_W = 16;
+  localparam int SYNC_CFO_SCALE_SHIFT = 10;
+  localparam int SYNC_CFO_SCALE = 18745;
+
   localparam int SYNC_REF_RE[32] = '{
       3,
       -1,

@@ -66,6 +66,7 @@ package acq_tx_pkg;
     int path_delay;
     int antenna_skew;
     bit noise_only;
+    bit noiseless;
     bit cold;
     int cold_round;
     int freq;
@@ -134,7 +135,7 @@ package acq_tx_pkg;
       // The engine applies the gain, so the tile holds the level before it
       raw = 256.0 / real'(c.gain);
       scale = raw * c.amplitude / $sqrt(24.0);
-      noise_sd = raw * c.amplitude * $sqrt(0.5 * $pow(10.0, -c.snr_db / 10.0));
+      noise_sd = c.noiseless ? 0.0 : raw * c.amplitude * $sqrt(0.5 * $pow(10.0, -c.snr_db / 10.0));
       for (int a = 0; a < c.num_antennas; a++) begin
         real phase;
         real second_phase;

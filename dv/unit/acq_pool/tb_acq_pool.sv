@@ -8,6 +8,8 @@ module tb_acq_pool;
   localparam int RANDOM_SEARCHES = 2000;
   localparam int DIVERSITY_SEARCHES = 200;
   localparam real CFO_TOLERANCE_HZ = 10.0e3;
+  localparam real CFO_ACCURACY_HZ = 500.0;
+  localparam real DIRECTED_CFO_HZ[5] = '{-20.0e3, -7.0e3, 0.0, 7.0e3, 20.0e3};
   localparam int DEFAULT_THRESHOLD = 113;
   localparam int WATCHDOG_CYCLES = 2_000_000;
 
@@ -79,6 +81,9 @@ module tb_acq_pool;
   int max_cold_latency;
   int group_checked;
   int group_acquired;
+  real group_error_sum;
+  real group_error_square_sum;
+  real group_error_max;
   bit expect_acquired;
   int last_int_cfo;
   bit last_hit;
@@ -162,6 +167,10 @@ module tb_acq_pool;
     if (good) begin
       acquired[b]++;
       group_acquired++;
+      group_error_sum += error;
+      group_error_square_sum += error * error;
+      if (error > group_error_max) group_error_max = error;
+      if (-error > group_error_max) group_error_max = -error;
     end
     if (good != expect_acquired || (!good && c.snr_db < 10.0)) begin
       $display(
@@ -250,13 +259,25 @@ module tb_acq_pool;
   endtask
 
   task automatic start_group();
-    group_checked  = 0;
+    group_checked = 0;
     group_acquired = 0;
+    group_error_sum = 0.0;
+    group_error_square_sum = 0.0;
+    group_error_max = 0.0;
   endtask
 
   task automatic expect_group(string name, int minimum);
+    real mean;
+    real rms;
     drain();
-    $display("%s: %0d of %0d acquired", name, group_acquired, group_checked);
+    mean = 0.0;
+    rms  = 0.0;
+    if (group_acquired != 0) begin
+      mean = group_error_sum / real'(group_acquired);
+      rms  = $sqrt(group_error_square_sum / real'(group_acquired));
+    end
+    $display("%s: %0d of %0d acquired, CFO error mean %0.0f Hz, rms %0.0f Hz, largest %0.0f Hz",
+             name, group_acquired, group_checked, mean, rms, group_error_max);
     if (group_acquired < minimum) begin
       $error("%s: %0d acquired, at least %0d expected", name, group_acquired, minimum);
       failures++;
@@ -293,6 +314,27 @@ module tb_acq_pool;
       run_search(new_case(0, 20.0, $urandom_range(32) - 16, 20.0e3 * sign));
     end
     expect_group("CFO +-20 kHz", 2);
+
+    // Noiseless CFO accuracy, warm from zero carried CFO and cold in round 0
+    for (int cold = 0; cold <= 1; cold++) begin
+      foreach (DIRECTED_CFO_HZ[i]) begin
+        c = new_case(0, 20.0, $urandom_range(32) - 16, DIRECTED_CFO_HZ[i]);
+        c.noiseless = 1'b1;
+        c.cold = cold[0];
+        start_group();
+        run_search(c);
+        drain();
+        $display("noiseless %s %0.0f Hz: cfo error %0.0f Hz", cold ? "cold" : "warm",
+                 DIRECTED_CFO_HZ[i], last_cfo_error);
+        if (group_acquired != 1 || last_int_cfo != 0 || last_cfo_error > CFO_ACCURACY_HZ ||
+            last_cfo_error < -CFO_ACCURACY_HZ) begin
+          $error("noiseless %s %0.0f Hz: hit %0d int %0d cfo error %0.0f Hz, %0.0f Hz allowed",
+                 cold ? "cold" : "warm", DIRECTED_CFO_HZ[i], last_hit, last_int_cfo,
+                 last_cfo_error, CFO_ACCURACY_HZ);
+          failures++;
+        end
+      end
+    end
 
     // Carried CFO scaled to the hop frequency
     start_group();
