@@ -28,7 +28,10 @@ module blx_acq_checker
     logic [AGE_W-1:0]   age;
   } outstanding_t;
 
-  outstanding_t outstanding[NUM_ENGINES];
+  // An engine is free again once the result arbiter takes its result, which leaves the pool a
+  // cycle later, so up to two more searches than engines can be outstanding here
+  localparam int SLOTS = NUM_ENGINES + 2;
+  outstanding_t outstanding[SLOTS];
   logic grant_accept;
 
   assign grant_accept = sched_pool_grant_valid && pool_sched_ready;
@@ -79,7 +82,7 @@ module blx_acq_checker
   // Every grant returns exactly one result within its latency bound
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int i = 0; i < NUM_ENGINES; i++) begin
+      for (int i = 0; i < SLOTS; i++) begin
         outstanding[i] <= '0;
       end
     end else begin
@@ -87,7 +90,7 @@ module blx_acq_checker
       logic placed;
       matched = 1'b0;
       placed  = 1'b0;
-      for (int i = 0; i < NUM_ENGINES; i++) begin
+      for (int i = 0; i < SLOTS; i++) begin
         if (outstanding[i].valid) begin
           outstanding[i].age <= outstanding[i].age + 1'b1;
           a_search_bound :
@@ -100,7 +103,7 @@ module blx_acq_checker
         end
       end
       if (pool_result_valid) begin
-        for (int i = 0; i < NUM_ENGINES; i++) begin
+        for (int i = 0; i < SLOTS; i++) begin
           if (!matched && outstanding[i].valid && outstanding[i].link == pool_result.link &&
               outstanding[i].epoch == pool_result.epoch && outstanding[i].hop == pool_result.hop &&
               outstanding[i].cold == pool_result.cold) begin
@@ -114,7 +117,7 @@ module blx_acq_checker
           $error("result for link %0d hop %0d without a grant", pool_result.link, pool_result.hop);
       end
       if (grant_accept) begin
-        for (int i = 0; i < NUM_ENGINES; i++) begin
+        for (int i = 0; i < SLOTS; i++) begin
           if (!placed && !outstanding[i].valid) begin
             placed = 1'b1;
             outstanding[i].valid <= 1'b1;
@@ -127,7 +130,7 @@ module blx_acq_checker
         end
         a_grant_room :
         assert (placed)
-        else $error("grant accepted with every engine busy");
+        else $error("more searches outstanding than engines and results in flight");
       end
     end
   end
