@@ -162,9 +162,13 @@ limit                                                          value
 fastest average input per stream for which the guarantees hold 1 sample per 64 cycles
 burst above that average, per stream                           8 samples
 skew between the two streams of a diversity link               8 samples, beyond it a skew error
-FFT job wait, from window close to grant                       see the scheduler section
-search wait, from sync window close to grant                   see the scheduler section
+FFT job wait, one window due per link                          1,064 cycles (single), 1,096 (diversity)
+search wait                                                    2,404 cycles (single), 1,204 (diversity)
 ============================================================== ====================================
+
+The waits are counted from the cycle a request becomes a candidate to its admission, leaving out
+cycles in which the oldest data job lacks output credits. The scheduler section gives the bound
+when several windows of one link are due at once.
 
 Within these limits the three invariants hold: a link's LLRs are bit-identical whatever its
 neighbours do, no symbol of a link is lost, duplicated or reordered, and no link waits longer
