@@ -171,6 +171,7 @@ package blx_pkg;
     logic [GAIN_W-1:0]  gain_b;
     logic [7:0]         threshold;
     logic signed [CFO_W-1:0] cfo_norm;
+    logic               intact;
   } blx_search_t;
 
   // Search outcome from the pool

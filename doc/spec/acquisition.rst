@@ -43,11 +43,11 @@ cold         3            233 to 236   300
 
 The upper figure applies when all four engines finish together.
 
-The pool has no sample counts, so it cannot tell whether the window is still intact. The
-scheduler grants a search only when, for every stream of the link, the count of samples accepted
-minus the window's first count, plus the 16-sample margin, is at most 128. At the fastest stated
-input rate the margin covers the reads of a cold search, so the pool asserts nothing about
-intactness.
+The pool has no sample counts, so the scheduler tells it whether the window is still intact in
+the grant's intact bit: for every stream of the link, the count of samples accepted minus the
+window's first count, plus the 16-sample margin, is at most 128. An engine runs a search whose
+intact bit is clear like any other, but its result is a miss. At the fastest stated input rate
+the margin covers the reads of a cold search.
 
 Window read
 -----------

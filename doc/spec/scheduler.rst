@@ -163,6 +163,7 @@ win_start_a/b     slot_base_a/b + 32, the first sample of the sync window
 gain_a/b          the record's configured gains
 threshold         the record's acq_threshold
 cfo_norm          trk_cfo_norm of the link in the cycle the grant is loaded
+intact            the sync window is still readable, below
 ================= =====================================================
 
 The link's tiles belong to the search from the load until a pool_result with the link's number,
@@ -170,11 +171,14 @@ and no FFT job of the link is admitted in that time. Each link has at most one s
 assertion flags an EV_SYNC for a link whose previous search is still open.
 
 Every search is granted, even when its window is no longer readable by the time its turn comes,
-because the timebase needs an outcome for every hop before it can close the hop's data windows. At
-the numerology section's input limits this never happens: the sync window stays readable for 48
-samples (3,072 cycles at the fastest rate) after it closes, against the search wait bound below.
-Beyond those limits the pool may search an overwritten window and report a false hit, and the
-search grant has no field to tell it otherwise.
+because the timebase needs an outcome for every hop before it can close the hop's data windows.
+The grant's intact bit says whether the window is still readable: for every stream of the link,
+the stream's count is at most win_start + 112 (128 samples less the 16-sample margin). The bit is
+judged on the counts of the cycle before the grant is loaded or, while the grant waits for an
+engine, of the cycle before each cycle of the wait, so it is never more than one cycle old when
+the pool takes the grant. A search whose intact bit is clear is always a miss. At the numerology
+section's input limits this never happens: the sync window stays readable for 48 samples (3,072
+cycles at the fastest rate) after it closes, against the search wait bound below.
 
 Busy flag
 ---------

@@ -563,7 +563,8 @@ module blx_acq_engine
   logic signed [RESIDUAL_PRODUCT_W-1:0] residual_product;
 
   assign angle_ok = angle >= -COLD_ANGLE_LIMIT && angle <= COLD_ANGLE_LIMIT;
-  assign hit = metric_pass && (!search_q.cold || angle_ok);
+  // A window overwritten before the grant is searched all the same, but it can only miss
+  assign hit = metric_pass && (!search_q.cold || angle_ok) && search_q.intact;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -494,16 +494,44 @@ module blx_scheduler
     end
   end
 
+  blx_search_t grant_q;
+  logic grant_intact_q;
+  blx_search_t intact_source;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sched_pool_grant_valid <= 1'b0;
-      sched_pool_grant <= '0;
+      grant_q <= '0;
     end else if (search_load) begin
       sched_pool_grant_valid <= 1'b1;
-      sched_pool_grant <= search_select;
+      grant_q <= search_select;
     end else if (pool_sched_ready) begin
       sched_pool_grant_valid <= 1'b0;
     end
+  end
+
+  // Sync window readability, judged on the count of the cycle before the handshake. The
+  // 16-sample margin covers that cycle and the engine's read.
+  assign intact_source = search_load ? search_select : grant_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grant_intact_q <= 1'b0;
+    end else begin
+      grant_intact_q <= 1'b1;
+      for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
+        if (!not_after(ingest_count[stream_of(int'(intact_source.link), antenna)],
+                       (antenna == 0 ? intact_source.win_start_a : intact_source.win_start_b)
+                       + COUNT_W'(TILE_DEPTH - INTACT_MARGIN))) begin
+          grant_intact_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    sched_pool_grant = grant_q;
+    sched_pool_grant.intact = grant_intact_q;
   end
 
 endmodule

@@ -66,6 +66,7 @@ package acq_tx_pkg;
     int path_delay;
     int antenna_skew;
     bit noise_only;
+    bit not_intact;
     bit noiseless;
     bit cold;
     int cold_round;

@@ -225,6 +225,7 @@ module tb_acq_pool;
     grant[b].cold_round = HYP_W'(c.cold_round);
     grant[b].win_start_a = COUNT_W'(c.win_start);
     grant[b].win_start_b = COUNT_W'(c.win_start);
+    grant[b].intact = !c.not_intact;
     grant[b].gain_a = GAIN_W'(c.gain);
     grant[b].gain_b = GAIN_W'(c.gain);
     grant[b].threshold = 8'(c.threshold);
@@ -419,6 +420,21 @@ module tb_acq_pool;
       failures++;
     end
     $display("noise only: %0d of %0d acquired", group_acquired, group_checked);
+
+    // A clean window granted as no longer intact must miss
+    start_group();
+    expect_acquired = 1'b0;
+    for (int i = 0; i < 10; i++) begin
+      c = new_case(0, 20.0, 0, 0.0);
+      c.not_intact = 1'b1;
+      run_search(c);
+    end
+    drain();
+    if (group_acquired != 0) begin
+      $error("window not intact acquired %0d times", group_acquired);
+      failures++;
+    end
+    $display("not intact: %0d of %0d acquired", group_acquired, group_checked);
     expect_acquired = 1'b1;
 
     // Diversity build, antenna B one sample behind antenna A

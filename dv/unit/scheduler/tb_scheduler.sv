@@ -390,6 +390,7 @@ module tb_scheduler;
     bit search_load;
     int inserts[$];
     blx_job_t job;
+    blx_search_t intact_source;
 
     in_now = history[now%HISTORY];
     in_before = history[(now+HISTORY-1)%HISTORY];
@@ -532,12 +533,24 @@ module tb_scheduler;
     end
     search_load = (search_oldest >= 0) && !(grant_job && search_oldest == oldest)
         && (!model_grant_valid || in_now.pool_ready);
+    intact_source = search_load ? model_search[search_oldest] : model_grant;
     if (search_load) begin
       model_grant_valid = 1'b1;
       model_grant = model_search[search_oldest];
       model_grant.cfo_norm = in_now.cfo[search_oldest];
     end else if (in_now.pool_ready) begin
       model_grant_valid = 1'b0;
+    end
+
+    // Intact bit: the sync window is readable on the counts of the cycle before
+    model_grant.intact = 1'b1;
+    for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
+      logic [COUNT_W-1:0] limit;
+      limit = (antenna == 0 ? intact_source.win_start_a : intact_source.win_start_b)
+          + COUNT_W'(TILE_DEPTH - INTACT_MARGIN);
+      if ($signed(limit - in_now.counts[int'(intact_source.link) * NUM_ANTENNAS + antenna]) < 0) begin
+        model_grant.intact = 1'b0;
+      end
     end
     if (sched_pool_grant_valid !== model_grant_valid
         || (model_grant_valid && sched_pool_grant !== model_grant)) begin
