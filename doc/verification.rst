@@ -131,28 +131,28 @@ plusargs. The test itself is chosen with +TEST.
 ================ ================================================================ ================
 test             what it checks                                                   covers
 ================ ================================================================ ================
-e2e              one link over four hops at 64 to 250 cycles a sample with       invariants, R7,
-                 bursts, the first modulation written before start and a new     R11
+e2e              one link over four hops at 64 to 250 cycles a sample with        invariants, R7,
+                 bursts, the first modulation written before start and a new      R11
                  one mid-hop, random backpressure on the LLR and retune streams.
                  Order, count, TUSER, signs and every retune. Also run at 64
                  cycles a sample and in the diversity build.
-latency          one link alone at the nominal rate, LLR output always ready,    latency target,
-                 16-QAM from the second hop. Every data symbol against 200       R9
+latency          one link alone at the nominal rate, LLR output always ready,     latency target,
+                 16-QAM from the second hop. Every data symbol against 200        R9
                  cycles, with minimum, mean and maximum reported. Both builds.
-retune_late      the RF model holds the third hop's request until the link has   R7
+retune_late      the RF model holds the third hop's request until the link has    R7
                  sent 120 more samples. Counted late by the model and by
                  EVENT_COUNT, irq rises after the 40th sample and before the
                  acceptance, clears with the W1C write, later hops are clean.
-reset            reset asserted asynchronously in mid-traffic. Ports quiet in    R5, reset
-                 reset and in the context clear, a sample beat and a register    requirement
+reset            reset asserted asynchronously in mid-traffic. Ports quiet in     R5, reset
+                 reset and in the context clear, a sample beat and a register     requirement
                  write and read waiting at release are taken in cycle 35 and
                  served, SAMPLE_COUNT restarts from 0, CFG_ACTIVE is back to its
                  reset value, then the link restarts and runs three hops.
-shadow           modulation and smoothing written early, mid-hop and late in a   shadow apply,
-                 hop. TUSER and packet length change exactly at the next hop,    corner case
+shadow           modulation and smoothing written early, mid-hop and late in a    shadow apply,
+                 hop. TUSER and packet length change exactly at the next hop,     corner case
                  and CFG_ACTIVE is read before and after every apply point.
-smooth           16-QAM with smoothing at smooth_shift 4 from the first hop on   equalizer
-multi            four links started at random points, each changing modulation   invariants
+smooth           16-QAM with smoothing at smooth_shift 4 from the first hop on    equalizer
+multi            four links started at random points, each changing modulation    invariants
                  every hop. Both builds.
 ================ ================================================================ ================
 
@@ -160,51 +160,127 @@ The random initial state run is e2e on three hops, with the simulator's two-stat
 applied to the design. Its options belong to the simulator, so they are not in tests.txt. The run
 needs a hook in tools/ that passes them through.
 
+Tests under load
+~~~~~~~~~~~~~~~~
+
+These tests run every link of the build (32 or 16) at the fastest stated input, one sample per 64
+cycles on every stream. Each stream's token bucket starts empty (+ALIGN), so all streams deliver
+their n-th sample within one round of 32 cycles. All links start on one boundary and one hop
+counter, and the timing offset of a hop is drawn from its hop counter alone (+COMMON_OFFSETS).
+Hop-aligned links therefore close their sync windows, every data symbol and the last data symbol
+of a hop within the same 32 cycles, which is the case of R1 and R13.
+
+Where symbols may drop, the scoreboard follows the drops through the model (+FOLLOW_DROPS). For
+every packet it takes the link's next closed window from the model, skips it for a dropped packet
+and processes it otherwise, so the model sees the same feedback as the design. Dropped packets are
+compared as well, which checks their hop counter and symbol index against the model's run. A drop
+is also held against the intactness rule: when the dropped packet leaves, some stream of the link
+must have taken more than 110 samples after the oldest sample the window can need, taken as 10
+before its nominal FFT window. Otherwise the window could still have been read. At the end of every
+session each window that the model closed must have come out.
+
+============= ==================================================================== ===============
+test          what it checks                                                       covers
+============= ==================================================================== ===============
+load          one link alone over three hops, then a reset and the same start      invariant 1,
+              (boundary, hop counter, seed) with the same samples beside every     R1, R13, R6
+              other link, hop-aligned from a cold start. A third of the
+              neighbours carry noise only with miss_limit 1, so they miss and go
+              cold on every hop, a third get a cold restart in every hop, the
+              rest run normally. The target's packets must be identical in both
+              runs, and every link is compared with the model. Both builds, with
+              QPSK in the diversity build.
+full_load     every link hop-aligned, output always ready. Every data symbol       latency and
+              within 1,500 cycles of its last sample, except the first one after   acquisition
+              the start, which also waits for every link's cold search and is      targets, R10
+              reported apart. No drop, and no hop whose first data symbol missed
+              its search, cold hops included. Both builds.
+overflow      one stream fed at 3 cycles a sample from position 150 to 620 of its  R3, corner
+              second hop while every other link is at deadline. That link must     case
+              drop at least once and the others never. EVENT_COUNT and the
+              dropped cause of every link agree with the packets.
+stall         LLR TREADY low from position 100 of the second hop until data        R3, S3, S4,
+              symbol 0 is overwritten while symbol 1 is not, then 30 % ready.      S5
+              Later low for 960 samples. At least one hop must drop its first
+              data symbol and process its second, which must equal the model's
+              output with that symbol as the hop's first data job, and the long
+              stall must drop at least a slot's worth. The slow release lets
+              QPSK and 16-QAM jobs compete for credits (S4), which is only
+              checked through the intactness rule and the model.
+stop          link A (offset -16) stopped one sample after its data symbol 0       R2, S2
+              ended, while the 32 cold searches of the first hop run. Link B
+              stopped just after data symbol 5 of its second hop closed, behind
+              31 other jobs. Each outputs exactly the windows that closed before
+              its stop, goes idle and takes a new start. A start written while a
+              link runs, or while packets of a stopped link are still owed, gets
+              SLVERR.
+cold          a quarter of the links cold restarted at position 600 of the second  R2, S2
+              hop, with every link's symbols 12 and 13 queued behind each other.
+              The queued symbols equal the model's, STATUS shows the epoch one
+              higher after the apply point, and the cold hop follows the model.
+skew          diversity build, four links with antenna B 4 samples behind A.       R4, corner
+              Later one link's B falls 6 samples further behind: the link must     case
+              stop at the sample the model finds, with STATUS skew_error, the
+              interrupt and no window after it, until a start with B's boundary
+              moved by the lag. Run with +LAG_B=4.
+late_symbol   one link with offset +16 on its second and third hop, the RF model   S1
+              accepting every request at once, and gain_a changed in the second
+              hop. Data symbol 13 of both hops is processed, equals the model and
+              has at most 2 wrong signs, so the retune came after its last sample.
+acq           every link for 63 hops at 8 dB with offsets drawn per hop within     acquisition
+              +-16 samples and CFO within +-20 kHz, no model. At least 2,000 hops  target, R11
+              searched, misses listed, hit rate at least 99 %.
+============= ==================================================================== ===============
+
 Cover points
 ------------
 
-========================================== ====================================================
-cover point                                where
-========================================== ====================================================
+=========================================== ====================================================
+cover point                                 where
+=========================================== ====================================================
 every data symbol index in both modulations packet_cg, symbol_by_mod
 offsets -16, negative, 0, positive, +16     hop_cg, hits only
-slot lengths 639, 640 and 641              hop_cg
-apply point after position 639            hop_cg
-retune accepted late, and at once          retune_cg
-shadow write within 40 samples of apply    shadow_cg
-LLR TREADY low inside a packet             counted by the LLR monitor
-register access in the first ready cycle   counted by the reset test
-========================================== ====================================================
+slot lengths 639, 640 and 641               hop_cg
+apply point after position 639              hop_cg
+retune accepted late, and at once           retune_cg
+shadow write within 40 samples of apply     shadow_cg
+LLR TREADY low inside a packet              counted by the LLR monitor
+register access in the first ready cycle    counted by the reset test
+=========================================== ====================================================
 
 The coverage of each run is printed at its end.
 
 Results
 -------
 
-All lines of dv/top/tests.txt were run in the simulator, the e2e test also in Verilator (before
-the bit-exact check was added), and the random initial state run as described above. Seven of
-the eleven lines pass. The four below fail and stay in the list as known issues.
+All 22 lines of dv/top/tests.txt were run in the simulator and all of them pass, so
+dv/known_failures.txt is empty. The testbench with the tests under load also builds in Verilator
+5.052 (--binary --timing --assert), where stop and stall were run and pass. The random initial
+state run was not repeated with the tests under load.
 
-=============== =========================================== =========================== ==============
-test            stimulus and expected result                seen                        deciding text
-=============== =========================================== =========================== ==============
-top_reset       rst_n rises, ports first accept in the      cycle 36 for sample TREADY, interface,
-                35th cycle (2 synchronizer, 32 clear)       AWREADY, WREADY, ARREADY    Reset
-top_reset       restart after a reset in mid-traffic,       LLR 0 of the first symbol   interface,
-                LLRs as from a fresh block                  -31, model -30              Reset
-top_smooth      16-QAM, smooth_shift 4, 30 dB, paths at 0   from data symbol 1 on, LLRs equalizer,
-                and 1 or 2 samples, LLRs as the model       of up to twice the model's  Pilots and
-                                                            size, 0.6% to 8% wrong      smoothing
-                                                            signs
-top_retune_late third hop's retune accepted 120 samples     every symbol of the missed  tracking and
-                late, the hop's search misses, LLRs as the  hop differs, LLRs several   equalizer
-                model                                       times the model's size
-top_e2e_div     diversity link, 16-QAM, LLRs as the model   2 of 35 packets, one LLR    equalizer
-                                                            each, 31 against 28         (combining)
-=============== =========================================== =========================== ==============
+Every packet of every run was identical to the model's, dropped ones included.
 
-Every other packet of every run was identical to the model's (35 to 63 per link).
+============================================== =========================== ===========================
+measure                                        single build                diversity build
+============================================== =========================== ===========================
+lone-link latency, target 200 cycles           160 to 164                  195 to 199
+worst latency, all links finishing together,   1,125                       1,129
+target 1,500 cycles
+first data symbol after a start under 32 (16)  1,391                       1,128
+cold searches, reported apart
+hops with their first data symbol equalized    96 of 96, no drop           48 of 48, no drop
+under full load
+target link alone and under load               35 of 35 packets identical  35 of 35 packets identical
+overfed stream (3 cycles a sample)             6 of 35 dropped, 0 on the   \-
+                                               31 neighbours
+stall over data symbols 0 to 2, then 960       686 dropped, 14 hops with   \-
+samples                                        symbol 0 dropped and 1
+                                               processed
+acquisition at 8 dB, 63 hops on 32 links       2,016 of 2,016 (100 %)      \-
+============================================== =========================== ===========================
 
-The lone-link latency was 160 to 167 cycles in the single build and 195 to 200 cycles in the
-diversity build, against 200. With random backpressure on the LLR output a diversity symbol took
-up to 201 cycles, which does not count against the target because it assumes the output is ready.
+With random backpressure on the LLR output a lone diversity symbol took up to 201 cycles, which
+does not count against the target because it assumes the output is ready.
+
+Run times in the simulator, four runs at a time on a shared machine, were 8 to 48 seconds for each
+line and 59 to 145 seconds for top_acq_8db (2.6 million cycles), depending on the machine's load.

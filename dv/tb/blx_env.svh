@@ -79,6 +79,7 @@ class blx_env;
   function void enter_reset();
     if (cfg.bit_exact && (!in_reset || reference == null)) begin
       reference = new(cfg.num_antennas);
+      reference.auto_process = !cfg.follow_drops;
       samples.reference = reference;
       scoreboard.reference = reference;
     end
@@ -196,7 +197,7 @@ class blx_env;
       @(posedge ctrl_vif.clk);
       busy = 0;
       for (int l = 0; l < cfg.num_links; l++)
-      if (links[l].running && (!links[l].ended || links[l].sending(
+      if (links[l].running && !links[l].stopped && (!links[l].ended || links[l].sending(
               0, samples.count[links[l].stream(0)]
           )))
         busy = 1;

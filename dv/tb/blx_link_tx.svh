@@ -61,6 +61,19 @@ class blx_link_tx;
   real cfo_ppm;
   int tuned_freq;
 
+  // Test controls: forced offsets by hop index, a link that sends no signal, per-link checks
+  int offset_force[int];
+  bit silent;
+  bit expect_misses;
+  bit check_signs;
+  int drops_allowed;
+  int end_pos;
+
+  // A stop or skew error ends the link's windows at this count of antenna A
+  bit stopped;
+  longint stop_count;
+  int stop_hop_index;
+
   function new(int link, int num_antennas, blx_tb_cfg cfg);
     this.link = link;
     this.num_antennas = num_antennas;
@@ -68,6 +81,8 @@ class blx_link_tx;
     timebase = new();
     tuned_freq = -1;
     cfg_shadow = link_cfg_reset();
+    drops_allowed = -1;
+    check_signs = 1;
   endfunction
 
   function int stream(int antenna);
@@ -87,6 +102,9 @@ class blx_link_tx;
     hops_planned = planned;
     ended = 0;
     end_count = -1;
+    end_pos = cfg.end_pos;
+    stopped = 0;
+    stop_count = -1;
     tuned_freq = -1;
     timebase.start(boundary_a, hop, seed);
     add_hop(timebase.slots[$], -1, -1);
@@ -95,6 +113,26 @@ class blx_link_tx;
 
   function void stop();
     running = 0;
+  endfunction
+
+  // The receiver stopped taking windows at this count, while the far end keeps sending
+  function void halt(longint count);
+    stopped = 1;
+    stop_count = count;
+    stop_hop_index = hops.size() - 1;
+  endfunction
+
+  // The offset the receiver places the hop's symbols with, before its packets have told
+  function int receiver_offset(blx_tx_hop hop);
+    if (hop.slot.outcome_known) return hop.slot.offset;
+    return silent ? 0 : hop.offset;
+  endfunction
+
+  function bit closed_before_stop(blx_tx_hop hop, int symbol);
+    if (!stopped) return 1;
+    return longint'(hop.slot.base) + DATA0_LAST_POS + SYMBOL_LEN * symbol + receiver_offset(
+        hop
+    ) < stop_count;
   endfunction
 
   function real cfo_hz(int freq);
@@ -116,6 +154,11 @@ class blx_link_tx;
     hop_key = blx_noise::mix(key ^ {16'h4b1d, slot.hop});
     hop.offset = int'(blx_noise::mix(hop_key ^ 32'h0ff5) % (2 * cfg.offset_max + 1)) -
         cfg.offset_max;
+    if (cfg.common_offsets)
+      hop.offset = int'(blx_noise::mix(
+          {16'h0ff5, slot.hop}
+      ) % (2 * cfg.offset_max + 1)) - cfg.offset_max;
+    if (offset_force.exists(hop.index)) hop.offset = offset_force[hop.index];
     hop.guard_noise = (blx_noise::mix(hop_key ^ 32'h6a7d) % 100) < cfg.guard_noise_pct;
     for (int antenna = 0; antenna < MAX_ANTENNAS; antenna++) begin
       bit [31:0] antenna_key;
@@ -225,7 +268,7 @@ class blx_link_tx;
   function void signal(int antenna, bit [COUNT_W-1:0] count, output real re, output real im);
     re = 0.0;
     im = 0.0;
-    if (!running || tuned_freq < 0) return;
+    if (!running || silent || tuned_freq < 0) return;
     for (int i = hops.size() - 1; i >= 0 && i >= hops.size() - 3; i--) begin
       blx_tx_hop hop;
       real hop_re;

@@ -34,7 +34,11 @@ class blx_regs;
 
   localparam int STATUS_IDLE = 0;
   localparam int STATUS_RUNNING = 1;
+  localparam int STATUS_SKEW_ERROR = 4;
+  localparam int STATUS_BUSY = 6;
+  localparam int IRQ_DROPPED = 2;
   localparam int IRQ_RETUNE_LATE = 3;
+  localparam int IRQ_SKEW_ERROR = 4;
 
   function new(blx_axil_driver axil, blx_tb_cfg cfg);
     this.axil = axil;
@@ -93,6 +97,10 @@ class blx_regs;
     axil.write(link_reg(link, COMMAND), 32'(CMD_START), each[4]);
     resp = 2'b00;
     foreach (each[i]) if (each[i] != 2'b00) resp = each[i];
+  endtask
+
+  task command(int link, blx_cmd_e cmd, output bit [1:0] resp);
+    axil.write(link_reg(link, COMMAND), 32'(cmd), resp);
   endtask
 
   task read_status(int link, output bit [AXIL_DATA_W-1:0] status, output bit [1:0] resp);

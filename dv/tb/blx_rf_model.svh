@@ -85,6 +85,9 @@ class blx_rf_model;
       return -1;
     end
     hop = link.hops[index];
+    if (link.stopped && index > link.stop_hop_index)
+      fail($sformatf(
+           "link %0d: request for hop %0d after the link stopped", request.link, request.hop));
     if (hop.slot.hop != request.hop)
       fail($sformatf(
            "link %0d: hop counter %0d, expected %0d", request.link, request.hop, hop.slot.hop));

@@ -76,8 +76,19 @@ class blx_sample_driver;
         period[s] = period[s-1];
         tokens[s] = tokens[s-1];
       end
+      if (cfg.align_streams) tokens[s] = 0.0;
+      if (s % cfg.num_antennas == 1) tokens[s] -= real'(cfg.lag_b);
       active[s] = cfg.idle_streams_noise;
     end
+  endfunction
+
+  // Delay a stream by a number of its sample periods, or change its rate
+  function void hold(int stream, int samples);
+    tokens[stream] -= real'(samples);
+  endfunction
+
+  function void set_period(int stream, int cycles);
+    period[stream] = cycles;
   endfunction
 
   function void reset();

@@ -10,14 +10,18 @@ class blx_link_score;
   int latency_count;
   int latency_max;
   int latency_min;
+  int latency_first_max;
   int exact_packets;
   int exact_mismatches;
+  int first_dropped_hop;
+  int first_dropped_then_kept;
   longint bits_checked;
   longint sign_errors;
   int errors;
 
   function new();
     latency_min = 1 << 30;
+    first_dropped_hop = -1;
   endfunction
 endclass
 
@@ -33,6 +37,10 @@ class blx_scoreboard;
   blx_link_score finished[$];
   int stray_packets;
   int errors;
+
+  // Packets kept per link for a comparison between runs
+  bit record;
+  blx_llr_packet log[MAX_LINKS][$];
 
   function new(blx_tb_cfg cfg, blx_sample_driver samples, std::mailbox#(blx_llr_packet) packets);
     this.cfg = cfg;
@@ -110,6 +118,10 @@ class blx_scoreboard;
       state.hop_index++;
     end
     hop.packets++;
+    if (!link.closed_before_stop(hop, packet.user.symbol))
+      fail(number, $sformatf("packet for a window that closed after the stop: %s", packet.describe()
+           ));
+    if (record) log[number].push_back(packet);
     check_content(link, hop, packet);
     if (reference != null) check_exact(number, packet);
   endfunction
@@ -120,13 +132,24 @@ class blx_scoreboard;
     blx_link_score state;
     bit same;
     state = score[number];
-    if (reference.packets[number].size() == 0) begin
-      state.exact_mismatches++;
-      fail(number, $sformatf("the reference model has no packet for %s", packet.describe()));
-      return;
+    if (cfg.follow_drops) begin
+      // The model skips a window the design dropped, so later symbols see the same feedback
+      expected = reference.process_next(number, packet.user.dropped);
+      if (expected == null) begin
+        state.exact_mismatches++;
+        fail(number, $sformatf("the reference model has no closed window for %s", packet.describe()
+             ));
+        return;
+      end
+    end else begin
+      if (reference.packets[number].size() == 0) begin
+        state.exact_mismatches++;
+        fail(number, $sformatf("the reference model has no packet for %s", packet.describe()));
+        return;
+      end
+      expected = reference.packets[number].pop_front();
+      if (packet.user.dropped) return;
     end
-    expected = reference.packets[number].pop_front();
-    if (packet.user.dropped) return;
     same = packet.user == blx_llr_user_t'(expected.user()) &&
         packet.beats.size() == expected.num_beats();
     for (int b = 0; same && b < packet.beats.size(); b++)
@@ -161,6 +184,7 @@ class blx_scoreboard;
     int close_pos;
     longint close_cycle;
     int latency;
+    int age;
 
     number = link.link;
     state  = score[number];
@@ -172,10 +196,17 @@ class blx_scoreboard;
       if (packet.beats.size() != BEATS_DROPPED || packet.beats[0] != '0 || packet.user.mod16 ||
           packet.user.acq_miss)
         fail(number, $sformatf("malformed dropped packet: %s", packet.describe()));
-      if (state.dropped > cfg.drops_allowed)
+      if (state.dropped > ((link.drops_allowed >= 0) ? link.drops_allowed : cfg.drops_allowed))
         fail(number, $sformatf("symbol dropped within the input limits: %s", packet.describe()));
+      if (!link.stopped && still_intact(link, hop, symbol, age)) begin
+        fail(number, $sformatf(
+             "%s dropped while still readable, %0d samples after its oldest", packet.describe(), age
+             ));
+      end
+      if (symbol == 0) state.first_dropped_hop = hop.index;
       return;
     end
+    if (symbol == 1 && state.first_dropped_hop == hop.index) state.first_dropped_then_kept++;
 
     // Modulation and length
     coverage.sample_packet(symbol, packet.user.mod16);
@@ -205,7 +236,8 @@ class blx_scoreboard;
       if (packet.user.acq_miss) begin
         state.misses++;
         $display("[sb] link %0d hop %0d: search missed", number, hop.slot.hop);
-        if (hop.index >= cfg.cold_hops && hop.whole() && cfg.snr_db >= 20.0) begin
+        if (hop.index >= cfg.cold_hops && hop.whole() && cfg.snr_db >= 20.0 && !link.expect_misses)
+        begin
           state.unexpected_misses++;
           fail(number, $sformatf(
                "link %0d hop %0d missed its search at %0.1f dB", number, hop.slot.hop, cfg.snr_db));
@@ -224,18 +256,24 @@ class blx_scoreboard;
            ));
     end else begin
       latency = int'(packet.last_cycle - close_cycle);
-      state.latency_sum += latency;
-      state.latency_count++;
-      if (latency > state.latency_max) state.latency_max = latency;
-      if (latency < state.latency_min) state.latency_min = latency;
-      if (cfg.latency_max > 0 && latency > cfg.latency_max)
+      if (cfg.latency_cold_exempt && hop.index == 0 && symbol == 0) begin
+        // The first data symbol after a start also waits for every link's cold search
+        if (latency > state.latency_first_max) state.latency_first_max = latency;
+      end else begin
+        state.latency_sum += latency;
+        state.latency_count++;
+        if (latency > state.latency_max) state.latency_max = latency;
+        if (latency < state.latency_min) state.latency_min = latency;
+      end
+      if (cfg.latency_max > 0 && latency > cfg.latency_max &&
+          !(cfg.latency_cold_exempt && hop.index == 0 && symbol == 0))
         fail(number, $sformatf(
              "latency %0d cycles over %0d: %s", latency, cfg.latency_max, packet.describe()));
     end
 
     // Signs against the sent bits, on hops that were received whole
-    if (hop.whole() && !packet.user.acq_miss && packet.user.mod16 == hop.cfg.mod16 &&
-        packet.beats.size() == expected_beats) begin
+    if (hop.whole() && link.check_signs && !packet.user.acq_miss &&
+        packet.user.mod16 == hop.cfg.mod16 && packet.beats.size() == expected_beats) begin
       int wrong;
       string where;
       wrong = 0;
@@ -267,7 +305,25 @@ class blx_scoreboard;
     end
   endfunction
 
-  // Symbols that closed before the stimulus of a session ended
+  // A window is readable while, on every stream of its link, fewer than 128 - 16 samples have
+  // come after the oldest one a reader can need. Two samples of slack cover the count that
+  // leads the tile write, and the oldest sample is taken 10 before the nominal FFT window, which
+  // allows for the prefix read and a fine-timing shift of -2.
+  function bit still_intact(blx_link_tx link, blx_tx_hop hop, int symbol, output int age);
+    age = 0;
+    for (int antenna = 0; antenna < link.num_antennas; antenna++) begin
+      longint oldest;
+      longint count;
+      oldest = longint'(hop.slot.base) + longint'($signed(link.delta[antenna])) + 86 +
+          SYMBOL_LEN * symbol + link.receiver_offset(hop) - 10;
+      count = longint'(samples.count[link.stream(antenna)]);
+      if (count - oldest > age) age = int'(count - oldest);
+      if (count - oldest + INTACT_MARGIN > TILE_DEPTH - 2) return 0;
+    end
+    return 1;
+  endfunction
+
+  // Symbols that closed before the stimulus of a session ended, or before the receiver stopped
   function int expected_packets(blx_link_tx link);
     int total;
     foreach (link.hops[i]) begin
@@ -275,8 +331,9 @@ class blx_scoreboard;
       hop = link.hops[i];
       for (int symbol = 0; symbol < NUM_DATA_SYMBOLS; symbol++) begin
         int pos;
-        pos = DATA0_LAST_POS + SYMBOL_LEN * symbol + hop.slot.offset;
-        if (link.ended && i == link.hops.size() - 1 && pos >= cfg.end_pos) break;
+        pos = DATA0_LAST_POS + SYMBOL_LEN * symbol + link.receiver_offset(hop);
+        if (link.ended && i == link.hops.size() - 1 && pos >= link.end_pos) break;
+        if (!link.closed_before_stop(hop, symbol)) break;
         total++;
       end
     end
@@ -299,8 +356,15 @@ class blx_scoreboard;
     if (state.bits_checked > 0 && ratio > cfg.sign_error_max)
       fail(number, $sformatf(
            "link %0d: %0d of %0d LLR signs wrong", number, state.sign_errors, state.bits_checked));
-    if (complete && state.bits_checked == 0 && expected > 0)
+    if (complete && state.bits_checked == 0 && expected > 0 && !link.silent && link.check_signs)
       fail(number, $sformatf("link %0d: no symbol was received whole, signs unchecked", number));
+    if (complete && cfg.check_leftover && reference != null) begin
+      int left;
+      left = cfg.follow_drops ? reference.jobs[number].size() : reference.packets[number].size();
+      if (left != 0)
+        fail(number, $sformatf(
+             "link %0d: %0d windows closed in the reference model never came out", number, left));
+    end
     $display("[sb] link %0d: %0d/%0d packets, %0d dropped, %0d misses, %0d/%0d wrong signs",
              number, state.packets, expected, state.dropped, state.misses, state.sign_errors,
              state.bits_checked);

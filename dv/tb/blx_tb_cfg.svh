@@ -43,6 +43,16 @@ class blx_tb_cfg;
   int cold_hops = 3;
   int retune_issue_max = 16;
 
+  // Load tests: streams in step, offsets shared by links on the same hop counter, drops followed
+  // through the model, and every closed window of the model accounted for at the end
+  bit align_streams = 0;
+  bit common_offsets = 0;
+  bit follow_drops = 0;
+  bit check_leftover = 0;
+  int lag_b = 0;
+  bit latency_cold_exempt = 0;
+  int acq_hops_min = 0;
+
   function void read_plusargs();
     int value;
     string text;
@@ -68,6 +78,14 @@ class blx_tb_cfg;
     if ($value$plusargs("LATENCY_MAX=%d", value)) latency_max = value;
     if ($value$plusargs("BITEXACT=%d", value)) bit_exact = value != 0;
     if ($value$plusargs("DROPS_ALLOWED=%d", value)) drops_allowed = value;
+    if ($value$plusargs("SIGN_ERROR_PERMILLE=%d", value)) sign_error_max = real'(value) / 1000.0;
+    if ($value$plusargs("COLD_HOPS=%d", value)) cold_hops = value;
+    if ($value$plusargs("ALIGN=%d", value)) align_streams = value != 0;
+    if ($value$plusargs("COMMON_OFFSETS=%d", value)) common_offsets = value != 0;
+    if ($value$plusargs("FOLLOW_DROPS=%d", value)) follow_drops = value != 0;
+    if ($value$plusargs("LAG_B=%d", value)) lag_b = value;
+    if ($value$plusargs("ACQ_HOPS_MIN=%d", value)) acq_hops_min = value;
+    if ($value$plusargs("END_POS=%d", value)) end_pos = value;
     if ($value$plusargs("LINKS=%d", value)) num_run_links = value;
     if ($value$plusargs("LINK=%d", value)) begin
       run_links.delete();

@@ -3,6 +3,7 @@ package blx_top_tests_pkg;
   import blx_pkg::*;
   import blx_model_pkg::*;
   import blx_tb_pkg::*;
+  import blx_ref_pkg::*;
 
   // Knobs each test starts from, before plusargs override them
   function automatic void apply_test_defaults(blx_tb_cfg cfg);
@@ -25,6 +26,48 @@ package blx_top_tests_pkg;
       "shadow": cfg.hops = 5;
       "multi": cfg.num_run_links = 4;
       "smooth": cfg.hops = 4;
+      "load", "full_load", "overflow", "stall", "stop", "cold", "acq": begin
+        cfg.num_run_links = cfg.num_links;
+        cfg.hops = 3;
+        cfg.period_min = MIN_CYCLES_PER_SAMPLE;
+        cfg.period_max = MIN_CYCLES_PER_SAMPLE;
+        cfg.gap_pct = 0;
+        cfg.align_streams = 1;
+        cfg.common_offsets = 1;
+        cfg.check_leftover = 1;
+        case (cfg.test_name)
+          "full_load": begin
+            cfg.llr_ready_pct = 100;
+            cfg.latency_max = 1500;
+            cfg.latency_cold_exempt = 1;
+            cfg.cold_hops = 0;
+          end
+          "overflow": cfg.follow_drops = 1;
+          "stall": begin
+            cfg.follow_drops = 1;
+            cfg.hops = 5;
+          end
+          "stop": cfg.follow_drops = 1;
+          "cold": cfg.hops = 4;
+          "acq": begin
+            cfg.common_offsets = 0;
+            cfg.snr_db = 8.0;
+            cfg.sign_error_max = 1.0;
+            cfg.bit_exact = 0;
+          end
+          default: ;
+        endcase
+      end
+      "skew": begin
+        cfg.num_run_links = 4;
+        cfg.hops = 4;
+        cfg.follow_drops = 1;
+        cfg.check_leftover = 1;
+      end
+      "late_symbol": begin
+        cfg.hops = 4;
+        cfg.rf_ready_pct = 100;
+      end
       default: begin
       end
     endcase
@@ -80,6 +123,13 @@ package blx_top_tests_pkg;
     // Start with the boundary a few samples ahead. Start copies the shadow settings into the
     // first hop, so the search threshold is written first.
     task start_link(int link, int planned);
+      start_link_with(link, planned, 1'b0, '0, '0, '0, '0);
+    endtask
+
+    // Start with given boundaries, hop counter and seed, or with fresh ones
+    task start_link_with(int link, int planned, bit given, bit [COUNT_W-1:0] boundary_a,
+                         bit [COUNT_W-1:0] boundary_b, bit [HOP_W-1:0] start_hop,
+                         bit [SEED_W-1:0] start_seed);
       blx_link_tx tx;
       bit [1:0] resp;
       bit [AXIL_DATA_W-1:0] status;
@@ -94,10 +144,17 @@ package blx_top_tests_pkg;
       regs.read_status(link, status, resp);
       check_resp(resp, "STATUS read");
       if (!status[regs.STATUS_IDLE]) fail($sformatf("link %0d is not idle before its start", link));
-      hop  = HOP_W'($urandom());
-      seed = $urandom();
-      for (int antenna = 0; antenna < cfg.num_antennas; antenna++)
+      if (given) begin
+        hop = start_hop;
+        seed = start_seed;
+        boundary[0] = boundary_a;
+        boundary[cfg.num_antennas-1] = boundary_b;
+      end else begin
+        hop  = HOP_W'($urandom());
+        seed = $urandom();
+        for (int antenna = 0; antenna < cfg.num_antennas; antenna++)
         boundary[antenna] = env.samples.count[tx.stream(antenna)] + regs.start_margin();
+      end
       tx.start(boundary[0], boundary[cfg.num_antennas-1], hop, seed, planned);
       env.rf.session_started(link, seed);
       env.scoreboard.session_started(link);
@@ -171,7 +228,7 @@ package blx_top_tests_pkg;
       else $error("TEST FAILED with %0d errors", total);
     endtask
 
-    task run();
+    virtual task run();
       cfg.show();
       case (cfg.test_name)
         "e2e": test_e2e();
@@ -442,4 +499,6 @@ package blx_top_tests_pkg;
       end
     endtask
   endclass
+
+  `include "blx_top_load_tests.svh"
 endpackage

@@ -1,4 +1,5 @@
 -f rtl/build_single.f
 -f dv/tb/tb.f
++incdir+dv/top
 dv/top/blx_top_tests_pkg.sv
 dv/top/tb_top.sv

@@ -83,6 +83,7 @@ module tb_top
     blx_tb_cfg cfg;
     blx_env env;
     blx_top_test test;
+    blx_load_test load_test;
     cfg = new();
     cfg.num_antennas = NUM_ANTENNAS;
     cfg.read_plusargs();
@@ -94,7 +95,8 @@ module tb_top
     #100ps;
     ctrl.rst_n = 1'b0;
     env = new(cfg, ctrl, sample, llr, retune, axil);
-    test = new(env);
+    load_test = new(env);
+    test = load_test;
     fork
       env.run();
     join_none

@@ -1,0 +1,645 @@
+// Top-level tests under load: independence, overflow, commands in flight and skew
+class blx_load_test extends blx_top_test;
+  int start_ahead = 160;
+  localparam int IDLE_WAIT_CYCLES = 40000;
+
+  bit [  HOP_W-1:0] common_hop;
+  bit [COUNT_W-1:0] common_boundary;
+
+  function new(blx_env env);
+    super.new(env);
+    void'($value$plusargs("START_AHEAD=%d", start_ahead));
+  endfunction
+
+  virtual task run();
+    case (cfg.test_name)
+      "load", "full_load", "overflow", "stall", "stop", "cold", "skew", "late_symbol", "acq": begin
+        cfg.show();
+        case (cfg.test_name)
+          "load": test_load();
+          "full_load": test_full_load();
+          "overflow": test_overflow();
+          "stall": test_stall();
+          "stop": test_stop();
+          "cold": test_cold();
+          "skew": test_skew();
+          "late_symbol": test_late_symbol();
+          default: test_acq();
+        endcase
+        finish();
+      end
+      default: super.run();
+    endcase
+  endtask
+
+  // Helpers
+
+  function blx_link_tx tx(int link);
+    return env.links[link];
+  endfunction
+
+  function int count_of(int link);
+    return int'(env.samples.count[tx(link).stream(0)]);
+  endfunction
+
+  // Every run link on one boundary and one hop counter, so their slots line up
+  task start_aligned(int planned);
+    common_hop = HOP_W'($urandom());
+    common_boundary = COUNT_W'(count_of(cfg.run_links[0]) + start_ahead);
+    foreach (cfg.run_links[i])
+      start_link_with(cfg.run_links[i], planned, 1'b1, common_boundary, common_boundary, common_hop,
+                      $urandom());
+  endtask
+
+  task set_modulation(int link, bit mod16);
+    blx_link_cfg_t settings;
+    settings = tx(link).cfg_shadow;
+    settings.mod16 = mod16;
+    write_shadow(link, settings);
+  endtask
+
+  task stop_link(int link);
+    bit [1:0] resp;
+    regs.command(link, CMD_STOP, resp);
+    check_resp(resp, "stop command");
+    tx(link).halt(longint'(env.samples.count[tx(link).stream(0)]));
+    if (env.reference != null) env.reference.command(model_command(link, CMD_STOP));
+    $display("[test] link %0d stopped at count %0d", link, tx(link).stop_count);
+  endtask
+
+  task cold_restart(int link);
+    bit [1:0] resp;
+    regs.command(link, CMD_COLD, resp);
+    check_resp(resp, "cold restart command");
+    if (env.reference != null) env.reference.command(model_command(link, CMD_COLD));
+  endtask
+
+  function blx_cmd_t model_command(int link, blx_cmd_e cmd);
+    blx_cmd_t command;
+    command = '0;
+    command.link = LINK_W'(link);
+    command.cmd = cmd;
+    return command;
+  endfunction
+
+  // A start that must be refused. It is only conclusive while a packet of the link is still
+  // owed, because the idle bit may rise as soon as the last one has left.
+  task expect_start_refused(int link, string why);
+    bit [1:0] resp;
+    bit owed;
+    regs.command(link, CMD_START, resp);
+    owed = env.scoreboard.score[link].packets < env.scoreboard.expected_packets(tx(link));
+    if (tx(link).running && !tx(link).stopped || owed) begin
+      conclusive++;
+      if (resp !== 2'b10)
+        fail($sformatf("start of link %0d %s answered %b, not SLVERR", link, why, resp));
+    end else begin
+      $display("[test] start of link %0d %s answered %b after its last packet, not counted", link,
+               why, resp);
+    end
+  endtask
+
+  task read_word(bit [AXIL_ADDR_W-1:0] addr, output bit [AXIL_DATA_W-1:0] word, input string what);
+    bit [1:0] resp;
+    env.axil.read(addr, word, resp);
+    check_resp(resp, what);
+  endtask
+
+  task wait_idle(int link);
+    bit [AXIL_DATA_W-1:0] status;
+    longint limit;
+    limit = env.cycle + IDLE_WAIT_CYCLES;
+    forever begin
+      read_word(regs.link_reg(link, regs.STATUS), status, "STATUS read");
+      if (status[regs.STATUS_IDLE]) break;
+      if (env.cycle > limit) begin
+        fail($sformatf(
+             "link %0d not idle %0d cycles after it stopped, STATUS %h",
+             link,
+             IDLE_WAIT_CYCLES,
+             status
+             ));
+        break;
+      end
+      env.wait_cycles(50);
+    end
+  endtask
+
+  // Close a session once every packet it owes has come out, or fail after a while
+  task finish_session(int link);
+    longint limit;
+    limit = env.cycle + IDLE_WAIT_CYCLES;
+    while (env.scoreboard.score[link].packets < env.scoreboard.expected_packets(
+        tx(link)
+    ) && env.cycle < limit)
+      env.wait_cycles(1);
+    env.wait_cycles(200);
+    env.scoreboard.end_session(link, 1'b1);
+  endtask
+
+  task check_event_counts();
+    foreach (cfg.run_links[i]) begin
+      int link;
+      bit [AXIL_DATA_W-1:0] word;
+      link = cfg.run_links[i];
+      read_word(regs.link_reg(link, regs.EVENT_COUNT), word, "EVENT_COUNT read");
+      if (int'(word[15:0]) != env.scoreboard.score[link].dropped)
+        fail($sformatf(
+             "link %0d: EVENT_COUNT shows %0d dropped symbols, %0d came out",
+             link,
+             word[15:0],
+             env.scoreboard.score[link].dropped
+             ));
+      read_word(regs.link_reg(link, regs.IRQ_STATUS), word, "IRQ_STATUS read");
+      if (word[regs.IRQ_DROPPED] != (env.scoreboard.score[link].dropped > 0))
+        fail($sformatf(
+             "link %0d: IRQ_STATUS %h with %0d dropped symbols",
+             link,
+             word,
+             env.scoreboard.score[link].dropped
+             ));
+    end
+  endtask
+
+  // The model's search outcomes against the CFO the link was sent with
+  function void report_searches(int link);
+    for (int i = 0; i < env.reference.searches[link].size(); i++) begin
+      blx_ref_search search;
+      search = env.reference.searches[link][i];
+      $display("[test] link %0d hop %0d: search %s, CFO %0.0f Hz in the model, %0.0f Hz sent",
+               link, search.grant.hop, search.result.hit ? "hit" : "miss", search.cfo_hz, tx(link
+               ).cfo_hz(int'(search.grant.freq)));
+    end
+  endfunction
+
+  // Worst latency over every running link
+  function void report_latency(output int worst, output int worst_link);
+    worst = 0;
+    worst_link = -1;
+    foreach (cfg.run_links[i]) begin
+      blx_link_score state;
+      state = env.scoreboard.score[cfg.run_links[i]];
+      if (state.latency_count > 0 && state.latency_max > worst) begin
+        worst = state.latency_max;
+        worst_link = cfg.run_links[i];
+      end
+    end
+  endfunction
+
+  // Neighbour roles for the load test: noise only, cold restarted every hop, or plain
+  task make_neighbours(int target, output int noisy[$], output int cold[$]);
+    int role;
+    role = 0;
+    foreach (cfg.run_links[i]) begin
+      int link;
+      blx_link_cfg_t settings;
+      link = cfg.run_links[i];
+      if (link == target) continue;
+      settings = tx(link).cfg_shadow;
+      settings.mod16 = (cfg.num_antennas == 1) ? 1'($urandom()) : 1'b0;
+      case (role % 3)
+        0: begin
+          // Noise alone, so every search misses and the link goes cold after each miss
+          env.links[link].silent = 1;
+          env.links[link].expect_misses = 1;
+          settings.miss_limit = 4'd1;
+          noisy.push_back(link);
+        end
+        1: begin
+          // Cold rounds step through the integer hypotheses and round 2 leaves out 0, so such a
+          // hop may miss or lock to a wrong subcarrier. The model still decides every LLR.
+          env.links[link].expect_misses = 1;
+          env.links[link].check_signs   = 0;
+          cold.push_back(link);
+        end
+        default: ;
+      endcase
+      write_shadow(link, settings);
+      role++;
+    end
+  endtask
+
+  task cold_every_hop(int link);
+    for (int h = 0; h < cfg.hops - 1; h++) begin
+      env.wait_position(link, h, 300);
+      cold_restart(link);
+    end
+  endtask
+
+  // Load independence. The target link runs alone, then the block is reset and the target gets
+  // the same start and the same samples beside every other link, hop-aligned at the fastest
+  // rate. Its packets must be identical, and every link is also checked against the model.
+  task test_load();
+    int target;
+    bit [HOP_W-1:0] hop;
+    bit [SEED_W-1:0] seed;
+    int session;
+    int noisy[$];
+    int cold[$];
+    int finished;
+    blx_llr_packet alone[$];
+    blx_llr_packet loaded[$];
+    int differ;
+
+    target = cfg.run_links[0];
+    hop = HOP_W'($urandom());
+    seed = $urandom();
+    bring_up();
+    env.scoreboard.record = 1;
+
+    set_modulation(target, cfg.num_antennas == 1);
+    session = tx(target).session;
+    start_link_with(target, cfg.hops, 1'b1, start_ahead, start_ahead, hop, seed);
+    env.drain(4000);
+    env.scoreboard.end_session(target, 1'b1);
+    tx(target).stop();
+    if (env.reference != null) report_searches(target);
+    alone = env.scoreboard.log[target];
+    env.scoreboard.log[target].delete();
+    $display("[test] alone: link %0d gave %0d packets", target, alone.size());
+
+    env.apply_reset($urandom_range(20, 2));
+    env.wait_ready();
+    env.wait_cycles(4);
+    make_neighbours(target, noisy, cold);
+    set_modulation(target, cfg.num_antennas == 1);
+    foreach (cfg.run_links[i]) begin
+      int link;
+      link = cfg.run_links[i];
+      if (link == target) begin
+        env.links[target].session = session;
+        start_link_with(target, cfg.hops, 1'b1, start_ahead, start_ahead, hop, seed);
+      end else begin
+        start_link_with(link, cfg.hops, 1'b1, start_ahead, start_ahead, hop, $urandom());
+      end
+    end
+    $display("[test] loaded: %0d links, %0d fed noise, %0d cold restarted every hop",
+             cfg.run_links.size(), noisy.size(), cold.size());
+
+    finished = 0;
+    foreach (cold[i]) begin
+      automatic int link = cold[i];
+      fork
+        begin
+          cold_every_hop(link);
+          finished++;
+        end
+      join_none
+    end
+    while (finished < cold.size()) env.wait_cycles(1);
+    env.drain(6000);
+
+    loaded = env.scoreboard.log[target];
+    if (loaded.size() != alone.size())
+      fail($sformatf(
+           "link %0d gave %0d packets alone and %0d under load", target, alone.size(), loaded.size()
+           ));
+    differ = 0;
+    for (int p = 0; p < loaded.size() && p < alone.size(); p++) begin
+      bit same;
+      same = loaded[p].user == alone[p].user && loaded[p].beats.size() == alone[p].beats.size();
+      for (int b = 0; same && b < loaded[p].beats.size(); b++)
+      if (loaded[p].beats[b] != alone[p].beats[b]) same = 0;
+      if (!same) begin
+        differ++;
+        if (differ <= 5)
+          fail($sformatf(
+               "under load %s differs from the same symbol alone (%s)",
+               loaded[p].describe(),
+               alone[p].describe()
+               ));
+      end
+    end
+    $display("[test] link %0d: %0d of %0d packets differ between the lone and the loaded run",
+             target, differ, loaded.size());
+    if (loaded.size() == 0) fail("the target link gave no packets");
+  endtask
+
+  // All links finish every data symbol within one round of the input, and their sync windows
+  // close together. Every first data symbol must be equalized, and every symbol must meet the
+  // full-load latency target except a cold hop's first, which also waits for 32 cold searches.
+  task test_full_load();
+    int worst;
+    int worst_link;
+    int worst_first;
+    int first_symbols;
+    int hops;
+    bring_up();
+    foreach (cfg.run_links[i])
+      set_modulation(cfg.run_links[i], (cfg.num_antennas == 1) ? 1'($urandom()) : 1'b0);
+    start_aligned(cfg.hops);
+    env.drain(6000);
+
+    worst_first = 0;
+    first_symbols = 0;
+    hops = 0;
+    foreach (cfg.run_links[i]) begin
+      blx_link_tx link;
+      link = tx(cfg.run_links[i]);
+      hops += link.hops.size();
+      foreach (link.hops[h]) begin
+        if (!link.hops[h].outcome_seen) continue;
+        first_symbols++;
+        if (link.hops[h].acq_miss)
+          fail($sformatf(
+               "link %0d hop %0d: the first data symbol missed its search under full load",
+               link.link,
+               link.hops[h].slot.hop
+               ));
+      end
+      if (env.scoreboard.score[link.link].latency_first_max > worst_first)
+        worst_first = env.scoreboard.score[link.link].latency_first_max;
+    end
+    if (first_symbols != hops)
+      fail($sformatf("%0d of %0d hops showed their first data symbol", first_symbols, hops));
+    report_latency(worst, worst_link);
+    $display(
+        "[test] full load: %0d first data symbols, worst latency %0d (link %0d), %0d after the start",
+        first_symbols, worst, worst_link, worst_first);
+  endtask
+
+  // One stream fed at three cycles a sample for most of a hop, while every other link closes its
+  // symbols together at the fastest stated rate. Only that link may drop, and the drops follow
+  // the model.
+  task test_overflow();
+    int fast;
+    int stream;
+    fast   = cfg.run_links[0];
+    stream = tx(fast).stream(0);
+    bring_up();
+    foreach (cfg.run_links[i]) set_modulation(cfg.run_links[i], 1'($urandom()));
+    env.links[fast].drops_allowed = NUM_DATA_SYMBOLS * cfg.hops;
+    start_aligned(cfg.hops);
+
+    env.wait_position(fast, 1, 150);
+    env.samples.set_period(stream, 3);
+    env.wait_position(fast, 1, 620);
+    env.samples.set_period(stream, MIN_CYCLES_PER_SAMPLE);
+    $display("[test] link %0d fed at 3 cycles a sample from position 150 to 620 of its second hop",
+             fast);
+    env.drain(6000);
+
+    if (env.scoreboard.score[fast].dropped == 0)
+      fail($sformatf("link %0d was overfed but dropped nothing", fast));
+    check_event_counts();
+    $display("[test] overfed link %0d: %0d dropped, %0d processed and compared", fast,
+             env.scoreboard.score[fast].dropped, env.scoreboard.score[fast].exact_packets);
+  endtask
+
+  // LLR TREADY held low twice: once in one hop so that first data symbols are overwritten while
+  // the second ones still can be read, then released slowly, and once for more than a slot
+  task test_stall();
+    int reference;
+    int offset;
+    int kept;
+    int dropped;
+    bit [COUNT_W-1:0] release_count;
+    reference = cfg.run_links[0];
+    bring_up();
+    foreach (cfg.run_links[i]) begin
+      set_modulation(cfg.run_links[i], 1'($urandom()));
+      env.links[cfg.run_links[i]].drops_allowed = 1 << 20;
+    end
+    start_aligned(cfg.hops);
+
+    // Short stall over data symbols 0 to 2 of the second hop
+    env.wait_position(reference, 1, 100);
+    env.llr.ready_pct = 0;
+    offset = env.links[reference].hops[1].offset;
+    env.wait_position(reference, 1, 214 + offset);
+    env.llr.ready_pct = 30;
+    $display("[test] short stall from position 100 to %0d, released at 30%% ready", 214 + offset);
+    env.wait_position(reference, 1, 400);
+    env.llr.ready_pct = cfg.llr_ready_pct;
+
+    // Long stall from the third hop, for one and a half slots
+    env.wait_position(reference, 2, 100);
+    env.llr.ready_pct = 0;
+    release_count = env.samples.count[tx(reference).stream(0)] + COUNT_W'(SLOT_LEN + SLOT_LEN / 2);
+    while ($signed(
+        env.samples.count[tx(reference).stream(0)] - release_count
+    ) < 0)
+      env.wait_cycles(16);
+    env.llr.ready_pct = cfg.llr_ready_pct;
+    $display("[test] long stall of %0d samples released", SLOT_LEN + SLOT_LEN / 2);
+    env.drain(6000);
+
+    kept = 0;
+    dropped = 0;
+    foreach (cfg.run_links[i]) begin
+      kept += env.scoreboard.score[cfg.run_links[i]].first_dropped_then_kept;
+      dropped += env.scoreboard.score[cfg.run_links[i]].dropped;
+    end
+    $display("[test] %0d dropped, %0d hops with data symbol 0 dropped and symbol 1 processed",
+             dropped, kept);
+    if (kept == 0) fail("no hop had its first data symbol dropped and its second processed");
+    if (dropped < cfg.run_links.size() * NUM_DATA_SYMBOLS)
+      fail($sformatf(
+           "only %0d symbols dropped, the long stall should drop more than a slot's worth", dropped
+           ));
+    check_event_counts();
+  endtask
+
+  // Stop with a search and a job in flight, refused starts, idle and restart
+  task test_stop();
+    int searching;
+    int working;
+    int running;
+    bring_up();
+    searching = cfg.run_links[0];
+    working = cfg.run_links[1];
+    running = cfg.run_links[2];
+    env.links[searching].offset_force[0] = -MAX_OFFSET;
+    start_aligned(cfg.hops);
+
+    // Data symbol 0 ends at position 103, while most of the 32 cold searches still run
+    env.wait_position(searching, 0, 104);
+    stop_link(searching);
+    expect_start_refused(searching, "with its first data symbol in flight");
+
+    // The job of data symbol 5 waits behind the other links' jobs
+    env.wait_position(working, 1, 200);
+    env.wait_position(working, 1, DATA0_LAST_POS + 5 * SYMBOL_LEN + tx(working).receiver_offset(
+                      env.links[working].hops[1]));
+    stop_link(working);
+    expect_start_refused(working, "with data symbol 5 in flight");
+    expect_start_refused(running, "while it runs");
+
+    foreach (cfg.run_links[i]) begin
+      automatic int link = cfg.run_links[i];
+      if (link != searching && link != working) continue;
+      wait_idle(link);
+      finish_session(link);
+      start_link(link, 2);
+      $display("[test] link %0d restarted after its stop", link);
+    end
+    env.drain(6000);
+    if (conclusive < 1) fail("no refused start was conclusive");
+  endtask
+
+  // Cold restarts a little before the apply point, while every link's last symbols of the hop
+  // are still queued behind each other
+  task test_cold();
+    int restarted[$];
+    bit [AXIL_DATA_W-1:0] epoch_before[MAX_LINKS];
+    bring_up();
+    foreach (cfg.run_links[i]) set_modulation(cfg.run_links[i], 1'($urandom()));
+    start_aligned(cfg.hops);
+    for (int i = 0; i < cfg.run_links.size(); i += 4) restarted.push_back(cfg.run_links[i]);
+
+    env.wait_position(cfg.run_links[0], 1, 600);
+    foreach (restarted[i]) begin
+      read_word(regs.link_reg(restarted[i], regs.STATUS), epoch_before[restarted[i]],
+                "STATUS read");
+      cold_restart(restarted[i]);
+    end
+    $display("[test] %0d links cold restarted at position 600 of their second hop",
+             restarted.size());
+    env.wait_position(cfg.run_links[0], 2, 200);
+    foreach (restarted[i]) begin
+      bit [AXIL_DATA_W-1:0] after;
+      read_word(regs.link_reg(restarted[i], regs.STATUS), after, "STATUS read");
+      if (after[11:8] != epoch_before[restarted[i]][11:8] + 4'd1)
+        fail($sformatf(
+             "link %0d: epoch %0d before the cold restart and %0d after the apply point",
+             restarted[i],
+             epoch_before[restarted[i]][11:8],
+             after[11:8]
+             ));
+    end
+    env.drain(6000);
+  endtask
+
+  // Antenna B lags by LAG_B samples from the start, inside the bound. Later the target's B
+  // stream falls further behind, past the bound, and the link must stop with a skew error
+  // until a start re-bases it.
+  task test_skew();
+    int target;
+    int stream_b;
+    int extra;
+    int hop_index;
+    bit [AXIL_DATA_W-1:0] word;
+    bit [1:0] resp;
+    blx_ref_timebase model;
+    target = cfg.run_links[0];
+    stream_b = tx(target).stream(1);
+    extra = SKEW_MAX + 2 - cfg.lag_b;
+    bring_up();
+    env.axil.write(regs.link_reg(target, regs.IRQ_ENABLE), 32'(1 << regs.IRQ_SKEW_ERROR), resp);
+    check_resp(resp, "IRQ_ENABLE write");
+    start_aligned(cfg.hops);
+
+    hop_index = 2;
+    env.wait_position(target, hop_index, 300);
+    env.samples.hold(stream_b, extra);
+    $display("[test] link %0d antenna B held back by %0d more samples", target, extra);
+    model = env.reference.timebase[target];
+    while (!model.skew_error) env.wait_cycles(1);
+    tx(target).halt(longint'(env.links[target].hops[$].slot.base) + model.link_position + 1);
+    $display("[test] skew error in the model at position %0d", model.link_position);
+
+    finish_session(target);
+    read_word(regs.link_reg(target, regs.STATUS), word, "STATUS read");
+    if (!word[regs.STATUS_SKEW_ERROR] || word[regs.STATUS_RUNNING])
+      fail($sformatf("STATUS %h after the skew error", word));
+    read_word(regs.link_reg(target, regs.IRQ_STATUS), word, "IRQ_STATUS read");
+    if (!word[regs.IRQ_SKEW_ERROR]) fail($sformatf("IRQ_STATUS %h after the skew error", word));
+    if (env.ctrl_vif.irq !== 1'b1) fail("irq low after an enabled skew error");
+    env.axil.write(regs.link_reg(target, regs.IRQ_STATUS), 32'(1 << regs.IRQ_SKEW_ERROR), resp);
+    check_resp(resp, "IRQ_STATUS clear");
+
+    // Restart with antenna B's boundary moved by the lag, so both streams share positions again
+    wait_idle(target);
+    begin
+      bit [COUNT_W-1:0] boundary_a;
+      int lag;
+      lag = int'(env.samples.count[tx(target).stream(0)] - env.samples.count[stream_b]);
+      boundary_a = env.samples.count[tx(target).stream(0)] + COUNT_W'(regs.start_margin());
+      start_link_with(target, 2, 1'b1, boundary_a, boundary_a - COUNT_W'(lag), HOP_W'($urandom()),
+                      $urandom());
+      $display("[test] link %0d restarted with antenna B %0d samples behind", target, lag);
+    end
+    read_word(regs.link_reg(target, regs.STATUS), word, "STATUS read");
+    if (word[regs.STATUS_SKEW_ERROR]) fail($sformatf("STATUS %h after the restart", word));
+    env.drain(6000);
+  endtask
+
+  // Offset +16 on two hops with the front end retuning on acceptance, and a gain written in
+  // the first of them. Data symbol 13 of each ends 15 samples into the next slot.
+  task test_late_symbol();
+    int link;
+    blx_link_cfg_t settings;
+    link = cfg.run_links[0];
+    bring_up();
+    env.scoreboard.record = 1;
+    env.links[link].offset_force[1] = MAX_OFFSET;
+    env.links[link].offset_force[2] = MAX_OFFSET;
+    start_link(link, cfg.hops);
+    env.wait_position(link, 1, 300);
+    settings = tx(link).cfg_shadow;
+    settings.gain_a = GAIN_W'(12'h0C0);
+    write_shadow(link, settings);
+    env.drain(4000);
+
+    for (int h = 1; h <= 2; h++) begin
+      blx_tx_hop hop;
+      bit found;
+      hop   = env.links[link].hops[h];
+      found = 0;
+      for (int p = 0; p < env.scoreboard.log[link].size(); p++) begin
+        blx_llr_packet packet;
+        int wrong;
+        packet = env.scoreboard.log[link][p];
+        if (packet.user.hop != hop.slot.hop || packet.user.symbol != NUM_DATA_SYMBOLS - 1) continue;
+        found = 1;
+        conclusive++;
+        if (packet.user.dropped || packet.user.acq_miss || hop.slot.offset != MAX_OFFSET)
+          fail($sformatf(
+               "hop %0d with offset %0d: %s", hop.slot.hop, hop.slot.offset, packet.describe()));
+        wrong = 0;
+        for (int n = 0; n < bits_per_symbol(hop.cfg.mod16) && !packet.user.dropped; n++)
+        if ((packet.llr(n) > 0) == hop.bit_of(NUM_DATA_SYMBOLS - 1, n) || packet.llr(n) == 0)
+          wrong++;
+        $display("[test] hop %0d, offset +16: last data symbol has %0d wrong signs", hop.slot.hop,
+                 wrong);
+        if (wrong > 2)
+          fail($sformatf(
+               "%s: %0d wrong signs, the symbol was not received whole", packet.describe(), wrong));
+      end
+      if (!found) fail($sformatf("no packet for data symbol 13 of hop %0d", hop.slot.hop));
+    end
+  endtask
+
+  // Acquisition over many hops at low SNR, all links at once. Every hop with a retune in time
+  // counts, and the misses are listed.
+  task test_acq();
+    int  hops;
+    int  misses;
+    real rate;
+    bring_up();
+    start_aligned(cfg.hops);
+    env.drain(6000);
+    hops   = 0;
+    misses = 0;
+    foreach (cfg.run_links[i]) begin
+      blx_link_tx link;
+      link = tx(cfg.run_links[i]);
+      foreach (link.hops[h]) begin
+        if (!link.hops[h].outcome_seen || !link.hops[h].whole()) continue;
+        hops++;
+        if (link.hops[h].acq_miss) begin
+          misses++;
+          $display("[test] miss: link %0d hop %0d (index %0d), offset %0d, CFO %0.0f Hz",
+                   link.link, link.hops[h].slot.hop, h, link.hops[h].offset, link.cfo_hz(
+                   link.hops[h].slot.freq));
+        end
+      end
+    end
+    rate = (hops > 0) ? 100.0 * real'(hops - misses) / real'(hops) : 0.0;
+    $display("[test] acquisition at %0.1f dB: %0d of %0d hops acquired (%0.2f%%), %0d missed",
+             cfg.snr_db, hops - misses, hops, rate, misses);
+    if (hops < cfg.acq_hops_min)
+      fail($sformatf("only %0d hops were searched, the run needs %0d", hops, cfg.acq_hops_min));
+    if (rate < 99.0) fail($sformatf("hit rate %0.2f%% is under 99%%", rate));
+  endtask
+endclass
