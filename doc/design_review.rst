@@ -1,0 +1,160 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the requirements and the
+plan. Each row is a case they worked through that broke the plan, its severity, the fix that
+the specification now carries, and the test or run that covers it. A covering test is named only
+once it exists and runs in make test. Where it does not exist yet, the row says so.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - R1
+     - Hop-aligned links close data symbol 13 together and most of them are granted after the
+       next hop boundary. Deriving the CFO at grant from the live hop would scale it by the
+       wrong frequency, so a link's LLRs would change with load.
+     - high
+     - Every hop-dependent value is taken from the record of the symbol's own hop. The CFO and
+       loop terms come from the link's tracking state, which only that link's jobs change in
+       symbol order, and a hop's search result waits for that hop's first data job.
+     - COVER_R1
+   * - R2
+     - A link is stopped while its search runs and then restarted. The old result lands on the
+       new session's timing and CFO, depending on load.
+     - high
+     - Per-link epoch on grants, descriptors, results and feedback. Start is taken only while
+       the link is idle, so nothing of an older session is in flight. Stop completes every
+       window that closed before it, and cold restart acts at the next apply point.
+     - COVER_R2
+   * - R3
+     - Output backpressure or a fast stream closes a fourth window while three wait, and a
+       bounded queue refuses it. Dropped jobs then run on overwritten samples and feed garbage
+       back.
+     - high
+     - Closed windows are an ordered run per link. A window that can't be read intact becomes a
+       dropped symbol in its place, with no FFT use and no feedback.
+     - COVER_R3
+   * - R4
+     - A diversity link's antenna B pauses and bursts, and antenna A's window is overwritten
+       before any job exists.
+     - medium
+     - Intactness is judged from the counts of every stream of the link. A skew bound of 8
+       samples raises an error and stops the link's windows until restart.
+     - COVER_R4
+   * - R5
+     - A start written in the first cycle after reset is wiped by the per-link context clear.
+     - medium
+     - No port accepts a transfer until the context clear is done.
+     - COVER_R5
+   * - R6
+     - The +1 fine-timing hypothesis needs the sample after the one that closed the symbol, so
+       alone and under load the window moves in different cycles.
+     - high
+     - The FFT window ends two samples inside the cyclic prefix, the symbol closes on its own
+       last sample, and no reader reads past it. An assertion checks every feed read against
+       the stream's count.
+     - COVER_R6
+   * - R7
+     - A retune issued late in the slot puts the last data symbol on a settling synthesizer,
+       depending on the link's place in the rotation.
+     - medium
+     - The retune is issued at the apply point, one guard symbol ahead of the sync symbol. A
+       request not accepted within 40 samples is counted late.
+     - COVER_R7
+   * - R8
+     - A one-sample window move or a hop's first symbol compares pilots against a reference
+       with another phase slope or channel, and the CPE loop reads a random angle.
+     - medium
+     - Stored pilots are rotated by their known phase steps on a window move, and a hop's first
+       data symbol makes no loop update.
+     - COVER_R8
+   * - R9
+     - A lone diversity link came to about 191 to 194 of its 200 cycles.
+     - high
+     - Nulls and pilots are captured at the core output, one Newton-Raphson iteration with a
+       seed table, and an age order in the scheduler.
+     - COVER_R9
+   * - R10
+     - Back-to-back jobs rewrite a bin-buffer half 32 cycles after its last write, which
+       overwrites unread bins under load.
+     - high
+     - The 20 data bins are read within 32 cycles of the last write, and an assertion checks it.
+     - COVER_R10
+   * - R11
+     - A search centred on the last hop's measured timing misses when offsets jump from +16 to
+       -16 between hops.
+     - high
+     - Every search is centred on the scheduled slot, which a slow drift filter moves by at most
+       one sample per hop. A hop's offset places only its own data symbols.
+     - COVER_R11
+   * - R12
+     - Linear interpolation across 7 to 8 bin pilot gaps fails with a one-sample delay.
+     - high
+     - A constant delay-domain interpolation matrix that is exact over the stated delay range.
+     - COVER_R12
+   * - R13
+     - At the port's full rate a sync window is overwritten before 31 cold neighbours finish.
+     - medium
+     - The specification states the fastest per-stream input (1 sample per 64 cycles on
+       average, bursts of 8) for which the guarantees hold.
+     - COVER_R13
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - S1
+     - With an offset of +16 the last data symbol of a hop ends 15 samples into the next slot,
+       but the retune and a new gain took effect at the slot boundary, so the symbol's tail
+       came from the wrong frequency with no flag.
+     - high
+     - The hop is handed over at the apply point, the later of the slot's last sample and the
+       close of data symbol 13. The gain is applied per hop by the readers, so it can't step
+       inside a window. The channel model follows accepted retunes.
+     - COVER_S1
+   * - S2
+     - Discarding everything of an older epoch after a cold restart loses symbols that closed
+       before it but were still queued under load, and after a stop a window can wait forever
+       for a discarded search result.
+     - high
+     - Work from before a command stays valid and is output. A cold restart only makes the next
+       hop's search cold, and start needs an idle link. An epoch mismatch can then only mean a
+       fault, which an assertion flags.
+     - COVER_S2
+   * - S3
+     - When a hop's first data symbol is dropped, its first-of-hop flag is lost, and the next
+       symbol smooths against the previous hop's pilots and misses the new search result.
+     - high
+     - The scheduler sets first-of-hop at grant, when the job's hop or epoch differs from the
+       link's last admitted job. Tracking and the estimator both use it.
+     - COVER_S3
+   * - S4
+     - After a stall, QPSK jobs keep taking the few freed output credits and an older 16-QAM
+       job waits until its window is overwritten.
+     - medium
+     - While the oldest job lacks only output credits, no younger data job is admitted.
+     - COVER_S4
+   * - S5
+     - After a long output stall, dropped symbols of old hops need that hop's modulation and
+       miss flag, which are no longer stored.
+     - medium
+     - A dropped symbol is a one-beat packet with the modulation and miss fields zero, and its
+       hop and symbol numbers come from the run.
+     - COVER_S5
