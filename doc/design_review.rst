@@ -26,7 +26,7 @@ First review
      - Every hop-dependent value is taken from the record of the symbol's own hop. The CFO and
        loop terms come from the link's tracking state, which only that link's jobs change in
        symbol order, and a hop's search result waits for that hop's first data job.
-     - COVER_R1
+     - top_load and top_load_div compare a link alone and beside hop-aligned loaded, noisy and reacquiring neighbours, bit for bit. The tracking unit test checks the CFO carried across hops.
    * - R2
      - A link is stopped while its search runs and then restarted. The old result lands on the
        new session's timing and CFO, depending on load.
@@ -34,7 +34,7 @@ First review
      - Per-link epoch on grants, descriptors, results and feedback. Start is taken only while
        the link is idle, so nothing of an older session is in flight. Stop completes every
        window that closed before it, and cold restart acts at the next apply point.
-     - COVER_R2
+     - top_stop and top_cold at the top level. The hop sequencer unit test covers start, stop and cold restart with epochs, and the register file test a start refused while not idle.
    * - R3
      - Output backpressure or a fast stream closes a fourth window while three wait, and a
        bounded queue refuses it. Dropped jobs then run on overwritten samples and feed garbage
@@ -42,19 +42,19 @@ First review
      - high
      - Closed windows are an ordered run per link. A window that can't be read intact becomes a
        dropped symbol in its place, with no FFT use and no feedback.
-     - COVER_R3
+     - top_overflow (one stream overfed) and top_stall (output stall past a slot). The scheduler unit test has an overflowing stream.
    * - R4
      - A diversity link's antenna B pauses and bursts, and antenna A's window is overwritten
        before any job exists.
      - medium
      - Intactness is judged from the counts of every stream of the link. A skew bound of 8
        samples raises an error and stops the link's windows until restart.
-     - COVER_R4
+     - top_skew_div (lag of 4 and of 10 samples) and the hop sequencer unit test. A search on an overwritten window is a miss through the grant's intact bit, covered by the acq_pool and scheduler unit tests.
    * - R5
      - A start written in the first cycle after reset is wiped by the per-link context clear.
      - medium
      - No port accepts a transfer until the context clear is done.
-     - COVER_R5
+     - top_reset, with accesses in the first accepting cycle, and the regfile, ingest and common_init_seq unit tests.
    * - R6
      - The +1 fine-timing hypothesis needs the sample after the one that closed the symbol, so
        alone and under load the window moves in different cycles.
@@ -62,51 +62,51 @@ First review
      - The FFT window ends two samples inside the cyclic prefix, the symbol closes on its own
        last sample, and no reader reads past it. An assertion checks every feed read against
        the stream's count.
-     - COVER_R6
+     - The feed checker asserts every read against the stream's count in every test that runs the FFT. top_load compares results alone and under load.
    * - R7
      - A retune issued late in the slot puts the last data symbol on a settling synthesizer,
        depending on the link's place in the rotation.
      - medium
      - The retune is issued at the apply point, one guard symbol ahead of the sync symbol. A
        request not accepted within 40 samples is counted late.
-     - COVER_R7
+     - The RF model checks every retune in every top-level test. top_retune_late and the hop sequencer unit test cover rotation and late requests.
    * - R8
      - A one-sample window move or a hop's first symbol compares pilots against a reference
        with another phase slope or channel, and the CPE loop reads a random angle.
      - medium
      - Stored pilots are rotated by their known phase steps on a window move, and a hop's first
        data symbol makes no loop update.
-     - COVER_R8
+     - The equalizer unit test (window moves with smoothing on, first symbol of a hop), the tracking unit test (no loop update on a hop's first symbol) and top_smooth.
    * - R9
      - A lone diversity link came to about 191 to 194 of its 200 cycles.
      - high
      - Nulls and pilots are captured at the core output, one Newton-Raphson iteration with a
        seed table, and an age order in the scheduler.
-     - COVER_R9
+     - top_latency and top_latency_div measure every data symbol of a lone link.
    * - R10
      - Back-to-back jobs rewrite a bin-buffer half 32 cycles after its last write, which
        overwrites unread bins under load.
      - high
      - The 20 data bins are read within 32 cycles of the last write, and an assertion checks it.
-     - COVER_R10
+     - top_full_load with back-to-back jobs, the bin-buffer assertion of the FFT checker, and the FFT unit test.
    * - R11
      - A search centred on the last hop's measured timing misses when offsets jump from +16 to
        -16 between hops.
      - high
      - Every search is centred on the scheduled slot, which a slow drift filter moves by at most
        one sample per hop. A hop's offset places only its own data symbols.
-     - COVER_R11
+     - top_acq_8db (2,016 hops at 8 dB with offsets drawn per hop), the acq_pool unit test (2,000 searches) and the drift filter cases of the hop sequencer unit test.
    * - R12
      - Linear interpolation across 7 to 8 bin pilot gaps fails with a one-sample delay.
      - high
      - A constant delay-domain interpolation matrix that is exact over the stated delay range.
-     - COVER_R12
+     - top_e2e (two-path channel at 30 dB, bit-exact against the model), the equalizer unit test and the EVM comparison of the ref_model self-test.
    * - R13
      - At the port's full rate a sync window is overwritten before 31 cold neighbours finish.
      - medium
      - The specification states the fastest per-stream input (1 sample per 64 cycles on
        average, bursts of 8) for which the guarantees hold.
-     - COVER_R13
+     - top_load and top_full_load run at one sample per 64 cycles.
 
 Second review
 -------------
@@ -128,7 +128,7 @@ Second review
      - The hop is handed over at the apply point, the later of the slot's last sample and the
        close of data symbol 13. The gain is applied per hop by the readers, so it can't step
        inside a window. The channel model follows accepted retunes.
-     - COVER_S1
+     - top_late_symbol (offset +16, the front end retuning on acceptance, a gain change) and the apply-point cases of the hop sequencer unit test.
    * - S2
      - Discarding everything of an older epoch after a cold restart loses symbols that closed
        before it but were still queued under load, and after a stop a window can wait forever
@@ -137,24 +137,24 @@ Second review
      - Work from before a command stays valid and is output. A cold restart only makes the next
        hop's search cold, and start needs an idle link. An epoch mismatch can then only mean a
        fault, which an assertion flags.
-     - COVER_S2
+     - top_stop and top_cold, and the stop and cold restart cases of the hop sequencer unit test.
    * - S3
      - When a hop's first data symbol is dropped, its first-of-hop flag is lost, and the next
        symbol smooths against the previous hop's pilots and misses the new search result.
      - high
      - The scheduler sets first-of-hop at grant, when the job's hop or epoch differs from the
        link's last admitted job. Tracking and the estimator both use it.
-     - COVER_S3
+     - top_stall (symbol 0 of a hop dropped and symbol 1 processed, against the model) and the scheduler unit test.
    * - S4
      - After a stall, QPSK jobs keep taking the few freed output credits and an older 16-QAM
        job waits until its window is overwritten.
      - medium
      - While the oldest job lacks only output credits, no younger data job is admitted.
-     - COVER_S4
+     - The scheduler unit test (a long output stall with a 16-QAM job held against younger QPSK jobs). top_stall runs the case at the top without checking it directly.
    * - S5
      - After a long output stall, dropped symbols of old hops need that hop's modulation and
        miss flag, which are no longer stored.
      - medium
      - A dropped symbol is a one-beat packet with the modulation and miss fields zero, and its
        hop and symbol numbers come from the run.
-     - COVER_S5
+     - top_stall checks the header of every dropped packet, and the demapper and scheduler unit tests cover dropped packets.
