@@ -93,8 +93,9 @@ FFT window of data symbol d     86 + 40d + o + s to 117 + 40d + o + s
 
 The sync window covers the sync body at every lag L from -16 to +16, where the body starts at
 position 48 + L. The offset o of a hop is the lag that its search found, or 0 when the search
-missed. The fine-timing shift s of tracking lies between -2 and +2 and is described with
-tracking.
+missed. The fine-timing shift s of tracking lies between -2 and +1 and is described with
+tracking. A shift of +2 would put the cyclic-prefix correlation of the late hypothesis past the
+sample that closed the symbol, so tracking stops at +1.
 
 A window closes when the sample at its last position is accepted. The sync window closes at
 position 95. Data symbol d closes at position 119 + 40d + o, its own last sample, so the FFT
@@ -165,5 +166,5 @@ fastest average input per stream                 1 sample per 64 cycles
 burst above the average, per stream              8 samples
 skew between a diversity link's streams          8 samples
 timing offset range searched                     -16 to +16 samples
-fine-timing shift range                          -2 to +2 samples
+fine-timing shift range                          -2 to +1 samples
 ================================================ ==================
