@@ -1,0 +1,306 @@
+Formal proofs
+=============
+
+We prove with SymbiYosys, at small sizes, the properties that simulation misses most easily: that
+the shared FIFO and the sample path lose, duplicate and reorder nothing, and that the scheduler
+keeps its order and wait bound. Every proof is a harness module in ``formal/<unit>/`` that
+instantiates the real RTL, drives its inputs freely, and checks immediate assertions on what
+comes out. The harnesses are read through ``read_slang``, which takes immediate assertions but no
+SVA sequences, so the same properties also stand as concurrent SVA in the bound checkers, where
+the simulator runs them (see the last section).
+
+Running the proofs
+------------------
+
+``make formal`` runs every task of every ``formal/*/*.sby`` file, each in its own folder under
+``build/formal``, and prints one line per proof and a final count of passed and failed proofs.
+Only a pass counts. A proof that ends undecided (``UNKNOWN``), in an error or in a time-out is a
+failure. ``FORMAL_JOBS`` sets how many proofs run at once and ``FORMAL_TIMEOUT`` the limit of one
+proof in seconds (1,800 by default). The target is not part of CI yet.
+
+.. code-block:: text
+
+   $ make formal
+   PASS     fifo/fifo/depth4_induction           k-induction depth 8, smtbmc yices, 2 s
+   PASS     fifo/fifo/depth3_induction           k-induction depth 8, smtbmc yices, 2 s
+   PASS     fifo/fifo/depth4_pdr                 unbounded, abc pdr, 14 s
+   PASS     fifo/fifo/depth4_cover               cover depth 16, smtbmc yices, 2 s
+   PASS     ingest/ingest/induction              k-induction depth 6, smtbmc bitwuzla, 74 s
+   PASS     ingest/ingest/cover                  cover depth 12, smtbmc bitwuzla, 7 s
+   PASS     sched/sched/prove                    bmc depth 22, abc bmc3, 300 s
+   7 passed, 0 failed
+
+The FIFO and ingest harnesses follow the same rules:
+
+* Reset is asserted in the first cycle and is a free input afterwards, so every proof also covers
+  a reset in mid-traffic.
+* A value that the solver picks once, such as the watched stream, is a register with no reset
+  and no initial value that only reloads itself.
+* Invariants on internal state, which k-induction needs, sit under ``BLX_FORMAL_INVARIANTS``. A
+  task without the macro proves the port properties alone.
+* A cover task shows that the corners the properties are about are reachable under the
+  assumptions, so a pass is not vacuous.
+
+The proof kinds are k-induction (``smtbmc``, the depth is the induction length and a pass holds
+for every cycle), PDR (``abc pdr``, unbounded, with no depth), bounded model checking (a pass
+holds for the stated number of cycles after reset) and cover.
+
+Shared FIFO
+-----------
+
+The harness instantiates ``blx_sync_fifo`` at a depth of 4 and 3 entries and a width of 8 bits.
+The depth of 3 is there because the pointers then wrap short of a power of two. The harness keeps
+its own occupancy from the handshakes and tags two words. The solver may put the first tag on
+any push and the second on any later push. A tag records its word and the number of words ahead
+of it, which every pop lowers by one, and the pop at which that number is zero must present the
+tagged word. The data is free, so a lost, duplicated or reordered word gives a wrong word at one
+of the tags. For example, if the FIFO dropped a word between the two tags, the second tagged word
+would reach the head while one word was still counted ahead of it, and the pop that the harness
+expects to show it would show the word behind it instead.
+
+.. list-table:: Properties of ``blx_sync_fifo``
+   :header-rows: 1
+
+   * - Property
+     - Assertion
+   * - occupancy
+     - ``count`` equals pushes minus pops and never exceeds ``DEPTH``
+   * - full
+     - ``in_ready`` is low exactly when the FIFO holds ``DEPTH`` words, so no push is accepted
+       while full and none is refused otherwise
+   * - empty
+     - ``out_valid`` is high exactly when the FIFO holds a word, so nothing is popped while empty
+   * - each word once and in order
+     - each tagged word leaves once, with its own data, after every word pushed before it and
+       before every word pushed after it
+   * - held head
+     - after a cycle with ``out_valid`` high and ``out_ready`` low, ``out_valid`` is still high
+       and ``out_data`` is unchanged
+
+The internal invariants are that the storage slot of each tagged word (the read pointer plus the
+words ahead of it) holds that word, that both pointers stay below ``DEPTH``, and that the write
+pointer lies the occupancy ahead of the read pointer.
+
+.. list-table:: Proofs of ``formal/fifo/fifo.sby``
+   :header-rows: 1
+
+   * - Task
+     - Size
+     - Kind
+     - Depth
+     - Result
+   * - ``depth4_induction``
+     - 4 words of 8 bits
+     - k-induction
+     - 8
+     - pass, 2 s
+   * - ``depth3_induction``
+     - 3 words of 8 bits
+     - k-induction
+     - 8
+     - pass, 2 s
+   * - ``depth4_pdr``
+     - 4 words of 8 bits, port properties only
+     - PDR
+     - unbounded
+     - pass, 14 s
+   * - ``depth4_cover``
+     - 4 words of 8 bits
+     - cover
+     - 16
+     - pass, all three corners reached by step 5
+
+The corners covered are a push and a pop in one cycle, a push offered while full in the cycle of a
+pop, and the second tagged word leaving with data that differs from the first.
+
+Ingest and sample buffer
+------------------------
+
+The ingest takes its sizes from the shared package, so this harness runs the real
+``blx_ingest`` with 32 streams and 32-bit counts, feeding the real ``blx_sample_buf`` with its 32
+tiles of 128 words and ten read clients, as in the top. The solver picks a watched
+stream and a watched tile address once. The harness counts the beats accepted on the watched
+stream from the port, carries every accepted beat (stream, count and data) two cycles to where its
+write must appear, and keeps the last word written at the watched address of the watched tile. A
+free watched stream and address make the proof hold for every stream and word.
+
+The only assumption on the inputs is the scheduler's own rule that no two clients read one tile
+in the same cycle. ``init_busy`` is free, so the proof does not depend on how long the context
+clear lasts.
+
+.. list-table:: Properties of the ingest and sample buffer
+   :header-rows: 1
+
+   * - Property
+     - Assertion
+   * - held off
+     - ``s_axis_sample_tready`` is low while ``rst_n`` is low or ``init_busy`` is high
+   * - never refused
+     - ``s_axis_sample_tready`` is high in every other cycle but the first after reset
+   * - counted once
+     - ``ingest_count`` of the watched stream equals the beats accepted on that stream, less one
+       while the latest of them is in the accept stage
+   * - written once
+     - every accepted beat gives exactly one write and one tick, two cycles after acceptance, with
+       its stream and its sample (Q from ``tdata[27:16]``, I from ``tdata[11:0]``), and there are
+       no other writes or ticks
+   * - address and tick count
+     - the n-th beat of a stream (counting from 0) is written at address n mod 128 and its tick
+       carries n
+   * - read back
+     - a read of the watched word returns the last word written there, exactly two cycles after
+       the request, and a read in the cycle of a write returns the old word
+
+The internal invariant is that the watched word of the watched tile holds the last word written
+there.
+
+.. list-table:: Proofs of ``formal/ingest/ingest.sby``
+   :header-rows: 1
+
+   * - Task
+     - Size
+     - Kind
+     - Depth
+     - Result
+   * - ``induction``
+     - 32 streams, 10 read clients
+     - k-induction
+     - 6
+     - pass, 74 s
+   * - ``cover``
+     - 32 streams, 10 read clients
+     - cover
+     - 12
+     - pass, all three corners reached by step 7
+
+The corners covered are two beats of the watched stream in consecutive cycles, a read of the
+watched word in the cycle its tile is written, and the return of that read while another stream
+writes the same address of its own tile.
+
+Scheduler
+---------
+
+``formal/sched`` holds the scheduler's proof at four links (per-link order, no duplication,
+bounded waits and tile ownership), which ``make formal`` runs with the others. Its properties are
+described with the scheduler.
+
+.. list-table:: Proofs of ``formal/sched/sched.sby``
+   :header-rows: 1
+
+   * - Task
+     - Kind
+     - Depth
+     - Result
+   * - ``prove``
+     - bounded model check (``abc bmc3``)
+     - 22
+     - pass, 300 s
+
+Faults that the proofs catch
+----------------------------
+
+Each proof was run against copies of the RTL with one fault each, as a bounded model check with
+the internal invariants left out, so that only the port properties could catch the fault. The
+FIFO runs were 14 cycles deep and the ingest runs 12. Every fault failed a property.
+
+.. list-table:: Faults
+   :header-rows: 1
+
+   * - Block
+     - Fault
+     - Property that failed
+   * - FIFO
+     - ``in_ready`` tied high
+     - full
+   * - FIFO
+     - ``in_ready`` low one word early
+     - full
+   * - FIFO
+     - storage written on ``in_valid`` instead of an accepted push
+     - held head
+   * - FIFO
+     - read pointer wraps at ``DEPTH - 2``
+     - each word once and in order
+   * - FIFO
+     - ``count`` not lowered by a lone pop
+     - occupancy
+   * - FIFO
+     - ``out_data`` read at the write pointer
+     - each word once and in order
+   * - FIFO
+     - ``out_valid`` tied high
+     - empty
+   * - FIFO
+     - write pointer steps by 2
+     - each word once and in order
+   * - FIFO
+     - read pointer held on a pop with a push
+     - each word once and in order
+   * - ingest
+     - count steps by 2
+     - counted once
+   * - ingest
+     - every stream counts every beat
+     - counted once
+   * - ingest
+     - ``s_axis_sample_tready`` ignores ``init_busy``
+     - held off
+   * - ingest
+     - ``s_axis_sample_tready`` high during reset
+     - held off
+   * - ingest
+     - ``s_axis_sample_tready`` low behind every accepted beat
+     - never refused
+   * - ingest
+     - tick count one ahead
+     - address and tick count
+   * - ingest
+     - write address taken from count bits 7:1
+     - address and tick count
+   * - ingest
+     - I and Q swapped
+     - written once
+   * - ingest
+     - write lost when another beat is accepted
+     - written once
+   * - sample buffer
+     - every tile written by every stream
+     - read back
+   * - sample buffer
+     - read data registered one cycle early
+     - read back
+
+Simulation counterparts
+-----------------------
+
+The bound checkers carry most of these properties as concurrent SVA. The ones marked "none yet"
+are proved here but not yet checked in simulation.
+
+.. list-table:: Concurrent SVA of each property
+   :header-rows: 1
+
+   * - Property
+     - Checker assertion
+   * - FIFO occupancy
+     - ``a_count_step``, ``a_count_bound`` in ``blx_sync_fifo_checker``
+   * - FIFO full
+     - ``a_no_push_when_full``, and none yet for ``in_ready`` high when not full
+   * - FIFO empty
+     - ``a_no_pop_when_empty``, and none yet for ``out_valid`` high when not empty
+   * - FIFO each word once and in order
+     - none yet
+   * - FIFO held head
+     - ``a_head_held``
+   * - ingest held off
+     - ``a_no_ready_in_init``, and none yet for the reset itself (the checker is disabled in reset)
+   * - ingest never refused
+     - ``a_ready_after_init`` covers only the cycle in which the clear ends
+   * - ingest counted once
+     - ``a_count_ahead`` ties the count to the tick, and none yet for other streams' counts
+   * - ingest written once
+     - ``a_accept_to_write``, ``a_tick_with_write``, and none yet for the data or for writes with
+       no beat
+   * - ingest address and tick count
+     - ``a_tick_matches_write``, ``a_count_ahead``
+   * - sample buffer read back
+     - none yet
