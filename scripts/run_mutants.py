@@ -41,7 +41,7 @@ def run_mutant(row, args):
     if tree.exists():
         shutil.rmtree(tree)
     tree.mkdir(parents=True)
-    for folder in ("rtl", "dv", "tools"):
+    for folder in ("rtl", "dv", "tools", "formal"):
         shutil.copytree(ROOT / folder, tree / folder)
     shutil.copy(ROOT / "Makefile", tree / "Makefile")
     if not apply_mutant(row, tree):
