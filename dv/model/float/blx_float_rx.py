@@ -52,6 +52,19 @@ def sync_body():
     return body * 7.0 / peak
 
 
+def round_away(value):
+    return np.sign(value) * np.floor(np.abs(value) + 0.5)
+
+
+def half_distance(body, reference):
+    """Distance between the weight centroids of the two sync halves."""
+    weight = np.real(body * np.conj(reference))
+    n = np.arange(16)
+    first = np.sum(n * weight[:16]) / np.sum(weight[:16])
+    second = np.sum(n * weight[16:]) / np.sum(weight[16:])
+    return 16.0 + second - first
+
+
 def interpolation_matrix():
     delays = np.arange(1, 5)
     pilot_matrix = np.exp(-2j * np.pi * np.outer(PILOT_BINS, delays) / FFT_LEN)
@@ -59,8 +72,12 @@ def interpolation_matrix():
     return data_matrix @ np.linalg.inv(pilot_matrix)
 
 
+# The engines correlate with the 4-bit table, so we do too. With the exact body instead, the
+# table's own phase error shows up as a CFO difference of a few hundred hertz per hop.
 BODY = sync_body()
-BODY_ENERGY = float(np.sum(np.abs(BODY) ** 2))
+REFERENCE = round_away(BODY.real) + 1j * round_away(BODY.imag)
+REFERENCE_ENERGY = float(np.sum(np.abs(REFERENCE) ** 2))
+HALF_DISTANCE = half_distance(BODY, REFERENCE)
 INTERP = interpolation_matrix()
 
 
@@ -118,17 +135,17 @@ def search(windows, hop, carried_cfo):
         if energy is None:
             energy = float(np.sum(np.abs(samples) ** 2))
         for lag in range(-MAX_OFFSET, MAX_OFFSET + 1):
-            first = samples[:, 16 + lag:32 + lag] @ np.conj(BODY[:16])
-            second = samples[:, 32 + lag:48 + lag] @ np.conj(BODY[16:])
+            first = samples[:, 16 + lag:32 + lag] @ np.conj(REFERENCE[:16])
+            second = samples[:, 32 + lag:48 + lag] @ np.conj(REFERENCE[16:])
             metric = float(np.sum(np.abs(first) ** 2 + np.abs(second) ** 2))
             if metric > peak[0]:
                 peak = (metric, lag, hypothesis, np.sum(second * np.conj(first)))
     metric, lag, hypothesis, cross = peak
     angle = np.angle(cross) / (2 * np.pi)
-    hit = metric / (energy * BODY_ENERGY) > hop.settings.threshold / 1024.0
+    hit = metric / (energy * REFERENCE_ENERGY) > hop.settings.threshold / 1024.0
     if hop.cold and abs(angle) > 0.375:
         hit = False
-    residual = angle / 16.0
+    residual = angle / HALF_DISTANCE
     if hop.cold:
         cfo = (hypothesis / 32.0 + residual) * SAMPLE_RATE / carrier_hz(hop.freq)
     else:
@@ -162,6 +179,7 @@ class Link:
         self.noise = np.zeros(antennas)
         self.noise_count = 0
         self.reference = np.zeros((antennas, 4), dtype=complex)
+        self.previous = np.zeros((antennas, 4), dtype=complex)
 
     def start(self, boundary, hop, seed):
         self.running = True
@@ -199,7 +217,7 @@ class Link:
         hop.outcome_known = True
         hop.hit = hit
         hop.offset = offset
-        hop.cfo = cfo
+        hop.cfo = cfo if hit else self.carried_cfo
         if hit:
             self.carried_cfo = cfo
             self.misses = 0
@@ -268,8 +286,7 @@ class Link:
         first = self.last_hop is not hop
         self.last_hop = hop
         if first:
-            if hop.hit:
-                self.cfo = hop.cfo
+            self.cfo = hop.cfo
             self.shift = self.prev_shift = 0
             self.vote = self.vote_count = 0
             self.loop_freq = self.phase_error = self.kick = 0.0
@@ -310,18 +327,22 @@ class Link:
             self.noise += (null_sum - self.noise) / 2.0 ** weight
         variance = np.maximum(self.noise, NOISE_FLOOR)[:, None] / 8.0
 
-        # Pilots, alignment, smoothing and the common phase
+        # Pilots, alignment, smoothing, and the common phase against the previous pilots
         least_squares = spectrum[:, PILOT_BINS % FFT_LEN] * PILOT_VALUES
         aligned = self.reference.copy()
+        previous = self.previous.copy()
         if not first and shift_step != 0:
-            aligned = aligned * np.exp(2j * np.pi * PILOT_BINS * shift_step / FFT_LEN)
+            turn = np.exp(2j * np.pi * PILOT_BINS * shift_step / FFT_LEN)
+            aligned = aligned * turn
+            previous = previous * turn
         if settings.smooth_en and not first:
             pilots = aligned + (least_squares - aligned) / 2.0 ** settings.smooth_shift
         else:
             pilots = least_squares
         self.reference = pilots
+        self.previous = least_squares
         if not first:
-            rho = np.sum(least_squares * np.conj(aligned))
+            rho = np.sum(least_squares * np.conj(previous))
             angle = np.angle(rho) / (2 * np.pi)
             self.phase_error = wrap_turn(self.phase_error + angle)
             self.kick = self.phase_error / 2.0

@@ -5,9 +5,12 @@ class blx_ref_acq;
   localparam int CORR_SHIFT = 4;
   localparam int ANGLE_LIMIT = 24576;
   localparam int COLD_PASSES = 3;
+  localparam int CFO_SCALE_SHIFT = 10;
 
   static blx_ref_cint_t body[FFT_LEN];
   static longint body_energy;
+  static real half_distance;
+  static longint cfo_scale;
   static bit built;
 
   // Sync bin values, bins -12 to -1 and then 1 to 12
@@ -41,6 +44,22 @@ class blx_ref_acq;
       body[n] = ref_cint(ref_round_away(7.0 * re[n] / peak), ref_round_away(7.0 * im[n] / peak));
       body_energy += body[n].re * body[n].re + body[n].im * body[n].im;
     end
+
+    // Distance between the weight centroids of the two halves, which scales the residual CFO
+    begin
+      real moment[2];
+      real weight[2];
+      moment = '{0.0, 0.0};
+      weight = '{0.0, 0.0};
+      for (int n = 0; n < FFT_LEN; n++) begin
+        real w;
+        w = re[n] * body[n].re + im[n] * body[n].im;
+        moment[n/HALF_LEN] += (n % HALF_LEN) * w;
+        weight[n/HALF_LEN] += w;
+      end
+      half_distance = HALF_LEN + moment[1] / weight[1] - moment[0] / weight[0];
+      cfo_scale = ref_round_away((2.0 ** 18) / half_distance);
+    end
     built = 1;
   endfunction
 
@@ -63,6 +82,7 @@ class blx_ref_acq;
     blx_ref_cint_t peak_cross;
     int passes;
     longint angle;
+    longint residual;
     bit hit;
     if (!built) build();
 
@@ -142,8 +162,10 @@ class blx_ref_acq;
       blx_ref_cordic::vector(peak_cross.re >>> shift, peak_cross.im >>> shift, magnitude, angle);
     end
 
+    residual = (angle * cfo_scale + (longint'(1) <<< (CFO_SCALE_SHIFT - 1))) >>> CFO_SCALE_SHIFT;
     hit = peak_metric > ((energy * longint'(grant.threshold) * body_energy) >>> 18);
     if (grant.cold && (angle > ANGLE_LIMIT || angle < -ANGLE_LIMIT)) hit = 0;
+    if (!grant.intact) hit = 0;
 
     result = '0;
     result.link = grant.link;
@@ -154,7 +176,7 @@ class blx_ref_acq;
     result.hit = hit;
     result.offset = hit ? OFFSET_W'(peak_lag) : '0;
     result.int_cfo = (hit && grant.cold) ? HYP_W'(peak_hypothesis) : '0;
-    result.residual_inc = hit ? PHASE_W'(angle <<< 4) : '0;
+    result.residual_inc = hit ? PHASE_W'(residual) : '0;
     result.metric = METRIC_W'(peak_metric >>> 17);
     return result;
   endfunction

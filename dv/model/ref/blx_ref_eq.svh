@@ -5,6 +5,7 @@ class blx_ref_eq_stream;
   longint noise;
   int count;
   blx_ref_cint_t pilot_ref[NUM_PILOTS];
+  blx_ref_cint_t pilot_prev[NUM_PILOTS];
 
   function new();
     clear();
@@ -13,7 +14,10 @@ class blx_ref_eq_stream;
   function void clear();
     noise = 0;
     count = 0;
-    for (int p = 0; p < NUM_PILOTS; p++) pilot_ref[p] = ref_cint(0, 0);
+    for (int p = 0; p < NUM_PILOTS; p++) begin
+      pilot_ref[p]  = ref_cint(0, 0);
+      pilot_prev[p] = ref_cint(0, 0);
+    end
   endfunction
 endclass
 
@@ -166,6 +170,22 @@ class blx_ref_eq;
     built = 1;
   endfunction
 
+  // A stored pilot turned by one sample of window move, shift_step +1 or -1
+  static function blx_ref_cint_t turn_pilot(blx_ref_cint_t value, int p, bit [1:0] shift_step);
+    blx_ref_cint_t turn;
+    blx_ref_cint_t product;
+    turn = pilot_turn[p];
+    if (shift_step == 2'b11) turn.im = -turn.im;
+    product = ref_cmul(value, turn);
+    return ref_cint(
+        ref_sat(
+            (product.re + 8192) >>> 14, PILOT_REF_W
+        ),
+        ref_sat(
+            (product.im + 8192) >>> 14, PILOT_REF_W)
+    );
+  endfunction
+
   static function int data_bin_of(int index);
     if (!built) build();
     return data_bin[index];
@@ -180,6 +200,7 @@ class blx_ref_eq;
     longint null_sum;
     blx_ref_cint_t ls[NUM_PILOTS];
     blx_ref_cint_t aligned[NUM_PILOTS];
+    blx_ref_cint_t prev_aligned[NUM_PILOTS];
     blx_ref_cint_t smoothed[NUM_PILOTS];
     int pilot_exp;
     int top_bits;
@@ -212,19 +233,10 @@ class blx_ref_eq;
       ls[p] = raw[blx_ref_fft::bin_index(pilot_bin[p])];
       if (pilot_bin[p] == 11) ls[p] = ref_cint(-ls[p].re, -ls[p].im);
       aligned[p] = state.pilot_ref[p];
+      prev_aligned[p] = state.pilot_prev[p];
       if (!job.first_of_hop && (fft_job.shift_step == 2'b01 || fft_job.shift_step == 2'b11)) begin
-        blx_ref_cint_t turn;
-        blx_ref_cint_t product;
-        turn = pilot_turn[p];
-        if (fft_job.shift_step == 2'b11) turn.im = -turn.im;
-        product = ref_cmul(state.pilot_ref[p], turn);
-        aligned[p] = ref_cint(
-            ref_sat(
-                (product.re + 8192) >>> 14, PILOT_REF_W
-            ),
-            ref_sat(
-                (product.im + 8192) >>> 14, PILOT_REF_W)
-        );
+        aligned[p] = turn_pilot(state.pilot_ref[p], p, fft_job.shift_step);
+        prev_aligned[p] = turn_pilot(state.pilot_prev[p], p, fft_job.shift_step);
       end
       if (job.cfg.smooth_en && !job.first_of_hop)
         smoothed[p] = ref_cint(
@@ -234,16 +246,17 @@ class blx_ref_eq;
       else smoothed[p] = ls[p];
     end
 
-    // Common phase and pilot power
+    // Common phase against the previous symbol's own pilots, and pilot power
     terms.rho = ref_cint(0, 0);
     terms.pilot_power = 0;
     for (int p = 0; p < NUM_PILOTS; p++) begin
       blx_ref_cint_t product;
-      product = ref_cmul_conj(ls[p], aligned[p]);
+      product = ref_cmul_conj(ls[p], prev_aligned[p]);
       terms.rho.re += product.re;
       terms.rho.im += product.im;
       terms.pilot_power += ls[p].re * ls[p].re + ls[p].im * ls[p].im;
-      state.pilot_ref[p] = smoothed[p];
+      state.pilot_ref[p]  = smoothed[p];
+      state.pilot_prev[p] = ls[p];
     end
 
     // Shared pilot exponent

@@ -21,6 +21,7 @@ class blx_ref_packet;
   longint csi[NUM_DATA_BINS];
   blx_ref_cint_t cpe;
   longint snr;
+  longint error;
 
   function int num_beats();
     if (dropped) return BEATS_DROPPED;
@@ -211,6 +212,7 @@ class blx_ref_rx extends blx_ref_searcher;
     record.grant.gain_b = info.cfg.gain_b;
     record.grant.threshold = info.cfg.acq_threshold;
     record.grant.cfo_norm = CFO_W'(carried_cfo[link]);
+    record.grant.intact = 1'b1;
 
     for (int a = 0; a < num_antennas; a++) begin
       for (int i = 0; i < SYNC_WIN_LEN; i++) begin
@@ -222,10 +224,11 @@ class blx_ref_rx extends blx_ref_searcher;
     end
     record.result = blx_ref_acq::search(record.grant, window, num_antennas);
 
-    // Tracking folds the result at once and keeps it for the hop's first data job
+    // Tracking folds the result at once and keeps it for the hop's first data job. A miss keeps
+    // the carried CFO, so the hop flywheels on it.
     slot = new();
     slot.hit = record.result.hit;
-    slot.cfo = blx_ref_freq::fold(record.result, carried_cfo[link]);
+    slot.cfo = slot.hit ? blx_ref_freq::fold(record.result, carried_cfo[link]) : carried_cfo[link];
     if (slot.hit) carried_cfo[link] = slot.cfo;
     results[link][result_key(info.epoch, info.hop)] = slot;
     record.cfo_norm = slot.cfo;
@@ -376,7 +379,7 @@ class blx_ref_rx extends blx_ref_searcher;
     for (int j = 0; j < NUM_DATA_BINS; j++) begin
       blx_ref_eq::mmse(csi[j], sig[j], packet.z[j], packet.csi[j]);
     end
-    blx_ref_demap::symbol(job.cfg.mod16, packet.z, packet.csi, packet.llr);
+    blx_ref_demap::symbol(job.cfg.mod16, packet.z, packet.csi, packet.llr, packet.error);
     return packet;
   endfunction
 endclass

@@ -77,7 +77,7 @@ class blx_ref_tracking;
       locked = 0;
       if (result != null) begin
         locked = result.hit;
-        if (result.hit) cfo = result.cfo;
+        cfo = result.cfo;
       end
       shift = 0;
       prev_shift = 0;

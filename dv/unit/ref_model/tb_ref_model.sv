@@ -33,6 +33,100 @@ module tb_ref_model;
     $error("%s", text);
   endfunction
 
+  // Max-log LLR in half nats from the nearest levels of each bit value, on y = u / rho
+  function automatic real max_log_llr(bit mod16, int bit_index, real u, real rho);
+    real levels[4];
+    real best  [2];
+    int  count;
+    if (mod16) begin
+      levels = '{1.0, 3.0, -1.0, -3.0};
+      count  = 4;
+    end else begin
+      levels = '{1.0, -1.0, 0.0, 0.0};
+      count  = 2;
+    end
+    best = '{1.0e30, 1.0e30};
+    for (int index = 0; index < count; index++) begin
+      real level;
+      real distance;
+      bit  value;
+      level = levels[index] / $sqrt(mod16 ? 10.0 : 2.0);
+      distance = (u / rho - level) ** 2;
+      value = mod16 ? ((bit_index == 0) ? index[1] : index[0]) : index[0];
+      if (distance < best[value]) best[value] = distance;
+    end
+    return 2.0 * rho * (best[1] - best[0]);
+  endfunction
+
+  // Demapper against the example of the output section and a max-log search over the levels
+  function automatic void check_demapper();
+    blx_ref_cint_t z[NUM_DATA_BINS];
+    longint csi[NUM_DATA_BINS];
+    int llr[];
+    longint error;
+    int mismatches;
+
+    foreach (z[j]) begin
+      z[j]   = ref_cint(-1000, 3000);
+      csi[j] = 640;
+    end
+    blx_ref_demap::symbol(1'b1, z, csi, llr, error);
+    if (llr[0] != -7 || llr[1] != 9 || llr[2] != 25 || llr[3] != -4 || llr[79] != -4)
+      fail($sformatf("16-QAM example gives %0d %0d %0d %0d", llr[0], llr[1], llr[2], llr[3]));
+    if (error != 4257) fail($sformatf("decision error of the example is %0d", error));
+
+    foreach (z[j]) begin
+      z[j]   = ref_cint(100, -50);
+      csi[j] = 6400;
+    end
+    z[19]   = ref_cint(2896, -2896);
+    csi[19] = 0;
+    blx_ref_demap::symbol(1'b0, z, csi, llr, error);
+    if (llr.size() != 40 || llr[0] != 14 || llr[1] != -7 || llr[38] != 0 || llr[39] != 0)
+      fail($sformatf("QPSK gives %0d %0d, zero CSI %0d %0d", llr[0], llr[1], llr[38], llr[39]));
+
+    mismatches = 0;
+    for (int trial = 0; trial < 4000; trial++) begin
+      bit mod16;
+      mod16 = trial[0];
+      foreach (z[j]) begin
+        z[j]   = ref_cint(int'($urandom_range(16000)) - 8000, int'($urandom_range(16000)) - 8000);
+        csi[j] = (trial < 2000) ? $urandom_range(1200, 1) : $urandom_range(65535, 1);
+      end
+      blx_ref_demap::symbol(mod16, z, csi, llr, error);
+      for (int j = 0; j < NUM_DATA_BINS; j++) begin
+        for (int b = 0; b < (mod16 ? 4 : 2); b++) begin
+          real u;
+          real rho;
+          real expected;
+          int  seen;
+          u = real'((b < (mod16 ? 2 : 1)) ? z[j].re : z[j].im) * (real'(csi[j]) + 64.0) /
+              (4096.0 * 64.0);
+          rho = real'(csi[j]) / 64.0;
+          expected = max_log_llr(mod16, b % 2, u, rho);
+          if (expected > 31.0) expected = 31.0;
+          if (expected < -31.0) expected = -31.0;
+          seen = llr[(mod16?4 : 2)*j+b];
+          if (real'(seen) - expected > 1.01 || expected - real'(seen) > 1.01) begin
+            mismatches++;
+            if (mismatches <= 10)
+              fail($sformatf(
+                   "%s bin (%0d, %0d) csi %0d bit %0d: LLR %0d, max-log %.2f",
+                   mod16 ? "16-QAM" : "QPSK",
+                   z[j].re,
+                   z[j].im,
+                   csi[j],
+                   b,
+                   seen,
+                   expected
+                   ));
+          end
+        end
+      end
+    end
+    if (mismatches > 10) fail($sformatf("%0d LLRs differ from the max-log search", mismatches));
+  endfunction
+
   // Blocks whose outputs the specification gives as examples or bounds
   function automatic void check_blocks();
     longint magnitude;
@@ -55,6 +149,11 @@ module tb_ref_model;
     blx_ref_acq::build();
     if (blx_ref_acq::body_energy != 572)
       fail($sformatf("sync reference energy %0d", blx_ref_acq::body_energy));
+    if (blx_ref_acq::cfo_scale != 18745 || blx_ref_acq::half_distance < 13.9848 ||
+        blx_ref_acq::half_distance > 13.9850)
+      fail($sformatf(
+           "half distance %.5f, CFO scale %0d", blx_ref_acq::half_distance, blx_ref_acq::cfo_scale
+           ));
 
     // FFT core against a double-precision DFT
     for (int trial = 0; trial < 50; trial++) begin
@@ -402,13 +501,15 @@ module tb_ref_model;
   endtask
 
   initial begin
-    folder = $sformatf("build/model/run_%08x", $urandom);
+    if (!$value$plusargs("RUN_DIR=%s", folder)) folder = "build/model";
+    folder = $sformatf("%s/run_%08x", folder, $urandom);
     if ($system({"mkdir -p ", folder}) != 0) $fatal(1, "cannot make %s", folder);
     check_blocks();
     run_link("flat", 1, 1'b0, 1'b0);
     run_link("two_path", 1, 1'b1, 1'b0);
     run_link("diversity", 2, 1'b1, 1'b0);
     run_link("two_path_smooth", 1, 1'b1, 1'b1);
+    check_demapper();
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
     $finish;
