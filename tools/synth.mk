@@ -1,0 +1,145 @@
+# Synthesis at the slow corner and the layout flow, both outside CI
+
+SYN_TOOLS := gatesyn
+SYN_BUILD := $(BUILD)/syn
+SYN_THREADS ?= $(JOBS)
+SYN_PATHS ?= 20
+SYN_SDC := syn/blx_ofdm_rx.sdc
+SYN_UNIT_SDC := syn/blx_unit.sdc
+
+ASAP7_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYN_CELL_LIBS := $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_,AO_RVT_SS_nldm_211120.lib.gz \
+  INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib \
+  SIMPLE_RVT_SS_nldm_211120.lib.gz)
+SYN_MACRO_LIBS := $(addprefix $(ASAP7_LIB_DIR)/,$(addsuffix .lib,fakeregfile_32x46 fakeregfile_64x64 \
+  fakeregfile_128x64 fakeram7_128x64 fakeram7_256x32 fakeram7_2048x39))
+SYN_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+# The macros' Liberty comes last because the first file sets the time unit
+SYN_COMMON_ARGS := $(addprefix -lib ,$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS)) \
+  $(foreach cell,$(SYN_DONT_USE),-dont_use '$(cell)') -define BLX_USE_MACROS -threads $(SYN_THREADS) -paths $(SYN_PATHS)
+
+# Units as name:folder:top. Those with NUM_ANTENNAS are built for both builds.
+SYN_UNITS := ingest:ingest:blx_ingest sample_buf:ingest:blx_sample_buf hop:hop:blx_hop_seq \
+  sched:sched:blx_scheduler acq:acq:blx_acq_pool track:track:blx_tracking fft:fft:blx_fft \
+  eq:eq:blx_equalizer out:out:blx_demapper regs:regs:blx_regfile
+SYN_ANTENNA_UNITS := hop sched acq track fft eq regs
+SYN_UNIT_FILTER ?= $(foreach unit,$(SYN_UNITS),$(word 1,$(subst :, ,$(unit))))
+syn_unit_field = $(word $(2),$(subst :, ,$(filter $(1):%,$(SYN_UNITS))))
+SYN_UNIT_RUNS := $(foreach name,$(SYN_UNIT_FILTER),$(if $(filter $(name),$(SYN_ANTENNA_UNITS)),\
+  $(name)-single $(name)-diversity,$(name)-single))
+
+# One run (folder, top, sources and options). A report that lacks a section or a figure fails the run.
+define syn_run
+	@mkdir -p $(1)
+	@echo "synth $(2) in $(1)"
+	@TMPDIR=/tmp gatesyn tools/synth.tcl -top $(2) -out $(1) $(3) $(SYN_COMMON_ARGS) \
+	  > $(1)/synth.rpt 2> $(1)/synth.log || { tail -20 $(1)/synth.log; echo "synth $(2) FAILED"; exit 1; }
+	@missing=0; \
+	for section in results "worst setup slack" endpoints "failing endpoints" "worst path" memories "design rules" cells estimate end; do \
+	  grep -qx "== $$section" $(1)/synth.rpt || { echo "report section '$$section' missing"; missing=1; }; \
+	done; \
+	for figure in cells registers area "worst slack"; do \
+	  grep -Eq "^$$figure -?[0-9]" $(1)/synth.rpt || { echo "figure '$$figure' missing"; missing=1; }; \
+	done; \
+	grep -q "FLOW-040" $(1)/synth.log || { echo "layout estimate missing"; missing=1; }; \
+	[ -s $(1)/$(2).v ] || { echo "netlist missing"; missing=1; }; \
+	[ $$missing -eq 0 ] || { echo "synth $(2) FAILED: incomplete report in $(1)"; exit 1; }
+	@awk -v name=$(notdir $(1)) -v top=$(2) ' \
+	  FNR == NR && /^cells / && !cells { cells = $$2 } \
+	  FNR == NR && /^registers / && !regs { regs = $$2 } \
+	  FNR == NR && /^area / && !area { area = $$2 } \
+	  FNR == NR && /^worst slack / && !slack { slack = $$3 } \
+	  FNR == NR && /^== / { section = $$0 } \
+	  FNR == NR && section == "== failing endpoints" && /^Endpoint / { failing++ } \
+	  FNR != NR && /\[FLOW-040\]/ { \
+	    estimate = "n/a"; \
+	    if (match($$0, /with -?[0-9.]+ ps to spare/)) { split(substr($$0, RSTART, RLENGTH), word, " "); estimate = word[2] } \
+	    else if (match($$0, /by -?[0-9.]+ ps/)) { split(substr($$0, RSTART, RLENGTH), word, " "); estimate = "-" word[2] } \
+	  } \
+	  END { printf "%-22s %-16s %9s %9s %11s %11s %9s %8d\n", name, top, cells, regs, area, slack, estimate, failing }' \
+	  $(1)/synth.rpt $(1)/synth.log > $(1)/figures
+	@cat $(1)/figures
+endef
+
+SYN_HEADER := printf "%-22s %-16s %9s %9s %11s %11s %9s %8s\n" run top cells registers "area um2" "slack ps" \
+  "est. ps" failing
+
+.PHONY: synth synth-units $(addprefix synth-,$(BUILDS)) $(addprefix synth-unit-,$(SYN_UNIT_RUNS))
+
+# Whole design, both builds
+synth: $(addprefix synth-,$(BUILDS))
+	@{ $(SYN_HEADER); cat $(foreach build,$(BUILDS),$(SYN_BUILD)/top-$(build)/figures); } \
+	  | tee $(SYN_BUILD)/summary.txt
+
+$(addprefix synth-,$(BUILDS)): synth-%: filelists
+	$(call syn_run,$(SYN_BUILD)/top-$*,$(TOP),-f rtl/build_$*.f -sdc $(SYN_SDC))
+
+# Units one by one; SYN_UNIT_FILTER="fft eq" picks some
+synth-units: $(addprefix synth-unit-,$(SYN_UNIT_RUNS))
+	@{ $(SYN_HEADER); cat $(foreach run,$(SYN_UNIT_RUNS),$(SYN_BUILD)/unit-$(run)/figures); } \
+	  | tee $(SYN_BUILD)/units.txt
+
+# Units share packages and blocks, so every unit reads all unit lists
+SYN_UNIT_LISTS ?= $(UNITS)
+run_unit = $(firstword $(subst -, ,$*))
+run_antennas = $(if $(filter %-diversity,$*),2,1)
+
+$(addprefix synth-unit-,$(SYN_UNIT_RUNS)): synth-unit-%:
+	$(call syn_run,$(SYN_BUILD)/unit-$*,$(call syn_unit_field,$(run_unit),3),-source rtl/blx_pkg.sv \
+	  -F rtl/common/common.f $(foreach list,$(SYN_UNIT_LISTS),-F rtl/$(list)/$(list).f) -sdc $(SYN_UNIT_SDC) \
+	  $(if $(filter $(run_unit),$(SYN_ANTENNA_UNITS)),-param NUM_ANTENNAS=$(run_antennas)))
+
+# Layout in the stock OpenROAD-flow-scripts with the router in place of openroad. Each run takes a
+# netlist of make synth or make synth-units, e.g. PNR_RUNS="unit-fft-single unit-eq-single".
+PNR_BUILD := $(BUILD)/pnr
+PNR_RUNS ?= unit-ingest-single unit-fft-single
+PNR_TIMEOUT ?= 5400
+PNR_TOOLS := laypnr
+
+.PHONY: pnr $(addprefix pnr-,$(PNR_RUNS))
+
+pnr: $(addprefix pnr-,$(PNR_RUNS))
+	@{ printf "%-22s %6s %9s %6s %9s %9s %9s %9s\n" run status unrouted drc "WC setup" "WC hold" "BC setup" "BC hold"; \
+	  cat $(foreach run,$(PNR_RUNS),$(PNR_BUILD)/$(run)/figures); } | tee $(PNR_BUILD)/summary.txt
+	@! grep -qv " PASS " $(foreach run,$(PNR_RUNS),$(PNR_BUILD)/$(run)/figures)
+
+# The flow's synthesis step only copies the netlist, and -o keeps make from running it again. The
+# flow's make must not inherit this make's jobserver and command-line variables.
+pnr_top = $(shell awk '{print $$2}' $(SYN_BUILD)/$(1)/figures 2>/dev/null)
+pnr_sdc = $(if $(filter top-%,$(1)),$(SYN_SDC),$(SYN_UNIT_SDC))
+pnr_results = $(CURDIR)/$(PNR_BUILD)/$(1)/results/asap7/$(1)/base
+
+$(addprefix pnr-,$(PNR_RUNS)): pnr-%:
+	@[ -s $(SYN_BUILD)/$*/figures ] || { echo "no netlist for $*: run make synth or synth-units first"; exit 1; }
+	@rm -rf $(PNR_BUILD)/$* && mkdir -p $(call pnr_results,$*)
+	@cp $(SYN_BUILD)/$*/$(call pnr_top,$*).v $(call pnr_results,$*)/1_2_yosys.v
+	@cp $(call pnr_sdc,$*) $(call pnr_results,$*)/1_2_yosys.sdc
+	@echo "pnr $* in $(PNR_BUILD)/$* (limit $(PNR_TIMEOUT) s)"
+	@status=0; \
+	env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL timeout --kill-after=30 $(PNR_TIMEOUT) \
+	  make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  WORK_HOME=$(CURDIR)/$(PNR_BUILD)/$* OPENROAD_EXE=$$(command -v $(PNR_TOOLS)) NUM_CORES=$(JOBS) \
+	  BLX_TOP=$(call pnr_top,$*) BLX_RUN=$* BLX_NETLIST=$(CURDIR)/$(SYN_BUILD)/$*/$(call pnr_top,$*).v \
+	  BLX_SDC=$(CURDIR)/$(call pnr_sdc,$*) \
+	  -o $(call pnr_results,$*)/1_2_yosys.v -o $(call pnr_results,$*)/1_2_yosys.sdc finish \
+	  > $(PNR_BUILD)/$*/flow.log 2>&1 || status=$$?; \
+	$(call pnr_figures,$*,$$status)
+
+# PASS needs a finished flow, every net routed, no router DRC and no negative slack at either corner
+define pnr_figures
+	reports=$(PNR_BUILD)/$(1)/reports/asap7/$(1)/base; \
+	if [ $(2) -eq 124 ] || [ $(2) -eq 137 ]; then status=TIMEOUT; \
+	elif [ $(2) -ne 0 ] || [ ! -s $$reports/blx_signoff.rpt ]; then status=FAIL; \
+	else status=PASS; fi; \
+	drc=$$(sed -n 's/.*Number of violations = \([0-9]*\).*/\1/p' \
+	  $(PNR_BUILD)/$(1)/logs/asap7/$(1)/base/5_2_route.log 2>/dev/null | tail -1 || true); \
+	figure() { awk -v key="$$1" -v corner="$${2:-}" '$$1 == key && (corner == "" || $$2 == corner) {print $$NF}' \
+	  $$reports/blx_signoff.rpt 2>/dev/null || true; }; \
+	unrouted=$$(figure unrouted_nets); \
+	values="$${unrouted:-n/a} $${drc:-n/a} $$(for key in "setup_slack WC" "hold_slack WC" "setup_slack BC" "hold_slack BC"; do \
+	  value=$$(figure $$key); echo -n "$${value:-n/a} "; done)"; \
+	if [ $$status = PASS ] && ! echo "$$values" | awk '{ exit !($$1 == 0 && $$2 == 0 && $$3 >= 0 && $$4 >= 0 && $$5 >= 0 && $$6 >= 0) }'; then \
+	  status=FAIL; fi; \
+	printf "%-22s %6s %9s %6s %9s %9s %9s %9s\n" $(1) $$status $$values | tee $(PNR_BUILD)/$(1)/figures
+endef
