@@ -1,0 +1,40 @@
+# Layout of blx_ofdm_rx or one of its units in OpenROAD-flow-scripts on ASAP7
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(BLX_TOP)
+export DESIGN_NICKNAME = $(BLX_RUN)
+export SYNTH_NETLIST_FILES = $(BLX_NETLIST)
+export VERILOG_FILES = $(BLX_NETLIST)
+export SDC_FILE = $(BLX_SDC)
+
+# Corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Memory macros of the RAM wrappers
+BLX_MACROS = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64 fakeram7_128x64 fakeram7_256x32 \
+  fakeram7_2048x39
+export ADDITIONAL_LEFS = $(foreach macro,$(BLX_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(BLX_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Floorplan and placement
+export CORE_UTILIZATION ?= 45
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.60
+
+# A unit on its own has thousands of ports (11,897 on the hop sequencer), more than every second
+# track of one layer pair can hold around its core. Pins therefore take every track of two pairs.
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+# Hold is fixed at the fast corner with a small margin
+export HOLD_SLACK_MARGIN ?= 10
+
+# Per-corner sign-off figures after the final report
+export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))signoff_report.tcl

@@ -1,0 +1,46 @@
+# Sign-off figures of a routed block, run after the final report with its parasitics loaded
+
+set report_file $::env(REPORTS_DIR)/blx_signoff.rpt
+set report [open $report_file w]
+
+# Nets left without wires
+set block [ord::get_db_block]
+set signal_nets 0
+set unrouted_nets 0
+foreach net [$block getNets] {
+  if {[$net getSigType] ni {SIGNAL CLOCK}} {
+    continue
+  }
+  set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+  if {$pins < 2} {
+    continue
+  }
+  incr signal_nets
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted_nets
+  }
+}
+puts $report "signal_nets $signal_nets"
+puts $report "unrouted_nets $unrouted_nets"
+
+# Worst slack per corner, of all paths and of register-to-register paths alone. The second set
+# leaves out the ports, whose budgets are estimates when a unit is laid out on its own.
+proc internal_slack {corner delay} {
+  set paths [find_timing_paths -from [all_registers -clock_pins] -to [all_registers -data_pins] \
+    -path_delay $delay -corner $corner -group_path_count 1 -sort_by_slack]
+  if {[llength $paths] == 0} {
+    return n/a
+  }
+  return [format %.1f [get_property [lindex $paths 0] slack]]
+}
+
+foreach corner $::env(CORNERS) {
+  puts $report "setup_slack $corner [format %.1f [worst_slack -max -corner $corner]]"
+  puts $report "hold_slack $corner [format %.1f [worst_slack -min -corner $corner]]"
+  puts $report "internal_setup_slack $corner [internal_slack $corner max]"
+  puts $report "internal_hold_slack $corner [internal_slack $corner min]"
+}
+close $report
+
+report_worst_slack -max
+report_worst_slack -min
