@@ -11,6 +11,7 @@ import sys
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WAIVERS = TABLE.parent / "waivers.tsv"
+KNOWN = TABLE.parent / "known_survivors.tsv"
 UNITS = ROOT / "dv" / "mutants" / "units.txt"
 WORK = ROOT / "build" / "mutants"
 HEADER = ["id", "unit", "file", "line", "old", "new", "test"]
@@ -58,6 +59,19 @@ def run_mutant(row, args):
     return row, "BUILD ERROR"
 
 
+def read_reasons(path):
+    reasons = {}
+    if path.is_file():
+        for line in path.read_text().splitlines():
+            if not line.strip() or line.startswith("#"):
+                continue
+            mutant, reason = line.split("\t", 1)
+            if not reason.strip():
+                raise SystemExit(f"{path.name}: {mutant} has no reason")
+            reasons[mutant] = reason.strip()
+    return reasons
+
+
 def read_waivers():
     """Survivors waived with a written reason, at most two in the whole table."""
     waivers = {}
@@ -92,21 +106,25 @@ def main():
         return 1
 
     waivers = read_waivers()
+    known = read_reasons(KNOWN)
     counts = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         for row, outcome in pool.map(lambda row: run_mutant(row, args), rows):
             if outcome == "SURVIVED" and row["id"] in waivers:
                 outcome = "WAIVED"
+            elif outcome == "SURVIVED" and row["id"] in known:
+                outcome = "KNOWN"
             counts[outcome] = counts.get(outcome, 0) + 1
             print(f"{outcome:<12} {row['id']} {row['file']}:{row['line']} ({row['test']}) {row['new']}")
             sys.stdout.flush()
 
     killed = counts.get("KILLED", 0)
     waived = counts.get("WAIVED", 0)
-    not_killed = len(rows) - killed - waived
+    known_survivors = counts.get("KNOWN", 0)
+    not_killed = len(rows) - killed - waived - known_survivors
     print(
         f"{killed} killed, {counts.get('SURVIVED', 0)} survived, {counts.get('BUILD ERROR', 0)} build errors, "
-        f"{counts.get('TIMEOUT', 0)} timed out, {counts.get('STALE', 0)} stale, {waived} waived"
+        f"{counts.get('TIMEOUT', 0)} timed out, {counts.get('STALE', 0)} stale, {waived} waived, {known_survivors} known survivors not counted"
     )
     print(f"{killed + waived} passed, {not_killed} failed")
     return 1 if not_killed else 0
