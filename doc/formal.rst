@@ -273,34 +273,134 @@ FIFO runs were 14 cycles deep and the ingest runs 12. Every fault failed a prope
 Simulation counterparts
 -----------------------
 
-The bound checkers carry most of these properties as concurrent SVA. The ones marked "none yet"
-are proved here but not yet checked in simulation.
+Every proved property is also a concurrent SVA assertion in the bound checker of its unit, so it
+runs in every simulation that contains the unit, unit tests and top-level tests alike. Where a
+harness watches one word or one stream that the solver picks, the checker keeps a model of all of
+them instead: a queue of the words in each FIFO, a count of accepted beats for every stream, and a
+copy of all 32 tiles of the sample buffer. The scheduler checker builds its own view of each link
+from the ports alone (events, grants, completions, search results and credits), as the harness
+does, next to the older assertions on the scheduler's internal run and candidate state. Its wait
+bounds are those of the scheduler specification for the full build, not the harness's small
+sizes, and a data wait counts only the cycles in which the output FIFO has room for a 16-QAM job,
+as in the harness.
+
+The checkers' assertions are disabled while ``rst_n`` is low, except ``a_no_ready_in_reset``,
+which checks the reset cycles themselves.
 
 .. list-table:: Concurrent SVA of each property
    :header-rows: 1
 
    * - Property
-     - Checker assertion
+     - Checker
+     - Assertions
    * - FIFO occupancy
-     - ``a_count_step``, ``a_count_bound`` in ``blx_sync_fifo_checker``
+     - ``blx_sync_fifo_checker``
+     - ``a_count_step``, ``a_count_bound``
    * - FIFO full
-     - ``a_no_push_when_full``, and none yet for ``in_ready`` high when not full
+     - ``blx_sync_fifo_checker``
+     - ``a_no_push_when_full``, ``a_ready_unless_full``
    * - FIFO empty
-     - ``a_no_pop_when_empty``, and none yet for ``out_valid`` high when not empty
+     - ``blx_sync_fifo_checker``
+     - ``a_no_pop_when_empty``, ``a_valid_unless_empty``
    * - FIFO each word once and in order
-     - none yet
+     - ``blx_sync_fifo_checker``
+     - ``a_word_in_order``
    * - FIFO held head
+     - ``blx_sync_fifo_checker``
      - ``a_head_held``
    * - ingest held off
-     - ``a_no_ready_in_init``, and none yet for the reset itself (the checker is disabled in reset)
+     - ``blx_ingest_checker``
+     - ``a_no_ready_in_reset``, ``a_no_ready_in_init``
    * - ingest never refused
-     - ``a_ready_after_init`` covers only the cycle in which the clear ends
+     - ``blx_ingest_checker``
+     - ``a_ready_outside_init``
    * - ingest counted once
-     - ``a_count_ahead`` ties the count to the tick, and none yet for other streams' counts
+     - ``blx_ingest_checker``
+     - ``a_counted_once`` (one per stream)
    * - ingest written once
-     - ``a_accept_to_write``, ``a_tick_with_write``, and none yet for the data or for writes with
-       no beat
+     - ``blx_ingest_checker``
+     - ``a_accept_to_write``, ``a_write_has_beat``, ``a_write_data``, ``a_tick_with_write``
    * - ingest address and tick count
+     - ``blx_ingest_checker``
      - ``a_tick_matches_write``, ``a_count_ahead``
    * - sample buffer read back
-     - none yet
+     - ``blx_sample_buf_checker``
+     - ``a_read_back`` (one per client)
+   * - scheduler per-link order and no duplication
+     - ``blx_scheduler_checker``
+     - ``a_port_job_oldest``, ``a_port_drop_oldest``, ``a_port_job_or_drop``, ``a_pop_in_order``,
+       ``a_run_no_loss``
+   * - scheduler bounded waits
+     - ``blx_scheduler_checker``
+     - ``a_port_fft_wait``, ``a_port_search_wait``, ``a_fft_wait_bound``,
+       ``a_search_wait_bound``
+   * - scheduler tile ownership
+     - ``blx_scheduler_checker``
+     - ``a_port_one_owner``, ``a_tiles_one_owner``
+   * - scheduler reserved beats
+     - ``blx_scheduler_checker``
+     - ``a_port_reserved_bound``, ``a_credits_bounded``
+
+Each assertion added for a proved property was shown to fail on a copy of the RTL with one fault,
+run against the unit test on seed 1. The table names the added assertion that failed. The unit
+tests' own models fail on these faults too, but the assertions also run at the top level. None of
+the scheduler's assertions on internal state flagged the two wait faults, because the scheduler
+itself does not count those cycles as waiting.
+
+.. list-table:: Faults that the simulation assertions catch
+   :header-rows: 1
+
+   * - Block
+     - Fault
+     - Assertion that failed
+   * - FIFO
+     - ``out_data`` read at the write pointer
+     - ``a_word_in_order``
+   * - FIFO
+     - ``in_ready`` low one word early
+     - ``a_ready_unless_full``
+   * - FIFO
+     - ``out_valid`` low while one word is held
+     - ``a_valid_unless_empty``
+   * - ingest
+     - ``s_axis_sample_tready`` high during reset
+     - ``a_no_ready_in_reset``
+   * - ingest
+     - ``s_axis_sample_tready`` low behind every accepted beat
+     - ``a_ready_outside_init``
+   * - ingest
+     - every stream counts every beat
+     - ``a_counted_once``
+   * - ingest
+     - I and Q swapped
+     - ``a_write_data``
+   * - ingest
+     - write on every offered beat, accepted or not
+     - ``a_write_has_beat``
+   * - sample buffer
+     - every tile written by every stream
+     - ``a_read_back``
+   * - sample buffer
+     - read data registered one cycle early
+     - ``a_read_back``
+   * - scheduler
+     - job descriptor held valid while the FFT is not ready
+     - ``a_port_job_oldest``
+   * - scheduler
+     - dropped symbol raised again while ``sched_demap_drop_ready`` stays high
+     - ``a_port_drop_oldest``
+   * - scheduler
+     - a readable window granted as a dropped symbol as well as a job
+     - ``a_port_job_or_drop``
+   * - scheduler
+     - admission without a credit check
+     - ``a_port_reserved_bound``
+   * - scheduler
+     - search a candidate while its link has a job in the FFT path
+     - ``a_port_one_owner``
+   * - scheduler
+     - admission held back until 32 credits spare
+     - ``a_port_fft_wait``
+   * - scheduler
+     - search held back while any link has a job in the FFT path
+     - ``a_port_search_wait``

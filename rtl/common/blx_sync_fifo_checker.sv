@@ -8,6 +8,7 @@ module blx_sync_fifo_checker #(
     input logic                                         rst_n,
     input logic                                         in_valid,
     input logic                                         in_ready,
+    input logic [                            WIDTH-1:0] in_data,
     input logic                                         out_valid,
     input logic                                         out_ready,
     input logic [                            WIDTH-1:0] out_data,
@@ -55,6 +56,39 @@ module blx_sync_fifo_checker #(
   a_pointers_match_count :
   assert property (@(posedge clk) disable iff (!rst_n) (count == COUNT_W'(DEPTH) ? ptr_distance == '0 : ptr_distance == count))
   else $error("pointers disagree with count");
+
+  // Port model of the contents
+  // The queue is cleared on the reset edge itself, as the pointers are.
+  logic [WIDTH-1:0] model_words[$];
+  int model_level;
+  logic [WIDTH-1:0] model_head;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_words.delete();
+    end else begin
+      if (pop && (model_words.size() != 0)) begin
+        void'(model_words.pop_front());
+      end
+      if (push) begin
+        model_words.push_back(in_data);
+      end
+    end
+    model_level <= model_words.size();
+    model_head  <= (model_words.size() != 0) ? model_words[0] : '0;
+  end
+
+  a_ready_unless_full :
+  assert property (@(posedge clk) disable iff (!rst_n) in_ready == (model_level != DEPTH))
+  else $error("in_ready %b with %0d words held", in_ready, model_level);
+
+  a_valid_unless_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid == (model_level != 0))
+  else $error("out_valid %b with %0d words held", out_valid, model_level);
+
+  a_word_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> out_data == model_head)
+  else $error("popped %h, next word pushed was %h", out_data, model_head);
 
   a_head_held :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid && !out_ready |=> out_valid && $stable(

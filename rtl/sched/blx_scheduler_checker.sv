@@ -68,6 +68,9 @@ module blx_scheduler_checker
   localparam int ENGINE_ROUNDS = (NUM_LINKS - 1 + NUM_ENGINES - 1) / NUM_ENGINES;
   localparam int SEARCH_WAIT_BOUND = ENGINE_ROUNDS * SEARCH_CYCLES + 4;
   localparam int FFT_WAIT_SLACK = 8;
+  localparam int SETTLE_CYCLES = 3;
+  localparam int AGE_W = 2;
+  localparam int PENDING_W = RUN_W + 1;
 
   function automatic logic [LINEAR_W-1:0] linear(input logic [HOP_W-1:0] hop,
                                                  input logic [SYMBOL_W-1:0] symbol);
@@ -82,6 +85,26 @@ module blx_scheduler_checker
   logic [WAIT_W-1:0] batch_extra;
   logic [LINK_W-1:0] popped_link;
   logic [LINEAR_W-1:0] popped_position;
+
+  // Port view of admissions
+  logic drop_valid_q;
+  logic drop_new;
+  logic [LINEAR_W-1:0] job_position;
+  logic [LINEAR_W-1:0] drop_position;
+  logic [CREDIT_W:0] job_beats;
+  logic [CREDIT_W:0] drop_beats;
+  logic [CREDIT_W:0] outstanding;
+  logic [CREDIT_W:0] reserved_now;
+  logic credits_free;
+
+  assign drop_new = sched_demap_drop_valid && !drop_valid_q;
+  assign job_position = linear(sched_trk_job.hop, sched_trk_job.symbol);
+  assign drop_position = linear(sched_demap_drop.hop, sched_demap_drop.symbol);
+  assign job_beats = sched_trk_job_valid ? (CREDIT_W + 1)'(blx_beats(sched_trk_job.cfg.mod16)) : '0;
+  assign drop_beats = drop_new ? (CREDIT_W + 1)'(BEATS_DROPPED) : '0;
+  assign reserved_now = outstanding + job_beats + drop_beats;
+  assign credits_free = reserved_now + (CREDIT_W + 1)'(BEATS_QAM16)
+      <= (CREDIT_W + 1)'(OUT_FIFO_DEPTH);
 
   // Same-event windows of other links may legally go first
   always_comb begin
@@ -211,7 +234,183 @@ module blx_scheduler_checker
           search_wait[link],
           SEARCH_WAIT_BOUND
       );
+
+    // Port view of the link
+    // Built from events, grants, completions and results alone, so that a fault in the internal
+    // candidate or run state cannot hide a lost window or a wait.
+    logic job_here;
+    logic drop_here;
+    logic leave_here;
+    logic sync_here;
+    logic result_here;
+    logic [PENDING_W-1:0] port_pending;
+    logic [LINEAR_W-1:0] port_head;
+    logic [AGE_W-1:0] port_head_age;
+    logic port_in_path;
+    logic port_search_open;
+    logic port_search_inflight;
+    logic [AGE_W-1:0] port_search_age;
+    logic port_tiles_busy;
+    logic port_waiting;
+    logic port_searching;
+    logic [WAIT_W-1:0] port_data_wait;
+    logic [WAIT_W-1:0] port_data_wait_bound;
+    logic [WAIT_W-1:0] port_search_wait;
+
+    assign job_here = sched_trk_job_valid && (sched_trk_job.link == LINK_W'(link));
+    assign drop_here = drop_new && (sched_demap_drop.link == LINK_W'(link));
+    assign leave_here = job_here || drop_here;
+    assign sync_here = hop_sched_event_valid && (hop_sched_event.kind == EV_SYNC)
+        && (hop_sched_event.link == LINK_W'(link));
+    assign result_here = pool_result_valid && (pool_result.link == LINK_W'(link));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        port_pending <= '0;
+        port_head <= '0;
+        port_head_age <= '0;
+      end else begin
+        port_pending <= port_pending - PENDING_W'(leave_here)
+            + (event_here ? PENDING_W'(hop_sched_event_num) : '0);
+        if (event_here && (port_pending == '0)) begin
+          port_head <= linear(hop_sched_event.hop, hop_sched_event.symbol);
+          port_head_age <= '0;
+        end else if (leave_here) begin
+          port_head <= port_head + 1'b1;
+          port_head_age <= AGE_W'(1);
+        end else if (port_head_age != AGE_W'(SETTLE_CYCLES)) begin
+          port_head_age <= port_head_age + 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        port_in_path <= 1'b0;
+        port_search_open <= 1'b0;
+        port_search_inflight <= 1'b0;
+        port_search_age <= '0;
+      end else begin
+        if (job_here) begin
+          port_in_path <= 1'b1;
+        end else if (demap_sched_done_valid && (demap_sched_done_link == LINK_W'(link))) begin
+          port_in_path <= 1'b0;
+        end
+
+        if (sync_here) begin
+          port_search_open <= 1'b1;
+          port_search_age  <= AGE_W'(2);
+        end else if (result_here) begin
+          port_search_open <= 1'b0;
+        end else if (port_search_age != '0) begin
+          port_search_age <= port_search_age - 1'b1;
+        end
+
+        if (sched_pool_grant_valid && pool_sched_ready
+            && (sched_pool_grant.link == LINK_W'(link))) begin
+          port_search_inflight <= 1'b1;
+        end else if (result_here) begin
+          port_search_inflight <= 1'b0;
+        end
+      end
+    end
+
+    a_port_job_oldest :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      job_here |-> (port_pending != '0) && (job_position == port_head))
+    else
+      $error(
+          "link %0d: job %0d/%0d is not the oldest of %0d open windows",
+          link,
+          sched_trk_job.hop,
+          sched_trk_job.symbol,
+          port_pending
+      );
+
+    a_port_drop_oldest :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      drop_here |-> (port_pending != '0) && (drop_position == port_head))
+    else
+      $error(
+          "link %0d: dropped symbol %0d/%0d is not the oldest of %0d open windows",
+          link,
+          sched_demap_drop.hop,
+          sched_demap_drop.symbol,
+          port_pending
+      );
+
+    a_port_one_owner :
+    assert property (@(posedge clk) disable iff (!rst_n) !(port_in_path && port_search_inflight))
+    else $error("link %0d: FFT job and search hold the tiles together", link);
+
+    // Waits seen at the ports
+    // A data wait counts only cycles in which the output FIFO has room for the largest job.
+    assign port_tiles_busy = port_search_inflight
+        || (sched_pool_grant_valid && (sched_pool_grant.link == LINK_W'(link)));
+    assign port_waiting = !init_busy && (port_pending != '0)
+        && (port_head_age == AGE_W'(SETTLE_CYCLES)) && !port_in_path && !port_tiles_busy
+        && !(sched_demap_drop_valid && (sched_demap_drop.link == LINK_W'(link))) && !leave_here;
+    assign port_searching = !init_busy && port_search_open && !port_search_inflight
+        && (port_search_age == '0) && !port_in_path;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        port_data_wait <= '0;
+        port_data_wait_bound <= '0;
+        port_search_wait <= '0;
+      end else begin
+        if (!port_waiting) begin
+          port_data_wait <= '0;
+          port_data_wait_bound <= WAIT_W'((NUM_LINKS + 1) * JOB_CYCLES + FFT_WAIT_SLACK)
+              + batch_extra * WAIT_W'(JOB_CYCLES);
+        end else if (credits_free) begin
+          port_data_wait <= port_data_wait + 1'b1;
+        end
+        port_search_wait <= port_searching ? port_search_wait + 1'b1 : '0;
+      end
+    end
+
+    a_port_fft_wait :
+    assert property (@(posedge clk) disable iff (!rst_n) port_data_wait <= port_data_wait_bound)
+    else
+      $error(
+          "link %0d: oldest window waited %0d cycles at the ports, bound %0d",
+          link,
+          port_data_wait,
+          port_data_wait_bound
+      );
+
+    a_port_search_wait :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      port_search_wait <= WAIT_W'(SEARCH_WAIT_BOUND))
+    else
+      $error(
+          "link %0d: search waited %0d cycles at the ports, bound %0d",
+          link,
+          port_search_wait,
+          SEARCH_WAIT_BOUND
+      );
   end
+
+  // Reserved output beats, from the ports
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_valid_q <= 1'b0;
+      outstanding  <= '0;
+    end else begin
+      drop_valid_q <= sched_demap_drop_valid;
+      outstanding  <= reserved_now - (CREDIT_W + 1)'(demap_sched_credit);
+    end
+  end
+
+  a_port_reserved_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    outstanding <= (CREDIT_W + 1)'(OUT_FIFO_DEPTH))
+  else $error("%0d output beats reserved, the FIFO holds %0d", outstanding, OUT_FIFO_DEPTH);
+
+  a_port_job_or_drop :
+  assert property (@(posedge clk) disable iff (!rst_n) !(sched_trk_job_valid && drop_new))
+  else $error("job and dropped symbol issued in the same cycle");
 
   // Granted window, for the descriptor checks
   always_ff @(posedge clk or negedge rst_n) begin
