@@ -496,7 +496,8 @@ module blx_scheduler
 
   blx_search_t grant_q;
   logic grant_intact_q;
-  blx_search_t intact_source;
+  logic [LINK_W-1:0] intact_link;
+  logic [MAX_ANTENNAS-1:0][COUNT_W-1:0] intact_start;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -512,7 +513,9 @@ module blx_scheduler
 
   // Sync window readability, judged on the count of the cycle before the handshake. The
   // 16-sample margin covers that cycle and the engine's read.
-  assign intact_source = search_load ? search_select : grant_q;
+  assign intact_link = search_load ? search_select.link : grant_q.link;
+  assign intact_start[0] = search_load ? search_select.win_start_a : grant_q.win_start_a;
+  assign intact_start[MAX_ANTENNAS-1] = search_load ? search_select.win_start_b : grant_q.win_start_b;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -520,9 +523,12 @@ module blx_scheduler
     end else begin
       grant_intact_q <= 1'b1;
       for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
-        if (!not_after(ingest_count[stream_of(int'(intact_source.link), antenna)],
-                       (antenna == 0 ? intact_source.win_start_a : intact_source.win_start_b)
-                       + COUNT_W'(TILE_DEPTH - INTACT_MARGIN))) begin
+        if (!not_after(
+                ingest_count[stream_of(
+                    int'(intact_link), antenna
+                )],
+                intact_start[antenna] + COUNT_W'(TILE_DEPTH - INTACT_MARGIN)
+            )) begin
           grant_intact_q <= 1'b0;
         end
       end
