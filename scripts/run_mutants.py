@@ -42,7 +42,7 @@ def run_mutant(row, args):
     if tree.exists():
         shutil.rmtree(tree)
     tree.mkdir(parents=True)
-    for folder in ("rtl", "dv", "tools", "formal"):
+    for folder in ("rtl", "dv", "tools", "formal", "cov"):
         shutil.copytree(ROOT / folder, tree / folder)
     shutil.copy(ROOT / "Makefile", tree / "Makefile")
     if not apply_mutant(row, tree):
