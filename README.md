@@ -33,7 +33,8 @@ ports.
   needs it (numerology, timebase, acquisition, tracking, FFT, equalizer, scheduler, output,
   statistics, shared blocks).
 - doc/design_review.rst: the findings of the design reviews, their fixes and covering tests.
-- doc/verification.rst: the test plan.
+- doc/verification.rst: the test plan and its results.
+- doc/formal.rst and doc/synthesis.rst: the proofs and the synthesis and layout results.
 - sw/blx_ofdm_rx_regs.h: the register header for software.
 - tools/README.rst: the tools, their versions and which one runs each step.
 
@@ -47,8 +48,10 @@ bash .ci/run
 
 It runs `make lint` (Verilator -Wall and slang on both builds), `make test` (unit and top-level
 tests in the simulator), `make elab` (the synthesis tool's check for latches, loops and bad
-drivers on both builds) and `make mutants`, and ends with a line `N passed, N failed`. One test
-runs alone with `make test TEST=<name>`.
+drivers on both builds), `make formal` (SymbiYosys), `make coverage` (Verilator line and branch
+coverage over the same tests) and `make mutants`, and ends with a line `N passed, N failed`. One
+test runs alone with `make test TEST=<name>`. `make synth` and `make pnr` run outside CI, and
+tools/README.rst says which tool runs each step.
 
 ## Status
 
@@ -85,6 +88,9 @@ Each figure names the make target that measured it.
 | searches acquired at 8 dB, pool alone | 99% | 2,000 of 2,000 | 200 of 200 | `make test` (acq_pool) |
 | link alone against link under load | bit-identical | 35 of 35 packets | 35 of 35 packets | `make test` (top_load, top_load_div) |
 | post-equalizer EVM at 30 dB, two-path channel, model against float model | within 0.5 dB | -27.11 / -27.15 dB | -30.92 / -30.93 dB (flat two-antenna) | `make test` (ref_model, seed 1) |
+| RTL line coverage, unit and top-level tests together | 90% | 98.4% (both builds) | | `make coverage` |
+| RTL branch coverage, unit and top-level tests together | 90% | 98.5% (both builds) | | `make coverage` |
+| formal proofs (FIFO, ingest, scheduler at 4 links) | all pass | 7 of 7 | | `make formal` |
 | cells, slow corner | | 732,498 | 739,236 | `make synth` |
 | setup slack before layout repair, slow corner, 2,604 ps | 0 ps | -280 ps | -325 ps | `make synth` |
 | setup slack with the layout estimate | 0 ps | +53 ps | +28 ps | `make synth` |
@@ -126,3 +132,7 @@ suite; it is empty at present.
   the make include.
 - The fine-timing shift of tracking is limited to -2 to +1 samples, since +2 would need the sample
   after the one that closed the symbol.
+- Of the 30 mutants (`make mutants`), 27 are killed, 2 are waived as equivalent with their reasons,
+  and M030 in the demapper survives: no input can reach the bit it changes, but its equivalence
+  proof did not finish within 15 minutes, so it is listed in dv/mutants/known_survivors.tsv rather
+  than waived.
