@@ -53,6 +53,8 @@ def run_mutant(row, args):
         stderr=subprocess.DEVNULL,
     )
     results = {path.read_text().strip() for path in (tree / "build" / "test" / row["test"]).glob("seed*/result")}
+    # Each copy holds a full build, so it goes once its results are read
+    shutil.rmtree(tree, ignore_errors=True)
     for status, outcome in (("FAIL", "KILLED"), ("TIMEOUT", "TIMEOUT"), ("BUILD", "BUILD ERROR"), ("PASS", "SURVIVED")):
         if status in results:
             return row, outcome
