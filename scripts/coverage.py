@@ -38,7 +38,7 @@ VERILATOR_FLAGS = [
 # default -Os and simulates as fast. Unit tests run for seconds, so their binaries skip optimization.
 CXX_OPT = {"top": "-O1", "unit": "-O0"}
 
-# Fewer, larger C++ files save a third of the compile time of a top-level binary
+# Fewer, larger C++ files save a fifth of the compile time of a top-level binary
 VERILATOR_GROUPS = {"top": ["--output-groups", "16"], "unit": []}
 
 # Verilator's run-time objects are compiled once and linked into every binary
@@ -119,7 +119,7 @@ class Exclusions:
             text, _, reason = raw.partition("#")
             text = text.strip()
             if not text:
-                reason_above = reason.strip() if raw.strip().startswith("#") else ""
+                reason_above = f"{reason_above} {reason.strip()}".strip() if raw.strip() else ""
                 continue
             reason = reason.strip() or reason_above
             if not reason:
@@ -141,7 +141,7 @@ class Exclusions:
         return any(fnmatch.fnmatchcase(name, pattern) for pattern, _ in self.files)
 
     def verilator_config(self):
-        # Only the RTL is instrumented, so testbench and checker code costs no build time
+        # Only the RTL is instrumented
         lines = ["`verilator_config", 'coverage_off -file "*dv/*"']
         lines += [f'coverage_off -file "*{pattern}"' for pattern, _ in self.files]
         return "\n".join(lines) + "\n"
@@ -261,14 +261,19 @@ def write_makefile(build, runs, binaries, config):
     return path
 
 
+def read_run_times(build):
+    times = {}
+    path = build / "run_times.txt"
+    if path.exists():
+        for line in path.read_text().splitlines():
+            name, _, seconds = line.partition(" ")
+            times[name] = float(seconds)
+    return times
+
+
 def order_runs(runs, build):
     # Long runs start first. A run's last time is the best guide, then its cycle limit.
-    last = {}
-    times = build / "run_times.txt"
-    if times.exists():
-        for line in times.read_text().splitlines():
-            name, _, seconds = line.partition(" ")
-            last[name] = float(seconds)
+    last = read_run_times(build)
 
     def weight(run):
         if run.name in last:
@@ -301,6 +306,8 @@ def classify(run, build):
         for log in ("verilate.log", "compile.log"):
             if (binary / log).exists():
                 run.message = first_error(binary / log) or f"see {binary / log}"
+                if not (binary / "verilated.stamp").exists():
+                    break
         return
     exit_file = folder / "exit"
     code = int(exit_file.read_text().strip()) if exit_file.exists() else -1
@@ -474,14 +481,18 @@ def main():
         for run in runs:
             shutil.rmtree(build / "run" / run.name, ignore_errors=True)
         makefile = write_makefile(build, runs, binaries, config)
-        environment = {key: value for key, value in os.environ.items() if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
-        subprocess.run(["make", "--no-print-directory", "-k", "-j", str(args.jobs), "-f", str(makefile)], env=environment)
-        with (build / "run_times.txt").open("w") as out:
-            for run in runs:
-                log = build / "run" / run.name / "sim.log"
-                match = re.search(r"walltime ([0-9.]+) s", log.read_text(errors="replace")) if log.exists() else None
-                if match:
-                    out.write(f"{run.name} {match.group(1)}\n")
+        environment = {
+            key: value for key, value in os.environ.items() if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")
+        }
+        command = ["make", "--no-print-directory", "-k", "-j", str(args.jobs), "-f", str(makefile)]
+        subprocess.run(command, env=environment)
+        times = read_run_times(build)
+        for run in runs:
+            log = build / "run" / run.name / "sim.log"
+            match = re.search(r"walltime ([0-9.]+) s", log.read_text(errors="replace")) if log.exists() else None
+            if match:
+                times[run.name] = float(match.group(1))
+        (build / "run_times.txt").write_text("".join(f"{name} {seconds}\n" for name, seconds in sorted(times.items())))
 
     # Status of every run
     for run in runs:
@@ -622,7 +633,7 @@ def main():
     for name, label, count in assertion_covers:
         report.append(f"  {name}:{label} {count}")
     if without_points:
-        report += ["", "RTL files with no line or branch point (declarations only):"]
+        report += ["", "RTL files with no line or branch point (packages, and modules that only connect instances):"]
         report += [f"  {name}" for name in without_points]
     if silent:
         report += ["", "RTL files that no coverage run compiled:"]
