@@ -236,7 +236,8 @@ binaries are compiled without optimization, because their runs are short (about 
 into every binary, and the objects and precompiled headers of a binary (about 200 MB) are
 deleted once it links.
 
-On an 8-core machine ``make coverage`` took 450 to 560 s of wall time, depending on other load,
-and about 2,400 CPU seconds. The longest run, ``top_acq_8db``, takes 250 to 350 s by itself and
-starts as soon as the single-antenna binary is linked, about 3 minutes in. A 2-core machine
-needs about 20 minutes for the whole target.
+On an 8-core machine ``make coverage`` took 423 s of wall time from a clean ``build/cov`` and
+560 s while other jobs shared the machine, and about 2,250 CPU seconds. With every binary up to
+date it took 330 s. The longest run, ``top_acq_8db``, takes 250 to 350 s by itself and starts as
+soon as the single-antenna binary is linked, under 2 minutes in. A 2-core machine needs about
+20 minutes for the whole target. The build folder holds about 250 MB afterwards.
