@@ -76,15 +76,7 @@ def read_reasons(path):
 
 def read_waivers():
     """Survivors waived with a written reason, at most two in the whole table."""
-    waivers = {}
-    if WAIVERS.is_file():
-        for line in WAIVERS.read_text().splitlines():
-            if not line.strip() or line.startswith("#"):
-                continue
-            mutant, reason = line.split("\t", 1)
-            if not reason.strip():
-                raise SystemExit(f"waiver of {mutant} has no reason")
-            waivers[mutant] = reason.strip()
+    waivers = read_reasons(WAIVERS)
     if len(waivers) > 2:
         raise SystemExit("more than two mutants waived")
     return waivers
