@@ -46,6 +46,7 @@ def run_mutant(row, args):
         shutil.copytree(ROOT / folder, tree / folder)
     shutil.copy(ROOT / "Makefile", tree / "Makefile")
     if not apply_mutant(row, tree):
+        shutil.rmtree(tree, ignore_errors=True)
         return row, "STALE"
     subprocess.run(
         ["make", "-C", str(tree), "test", f"TEST={row['test']}", "JOBS=1", f"TEST_TIMEOUT={args.timeout}"],
