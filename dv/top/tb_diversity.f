@@ -1,4 +1,5 @@
 -f rtl/build_diversity.f
+-F rtl/common/models/models.f
 -f dv/tb/tb.f
 +incdir+dv/top
 dv/top/blx_top_tests_pkg.sv

@@ -93,6 +93,16 @@ module blx_ingest_formal
     end
   end
 
+  // Readers keep off the word being written, as the intactness rule keeps them
+  always_comb begin
+    for (int c = 0; c < NUM_CLIENTS; c++) begin
+      if (ingest_buf_wr_valid && client_buf_rd_valid[c]) begin
+        assume ((client_buf_rd_req[c].stream != ingest_buf_wr_stream) ||
+                (client_buf_rd_req[c].addr != ingest_buf_wr_addr));
+      end
+    end
+  end
+
   // Beats accepted on the watched stream, counted from the port
   logic               accept;
   logic               accept_watched;
@@ -161,7 +171,6 @@ module blx_ingest_formal
   end
 
   // Reads of the watched word and the word they must return
-  // A read in the cycle of a write returns the old word, which is what watch_word still holds.
   logic [NUM_CLIENTS-1:0]           read_check_s1;
   logic [NUM_CLIENTS-1:0]           read_check_s2;
   logic [NUM_CLIENTS-1:0][IQ_W-1:0] read_expect_s1;
@@ -240,7 +249,8 @@ module blx_ingest_formal
   for (genvar t = 0; t < NUM_STREAMS; t++) begin : g_tile_word
     always_comb begin
       if (started && rst_n && watch_written && (watch_stream == STREAM_W'(t))) begin
-        assert (u_sample_buf.g_tile[t].u_tile.g_flops.mem[watch_addr] == watch_word);
+        assert (u_sample_buf.g_tile[t].u_tile.g_macro.g_bank[0].g_column[0].g_rf128.u_macro.mem[
+            watch_addr][IQ_W-1:0] == watch_word);
       end
     end
   end

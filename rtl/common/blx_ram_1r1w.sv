@@ -13,13 +13,31 @@ module blx_ram_1r1w #(
 );
 
   localparam int ADDR_W = $clog2(DEPTH);
-  // Arrays over 4,096 bits go to the platform macros when the build asks for them
+
+  // Macro choice and tiling
+  localparam int MACRO_DEPTH = (DEPTH <= 32) ? 32 : (DEPTH <= 64) ? 64 : 128;
+  localparam int MACRO_WIDTH = (MACRO_DEPTH == 32) ? 46 : 64;
+  localparam int MACRO_ADDR_W = $clog2(MACRO_DEPTH);
+  localparam int BANKS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
+  localparam int COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+
+  // Areas in hundredths of um2, the macros' from their Liberty and a flop bit with its write
+  // enable and share of the read select as measured on the sample tiles
+  localparam int MACRO_AREA = (MACRO_DEPTH == 32) ? 8241 : (MACRO_DEPTH == 64) ? 22932 : 27519;
+  localparam int FLOP_BIT_AREA = 54;
+  localparam int MACRO_MIN_BITS = 4096;
+
+  // An array goes to macros when it is over 4,096 bits, or when its depth is exactly a macro's
+  // and the macros take less area than its flops
 `ifdef BLX_USE_MACROS
   localparam bit MACROS_ENABLED = 1'b1;
 `else
   localparam bit MACROS_ENABLED = 1'b0;
 `endif
-  localparam bit USE_MACRO = MACROS_ENABLED && (DEPTH * WIDTH > 4096);
+  localparam bit LARGE_ARRAY = DEPTH * WIDTH > MACRO_MIN_BITS;
+  localparam bit MACRO_FITS = (DEPTH == MACRO_DEPTH)
+      && (COLUMNS * MACRO_AREA < DEPTH * WIDTH * FLOP_BIT_AREA);
+  localparam bit USE_MACRO = MACROS_ENABLED && (LARGE_ARRAY || MACRO_FITS);
 
   if (!USE_MACRO) begin : g_flops
 
@@ -40,12 +58,6 @@ module blx_ram_1r1w #(
 
   end else begin : g_macro
 
-    // Macro choice and tiling
-    localparam int MACRO_DEPTH = (DEPTH <= 32) ? 32 : (DEPTH <= 64) ? 64 : 128;
-    localparam int MACRO_WIDTH = (MACRO_DEPTH == 32) ? 46 : 64;
-    localparam int MACRO_ADDR_W = $clog2(MACRO_DEPTH);
-    localparam int BANKS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
-    localparam int COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
     localparam int BANK_W = (BANKS > 1) ? $clog2(BANKS) : 1;
     localparam int PAD_WIDTH = COLUMNS * MACRO_WIDTH;
 
@@ -53,22 +65,18 @@ module blx_ram_1r1w #(
     logic [ADDR_W+MACRO_ADDR_W-1:0] rd_addr_wide;
     logic [BANK_W-1:0] wr_bank;
     logic [BANK_W-1:0] rd_bank;
-    logic [BANK_W-1:0] rd_bank_q;
     logic [PAD_WIDTH-1:0] wr_data_pad;
     logic [BANKS-1:0][PAD_WIDTH-1:0] bank_rd_data;
+    // The pad bits above WIDTH are written as zero and never read
+    /* verilator lint_off UNUSEDSIGNAL */
     logic [PAD_WIDTH-1:0] rd_data_pad;
+    /* verilator lint_on UNUSEDSIGNAL */
 
     assign wr_addr_wide = {{MACRO_ADDR_W{1'b0}}, wr_addr};
     assign rd_addr_wide = {{MACRO_ADDR_W{1'b0}}, rd_addr};
     assign wr_bank = BANK_W'(wr_addr_wide >> MACRO_ADDR_W);
     assign rd_bank = BANK_W'(rd_addr_wide >> MACRO_ADDR_W);
     assign wr_data_pad = PAD_WIDTH'(wr_data);
-
-    always_ff @(posedge clk) begin
-      if (rd_en) begin
-        rd_bank_q <= rd_bank;
-      end
-    end
 
     for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
       logic bank_wr_en;
@@ -120,7 +128,21 @@ module blx_ram_1r1w #(
       end
     end
 
-    assign rd_data_pad = bank_rd_data[rd_bank_q];
+    // Output select by the bank of the last read
+    if (BANKS > 1) begin : g_bank_select
+      logic [BANK_W-1:0] rd_bank_q;
+
+      always_ff @(posedge clk) begin
+        if (rd_en) begin
+          rd_bank_q <= rd_bank;
+        end
+      end
+
+      assign rd_data_pad = bank_rd_data[rd_bank_q];
+    end else begin : g_one_bank
+      assign rd_data_pad = bank_rd_data[0];
+    end
+
     assign rd_data = rd_data_pad[WIDTH-1:0];
 
   end

@@ -39,11 +39,30 @@ module blx_sample_buf_checker
   assert property (@(posedge clk) disable iff (!rst_n) !tile_conflict)
   else $error("two clients read one tile in the same cycle");
 
+  // Reads of the word being written
+  // The old word that the macro model returns here is only our assumption about the platform's
+  // macro, so the buffer must not rely on it. The intactness rule keeps readers off these words.
+  logic [NUM_CLIENTS-1:0] client_reads_written_word;
+
   for (genvar c = 0; c < NUM_CLIENTS; c++) begin : g_client
+    assign client_reads_written_word[c] = ingest_buf_wr_valid && client_buf_rd_valid[c]
+        && (client_buf_rd_req[c].stream == ingest_buf_wr_stream)
+        && (client_buf_rd_req[c].addr == ingest_buf_wr_addr);
+
     a_no_x_request :
     assert property (@(posedge clk) disable iff (!rst_n) client_buf_rd_valid[c] |-> !$isunknown(
         client_buf_rd_req[c]
     ));
+
+    a_no_read_of_written_word :
+    assert property (@(posedge clk) disable iff (!rst_n) !client_reads_written_word[c])
+    else
+      $error(
+          "client %0d read stream %0d address %0d in the cycle it was written",
+          c,
+          ingest_buf_wr_stream,
+          ingest_buf_wr_addr
+      );
   end
 
   // Shadow copy of the tiles

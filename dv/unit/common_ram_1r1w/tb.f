@@ -1,4 +1,3 @@
-+define+BLX_USE_MACROS
 rtl/blx_pkg.sv
 -F rtl/common/common.f
 -F rtl/common/models/models.f

@@ -2,7 +2,7 @@
 module tb_common_ram_1r1w;
 
   localparam int WATCHDOG_CYCLES = 80000;
-  localparam int NUM_CASES = 6;
+  localparam int NUM_CASES = 7;
 
   logic clk;
   logic [NUM_CASES-1:0] done;
@@ -14,6 +14,7 @@ module tb_common_ram_1r1w;
     forever #5 clk = ~clk;
   end
 
+  // Sample tile, a fakeregfile_128x64 because its depth matches and the macro is smaller
   ram_1r1w_harness #(
       .DEPTH(128),
       .WIDTH(24)
@@ -42,6 +43,17 @@ module tb_common_ram_1r1w;
       .done  (done[2]),
       .errors(errors[2]),
       .checks(checks[2])
+  );
+
+  // Depth of a macro, but fewer bits than the macro's area in flops
+  ram_1r1w_harness #(
+      .DEPTH(32),
+      .WIDTH(4)
+  ) u_narrow (
+      .clk   (clk),
+      .done  (done[6]),
+      .errors(errors[6]),
+      .checks(checks[6])
   );
 
   // fakeregfile_128x64, four banks and two columns
@@ -96,12 +108,18 @@ module tb_common_ram_1r1w;
     $finish;
   end
 
-  // The small shapes stay in flops and the large ones really take the macro path
+  // The small shapes stay in flops, and the large ones and the tile really take the macro path
   initial begin
     #1;
     if ($bits(
-            u_tile.u_dut.g_flops.mem[0]
-        ) != 24 || $bits(
+            u_tile.u_dut.g_macro.g_bank[0].g_column[0].g_rf128.u_macro.rdata_out
+        ) != 64 || $bits(
+            u_odd.u_dut.g_flops.mem[0]
+        ) != 13 || $bits(
+            u_tiny.u_dut.g_flops.mem[0]
+        ) != 70 || $bits(
+            u_narrow.u_dut.g_flops.mem[0]
+        ) != 4 || $bits(
             u_rf128.u_dut.g_macro.g_bank[3].g_column[1].g_rf128.u_macro.rdata_out
         ) != 64 || $bits(
             u_rf64.u_dut.g_macro.g_bank[0].g_column[1].g_rf64.u_macro.rdata_out

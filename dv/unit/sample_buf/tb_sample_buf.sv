@@ -39,28 +39,35 @@ module tb_sample_buf;
       .buf_client_rd_data  (rd_data)
   );
 
-  // A second checker, held in reset so its assertion stays quiet, shows the shared-tile flag
+  // A second checker, held in reset so its assertions stay quiet, shows the shared-tile flag and
+  // the flag of a read of the word being written
   logic                            probe_valid_any;
   logic          [NUM_CLIENTS-1:0] probe_valid;
   blx_tile_req_t [NUM_CLIENTS-1:0] probe_req;
+  logic                            probe_wr_valid;
+  logic          [   STREAM_W-1:0] probe_wr_stream;
+  logic          [TILE_ADDR_W-1:0] probe_wr_addr;
 
   blx_sample_buf_checker #(
       .NUM_CLIENTS(NUM_CLIENTS)
   ) u_probe (
-      .clk                (clk),
-      .rst_n              (1'b0),
-      .client_buf_rd_valid(probe_valid),
-      .client_buf_rd_req  (probe_req)
+      .clk                 (clk),
+      .rst_n               (1'b0),
+      .ingest_buf_wr_valid (probe_wr_valid),
+      .ingest_buf_wr_stream(probe_wr_stream),
+      .ingest_buf_wr_addr  (probe_wr_addr),
+      .client_buf_rd_valid (probe_valid),
+      .client_buf_rd_req   (probe_req)
   );
 
   // Model memory and the reads in flight
-  logic [IQ_W-1:0] memory                 [NUM_STREAMS][TILE_DEPTH];
-  bit              written                [NUM_STREAMS][TILE_DEPTH];
-  int              due_cycle              [NUM_CLIENTS][         $];
-  logic [IQ_W-1:0] due_word               [NUM_CLIENTS][         $];
-  bit              due_known              [NUM_CLIENTS][         $];
+  logic [IQ_W-1:0] memory              [NUM_STREAMS][TILE_DEPTH];
+  bit              written             [NUM_STREAMS][TILE_DEPTH];
+  int              due_cycle           [NUM_CLIENTS][         $];
+  logic [IQ_W-1:0] due_word            [NUM_CLIENTS][         $];
+  bit              due_known           [NUM_CLIENTS][         $];
   int              reads_checked = 0;
-  int              same_address_reads = 0;
+  int              same_tile_reads = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -85,7 +92,7 @@ module tb_sample_buf;
           due_cycle[c].push_back(cycle + 2);
           due_word[c].push_back(memory[s][a]);
           due_known[c].push_back(written[s][a]);
-          if (wr_valid && int'(wr_stream) == s && int'(wr_addr) == a) same_address_reads++;
+          if (wr_valid && int'(wr_stream) == s) same_tile_reads++;
         end
       end
       if (wr_valid) begin
@@ -95,7 +102,8 @@ module tb_sample_buf;
     end
   end
 
-  task automatic random_cycle(int read_percent, bit same_address);
+  // Readers keep off the word being written, as the intactness rule keeps them at the top
+  task automatic random_cycle(int read_percent, bit same_tile);
     int streams[NUM_STREAMS];
     @(negedge clk);
     wr_valid  = ($urandom_range(99) < 80);
@@ -109,20 +117,45 @@ module tb_sample_buf;
       rd_req[c].stream = STREAM_W'(streams[c]);
       rd_req[c].addr = TILE_ADDR_W'($urandom_range(TILE_DEPTH - 1));
     end
-    if (same_address) begin
+    if (same_tile) begin
       rd_valid[0] = 1'b1;
       rd_req[0].stream = wr_stream;
-      rd_req[0].addr = wr_addr;
       for (int c = 1; c < NUM_CLIENTS; c++) begin
         if (rd_req[c].stream == wr_stream) rd_valid[c] = 1'b0;
       end
     end
+    for (int c = 0; c < NUM_CLIENTS; c++) begin
+      if (rd_req[c].stream == wr_stream && rd_req[c].addr == wr_addr) begin
+        rd_req[c].addr = wr_addr + TILE_ADDR_W'($urandom_range(TILE_DEPTH - 1, 1));
+      end
+    end
   endtask
+
+  // Every tile is a register-file macro
+  initial begin
+    #1;
+    if ($bits(
+            u_dut.g_tile[0].u_tile.g_macro.g_bank[0].g_column[0].g_rf128.u_macro.rdata_out
+        ) != 64 || $bits(
+            u_dut.g_tile[NUM_STREAMS-1].u_tile.g_macro.g_bank[0].g_column[0].g_rf128.u_macro.rdata_out
+        ) != 64) begin
+      $error("sample tiles are not on fakeregfile_128x64 macros");
+      errors++;
+    end
+  end
 
   task automatic check_probe(bit expect_conflict);
     #1;
     if (u_probe.tile_conflict !== expect_conflict) begin
       $error("shared-tile flag %0d, expected %0d", u_probe.tile_conflict, expect_conflict);
+      errors++;
+    end
+  endtask
+
+  task automatic check_written_word_probe(logic [NUM_CLIENTS-1:0] expect_flags);
+    #1;
+    if (u_probe.client_reads_written_word !== expect_flags) begin
+      $error("written-word flags %b, expected %b", u_probe.client_reads_written_word, expect_flags);
       errors++;
     end
   endtask
@@ -136,6 +169,9 @@ module tb_sample_buf;
     rd_req = '0;
     probe_valid = '0;
     probe_req = '0;
+    probe_wr_valid = 1'b0;
+    probe_wr_stream = '0;
+    probe_wr_addr = '0;
     for (int s = 0; s < NUM_STREAMS; s++) begin
       for (int a = 0; a < TILE_DEPTH; a++) written[s][a] = 0;
     end
@@ -177,18 +213,39 @@ module tb_sample_buf;
     probe_req[6].stream = 5'd9;
     check_probe(1'b0);
 
+    // Read-of-written-word flag: same word, then another address, then another tile
+    @(negedge clk);
+    probe_valid = '0;
+    probe_valid[4] = 1'b1;
+    probe_req[4].stream = 5'd21;
+    probe_req[4].addr = 7'd77;
+    probe_wr_valid = 1'b1;
+    probe_wr_stream = 5'd21;
+    probe_wr_addr = 7'd77;
+    check_written_word_probe(NUM_CLIENTS'(1) << 4);
+    @(negedge clk);
+    probe_req[4].addr = 7'd78;
+    check_written_word_probe('0);
+    @(negedge clk);
+    probe_req[4].addr   = 7'd77;
+    probe_req[4].stream = 5'd20;
+    check_written_word_probe('0);
+    @(negedge clk);
+    probe_req[4].stream = 5'd21;
+    probe_wr_valid = 1'b0;
+    check_written_word_probe('0);
+
     for (int c = 0; c < NUM_CLIENTS; c++) begin
       if (due_cycle[c].size() != 0) begin
         $error("client %0d: %0d reads never returned", c, due_cycle[c].size());
         errors++;
       end
     end
-    if (same_address_reads < 100) begin
-      $error("only %0d reads of the address being written", same_address_reads);
+    if (same_tile_reads < 100) begin
+      $error("only %0d reads of the tile being written", same_tile_reads);
       errors++;
     end
-    $display("%0d reads checked, %0d of the address being written", reads_checked,
-             same_address_reads);
+    $display("%0d reads checked, %0d of the tile being written", reads_checked, same_tile_reads);
     if (errors == 0) $display("TEST PASSED");
     else $error("%0d errors", errors);
     $finish;

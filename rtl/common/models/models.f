@@ -1,3 +1,4 @@
++define+BLX_USE_MACROS
 fakeregfile_32x46.sv
 fakeregfile_64x64.sv
 fakeregfile_128x64.sv
