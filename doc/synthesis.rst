@@ -3,11 +3,40 @@ Synthesis and timing
 
 We synthesize the receiver at the slow corner of ASAP7 (RVT cells, SS, 0.63 V, 100 C) against
 one clock of 2,604 ps (384 MHz) with 50 ps of uncertainty, and every data port carries a maximum
-delay of 40 percent of the period and a minimum delay of 20 ps. The RAM wrappers are built with
-``BLX_USE_MACROS``. Two arrays are larger than 4,096 bits and become macros: the equalizer's state
-RAM (eight ``fakeregfile_32x46``) and the output FIFO (two ``fakeregfile_64x64``). Every other
-array stays in flops. That includes the 32 sample tiles of 128 x 24 bits (3,072 bits each), which
-is why the sample buffer alone is about half of the area.
+delay of 40 percent of the period and a minimum delay of 20 ps. The RAM wrappers are built with ``BLX_USE_MACROS``, and an array goes to a macro
+when it holds more than 4,096 bits, or when its depth is exactly that of a register-file macro and
+the macro is smaller than the array in flops (specification, shared blocks, RAM wrappers). That
+gives 43 macros in both builds:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Size
+     - Macros
+     - Why
+   * - sample tiles
+     - 32 of 128 x 24 bits
+     - 32 ``fakeregfile_128x64``, 24 of 64 bits used
+     - depth of the macro, 275 um2 against about 1,660 um2 in flops
+   * - equalizer state RAM
+     - 32 words, over 4,096 bits
+     - eight ``fakeregfile_32x46``
+     - over 4,096 bits
+   * - output FIFO
+     - 64 words, over 4,096 bits
+     - two ``fakeregfile_64x64``
+     - over 4,096 bits
+   * - FFT output buffer
+     - 64 x 36 bits
+     - one ``fakeregfile_64x64``
+     - depth of the macro, 229 um2 against about 1,240 um2 in flops
+
+Every other array stays in flops. The macros take 10,153 um2 of the area of each build, of which
+the sample tiles take 8,806 um2. The sample buffer keeps its two-cycle read: the macro's read data
+(218 ps after the clock) goes through the 32-to-1 tile select of each client into the client's
+output register within the cycle, so no latency was added. Neither the tile select nor the FFT
+buffer's rounding after its macro appears among the failing paths.
 
 The commands, the file layout and the flow settings are described in ``syn/README.rst``. Every
 figure below names the make target that measured it. The RTL was still moving while they were
@@ -47,19 +76,31 @@ Measured by ``make synth``.
      - Estimate slack (ps)
      - Failing endpoints
    * - single
-     - 732,498
-     - 176,510
-     - 112,186
-     - -280
-     - +53
+     - 372,699
+     - 75,222
+     - 67,768
+     - -1,237
+     - -42
      - 170
    * - diversity
-     - 739,236
-     - 176,680
-     - 112,742
-     - -325
-     - +28
-     - 276
+     - 377,326
+     - 75,316
+     - 68,167
+     - -1,173
+     - +31
+     - 133
+
+Moving the sample tiles to macros took about 360,000 cells and 44,400 um2 out of each build. For
+comparison, ``make synth-single`` on the design with the tiles in flops gave 733,023 cells,
+112,229 um2, -239 ps in the netlist and +68 ps estimated, on the same day.
+
+The worst netlist slack is now on the hop sequencer's tick difference (``u_hop_seq.tick_diff_s1``),
+whose source register ``u_ingest.ingest_hop_tick`` drives 35 loads through one small inverter in
+this netlist. The path did not fail with the tiles in flops, and neither end of it changed, so we
+take it for a buffering choice of synthesis that layout repairs. The estimate of the single build
+(-42 ps) is set by the acquisition engines' scale multiply (``rtl/acq/blx_acq_engine.sv:161``),
+which was +68 ps before with the same RTL. Below these two, the worst paths are the multiply stages
+listed further down, at -168 ps (single) and -241 ps (diversity).
 
 Units
 -----
@@ -87,11 +128,11 @@ straight from a register. Units without ``NUM_ANTENNAS`` have one row.
      - +204
      - 0
    * - ``blx_sample_buf``
-     - 363,006
-     - 99,372
-     - 53,407
-     - +87
-     - +300
+     - 6,461
+     - 332
+     - 9,681
+     - +990
+     - +1,061
      - 0
    * - ``blx_hop_seq`` (single)
      - 58,850

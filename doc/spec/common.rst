@@ -54,11 +54,20 @@ and ``rd_data`` holds that word until the next read. In ``blx_ram_1rw`` a write 
 old word, and the new word can be read from the next cycle on. Callers register ``rd_data`` before
 any arithmetic on it, because on a macro the data arrives late in the cycle.
 
-By default every array is built from flops. When the build defines ``BLX_USE_MACROS``, arrays of
-more than 4,096 bits map to the ASAP7 platform's fake memories, and arrays of 4,096 bits or less stay
-in flops. The mapping sits in one generate branch of each wrapper. Wide words are split into
-columns of the macro width, and deep arrays into banks selected by the upper address bits, with the
-bank of the last read registered for the output multiplexer.
+By default every array is built from flops. When the build defines ``BLX_USE_MACROS``, the wrappers
+map an array to the ASAP7 platform's fake memories in two cases:
+
+* The array holds more than 4,096 bits.
+* In ``blx_ram_1r1w``, the depth is exactly that of a register-file macro (32, 64 or 128) and the
+  macros take less area than the array would in flops. The wrapper counts 0.54 um2 per flop bit,
+  which includes the write enable and the read select, against the macro's area in its Liberty.
+
+For example, a sample tile of 128 x 24 bits (3,072 bits) would take about 1,660 um2 in flops and
+takes one ``fakeregfile_128x64`` of 275 um2, so it goes to a macro. An array of 32 x 4 bits stays in
+flops (about 69 um2 against 82 um2), and so does one of 100 x 13 bits, whose depth matches no macro.
+The mapping sits in one generate branch of each wrapper. Wide words are split into columns of the
+macro width, with the unused top bits written as zero, and deep arrays into banks selected by the
+upper address bits, with the bank of the last read registered for the output multiplexer.
 
 .. list-table:: Macro choice
    :header-rows: 1
@@ -85,8 +94,19 @@ bank of the last read registered for the output multiplexer.
      - more than 256
      - ``fakeram7_2048x39``, in banks of 2,048
 
-The simulation models of these macros are in ``rtl/common/models`` and follow the same read timing
-and collision rule. They are listed in ``models.f`` and are never given to synthesis.
+The simulation models of these macros are our own. They are in ``rtl/common/models`` and are never
+given to synthesis. Their file list ``models.f`` also defines ``BLX_USE_MACROS``, so a simulation
+that reads the models builds every wrapper as synthesis does. The top-level tests, the sample buffer
+and RAM wrapper unit tests and the ingest proof read them, and the elaboration check reads them as
+trusted models of the macros.
+
+The models follow the wrappers' read timing. A read of a ``fakeregfile`` model at the address being
+written in the same cycle returns the old word, and the write mask is honoured bit by bit. The
+platform describes its macros only by their timing and pins, so this collision rule is our
+assumption about the macro and not a property of it. A design must not depend on it where the array
+is on a macro. The sample buffer does not: readers are kept off the words being written (scheduler
+section, window intactness), and its checker asserts that no client reads a word in the cycle the
+ingest writes it.
 
 Synchronous FIFO
 ----------------
