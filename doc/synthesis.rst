@@ -184,19 +184,19 @@ straight from a register. Units without ``NUM_ANTENNAS`` have one row.
      - 0
      - 160
    * - ``blx_fft`` (single)
-     - 21,083
-     - 5,016
-     - 3,083
-     - -82
-     - +61
+     - 15,965
+     - 3,540
+     - 2,543
+     - -97
+     - +65
      - 10
    * - ``blx_fft`` (diversity)
-     - 21,369
-     - 5,128
-     - 3,133
-     - -97
-     - +30
-     - 9
+     - 16,285
+     - 3,652
+     - 2,594
+     - -77
+     - +70
+     - 10
    * - ``blx_equalizer`` (single)
      - 56,207
      - 9,235
