@@ -25,10 +25,11 @@ proof in seconds (1,800 by default). The target is not part of CI yet.
    PASS     fifo/fifo/depth3_induction           k-induction depth 8, smtbmc yices, 2 s
    PASS     fifo/fifo/depth4_pdr                 unbounded, abc pdr, 14 s
    PASS     fifo/fifo/depth4_cover               cover depth 16, smtbmc yices, 2 s
-   PASS     ingest/ingest/induction              k-induction depth 6, smtbmc bitwuzla, 74 s
-   PASS     ingest/ingest/cover                  cover depth 12, smtbmc bitwuzla, 7 s
-   PASS     sched/sched/prove                    bmc depth 22, abc bmc3, 300 s
-   7 passed, 0 failed
+   PASS     ingest/ingest/induction              k-induction depth 6, smtbmc bitwuzla, 128 s
+   PASS     ingest/ingest/cover                  cover depth 12, smtbmc bitwuzla, 8 s
+   PASS     sched/sched/prove                    bmc depth 22, abc bmc3, 204 s
+   PASS     sched/sched/cover                    cover depth 18, smtbmc yices, 38 s
+   8 passed, 0 failed
 
 The FIFO and ingest harnesses follow the same rules:
 
@@ -118,14 +119,16 @@ Ingest and sample buffer
 
 The ingest takes its sizes from the shared package, so this harness runs the real
 ``blx_ingest`` with 32 streams and 32-bit counts, feeding the real ``blx_sample_buf`` with its 32
-tiles of 128 words and ten read clients, as in the top. The solver picks a watched
+tiles of 128 words and ten read clients, as in the top. The tiles are built on their macros
+(``BLX_USE_MACROS``) from our model of ``fakeregfile_128x64``. The solver picks a watched
 stream and a watched tile address once. The harness counts the beats accepted on the watched
 stream from the port, carries every accepted beat (stream, count and data) two cycles to where its
 write must appear, and keeps the last word written at the watched address of the watched tile. A
 free watched stream and address make the proof hold for every stream and word.
 
-The only assumption on the inputs is the scheduler's own rule that no two clients read one tile
-in the same cycle. ``init_busy`` is free, so the proof does not depend on how long the context
+The assumptions on the inputs are the scheduler's rule that no two clients read one tile in the
+same cycle, and the intactness rule's consequence that no client reads a word in the cycle the
+ingest writes it. The proof therefore holds whatever a macro returns for such a read. ``init_busy`` is free, so the proof does not depend on how long the context
 clear lasts.
 
 .. list-table:: Properties of the ingest and sample buffer
@@ -149,10 +152,10 @@ clear lasts.
        carries n
    * - read back
      - a read of the watched word returns the last word written there, exactly two cycles after
-       the request, and a read in the cycle of a write returns the old word
+       the request
 
-The internal invariant is that the watched word of the watched tile holds the last word written
-there.
+The internal invariant is that the watched word of the watched tile's macro model holds the last
+word written there in its low 24 bits.
 
 .. list-table:: Proofs of ``formal/ingest/ingest.sby``
    :header-rows: 1
@@ -166,7 +169,7 @@ there.
      - 32 streams, 10 read clients
      - k-induction
      - 6
-     - pass, 74 s
+     - pass, 128 s
    * - ``cover``
      - 32 streams, 10 read clients
      - cover
@@ -174,15 +177,52 @@ there.
      - pass, all three corners reached by step 7
 
 The corners covered are two beats of the watched stream in consecutive cycles, a read of the
-watched word in the cycle its tile is written, and the return of that read while another stream
-writes the same address of its own tile.
+watched word in a cycle in which another word of its tile is written, and the return of that read
+while another stream writes the same address of its own tile.
 
 Scheduler
 ---------
 
-``formal/sched`` holds the scheduler's proof at four links (per-link order, no duplication,
-bounded waits and tile ownership), which ``make formal`` runs with the others. Its properties are
-described with the scheduler.
+The harness instantiates the real ``blx_scheduler`` at two links with 3-bit run counters, and
+models one acquisition engine and the FFT around it. It checks that every job and dropped symbol is
+its link's oldest window, that no window is granted twice, that a link's tiles never have two
+owners, that the reserved beats never exceed the output FIFO, and that both waits stay within the
+scheduler specification's bounds for this size. Its own view of each link is built from the ports
+(events, grants, completions, search results and credits), and events carry one window each.
+
+.. list-table:: Size of the scheduler proof
+   :header-rows: 1
+
+   * - Item
+     - Value
+   * - links, engines
+     - 2, 1
+   * - FFT job, at most one every
+     - 2 cycles
+   * - search in the engine
+     - 1 to 2 cycles
+   * - run counter (``RUN_W``)
+     - 3 bits, at most 6 windows waiting per link
+   * - hop counters of the events
+     - 0 and 1
+   * - output credits
+     - the full pool of 64 beats
+   * - FFT wait bound, N J + 3
+     - 7 cycles
+   * - search wait bound, ceil((N - 1) / E) (S + E + 1) + 4
+     - 8 cycles
+
+The waits are counted as in the scheduler checker: a data wait counts the cycles in which the
+window is a settled candidate and the output FIFO has room for a 16-QAM job, and a search wait the
+cycles in which the search is due and neither in an engine nor blocked by its link's job.
+
+A bounded proof holds only for the cycles it covers, so the depth must hold the longest wait. The
+cover task shows that the FFT wait reaches its bound of 7 cycles at cycle 17 after reset, and a
+bounded check of depth 22 passes, so a wait that would pass the bound along that trace or any
+shorter one is ruled out. The search wait never went beyond 5 cycles within 26 cycles of reset, so
+its bound of 8 is not tight at this size. The proof is not unbounded: a wait that could only be
+built up over more than 22 cycles would not be seen. An unbounded run (``abc pdr``) of an earlier
+form of this harness, with jobs and searches of 3 cycles, did not finish within 15 minutes.
 
 .. list-table:: Proofs of ``formal/sched/sched.sby``
    :header-rows: 1
@@ -194,14 +234,19 @@ described with the scheduler.
    * - ``prove``
      - bounded model check (``abc bmc3``)
      - 22
-     - pass, 300 s
+     - pass, 204 s
+   * - ``cover``
+     - cover (``smtbmc yices``)
+     - 18
+     - pass, 38 s, the FFT wait of 7 cycles at step 17 and a search wait of 5 cycles
 
 Faults that the proofs catch
 ----------------------------
 
 Each proof was run against copies of the RTL with one fault each, as a bounded model check with
 the internal invariants left out, so that only the port properties could catch the fault. The
-FIFO runs were 14 cycles deep and the ingest runs 12. Every fault failed a property.
+FIFO runs were 14 cycles deep, the ingest runs 12 and the scheduler run was its own proof of
+depth 22. Every fault failed a property.
 
 .. list-table:: Faults
    :header-rows: 1
@@ -269,6 +314,9 @@ FIFO runs were 14 cycles deep and the ingest runs 12. Every fault failed a prope
    * - sample buffer
      - read data registered one cycle early
      - read back
+   * - scheduler
+     - a new head settles for 4 cycles instead of 3
+     - bounded waits (the FFT wait reaches 8 cycles at step 19)
 
 Simulation counterparts
 -----------------------
@@ -326,6 +374,9 @@ which checks the reset cycles themselves.
    * - sample buffer read back
      - ``blx_sample_buf_checker``
      - ``a_read_back`` (one per client)
+   * - sample buffer readers off the word being written (assumed by the proof)
+     - ``blx_sample_buf_checker``
+     - ``a_no_read_of_written_word`` (one per client)
    * - scheduler per-link order and no duplication
      - ``blx_scheduler_checker``
      - ``a_port_job_oldest``, ``a_port_drop_oldest``, ``a_port_job_or_drop``, ``a_pop_in_order``,

@@ -1,37 +1,46 @@
-// Proof harness of the scheduler at four links
+// Proof harness of the scheduler at two links with one engine
 module blx_sched_formal
   import blx_pkg::*;
 #(
-    parameter int ENGINES = 2
+    parameter int LINKS   = 2,
+    parameter int ENGINES = 1
 ) (
     input logic clk,
 
     // Free inputs
-    input logic                                     event_valid,
-    input blx_event_t                               event_value,
-    input logic       [        3:0][1:0]            record_valid,
-    input logic       [        3:0][1:0][HOP_W-1:0] record_hop,
-    input logic       [        3:0][1:0]            record_mod16,
-    input logic       [        3:0][9:0]            count_low,
-    input logic                                     credit,
-    input logic                                     done_valid,
-    input logic       [ LINK_W-1:0]                 done_link,
-    input logic                                     drop_ready,
-    input logic       [ENGINES-1:0]                 engine_early
+    input logic                          event_valid,
+    input blx_event_t                    event_value,
+    input logic       [  LINKS-1:0][1:0] record_valid,
+    input logic       [  LINKS-1:0][1:0] record_hop,
+    input logic       [  LINKS-1:0][1:0] record_mod16,
+    input logic       [  LINKS-1:0]      count_late,
+    input logic                          credit,
+    input logic                          done_valid,
+    input logic       [ LINK_W-1:0]      done_link,
+    input logic                          drop_ready,
+    input logic       [ENGINES-1:0]      engine_early
 );
 
-  localparam int LINKS = 4;
-  localparam int JOB_CYCLES = 3;
-  localparam int SEARCH_CYCLES = 3;
+  localparam int INDEX_W = (LINKS > 1) ? $clog2(LINKS) : 1;
+  localparam int JOB_CYCLES = 2;
+  localparam int SEARCH_CYCLES = 2;
   localparam int SETTLE_CYCLES = 3;
-  localparam int LINEAR_W = 24;
-  localparam int WAIT_W = 8;
+  localparam int SETTLE_W = 2;
+  localparam int RUN_W = 3;
+  localparam int PENDING_W = RUN_W + 1;
+  localparam int PENDING_LIMIT = (1 << RUN_W) - 2;
+  localparam int HOP_LIMIT = 2;
+  localparam int LINEAR_W = 6;
+  localparam int WAIT_W = 5;
   localparam int FFT_WAIT_BOUND = LINKS * JOB_CYCLES + 3;
   localparam int ENGINE_TURN = SEARCH_CYCLES + ENGINES + 1;
   localparam int SEARCH_WAIT_BOUND = ((LINKS - 1 + ENGINES - 1) / ENGINES) * ENGINE_TURN + 4;
+  // No search wait over 5 cycles was reachable within 26 cycles of reset
+  localparam int SEARCH_WAIT_SEEN = 5;
 
-  // Only what decides between a job and a dropped symbol, and the job's size, is left free:
-  // the record's hop counter and modulation, and the low bits of each stream's count
+  // Only what decides between a job and a dropped symbol, and the job's size, is left free: the
+  // record's hop counter (0 or 1, as the events' hops are) and modulation, and whether each
+  // stream's count has passed every window (half the count range on) or none (zero)
   blx_hop_info_t [MAX_LINKS-1:0] info_cur;
   blx_hop_info_t [MAX_LINKS-1:0] info_prev;
   logic [NUM_STREAMS-1:0][COUNT_W-1:0] counts;
@@ -40,14 +49,14 @@ module blx_sched_formal
     info_cur = '0;
     info_prev = '0;
     counts = '0;
-    for (int link = 0; link < 4; link++) begin
+    for (int link = 0; link < LINKS; link++) begin
       info_cur[link].valid = record_valid[link][0];
-      info_cur[link].hop = record_hop[link][0];
+      info_cur[link].hop = HOP_W'(record_hop[link][0]);
       info_cur[link].cfg.mod16 = record_mod16[link][0];
       info_prev[link].valid = record_valid[link][1];
-      info_prev[link].hop = record_hop[link][1];
+      info_prev[link].hop = HOP_W'(record_hop[link][1]);
       info_prev[link].cfg.mod16 = record_mod16[link][1];
-      counts[link] = COUNT_W'(count_low[link]);
+      counts[link] = {count_late[link], {(COUNT_W - 1) {1'b0}}};
     end
   end
 
@@ -81,7 +90,7 @@ module blx_sched_formal
   blx_scheduler #(
       .NUM_ANTENNAS(1),
       .NUM_LINKS   (LINKS),
-      .RUN_W       (5)
+      .RUN_W       (RUN_W)
   ) u_scheduler (
       .clk                   (clk),
       .rst_n                 (rst_n),
@@ -134,15 +143,14 @@ module blx_sched_formal
   // Shadow of every link's windows, jobs and searches
   logic [LINKS-1:0][LINEAR_W-1:0] tail;
   logic [LINKS-1:0][LINEAR_W-1:0] head;
-  logic [LINKS-1:0][7:0] pending;
-  logic [LINKS-1:0][7:0] head_since;
+  logic [LINKS-1:0][PENDING_W-1:0] pending;
+  logic [LINKS-1:0][SETTLE_W-1:0] head_age;
   logic [LINKS-1:0] in_path;
   logic [LINKS-1:0] search_open;
   logic [LINKS-1:0] search_inflight;
   logic [LINKS-1:0][WAIT_W-1:0] data_wait;
   logic [LINKS-1:0][WAIT_W-1:0] search_wait;
   logic [LINKS-1:0][1:0] search_age;
-  logic [7:0] now;
   logic [CREDIT_W-1:0] outstanding;
   logic drop_seen;
   logic drop_ready_last;
@@ -211,18 +219,19 @@ module blx_sched_formal
       assume (int'(event_value.link) < LINKS);
       if (event_value.kind == EV_DATA) begin
         assume (event_value.symbol < SYMBOL_W'(NUM_DATA_SYMBOLS));
-        if (pending[event_value.link[1:0]] != '0) begin
-          assume (linear(event_value.hop, event_value.symbol) == tail[event_value.link[1:0]]);
+        if (pending[event_value.link[INDEX_W-1:0]] != '0) begin
+          assume (linear(event_value.hop, event_value.symbol) ==
+                  tail[event_value.link[INDEX_W-1:0]]);
         end
-        assume (pending[event_value.link[1:0]] < 8'd12);
-        assume (event_value.hop < HOP_W'(4));
+        assume (pending[event_value.link[INDEX_W-1:0]] < PENDING_W'(PENDING_LIMIT));
+        assume (event_value.hop < HOP_W'(HOP_LIMIT));
       end else begin
-        assume (!search_open[event_value.link[1:0]]);
+        assume (!search_open[event_value.link[INDEX_W-1:0]]);
       end
     end
     if (done_valid) begin
       assume (int'(done_link) < LINKS);
-      assume (in_path[done_link[1:0]]);
+      assume (in_path[done_link[INDEX_W-1:0]]);
     end
     if (credit) begin
       assume (outstanding != '0);
@@ -238,17 +247,15 @@ module blx_sched_formal
       tail <= '0;
       head <= '0;
       pending <= '0;
-      head_since <= '0;
+      head_age <= '0;
       in_path <= '0;
       search_open <= '0;
       search_inflight <= '0;
       search_age <= '0;
-      now <= '0;
       outstanding <= '0;
       drop_seen <= 1'b0;
       drop_ready_last <= 1'b1;
     end else begin
-      now <= (now == 8'hff) ? now : now + 1'b1;
       drop_seen <= sched_demap_drop_valid;
       drop_ready_last <= drop_ready;
 
@@ -258,16 +265,20 @@ module blx_sched_formal
         arrive = event_valid && (event_value.kind == EV_DATA) && (int'(event_value.link) == link);
         leave = (sched_trk_job_valid && (int'(sched_trk_job.link) == link))
             || (sched_demap_drop_valid && !drop_seen && (int'(sched_demap_drop.link) == link));
-        pending[link] <= pending[link] + 8'(arrive) - 8'(leave);
+        pending[link] <= pending[link] + PENDING_W'(arrive) - PENDING_W'(leave);
         if (arrive) begin
           tail[link] <= linear(event_value.hop, event_value.symbol) + 1'b1;
         end
+        // Cycles since the head changed, counted from 0 in the cycle after a new run starts and
+        // from 1 after a pop, as the scheduler's head settle counts them
         if (arrive && (pending[link] == '0)) begin
           head[link] <= linear(event_value.hop, event_value.symbol);
-          head_since[link] <= now + 1'b1;
+          head_age[link] <= '0;
         end else if (leave) begin
           head[link] <= head[link] + 1'b1;
-          head_since[link] <= now;
+          head_age[link] <= SETTLE_W'(1);
+        end else if (head_age[link] != SETTLE_W'(SETTLE_CYCLES)) begin
+          head_age[link] <= head_age[link] + 1'b1;
         end
 
         if (sched_trk_job_valid && (int'(sched_trk_job.link) == link)) begin
@@ -322,7 +333,7 @@ module blx_sched_formal
       for (int link = 0; link < LINKS; link++) begin
         logic waiting;
         logic searching;
-        waiting = (pending[link] != '0) && (now >= head_since[link] + 8'(SETTLE_CYCLES))
+        waiting = (pending[link] != '0) && (head_age[link] == SETTLE_W'(SETTLE_CYCLES))
             && !in_path[link] && !tiles_busy[link]
             && !(sched_demap_drop_valid && (int'(sched_demap_drop.link) == link))
             && !((sched_trk_job_valid || (sched_demap_drop_valid && !drop_seen))
@@ -366,6 +377,10 @@ module blx_sched_formal
       // Never more beats reserved than the output FIFO holds
       assert (outstanding <= CREDIT_W'(OUT_FIFO_DEPTH));
       assert (!(sched_trk_job_valid && sched_demap_drop_valid && !drop_seen));
+
+      // The FFT wait reaches its bound, and the search wait the longest the solver found
+      cover (data_wait[0] == WAIT_W'(FFT_WAIT_BOUND));
+      cover (search_wait[0] == WAIT_W'(SEARCH_WAIT_SEEN));
     end
   end
 

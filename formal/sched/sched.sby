@@ -1,14 +1,18 @@
-# Scheduler at four links: per-link order, no duplication, bounded waits, tile ownership.
-# A bounded proof of 22 cycles, run from this folder.
+# Scheduler at two links and one engine: per-link order, no duplication, bounded waits, tile
+# ownership. A bounded proof whose depth holds the worst-case FFT wait, and the cover that reaches it.
 [tasks]
 prove
+cover
 
 [options]
-mode bmc
-depth 22
+prove: mode bmc
+prove: depth 22
+cover: mode cover
+cover: depth 18
 
 [engines]
-abc bmc3
+prove: abc bmc3
+cover: smtbmc yices
 
 [script]
 read_slang blx_pkg.sv blx_sched_age_matrix.sv blx_scheduler.sv blx_sched_formal.sv --top blx_sched_formal
