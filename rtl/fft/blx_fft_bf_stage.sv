@@ -16,6 +16,8 @@ module blx_fft_bf_stage #(
     input  logic                   in_antenna,
     input  logic signed [IN_W-1:0] in_re,
     input  logic signed [IN_W-1:0] in_im,
+    output logic                   out_next_valid,
+    output logic        [     4:0] out_next_index,
     output logic                   out_valid,
     output logic        [     4:0] out_index,
     output logic                   out_antenna,
@@ -91,22 +93,27 @@ module blx_fft_bf_stage #(
   end
 
   // Output, sums at once and differences from the line
+  // The next position is also given out a cycle early, so that a twiddle stage can look up its
+  // coefficient while this stage registers the sample.
+  assign out_next_valid = butterfly || head_valid;
+  assign out_next_index = butterfly ? (in_index & ~5'(DELAY)) : head_index;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_valid <= 1'b0;
     end else begin
-      out_valid <= butterfly || head_valid;
+      out_valid <= out_next_valid;
     end
   end
 
   always_ff @(posedge clk) begin
     if (butterfly) begin
-      out_index <= in_index & ~5'(DELAY);
+      out_index <= out_next_index;
       out_antenna <= in_antenna;
       out_re <= sum_re;
       out_im <= sum_im;
     end else if (head_valid) begin
-      out_index <= head_index;
+      out_index <= out_next_index;
       out_antenna <= head_antenna;
       out_re <= head_re;
       out_im <= head_im;

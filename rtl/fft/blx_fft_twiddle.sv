@@ -1,7 +1,11 @@
 // Twiddle multiplier between two pairs of FFT stages.
 // The exponent follows from the sample's position after the pair, e = n * (k1 + 2 k2), taken in
-// W32 after the first pair and in W8 after the second. Products are rounded half up at 2^-14 and
-// the result keeps the input width plus GROWTH bits, which the stage magnitudes never exceed.
+// W32 after the first pair and in W8 after the second. The coefficient is looked up a cycle ahead
+// from the position that the butterfly stage is about to register, so the products start straight
+// from that stage's output. Each product is split at bit 8 of the coefficient to keep the
+// multipliers short, and the halves meet again in the rounded sum. Products are rounded half up at
+// 2^-14 and the result keeps the input width plus GROWTH bits, which the stage magnitudes never
+// exceed.
 module blx_fft_twiddle #(
     parameter int IN_W   = 14,
     parameter int GROWTH = 1,
@@ -9,6 +13,8 @@ module blx_fft_twiddle #(
 ) (
     input  logic                          clk,
     input  logic                          rst_n,
+    input  logic                          in_next_valid,
+    input  logic        [            4:0] in_next_index,
     input  logic                          in_valid,
     input  logic        [            4:0] in_index,
     input  logic                          in_antenna,
@@ -21,12 +27,15 @@ module blx_fft_twiddle #(
     output logic signed [IN_W+GROWTH-1:0] out_im
 );
 
-  localparam int LATENCY = 3;
+  localparam int LATENCY = 2;
   localparam int COEFF_W = 16;
   localparam int COEFF_SHIFT = 14;
+  localparam int LOW_W = 8;
+  localparam int HIGH_W = COEFF_W - LOW_W;
   localparam int OUT_W = IN_W + GROWTH;
-  localparam int PRODUCT_W = IN_W + COEFF_W;
-  localparam int SUM_W = PRODUCT_W + 1;
+  localparam int LOW_PRODUCT_W = IN_W + LOW_W + 1;
+  localparam int HIGH_PRODUCT_W = IN_W + HIGH_W;
+  localparam int SUM_W = IN_W + COEFF_W + 1;
 
   `include "blx_fft_twiddle.svh"
 
@@ -42,74 +51,88 @@ module blx_fft_twiddle #(
 
   assign out_valid = valid_q[LATENCY-1];
 
-  // Exponent from the position
+  // Exponent from the next position
   logic [4:0] exponent;
   logic [1:0] bin_group;
 
   always_comb begin
     if (EIGHTH) begin
-      bin_group = {in_index[1], in_index[2]};
-      exponent  = in_index[0] ? {1'b0, bin_group, 2'b00} : 5'd0;
+      bin_group = {in_next_index[1], in_next_index[2]};
+      exponent  = in_next_index[0] ? {1'b0, bin_group, 2'b00} : 5'd0;
     end else begin
-      bin_group = {in_index[3], in_index[4]};
-      exponent  = {2'b00, in_index[2:0]} * {3'b000, bin_group};
+      bin_group = {in_next_index[3], in_next_index[4]};
+      exponent  = {2'b00, in_next_index[2:0]} * {3'b000, bin_group};
     end
   end
 
-  // Stage 1: coefficients
-  logic signed [COEFF_W-1:0] cos_s1;
-  logic signed [COEFF_W-1:0] sin_s1;
-  logic signed [IN_W-1:0] re_s1;
-  logic signed [IN_W-1:0] im_s1;
+  // Coefficients, one cycle ahead of the sample
+  logic signed [COEFF_W-1:0] cos_q;
+  logic signed [COEFF_W-1:0] sin_q;
+
+  always_ff @(posedge clk) begin
+    if (in_next_valid) begin
+      cos_q <= TWIDDLE_COS[exponent];
+      sin_q <= TWIDDLE_SIN[exponent];
+    end
+  end
+
+  // Stage 1: split products
+  logic signed [LOW_W:0] cos_low;
+  logic signed [LOW_W:0] sin_low;
+  logic signed [HIGH_W-1:0] cos_high;
+  logic signed [HIGH_W-1:0] sin_high;
+
+  assign cos_low  = $signed({1'b0, cos_q[LOW_W-1:0]});
+  assign sin_low  = $signed({1'b0, sin_q[LOW_W-1:0]});
+  assign cos_high = cos_q[COEFF_W-1:LOW_W];
+  assign sin_high = sin_q[COEFF_W-1:LOW_W];
+
+  logic signed [LOW_PRODUCT_W-1:0] re_cos_low_s1;
+  logic signed [LOW_PRODUCT_W-1:0] im_sin_low_s1;
+  logic signed [LOW_PRODUCT_W-1:0] im_cos_low_s1;
+  logic signed [LOW_PRODUCT_W-1:0] re_sin_low_s1;
+  logic signed [HIGH_PRODUCT_W-1:0] re_cos_high_s1;
+  logic signed [HIGH_PRODUCT_W-1:0] im_sin_high_s1;
+  logic signed [HIGH_PRODUCT_W-1:0] im_cos_high_s1;
+  logic signed [HIGH_PRODUCT_W-1:0] re_sin_high_s1;
   logic [4:0] index_s1;
   logic antenna_s1;
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
-      cos_s1 <= TWIDDLE_COS[exponent];
-      sin_s1 <= TWIDDLE_SIN[exponent];
-      re_s1 <= in_re;
-      im_s1 <= in_im;
+      re_cos_low_s1 <= in_re * cos_low;
+      im_sin_low_s1 <= in_im * sin_low;
+      im_cos_low_s1 <= in_im * cos_low;
+      re_sin_low_s1 <= in_re * sin_low;
+      re_cos_high_s1 <= in_re * cos_high;
+      im_sin_high_s1 <= in_im * sin_high;
+      im_cos_high_s1 <= in_im * cos_high;
+      re_sin_high_s1 <= in_re * sin_high;
       index_s1 <= in_index;
       antenna_s1 <= in_antenna;
     end
   end
 
-  // Stage 2: products
-  logic signed [PRODUCT_W-1:0] re_cos_s2;
-  logic signed [PRODUCT_W-1:0] im_sin_s2;
-  logic signed [PRODUCT_W-1:0] im_cos_s2;
-  logic signed [PRODUCT_W-1:0] re_sin_s2;
-  logic [4:0] index_s2;
-  logic antenna_s2;
-
-  always_ff @(posedge clk) begin
-    if (valid_q[0]) begin
-      re_cos_s2  <= re_s1 * cos_s1;
-      im_sin_s2  <= im_s1 * sin_s1;
-      im_cos_s2  <= im_s1 * cos_s1;
-      re_sin_s2  <= re_s1 * sin_s1;
-      index_s2   <= index_s1;
-      antenna_s2 <= antenna_s1;
-    end
-  end
-
-  // Stage 3: sums, rounded, for (re + j im)(cos - j sin)
+  // Stage 2: sums, rounded, for (re + j im)(cos - j sin)
   // The fraction bits and the guard bits above the stage range are dropped here.
   /* verilator lint_off UNUSEDSIGNAL */
   logic signed [SUM_W-1:0] sum_re;
   logic signed [SUM_W-1:0] sum_im;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign sum_re = SUM_W'(re_cos_s2) + SUM_W'(im_sin_s2) + SUM_W'(1 << (COEFF_SHIFT - 1));
-  assign sum_im = SUM_W'(im_cos_s2) - SUM_W'(re_sin_s2) + SUM_W'(1 << (COEFF_SHIFT - 1));
+  assign sum_re = (SUM_W'(re_cos_high_s1) <<< LOW_W) + SUM_W'(re_cos_low_s1)
+      + (SUM_W'(im_sin_high_s1) <<< LOW_W) + SUM_W'(im_sin_low_s1)
+      + SUM_W'(1 << (COEFF_SHIFT - 1));
+  assign sum_im = (SUM_W'(im_cos_high_s1) <<< LOW_W) + SUM_W'(im_cos_low_s1)
+      - (SUM_W'(re_sin_high_s1) <<< LOW_W) - SUM_W'(re_sin_low_s1)
+      + SUM_W'(1 << (COEFF_SHIFT - 1));
 
   always_ff @(posedge clk) begin
-    if (valid_q[1]) begin
+    if (valid_q[0]) begin
       out_re <= sum_re[COEFF_SHIFT+:OUT_W];
       out_im <= sum_im[COEFF_SHIFT+:OUT_W];
-      out_index <= index_s2;
-      out_antenna <= antenna_s2;
+      out_index <= index_s1;
+      out_antenna <= antenna_s1;
     end
   end
 

@@ -14,7 +14,7 @@ module tb_fft_env
   localparam int NUM_LINKS = NUM_STREAMS / NUM_ANTENNAS;
   localparam int JOB_LEN = FFT_LEN * NUM_ANTENNAS;
   localparam int GRANT_LATENCY_MAX = 4;
-  localparam int LONE_LATENCY = 105 + FFT_LEN * (NUM_ANTENNAS - 1);
+  localparam int LONE_LATENCY = 103 + FFT_LEN * (NUM_ANTENNAS - 1);
   localparam int EST_BEATS = NUM_NULLS + NUM_PILOTS;
   localparam int RECENT_LINKS = 3;
 
