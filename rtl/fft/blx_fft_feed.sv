@@ -40,7 +40,6 @@ module blx_fft_feed
   localparam int PASS_LEN = FFT_LEN;
   localparam int JOB_LEN = PASS_LEN * NUM_ANTENNAS;
   localparam int REMAIN_W = $clog2(JOB_LEN + 1);
-  localparam int AGE_W = $clog2(GRANT_LATENCY_MAX + 1);
   localparam int CP_SAMPLES = 20;
   localparam int CP_HEAD = 10;
   localparam int CP_INDEX_W = 5;
@@ -104,9 +103,6 @@ module blx_fft_feed
   logic pending_valid;
   lane_job_t pending_job;
 
-  logic offer_pending;
-  logic [AGE_W-1:0] offer_age;
-
   assign lane_pass_end = lane_active && (lane_index == 5'(PASS_LEN - 1));
   assign lane_job_end  = lane_pass_end && (NUM_ANTENNAS == 1 || lane_antenna);
 
@@ -121,37 +117,20 @@ module blx_fft_feed
   end
 
   // Offers to the scheduler
-  // A job granted in an offer cycle reaches us 1 to GRANT_LATENCY_MAX cycles later. We keep one
-  // offer open at a time, so a second grant can never arrive before the first is placed.
-  logic lane_free_soon;
+  // The offer rises when a job granted now, arriving 1 to GRANT_LATENCY_MAX cycles later, would
+  // still find the running job reading, so back-to-back jobs read without a gap. It stays up
+  // until a job lands. The scheduler grants once per offer and then waits for it to drop.
   logic job_to_lane;
   logic pending_to_lane;
   logic lane_load;
   lane_job_t load_job;
 
-  assign lane_free_soon = lane_remaining <= REMAIN_W'(1);
-  assign fft_sched_ready = !init_busy && !offer_pending && !pending_valid
-      && (lane_remaining <= REMAIN_W'(GRANT_LATENCY_MAX + 1));
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      offer_pending <= 1'b0;
-      offer_age <= '0;
-    end else if (fft_sched_ready) begin
-      offer_pending <= 1'b1;
-      offer_age <= AGE_W'(1);
-    end else if (offer_pending) begin
-      if (trk_fft_job_valid || offer_age == AGE_W'(GRANT_LATENCY_MAX)) begin
-        offer_pending <= 1'b0;
-      end else begin
-        offer_age <= offer_age + AGE_W'(1);
-      end
-    end
-  end
+  assign fft_sched_ready = !init_busy && !pending_valid
+      && (lane_remaining <= REMAIN_W'(GRANT_LATENCY_MAX));
 
   // Job placement
-  assign job_to_lane = trk_fft_job_valid && !pending_valid && lane_free_soon;
-  assign pending_to_lane = pending_valid && lane_free_soon;
+  assign job_to_lane = trk_fft_job_valid && !pending_valid && !lane_active;
+  assign pending_to_lane = pending_valid && !lane_active;
   assign lane_load = job_to_lane || pending_to_lane;
   assign load_job = pending_valid ? pending_job : lane_job_of(trk_fft_job);
 
@@ -172,6 +151,7 @@ module blx_fft_feed
   end
 
   // Main lane
+  // A job's first read is requested in the cycle it is placed, so the lane starts at sample 1.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lane_active  <= 1'b0;
@@ -179,7 +159,7 @@ module blx_fft_feed
       lane_antenna <= 1'b0;
     end else if (lane_load) begin
       lane_active  <= 1'b1;
-      lane_index   <= '0;
+      lane_index   <= 5'd1;
       lane_antenna <= 1'b0;
     end else if (lane_active) begin
       lane_index <= lane_index + 5'd1;
@@ -194,7 +174,7 @@ module blx_fft_feed
   always_ff @(posedge clk) begin
     if (lane_load) begin
       lane_job   <= load_job;
-      lane_phase <= load_job.nco_phase;
+      lane_phase <= load_job.nco_phase + load_job.nco_inc;
     end else if (lane_active) begin
       lane_phase <= lane_pass_end ? lane_job.nco_phase : lane_phase + lane_job.nco_inc;
     end
@@ -213,11 +193,19 @@ module blx_fft_feed
   main_side_t main_side;
 
   always_comb begin
-    main_side.valid = lane_active;
-    main_side.index = lane_index;
-    main_side.antenna = lane_antenna;
-    main_side.gain = lane_antenna ? lane_job.gain_b : lane_job.gain_a;
-    main_side.phase = lane_phase;
+    if (lane_load) begin
+      main_side.valid = 1'b1;
+      main_side.index = '0;
+      main_side.antenna = 1'b0;
+      main_side.gain = load_job.gain_a;
+      main_side.phase = load_job.nco_phase;
+    end else begin
+      main_side.valid = lane_active;
+      main_side.index = lane_index;
+      main_side.antenna = lane_antenna;
+      main_side.gain = lane_antenna ? lane_job.gain_b : lane_job.gain_a;
+      main_side.phase = lane_phase;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -237,12 +225,15 @@ module blx_fft_feed
     if (!rst_n) begin
       fft_buf_rd_valid[0] <= 1'b0;
     end else begin
-      fft_buf_rd_valid[0] <= lane_active;
+      fft_buf_rd_valid[0] <= lane_load || lane_active;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (lane_active) begin
+    if (lane_load) begin
+      fft_buf_rd_req[0].stream <= stream_of(load_job.link, 1'b0);
+      fft_buf_rd_req[0].addr   <= load_job.base_a;
+    end else if (lane_active) begin
       fft_buf_rd_req[0].stream <= stream_of(lane_job.link, lane_antenna);
       fft_buf_rd_req[0].addr <= (lane_antenna ? lane_job.base_b : lane_job.base_a)
           + TILE_ADDR_W'(lane_index);

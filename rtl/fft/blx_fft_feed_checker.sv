@@ -2,7 +2,9 @@
 `ifndef SYNTHESIS
 module blx_fft_feed_checker
   import blx_pkg::*;
-(
+#(
+    parameter int GRANT_LATENCY_MAX = 4
+) (
     input logic                                         clk,
     input logic                                         rst_n,
     input logic                                         init_busy,
@@ -12,7 +14,6 @@ module blx_fft_feed_checker
     input blx_fft_job_t                                 trk_fft_job,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                                         fft_sched_ready,
-    input logic                                         offer_pending,
     input logic                                         pending_valid,
     input logic                                         job_to_lane,
     input logic                                         pending_to_lane,
@@ -32,9 +33,19 @@ module blx_fft_feed_checker
   localparam int CP_HEAD = 10;
 
   // Jobs come only in answer to an offer, and always find room
+  logic [GRANT_LATENCY_MAX-1:0] offer_history;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_history <= '0;
+    end else begin
+      offer_history <= GRANT_LATENCY_MAX'({offer_history, fft_sched_ready});
+    end
+  end
+
   a_job_after_offer :
-  assert property (@(posedge clk) disable iff (!rst_n) trk_fft_job_valid |-> offer_pending)
-  else $error("FFT job arrived without an open offer");
+  assert property (@(posedge clk) disable iff (!rst_n) trk_fft_job_valid |-> offer_history != '0)
+  else $error("FFT job arrived more than %0d cycles after an offer", GRANT_LATENCY_MAX);
 
   a_job_has_room :
   assert property (@(posedge clk) disable iff (!rst_n) trk_fft_job_valid |-> !pending_valid)
@@ -95,7 +106,16 @@ module blx_fft_feed_checker
     cp_count_q   <= cp_count;
   end
 
-  assign main_count = (lane_antenna ? lane_main_b : lane_main_a) + COUNT_W'(lane_index);
+  // A job's first read is requested in the cycle it is placed
+  always_comb begin
+    if (job_to_lane) begin
+      main_count = arrival_main_a;
+    end else if (pending_to_lane) begin
+      main_count = pending_main_a;
+    end else begin
+      main_count = (lane_antenna ? lane_main_b : lane_main_a) + COUNT_W'(lane_index);
+    end
+  end
   assign cp_count = cp_start + COUNT_W'(cp_index)
       + ((cp_index >= 5'(CP_HEAD)) ? COUNT_W'(FFT_LEN - CP_HEAD) : '0);
 

@@ -54,7 +54,8 @@ module blx_scheduler
     output logic [MAX_LINKS-1:0] sched_stats_dropped
 );
 
-  localparam int SETTLE_CYCLES = 3;
+  localparam int SETTLE_NEW = 1;
+  localparam int SETTLE_NEXT = 2;
   localparam int SETTLE_W = 2;
   localparam int WIN_LOOKBACK = 10;
   localparam int WIN_FIRST_POS = DATA0_LAST_POS - FFT_LEN + 1 - FFT_BACKOFF;
@@ -81,9 +82,8 @@ module blx_scheduler
   logic [NUM_LINKS-1:0][SPAN_W-1:0] head_start_span_s1;
   logic [NUM_LINKS-1:0][SPAN_W-1:0] head_limit_span_s1;
   logic [NUM_LINKS-1:0][MAX_ANTENNAS-1:0][COUNT_W-1:0] head_win_start_s2;
-  logic [NUM_LINKS-1:0][MAX_ANTENNAS-1:0][COUNT_W-1:0] head_limit_s2;
   logic [NUM_LINKS-1:0] head_readable_now;
-  logic [NUM_LINKS-1:0] head_readable_s3;
+  logic [NUM_LINKS-1:0] head_readable_s2;
 
   // Per-link admission state
   logic [NUM_LINKS-1:0] job_in_path;
@@ -104,12 +104,14 @@ module blx_scheduler
   logic [NUM_LINKS-1:0] head_is_job;
   logic [NUM_LINKS-1:0] data_candidate;
   logic [NUM_LINKS-1:0] data_insert;
+  logic [NUM_LINKS-1:0] data_insert_q;
   logic [NUM_LINKS-1:0] data_oldest;
   logic [NUM_LINKS-1:0] data_pop;
   logic [NUM_LINKS-1:0] search_candidate;
   logic [NUM_LINKS-1:0] search_insert;
   logic [NUM_LINKS-1:0] search_oldest;
   logic [NUM_LINKS-1:0] search_load_onehot;
+  logic [NUM_LINKS-1:0] search_intact;
 
   logic [CREDIT_W-1:0] credits;
   logic [3:0] select_beats;
@@ -120,6 +122,7 @@ module blx_scheduler
   /* verilator lint_off UNUSEDSIGNAL */
   logic credit_hold;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic fft_offer_taken;
   logic grant_job;
   logic grant_drop;
   logic grant_any;
@@ -153,10 +156,21 @@ module blx_scheduler
     return !difference[COUNT_W-1];
   endfunction
 
+  // Slot base of an antenna, the rest of the record is not read here
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [COUNT_W-1:0] slot_base_of(input blx_hop_info_t record,
+                                                      input int antenna);
+    return (antenna == 0) ? record.slot_base_a : record.slot_base_b;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   for (genvar link = 0; link < NUM_LINKS; link++) begin : g_link
     logic event_here;
     logic run_empty;
     logic [RUN_W-1:0] run_count_next;
+    logic event_start;
+    logic [HOP_W-1:0] lookup_hop;
+    logic [SYMBOL_W-1:0] lookup_symbol;
     logic match_cur;
     logic match_prev;
 
@@ -164,7 +178,8 @@ module blx_scheduler
     assign run_empty = run_count[link] == '0;
     assign run_count_next = run_count[link] - RUN_W'(data_pop[link])
         + (event_here ? RUN_W'(hop_sched_event_num) : '0);
-    assign data_insert[link] = (event_here && run_empty)
+    assign event_start = event_here && run_empty;
+    assign data_insert[link] = event_start
         || (data_pop[link] && (run_keep[link] <= SYMBOL_W'(1)) && (run_count_next != '0));
 
     // Run bookkeeping
@@ -199,8 +214,10 @@ module blx_scheduler
           run_keep[link] <= (run_keep[link] > SYMBOL_W'(1)) ? run_keep[link] - 1'b1 : SYMBOL_W'(1);
         end
 
-        if ((event_here && run_empty) || data_pop[link]) begin
-          head_settle[link] <= SETTLE_W'(SETTLE_CYCLES);
+        if (event_start) begin
+          head_settle[link] <= SETTLE_W'(SETTLE_NEW);
+        end else if (data_pop[link]) begin
+          head_settle[link] <= SETTLE_W'(SETTLE_NEXT);
         end else if (head_settle[link] != '0) begin
           head_settle[link] <= head_settle[link] - 1'b1;
         end
@@ -208,8 +225,11 @@ module blx_scheduler
     end
 
     // Head stage 1: hop record and slot offsets
-    assign match_cur  = hop_info_cur[link].valid && (hop_info_cur[link].hop == run_hop[link]);
-    assign match_prev = hop_info_prev[link].valid && (hop_info_prev[link].hop == run_hop[link]);
+    // A run that starts is looked up from the event itself, a cycle before its registers hold it.
+    assign lookup_hop = event_start ? hop_sched_event.hop : run_hop[link];
+    assign lookup_symbol = event_start ? hop_sched_event.symbol : run_symbol[link];
+    assign match_cur = hop_info_cur[link].valid && (hop_info_cur[link].hop == lookup_hop);
+    assign match_prev = hop_info_prev[link].valid && (hop_info_prev[link].hop == lookup_hop);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -221,51 +241,49 @@ module blx_scheduler
         head_matched_s1[link] <= match_cur || match_prev;
         head_record_s1[link] <= match_cur ? hop_info_cur[link] : hop_info_prev[link];
         head_start_span_s1[link] <= SPAN_W'(WIN_FIRST_POS)
-            + SPAN_W'(SYMBOL_LEN) * SPAN_W'(run_symbol[link])
+            + SPAN_W'(SYMBOL_LEN) * SPAN_W'(lookup_symbol)
             + SPAN_W'(match_cur ? hop_info_cur[link].offset : hop_info_prev[link].offset);
         head_limit_span_s1[link] <= SPAN_W'(WIN_FIRST_POS + DATA_LIMIT)
-            + SPAN_W'(SYMBOL_LEN) * SPAN_W'(run_symbol[link])
+            + SPAN_W'(SYMBOL_LEN) * SPAN_W'(lookup_symbol)
             + SPAN_W'(match_cur ? hop_info_cur[link].offset : hop_info_prev[link].offset);
       end
     end
 
-    // Head stages 2 and 3: window start, then intactness per stream
+    // Head stage 2: window start, and intactness on the counts of this cycle
+    always_comb begin
+      logic [COUNT_W-1:0] limit;
+      head_readable_now[link] = 1'b1;
+      for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
+        limit = slot_base_of(head_record_s1[link], antenna) + COUNT_W'(head_limit_span_s1[link]);
+        head_readable_now[link] &= not_after(ingest_count[stream_of(link, antenna)], limit);
+      end
+    end
+
     for (genvar antenna = 0; antenna < MAX_ANTENNAS; antenna++) begin : g_antenna
       logic [COUNT_W-1:0] slot_base;
 
-      assign slot_base = (antenna == 0) ? head_record_s1[link].slot_base_a
-                                        : head_record_s1[link].slot_base_b;
+      assign slot_base = slot_base_of(head_record_s1[link], antenna);
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           head_win_start_s2[link][antenna] <= '0;
-          head_limit_s2[link][antenna] <= '0;
         end else begin
           head_win_start_s2[link][antenna] <= slot_base + COUNT_W'(head_start_span_s1[link]);
-          head_limit_s2[link][antenna] <= slot_base + COUNT_W'(head_limit_span_s1[link]);
         end
-      end
-    end
-
-    always_comb begin
-      head_readable_now[link] = 1'b1;
-      for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
-        head_readable_now[link] &=
-            not_after(ingest_count[stream_of(link, antenna)], head_limit_s2[link][antenna]);
       end
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        head_readable_s3[link] <= 1'b0;
+        head_readable_s2[link] <= 1'b0;
       end else begin
-        head_readable_s3[link] <= head_readable_now[link];
+        head_readable_s2[link] <= head_readable_now[link];
       end
     end
 
     // Candidate conditions
     assign head_ready[link] = !run_empty && (head_settle[link] == '0);
-    assign head_is_job[link] = head_matched_s1[link] && head_readable_s3[link];
+    assign head_is_job[link] = head_matched_s1[link] && head_readable_s2[link];
     assign path_busy[link] = job_in_path[link]
         || (sched_demap_drop_valid && (sched_demap_drop.link == LINK_W'(link)));
     assign data_candidate[link] = !init_busy && head_ready[link] && !path_busy[link]
@@ -323,6 +341,17 @@ module blx_scheduler
       end
     end
 
+    always_comb begin
+      logic [COUNT_W-1:0] limit;
+      search_intact[link] = 1'b1;
+      for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
+        limit = (antenna == 0) ? search_request[link].win_start_a : search_request[link].win_start_b;
+        search_intact[link] &= not_after(
+            ingest_count[stream_of(link, antenna)], limit + COUNT_W'(TILE_DEPTH - INTACT_MARGIN)
+        );
+      end
+    end
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         search_inflight[link] <= 1'b0;
@@ -351,12 +380,23 @@ module blx_scheduler
   assign sched_stats_dropped = MAX_LINKS'(link_dropped);
 
   // Age order of data heads
+  // A head that enters the order is no candidate before its settle ends, at least two cycles
+  // later, so its place is written a cycle late. That keeps the admission out of the order's
+  // update path.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      data_insert_q <= '0;
+    end else begin
+      data_insert_q <= data_insert;
+    end
+  end
+
   blx_sched_age_matrix #(
       .N(NUM_LINKS)
   ) u_data_age (
       .clk      (clk),
       .rst_n    (rst_n),
-      .insert   (data_insert),
+      .insert   (data_insert_q),
       .candidate(data_candidate),
       .oldest   (data_oldest)
   );
@@ -404,7 +444,8 @@ module blx_scheduler
   assign select_beats = select_is_job ? blx_beats(select_job.cfg.mod16) : 4'(BEATS_DROPPED);
   assign credit_ok = credits >= CREDIT_W'(select_beats);
   assign credit_hold = select_any && !credit_ok;
-  assign grant_job = select_any && select_is_job && credit_ok && fft_sched_ready;
+  assign grant_job = select_any && select_is_job && credit_ok && fft_sched_ready
+      && !fft_offer_taken;
   assign grant_drop = select_any && !select_is_job && credit_ok && !sched_demap_drop_valid;
   assign grant_any = grant_job || grant_drop;
 
@@ -414,6 +455,17 @@ module blx_scheduler
     end else if (grant_any || demap_sched_credit) begin
       credits <= credits + CREDIT_W'(demap_sched_credit)
           - (grant_any ? CREDIT_W'(select_beats) : '0);
+    end
+  end
+
+  // One job per FFT offer: the offer drops once the job has landed
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fft_offer_taken <= 1'b0;
+    end else if (grant_job) begin
+      fft_offer_taken <= 1'b1;
+    end else if (!fft_sched_ready) begin
+      fft_offer_taken <= 1'b0;
     end
   end
 
@@ -496,8 +548,7 @@ module blx_scheduler
 
   blx_search_t grant_q;
   logic grant_intact_q;
-  logic [LINK_W-1:0] intact_link;
-  logic [MAX_ANTENNAS-1:0][COUNT_W-1:0] intact_start;
+  logic grant_intact_now;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -512,26 +563,29 @@ module blx_scheduler
   end
 
   // Sync window readability, judged on the count of the cycle before the handshake. The
-  // 16-sample margin covers that cycle and the engine's read.
-  assign intact_link = search_load ? search_select.link : grant_q.link;
-  assign intact_start[0] = search_load ? search_select.win_start_a : grant_q.win_start_a;
-  assign intact_start[MAX_ANTENNAS-1] = search_load ? search_select.win_start_b : grant_q.win_start_b;
+  // 16-sample margin covers that cycle and the engine's read. Every waiting search has its bit
+  // ready, so the load only picks one.
+  always_comb begin
+    logic [COUNT_W-1:0] limit;
+    grant_intact_now = 1'b1;
+    for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
+      limit = (antenna == 0) ? grant_q.win_start_a : grant_q.win_start_b;
+      grant_intact_now &= not_after(
+          ingest_count[stream_of(
+              int'(grant_q.link), antenna
+          )],
+          limit + COUNT_W'(TILE_DEPTH - INTACT_MARGIN)
+      );
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       grant_intact_q <= 1'b0;
+    end else if (search_load) begin
+      grant_intact_q <= |(search_oldest & search_intact);
     end else begin
-      grant_intact_q <= 1'b1;
-      for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
-        if (!not_after(
-                ingest_count[stream_of(
-                    int'(intact_link), antenna
-                )],
-                intact_start[antenna] + COUNT_W'(TILE_DEPTH - INTACT_MARGIN)
-            )) begin
-          grant_intact_q <= 1'b0;
-        end
-      end
+      grant_intact_q <= grant_intact_now;
     end
   end
 

@@ -68,7 +68,7 @@ module blx_scheduler_checker
   localparam int ENGINE_ROUNDS = (NUM_LINKS - 1 + NUM_ENGINES - 1) / NUM_ENGINES;
   localparam int SEARCH_WAIT_BOUND = ENGINE_ROUNDS * SEARCH_CYCLES + 4;
   localparam int FFT_WAIT_SLACK = 8;
-  localparam int SETTLE_CYCLES = 3;
+  localparam int HEAD_DUE_AGE = 2;
   localparam int AGE_W = 2;
   localparam int PENDING_W = RUN_W + 1;
 
@@ -272,13 +272,15 @@ module blx_scheduler_checker
       end else begin
         port_pending <= port_pending - PENDING_W'(leave_here)
             + (event_here ? PENDING_W'(hop_sched_event_num) : '0);
+        // A new run's head is due two cycles after its event, the next head three cycles after
+        // the admission, which the ports show a cycle late
         if (event_here && (port_pending == '0)) begin
           port_head <= linear(hop_sched_event.hop, hop_sched_event.symbol);
-          port_head_age <= '0;
+          port_head_age <= AGE_W'(1);
         end else if (leave_here) begin
           port_head <= port_head + 1'b1;
           port_head_age <= AGE_W'(1);
-        end else if (port_head_age != AGE_W'(SETTLE_CYCLES)) begin
+        end else if (port_head_age != AGE_W'(HEAD_DUE_AGE)) begin
           port_head_age <= port_head_age + 1'b1;
         end
       end
@@ -348,7 +350,7 @@ module blx_scheduler_checker
     assign port_tiles_busy = port_search_inflight
         || (sched_pool_grant_valid && (sched_pool_grant.link == LINK_W'(link)));
     assign port_waiting = !init_busy && (port_pending != '0)
-        && (port_head_age == AGE_W'(SETTLE_CYCLES)) && !port_in_path && !port_tiles_busy
+        && (port_head_age == AGE_W'(HEAD_DUE_AGE)) && !port_in_path && !port_tiles_busy
         && !(sched_demap_drop_valid && (sched_demap_drop.link == LINK_W'(link))) && !leave_here;
     assign port_searching = !init_busy && port_search_open && !port_search_inflight
         && (port_search_age == '0) && !port_in_path;
@@ -474,6 +476,23 @@ module blx_scheduler_checker
   a_job_needs_ready :
   assert property (@(posedge clk) disable iff (!rst_n) grant_job |-> fft_sched_ready)
   else $error("job granted while the FFT was not ready");
+
+  // One job per offer: after a grant the next one waits for the offer to drop
+  logic offer_used;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_used <= 1'b0;
+    end else if (grant_job) begin
+      offer_used <= 1'b1;
+    end else if (!fft_sched_ready) begin
+      offer_used <= 1'b0;
+    end
+  end
+
+  a_one_job_per_offer :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_job |-> !offer_used)
+  else $error("second job granted in one FFT offer");
 
   a_no_grant_in_init :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -14,7 +14,7 @@ module tb_fft_env
   localparam int NUM_LINKS = NUM_STREAMS / NUM_ANTENNAS;
   localparam int JOB_LEN = FFT_LEN * NUM_ANTENNAS;
   localparam int GRANT_LATENCY_MAX = 4;
-  localparam int LONE_LATENCY = 103 + FFT_LEN * (NUM_ANTENNAS - 1);
+  localparam int LONE_LATENCY = 102 + FFT_LEN * (NUM_ANTENNAS - 1);
   localparam int EST_BEATS = NUM_NULLS + NUM_PILOTS;
   localparam int RECENT_LINKS = 3;
 
@@ -163,6 +163,7 @@ module tb_fft_env
   int data_beats_of_job = 0;
   bit reset_done = 1'b0;
   bit first_offer_checked = 1'b0;
+  bit grant_wait = 1'b0;
 
   function automatic plan_t make_plan(bit follower);
     plan_t plan;
@@ -346,6 +347,7 @@ module tb_fft_env
     timing_q.delete();
     lane_free = 0;
     data_beats_of_job = 0;
+    grant_wait = 1'b0;
   endfunction
 
   // Scheduler and tracking stand-in
@@ -363,7 +365,10 @@ module tb_fft_env
         if (!fft_sched_ready) fail("no offer in the first cycle after the context clear");
         first_offer_checked = 1'b1;
       end
-      if (fft_sched_ready && backlog.size() > 0) begin
+      // One grant per offer, as the scheduler does: after a grant, wait for the offer to drop
+      if (!fft_sched_ready) grant_wait = 1'b0;
+      if (fft_sched_ready && !grant_wait && backlog.size() > 0) begin
+        grant_wait = 1'b1;
         plan = backlog.pop_front();
         prepare(plan);
         item.job = plan.job;

@@ -5,7 +5,9 @@ module tb_scheduler;
   localparam int NUM_ANTENNAS = 1;
   localparam int NUM_LINKS = MAX_LINKS / NUM_ANTENNAS;
   localparam int JOB_CYCLES = FFT_LEN * NUM_ANTENNAS;
-  localparam int SETTLE_CYCLES = 3;
+  localparam int SETTLE_NEW = 1;
+  localparam int SETTLE_NEXT = 2;
+  localparam int GRANT_LATENCY_MAX = 4;
   localparam int HISTORY = 4;
   localparam int WATCHDOG_CYCLES = 600000;
   localparam int SAMPLE_PERIOD = 2;
@@ -128,11 +130,10 @@ module tb_scheduler;
   path_job_t path_jobs[$];
   int fifo_beats;
 
-  // FFT feed: one running and one waiting job, single-cycle offers
+  // FFT feed: one running and one waiting job, offers held until a job lands
   int fft_reads_left;
   bit fft_waiting;
   int fft_arrival;
-  int fft_offer_block;
 
   // Scoreboard of windows per link
   int expected_hop[NUM_LINKS][$];
@@ -306,6 +307,8 @@ module tb_scheduler;
   int model_run_symbol[NUM_LINKS][$];
   int model_keep[NUM_LINKS];
   int model_head_since[NUM_LINKS];
+  int model_settle[NUM_LINKS];
+  bit model_offer_taken;
   int data_order[$];
   int search_order[$];
   int data_tie_pointer;
@@ -349,6 +352,7 @@ module tb_scheduler;
       model_run_symbol[link].delete();
       model_keep[link] = 0;
       model_head_since[link] = 0;
+      model_settle[link] = 0;
       model_job_in_path[link] = 1'b0;
       model_last_valid[link] = 1'b0;
       model_search_pending[link] = 1'b0;
@@ -360,6 +364,7 @@ module tb_scheduler;
     data_tie_pointer = 0;
     model_drop_valid = 1'b0;
     model_credits = OUT_FIFO_DEPTH;
+    model_offer_taken = 1'b0;
     model_capture_valid = 1'b0;
     model_grant_valid = 1'b0;
   endtask
@@ -420,7 +425,7 @@ module tb_scheduler;
             + int'(record[link].offset);
         limit = start - 10 - INTACT_MARGIN + TILE_DEPTH;
         is_job[link] = matched && (int'(in_before.counts[link]) <= limit);
-        candidate[link] = !in_now.init && (now >= model_head_since[link] + SETTLE_CYCLES)
+        candidate[link] = !in_now.init && (now >= model_head_since[link] + model_settle[link])
             && !model_job_in_path[link]
             && !(model_drop_valid && int'(model_drop.link) == link)
             && !(is_job[link] && model_search_inflight[link]);
@@ -440,7 +445,7 @@ module tb_scheduler;
       beats = is_job[oldest] ? (record[oldest].cfg.mod16 ? BEATS_QAM16 : BEATS_QPSK)
                              : BEATS_DROPPED;
       credit_ok = model_credits >= beats;
-      grant_job = is_job[oldest] && credit_ok && in_now.fft_ready;
+      grant_job = is_job[oldest] && credit_ok && in_now.fft_ready && !model_offer_taken;
       grant_drop = !is_job[oldest] && credit_ok && !model_drop_valid;
       if (!credit_ok) begin
         cover_credit_hold++;
@@ -548,7 +553,7 @@ module tb_scheduler;
       logic [COUNT_W-1:0] limit;
       limit = (antenna == 0 ? intact_source.win_start_a : intact_source.win_start_b)
           + COUNT_W'(TILE_DEPTH - INTACT_MARGIN);
-      if ($signed(limit - in_now.counts[int'(intact_source.link) * NUM_ANTENNAS + antenna]) < 0) begin
+      if ($signed(limit - in_now.counts[int'(intact_source.link)*NUM_ANTENNAS+antenna]) < 0) begin
         model_grant.intact = 1'b0;
       end
     end
@@ -568,6 +573,7 @@ module tb_scheduler;
       model_run_hop[oldest].pop_front();
       model_run_symbol[oldest].pop_front();
       model_head_since[oldest] = now + 1;
+      model_settle[oldest] = SETTLE_NEXT;
       remaining = model_run_hop[oldest].size();
       if (in_now.event_valid && in_now.event_value.kind == EV_DATA
           && int'(in_now.event_value.link) == oldest) begin
@@ -593,6 +599,7 @@ module tb_scheduler;
       if (was_empty[link]) begin
         model_keep[link] = in_now.num;
         model_head_since[link] = now + 1;
+        model_settle[link] = SETTLE_NEW;
         inserts.push_back(link);
       end
       for (int k = 0; k < in_now.num; k++) begin
@@ -618,6 +625,9 @@ module tb_scheduler;
     // Path, drop register and credits
     if (grant_job) begin
       model_job_in_path[oldest] = 1'b1;
+      model_offer_taken = 1'b1;
+    end else if (!in_now.fft_ready) begin
+      model_offer_taken = 1'b0;
     end
     if (in_now.done_valid && !(grant_job && oldest == in_now.done_link)) begin
       model_job_in_path[in_now.done_link] = 1'b0;
@@ -791,7 +801,6 @@ module tb_scheduler;
         fft_waiting = 1'b1;
       end
       fft_arrival = -1;
-      fft_offer_block = 0;
     end
     if (fft_reads_left > 0) begin
       fft_reads_left--;
@@ -800,13 +809,7 @@ module tb_scheduler;
         fft_waiting = 1'b0;
       end
     end
-    fft_sched_ready = !init_busy && !fft_waiting && fft_arrival < 0 && fft_reads_left <= 5
-        && fft_offer_block == 0;
-    if (fft_sched_ready) begin
-      fft_offer_block = 4;
-    end else if (fft_offer_block > 0) begin
-      fft_offer_block--;
-    end
+    fft_sched_ready = !init_busy && !fft_waiting && fft_reads_left <= GRANT_LATENCY_MAX;
 
     // Engines
     busy = 0;
@@ -930,7 +933,6 @@ module tb_scheduler;
     fft_reads_left = 0;
     fft_waiting = 1'b0;
     fft_arrival = -1;
-    fft_offer_block = 0;
     max_engines_busy = 0;
     max_data_wait = 0;
     for (int link = 0; link < MAX_LINKS; link++) begin
