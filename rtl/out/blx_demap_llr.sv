@@ -25,16 +25,20 @@ module blx_demap_llr
     output logic [   TAG_W-1:0] energy_tag
 );
 
+  localparam int CSI_ONE = 64;
+  localparam longint CSI_MAX = (longint'(1) << CSI_W) - 1;
   localparam int WEIGHT_W = CSI_W + 1;
+  localparam int WEIGHT_LOW_W = 9;
+  localparam int WEIGHT_HIGH_W = WEIGHT_W - WEIGHT_LOW_W;
+  localparam int LOW_PRODUCT_W = EQ_W + WEIGHT_LOW_W + 1;
+  localparam int HIGH_PRODUCT_W = EQ_W + WEIGHT_HIGH_W + 1;
   localparam int U_W = EQ_W + WEIGHT_W;
   localparam int THR_W = CSI_W + 12;
-  localparam int SCALED_W = U_W + 2;
   localparam int CLAMP_W = 24;
   localparam int GAIN_SCALE_W = 12;
   localparam int PRODUCT_W = CLAMP_W + GAIN_SCALE_W;
   localparam int LLR_SHIFT = 26;
   localparam int LLR_MAX = 31;
-  localparam int CSI_ONE = 64;
 
   // 2 d in units of u per unit of csi, d = 1/sqrt(10)
   localparam logic [11:0] THRESHOLD_STEP = 12'd2591;
@@ -46,77 +50,158 @@ module blx_demap_llr
   localparam logic signed [EQ_W-1:0] POINT_INNER = 16'sd1295;
   localparam logic signed [EQ_W-1:0] POINT_OUTER = 16'sd3886;
 
-  // Stage 1: u = (rho + 1) z and the threshold
-  logic s1_valid;
-  logic s1_mod16;
-  logic s1_no_csi;
-  logic [TAG_W-1:0] s1_tag;
-  logic signed [U_W-1:0] s1_u_re;
-  logic signed [U_W-1:0] s1_u_im;
-  logic signed [THR_W:0] s1_threshold;
-  logic signed [EQ_W-1:0] s1_z_re;
-  logic signed [EQ_W-1:0] s1_z_im;
-  logic signed [WEIGHT_W:0] weight;
+  // The threshold grows with the weight, so the level metric thr - |u| never falls below its
+  // value at full-scale z and the largest csi, and 2|u| - thr of the sign metric stays inside u's
+  // own width.
+  localparam longint INNER_MIN = longint'(THRESHOLD_STEP) * CSI_MAX
+      - (longint'(1) << (EQ_W - 1)) * (CSI_MAX + longint'(CSI_ONE));
+  localparam int INNER_W = $clog2(-INNER_MIN) + 1;
+  localparam int AXIS_W = U_W;
 
-  assign weight = $signed({2'b00, in_bin.csi}) + (WEIGHT_W + 1)'(CSI_ONE);
+  // Stage 0: the bin and its weight rho + 1
+  logic s0_valid;
+  logic s0_mod16;
+  logic [TAG_W-1:0] s0_tag;
+  logic signed [EQ_W-1:0] s0_z_re;
+  logic signed [EQ_W-1:0] s0_z_im;
+  logic [CSI_W-1:0] s0_csi;
+  logic [WEIGHT_W-1:0] s0_weight;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s1_valid <= 1'b0;
+      s0_valid <= 1'b0;
     end else begin
-      s1_valid <= in_valid;
+      s0_valid <= in_valid;
     end
   end
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
-      s1_mod16 <= in_mod16;
-      s1_no_csi <= in_bin.csi == '0;
-      s1_tag <= in_tag;
-      s1_u_re <= U_W'(in_bin.re) * U_W'(weight);
-      s1_u_im <= U_W'(in_bin.im) * U_W'(weight);
-      s1_threshold <= $signed({1'b0, THR_W'(in_bin.csi) * THR_W'(THRESHOLD_STEP)});
-      s1_z_re <= in_bin.re;
-      s1_z_im <= in_bin.im;
+      s0_mod16 <= in_mod16;
+      s0_tag <= in_tag;
+      s0_z_re <= in_bin.re;
+      s0_z_im <= in_bin.im;
+      s0_csi <= in_bin.csi;
+      s0_weight <= WEIGHT_W'(in_bin.csi) + WEIGHT_W'(CSI_ONE);
+    end
+  end
+
+  // Stage 1: u = (rho + 1) z in two parts, and the threshold
+  logic signed [ WEIGHT_LOW_W:0] weight_low;
+  logic signed [WEIGHT_HIGH_W:0] weight_high;
+
+  assign weight_low  = $signed({1'b0, s0_weight[WEIGHT_LOW_W-1:0]});
+  assign weight_high = $signed({1'b0, s0_weight[WEIGHT_W-1:WEIGHT_LOW_W]});
+
+  logic s1_valid;
+  logic s1_mod16;
+  logic s1_no_csi;
+  logic [TAG_W-1:0] s1_tag;
+  logic signed [LOW_PRODUCT_W-1:0] s1_re_low;
+  logic signed [HIGH_PRODUCT_W-1:0] s1_re_high;
+  logic signed [LOW_PRODUCT_W-1:0] s1_im_low;
+  logic signed [HIGH_PRODUCT_W-1:0] s1_im_high;
+  logic [THR_W-1:0] s1_threshold;
+  logic signed [EQ_W-1:0] s1_z_re;
+  logic signed [EQ_W-1:0] s1_z_im;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid <= 1'b0;
+    end else begin
+      s1_valid <= s0_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s0_valid) begin
+      s1_mod16 <= s0_mod16;
+      s1_no_csi <= s0_csi == '0;
+      s1_tag <= s0_tag;
+      s1_re_low <= s0_z_re * weight_low;
+      s1_re_high <= s0_z_re * weight_high;
+      s1_im_low <= s0_z_im * weight_low;
+      s1_im_high <= s0_z_im * weight_high;
+      s1_threshold <= THR_W'(s0_csi) * THR_W'(THRESHOLD_STEP);
+      s1_z_re <= s0_z_re;
+      s1_z_im <= s0_z_im;
     end
   end
 
   // Stage 2: metrics and hard decisions per axis
+  // Every candidate is one sum of the two parts of u and the threshold, and the signs pick. u has
+  // the sign of z because the weight is positive.
+  typedef struct packed {
+    logic signed [AXIS_W-1:0]  u;
+    logic signed [INNER_W-1:0] inner;
+    logic signed [AXIS_W-1:0]  outer_up;
+    logic signed [AXIS_W-1:0]  outer_down;
+  } axis_sums_t;
+
+  function automatic axis_sums_t axis_sums(input logic signed [HIGH_PRODUCT_W-1:0] high,
+                                           input logic signed [LOW_PRODUCT_W-1:0] low,
+                                           input logic negative, input logic [THR_W-1:0] threshold);
+    axis_sums_t sums;
+    logic signed [AXIS_W-1:0] high_part;
+    logic signed [AXIS_W-1:0] low_part;
+    logic signed [AXIS_W-1:0] thr;
+    high_part = AXIS_W'(high) <<< WEIGHT_LOW_W;
+    low_part = AXIS_W'(low);
+    thr = AXIS_W'(threshold);
+    sums.u = high_part + low_part;
+    sums.inner = negative ? INNER_W'(thr + high_part + low_part)
+                          : INNER_W'(thr - high_part - low_part);
+    sums.outer_up = (high_part <<< 1) + (low_part <<< 1) - thr;
+    sums.outer_down = (high_part <<< 1) + (low_part <<< 1) + thr;
+    return sums;
+  endfunction
+
+  function automatic logic signed [CLAMP_W-1:0] clamp(input logic signed [AXIS_W-1:0] metric);
+    if (metric > AXIS_W'((1 << (CLAMP_W - 1)) - 1)) begin
+      return CLAMP_W'((1 << (CLAMP_W - 1)) - 1);
+    end else if (metric < -AXIS_W'(1 << (CLAMP_W - 1))) begin
+      return -CLAMP_W'(1 << (CLAMP_W - 1));
+    end
+    return CLAMP_W'(metric);
+  endfunction
+
+  function automatic logic signed [AXIS_W-1:0] sign_metric(input axis_sums_t sums,
+                                                           input logic negative);
+    if (!sums.inner[INNER_W-1]) begin
+      return sums.u;
+    end
+    return negative ? sums.outer_down : sums.outer_up;
+  endfunction
+
+  function automatic logic signed [EQ_W-1:0] decision(input logic outer, input logic negative,
+                                                      input logic mod16);
+    logic signed [EQ_W-1:0] level;
+    level = !mod16 ? POINT_QPSK : (outer ? POINT_OUTER : POINT_INNER);
+    return negative ? -level : level;
+  endfunction
+
+  axis_sums_t sums_re;
+  axis_sums_t sums_im;
+  logic negative_re;
+  logic negative_im;
+  logic signed [AXIS_W-1:0] sign_re;
+  logic signed [AXIS_W-1:0] sign_im;
+
+  assign negative_re = s1_z_re[EQ_W-1];
+  assign negative_im = s1_z_im[EQ_W-1];
+  assign sums_re = axis_sums(s1_re_high, s1_re_low, negative_re, s1_threshold);
+  assign sums_im = axis_sums(s1_im_high, s1_im_low, negative_im, s1_threshold);
+  assign sign_re = sign_metric(sums_re, negative_re);
+  assign sign_im = sign_metric(sums_im, negative_im);
+
   logic s2_valid;
   logic s2_mod16;
   logic [TAG_W-1:0] s2_tag;
-  logic signed [3:0][SCALED_W-1:0] s2_metric;
+  logic signed [3:0][CLAMP_W-1:0] s2_metric;
   logic signed [EQ_W-1:0] s2_z_re;
   logic signed [EQ_W-1:0] s2_z_im;
   logic signed [EQ_W-1:0] s2_point_re;
   logic signed [EQ_W-1:0] s2_point_im;
-
-  function automatic logic signed [SCALED_W-1:0] inner_metric(
-      input logic signed [U_W-1:0] u, input logic signed [THR_W:0] threshold);
-    return u[U_W-1] ? SCALED_W'(threshold) + SCALED_W'(u) : SCALED_W'(threshold) - SCALED_W'(u);
-  endfunction
-
-  function automatic logic signed [SCALED_W-1:0] sign_metric(
-      input logic signed [U_W-1:0] u, input logic signed [THR_W:0] threshold);
-    logic signed [SCALED_W-1:0] inner;
-    inner = inner_metric(u, threshold);
-    if (!inner[SCALED_W-1]) begin
-      return SCALED_W'(u);
-    end else if (u[U_W-1]) begin
-      return (SCALED_W'(u) <<< 1) + SCALED_W'(threshold);
-    end else begin
-      return (SCALED_W'(u) <<< 1) - SCALED_W'(threshold);
-    end
-  endfunction
-
-  function automatic logic signed [EQ_W-1:0] decision(
-      input logic signed [U_W-1:0] u, input logic signed [THR_W:0] threshold, input logic mod16);
-    logic signed [SCALED_W-1:0] inner;
-    logic signed [EQ_W-1:0] level;
-    inner = inner_metric(u, threshold);
-    level = !mod16 ? POINT_QPSK : (inner[SCALED_W-1] ? POINT_OUTER : POINT_INNER);
-    return u[U_W-1] ? -level : level;
-  endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -132,42 +217,33 @@ module blx_demap_llr
       s2_tag <= s1_tag;
       s2_z_re <= s1_z_re;
       s2_z_im <= s1_z_im;
-      s2_point_re <= decision(s1_u_re, s1_threshold, s1_mod16);
-      s2_point_im <= decision(s1_u_im, s1_threshold, s1_mod16);
+      s2_point_re <= decision(sums_re.inner[INNER_W-1], negative_re, s1_mod16);
+      s2_point_im <= decision(sums_im.inner[INNER_W-1], negative_im, s1_mod16);
       // A bin without CSI carries no information, and at a zero threshold every 16-QAM level
       // would be equally near, so its LLRs are forced to zero
       if (s1_no_csi) begin
         s2_metric <= '0;
       end else if (s1_mod16) begin
-        s2_metric[0] <= sign_metric(s1_u_re, s1_threshold);
-        s2_metric[1] <= inner_metric(s1_u_re, s1_threshold);
-        s2_metric[2] <= sign_metric(s1_u_im, s1_threshold);
-        s2_metric[3] <= inner_metric(s1_u_im, s1_threshold);
+        s2_metric[0] <= clamp(sign_re);
+        s2_metric[1] <= clamp(AXIS_W'(sums_re.inner));
+        s2_metric[2] <= clamp(sign_im);
+        s2_metric[3] <= clamp(AXIS_W'(sums_im.inner));
       end else begin
-        s2_metric[0] <= SCALED_W'(s1_u_re);
-        s2_metric[1] <= SCALED_W'(s1_u_im);
+        s2_metric[0] <= clamp(sums_re.u);
+        s2_metric[1] <= clamp(sums_im.u);
         s2_metric[2] <= '0;
         s2_metric[3] <= '0;
       end
     end
   end
 
-  // Stage 3: clamp and scale, decision error
+  // Stage 3: scale, decision error
   logic s3_valid;
   logic [TAG_W-1:0] s3_tag;
   logic signed [3:0][PRODUCT_W-1:0] s3_product;
   logic signed [EQ_W:0] s3_error_re;
   logic signed [EQ_W:0] s3_error_im;
   logic signed [GAIN_SCALE_W-1:0] scale;
-
-  function automatic logic signed [CLAMP_W-1:0] clamp(input logic signed [SCALED_W-1:0] metric);
-    if (metric > SCALED_W'((1 << (CLAMP_W - 1)) - 1)) begin
-      return CLAMP_W'((1 << (CLAMP_W - 1)) - 1);
-    end else if (metric < -SCALED_W'(1 << (CLAMP_W - 1))) begin
-      return -CLAMP_W'(1 << (CLAMP_W - 1));
-    end
-    return CLAMP_W'(metric);
-  endfunction
 
   assign scale = s2_mod16 ? SCALE_QAM16 : SCALE_QPSK;
 
@@ -183,7 +259,7 @@ module blx_demap_llr
     if (s2_valid) begin
       s3_tag <= s2_tag;
       for (int index = 0; index < 4; index++) begin
-        s3_product[index] <= PRODUCT_W'(clamp(s2_metric[index])) * PRODUCT_W'(scale);
+        s3_product[index] <= PRODUCT_W'($signed(s2_metric[index])) * PRODUCT_W'(scale);
       end
       s3_error_re <= (EQ_W + 1)'(s2_z_re) - (EQ_W + 1)'(s2_point_re);
       s3_error_im <= (EQ_W + 1)'(s2_z_im) - (EQ_W + 1)'(s2_point_im);

@@ -45,8 +45,9 @@ module blx_demapper
 
   localparam int TAG_W = 2 + $bits(blx_sym_hdr_t);
   localparam int ENERGY_W = 2 * (EQ_W + 1) + 1;
-  localparam int SUM_W = ENERGY_W + 5;
   localparam int ERR_SHIFT = 12;
+  localparam int ERR_W = 16;
+  localparam int SUM_W = ERR_SHIFT + ERR_W;
   localparam int ENTRY_W = LLR_USER_W + 1 + LLR_DATA_W;
   localparam int FIFO_COUNT_W = $clog2(OUT_FIFO_DEPTH + 3);
 
@@ -182,16 +183,24 @@ module blx_demapper
   end
 
   // Decision error energy per symbol
+  // Every term is positive, so we keep the sum below the saturation point and a flag that it was
+  // reached, which shortens the adder.
   logic [SUM_W-1:0] error_sum;
-  logic [SUM_W-1:0] error_total;
+  logic error_over;
+  logic [SUM_W:0] error_total;
+  logic error_total_over;
 
-  assign error_total = (energy_first ? '0 : error_sum) + SUM_W'(energy);
+  assign error_total = (energy_first ? '0 : (SUM_W + 1)'(error_sum)) + (SUM_W + 1)'(energy[SUM_W-1:0]);
+  assign error_total_over = (!energy_first && error_over) || (energy[ENERGY_W-1:SUM_W] != '0)
+      || error_total[SUM_W];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      error_sum <= '0;
+      error_sum  <= '0;
+      error_over <= 1'b0;
     end else if (energy_valid) begin
-      error_sum <= error_total;
+      error_sum  <= error_total[SUM_W-1:0];
+      error_over <= error_total_over;
     end
   end
 
@@ -204,8 +213,7 @@ module blx_demapper
       demap_stats_valid <= energy_valid && energy_last;
       if (energy_valid && energy_last) begin
         demap_stats_link <= energy_hdr.link;
-        demap_stats_err <= (|error_total[SUM_W-1:ERR_SHIFT+16])
-            ? 16'hFFFF : error_total[ERR_SHIFT+15:ERR_SHIFT];
+        demap_stats_err  <= error_total_over ? '1 : error_total[SUM_W-1:ERR_SHIFT];
       end
     end
   end

@@ -22,4 +22,21 @@ bind blx_demapper blx_demapper_checker #(
     .fifo_write            (fifo_write),
     .fifo_count            (fifo_count)
 );
+
+bind blx_demap_llr blx_demap_llr_checker #(
+    .THR_W  (THR_W),
+    .AXIS_W (AXIS_W),
+    .INNER_W(INNER_W)
+) u_demap_llr_checker (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .s1_valid    (s1_valid),
+    .s1_threshold(s1_threshold),
+    .re_u        (sums_re.u),
+    .re_inner    (sums_re.inner),
+    .re_outer    (sign_re),
+    .im_u        (sums_im.u),
+    .im_inner    (sums_im.inner),
+    .im_outer    (sign_im)
+);
 `endif

@@ -1,4 +1,6 @@
-// Output FIFO on a one-read one-write RAM with a two-entry output buffer
+// Output FIFO on a one-read one-write RAM with a two-entry output buffer.
+// A write that finds the RAM empty and nothing on its way out of it goes straight into the
+// output buffer when there is room, so a lone beat leaves a cycle after it is written.
 module blx_out_fifo #(
     parameter int DEPTH = 64,
     parameter int WIDTH = 97
@@ -26,6 +28,9 @@ module blx_out_fifo #(
   logic read_issue;
   logic read_returning;
   logic pop;
+  logic bypass;
+  logic ram_write;
+  logic hold_write;
 
   logic [1:0][WIDTH-1:0] hold;
   logic hold_head;
@@ -37,7 +42,7 @@ module blx_out_fifo #(
       .WIDTH(WIDTH)
   ) u_ram (
       .clk    (clk),
-      .wr_en  (in_valid),
+      .wr_en  (ram_write),
       .wr_addr(write_address),
       .wr_data(in_data),
       .rd_en  (read_issue),
@@ -49,6 +54,11 @@ module blx_out_fifo #(
   assign out_valid = hold_count != 2'd0;
   assign out_data = hold[hold_head];
 
+  // Straight into the buffer while the RAM holds nothing older
+  assign bypass = in_valid && (ram_count == '0) && !read_returning && ((hold_count != 2'd2) || pop);
+  assign ram_write = in_valid && !bypass;
+  assign hold_write = read_returning || bypass;
+
   // Read ahead while the buffer has room for what is already on its way
   assign read_issue = (ram_count != '0)
       && ({1'b0, hold_count} + {2'b00, read_returning} - {2'b00, pop} <= 3'd1);
@@ -56,7 +66,7 @@ module blx_out_fifo #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_address <= '0;
-    end else if (in_valid) begin
+    end else if (ram_write) begin
       write_address <= write_address + 1'b1;
     end
   end
@@ -72,8 +82,8 @@ module blx_out_fifo #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ram_count <= '0;
-    end else if (in_valid != read_issue) begin
-      ram_count <= in_valid ? ram_count + 1'b1 : ram_count - 1'b1;
+    end else if (ram_write != read_issue) begin
+      ram_count <= ram_write ? ram_count + 1'b1 : ram_count - 1'b1;
     end
   end
 
@@ -89,8 +99,8 @@ module blx_out_fifo #(
   assign hold_write_index = hold_head ^ hold_count[0];
 
   always_ff @(posedge clk) begin
-    if (read_returning) begin
-      hold[hold_write_index] <= ram_read_data;
+    if (hold_write) begin
+      hold[hold_write_index] <= bypass ? in_data : ram_read_data;
     end
   end
 
@@ -102,8 +112,8 @@ module blx_out_fifo #(
       if (pop) begin
         hold_head <= !hold_head;
       end
-      if (read_returning != pop) begin
-        hold_count <= read_returning ? hold_count + 1'b1 : hold_count - 1'b1;
+      if (hold_write != pop) begin
+        hold_count <= hold_write ? hold_count + 1'b1 : hold_count - 1'b1;
       end
     end
   end

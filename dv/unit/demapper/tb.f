@@ -5,5 +5,6 @@ rtl/out/blx_llr_packer.sv
 rtl/out/blx_out_fifo.sv
 rtl/out/blx_demapper.sv
 rtl/out/blx_demapper_checker.sv
+rtl/out/blx_demap_llr_checker.sv
 rtl/out/blx_out_bind.sv
 dv/unit/demapper/tb_demapper.sv

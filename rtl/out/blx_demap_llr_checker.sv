@@ -1,0 +1,53 @@
+// Range assertions for the metrics of the LLR stage
+`ifndef SYNTHESIS
+module blx_demap_llr_checker #(
+    parameter int THR_W   = 28,
+    parameter int AXIS_W  = 33,
+    parameter int INNER_W = 32
+) (
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      s1_valid,
+    input logic        [  THR_W-1:0] s1_threshold,
+    input logic signed [ AXIS_W-1:0] re_u,
+    input logic signed [INNER_W-1:0] re_inner,
+    input logic signed [ AXIS_W-1:0] re_outer,
+    input logic signed [ AXIS_W-1:0] im_u,
+    input logic signed [INNER_W-1:0] im_inner,
+    input logic signed [ AXIS_W-1:0] im_outer
+);
+
+  function automatic longint magnitude(input longint value);
+    return (value < 0) ? -value : value;
+  endfunction
+
+  // The level metric thr - |u| is kept in INNER_W bits and must equal the exact value
+  a_re_inner_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s1_valid |-> longint'(re_inner) == longint'(s1_threshold) - magnitude(
+      longint'(re_u)
+  ))
+  else $error("level metric %0d does not fit %0d bits", $sampled(re_inner), INNER_W);
+
+  a_im_inner_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s1_valid |-> longint'(im_inner) == longint'(s1_threshold) - magnitude(
+      longint'(im_u)
+  ))
+  else $error("level metric %0d does not fit %0d bits", $sampled(im_inner), INNER_W);
+
+  // Beyond the threshold the sign metric 2 |u| - thr, with the sign of u, fits in AXIS_W bits
+  a_re_outer_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s1_valid && re_inner < 0 |-> longint'(re_outer) == 2 * longint'(re_u)
+        + ((re_u < 0) ? longint'(s1_threshold) : -longint'(s1_threshold)))
+  else $error("sign metric %0d does not fit %0d bits", $sampled(re_outer), AXIS_W);
+
+  a_im_outer_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s1_valid && im_inner < 0 |-> longint'(im_outer) == 2 * longint'(im_u)
+        + ((im_u < 0) ? longint'(s1_threshold) : -longint'(s1_threshold)))
+  else $error("sign metric %0d does not fit %0d bits", $sampled(im_outer), AXIS_W);
+
+endmodule
+`endif
