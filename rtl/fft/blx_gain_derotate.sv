@@ -19,6 +19,11 @@ module blx_gain_derotate
   localparam int LATENCY = 6;
 
   localparam int PRODUCT_W = SAMPLE_W + GAIN_W + 1;
+  localparam int GAIN_LOW_W = GAIN_W / 2;
+  localparam int GAIN_HIGH_W = GAIN_W - GAIN_LOW_W;
+  localparam int LOW_PRODUCT_W = SAMPLE_W + GAIN_LOW_W + 1;
+  localparam int HIGH_PRODUCT_W = SAMPLE_W + GAIN_HIGH_W + 1;
+  localparam int ROUNDED_W = PRODUCT_W - GAIN_FRAC;
   localparam int TABLE_W = 12;
   localparam int ANGLE_W = 10;
   localparam int QUARTER_W = ANGLE_W - 2;
@@ -38,13 +43,19 @@ module blx_gain_derotate
     return address[QUARTER_W] ? SINE_PEAK : SINE_TABLE[address[QUARTER_W-1:0]];
   endfunction
 
+  // The gain product in its two parts, rounded at 2^-8
+  function automatic logic signed [ROUNDED_W-1:0] round_gain(
+      input logic signed [HIGH_PRODUCT_W-1:0] high, input logic signed [LOW_PRODUCT_W-1:0] low);
+    logic signed [PRODUCT_W-1:0] sum;
+    sum = (PRODUCT_W'(high) <<< GAIN_LOW_W) + PRODUCT_W'(low) + PRODUCT_W'(1 << (GAIN_FRAC - 1));
+    return ROUNDED_W'(sum >>> GAIN_FRAC);
+  endfunction
+
   function automatic logic signed [SAMPLE_W-1:0] saturate_gain(
-      input logic signed [PRODUCT_W-1:0] product);
-    logic signed [PRODUCT_W-1:0] rounded;
-    rounded = (product + PRODUCT_W'(1 << (GAIN_FRAC - 1))) >>> GAIN_FRAC;
-    if (rounded > PRODUCT_W'(SAMPLE_MAX)) begin
+      input logic signed [ROUNDED_W-1:0] rounded);
+    if (rounded > ROUNDED_W'(SAMPLE_MAX)) begin
       return SAMPLE_MAX;
-    end else if (rounded < $signed(PRODUCT_W'(SAMPLE_MIN))) begin
+    end else if (rounded < $signed(ROUNDED_W'(SAMPLE_MIN))) begin
       return SAMPLE_MIN;
     end
     return rounded[SAMPLE_W-1:0];
@@ -74,22 +85,31 @@ module blx_gain_derotate
 
   assign out_valid = valid_q[LATENCY-1];
 
-  // Stage 1: gain products and angle rounding
-  logic signed [PRODUCT_W-1:0] gain_re_s1;
-  logic signed [PRODUCT_W-1:0] gain_im_s1;
+  // Stage 1: gain products, split in two, and angle rounding
+  logic signed [GAIN_LOW_W:0] gain_low;
+  logic signed [GAIN_HIGH_W:0] gain_high;
+  logic signed [LOW_PRODUCT_W-1:0] gain_re_low_s1;
+  logic signed [LOW_PRODUCT_W-1:0] gain_im_low_s1;
+  logic signed [HIGH_PRODUCT_W-1:0] gain_re_high_s1;
+  logic signed [HIGH_PRODUCT_W-1:0] gain_im_high_s1;
   logic [ANGLE_W-1:0] angle_s1;
+
+  assign gain_low  = $signed({1'b0, in_gain[GAIN_LOW_W-1:0]});
+  assign gain_high = $signed({1'b0, in_gain[GAIN_W-1:GAIN_LOW_W]});
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
-      gain_re_s1 <= $signed(in_sample[SAMPLE_W-1:0]) * $signed({1'b0, in_gain});
-      gain_im_s1 <= $signed(in_sample[IQ_W-1:SAMPLE_W]) * $signed({1'b0, in_gain});
-      angle_s1   <= in_phase[PHASE_W-1-:ANGLE_W] + ANGLE_W'(in_phase[PHASE_W-ANGLE_W-1]);
+      gain_re_low_s1 <= $signed(in_sample[SAMPLE_W-1:0]) * gain_low;
+      gain_im_low_s1 <= $signed(in_sample[IQ_W-1:SAMPLE_W]) * gain_low;
+      gain_re_high_s1 <= $signed(in_sample[SAMPLE_W-1:0]) * gain_high;
+      gain_im_high_s1 <= $signed(in_sample[IQ_W-1:SAMPLE_W]) * gain_high;
+      angle_s1 <= in_phase[PHASE_W-1-:ANGLE_W] + ANGLE_W'(in_phase[PHASE_W-ANGLE_W-1]);
     end
   end
 
-  // Stage 2: gain saturation and table addresses
-  logic signed [SAMPLE_W-1:0] sample_re_s2;
-  logic signed [SAMPLE_W-1:0] sample_im_s2;
+  // Stage 2: rounded gain products and table addresses
+  logic signed [ROUNDED_W-1:0] sample_re_s2;
+  logic signed [ROUNDED_W-1:0] sample_im_s2;
   logic [ADDR_W-1:0] cos_addr_s2;
   logic [ADDR_W-1:0] sin_addr_s2;
   logic cos_negate_s2;
@@ -102,8 +122,8 @@ module blx_gain_derotate
 
   always_ff @(posedge clk) begin
     if (valid_q[0]) begin
-      sample_re_s2 <= saturate_gain(gain_re_s1);
-      sample_im_s2 <= saturate_gain(gain_im_s1);
+      sample_re_s2 <= round_gain(gain_re_high_s1, gain_re_low_s1);
+      sample_im_s2 <= round_gain(gain_im_high_s1, gain_im_low_s1);
       cos_addr_s2 <= quadrant[0] ? ADDR_W'(fraction) : ADDR_W'(1 << QUARTER_W) - ADDR_W'(fraction);
       sin_addr_s2 <= quadrant[0] ? ADDR_W'(1 << QUARTER_W) - ADDR_W'(fraction) : ADDR_W'(fraction);
       cos_negate_s2 <= quadrant[0] ^ quadrant[1];
@@ -111,7 +131,7 @@ module blx_gain_derotate
     end
   end
 
-  // Stage 3: sine and cosine
+  // Stage 3: gain saturation, sine and cosine
   logic signed [SAMPLE_W-1:0] sample_re_s3;
   logic signed [SAMPLE_W-1:0] sample_im_s3;
   logic signed [ TABLE_W-1:0] cos_s3;
@@ -119,8 +139,8 @@ module blx_gain_derotate
 
   always_ff @(posedge clk) begin
     if (valid_q[1]) begin
-      sample_re_s3 <= sample_re_s2;
-      sample_im_s3 <= sample_im_s2;
+      sample_re_s3 <= saturate_gain(sample_re_s2);
+      sample_im_s3 <= saturate_gain(sample_im_s2);
       cos_s3 <= cos_negate_s2 ? -sine(cos_addr_s2) : sine(cos_addr_s2);
       sin_s3 <= sin_negate_s2 ? -sine(sin_addr_s2) : sine(sin_addr_s2);
     end

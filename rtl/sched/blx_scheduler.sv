@@ -156,6 +156,11 @@ module blx_scheduler
     return !difference[COUNT_W-1];
   endfunction
 
+  // Window offset in the slot of the event's first symbol, the same for every link
+  logic [SPAN_W-1:0] event_span;
+
+  assign event_span = SPAN_W'(WIN_FIRST_POS) + SPAN_W'(SYMBOL_LEN) * SPAN_W'(hop_sched_event.symbol);
+
   // Slot base of an antenna, the rest of the record is not read here
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [COUNT_W-1:0] slot_base_of(input blx_hop_info_t record,
@@ -169,10 +174,13 @@ module blx_scheduler
     logic run_empty;
     logic [RUN_W-1:0] run_count_next;
     logic event_start;
-    logic [HOP_W-1:0] lookup_hop;
-    logic [SYMBOL_W-1:0] lookup_symbol;
     logic match_cur;
     logic match_prev;
+    logic event_cur;
+    logic event_prev;
+    logic [SPAN_W-1:0] run_offset;
+    logic [SPAN_W-1:0] event_offset;
+    logic [SPAN_W-1:0] run_span;
 
     assign event_here = event_data && (hop_sched_event.link == LINK_W'(link));
     assign run_empty = run_count[link] == '0;
@@ -226,10 +234,16 @@ module blx_scheduler
 
     // Head stage 1: hop record and slot offsets
     // A run that starts is looked up from the event itself, a cycle before its registers hold it.
-    assign lookup_hop = event_start ? hop_sched_event.hop : run_hop[link];
-    assign lookup_symbol = event_start ? hop_sched_event.symbol : run_symbol[link];
-    assign match_cur = hop_info_cur[link].valid && (hop_info_cur[link].hop == lookup_hop);
-    assign match_prev = hop_info_prev[link].valid && (hop_info_prev[link].hop == lookup_hop);
+    // Both lookups run side by side, so the event only picks at the end.
+    assign match_cur = hop_info_cur[link].valid && (hop_info_cur[link].hop == run_hop[link]);
+    assign match_prev = hop_info_prev[link].valid && (hop_info_prev[link].hop == run_hop[link]);
+    assign event_cur = hop_info_cur[link].valid && (hop_info_cur[link].hop == hop_sched_event.hop);
+    assign event_prev = hop_info_prev[link].valid
+        && (hop_info_prev[link].hop == hop_sched_event.hop);
+    assign run_offset = SPAN_W'(match_cur ? hop_info_cur[link].offset : hop_info_prev[link].offset);
+    assign event_offset = SPAN_W'(event_cur ? hop_info_cur[link].offset
+                                            : hop_info_prev[link].offset);
+    assign run_span = SPAN_W'(SYMBOL_LEN) * SPAN_W'(run_symbol[link]);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -237,15 +251,16 @@ module blx_scheduler
         head_record_s1[link] <= '0;
         head_start_span_s1[link] <= '0;
         head_limit_span_s1[link] <= '0;
+      end else if (event_start) begin
+        head_matched_s1[link] <= event_cur || event_prev;
+        head_record_s1[link] <= event_cur ? hop_info_cur[link] : hop_info_prev[link];
+        head_start_span_s1[link] <= event_span + event_offset;
+        head_limit_span_s1[link] <= event_span + SPAN_W'(DATA_LIMIT) + event_offset;
       end else begin
         head_matched_s1[link] <= match_cur || match_prev;
         head_record_s1[link] <= match_cur ? hop_info_cur[link] : hop_info_prev[link];
-        head_start_span_s1[link] <= SPAN_W'(WIN_FIRST_POS)
-            + SPAN_W'(SYMBOL_LEN) * SPAN_W'(lookup_symbol)
-            + SPAN_W'(match_cur ? hop_info_cur[link].offset : hop_info_prev[link].offset);
-        head_limit_span_s1[link] <= SPAN_W'(WIN_FIRST_POS + DATA_LIMIT)
-            + SPAN_W'(SYMBOL_LEN) * SPAN_W'(lookup_symbol)
-            + SPAN_W'(match_cur ? hop_info_cur[link].offset : hop_info_prev[link].offset);
+        head_start_span_s1[link] <= SPAN_W'(WIN_FIRST_POS) + run_span + run_offset;
+        head_limit_span_s1[link] <= SPAN_W'(WIN_FIRST_POS + DATA_LIMIT) + run_span + run_offset;
       end
     end
 
