@@ -68,7 +68,12 @@ on the following, and its checker asserts each rule:
 - the first data beat comes 1 to 13 cycles after the exponent beat, and no data beat shares a
   cycle with an exponent beat,
 - in the diversity build, antenna A and then antenna B of the same job arrive,
+- the first exponent beat of a link's next job comes at least 60 cycles after the last exponent
+  beat of its previous job,
 - nothing arrives while init_busy is high.
+
+At the top level a link's next job starts only after its previous job has left the demapper, so
+the rule on a link's jobs always holds there.
 
 Counted from the exponent beat of the job's last antenna (antenna B in the diversity build),
 the outputs come at fixed times. The FFT sends the first data beat two cycles after the
@@ -128,34 +133,80 @@ Pilots and smoothing
 The pilots are at bins -11, -4, 4 and 11 with values +1, +1, +1 and -1, so the LS value of a
 pilot is its raw bin, negated at bin 11 (19 bits). Each stream stores two values per pilot: the
 reference R_p that the interpolation uses (20-bit signed components), and the previous symbol's
-own LS value L_p (19-bit signed components), which is the reference of the common phase.
+own LS value L_p (19-bit signed components), which is the reference of the common phase. Each
+link also keeps the common phase step U of its last job (see the step below).
 
-When shift_step is +1 or -1 and first_of_hop is clear, the window has moved by one sample since
-they were stored, which turns bin k by exp(+-j 2 pi k / 32). Both are turned to match:
+Between two symbols of a hop the reference can be off in two ways. When shift_step is +1 or -1
+and first_of_hop is clear, the window has moved by one sample, which turns bin k by
+exp(+-j 2 pi k / 32). And a residual frequency error turns every bin by a common phase step,
+which the smoothing would otherwise average as if it were noise, so the smoothed pilots would
+lag the turn. The previous symbol's LS values are turned for the window move only, because the
+common phase correlation measures the step against them:
 
 .. math::
 
-   R'_p = \mathrm{sat}_{20}\big((R_p (C_p \pm j S_p) + 2^{13}(1 + j)) \ggg 14\big)
+   L'_p = \mathrm{sat}_{20}\big((L_p (C_p \pm j S_p) + 2^{13}(1 + j)) \ggg 14\big)
 
 per component, with C_p = rnd(2^14 cos(2 pi k_p / 32)) and S_p = rnd(2^14 sin(2 pi k_p / 32))
-from the generated table, and the sign of S_p that of shift_step. L'_p is formed from L_p in the
-same way, also saturated to 20 bits. Otherwise R'_p = R_p and L'_p = L_p.
+from the generated table, and the sign of S_p that of shift_step. Otherwise L'_p = L_p.
 
-With smoothing (cfg.smooth_en set and first_of_hop clear) the new reference is
+The reference is turned by the window move and the link's stored step together. First the turn
+of each pilot is formed from U (signed, 16 bits each, 14 fraction bits):
+
+.. math::
+
+   V_p = \big((U (C_p \pm j S_p) + 2^{13}(1 + j)) \ggg 14\big)
+
+per component when the window has moved, with the sign as above, and V_p = U otherwise. V_p
+fits 16 bits signed. Then
+
+.. math::
+
+   R'_p = \mathrm{sat}_{20}\big((R_p V_p + 2^{13}(1 + j)) \ggg 14\big)
+
+per component. With U = (16384, 0) and no window move this leaves R_p unchanged.
+
+A job follows its predecessor when first_of_hop is clear and its symbol index is one more than
+that of the link's last job, so a dropped symbol breaks the chain. The stored step is usable when
+it is valid (see below) and the job follows its predecessor. With smoothing (cfg.smooth_en set)
+and a usable step the new reference is
 
 .. math::
 
    P_p = R'_p + ((LS_p - R'_p) \ggg \mathrm{cfg.smooth\_shift})
 
-per component, and without it P_p = LS_p. P_p is stored as the stream's new R_p and LS_p as its
+per component, and otherwise P_p = LS_p. P_p is stored as the stream's new R_p and LS_p as its
 new L_p. A shift of 0 means no smoothing at all. For example, with smooth_shift = 2 each new LS
 value moves the estimate a quarter of the way, and every value of the 3-bit field from 0 to 7 is
-valid.
+valid. Note that the first data symbol of a hop and the one after it are never blended, because
+no step is known yet. After a dropped symbol, the next two jobs of the link are not blended
+either (the first does not follow its predecessor, and the step it measures spans two symbols).
 
-Note that the smoothed pilots lag a common phase turn from one symbol to the next. Tracking
-takes the turn out within a few symbols of a hop's start, and until then a heavy pole costs
-bits. In the top-level smoothing test at 30 dB, a cold search that left a 2.1 kHz error gave
-1% wrong signs in data symbols 1 to 4 of that hop at smooth_shift 4, and none in later hops.
+Common phase step
+-----------------
+
+The step of a job is taken from its common phase correlation as sent to tracking, (corr_re,
+corr_im) in 16 bits after normalization and after the antennas are added (see the common phase
+below). Its magnitude m is ``out_mag`` of the shared CORDIC vectoring block with IN_W = 16,
+ANGLE_W = 16 and STAGES = 14 for (corr_re, corr_im), 17 bits unsigned. The step is valid when
+the job follows its predecessor and m >= 4096. Then, with y_m and L_m the reciprocal of m (see
+the reciprocal below),
+
+.. math::
+
+   U = (\mathrm{corr} \; y_m + 2^{L_m}(1 + j)) \ggg (L_m + 1)
+
+per component, which is corr / m in 14 fraction bits and fits 16 bits signed. An invalid step is
+stored as U = (16384, 0). Each link stores U, its valid bit and the job's symbol index, 37 bits
+in flops. In the diversity build both antennas of a job read the step of the link's previous job
+and the new step is stored once, after antenna B. The step is written 50 cycles after the
+exponent beat of the job's last antenna, which is before the link's next job can arrive. Reset
+sets every link's U to (16384, 0), its valid bit to 0 and its symbol index to 0.
+
+Note that the step predicts the turn of the next symbol from the turn of the last one. A steady
+frequency error is then followed exactly, and what the smoothing still lags is the change of the
+step from one symbol to the next, for example while tracking's phase loop pulls in after a cold
+search.
 
 For the interpolation the four pilots share one exponent. With M the largest bit length of v
 (for v >= 0) or of -v - 1 (for v < 0) over the eight components of P, the pilot exponent is
@@ -292,8 +343,9 @@ State and reset
 
 Each of the 32 streams keeps N, c, the four references and the four previous LS values, 355 bits
 in all, in one word of a 32-entry RAM behind the RAM wrapper (blx_ram_1r1w). The state is read
-when a symbol's exponent beat has passed the capture stages and written back five cycles later.
-A job with first_of_hop set ignores all of it. After reset, the context clear writes zeros to
+when a symbol's exponent beat arrives and written back once the symbol's pilots are known. A
+job with first_of_hop set ignores all of it. The common phase step of each link is kept in flops
+beside the RAM (see the step above). After reset, the context clear writes zeros to
 stream init_clear_index in each of its 32 cycles. Control flops and the valid pipeline are
 reset, so a reset in mid-symbol loses the symbols in flight and nothing else.
 
