@@ -84,8 +84,8 @@ output                          single build       diversity build
 =============================== ================== ==================
 est_trk_cpe_valid               +24                +24
 est_stats_valid                 +26                +26
-last equalized bin              +54                +57
-last data beat to last bin      33 cycles          36 cycles
+last equalized bin              +50                +53
+last data beat to last bin      29 cycles          32 cycles
 =============================== ================== ==================
 
 The equalized bins of a symbol leave on 20 consecutive cycles, and a job's three outputs leave

@@ -36,6 +36,11 @@ module blx_chan_est
 
   logic                             cap_prep_valid;
   blx_eq_capture_t                  cap_prep_symbol;
+  // The pilot load strobe is only watched by the checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                             prep_bin_pilot_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  blx_eq_pm_t      [NUM_PILOTS-1:0] prep_bin_pilot;
   blx_eq_sym_t                      prep_bin_symbol;
   logic                             prep_cpe_valid;
   blx_eq_ls_t      [NUM_PILOTS-1:0] prep_cpe_ls;
@@ -61,20 +66,25 @@ module blx_chan_est
   blx_eq_prep #(
       .NUM_ANTENNAS(NUM_ANTENNAS)
   ) u_prep (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .init_clear_valid(init_clear_valid),
-      .init_clear_index(init_clear_index),
-      .cap_prep_valid  (cap_prep_valid),
-      .cap_prep_symbol (cap_prep_symbol),
-      .prep_bin_symbol (prep_bin_symbol),
-      .prep_cpe_valid  (prep_cpe_valid),
-      .prep_cpe_ls     (prep_cpe_ls),
-      .prep_cpe_ref    (prep_cpe_ref),
-      .prep_cpe_recip  (prep_cpe_recip),
-      .prep_cpe_lead   (prep_cpe_lead),
-      .prep_cpe_antenna(prep_cpe_antenna),
-      .prep_cpe_job    (prep_cpe_job)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .init_clear_valid    (init_clear_valid),
+      .init_clear_index    (init_clear_index),
+      .fft_exp_valid       (fft_exp_valid),
+      .fft_exp_antenna     (fft_exp_antenna),
+      .fft_exp_job         (fft_exp_job),
+      .cap_prep_valid      (cap_prep_valid),
+      .cap_prep_symbol     (cap_prep_symbol),
+      .prep_bin_pilot_valid(prep_bin_pilot_valid),
+      .prep_bin_pilot      (prep_bin_pilot),
+      .prep_bin_symbol     (prep_bin_symbol),
+      .prep_cpe_valid      (prep_cpe_valid),
+      .prep_cpe_ls         (prep_cpe_ls),
+      .prep_cpe_ref        (prep_cpe_ref),
+      .prep_cpe_recip      (prep_cpe_recip),
+      .prep_cpe_lead       (prep_cpe_lead),
+      .prep_cpe_antenna    (prep_cpe_antenna),
+      .prep_cpe_job        (prep_cpe_job)
   );
 
   blx_eq_cpe #(
@@ -102,6 +112,7 @@ module blx_chan_est
       .fft_exp_valid   (fft_exp_valid),
       .fft_data_valid  (fft_data_valid),
       .fft_data_bin    (fft_data_bin),
+      .prep_bin_pilot  (prep_bin_pilot),
       .prep_bin_symbol (prep_bin_symbol),
       .bin_term_valid  (est_comb_valid),
       .bin_term_first  (est_comb_first),

@@ -1,7 +1,8 @@
 // Per-bin path of one antenna: interpolates the channel from the four pilot mantissas, weights it by the
 // noise reciprocal, and forms csi = |H|^2/s2 and signal = conj(H) Y / s2 in 12 fraction bits.
-// Data bins wait in a fixed delay until their symbol's pilots are ready. A bin whose csi would reach 2^16
-// has both terms scaled down together by 2^scale, which keeps their ratio.
+// Data bins wait in a fixed delay until their symbol's pilots are ready, and meet the reciprocal and the
+// rest of the symbol's context four stages later. A bin whose csi would reach 2^16 has both terms scaled
+// down together by 2^scale, which keeps their ratio.
 module blx_eq_bin_path
   import blx_pkg::*;
   import blx_eq_pkg::*;
@@ -14,7 +15,8 @@ module blx_eq_bin_path
     input logic     fft_data_valid,
     input blx_bin_t fft_data_bin,
 
-    input blx_eq_sym_t prep_bin_symbol,
+    input blx_eq_pm_t  [NUM_PILOTS-1:0] prep_bin_pilot,
+    input blx_eq_sym_t                  prep_bin_symbol,
 
     output logic         bin_term_valid,
     output logic         bin_term_first,
@@ -26,27 +28,43 @@ module blx_eq_bin_path
 
   localparam int INDEX_W = $clog2(NUM_DATA_BINS);
   localparam int DELAY = EQ_DATA_DELAY;
-  localparam int PROD_W = EQ_COEF_W + EQ_PM_W;
-  localparam int PILOT_SUM_W = PROD_W + 1;
-  localparam int PAIR_SUM_W = PROD_W + 2;
-  localparam int TOTAL_W = PROD_W + 3;
-  localparam int WEIGHT_PROD_W = EQ_H_W + EQ_RECIP_W + 1;
+  localparam int STAGES = 10;
+  localparam int BIN_STAGES = 6;
+  localparam int CONTEXT_STAGE = 4;
   localparam int SHIFT_WIDE_W = 64;
   localparam int C_PRE_W = EQ_TERM_C_W + 1;
   localparam int U_PRE_W = EQ_TERM_U_W + 1;
-  localparam int STAGES = 10;
-  localparam int BIN_STAGES = 6;
 
-  // Per-bin side data carried beside the arithmetic
+  // Each wide multiply is split into two partial products on a low part of LOW_W bits of one operand.
+  // The partial products are added in the stage after, together with the sum that stage already forms.
+  localparam int LOW_W = 9;
+  localparam int PM_HIGH_W = EQ_PM_W - LOW_W + 1;
+  localparam int PILOT_PART_W = EQ_COEF_W + LOW_W + 1;
+  localparam int PILOT_SUM_W = EQ_COEF_W + EQ_PM_W + 1;
+  localparam int PAIR_SUM_W = PILOT_SUM_W + 1;
+  localparam int TOTAL_W = PILOT_SUM_W + 2;
+  localparam int RECIP_HIGH_W = EQ_RECIP_W - LOW_W + 1;
+  localparam int WEIGHT_PART_W = EQ_H_W + LOW_W + 1;
+  localparam int WEIGHT_SUM_W = EQ_H_W + EQ_RECIP_W + 1;
+  localparam int H_HIGH_W = EQ_H_W - LOW_W;
+  localparam int CSI_PART_W = EQ_H_W + LOW_W + 1;
+  localparam int CSI_SUM_W = EQ_CINT_W + 1;
+  localparam int BIN_HIGH_W = BIN_W - LOW_W;
+  localparam int SIG_PART_W = EQ_H_W + LOW_W + 1;
+  localparam int SIG_SUM_W = EQ_UINT_W + 1;
+
+  // Symbol context carried beside the arithmetic from the context stage on
   typedef struct packed {
-    logic                         first;
-    logic                         last;
     logic                         antenna;
-    logic [EQ_RECIP_W-1:0]        recip;
     logic signed [EQ_SHIFT_W-1:0] c_shift;
     logic signed [EQ_SHIFT_W-1:0] u_shift;
     blx_sym_hdr_t                 hdr;
   } side_t;
+
+  // Low part of a signed value, as a non-negative number
+  function automatic logic signed [LOW_W:0] low_part(input logic [LOW_W-1:0] value);
+    return $signed({1'b0, value});
+  endfunction
 
   // Data index
   logic [INDEX_W-1:0] index;
@@ -115,17 +133,16 @@ module blx_eq_bin_path
     end
   end
 
-  // Stage valids and side data
+  // Stage valids, bin flags, data bins and the symbol context
   logic     [STAGES-1:0] stage_valid;
+  logic     [STAGES-1:0] stage_first;
+  logic     [STAGES-1:0] stage_last;
   side_t                 side        [    STAGES];
   blx_bin_t              stage_bin   [BIN_STAGES];
   side_t                 side_in;
 
   assign side_in = '{
-          first: (coef_index == '0),
-          last: (coef_index == INDEX_W'(NUM_DATA_BINS - 1)),
           antenna: prep_bin_symbol.antenna,
-          recip: prep_bin_symbol.recip,
           c_shift: prep_bin_symbol.c_shift,
           u_shift: prep_bin_symbol.u_shift,
           hdr: prep_bin_symbol.hdr
@@ -138,10 +155,18 @@ module blx_eq_bin_path
 
   always_ff @(posedge clk) begin
     if (coef_valid) begin
-      side[0]      <= side_in;
-      stage_bin[0] <= coef_bin;
+      stage_first[0] <= (coef_index == '0);
+      stage_last[0]  <= (coef_index == INDEX_W'(NUM_DATA_BINS - 1));
+      stage_bin[0]   <= coef_bin;
     end
     for (int s = 1; s < STAGES; s++) begin
+      if (stage_valid[s-1]) begin
+        stage_first[s] <= stage_first[s-1];
+        stage_last[s]  <= stage_last[s-1];
+      end
+    end
+    if (stage_valid[CONTEXT_STAGE-1]) side[CONTEXT_STAGE] <= side_in;
+    for (int s = CONTEXT_STAGE + 1; s < STAGES; s++) begin
       if (stage_valid[s-1]) side[s] <= side[s-1];
     end
     for (int s = 1; s < BIN_STAGES; s++) begin
@@ -149,32 +174,53 @@ module blx_eq_bin_path
     end
   end
 
-  // Interpolation 1: coefficient times pilot
-  logic signed [PROD_W-1:0] prod_rr_i1[NUM_PILOTS];
-  logic signed [PROD_W-1:0] prod_ii_i1[NUM_PILOTS];
-  logic signed [PROD_W-1:0] prod_ri_i1[NUM_PILOTS];
-  logic signed [PROD_W-1:0] prod_ir_i1[NUM_PILOTS];
+  // Interpolation 1: coefficient times pilot, in two parts of the pilot
+  logic signed [PILOT_PART_W-1:0] prod_rr_hi_i1[NUM_PILOTS];
+  logic signed [PILOT_PART_W-1:0] prod_ii_hi_i1[NUM_PILOTS];
+  logic signed [PILOT_PART_W-1:0] prod_ri_hi_i1[NUM_PILOTS];
+  logic signed [PILOT_PART_W-1:0] prod_ir_hi_i1[NUM_PILOTS];
+  logic signed [PILOT_PART_W-1:0] prod_rr_lo_i1[NUM_PILOTS];
+  logic signed [PILOT_PART_W-1:0] prod_ii_lo_i1[NUM_PILOTS];
+  logic signed [PILOT_PART_W-1:0] prod_ri_lo_i1[NUM_PILOTS];
+  logic signed [PILOT_PART_W-1:0] prod_ir_lo_i1[NUM_PILOTS];
 
   always_ff @(posedge clk) begin
     if (coef_valid) begin
       for (int p = 0; p < NUM_PILOTS; p++) begin
-        prod_rr_i1[p] <= coef_re[p] * prep_bin_symbol.pilot[p].re;
-        prod_ii_i1[p] <= coef_im[p] * prep_bin_symbol.pilot[p].im;
-        prod_ri_i1[p] <= coef_re[p] * prep_bin_symbol.pilot[p].im;
-        prod_ir_i1[p] <= coef_im[p] * prep_bin_symbol.pilot[p].re;
+        prod_rr_hi_i1[p] <= coef_re[p] * PM_HIGH_W'(prep_bin_pilot[p].re >>> LOW_W);
+        prod_ii_hi_i1[p] <= coef_im[p] * PM_HIGH_W'(prep_bin_pilot[p].im >>> LOW_W);
+        prod_ri_hi_i1[p] <= coef_re[p] * PM_HIGH_W'(prep_bin_pilot[p].im >>> LOW_W);
+        prod_ir_hi_i1[p] <= coef_im[p] * PM_HIGH_W'(prep_bin_pilot[p].re >>> LOW_W);
+        prod_rr_lo_i1[p] <= coef_re[p] * low_part(prep_bin_pilot[p].re[LOW_W-1:0]);
+        prod_ii_lo_i1[p] <= coef_im[p] * low_part(prep_bin_pilot[p].im[LOW_W-1:0]);
+        prod_ri_lo_i1[p] <= coef_re[p] * low_part(prep_bin_pilot[p].im[LOW_W-1:0]);
+        prod_ir_lo_i1[p] <= coef_im[p] * low_part(prep_bin_pilot[p].re[LOW_W-1:0]);
       end
     end
   end
 
   // Interpolation 2: complex products
+  function automatic logic signed [PILOT_SUM_W-1:0] join_pilot(
+      input logic signed [PILOT_PART_W-1:0] high, input logic signed [PILOT_PART_W-1:0] low);
+    return (PILOT_SUM_W'(high) <<< LOW_W) + PILOT_SUM_W'(low);
+  endfunction
+
   logic signed [PILOT_SUM_W-1:0] pilot_re_i2[NUM_PILOTS];
   logic signed [PILOT_SUM_W-1:0] pilot_im_i2[NUM_PILOTS];
 
   always_ff @(posedge clk) begin
     if (stage_valid[0]) begin
       for (int p = 0; p < NUM_PILOTS; p++) begin
-        pilot_re_i2[p] <= PILOT_SUM_W'(prod_rr_i1[p]) - PILOT_SUM_W'(prod_ii_i1[p]);
-        pilot_im_i2[p] <= PILOT_SUM_W'(prod_ri_i1[p]) + PILOT_SUM_W'(prod_ir_i1[p]);
+        pilot_re_i2[p] <= join_pilot(
+            prod_rr_hi_i1[p], prod_rr_lo_i1[p]
+        ) - join_pilot(
+            prod_ii_hi_i1[p], prod_ii_lo_i1[p]
+        );
+        pilot_im_i2[p] <= join_pilot(
+            prod_ri_hi_i1[p], prod_ri_lo_i1[p]
+        ) + join_pilot(
+            prod_ir_hi_i1[p], prod_ir_lo_i1[p]
+        );
       end
     end
   end
@@ -210,34 +256,46 @@ module blx_eq_bin_path
     end
   end
 
-  // Weight 1: H times the noise reciprocal
-  logic signed [WEIGHT_PROD_W-1:0] weight_re_g1;
-  logic signed [WEIGHT_PROD_W-1:0] weight_im_g1;
+  // Weight 1: H times the noise reciprocal, in two parts of the reciprocal
+  // The reciprocal is taken straight from the estimator's register, which holds it from this stage of
+  // the symbol's first bin until this stage of its last.
+  logic signed [WEIGHT_PART_W-1:0] weight_re_hi_g1;
+  logic signed [WEIGHT_PART_W-1:0] weight_im_hi_g1;
+  logic signed [WEIGHT_PART_W-1:0] weight_re_lo_g1;
+  logic signed [WEIGHT_PART_W-1:0] weight_im_lo_g1;
   logic signed [       EQ_H_W-1:0] h_re_g1;
   logic signed [       EQ_H_W-1:0] h_im_g1;
-  logic signed [     EQ_RECIP_W:0] recip_signed;
+  logic signed [ RECIP_HIGH_W-1:0] recip_high;
+  logic signed [          LOW_W:0] recip_low;
 
-  assign recip_signed = $signed({1'b0, side[3].recip});
+  assign recip_high = $signed({1'b0, prep_bin_symbol.recip[EQ_RECIP_W-1:LOW_W]});
+  assign recip_low  = low_part(prep_bin_symbol.recip[LOW_W-1:0]);
 
   always_ff @(posedge clk) begin
     if (stage_valid[3]) begin
-      weight_re_g1 <= h_re_i4 * recip_signed;
-      weight_im_g1 <= h_im_i4 * recip_signed;
-      h_re_g1      <= h_re_i4;
-      h_im_g1      <= h_im_i4;
+      weight_re_hi_g1 <= h_re_i4 * recip_high;
+      weight_im_hi_g1 <= h_im_i4 * recip_high;
+      weight_re_lo_g1 <= h_re_i4 * recip_low;
+      weight_im_lo_g1 <= h_im_i4 * recip_low;
+      h_re_g1         <= h_re_i4;
+      h_im_g1         <= h_im_i4;
     end
   end
 
   // Weight 2: G = H y / 2^15, rounded half up
-  logic signed [WEIGHT_PROD_W-1:0] weight_re_round;
-  logic signed [WEIGHT_PROD_W-1:0] weight_im_round;
-  logic signed [       EQ_H_W-1:0] g_re_g2;
-  logic signed [       EQ_H_W-1:0] g_im_g2;
-  logic signed [       EQ_H_W-1:0] h_re_g2;
-  logic signed [       EQ_H_W-1:0] h_im_g2;
+  logic signed [WEIGHT_SUM_W-1:0] weight_re_round;
+  logic signed [WEIGHT_SUM_W-1:0] weight_im_round;
+  logic signed [      EQ_H_W-1:0] g_re_g2;
+  logic signed [      EQ_H_W-1:0] g_im_g2;
+  logic signed [      EQ_H_W-1:0] h_re_g2;
+  logic signed [      EQ_H_W-1:0] h_im_g2;
 
-  assign weight_re_round = weight_re_g1 + WEIGHT_PROD_W'(1 <<< (EQ_RECIP_FRAC - 1));
-  assign weight_im_round = weight_im_g1 + WEIGHT_PROD_W'(1 <<< (EQ_RECIP_FRAC - 1));
+  assign weight_re_round = (WEIGHT_SUM_W'(weight_re_hi_g1) <<< LOW_W) +
+                           WEIGHT_SUM_W'(weight_re_lo_g1) +
+                           WEIGHT_SUM_W'(1 <<< (EQ_RECIP_FRAC - 1));
+  assign weight_im_round = (WEIGHT_SUM_W'(weight_im_hi_g1) <<< LOW_W) +
+                           WEIGHT_SUM_W'(weight_im_lo_g1) +
+                           WEIGHT_SUM_W'(1 <<< (EQ_RECIP_FRAC - 1));
 
   always_ff @(posedge clk) begin
     if (stage_valid[4]) begin
@@ -248,29 +306,48 @@ module blx_eq_bin_path
     end
   end
 
-  // Products 1
-  localparam int CSI_PROD_W = EQ_CINT_W - 1;
-  localparam int SIG_PROD_W = EQ_H_W + BIN_W;
-
-  logic signed [CSI_PROD_W-1:0] csi_re_p1;
-  logic signed [CSI_PROD_W-1:0] csi_im_p1;
-  logic signed [SIG_PROD_W-1:0] sig_rr_p1;
-  logic signed [SIG_PROD_W-1:0] sig_ii_p1;
-  logic signed [SIG_PROD_W-1:0] sig_ri_p1;
-  logic signed [SIG_PROD_W-1:0] sig_ir_p1;
+  // Products 1, each in two parts of H or of the data bin
+  logic signed [CSI_PART_W-1:0] csi_re_hi_p1;
+  logic signed [CSI_PART_W-1:0] csi_im_hi_p1;
+  logic signed [CSI_PART_W-1:0] csi_re_lo_p1;
+  logic signed [CSI_PART_W-1:0] csi_im_lo_p1;
+  logic signed [SIG_PART_W-1:0] sig_rr_hi_p1;
+  logic signed [SIG_PART_W-1:0] sig_ii_hi_p1;
+  logic signed [SIG_PART_W-1:0] sig_ri_hi_p1;
+  logic signed [SIG_PART_W-1:0] sig_ir_hi_p1;
+  logic signed [SIG_PART_W-1:0] sig_rr_lo_p1;
+  logic signed [SIG_PART_W-1:0] sig_ii_lo_p1;
+  logic signed [SIG_PART_W-1:0] sig_ri_lo_p1;
+  logic signed [SIG_PART_W-1:0] sig_ir_lo_p1;
 
   always_ff @(posedge clk) begin
     if (stage_valid[5]) begin
-      csi_re_p1 <= CSI_PROD_W'(g_re_g2 * h_re_g2);
-      csi_im_p1 <= CSI_PROD_W'(g_im_g2 * h_im_g2);
-      sig_rr_p1 <= g_re_g2 * stage_bin[5].re;
-      sig_ii_p1 <= g_im_g2 * stage_bin[5].im;
-      sig_ri_p1 <= g_re_g2 * stage_bin[5].im;
-      sig_ir_p1 <= g_im_g2 * stage_bin[5].re;
+      csi_re_hi_p1 <= g_re_g2 * H_HIGH_W'(h_re_g2 >>> LOW_W);
+      csi_im_hi_p1 <= g_im_g2 * H_HIGH_W'(h_im_g2 >>> LOW_W);
+      csi_re_lo_p1 <= g_re_g2 * low_part(h_re_g2[LOW_W-1:0]);
+      csi_im_lo_p1 <= g_im_g2 * low_part(h_im_g2[LOW_W-1:0]);
+      sig_rr_hi_p1 <= g_re_g2 * BIN_HIGH_W'(stage_bin[5].re >>> LOW_W);
+      sig_ii_hi_p1 <= g_im_g2 * BIN_HIGH_W'(stage_bin[5].im >>> LOW_W);
+      sig_ri_hi_p1 <= g_re_g2 * BIN_HIGH_W'(stage_bin[5].im >>> LOW_W);
+      sig_ir_hi_p1 <= g_im_g2 * BIN_HIGH_W'(stage_bin[5].re >>> LOW_W);
+      sig_rr_lo_p1 <= g_re_g2 * low_part(stage_bin[5].re[LOW_W-1:0]);
+      sig_ii_lo_p1 <= g_im_g2 * low_part(stage_bin[5].im[LOW_W-1:0]);
+      sig_ri_lo_p1 <= g_re_g2 * low_part(stage_bin[5].im[LOW_W-1:0]);
+      sig_ir_lo_p1 <= g_im_g2 * low_part(stage_bin[5].re[LOW_W-1:0]);
     end
   end
 
   // Products 2: c_int = Re(conj(G) H), u_int = conj(G) Y
+  function automatic logic signed [CSI_SUM_W-1:0] join_csi(input logic signed [CSI_PART_W-1:0] high,
+                                                           input logic signed [CSI_PART_W-1:0] low);
+    return (CSI_SUM_W'(high) <<< LOW_W) + CSI_SUM_W'(low);
+  endfunction
+
+  function automatic logic signed [SIG_SUM_W-1:0] join_sig(input logic signed [SIG_PART_W-1:0] high,
+                                                           input logic signed [SIG_PART_W-1:0] low);
+    return (SIG_SUM_W'(high) <<< LOW_W) + SIG_SUM_W'(low);
+  endfunction
+
   logic        [EQ_CINT_W-1:0] c_int_p2;
   logic signed [EQ_UINT_W-1:0] u_re_p2;
   logic signed [EQ_UINT_W-1:0] u_im_p2;
@@ -278,9 +355,21 @@ module blx_eq_bin_path
   // G has the sign of H or is zero in each component, so both products are never negative.
   always_ff @(posedge clk) begin
     if (stage_valid[6]) begin
-      c_int_p2 <= EQ_CINT_W'(csi_re_p1) + EQ_CINT_W'(csi_im_p1);
-      u_re_p2  <= EQ_UINT_W'(sig_rr_p1) + EQ_UINT_W'(sig_ii_p1);
-      u_im_p2  <= EQ_UINT_W'(sig_ri_p1) - EQ_UINT_W'(sig_ir_p1);
+      c_int_p2 <= EQ_CINT_W'(join_csi(
+          csi_re_hi_p1, csi_re_lo_p1
+      ) + join_csi(
+          csi_im_hi_p1, csi_im_lo_p1
+      ));
+      u_re_p2 <= EQ_UINT_W'(join_sig(
+          sig_rr_hi_p1, sig_rr_lo_p1
+      ) + join_sig(
+          sig_ii_hi_p1, sig_ii_lo_p1
+      ));
+      u_im_p2 <= EQ_UINT_W'(join_sig(
+          sig_ri_hi_p1, sig_ri_lo_p1
+      ) - join_sig(
+          sig_ir_hi_p1, sig_ir_lo_p1
+      ));
     end
   end
 
@@ -353,8 +442,8 @@ module blx_eq_bin_path
       bin_term.re      <= EQ_TERM_U_W'((u_re_pre_f2 + U_PRE_W'(1)) >>> 1);
       bin_term.im      <= EQ_TERM_U_W'((u_im_pre_f2 + U_PRE_W'(1)) >>> 1);
       bin_term.scale   <= scale_f2;
-      bin_term_first   <= side[9].first;
-      bin_term_last    <= side[9].last;
+      bin_term_first   <= stage_first[9];
+      bin_term_last    <= stage_last[9];
       bin_term_antenna <= side[9].antenna;
       bin_term_hdr     <= side[9].hdr;
     end

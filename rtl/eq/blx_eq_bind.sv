@@ -18,10 +18,14 @@ bind blx_equalizer blx_eq_checker #(
     .mmse_demap_last  (mmse_demap_last),
     .capture_marker   (u_chan_est.u_capture.marker_r3),
     .capture_closing  (u_chan_est.u_capture.close_now),
-    .symbol_loading   (u_chan_est.u_prep.recip_valid),
+    .symbol_loading   (u_chan_est.u_prep.prep_bin_pilot_valid),
+    .context_loading  (u_chan_est.u_prep.recip_valid),
+    .bin_context_valid(u_chan_est.u_bin_path.stage_valid[3]),
     .bin_coef_valid   (u_chan_est.u_bin_path.coef_valid),
-    .noise_recip_valid(u_chan_est.u_prep.valid_pipe[3]),
-    .noise_recip_zero (u_chan_est.u_prep.noise_floored_p4 == '0),
+    .noise_recip_valid(u_chan_est.u_prep.valid_pipe[7]),
+    .noise_recip_zero (u_chan_est.u_prep.noise_floored_e8 == '0),
+    .capture_valid    (u_chan_est.u_prep.cap_prep_valid),
+    .capture_due      (u_chan_est.u_prep.valid_pipe[3]),
     .den_recip_valid  (u_mmse.valid_m1),
     .den_recip_zero   (u_mmse.den_m1 == '0)
 );

@@ -21,15 +21,20 @@ module blx_eq_checker
     input logic         capture_marker,
     input logic         capture_closing,
     input logic         symbol_loading,
+    input logic         context_loading,
+    input logic         bin_context_valid,
     input logic         bin_coef_valid,
     input logic         noise_recip_valid,
     input logic         noise_recip_zero,
+    input logic         capture_valid,
+    input logic         capture_due,
     input logic         den_recip_valid,
     input logic         den_recip_zero
 );
 
   localparam int MAX_DATA_GAP = 13;
   localparam int BIN_DELAY = blx_eq_pkg::EQ_DATA_DELAY + 1;
+  localparam int CONTEXT_DELAY = BIN_DELAY + 4;
   localparam int MIN_EXP_SPACING = 32;
 
   // Cycles since the last exponent beat, and data beats since then
@@ -109,33 +114,46 @@ module blx_eq_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       capture_closing && capture_closed |-> capture_marker);
 
-  // Each bin meets its own symbol's pilots: count symbols in at the exponent beat and symbol contexts
-  // out of the estimator, and follow each bin's symbol number through the bin delay
-  logic [          7:0] symbols_in;
-  logic [          7:0] symbols_ready;
-  logic [          7:0] bin_symbol    [BIN_DELAY];
-  logic [BIN_DELAY-1:0] bin_valid;
+  // The estimator takes the captured symbol at a fixed time after its exponent beat
+  a_capture_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n) capture_valid == capture_due);
+
+  // Each bin meets its own symbol's pilots, and four stages later its own symbol's reciprocal and
+  // context: count symbols in at the exponent beat, pilot sets and contexts out of the estimator, and
+  // follow each bin's symbol number through the bin delay
+  logic [              7:0] symbols_in;
+  logic [              7:0] symbols_ready;
+  logic [              7:0] contexts_ready;
+  logic [              7:0] bin_symbol     [CONTEXT_DELAY];
+  logic [CONTEXT_DELAY-1:0] bin_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      symbols_in    <= '0;
-      symbols_ready <= '0;
-      bin_valid     <= '0;
+      symbols_in     <= '0;
+      symbols_ready  <= '0;
+      contexts_ready <= '0;
+      bin_valid      <= '0;
     end else begin
       if (fft_exp_valid) symbols_in <= symbols_in + 1'b1;
       if (symbol_loading) symbols_ready <= symbols_ready + 1'b1;
-      bin_valid <= {bin_valid[BIN_DELAY-2:0], fft_data_valid};
+      if (context_loading) contexts_ready <= contexts_ready + 1'b1;
+      bin_valid <= {bin_valid[CONTEXT_DELAY-2:0], fft_data_valid};
     end
   end
 
   always_ff @(posedge clk) begin
     bin_symbol[0] <= symbols_in;
-    for (int s = 1; s < BIN_DELAY; s++) bin_symbol[s] <= bin_symbol[s-1];
+    for (int s = 1; s < CONTEXT_DELAY; s++) bin_symbol[s] <= bin_symbol[s-1];
   end
 
   a_bin_symbol_match :
   assert property (@(posedge clk) disable iff (!rst_n)
       bin_coef_valid |-> bin_valid[BIN_DELAY-1] && bin_symbol[BIN_DELAY-1] == symbols_ready);
+
+  a_bin_context_match :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bin_context_valid |->
+      bin_valid[CONTEXT_DELAY-1] && bin_symbol[CONTEXT_DELAY-1] == contexts_ready);
 
   // The noise floor and the +1 keep both reciprocals away from zero
   a_noise_recip_input :

@@ -1,6 +1,7 @@
 // Common-phase correlation and pilot SNR of each job.
 // One complex multiplier walks the four pilots of an antenna symbol, correlating the new LS values with
-// the previous symbol's LS values, turned for a window move, and summing their power. In the diversity build antenna A's results wait for B's.
+// the previous symbol's LS values, turned for a window move, and summing their power. In the diversity
+// build antenna A's results wait for B's.
 module blx_eq_cpe
   import blx_pkg::*;
   import blx_eq_pkg::*;
@@ -26,7 +27,6 @@ module blx_eq_cpe
 );
 
   localparam int CORR_PROD_W = EQ_LS_W + EQ_REF_W;
-  localparam int POW_PROD_W = 2 * EQ_LS_W;
   localparam int SNR_W = 16;
   localparam int SNR_MANT_W = 16;
   localparam int SNR_PROD_W = SNR_MANT_W + EQ_RECIP_W;
@@ -50,43 +50,87 @@ module blx_eq_cpe
     end
   end
 
-  // Products
-  logic                          valid_m1;
-  logic                          start_m1;
-  logic signed [CORR_PROD_W-1:0] corr_rr_m1;
-  logic signed [CORR_PROD_W-1:0] corr_ii_m1;
-  logic signed [CORR_PROD_W-1:0] corr_ir_m1;
-  logic signed [CORR_PROD_W-1:0] corr_ri_m1;
-  logic        [ POW_PROD_W-1:0] pow_re_m1;
-  logic        [ POW_PROD_W-1:0] pow_im_m1;
-  blx_eq_ls_t                    ls_pick;
-  blx_eq_ref_t                   ref_pick;
+  // Picked pilot
+  logic        valid_k1;
+  logic        start_k1;
+  blx_eq_ls_t  ls_k1;
+  blx_eq_ref_t ref_k1;
 
-  assign ls_pick  = prep_cpe_ls[walk_index];
-  assign ref_pick = prep_cpe_ref[walk_index];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_k1 <= 1'b0;
+      start_k1 <= 1'b0;
+    end else begin
+      valid_k1 <= |walk;
+      start_k1 <= walk[0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (|walk) begin
+      ls_k1  <= prep_cpe_ls[walk_index];
+      ref_k1 <= prep_cpe_ref[walk_index];
+    end
+  end
+
+  // Products, each in two parts of its second operand that the next stage adds up
+  localparam int SPLIT_W = 10;
+  localparam int PART_W = EQ_LS_W + SPLIT_W + 1;
+  localparam int REF_HIGH_W = EQ_REF_W - SPLIT_W;
+  localparam int LS_HIGH_W = EQ_LS_W - SPLIT_W;
+
+  function automatic logic signed [SPLIT_W:0] low_part(input logic [SPLIT_W-1:0] value);
+    return $signed({1'b0, value});
+  endfunction
+
+  logic                     valid_m1;
+  logic                     start_m1;
+  logic signed [PART_W-1:0] corr_rr_hi_m1;
+  logic signed [PART_W-1:0] corr_ii_hi_m1;
+  logic signed [PART_W-1:0] corr_ir_hi_m1;
+  logic signed [PART_W-1:0] corr_ri_hi_m1;
+  logic signed [PART_W-1:0] corr_rr_lo_m1;
+  logic signed [PART_W-1:0] corr_ii_lo_m1;
+  logic signed [PART_W-1:0] corr_ir_lo_m1;
+  logic signed [PART_W-1:0] corr_ri_lo_m1;
+  logic signed [PART_W-1:0] pow_re_hi_m1;
+  logic signed [PART_W-1:0] pow_im_hi_m1;
+  logic signed [PART_W-1:0] pow_re_lo_m1;
+  logic signed [PART_W-1:0] pow_im_lo_m1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_m1 <= 1'b0;
       start_m1 <= 1'b0;
     end else begin
-      valid_m1 <= |walk;
-      start_m1 <= walk[0];
+      valid_m1 <= valid_k1;
+      start_m1 <= start_k1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (|walk) begin
-      corr_rr_m1 <= ls_pick.re * ref_pick.re;
-      corr_ii_m1 <= ls_pick.im * ref_pick.im;
-      corr_ir_m1 <= ls_pick.im * ref_pick.re;
-      corr_ri_m1 <= ls_pick.re * ref_pick.im;
-      pow_re_m1  <= POW_PROD_W'(ls_pick.re * ls_pick.re);
-      pow_im_m1  <= POW_PROD_W'(ls_pick.im * ls_pick.im);
+    if (valid_k1) begin
+      corr_rr_hi_m1 <= ls_k1.re * REF_HIGH_W'(ref_k1.re >>> SPLIT_W);
+      corr_ii_hi_m1 <= ls_k1.im * REF_HIGH_W'(ref_k1.im >>> SPLIT_W);
+      corr_ir_hi_m1 <= ls_k1.im * REF_HIGH_W'(ref_k1.re >>> SPLIT_W);
+      corr_ri_hi_m1 <= ls_k1.re * REF_HIGH_W'(ref_k1.im >>> SPLIT_W);
+      corr_rr_lo_m1 <= ls_k1.re * low_part(ref_k1.re[SPLIT_W-1:0]);
+      corr_ii_lo_m1 <= ls_k1.im * low_part(ref_k1.im[SPLIT_W-1:0]);
+      corr_ir_lo_m1 <= ls_k1.im * low_part(ref_k1.re[SPLIT_W-1:0]);
+      corr_ri_lo_m1 <= ls_k1.re * low_part(ref_k1.im[SPLIT_W-1:0]);
+      pow_re_hi_m1  <= ls_k1.re * LS_HIGH_W'(ls_k1.re >>> SPLIT_W);
+      pow_im_hi_m1  <= ls_k1.im * LS_HIGH_W'(ls_k1.im >>> SPLIT_W);
+      pow_re_lo_m1  <= ls_k1.re * low_part(ls_k1.re[SPLIT_W-1:0]);
+      pow_im_lo_m1  <= ls_k1.im * low_part(ls_k1.im[SPLIT_W-1:0]);
     end
   end
 
   // LS times conj(reference), and |LS|^2
+  function automatic logic signed [CORR_PROD_W:0] joined(input logic signed [PART_W-1:0] high,
+                                                         input logic signed [PART_W-1:0] low);
+    return ((CORR_PROD_W + 1)'(high) <<< SPLIT_W) + (CORR_PROD_W + 1)'(low);
+  endfunction
+
   logic                        valid_m2;
   logic                        start_m2;
   logic signed [CORR_PROD_W:0] corr_re_m2;
@@ -105,9 +149,9 @@ module blx_eq_cpe
 
   always_ff @(posedge clk) begin
     if (valid_m1) begin
-      corr_re_m2 <= (CORR_PROD_W + 1)'(corr_rr_m1) + (CORR_PROD_W + 1)'(corr_ii_m1);
-      corr_im_m2 <= (CORR_PROD_W + 1)'(corr_ir_m1) - (CORR_PROD_W + 1)'(corr_ri_m1);
-      pow_m2     <= EQ_PPOW_W'(pow_re_m1) + EQ_PPOW_W'(pow_im_m1);
+      corr_re_m2 <= joined(corr_rr_hi_m1, corr_rr_lo_m1) + joined(corr_ii_hi_m1, corr_ii_lo_m1);
+      corr_im_m2 <= joined(corr_ir_hi_m1, corr_ir_lo_m1) - joined(corr_ri_hi_m1, corr_ri_lo_m1);
+      pow_m2 <= EQ_PPOW_W'(joined(pow_re_hi_m1, pow_re_lo_m1) + joined(pow_im_hi_m1, pow_im_lo_m1));
     end
   end
 
@@ -167,9 +211,15 @@ module blx_eq_cpe
       held_corr_re <= corr_re_acc;
       held_corr_im <= corr_im_acc;
     end
+    // Every total of the diversity build is antenna B's, so it always adds antenna A's
     if (done_acc && !hold_only) begin
-      total_re_n1 <= antenna_sum ? corr_re_acc + held_corr_re : corr_re_acc;
-      total_im_n1 <= antenna_sum ? corr_im_acc + held_corr_im : corr_im_acc;
+      if (NUM_ANTENNAS == 2) begin
+        total_re_n1 <= corr_re_acc + held_corr_re;
+        total_im_n1 <= corr_im_acc + held_corr_im;
+      end else begin
+        total_re_n1 <= corr_re_acc;
+        total_im_n1 <= corr_im_acc;
+      end
     end
   end
 

@@ -49,7 +49,7 @@ package blx_eq_pkg;
   localparam int EQ_SNR_FRAC = 6;
 
   // Pipeline placement, in cycles
-  localparam int EQ_DATA_DELAY = 12;
+  localparam int EQ_DATA_DELAY = 8;
 
   typedef struct packed {
     logic signed [EQ_LS_W-1:0] re;
@@ -84,9 +84,8 @@ package blx_eq_pkg;
     blx_fft_job_t                job;
   } blx_eq_capture_t;
 
-  // What the bin path needs of one antenna symbol
+  // What the bin path needs of one antenna symbol besides its pilots
   typedef struct packed {
-    blx_eq_pm_t [NUM_PILOTS-1:0]  pilot;
     logic [EQ_RECIP_W-1:0]        recip;
     logic signed [EQ_SHIFT_W-1:0] c_shift;
     logic signed [EQ_SHIFT_W-1:0] u_shift;
