@@ -134,28 +134,47 @@ half, and the cross term turns by the step times
 With 16 in place of D every CFO reads about 13 % low, so that 20 kHz reads 17.3 kHz.
 
 Both parts of cross are shifted right arithmetically by the smallest n (0 to 15) that brings both
-into 18 bits, and the shared CORDIC (IN_W = 18) gives the angle a in units of 2 pi / 2^16. The
-residual increment is
+into 18 bits, and the shared CORDIC (IN_W = 18) gives the angle a in units of 2 pi / 2^16.
+
+The 4-bit reference also turns the cross term by a fixed angle of its own. At zero CFO the two
+half correlations of the unquantized body with q are 0.010992 rad apart, with C2 behind C1, which
+would read as a CFO about 192 Hz low at every offset. We take this angle off before scaling:
 
 .. code-block:: text
 
-   residual_inc = (a * 18745 + 2^9) >>> 10      (24 bits, 2 pi / 2^24 per sample)
+   residual_inc = ((a - SYNC_ANGLE_BIAS) * 18745 + 2^9) >>> 10     (24 bits, 2 pi / 2^24 per sample)
 
-18745 is 2^18 / D rounded to the nearest integer, a signed 16-bit constant that
-``scripts/gen_sync_table.py`` computes and writes into the table as ``SYNC_CFO_SCALE``. The
-product of the signed 16-bit angle and the constant is exact in 32 bits. Adding 2^9 before the
-arithmetic shift rounds to the nearest step, with halves rounded up. The multiply has its own
-pipeline stage after the CORDIC, and the rounding add feeds the result register. A half turn gives
-599,840, so the increment covers +-54.9 kHz.
+=================== ======================= ===============================================
+constant            value                   meaning
+=================== ======================= ===============================================
+``SYNC_ANGLE_BIAS`` -115, signed 16 bits    angle of C2 * conj(C1) for the unquantized body
+                                            x at zero CFO, in units of 2 pi / 2^16, rounded
+                                            to the nearest integer
+``SYNC_CFO_SCALE``  18745, signed 16 bits   2^18 / D rounded to the nearest integer
+=================== ======================= ===============================================
 
-Some error remains with a noise-free flat channel. The 4-bit reference leaves the two half
-correlations 0.011 rad apart at zero CFO, so the total CFO reads about 190 Hz low at any offset,
-and the curvature of the angle adds up to 25 Hz over +-20 kHz. The CORDIC, the constant and the
-rounding add less than 5 Hz.
+``scripts/gen_sync_table.py`` computes both constants and writes them into the table. Every step
+is exact, with no wrap:
 
-A cold hit also needs ``|a| <= 24576``, three quarters of a half turn. When the true offset lies a
-whole subcarrier or more from every hypothesis of the round, the angle is near a half turn and
-ambiguous, so the search reports a miss instead of a wrong integer CFO.
+* a - SYNC_ANGLE_BIAS = a + 115 lies in -32653 to +32882 and is held in 17 bits. An angle close to
+  a positive half turn is not wrapped to a negative one.
+* The product lies in -612,080,485 to +616,373,090 and is exact in 32 bits.
+* Adding 2^9 before the arithmetic shift rounds to the nearest step, with halves rounded up.
+* The result lies in -597,735 to +601,927 (about -54.7 to +55.1 kHz), so its low 24 bits hold it
+  as a signed value.
+
+The hardware folds the bias into the rounding constant, forming a * 18745 + 2,156,187
+(2^9 + 115 * 18745), which is the same number, so the correction costs no stage. The multiply has
+its own pipeline stage after the CORDIC, and the rounding add feeds the result register.
+
+Some error remains with a noise-free flat channel. The curvature of the angle makes a CFO of
+-20 kHz read about 30 Hz high and one of +20 kHz about 10 Hz low, and the CORDIC, the constants
+and the rounding add less than 5 Hz.
+
+A cold hit also needs ``|a| <= 24576``, three quarters of a half turn, tested on the CORDIC angle
+a before the bias is taken off. When the true offset lies a whole subcarrier or more from every
+hypothesis of the round, the angle is near a half turn and ambiguous, so the search reports a miss
+instead of a wrong integer CFO.
 
 Cold schedule
 -------------
