@@ -218,7 +218,7 @@ around the sync symbol), a flat or two-path channel, CFO, AWGN and 12-bit quanti
 written as SystemVerilog classes. Signal power is 700^2 per sample. A search counts as acquired
 when it is a hit with exactly the true lag and a total CFO within 10 kHz of the truth. In the
 diversity build with antenna B one sample behind antenna A, either of the two lags counts. Every
-miss is printed.
+miss is printed. The figures seen are those of ``make test TEST=acq_pool``.
 
 ================================================== ====================== ===================
 case                                               required               seen (seed 1)
@@ -227,8 +227,10 @@ case                                               required               seen (
 random per search, single build
 200 such searches, diversity build                 99 %                   200 of 200
 lags -16, 0, +16 and CFO +-20 kHz at 20 dB         all                    all
-noise-free, CFO -20, -7, 0, +7 and +20 kHz, warm   total CFO within       -209 to -167 Hz
+noise-free, CFO -20, -7, 0, +7 and +20 kHz, warm   total CFO within       -16 to +26 Hz
 and cold (round 0)                                 500 Hz
+noise-free, 41 CFOs evenly from -20 to +20 kHz,    mean total CFO error   +3.0 Hz warm,
+warm and cold (round 0)                            within 30 Hz           +3.2 Hz cold
 carried CFO of 61 and -83 kHz, warm                all                    all
 gain of 4.0 on a quiet stream                      all                    all
 two-path channel, second path 0.5 at 1 or 2        all                    all

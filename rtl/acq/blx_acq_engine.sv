@@ -44,7 +44,9 @@ module blx_acq_engine
   localparam int NORM_MAX = CROSS_W - CORDIC_IN_W;
   localparam int RESIDUAL_PRODUCT_W = ANGLE_W + SYNC_CFO_SCALE_W;
   localparam logic signed [SYNC_CFO_SCALE_W-1:0] RESIDUAL_SCALE = SYNC_CFO_SCALE_W'(SYNC_CFO_SCALE);
-  localparam logic signed [RESIDUAL_PRODUCT_W-1:0] RESIDUAL_ROUND = 1 <<< (SYNC_CFO_SCALE_SHIFT - 1);
+  // Rounding half step less the reference's own angle, which would read every CFO 190 Hz low
+  localparam logic signed [RESIDUAL_PRODUCT_W-1:0] RESIDUAL_OFFSET =
+      (1 <<< (SYNC_CFO_SCALE_SHIFT - 1)) - SYNC_ANGLE_BIAS * SYNC_CFO_SCALE;
   localparam int SCALE_PRODUCT_W = CFO_W + FREQ_SCALE_W + 1;
   localparam int SCALE_SHIFT = 20;
   localparam logic signed [SCALE_PRODUCT_W-1:0] SCALE_ROUND = 1 <<< (SCALE_SHIFT - 1);
@@ -601,7 +603,7 @@ module blx_acq_engine
       engine_pool_result.offset <= scale_hit ? OFFSET_W'(best_index) - OFFSET_W'(LAG_BASE) : '0;
       engine_pool_result.int_cfo <= scale_hit ? best_hypothesis : '0;
       engine_pool_result.residual_inc <= scale_hit ?
-          PHASE_W'((residual_product + RESIDUAL_ROUND) >>> SYNC_CFO_SCALE_SHIFT) : '0;
+          PHASE_W'((residual_product + RESIDUAL_OFFSET) >>> SYNC_CFO_SCALE_SHIFT) : '0;
       engine_pool_result.metric <= METRIC_W'(best_metric >> METRIC_SHIFT);
     end
   end

@@ -11,6 +11,10 @@ package blx_sync_table_pkg;
   localparam int SYNC_CFO_SCALE_SHIFT = 10;
   localparam int SYNC_CFO_SCALE = 18745;
 
+  // Angle of C2 * conj(C1) at zero CFO, 2 pi / 2^16 units
+  localparam int SYNC_ANGLE_BIAS_W = 16;
+  localparam int SYNC_ANGLE_BIAS = -115;
+
   localparam int SYNC_REF_RE[32] = '{
       3,
       -1,

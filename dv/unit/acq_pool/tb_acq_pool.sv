@@ -9,6 +9,9 @@ module tb_acq_pool;
   localparam int DIVERSITY_SEARCHES = 200;
   localparam real CFO_TOLERANCE_HZ = 10.0e3;
   localparam real CFO_ACCURACY_HZ = 500.0;
+  localparam real CFO_MEAN_LIMIT_HZ = 30.0;
+  localparam int SWEEP_STEPS = 41;
+  localparam real SWEEP_SPAN_HZ = 40.0e3;
   localparam real DIRECTED_CFO_HZ[5] = '{-20.0e3, -7.0e3, 0.0, 7.0e3, 20.0e3};
   localparam int DEFAULT_THRESHOLD = 113;
   localparam int WATCHDOG_CYCLES = 2_000_000;
@@ -334,6 +337,29 @@ module tb_acq_pool;
                  last_cfo_error, CFO_ACCURACY_HZ);
           failures++;
         end
+      end
+    end
+
+    // Mean CFO error of noise-free searches across +-20 kHz, warm and cold, against the CFO
+    // that was sent
+    for (int cold = 0; cold <= 1; cold++) begin
+      real mean;
+      start_group();
+      for (int i = 0; i < SWEEP_STEPS; i++) begin
+        real offset;
+        offset = -SWEEP_SPAN_HZ / 2.0 + SWEEP_SPAN_HZ * real'(i) / real'(SWEEP_STEPS - 1);
+        c = new_case(0, 20.0, $urandom_range(32) - 16, offset);
+        c.noiseless = 1'b1;
+        c.cold = cold[0];
+        run_search(c);
+      end
+      expect_group(cold ? "noiseless sweep, cold" : "noiseless sweep, warm", SWEEP_STEPS);
+      mean = group_acquired != 0 ? group_error_sum / real'(group_acquired) : 0.0;
+      $display("noiseless sweep %s: mean CFO error %0.1f Hz", cold ? "cold" : "warm", mean);
+      if (mean > CFO_MEAN_LIMIT_HZ || mean < -CFO_MEAN_LIMIT_HZ) begin
+        $error("noiseless sweep %s: mean CFO error %0.1f Hz, %0.0f Hz allowed",
+               cold ? "cold" : "warm", mean, CFO_MEAN_LIMIT_HZ);
+        failures++;
       end
     end
 
