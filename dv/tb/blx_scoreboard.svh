@@ -13,6 +13,8 @@ class blx_link_score;
   int latency_first_max;
   int exact_packets;
   int exact_mismatches;
+  int eq_symbols;
+  int eq_mismatches;
   int first_dropped_hop;
   int first_dropped_then_kept;
   longint bits_checked;
@@ -42,6 +44,11 @@ class blx_scoreboard;
   bit record;
   blx_llr_packet log[MAX_LINKS][$];
 
+  // Equalized symbols from the tap, waiting for their packets, and those kept for a test
+  blx_eq_symbol equalized[MAX_LINKS][$];
+  bit record_equalized;
+  blx_eq_symbol equalized_log[MAX_LINKS][$];
+
   function new(blx_tb_cfg cfg, blx_sample_driver samples, std::mailbox#(blx_llr_packet) packets);
     this.cfg = cfg;
     this.samples = samples;
@@ -57,6 +64,7 @@ class blx_scoreboard;
 
   function void session_started(int link);
     score[link] = new();
+    equalized[link].delete();
   endfunction
 
   // Cycle in which the link reached a position of a hop, the later of its streams
@@ -74,7 +82,89 @@ class blx_scoreboard;
 
   function void drain();
     blx_llr_packet packet;
+    collect_equalized();
     while (packets.try_get(packet)) check(packet);
+  endfunction
+
+  // The equalizer's output of every link, kept until its packet comes out
+  function void collect_equalized();
+    while (captured.size() > 0) begin
+      blx_eq_symbol symbol;
+      int number;
+      symbol = captured.pop_front();
+      number = int'(symbol.hdr.link);
+      if (symbol.count != NUM_DATA_BINS) begin
+        fail(number, $sformatf("equalized %s has %0d bins", symbol.describe(), symbol.count));
+        continue;
+      end
+      if (record_equalized) equalized_log[number].push_back(symbol);
+      if (reference != null) equalized[number].push_back(symbol);
+    end
+  endfunction
+
+  // The equalized bins and CSI of a processed symbol, bit for bit against the model's
+  function void check_equalized(int number, blx_llr_packet packet, blx_ref_packet expected);
+    blx_eq_symbol seen;
+    blx_link_score state;
+    string text;
+    int wrong;
+    state = score[number];
+    seen  = null;
+    while (equalized[number].size() > 0) begin
+      blx_eq_symbol oldest;
+      oldest = equalized[number].pop_front();
+      if (oldest.hdr.hop == packet.user.hop && oldest.hdr.symbol == packet.user.symbol) begin
+        seen = oldest;
+        break;
+      end
+      state.eq_mismatches++;
+      fail(number, $sformatf("equalized %s never came out as a packet", oldest.describe()));
+    end
+    if (seen == null) begin
+      state.eq_mismatches++;
+      fail(number, $sformatf("no equalized symbol came before %s", packet.describe()));
+      return;
+    end
+    state.eq_symbols++;
+    text  = "";
+    wrong = 0;
+    if (int'(seen.hdr.epoch) != expected.epoch || seen.hdr.mod16 != expected.mod16 ||
+        seen.hdr.acq_miss != expected.acq_miss) begin
+      wrong++;
+      text = $sformatf(" header epoch %0d mod16 %0b acq_miss %0b", seen.hdr.epoch, seen.hdr.mod16,
+                       seen.hdr.acq_miss);
+    end
+    for (int j = 0; j < NUM_DATA_BINS; j++) begin
+      if (longint'(seen.values[j].re) == expected.z[j].re &&
+          longint'(seen.values[j].im) == expected.z[j].im &&
+          longint'(seen.values[j].csi) == expected.csi[j])
+        continue;
+      wrong++;
+      if (wrong <= 4)
+        text = {
+          text,
+          $sformatf(
+              " bin %0d (%0d, %0d) csi %0d / (%0d, %0d) csi %0d",
+              j,
+              seen.values[j].re,
+              seen.values[j].im,
+              seen.values[j].csi,
+              expected.z[j].re,
+              expected.z[j].im,
+              expected.csi[j]
+          )
+        };
+    end
+    if (wrong > 0) begin
+      state.eq_mismatches++;
+      if (state.eq_mismatches <= 5)
+        fail(number, $sformatf(
+             "equalized %s differs from the reference, seen/expected%s", seen.describe(), text));
+      else begin
+        errors++;
+        state.errors++;
+      end
+    end
   endfunction
 
   function void check(blx_llr_packet packet);
@@ -155,6 +245,7 @@ class blx_scoreboard;
     for (int b = 0; same && b < packet.beats.size(); b++)
     if (packet.beats[b] != expected.beat(b)) same = 0;
     state.exact_packets++;
+    if (!packet.user.dropped) check_equalized(number, packet, expected);
     if (!same) begin
       state.exact_mismatches++;
       if (state.exact_mismatches <= 5) begin
@@ -368,13 +459,26 @@ class blx_scoreboard;
     $display("[sb] link %0d: %0d/%0d packets, %0d dropped, %0d misses, %0d/%0d wrong signs",
              number, state.packets, expected, state.dropped, state.misses, state.sign_errors,
              state.bits_checked);
-    if (reference != null)
+    if (reference != null) begin
       $display(
           "[sb] link %0d: %0d of %0d packets differ from the reference model",
           number,
           state.exact_mismatches,
           state.exact_packets
       );
+      $display("[sb] link %0d: %0d of %0d equalized symbols differ from the reference model",
+               number, state.eq_mismatches, state.eq_symbols);
+      if (taps_bound == 0) fail(number, "the equalizer tap is not bound, equalized bins unchecked");
+      else if (complete && state.packets > state.dropped && state.exact_packets > 0 &&
+               state.eq_symbols == 0)
+        fail(number, $sformatf("link %0d: no equalized symbol was compared", number));
+      if (complete && equalized[number].size() > 0)
+        fail(number, $sformatf(
+             "link %0d: %0d equalized symbols never came out as packets",
+             number,
+             equalized[number].size()
+             ));
+    end
     if (state.latency_count > 0)
       $display(
           "[sb] link %0d latency: min %0d, mean %0d, max %0d cycles over %0d symbols",

@@ -3,6 +3,7 @@ package blx_tb_pkg;
   import blx_pkg::*;
   import blx_model_pkg::*;
   import blx_ref_pkg::*;
+  import blx_eq_tap_pkg::*;
 
   `include "blx_tb_cfg.svh"
   `include "blx_coverage.svh"

@@ -7,4 +7,6 @@ dv/tb/blx_sample_if.sv
 dv/tb/blx_llr_if.sv
 dv/tb/blx_retune_if.sv
 dv/tb/blx_axil_if.sv
+dv/tb/blx_eq_tap_pkg.sv
+dv/tb/blx_eq_tap_if.sv
 dv/tb/blx_tb_pkg.sv
