@@ -7,7 +7,8 @@ The run file names the link, its antennas, the start arguments, the settings cha
 index), the sample file (one line per sample count: I and Q of antenna A, then of antenna B) and
 the file of sent constellation points ("hop symbol bin re im ..." per line). Both antennas share
 the slot base. The result file gets the EVM of the equalized data bins against the sent points,
-the symbol and hit counts, and one line per hop.
+its error and signal power and the number of points compared, the symbol and hit counts, and one
+line per hop.
 """
 
 import sys
@@ -398,6 +399,7 @@ def main():
 
     error_power = 0.0
     signal_power = 0.0
+    points = 0
     for hop_index, symbol, equalized in outputs:
         for j, value in enumerate(equalized):
             point = sent.get((hop_index, symbol, j))
@@ -405,10 +407,14 @@ def main():
                 continue
             error_power += abs(value - point) ** 2
             signal_power += abs(point) ** 2
+            points += 1
     evm_db = 10.0 * np.log10(error_power / signal_power) if signal_power > 0 else 100.0
 
     with open(sys.argv[2], "w") as handle:
         handle.write(f"evm_db {evm_db:.4f}\n")
+        handle.write(f"error_power {error_power:.9e}\n")
+        handle.write(f"signal_power {signal_power:.9e}\n")
+        handle.write(f"points {points}\n")
         handle.write(f"symbols {len(outputs)}\n")
         handle.write(f"hits {sum(hop.hit for hop in link.hops)}\n")
         for number, hop in enumerate(link.hops):

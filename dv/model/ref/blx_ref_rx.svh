@@ -113,6 +113,10 @@ class blx_ref_rx extends blx_ref_searcher;
   bit [HOP_W-1:0] last_hop[MAX_LINKS];
   bit [EPOCH_W-1:0] last_epoch[MAX_LINKS];
 
+  // Every accepted sample from count 0, kept while keep_samples is set, for a float model run
+  bit keep_samples;
+  logic [IQ_W-1:0] kept[NUM_STREAMS][$];
+
   blx_ref_job jobs[MAX_LINKS][$];
   blx_ref_packet packets[MAX_LINKS][$];
   blx_ref_retune retunes[MAX_LINKS][$];
@@ -160,6 +164,7 @@ class blx_ref_rx extends blx_ref_searcher;
     int link;
     sample_count = count[stream];
     history[stream][sample_count%HISTORY] = iq;
+    if (keep_samples) kept[stream].push_back(iq);
     count[stream] = count[stream] + 1;
     link = stream / num_antennas;
     if (link >= num_links) return;
