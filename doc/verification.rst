@@ -110,6 +110,17 @@ comparison. The check is on by default and is turned off with +BITEXACT=0.
 The LLR signs are also checked against the sent bits, which keeps a check that does not depend on
 the model.
 
+The equalizer's own output is compared as well, because a 6-bit LLR saturates and can hide an
+error in the bins it came from. An interface bound to the equalizer inside the block
+(blx_eq_tap_if, bound by dv/tb/blx_eq_tap_bind.sv, so the block gets no new port) captures every
+symbol on the equalizer's output to the demapper: its header, and per data bin z in Q3.12 and the
+CSI in Q10.6 as the equalizer section gives them. The scoreboard keeps the symbols per link and,
+when a processed packet leaves, compares its symbol with the z and CSI of the model's packet bit
+for bit, together with the epoch, mod16 and acq_miss of the header. A symbol that never comes out
+as a packet, a packet without a symbol, and a run with the model but no bound tap all fail. The tap
+also asserts that a symbol's 20 bins come on consecutive cycles under one header, from first to
+last.
+
 dv/model/blx_model_pkg.sv holds what the transmitter and the RF model need from the numerology
 section (hop generator, drift filter, slot lengths, apply point, constellations, sync and pilots),
 with the gain, derotation and FFT core of the FFT section for the self-test.
@@ -159,6 +170,57 @@ multi            four links started at random points, each changing modulation  
 The random initial state run is e2e on three hops, with the simulator's two-state random start
 applied to the design. Its options belong to the simulator, so they are not in tests.txt. The run
 needs a hook in tools/ that passes them through.
+
+Quality tests
+~~~~~~~~~~~~~
+
+These tests measure what the LLR comparison cannot show: the accuracy of the equalized bins
+themselves and their CSI in a deep channel null, and the effect of smoothing after a cold search.
+They run the model as every other test does, and dv/top/blx_top_quality_tests.svh holds them.
+
+The EVM test runs 8 links over 8 hops at 30 dB, with a second path of amplitude 0.5 at a delay of
+1 or 2 samples and a random phase per hop and antenna. Both antennas of a diversity link start on
+one boundary. The model keeps every sample the block accepted, and after the run the test writes
+each link's samples, start and settings for the float model (dv/model/float/blx_float_rx.py) and
+runs it from the simulator. The EVM of the design's own equalized bins (z / 4096 against the sent
+point) and the float model's EVM are summed over the same bins of every link.
+
+The pilot-null test gives every hop two paths of amplitudes 1 and 0.99, one sample apart, with the
+phase set so that the null falls on one pilot. The pilot changes from hop to hop, so every pilot
+gets its turn. At that pilot the channel is 43 dB under its mean power. For this stimulus the CSI
+format of the equalizer section predicts, in Q10.6,
+
+.. math::
+
+   \mathrm{csi}(k) = 64 \sum_a \Big( \tfrac{32}{24} \, 10^{\mathrm{SNR}/10} \, |H_a(k)|^2
+   + \textstyle\sum_p |C[j][p]|^2 \Big)
+
+with H_a the channel normalized to the first path, 32/24 the ratio of all bins to used bins, and
+the second term the noise that the interpolation carries from the four pilots into data bin j.
+The data bins next to the null must stay under 4 times this value, and the mean CSI of the bins 8
+or more bins away must be at least 4 times the mean next to the null. Two paths of equal strength
+halve the normalized sync metric, which then lies close to the search threshold, so this test
+counts the misses instead of failing on them. The transmitter follows the search outcomes of the
+model, because the search may lock to either path.
+
+The smoothing test after a cold search picks its stimulus first. It draws seeds for a spare
+transmitter with the link's number and next session, runs the model's search on the sync window
+that seed gives, and keeps the first seed whose cold search leaves 1.7 to 2.5 kHz of CFO. The
+block then runs that stimulus three times from reset, with smoothing off and at smooth_shift 4
+and 7, 16-QAM at 30 dB over two hops. No data symbol of the cold hop may have more wrong signs with
+smoothing than without.
+
+=========== ====================================================================== =============
+test        what it checks                                                         covers
+=========== ====================================================================== =============
+evm         the design's equalized bins against the float model, 16,800 bins, at   accuracy
+            most 0.5 dB worse. Both builds.                                        target
+pilot_null  a pilot in a 43 dB null on every hop, 16-QAM. Packets and bins against a pilot in a
+            the model, CSI next to the null under its bound and under the far      deep null
+            bins' mean. Both builds.
+smooth_cold a cold search that leaves about 2 kHz, smoothing off, at shift 4 and   equalizer,
+            at shift 7, wrong signs compared symbol by symbol.                     smoothing
+=========== ====================================================================== =============
 
 Tests under load
 ~~~~~~~~~~~~~~~~

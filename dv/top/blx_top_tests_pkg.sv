@@ -5,6 +5,8 @@ package blx_top_tests_pkg;
   import blx_tb_pkg::*;
   import blx_ref_pkg::*;
 
+  typedef class blx_quality_test;
+
   // Knobs each test starts from, before plusargs override them
   function automatic void apply_test_defaults(blx_tb_cfg cfg);
     case (cfg.test_name)
@@ -238,6 +240,7 @@ package blx_top_tests_pkg;
         "shadow": test_shadow();
         "multi": test_multi();
         "smooth": test_smooth();
+        "evm", "pilot_null", "smooth_cold": blx_quality_test::run_in(env, errors);
         default: $fatal(1, "unknown test %s", cfg.test_name);
       endcase
       finish();
@@ -501,4 +504,5 @@ package blx_top_tests_pkg;
   endclass
 
   `include "blx_top_load_tests.svh"
+  `include "blx_top_quality_tests.svh"
 endpackage
