@@ -11,6 +11,7 @@ class blx_ref_acq;
   static longint body_energy;
   static real half_distance;
   static longint cfo_scale;
+  static longint angle_bias;
   static bit built;
 
   // Sync bin values, bins -12 to -1 and then 1 to 12
@@ -59,6 +60,27 @@ class blx_ref_acq;
       end
       half_distance = HALF_LEN + moment[1] / weight[1] - moment[0] / weight[0];
       cfo_scale = ref_round_away((2.0 ** 18) / half_distance);
+    end
+
+    // Angle between the half correlations of the exact body with the reference at zero CFO
+    begin
+      real first_re;
+      real first_im;
+      real second_re;
+      real second_im;
+      first_re = 0.0;
+      first_im = 0.0;
+      second_re = 0.0;
+      second_im = 0.0;
+      for (int n = 0; n < HALF_LEN; n++) begin
+        first_re += re[n] * body[n].re + im[n] * body[n].im;
+        first_im += im[n] * body[n].re - re[n] * body[n].im;
+        second_re += re[HALF_LEN+n] * body[HALF_LEN+n].re + im[HALF_LEN+n] * body[HALF_LEN+n].im;
+        second_im += im[HALF_LEN+n] * body[HALF_LEN+n].re - re[HALF_LEN+n] * body[HALF_LEN+n].im;
+      end
+      angle_bias = ref_round_away(
+          $atan2(second_im * first_re - second_re * first_im,
+                 second_re * first_re + second_im * first_im) / (2.0 * REF_PI) * 65536.0);
     end
     built = 1;
   endfunction
@@ -162,7 +184,9 @@ class blx_ref_acq;
       blx_ref_cordic::vector(peak_cross.re >>> shift, peak_cross.im >>> shift, magnitude, angle);
     end
 
-    residual = (angle * cfo_scale + (longint'(1) <<< (CFO_SCALE_SHIFT - 1))) >>> CFO_SCALE_SHIFT;
+    // The reference's own angle comes off before scaling, the cold limit applies before that
+    residual = ((angle - angle_bias) * cfo_scale + (longint'(1) <<< (CFO_SCALE_SHIFT - 1))) >>>
+        CFO_SCALE_SHIFT;
     hit = peak_metric > ((energy * longint'(grant.threshold) * body_energy) >>> 18);
     if (grant.cold && (angle > ANGLE_LIMIT || angle < -ANGLE_LIMIT)) hit = 0;
     if (!grant.intact) hit = 0;

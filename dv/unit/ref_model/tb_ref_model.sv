@@ -154,6 +154,8 @@ module tb_ref_model;
       fail($sformatf(
            "half distance %.5f, CFO scale %0d", blx_ref_acq::half_distance, blx_ref_acq::cfo_scale
            ));
+    if (blx_ref_acq::angle_bias != -115)
+      fail($sformatf("sync reference angle %0d, not -115", blx_ref_acq::angle_bias));
 
     // FFT core against a double-precision DFT
     for (int trial = 0; trial < 50; trial++) begin
