@@ -66,6 +66,13 @@ def half_distance(body, reference):
     return 16.0 + second - first
 
 
+def reference_angle(body, reference):
+    """Angle of the second half correlation against the first at zero CFO, in turns."""
+    first = np.sum(body[:16] * np.conj(reference[:16]))
+    second = np.sum(body[16:] * np.conj(reference[16:]))
+    return np.angle(second * np.conj(first)) / (2 * np.pi)
+
+
 def interpolation_matrix():
     delays = np.arange(1, 5)
     pilot_matrix = np.exp(-2j * np.pi * np.outer(PILOT_BINS, delays) / FFT_LEN)
@@ -79,6 +86,7 @@ BODY = sync_body()
 REFERENCE = round_away(BODY.real) + 1j * round_away(BODY.imag)
 REFERENCE_ENERGY = float(np.sum(np.abs(REFERENCE) ** 2))
 HALF_DISTANCE = half_distance(BODY, REFERENCE)
+REFERENCE_ANGLE = reference_angle(BODY, REFERENCE)
 INTERP = interpolation_matrix()
 
 
@@ -146,7 +154,7 @@ def search(windows, hop, carried_cfo):
     hit = metric / (energy * REFERENCE_ENERGY) > hop.settings.threshold / 1024.0
     if hop.cold and abs(angle) > 0.375:
         hit = False
-    residual = angle / HALF_DISTANCE
+    residual = (angle - REFERENCE_ANGLE) / HALF_DISTANCE
     if hop.cold:
         cfo = (hypothesis / 32.0 + residual) * SAMPLE_RATE / carrier_hz(hop.freq)
     else:
