@@ -88,7 +88,7 @@ run_antennas = $(if $(filter %-diversity,$*),2,1)
 $(addprefix synth-unit-,$(SYN_UNIT_RUNS)): synth-unit-%:
 	$(call syn_run,$(SYN_BUILD)/unit-$*,$(call syn_unit_field,$(run_unit),3),-source rtl/blx_pkg.sv \
 	  -F rtl/common/common.f $(foreach list,$(SYN_UNIT_LISTS),-F rtl/$(list)/$(list).f) -sdc $(SYN_UNIT_SDC) \
-	  $(if $(filter $(run_unit),$(SYN_ANTENNA_UNITS)),-param NUM_ANTENNAS=$(run_antennas)))
+	  $(if $(filter $(run_unit),$(SYN_ANTENNA_UNITS)),-param NUM_ANTENNAS=$(run_antennas)) -reference 1)
 
 # Layout in the stock OpenROAD-flow-scripts with the router in place of openroad. Each run takes a
 # netlist of make synth or make synth-units, e.g. PNR_RUNS="unit-fft-single unit-eq-single".

@@ -1,6 +1,6 @@
 # Synthesis of one top for make synth, with each report under a "== name" line
 
-set options [dict create -top "" -out "" -sdc "" -threads 1 -paths 20]
+set options [dict create -top "" -out "" -sdc "" -threads 1 -paths 20 -reference 0]
 set libraries {}
 set dont_use {}
 set sources {}
@@ -68,7 +68,7 @@ for {set index 0} {$index < [llength $argv]} {incr index} {
   }
   set value [lindex $argv $index]
   switch -- $key {
-    -top - -out - -sdc - -threads - -paths {
+    -top - -out - -sdc - -threads - -paths - -reference {
       dict set options $key $value
     }
     -lib {
@@ -136,8 +136,17 @@ set_reset_inputs rst_n
 set_design_rules -same_polarity
 read_sdc [dict get $options -sdc]
 
-synthesize
+# With -reference 1 the stages and the reference let eqcheck prove this netlist, or its routed
+# form, against the RTL
+if {[dict get $options -reference]} {
+  synthesize -stages $out/stages
+} else {
+  synthesize
+}
 write_netlist $out/$top.v
+if {[dict get $options -reference]} {
+  write_reference -findings $out/ref.findings $out/ref.v
+}
 
 # Reports
 puts "== results"
