@@ -33,8 +33,11 @@ export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
-# Hold is fixed at the fast corner with a small margin
-export HOLD_SLACK_MARGIN ?= 10
+# Hold is repaired with a margin at both corners, once more after the clock tree with a higher
+# buffer cap (hold_repair.tcl)
+export HOLD_SLACK_MARGIN ?= 30
+export HOLD_BUFFER_PERCENT ?= 100
+export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))hold_repair.tcl
 
 # Per-corner sign-off figures after the final report
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))signoff_report.tcl
