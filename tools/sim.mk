@@ -2,3 +2,6 @@
 SIM_TOOLS := poppy
 sim_run = poppy sim -f $(1) --top $(2) --seed $(3) $(4)
 sim_elab = poppy sim --lint-only -f $(1) --top $(2)
+
+# Random initial state of every flop of one module. Arguments: seed, module.
+sim_random_init = --two-state=random:$(1) --two-state-module $(2)
