@@ -56,22 +56,28 @@ $(addprefix lint-,$(BUILDS)): lint-%: filelists
 	$(SLANG_LINT) -f rtl/build_$*.f --top $(TOP)
 
 # Tests: every dv/unit/*/tb.f with each seed of its seeds file, and the lines of dv/top/tests.txt
-# ("<name> <tb.f> <top> <seed> [plusargs]"). TEST=<name> runs one test alone.
+# ("<name> <tb.f> <top> <seed> [random-init:<module>] [plusargs]"). TEST=<name> runs one test alone.
+# A seeds line "<seed> random-init:<module>" runs the unit once more, as run init<seed>, with that
+# module's flops started from random values. The marker is not a plusarg, so other simulators
+# running the same lists ignore it.
 UNIT_TESTS := $(patsubst dv/unit/%/tb.f,%,$(wildcard dv/unit/*/tb.f))
-unit_seeds = $(or $(shell sed -e 's/\#.*//' dv/unit/$(1)/seeds 2>/dev/null),1)
-UNIT_RUNS := $(foreach test,$(UNIT_TESTS),$(foreach seed,$(call unit_seeds,$(test)),unit/$(test)/$(seed)))
+seeds_lines = sed -e 's/\#.*//' dv/unit/$(1)/seeds 2>/dev/null
+unit_seeds = $(or $(shell $(call seeds_lines,$(1)) | awk '!/random-init:/ {print}'),1)
+unit_init_seeds = $(shell $(call seeds_lines,$(1)) | awk '/random-init:/ {print "init" $$1}')
+UNIT_RUNS := $(foreach test,$(UNIT_TESTS),$(foreach seed,$(call unit_seeds,$(test)) $(call unit_init_seeds,$(test)),unit/$(test)/$(seed)))
 TOP_RUNS := $(shell [ -f dv/top/tests.txt ] && awk '!/^[[:space:]]*(\#|$$)/ {print "top/" $$1 "/" $$4}' dv/top/tests.txt)
 TEST_RUNS := $(if $(TEST),$(filter unit/$(TEST)/% top/$(TEST)/%,$(UNIT_RUNS) $(TOP_RUNS)),$(UNIT_RUNS) $(TOP_RUNS))
 
 # One run: elaborate, simulate under a wall-clock limit, and leave PASS, FAIL, BUILD or TIMEOUT in
-# its result file. The run itself never fails make, so the summary sees every run.
+# its result file. The run itself never fails make, so the summary sees every run. Arguments: name,
+# run folder seed, file list, top, options, simulator seed.
 define run_test
 	@folder=$(BUILD)/test/$(1)/seed$(2); mkdir -p $$folder; \
 	if ! $(call sim_elab,$(3),$(4)) > $$folder/elab.log 2>&1; then \
 	  echo BUILD > $$folder/result; \
 	else \
 	  status=0; \
-	  timeout --kill-after=10 $(TEST_TIMEOUT) $(call sim_run,$(3),$(4),$(2),$(5)) > $$folder/sim.log 2>&1 || status=$$?; \
+	  timeout --kill-after=10 $(TEST_TIMEOUT) $(call sim_run,$(3),$(4),$(6),$(5)) > $$folder/sim.log 2>&1 || status=$$?; \
 	  if [ $$status -eq 124 ] || [ $$status -eq 137 ]; then echo TIMEOUT; \
 	  elif [ $$status -eq 0 ] && grep -q "TEST PASSED" $$folder/sim.log; then echo PASS; \
 	  else echo FAIL; fi > $$folder/result; \
@@ -81,15 +87,21 @@ endef
 run_name = $(word 1,$(subst /, ,$*))
 run_seed = $(word 2,$(subst /, ,$*))
 top_field = $(shell awk -v name=$(1) -v seed=$(2) '$$1 == name && $$4 == seed {print $$$(3); exit}' dv/top/tests.txt)
-top_plusargs = $(shell awk -v name=$(1) -v seed=$(2) '$$1 == name && $$4 == seed {$$1 = $$2 = $$3 = $$4 = ""; print; exit}' dv/top/tests.txt)
+top_words = $(shell awk -v name=$(1) -v seed=$(2) '$$1 == name && $$4 == seed {$$1 = $$2 = $$3 = $$4 = ""; print; exit}' dv/top/tests.txt)
+top_plusargs = $(filter-out random-init:%,$(call top_words,$(1),$(2)))
+top_init = $(patsubst random-init:%,%,$(filter random-init:%,$(call top_words,$(1),$(2))))
+unit_init_module = $(shell $(call seeds_lines,$(1)) | awk -v seed=$(2) '$$1 == seed && /random-init:/ {sub(/.*random-init:/, ""); print $$1; exit}')
+
+# Simulator options for a random initial state of a module, or nothing. Arguments: seed, module.
+init_options = $(if $(2),$(call sim_random_init,$(1),$(2)))
 
 .PHONY: $(UNIT_RUNS) $(TOP_RUNS)
 
 $(UNIT_RUNS): unit/%:
-	$(call run_test,$(run_name),$(run_seed),dv/unit/$(run_name)/tb.f,tb_$(run_name),)
+	$(call run_test,$(run_name),$(run_seed),dv/unit/$(run_name)/tb.f,tb_$(run_name),$(if $(filter init%,$(run_seed)),$(call init_options,$(patsubst init%,%,$(run_seed)),$(call unit_init_module,$(run_name),$(patsubst init%,%,$(run_seed))))),$(patsubst init%,%,$(run_seed)))
 
 $(TOP_RUNS): top/%:
-	$(call run_test,$(run_name),$(run_seed),$(call top_field,$(run_name),$(run_seed),2),$(call top_field,$(run_name),$(run_seed),3),$(call top_plusargs,$(run_name),$(run_seed)))
+	$(call run_test,$(run_name),$(run_seed),$(call top_field,$(run_name),$(run_seed),2),$(call top_field,$(run_name),$(run_seed),3),$(call top_plusargs,$(run_name),$(run_seed)) $(call init_options,$(run_seed),$(call top_init,$(run_name),$(run_seed))),$(run_seed))
 
 test:
 	@[ -f dv/top/tests.txt ] || echo "dv/top/tests.txt absent, no top-level tests"
@@ -101,7 +113,7 @@ test:
 	  name=$$(echo $$run | cut -d/ -f2); seed=$$(echo $$run | cut -d/ -f3); \
 	  folder=$(BUILD)/test/$$name/seed$$seed; \
 	  result=$$(cat $$folder/result 2>/dev/null || echo FAIL); \
-	  reason=$$(awk -v name=$$name '$$1 == name {$$1 = ""; print substr($$0, 2); exit}' dv/known_failures.txt 2> /dev/null || true); \
+	  reason=$$(awk -v name=$$name -v run=$$name/$$seed '$$1 == name || $$1 == run {$$1 = ""; print substr($$0, 2); exit}' dv/known_failures.txt 2> /dev/null || true); \
 	  if [ -n "$$reason" ] && [ $$result = PASS ]; then \
 	    echo "NOW PASSES  $$name seed $$seed: take it out of dv/known_failures.txt"; passed=$$((passed + 1)); \
 	  elif [ -n "$$reason" ]; then \
