@@ -1,0 +1,297 @@
+// Oldest-first admission and the credit hold of the scheduler section, judged from the
+// scheduler's ports alone. We rebuild every link's run of closed windows, its age, its path and
+// search state and the output credits, and at each admission ask whether a link that was
+// clearly a candidate and clearly older waited. Where a link's state is not certain from the
+// ports (pipeline, intactness at the margin, ties) it is left out, so the check never guesses.
+module blx_admission_monitor
+  import blx_pkg::*;
+#(
+    parameter int NUM_ANTENNAS = 1
+) (
+    input logic                                         clk,
+    input logic                                         rst_n,
+    input logic                                         init_busy,
+    input logic                                         hop_sched_event_valid,
+    input blx_event_t                                   hop_sched_event,
+    input logic          [   SYMBOL_W-1:0]              hop_sched_event_num,
+    input blx_hop_info_t [  MAX_LINKS-1:0]              hop_info_cur,
+    input blx_hop_info_t [  MAX_LINKS-1:0]              hop_info_prev,
+    input logic          [NUM_STREAMS-1:0][COUNT_W-1:0] ingest_count,
+    input logic                                         pool_result_valid,
+    input blx_search_result_t                           pool_result,
+    input logic                                         sched_trk_job_valid,
+    input blx_job_t                                     sched_trk_job,
+    input logic                                         fft_sched_ready,
+    input logic                                         demap_sched_credit,
+    input logic                                         demap_sched_done_valid,
+    input logic          [     LINK_W-1:0]              demap_sched_done_link,
+    input logic                                         sched_demap_drop_valid,
+    input logic                                         sched_demap_drop_ready,
+    input blx_drop_t                                    sched_demap_drop,
+    input logic          [  MAX_LINKS-1:0]              sched_stats_dropped
+);
+  localparam int NUM_LINKS = MAX_LINKS / NUM_ANTENNAS;
+  localparam int CREDITS = OUT_FIFO_DEPTH;
+
+  // Margins that keep uncertain states out of the check, in cycles or samples
+  localparam int HEAD_SETTLE = 5;
+  localparam int FREE_SETTLE = 2;
+  localparam int AGE_MARGIN = 2;
+  localparam int INTACT_SLACK = 2;
+  localparam int NEVER = -1;
+
+  longint cycle = 0;
+
+  // Run of closed windows per link, as groups of windows closed in one event
+  int group[NUM_LINKS][$];
+  bit [HOP_W-1:0] head_hop[NUM_LINKS];
+  int head_symbol[NUM_LINKS];
+  longint head_since[NUM_LINKS];
+  longint age[NUM_LINKS];
+
+  // Path, drop register and search of each link, with the cycle each became free
+  bit in_path[NUM_LINKS];
+  bit drop_waiting[NUM_LINKS];
+  bit search_open[NUM_LINKS];
+  longint free_since[NUM_LINKS];
+
+  int credits;
+  bit credit_pulse_seen;
+  logic [NUM_STREAMS-1:0][COUNT_W-1:0] count_before;
+
+  // What each link looked like in the cycle just sampled, kept to judge the admission that
+  // the next cycle reveals
+  typedef struct {
+    bit candidate;
+    bit lacks_credit;
+    int needs;
+    longint age;
+  } blx_view_t;
+  blx_view_t view[NUM_LINKS];
+  int view_credits;
+
+  initial blx_probe_pkg::credit_monitors++;
+
+  function automatic int beats_of(bit mod16);
+    return mod16 ? BEATS_QAM16 : BEATS_QPSK;
+  endfunction
+
+  // Needs of a head: 1 for a dropped symbol, the beats of its modulation for a job, 0 when
+  // intactness is too close to call
+  function automatic int head_needs(int link);
+    blx_hop_info_t record;
+    bit found;
+    bit readable;
+    bit marginal;
+    found = 0;
+    if (hop_info_cur[link].valid && hop_info_cur[link].hop == head_hop[link]) begin
+      record = hop_info_cur[link];
+      found  = 1;
+    end else if (hop_info_prev[link].valid && hop_info_prev[link].hop == head_hop[link]) begin
+      record = hop_info_prev[link];
+      found  = 1;
+    end
+    if (!found) return BEATS_DROPPED;
+    readable = 1;
+    marginal = 0;
+    for (int antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin
+      bit [COUNT_W-1:0] base;
+      bit [COUNT_W-1:0] window_start;
+      int age_samples;
+      base = (antenna == 0) ? record.slot_base_a : record.slot_base_b;
+      window_start = base + COUNT_W'(86 + SYMBOL_LEN * head_symbol[link]) +
+          COUNT_W'(int'(record.offset));
+      age_samples = int'($signed(
+          count_before[link*NUM_ANTENNAS+antenna] - (window_start - COUNT_W'(10))
+      )) + INTACT_MARGIN;
+      if (age_samples > TILE_DEPTH) readable = 0;
+      if (age_samples > TILE_DEPTH - INTACT_SLACK && age_samples <= TILE_DEPTH + INTACT_SLACK)
+        marginal = 1;
+    end
+    if (marginal) return 0;
+    return readable ? beats_of(record.cfg.mod16) : BEATS_DROPPED;
+  endfunction
+
+  function automatic void note(string text);
+    if (blx_probe_pkg::violation_text.size() < 10)
+      blx_probe_pkg::violation_text.push_back($sformatf("cycle %0d: %s", cycle, text));
+  endfunction
+
+  function automatic void reset_state();
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      group[link].delete();
+      in_path[link] = 0;
+      drop_waiting[link] = 0;
+      search_open[link] = 0;
+      free_since[link] = NEVER;
+      view[link] = '{candidate: 0, lacks_credit: 0, needs: 0, age: 0};
+    end
+    credits = CREDITS;
+    credit_pulse_seen = 0;
+  endfunction
+
+  // A window of the link leaves the run. The link keeps its age while the next window closed
+  // in the same event, and otherwise goes to the back.
+  function automatic void serve(int link, longint admitted);
+    if (group[link].size() == 0) begin
+      blx_probe_pkg::order_violations++;
+      note($sformatf("link %0d admitted with no closed window", link));
+      return;
+    end
+    group[link][0] = group[link][0] - 1;
+    if (head_symbol[link] == NUM_DATA_SYMBOLS - 1) begin
+      head_symbol[link] = 0;
+      head_hop[link]++;
+    end else begin
+      head_symbol[link]++;
+    end
+    head_since[link] = cycle;
+    if (group[link][0] == 0) begin
+      void'(group[link].pop_front());
+      age[link] = admitted;
+    end
+  endfunction
+
+  // Admission in the cycle before, judged against the view of that cycle
+  function automatic void check_admission(int link, int beats);
+    blx_probe_pkg::admissions_checked++;
+    if (beats > view_credits) begin
+      blx_probe_pkg::order_violations++;
+      note($sformatf("link %0d admitted with %0d beats against %0d credits", link, beats,
+                     view_credits));
+    end
+    for (int other = 0; other < NUM_LINKS; other++) begin
+      if (other == link || !view[other].candidate) continue;
+      if (view[other].age + AGE_MARGIN >= view[link].age) continue;
+      if (view[other].lacks_credit) begin
+        blx_probe_pkg::credit_hold_violations++;
+        note($sformatf(
+             "link %0d admitted (%0d beats) while older link %0d waited for %0d credits, %0d free",
+             link, beats, other, view[other].needs, view_credits));
+      end else begin
+        blx_probe_pkg::order_violations++;
+        note($sformatf("link %0d admitted while older candidate link %0d waited", link, other));
+      end
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    cycle++;
+    if (!rst_n || init_busy) begin
+      reset_state();
+    end else begin
+      // Credits of this cycle: the last cycle's return, less what its admission reserved
+      if (credit_pulse_seen) credits++;
+      credit_pulse_seen = demap_sched_credit;
+
+      if (sched_trk_job_valid) begin
+        int link;
+        link = int'(sched_trk_job.link);
+        if (link < NUM_LINKS) begin
+          if (group[link].size() > 0 &&
+              (sched_trk_job.hop != head_hop[link] || int'(sched_trk_job.symbol) != head_symbol[link])) begin
+            blx_probe_pkg::order_violations++;
+            note($sformatf("link %0d job for hop %0d symbol %0d, its oldest window is %0d/%0d",
+                           link, sched_trk_job.hop, sched_trk_job.symbol, head_hop[link],
+                           head_symbol[link]));
+          end
+          check_admission(link, beats_of(sched_trk_job.cfg.mod16));
+          credits -= beats_of(sched_trk_job.cfg.mod16);
+          serve(link, cycle - 1);
+          in_path[link] = 1;
+        end
+      end
+      for (int link = 0; link < NUM_LINKS; link++) begin
+        if (!sched_stats_dropped[link]) continue;
+        if (group[link].size() > 0 && (!sched_demap_drop_valid ||
+            int'(sched_demap_drop.link) != link || sched_demap_drop.hop != head_hop[link] ||
+            int'(sched_demap_drop.symbol) != head_symbol[link])) begin
+          blx_probe_pkg::order_violations++;
+          note($sformatf("link %0d dropped window is not its oldest %0d/%0d", link,
+                         head_hop[link], head_symbol[link]));
+        end
+        check_admission(link, BEATS_DROPPED);
+        credits -= BEATS_DROPPED;
+        serve(link, cycle - 1);
+        drop_waiting[link] = 1;
+      end
+      if (credits < 0 || credits > CREDITS) begin
+        blx_probe_pkg::order_violations++;
+        note($sformatf("output credits at %0d", credits));
+      end
+
+      // Completions free the link's path from the next cycle
+      if (demap_sched_done_valid && int'(demap_sched_done_link) < NUM_LINKS) begin
+        in_path[demap_sched_done_link] = 0;
+        free_since[demap_sched_done_link] = cycle + 1;
+      end
+      if (sched_demap_drop_valid && sched_demap_drop_ready &&
+          int'(sched_demap_drop.link) < NUM_LINKS) begin
+        drop_waiting[sched_demap_drop.link] = 0;
+        free_since[sched_demap_drop.link] = cycle + 1;
+      end
+
+      // Searches hold the link's tiles from their event until their result
+      if (pool_result_valid && int'(pool_result.link) < NUM_LINKS) begin
+        search_open[pool_result.link] = 0;
+        if (free_since[pool_result.link] < cycle + 1) free_since[pool_result.link] = cycle + 1;
+      end
+      if (hop_sched_event_valid && int'(hop_sched_event.link) < NUM_LINKS) begin
+        int link;
+        link = int'(hop_sched_event.link);
+        if (hop_sched_event.kind == EV_SYNC) begin
+          search_open[link] = 1;
+        end else begin
+          if (group[link].size() == 0) begin
+            head_hop[link] = hop_sched_event.hop;
+            head_symbol[link] = int'(hop_sched_event.symbol);
+            head_since[link] = cycle + 1;
+            age[link] = cycle + 1;
+          end
+          group[link].push_back(int'(hop_sched_event_num));
+        end
+      end
+
+      // View of this cycle
+      view_credits = credits;
+      for (int link = 0; link < NUM_LINKS; link++) begin
+        int needs;
+        view[link].candidate = 0;
+        view[link].lacks_credit = 0;
+        view[link].age = age[link];
+        if (group[link].size() == 0 || in_path[link] || drop_waiting[link] || search_open[link])
+          continue;
+        if (cycle < head_since[link] + HEAD_SETTLE) continue;
+        if (free_since[link] != NEVER && cycle < free_since[link] + FREE_SETTLE) continue;
+        needs = head_needs(link);
+        if (needs == 0) continue;
+        // A job also needs an offer and a dropped symbol a free drop register. Without them the
+        // link waits for more than credits, which this check leaves alone.
+        if (needs != BEATS_DROPPED && !fft_sched_ready) continue;
+        if (needs == BEATS_DROPPED && sched_demap_drop_valid) continue;
+        view[link].candidate = 1;
+        view[link].needs = needs;
+        view[link].lacks_credit = needs > credits;
+      end
+
+      // The case of the rule: the oldest candidate lacks only credits while a younger one
+      // could be served with what is free
+      begin
+        int oldest;
+        bit younger_fits;
+        oldest = -1;
+        for (int link = 0; link < NUM_LINKS; link++)
+        if (view[link].candidate && (oldest < 0 || view[link].age < view[oldest].age))
+          oldest = link;
+        younger_fits = 0;
+        if (oldest >= 0 && view[oldest].lacks_credit)
+          for (int link = 0; link < NUM_LINKS; link++)
+          if (link != oldest && view[link].candidate && !view[link].lacks_credit &&
+              view[link].age > view[oldest].age + AGE_MARGIN)
+            younger_fits = 1;
+        if (younger_fits) blx_probe_pkg::credit_holds++;
+      end
+      count_before = ingest_count;
+    end
+  end
+endmodule
