@@ -257,18 +257,261 @@ package blx_top_tests_pkg;
       env.drain(4000);
     endtask
 
-    // One link alone at the nominal rate, 16-QAM from the second hop on
+    // Every link of the range alone in turn, for HOPS hops each. The full hops of the range draw
+    // every timing offset from -16 to +16 in both modulations, and each sample of the link is
+    // delayed by 0 to 4 cycles at random, so the closing samples fall at every distance from the
+    // FFT's idle offers. Each data symbol's latency is reported by modulation, symbol, offset
+    // and offer phase, together with the time from the FFT core's last bin to the last LLR beat.
     task test_latency();
-      int link;
-      blx_link_cfg_t settings;
-      link = cfg.run_links[0];
+      localparam int JITTER_MAX = 4;
+      localparam int QUIET_CYCLES = 100;
+      int first_link;
+      int last_link;
+      int links[$];
+      int plan_offset[$];
+      bit plan_mod[$];
+      int full_hops;
+      int spacing;
+      blx_llr_packet outputs[$];
+      int latency_lo[string];
+      int latency_hi[string];
+      int latency_count[string];
+      int seen_pair[int];
+      int worst;
+      int worst_link;
+      string worst_text;
+      int core_lo;
+      int core_hi;
+      int core_jobs;
+
+      first_link = 0;
+      last_link  = cfg.num_links - 1;
+      worst_link = -1;
+      void'($value$plusargs("LINK_FIRST=%d", first_link));
+      void'($value$plusargs("LINK_LAST=%d", last_link));
+      for (int link = first_link; link <= last_link && link < cfg.num_links; link++)
+        links.push_back(link);
+      full_hops = links.size() * (cfg.hops - 1);
+      if (full_hops < 2 * (2 * MAX_OFFSET + 1))
+        $fatal(1, "%0d full hops cannot hold the %0d offset and modulation pairs", full_hops,
+               2 * (2 * MAX_OFFSET + 1));
+
+      // Every offset in both modulations once on a full hop, the rest drawn at random
+      begin
+        int pair_offset[$];
+        bit pair_mod[$];
+        for (int offset = -MAX_OFFSET; offset <= MAX_OFFSET; offset++)
+          for (int mod16 = 0; mod16 < 2; mod16++) begin
+            pair_offset.push_back(offset);
+            pair_mod.push_back(1'(mod16));
+          end
+        while (pair_offset.size() < full_hops) begin
+          pair_offset.push_back($urandom_range(2 * MAX_OFFSET, 0) - MAX_OFFSET);
+          pair_mod.push_back(1'($urandom()));
+        end
+        for (int n = 0; n < links.size() * cfg.hops; n++) begin
+          if (n % cfg.hops == cfg.hops - 1) begin
+            plan_offset.push_back($urandom_range(2 * MAX_OFFSET, 0) - MAX_OFFSET);
+            plan_mod.push_back(1'($urandom()));
+          end else begin
+            int pick;
+            pick = $urandom_range(pair_offset.size() - 1, 0);
+            plan_offset.push_back(pair_offset[pick]);
+            plan_mod.push_back(pair_mod[pick]);
+            pair_offset.delete(pick);
+            pair_mod.delete(pick);
+          end
+        end
+      end
+
       bring_up();
-      start_link(link, cfg.hops);
-      env.wait_position(link, 0, 300);
-      settings = env.links[link].cfg_shadow;
-      settings.mod16 = 1'b1;
-      write_shadow(link, settings);
-      env.drain(2000);
+      if (blx_probe_pkg::sched_probes != 1 || blx_probe_pkg::core_probes != 1 ||
+          blx_probe_pkg::demap_probes != 1)
+        $fatal(1, "the scheduler, FFT core and demapper probes are not bound");
+      blx_probe_pkg::clear();
+      env.scoreboard.record = 1;
+
+      // Spacing of the idle FFT's offers
+      env.wait_cycles(QUIET_CYCLES);
+      spacing = 0;
+      for (int i = 1; i < blx_probe_pkg::recent_offers.size(); i++) begin
+        int gap;
+        gap = int'(blx_probe_pkg::recent_offers[i] - blx_probe_pkg::recent_offers[i-1]);
+        if (spacing != 0 && gap != spacing) fail($sformatf("idle offers %0d and %0d cycles apart",
+                                                           spacing, gap));
+        spacing = gap;
+      end
+      $display("[test] the idle FFT offers a job every %0d cycles", spacing);
+      if (spacing == 0) fail("the idle FFT made no offers");
+
+      foreach (links[i]) begin
+        int link;
+        blx_link_tx tx;
+        bit done;
+        int phase_of[MAX_ANTENNAS][bit [COUNT_W-1:0]];
+        int packets_before;
+        link = links[i];
+        tx = env.links[link];
+        tx.offset_force.delete();
+        for (int h = 0; h < cfg.hops; h++) tx.offset_force[h] = plan_offset[i*cfg.hops+h];
+        tx.cfg_shadow.mod16 = plan_mod[i*cfg.hops];
+        start_link(link, cfg.hops);
+
+        // Offer phase of every sample, and the jitter. A sample's phase is taken one cycle
+        // after it was seen, once the offer probe has had that cycle.
+        done = 0;
+        fork
+          begin
+            bit [COUNT_W-1:0] next[MAX_ANTENNAS];
+            bit [COUNT_W-1:0] seen[MAX_ANTENNAS];
+            for (int antenna = 0; antenna < cfg.num_antennas; antenna++) begin
+              next[antenna] = env.samples.count[tx.stream(antenna)];
+              seen[antenna] = next[antenna];
+            end
+            while (!done) begin
+              env.wait_cycles(1);
+              for (int antenna = 0; antenna < cfg.num_antennas; antenna++) begin
+                for (; next[antenna] != seen[antenna]; next[antenna]++)
+                  phase_of[antenna][next[antenna]] = blx_probe_pkg::offer_phase(
+                      env.samples.cycle_of(tx.stream(antenna), next[antenna]));
+                for (; seen[antenna] != env.samples.count[tx.stream(antenna)]; seen[antenna]++)
+                  if (antenna == 0) begin
+                    real delay;
+                    delay = real'($urandom_range(JITTER_MAX, 0)) / real'(cfg.period_min);
+                    for (int other = 0; other < cfg.num_antennas; other++)
+                      env.samples.tokens[tx.stream(other)] -= delay;
+                  end
+              end
+            end
+          end
+        join_none
+
+        for (int h = 0; h < cfg.hops - 1; h++) begin
+          blx_link_cfg_t settings;
+          env.wait_position(link, h, 300);
+          settings = tx.cfg_shadow;
+          settings.mod16 = plan_mod[i*cfg.hops+h+1];
+          write_shadow(link, settings);
+        end
+        env.drain(2000);
+        done = 1;
+        env.wait_cycles(2);
+        env.scoreboard.end_session(link, 1'b1);
+        tx.stop();
+
+        // Latency of every symbol, from the scoreboard's record and the sample accept cycles
+        for (int p = 0; p < env.scoreboard.log[link].size(); p++) begin
+          blx_llr_packet packet;
+          blx_tx_hop hop;
+          int symbol;
+          int close_pos;
+          int latency;
+          int phase;
+          longint close_cycle;
+          string keys[$];
+          packet = env.scoreboard.log[link][p];
+          outputs.push_back(packet);
+          symbol = int'(packet.user.symbol);
+          hop = tx.find_hop(packet.user.hop);
+          if (hop == null || packet.user.dropped) begin
+            fail($sformatf("lone link: %s", packet.describe()));
+            continue;
+          end
+          close_pos = DATA0_LAST_POS + SYMBOL_LEN * symbol + (packet.user.acq_miss ? 0 : hop.offset);
+          close_cycle = env.scoreboard.reach_cycle(tx, hop, close_pos);
+          latency = int'(packet.last_cycle - close_cycle);
+          phase = -1;
+          for (int antenna = 0; antenna < cfg.num_antennas; antenna++) begin
+            bit [COUNT_W-1:0] count;
+            count = hop.slot.count_at(close_pos) + tx.delta[antenna];
+            if (env.samples.cycle_of(tx.stream(antenna), count) == close_cycle &&
+                phase_of[antenna].exists(count))
+              phase = phase_of[antenna][count];
+          end
+          // The FFT must have been idle, offering every few cycles, when the symbol closed
+          if (phase < 0 || phase > spacing) begin
+            fail($sformatf("%s: closed %0d cycles after the last offer", packet.describe(), phase));
+            continue;
+          end
+          phase = phase % spacing;
+          keys.push_back("all");
+          keys.push_back(packet.user.mod16 ? "16-QAM" : "QPSK");
+          keys.push_back($sformatf("%s phase %0d", packet.user.mod16 ? "16-QAM" : "QPSK", phase));
+          if (symbol == 0) keys.push_back($sformatf("symbol 0 phase %0d", phase));
+          if (symbol == NUM_DATA_SYMBOLS - 1)
+            keys.push_back($sformatf("symbol 13 phase %0d", phase));
+          if (!packet.user.acq_miss) begin
+            keys.push_back($sformatf("offset %0d", hop.offset));
+            if (symbol == NUM_DATA_SYMBOLS - 1)
+              seen_pair[2*(hop.offset+MAX_OFFSET)+int'(packet.user.mod16)]++;
+          end
+          foreach (keys[k]) begin
+            if (!latency_count.exists(keys[k]) || latency < latency_lo[keys[k]])
+              latency_lo[keys[k]] = latency;
+            if (!latency_count.exists(keys[k]) || latency > latency_hi[keys[k]])
+              latency_hi[keys[k]] = latency;
+            latency_count[keys[k]]++;
+          end
+          if (worst_link < 0 || latency > worst) begin
+            worst = latency;
+            worst_link = link;
+            worst_text = $sformatf("%s, offset %0d, phase %0d", packet.describe(), hop.offset, phase);
+          end
+        end
+        env.scoreboard.log[link].delete();
+      end
+
+      // The FFT core's last bin of each job against the job's last LLR beat
+      core_lo = 1 << 30;
+      core_hi = 0;
+      core_jobs = 0;
+      if (blx_probe_pkg::llr_last_beats.size() != outputs.size())
+        fail($sformatf("the demapper probe saw %0d last beats, the LLR port %0d packets",
+                       blx_probe_pkg::llr_last_beats.size(), outputs.size()));
+      if (blx_probe_pkg::core_runs.size() != outputs.size())
+        fail($sformatf("the FFT core gave %0d runs of bins for %0d packets",
+                       blx_probe_pkg::core_runs.size(), outputs.size()));
+      for (int p = 0; p < outputs.size() && p < blx_probe_pkg::llr_last_beats.size() &&
+           p < blx_probe_pkg::core_runs.size(); p++) begin
+        int figure;
+        if (blx_probe_pkg::llr_last_beats[p] != outputs[p].last_cycle)
+          fail($sformatf("%s: last beat in cycle %0d at the port, %0d at the demapper",
+                         outputs[p].describe(), outputs[p].last_cycle,
+                         blx_probe_pkg::llr_last_beats[p]));
+        if (blx_probe_pkg::core_runs[p].length != FFT_LEN * cfg.num_antennas)
+          fail($sformatf("FFT core run of %0d bins for %s", blx_probe_pkg::core_runs[p].length,
+                         outputs[p].describe()));
+        figure = int'(outputs[p].last_cycle - blx_probe_pkg::core_runs[p].cycle);
+        if (figure <= 0 || (p > 0 && blx_probe_pkg::core_runs[p].cycle <= outputs[p-1].last_cycle))
+          fail($sformatf("FFT core run ending in cycle %0d does not belong to %s",
+                         blx_probe_pkg::core_runs[p].cycle, outputs[p].describe()));
+        if (figure < core_lo) core_lo = figure;
+        if (figure > core_hi) core_hi = figure;
+        core_jobs++;
+      end
+
+      // Report, and the sweep must have reached every case
+      foreach (latency_count[key])
+        $display("[test] latency, %s: min %0d, max %0d over %0d symbols", key, latency_lo[key],
+                 latency_hi[key], latency_count[key]);
+      $display("[test] lone-link latency over links %0d to %0d: min %0d, max %0d cycles, worst %s",
+               first_link, links[$], latency_lo["all"], worst, worst_text);
+      $display("[test] FFT core last bin to last LLR beat: min %0d, max %0d cycles over %0d jobs",
+               core_lo, core_hi, core_jobs);
+      for (int offset = -MAX_OFFSET; offset <= MAX_OFFSET; offset++)
+        for (int mod16 = 0; mod16 < 2; mod16++)
+          if (!seen_pair.exists(2 * (offset + MAX_OFFSET) + mod16))
+            fail($sformatf("no hop acquired with offset %0d in %s", offset,
+                           mod16 ? "16-QAM" : "QPSK"));
+      for (int phase = 0; phase < spacing; phase++) begin
+        string names[4];
+        names = '{$sformatf("QPSK phase %0d", phase), $sformatf("16-QAM phase %0d", phase),
+                  $sformatf("symbol 0 phase %0d", phase), $sformatf("symbol 13 phase %0d", phase)};
+        foreach (names[n])
+          if (!latency_count.exists(names[n])) fail($sformatf("no data symbol with %s", names[n]));
+      end
+      if (latency_count.exists("all") && latency_hi["all"] > cfg.latency_max)
+        fail($sformatf("latency up to %0d cycles, over %0d", latency_hi["all"], cfg.latency_max));
     endtask
 
     // The RF model holds the third hop's request until the link has sent 120 more samples
@@ -501,4 +744,5 @@ package blx_top_tests_pkg;
   endclass
 
   `include "blx_top_load_tests.svh"
+  `include "blx_top_corner_tests.svh"
 endpackage

@@ -83,7 +83,7 @@ module tb_top
     blx_tb_cfg cfg;
     blx_env env;
     blx_top_test test;
-    blx_load_test load_test;
+    blx_corner_test corner_test;
     cfg = new();
     cfg.num_antennas = NUM_ANTENNAS;
     cfg.read_plusargs();
@@ -95,8 +95,8 @@ module tb_top
     #100ps;
     ctrl.rst_n = 1'b0;
     env = new(cfg, ctrl, sample, llr, retune, axil);
-    load_test = new(env);
-    test = load_test;
+    corner_test = new(env);
+    test = corner_test;
     fork
       env.run();
     join_none
