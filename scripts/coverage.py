@@ -72,7 +72,9 @@ def collect_runs():
         if fields:
             if len(fields) < 4:
                 fail(f"dv/top/tests.txt: cannot read '{line}'")
-            runs.append((fields[0], "top", fields[1], fields[2], fields[3], fields[4:]))
+            # A random initial state is the simulator's own option, so Verilator runs from its own
+            plusargs = [word for word in fields[4:] if not word.startswith("random-init:")]
+            runs.append((fields[0], "top", fields[1], fields[2], fields[3], plusargs))
     return runs
 
 
