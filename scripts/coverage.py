@@ -64,9 +64,10 @@ def collect_runs():
     runs = []
     for file_list in sorted(Path("dv/unit").glob("*/tb.f")):
         seeds = file_list.parent / "seeds"
-        words = seeds.read_text().split("#")[0].split() if seeds.exists() else []
-        runs.append((file_list.parent.name, "unit", str(file_list), f"tb_{file_list.parent.name}",
-                     words[0] if words else "1", []))
+        lines = seeds.read_text().splitlines() if seeds.exists() else []
+        words = [line.split("#")[0].split() for line in lines]
+        first = next((line[0] for line in words if line), "1")
+        runs.append((file_list.parent.name, "unit", str(file_list), f"tb_{file_list.parent.name}", first, []))
     for line in Path("dv/top/tests.txt").read_text().splitlines():
         fields = line.split("#")[0].split()
         if fields:
@@ -132,10 +133,10 @@ def points_of(dat):
     points = []
     for line in dat.read_text(errors="replace").splitlines():
         match = RECORD.match(line)
-        if match:
-            fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if item)
-            points.append((fields, int(match.group(2))))
-        elif not line.startswith("#"):
+        items = [item.split("\x02", 1) for item in match.group(1).split("\x01") if item] if match else []
+        if match and all(len(item) == 2 for item in items):
+            points.append((dict(items), int(match.group(2))))
+        elif match or not line.startswith("#"):
             fail(f"{dat}: cannot read '{line[:80]}'")
     return points
 
@@ -173,8 +174,10 @@ def main():
 
     problems = []
     config_text, excluded, left_out = read_exclusions(Path("cov/exclusions.txt"))
+    # Rewritten only when it changes, because every binary depends on it
     config = build / "coverage.vlt"
-    config.write_text(config_text)
+    if not config.exists() or config.read_text() != config_text:
+        config.write_text(config_text)
     # Top-level runs are the longest, so they start first
     runs = sorted((run for run in collect_runs() if run[0] not in left_out), key=lambda run: run[1] != "top")
     if args.tests:
@@ -183,7 +186,7 @@ def main():
     for name, *_ in runs:
         for stale in ("exit", "coverage.dat"):
             (build / "run" / name / stale).unlink(missing_ok=True)
-    binaries = write_makefile(build, runs, config.resolve())
+    write_makefile(build, runs, config.resolve())
     environment = {key: value for key, value in os.environ.items() if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
     subprocess.run(["make", "--no-print-directory", "-k", "-j", str(args.jobs), "-f", str(build / "runs.mk")],
                    env=environment)
@@ -200,7 +203,8 @@ def main():
         if not (folder / "coverage.dat").exists():
             status = "NO DATA"
             problems.append(f"{name} left no coverage")
-        elif (folder / "exit").read_text().strip() == "0" and "TEST PASSED" in log and "%Error" not in log:
+        elif (folder / "exit").exists() and (folder / "exit").read_text().strip() == "0" and "TEST PASSED" in log \
+                and "%Error" not in log:
             status = "PASS"
             data.append(str(folder / "coverage.dat"))
         else:
