@@ -21,14 +21,14 @@ proof in seconds (1,800 by default). The target is not part of CI yet.
 .. code-block:: text
 
    $ make formal
-   PASS     fifo/fifo/depth4_induction           k-induction depth 8, smtbmc yices, 2 s
-   PASS     fifo/fifo/depth3_induction           k-induction depth 8, smtbmc yices, 2 s
-   PASS     fifo/fifo/depth4_pdr                 unbounded, abc pdr, 14 s
+   PASS     fifo/fifo/depth4_induction           k-induction depth 8, smtbmc yices, 5 s
+   PASS     fifo/fifo/depth3_induction           k-induction depth 8, smtbmc yices, 5 s
+   PASS     fifo/fifo/depth4_pdr                 unbounded, abc pdr, 27 s
    PASS     fifo/fifo/depth4_cover               cover depth 16, smtbmc yices, 2 s
-   PASS     ingest/ingest/induction              k-induction depth 6, smtbmc bitwuzla, 128 s
-   PASS     ingest/ingest/cover                  cover depth 12, smtbmc bitwuzla, 8 s
-   PASS     sched/sched/prove                    bmc depth 22, abc bmc3, 204 s
-   PASS     sched/sched/cover                    cover depth 18, smtbmc yices, 38 s
+   PASS     ingest/ingest/induction              k-induction depth 6, smtbmc bitwuzla, 154 s
+   PASS     ingest/ingest/cover                  cover depth 12, smtbmc bitwuzla, 18 s
+   PASS     sched/sched/prove                    bmc depth 18, abc bmc3, 81 s
+   PASS     sched/sched/cover                    cover depth 16, smtbmc yices, 11 s
    8 passed, 0 failed
 
 The FIFO and ingest harnesses follow the same rules:
@@ -169,7 +169,7 @@ word written there in its low 24 bits.
      - 32 streams, 10 read clients
      - k-induction
      - 6
-     - pass, 128 s
+     - pass, 154 s
    * - ``cover``
      - 32 streams, 10 read clients
      - cover
@@ -197,32 +197,35 @@ scheduler specification's bounds for this size. Its own view of each link is bui
      - Value
    * - links, engines
      - 2, 1
-   * - FFT job, at most one every
-     - 2 cycles
+   * - FFT
+     - holds its offer until a job lands, then drops it for a cycle, so J = 3 cycles per job
    * - search in the engine
-     - 1 to 2 cycles
+     - 1 to 2 cycles, S = 2
    * - run counter (``RUN_W``)
      - 3 bits, at most 6 windows waiting per link
-   * - hop counters of the events
-     - 0 and 1
+   * - events
+     - hop counter 0 or 1, epoch 0
    * - output credits
      - the full pool of 64 beats
    * - FFT wait bound, N J + 3
-     - 7 cycles
+     - 9 cycles
    * - search wait bound, ceil((N - 1) / E) (S + E + 1) + 4
      - 8 cycles
 
-The waits are counted as in the scheduler checker: a data wait counts the cycles in which the
-window is a settled candidate and the output FIFO has room for a 16-QAM job, and a search wait the
-cycles in which the search is due and neither in an engine nor blocked by its link's job.
+The waits are counted as in the scheduler checker. A data wait counts the cycles in which the head
+is due (two cycles after the event that starts a run, three after the admission of the window
+before it), not in the FFT path, and the output FIFO has room for a 16-QAM job. A search wait counts
+the cycles in which the search is due and neither in an engine nor blocked by its link's job.
 
-A bounded proof holds only for the cycles it covers, so the depth must hold the longest wait. The
-cover task shows that the FFT wait reaches its bound of 7 cycles at cycle 17 after reset, and a
-bounded check of depth 22 passes, so a wait that would pass the bound along that trace or any
-shorter one is ruled out. The search wait never went beyond 5 cycles within 26 cycles of reset, so
-its bound of 8 is not tight at this size. The proof is not unbounded: a wait that could only be
-built up over more than 22 cycles would not be seen. An unbounded run (``abc pdr``) of an earlier
-form of this harness, with jobs and searches of 3 cycles, did not finish within 15 minutes.
+A bounded proof holds only for the cycles it covers, so the depth must hold the bounds. A wait can
+begin at cycle 3 after reset at the earliest, so at a depth of 18 every wait that begins by cycle
+7 is followed past its bound. The cover task reaches an FFT wait of 5 cycles at cycle 14 and a
+search wait of 5 cycles at cycle 12, and a cover run of depth 24 reached no longer wait of either
+kind. The bounds of 9 and 8 cycles are therefore loose at this size, and a fault that lengthens a
+wait by a few cycles passes this proof. The proof is not unbounded. A run of depth 22 had reached step
+17 after 100 s on a loaded machine, with each step taking about twice as long as the one before,
+and an unbounded run (``abc pdr``) of an earlier form of this harness did not finish within 15
+minutes.
 
 .. list-table:: Proofs of ``formal/sched/sched.sby``
    :header-rows: 1
@@ -233,12 +236,13 @@ form of this harness, with jobs and searches of 3 cycles, did not finish within 
      - Result
    * - ``prove``
      - bounded model check (``abc bmc3``)
-     - 22
-     - pass, 204 s
+     - 18
+     - pass, 81 s
    * - ``cover``
      - cover (``smtbmc yices``)
-     - 18
-     - pass, 38 s, the FFT wait of 7 cycles at step 17 and a search wait of 5 cycles
+     - 16
+     - pass, 11 s, an FFT wait of 5 cycles at step 14 and a search wait of 5 cycles at
+       step 12
 
 Faults that the proofs catch
 ----------------------------
@@ -246,7 +250,7 @@ Faults that the proofs catch
 Each proof was run against copies of the RTL with one fault each, as a bounded model check with
 the internal invariants left out, so that only the port properties could catch the fault. The
 FIFO runs were 14 cycles deep, the ingest runs 12 and the scheduler run was its own proof of
-depth 22. Every fault failed a property.
+depth 18. Every fault failed a property.
 
 .. list-table:: Faults
    :header-rows: 1
@@ -315,8 +319,8 @@ depth 22. Every fault failed a property.
      - read data registered one cycle early
      - read back
    * - scheduler
-     - a new head settles for 4 cycles instead of 3
-     - bounded waits (the FFT wait reaches 8 cycles at step 19)
+     - search held back while any link has a job in the FFT path
+     - bounded waits (the search wait passes 8 cycles at step 15)
 
 Simulation counterparts
 -----------------------

@@ -240,11 +240,12 @@ windows together, random offsets with drop-port stalls, a long output stall in w
 16-QAM jobs hold back younger QPSK ones, and one stream overflowing while the others are at their
 deadline. It runs on three seeds.
 
-The proof harness (formal/sched) checks, at two links with one engine, jobs of 2 cycles and
-searches of at most 2 cycles, that every job and dropped symbol is its link's oldest window, that
-no window is granted twice, that the waits stay within the bounds above for those sizes
-(N J + 3 = 7 and 8 cycles), that a link's tiles never have two owners and that the reserved beats
-never exceed the FIFO. Events there carry one window each. The proof is bounded at a depth of 22
-cycles, and a cover task shows the FFT wait reaching its bound at cycle 17, so the longest wait
-fits inside the depth. It is not an unbounded proof. The same properties are asserted as concurrent
-SVA in blx_scheduler_checker in every simulation.
+The proof harness (formal/sched) checks, at two links with one engine, an FFT that takes a job at
+most every 3 cycles and searches of at most 2 cycles, that every job and dropped symbol is its
+link's oldest window, that no window is granted twice, that the waits stay within the bounds above
+for those sizes (N J + 3 = 9 and 8 cycles), that a link's tiles never have two owners and that the
+reserved beats never exceed the FIFO. Events there carry one window each. The proof is bounded at
+a depth of 18 cycles, which follows every wait that begins by cycle 7 past its bound, and it is not
+an unbounded proof. The longest waits the harness reaches are 5 cycles of either kind, so its
+bounds are loose at that size. The same properties are asserted as concurrent SVA in
+blx_scheduler_checker in every simulation.

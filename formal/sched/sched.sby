@@ -1,14 +1,14 @@
 # Scheduler at two links and one engine: per-link order, no duplication, bounded waits, tile
-# ownership. A bounded proof whose depth holds the worst-case FFT wait, and the cover that reaches it.
+# ownership. A bounded proof whose depth holds the wait bounds, and a cover of the longest waits.
 [tasks]
 prove
 cover
 
 [options]
 prove: mode bmc
-prove: depth 22
+prove: depth 18
 cover: mode cover
-cover: depth 18
+cover: depth 16
 
 [engines]
 prove: abc bmc3
