@@ -90,10 +90,10 @@ Each figure names the make target that measured it.
 | post-equalizer EVM at 30 dB, two-path channel, model against float model | within 0.5 dB | -27.11 / -27.15 dB | -30.92 / -30.93 dB (flat two-antenna) | `make test` (ref_model, seed 1) |
 | RTL line coverage, unit and top-level tests together | 90% | 98.4% (both builds) | | `make coverage` |
 | RTL branch coverage, unit and top-level tests together | 90% | 98.5% (both builds) | | `make coverage` |
-| formal proofs (FIFO, ingest, scheduler at 4 links) | all pass | 7 of 7 | | `make formal` |
-| cells, slow corner | | 732,498 | 739,236 | `make synth` |
-| setup slack before layout repair, slow corner, 2,604 ps | 0 ps | -280 ps | -325 ps | `make synth` |
-| setup slack with the layout estimate | 0 ps | +53 ps | +28 ps | `make synth` |
+| formal proofs (FIFO, ingest, scheduler at 2 links) | all pass | 8 of 8 | | `make formal` |
+| cells, slow corner | | 372,699 | 377,326 | `make synth` |
+| setup slack before layout repair, slow corner, 2,604 ps | 0 ps | -1,237 ps | -1,173 ps | `make synth` |
+| setup slack with the layout estimate | 0 ps | -42 ps | +31 ps | `make synth` |
 
 The EVM figures are those of the bit-accurate model, which the design matches packet for packet in
 the top-level tests. doc/synthesis.rst, doc/formal.rst and doc/verification.rst give the detail.
@@ -104,23 +104,35 @@ Each line is a missed target, a weakness found by a test, a probe or by reasonin
 yet run, with its reason. dv/known_failures.txt lists the tests that fail and are kept in the
 suite; it is empty at present.
 
-- Timing at 384 MHz is not closed: `make synth` gives -280 ps (single) and -325 ps (diversity) of
-  setup slack before layout repair, in about 15 stages that hold a multiply together with a select
-  or a table lookup (listed in doc/synthesis.rst). The layout estimate is positive, but the whole
-  design has not been laid out, and these stages have not yet been given their extra register.
+- Timing at 384 MHz is not closed: `make synth` gives -1,237 ps (single) and -1,173 ps (diversity)
+  of setup slack before layout repair on the hop sequencer's tick difference, where one small
+  inverter in the netlist drives 35 loads (the path met with the sample tiles in flops), and down
+  to -241 ps in about 15 stages that hold a multiply together with a select or a table lookup
+  (listed in doc/synthesis.rst). The layout estimate of the single build is -42 ps, on the
+  acquisition engines' scale multiply. The whole design has not been laid out, and these stages
+  have not yet been given their extra register.
 - `make pnr` lays out the units one by one: 10 of 15 unit runs meet setup and hold at both corners.
   The scheduler (both builds) misses hold on its input ports by up to 209 ps, the hop sequencer
   misses setup on input-port paths by about 17 ps, and the diversity equalizer misses hold by
   2.4 ps. The sample buffer and the whole design were not laid out, no routed netlist was checked
   for equivalence, and no gate-level simulation was run.
-- The sample buffer keeps its 32 tiles of 3,072 bits in flops, because the RAM wrapper maps only
-  arrays over 4,096 bits to macros, and it is about half of the cell area.
+- The macro models return the old word for a read of the word being written in the same cycle.
+  The platform's macros are described only by their timing, so this is our assumption. The sample
+  buffer never relies on it (asserted in its checker), but the equalizer state RAM, the output
+  FIFO and the FFT buffer have not been checked for such reads.
 - The lone diversity link meets its 200-cycle latency target with 1 to 5 cycles to spare
   (top_latency_div), so no pipeline stage can be added on the diversity path without moving
   another.
-- The scheduler's proof (`make formal`) is bounded at depth 22, which does not reach its worst-case
-  wait. An unbounded proof did not finish within 5 minutes. The wait bound is also asserted in
-  every simulation.
+- The scheduler's proof (`make formal`) runs at two links and one engine and is bounded at depth
+  18, which follows every wait that begins by cycle 7 past its bound. It is not unbounded: deeper
+  runs grew by about twice per cycle, and an unbounded run did not finish within 15 minutes. The
+  longest waits the harness reaches are 5 cycles against bounds of 9 and 8, so a fault that adds a
+  few cycles to a wait passes the proof. The wait bounds are also asserted in every simulation.
+- `make coverage` now reports through verilator_coverage, and the if and case arms that end in a
+  return inside a function, whose points Verilator never increments, count as misses instead of
+  being left out. The coverage figures above come from the earlier script. The new driver has
+  only been run on four unit tests, so the whole-regression figures are not measured yet, and
+  both are expected to fall by the share of those arms.
 - The credit-hold rule of the second review (S4) is checked in the scheduler unit test. The
   top-level stall test runs the case without checking it directly.
 - The residual CFO of a search carries a fixed bias of about -190 Hz from the 4-bit sync reference
