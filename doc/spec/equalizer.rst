@@ -359,8 +359,11 @@ model of the same algorithms bounds the fixed-point error, and the output timing
 checked on every job. It covers a single path, two paths at delays 0 and 2, a pilot in an exact
 channel null, no noise, full-scale signal and noise, the smallest inputs, all-zero bins,
 smoothing with every shift from 0 to 7, a channel that turns 0.2 rad per symbol with window
-moves and every shift (where the CPE angle must match the turn within 0.1 rad), window moves
-with smoothing on, short hops, back-to-back jobs of 16 links, random settings with idle gaps and
-larger exponents, and a reset in mid-traffic. The float deviation stays below -40 dB in all but
+moves and every shift (where the CPE angle must match the turn within 0.1 rad), a channel that
+turns 0.34 rad per symbol under smooth_shift 4, and the same with window moves, skipped symbols
+and random shifts (where the EVM against the sent symbols from the third symbol of each hop must
+stay below -20 dB, which a lag of 0.1 rad alone would reach), window moves with smoothing on,
+short hops, back-to-back jobs of 16 links, random settings with idle gaps and larger exponents,
+and a reset in mid-traffic. In the cases with an EVM check both antennas send the same symbols. The float deviation stays below -40 dB in all but
 the smallest inputs, where the integer pilots limit it. blx_nr_recip has its own test over every
 mantissa, all powers of two and random inputs of both widths used.

@@ -49,6 +49,8 @@ module blx_chan_est
   logic            [ EQ_LEAD_W-1:0] prep_cpe_lead;
   logic                             prep_cpe_antenna;
   blx_eq_job_id_t                   prep_cpe_job;
+  logic            [    LINK_W-1:0] prep_step_link;
+  blx_eq_step_t                     step_prep_state;
 
   blx_eq_capture u_capture (
       .clk            (clk),
@@ -73,6 +75,8 @@ module blx_chan_est
       .fft_exp_valid       (fft_exp_valid),
       .fft_exp_antenna     (fft_exp_antenna),
       .fft_exp_job         (fft_exp_job),
+      .prep_step_link      (prep_step_link),
+      .step_prep_state     (step_prep_state),
       .cap_prep_valid      (cap_prep_valid),
       .cap_prep_symbol     (cap_prep_symbol),
       .prep_bin_pilot_valid(prep_bin_pilot_valid),
@@ -104,6 +108,18 @@ module blx_chan_est
       .est_stats_valid  (est_stats_valid),
       .est_stats_link   (est_stats_link),
       .est_stats_snr    (est_stats_snr)
+  );
+
+  blx_eq_step #(
+      .NUM_ANTENNAS(NUM_ANTENNAS)
+  ) u_step (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .prep_step_link   (prep_step_link),
+      .step_prep_state  (step_prep_state),
+      .est_trk_cpe_valid(est_trk_cpe_valid),
+      .est_trk_cpe      (est_trk_cpe),
+      .cpe_step_follows (prep_cpe_job.follows)
   );
 
   blx_eq_bin_path u_bin_path (

@@ -36,6 +36,7 @@ module blx_eq_checker
   localparam int BIN_DELAY = blx_eq_pkg::EQ_DATA_DELAY + 1;
   localparam int CONTEXT_DELAY = BIN_DELAY + 4;
   localparam int MIN_EXP_SPACING = 32;
+  localparam int MIN_LINK_SPACING = 60;
 
   // Cycles since the last exponent beat, and data beats since then
   logic [7:0] since_exp;
@@ -80,6 +81,30 @@ module blx_eq_checker
   a_exp_spacing :
   assert property (@(posedge clk) disable iff (!rst_n)
       fft_exp_valid && exp_seen |-> since_exp >= 8'(MIN_EXP_SPACING));
+
+  // A link's next job comes only after the step of its last job is stored
+  logic [31:0] cycle_count;
+  logic [31:0] link_last_exp[MAX_LINKS];
+  logic [MAX_LINKS-1:0] link_seen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle_count <= '0;
+      link_seen   <= '0;
+    end else begin
+      cycle_count <= cycle_count + 1'b1;
+      if (fft_exp_valid) link_seen[fft_exp_job.job.link] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fft_exp_valid) link_last_exp[fft_exp_job.job.link] <= cycle_count;
+  end
+
+  a_link_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fft_exp_valid && !fft_exp_antenna && link_seen[fft_exp_job.job.link] |->
+      cycle_count - link_last_exp[fft_exp_job.job.link] >= 32'(MIN_LINK_SPACING));
 
   a_exp_not_with_data :
   assert property (@(posedge clk) disable iff (!rst_n) !(fft_exp_valid && fft_data_valid));

@@ -17,7 +17,10 @@ module blx_eq_cpe
     input logic           [EQ_RECIP_W-1:0] prep_cpe_recip,
     input logic           [ EQ_LEAD_W-1:0] prep_cpe_lead,
     input logic                            prep_cpe_antenna,
+    // Whether the job follows its predecessor only matters to the common phase step
+    /* verilator lint_off UNUSEDSIGNAL */
     input blx_eq_job_id_t                  prep_cpe_job,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     output logic                  est_trk_cpe_valid,
     output blx_cpe_t              est_trk_cpe,

@@ -43,6 +43,11 @@ package blx_eq_pkg;
   localparam int EQ_NUM_W = 20;
   localparam int EQ_NUM_LEAD = 15;
 
+  // Common phase step, a unit phasor with EQ_STEP_FRAC fraction bits
+  localparam int EQ_STEP_W = 16;
+  localparam int EQ_STEP_FRAC = 14;
+  localparam int EQ_ANGLE_W = 16;
+
   // CPE and pilot SNR
   localparam int EQ_CORR_W = 42;
   localparam int EQ_PPOW_W = 38;
@@ -93,14 +98,23 @@ package blx_eq_pkg;
     blx_sym_hdr_t                 hdr;
   } blx_eq_sym_t;
 
-  // What the CPE and statistics outputs name of a job
+  // What the CPE and statistics outputs name of a job, and whether it follows the link's last job
   typedef struct packed {
     logic [LINK_W-1:0]   link;
     logic [EPOCH_W-1:0]  epoch;
     logic [HOP_W-1:0]    hop;
     logic [SYMBOL_W-1:0] symbol;
     logic                first_of_hop;
+    logic                follows;
   } blx_eq_job_id_t;
+
+  // Common phase step of a link as measured on its last job
+  typedef struct packed {
+    logic signed [EQ_STEP_W-1:0] re;
+    logic signed [EQ_STEP_W-1:0] im;
+    logic                        valid;
+    logic [SYMBOL_W-1:0]         symbol;
+  } blx_eq_step_t;
 
   // Per-antenna bin terms: csi = |H|^2/s2, signal = conj(H) Y / s2, both scaled down by 2^scale
   typedef struct packed {

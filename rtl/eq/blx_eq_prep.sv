@@ -1,8 +1,9 @@
 // Per-symbol estimation: the noise estimate and its reciprocal, and the pilot references of each stream.
-// The stream's state is read as soon as the exponent beat names the job, so the stored pilots and the
-// previous symbol's LS values are turned for a window move while the capture closes the symbol. The
-// pilots are then smoothed with the new LS values, written back and normalized for interpolation, and
-// the turned LS values become the reference of the CPE.
+// The stream's state and the link's common phase step are read as soon as the exponent beat names the
+// job, so the stored pilots are turned by the step and the window move, and the previous symbol's LS
+// values by the window move, while the capture closes the symbol. The pilots are then smoothed with the
+// new LS values, written back and normalized for interpolation, and the turned LS values become the
+// reference of the CPE.
 module blx_eq_prep
   import blx_pkg::*;
   import blx_eq_pkg::*;
@@ -18,6 +19,9 @@ module blx_eq_prep
     input logic         fft_exp_valid,
     input logic         fft_exp_antenna,
     input blx_fft_job_t fft_exp_job,
+
+    output logic         [LINK_W-1:0] prep_step_link,
+    input  blx_eq_step_t              step_prep_state,
 
     // The capture hands over at a fixed time after the exponent beat, which the checker asserts, and
     // the job and antenna also come with the exponent beat
@@ -83,18 +87,29 @@ module blx_eq_prep
   /* verilator lint_on UNUSEDSIGNAL */
   logic         antenna_e1;
 
+  blx_eq_step_t link_step_e1;
+
+  assign prep_step_link = fft_exp_job.job.link;
+
   always_ff @(posedge clk) begin
     if (fft_exp_valid) begin
-      job_e1     <= fft_exp_job;
-      antenna_e1 <= fft_exp_antenna;
+      job_e1       <= fft_exp_job;
+      antenna_e1   <= fft_exp_antenna;
+      link_step_e1 <= step_prep_state;
     end
   end
 
+  // A job follows its predecessor when no symbol of the hop went missing in between, and only then is
+  // the step of the link's last job the turn to expect since the stored pilots.
   logic first_e1;
-  logic step_e1;
+  logic move_e1;
+  logic follows_e1;
+  logic usable_e1;
 
-  assign first_e1 = job_e1.job.first_of_hop;
-  assign step_e1  = !first_e1 && (job_e1.shift_step != 2'sd0);
+  assign first_e1   = job_e1.job.first_of_hop;
+  assign move_e1    = !first_e1 && (job_e1.shift_step != 2'sd0);
+  assign follows_e1 = !first_e1 && (job_e1.job.symbol == link_step_e1.symbol + 1'b1);
+  assign usable_e1  = follows_e1 && link_step_e1.valid;
 
   // Stream state
   localparam int STATE_W = $bits(blx_eq_state_t);
@@ -132,17 +147,72 @@ module blx_eq_prep
   // The read data arrives late in the cycle, so it only goes to a register
   logic [STREAM_W-1:0] stream_e2;
   logic                first_e2;
-  logic                step_e2;
-  logic                step_down_e2;
+  logic                move_e2;
+  logic                move_down_e2;
+  logic                usable_e2;
 
   always_ff @(posedge clk) begin
     if (valid_pipe[0]) begin
       stream_e2    <= stream_e1;
       first_e2     <= first_e1;
-      step_e2      <= step_e1;
-      step_down_e2 <= job_e1.shift_step[1];
+      move_e2      <= move_e1;
+      move_down_e2 <= job_e1.shift_step[1];
+      usable_e2    <= usable_e1;
     end
     if (valid_pipe[1]) state_e3 <= state_read;
+  end
+
+  // Turn of each stored pilot: the step, times the pilot's window move constant when the window moved,
+  // rounded half up. Without a move the step is taken as it is.
+  localparam int TURN_PRODUCT_W = EQ_STEP_W + EQ_COEF_W;
+  localparam int TURN_SUM_W = TURN_PRODUCT_W + 1;
+  localparam logic signed [TURN_SUM_W-1:0] TURN_HALF = TURN_SUM_W'(1 <<< (EQ_COEF_FRAC - 1));
+
+  logic signed [TURN_PRODUCT_W-1:0] turn_re_cos_e2  [NUM_PILOTS];
+  logic signed [TURN_PRODUCT_W-1:0] turn_im_sin_e2  [NUM_PILOTS];
+  logic signed [TURN_PRODUCT_W-1:0] turn_re_sin_e2  [NUM_PILOTS];
+  logic signed [TURN_PRODUCT_W-1:0] turn_im_cos_e2  [NUM_PILOTS];
+  logic signed [     EQ_STEP_W-1:0] link_step_re_e2;
+  logic signed [     EQ_STEP_W-1:0] link_step_im_e2;
+
+  always_ff @(posedge clk) begin
+    if (valid_pipe[0]) begin
+      for (int p = 0; p < NUM_PILOTS; p++) begin
+        turn_re_cos_e2[p] <= link_step_e1.re * EQ_ROT_COS[p];
+        turn_im_sin_e2[p] <= link_step_e1.im * EQ_ROT_SIN[p];
+        turn_re_sin_e2[p] <= link_step_e1.re * EQ_ROT_SIN[p];
+        turn_im_cos_e2[p] <= link_step_e1.im * EQ_ROT_COS[p];
+      end
+      link_step_re_e2 <= link_step_e1.re;
+      link_step_im_e2 <= link_step_e1.im;
+    end
+  end
+
+  logic signed [TURN_SUM_W-1:0] turn_sum_re[NUM_PILOTS];
+  logic signed [TURN_SUM_W-1:0] turn_sum_im[NUM_PILOTS];
+  logic signed [ EQ_STEP_W-1:0] turn_re_e3 [NUM_PILOTS];
+  logic signed [ EQ_STEP_W-1:0] turn_im_e3 [NUM_PILOTS];
+
+  // A later window turns bin k by exp(+j 2 pi k / 32), an earlier one by its conjugate.
+  always_comb begin
+    for (int p = 0; p < NUM_PILOTS; p++) begin
+      if (move_down_e2) begin
+        turn_sum_re[p] = TURN_SUM_W'(turn_re_cos_e2[p]) + TURN_SUM_W'(turn_im_sin_e2[p]) + TURN_HALF;
+        turn_sum_im[p] = TURN_SUM_W'(turn_im_cos_e2[p]) - TURN_SUM_W'(turn_re_sin_e2[p]) + TURN_HALF;
+      end else begin
+        turn_sum_re[p] = TURN_SUM_W'(turn_re_cos_e2[p]) - TURN_SUM_W'(turn_im_sin_e2[p]) + TURN_HALF;
+        turn_sum_im[p] = TURN_SUM_W'(turn_im_cos_e2[p]) + TURN_SUM_W'(turn_re_sin_e2[p]) + TURN_HALF;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_pipe[1]) begin
+      for (int p = 0; p < NUM_PILOTS; p++) begin
+        turn_re_e3[p] <= move_e2 ? EQ_STEP_W'(turn_sum_re[p] >>> EQ_COEF_FRAC) : link_step_re_e2;
+        turn_im_e3[p] <= move_e2 ? EQ_STEP_W'(turn_sum_im[p] >>> EQ_COEF_FRAC) : link_step_im_e2;
+      end
+    end
   end
 
   // Noise step 1: count and weight
@@ -220,8 +290,8 @@ module blx_eq_prep
       .out_lead (recip_lead)
   );
 
-  // Pilot turn step 1: products with the pilot's constant, for the stored pilots and the previous LS
-  // values alike. Each product is formed in two parts, on the high and the low SPLIT_W bits of the
+  // Pilot turn step 1: the stored pilots times their turn, and the previous LS values times the
+  // pilot's constant. Each product is formed in two parts, on the high and the low SPLIT_W bits of the
   // value, which the next step adds up with the rest of the sum.
   typedef struct packed {
     logic signed [ROT_PART_W-1:0] high;
@@ -248,10 +318,10 @@ module blx_eq_prep
   always_ff @(posedge clk) begin
     if (valid_pipe[2]) begin
       for (int p = 0; p < NUM_PILOTS; p++) begin
-        ref_re_cos_e4[p]  <= times_split(state_e3.pilot[p].re, EQ_ROT_COS[p]);
-        ref_im_sin_e4[p]  <= times_split(state_e3.pilot[p].im, EQ_ROT_SIN[p]);
-        ref_re_sin_e4[p]  <= times_split(state_e3.pilot[p].re, EQ_ROT_SIN[p]);
-        ref_im_cos_e4[p]  <= times_split(state_e3.pilot[p].im, EQ_ROT_COS[p]);
+        ref_re_cos_e4[p]  <= times_split(state_e3.pilot[p].re, turn_re_e3[p]);
+        ref_im_sin_e4[p]  <= times_split(state_e3.pilot[p].im, turn_im_e3[p]);
+        ref_re_sin_e4[p]  <= times_split(state_e3.pilot[p].re, turn_im_e3[p]);
+        ref_im_cos_e4[p]  <= times_split(state_e3.pilot[p].im, turn_re_e3[p]);
         prev_re_cos_e4[p] <= times_split(EQ_REF_W'(state_e3.previous[p].re), EQ_ROT_COS[p]);
         prev_im_sin_e4[p] <= times_split(EQ_REF_W'(state_e3.previous[p].im), EQ_ROT_SIN[p]);
         prev_re_sin_e4[p] <= times_split(EQ_REF_W'(state_e3.previous[p].re), EQ_ROT_SIN[p]);
@@ -261,7 +331,6 @@ module blx_eq_prep
   end
 
   // Pilot turn step 2: sums, rounded half up
-  // A later window turns bin k by exp(+j 2 pi k / 32), an earlier one by its conjugate.
   function automatic logic signed [ROT_SUM_W-1:0] joined(input split_product_t product);
     return (ROT_SUM_W'(product.high) <<< SPLIT_W) + ROT_SUM_W'(product.low);
   endfunction
@@ -280,28 +349,27 @@ module blx_eq_prep
   always_ff @(posedge clk) begin
     if (valid_pipe[3]) begin
       for (int p = 0; p < NUM_PILOTS; p++) begin
-        ref_sum_re_e5[p]  <= turn_sum(ref_re_cos_e4[p], ref_im_sin_e4[p], step_down_e2);
-        ref_sum_im_e5[p]  <= turn_sum(ref_im_cos_e4[p], ref_re_sin_e4[p], !step_down_e2);
-        prev_sum_re_e5[p] <= turn_sum(prev_re_cos_e4[p], prev_im_sin_e4[p], step_down_e2);
-        prev_sum_im_e5[p] <= turn_sum(prev_im_cos_e4[p], prev_re_sin_e4[p], !step_down_e2);
+        ref_sum_re_e5[p]  <= turn_sum(ref_re_cos_e4[p], ref_im_sin_e4[p], 1'b0);
+        ref_sum_im_e5[p]  <= turn_sum(ref_im_cos_e4[p], ref_re_sin_e4[p], 1'b1);
+        prev_sum_re_e5[p] <= turn_sum(prev_re_cos_e4[p], prev_im_sin_e4[p], move_down_e2);
+        prev_sum_im_e5[p] <= turn_sum(prev_im_cos_e4[p], prev_re_sin_e4[p], !move_down_e2);
       end
     end
   end
 
-  // Aligned reference and previous LS values: turned, or as stored
+  // Aligned reference, always turned, and previous LS values, turned or as stored
   blx_eq_ref_t [NUM_PILOTS-1:0] ref_aligned_e6;
   blx_eq_ref_t [NUM_PILOTS-1:0] previous_aligned_e6;
 
   always_ff @(posedge clk) begin
     if (valid_pipe[4]) begin
       for (int p = 0; p < NUM_PILOTS; p++) begin
-        if (step_e2) begin
-          ref_aligned_e6[p].re      <= saturate_ref(ref_sum_re_e5[p][ROT_SUM_W-1:EQ_COEF_FRAC]);
-          ref_aligned_e6[p].im      <= saturate_ref(ref_sum_im_e5[p][ROT_SUM_W-1:EQ_COEF_FRAC]);
+        ref_aligned_e6[p].re <= saturate_ref(ref_sum_re_e5[p][ROT_SUM_W-1:EQ_COEF_FRAC]);
+        ref_aligned_e6[p].im <= saturate_ref(ref_sum_im_e5[p][ROT_SUM_W-1:EQ_COEF_FRAC]);
+        if (move_e2) begin
           previous_aligned_e6[p].re <= saturate_ref(prev_sum_re_e5[p][ROT_SUM_W-1:EQ_COEF_FRAC]);
           previous_aligned_e6[p].im <= saturate_ref(prev_sum_im_e5[p][ROT_SUM_W-1:EQ_COEF_FRAC]);
         end else begin
-          ref_aligned_e6[p]         <= state_e3.pilot[p];
           previous_aligned_e6[p].re <= EQ_REF_W'(state_e3.previous[p].re);
           previous_aligned_e6[p].im <= EQ_REF_W'(state_e3.previous[p].im);
         end
@@ -327,7 +395,7 @@ module blx_eq_prep
   logic        [           2:0] smooth_shift;
   blx_eq_ref_t [NUM_PILOTS-1:0] pilot_e8;
 
-  assign smooth_on    = !first_e2 && job_e1.job.cfg.smooth_en;
+  assign smooth_on    = !first_e2 && usable_e2 && job_e1.job.cfg.smooth_en;
   assign smooth_shift = job_e1.job.cfg.smooth_shift;
 
   always_ff @(posedge clk) begin
@@ -440,7 +508,8 @@ module blx_eq_prep
           epoch: job_e1.job.epoch,
           hop: job_e1.job.hop,
           symbol: job_e1.job.symbol,
-          first_of_hop: first_e1
+          first_of_hop: first_e1,
+          follows: follows_e1
       };
     end
   end

@@ -4,6 +4,7 @@ blx_nr_recip.sv
 blx_eq_capture.sv
 blx_eq_prep.sv
 blx_eq_cpe.sv
+blx_eq_step.sv
 blx_eq_bin_path.sv
 blx_chan_est.sv
 blx_combiner.sv

@@ -18,23 +18,25 @@ package eq_env_pkg;
   } channel_e;
 
   typedef struct {
-    string    name;
-    int       jobs;
-    int       num_links;
-    int       hop_len;
+    string name;
+    int jobs;
+    int num_links;
+    int hop_len;
     channel_e channel;
-    real      amplitude;
-    real      snr_db;
-    bit       zero_noise;
-    bit       zero_input;
-    int       smooth;        // 0 off, 1 on, 2 random
-    int       smooth_shift;  // -1 random
-    bit       moves;
-    bit       mod16_random;
-    bit       exp_random;
-    int       idle_max;      // idle cycles between antenna symbols, 0 for back to back
-    real      phase_step;    // common phase turn of the channel per symbol, in radians
-    real      tolerance_db;  // float model deviation allowed
+    real amplitude;
+    real snr_db;
+    bit zero_noise;
+    bit zero_input;
+    int smooth;  // 0 off, 1 on, 2 random
+    int smooth_shift;  // -1 random
+    bit moves;
+    bit mod16_random;
+    bit exp_random;
+    int idle_max;  // idle cycles between antenna symbols, 0 for back to back
+    real phase_step;  // common phase turn of the channel per symbol, in radians
+    real tolerance_db;  // float model deviation allowed
+    bit drops;  // now and then a symbol of a hop is skipped, as if dropped
+    real evm_limit_db;  // EVM against the sent symbols from a hop's third symbol on, 0 for none
   } scenario_s;
 
   typedef struct {
@@ -84,6 +86,7 @@ package eq_env_pkg;
     int symbol;
     int epoch;
     int window_shift;
+    bit skipped;  // a symbol was skipped since the last job
     real tap_re[2][8];
     real tap_im[2][8];
     real noise_sigma[2];
@@ -125,6 +128,8 @@ package eq_env_pkg;
     real          deviation_power;
     real          reference_power;
     real          csi_worst;
+    real          evm_error_power;
+    real          evm_sent_power;
 
     function new(virtual eq_if vif, string label, int num_antennas);
       this.vif          = vif;
@@ -197,8 +202,9 @@ package eq_env_pkg;
     endfunction
 
     // Bins of one antenna symbol as the FFT would deliver them
+    // Antenna B sends what antenna A sent when the scenario checks the EVM against the sent symbols
     function eq_antenna_symbol make_symbol(eq_link_state state, int antenna, bit mod16,
-                                           scenario_s scen);
+                                           scenario_s scen, eq_antenna_symbol same_as = null);
       eq_antenna_symbol sym = new();
       real y_re[32];
       real y_im[32];
@@ -217,7 +223,10 @@ package eq_env_pkg;
         end
         foreach (DataBins[j]) begin
           if (k == DataBins[j]) begin
-            if (mod16) begin
+            if (same_as != null) begin
+              x_re = same_as.tx_re[j];
+              x_im = same_as.tx_im[j];
+            end else if (mod16) begin
               x_re = real'(2 * int'($urandom % 4) - 3) / $sqrt(10.0);
               x_im = real'(2 * int'($urandom % 4) - 3) / $sqrt(10.0);
             end else begin
@@ -311,7 +320,9 @@ package eq_env_pkg;
           end
         end
       end
-      job.phase_step   = scen.phase_step;
+      // Across a skipped symbol the channel turned twice
+      job.phase_step   = state.skipped ? 2.0 * scen.phase_step : scen.phase_step;
+      state.skipped    = 0;
       job.link         = link;
       job.epoch        = state.epoch;
       job.hop          = state.hop;
@@ -329,9 +340,25 @@ package eq_env_pkg;
         if (!first) state.window_shift += step;
       end
       for (int a = 0; a < num_antennas; a++) begin
-        job.antenna[a] = make_symbol(state, a, job.mod16, scen);
+        job.antenna[a] = make_symbol(state, a, job.mod16, scen,
+                                     (a > 0 && scen.evm_limit_db != 0.0) ? job.antenna[0] : null);
       end
       state.symbol++;
+      // A dropped symbol leaves a gap in the symbol indices, and the channel turns on across it
+      if (scen.drops && !first && state.symbol < scen.hop_len - 1 && ($urandom % 4) == 0) begin
+        state.symbol++;
+        state.skipped = 1;
+        if (scen.phase_step != 0.0) begin
+          for (int a = 0; a < 2; a++) begin
+            for (int d = 0; d < 8; d++) begin
+              real tap_re = state.tap_re[a][d];
+              real tap_im = state.tap_im[a][d];
+              state.tap_re[a][d] = tap_re * $cos(scen.phase_step) - tap_im * $sin(scen.phase_step);
+              state.tap_im[a][d] = tap_re * $sin(scen.phase_step) + tap_im * $cos(scen.phase_step);
+            end
+          end
+        end
+      end
       if (state.symbol == scen.hop_len) begin
         state.symbol = 0;
         state.hop    = (state.hop + 1) % 65536;
@@ -532,6 +559,12 @@ package eq_env_pkg;
                   ));
             deviation_power += (z_re - zf_re) ** 2 + (z_im - zf_im) ** 2;
             reference_power += zf_re ** 2 + zf_im ** 2;
+            if (job.symbol >= 2) begin
+              real sent_re = job.antenna[0].tx_re[bin_index];
+              real sent_im = job.antenna[0].tx_im[bin_index];
+              evm_error_power += (z_re - sent_re) ** 2 + (z_im - sent_im) ** 2;
+              evm_sent_power += sent_re ** 2 + sent_im ** 2;
+            end
             bins_checked++;
             previous_cycle = vif.cycle;
             if (bin_index == NUM_DATA - 1) begin
@@ -630,6 +663,8 @@ package eq_env_pkg;
       deviation_power = 0.0;
       reference_power = 0.0;
       csi_worst       = 0.0;
+      evm_error_power = 0.0;
+      evm_sent_power  = 0.0;
       latency_min     = 1 << 30;
       latency_max     = 0;
       for (int l = 0; l < scen.num_links; l++) begin
@@ -655,6 +690,12 @@ package eq_env_pkg;
             deviation_db,
             scen.tolerance_db
             ));
+      if (scen.evm_limit_db != 0.0) begin
+        real evm_db = 10.0 * $log10((evm_error_power + 1e-30) / (evm_sent_power + 1e-30));
+        check(evm_sent_power > 0.0 && evm_db <= scen.evm_limit_db, $sformatf(
+              "%s: EVM %.1f dB above %.1f dB", scen.name, evm_db, scen.evm_limit_db));
+        $display("%s %s EVM from the third symbol of each hop %.1f dB", label, scen.name, evm_db);
+      end
       $display(
           "%s %s jobs %0d, errors %0d, float deviation %.1f dB, worst csi error %.4f, latency %0d..%0d",
           label, scen.name, jobs_checked - jobs_before, errors - errors_before, deviation_db,

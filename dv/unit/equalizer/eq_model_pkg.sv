@@ -86,6 +86,43 @@ package eq_model_pkg;
     mantissa = (seed * (error >>> 14)) >>> 16;
   endfunction
 
+  // Magnitude of the shared CORDIC vectoring block, 16-bit inputs and 14 stages
+  localparam int CordicStages = 14;
+  localparam int CordicGuard = 4;
+
+  function automatic longint cordic_magnitude(longint in_x, longint in_y);
+    longint x;
+    longint y;
+    longint next_x;
+    longint gain_inverse;
+    real    gain = 1.0;
+    for (int i = 0; i < CordicStages; i++) gain *= $sqrt(1.0 + 2.0 ** (-2 * i));
+    gain_inverse = round_real(2.0 ** 18 / gain);
+    if (in_x >= 0) begin
+      x = in_x;
+      y = in_y;
+    end else if (in_y >= 0) begin
+      x = in_y;
+      y = -in_x;
+    end else begin
+      x = -in_y;
+      y = in_x;
+    end
+    x = x * (1 << CordicGuard);
+    y = y * (1 << CordicGuard);
+    for (int i = 0; i < CordicStages; i++) begin
+      if (y < 0) begin
+        next_x = x - (y >>> i);
+        y = y + (x >>> i);
+      end else begin
+        next_x = x + (y >>> i);
+        y = y - (x >>> i);
+      end
+      x = next_x;
+    end
+    return (x * gain_inverse + (longint'(1) << 21)) >>> 22;
+  endfunction
+
   // Interpolation matrix from the delay-domain model, solved by Gauss-Jordan elimination
   class eq_coefs;
     longint interp_re[NUM_DATA][NUM_PILOTS];
@@ -213,6 +250,18 @@ package eq_model_pkg;
     longint  prev_re      [NUM_STREAMS] [NUM_PILOTS];
     longint  prev_im      [NUM_STREAMS] [NUM_PILOTS];
 
+    // Common phase step per link, from its last job
+    longint  step_re      [NUM_STREAMS];
+    longint  step_im      [NUM_STREAMS];
+    bit      step_valid   [NUM_STREAMS];
+    int      step_symbol  [NUM_STREAMS];
+
+    // The current job: whether it follows its predecessor, and whether its step is usable
+    bit      follows;
+    bit      usable;
+    longint  use_re;
+    longint  use_im;
+
     // Float model state
     real     fnoise       [NUM_STREAMS];
     real     fref_re      [NUM_STREAMS] [NUM_PILOTS];
@@ -222,9 +271,13 @@ package eq_model_pkg;
       this.num_antennas = num_antennas;
       coefs = new();
       for (int s = 0; s < NUM_STREAMS; s++) begin
-        noise[s]  = 0;
-        count[s]  = 0;
-        fnoise[s] = 0.0;
+        noise[s]       = 0;
+        count[s]       = 0;
+        fnoise[s]      = 0.0;
+        step_re[s]     = 16384;
+        step_im[s]     = 0;
+        step_valid[s]  = 0;
+        step_symbol[s] = 0;
         for (int p = 0; p < NUM_PILOTS; p++) begin
           ref_re[s][p]  = 0;
           ref_im[s][p]  = 0;
@@ -252,6 +305,21 @@ package eq_model_pkg;
       end
       out_re = clamp((in_re * c - in_im * s + 8192) >>> 14, -(1 << 19), (1 << 19) - 1);
       out_im = clamp((in_re * s + in_im * c + 8192) >>> 14, -(1 << 19), (1 << 19) - 1);
+    endfunction
+
+    // Reference of pilot p turned by the window move and the stored step together
+    function void turn_reference(longint in_re, longint in_im, int p, int step,
+                                 output longint out_re, output longint out_im);
+      longint v_re = use_re;
+      longint v_im = use_im;
+      if (step != 0) begin
+        longint s = step * coefs.rot_sin[p];
+        longint c = coefs.rot_cos[p];
+        v_re = (use_re * c - use_im * s + 8192) >>> 14;
+        v_im = (use_re * s + use_im * c + 8192) >>> 14;
+      end
+      out_re = clamp((in_re * v_re - in_im * v_im + 8192) >>> 14, -(1 << 19), (1 << 19) - 1);
+      out_im = clamp((in_re * v_im + in_im * v_re + 8192) >>> 14, -(1 << 19), (1 << 19) - 1);
     endfunction
 
     // Bit-exact antenna symbol: per-bin terms, correlation and SNR
@@ -309,7 +377,7 @@ package eq_model_pkg;
       // Alignment of the smoothed reference and of the previous symbol's LS values
       step = job.first_of_hop ? 0 : job.shift_step;
       for (int p = 0; p < NUM_PILOTS; p++) begin
-        turn(ref_re[stream][p], ref_im[stream][p], p, step, al_re[p], al_im[p]);
+        turn_reference(ref_re[stream][p], ref_im[stream][p], p, step, al_re[p], al_im[p]);
         turn(prev_re[stream][p], prev_im[stream][p], p, step, pv_re[p], pv_im[p]);
       end
 
@@ -328,7 +396,7 @@ package eq_model_pkg;
 
       // Smoothing and the new state
       for (int p = 0; p < NUM_PILOTS; p++) begin
-        if (!job.first_of_hop && job.smooth_en) begin
+        if (!job.first_of_hop && job.smooth_en && usable) begin
           pn_re[p] = al_re[p] + ((ls_re[p] - al_re[p]) >>> job.smooth_shift);
           pn_im[p] = al_im[p] + ((ls_im[p] - al_im[p]) >>> job.smooth_shift);
         end else begin
@@ -393,6 +461,12 @@ package eq_model_pkg;
       longint total_re = 0, total_im = 0;
       int total_snr = 0;
       int drop;
+      longint magnitude;
+
+      follows = !job.first_of_hop && (job.symbol == ((step_symbol[job.link] + 1) % 16));
+      usable  = follows && step_valid[job.link];
+      use_re  = step_re[job.link];
+      use_im  = step_im[job.link];
 
       for (int a = 0; a < num_antennas; a++) begin
         antenna_terms(job, a, terms[a], corr_re[a], corr_im[a], snr[a]);
@@ -405,6 +479,21 @@ package eq_model_pkg;
       if (drop < 0) drop = 0;
       job.cpe_re = job.first_of_hop ? 0 : int'(total_re >>> drop);
       job.cpe_im = job.first_of_hop ? 0 : int'(total_im >>> drop);
+
+      // The step of this job, for the link's next one
+      magnitude = cordic_magnitude(job.cpe_re, job.cpe_im);
+      step_symbol[job.link] = job.symbol;
+      step_valid[job.link] = follows && (magnitude >= 4096);
+      if (step_valid[job.link]) begin
+        longint recip_mag;
+        int lead_mag;
+        recip(magnitude, recip_mag, lead_mag);
+        step_re[job.link] = (job.cpe_re * recip_mag + (longint'(1) << lead_mag)) >>> (lead_mag + 1);
+        step_im[job.link] = (job.cpe_im * recip_mag + (longint'(1) << lead_mag)) >>> (lead_mag + 1);
+      end else begin
+        step_re[job.link] = 16384;
+        step_im[job.link] = 0;
+      end
 
       for (int j = 0; j < NUM_DATA; j++) begin
         longint c, u_re, u_im, den, recip_den, num_re, num_im, csi;
@@ -476,12 +565,14 @@ package eq_model_pkg;
         for (int p = 0; p < NUM_PILOTS; p++) begin
           real ar = fref_re[stream][p];
           real ai = fref_im[stream][p];
+          real step_angle = $atan2(real'(use_im), real'(use_re));
+          real angle = step_angle;
           if (!job.first_of_hop && job.shift_step != 0) begin
-            real angle = 2.0 * PI * PilotBins[p] * job.shift_step / 32.0;
-            ar = fref_re[stream][p] * $cos(angle) - fref_im[stream][p] * $sin(angle);
-            ai = fref_re[stream][p] * $sin(angle) + fref_im[stream][p] * $cos(angle);
+            angle += 2.0 * PI * PilotBins[p] * job.shift_step / 32.0;
           end
-          if (!job.first_of_hop && job.smooth_en) begin
+          ar = fref_re[stream][p] * $cos(angle) - fref_im[stream][p] * $sin(angle);
+          ai = fref_re[stream][p] * $sin(angle) + fref_im[stream][p] * $cos(angle);
+          if (!job.first_of_hop && job.smooth_en && usable) begin
             fref_re[stream][p] = ar + (ls_re[p] - ar) / real'(1 << job.smooth_shift);
             fref_im[stream][p] = ai + (ls_im[p] - ai) / real'(1 << job.smooth_shift);
           end else begin

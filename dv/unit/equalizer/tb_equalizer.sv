@@ -130,6 +130,8 @@ module tb_equalizer;
     scen.idle_max     = 0;
     scen.phase_step   = 0.0;
     scen.tolerance_db = tolerance_db;
+    scen.drops        = 0;
+    scen.evm_limit_db = 0.0;
     return scen;
   endfunction
 
@@ -222,6 +224,26 @@ module tb_equalizer;
       scen.phase_step = 0.2;
       scenarios.push_back(scen);
     end
+
+    // A steady turn of 0.34 rad a symbol, what a 2.1 kHz error leaves, with a heavy pole: the
+    // smoothed pilots must follow the turn, so the EVM stays near the noise. A lag of 0.1 rad alone
+    // would give -20 dB.
+    scen = scenario("steady turn, smoothing shift 4", 42, 3, 14, CH_SINGLE, 2000.0, 30.0, -30.0);
+    scen.smooth = 1;
+    scen.smooth_shift = 4;
+    scen.phase_step = 0.34;
+    scen.evm_limit_db = -20.0;
+    scenarios.push_back(scen);
+
+    // The same with window moves, dropped symbols and every pole
+    scen = scenario("steady turn, moves and drops", 56, 3, 14, CH_SINGLE, 2000.0, 30.0, -30.0);
+    scen.smooth = 1;
+    scen.smooth_shift = -1;
+    scen.moves = 1;
+    scen.drops = 1;
+    scen.phase_step = 0.34;
+    scen.evm_limit_db = -20.0;
+    scenarios.push_back(scen);
 
     // Window moves with smoothing on
     scen = scenario("window moves, smoothing", 42, 3, 14, CH_SINGLE, 2000.0, 25.0, -40.0);

@@ -1,0 +1,191 @@
+// Common phase step of each link, measured on the link's last job and used to turn its stored pilots
+// before the next job smooths them. The job's CPE correlation is normalized to a unit phasor: the
+// CORDIC gives its magnitude, the Newton-Raphson unit the reciprocal of that, and one multiply scales
+// the correlation to 14 fraction bits. The result is written per link about 50 cycles after the
+// job's last exponent beat, and read at the next job's exponent beat.
+module blx_eq_step
+  import blx_pkg::*;
+  import blx_eq_pkg::*;
+#(
+    parameter int NUM_ANTENNAS = 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // The diversity build has 16 links, so the top bit of a link is zero there
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic         [LINK_W-1:0] prep_step_link,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output blx_eq_step_t              step_prep_state,
+
+    // Only the correlation, the link and the symbol index are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic     est_trk_cpe_valid,
+    input blx_cpe_t est_trk_cpe,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic     cpe_step_follows
+);
+
+  localparam int LINKS = NUM_STREAMS / NUM_ANTENNAS;
+  localparam int LINK_INDEX_W = $clog2(LINKS);
+  localparam int CORDIC_STAGES = 14;
+  localparam int MAG_W = BIN_W + 1;
+  localparam int MAG_MIN = 4096;
+  localparam int LOW_W = 9;
+  localparam int PART_W = BIN_W + LOW_W + 1;
+  localparam int SUM_W = BIN_W + EQ_RECIP_W + 2;
+  localparam logic signed [EQ_STEP_W-1:0] UNIT = EQ_STEP_W'(1 <<< EQ_STEP_FRAC);
+
+  // Job of the correlation, held until the step is written
+  logic signed [   BIN_W-1:0] corr_re_h;
+  logic signed [   BIN_W-1:0] corr_im_h;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [  LINK_W-1:0] link_h;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [SYMBOL_W-1:0] symbol_h;
+  logic                       follows_h;
+
+  always_ff @(posedge clk) begin
+    if (est_trk_cpe_valid) begin
+      corr_re_h <= est_trk_cpe.corr_re;
+      corr_im_h <= est_trk_cpe.corr_im;
+      link_h    <= est_trk_cpe.link;
+      symbol_h  <= est_trk_cpe.symbol;
+      follows_h <= cpe_step_follows;
+    end
+  end
+
+  // Magnitude of the correlation
+  logic                         mag_valid;
+  logic        [     MAG_W-1:0] mag;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic signed [EQ_ANGLE_W-1:0] angle;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  blx_cordic_vec #(
+      .IN_W   (BIN_W),
+      .ANGLE_W(EQ_ANGLE_W),
+      .STAGES (CORDIC_STAGES)
+  ) u_cordic (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (est_trk_cpe_valid),
+      .in_x     (est_trk_cpe.corr_re),
+      .in_y     (est_trk_cpe.corr_im),
+      .out_valid(mag_valid),
+      .out_mag  (mag),
+      .out_angle(angle)
+  );
+
+  // Its reciprocal. A magnitude below MAG_MIN gives no step, so a zero magnitude only yields an
+  // unused reciprocal.
+  logic                  mag_large;
+  logic                  recip_valid;
+  logic [EQ_RECIP_W-1:0] recip_value;
+  logic [ EQ_LEAD_W-1:0] recip_lead;
+
+  always_ff @(posedge clk) begin
+    if (mag_valid) mag_large <= (mag >= MAG_W'(MAG_MIN));
+  end
+
+  blx_nr_recip #(
+      .IN_W(MAG_W)
+  ) u_mag_recip (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (mag_valid),
+      .in_value (mag),
+      .out_valid(recip_valid),
+      .out_recip(recip_value),
+      .out_lead (recip_lead)
+  );
+
+  // Correlation times the reciprocal, in two parts of the reciprocal
+  logic                             scale_valid_q1;
+  logic signed [        PART_W-1:0] re_high_q1;
+  logic signed [        PART_W-1:0] im_high_q1;
+  logic signed [        PART_W-1:0] re_low_q1;
+  logic signed [        PART_W-1:0] im_low_q1;
+  logic        [     EQ_LEAD_W-1:0] lead_q1;
+  logic signed [EQ_RECIP_W-LOW_W:0] recip_high;
+  logic signed [           LOW_W:0] recip_low;
+
+  assign recip_high = $signed({1'b0, recip_value[EQ_RECIP_W-1:LOW_W]});
+  assign recip_low  = $signed({1'b0, recip_value[LOW_W-1:0]});
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) scale_valid_q1 <= 1'b0;
+    else scale_valid_q1 <= recip_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (recip_valid) begin
+      re_high_q1 <= corr_re_h * recip_high;
+      im_high_q1 <= corr_im_h * recip_high;
+      re_low_q1  <= corr_re_h * recip_low;
+      im_low_q1  <= corr_im_h * recip_low;
+      lead_q1    <= recip_lead;
+    end
+  end
+
+  // Rounded half up at the bit that the shift will drop
+  logic                        scale_valid_q2;
+  logic signed [    SUM_W-1:0] re_sum_q2;
+  logic signed [    SUM_W-1:0] im_sum_q2;
+  logic        [EQ_LEAD_W-1:0] lead_q2;
+  logic signed [    SUM_W-1:0] half;
+
+  assign half = SUM_W'(1) <<< lead_q1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) scale_valid_q2 <= 1'b0;
+    else scale_valid_q2 <= scale_valid_q1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (scale_valid_q1) begin
+      re_sum_q2 <= (SUM_W'(re_high_q1) <<< LOW_W) + SUM_W'(re_low_q1) + half;
+      im_sum_q2 <= (SUM_W'(im_high_q1) <<< LOW_W) + SUM_W'(im_low_q1) + half;
+      lead_q2   <= lead_q1;
+    end
+  end
+
+  // Unit phasor in 14 fraction bits, or no step
+  logic                       step_valid_q3;
+  blx_eq_step_t               step_q3;
+  logic                       usable;
+  logic         [EQ_LEAD_W:0] drop;
+
+  assign usable = follows_h && mag_large;
+  assign drop   = (EQ_LEAD_W + 1)'(lead_q2) + 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) step_valid_q3 <= 1'b0;
+    else step_valid_q3 <= scale_valid_q2;
+  end
+
+  always_ff @(posedge clk) begin
+    if (scale_valid_q2) begin
+      step_q3.re     <= usable ? EQ_STEP_W'(re_sum_q2 >>> drop) : UNIT;
+      step_q3.im     <= usable ? EQ_STEP_W'(im_sum_q2 >>> drop) : '0;
+      step_q3.valid  <= usable;
+      step_q3.symbol <= symbol_h;
+    end
+  end
+
+  // Per-link store
+  blx_eq_step_t step_store[LINKS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int l = 0; l < LINKS; l++) begin
+        step_store[l] <= '{re: UNIT, im: '0, valid: 1'b0, symbol: '0};
+      end
+    end else if (step_valid_q3) begin
+      step_store[link_h[LINK_INDEX_W-1:0]] <= step_q3;
+    end
+  end
+
+  assign step_prep_state = step_store[prep_step_link[LINK_INDEX_W-1:0]];
+
+endmodule
