@@ -53,11 +53,16 @@ module blx_eq_cpe
     end
   end
 
-  // Picked pilot
+  // Picked pilot, in one copy for each pair of products that reads it, which keeps the load on each
+  // register low
   logic        valid_k1;
   logic        start_k1;
-  blx_eq_ls_t  ls_k1;
-  blx_eq_ref_t ref_k1;
+  (* keep *)blx_eq_ls_t  ls_straight_k1;
+  (* keep *)blx_eq_ls_t  ls_cross_k1;
+  (* keep *)blx_eq_ls_t  ls_power_k1;
+  (* keep *)blx_eq_ls_t  ls_power_split_k1;
+  (* keep *)blx_eq_ref_t ref_straight_k1;
+  (* keep *)blx_eq_ref_t ref_cross_k1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -71,8 +76,12 @@ module blx_eq_cpe
 
   always_ff @(posedge clk) begin
     if (|walk) begin
-      ls_k1  <= prep_cpe_ls[walk_index];
-      ref_k1 <= prep_cpe_ref[walk_index];
+      ls_straight_k1    <= prep_cpe_ls[walk_index];
+      ls_cross_k1       <= prep_cpe_ls[walk_index];
+      ls_power_k1       <= prep_cpe_ls[walk_index];
+      ls_power_split_k1 <= prep_cpe_ls[walk_index];
+      ref_straight_k1   <= prep_cpe_ref[walk_index];
+      ref_cross_k1      <= prep_cpe_ref[walk_index];
     end
   end
 
@@ -113,27 +122,58 @@ module blx_eq_cpe
 
   always_ff @(posedge clk) begin
     if (valid_k1) begin
-      corr_rr_hi_m1 <= ls_k1.re * REF_HIGH_W'(ref_k1.re >>> SPLIT_W);
-      corr_ii_hi_m1 <= ls_k1.im * REF_HIGH_W'(ref_k1.im >>> SPLIT_W);
-      corr_ir_hi_m1 <= ls_k1.im * REF_HIGH_W'(ref_k1.re >>> SPLIT_W);
-      corr_ri_hi_m1 <= ls_k1.re * REF_HIGH_W'(ref_k1.im >>> SPLIT_W);
-      corr_rr_lo_m1 <= ls_k1.re * low_part(ref_k1.re[SPLIT_W-1:0]);
-      corr_ii_lo_m1 <= ls_k1.im * low_part(ref_k1.im[SPLIT_W-1:0]);
-      corr_ir_lo_m1 <= ls_k1.im * low_part(ref_k1.re[SPLIT_W-1:0]);
-      corr_ri_lo_m1 <= ls_k1.re * low_part(ref_k1.im[SPLIT_W-1:0]);
-      pow_re_hi_m1  <= ls_k1.re * LS_HIGH_W'(ls_k1.re >>> SPLIT_W);
-      pow_im_hi_m1  <= ls_k1.im * LS_HIGH_W'(ls_k1.im >>> SPLIT_W);
-      pow_re_lo_m1  <= ls_k1.re * low_part(ls_k1.re[SPLIT_W-1:0]);
-      pow_im_lo_m1  <= ls_k1.im * low_part(ls_k1.im[SPLIT_W-1:0]);
+      corr_rr_hi_m1 <= ls_straight_k1.re * REF_HIGH_W'(ref_straight_k1.re >>> SPLIT_W);
+      corr_ii_hi_m1 <= ls_straight_k1.im * REF_HIGH_W'(ref_straight_k1.im >>> SPLIT_W);
+      corr_ir_hi_m1 <= ls_cross_k1.im * REF_HIGH_W'(ref_cross_k1.re >>> SPLIT_W);
+      corr_ri_hi_m1 <= ls_cross_k1.re * REF_HIGH_W'(ref_cross_k1.im >>> SPLIT_W);
+      corr_rr_lo_m1 <= ls_straight_k1.re * low_part(ref_straight_k1.re[SPLIT_W-1:0]);
+      corr_ii_lo_m1 <= ls_straight_k1.im * low_part(ref_straight_k1.im[SPLIT_W-1:0]);
+      corr_ir_lo_m1 <= ls_cross_k1.im * low_part(ref_cross_k1.re[SPLIT_W-1:0]);
+      corr_ri_lo_m1 <= ls_cross_k1.re * low_part(ref_cross_k1.im[SPLIT_W-1:0]);
+      pow_re_hi_m1  <= ls_power_k1.re * LS_HIGH_W'(ls_power_split_k1.re >>> SPLIT_W);
+      pow_im_hi_m1  <= ls_power_k1.im * LS_HIGH_W'(ls_power_split_k1.im >>> SPLIT_W);
+      pow_re_lo_m1  <= ls_power_k1.re * low_part(ls_power_split_k1.re[SPLIT_W-1:0]);
+      pow_im_lo_m1  <= ls_power_k1.im * low_part(ls_power_split_k1.im[SPLIT_W-1:0]);
+    end
+  end
+
+  // Products joined from their parts
+  function automatic logic signed [CORR_PROD_W-1:0] joined(input logic signed [PART_W-1:0] high,
+                                                           input logic signed [PART_W-1:0] low);
+    return (CORR_PROD_W'(high) <<< SPLIT_W) + CORR_PROD_W'(low);
+  endfunction
+
+  logic                          valid_j1;
+  logic                          start_j1;
+  logic signed [CORR_PROD_W-1:0] corr_rr_j1;
+  logic signed [CORR_PROD_W-1:0] corr_ii_j1;
+  logic signed [CORR_PROD_W-1:0] corr_ir_j1;
+  logic signed [CORR_PROD_W-1:0] corr_ri_j1;
+  logic        [  EQ_PPOW_W-1:0] pow_re_j1;
+  logic        [  EQ_PPOW_W-1:0] pow_im_j1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_j1 <= 1'b0;
+      start_j1 <= 1'b0;
+    end else begin
+      valid_j1 <= valid_m1;
+      start_j1 <= start_m1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_m1) begin
+      corr_rr_j1 <= joined(corr_rr_hi_m1, corr_rr_lo_m1);
+      corr_ii_j1 <= joined(corr_ii_hi_m1, corr_ii_lo_m1);
+      corr_ir_j1 <= joined(corr_ir_hi_m1, corr_ir_lo_m1);
+      corr_ri_j1 <= joined(corr_ri_hi_m1, corr_ri_lo_m1);
+      pow_re_j1  <= EQ_PPOW_W'(joined(pow_re_hi_m1, pow_re_lo_m1));
+      pow_im_j1  <= EQ_PPOW_W'(joined(pow_im_hi_m1, pow_im_lo_m1));
     end
   end
 
   // LS times conj(reference), and |LS|^2
-  function automatic logic signed [CORR_PROD_W:0] joined(input logic signed [PART_W-1:0] high,
-                                                         input logic signed [PART_W-1:0] low);
-    return ((CORR_PROD_W + 1)'(high) <<< SPLIT_W) + (CORR_PROD_W + 1)'(low);
-  endfunction
-
   logic                        valid_m2;
   logic                        start_m2;
   logic signed [CORR_PROD_W:0] corr_re_m2;
@@ -145,16 +185,16 @@ module blx_eq_cpe
       valid_m2 <= 1'b0;
       start_m2 <= 1'b0;
     end else begin
-      valid_m2 <= valid_m1;
-      start_m2 <= start_m1;
+      valid_m2 <= valid_j1;
+      start_m2 <= start_j1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (valid_m1) begin
-      corr_re_m2 <= joined(corr_rr_hi_m1, corr_rr_lo_m1) + joined(corr_ii_hi_m1, corr_ii_lo_m1);
-      corr_im_m2 <= joined(corr_ir_hi_m1, corr_ir_lo_m1) - joined(corr_ri_hi_m1, corr_ri_lo_m1);
-      pow_m2 <= EQ_PPOW_W'(joined(pow_re_hi_m1, pow_re_lo_m1) + joined(pow_im_hi_m1, pow_im_lo_m1));
+    if (valid_j1) begin
+      corr_re_m2 <= (CORR_PROD_W + 1)'(corr_rr_j1) + (CORR_PROD_W + 1)'(corr_ii_j1);
+      corr_im_m2 <= (CORR_PROD_W + 1)'(corr_ir_j1) - (CORR_PROD_W + 1)'(corr_ri_j1);
+      pow_m2     <= pow_re_j1 + pow_im_j1;
     end
   end
 

@@ -51,7 +51,7 @@ module blx_eq_prep
   localparam int DIFF_W = EQ_REF_W + 1;
   localparam int NULL_SUM_SHIFT = $clog2(NUM_NULLS);
   localparam int FRAC_ALIGN = NULL_SUM_SHIFT + EQ_FRAC;
-  localparam int PIPE_W = 9;
+  localparam int PIPE_W = 12;
   localparam logic signed [ROT_SUM_W-1:0] ROT_HALF = ROT_SUM_W'(1 <<< (EQ_COEF_FRAC - 1));
 
   function automatic logic [STREAM_W-1:0] stream_of(input logic [LINK_W-1:0] link,
@@ -492,9 +492,10 @@ module blx_eq_prep
     end
   end
 
-  // The CPE starts with the reciprocal and takes the LS values and their reference as they are held
-  // here until the next symbol. It needs the reciprocal itself only from its fourth cycle on.
-  assign prep_cpe_valid = recip_valid;
+  // The CPE starts a cycle before the reciprocal is out and takes the LS values and their reference as
+  // they are held here until the next symbol. It needs the reciprocal only once the pilot power is
+  // summed.
+  assign prep_cpe_valid = valid_pipe[11];
   assign prep_cpe_ls    = cap_prep_symbol.ls;
   assign prep_cpe_ref   = previous_aligned_e6;
 
