@@ -29,6 +29,10 @@ module blx_cordic_vec #(
   localparam int MAG_SHIFT = CORDIC_GAIN_FRAC + XY_GUARD_W;
   localparam logic [Z_W-1:0] QUARTER_TURN = Z_W'(1) << (Z_W - 2);
   localparam logic [CORDIC_GAIN_FRAC-1:0] GAIN_INV = CORDIC_GAIN_INV[STAGES-1];
+  localparam int GAIN_LOW_W = CORDIC_GAIN_FRAC / 2;
+  localparam int GAIN_HIGH_W = CORDIC_GAIN_FRAC - GAIN_LOW_W;
+  localparam logic [GAIN_LOW_W-1:0] GAIN_INV_LOW = GAIN_INV[GAIN_LOW_W-1:0];
+  localparam logic [GAIN_HIGH_W-1:0] GAIN_INV_HIGH = GAIN_INV[CORDIC_GAIN_FRAC-1:GAIN_LOW_W];
 
   // Table entry i rounded to Z_W bits
   function automatic logic [Z_W-1:0] atan_step(input logic [4:0] index);
@@ -97,14 +101,17 @@ module blx_cordic_vec #(
     end
   end
 
-  // Gain compensation
-  logic [PRODUCT_W-1:0] product_q;
+  // Gain compensation. The product by 1/K is taken in two halves of the constant, which the
+  // rounding stage adds, because the whole product does not fit in one cycle.
+  logic [PRODUCT_W-1:0] product_low_q;
+  logic [PRODUCT_W-1:0] product_high_q;
   logic signed [Z_W-1:0] z_gain_q;
 
   always_ff @(posedge clk) begin
     if (valid_q[STAGES]) begin
-      product_q <= PRODUCT_W'(x_q[STAGES][XY_W-2:0]) * PRODUCT_W'(GAIN_INV);
-      z_gain_q  <= z_q[STAGES];
+      product_low_q  <= PRODUCT_W'(x_q[STAGES][XY_W-2:0]) * PRODUCT_W'(GAIN_INV_LOW);
+      product_high_q <= PRODUCT_W'(x_q[STAGES][XY_W-2:0]) * PRODUCT_W'(GAIN_INV_HIGH);
+      z_gain_q       <= z_q[STAGES];
     end
   end
 
@@ -112,7 +119,8 @@ module blx_cordic_vec #(
   logic [PRODUCT_W-1:0] mag_rounded;
   logic [Z_W-1:0] angle_rounded;
 
-  assign mag_rounded   = product_q + (PRODUCT_W'(1) << (MAG_SHIFT - 1));
+  assign mag_rounded = (product_high_q << GAIN_LOW_W) + product_low_q +
+      (PRODUCT_W'(1) << (MAG_SHIFT - 1));
   assign angle_rounded = z_gain_q + (Z_W'(1) << (ANGLE_GUARD_W - 1));
 
   always_ff @(posedge clk) begin
