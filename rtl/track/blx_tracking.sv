@@ -39,8 +39,16 @@ module blx_tracking
   localparam int HYST_SYMBOLS = 3;
   localparam int SCALE_PRODUCT_W = CFO_W + FREQ_SCALE_W + 1;
   localparam int SCALE_SHIFT = 20;
+  localparam int SCALE_SUM_W = SCALE_PRODUCT_W + 1;
   localparam int RECIP_PRODUCT_W = PHASE_W + FREQ_RECIP_W + 1;
   localparam int RECIP_SHIFT = 14;
+  // Wide products are split into four partial products of about half width each, because a
+  // whole one does not fit in a cycle
+  localparam int CFO_LOW_W = CFO_W / 2;
+  localparam int SCALE_LOW_W = FREQ_SCALE_W / 2;
+  localparam int RESIDUAL_LOW_W = PHASE_W / 2;
+  localparam int RECIP_LOW_W = (FREQ_RECIP_W + 1) / 2;
+  localparam int PARTIAL_W = CFO_W - CFO_LOW_W + FREQ_SCALE_W - SCALE_LOW_W + 2;
   localparam int HYP_STEP_SHIFT = PHASE_W - 5;
   localparam int FOLD_W = RECIP_PRODUCT_W + 2;
   localparam logic signed [SHIFT_W-1:0] SHIFT_MIN = -SHIFT_W'(MAX_SHIFT);
@@ -73,7 +81,9 @@ module blx_tracking
   logic signed [ANGLE_W-1:0] phase_error[MAX_LINKS];
   logic signed [PHASE_W-1:0] kick[MAX_LINKS];
   logic [PHASE_W-1:0] anchor_phase[MAX_LINKS];
-  logic [ANCHOR_W-1:0] anchor_count[MAX_LINKS];
+  // The anchor count is held less the link's shift, so that a job's distance to it takes one
+  // subtraction at grant. A shift step moves it the other way.
+  logic [ANCHOR_W-1:0] anchor_base[MAX_LINKS];
   logic [PHASE_W-1:0] anchor_inc[MAX_LINKS];
   logic signed [MAX_LINKS-1:0][SHIFT_W-1:0] shift;
   logic signed [SHIFT_W-1:0] last_shift[MAX_LINKS];
@@ -91,7 +101,6 @@ module blx_tracking
   pending_t job_pending;
   logic take_result;
   logic signed [SHIFT_W-1:0] job_shift;
-  logic [ANCHOR_W-1:0] window_first;
 
   assign job = sched_trk_job;
   assign job_link = job.link;
@@ -100,7 +109,6 @@ module blx_tracking
   assign take_result = job_first && job_pending.valid && job_pending.hop == job.hop &&
       job_pending.epoch == job.epoch;
   assign job_shift = job_first ? '0 : shift[job_link];
-  assign window_first = job.win_start_a[ANCHOR_W-1:0] + ANCHOR_W'(job_shift);
 
   logic grant_s1;
   blx_job_t job_s1;
@@ -110,7 +118,6 @@ module blx_tracking
   logic signed [1:0] step_s1;
   logic signed [CFO_W-1:0] cfo_s1;
   logic [FREQ_SCALE_W-1:0] scale_s1;
-  logic [ANCHOR_W-1:0] window_first_s1;
   logic [ANCHOR_W-1:0] delta_s1;
   logic [PHASE_W-1:0] inc_s1;
   logic [PHASE_W-1:0] phase_s1;
@@ -127,21 +134,31 @@ module blx_tracking
 
   always_ff @(posedge clk) begin
     if (sched_trk_job_valid) begin
-      job_s1 <= job;
-      take_s1 <= take_result;
-      hit_s1 <= take_result && job_pending.hit;
+      job_s1   <= job;
+      take_s1  <= take_result;
+      hit_s1   <= take_result && job_pending.hit;
       shift_s1 <= job_shift;
-      step_s1 <= job_first ? '0 : 2'(job_shift - last_shift[job_link]);
-      cfo_s1 <= take_result ? job_pending.cfo : cfo[job_link];
+      step_s1  <= job_first ? '0 : 2'(job_shift - last_shift[job_link]);
+      cfo_s1   <= take_result ? job_pending.cfo : cfo[job_link];
       scale_s1 <= FREQ_SCALE_W'(FREQ_SCALE[job.freq]);
-      window_first_s1 <= window_first;
-      delta_s1 <= window_first - anchor_count[job_link];
-      inc_s1 <= job_first ? '0 : anchor_inc[job_link];
+      // A first job's delta is multiplied by a zero increment, so it may ignore first_of_hop
+      delta_s1 <= job.win_start_a[ANCHOR_W-1:0] - anchor_base[job_link];
+      inc_s1   <= job_first ? '0 : anchor_inc[job_link];
       phase_s1 <= job_first ? '0 : anchor_phase[job_link];
-      kick_s1 <= job_first ? '0 : kick[job_link];
-      loop_s1 <= job_first ? '0 : loop_freq[job_link];
+      kick_s1  <= job_first ? '0 : kick[job_link];
+      loop_s1  <= job_first ? '0 : loop_freq[job_link];
     end
   end
+
+  logic signed [CFO_W-CFO_LOW_W-1:0] cfo_high_s1;
+  logic signed [CFO_LOW_W:0] cfo_low_s1;
+  logic signed [FREQ_SCALE_W-SCALE_LOW_W:0] scale_high_s1;
+  logic signed [SCALE_LOW_W:0] scale_low_s1;
+
+  assign cfo_high_s1 = cfo_s1[CFO_W-1:CFO_LOW_W];
+  assign cfo_low_s1 = {1'b0, cfo_s1[CFO_LOW_W-1:0]};
+  assign scale_high_s1 = {1'b0, scale_s1[FREQ_SCALE_W-1:SCALE_LOW_W]};
+  assign scale_low_s1 = {1'b0, scale_s1[SCALE_LOW_W-1:0]};
 
   // Grant stage 1: frequency scaling and phase advance
   logic grant_s2;
@@ -151,8 +168,7 @@ module blx_tracking
   logic signed [SHIFT_W-1:0] shift_s2;
   logic signed [1:0] step_s2;
   logic signed [CFO_W-1:0] cfo_s2;
-  logic [ANCHOR_W-1:0] window_first_s2;
-  logic signed [SCALE_PRODUCT_W-1:0] scale_product_s2;
+  logic signed [PARTIAL_W-1:0] scale_partial_s2[4];
   logic [PHASE_W-1:0] advance_s2;
   logic [PHASE_W-1:0] phase_s2;
   logic signed [PHASE_W-1:0] kick_s2;
@@ -174,8 +190,10 @@ module blx_tracking
       shift_s2 <= shift_s1;
       step_s2 <= step_s1;
       cfo_s2 <= cfo_s1;
-      window_first_s2 <= window_first_s1;
-      scale_product_s2 <= cfo_s1 * $signed({1'b0, scale_s1});
+      scale_partial_s2[0] <= cfo_low_s1 * scale_low_s1;
+      scale_partial_s2[1] <= cfo_low_s1 * scale_high_s1;
+      scale_partial_s2[2] <= cfo_high_s1 * scale_low_s1;
+      scale_partial_s2[3] <= cfo_high_s1 * scale_high_s1;
       advance_s2 <= PHASE_W'(inc_s1 * delta_s1);
       phase_s2 <= phase_s1;
       kick_s2 <= kick_s1;
@@ -183,12 +201,19 @@ module blx_tracking
     end
   end
 
-  // Grant stage 2: increment and phase of the window's first sample
+  // Grant stage 2: increment and phase of the window's first sample. The partial products of
+  // the frequency scaling, its rounding half step and the loop increment form one sum, whose
+  // bits from SCALE_SHIFT up are inc(c) plus the loop term.
+  logic [SCALE_SUM_W-1:0] scale_sum;
   logic [PHASE_W-1:0] nco_inc;
   logic [PHASE_W-1:0] nco_phase;
 
-  assign nco_inc = PHASE_W'(scale_product_s2 >>> SCALE_SHIFT) +
-      PHASE_W'(scale_product_s2[SCALE_SHIFT-1]) + loop_inc_s2;
+  assign scale_sum = SCALE_SUM_W'(scale_partial_s2[0]) +
+      (SCALE_SUM_W'(scale_partial_s2[1]) <<< SCALE_LOW_W) +
+      (SCALE_SUM_W'(scale_partial_s2[2]) <<< CFO_LOW_W) +
+      (SCALE_SUM_W'(scale_partial_s2[3]) <<< (CFO_LOW_W + SCALE_LOW_W)) +
+      (SCALE_SUM_W'(loop_inc_s2) << SCALE_SHIFT) + (SCALE_SUM_W'(1) << (SCALE_SHIFT - 1));
+  assign nco_inc = scale_sum[SCALE_SHIFT+:PHASE_W];
   assign nco_phase = phase_s2 + advance_s2 + kick_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -209,18 +234,17 @@ module blx_tracking
     end
   end
 
-  // Search result intake: fold the residual back to the carrier and add the base
+  // Search result intake: fold the residual back to the carrier and add the base. The lookup,
+  // the two halves of the residual product, their sum and the fold each take a stage.
   logic result_s1;
   logic [LINK_W-1:0] result_link_s1;
   logic [HOP_W-1:0] result_hop_s1;
   logic [EPOCH_W-1:0] result_epoch_s1;
   logic result_hit_s1;
   logic result_cold_s1;
-  logic signed [RECIP_PRODUCT_W-1:0] residual_product_s1;
-  logic signed [RECIP_PRODUCT_W-1:0] hypothesis_product_s1;
-  logic signed [HYP_W-1:0] result_hypothesis;
-
-  assign result_hypothesis = pool_result.cold ? pool_result.int_cfo : '0;
+  logic signed [PHASE_W-1:0] result_residual_s1;
+  logic signed [HYP_W-1:0] result_hypothesis_s1;
+  logic [FREQ_RECIP_W-1:0] result_recip_s1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -237,25 +261,124 @@ module blx_tracking
       result_epoch_s1 <= pool_result.epoch;
       result_hit_s1 <= pool_result.hit;
       result_cold_s1 <= pool_result.cold;
-      residual_product_s1 <= pool_result.residual_inc * $signed(
-          {1'b0, FREQ_RECIP_W'(FREQ_RECIP[pool_result.freq])}
-      );
-      hypothesis_product_s1 <= result_hypothesis * $signed(
-          {1'b0, FREQ_RECIP_W'(FREQ_RECIP[pool_result.freq])}
-      );
+      result_residual_s1 <= pool_result.residual_inc;
+      result_hypothesis_s1 <= pool_result.cold ? pool_result.int_cfo : '0;
+      result_recip_s1 <= FREQ_RECIP_W'(FREQ_RECIP[pool_result.freq]);
+    end
+  end
+
+  logic signed [PHASE_W-RESIDUAL_LOW_W-1:0] residual_high_s1;
+  logic signed [RESIDUAL_LOW_W:0] residual_low_s1;
+  logic signed [FREQ_RECIP_W-RECIP_LOW_W:0] recip_high_s1;
+  logic signed [RECIP_LOW_W:0] recip_low_s1;
+
+  assign residual_high_s1 = result_residual_s1[PHASE_W-1:RESIDUAL_LOW_W];
+  assign residual_low_s1 = {1'b0, result_residual_s1[RESIDUAL_LOW_W-1:0]};
+  assign recip_high_s1 = {1'b0, result_recip_s1[FREQ_RECIP_W-1:RECIP_LOW_W]};
+  assign recip_low_s1 = {1'b0, result_recip_s1[RECIP_LOW_W-1:0]};
+
+  logic result_s2;
+  logic [LINK_W-1:0] result_link_s2;
+  logic [HOP_W-1:0] result_hop_s2;
+  logic [EPOCH_W-1:0] result_epoch_s2;
+  logic result_hit_s2;
+  logic signed [CFO_W-1:0] result_carried_s2;
+  logic signed [CFO_W-1:0] result_base_s2;
+  logic signed [PARTIAL_W-1:0] residual_partial_s2[4];
+  logic signed [HYP_W+FREQ_RECIP_W:0] hypothesis_product_s2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      result_s2 <= 1'b0;
+    end else begin
+      result_s2 <= result_s1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (result_s1) begin
+      result_link_s2 <= result_link_s1;
+      result_hop_s2 <= result_hop_s1;
+      result_epoch_s2 <= result_epoch_s1;
+      result_hit_s2 <= result_hit_s1;
+      result_carried_s2 <= carried_cfo[result_link_s1];
+      result_base_s2 <= result_cold_s1 ? '0 : carried_cfo[result_link_s1];
+      residual_partial_s2[0] <= residual_low_s1 * recip_low_s1;
+      residual_partial_s2[1] <= residual_low_s1 * recip_high_s1;
+      residual_partial_s2[2] <= residual_high_s1 * recip_low_s1;
+      residual_partial_s2[3] <= residual_high_s1 * recip_high_s1;
+      hypothesis_product_s2 <= result_hypothesis_s1 * $signed({1'b0, result_recip_s1});
+    end
+  end
+
+  logic result_s3;
+  logic [LINK_W-1:0] result_link_s3;
+  logic [HOP_W-1:0] result_hop_s3;
+  logic [EPOCH_W-1:0] result_epoch_s3;
+  logic result_hit_s3;
+  logic signed [CFO_W-1:0] result_carried_s3;
+  logic signed [CFO_W-1:0] result_base_s3;
+  logic signed [RECIP_PRODUCT_W-1:0] residual_product_s3;
+  logic signed [HYP_W+FREQ_RECIP_W:0] hypothesis_product_s3;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      result_s3 <= 1'b0;
+    end else begin
+      result_s3 <= result_s2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (result_s2) begin
+      result_link_s3 <= result_link_s2;
+      result_hop_s3 <= result_hop_s2;
+      result_epoch_s3 <= result_epoch_s2;
+      result_hit_s3 <= result_hit_s2;
+      result_carried_s3 <= result_carried_s2;
+      result_base_s3 <= result_base_s2;
+      residual_product_s3 <= RECIP_PRODUCT_W'(residual_partial_s2[0]) +
+          (RECIP_PRODUCT_W'(residual_partial_s2[1]) <<< RECIP_LOW_W) +
+          (RECIP_PRODUCT_W'(residual_partial_s2[2]) <<< RESIDUAL_LOW_W) +
+          (RECIP_PRODUCT_W'(residual_partial_s2[3]) <<< (RESIDUAL_LOW_W + RECIP_LOW_W));
+      hypothesis_product_s3 <= hypothesis_product_s2;
     end
   end
 
   logic signed [FOLD_W-1:0] fold_sum;
   logic signed [FOLD_W-RECIP_SHIFT-1:0] fold_cfo;
-  logic signed [CFO_W-1:0] result_cfo;
 
-  assign fold_sum = (result_cold_s1 ? '0 : (FOLD_W'(carried_cfo[result_link_s1]) <<< RECIP_SHIFT)) +
-      FOLD_W'(residual_product_s1) + (FOLD_W'(hypothesis_product_s1) <<< HYP_STEP_SHIFT) +
-      FOLD_W'(1 <<< (RECIP_SHIFT - 1));
+  assign fold_sum = (FOLD_W'(result_base_s3) <<< RECIP_SHIFT) + FOLD_W'(residual_product_s3) +
+      (FOLD_W'(hypothesis_product_s3) <<< HYP_STEP_SHIFT) + FOLD_W'(1 <<< (RECIP_SHIFT - 1));
   assign fold_cfo = fold_sum[FOLD_W-1:RECIP_SHIFT];
-  assign result_cfo = (fold_cfo > (FOLD_W - RECIP_SHIFT)'(CFO_MAX)) ? CFO_MAX :
-      (fold_cfo < (FOLD_W - RECIP_SHIFT)'(CFO_MIN)) ? CFO_MIN : CFO_W'(fold_cfo);
+
+  logic result_s4;
+  logic [LINK_W-1:0] result_link_s4;
+  logic [HOP_W-1:0] result_hop_s4;
+  logic [EPOCH_W-1:0] result_epoch_s4;
+  logic result_hit_s4;
+  logic signed [CFO_W-1:0] result_carried_s4;
+  logic signed [CFO_W-1:0] result_cfo_s4;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      result_s4 <= 1'b0;
+    end else begin
+      result_s4 <= result_s3;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (result_s3) begin
+      result_link_s4 <= result_link_s3;
+      result_hop_s4 <= result_hop_s3;
+      result_epoch_s4 <= result_epoch_s3;
+      result_hit_s4 <= result_hit_s3;
+      result_carried_s4 <= result_carried_s3;
+      result_cfo_s4 <= (fold_cfo > (FOLD_W - RECIP_SHIFT)'(CFO_MAX)) ? CFO_MAX :
+          (fold_cfo < (FOLD_W - RECIP_SHIFT)'(CFO_MIN)) ? CFO_MIN : CFO_W'(fold_cfo);
+    end
+  end
 
   // CP vote and CPE angle
   logic cp_current;
@@ -310,6 +433,7 @@ module blx_tracking
   logic error_valid;
   logic [LINK_W-1:0] error_link;
   logic signed [ANGLE_W-1:0] error;
+  logic signed [LOOP_W-1:0] error_loop;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -324,12 +448,13 @@ module blx_tracking
     if (angle_valid) begin
       error_link <= angle_link;
       error <= phase_error[angle_link] + angle;
+      error_loop <= loop_freq[angle_link];
     end
   end
 
   logic signed [LOOP_W:0] loop_sum;
 
-  assign loop_sum = (LOOP_W + 1)'(loop_freq[error_link]) + ((LOOP_W + 1)'(error) <<< LOOP_SHIFT);
+  assign loop_sum = (LOOP_W + 1)'(error_loop) + ((LOOP_W + 1)'(error) <<< LOOP_SHIFT);
 
   // CP vote with hysteresis
   vote_e vote;
@@ -360,7 +485,7 @@ module blx_tracking
         phase_error[l] <= '0;
         kick[l] <= '0;
         anchor_phase[l] <= '0;
-        anchor_count[l] <= '0;
+        anchor_base[l] <= '0;
         anchor_inc[l] <= '0;
         shift[l] <= '0;
         last_shift[l] <= '0;
@@ -374,13 +499,13 @@ module blx_tracking
       locked <= '0;
     end else begin
       // Search results wait for their hop's first data job
-      if (result_s1) begin
-        pending[result_link_s1][result_hop_s1[0]] <= '{
+      if (result_s4) begin
+        pending[result_link_s4][result_hop_s4[0]] <= '{
             valid: 1'b1,
-            hop: result_hop_s1,
-            epoch: result_epoch_s1,
-            hit: result_hit_s1,
-            cfo: result_hit_s1 ? result_cfo : carried_cfo[result_link_s1]
+            hop: result_hop_s4,
+            epoch: result_epoch_s4,
+            hit: result_hit_s4,
+            cfo: result_hit_s4 ? result_cfo_s4 : result_carried_s4
         };
       end
 
@@ -391,6 +516,8 @@ module blx_tracking
           hyst_count[cp_vote_link] <= '0;
         end else if (vote_repeat && hyst_count[cp_vote_link] == HYST_W'(HYST_SYMBOLS - 1)) begin
           shift[cp_vote_link] <= (vote == VOTE_EARLY) ? vote_shift - 1'b1 : vote_shift + 1'b1;
+          anchor_base[cp_vote_link] <= (vote == VOTE_EARLY) ? anchor_base[cp_vote_link] + 1'b1 :
+              anchor_base[cp_vote_link] - 1'b1;
           hyst_vote[cp_vote_link] <= VOTE_NONE;
           hyst_count[cp_vote_link] <= '0;
         end else if (vote_repeat) begin
@@ -412,7 +539,7 @@ module blx_tracking
       // Grant, last so that it wins over feedback that arrives too late
       if (grant_s2) begin
         anchor_phase[grant_link_s2] <= nco_phase;
-        anchor_count[grant_link_s2] <= window_first_s2;
+        anchor_base[grant_link_s2] <= job_s2.win_start_a[ANCHOR_W-1:0];
         anchor_inc[grant_link_s2] <= nco_inc;
         kick[grant_link_s2] <= '0;
         last_shift[grant_link_s2] <= shift_s2;
@@ -442,8 +569,8 @@ module blx_tracking
       for (int l = 0; l < MAX_LINKS; l++) begin
         carried_cfo[l] <= '0;
       end
-    end else if (result_s1 && result_hit_s1) begin
-      carried_cfo[result_link_s1] <= result_cfo;
+    end else if (result_s4 && result_hit_s4) begin
+      carried_cfo[result_link_s4] <= result_cfo_s4;
     end
   end
 

@@ -32,7 +32,13 @@ module blx_tracking_checker
     input logic               [    HOP_W-1:0]              job_hop            [MAX_LINKS],
     input logic signed        [MAX_LINKS-1:0][SHIFT_W-1:0] shift,
     input logic                                            result_s1,
-    input logic               [   LINK_W-1:0]              result_link_s1
+    input logic               [   LINK_W-1:0]              result_link_s1,
+    input logic                                            result_s2,
+    input logic               [   LINK_W-1:0]              result_link_s2,
+    input logic                                            result_s3,
+    input logic               [   LINK_W-1:0]              result_link_s3,
+    input logic                                            result_s4,
+    input logic               [   LINK_W-1:0]              result_link_s4
 );
 
   localparam int LATENCY = 3;
@@ -81,8 +87,11 @@ module blx_tracking_checker
   assert property (@(posedge clk) disable iff (!rst_n) sched_trk_job_valid &&
       sched_trk_job.first_of_hop |->
       !(pool_result_valid && pool_result.link == sched_trk_job.link) &&
-      !(result_s1 && result_link_s1 == sched_trk_job.link))
-  else $error("first job of link %0d within two cycles of its search result", sched_trk_job.link);
+      !(result_s1 && result_link_s1 == sched_trk_job.link) &&
+      !(result_s2 && result_link_s2 == sched_trk_job.link) &&
+      !(result_s3 && result_link_s3 == sched_trk_job.link) &&
+      !(result_s4 && result_link_s4 == sched_trk_job.link))
+  else $error("first job of link %0d within five cycles of its search result", sched_trk_job.link);
 
   a_cp_current :
   assert property (@(posedge clk) disable iff (!rst_n) fft_trk_cp_valid |-> cp_current)

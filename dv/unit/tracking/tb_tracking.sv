@@ -5,6 +5,8 @@ module tb_tracking;
 
   localparam int ANTENNAS = 2;
   localparam int LATENCY = 3;
+  // A result is stored five cycles after it arrives
+  localparam int RESULT_LATENCY = 5;
   localparam int WATCHDOG_CYCLES = 400_000;
   localparam real PI = 3.14159265358979323846;
   localparam real SAMPLE_RATE = 1.536e6;
@@ -147,7 +149,7 @@ module tb_tracking;
     model.result(pool_result);
     @(negedge clk);
     pool_result_valid = 1'b0;
-    repeat (3) @(negedge clk);
+    repeat (RESULT_LATENCY + 1) @(negedge clk);
   endtask
 
   task automatic start_hop(int link, int freq);
