@@ -35,8 +35,8 @@ module blx_acq_engine
   localparam int METRIC_FULL_W = SQUARE_W + 3;
   localparam int CROSS_W = 2 * TRUNC_W + 1;
   localparam int ENERGY_W = POWER_W + 7;
-  localparam int THR_PRODUCT_W = ENERGY_W + 8;
-  localparam int THR_SCALED_W = THR_PRODUCT_W + 10;
+  localparam int THRESHOLD_W = 8;
+  localparam int THR_PRODUCT_W = ENERGY_W + THRESHOLD_W;
   localparam int THR_SHIFT = 18;
   localparam int METRIC_SHIFT = 17;
   localparam int CORDIC_IN_W = 18;
@@ -49,7 +49,19 @@ module blx_acq_engine
       (1 <<< (SYNC_CFO_SCALE_SHIFT - 1)) - SYNC_ANGLE_BIAS * SYNC_CFO_SCALE;
   localparam int SCALE_PRODUCT_W = CFO_W + FREQ_SCALE_W + 1;
   localparam int SCALE_SHIFT = 20;
-  localparam logic signed [SCALE_PRODUCT_W-1:0] SCALE_ROUND = 1 <<< (SCALE_SHIFT - 1);
+  // Wide products are split into partial products of about half width, because a whole one
+  // does not fit in a cycle
+  localparam int CFO_LOW_W = CFO_W / 2;
+  localparam int SCALE_LOW_W = FREQ_SCALE_W / 2;
+  localparam int SCALE_PARTIAL_W = CFO_W - CFO_LOW_W + FREQ_SCALE_W - SCALE_LOW_W + 2;
+  localparam int SCALE_SUM_W = SCALE_PRODUCT_W + 1;
+  localparam int CORR_LOW_W = TRUNC_W / 2;
+  localparam int CORR_HIGH_W = TRUNC_W - CORR_LOW_W;
+  localparam int ENERGY_LOW_W = (ENERGY_W + 1) / 2;
+  localparam int THRESHOLD_LOW_W = THRESHOLD_W / 2;
+  localparam int THR_PARTIAL_W = ENERGY_LOW_W + THRESHOLD_W - THRESHOLD_LOW_W;
+  localparam int REF_ENERGY_W = $clog2(SYNC_REF_ENERGY + 1);
+  localparam int THR_HIGH_W = THR_PRODUCT_W - THR_SHIFT;
   localparam int HYP_STEP_SHIFT = PHASE_W - 5;
   localparam int WARM_PASSES = 1;
   localparam int COLD_PASSES = 3;
@@ -98,7 +110,8 @@ module blx_acq_engine
   logic [PASS_W-1:0] read_pass;
   logic [INDEX_W-1:0] read_index;
   logic [PASS_W-1:0] last_pass;
-  logic signed [SCALE_PRODUCT_W-1:0] scale_product_q;
+  logic [FREQ_SCALE_W-1:0] scale_q;
+  logic signed [SCALE_PARTIAL_W-1:0] scale_partial_q[4];
   logic signed [PHASE_W-1:0] inc_base_q;
   logic final_done;
 
@@ -154,23 +167,46 @@ module blx_acq_engine
   always_ff @(posedge clk) begin
     if (state == ST_IDLE && pool_engine_start) begin
       search_q <= pool_engine_search;
+      scale_q  <= FREQ_SCALE_W'(FREQ_SCALE[pool_engine_search.freq]);
     end
   end
 
-  // Carried CFO scaled to the hop frequency
+  // Carried CFO scaled to the hop frequency, in four partial products. The sum's bits below
+  // SCALE_SHIFT only carry into the increment.
+  logic signed [CFO_W-CFO_LOW_W-1:0] cfo_high;
+  logic signed [CFO_LOW_W:0] cfo_low;
+  logic signed [FREQ_SCALE_W-SCALE_LOW_W:0] scale_high;
+  logic signed [SCALE_LOW_W:0] scale_low;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [SCALE_SUM_W-1:0] scale_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign cfo_high = search_q.cfo_norm[CFO_W-1:CFO_LOW_W];
+  assign cfo_low = {1'b0, search_q.cfo_norm[CFO_LOW_W-1:0]};
+  assign scale_high = {1'b0, scale_q[FREQ_SCALE_W-1:SCALE_LOW_W]};
+  assign scale_low = {1'b0, scale_q[SCALE_LOW_W-1:0]};
+
   always_ff @(posedge clk) begin
     if (state == ST_SCALE) begin
-      scale_product_q <= search_q.cfo_norm *
-          $signed({1'b0, FREQ_SCALE_W'(FREQ_SCALE[search_q.freq])});
+      scale_partial_q[0] <= cfo_low * scale_low;
+      scale_partial_q[1] <= cfo_low * scale_high;
+      scale_partial_q[2] <= cfo_high * scale_low;
+      scale_partial_q[3] <= cfo_high * scale_high;
     end
   end
+
+  assign scale_sum = SCALE_SUM_W'(scale_partial_q[0]) +
+      (SCALE_SUM_W'(scale_partial_q[1]) <<< SCALE_LOW_W) +
+      (SCALE_SUM_W'(scale_partial_q[2]) <<< CFO_LOW_W) +
+      (SCALE_SUM_W'(scale_partial_q[3]) <<< (CFO_LOW_W + SCALE_LOW_W)) +
+      (SCALE_SUM_W'(1) << (SCALE_SHIFT - 1));
 
   always_ff @(posedge clk) begin
     if (state == ST_ROUND) begin
       if (search_q.cold) begin
         inc_base_q <= '0;
       end else begin
-        inc_base_q <= PHASE_W'((scale_product_q + SCALE_ROUND) >>> SCALE_SHIFT);
+        inc_base_q <= scale_sum[SCALE_SHIFT+:PHASE_W];
       end
     end
   end
@@ -329,7 +365,8 @@ module blx_acq_engine
   logic [INDEX_W-1:0] lag_index_p1;
   logic [PASS_W-1:0] lag_pass_p1;
   logic [SQUARE_W-1:0] square_p1[MAX_ANTENNAS][4];
-  logic signed [2*TRUNC_W-1:0] cross_p1[MAX_ANTENNAS][4];
+  logic signed [TRUNC_W+CORR_HIGH_W-1:0] cross_high_p1[MAX_ANTENNAS][4];
+  logic signed [TRUNC_W+CORR_LOW_W:0] cross_low_p1[MAX_ANTENNAS][4];
   logic lag_in_range;
 
   assign lag_in_range = corr_valid[0] && corr_index >= INDEX_W'(FIRST_LAG_INDEX);
@@ -362,16 +399,31 @@ module blx_acq_engine
     assign c2_re_t = TRUNC_W'(c2_re[a] >>> CORR_SHIFT);
     assign c2_im_t = TRUNC_W'(c2_im[a] >>> CORR_SHIFT);
 
+    // The cross products are taken in two halves of C1, which stage 2 adds
+    logic signed [CORR_HIGH_W-1:0] c1_re_high;
+    logic signed [CORR_HIGH_W-1:0] c1_im_high;
+    logic signed [CORR_LOW_W:0] c1_re_low;
+    logic signed [CORR_LOW_W:0] c1_im_low;
+
+    assign c1_re_high = c1_re_t[TRUNC_W-1:CORR_LOW_W];
+    assign c1_im_high = c1_im_t[TRUNC_W-1:CORR_LOW_W];
+    assign c1_re_low  = {1'b0, c1_re_t[CORR_LOW_W-1:0]};
+    assign c1_im_low  = {1'b0, c1_im_t[CORR_LOW_W-1:0]};
+
     always_ff @(posedge clk) begin
       if (lag_in_range) begin
         square_p1[a][0] <= SQUARE_W'(c1_re_t * c1_re_t);
         square_p1[a][1] <= SQUARE_W'(c1_im_t * c1_im_t);
         square_p1[a][2] <= SQUARE_W'(c2_re_t * c2_re_t);
         square_p1[a][3] <= SQUARE_W'(c2_im_t * c2_im_t);
-        cross_p1[a][0]  <= c2_re_t * c1_re_t;
-        cross_p1[a][1]  <= c2_im_t * c1_im_t;
-        cross_p1[a][2]  <= c2_im_t * c1_re_t;
-        cross_p1[a][3]  <= c2_re_t * c1_im_t;
+        cross_high_p1[a][0] <= c2_re_t * c1_re_high;
+        cross_high_p1[a][1] <= c2_im_t * c1_im_high;
+        cross_high_p1[a][2] <= c2_im_t * c1_re_high;
+        cross_high_p1[a][3] <= c2_re_t * c1_im_high;
+        cross_low_p1[a][0] <= c2_re_t * c1_re_low;
+        cross_low_p1[a][1] <= c2_im_t * c1_im_low;
+        cross_low_p1[a][2] <= c2_im_t * c1_re_low;
+        cross_low_p1[a][3] <= c2_re_t * c1_im_low;
       end
     end
   end
@@ -403,8 +455,12 @@ module blx_acq_engine
       for (int a = 0; a < MAX_ANTENNAS; a++) begin
         metric_p2[a] <= (METRIC_FULL_W - 1)'(square_p1[a][0]) + (METRIC_FULL_W - 1)'(square_p1[a][1])
             + (METRIC_FULL_W - 1)'(square_p1[a][2]) + (METRIC_FULL_W - 1)'(square_p1[a][3]);
-        cross_re_p2[a] <= (CROSS_W - 1)'(cross_p1[a][0]) + (CROSS_W - 1)'(cross_p1[a][1]);
-        cross_im_p2[a] <= (CROSS_W - 1)'(cross_p1[a][2]) - (CROSS_W - 1)'(cross_p1[a][3]);
+        cross_re_p2[a] <= ((CROSS_W - 1)'(cross_high_p1[a][0]) <<< CORR_LOW_W) +
+            (CROSS_W - 1)'(cross_low_p1[a][0]) + ((CROSS_W - 1)'(cross_high_p1[a][1]) <<< CORR_LOW_W) +
+            (CROSS_W - 1)'(cross_low_p1[a][1]);
+        cross_im_p2[a] <= ((CROSS_W - 1)'(cross_high_p1[a][2]) <<< CORR_LOW_W) +
+            (CROSS_W - 1)'(cross_low_p1[a][2]) - ((CROSS_W - 1)'(cross_high_p1[a][3]) <<< CORR_LOW_W) -
+            (CROSS_W - 1)'(cross_low_p1[a][3]);
       end
     end
   end
@@ -465,9 +521,19 @@ module blx_acq_engine
     end
   end
 
-  // Final stage 1: threshold product and cross normalization shift
+  // Final stage 1: threshold product in four partial products, and the cross normalization
+  // shift. The threshold takes five stages, all within the CORDIC's latency.
   logic final_valid_f1;
-  logic [THR_PRODUCT_W-1:0] thr_product_f1;
+  logic [THR_PARTIAL_W-1:0] thr_partial_f1[4];
+  logic [ENERGY_LOW_W-1:0] energy_low;
+  logic [ENERGY_W-ENERGY_LOW_W-1:0] energy_high;
+  logic [THRESHOLD_LOW_W-1:0] threshold_low;
+  logic [THRESHOLD_W-THRESHOLD_LOW_W-1:0] threshold_high;
+
+  assign energy_low = energy_q[ENERGY_LOW_W-1:0];
+  assign energy_high = energy_q[ENERGY_W-1:ENERGY_LOW_W];
+  assign threshold_low = search_q.threshold[THRESHOLD_LOW_W-1:0];
+  assign threshold_high = search_q.threshold[THRESHOLD_W-1:THRESHOLD_LOW_W];
   logic [$clog2(NORM_MAX+1)-1:0] norm_shift_f1;
   logic [$clog2(NORM_MAX+1)-1:0] norm_shift;
 
@@ -499,14 +565,17 @@ module blx_acq_engine
 
   always_ff @(posedge clk) begin
     if (peak_done) begin
-      thr_product_f1 <= energy_q * search_q.threshold;
-      norm_shift_f1  <= norm_shift;
+      thr_partial_f1[0] <= energy_low * threshold_low;
+      thr_partial_f1[1] <= energy_low * threshold_high;
+      thr_partial_f1[2] <= energy_high * threshold_low;
+      thr_partial_f1[3] <= energy_high * threshold_high;
+      norm_shift_f1 <= norm_shift;
     end
   end
 
-  // Final stage 2: reference energy and CORDIC input
+  // Final stage 2: whole threshold product and CORDIC input
   logic final_valid_f2;
-  logic [THR_SCALED_W-1:0] thr_scaled_f2;
+  logic [THR_PRODUCT_W-1:0] thr_product_f2;
   logic signed [CORDIC_IN_W-1:0] cordic_x;
   logic signed [CORDIC_IN_W-1:0] cordic_y;
 
@@ -520,18 +589,52 @@ module blx_acq_engine
 
   always_ff @(posedge clk) begin
     if (final_valid_f1) begin
-      thr_scaled_f2 <= THR_SCALED_W'(thr_product_f1) * THR_SCALED_W'(SYNC_REF_ENERGY);
+      thr_product_f2 <= THR_PRODUCT_W'(thr_partial_f1[0]) +
+          (THR_PRODUCT_W'(thr_partial_f1[1]) << THRESHOLD_LOW_W) +
+          (THR_PRODUCT_W'(thr_partial_f1[2]) << ENERGY_LOW_W) +
+          (THR_PRODUCT_W'(thr_partial_f1[3]) << (ENERGY_LOW_W + THRESHOLD_LOW_W));
       cordic_x <= CORDIC_IN_W'(best_cross_re >>> norm_shift_f1);
       cordic_y <= CORDIC_IN_W'(best_cross_im >>> norm_shift_f1);
     end
   end
 
-  // Final stage 3: threshold test
-  logic metric_pass;
+  // Final stages 3 and 4: reference energy. The product is split at the threshold shift, so
+  // (P * 572) >> 18 = P_high * 572 + ((P_low * 572) >> 18) holds exactly with narrow terms.
+  logic final_valid_f3;
+  logic final_valid_f4;
+  logic [THR_HIGH_W+REF_ENERGY_W-1:0] thr_ref_high_f3;
+  logic [THR_SHIFT+REF_ENERGY_W-1:0] thr_ref_low_f3;
+  logic [METRIC_FULL_W-1:0] thr_limit_f4;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      final_valid_f3 <= 1'b0;
+      final_valid_f4 <= 1'b0;
+    end else begin
+      final_valid_f3 <= final_valid_f2;
+      final_valid_f4 <= final_valid_f3;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (final_valid_f2) begin
-      metric_pass <= best_metric > METRIC_FULL_W'(thr_scaled_f2 >> THR_SHIFT);
+      thr_ref_high_f3 <= thr_product_f2[THR_PRODUCT_W-1:THR_SHIFT] * REF_ENERGY_W'(SYNC_REF_ENERGY);
+      thr_ref_low_f3 <= thr_product_f2[THR_SHIFT-1:0] * REF_ENERGY_W'(SYNC_REF_ENERGY);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (final_valid_f3) begin
+      thr_limit_f4 <= METRIC_FULL_W'(thr_ref_high_f3) + METRIC_FULL_W'(thr_ref_low_f3 >> THR_SHIFT);
+    end
+  end
+
+  // Final stage 5: threshold test
+  logic metric_pass;
+
+  always_ff @(posedge clk) begin
+    if (final_valid_f4) begin
+      metric_pass <= best_metric > thr_limit_f4;
     end
   end
 
