@@ -7,7 +7,8 @@ The run file names the link, its antennas, the start arguments, the settings cha
 index), the sample file (one line per sample count: I and Q of antenna A, then of antenna B) and
 the file of sent constellation points ("hop symbol bin re im ..." per line). Both antennas share
 the slot base. The result file gets the EVM of the equalized data bins against the sent points,
-the symbol and hit counts, and one line per hop.
+its error and signal power and the number of points compared, the symbol and hit counts, and one
+line per hop.
 """
 
 import sys
@@ -65,6 +66,13 @@ def half_distance(body, reference):
     return 16.0 + second - first
 
 
+def reference_angle(body, reference):
+    """Angle of the second half correlation against the first at zero CFO, in turns."""
+    first = np.sum(body[:16] * np.conj(reference[:16]))
+    second = np.sum(body[16:] * np.conj(reference[16:]))
+    return np.angle(second * np.conj(first)) / (2 * np.pi)
+
+
 def interpolation_matrix():
     delays = np.arange(1, 5)
     pilot_matrix = np.exp(-2j * np.pi * np.outer(PILOT_BINS, delays) / FFT_LEN)
@@ -78,6 +86,7 @@ BODY = sync_body()
 REFERENCE = round_away(BODY.real) + 1j * round_away(BODY.imag)
 REFERENCE_ENERGY = float(np.sum(np.abs(REFERENCE) ** 2))
 HALF_DISTANCE = half_distance(BODY, REFERENCE)
+REFERENCE_ANGLE = reference_angle(BODY, REFERENCE)
 INTERP = interpolation_matrix()
 
 
@@ -145,7 +154,7 @@ def search(windows, hop, carried_cfo):
     hit = metric / (energy * REFERENCE_ENERGY) > hop.settings.threshold / 1024.0
     if hop.cold and abs(angle) > 0.375:
         hit = False
-    residual = angle / HALF_DISTANCE
+    residual = (angle - REFERENCE_ANGLE) / HALF_DISTANCE
     if hop.cold:
         cfo = (hypothesis / 32.0 + residual) * SAMPLE_RATE / carrier_hz(hop.freq)
     else:
@@ -398,6 +407,7 @@ def main():
 
     error_power = 0.0
     signal_power = 0.0
+    points = 0
     for hop_index, symbol, equalized in outputs:
         for j, value in enumerate(equalized):
             point = sent.get((hop_index, symbol, j))
@@ -405,10 +415,14 @@ def main():
                 continue
             error_power += abs(value - point) ** 2
             signal_power += abs(point) ** 2
+            points += 1
     evm_db = 10.0 * np.log10(error_power / signal_power) if signal_power > 0 else 100.0
 
     with open(sys.argv[2], "w") as handle:
         handle.write(f"evm_db {evm_db:.4f}\n")
+        handle.write(f"error_power {error_power:.9e}\n")
+        handle.write(f"signal_power {signal_power:.9e}\n")
+        handle.write(f"points {points}\n")
         handle.write(f"symbols {len(outputs)}\n")
         handle.write(f"hits {sum(hop.hit for hop in link.hops)}\n")
         for number, hop in enumerate(link.hops):
