@@ -37,6 +37,10 @@ bind blx_hop_link blx_hop_link_checker #(
     .result_offset    (result.offset),
     .apply_forced     (apply_forced),
     .running_q        (running_q),
-    .link_pos         (link_pos)
+    .link_pos         (link_pos),
+    .pos_q            (pos_q),
+    .diff_pending_q   (diff_pending_q),
+    .diff_valid       (diff_valid),
+    .diff_antenna     (diff_antenna)
 );
 `endif

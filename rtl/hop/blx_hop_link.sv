@@ -16,6 +16,8 @@ module blx_hop_link
 
     input logic                         tick_valid,
     input logic                         tick_antenna,
+    input logic                         diff_valid,
+    input logic                         diff_antenna,
     input logic signed [LINK_POS_W-1:0] tick_diff,
 
     input logic          cmd_valid,
@@ -61,7 +63,13 @@ module blx_hop_link
   logic                                running_q;
   logic                                skew_q;
   logic             [NUM_ANTENNAS-1:0] reached_q;
+  logic             [NUM_ANTENNAS-1:0] diff_pending_q;
   pos_t                                pos_q             [NUM_ANTENNAS];
+  // Only the diversity build keeps the later stream's position in a register of its own
+  /* verilator lint_off UNUSEDSIGNAL */
+  pos_t                                pos_ticked        [NUM_ANTENNAS];
+  pos_t                                pos_slid          [NUM_ANTENNAS];
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                sync_done_q;
   logic             [    SYMBOL_W-1:0] data_closed_q;
   logic             [       POS_W-1:0] slot_len_q;
@@ -107,19 +115,44 @@ module blx_hop_link
   // Link position and skew
   pos_t link_pos;
   logic skew_now;
+  logic apply_fire;
 
   if (NUM_ANTENNAS == 2) begin : g_pair
-    pos_t                       seen_pos[NUM_ANTENNAS];
+    pos_t                       seen_pos   [NUM_ANTENNAS];
     logic signed [LINK_POS_W:0] pos_gap;
+    pos_t                       link_pos_q;
 
     // A stream with no tick since the start is taken as just short of its boundary
     for (genvar a = 0; a < NUM_ANTENNAS; a++) begin : g_seen
       assign seen_pos[a] = (pos_q[a] == NOT_SEEN) ? -pos_t'(1) : pos_q[a];
     end
 
-    assign link_pos = (pos_q[0] < pos_q[1]) ? pos_q[0] : pos_q[1];
+    // The later stream's position is kept in its own register, so that the closes below start
+    // from a flop. The apply point and the start select last, and both streams move back by the
+    // same slot length, so the later stream is the same either way.
+    logic first_later;
+    pos_t later_ticked;
+    pos_t later_slid;
+
+    assign first_later  = pos_ticked[0] < pos_ticked[1];
+    assign later_ticked = first_later ? pos_ticked[0] : pos_ticked[1];
+    assign later_slid   = first_later ? pos_slid[0] : pos_slid[1];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        link_pos_q <= NOT_SEEN;
+      end else if (cmd_start) begin
+        link_pos_q <= NOT_SEEN;
+      end else begin
+        link_pos_q <= apply_fire ? later_slid : later_ticked;
+      end
+    end
+
+    // The check waits while a stream's count difference is still on its way, because that
+    // stream's position is one tick short until it lands
+    assign link_pos = link_pos_q;
     assign pos_gap = (LINK_POS_W + 1)'(seen_pos[0]) - (LINK_POS_W + 1)'(seen_pos[1]);
-    assign skew_now = running_q && (reached_q != '0) &&
+    assign skew_now = running_q && (reached_q != '0) && (diff_pending_q == '0) &&
         ((pos_gap > (LINK_POS_W + 1)'(SKEW_MAX)) || (pos_gap < -(LINK_POS_W + 1)'(SKEW_MAX)));
   end else begin : g_single
     assign link_pos = pos_q[0];
@@ -141,7 +174,6 @@ module blx_hop_link
   pos_t short_apply_pos;
   pos_t late_apply_pos;
   pos_t apply_pos;
-  logic apply_fire;
   logic apply_forced;
 
   assign outcome_known = cur_q.outcome_known;
@@ -344,39 +376,49 @@ module blx_hop_link
     end
   end
 
-  // Stream positions
+  // Stream positions. A tick of a reached stream steps it in the cycle after the tick. Until the
+  // stream reaches its slot, its position is the tick's count difference, which lands one cycle
+  // later, and a step of the same stream in that cycle is added to it.
   for (genvar a = 0; a < NUM_ANTENNAS; a++) begin : g_stream
     logic tick_here;
-    pos_t pos_ticked;
+    logic tick_step;
+    logic diff_here;
     logic reached_d;
     pos_t pos_d;
 
     assign tick_here = tick_valid && running_q && (NUM_ANTENNAS == 1 || tick_antenna == 1'(a));
+    assign tick_step = tick_here && reached_q[a];
+    assign diff_here = diff_pending_q[a] && diff_valid && (NUM_ANTENNAS == 1 || diff_antenna == 1'(a));
 
     always_comb begin
-      pos_ticked = pos_q[a];
-      reached_d  = reached_q[a];
-      if (tick_here) begin
-        if (reached_q[a]) begin
-          pos_ticked = pos_q[a] + pos_t'(1);
-        end else begin
-          pos_ticked = tick_diff;
-          reached_d  = (tick_diff >= 0);
-        end
+      pos_ticked[a] = pos_q[a];
+      reached_d = reached_q[a];
+      if (diff_here) begin
+        pos_ticked[a] = tick_step ? tick_diff + pos_t'(1) : tick_diff;
+        reached_d = (tick_diff >= 0);
+      end else if (tick_step) begin
+        pos_ticked[a] = pos_q[a] + pos_t'(1);
       end
-      pos_d = apply_fire ? pos_ticked - pos_t'(slot_len_q) : pos_ticked;
     end
+
+    assign pos_slid[a] = pos_ticked[a] - pos_t'(slot_len_q);
+    assign pos_d = apply_fire ? pos_slid[a] : pos_ticked[a];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        pos_q[a]     <= NOT_SEEN;
-        reached_q[a] <= 1'b0;
+        pos_q[a]          <= NOT_SEEN;
+        reached_q[a]      <= 1'b0;
+        diff_pending_q[a] <= 1'b0;
       end else if (cmd_start) begin
-        pos_q[a]     <= NOT_SEEN;
-        reached_q[a] <= 1'b0;
-      end else if (tick_here || apply_fire) begin
-        pos_q[a]     <= pos_d;
-        reached_q[a] <= reached_d;
+        pos_q[a]          <= NOT_SEEN;
+        reached_q[a]      <= 1'b0;
+        diff_pending_q[a] <= 1'b0;
+      end else begin
+        diff_pending_q[a] <= tick_here && !reached_q[a];
+        if (diff_here || tick_step || apply_fire) begin
+          pos_q[a]     <= pos_d;
+          reached_q[a] <= reached_d;
+        end
       end
     end
   end

@@ -7,27 +7,31 @@ module blx_hop_link_checker
     parameter int NUM_ANTENNAS = 1,
     parameter int LINK = 0
 ) (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic                         sync_fire,
-    input logic                         sync_left,
-    input logic        [  SYMBOL_W-1:0] new_closed,
-    input logic        [  SYMBOL_W-1:0] data_left,
-    input logic        [     HOP_W-1:0] pend_data_hop_q,
-    input logic        [   EPOCH_W-1:0] pend_data_epoch_q,
-    input logic        [  SYMBOL_W-1:0] pend_data_count_q,
-    input logic        [  SYMBOL_W-1:0] data_closed_q,
-    input logic        [     HOP_W-1:0] cur_hop,
-    input logic        [   EPOCH_W-1:0] cur_epoch,
-    input logic                         result_valid,
-    input logic                         result_take,
-    input logic        [     HOP_W-1:0] result_hop,
-    input logic        [   EPOCH_W-1:0] result_epoch,
-    input logic                         result_hit,
-    input logic        [  OFFSET_W-1:0] result_offset,
-    input logic                         apply_forced,
-    input logic                         running_q,
-    input logic signed [LINK_POS_W-1:0] link_pos
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           sync_fire,
+    input logic                           sync_left,
+    input logic        [    SYMBOL_W-1:0] new_closed,
+    input logic        [    SYMBOL_W-1:0] data_left,
+    input logic        [       HOP_W-1:0] pend_data_hop_q,
+    input logic        [     EPOCH_W-1:0] pend_data_epoch_q,
+    input logic        [    SYMBOL_W-1:0] pend_data_count_q,
+    input logic        [    SYMBOL_W-1:0] data_closed_q,
+    input logic        [       HOP_W-1:0] cur_hop,
+    input logic        [     EPOCH_W-1:0] cur_epoch,
+    input logic                           result_valid,
+    input logic                           result_take,
+    input logic        [       HOP_W-1:0] result_hop,
+    input logic        [     EPOCH_W-1:0] result_epoch,
+    input logic                           result_hit,
+    input logic        [    OFFSET_W-1:0] result_offset,
+    input logic                           apply_forced,
+    input logic                           running_q,
+    input logic signed [  LINK_POS_W-1:0] link_pos,
+    input logic signed [  LINK_POS_W-1:0] pos_q            [NUM_ANTENNAS],
+    input logic        [NUM_ANTENNAS-1:0] diff_pending_q,
+    input logic                           diff_valid,
+    input logic                           diff_antenna
 );
 
   // Events are queued, never dropped
@@ -66,6 +70,20 @@ module blx_hop_link_checker
   a_position_bounded :
   assert property (@(posedge clk) disable iff (!rst_n)
     running_q |-> link_pos <= LINK_POS_W'(LATEST_DATA_LAST_POS + MAX_OFFSET + 1));
+
+  // A deferred tick finds its count difference in the next cycle
+  for (genvar a = 0; a < NUM_ANTENNAS; a++) begin : g_stream
+    a_diff_follows_tick :
+    assert property (@(posedge clk) disable iff (!rst_n) diff_pending_q[a] |->
+        diff_valid && (NUM_ANTENNAS == 1 || diff_antenna == 1'(a)))
+    else $error("link %0d: count difference of stream %0d missing", LINK, a);
+  end
+
+  a_link_pos_later_stream :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    link_pos == ((NUM_ANTENNAS == 1 || pos_q[0] < pos_q[NUM_ANTENNAS-1]) ? pos_q[0] :
+        pos_q[NUM_ANTENNAS-1]))
+  else $error("link %0d: link position is not that of its later stream", LINK);
 
 endmodule
 `endif

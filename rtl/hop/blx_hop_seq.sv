@@ -69,44 +69,12 @@ module blx_hop_seq
     assign tick_antenna = 1'b0;
   end
 
-  // Slot base of the ticking stream. A start taken in this cycle is forwarded, because its base
-  // is written only at the end of the cycle and the tick would otherwise meet the old one.
-  logic [COUNT_W-1:0] tick_base;
-  logic               start_same_link;
-
-  assign start_same_link = cmd_valid && (regs_hop_cmd.cmd == CMD_START) &&
-      (regs_hop_cmd.link == tick_link);
-
-  always_comb begin
-    if (start_same_link) begin
-      tick_base = tick_antenna ? regs_hop_cmd.boundary_b : regs_hop_cmd.boundary_a;
-    end else begin
-      tick_base = tick_antenna ? hop_info_cur[tick_link].slot_base_b :
-          hop_info_cur[tick_link].slot_base_a;
-    end
-  end
-
-  // Count difference, saturated to the position range
-  logic signed [COUNT_W-1:0] tick_diff_full;
-  pos_t                      tick_diff;
-
-  assign tick_diff_full = ingest_hop_tick.count - tick_base;
-
-  always_comb begin
-    if (tick_diff_full > COUNT_W'(DIFF_LIMIT)) begin
-      tick_diff = pos_t'(DIFF_LIMIT);
-    end else if (tick_diff_full < -COUNT_W'(DIFF_LIMIT + 1)) begin
-      tick_diff = -pos_t'(DIFF_LIMIT + 1);
-    end else begin
-      tick_diff = pos_t'(tick_diff_full);
-    end
-  end
-
-  // Tick stage
-  logic              tick_valid_s1;
-  logic [LINK_W-1:0] tick_link_s1;
-  logic              tick_antenna_s1;
-  pos_t              tick_diff_s1;
+  // Tick stage: the port is registered before any logic, and a link steps its reached streams
+  // from here
+  logic               tick_valid_s1;
+  logic [ LINK_W-1:0] tick_link_s1;
+  logic               tick_antenna_s1;
+  logic [COUNT_W-1:0] tick_count_s1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -120,7 +88,50 @@ module blx_hop_seq
     if (tick_valid) begin
       tick_link_s1    <= tick_link;
       tick_antenna_s1 <= tick_antenna;
-      tick_diff_s1    <= tick_diff;
+      tick_count_s1   <= ingest_hop_tick.count;
+    end
+  end
+
+  // Count difference to the slot base of the ticking stream, saturated to the position range. A
+  // start taken in the cycle of the tick has already written its base here, and a start taken
+  // in this cycle discards the difference in the link.
+  logic [COUNT_W-1:0] tick_base;
+  logic signed [COUNT_W-1:0] tick_diff_full;
+  pos_t tick_diff;
+
+  assign tick_base = tick_antenna_s1 ? hop_info_cur[tick_link_s1].slot_base_b :
+      hop_info_cur[tick_link_s1].slot_base_a;
+  assign tick_diff_full = tick_count_s1 - tick_base;
+
+  always_comb begin
+    if (tick_diff_full > COUNT_W'(DIFF_LIMIT)) begin
+      tick_diff = pos_t'(DIFF_LIMIT);
+    end else if (tick_diff_full < -COUNT_W'(DIFF_LIMIT + 1)) begin
+      tick_diff = -pos_t'(DIFF_LIMIT + 1);
+    end else begin
+      tick_diff = pos_t'(tick_diff_full);
+    end
+  end
+
+  // Difference stage: streams that have not yet reached their slot take their position from here
+  logic              diff_valid_s2;
+  logic [LINK_W-1:0] diff_link_s2;
+  logic              diff_antenna_s2;
+  pos_t              tick_diff_s2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      diff_valid_s2 <= 1'b0;
+    end else begin
+      diff_valid_s2 <= tick_valid_s1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (tick_valid_s1) begin
+      diff_link_s2    <= tick_link_s1;
+      diff_antenna_s2 <= tick_antenna_s1;
+      tick_diff_s2    <= tick_diff;
     end
   end
 
@@ -152,7 +163,9 @@ module blx_hop_seq
           .rst_n          (rst_n),
           .tick_valid     (tick_valid_s1 && (tick_link_s1 == LINK_W'(k))),
           .tick_antenna   (tick_antenna_s1),
-          .tick_diff      (tick_diff_s1),
+          .diff_valid     (diff_valid_s2 && (diff_link_s2 == LINK_W'(k))),
+          .diff_antenna   (diff_antenna_s2),
+          .tick_diff      (tick_diff_s2),
           .cmd_valid      (cmd_valid && (regs_hop_cmd.link == LINK_W'(k))),
           .cmd            (regs_hop_cmd),
           .cfg_shadow     (regs_cfg_shadow[k]),
