@@ -99,8 +99,20 @@ When the search outcome of the current hop arrives, the record's ``outcome_known
 Tick to event timing
 ~~~~~~~~~~~~~~~~~~~~
 
-A tick in cycle t is turned into a count difference in cycle t and reaches its link in cycle t + 1.
-The link compares its new position with its thresholds in cycle t + 2.
+The tick port is registered before any logic. A tick in cycle t reaches its link in cycle t + 1,
+where a stream that has reached its slot steps its position by one, and the link compares its new
+position with its thresholds in cycle t + 2.
+
+A stream that has not yet reached its slot takes the tick's count difference to the slot base as
+its position. The difference is formed in cycle t + 1 and reaches the link in cycle t + 2, one
+cycle after the tick itself. When the same stream's next tick arrives in that cycle as a step, the
+two are added. For example, if ticks of counts 1000 and 1001 of a stream arrive in cycles t and
+t + 1 and the slot base is 1000, the stream holds position 0 from cycle t + 3 and position 1 from
+cycle t + 4. No event, apply point or retune follows from a position below 0, so the table below
+holds for every tick. Only the skew check reads such positions. In the diversity build it pauses
+in any cycle in which one of the link's count differences is still on its way, so it never
+compares a position that is one tick short, and a skew error can come a cycle later than the
+positions alone would raise it.
 
 =========================================== =============================================
 what follows a tick in cycle t              cycle
