@@ -66,6 +66,7 @@ module blx_demap_llr
   logic signed [EQ_W-1:0] s0_z_im;
   logic [CSI_W-1:0] s0_csi;
   logic [WEIGHT_W-1:0] s0_weight;
+  logic signed [WEIGHT_W:0] s0_weight_negative;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -83,15 +84,21 @@ module blx_demap_llr
       s0_z_im <= in_bin.im;
       s0_csi <= in_bin.csi;
       s0_weight <= WEIGHT_W'(in_bin.csi) + WEIGHT_W'(CSI_ONE);
+      s0_weight_negative <= -$signed({2'b00, in_bin.csi}) - (WEIGHT_W + 1)'(CSI_ONE);
     end
   end
 
-  // Stage 1: u = (rho + 1) z in two parts, and the threshold
+  // Stage 1: u = (rho + 1) z and -u, each in two parts, and the threshold with both signs
+  // The products with the negated weight keep every sum of the next stage free of negations.
   logic signed [ WEIGHT_LOW_W:0] weight_low;
   logic signed [WEIGHT_HIGH_W:0] weight_high;
+  logic signed [ WEIGHT_LOW_W:0] weight_negative_low;
+  logic signed [WEIGHT_HIGH_W:0] weight_negative_high;
 
-  assign weight_low  = $signed({1'b0, s0_weight[WEIGHT_LOW_W-1:0]});
+  assign weight_low = $signed({1'b0, s0_weight[WEIGHT_LOW_W-1:0]});
   assign weight_high = $signed({1'b0, s0_weight[WEIGHT_W-1:WEIGHT_LOW_W]});
+  assign weight_negative_low = $signed({1'b0, s0_weight_negative[WEIGHT_LOW_W-1:0]});
+  assign weight_negative_high = s0_weight_negative[WEIGHT_W:WEIGHT_LOW_W];
 
   logic s1_valid;
   logic s1_mod16;
@@ -101,7 +108,12 @@ module blx_demap_llr
   logic signed [HIGH_PRODUCT_W-1:0] s1_re_high;
   logic signed [LOW_PRODUCT_W-1:0] s1_im_low;
   logic signed [HIGH_PRODUCT_W-1:0] s1_im_high;
+  logic signed [LOW_PRODUCT_W-1:0] s1_re_negative_low;
+  logic signed [HIGH_PRODUCT_W-1:0] s1_re_negative_high;
+  logic signed [LOW_PRODUCT_W-1:0] s1_im_negative_low;
+  logic signed [HIGH_PRODUCT_W-1:0] s1_im_negative_high;
   logic [THR_W-1:0] s1_threshold;
+  logic signed [THR_W:0] s1_threshold_negative;
   logic signed [EQ_W-1:0] s1_z_re;
   logic signed [EQ_W-1:0] s1_z_im;
 
@@ -122,7 +134,12 @@ module blx_demap_llr
       s1_re_high <= s0_z_re * weight_high;
       s1_im_low <= s0_z_im * weight_low;
       s1_im_high <= s0_z_im * weight_high;
+      s1_re_negative_low <= s0_z_re * weight_negative_low;
+      s1_re_negative_high <= s0_z_re * weight_negative_high;
+      s1_im_negative_low <= s0_z_im * weight_negative_low;
+      s1_im_negative_high <= s0_z_im * weight_negative_high;
       s1_threshold <= THR_W'(s0_csi) * THR_W'(THRESHOLD_STEP);
+      s1_threshold_negative <= -$signed((THR_W + 1)'(s0_csi) * (THR_W + 1)'(THRESHOLD_STEP));
       s1_z_re <= s0_z_re;
       s1_z_im <= s0_z_im;
     end
@@ -138,21 +155,21 @@ module blx_demap_llr
     logic signed [AXIS_W-1:0]  outer_down;
   } axis_sums_t;
 
-  function automatic axis_sums_t axis_sums(input logic signed [HIGH_PRODUCT_W-1:0] high,
-                                           input logic signed [LOW_PRODUCT_W-1:0] low,
-                                           input logic negative, input logic [THR_W-1:0] threshold);
+  function automatic axis_sums_t axis_sums(
+      input logic signed [HIGH_PRODUCT_W-1:0] high, input logic signed [LOW_PRODUCT_W-1:0] low,
+      input logic signed [HIGH_PRODUCT_W-1:0] negative_high,
+      input logic signed [LOW_PRODUCT_W-1:0] negative_low, input logic negative,
+      input logic [THR_W-1:0] threshold, input logic signed [THR_W:0] threshold_negative);
     axis_sums_t sums;
-    logic signed [AXIS_W-1:0] high_part;
-    logic signed [AXIS_W-1:0] low_part;
     logic signed [AXIS_W-1:0] thr;
-    high_part = AXIS_W'(high) <<< WEIGHT_LOW_W;
-    low_part = AXIS_W'(low);
+    logic signed [AXIS_W-1:0] thr_negative;
     thr = AXIS_W'(threshold);
-    sums.u = high_part + low_part;
-    sums.inner = negative ? INNER_W'(thr + high_part + low_part)
-                          : INNER_W'(thr - high_part - low_part);
-    sums.outer_up = (high_part <<< 1) + (low_part <<< 1) - thr;
-    sums.outer_down = (high_part <<< 1) + (low_part <<< 1) + thr;
+    thr_negative = AXIS_W'(threshold_negative);
+    sums.u = (AXIS_W'(high) <<< WEIGHT_LOW_W) + AXIS_W'(low);
+    sums.inner = negative ? INNER_W'(thr + (AXIS_W'(high) <<< WEIGHT_LOW_W) + AXIS_W'(low))
+        : INNER_W'(thr + (AXIS_W'(negative_high) <<< WEIGHT_LOW_W) + AXIS_W'(negative_low));
+    sums.outer_up = (AXIS_W'(high) <<< (WEIGHT_LOW_W + 1)) + (AXIS_W'(low) <<< 1) + thr_negative;
+    sums.outer_down = (AXIS_W'(high) <<< (WEIGHT_LOW_W + 1)) + (AXIS_W'(low) <<< 1) + thr;
     return sums;
   endfunction
 
@@ -189,8 +206,24 @@ module blx_demap_llr
 
   assign negative_re = s1_z_re[EQ_W-1];
   assign negative_im = s1_z_im[EQ_W-1];
-  assign sums_re = axis_sums(s1_re_high, s1_re_low, negative_re, s1_threshold);
-  assign sums_im = axis_sums(s1_im_high, s1_im_low, negative_im, s1_threshold);
+  assign sums_re = axis_sums(
+      s1_re_high,
+      s1_re_low,
+      s1_re_negative_high,
+      s1_re_negative_low,
+      negative_re,
+      s1_threshold,
+      s1_threshold_negative
+  );
+  assign sums_im = axis_sums(
+      s1_im_high,
+      s1_im_low,
+      s1_im_negative_high,
+      s1_im_negative_low,
+      negative_im,
+      s1_threshold,
+      s1_threshold_negative
+  );
   assign sign_re = sign_metric(sums_re, negative_re);
   assign sign_im = sign_metric(sums_im, negative_im);
 
