@@ -58,15 +58,19 @@ module blx_demap_llr
   localparam int INNER_W = $clog2(-INNER_MIN) + 1;
   localparam int AXIS_W = U_W;
 
-  // Stage 0: the bin and its weight rho + 1
+  // Stage 0: the bin, -|z|, the weight rho + 1 and csi against the sign of z
   logic s0_valid;
   logic s0_mod16;
   logic [TAG_W-1:0] s0_tag;
   logic signed [EQ_W-1:0] s0_z_re;
   logic signed [EQ_W-1:0] s0_z_im;
   logic [CSI_W-1:0] s0_csi;
+  logic signed [EQ_W-1:0] s0_level_re;
+  logic signed [EQ_W-1:0] s0_level_im;
   logic [WEIGHT_W-1:0] s0_weight;
-  logic signed [WEIGHT_W:0] s0_weight_negative;
+  logic [WEIGHT_W-1:0] s0_level_weight;
+  logic signed [CSI_W:0] s0_csi_re;
+  logic signed [CSI_W:0] s0_csi_im;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -83,22 +87,32 @@ module blx_demap_llr
       s0_z_re <= in_bin.re;
       s0_z_im <= in_bin.im;
       s0_csi <= in_bin.csi;
+      s0_level_re <= in_bin.re[EQ_W-1] ? in_bin.re : -in_bin.re;
+      s0_level_im <= in_bin.im[EQ_W-1] ? in_bin.im : -in_bin.im;
       s0_weight <= WEIGHT_W'(in_bin.csi) + WEIGHT_W'(CSI_ONE);
-      s0_weight_negative <= -$signed({2'b00, in_bin.csi}) - (WEIGHT_W + 1)'(CSI_ONE);
+      s0_csi_re <= in_bin.re[EQ_W-1] ? $signed({1'b0, in_bin.csi}) : -$signed({1'b0, in_bin.csi});
+      s0_csi_im <= in_bin.im[EQ_W-1] ? $signed({1'b0, in_bin.csi}) : -$signed({1'b0, in_bin.csi});
     end
   end
 
-  // Stage 1: u = (rho + 1) z and -u, each in two parts, and the threshold with both signs
-  // The products with the negated weight keep every sum of the next stage free of negations.
+  // A second copy of the weight feeds the products of -|z|. It loads in every cycle, so the
+  // synthesis tool keeps it apart from s0_weight and each bit drives half the multipliers.
+  always_ff @(posedge clk) begin
+    s0_level_weight <= WEIGHT_W'(in_bin.csi) + WEIGHT_W'(CSI_ONE);
+  end
+
+  // Stage 1: u = (rho + 1) z and -|u|, each in two parts, and the threshold, also with the sign
+  // against z. -|u| and the signed thresholds come from their own products, so no sum of the next
+  // stage waits for a sign select, and -|z| still fits in EQ_W bits.
   logic signed [ WEIGHT_LOW_W:0] weight_low;
   logic signed [WEIGHT_HIGH_W:0] weight_high;
-  logic signed [ WEIGHT_LOW_W:0] weight_negative_low;
-  logic signed [WEIGHT_HIGH_W:0] weight_negative_high;
+  logic signed [ WEIGHT_LOW_W:0] level_weight_low;
+  logic signed [WEIGHT_HIGH_W:0] level_weight_high;
 
   assign weight_low = $signed({1'b0, s0_weight[WEIGHT_LOW_W-1:0]});
   assign weight_high = $signed({1'b0, s0_weight[WEIGHT_W-1:WEIGHT_LOW_W]});
-  assign weight_negative_low = $signed({1'b0, s0_weight_negative[WEIGHT_LOW_W-1:0]});
-  assign weight_negative_high = s0_weight_negative[WEIGHT_W:WEIGHT_LOW_W];
+  assign level_weight_low = $signed({1'b0, s0_level_weight[WEIGHT_LOW_W-1:0]});
+  assign level_weight_high = $signed({1'b0, s0_level_weight[WEIGHT_W-1:WEIGHT_LOW_W]});
 
   logic s1_valid;
   logic s1_mod16;
@@ -108,12 +122,13 @@ module blx_demap_llr
   logic signed [HIGH_PRODUCT_W-1:0] s1_re_high;
   logic signed [LOW_PRODUCT_W-1:0] s1_im_low;
   logic signed [HIGH_PRODUCT_W-1:0] s1_im_high;
-  logic signed [LOW_PRODUCT_W-1:0] s1_re_negative_low;
-  logic signed [HIGH_PRODUCT_W-1:0] s1_re_negative_high;
-  logic signed [LOW_PRODUCT_W-1:0] s1_im_negative_low;
-  logic signed [HIGH_PRODUCT_W-1:0] s1_im_negative_high;
+  logic signed [LOW_PRODUCT_W-1:0] s1_re_level_low;
+  logic signed [HIGH_PRODUCT_W-1:0] s1_re_level_high;
+  logic signed [LOW_PRODUCT_W-1:0] s1_im_level_low;
+  logic signed [HIGH_PRODUCT_W-1:0] s1_im_level_high;
   logic [THR_W-1:0] s1_threshold;
-  logic signed [THR_W:0] s1_threshold_negative;
+  logic signed [THR_W:0] s1_threshold_re;
+  logic signed [THR_W:0] s1_threshold_im;
   logic signed [EQ_W-1:0] s1_z_re;
   logic signed [EQ_W-1:0] s1_z_im;
 
@@ -134,42 +149,38 @@ module blx_demap_llr
       s1_re_high <= s0_z_re * weight_high;
       s1_im_low <= s0_z_im * weight_low;
       s1_im_high <= s0_z_im * weight_high;
-      s1_re_negative_low <= s0_z_re * weight_negative_low;
-      s1_re_negative_high <= s0_z_re * weight_negative_high;
-      s1_im_negative_low <= s0_z_im * weight_negative_low;
-      s1_im_negative_high <= s0_z_im * weight_negative_high;
+      s1_re_level_low <= s0_level_re * level_weight_low;
+      s1_re_level_high <= s0_level_re * level_weight_high;
+      s1_im_level_low <= s0_level_im * level_weight_low;
+      s1_im_level_high <= s0_level_im * level_weight_high;
       s1_threshold <= THR_W'(s0_csi) * THR_W'(THRESHOLD_STEP);
-      s1_threshold_negative <= -$signed((THR_W + 1)'(s0_csi) * (THR_W + 1)'(THRESHOLD_STEP));
+      s1_threshold_re <= (THR_W + 1)'(s0_csi_re) * $signed({1'b0, THRESHOLD_STEP});
+      s1_threshold_im <= (THR_W + 1)'(s0_csi_im) * $signed({1'b0, THRESHOLD_STEP});
       s1_z_re <= s0_z_re;
       s1_z_im <= s0_z_im;
     end
   end
 
   // Stage 2: metrics and hard decisions per axis
-  // Every candidate is one sum of the two parts of u and the threshold, and the signs pick. u has
-  // the sign of z because the weight is positive.
+  // Every candidate is one sum of registered parts and a threshold, and the signs pick. u has the
+  // sign of z because the weight is positive.
   typedef struct packed {
     logic signed [AXIS_W-1:0]  u;
     logic signed [INNER_W-1:0] inner;
-    logic signed [AXIS_W-1:0]  outer_up;
-    logic signed [AXIS_W-1:0]  outer_down;
+    logic signed [AXIS_W-1:0]  outer;
   } axis_sums_t;
 
   function automatic axis_sums_t axis_sums(
       input logic signed [HIGH_PRODUCT_W-1:0] high, input logic signed [LOW_PRODUCT_W-1:0] low,
-      input logic signed [HIGH_PRODUCT_W-1:0] negative_high,
-      input logic signed [LOW_PRODUCT_W-1:0] negative_low, input logic negative,
-      input logic [THR_W-1:0] threshold, input logic signed [THR_W:0] threshold_negative);
+      input logic signed [HIGH_PRODUCT_W-1:0] level_high,
+      input logic signed [LOW_PRODUCT_W-1:0] level_low, input logic [THR_W-1:0] threshold,
+      input logic signed [THR_W:0] threshold_signed);
     axis_sums_t sums;
-    logic signed [AXIS_W-1:0] thr;
-    logic signed [AXIS_W-1:0] thr_negative;
-    thr = AXIS_W'(threshold);
-    thr_negative = AXIS_W'(threshold_negative);
     sums.u = (AXIS_W'(high) <<< WEIGHT_LOW_W) + AXIS_W'(low);
-    sums.inner = negative ? INNER_W'(thr + (AXIS_W'(high) <<< WEIGHT_LOW_W) + AXIS_W'(low))
-        : INNER_W'(thr + (AXIS_W'(negative_high) <<< WEIGHT_LOW_W) + AXIS_W'(negative_low));
-    sums.outer_up = (AXIS_W'(high) <<< (WEIGHT_LOW_W + 1)) + (AXIS_W'(low) <<< 1) + thr_negative;
-    sums.outer_down = (AXIS_W'(high) <<< (WEIGHT_LOW_W + 1)) + (AXIS_W'(low) <<< 1) + thr;
+    sums.inner = INNER_W'(AXIS_W'(threshold) + (AXIS_W'(level_high) <<< WEIGHT_LOW_W)
+        + AXIS_W'(level_low));
+    sums.outer = (AXIS_W'(high) <<< (WEIGHT_LOW_W + 1)) + (AXIS_W'(low) <<< 1)
+        + AXIS_W'(threshold_signed);
     return sums;
   endfunction
 
@@ -182,12 +193,8 @@ module blx_demap_llr
     return CLAMP_W'(metric);
   endfunction
 
-  function automatic logic signed [AXIS_W-1:0] sign_metric(input axis_sums_t sums,
-                                                           input logic negative);
-    if (!sums.inner[INNER_W-1]) begin
-      return sums.u;
-    end
-    return negative ? sums.outer_down : sums.outer_up;
+  function automatic logic signed [AXIS_W-1:0] sign_metric(input axis_sums_t sums);
+    return sums.inner[INNER_W-1] ? sums.outer : sums.u;
   endfunction
 
   function automatic logic signed [EQ_W-1:0] decision(input logic outer, input logic negative,
@@ -207,25 +214,13 @@ module blx_demap_llr
   assign negative_re = s1_z_re[EQ_W-1];
   assign negative_im = s1_z_im[EQ_W-1];
   assign sums_re = axis_sums(
-      s1_re_high,
-      s1_re_low,
-      s1_re_negative_high,
-      s1_re_negative_low,
-      negative_re,
-      s1_threshold,
-      s1_threshold_negative
+      s1_re_high, s1_re_low, s1_re_level_high, s1_re_level_low, s1_threshold, s1_threshold_re
   );
   assign sums_im = axis_sums(
-      s1_im_high,
-      s1_im_low,
-      s1_im_negative_high,
-      s1_im_negative_low,
-      negative_im,
-      s1_threshold,
-      s1_threshold_negative
+      s1_im_high, s1_im_low, s1_im_level_high, s1_im_level_low, s1_threshold, s1_threshold_im
   );
-  assign sign_re = sign_metric(sums_re, negative_re);
-  assign sign_im = sign_metric(sums_im, negative_im);
+  assign sign_re = sign_metric(sums_re);
+  assign sign_im = sign_metric(sums_im);
 
   logic s2_valid;
   logic s2_mod16;
