@@ -108,19 +108,19 @@ straight from a register. Units without ``NUM_ANTENNAS`` have one row.
      - +9
      - 37
    * - ``blx_scheduler`` (single)
-     - 52,759
-     - 13,049
-     - 9,045
-     - -214
-     - +13
-     - 441
+     - 57,425
+     - 12,090
+     - 9,280
+     - -152
+     - +50
+     - 30
    * - ``blx_scheduler`` (diversity)
-     - 32,188
-     - 8,037
-     - 5,594
-     - -109
-     - +24
-     - 14
+     - 33,768
+     - 7,062
+     - 5,602
+     - -93
+     - +37
+     - 5
    * - ``blx_acq_pool`` (single)
      - 97,631
      - 18,920
@@ -143,19 +143,19 @@ straight from a register. Units without ``NUM_ANTENNAS`` have one row.
      - 0
      - 160
    * - ``blx_fft`` (single)
-     - 21,083
-     - 5,016
-     - 3,083
-     - -82
-     - +61
-     - 10
+     - 21,794
+     - 5,096
+     - 3,172
+     - +58
+     - +146
+     - 0
    * - ``blx_fft`` (diversity)
-     - 21,369
-     - 5,128
-     - 3,133
-     - -97
-     - +30
-     - 9
+     - 22,168
+     - 5,206
+     - 3,226
+     - +40
+     - +129
+     - 0
    * - ``blx_equalizer`` (single)
      - 56,207
      - 9,235
@@ -171,12 +171,12 @@ straight from a register. Units without ``NUM_ANTENNAS`` have one row.
      - +8
      - 43
    * - ``blx_demapper``
-     - 6,763
-     - 1,100
-     - 1,422
-     - -132
-     - +13
-     - 17
+     - 8,792
+     - 1,403
+     - 1,717
+     - -21
+     - +51
+     - 1
    * - ``blx_regfile`` (single)
      - 44,895
      - 10,043
@@ -193,6 +193,16 @@ straight from a register. Units without ``NUM_ANTENNAS`` have one row.
      - 40
 
 ``blx_tracking`` builds the same netlist for both values of ``NUM_ANTENNAS``, so it has one row.
+
+The rows of the scheduler, the FFT and the demapper come from a later run than the others, after
+those units were reworked as described under the next heading. Every failing endpoint of the
+scheduler starts at a port: ``init_busy``, ``ingest_count`` and
+``hop_sched_event``, which in the whole design come from registers of the neighbouring units. With
+the port delays set to zero (``make synth-units`` with ``SYN_UNIT_SDC`` naming a copy of
+``syn/blx_unit.sdc`` whose ``io_max`` is 0), both scheduler builds meet, by +7 ps (single) and
++73 ps (diversity). The one failing endpoint of the demapper is internal. The weight rho + 1 is
+registered and feeds the first multiplies of both axes, and the unbuffered fan-out of its bits
+leaves the high product of one axis 21 ps short. The estimate, which buffers such nets, meets.
 
 Paths that fail in the netlist
 ------------------------------
@@ -289,6 +299,14 @@ Smaller misses, down to -96 ps, are in the CORDIC gain multiply (``rtl/common/bl
 the threshold scaling of the acquisition engines, the MMSE output multiply, the CPE totals, the
 hop sequencer's tick difference and pending-symbol order, and the CSI weight multiply of the
 demapper, which takes the equalizer's output before any register (``rtl/out/blx_demap_llr.sv:76``).
+
+The rows of the FFT twiddle and the scheduler, and the demapper's weight multiply, describe those
+units before their rework, and ``make synth`` was not run on the reworked design. The twiddle now
+looks its coefficient up a cycle ahead and splits each product at bit 8 of the coefficient, the
+derotator splits its gain multiply likewise, the scheduler's age order writes a new place a cycle
+after the link enters and every waiting search has its intact bit beside it, and the demapper
+registers its input and splits its weight multiply at bit 9. The unit figures above show the
+result.
 
 Layout
 ------

@@ -254,7 +254,11 @@ Results
 -------
 
 All 22 lines of dv/top/tests.txt were run in the simulator and all of them pass, so
-dv/known_failures.txt is empty. The testbench with the tests under load also builds in Verilator
+dv/known_failures.txt is empty. Since the FFT offer, the scheduler's head lookup and the
+demapper's pipeline changed, ten of them were run on the present design and pass (top_e2e,
+top_e2e_div, top_latency, top_latency_div, top_full_load, top_full_load_div, top_stall,
+top_overflow, top_load and top_multi). The latency rows of the table below come from those runs,
+and the other twelve lines were not run on it. The testbench with the tests under load also builds in Verilator
 5.052 (--binary --timing --assert), where stop and stall were run and pass. The random initial
 state run was not repeated with the tests under load.
 
@@ -263,10 +267,10 @@ Every packet of every run was identical to the model's, dropped ones included.
 ============================================== =========================== ===========================
 measure                                        single build                diversity build
 ============================================== =========================== ===========================
-lone-link latency, target 200 cycles           160 to 164                  195 to 199
-worst latency, all links finishing together,   1,125                       1,129
+lone-link latency, target 200 cycles           154                         189
+worst latency, all links finishing together,   1,115                       1,119
 target 1,500 cycles
-first data symbol after a start under 32 (16)  1,391                       1,128
+first data symbol after a start under 32 (16)  1,385                       1,119
 cold searches, reported apart
 hops with their first data symbol equalized    96 of 96, no drop           48 of 48, no drop
 under full load

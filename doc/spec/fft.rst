@@ -17,19 +17,21 @@ Jobs and offers
 
 The scheduler may grant a job only in a cycle in which fft_sched_ready is high (an offer). The
 job then reaches the unit from tracking 1 to 4 cycles later (GRANT_LATENCY_MAX = 4, a parameter
-of blx_fft). We keep one offer open at a time, so fft_sched_ready is high for single cycles.
-After an offer it stays low until the job has arrived or 4 cycles have passed without one.
+of blx_fft). The scheduler grants one job per offer: after a grant it waits until it has seen
+fft_sched_ready low before it grants again.
 
-The feed holds one running job and one waiting job. A new offer is made when no job waits and
-the running job has at most 5 read cycles left, which is exactly enough for a job granted in the
-offer cycle to start reading in the cycle after the running job's last read. Back-to-back jobs
-therefore read without a gap whatever the grant latency, and an idle unit offers every 5 cycles
-at most. fft_sched_ready is low while init_busy is high, and the first offer after a reset or
-the context clear is made in the first cycle in which init_busy is low.
+The feed holds one running job and one waiting job. fft_sched_ready is high while no job waits
+and the running job has at most 4 read requests left, counting the one of the current cycle. A
+job granted in the first such cycle therefore arrives in time to start reading in the cycle after
+the running job's last read, whatever the grant latency, so back-to-back jobs read without a gap.
+An idle unit keeps fft_sched_ready high. The offer drops in the cycle after a job arrives,
+because the job either starts reading or waits, and the unit cannot tell earlier that a grant was
+made. fft_sched_ready is low while init_busy is high, and the first offer after a reset or the
+context clear is made in the first cycle in which init_busy is low.
 
-A job arriving outside the 4 cycles after an offer is a protocol error and is flagged by an
-assertion. The descriptor is kept whole in a four-entry queue and leaves on the exponent beats
-of the job.
+A job arriving more than 4 cycles after the last cycle with fft_sched_ready high, or while another
+job waits, is a protocol error and is flagged by an assertion. The descriptor is kept whole in a
+four-entry queue and leaves on the exponent beats of the job.
 
 Window read
 -----------
@@ -42,7 +44,7 @@ has the count
 
 where win_start is job.win_start_a or job.win_start_b and shift is the fine-timing shift
 (-2 to +2). The tile address is c(i) mod 128. The requests of one antenna are made on 32
-consecutive cycles, the first at a + 2 for a job that finds the lane free, and antenna B follows
+consecutive cycles, the first at a + 1 for a job that finds the lane free, and antenna B follows
 antenna A without a gap.
 
 When a pass ends, the CP lane reads that antenna's 20 raw samples on client 1 while the main
@@ -59,7 +61,7 @@ index    count               use
 ======== =================== ==========================
 
 bs + 31 is the sample that closed the window, and no read of either lane goes past it. The CP
-beats leave on fft_trk_cp on 20 consecutive cycles from a + 37 for antenna A and from a + 69
+beats leave on fft_trk_cp on 20 consecutive cycles from a + 36 for antenna A and from a + 68
 for antenna B. last is set on index 19 of the job's final antenna.
 
 Gain and derotation
@@ -95,7 +97,7 @@ FFT core
 blx_fft_core computes Y[k] = sum y[n] exp(-j 2 pi k n / 32) with no scaling. The samples of a
 pass enter in natural order on 32 consecutive cycles, and the bins leave on 32 consecutive
 cycles in bit-reversed order, so output position p carries bin k = bitrev5(p) mod 32, where bin
-numbers -16 to -1 sit at 16 to 31. The first bin leaves 42 cycles after the first sample enters.
+numbers -16 to -1 sit at 16 to 31. The first bin leaves 40 cycles after the first sample enters.
 Passes may follow each other with no gap or any gap, because every delay line shifts on every
 cycle and drains by itself.
 
@@ -169,18 +171,18 @@ For a job that finds the main lane free, counted from its arrival cycle a:
 =================================== ================ ================
 event                               single build     diversity build
 =================================== ================ ================
-first tile request                  a + 2            a + 2
-first sample into the core          a + 10           a + 10
-first CP beat                       a + 37           a + 37
-first bin out of the core           a + 52           a + 52
-exponent beat, antenna A            a + 84           a + 84
-last data beat, antenna A           a + 105          a + 105
-exponent beat, antenna B            \-               a + 116
-last data beat of the job           a + 105          a + 137
+first tile request                  a + 1            a + 1
+first sample into the core          a + 9            a + 9
+first CP beat                       a + 36           a + 36
+first bin out of the core           a + 49           a + 49
+exponent beat, antenna A            a + 81           a + 81
+last data beat, antenna A           a + 102          a + 102
+exponent beat, antenna B            \-               a + 113
+last data beat of the job           a + 102          a + 134
 =================================== ================ ================
 
-A job that waited for the lane is shifted by its wait. Together with the grant latency, a lone
-single-antenna symbol spends about 107 cycles from its grant to its last data bin.
+A job that waited for the lane is shifted by its wait. With tracking's grant latency of 3, a lone
+single-antenna symbol spends 105 cycles from its grant to its last data bin.
 
 Ports
 -----
@@ -193,7 +195,7 @@ port                     dir   type                       meaning
 init_busy                in    1                          context clear running, no offers
 trk_fft_job_valid        in    1                          job from tracking
 trk_fft_job              in    blx_fft_job_t              window, shift, NCO phase and step
-fft_sched_ready          out   1                          offer, one cycle
+fft_sched_ready          out   1                          offer, held until a job arrives
 fft_buf_rd_valid         out   2                          tile read, lane 0 main, lane 1 CP
 fft_buf_rd_req           out   2 x blx_tile_req_t         stream and address
 buf_fft_rd_data          in    2 x 24                     data 2 cycles after the request
@@ -230,7 +232,8 @@ Checks
 
 The bound checkers in rtl/fft assert:
 
-* a job arrives only while an offer is open and never while another job waits,
+* a job arrives at most GRANT_LATENCY_MAX cycles after a cycle with an offer, and never while
+  another job waits,
 * no offer is made during the context clear,
 * the two lanes never read one stream in the same cycle,
 * every read address is the count of the sample it stands for mod 128, and that count is below
@@ -258,8 +261,8 @@ fft_core        impulses at every position, full-scale and square tones at every
                 full-scale constants and alternations, and 400 random symbols at random levels,
                 back to back and with gaps, bit for bit against the array model above and
                 within 8 LSB of a double-precision DFT
-fft             both builds side by side with a behavioural tile model, random grant latency
-                of 1 to 4, lone jobs and bursts of up to 8 back-to-back jobs, random shifts,
+fft             both builds side by side with a behavioural tile model, one grant per offer
+                at a random grant latency of 1 to 4, lone jobs and bursts of up to 8 back-to-back jobs, random shifts,
                 gains, NCO settings and window counts across the 32-bit wrap, tones, impulses,
                 square tones and random windows. It checks every estimation, exponent, data
                 and CP beat bit for bit, the descriptor, the cycle of every job's last data
@@ -270,17 +273,18 @@ fft             both builds side by side with a behavioural tile model, random g
 
 The fft test runs on the seeds listed beside it. All three tests also run in Verilator.
 
-The unit alone was synthesized for ASAP7 at the slow corner with a 2604 ps clock. These are the
-synthesis tool's figures before layout, for the single build:
+The unit alone was synthesized for ASAP7 at the slow corner with a 2604 ps clock by
+``make synth-units``. These are the synthesis tool's figures before layout:
 
-==================================== ===================
-result                               value
-==================================== ===================
-cells                                about 18,600
-flops                                about 5,000
-slack at 384 MHz                     met
-longest path                         W32 twiddle multiply
-==================================== ===================
+==================================== =================== ===================
+result                               single build        diversity build
+==================================== =================== ===================
+cells                                21,794              22,168
+flops                                5,096               5,206
+netlist slack at 384 MHz             +58 ps              +40 ps
+failing endpoints                    0                   0
+==================================== =================== ===================
 
-Of the flops, 2,304 hold the bin buffer, which stays below the size at which the RAM wrapper
-maps to a macro.
+Every twiddle and gain product is split into two short multiplies, whose parts meet again in the
+next stage's sum. Of the flops, 2,304 hold the bin buffer, which stays below the size at which the
+RAM wrapper maps to a macro.

@@ -73,7 +73,10 @@ u_im = 2,112,000 and thr = 1,658,240. The metrics are -704,000, 954,240, 2,565,7
 and the LLRs b0 to b3 are -7, 9, 25 and -4.
 
 Internally the metric is clamped to 24 bits before the multiply. The clamp never changes an LLR,
-because any clamped metric already saturates.
+because any clamped metric already saturates. Before the clamp, the level metric thr - abs(u) is
+kept in 32 bits and the 16-QAM sign metric in 33 bits. Both are exact, because thr grows with the
+weight. thr - abs(u) is at least -1,979,746,847 (re = -32768 at csi = 65535), and beyond the
+threshold abs(2u -/+ thr) is at most 4,129,294,879.
 
 LLR n of a symbol belongs to bit n as the numerology section numbers them: bits 2j and 2j+1 of
 data bin j in QPSK, bits 4j to 4j+3 in 16-QAM. The demapper uses mmse_demap_hdr.mod16 of each
@@ -113,6 +116,9 @@ Output FIFO and credits
 
 The FIFO holds 64 beats in a one-read one-write RAM (blx_ram_1r1w) followed by a two-entry output
 buffer that holds the stream steady while TREADY is low. Its entries are TUSER, TLAST and TDATA.
+A beat written while the RAM is empty, with no read of it under way and room in the output
+buffer, goes straight into the output buffer, and every other beat goes through the RAM, so the
+order is kept.
 demap_sched_credit pulses in the cycle after each beat is taken on the stream, so the scheduler
 gets every beat back exactly once. The scheduler never has more than 64 beats reserved, so a write
 always finds room, and a checker asserts it.
@@ -125,10 +131,10 @@ symbol, since the drop handshake already tells the scheduler it was written.
 Latency
 -------
 
-With the FIFO empty, TVALID of the beat that a bin completes rises 8 cycles after the bin's cycle
-on mmse_demap_valid: four pipeline stages for the LLRs, one for the packer, and three through the
-RAM and the output buffer. The last beat of a symbol therefore leaves 8 cycles after bin 19 when
-TREADY is high.
+With the FIFO empty, TVALID of the beat that a bin completes rises 7 cycles after the bin's cycle
+on mmse_demap_valid: the input register and four pipeline stages for the LLRs, one for the packer,
+and one into the output buffer. The last beat of a symbol therefore leaves 7 cycles after bin 19
+when TREADY is high. A beat that finds older beats in the RAM takes two more cycles through it.
 
 Reset
 -----
@@ -146,4 +152,5 @@ distance and forms the max-log difference, rather than using the piecewise forms
 3,000 symbols of mixed modulation over eight links: random and full-scale z, zero and saturated
 CSI, bins exactly on the 16-QAM threshold, constellation points with noise, back-to-back symbols
 and random gaps, 140 dropped symbols interleaved, random TREADY, and a stall long enough that the
-FIFO fills to 64 beats and the sender waits for credits. It runs on two seeds.
+FIFO fills to 64 beats and the sender waits for credits. It runs on two seeds. A bound checker of
+the LLR stage asserts in every simulation that both metrics equal their exact values.

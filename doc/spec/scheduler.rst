@@ -83,10 +83,13 @@ numerology section's input limits. A head whose hop has no record, because the w
 than the previous hop, can never be intact. A head that has no record or is not readable is
 served as a dropped symbol.
 
-The lookup and the check run in a three-stage pipeline per link, so a new head can be admitted
-from the third cycle after it became the head, at the earliest. Readability is judged on the
-ingest_count of the cycle before the grant. ingest_count may run ahead of the tile writes, which
-only makes the check stricter.
+The lookup and the check run in a two-stage pipeline per link. The first stage finds the record
+and the window's offset in the slot, and the second adds the slot base and compares with the
+count. A run that an event starts is looked up from the event itself, so its head can be admitted
+from the second cycle after the event. When a head is served, the next head is looked up from the
+run's registers and can be admitted from the third cycle after the admission. Readability is
+judged on the ingest_count of the cycle before the grant. ingest_count may run ahead of the tile
+writes, which only makes the check stricter.
 
 Admission of data jobs
 ----------------------
@@ -99,7 +102,9 @@ A link's head is a candidate when all of the following hold:
 * for a job, no search of the link owns the link's tiles.
 
 Among the candidates only the oldest in the age order may be admitted. A job needs an FFT offer
-(fft_sched_ready) and output credits for all its beats (4 in QPSK, 8 in 16-QAM). A dropped
+(fft_sched_ready) and output credits for all its beats (4 in QPSK, 8 in 16-QAM). One job is
+granted per offer: after a job we grant the next one only once fft_sched_ready has been low for a
+cycle, which the FFT ensures when the job arrives. A dropped
 symbol needs one credit and a free drop register. At most one job or dropped symbol is admitted
 per cycle. When the oldest candidate lacks credits nothing is admitted, so a 16-QAM job waiting
 for eight credits is not starved by younger QPSK jobs that would take every freed credit. Heads
@@ -110,7 +115,9 @@ its head is served, the link keeps its place while the next window closed in the
 late search outcome closes several windows together, and they are all equally due). Otherwise a
 link whose run is still non-empty re-enters at the back. Links that enter in the same cycle (a
 re-entry and a new event) are ordered by link number starting at a pointer, and the pointer moves
-up by one after every such tie. A request that is not yet a candidate keeps its age.
+up by one after every such tie. A request that is not yet a candidate keeps its age. The age
+matrix writes a new place in the cycle after the link enters. That is safe because the link cannot
+be a candidate in that cycle, and the order among links that enter together is unchanged.
 
 The scheduler starts with 64 credits after reset, one per output FIFO beat. It reserves the beats
 of a job or dropped symbol at admission and gets one back per demap_sched_credit pulse.
@@ -199,8 +206,8 @@ another window of their link and are still waiting, the FFT wait is at most
 
 Each older request is served once before ours, except same-event windows that keep their place,
 and each takes at most J cycles of the FFT. The FFT may be busy with a running and a waiting job
-when we become a candidate, which is the 2 J. The 8 cycles cover the FFT's offer spacing and the
-drop handshake. With one window due per link, which is normal operation, E is 0, and W_fft is
+when we become a candidate, which is the 2 J. The 8 cycles cover the wait from one grant to the
+next offer and the drop handshake. With one window due per link, which is normal operation, E is 0, and W_fft is
 1,064 cycles in the single build (N = 32, J = 32) and 1,096 cycles in the diversity build
 (N = 16, J = 64).
 
@@ -219,8 +226,10 @@ Timing
 ================================================ ===========================================
 event in cycle t                                 effect
 ================================================ ===========================================
-EV_DATA on an empty run                          head in t + 1, admissible from t + 4
-admission of a job                               sched_trk_job_valid in t + 1
+EV_DATA on an empty run                          head in t + 1, admissible from t + 2
+admission of a job or dropped symbol             the run's next head admissible from t + 3
+admission of a job                               sched_trk_job_valid in t + 1, next job from t + 2
+                                                 if fft_sched_ready was low in t + 1
 admission of a dropped symbol                    sched_demap_drop_valid and sched_stats_dropped in t + 1
 demap_sched_done_valid or drop handshake         the link's next head admissible from t + 1
 EV_SYNC                                          search a candidate from t + 2

@@ -81,8 +81,8 @@ Each figure names the make target that measured it.
 
 | quantity | target | single build | diversity build | make target (test) |
 |---|---|---|---|---|
-| lone-link latency, last sample to last LLR beat | 200 cycles | 160 to 164 | 195 to 199 | `make test` (top_latency, top_latency_div) |
-| latency with every link finishing together | 1,500 cycles | 1,125 | 1,129 | `make test` (top_full_load, top_full_load_div) |
+| lone-link latency, last sample to last LLR beat | 200 cycles | 154 | 189 | `make test` (top_latency, top_latency_div) |
+| latency with every link finishing together | 1,500 cycles | 1,115 | 1,119 | `make test` (top_full_load, top_full_load_div) |
 | first data symbols equalized when all sync windows end together | all | 96 of 96 | 48 of 48 | `make test` (top_full_load, top_full_load_div) |
 | hops acquired at 8 dB, offsets +-16 samples and +-20 kHz | 99% of 2,000 | 2,016 of 2,016 | | `make test` (top_acq_8db) |
 | searches acquired at 8 dB, pool alone | 99% | 2,000 of 2,000 | 200 of 200 | `make test` (acq_pool) |
@@ -104,10 +104,13 @@ Each line is a missed target, a weakness found by a test, a probe or by reasonin
 yet run, with its reason. dv/known_failures.txt lists the tests that fail and are kept in the
 suite; it is empty at present.
 
-- Timing at 384 MHz is not closed: `make synth` gives -280 ps (single) and -325 ps (diversity) of
+- Timing at 384 MHz is not closed: `make synth` gave -280 ps (single) and -325 ps (diversity) of
   setup slack before layout repair, in about 15 stages that hold a multiply together with a select
   or a table lookup (listed in doc/synthesis.rst). The layout estimate is positive, but the whole
-  design has not been laid out, and these stages have not yet been given their extra register.
+  design has not been laid out. The stages of the FFT, the scheduler and the demapper have been
+  reworked and meet on their register-to-register paths in `make synth-units`, but `make synth`
+  was not run again, and the unit runs of the FFT and the scheduler still fail on paths from
+  their ports (doc/synthesis.rst).
 - `make pnr` lays out the units one by one: 10 of 15 unit runs meet setup and hold at both corners.
   The scheduler (both builds) misses hold on its input ports by up to 209 ps, the hop sequencer
   misses setup on input-port paths by about 17 ps, and the diversity equalizer misses hold by
@@ -115,9 +118,8 @@ suite; it is empty at present.
   for equivalence, and no gate-level simulation was run.
 - The sample buffer keeps its 32 tiles of 3,072 bits in flops, because the RAM wrapper maps only
   arrays over 4,096 bits to macros, and it is about half of the cell area.
-- The lone diversity link meets its 200-cycle latency target with 1 to 5 cycles to spare
-  (top_latency_div), so no pipeline stage can be added on the diversity path without moving
-  another.
+- The lone diversity link meets its 200-cycle latency target with 11 cycles to spare
+  (top_latency_div, 189 cycles). Every stage added on the diversity path uses one of them.
 - The scheduler's proof (`make formal`) is bounded at depth 22, which does not reach its worst-case
   wait. An unbounded proof did not finish within 5 minutes. The wait bound is also asserted in
   every simulation.
@@ -132,7 +134,8 @@ suite; it is empty at present.
   the make include.
 - The fine-timing shift of tracking is limited to -2 to +1 samples, since +2 would need the sample
   after the one that closed the symbol.
-- Of the 30 mutants (`make mutants`), 27 are killed, 2 are waived as equivalent with their reasons,
-  and M030 in the demapper survives: no input can reach the bit it changes, but its equivalence
-  proof did not finish within 15 minutes, so it is listed in dv/mutants/known_survivors.tsv rather
-  than waived.
+- Of the 30 mutants (`make mutants`), 27 were killed and 2 are waived as equivalent with their
+  reasons. The lines of M030 and M031 in the demapper no longer exist: the metric stage was
+  rewritten, and the level metric that held M030's unreachable bit is now sized to its range, with
+  an assertion on it. Both rows are stale until the table names new lines, and M030 is still
+  listed in dv/mutants/known_survivors.tsv.
