@@ -262,13 +262,14 @@ fft_core        impulses at every position, full-scale and square tones at every
                 back to back and with gaps, bit for bit against the array model above and
                 within 8 LSB of a double-precision DFT
 fft             both builds side by side with a behavioural tile model, one grant per offer
-                at a random grant latency of 1 to 4, lone jobs and bursts of up to 8 back-to-back jobs, random shifts,
-                gains, NCO settings and window counts across the 32-bit wrap, tones, impulses,
-                square tones and random windows. It checks every estimation, exponent, data
-                and CP beat bit for bit, the descriptor, the cycle of every job's last data
-                beat, no gap between back-to-back jobs, all three exponents, a reset in
-                mid-traffic and the offer in the first cycle after the clear. Every read ends
-                exactly at the closing sample, so the read checks are tight.
+                at a random grant latency of 1 to 4, lone jobs and bursts of up to 8
+                back-to-back jobs, random shifts, gains, NCO settings and window counts
+                across the 32-bit wrap, tones, impulses, square tones and random windows. It
+                checks every estimation, exponent, data and CP beat bit for bit, the
+                descriptor, the cycle of every job's last data beat, no gap between
+                back-to-back jobs, all three exponents, a reset in mid-traffic and the offer
+                in the first cycle after the clear. Every read ends exactly at the closing
+                sample, so the read checks are tight.
 =============== ============================================================================
 
 The fft test runs on the seeds listed beside it. All three tests also run in Verilator.

@@ -102,13 +102,13 @@ A link's head is a candidate when all of the following hold:
 * for a job, no search of the link owns the link's tiles.
 
 Among the candidates only the oldest in the age order may be admitted. A job needs an FFT offer
-(fft_sched_ready) and output credits for all its beats (4 in QPSK, 8 in 16-QAM). One job is
-granted per offer: after a job we grant the next one only once fft_sched_ready has been low for a
-cycle, which the FFT ensures when the job arrives. A dropped
-symbol needs one credit and a free drop register. At most one job or dropped symbol is admitted
-per cycle. When the oldest candidate lacks credits nothing is admitted, so a 16-QAM job waiting
-for eight credits is not starved by younger QPSK jobs that would take every freed credit. Heads
-that wait for their own link's previous job are not candidates and block nobody.
+(fft_sched_ready) and output credits for all its beats (4 in QPSK, 8 in 16-QAM). One job is granted
+per offer: after a job we grant the next one only once fft_sched_ready has been low for a cycle,
+which the FFT ensures when the job arrives. A dropped symbol needs one credit and a free drop
+register. At most one job or dropped symbol is admitted per cycle. When the oldest candidate lacks
+credits nothing is admitted, so a 16-QAM job waiting for eight credits is not starved by younger
+QPSK jobs that would take every freed credit. Heads that wait for their own link's previous job are
+not candidates and block nobody.
 
 A link enters the age order when its run becomes non-empty, behind every link already there. When
 its head is served, the link keeps its place while the next window closed in the same event (a
@@ -204,11 +204,11 @@ another window of their link and are still waiting, the FFT wait is at most
 
    W_fft = (N - 1 + E) J + 2 J + 8 cycles
 
-Each older request is served once before ours, except same-event windows that keep their place,
-and each takes at most J cycles of the FFT. The FFT may be busy with a running and a waiting job
-when we become a candidate, which is the 2 J. The 8 cycles cover the wait from one grant to the
-next offer and the drop handshake. With one window due per link, which is normal operation, E is 0, and W_fft is
-1,064 cycles in the single build (N = 32, J = 32) and 1,096 cycles in the diversity build
+Each older request is served once before ours, except same-event windows that keep their place, and
+each takes at most J cycles of the FFT. The FFT may be busy with a running and a waiting job when
+we become a candidate, which is the 2 J. The 8 cycles cover the wait from one grant to the next
+offer and the drop handshake. With one window due per link, which is normal operation, E is 0, and
+W_fft is 1,064 cycles in the single build (N = 32, J = 32) and 1,096 cycles in the diversity build
 (N = 16, J = 64).
 
 A search waits for at most the searches ahead of it, four engines at a time, each engine taking at
