@@ -4,6 +4,7 @@ SYN_TOOLS := gatesyn
 SYN_BUILD := $(BUILD)/syn
 SYN_THREADS ?= $(JOBS)
 SYN_PATHS ?= 20
+SYN_TIMEOUT ?= 1800
 SYN_SDC := syn/blx_ofdm_rx.sdc
 SYN_UNIT_SDC := syn/blx_unit.sdc
 
@@ -33,8 +34,10 @@ SYN_UNIT_RUNS := $(foreach name,$(SYN_UNIT_FILTER),$(if $(filter $(name),$(SYN_A
 define syn_run
 	@mkdir -p $(1)
 	@echo "synth $(2) in $(1)"
-	@TMPDIR=/tmp gatesyn tools/synth.tcl -top $(2) -out $(1) $(3) $(SYN_COMMON_ARGS) \
-	  > $(1)/synth.rpt 2> $(1)/synth.log || { tail -20 $(1)/synth.log; echo "synth $(2) FAILED"; exit 1; }
+	@status=0; TMPDIR=/tmp timeout --kill-after=30 $(SYN_TIMEOUT) gatesyn tools/synth.tcl -top $(2) -out $(1) \
+	  $(3) $(SYN_COMMON_ARGS) > $(1)/synth.rpt 2> $(1)/synth.log || status=$$?; \
+	if [ $$status -eq 124 ] || [ $$status -eq 137 ]; then echo "synth $(2) TIMEOUT after $(SYN_TIMEOUT) s"; exit 1; fi; \
+	[ $$status -eq 0 ] || { tail -20 $(1)/synth.log; echo "synth $(2) FAILED"; exit 1; }
 	@missing=0; \
 	for section in results "worst setup slack" endpoints "failing endpoints" "worst path" memories "design rules" cells estimate end; do \
 	  grep -qx "== $$section" $(1)/synth.rpt || { echo "report section '$$section' missing"; missing=1; }; \
