@@ -1,0 +1,11 @@
++define+BLX_NETLIST_ANTENNAS=1
+-GNUM_ANTENNAS=1
+rtl/blx_pkg.sv
+build/gate/blx_ofdm_rx_netlist.v
+dv/gate/blx_ofdm_rx_gate.sv
+-F rtl/common/models/models.f
+$FLOW_HOME/platforms/asap7/verilog/stdcell/asap7sc7p5t_AO_RVT_TT_201020.v
+$FLOW_HOME/platforms/asap7/verilog/stdcell/asap7sc7p5t_INVBUF_RVT_TT_201020.v
+$FLOW_HOME/platforms/asap7/verilog/stdcell/asap7sc7p5t_OA_RVT_TT_201020.v
+$FLOW_HOME/platforms/asap7/verilog/stdcell/asap7sc7p5t_SEQ_RVT_TT_220101.v
+$FLOW_HOME/platforms/asap7/verilog/stdcell/asap7sc7p5t_SIMPLE_RVT_TT_201020.v

@@ -1,0 +1,5 @@
+-f dv/gate/netlist_single.f
+-f dv/tb/tb.f
++incdir+dv/top
+dv/top/blx_top_tests_pkg.sv
+dv/top/tb_top.sv

@@ -1,0 +1,2 @@
+-f dv/gate/netlist_single.f
+dv/gate/tb_gate_xstart.sv
