@@ -468,7 +468,9 @@ class blx_scoreboard;
       );
       $display("[sb] link %0d: %0d of %0d equalized symbols differ from the reference model",
                number, state.eq_mismatches, state.eq_symbols);
-      if (taps_bound == 0) fail(number, "the equalizer tap is not bound, equalized bins unchecked");
+      if (taps_bound == 0 && !cfg.eq_tap)
+        $display("[sb] link %0d: no equalizer tap (EQ_TAP=0), equalized bins not compared", number);
+      else if (taps_bound == 0) fail(number, "the equalizer tap is not bound, equalized bins unchecked");
       else if (complete && state.packets > state.dropped && state.exact_packets > 0 &&
                state.eq_symbols == 0)
         fail(number, $sformatf("link %0d: no equalized symbol was compared", number));

@@ -37,6 +37,8 @@ class blx_tb_cfg;
 
   // Checks
   bit bit_exact = 1;
+  // A netlist has no equalizer boundary to bind the tap to
+  bit eq_tap = 1;
   int latency_max = 0;
   real sign_error_max = 0.005;
   int drops_allowed = 0;
@@ -77,6 +79,7 @@ class blx_tb_cfg;
     if ($value$plusargs("LLR_READY_PCT=%d", value)) llr_ready_pct = value;
     if ($value$plusargs("LATENCY_MAX=%d", value)) latency_max = value;
     if ($value$plusargs("BITEXACT=%d", value)) bit_exact = value != 0;
+    if ($value$plusargs("EQ_TAP=%d", value)) eq_tap = value != 0;
     if ($value$plusargs("DROPS_ALLOWED=%d", value)) drops_allowed = value;
     if ($value$plusargs("SIGN_ERROR_PERMILLE=%d", value)) sign_error_max = real'(value) / 1000.0;
     if ($value$plusargs("COLD_HOPS=%d", value)) cold_hops = value;
