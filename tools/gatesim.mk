@@ -11,7 +11,7 @@ GATE_TIMEOUT ?= 5400
 
 # name, file list, top, seed, plusargs
 GATE_TESTS := xstart:dv/gate/tb_gate_xstart.f:tb_gate_xstart:1: \
-  e2e:dv/gate/tb_gate_single.f:tb_top:1:+TEST=e2e+HOPS=2+PERIOD_MIN=64+PERIOD_MAX=64+WATCHDOG=500000
+  e2e:dv/gate/tb_gate_single.f:tb_top:1:+TEST=e2e+HOPS=2+PERIOD_MIN=64+PERIOD_MAX=64+EQ_TAP=0+WATCHDOG=500000
 gate_field = $(subst +, +,$(word $(2),$(subst :, ,$(filter $(1):%,$(GATE_TESTS)))))
 GATE_RUNS := $(foreach test,$(GATE_TESTS),gate-$(firstword $(subst :, ,$(test))))
 
