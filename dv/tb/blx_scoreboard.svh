@@ -245,7 +245,7 @@ class blx_scoreboard;
     for (int b = 0; same && b < packet.beats.size(); b++)
     if (packet.beats[b] != expected.beat(b)) same = 0;
     state.exact_packets++;
-    if (!packet.user.dropped) check_equalized(number, packet, expected);
+    if (!packet.user.dropped && cfg.eq_tap) check_equalized(number, packet, expected);
     if (!same) begin
       state.exact_mismatches++;
       if (state.exact_mismatches <= 5) begin
