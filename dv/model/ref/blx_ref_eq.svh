@@ -38,6 +38,8 @@ class blx_ref_eq;
   localparam int PILOT_REF_W = 20;
   localparam int SIG_W = 34;
   localparam int CSI_LIMIT_BITS = 28;
+  localparam longint UNIT_STEP = 16384;
+  localparam longint STEP_MAGNITUDE_MIN = 4096;
 
   static int data_bin[NUM_DATA_BINS];
   static int pilot_bin[NUM_PILOTS];
@@ -191,10 +193,52 @@ class blx_ref_eq;
     return data_bin[index];
   endfunction
 
-  // One antenna symbol: raw bins for the nulls and pilots, mantissas for the data bins
+  // The link's common phase step turned like a pilot by one sample of window move
+  static function blx_ref_cint_t turn_step(blx_ref_cint_t step, int p, bit [1:0] shift_step);
+    blx_ref_cint_t turn;
+    blx_ref_cint_t product;
+    turn = pilot_turn[p];
+    if (shift_step == 2'b11) turn.im = -turn.im;
+    product = ref_cmul(step, turn);
+    return ref_cint((product.re + 8192) >>> 14, (product.im + 8192) >>> 14);
+  endfunction
+
+  // Stored reference turned by the window move and the step together
+  static function blx_ref_cint_t turn_reference(blx_ref_cint_t value, blx_ref_cint_t turn);
+    blx_ref_cint_t product;
+    product = ref_cmul(value, turn);
+    return ref_cint(
+        ref_sat(
+            (product.re + 8192) >>> 14, PILOT_REF_W
+        ),
+        ref_sat(
+            (product.im + 8192) >>> 14, PILOT_REF_W)
+    );
+  endfunction
+
+  // Common phase step of a job from its correlation as tracking gets it: corr / |corr| in 14
+  // fraction bits, or no turn when the job does not follow its predecessor or corr is short
+  static function void common_step(blx_ref_cint_t corr, bit follows, output blx_ref_cint_t step,
+                                   output bit valid);
+    longint magnitude;
+    longint angle;
+    longint recip;
+    int lead;
+    blx_ref_cordic::vector(corr.re, corr.im, magnitude, angle);
+    valid = follows && magnitude >= STEP_MAGNITUDE_MIN;
+    step  = ref_cint(UNIT_STEP, 0);
+    if (!valid) return;
+    blx_ref_recip::recip(magnitude, recip, lead);
+    step = ref_cint((corr.re * recip + (longint'(1) <<< lead)) >>> (lead + 1),
+                    (corr.im * recip + (longint'(1) <<< lead)) >>> (lead + 1));
+  endfunction
+
+  // One antenna symbol: raw bins for the nulls and pilots, mantissas for the data bins. step is
+  // the link's stored common phase step, and step_usable says whether smoothing may blend.
   static function blx_ref_eq_terms antenna(blx_ref_eq_stream state, blx_fft_job_t fft_job,
                                            blx_ref_cint_t raw[FFT_LEN],
-                                           blx_ref_cint_t mantissa[NUM_DATA_BINS], int exponent);
+                                           blx_ref_cint_t mantissa[NUM_DATA_BINS], int exponent,
+                                           blx_ref_cint_t step, bit step_usable);
     blx_ref_eq_terms terms;
     blx_job_t job;
     longint null_sum;
@@ -228,17 +272,20 @@ class blx_ref_eq;
     terms.noise_floor = (state.noise > NOISE_FLOOR) ? state.noise : NOISE_FLOOR;
     blx_ref_recip::recip(terms.noise_floor, terms.noise_recip, terms.noise_lead);
 
-    // Pilot LS, reference alignment and smoothing
+    // Pilot LS, reference alignment and smoothing. The previous LS values turn with the window
+    // only, the reference also by the step.
     for (int p = 0; p < NUM_PILOTS; p++) begin
+      blx_ref_cint_t turn;
       ls[p] = raw[blx_ref_fft::bin_index(pilot_bin[p])];
       if (pilot_bin[p] == 11) ls[p] = ref_cint(-ls[p].re, -ls[p].im);
-      aligned[p] = state.pilot_ref[p];
       prev_aligned[p] = state.pilot_prev[p];
+      turn = step;
       if (!job.first_of_hop && (fft_job.shift_step == 2'b01 || fft_job.shift_step == 2'b11)) begin
-        aligned[p] = turn_pilot(state.pilot_ref[p], p, fft_job.shift_step);
         prev_aligned[p] = turn_pilot(state.pilot_prev[p], p, fft_job.shift_step);
+        turn = turn_step(step, p, fft_job.shift_step);
       end
-      if (job.cfg.smooth_en && !job.first_of_hop)
+      aligned[p] = turn_reference(state.pilot_ref[p], turn);
+      if (job.cfg.smooth_en && step_usable)
         smoothed[p] = ref_cint(
             aligned[p].re + ((ls[p].re - aligned[p].re) >>> int'(job.cfg.smooth_shift)),
             aligned[p].im + ((ls[p].im - aligned[p].im) >>> int'(job.cfg.smooth_shift))

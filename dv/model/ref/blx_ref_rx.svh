@@ -113,6 +113,11 @@ class blx_ref_rx extends blx_ref_searcher;
   bit [HOP_W-1:0] last_hop[MAX_LINKS];
   bit [EPOCH_W-1:0] last_epoch[MAX_LINKS];
 
+  // Common phase step of each link's last job, with its symbol index
+  blx_ref_cint_t step[MAX_LINKS];
+  bit step_valid[MAX_LINKS];
+  bit [SYMBOL_W-1:0] step_symbol[MAX_LINKS];
+
   // Every accepted sample from count 0, kept while keep_samples is set, for a float model run
   bit keep_samples;
   logic [IQ_W-1:0] kept[NUM_STREAMS][$];
@@ -137,6 +142,7 @@ class blx_ref_rx extends blx_ref_searcher;
       timebase[k] = new(k, num_antennas, reset_cfg);
       timebase[k].searcher = this;
       tracking[k] = new();
+      step[k] = ref_cint(blx_ref_eq::UNIT_STEP, 0);
     end
     for (int s = 0; s < NUM_STREAMS; s++) eq_state[s] = new();
   endfunction
@@ -287,6 +293,7 @@ class blx_ref_rx extends blx_ref_searcher;
     longint csi[NUM_DATA_BINS];
     blx_ref_cint_t sig[NUM_DATA_BINS];
     int key;
+    bit follows;
 
     if (jobs[link].size() == 0) return null;
     window = jobs[link].pop_front();
@@ -324,6 +331,9 @@ class blx_ref_rx extends blx_ref_searcher;
     packet.mod16 = job.cfg.mod16;
     packet.acq_miss = job.acq_miss;
 
+    // A job follows its predecessor within a hop with no symbol dropped between them
+    follows = !job.first_of_hop && job.symbol == step_symbol[link] + 1'b1;
+
     // FFT and estimation per antenna
     rho = ref_cint(0, 0);
     packet.snr = 0;
@@ -350,8 +360,8 @@ class blx_ref_rx extends blx_ref_searcher;
         mantissa[j] = ref_cint(blx_ref_fft::mantissa(value.re, exponent),
                                blx_ref_fft::mantissa(value.im, exponent));
       end
-      terms[a] =
-          blx_ref_eq::antenna(eq_state[link*num_antennas+a], fft_job, spectrum, mantissa, exponent);
+      terms[a] = blx_ref_eq::antenna(eq_state[link*num_antennas+a], fft_job, spectrum, mantissa,
+                                     exponent, step[link], step_valid[link] && follows);
       rho.re += terms[a].rho.re;
       rho.im += terms[a].rho.im;
       packet.snr += blx_ref_eq::snr(terms[a]);
@@ -378,6 +388,9 @@ class blx_ref_rx extends blx_ref_searcher;
       cpe.corr_im = BIN_W'(packet.cpe.im);
     end
     tracking[link].cpe(cpe);
+    blx_ref_eq::common_step(ref_cint(longint'(cpe.corr_re), longint'(cpe.corr_im)), follows,
+                            step[link], step_valid[link]);
+    step_symbol[link] = job.symbol;
 
     // Combining, MMSE and the demapper
     blx_ref_eq::combine(terms, num_antennas, csi, sig);

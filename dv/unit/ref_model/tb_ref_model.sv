@@ -204,6 +204,25 @@ module tb_ref_model;
         fail($sformatf("reciprocal of %0d: %0d at %0d", x, mantissa, lead));
     end
 
+    // Common phase step: a unit phasor in 14 fraction bits, or no turn
+    begin
+      blx_ref_cint_t step;
+      bit valid;
+      real length;
+      real error;
+      blx_ref_eq::common_step(ref_cint(12000, -9000), 1'b1, step, valid);
+      length = $sqrt(real'(step.re) ** 2 + real'(step.im) ** 2);
+      error = $atan2(real'(step.im), real'(step.re)) - $atan2(-9000.0, 12000.0);
+      if (!valid || length < 16380.0 || length > 16388.0 || error > 0.001 || error < -0.001)
+        fail($sformatf("step of (12000, -9000) is (%0d, %0d), valid %0b", step.re, step.im, valid));
+      blx_ref_eq::common_step(ref_cint(2000, 3000), 1'b1, step, valid);
+      if (valid || step.re != 16384 || step.im != 0)
+        fail($sformatf("step of a short correlation is (%0d, %0d)", step.re, step.im));
+      blx_ref_eq::common_step(ref_cint(12000, -9000), 1'b0, step, valid);
+      if (valid || step.re != 16384 || step.im != 0)
+        fail("a job that does not follow its predecessor has a step");
+    end
+
     generator_zero = new();
     generator_one  = new();
     generator_zero.load(0);
