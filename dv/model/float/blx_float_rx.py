@@ -25,6 +25,7 @@ SYNC_WIN_LAST = 95
 DATA0_LAST = 119
 MAX_OFFSET = 16
 NOISE_FLOOR = 64.0
+STEP_MAGNITUDE_MIN = 4096.0
 
 DATA_BINS = np.array([-12, -10, -9, -8, -7, -6, -5, -3, -2, -1, 1, 2, 3, 5, 6, 7, 8, 9, 10, 12])
 PILOT_BINS = np.array([-11, -4, 4, 11])
@@ -189,6 +190,10 @@ class Link:
         self.noise_count = 0
         self.reference = np.zeros((antennas, 4), dtype=complex)
         self.previous = np.zeros((antennas, 4), dtype=complex)
+        # common phase step of the last job
+        self.step = 1.0 + 0.0j
+        self.step_valid = False
+        self.step_symbol = 0
 
     def start(self, boundary, hop, seed):
         self.running = True
@@ -336,26 +341,35 @@ class Link:
             self.noise += (null_sum - self.noise) / 2.0 ** weight
         variance = np.maximum(self.noise, NOISE_FLOOR)[:, None] / 8.0
 
-        # Pilots, alignment, smoothing, and the common phase against the previous pilots
+        # Pilots, alignment by the window move and the last step, smoothing, and the common
+        # phase against the previous pilots
+        follows = not first and symbol == (self.step_symbol + 1) % 16
         least_squares = spectrum[:, PILOT_BINS % FFT_LEN] * PILOT_VALUES
-        aligned = self.reference.copy()
+        aligned = self.reference * self.step
         previous = self.previous.copy()
         if not first and shift_step != 0:
             turn = np.exp(2j * np.pi * PILOT_BINS * shift_step / FFT_LEN)
             aligned = aligned * turn
             previous = previous * turn
-        if settings.smooth_en and not first:
+        if settings.smooth_en and self.step_valid and follows:
             pilots = aligned + (least_squares - aligned) / 2.0 ** settings.smooth_shift
         else:
             pilots = least_squares
         self.reference = pilots
         self.previous = least_squares
+        rho = 0.0j
         if not first:
             rho = np.sum(least_squares * np.conj(previous))
             angle = np.angle(rho) / (2 * np.pi)
             self.phase_error = wrap_turn(self.phase_error + angle)
             self.kick = self.phase_error / 2.0
             self.loop_freq += self.phase_error / 256.0
+
+        # The step of this job turns the reference of the next one. A correlation that short
+        # stays under the fixed-point floor of 4096 in 16 bits.
+        self.step_valid = follows and abs(rho) >= STEP_MAGNITUDE_MIN
+        self.step = rho / abs(rho) if self.step_valid else 1.0 + 0.0j
+        self.step_symbol = symbol
 
         # Interpolation, maximal-ratio sum and MMSE
         channel = pilots @ INTERP.T
