@@ -315,8 +315,8 @@ The coverage of each run is printed at its end.
 Results
 -------
 
-All 22 lines of dv/top/tests.txt were run in the simulator and all of them pass, so
-dv/known_failures.txt is empty. The testbench with the tests under load also builds in Verilator
+The 22 lines of dv/top/tests.txt that came before the quality tests were run in the simulator,
+and all of them pass. The quality tests are reported below. The testbench with the tests under load also builds in Verilator
 5.052 (--binary --timing --assert), where stop and stall were run and pass. The random initial
 state run was not repeated with the tests under load.
 
@@ -346,3 +346,40 @@ does not count against the target because it assumes the output is ready.
 
 Run times in the simulator, four runs at a time on a shared machine, were 8 to 48 seconds for each
 line and 59 to 145 seconds for top_acq_8db (2.6 million cycles), depending on the machine's load.
+
+Quality results
+~~~~~~~~~~~~~~~
+
+The quality tests were run with ``make test`` in the simulator, one line at a time. Every
+equalized symbol and every packet of the evm and pilot_null runs was identical to the model's.
+
+================================================ ======================== ========================
+measure (test)                                   single build             diversity build
+================================================ ======================== ========================
+EVM of the design's equalized bins at 30 dB,     -25.68 dB, float model   -30.20 dB, float model
+second path 0.5, 16,800 bins (evm), target       -25.69 dB                -30.23 dB
+within 0.5 dB of the float model
+mean CSI next to a 43 dB pilot null              2,376 (prediction 3,320) 4,519 (prediction 6,640)
+(pilot_null)
+highest CSI next to the null over its prediction 1.60                     1.46
+mean CSI 8 or more bins from the null, over the  14.2 dB                  11.5 dB
+mean next to it (pilot_null)
+hops that missed their search in the null        4 of 16                  6 of 16
+channel (pilot_null)
+wrong LLR signs in the null channel, 16-QAM      21 of 12,320             25 of 10,640
+(pilot_null)
+================================================ ======================== ========================
+
+The CSI next to the null stays below the prediction, because a residual CFO leaks signal into the
+null bins next to bins -12, -1, 1 and 12 and raises the noise estimate. The far bins mostly sit
+at the 65,535 limit of the CSI format. Two equal paths also disturb the search's CFO estimate. In
+the diversity run a cold search left -5.5 kHz (hop 3062 of link 13), and data symbols 0 to 3 of
+that hop carry 22 of its 25 wrong signs. Warm searches in this channel were off by up to 2 kHz.
+
+In the smoothing test the cold search of the picked stimulus left -1,706 Hz. The design still
+smooths against the stored pilots without the common phase step, and data symbols 1 to 5 of the
+cold hop got 33 wrong signs in all at smooth_shift 4 and 48 at smooth_shift 7, where smoothing off
+got none. The test is listed in dv/known_failures.txt until the design follows the equalizer
+section.
+
+Run times in the simulator were 15 to 25 seconds a line with the machine lightly loaded.
