@@ -1,3 +1,11 @@
+// Work for the testbench loop once a write has taken effect in the block, a number of cycles
+// after its write cycle (the cycle that completes the later of its AW and W handshakes)
+virtual class blx_write_hook;
+  int delay;
+  longint write_cycle;
+  pure virtual function void landed();
+endclass
+
 // One AXI4-Lite access
 class blx_axil_txn;
   bit write;
@@ -10,6 +18,7 @@ class blx_axil_txn;
   longint data_cycle;
   longint done_cycle;
   std::mailbox #(blx_axil_txn) done;
+  blx_write_hook hook;
 
   function new(bit write, bit [AXIL_ADDR_W-1:0] addr, bit [AXIL_DATA_W-1:0] data);
     this.write = write;
@@ -33,6 +42,7 @@ class blx_axil_driver;
   bit w_pending;
   bit ar_pending;
   int accesses;
+  blx_write_hook hooks_due[$];
 
   function new(virtual blx_axil_if vif);
     this.vif = vif;
@@ -52,6 +62,7 @@ class blx_axil_driver;
     end
     write_txn  = null;
     read_txn   = null;
+    hooks_due.delete();
     aw_pending = 0;
     w_pending  = 0;
     ar_pending = 0;
@@ -67,6 +78,7 @@ class blx_axil_driver;
   function void observe(longint cycle);
     bit write_open;
     bit read_open;
+    run_hooks(cycle);
     write_open = aw_pending || w_pending;
     read_open  = ar_pending;
     if (write_txn != null) begin
@@ -79,6 +91,11 @@ class blx_axil_driver;
       if (w_pending && vif.wready === 1'b1) begin
         w_pending = 0;
         write_txn.data_cycle = cycle;
+      end
+      if (write_open && !aw_pending && !w_pending && write_txn.hook != null) begin
+        write_txn.hook.write_cycle = cycle;
+        hooks_due.push_back(write_txn.hook);
+        run_hooks(cycle);
       end
       if (!write_open && vif.bvalid === 1'b1) begin
         write_txn.resp = vif.bresp;
@@ -109,6 +126,16 @@ class blx_axil_driver;
     end
   endfunction
 
+  function void run_hooks(longint cycle);
+    for (int i = 0; i < hooks_due.size(); i++) begin
+      if (hooks_due[i].write_cycle + hooks_due[i].delay <= cycle) begin
+        hooks_due[i].landed();
+        hooks_due.delete(i);
+        i--;
+      end
+    end
+  endfunction
+
   function void drive(longint cycle);
     if (write_txn == null && write_queue.try_get(write_txn)) begin
       write_txn.issue_cycle = cycle;
@@ -132,10 +159,12 @@ class blx_axil_driver;
     if (read_txn != null) vif.araddr <= read_txn.addr;
   endfunction
 
-  task write(bit [AXIL_ADDR_W-1:0] addr, bit [AXIL_DATA_W-1:0] data, output bit [1:0] resp);
+  task write(bit [AXIL_ADDR_W-1:0] addr, bit [AXIL_DATA_W-1:0] data, output bit [1:0] resp,
+             input blx_write_hook hook = null);
     blx_axil_txn txn;
     blx_axil_txn finished;
     txn = new(1'b1, addr, data);
+    txn.hook = hook;
     write_queue.put(txn);
     txn.done.get(finished);
     resp = finished.resp;

@@ -15,6 +15,7 @@ class blx_env;
   blx_scoreboard scoreboard;
   blx_coverage coverage;
   blx_ref_rx reference;
+  blx_reset_draw reset_draw;
 
   longint cycle;
   bit in_reset;
@@ -47,6 +48,7 @@ class blx_env;
     axil = new(axil_vif);
     scoreboard = new(cfg, samples, llr.packets);
     coverage = new();
+    reset_draw = new();
     scoreboard.coverage = coverage;
     rf.coverage = coverage;
     llr.coverage = coverage;
@@ -58,6 +60,7 @@ class blx_env;
         int stream;
         stream = l * cfg.num_antennas + antenna;
         samples.channels[stream] = new(stream, antenna, links[l], cfg);
+        samples.channels[stream].draw();
       end
     end
     rf.single_link = cfg.run_links.size() <= 1;
@@ -82,6 +85,7 @@ class blx_env;
       reference.auto_process = !cfg.follow_drops;
       samples.reference = reference;
       scoreboard.reference = reference;
+      for (int l = 0; l < cfg.num_links; l++) links[l].reference = reference;
     end
     if (!in_reset) begin
       resets++;
@@ -164,7 +168,9 @@ class blx_env;
 
   // Assert reset somewhere inside a cycle, hold it, and release it just after a falling edge
   task apply_reset(int low_cycles);
-    #($urandom_range(900, 100) * 1ps);
+    if (!reset_draw.randomize() with {low_cycles == local::low_cycles;})
+      $fatal(1, "env: no reset timing");
+    #(reset_draw.assert_ps * 1ps);
     ctrl_vif.rst_n = 1'b0;
     repeat (low_cycles) @(posedge ctrl_vif.clk);
     @(negedge ctrl_vif.clk);
@@ -215,5 +221,112 @@ class blx_env;
 
   function int total_errors();
     return errors + scoreboard.errors + rf.errors + llr.errors;
+  endfunction
+endclass
+
+// Cycle in which the block applies a link's settings for the hop after hop_index: the apply
+// sample's tick comes 2 cycles after its acceptance and the apply strobe 3 after that
+function automatic longint apply_cycle(blx_env env, blx_link_tx tx, int hop_index);
+  blx_tx_hop hop;
+  longint accepted;
+  if (hop_index < 0 || hop_index >= tx.hops.size()) return -1;
+  hop = tx.hops[hop_index];
+  accepted = env.scoreboard.reach_cycle(tx, hop, hop.slot.apply_pos());
+  return (accepted < 0) ? -1 : accepted + 5;
+endfunction
+
+// A CFG or GAIN write reaches the model and the transmitter in its write cycle. The settings
+// apply at the apply point whose strobe comes after that cycle, which may be one whose hop the
+// transmitter has already drawn.
+class blx_settings_hook extends blx_write_hook;
+  blx_env env;
+  int link;
+  bit gains;
+  blx_link_cfg_t settings;
+
+  function new(blx_env env, int link, bit gains, blx_link_cfg_t settings);
+    this.env = env;
+    this.link = link;
+    this.gains = gains;
+    this.settings = settings;
+    delay = 0;
+  endfunction
+
+  function blx_link_cfg_t merge(blx_link_cfg_t into);
+    if (gains) begin
+      into.gain_a = settings.gain_a;
+      into.gain_b = settings.gain_b;
+    end else begin
+      into.mod16 = settings.mod16;
+      into.smooth_en = settings.smooth_en;
+      into.smooth_shift = settings.smooth_shift;
+      into.miss_limit = settings.miss_limit;
+      into.acq_threshold = settings.acq_threshold;
+    end
+    return into;
+  endfunction
+
+  virtual function void landed();
+    blx_link_tx tx;
+    longint applied;
+    tx = env.links[link];
+    tx.cfg_shadow = merge(tx.cfg_shadow);
+    if (env.reference != null)
+      env.reference.set_config(link, merge(env.reference.timebase[link].shadow));
+    if (!tx.running || tx.hops.size() < 2) return;
+    applied = apply_cycle(env, tx, tx.hops.size() - 2);
+    if (applied < 0 || write_cycle < applied) begin
+      if (!gains) tx.modulate(tx.hops[$], merge(tx.hops[$].cfg));
+      else tx.hops[$].cfg = merge(tx.hops[$].cfg);
+    end
+    env.coverage.sample_landing(0, (applied < 0) ? -FAR_CYCLES : int'(write_cycle - applied));
+  endfunction
+endclass
+
+// A stop or cold restart reaches the model once every sample accepted before the command took
+// effect has: for a stop the samples up to 2 cycles before the write cycle, since the command
+// pulse follows the write cycle and a tick in that cycle already sees it, and for a cold restart
+// those whose apply strobe could come before the command pulse
+class blx_command_hook extends blx_write_hook;
+  blx_env env;
+  int link;
+  blx_cmd_e cmd;
+  longint stop_count;
+  bit done;
+
+  function new(blx_env env, int link, blx_cmd_e cmd);
+    this.env = env;
+    this.link = link;
+    this.cmd = cmd;
+    delay = (cmd == CMD_STOP) ? blx_sample_driver::MODEL_DELAY - 2 :
+        blx_sample_driver::MODEL_DELAY - 4;
+    stop_count = -1;
+  endfunction
+
+  virtual function void landed();
+    blx_link_tx tx;
+    blx_cmd_t command;
+    longint applied;
+    tx = env.links[link];
+    command = '0;
+    command.link = LINK_W'(link);
+    command.cmd = cmd;
+    // A diversity link has reached only what its later stream has, counted here on antenna A
+    if (cmd == CMD_STOP) begin
+      stop_count = longint'(env.samples.model_count(tx.stream(0)));
+      for (int antenna = 1; antenna < tx.num_antennas; antenna++) begin
+        longint count;
+        count = longint'(env.samples.model_count(tx.stream(antenna))) -
+            longint'($signed(tx.delta[antenna]));
+        if (count < stop_count) stop_count = count;
+      end
+      if (tx.running && !tx.stopped) tx.halt(stop_count);
+    end
+    if (env.reference != null) env.reference.command(command);
+    done = 1;
+    if (cmd == CMD_COLD && tx.running && tx.hops.size() >= 2) begin
+      applied = apply_cycle(env, tx, tx.hops.size() - 2);
+      env.coverage.sample_landing(1, (applied < 0) ? -FAR_CYCLES : int'(write_cycle + 1 - applied));
+    end
   endfunction
 endclass

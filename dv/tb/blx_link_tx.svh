@@ -1,8 +1,90 @@
+// Oscillator offset of one link, as the CFO it gives at the top frequency
+class blx_link_draw;
+  rand int cfo_hz;
+  int cfo_hz_max;
+  constraint c_cfo {cfo_hz inside {[-cfo_hz_max : cfo_hz_max]};}
+endclass
+
+// Timing, CFO step and two-path channel of one hop, antenna A and B
+class blx_hop_draw;
+  rand int offset;
+  rand int cfo_step_hz;
+  rand int echo_permille_a;
+  rand int echo_permille_b;
+  rand int echo_phase_a;
+  rand int echo_phase_b;
+  rand int echo_delay_a;
+  rand int echo_delay_b;
+  rand int carrier_phase_a;
+  rand int carrier_phase_b;
+  rand int guard_roll;
+  rand bit guard_noise;
+
+  // Bounds from the test knobs, and an offset the test pins
+  int offset_max;
+  int cfo_step_max;
+  int echo_permille_max;
+  int delay_min;
+  int delay_max;
+  int guard_pct;
+  bit pin_offset;
+  int pinned_offset;
+
+  // Phases are in 1/1024 of a turn
+  constraint c_offset {
+    offset inside {[-offset_max : offset_max]};
+    pin_offset -> offset == pinned_offset;
+  }
+  constraint c_cfo {cfo_step_hz inside {[-cfo_step_max : cfo_step_max]};}
+  constraint c_echo {
+    echo_permille_a inside {[0 : echo_permille_max]};
+    echo_permille_b inside {[0 : echo_permille_max]};
+    echo_phase_a inside {[0 : 1023]};
+    echo_phase_b inside {[0 : 1023]};
+    echo_delay_a inside {[delay_min : delay_max]};
+    echo_delay_b inside {[delay_min : delay_max]};
+  }
+  constraint c_carrier {
+    carrier_phase_a inside {[0 : 1023]};
+    carrier_phase_b inside {[0 : 1023]};
+  }
+  constraint c_guard {
+    guard_roll inside {[0 : 99]};
+    guard_noise == (guard_roll < guard_pct);
+  }
+
+  function new(blx_tb_cfg cfg);
+    offset_max = cfg.offset_max;
+    cfo_step_max = cfg.cfo_step_hz;
+    echo_permille_max = int'(cfg.path_gain_max * 1000.0);
+    delay_min = cfg.delay_min;
+    delay_max = cfg.delay_max;
+    guard_pct = cfg.guard_noise_pct;
+  endfunction
+
+  function real echo_gain(int antenna);
+    return real'((antenna == 0) ? echo_permille_a : echo_permille_b) / 1000.0;
+  endfunction
+
+  function real echo_phase(int antenna);
+    return 2.0 * PI * real'((antenna == 0) ? echo_phase_a : echo_phase_b) / 1024.0;
+  endfunction
+
+  function int echo_delay(int antenna);
+    return (antenna == 0) ? echo_delay_a : echo_delay_b;
+  endfunction
+
+  function real carrier_phase(int antenna);
+    return 2.0 * PI * real'((antenna == 0) ? carrier_phase_a : carrier_phase_b) / 1024.0;
+  endfunction
+endclass
+
 // Transmitter and channel state of one hop of one link
 class blx_tx_hop;
   blx_slot slot;
   int index;
   int offset;
+  int cfo_step_hz;
   blx_link_cfg_t cfg;
   bit guard_noise;
   bit bits[];
@@ -61,6 +143,15 @@ class blx_link_tx;
   real cfo_ppm;
   int tuned_freq;
 
+  // Draws, seeded from the link, session and hop so that a hop's samples never depend on when
+  // or beside what it is sent
+  blx_link_draw link_draw;
+  blx_hop_draw hop_draw;
+  blx_hop_draw common_draw;
+
+  // Search outcomes of the model, for hops whose first packet is held up at the output
+  blx_ref_rx reference;
+
   // Test controls: forced offsets by hop index, a link that sends no signal, per-link checks
   int offset_force[int];
   bit silent;
@@ -79,6 +170,10 @@ class blx_link_tx;
     this.num_antennas = num_antennas;
     this.cfg = cfg;
     timebase = new();
+    link_draw = new();
+    link_draw.cfo_hz_max = int'(cfg.cfo_hz_max) - cfg.cfo_step_hz;
+    hop_draw = new(cfg);
+    common_draw = new(cfg);
     tuned_freq = -1;
     cfg_shadow = link_cfg_reset();
     drops_allowed = -1;
@@ -94,8 +189,9 @@ class blx_link_tx;
                       bit [HOP_W-1:0] hop, bit [SEED_W-1:0] seed, int planned);
     session++;
     key = blx_noise::mix({link[7:0], session[7:0], seed[15:0]});
-    cfo_ppm = (2.0 * blx_noise::uniform(key, 32'hc0f0) - 1.0) * cfg.cfo_hz_max /
-        freq_mhz(NUM_FREQS - 1);
+    link_draw.srandom(key ^ 32'hc0f0);
+    if (!link_draw.randomize()) $fatal(1, "link %0d: no CFO satisfies the constraints", link);
+    cfo_ppm = real'(link_draw.cfo_hz) / freq_mhz(NUM_FREQS - 1);
     delta[0] = '0;
     delta[1] = boundary_b - boundary_a;
     hops.delete();
@@ -139,43 +235,61 @@ class blx_link_tx;
     return cfo_ppm * freq_mhz(freq);
   endfunction
 
-  // Draw and modulate a new hop
+  function real hop_cfo_hz(blx_tx_hop hop);
+    return cfo_hz(hop.slot.freq) + real'(hop.cfo_step_hz);
+  endfunction
+
+  // Draw and modulate a new hop. With common offsets every link on the same hop counter shares
+  // the offset, drawn from the hop counter alone.
   function void add_hop(blx_slot slot, longint pending_count, longint pending_cycle);
     blx_tx_hop hop;
     bit [31:0] hop_key;
-    int num_bits;
-    real scale;
     hop = new();
     hop.slot = slot;
     hop.index = hops.size();
-    hop.cfg = cfg_shadow;
     hop.pending_count = pending_count;
     hop.pending_cycle = pending_cycle;
     hop_key = blx_noise::mix(key ^ {16'h4b1d, slot.hop});
-    hop.offset = int'(blx_noise::mix(hop_key ^ 32'h0ff5) % (2 * cfg.offset_max + 1)) -
-        cfg.offset_max;
-    if (cfg.common_offsets)
-      hop.offset = int'(blx_noise::mix(
-          {16'h0ff5, slot.hop}
-      ) % (2 * cfg.offset_max + 1)) - cfg.offset_max;
-    if (offset_force.exists(hop.index)) hop.offset = offset_force[hop.index];
-    hop.guard_noise = (blx_noise::mix(hop_key ^ 32'h6a7d) % 100) < cfg.guard_noise_pct;
-    for (int antenna = 0; antenna < MAX_ANTENNAS; antenna++) begin
-      bit [31:0] antenna_key;
-      antenna_key = blx_noise::mix(hop_key + 32'(antenna));
-      hop.path_gain[antenna] = cfg.path_gain_max * blx_noise::uniform(antenna_key, 1);
-      hop.path_phase[antenna] = 2.0 * PI * blx_noise::uniform(antenna_key, 2);
-      hop.path_delay[antenna] = cfg.delay_min +
-          int'(blx_noise::mix(antenna_key ^ 32'd3) % (cfg.delay_max - cfg.delay_min + 1));
-      hop.carrier_phase[antenna] = 2.0 * PI * blx_noise::uniform(antenna_key, 4);
+    hop_draw.pin_offset = 0;
+    if (cfg.common_offsets) begin
+      common_draw.srandom(blx_noise::mix({16'h0ff5, slot.hop}));
+      if (!common_draw.randomize()) $fatal(1, "hop %0d: no common offset", slot.hop);
+      hop_draw.pin_offset = 1;
+      hop_draw.pinned_offset = common_draw.offset;
     end
+    if (offset_force.exists(hop.index)) begin
+      hop_draw.pin_offset = 1;
+      hop_draw.pinned_offset = offset_force[hop.index];
+    end
+    hop_draw.srandom(hop_key);
+    if (!hop_draw.randomize())
+      $fatal(1, "link %0d hop %0d: no channel satisfies the constraints", link, slot.hop);
+    hop.offset = hop_draw.offset;
+    hop.cfo_step_hz = hop_draw.cfo_step_hz;
+    hop.guard_noise = hop_draw.guard_noise;
+    for (int antenna = 0; antenna < MAX_ANTENNAS; antenna++) begin
+      hop.path_gain[antenna] = hop_draw.echo_gain(antenna);
+      hop.path_phase[antenna] = hop_draw.echo_phase(antenna);
+      hop.path_delay[antenna] = hop_draw.echo_delay(antenna);
+      hop.carrier_phase[antenna] = hop_draw.carrier_phase(antenna);
+    end
+    modulate(hop, cfg_shadow);
+    hops.push_back(hop);
+  endfunction
 
-    // Bits of every data symbol
+  // Bits and waveform of a hop's sync and data symbols, from position 40 on. A settings write
+  // that the receiver applies to a hop already drawn modulates it again, which is safe until
+  // position 40 of the new slot.
+  function void modulate(blx_tx_hop hop, blx_link_cfg_t settings);
+    bit [31:0] hop_key;
+    int num_bits;
+    real scale;
+    hop.cfg = settings;
+    hop_key = blx_noise::mix(key ^ {16'h4b1d, hop.slot.hop});
     num_bits = bits_per_symbol(hop.cfg.mod16);
     hop.bits = new[NUM_DATA_SYMBOLS * num_bits];
     foreach (hop.bits[i]) hop.bits[i] = blx_noise::mix(hop_key ^ 32'hb175 ^ 32'(i << 8)) >> 31;
 
-    // Sync and data symbols from position 40 on
     scale = cfg.rms / $sqrt(real'(NUM_USED));
     hop.wave_re = new[(NUM_DATA_SYMBOLS + 1) * SYMBOL_LEN];
     hop.wave_im = new[(NUM_DATA_SYMBOLS + 1) * SYMBOL_LEN];
@@ -210,7 +324,6 @@ class blx_link_tx;
         hop.wave_im[symbol*SYMBOL_LEN+n] = scale * time_im[source];
       end
     end
-    hops.push_back(hop);
   endfunction
 
   // Called before a sample of antenna A with this count is generated. At the apply sample the
@@ -223,7 +336,12 @@ class blx_link_tx;
       last = hops[$];
       pos  = int'($signed(count - last.slot.base));
       if (!last.slot.outcome_known && pos >= NOMINAL_SLOT_LEN - 2) begin
-        timebase.set_outcome(last.slot, 1'b1, last.offset);
+        bit hit;
+        int offset;
+        hit = 1;
+        offset = last.offset;
+        void'(model_outcome(last, hit, offset));
+        timebase.set_outcome(last.slot, hit, offset);
         last.outcome_assumed = 1;
       end
       if (last.index == hops_planned - 1) begin
@@ -236,6 +354,20 @@ class blx_link_tx;
       if (!last.slot.outcome_known || pos < last.slot.apply_pos()) return;
       add_hop(timebase.advance(), longint'(last.slot.base) + last.slot.apply_pos(), cycle);
     end
+  endfunction
+
+  // The model's search of a hop, when it has made one
+  function bit model_outcome(blx_tx_hop hop, inout bit hit, inout int offset);
+    if (reference == null) return 0;
+    for (int i = reference.searches[link].size() - 1; i >= 0; i--) begin
+      blx_ref_search search;
+      search = reference.searches[link][i];
+      if (search.grant.hop != hop.slot.hop) continue;
+      hit = search.result.hit;
+      offset = int'(search.result.offset);
+      return 1;
+    end
+    return 0;
   endfunction
 
   // Output of the search, as the LLR packets show it
@@ -300,8 +432,7 @@ class blx_link_tx;
         hop_re += gain_re * x_re - gain_im * x_im;
         hop_im += gain_re * x_im + gain_im * x_re;
       end
-      angle = hop.carrier_phase[antenna] +
-          2.0 * PI * cfo_hz(hop.slot.freq) * real'(count) / SAMPLE_RATE_HZ;
+      angle = hop.carrier_phase[antenna] + 2.0 * PI * hop_cfo_hz(hop) * real'(count) / SAMPLE_RATE_HZ;
       re += hop_re * $cos(angle) - hop_im * $sin(angle);
       im += hop_re * $sin(angle) + hop_im * $cos(angle);
     end

@@ -32,7 +32,9 @@ class blx_llr_monitor;
   std::mailbox #(blx_llr_packet) packets;
   blx_coverage coverage;
   blx_llr_packet current;
+  blx_ready_pattern ready_pattern;
   int ready_pct;
+  int pattern_pct;
   int stall_left;
   longint beats;
   int errors;
@@ -42,6 +44,8 @@ class blx_llr_monitor;
     this.cfg  = cfg;
     packets   = new();
     ready_pct = cfg.llr_ready_pct;
+    pattern_pct = ready_pct;
+    ready_pattern = new(ready_pct);
   endfunction
 
   function void reset();
@@ -77,13 +81,18 @@ class blx_llr_monitor;
     end
   endfunction
 
+  // A test that sets ready_pct starts a pattern at that level at once
   function void drive();
     bit ready;
+    if (ready_pct != pattern_pct) begin
+      pattern_pct = ready_pct;
+      ready_pattern.restart(ready_pct);
+    end
     if (stall_left > 0) begin
       stall_left--;
       ready = 0;
     end else begin
-      ready = $urandom_range(99, 0) < ready_pct;
+      ready = ready_pattern.next();
     end
     vif.tready <= ready;
   endfunction

@@ -1,7 +1,119 @@
+// CFG and GAIN settings of one link. A field group that a test does not vary keeps the value
+// given to follow().
+class blx_link_settings;
+  rand bit mod16;
+  rand bit smooth_en;
+  rand bit [2:0] smooth_shift;
+  rand bit [3:0] miss_limit;
+  rand bit [7:0] acq_threshold;
+  rand bit [GAIN_W-1:0] gain_a;
+  rand bit [GAIN_W-1:0] gain_b;
+
+  bit keep_mod;
+  bit keep_smoothing;
+  bit keep_acq;
+  bit keep_gains;
+  int now_mod16;
+  int now_smooth_en;
+  int now_smooth_shift;
+  int now_miss_limit;
+  int now_acq_threshold;
+  int now_gain_a;
+  int now_gain_b;
+
+  // Shifts past 4 are valid, but the pilot estimate then lags the phase loop for most of a hop
+  // after a cold search, so the sign check would no longer hold. Gains stay within 0.75 to 1.5.
+  constraint c_mod {keep_mod -> mod16 == now_mod16;}
+  constraint c_smoothing {
+    keep_smoothing -> smooth_en == now_smooth_en && smooth_shift == now_smooth_shift;
+    !keep_smoothing -> smooth_shift inside {[1 : 4]};
+  }
+  constraint c_acq {
+    keep_acq -> miss_limit == now_miss_limit && acq_threshold == now_acq_threshold;
+    !keep_acq -> miss_limit inside {[0 : 8]} && acq_threshold inside {[104 : 124]};
+  }
+  constraint c_gains {
+    keep_gains -> gain_a == now_gain_a && gain_b == now_gain_b;
+    !keep_gains -> gain_a inside {[12'h0C0 : 12'h180]} && gain_b inside {[12'h0C0 : 12'h180]};
+  }
+
+  function void follow(blx_link_cfg_t settings);
+    now_mod16 = settings.mod16;
+    now_smooth_en = settings.smooth_en;
+    now_smooth_shift = settings.smooth_shift;
+    now_miss_limit = settings.miss_limit;
+    now_acq_threshold = settings.acq_threshold;
+    now_gain_a = settings.gain_a;
+    now_gain_b = settings.gain_b;
+    keep_mod = 1;
+    keep_smoothing = 1;
+    keep_acq = 1;
+    keep_gains = 1;
+  endfunction
+
+  function blx_link_cfg_t value();
+    blx_link_cfg_t settings;
+    settings = '0;
+    settings.mod16 = mod16;
+    settings.smooth_en = smooth_en;
+    settings.smooth_shift = smooth_shift;
+    settings.miss_limit = miss_limit;
+    settings.acq_threshold = acq_threshold;
+    settings.gain_a = gain_a;
+    settings.gain_b = gain_b;
+    return settings;
+  endfunction
+endclass
+
+// Arguments of a start, and how long a test waits before it
+class blx_start_args;
+  rand bit [HOP_W-1:0] hop;
+  rand bit [SEED_W-1:0] seed;
+  rand int delay_cycles;
+  constraint c_delay {delay_cycles inside {[0 : 20000]};}
+endclass
+
+// Where in a hop a register access is issued: a slot position, also counted from the hop's
+// apply point, which the test sets once the hop's offset is known. A near landing and a free one
+// are both drawn every time, so that near_pct is the share of near landings.
+class blx_landing;
+  rand int position;
+  rand int from_apply;
+  rand int near_roll;
+  rand int near_offset;
+  rand int free_position;
+  int apply_pos;
+  int near_pct;
+
+  constraint c_position {
+    position inside {[SYNC_WIN_FIRST_POS : NOMINAL_SLOT_LEN + 2 * MAX_OFFSET]};
+    free_position inside {[SYNC_WIN_FIRST_POS : NOMINAL_SLOT_LEN + 2 * MAX_OFFSET]};
+    from_apply == position - apply_pos;
+  }
+  constraint c_near {
+    near_roll inside {[0 : 99]};
+    near_offset inside {[-2 : 2]};
+    position == ((near_roll < near_pct) ? apply_pos + near_offset : free_position);
+  }
+
+  function new();
+    apply_pos = NOMINAL_SLOT_LEN - 1;
+  endfunction
+endclass
+
+// Timing of an asynchronous reset
+class blx_reset_draw;
+  rand int low_cycles;
+  rand int assert_ps;
+  constraint c_low {low_cycles inside {[2 : 20]};}
+  constraint c_assert {assert_ps inside {[100 : 900]};}
+endclass
+
 // Register access by name, on the AXI4-Lite driver
 class blx_regs;
   blx_axil_driver axil;
   blx_tb_cfg cfg;
+  rand bit [AXIL_DATA_W-1:0] probe_data;
 
   // Global page
   localparam bit [AXIL_ADDR_W-1:0] ID = 12'h000;
@@ -80,10 +192,12 @@ class blx_regs;
     return ID_VALUE;
   endfunction
 
-  task write_link_cfg(int link, blx_link_cfg_t settings, output bit [1:0] resp);
+  // The two words may land on different sides of an apply point, so each has its own hook
+  task write_link_cfg(int link, blx_link_cfg_t settings, output bit [1:0] resp,
+                      input blx_write_hook cfg_hook = null, input blx_write_hook gain_hook = null);
     bit [1:0] gain_resp;
-    axil.write(link_reg(link, CFG), cfg_word(settings), resp);
-    axil.write(link_reg(link, GAIN), gain_word(settings), gain_resp);
+    axil.write(link_reg(link, CFG), cfg_word(settings), resp, cfg_hook);
+    axil.write(link_reg(link, GAIN), gain_word(settings), gain_resp, gain_hook);
     if (resp == 2'b00) resp = gain_resp;
   endtask
 
@@ -99,8 +213,8 @@ class blx_regs;
     foreach (each[i]) if (each[i] != 2'b00) resp = each[i];
   endtask
 
-  task command(int link, blx_cmd_e cmd, output bit [1:0] resp);
-    axil.write(link_reg(link, COMMAND), 32'(cmd), resp);
+  task command(int link, blx_cmd_e cmd, output bit [1:0] resp, input blx_write_hook hook = null);
+    axil.write(link_reg(link, COMMAND), 32'(cmd), resp, hook);
   endtask
 
   task read_status(int link, output bit [AXIL_DATA_W-1:0] status, output bit [1:0] resp);
@@ -116,7 +230,8 @@ class blx_regs;
   function void reset_probe(int link, output bit [AXIL_ADDR_W-1:0] addr,
                             output bit [AXIL_DATA_W-1:0] data);
     addr = SCRATCH;
-    data = $urandom();
+    if (!randomize()) $fatal(1, "regs: no probe word");
+    data = probe_data;
   endfunction
 
   // The write taken at release must have landed

@@ -15,6 +15,7 @@ class blx_rf_model;
   bit shown_valid;
   bit [31:0] shown_data;
   bit ready;
+  blx_ready_pattern ready_pattern;
 
   // A hop whose request is held off, for the late-retune test
   int hold_link;
@@ -32,6 +33,7 @@ class blx_rf_model;
     this.cfg = cfg;
     this.samples = samples;
     hold_link = -1;
+    ready_pattern = new(cfg.rf_ready_pct);
     for (int l = 0; l < MAX_LINKS; l++) gen[l] = new();
   endfunction
 
@@ -183,7 +185,7 @@ class blx_rf_model;
   endfunction
 
   function void drive();
-    ready = !holding() && ($urandom_range(99, 0) < cfg.rf_ready_pct);
+    ready = ready_pattern.next() && !holding();
     vif.tready <= ready;
   endfunction
 endclass

@@ -4,16 +4,33 @@ class blx_channel;
   int antenna;
   blx_link_tx link;
   bit [31:0] key;
+  real rms;
   real sigma;
   bit noise_when_idle;
+
+  // SNR of the stream in tenths of a dB
+  rand int snr_tenths;
+  int snr_tenths_min;
+  int snr_tenths_max;
+  constraint c_snr {snr_tenths inside {[snr_tenths_min : snr_tenths_max]};}
 
   function new(int stream, int antenna, blx_link_tx link, blx_tb_cfg cfg);
     this.stream = stream;
     this.antenna = antenna;
     this.link = link;
     key = blx_noise::mix(32'h51a7_0000 + 32'(stream));
-    sigma = cfg.rms / $sqrt(2.0 * $pow(10.0, cfg.snr_db / 10.0));
+    snr_tenths_min = int'(cfg.snr_db_min * 10.0);
+    snr_tenths_max = int'(cfg.snr_db * 10.0);
+    rms = cfg.rms;
     noise_when_idle = cfg.idle_streams_noise;
+  endfunction
+
+  // A randomize() called from the constructor leaves the fields at zero in Verilator 5.052, so
+  // the owner draws the SNR once the object exists
+  function void draw();
+    srandom(key);
+    if (!randomize()) $fatal(1, "stream %0d: no SNR", stream);
+    sigma = rms / $sqrt(2.0 * $pow(10.0, real'(snr_tenths) / 100.0));
   endfunction
 
   static function bit [SAMPLE_W-1:0] quantize(real value);
@@ -39,6 +56,22 @@ class blx_channel;
   endfunction
 endclass
 
+// Rate and starting phase of one link's streams
+class blx_stream_pacing;
+  rand int period;
+  rand int phase_pct;
+  int period_min;
+  int period_max;
+  constraint c_period {period inside {[period_min : period_max]};}
+  constraint c_phase {phase_pct inside {[0 : 99]};}
+endclass
+
+typedef struct {
+  longint cycle;
+  int stream;
+  logic [IQ_W-1:0] iq;
+} blx_model_sample_t;
+
 // Interleaves the streams on the sample input and keeps every stream's accepted count
 class blx_sample_driver;
   virtual blx_sample_if vif;
@@ -52,6 +85,14 @@ class blx_sample_driver;
   real tokens[NUM_STREAMS];
   real capacity;
   int rotate;
+  blx_stream_pacing pacing;
+  blx_ready_pattern offers;
+
+  // The model takes each accepted sample this many cycles late. A settings write reaches the
+  // link's hop from the apply sample accepted 4 cycles before its write cycle, so handing the
+  // write to the model in its write cycle keeps both in the block's order.
+  localparam int MODEL_DELAY = 5;
+  blx_model_sample_t model_queue[$];
 
   // Accepted samples
   bit [COUNT_W-1:0] count[NUM_STREAMS];
@@ -67,11 +108,16 @@ class blx_sample_driver;
     this.vif = vif;
     this.cfg = cfg;
     capacity = (cfg.burst > 1) ? real'(cfg.burst) : 1.0;
+    pacing = new();
+    pacing.period_min = cfg.period_min;
+    pacing.period_max = cfg.period_max;
+    offers = new(100 - cfg.gap_pct);
     // Both antennas of a link run at one rate, so they stay within the skew limit
     for (int s = 0; s < NUM_STREAMS; s++) begin
       if (s % cfg.num_antennas == 0) begin
-        period[s] = $urandom_range(cfg.period_max, cfg.period_min);
-        tokens[s] = real'($urandom_range(99, 0)) / 100.0;
+        if (!pacing.randomize()) $fatal(1, "stream %0d: no pacing", s);
+        period[s] = pacing.period;
+        tokens[s] = real'(pacing.phase_pct) / 100.0;
       end else begin
         period[s] = period[s-1];
         tokens[s] = tokens[s-1];
@@ -97,7 +143,16 @@ class blx_sample_driver;
       accept_cycle[s].delete();
     end
     beat_valid = 0;
+    model_queue.delete();
     vif.tvalid <= 1'b0;
+  endfunction
+
+  // Samples of a stream that the model has taken so far
+  function bit [COUNT_W-1:0] model_count(int stream);
+    bit [COUNT_W-1:0] behind;
+    behind = '0;
+    foreach (model_queue[i]) if (model_queue[i].stream == stream) behind++;
+    return count[stream] - behind;
   endfunction
 
   function longint cycle_of(int stream, bit [COUNT_W-1:0] sample_count);
@@ -106,9 +161,18 @@ class blx_sample_driver;
   endfunction
 
   function void observe(longint cycle);
-    if (vif.tvalid !== 1'b1 || vif.tready !== 1'b1) return;
+    if (vif.tvalid === 1'b1 && vif.tready === 1'b1) accept(cycle);
+    while (model_queue.size() > 0 && model_queue[0].cycle + MODEL_DELAY <= cycle) begin
+      blx_model_sample_t item;
+      item = model_queue.pop_front();
+      if (reference != null) reference.push_sample(item.stream, item.iq);
+    end
+  endfunction
+
+  function void accept(longint cycle);
     accept_cycle[beat_stream][count[beat_stream]] = cycle;
-    if (reference != null) reference.push_sample(beat_stream, {vif.tdata[27:16], vif.tdata[11:0]});
+    if (reference != null)
+      model_queue.push_back('{cycle, beat_stream, {vif.tdata[27:16], vif.tdata[11:0]}});
     if (accept_cycle[beat_stream].exists(count[beat_stream] - 32'd16384))
       accept_cycle[beat_stream].delete(count[beat_stream] - 32'd16384);
     count[beat_stream]++;
@@ -128,7 +192,7 @@ class blx_sample_driver;
       tokens[s] += 1.0 / real'(period[s]);
       if (tokens[s] > capacity) tokens[s] = capacity;
     end
-    if (!beat_valid && ($urandom_range(99, 0) >= cfg.gap_pct)) begin
+    if (!beat_valid && offers.next()) begin
       for (int i = 0; i < NUM_STREAMS; i++) begin
         int s;
         s = (rotate + i) % NUM_STREAMS;

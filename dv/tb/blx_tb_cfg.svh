@@ -1,3 +1,9 @@
+class blx_link_pick;
+  rand int link;
+  int num_links;
+  constraint c_link {link inside {[0 : num_links - 1]};}
+endclass
+
 // Test knobs, read from plusargs
 class blx_tb_cfg;
   string test_name = "e2e";
@@ -15,9 +21,12 @@ class blx_tb_cfg;
   int gap_pct = 20;
   bit idle_streams_noise = 1;
 
-  // Channel
+  // Channel. The CFO of a hop is the link's oscillator offset scaled to the hop's frequency,
+  // plus a step of up to cfo_step_hz drawn for the hop.
   real snr_db = 30.0;
+  real snr_db_min = -1.0;
   real cfo_hz_max = 20.0e3;
+  int cfo_step_hz = 0;
   int offset_max = MAX_OFFSET;
   int delay_min = 1;
   int delay_max = 2;
@@ -66,7 +75,9 @@ class blx_tb_cfg;
     if ($value$plusargs("GAP_PCT=%d", value)) gap_pct = value;
     if ($value$plusargs("IDLE_NOISE=%d", value)) idle_streams_noise = value != 0;
     if ($value$plusargs("SNR_DB=%d", value)) snr_db = value;
+    if ($value$plusargs("SNR_MIN_DB=%d", value)) snr_db_min = value;
     if ($value$plusargs("CFO_HZ=%d", value)) cfo_hz_max = value;
+    if ($value$plusargs("CFO_STEP_HZ=%d", value)) cfo_step_hz = value;
     if ($value$plusargs("OFFSET_MAX=%d", value)) offset_max = value;
     if ($value$plusargs("DELAY_MIN=%d", value)) delay_min = value;
     if ($value$plusargs("DELAY_MAX=%d", value)) delay_max = value;
@@ -87,6 +98,7 @@ class blx_tb_cfg;
     if ($value$plusargs("ACQ_HOPS_MIN=%d", value)) acq_hops_min = value;
     if ($value$plusargs("END_POS=%d", value)) end_pos = value;
     if ($value$plusargs("LINKS=%d", value)) num_run_links = value;
+    if (snr_db_min < 0.0 || snr_db_min > snr_db) snr_db_min = snr_db;
     if ($value$plusargs("LINK=%d", value)) begin
       run_links.delete();
       run_links.push_back(value);
@@ -95,19 +107,84 @@ class blx_tb_cfg;
 
   // Links for the test, distinct and at random unless given
   function void pick_links();
+    blx_link_pick pick;
+    pick = new();
+    pick.num_links = num_links;
     while (run_links.size() < num_run_links) begin
-      int link;
       bit taken;
-      link  = $urandom_range(num_links - 1, 0);
+      if (!pick.randomize()) $fatal(1, "cfg: no link to pick");
       taken = 0;
-      foreach (run_links[i]) if (run_links[i] == link) taken = 1;
-      if (!taken) run_links.push_back(link);
+      foreach (run_links[i]) if (run_links[i] == pick.link) taken = 1;
+      if (!taken) run_links.push_back(pick.link);
     end
   endfunction
 
   function void show();
     $display("[cfg] test %s, %0d antenna(s), %0d hops, %0d to %0d cycles a sample, SNR %0.1f dB",
              test_name, num_antennas, hops, period_min, period_max, snr_db);
+  endfunction
+endclass
+
+// Cycle pattern of a port's ready (or of a stream's offers) over a span of cycles, with a stall
+// at its start in some spans. The cycles are filled here so that no randomize() runs per cycle.
+class blx_ready_pattern;
+  rand int ready_pct;
+  rand int span;
+  rand int stall_roll;
+  rand int stall_length;
+  rand int stall_cycles;
+  bit pattern[];
+  int index;
+
+  // Bounds the owner or a test sets. The stall length is drawn in every span, so that each roll
+  // has as many solutions as any other and stall_pct is the share of spans that stall.
+  int pct_min;
+  int pct_max;
+  int stall_pct;
+  int stall_min;
+  int stall_max;
+
+  constraint c_pct {ready_pct inside {[pct_min : pct_max]};}
+  constraint c_span {span inside {[1024 : 4096]};}
+  constraint c_stall {
+    stall_roll inside {[0 : 99]};
+    stall_length inside {[stall_min : stall_max]};
+    stall_cycles == ((stall_roll < stall_pct) ? stall_length : 0);
+  }
+
+  function new(int pct);
+    pct_min = pct;
+    pct_max = pct;
+  endfunction
+
+  function void post_randomize();
+    pattern = new[stall_cycles + span];
+    foreach (pattern[i]) pattern[i] = (i >= stall_cycles) && ($urandom_range(99, 0) < ready_pct);
+    index = 0;
+  endfunction
+
+  function bit next();
+    if (index >= pattern.size() && !randomize()) $fatal(1, "ready pattern: no draw");
+    return pattern[index++];
+  endfunction
+
+  // Start a new span with a stall of min_cycles to max_cycles at once
+  function void stall_now(int min_cycles, int max_cycles);
+    int pct;
+    pct = stall_pct;
+    stall_pct = 100;
+    stall_min = min_cycles;
+    stall_max = max_cycles;
+    if (!randomize()) $fatal(1, "ready pattern: no stall of %0d to %0d", min_cycles, max_cycles);
+    stall_pct = pct;
+  endfunction
+
+  // Start a new span at once, for example at a fixed level that a test sets
+  function void restart(int pct);
+    pct_min = pct;
+    pct_max = pct;
+    stall_pct = 0;
+    if (!randomize()) $fatal(1, "ready pattern: no draw at %0d%%", pct);
   endfunction
 endclass
 

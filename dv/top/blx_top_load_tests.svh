@@ -1,3 +1,5 @@
+typedef class blx_random_test;
+
 // Top-level tests under load: independence, overflow, commands in flight and skew
 class blx_load_test extends blx_top_test;
   int start_ahead = 160;
@@ -28,6 +30,14 @@ class blx_load_test extends blx_top_test;
         endcase
         finish();
       end
+      "random": begin
+        blx_random_test random_test;
+        cfg.show();
+        random_test = new(env);
+        random_test.test_random();
+        errors += random_test.errors;
+        finish();
+      end
       default: super.run();
     endcase
   endtask
@@ -44,11 +54,14 @@ class blx_load_test extends blx_top_test;
 
   // Every run link on one boundary and one hop counter, so their slots line up
   task start_aligned(int planned);
-    common_hop = HOP_W'($urandom());
+    draw_start();
+    common_hop = start_draw.hop;
     common_boundary = COUNT_W'(count_of(cfg.run_links[0]) + start_ahead);
-    foreach (cfg.run_links[i])
+    foreach (cfg.run_links[i]) begin
+      draw_start();
       start_link_with(cfg.run_links[i], planned, 1'b1, common_boundary, common_boundary, common_hop,
-                      $urandom());
+                      start_draw.seed);
+    end
   endtask
 
   task set_modulation(int link, bit mod16);
@@ -58,29 +71,26 @@ class blx_load_test extends blx_top_test;
     write_shadow(link, settings);
   endtask
 
-  task stop_link(int link);
+  // A stop or cold restart, handed to the transmitter and the model by its hook, which this
+  // waits for
+  task issue_command(int link, blx_cmd_e cmd, output blx_command_hook hook);
     bit [1:0] resp;
-    regs.command(link, CMD_STOP, resp);
-    check_resp(resp, "stop command");
-    tx(link).halt(longint'(env.samples.count[tx(link).stream(0)]));
-    if (env.reference != null) env.reference.command(model_command(link, CMD_STOP));
+    hook = new(env, link, cmd);
+    regs.command(link, cmd, resp, hook);
+    check_resp(resp, (cmd == CMD_STOP) ? "stop command" : "cold restart command");
+    while (!hook.done) env.wait_cycles(1);
+  endtask
+
+  task stop_link(int link);
+    blx_command_hook hook;
+    issue_command(link, CMD_STOP, hook);
     $display("[test] link %0d stopped at count %0d", link, tx(link).stop_count);
   endtask
 
   task cold_restart(int link);
-    bit [1:0] resp;
-    regs.command(link, CMD_COLD, resp);
-    check_resp(resp, "cold restart command");
-    if (env.reference != null) env.reference.command(model_command(link, CMD_COLD));
+    blx_command_hook hook;
+    issue_command(link, CMD_COLD, hook);
   endtask
-
-  function blx_cmd_t model_command(int link, blx_cmd_e cmd);
-    blx_cmd_t command;
-    command = '0;
-    command.link = LINK_W'(link);
-    command.cmd = cmd;
-    return command;
-  endfunction
 
   // A start that must be refused. It is only conclusive while a packet of the link is still
   // owed, because the idle bit may rise as soon as the last one has left.
@@ -195,8 +205,8 @@ class blx_load_test extends blx_top_test;
       blx_link_cfg_t settings;
       link = cfg.run_links[i];
       if (link == target) continue;
-      settings = tx(link).cfg_shadow;
-      settings.mod16 = (cfg.num_antennas == 1) ? 1'($urandom()) : 1'b0;
+      settings = draw_modulation(link);
+      if (cfg.num_antennas == 2) settings.mod16 = 1'b0;
       case (role % 3)
         0: begin
           // Noise alone, so every search misses and the link goes cold after each miss
@@ -217,6 +227,19 @@ class blx_load_test extends blx_top_test;
       write_shadow(link, settings);
       role++;
     end
+  endtask
+
+  // LLR TREADY low for 1,000 to 2,000 cycles in the third hop, short enough that every window
+  // is still read under full load
+  task stall_output(int link, int pos);
+    fork
+      begin
+        env.wait_position(link, 2, pos);
+        env.llr.ready_pattern.stall_now(1000, 2000);
+        $display("[test] LLR output stalled for %0d cycles at position %0d of hop 2",
+                 env.llr.ready_pattern.stall_cycles, pos);
+      end
+    join_none
   endtask
 
   task cold_every_hop(int link);
@@ -240,16 +263,31 @@ class blx_load_test extends blx_top_test;
     blx_llr_packet alone[$];
     blx_llr_packet loaded[$];
     int differ;
+    blx_link_cfg_t target_settings;
+    int stall_pos;
 
     target = cfg.run_links[0];
-    hop = HOP_W'($urandom());
-    seed = $urandom();
+    draw_start();
+    hop  = start_draw.hop;
+    seed = start_draw.seed;
+    settings_draw.follow(tx(target).cfg_shadow);
+    settings_draw.keep_mod = 0;
+    settings_draw.keep_smoothing = 0;
+    if (!settings_draw.randomize() with {
+          mod16 == 1;
+          smooth_en == 1;
+        })
+      $fatal(1, "no target settings");
+    target_settings = settings_draw.value();
+    if (!landing.randomize() with {position inside {[100 : 500]};}) $fatal(1, "no stall position");
+    stall_pos = landing.position;
     bring_up();
     env.scoreboard.record = 1;
 
-    set_modulation(target, cfg.num_antennas == 1);
+    write_shadow(target, target_settings);
     session = tx(target).session;
     start_link_with(target, cfg.hops, 1'b1, start_ahead, start_ahead, hop, seed);
+    stall_output(target, stall_pos);
     env.drain(4000);
     env.scoreboard.end_session(target, 1'b1);
     tx(target).stop();
@@ -258,11 +296,12 @@ class blx_load_test extends blx_top_test;
     env.scoreboard.log[target].delete();
     $display("[test] alone: link %0d gave %0d packets", target, alone.size());
 
-    env.apply_reset($urandom_range(20, 2));
+    if (!env.reset_draw.randomize()) $fatal(1, "no reset timing");
+    env.apply_reset(env.reset_draw.low_cycles);
     env.wait_ready();
     env.wait_cycles(4);
     make_neighbours(target, noisy, cold);
-    set_modulation(target, cfg.num_antennas == 1);
+    write_shadow(target, target_settings);
     foreach (cfg.run_links[i]) begin
       int link;
       link = cfg.run_links[i];
@@ -270,11 +309,13 @@ class blx_load_test extends blx_top_test;
         env.links[target].session = session;
         start_link_with(target, cfg.hops, 1'b1, start_ahead, start_ahead, hop, seed);
       end else begin
-        start_link_with(link, cfg.hops, 1'b1, start_ahead, start_ahead, hop, $urandom());
+        draw_start();
+        start_link_with(link, cfg.hops, 1'b1, start_ahead, start_ahead, hop, start_draw.seed);
       end
     end
     $display("[test] loaded: %0d links, %0d fed noise, %0d cold restarted every hop",
              cfg.run_links.size(), noisy.size(), cold.size());
+    stall_output(target, stall_pos);
 
     finished = 0;
     foreach (cold[i]) begin
@@ -326,7 +367,8 @@ class blx_load_test extends blx_top_test;
     int hops;
     bring_up();
     foreach (cfg.run_links[i])
-      set_modulation(cfg.run_links[i], (cfg.num_antennas == 1) ? 1'($urandom()) : 1'b0);
+      set_modulation(cfg.run_links[i], (cfg.num_antennas == 1) && draw_modulation(
+                     cfg.run_links[i]).mod16);
     start_aligned(cfg.hops);
     env.drain(6000);
 
@@ -483,7 +525,7 @@ class blx_load_test extends blx_top_test;
     int restarted[$];
     bit [AXIL_DATA_W-1:0] epoch_before[MAX_LINKS];
     bring_up();
-    foreach (cfg.run_links[i]) set_modulation(cfg.run_links[i], 1'($urandom()));
+    foreach (cfg.run_links[i]) write_shadow(cfg.run_links[i], draw_modulation(cfg.run_links[i]));
     start_aligned(cfg.hops);
     for (int i = 0; i < cfg.run_links.size(); i += 4) restarted.push_back(cfg.run_links[i]);
 
@@ -555,8 +597,9 @@ class blx_load_test extends blx_top_test;
       int lag;
       lag = int'(env.samples.count[tx(target).stream(0)] - env.samples.count[stream_b]);
       boundary_a = env.samples.count[tx(target).stream(0)] + COUNT_W'(regs.start_margin());
-      start_link_with(target, 2, 1'b1, boundary_a, boundary_a - COUNT_W'(lag), HOP_W'($urandom()),
-                      $urandom());
+      draw_start();
+      start_link_with(target, 2, 1'b1, boundary_a, boundary_a - COUNT_W'(lag), start_draw.hop,
+                      start_draw.seed);
       $display("[test] link %0d restarted with antenna B %0d samples behind", target, lag);
     end
     read_word(regs.link_reg(target, regs.STATUS), word, "STATUS read");

@@ -26,7 +26,7 @@ package blx_top_tests_pkg;
       "shadow": cfg.hops = 5;
       "multi": cfg.num_run_links = 4;
       "smooth": cfg.hops = 4;
-      "load", "full_load", "overflow", "stall", "stop", "cold", "acq": begin
+      "load", "full_load", "overflow", "stall", "stop", "cold", "acq", "random": begin
         cfg.num_run_links = cfg.num_links;
         cfg.hops = 3;
         cfg.period_min = MIN_CYCLES_PER_SAMPLE;
@@ -49,6 +49,14 @@ package blx_top_tests_pkg;
           end
           "stop": cfg.follow_drops = 1;
           "cold": cfg.hops = 4;
+          "load": cfg.hops = 4;
+          "random": begin
+            cfg.hops = 8;
+            cfg.align_streams = 0;
+            cfg.common_offsets = 0;
+            cfg.follow_drops = 1;
+            cfg.gap_pct = 10;
+          end
           "acq": begin
             cfg.common_offsets = 0;
             cfg.snr_db = 8.0;
@@ -80,12 +88,32 @@ package blx_top_tests_pkg;
     int errors;
     int conclusive;
 
+    // Draws that the tests narrow with inline constraints
+    blx_link_settings settings_draw;
+    blx_start_args start_draw;
+    blx_landing landing;
+
     localparam int APPLY_ALLOWANCE = 16;
 
     function new(blx_env env);
       this.env = env;
       cfg = env.cfg;
       regs = new(env.axil, cfg);
+      settings_draw = new();
+      start_draw = new();
+      landing = new();
+    endfunction
+
+    // The link's present settings with the modulation drawn anew
+    function blx_link_cfg_t draw_modulation(int link);
+      settings_draw.follow(env.links[link].cfg_shadow);
+      settings_draw.keep_mod = 0;
+      if (!settings_draw.randomize()) $fatal(1, "no modulation for link %0d", link);
+      return settings_draw.value();
+    endfunction
+
+    function void draw_start();
+      if (!start_draw.randomize()) $fatal(1, "no start arguments");
     endfunction
 
     function void fail(string text);
@@ -150,8 +178,9 @@ package blx_top_tests_pkg;
         boundary[0] = boundary_a;
         boundary[cfg.num_antennas-1] = boundary_b;
       end else begin
-        hop  = HOP_W'($urandom());
-        seed = $urandom();
+        draw_start();
+        hop  = start_draw.hop;
+        seed = start_draw.seed;
         for (int antenna = 0; antenna < cfg.num_antennas; antenna++)
         boundary[antenna] = env.samples.count[tx.stream(antenna)] + regs.start_margin();
       end
@@ -177,12 +206,15 @@ package blx_top_tests_pkg;
                seed);
     endtask
 
+    // The hooks hand each word to the transmitter and the model in the write's own cycle
     task write_shadow(int link, blx_link_cfg_t settings);
       bit [1:0] resp;
-      regs.write_link_cfg(link, settings, resp);
+      blx_settings_hook cfg_hook;
+      blx_settings_hook gain_hook;
+      cfg_hook  = new(env, link, 1'b0, settings);
+      gain_hook = new(env, link, 1'b1, settings);
+      regs.write_link_cfg(link, settings, resp, cfg_hook, gain_hook);
       check_resp(resp, "shadow write");
-      env.links[link].cfg_shadow = settings;
-      if (env.reference != null) env.reference.set_config(link, settings);
     endtask
 
     // CFG_ACTIVE around a hop's apply point: the old set up to the apply sample, the new one
@@ -249,9 +281,7 @@ package blx_top_tests_pkg;
       blx_link_cfg_t settings;
       link = cfg.run_links[0];
       bring_up();
-      settings = env.links[link].cfg_shadow;
-      settings.mod16 = 1'($urandom());
-      write_shadow(link, settings);
+      write_shadow(link, draw_modulation(link));
       start_link(link, cfg.hops);
       change_every_hop(link, 1'b1);
       env.drain(4000);
@@ -342,10 +372,12 @@ package blx_top_tests_pkg;
       settings = env.links[link].cfg_shadow;
       settings.mod16 = 1'b1;
       write_shadow(link, settings);
-      env.wait_position(link, 1, $urandom_range(420, 140));
+      if (!landing.randomize() with {position inside {[140 : 420]};}) $fatal(1, "no reset position");
+      env.wait_position(link, 1, landing.position);
 
       regs.reset_probe(link, probe_addr, probe_data);
-      env.apply_reset($urandom_range(20, 2));
+      if (!env.reset_draw.randomize()) $fatal(1, "no reset timing");
+      env.apply_reset(env.reset_draw.low_cycles);
       release_cycle = env.cycle;
       fork
         env.axil.write(probe_addr, probe_data, write_resp);
@@ -414,17 +446,22 @@ package blx_top_tests_pkg;
       for (int h = 0; h < cfg.hops - 1; h++) begin
         bit [AXIL_DATA_W-1:0] old_word;
         int apply_pos;
-        settings = env.links[link].cfg_shadow;
-        settings.mod16 = !settings.mod16;
-        if (cfg.toggle_smoothing) begin
-          settings.smooth_en = !settings.smooth_en;
-          settings.smooth_shift = 3'($urandom_range(4, 1));
-        end
-        case (h % 3)
-          0: env.wait_position(link, h, $urandom_range(60, 42));
-          1: env.wait_position(link, h, $urandom_range(400, 200));
-          default: env.wait_position(link, h, $urandom_range(625, 600));
-        endcase
+        settings_draw.follow(env.links[link].cfg_shadow);
+        settings_draw.keep_mod = 0;
+        settings_draw.keep_smoothing = !cfg.toggle_smoothing;
+        if (!settings_draw.randomize() with {
+              mod16 != now_mod16;
+              !keep_smoothing -> smooth_en != now_smooth_en;
+            })
+          $fatal(1, "no shadow settings");
+        settings = settings_draw.value();
+        if (!landing.randomize() with {
+              local::h % 3 == 0 -> position inside {[42 : 60]};
+              local::h % 3 == 1 -> position inside {[200 : 400]};
+              local::h % 3 == 2 -> position inside {[600 : 625]};
+            })
+          $fatal(1, "no shadow write position");
+        env.wait_position(link, h, landing.position);
         old_word = regs.cfg_word(env.links[link].hops[h].cfg);
         write_shadow(link, settings);
         env.coverage.sample_shadow(env.links[link].hops[h].slot.apply_pos() - env.position(link, h
@@ -468,7 +505,8 @@ package blx_top_tests_pkg;
       bring_up();
       foreach (cfg.run_links[i]) begin
         start_link(cfg.run_links[i], cfg.hops);
-        env.wait_cycles($urandom_range(20000, 100));
+        if (!start_draw.randomize() with {delay_cycles >= 100;}) $fatal(1, "no start delay");
+        env.wait_cycles(start_draw.delay_cycles);
       end
       finished = 0;
       foreach (cfg.run_links[i]) begin
@@ -489,16 +527,20 @@ package blx_top_tests_pkg;
       blx_link_cfg_t settings;
       for (int h = 0; h < cfg.hops - 1; h++) begin
         int pos;
-        pos = $urandom_range(450, 150);
+        if (!landing.randomize() with {position inside {[150 : 450]};}) $fatal(1, "no position");
+        pos = landing.position;
         if (env.links[link].hops.size() > h + 1) continue;
         if (env.links[link].hops.size() == h + 1 && env.position(link, h) >= pos) continue;
         env.wait_position(link, h, pos);
-        settings = env.links[link].cfg_shadow;
-        settings.mod16 = (h == 0 && first_is_qam) ? 1'b1 : 1'($urandom());
-        write_shadow(link, settings);
+        settings_draw.follow(env.links[link].cfg_shadow);
+        settings_draw.keep_mod = 0;
+        if (!settings_draw.randomize() with {local::h == 0 && local::first_is_qam -> mod16 == 1;})
+          $fatal(1, "no modulation");
+        write_shadow(link, settings_draw.value());
       end
     endtask
   endclass
 
   `include "blx_top_load_tests.svh"
+  `include "blx_top_random_tests.svh"
 endpackage

@@ -1,0 +1,377 @@
+// Random regression over every link of the build
+
+// What a link does in one hop, besides receiving it
+class blx_hop_plan;
+  rand int settings_roll;
+  rand int cold_roll;
+  rand int stop_roll;
+  rand int probe_roll;
+  rand bit change_settings;
+  rand bit cold;
+  rand bit stop;
+  rand bit start_probe;
+
+  int settings_pct = 50;
+  int cold_pct = 15;
+  int stop_pct = 8;
+  int probe_pct = 15;
+  bit stop_allowed;
+
+  constraint c_rolls {
+    settings_roll inside {[0 : 99]};
+    cold_roll inside {[0 : 99]};
+    stop_roll inside {[0 : 99]};
+    probe_roll inside {[0 : 99]};
+  }
+  constraint c_actions {
+    change_settings == (settings_roll < settings_pct);
+    cold == (cold_roll < cold_pct);
+    stop == (stop_allowed && stop_roll < stop_pct);
+    start_probe == (probe_roll < probe_pct);
+  }
+endclass
+
+// Whether a link carries a signal or noise alone
+class blx_link_role;
+  rand int roll;
+  rand bit silent;
+  int silent_pct = 20;
+  constraint c_role {
+    roll inside {[0 : 99]};
+    silent == (roll < silent_pct);
+  }
+endclass
+
+// One stream pair fed too fast for part of a hop, and one output stall long enough to drop
+class blx_overload_plan;
+  rand int link_index;
+  rand int overfeed_hop;
+  rand int overfeed_pos;
+  rand int overfeed_samples;
+  rand int overfeed_period;
+  rand int stall_hop;
+  rand int stall_pos;
+  rand int stall_cycles;
+  int num_links;
+  int hops;
+
+  // A stall of 12,000 cycles outlasts a window's 110 samples in the sample buffer at any rate
+  // the test uses, so it always drops
+  constraint c_overfeed {
+    link_index inside {[0 : num_links - 1]};
+    overfeed_hop inside {[1 : hops - 2]};
+    overfeed_pos inside {[100 : 400]};
+    overfeed_samples inside {[150 : 470]};
+    overfeed_period inside {[2 : 4]};
+  }
+  constraint c_stall {
+    stall_hop inside {[1 : hops - 2]};
+    stall_hop != overfeed_hop;
+    stall_pos inside {[100 : 500]};
+    stall_cycles inside {[12000 : 16000]};
+  }
+endclass
+
+class blx_random_test extends blx_load_test;
+  int overfed;
+  int dropped_before[MAX_LINKS];
+  int stops;
+  int colds;
+  int writes;
+  int probes;
+  int epoch_checks;
+  int commands[MAX_LINKS];
+
+  function new(blx_env env);
+    super.new(env);
+  endfunction
+
+  // Apply point of a hop as far as it is known: the receiver's offset once the outcome is out,
+  // else the one sent
+  function int apply_estimate(int link, int hop_index);
+    blx_tx_hop hop;
+    int offset;
+    hop = tx(link).hops[hop_index];
+    offset = hop.slot.outcome_known ? hop.slot.offset : hop.offset;
+    return (hop.slot.length - 1 > 639 + offset) ? hop.slot.length - 1 : 639 + offset;
+  endfunction
+
+  task test_random();
+    blx_overload_plan overload;
+    int finished;
+    int dropped;
+
+    bring_up();
+
+    // Backpressure, with stalls in some spans
+    env.llr.ready_pattern.pct_min = 40;
+    env.llr.ready_pattern.pct_max = 100;
+    env.llr.ready_pattern.stall_pct = 10;
+    env.llr.ready_pattern.stall_min = 200;
+    env.llr.ready_pattern.stall_max = 3000;
+    env.rf.ready_pattern.pct_min = 30;
+    env.rf.ready_pattern.pct_max = 100;
+    env.rf.ready_pattern.stall_pct = 10;
+    env.rf.ready_pattern.stall_min = 500;
+    env.rf.ready_pattern.stall_max = 4000;
+
+    overload = new();
+    overload.num_links = cfg.run_links.size();
+    overload.hops = cfg.hops;
+    if (!overload.randomize()) $fatal(1, "no overload plan");
+    overfed = cfg.run_links[overload.link_index];
+
+    // Roles and first settings
+    foreach (cfg.run_links[i]) begin
+      int link;
+      blx_link_role role;
+      link = cfg.run_links[i];
+      role = new();
+      if (!role.randomize() with {local::link == local::overfed -> !silent;})
+        $fatal(1, "no role for link %0d", link);
+      env.links[link].drops_allowed = 1 << 20;
+      if (role.silent) begin
+        env.links[link].silent = 1;
+        env.links[link].expect_misses = 1;
+        env.links[link].check_signs = 0;
+      end
+      write_shadow(link, draw_settings(link));
+    end
+
+    foreach (cfg.run_links[i]) begin
+      if (!start_draw.randomize() with {delay_cycles <= 3000;}) $fatal(1, "no start delay");
+      env.wait_cycles(start_draw.delay_cycles);
+      start_link(cfg.run_links[i], cfg.hops);
+    end
+
+    finished = 0;
+    foreach (cfg.run_links[i]) begin
+      automatic int link = cfg.run_links[i];
+      fork
+        begin
+          run_link(link);
+          finished++;
+        end
+      join_none
+    end
+    fork
+      overfeed(overload);
+      long_stall(overload);
+    join_none
+    while (finished < cfg.run_links.size()) env.wait_cycles(1);
+    env.drain(6000);
+
+    dropped = 0;
+    foreach (cfg.run_links[i]) dropped += env.scoreboard.score[cfg.run_links[i]].dropped;
+    check_counters();
+    $display(
+        "[test] random: %0d links, %0d settings writes, %0d cold restarts, %0d stops, %0d refused starts, %0d epoch checks",
+        cfg.run_links.size(), writes, colds, stops, probes, epoch_checks);
+    $display("[test] random: %0d symbols dropped in the last sessions, link %0d overfed", dropped,
+             overfed);
+    if (dropped == 0) fail("the long output stall dropped no symbol");
+  endtask
+
+  // Every group of settings drawn anew
+  function blx_link_cfg_t draw_settings(int link);
+    blx_link_settings draw;
+    draw = new();
+    draw.follow(tx(link).cfg_shadow);
+    draw.keep_mod = 0;
+    draw.keep_smoothing = 0;
+    draw.keep_acq = 0;
+    draw.keep_gains = 0;
+    if (!draw.randomize()) $fatal(1, "no settings for link %0d", link);
+    return draw.value();
+  endfunction
+
+  // One link's hops, with its actions of each hop in position order
+  task run_link(int link);
+    blx_hop_plan plan;
+    blx_landing where;
+    bit stopped_once;
+    int hop_index;
+    plan = new();
+    where = new();
+    where.near_pct = 30;
+    stopped_once = 0;
+    hop_index = 0;
+    while (hop_index < tx(link).hops_planned - 1) begin
+      int apply;
+      int positions[$];
+      int kinds[$];
+      bit restarted;
+      plan.stop_allowed = !stopped_once && link != overfed && hop_index >= 1 &&
+          hop_index < tx(link).hops_planned - 2;
+      if (!plan.randomize()) $fatal(1, "no plan for link %0d", link);
+      env.wait_position(link, hop_index, 200);
+      apply = apply_estimate(link, hop_index);
+      where.apply_pos = apply;
+
+      // Settings writes and cold restarts land around the apply point, the rest inside the hop
+      if (plan.change_settings) begin
+        if (!where.randomize() with {position >= 210;}) $fatal(1, "no landing");
+        positions.push_back(where.position);
+        kinds.push_back(0);
+      end
+      if (plan.cold) begin
+        if (!where.randomize() with {position >= 210;}) $fatal(1, "no landing");
+        positions.push_back(where.position);
+        kinds.push_back(1);
+      end
+      if (plan.start_probe) begin
+        if (!where.randomize() with {position inside {[210 : 600]};}) $fatal(1, "no landing");
+        positions.push_back(where.position);
+        kinds.push_back(2);
+      end
+      if (plan.stop) begin
+        if (!where.randomize() with {position inside {[210 : 600]};}) $fatal(1, "no landing");
+        positions.push_back(where.position);
+        kinds.push_back(3);
+      end
+
+      // A stop ends the session, and what the plan had after it is dropped
+      restarted = 0;
+      while (positions.size() > 0 && !restarted) begin
+        int first;
+        first = 0;
+        foreach (positions[i]) if (positions[i] < positions[first]) first = i;
+        env.wait_position(link, hop_index, positions[first]);
+        case (kinds[first])
+          0: begin
+            write_shadow(link, draw_settings(link));
+            writes++;
+          end
+          1: cold_with_epoch(link);
+          2: begin
+            expect_start_refused(link, "while it runs");
+            probes++;
+          end
+          default: begin
+            stop_and_restart(link);
+            stopped_once = 1;
+            restarted = 1;
+          end
+        endcase
+        positions.delete(first);
+        kinds.delete(first);
+      end
+      hop_index = restarted ? 0 : hop_index + 1;
+    end
+  endtask
+
+  // A stop inside the hop, the link's last windows out, idle, and a start of a new session that
+  // makes up the hops left
+  task stop_and_restart(int link);
+    int left;
+    left = cfg.hops - tx(link).hops.size() + 1;
+    if (left < 2) left = 2;
+    commands[link]++;
+    stop_link(link);
+    stops++;
+    wait_idle(link);
+    finish_session(link);
+    dropped_before[link] += env.scoreboard.score[link].dropped;
+    start_link(link, left);
+  endtask
+
+  // A cold restart, after which this session's hops may miss or lock to a wrong subcarrier. The
+  // epoch in STATUS must step once, at the apply point after the command pulse, which is checked
+  // beside the link's later actions unless another command comes first.
+  task cold_with_epoch(int link);
+    bit [AXIL_DATA_W-1:0] epoch_word;
+    blx_command_hook hook;
+    longint applied;
+    int target;
+    int issued;
+    read_word(regs.link_reg(link, regs.STATUS), epoch_word, "STATUS read");
+    issue_command(link, CMD_COLD, hook);
+    colds++;
+    commands[link]++;
+    issued = commands[link];
+    env.links[link].expect_misses = 1;
+    env.links[link].check_signs = 0;
+
+    // The hop whose apply strobe comes after the command pulse, unless it is too close to tell
+    target = tx(link).hops.size() - 1;
+    applied = apply_cycle(env, tx(link), target - 1);
+    if (target == 0 || (applied >= 0 && applied <= hook.write_cycle + 1)) target++;
+    if (applied >= hook.write_cycle && applied <= hook.write_cycle + 3) return;
+    if (target >= tx(link).hops_planned) return;
+    fork
+      check_epoch(link, target, issued, epoch_word);
+    join_none
+  endtask
+
+  task check_epoch(int link, int target, int issued, bit [AXIL_DATA_W-1:0] epoch_word);
+    bit [AXIL_DATA_W-1:0] after;
+    env.wait_position(link, target, 120);
+    if (commands[link] != issued || tx(link).stopped) return;
+    read_word(regs.link_reg(link, regs.STATUS), after, "STATUS read");
+    if (commands[link] != issued) return;
+    epoch_checks++;
+    if (after[11:8] != epoch_word[11:8] + 4'd1)
+      fail($sformatf(
+           "link %0d: epoch %0d before the cold restart and %0d in the hop after it",
+           link,
+           epoch_word[11:8],
+           after[11:8]
+           ));
+  endtask
+
+  task overfeed(blx_overload_plan plan);
+    int link;
+    int saved;
+    link = overfed;
+    env.wait_position(link, plan.overfeed_hop, plan.overfeed_pos);
+    saved = env.samples.period[tx(link).stream(0)];
+    for (int antenna = 0; antenna < cfg.num_antennas; antenna++)
+      env.samples.set_period(tx(link).stream(antenna), plan.overfeed_period);
+    env.wait_position(link, plan.overfeed_hop, plan.overfeed_pos + plan.overfeed_samples);
+    for (int antenna = 0; antenna < cfg.num_antennas; antenna++)
+      env.samples.set_period(tx(link).stream(antenna), saved);
+    $display("[test] link %0d fed at %0d cycles a sample from position %0d to %0d of hop %0d",
+             link, plan.overfeed_period, plan.overfeed_pos,
+             plan.overfeed_pos + plan.overfeed_samples, plan.overfeed_hop);
+  endtask
+
+  task long_stall(blx_overload_plan plan);
+    env.wait_position(overfed, plan.stall_hop, plan.stall_pos);
+    env.llr.ready_pattern.stall_now(plan.stall_cycles, plan.stall_cycles);
+    $display("[test] LLR output stalled for %0d cycles", plan.stall_cycles);
+  endtask
+
+  // Drop counts and interrupt causes against the packets. Interrupt status outlives a start.
+  task check_counters();
+    foreach (cfg.run_links[i]) begin
+      int link;
+      bit [AXIL_DATA_W-1:0] word;
+      int late;
+      link = cfg.run_links[i];
+      read_word(regs.link_reg(link, regs.EVENT_COUNT), word, "EVENT_COUNT read");
+      if (int'(word[15:0]) != env.scoreboard.score[link].dropped)
+        fail($sformatf(
+             "link %0d: EVENT_COUNT shows %0d dropped symbols, %0d came out",
+             link,
+             word[15:0],
+             env.scoreboard.score[link].dropped
+             ));
+      late = int'(word[31:16]);
+      if (late < env.rf.late_count[link])
+        fail($sformatf(
+             "link %0d: EVENT_COUNT shows %0d late retunes, the RF model saw %0d",
+             link,
+             late,
+             env.rf.late_count[link]
+             ));
+      read_word(regs.link_reg(link, regs.IRQ_STATUS), word, "IRQ_STATUS read");
+      if (word[regs.IRQ_DROPPED] != (env.scoreboard.score[link].dropped + dropped_before[link] > 0))
+        fail($sformatf(
+             "link %0d: IRQ_STATUS %h with %0d dropped symbols",
+             link,
+             word,
+             env.scoreboard.score[link].dropped + dropped_before[link]
+             ));
+    end
+  endtask
+endclass
