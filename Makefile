@@ -70,9 +70,12 @@ TEST_RUNS := $(if $(TEST),$(filter unit/$(TEST)/% top/$(TEST)/%,$(UNIT_RUNS) $(T
 
 # One run: elaborate, simulate under a wall-clock limit, and leave PASS, FAIL, BUILD or TIMEOUT in
 # its result file. The run itself never fails make, so the summary sees every run. Arguments: name,
-# run folder seed, file list, top, options, simulator seed.
+# run seed, file list, top, options, simulator seed. A random initial state run of a unit keeps
+# its result in init<seed> rather than seed<seed>, because the mutant flow reads only the seed
+# folders and a kill must come from the unit's own runs.
+run_folder = $(BUILD)/test/$(1)/$(if $(filter init%,$(2)),$(2),seed$(2))
 define run_test
-	@folder=$(BUILD)/test/$(1)/seed$(2); mkdir -p $$folder; \
+	@folder=$(call run_folder,$(1),$(2)); mkdir -p $$folder; \
 	if ! $(call sim_elab,$(3),$(4)) > $$folder/elab.log 2>&1; then \
 	  echo BUILD > $$folder/result; \
 	else \
@@ -111,7 +114,7 @@ test:
 	@passed=0; failed=0; known=0; \
 	for run in $(TEST_RUNS); do \
 	  name=$$(echo $$run | cut -d/ -f2); seed=$$(echo $$run | cut -d/ -f3); \
-	  folder=$(BUILD)/test/$$name/seed$$seed; \
+	  case $$seed in init*) folder=$(BUILD)/test/$$name/$$seed ;; *) folder=$(BUILD)/test/$$name/seed$$seed ;; esac; \
 	  result=$$(cat $$folder/result 2>/dev/null || echo FAIL); \
 	  reason=$$(awk -v name=$$name -v run=$$name/$$seed '$$1 == name || $$1 == run {$$1 = ""; print substr($$0, 2); exit}' dv/known_failures.txt 2> /dev/null || true); \
 	  if [ -n "$$reason" ] && [ $$result = PASS ]; then \
