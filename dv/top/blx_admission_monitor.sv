@@ -64,6 +64,7 @@ module blx_admission_monitor
   typedef struct {
     bit candidate;
     bit lacks_credit;
+    bit could_go;
     int needs;
     longint age;
   } blx_view_t;
@@ -124,7 +125,7 @@ module blx_admission_monitor
       drop_waiting[link] = 0;
       search_open[link] = 0;
       free_since[link] = NEVER;
-      view[link] = '{candidate: 0, lacks_credit: 0, needs: 0, age: 0};
+      view[link] = '{candidate: 0, lacks_credit: 0, could_go: 0, needs: 0, age: 0};
     end
     credits = CREDITS;
     credit_pulse_seen = 0;
@@ -265,13 +266,11 @@ module blx_admission_monitor
         if (free_since[link] != NEVER && cycle < free_since[link] + FREE_SETTLE) continue;
         needs = head_needs(link);
         if (needs == 0) continue;
-        // A job also needs an offer and a dropped symbol a free drop register. Without them the
-        // link waits for more than credits, which this check leaves alone.
-        if (needs != BEATS_DROPPED && !fft_sched_ready) continue;
-        if (needs == BEATS_DROPPED && sched_demap_drop_valid) continue;
         view[link].candidate = 1;
         view[link].needs = needs;
         view[link].lacks_credit = needs > credits;
+        // Besides credits, a job needs an offer and a dropped symbol a free drop register
+        view[link].could_go = (needs == BEATS_DROPPED) ? !sched_demap_drop_valid : fft_sched_ready;
       end
 
       // The case of the rule: the oldest candidate lacks only credits while a younger one
@@ -284,10 +283,10 @@ module blx_admission_monitor
         if (view[link].candidate && (oldest < 0 || view[link].age < view[oldest].age))
           oldest = link;
         younger_fits = 0;
-        if (oldest >= 0 && view[oldest].lacks_credit)
+        if (oldest >= 0 && view[oldest].lacks_credit && view[oldest].could_go)
           for (int link = 0; link < NUM_LINKS; link++)
           if (link != oldest && view[link].candidate && !view[link].lacks_credit &&
-              view[link].age > view[oldest].age + AGE_MARGIN)
+              view[link].could_go && view[link].age > view[oldest].age + AGE_MARGIN)
             younger_fits = 1;
         if (younger_fits) blx_probe_pkg::credit_holds++;
       end
