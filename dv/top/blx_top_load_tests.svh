@@ -361,17 +361,26 @@ class blx_load_test extends blx_top_test;
   // One stream fed at three cycles a sample for most of a hop, while every other link closes its
   // symbols together at the fastest stated rate. Only that link may drop, and the drops follow
   // the model.
+  // Every neighbour's symbols that close from the start of the overflow to the end of the run
+  // must meet the full-load latency target as well.
   task test_overflow();
+    localparam int FULL_LOAD_LATENCY = 1500;
     int fast;
     int stream;
+    longint overflow_start;
+    int worst;
+    int worst_link;
+    int checked;
     fast   = cfg.run_links[0];
     stream = tx(fast).stream(0);
     bring_up();
+    env.scoreboard.record = 1;
     foreach (cfg.run_links[i]) set_modulation(cfg.run_links[i], 1'($urandom()));
     env.links[fast].drops_allowed = NUM_DATA_SYMBOLS * cfg.hops;
     start_aligned(cfg.hops);
 
     env.wait_position(fast, 1, 150);
+    overflow_start = env.cycle;
     env.samples.set_period(stream, 3);
     env.wait_position(fast, 1, 620);
     env.samples.set_period(stream, MIN_CYCLES_PER_SAMPLE);
@@ -384,10 +393,50 @@ class blx_load_test extends blx_top_test;
     check_event_counts();
     $display("[test] overfed link %0d: %0d dropped, %0d processed and compared", fast,
              env.scoreboard.score[fast].dropped, env.scoreboard.score[fast].exact_packets);
+
+    worst = 0;
+    worst_link = -1;
+    foreach (cfg.run_links[i]) begin
+      int link;
+      int during;
+      link = cfg.run_links[i];
+      if (link == fast) continue;
+      during = 0;
+      for (int p = 0; p < env.scoreboard.log[link].size(); p++) begin
+        blx_llr_packet packet;
+        blx_tx_hop hop;
+        int close_pos;
+        longint close_cycle;
+        int latency;
+        packet = env.scoreboard.log[link][p];
+        hop = tx(link).find_hop(packet.user.hop);
+        if (hop == null) continue;
+        close_pos = DATA0_LAST_POS + SYMBOL_LEN * int'(packet.user.symbol) +
+            tx(link).receiver_offset(hop);
+        close_cycle = env.scoreboard.reach_cycle(tx(link), hop, close_pos);
+        if (close_cycle < overflow_start) continue;
+        during++;
+        latency = int'(packet.last_cycle - close_cycle);
+        if (latency > worst) begin
+          worst = latency;
+          worst_link = link;
+        end
+        if (latency > FULL_LOAD_LATENCY)
+          fail($sformatf("neighbour %s took %0d cycles during the overflow", packet.describe(),
+                         latency));
+      end
+      checked += during;
+      if (during == 0) fail($sformatf("neighbour link %0d closed no symbol during the overflow", link));
+    end
+    $display("[test] neighbours during the overflow: %0d symbols, worst latency %0d cycles (link %0d)",
+             checked, worst, worst_link);
+    check_admissions(1'b0);
   endtask
 
   // LLR TREADY held low twice: once in one hop so that first data symbols are overwritten while
-  // the second ones still can be read, then released slowly, and once for more than a slot
+  // the second ones still can be read, then released slowly, and once for more than a slot.
+  // Then the output runs at a tenth of its rate for most of a hop, and the bound admission
+  // monitor must see the oldest job wait for credits while younger ones could have gone.
   task test_stall();
     int reference;
     int offset;
@@ -422,6 +471,14 @@ class blx_load_test extends blx_top_test;
       env.wait_cycles(16);
     env.llr.ready_pct = cfg.llr_ready_pct;
     $display("[test] long stall of %0d samples released", SLOT_LEN + SLOT_LEN / 2);
+
+    // Output held to a tenth of its rate, so credits come back slower than jobs could take
+    // them and older 16-QAM jobs wait for credits beside younger QPSK ones
+    env.wait_position(reference, 3, 500);
+    env.llr.ready_pct = 10;
+    env.wait_position(reference, 4, 300);
+    env.llr.ready_pct = cfg.llr_ready_pct;
+    $display("[test] output at 10%% ready from position 500 of the fourth hop to 300 of the fifth");
     env.drain(6000);
 
     kept = 0;
@@ -438,7 +495,29 @@ class blx_load_test extends blx_top_test;
            "only %0d symbols dropped, the long stall should drop more than a slot's worth", dropped
            ));
     check_event_counts();
+    check_admissions(1'b1);
   endtask
+
+  // Admission order and the credit hold as the bound monitor judged them from the scheduler's
+  // ports. With need_hold set, the oldest candidate must have lacked only credits at least once
+  // while a younger one could have been served.
+  function void check_admissions(bit need_hold);
+    if (blx_probe_pkg::credit_monitors != 1) begin
+      fail("the admission monitor is not bound to the scheduler");
+      return;
+    end
+    $display("[test] admissions checked %0d, credit holds %0d, violations: %0d of the credit hold, %0d of the order",
+             blx_probe_pkg::admissions_checked, blx_probe_pkg::credit_holds,
+             blx_probe_pkg::credit_hold_violations, blx_probe_pkg::order_violations);
+    foreach (blx_probe_pkg::violation_text[i])
+      $display("[test] admission: %s", blx_probe_pkg::violation_text[i]);
+    if (blx_probe_pkg::admissions_checked == 0) fail("the admission monitor saw no admission");
+    if (blx_probe_pkg::credit_hold_violations > 0)
+      fail("a younger data job was admitted while the oldest lacked only credits");
+    if (blx_probe_pkg::order_violations > 0) fail("admissions broke the scheduler's order");
+    if (need_hold && blx_probe_pkg::credit_holds == 0)
+      fail("the oldest candidate never waited for credits while a younger one could go");
+  endfunction
 
   // Stop with a search and a job in flight, refused starts, idle and restart
   task test_stop();
@@ -510,9 +589,9 @@ class blx_load_test extends blx_top_test;
     env.drain(6000);
   endtask
 
-  // Antenna B lags by LAG_B samples from the start, inside the bound. Later the target's B
-  // stream falls further behind, past the bound, and the link must stop with a skew error
-  // until a start re-bases it.
+  // Antenna B lags by LAG_B samples from the start, inside the bound or, past it, with B's
+  // boundary moved by the lag. Later the target's B stream falls further behind, past the
+  // bound, and the link must stop with a skew error until a start re-bases it.
   task test_skew();
     int target;
     int stream_b;
@@ -523,11 +602,23 @@ class blx_load_test extends blx_top_test;
     blx_ref_timebase model;
     target = cfg.run_links[0];
     stream_b = tx(target).stream(1);
-    extra = SKEW_MAX + 2 - cfg.lag_b;
     bring_up();
     env.axil.write(regs.link_reg(target, regs.IRQ_ENABLE), 32'(1 << regs.IRQ_SKEW_ERROR), resp);
     check_resp(resp, "IRQ_ENABLE write");
-    start_aligned(cfg.hops);
+
+    // A lag past the skew bound is started with antenna B's boundary moved by the lag, so the
+    // two antennas share positions and only the later hold takes the link past the bound
+    if (cfg.lag_b > SKEW_MAX) begin
+      common_hop = HOP_W'($urandom());
+      common_boundary = COUNT_W'(count_of(cfg.run_links[0]) + start_ahead);
+      foreach (cfg.run_links[i])
+        start_link_with(cfg.run_links[i], cfg.hops, 1'b1, common_boundary,
+                        common_boundary - COUNT_W'(cfg.lag_b), common_hop, $urandom());
+      extra = SKEW_MAX + 2;
+    end else begin
+      start_aligned(cfg.hops);
+      extra = SKEW_MAX + 2 - cfg.lag_b;
+    end
 
     hop_index = 2;
     env.wait_position(target, hop_index, 300);
