@@ -378,8 +378,11 @@ package blx_top_tests_pkg;
                   if (antenna == 0) begin
                     real delay;
                     delay = real'($urandom_range(JITTER_MAX, 0)) / real'(cfg.period_min);
-                    for (int other = 0; other < cfg.num_antennas; other++)
-                      env.samples.tokens[tx.stream(other)] -= delay;
+                    for (int other = 0; other < cfg.num_antennas; other++) begin
+                      int stream;
+                      stream = tx.stream(other);
+                      env.samples.tokens[stream] = env.samples.tokens[stream] - delay;
+                    end
                   end
               end
             end
