@@ -26,7 +26,7 @@ First review
      - Every hop-dependent value is taken from the record of the symbol's own hop. The CFO and
        loop terms come from the link's tracking state, which only that link's jobs change in
        symbol order, and a hop's search result waits for that hop's first data job.
-     - top_load and top_load_div compare a link alone and beside hop-aligned loaded, noisy and reacquiring neighbours, bit for bit. The tracking unit test checks the CFO carried across hops.
+     - top_load and top_load_div compare a link alone and beside hop-aligned loaded, noisy and reacquiring neighbours, bit for bit. top_hop_in_flight checks, from the scheduler and hop sequencer ports, symbols whose hop boundary fell between their job's grant and completion against the model. The tracking unit test checks the CFO carried across hops.
    * - R2
      - A link is stopped while its search runs and then restarted. The old result lands on the
        new session's timing and CFO, depending on load.
@@ -42,14 +42,14 @@ First review
      - high
      - Closed windows are an ordered run per link. A window that can't be read intact becomes a
        dropped symbol in its place, with no FFT use and no feedback.
-     - top_overflow (one stream overfed) and top_stall (output stall past a slot). The scheduler unit test has an overflowing stream.
+     - top_overflow (one stream overfed, every neighbour within 1,500 cycles meanwhile) and top_stall (output stall past a slot). The scheduler unit test has an overflowing stream.
    * - R4
      - A diversity link's antenna B pauses and bursts, and antenna A's window is overwritten
        before any job exists.
      - medium
      - Intactness is judged from the counts of every stream of the link. A skew bound of 8
        samples raises an error and stops the link's windows until restart.
-     - top_skew_div (lag of 4 and of 10 samples) and the hop sequencer unit test. A search on an overwritten window is a miss through the grant's intact bit, covered by the acq_pool and scheduler unit tests.
+     - top_skew_div and top_skew_div_lag10 (lags of 4 and 10 samples), top_skew_one_div (antenna B's signal one sample behind and one ahead of A's) and the hop sequencer unit test. A search on an overwritten window is a miss through the grant's intact bit, covered by the acq_pool and scheduler unit tests.
    * - R5
      - A start written in the first cycle after reset is wiped by the per-link context clear.
      - medium
@@ -82,7 +82,7 @@ First review
      - high
      - Nulls and pilots are captured at the core output, one Newton-Raphson iteration with a
        seed table, and an age order in the scheduler.
-     - top_latency and top_latency_div measure every data symbol of a lone link.
+     - top_latency, top_latency_middle, top_latency_upper, top_latency_div and top_latency_div_upper take every link of the build alone in turn over every offset, both modulations and every phase of the closing sample against the FFT's offers.
    * - R10
      - Back-to-back jobs rewrite a bin-buffer half 32 cycles after its last write, which
        overwrites unread bins under load.
@@ -150,7 +150,7 @@ Second review
        job waits until its window is overwritten.
      - medium
      - While the oldest job lacks only output credits, no younger data job is admitted.
-     - The scheduler unit test (a long output stall with a 16-QAM job held against younger QPSK jobs). top_stall runs the case at the top without checking it directly.
+     - The scheduler unit test (a long output stall with a 16-QAM job held against younger QPSK jobs). top_stall checks it at the top through a monitor bound to the scheduler's ports, and fails if the case never arises.
    * - S5
      - After a long output stall, dropped symbols of old hops need that hop's modulation and
        miss flag, which are no longer stored.

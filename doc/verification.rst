@@ -97,6 +97,40 @@ flops behind it before the first clock. The exact first accepting cycle is check
 test. The AXI4-Stream and AXI4-Lite handshakes carry concurrent assertions in the interfaces
 (dv/tb/blx_*_if.sv).
 
+Bound probes
+~~~~~~~~~~~~
+
+Some corner cases can only be told apart inside the block, so small probes are bound from the
+testbench onto unit ports (dv/top/blx_top_probe_binds.sv). They read only the ports that the
+unit sections list, and they hand what they see to the tests through blx_probe_pkg. Every probe
+counts clock cycles from time zero, as the environment does, and the latency test checks that
+the demapper probe's last beats fall in the same cycles as the packets at the LLR port.
+
+====================== ================ =======================================================
+probe                  bound to         records
+====================== ================ =======================================================
+blx_sched_probe        blx_scheduler    jobs on sched_trk_job, completions on
+                                        demap_sched_done, the latest FFT offers
+blx_admission_monitor  blx_scheduler    admission order and the credit hold, below
+blx_hop_probe          blx_hop_seq      every apply strobe on hop_regs_apply
+blx_regfile_probe      blx_regfile      link CFG writes and their distance to the link's apply
+                                        strobe, with a cover property of a write in that cycle
+blx_core_probe         blx_fft_core     the last bin of every run of output bins
+blx_demap_probe        blx_demapper     the cycle of every accepted last LLR beat
+====================== ================ =======================================================
+
+The admission monitor rebuilds, from the scheduler's ports alone, every link's run of closed
+windows with the events they came in, its place in the age order, whether its FFT path, drop
+register or search is busy, the intactness of its head from the hop records and ingest_count,
+and the output credits. A link counts as a candidate only where all of that is certain, so a
+head still in the lookup pipeline, a path freed in the last two cycles, a window within two
+samples of the intactness limit or a search between its event and its result leaves the link out.
+Every admission is then checked: its job is the link's oldest window, its beats fit the credits,
+and no candidate more than two cycles older was waiting. An older candidate that lacked credits
+counts as a violation of the credit hold. The monitor also counts the cycles in which the oldest
+candidate lacks only credits while a younger one could be served, which is the case the credit
+hold exists for.
+
 Reference model
 ---------------
 
@@ -136,9 +170,34 @@ e2e              one link over four hops at 64 to 250 cycles a sample with      
                  one mid-hop, random backpressure on the LLR and retune streams.
                  Order, count, TUSER, signs and every retune. Also run at 64
                  cycles a sample and in the diversity build.
-latency          one link alone at the nominal rate, LLR output always ready,     latency target,
-                 16-QAM from the second hop. Every data symbol against 200        R9
-                 cycles, with minimum, mean and maximum reported. Both builds.
+latency          every link of the build alone in turn at one sample per 64       latency target,
+                 cycles, LLR output always ready. The full hops of each line      R9
+                 carry every timing offset from -16 to +16 in both modulations,
+                 and every sample is delayed by 0 to 4 cycles at random, so the
+                 closing samples meet the idle FFT's offers (every 5 cycles) at
+                 every phase. Every data symbol against 200 cycles, with the
+                 minimum and maximum by modulation, offset, offer phase and for
+                 symbols 0 and 13. The test fails if an offset, modulation or
+                 phase was not reached. It also reports the cycles from the FFT
+                 core's last bin of a job to the job's last LLR beat. Run as
+                 top_latency, top_latency_middle and top_latency_upper (links 0
+                 to 10, 11 to 21 and 22 to 31, seven or eight hops each) and
+                 top_latency_div and top_latency_div_upper (links 0 to 7 and 8
+                 to 15, ten hops each).
+hop_in_flight    four hop-aligned links at one sample per 64 cycles with offsets  corner case,
+                 of -1 and -2, so the apply point follows the close of data       R1
+                 symbol 13 while its job runs. From the probes, the link's apply
+                 strobe must fall between the job's grant and its completion on
+                 some jobs, and each such symbol must come out equal to the
+                 model's. The test fails if the case is never hit.
+shadow_edge      one link, modulation changed by single CFG writes committed      shadow apply,
+                 exactly in the link's apply cycle (hops 1 and 4) and in the      corner case
+                 cycle before (hops 0 and 3). The write is placed from the
+                 apply sample's acceptance, the apply strobe 5 cycles later, and
+                 the register file probe confirms where it landed. The write in
+                 the apply cycle must take effect at the following apply point
+                 and the one before at this one, in TUSER, packet length and
+                 CFG_ACTIVE. The test fails unless both cases were hit.
 retune_late      the RF model holds the third hop's request until the link has    R7
                  sent 120 more samples. Counted late by the model and by
                  EVENT_COUNT, irq rises after the 40th sample and before the
@@ -198,15 +257,21 @@ full_load     every link hop-aligned, output always ready. Every data symbol    
 overflow      one stream fed at 3 cycles a sample from position 150 to 620 of its  R3, corner
               second hop while every other link is at deadline. That link must     case
               drop at least once and the others never. EVENT_COUNT and the
-              dropped cause of every link agree with the packets.
+              dropped cause of every link agree with the packets. Every symbol of
+              every neighbour that closes from the start of the overflow on must
+              leave within 1,500 cycles, and the admission monitor must find no
+              fault.
 stall         LLR TREADY low from position 100 of the second hop until data        R3, S3, S4,
               symbol 0 is overwritten while symbol 1 is not, then 30 % ready.      S5
               Later low for 960 samples. At least one hop must drop its first
               data symbol and process its second, which must equal the model's
               output with that symbol as the hop's first data job, and the long
-              stall must drop at least a slot's worth. The slow release lets
-              QPSK and 16-QAM jobs compete for credits (S4), which is only
-              checked through the intactness rule and the model.
+              stall must drop at least a slot's worth. Then the output runs at
+              10 % ready from position 500 of the fourth hop to 300 of the fifth,
+              so credits come back slower than jobs could use them. The
+              admission monitor must see the oldest job wait for credits while a
+              younger one could have gone, and no admission that breaks the
+              credit hold (S4) or the age order.
 stop          link A (offset -16) stopped one sample after its data symbol 0       R2, S2
               ended, while the 32 cold searches of the first hop run. Link B
               stopped just after data symbol 5 of its second hop closed, behind
@@ -222,7 +287,13 @@ skew          diversity build, four links with antenna B 4 samples behind A.    
               Later one link's B falls 6 samples further behind: the link must     case
               stop at the sample the model finds, with STATUS skew_error, the
               interrupt and no window after it, until a start with B's boundary
-              moved by the lag. Run with +LAG_B=4.
+              moved by the lag. Run with +LAG_B=4 (top_skew_div) and +LAG_B=10
+              (top_skew_div_lag10), where B's boundary is moved by the lag at the
+              first start and the later hold is 10 samples.
+skew_one      diversity build, two links whose antenna B carries the signal one    corner case,
+              sample behind A on one link and one sample ahead on the other,       R4
+              against the same slot bases, offsets 0 on four hops. Every hop
+              must be acquired and every packet must equal the model's.
 late_symbol   one link with offset +16 on its second and third hop, the RF model   S1
               accepting every request at once, and gain_a changed in the second
               hop. Data symbol 13 of both hops is processed, equals the model and
@@ -244,6 +315,10 @@ slot lengths 639, 640 and 641               hop_cg
 apply point after position 639              hop_cg
 retune accepted late, and at once           retune_cg
 shadow write within 40 samples of apply     shadow_cg
+CFG write in the apply cycle and the one    shadow_edge_cg of the shadow_edge test, and
+before                                      cover_cfg_write_on_apply in blx_regfile_probe
+oldest candidate waiting for credits while  counted by the admission monitor
+a younger one could go
 LLR TREADY low inside a packet              counted by the LLR monitor
 register access in the first ready cycle    counted by the reset test
 =========================================== ====================================================
@@ -253,17 +328,23 @@ The coverage of each run is printed at its end.
 Results
 -------
 
-All 22 lines of dv/top/tests.txt were run in the simulator and all of them pass, so
-dv/known_failures.txt is empty. The testbench with the tests under load also builds in Verilator
-5.052 (--binary --timing --assert), where stop and stall were run and pass. The random initial
-state run was not repeated with the tests under load.
+The 22 lines that dv/top/tests.txt held before the corner-case tests were run in the simulator
+and all of them pass, so dv/known_failures.txt is empty. The lines of the latency sweep, the
+corner cases, overflow, stall and both skew lags were then run one at a time with
+`make test TEST=<name>`, and all of them pass. The testbench with the tests under load also
+builds in Verilator 5.052 (--binary --timing --assert), where stop and stall were run and pass.
+The random initial state run was not repeated with the tests under load.
 
 Every packet of every run was identical to the model's, dropped ones included.
 
 ============================================== =========================== ===========================
 measure                                        single build                diversity build
 ============================================== =========================== ===========================
-lone-link latency, target 200 cycles           160 to 164                  195 to 199
+lone-link latency, target 200 cycles, every    160 to 164                  195 to 199
+link, offset, modulation and offer phase
+(top_latency lines)
+FFT core's last bin to the last LLR beat, lone 63                          66
+link (top_latency lines)
 worst latency, all links finishing together,   1,125                       1,129
 target 1,500 cycles
 first data symbol after a start under 32 (16)  1,391                       1,128
@@ -273,10 +354,21 @@ under full load
 target link alone and under load               35 of 35 packets identical  35 of 35 packets identical
 overfed stream (3 cycles a sample)             6 of 35 dropped, 0 on the   \-
                                                31 neighbours
+neighbours' worst latency during the overflow, 1,094 over 593 symbols      \-
+target 1,500 cycles
 stall over data symbols 0 to 2, then 960       686 dropped, 14 hops with   \-
 samples                                        symbol 0 dropped and 1
                                                processed
 acquisition at 8 dB, 63 hops on 32 links       2,016 of 2,016 (100 %)      \-
+oldest job waiting for credits while a younger 337 cycles, no violation in \-
+one could go, at 10 % ready (top_stall)        2,016 admissions
+jobs with their hop boundary between grant and 12, all equal to the model  \-
+completion (top_hop_in_flight)
+CFG writes in the apply cycle and in the cycle 2 and 2, each applied where \-
+before (top_shadow_edge)                       the interface says
+antenna B one sample behind and one ahead      \-                          4 of 4 hops acquired on
+(top_skew_one_div)                                                         each, 49 of 49 packets
+                                                                           equal to the model
 ============================================== =========================== ===========================
 
 With random backpressure on the LLR output a lone diversity symbol took up to 201 cycles, which
