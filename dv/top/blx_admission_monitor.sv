@@ -1,8 +1,7 @@
-// Oldest-first admission and the credit hold of the scheduler section, judged from the
-// scheduler's ports alone. We rebuild every link's run of closed windows, its age, its path and
-// search state and the output credits, and at each admission ask whether a link that was
-// clearly a candidate and clearly older waited. Where a link's state is not certain from the
-// ports (pipeline, intactness at the margin, ties) it is left out, so the check never guesses.
+// Oldest-first admission and the credit hold, judged from the scheduler's ports alone. We
+// rebuild every link's run, age, path and search state and the output credits, and at each
+// admission ask whether a link that was surely a candidate and surely older waited. A link whose
+// state the ports leave uncertain is left out, so the check never guesses.
 module blx_admission_monitor
   import blx_pkg::*;
 #(

@@ -347,9 +347,11 @@ package blx_top_tests_pkg;
       foreach (links[i]) begin
         int link;
         blx_link_tx tx;
-        bit done;
         int phase_of[MAX_ANTENNAS][bit [COUNT_W-1:0]];
-        int packets_before;
+        bit [COUNT_W-1:0] next[MAX_ANTENNAS];
+        bit [COUNT_W-1:0] seen[MAX_ANTENNAS];
+        int written;
+        int settled;
         link = links[i];
         tx = env.links[link];
         tx.offset_force.delete();
@@ -357,48 +359,46 @@ package blx_top_tests_pkg;
         tx.cfg_shadow.mod16 = plan_mod[i*cfg.hops];
         start_link(link, cfg.hops);
 
-        // Offer phase of every sample, and the jitter. A sample's phase is taken one cycle
-        // after it was seen, once the offer probe has had that cycle.
-        done = 0;
-        fork
-          begin
-            bit [COUNT_W-1:0] next[MAX_ANTENNAS];
-            bit [COUNT_W-1:0] seen[MAX_ANTENNAS];
-            for (int antenna = 0; antenna < cfg.num_antennas; antenna++) begin
-              next[antenna] = env.samples.count[tx.stream(antenna)];
-              seen[antenna] = next[antenna];
-            end
-            while (!done) begin
-              env.wait_cycles(1);
-              for (int antenna = 0; antenna < cfg.num_antennas; antenna++) begin
-                for (; next[antenna] != seen[antenna]; next[antenna]++)
-                  phase_of[antenna][next[antenna]] = blx_probe_pkg::offer_phase(
-                      env.samples.cycle_of(tx.stream(antenna), next[antenna]));
-                for (; seen[antenna] != env.samples.count[tx.stream(antenna)]; seen[antenna]++)
-                  if (antenna == 0) begin
-                    real delay;
-                    delay = real'($urandom_range(JITTER_MAX, 0)) / real'(cfg.period_min);
-                    for (int other = 0; other < cfg.num_antennas; other++) begin
-                      int stream;
-                      stream = tx.stream(other);
-                      env.samples.tokens[stream] = env.samples.tokens[stream] - delay;
-                    end
-                  end
+        // Each cycle, the offer phase of every new sample and the jitter, and the next hop's
+        // modulation written at position 300. A sample's phase is taken one cycle after it was
+        // seen, once the offer probe has had that cycle.
+        for (int antenna = 0; antenna < cfg.num_antennas; antenna++) begin
+          phase_of[antenna].delete();
+          next[antenna] = env.samples.count[tx.stream(antenna)];
+          seen[antenna] = next[antenna];
+        end
+        written = 0;
+        settled = 0;
+        while (settled < 2) begin
+          env.wait_cycles(1);
+          for (int antenna = 0; antenna < cfg.num_antennas; antenna++) begin
+            for (; next[antenna] != seen[antenna]; next[antenna]++)
+              phase_of[antenna][next[antenna]] = blx_probe_pkg::offer_phase(
+                  env.samples.cycle_of(tx.stream(antenna), next[antenna]));
+            for (; seen[antenna] != env.samples.count[tx.stream(antenna)]; seen[antenna]++)
+              if (antenna == 0) begin
+                real delay;
+                delay = real'($urandom_range(JITTER_MAX, 0)) / real'(cfg.period_min);
+                for (int other = 0; other < cfg.num_antennas; other++) begin
+                  int stream;
+                  stream = tx.stream(other);
+                  env.samples.tokens[stream] = env.samples.tokens[stream] - delay;
+                end
               end
-            end
           end
-        join_none
-
-        for (int h = 0; h < cfg.hops - 1; h++) begin
-          blx_link_cfg_t settings;
-          env.wait_position(link, h, 300);
-          settings = tx.cfg_shadow;
-          settings.mod16 = plan_mod[i*cfg.hops+h+1];
-          write_shadow(link, settings);
+          if (written < cfg.hops - 1 && tx.hops.size() > written &&
+              env.position(link, written) >= 300) begin
+            blx_link_cfg_t settings;
+            settings = tx.cfg_shadow;
+            settings.mod16 = plan_mod[i*cfg.hops+written+1];
+            write_shadow(link, settings);
+            written++;
+          end
+          if (tx.ended && !tx.sending(0, env.samples.count[tx.stream(0)]) &&
+              (cfg.num_antennas == 1 || !tx.sending(1, env.samples.count[tx.stream(1)])))
+            settled++;
         end
         env.drain(2000);
-        done = 1;
-        env.wait_cycles(2);
         env.scoreboard.end_session(link, 1'b1);
         tx.stop();
 
