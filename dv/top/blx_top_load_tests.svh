@@ -1,3 +1,5 @@
+typedef class blx_random_test;
+
 // Top-level tests under load: independence, overflow, commands in flight and skew
 class blx_load_test extends blx_top_test;
   int start_ahead = 160;
@@ -28,6 +30,14 @@ class blx_load_test extends blx_top_test;
         endcase
         finish();
       end
+      "random": begin
+        blx_random_test random_test;
+        cfg.show();
+        random_test = new(env);
+        random_test.test_random();
+        errors += random_test.errors;
+        finish();
+      end
       default: super.run();
     endcase
   endtask
@@ -44,11 +54,14 @@ class blx_load_test extends blx_top_test;
 
   // Every run link on one boundary and one hop counter, so their slots line up
   task start_aligned(int planned);
-    common_hop = HOP_W'($urandom());
+    draw_start();
+    common_hop = start_draw.hop;
     common_boundary = COUNT_W'(count_of(cfg.run_links[0]) + start_ahead);
-    foreach (cfg.run_links[i])
+    foreach (cfg.run_links[i]) begin
+      draw_start();
       start_link_with(cfg.run_links[i], planned, 1'b1, common_boundary, common_boundary, common_hop,
-                      $urandom());
+                      start_draw.seed);
+    end
   endtask
 
   task set_modulation(int link, bit mod16);
@@ -58,29 +71,26 @@ class blx_load_test extends blx_top_test;
     write_shadow(link, settings);
   endtask
 
-  task stop_link(int link);
+  // A stop or cold restart, handed to the transmitter and the model by its hook, which this
+  // waits for
+  task issue_command(int link, blx_cmd_e cmd, output blx_command_hook hook);
     bit [1:0] resp;
-    regs.command(link, CMD_STOP, resp);
-    check_resp(resp, "stop command");
-    tx(link).halt(longint'(env.samples.count[tx(link).stream(0)]));
-    if (env.reference != null) env.reference.command(model_command(link, CMD_STOP));
+    hook = new(env, link, cmd);
+    regs.command(link, cmd, resp, hook);
+    check_resp(resp, (cmd == CMD_STOP) ? "stop command" : "cold restart command");
+    while (!hook.done) env.wait_cycles(1);
+  endtask
+
+  task stop_link(int link);
+    blx_command_hook hook;
+    issue_command(link, CMD_STOP, hook);
     $display("[test] link %0d stopped at count %0d", link, tx(link).stop_count);
   endtask
 
   task cold_restart(int link);
-    bit [1:0] resp;
-    regs.command(link, CMD_COLD, resp);
-    check_resp(resp, "cold restart command");
-    if (env.reference != null) env.reference.command(model_command(link, CMD_COLD));
+    blx_command_hook hook;
+    issue_command(link, CMD_COLD, hook);
   endtask
-
-  function blx_cmd_t model_command(int link, blx_cmd_e cmd);
-    blx_cmd_t command;
-    command = '0;
-    command.link = LINK_W'(link);
-    command.cmd = cmd;
-    return command;
-  endfunction
 
   // A start that must be refused. It is only conclusive while a packet of the link is still
   // owed, because the idle bit may rise as soon as the last one has left.
@@ -195,8 +205,8 @@ class blx_load_test extends blx_top_test;
       blx_link_cfg_t settings;
       link = cfg.run_links[i];
       if (link == target) continue;
-      settings = tx(link).cfg_shadow;
-      settings.mod16 = (cfg.num_antennas == 1) ? 1'($urandom()) : 1'b0;
+      settings = draw_modulation(link);
+      if (cfg.num_antennas == 2) settings.mod16 = 1'b0;
       case (role % 3)
         0: begin
           // Noise alone, so every search misses and the link goes cold after each miss
@@ -217,6 +227,19 @@ class blx_load_test extends blx_top_test;
       write_shadow(link, settings);
       role++;
     end
+  endtask
+
+  // LLR TREADY low for 1,000 to 2,000 cycles in the third hop, short enough that every window
+  // is still read under full load
+  task stall_output(int link, int pos);
+    fork
+      begin
+        env.wait_position(link, 2, pos);
+        env.llr.ready_pattern.stall_now(1000, 2000);
+        $display("[test] LLR output stalled for %0d cycles at position %0d of hop 2",
+                 env.llr.ready_pattern.stall_cycles, pos);
+      end
+    join_none
   endtask
 
   task cold_every_hop(int link);
@@ -240,16 +263,31 @@ class blx_load_test extends blx_top_test;
     blx_llr_packet alone[$];
     blx_llr_packet loaded[$];
     int differ;
+    blx_link_cfg_t target_settings;
+    int stall_pos;
 
     target = cfg.run_links[0];
-    hop = HOP_W'($urandom());
-    seed = $urandom();
+    draw_start();
+    hop  = start_draw.hop;
+    seed = start_draw.seed;
+    settings_draw.follow(tx(target).cfg_shadow);
+    settings_draw.keep_mod = 0;
+    settings_draw.keep_smoothing = 0;
+    if (!settings_draw.randomize() with {
+          mod16 == 1;
+          smooth_en == 1;
+        })
+      $fatal(1, "no target settings");
+    target_settings = settings_draw.value();
+    if (!landing.randomize() with {position inside {[100 : 500]};}) $fatal(1, "no stall position");
+    stall_pos = landing.position;
     bring_up();
     env.scoreboard.record = 1;
 
-    set_modulation(target, cfg.num_antennas == 1);
+    write_shadow(target, target_settings);
     session = tx(target).session;
     start_link_with(target, cfg.hops, 1'b1, start_ahead, start_ahead, hop, seed);
+    stall_output(target, stall_pos);
     env.drain(4000);
     env.scoreboard.end_session(target, 1'b1);
     tx(target).stop();
@@ -258,11 +296,12 @@ class blx_load_test extends blx_top_test;
     env.scoreboard.log[target].delete();
     $display("[test] alone: link %0d gave %0d packets", target, alone.size());
 
-    env.apply_reset($urandom_range(20, 2));
+    if (!env.reset_draw.randomize()) $fatal(1, "no reset timing");
+    env.apply_reset(env.reset_draw.low_cycles);
     env.wait_ready();
     env.wait_cycles(4);
     make_neighbours(target, noisy, cold);
-    set_modulation(target, cfg.num_antennas == 1);
+    write_shadow(target, target_settings);
     foreach (cfg.run_links[i]) begin
       int link;
       link = cfg.run_links[i];
@@ -270,11 +309,13 @@ class blx_load_test extends blx_top_test;
         env.links[target].session = session;
         start_link_with(target, cfg.hops, 1'b1, start_ahead, start_ahead, hop, seed);
       end else begin
-        start_link_with(link, cfg.hops, 1'b1, start_ahead, start_ahead, hop, $urandom());
+        draw_start();
+        start_link_with(link, cfg.hops, 1'b1, start_ahead, start_ahead, hop, start_draw.seed);
       end
     end
     $display("[test] loaded: %0d links, %0d fed noise, %0d cold restarted every hop",
              cfg.run_links.size(), noisy.size(), cold.size());
+    stall_output(target, stall_pos);
 
     finished = 0;
     foreach (cold[i]) begin
@@ -326,7 +367,8 @@ class blx_load_test extends blx_top_test;
     int hops;
     bring_up();
     foreach (cfg.run_links[i])
-      set_modulation(cfg.run_links[i], (cfg.num_antennas == 1) ? 1'($urandom()) : 1'b0);
+      set_modulation(cfg.run_links[i], (cfg.num_antennas == 1) && draw_modulation(
+                     cfg.run_links[i]).mod16);
     start_aligned(cfg.hops);
     env.drain(6000);
 
@@ -361,17 +403,26 @@ class blx_load_test extends blx_top_test;
   // One stream fed at three cycles a sample for most of a hop, while every other link closes its
   // symbols together at the fastest stated rate. Only that link may drop, and the drops follow
   // the model.
+  // Every neighbour's symbols that close from the start of the overflow to the end of the run
+  // must meet the full-load latency target as well.
   task test_overflow();
+    localparam int FULL_LOAD_LATENCY = 1500;
     int fast;
     int stream;
+    longint overflow_start;
+    int worst;
+    int worst_link;
+    int checked;
     fast   = cfg.run_links[0];
     stream = tx(fast).stream(0);
     bring_up();
+    env.scoreboard.record = 1;
     foreach (cfg.run_links[i]) set_modulation(cfg.run_links[i], 1'($urandom()));
     env.links[fast].drops_allowed = NUM_DATA_SYMBOLS * cfg.hops;
     start_aligned(cfg.hops);
 
     env.wait_position(fast, 1, 150);
+    overflow_start = env.cycle;
     env.samples.set_period(stream, 3);
     env.wait_position(fast, 1, 620);
     env.samples.set_period(stream, MIN_CYCLES_PER_SAMPLE);
@@ -384,10 +435,50 @@ class blx_load_test extends blx_top_test;
     check_event_counts();
     $display("[test] overfed link %0d: %0d dropped, %0d processed and compared", fast,
              env.scoreboard.score[fast].dropped, env.scoreboard.score[fast].exact_packets);
+
+    worst = 0;
+    worst_link = -1;
+    foreach (cfg.run_links[i]) begin
+      int link;
+      int during;
+      link = cfg.run_links[i];
+      if (link == fast) continue;
+      during = 0;
+      for (int p = 0; p < env.scoreboard.log[link].size(); p++) begin
+        blx_llr_packet packet;
+        blx_tx_hop hop;
+        int close_pos;
+        longint close_cycle;
+        int latency;
+        packet = env.scoreboard.log[link][p];
+        hop = tx(link).find_hop(packet.user.hop);
+        if (hop == null) continue;
+        close_pos = DATA0_LAST_POS + SYMBOL_LEN * int'(packet.user.symbol) +
+            tx(link).receiver_offset(hop);
+        close_cycle = env.scoreboard.reach_cycle(tx(link), hop, close_pos);
+        if (close_cycle < overflow_start) continue;
+        during++;
+        latency = int'(packet.last_cycle - close_cycle);
+        if (latency > worst) begin
+          worst = latency;
+          worst_link = link;
+        end
+        if (latency > FULL_LOAD_LATENCY)
+          fail($sformatf("neighbour %s took %0d cycles during the overflow", packet.describe(),
+                         latency));
+      end
+      checked += during;
+      if (during == 0) fail($sformatf("neighbour link %0d closed no symbol during the overflow", link));
+    end
+    $display("[test] neighbours during the overflow: %0d symbols, worst latency %0d cycles (link %0d)",
+             checked, worst, worst_link);
+    check_admissions(1'b0);
   endtask
 
   // LLR TREADY held low twice: once in one hop so that first data symbols are overwritten while
-  // the second ones still can be read, then released slowly, and once for more than a slot
+  // the second ones still can be read, then released slowly, and once for more than a slot.
+  // Then the output runs at a tenth of its rate for most of a hop, and the bound admission
+  // monitor must see the oldest job wait for credits while younger ones could have gone.
   task test_stall();
     int reference;
     int offset;
@@ -422,6 +513,14 @@ class blx_load_test extends blx_top_test;
       env.wait_cycles(16);
     env.llr.ready_pct = cfg.llr_ready_pct;
     $display("[test] long stall of %0d samples released", SLOT_LEN + SLOT_LEN / 2);
+
+    // Output held to a tenth of its rate, so credits come back slower than jobs could take
+    // them and older 16-QAM jobs wait for credits beside younger QPSK ones
+    env.wait_position(reference, 3, 500);
+    env.llr.ready_pct = 10;
+    env.wait_position(reference, 4, 300);
+    env.llr.ready_pct = cfg.llr_ready_pct;
+    $display("[test] output at 10%% ready from position 500 of the fourth hop to 300 of the fifth");
     env.drain(6000);
 
     kept = 0;
@@ -438,7 +537,29 @@ class blx_load_test extends blx_top_test;
            "only %0d symbols dropped, the long stall should drop more than a slot's worth", dropped
            ));
     check_event_counts();
+    check_admissions(1'b1);
   endtask
+
+  // Admission order and the credit hold as the bound monitor judged them from the scheduler's
+  // ports. With need_hold set, the oldest candidate must have lacked only credits at least once
+  // while a younger one could have been served.
+  function void check_admissions(bit need_hold);
+    if (blx_probe_pkg::credit_monitors != 1) begin
+      fail("the admission monitor is not bound to the scheduler");
+      return;
+    end
+    $display("[test] admissions checked %0d, credit holds %0d, violations: %0d of the credit hold, %0d of the order",
+             blx_probe_pkg::admissions_checked, blx_probe_pkg::credit_holds,
+             blx_probe_pkg::credit_hold_violations, blx_probe_pkg::order_violations);
+    foreach (blx_probe_pkg::violation_text[i])
+      $display("[test] admission: %s", blx_probe_pkg::violation_text[i]);
+    if (blx_probe_pkg::admissions_checked == 0) fail("the admission monitor saw no admission");
+    if (blx_probe_pkg::credit_hold_violations > 0)
+      fail("a younger data job was admitted while the oldest lacked only credits");
+    if (blx_probe_pkg::order_violations > 0) fail("admissions broke the scheduler's order");
+    if (need_hold && blx_probe_pkg::credit_holds == 0)
+      fail("the oldest candidate never waited for credits while a younger one could go");
+  endfunction
 
   // Stop with a search and a job in flight, refused starts, idle and restart
   task test_stop();
@@ -483,7 +604,7 @@ class blx_load_test extends blx_top_test;
     int restarted[$];
     bit [AXIL_DATA_W-1:0] epoch_before[MAX_LINKS];
     bring_up();
-    foreach (cfg.run_links[i]) set_modulation(cfg.run_links[i], 1'($urandom()));
+    foreach (cfg.run_links[i]) write_shadow(cfg.run_links[i], draw_modulation(cfg.run_links[i]));
     start_aligned(cfg.hops);
     for (int i = 0; i < cfg.run_links.size(); i += 4) restarted.push_back(cfg.run_links[i]);
 
@@ -510,9 +631,9 @@ class blx_load_test extends blx_top_test;
     env.drain(6000);
   endtask
 
-  // Antenna B lags by LAG_B samples from the start, inside the bound. Later the target's B
-  // stream falls further behind, past the bound, and the link must stop with a skew error
-  // until a start re-bases it.
+  // Antenna B lags by LAG_B samples from the start, inside the bound or, past it, with B's
+  // boundary moved by the lag. Later the target's B stream falls further behind, past the
+  // bound, and the link must stop with a skew error until a start re-bases it.
   task test_skew();
     int target;
     int stream_b;
@@ -523,11 +644,23 @@ class blx_load_test extends blx_top_test;
     blx_ref_timebase model;
     target = cfg.run_links[0];
     stream_b = tx(target).stream(1);
-    extra = SKEW_MAX + 2 - cfg.lag_b;
     bring_up();
     env.axil.write(regs.link_reg(target, regs.IRQ_ENABLE), 32'(1 << regs.IRQ_SKEW_ERROR), resp);
     check_resp(resp, "IRQ_ENABLE write");
-    start_aligned(cfg.hops);
+
+    // A lag past the skew bound is started with antenna B's boundary moved by the lag, so the
+    // two antennas share positions and only the later hold takes the link past the bound
+    if (cfg.lag_b > SKEW_MAX) begin
+      common_hop = HOP_W'($urandom());
+      common_boundary = COUNT_W'(count_of(cfg.run_links[0]) + start_ahead);
+      foreach (cfg.run_links[i])
+        start_link_with(cfg.run_links[i], cfg.hops, 1'b1, common_boundary,
+                        common_boundary - COUNT_W'(cfg.lag_b), common_hop, $urandom());
+      extra = SKEW_MAX + 2;
+    end else begin
+      start_aligned(cfg.hops);
+      extra = SKEW_MAX + 2 - cfg.lag_b;
+    end
 
     hop_index = 2;
     env.wait_position(target, hop_index, 300);
@@ -555,8 +688,9 @@ class blx_load_test extends blx_top_test;
       int lag;
       lag = int'(env.samples.count[tx(target).stream(0)] - env.samples.count[stream_b]);
       boundary_a = env.samples.count[tx(target).stream(0)] + COUNT_W'(regs.start_margin());
-      start_link_with(target, 2, 1'b1, boundary_a, boundary_a - COUNT_W'(lag), HOP_W'($urandom()),
-                      $urandom());
+      draw_start();
+      start_link_with(target, 2, 1'b1, boundary_a, boundary_a - COUNT_W'(lag), start_draw.hop,
+                      start_draw.seed);
       $display("[test] link %0d restarted with antenna B %0d samples behind", target, lag);
     end
     read_word(regs.link_reg(target, regs.STATUS), word, "STATUS read");
