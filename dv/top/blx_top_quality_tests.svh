@@ -559,8 +559,10 @@ class blx_quality_test extends blx_load_test;
     blx_link_tx spare;
     blx_channel channels[MAX_ANTENNAS];
     spare = new(link, cfg.num_antennas, cfg);
-    for (int antenna = 0; antenna < cfg.num_antennas; antenna++)
-    channels[antenna] = new(spare.stream(antenna), antenna, spare, cfg);
+    for (int antenna = 0; antenna < cfg.num_antennas; antenna++) begin
+      channels[antenna] = new(spare.stream(antenna), antenna, spare, cfg);
+      channels[antenna].draw();
+    end
     for (int attempt = 0; attempt < COLD_SEEDS_MAX; attempt++) begin
       blx_search_t grant;
       blx_search_result_t result;
@@ -590,7 +592,7 @@ class blx_quality_test extends blx_load_test;
       result = blx_ref_acq::search(grant, window, cfg.num_antennas);
       if (!result.hit || int'($signed(result.offset)) != spare.hops[0].offset) continue;
       cfo_norm = blx_ref_freq::fold(result, 0);
-      error_hz = blx_ref_freq::cfo_hz(cfo_norm, freq) - spare.cfo_hz(freq);
+      error_hz = blx_ref_freq::cfo_hz(cfo_norm, freq) - spare.hop_cfo_hz(spare.hops[0]);
       if (abs_real(error_hz) >= COLD_ERROR_MIN_HZ && abs_real(error_hz) <= COLD_ERROR_MAX_HZ) begin
         $display("[test] seed %h after %0d draws: cold search leaves %0.0f Hz, offset %0d, path %0.2f at %0d",
                  seed, attempt + 1, error_hz, spare.hops[0].offset, spare.hops[0].path_gain[0],
@@ -610,7 +612,7 @@ class blx_quality_test extends blx_load_test;
       return;
     end
     search = env.reference.searches[link][0];
-    seen_hz = search.cfo_hz - tx(link).cfo_hz(int'(search.grant.freq));
+    seen_hz = search.cfo_hz - tx(link).hop_cfo_hz(tx(link).hops[0]);
     if (!search.grant.cold || !search.result.hit || abs_real(seen_hz - error_hz) > 1.0)
       fail($sformatf(
            "first hop: cold %0b hit %0b, CFO error %0.0f Hz, the picked stimulus left %0.0f Hz",
