@@ -443,35 +443,37 @@ Quality results
 ~~~~~~~~~~~~~~~
 
 The quality tests were run with ``make test`` in the simulator, one line at a time. Every
-equalized symbol and every packet of the evm and pilot_null runs was identical to the model's.
+equalized symbol and every packet of these runs was identical to the model's.
 
 ================================================ ======================== ========================
 measure (test)                                   single build             diversity build
 ================================================ ======================== ========================
-EVM of the design's equalized bins at 30 dB,     -25.68 dB, float model   -30.20 dB, float model
-second path 0.5, 16,800 bins (evm), target       -25.69 dB                -30.23 dB
+EVM of the design's equalized bins at 30 dB,     -25.98 dB, float model   -29.83 dB, float model
+second path 0.5, 16,800 bins (evm), target       -26.00 dB                -29.87 dB
 within 0.5 dB of the float model
-mean CSI next to a 43 dB pilot null              2,376 (prediction 3,320) 4,519 (prediction 6,640)
+mean CSI next to a 43 dB pilot null              2,210 (prediction 3,320) 4,371 (prediction 6,639)
 (pilot_null)
-highest CSI next to the null over its prediction 1.60                     1.46
-mean CSI 8 or more bins from the null, over the  14.2 dB                  11.5 dB
+highest CSI next to the null over its prediction 2.14                     1.63
+mean CSI 8 or more bins from the null, over the  14.5 dB                  11.8 dB
 mean next to it (pilot_null)
-hops that missed their search in the null        4 of 16                  6 of 16
+hops that missed their search in the null        3 of 16                  3 of 16
 channel (pilot_null)
-wrong LLR signs in the null channel, 16-QAM      21 of 12,320             25 of 10,640
+wrong LLR signs in the null channel, 16-QAM      25 of 13,440             14 of 14,000
 (pilot_null)
 ================================================ ======================== ========================
 
 The CSI next to the null stays below the prediction, because a residual CFO leaks signal into the
 null bins next to bins -12, -1, 1 and 12 and raises the noise estimate. The far bins mostly sit
 at the 65,535 limit of the CSI format. Two equal paths also disturb the search's CFO estimate. In
-the diversity run a cold search left -5.5 kHz (hop 3062 of link 13), and data symbols 0 to 3 of
-that hop carry 22 of its 25 wrong signs. Warm searches in this channel were off by up to 2 kHz.
+these runs searches in the null channel were off by up to 2.2 kHz, and in an earlier draw of the
+diversity test a cold search was off by 5.5 kHz, which left 22 wrong signs in data symbols 0 to 3
+of its hop.
 
-In the smoothing test the cold search of the picked stimulus left -1,706 Hz. The design still
-smooths against the stored pilots without the common phase step, and data symbols 1 to 5 of the
-cold hop got 33 wrong signs in all at smooth_shift 4 and 48 at smooth_shift 7, where smoothing off
-got none. The test is listed in dv/known_failures.txt until the design follows the equalizer
-section.
+In the smoothing test the cold search of the picked stimulus left -1,859 Hz. With the common
+phase step of the equalizer section, smoothing still costs bits while tracking pulls in. Against
+no wrong signs with smoothing off, data symbols 2 to 8 of the cold hop got 31 at smooth_shift 4,
+and symbols 2 to 13 got 125 at smooth_shift 7, every bin equal to the model's. The stored step
+also carries tracking's phase corrections and the change of the turn during pull-in, and a heavy
+pole keeps what it mispredicts for many symbols. The test is listed in dv/known_failures.txt.
 
 Run times in the simulator were 15 to 25 seconds a line with the machine lightly loaded.
