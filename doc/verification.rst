@@ -476,4 +476,8 @@ and symbols 2 to 13 got 125 at smooth_shift 7, every bin equal to the model's. T
 also carries tracking's phase corrections and the change of the turn during pull-in, and a heavy
 pole keeps what it mispredicts for many symbols. The test is listed in dv/known_failures.txt.
 
-Run times in the simulator were 15 to 25 seconds a line with the machine lightly loaded.
+Run times in the simulator were 15 to 25 seconds a line with the machine lightly loaded. The
+single build of the testbench was also built with Verilator 5.052 (--binary --timing --assert),
+where evm and pilot_null pass and smooth_cold fails as in the simulator, on its own draws (a cold
+search that left -1.8 kHz, wrong signs in data symbols 3 to 8 at both shifts). The diversity
+build was not run there.
