@@ -478,6 +478,6 @@ pole keeps what it mispredicts for many symbols. The test is listed in dv/known_
 
 Run times in the simulator were 15 to 25 seconds a line with the machine lightly loaded. The
 single build of the testbench was also built with Verilator 5.052 (--binary --timing --assert),
-where evm and pilot_null pass and smooth_cold fails as in the simulator, on its own draws (a cold
-search that left -1.8 kHz, wrong signs in data symbols 3 to 7 at shift 4 and 3 to 11 at shift 7). The diversity
-build was not run there.
+where evm and pilot_null pass and smooth_cold fails as in the simulator, on its own draws. There
+the cold search left -1.8 kHz, and wrong signs came in data symbols 3 to 7 at shift 4 and 3 to
+11 at shift 7. The diversity build was not run in Verilator.
