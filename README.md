@@ -123,6 +123,12 @@ suite; it is empty at present.
 - The scheduler's proof (`make formal`) is bounded at depth 22, which does not reach its worst-case
   wait. An unbounded proof did not finish within 5 minutes. The wait bound is also asserted in
   every simulation.
+- The scheduler's bounded proof has become slower with the two-stage head lookup and the one job
+  per FFT offer. On a shared machine, `make formal FORMAL=sched` reached depth 17 after 947 s and
+  was stopped at depth 18 after 25 minutes, where the earlier scheduler reached depth 17 after
+  238 s. It is therefore not known to pass within the 1,800 s limit. The harness still counts a
+  head's wait from a settle of 3 cycles, which is later than the design's 1 or 2 and only makes its
+  wait bounds looser.
 - The credit-hold rule of the second review (S4) is checked in the scheduler unit test. The
   top-level stall test runs the case without checking it directly.
 - The residual CFO of a search carries a fixed bias of about -190 Hz from the 4-bit sync reference
