@@ -125,8 +125,9 @@ suite; it is empty at present.
   every simulation.
 - The scheduler's bounded proof has become slower with the two-stage head lookup and the one job
   per FFT offer. On a shared machine, `make formal FORMAL=sched` reached depth 17 after 947 s and
-  was stopped at depth 18 after 25 minutes, where the earlier scheduler reached depth 17 after
-  238 s. It is therefore not known to pass within the 1,800 s limit. The harness still counts a
+  was stopped at depth 18 after 25 minutes, while the earlier scheduler reached depth 17 after
+  238 s and passed at depth 22 after 904 s on the same machine. It is therefore not known to pass
+  within the 1,800 s limit. The harness still counts a
   head's wait from a settle of 3 cycles, which is later than the design's 1 or 2 and only makes its
   wait bounds looser.
 - The credit-hold rule of the second review (S4) is checked in the scheduler unit test. The
