@@ -47,19 +47,19 @@ Measured by ``make synth``.
      - Estimate slack (ps)
      - Failing endpoints
    * - single
-     - 732,498
-     - 176,510
-     - 112,186
-     - -280
-     - +53
-     - 170
+     - 737,031
+     - 176,168
+     - 112,687
+     - -374
+     - +6
+     - 646
    * - diversity
-     - 739,236
-     - 176,680
-     - 112,742
-     - -325
-     - +28
-     - 276
+     - 742,494
+     - 176,412
+     - 112,961
+     - -237
+     - +22
+     - 605
 
 Units
 -----
@@ -300,13 +300,22 @@ the threshold scaling of the acquisition engines, the MMSE output multiply, the 
 hop sequencer's tick difference and pending-symbol order, and the CSI weight multiply of the
 demapper, which takes the equalizer's output before any register (``rtl/out/blx_demap_llr.sv:76``).
 
-The rows of the FFT twiddle and the scheduler, and the demapper's weight multiply, describe those
-units before their rework, and ``make synth`` was not run on the reworked design. The twiddle now
-looks its coefficient up a cycle ahead and splits each product at bit 8 of the coefficient, the
-derotator splits its gain multiply likewise, the scheduler's age order writes a new place a cycle
-after the link enters and every waiting search has its intact bit beside it, and the demapper
-registers its input and splits its weight multiply at bit 9. The unit figures above show the
-result.
+The table and the paragraph above come from the run before the FFT, the scheduler and the
+demapper were reworked. The twiddle now looks its coefficient up a cycle ahead and splits each
+product at bit 8 of the coefficient, the derotator splits its gain multiply likewise, the
+scheduler's age order writes a new place a cycle after the link enters and every waiting search
+has its intact bit beside it, and the demapper registers its input and splits its weight multiply
+at bit 9.
+
+The whole-design figures at the top of this page come from ``make synth`` on the reworked design,
+and the path table was not rebuilt from that run. There, the worst path is the equalizer's CPE
+walk (-374 ps, single build). The scheduler has no failing endpoint in either build. The FFT's
+W8 twiddle misses in the single build, on the product with the coefficient's high byte
+(-164 ps, 5 endpoints), and the demapper's metric stage misses in both builds (-98 ps single,
+-109 ps diversity). The synthesis tool reported for both builds that it traded spare time for
+area against its layout estimate, which is positive, so a stage that meets in one run can miss in
+another. In the unit runs above, the W8 twiddle meets and the demapper's metric stage meets by
++18 ps.
 
 Layout
 ------

@@ -91,9 +91,9 @@ Each figure names the make target that measured it.
 | RTL line coverage, unit and top-level tests together | 90% | 98.4% (both builds) | | `make coverage` |
 | RTL branch coverage, unit and top-level tests together | 90% | 98.5% (both builds) | | `make coverage` |
 | formal proofs (FIFO, ingest, scheduler at 4 links) | all pass | 7 of 7 | | `make formal` |
-| cells, slow corner | | 732,498 | 739,236 | `make synth` |
-| setup slack before layout repair, slow corner, 2,604 ps | 0 ps | -280 ps | -325 ps | `make synth` |
-| setup slack with the layout estimate | 0 ps | +53 ps | +28 ps | `make synth` |
+| cells, slow corner | | 737,031 | 742,494 | `make synth` |
+| setup slack before layout repair, slow corner, 2,604 ps | 0 ps | -374 ps | -237 ps | `make synth` |
+| setup slack with the layout estimate | 0 ps | +6 ps | +22 ps | `make synth` |
 
 The EVM figures are those of the bit-accurate model, which the design matches packet for packet in
 the top-level tests. doc/synthesis.rst, doc/formal.rst and doc/verification.rst give the detail.
@@ -104,13 +104,14 @@ Each line is a missed target, a weakness found by a test, a probe or by reasonin
 yet run, with its reason. dv/known_failures.txt lists the tests that fail and are kept in the
 suite; it is empty at present.
 
-- Timing at 384 MHz is not closed: `make synth` gave -280 ps (single) and -325 ps (diversity) of
-  setup slack before layout repair, in about 15 stages that hold a multiply together with a select
-  or a table lookup (listed in doc/synthesis.rst). The layout estimate is positive, but the whole
-  design has not been laid out. The stages of the FFT, the scheduler and the demapper have been
-  reworked and meet on their register-to-register paths in `make synth-units`, but `make synth`
-  was not run again, and the unit runs of the FFT and the scheduler still fail on paths from
-  their ports (doc/synthesis.rst).
+- Timing at 384 MHz is not closed: `make synth` gives -374 ps (single) and -237 ps (diversity) of
+  setup slack before layout repair, with the worst paths in stages that hold a multiply together
+  with a select or a table lookup (listed in doc/synthesis.rst). The layout estimate is positive
+  (+6 ps and +22 ps), but the whole design has not been laid out. The stages of the FFT, the
+  scheduler and the demapper were reworked. In `make synth-units` the FFT meets, the scheduler
+  fails only on paths from its ports, and the demapper misses by 21 ps on one first-stage
+  multiply, while in `make synth` the FFT's W8 twiddle (-164 ps, single) and the demapper's metric
+  stage (-98 ps and -109 ps) still miss.
 - `make pnr` lays out the units one by one: 10 of 15 unit runs meet setup and hold at both corners.
   The scheduler (both builds) misses hold on its input ports by up to 209 ps, the hop sequencer
   misses setup on input-port paths by about 17 ps, and the diversity equalizer misses hold by
