@@ -391,7 +391,7 @@ Results
 -------
 
 The 22 lines that dv/top/tests.txt held before the corner-case tests were run in the simulator
-and all of them pass, so dv/known_failures.txt is empty. The lines of the latency sweep, the
+and all of them pass. The quality tests are reported below, with the one that fails. The lines of the latency sweep, the
 corner cases, overflow, stall and both skew lags were then run one at a time with
 `make test TEST=<name>`, and all of them pass. The testbench with the tests under load also
 builds in Verilator 5.052 (--binary --timing --assert), where stop and stall were run and pass.
