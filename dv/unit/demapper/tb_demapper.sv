@@ -305,6 +305,19 @@ module tb_demapper;
         bin_values[j].im  = random_axis(mod16, kind < 3 ? kind : 3 + $urandom_range(0, 9) / 9);
       end
     end
+
+    // One axis of one bin past 2^14 but short of saturating the error sum
+    if (kind == 9) begin
+      int j;
+      int value;
+      j = $urandom_range(0, NUM_DATA_BINS - 1);
+      value = $urandom_range(16384, 19000) * ($urandom_range(0, 1) ? 1 : -1);
+      if ($urandom_range(0, 1)) begin
+        bin_values[j].re = EQ_W'(value);
+      end else begin
+        bin_values[j].im = EQ_W'(value);
+      end
+    end
     packet = make_packet(hdr, bin_values);
     wait_credits(packet.num_beats);
     credits -= packet.num_beats;
