@@ -104,16 +104,17 @@ Each line is a missed target, a weakness found by a test, a probe or by reasonin
 yet run, with its reason. dv/known_failures.txt lists the tests that fail and are kept in the
 suite; it is empty at present.
 
-- Timing at 384 MHz is not closed: `make synth`, run with the sample tiles on macros before the
-  FFT, scheduler and demapper stages were reworked, gives -1,237 ps (single) and -1,173 ps
-  (diversity) of setup slack before layout repair on the hop sequencer's tick difference, where
-  one small inverter in the netlist drives 35 loads (the path met with the sample tiles in flops),
-  and down to -241 ps in about 15 stages that hold a multiply together with a select or a table
-  lookup (listed in doc/synthesis.rst). The layout estimate of the single build is -42 ps, on the
-  acquisition engines' scale multiply. The whole design has not been laid out. The stages of the
-  FFT, the scheduler and the demapper have since been reworked and meet on their
-  register-to-register paths in `make synth-units`, but `make synth` was not run again, and the
-  unit runs of the FFT and the scheduler still fail on paths from their ports (doc/synthesis.rst).
+- Timing at 384 MHz is not closed. `make synth` with the sample tiles on macros, run before the
+  FFT, scheduler and demapper rework, gave -1,237 ps (single) and -1,173 ps (diversity) of setup
+  slack before layout repair on the hop sequencer's tick difference, where one small inverter in
+  the netlist drives 35 loads, and -42 ps (single) with the layout estimate. A later `make synth`
+  of the reworked units with the tiles still in flops gave -374 ps and -237 ps, and +6 ps and
+  +22 ps with the layout estimate, with the worst paths in stages that hold a multiply together
+  with a select or a table lookup (listed in doc/synthesis.rst). The whole design has not been
+  laid out. In `make synth-units` the FFT meets, the scheduler fails only on paths from its
+  ports, and the demapper misses by 21 ps on one first-stage multiply, while in `make synth` the
+  FFT's W8 twiddle (-164 ps, single) and the demapper's metric stage (-98 ps and -109 ps) still
+  miss.
 - `make pnr` lays out the units one by one: 10 of 15 unit runs meet setup and hold at both corners.
   The scheduler (both builds) misses hold on its input ports by up to 209 ps, the hop sequencer
   misses setup on input-port paths by about 17 ps, and the diversity equalizer misses hold by
@@ -126,10 +127,12 @@ suite; it is empty at present.
 - The lone diversity link meets its 200-cycle latency target with 11 cycles to spare
   (top_latency_div, 189 cycles). Every stage added on the diversity path uses one of them.
 - The scheduler's proof (`make formal`) runs at two links and one engine and is bounded at depth
-  18, which follows every wait that begins by cycle 7 past its bound. It is not unbounded: deeper
-  runs grew by about twice per cycle, and an unbounded run did not finish within 15 minutes. The
-  longest waits the harness reaches are 5 cycles against bounds of 9 and 8, so a fault that adds a
-  few cycles to a wait passes the proof. The wait bounds are also asserted in every simulation.
+  18, which follows every wait that begins by cycle 7 past its bound. It follows the design's head
+  timing (due two cycles after a run's event, three after an admission) and the FFT's held offer.
+  It is not unbounded: deeper runs grew by about twice per cycle, and an unbounded run did not
+  finish within 15 minutes. The longest waits the harness reaches are 5 cycles against bounds of 9
+  and 8, so a fault that adds a few cycles to a wait passes the proof. The wait bounds are also
+  asserted in every simulation.
 - `make coverage` now reports through verilator_coverage, and the if and case arms that end in a
   return inside a function, whose points Verilator never increments, count as misses instead of
   being left out. The coverage figures above come from the earlier script. The new driver has
