@@ -36,19 +36,53 @@ blx_env           dv/tb/blx_env.svh                       builds the agents, run
 Stimulus
 ~~~~~~~~
 
-For every hop, a link's transmitter draws a timing offset of -16 to +16 samples and a second
-path of up to half the first path's amplitude. The second path has a random phase and a delay of
-1 or 2 samples, because the equalizer section requires every tap to lie within -1 to +2 samples of
-the hop's timing. A carrier phase is also drawn per hop. The CFO is drawn once per link in parts
-per million, so it stays within +-20 kHz over the band and scales with the hop frequency as an
-oscillator offset does. Data bits, guard noise and AWGN are hashed from the link, the hop and the
-sample count, so a stream's samples do not depend on when they are sent. The SNR is 30 dB.
+Every random choice of the stimulus is a ``rand`` field of a class, bounded by its constraints,
+and a test narrows it with an inline ``with`` constraint. The classes are drawn once per link, per
+hop or per span of cycles, never per sample, because randomize() is slow in Verilator. Payloads
+whose size depends on a draw are sized and filled in post_randomize.
+
+================== ======================== =====================================================
+class              drawn                    fields
+================== ======================== =====================================================
+blx_link_settings  per settings write       modulation, smoothing and its shift, miss limit,
+                                            search threshold, both gains
+blx_link_draw      per session              oscillator offset, as the CFO at the top frequency
+blx_hop_draw       per hop                  timing offset, CFO step, second path of each antenna
+                                            (delay, relative gain and phase), carrier phases,
+                                            guard noise
+blx_channel        per stream               SNR
+blx_stream_pacing  per link                 sample period and starting phase of its streams
+blx_ready_pattern  per span of 1,024 to     ready level and an optional stall at its start, for
+                   4,096 cycles             the LLR and retune TREADY and for gaps on the sample
+                                            port
+blx_landing        per access               slot position of a settings write or command, also
+                                            counted from the hop's apply point
+blx_start_args     per start                hop counter, seed and the wait before the start
+blx_reset_draw     per reset                cycles held and the point inside the cycle
+================== ======================== =====================================================
+
+A settings draw starts from the link's present settings, and a test frees the groups it varies.
+A freed smoothing shift lies between 1 and 4, gains between 0.75 and 1.5, the threshold between
+104 and 124 and the miss limit between 0 and 8. Shifts up to 7 are valid, but a heavier pole
+lags the phase loop after a cold search for long enough that the sign check no longer holds.
+
+A timing offset lies within -16 to +16 samples. The second path has up to half the first path's
+amplitude and a delay of 1 or 2 samples, because the equalizer section requires every tap to lie
+within -1 to +2 samples of the hop's timing. The CFO of a hop is the link's oscillator offset
+scaled to the hop's frequency, plus a step that the random regression draws within +-500 Hz, and
+the two together stay within +-20 kHz. The SNR is 30 dB, or drawn per stream between a lower
+bound and 30 dB.
+
+A link's draws are seeded from the link, the session and the hop counter, and data bits, guard
+noise and AWGN are hashed from the link, the hop and the sample count. A stream's samples
+therefore do not depend on when they are sent or on what the other links do, which the load test
+relies on.
 
 Offsets are taken against the slot that the receiver schedules. The transmitter runs its own copy
 of the timebase (hop generator, drift filter and slot lengths) and starts hop h at the scheduled
 base plus the hop's offset. The drift filter needs each hop's search outcome, which is read from
-the acq_miss flag of the hop's first packet. A hop with no packet out by its apply point is taken
-as a hit.
+the acq_miss flag of the hop's first packet. When that packet is still held up at the output near
+the apply point, the outcome of the model's search is used instead.
 
 The channel follows accepted retunes. A stream carries only the signal on the frequency its link
 was last tuned to, so a symbol sent before a retune is received whole and one sent after a late
@@ -63,6 +97,30 @@ offset the search found. Streams of links that are not running carry noise.
 
 Every start first writes CFG with the search threshold of 113 that the acquisition section uses
 for tests, because a start copies the shadow settings into the first hop.
+
+Settings writes and commands
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A write may land at any cycle relative to a link's apply point, so the model and the transmitter
+take it in the cycle order the block sees. The model takes each accepted sample 5 cycles late, and
+each CFG, GAIN or COMMAND write carries a hook that the AXI4-Lite driver runs in the testbench
+loop a fixed number of cycles after the write cycle:
+
+============= ======== =========================================================================
+write         delay    reason
+============= ======== =========================================================================
+CFG, GAIN     0        the apply strobe comes 5 cycles after the apply sample is accepted, and a
+                       write whose write cycle is the apply cycle waits for the next apply point
+stop          3        the command pulse follows the write cycle, and a tick in that cycle
+                       already sees it, so samples accepted up to 2 cycles before the write cycle
+                       come before the stop
+cold restart  1        it is taken at the first apply strobe after its command pulse, so it reaches
+                       the apply samples accepted from 3 cycles before the write cycle on
+============= ======== =========================================================================
+
+A CFG or GAIN write that reaches a hop the transmitter has already drawn modulates that hop
+again, which is safe until position 40 of the new slot. The two words of a settings write have a
+hook each, because they can land on different sides of an apply point.
 
 Checks
 ~~~~~~
@@ -125,8 +183,8 @@ the repository root, with the file list dv/top/tb_env_selftest.f.
 Tests
 -----
 
-Each line of dv/top/tests.txt names a test, its file list, the top module tb_top, a seed and its
-plusargs. The test itself is chosen with +TEST.
+Each line of dv/top/tests.txt names a test, its file list, the top module tb_top, a seed, an
+optional random initial state marker and its plusargs. The test itself is chosen with +TEST.
 
 ================ ================================================================ ================
 test             what it checks                                                   covers
@@ -156,9 +214,19 @@ multi            four links started at random points, each changing modulation  
                  every hop. Both builds.
 ================ ================================================================ ================
 
-The random initial state run is e2e on three hops, with the simulator's two-state random start
-applied to the design. Its options belong to the simulator, so they are not in tests.txt. The run
-needs a hook in tools/ that passes them through.
+Random initial state
+~~~~~~~~~~~~~~~~~~~~
+
+A run can start every flop of one module from random values instead of unknowns, which shows
+whether anything relies on an initial value rather than on reset. The marker
+``random-init:<module>`` after the seed of a tests.txt line, or after a seed in a unit's seeds
+file, asks for it, and the make include of the simulator turns it into the simulator's options.
+It is not a plusarg, so Verilator runs such a line as a plain run. A unit's marked seed runs as
+``init<seed>``, beside its plain runs.
+
+e2e (three hops) and reset run from a random state of blx_ofdm_rx on two seeds in each build,
+and every unit test with an RTL module under test runs once from a random state of that module.
+The reference model test has no RTL and does not.
 
 Tests under load
 ~~~~~~~~~~~~~~~~
@@ -182,14 +250,15 @@ session each window that the model closed must have come out.
 ============= ==================================================================== ===============
 test          what it checks                                                       covers
 ============= ==================================================================== ===============
-load          one link alone over three hops, then a reset and the same start      invariant 1,
-              (boundary, hop counter, seed) with the same samples beside every     R1, R13, R6
-              other link, hop-aligned from a cold start. A third of the
-              neighbours carry noise only with miss_limit 1, so they miss and go
-              cold on every hop, a third get a cold restart in every hop, the
-              rest run normally. The target's packets must be identical in both
-              runs, and every link is compared with the model. Both builds, with
-              QPSK in the diversity build.
+load          one link alone over four hops in 16-QAM with smoothing at a drawn    invariant 1,
+              shift, then a reset and the same start (boundary, hop counter,       R1, R13, R6
+              seed) with the same samples beside every other link, hop-aligned
+              from a cold start. A third of the neighbours carry noise only with
+              miss_limit 1, so they miss and go cold on every hop, a third get a
+              cold restart in every hop, the rest run normally. In both runs the
+              LLR output stalls for 1,000 to 2,000 cycles in the third hop, short
+              of any drop. The target's packets must be identical in both runs,
+              and every link is compared with the model. Both builds.
 full_load     every link hop-aligned, output always ready. Every data symbol       latency and
               within 1,500 cycles of its last sample, except the first one after   acquisition
               the start, which also waits for every link's cold search and is      targets, R10
@@ -230,6 +299,18 @@ late_symbol   one link with offset +16 on its second and third hop, the RF model
 acq           every link for 63 hops at 8 dB with offsets drawn per hop within     acquisition
               +-16 samples and CFO within +-20 kHz, no model. At least 2,000 hops  target, R11
               searched, misses listed, hit rate at least 99 %.
+random        every link for eight hops or more, started at random points, at 64   invariants,
+              to 72 cycles a sample and 24 to 30 dB, a fifth of them noise only.   R2, R3, R7,
+              In each hop a link may write new settings of every group, cold       shadow apply,
+              restart, try a start that must get SLVERR, or stop and start a new   corner cases
+              session, with writes and cold restarts drawn around the apply point
+              and 30 % of them within 2 samples of it. LLR and retune TREADY
+              follow drawn patterns with stalls, one stall of 12,000 to 16,000
+              cycles must drop symbols, and one link's streams are fed at 2 to 4
+              cycles a sample for part of a hop. Every packet is compared with
+              the model, drops are held against the intactness rule, the epoch in
+              STATUS must step once after each cold restart, and EVENT_COUNT and
+              IRQ_STATUS must agree with the packets. Four seeds, both builds.
 ============= ==================================================================== ===============
 
 Cover points
@@ -244,6 +325,9 @@ slot lengths 639, 640 and 641               hop_cg
 apply point after position 639              hop_cg
 retune accepted late, and at once           retune_cg
 shadow write within 40 samples of apply     shadow_cg
+settings write or cold restart by cycle     landing_cg, against the apply strobe: earlier,
+                                            2 to 8 cycles before, 1 before, in it, 1 to 8 after,
+                                            later
 LLR TREADY low inside a packet              counted by the LLR monitor
 register access in the first ready cycle    counted by the reset test
 =========================================== ====================================================
@@ -253,12 +337,32 @@ The coverage of each run is printed at its end.
 Results
 -------
 
-All 22 lines of dv/top/tests.txt were run in the simulator and all of them pass, so
-dv/known_failures.txt is empty. The testbench with the tests under load also builds in Verilator
-5.052 (--binary --timing --assert), where stop and stall were run and pass. The random initial
-state run was not repeated with the tests under load.
+All 39 lines of dv/top/tests.txt were run in the simulator. 36 pass, and three fail and are
+listed in dv/known_failures.txt:
 
-Every packet of every run was identical to the model's, dropped ones included.
+- top_smooth (seed 3) draws a second path at 0.49 of the first, and with 16-QAM and smoothing
+  shift 4, 21 of 3,920 LLR signs (0.54 %) are wrong in data symbols 1 to 4 of its fourth hop,
+  over the 0.5 % bound.
+- top_load now runs its target in 16-QAM with smoothing. 29 signs in data symbols 1 to 4 of the
+  first hop, after the cold search, are wrong (0.74 % of the run). The lone and loaded runs are
+  still identical.
+- top_reset_div_init_2 starts from a random state in which sample TREADY is high at the first
+  clock edge while rst_n is low. rst_n falls at 100 ps, but when the reset synchronizer already
+  holds 0 the flops behind it see no falling edge and keep their random values until their first
+  clock. In the other seven runs from a random state every check passes.
+
+In the two sign failures every LLR equals the model's, so they show how far the smoothed pilot
+estimate lags after a search rather than a difference from the specification. Every packet of
+every run was identical to the model's, dropped ones included.
+
+Of the unit tests' runs from a random initial state, common_reset_sync and regfile fail in their
+testbenches, which hold rst_n low from time 0 without a falling edge, so the flops keep their
+random values until the first clock, where a checker property or a command monitor sees them.
+Both are listed as known failures. The other 21 pass.
+
+The testbench also builds in Verilator 5.052 with the options of the coverage target less
+coverage (--timing --assert), where e2e on two hops was run and passes. Verilator's randomize() leaves the fields at zero when it is called from the
+object's own constructor, so no class draws there.
 
 ============================================== =========================== ===========================
 measure                                        single build                diversity build
@@ -270,7 +374,8 @@ first data symbol after a start under 32 (16)  1,391                       1,128
 cold searches, reported apart
 hops with their first data symbol equalized    96 of 96, no drop           48 of 48, no drop
 under full load
-target link alone and under load               35 of 35 packets identical  35 of 35 packets identical
+target link alone and under load, four hops    49 of 49 packets identical  49 of 49 packets identical
+in 16-QAM with smoothing and an output stall
 overfed stream (3 cycles a sample)             6 of 35 dropped, 0 on the   \-
                                                31 neighbours
 stall over data symbols 0 to 2, then 960       686 dropped, 14 hops with   \-
@@ -282,5 +387,27 @@ acquisition at 8 dB, 63 hops on 32 links       2,016 of 2,016 (100 %)      \-
 With random backpressure on the LLR output a lone diversity symbol took up to 201 cycles, which
 does not count against the target because it assumes the output is ready.
 
+The random regression (``make test``, top_random_1 to top_random_div_4) gave, per seed:
+
+============ ===== ======= ======= ====== ==== ===== ===== ======= ======== =======
+run          links packets dropped writes near colds stops refused run time cycles
+============ ===== ======= ======= ====== ==== ===== ===== ======= ======== =======
+single 61    32    3,432   525     108    18   38    11    41      51 s     451,396
+single 62    32    3,454   347     109    14   39    12    30      60 s     452,811
+single 63    32    3,436   350     112    12   27    11    40      83 s     443,834
+single 64    32    3,456   506     124    26   31    12    32      63 s     416,402
+diversity 65 16    1,738   226     58     14   13    8     11      37 s     423,525
+diversity 66 16    1,692   138     48     6    10    2     19      38 s     387,390
+diversity 67 16    1,707   140     61     10   17    5     17      57 s     423,960
+diversity 68 16    1,728   368     58     8    13    5     12      81 s     416,198
+============ ===== ======= ======= ====== ==== ===== ===== ======= ======== =======
+
+Packets are those compared with the model, dropped ones included, and dropped counts the last
+session of each link. Near counts the settings writes whose write cycle fell within 8 cycles of
+an apply strobe. Colds, stops and refused are the cold restarts, the stops with a new start, and
+the starts answered with SLVERR. Every run matched the model on every packet.
+
 Run times in the simulator, four runs at a time on a shared machine, were 8 to 48 seconds for each
 line and 59 to 145 seconds for top_acq_8db (2.6 million cycles), depending on the machine's load.
+Two at a time, the random regression took 37 to 83 seconds a run, each under half a million
+cycles.
