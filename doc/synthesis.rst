@@ -3,11 +3,40 @@ Synthesis and timing
 
 We synthesize the receiver at the slow corner of ASAP7 (RVT cells, SS, 0.63 V, 100 C) against
 one clock of 2,604 ps (384 MHz) with 50 ps of uncertainty, and every data port carries a maximum
-delay of 40 percent of the period and a minimum delay of 20 ps. The RAM wrappers are built with
-``BLX_USE_MACROS``. Two arrays are larger than 4,096 bits and become macros: the equalizer's state
-RAM (eight ``fakeregfile_32x46``) and the output FIFO (two ``fakeregfile_64x64``). Every other
-array stays in flops. That includes the 32 sample tiles of 128 x 24 bits (3,072 bits each), which
-is why the sample buffer alone is about half of the area.
+delay of 40 percent of the period and a minimum delay of 20 ps. The RAM wrappers are built with ``BLX_USE_MACROS``, and an array goes to a macro
+when it holds more than 4,096 bits, or when its depth is exactly that of a register-file macro and
+the macro is smaller than the array in flops (specification, shared blocks, RAM wrappers). That
+gives 43 macros in both builds:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Size
+     - Macros
+     - Why
+   * - sample tiles
+     - 32 of 128 x 24 bits
+     - 32 ``fakeregfile_128x64``, 24 of 64 bits used
+     - depth of the macro, 275 um2 against about 1,660 um2 in flops
+   * - equalizer state RAM
+     - 32 words, over 4,096 bits
+     - eight ``fakeregfile_32x46``
+     - over 4,096 bits
+   * - output FIFO
+     - 64 words, over 4,096 bits
+     - two ``fakeregfile_64x64``
+     - over 4,096 bits
+   * - FFT output buffer
+     - 64 x 36 bits
+     - one ``fakeregfile_64x64``
+     - depth of the macro, 229 um2 against about 1,240 um2 in flops
+
+Every other array stays in flops. The macros take 10,153 um2 of the area of each build, of which
+the sample tiles take 8,806 um2. The sample buffer keeps its two-cycle read: the macro's read data
+(218 ps after the clock) goes through the 32-to-1 tile select of each client into the client's
+output register within the cycle, so no latency was added. Neither the tile select nor the FFT
+buffer's rounding after its macro appears among the failing paths.
 
 The commands, the file layout and the flow settings are described in ``syn/README.rst``. Every
 figure below names the make target that measured it. The RTL was still moving while they were
@@ -47,19 +76,31 @@ Measured by ``make synth``.
      - Estimate slack (ps)
      - Failing endpoints
    * - single
-     - 732,498
-     - 176,510
-     - 112,186
-     - -280
-     - +53
+     - 372,699
+     - 75,222
+     - 67,768
+     - -1,237
+     - -42
      - 170
    * - diversity
-     - 739,236
-     - 176,680
-     - 112,742
-     - -325
-     - +28
-     - 276
+     - 377,326
+     - 75,316
+     - 68,167
+     - -1,173
+     - +31
+     - 133
+
+Moving the sample tiles to macros took about 360,000 cells and 44,400 um2 out of each build. For
+comparison, ``make synth-single`` on the design with the tiles in flops gave 733,023 cells,
+112,229 um2, -239 ps in the netlist and +68 ps estimated, on the same day.
+
+The worst netlist slack is now on the hop sequencer's tick difference (``u_hop_seq.tick_diff_s1``),
+whose source register ``u_ingest.ingest_hop_tick`` drives 35 loads through one small inverter in
+this netlist. The path did not fail with the tiles in flops, and neither end of it changed, so we
+take it for a buffering choice of synthesis that layout repairs. The estimate of the single build
+(-42 ps) is set by the acquisition engines' scale multiply (``rtl/acq/blx_acq_engine.sv:161``),
+which was +68 ps before with the same RTL. Below these two, the worst paths are the multiply stages
+listed further down, at -168 ps (single) and -241 ps (diversity).
 
 Units
 -----
@@ -87,11 +128,11 @@ straight from a register. Units without ``NUM_ANTENNAS`` have one row.
      - +204
      - 0
    * - ``blx_sample_buf``
-     - 363,006
-     - 99,372
-     - 53,407
-     - +87
-     - +300
+     - 6,461
+     - 332
+     - 9,681
+     - +990
+     - +1,061
      - 0
    * - ``blx_hop_seq`` (single)
      - 58,850
@@ -108,19 +149,19 @@ straight from a register. Units without ``NUM_ANTENNAS`` have one row.
      - +9
      - 37
    * - ``blx_scheduler`` (single)
-     - 52,759
-     - 13,049
-     - 9,045
-     - -214
-     - +13
-     - 441
+     - 57,425
+     - 12,090
+     - 9,280
+     - -152
+     - +50
+     - 30
    * - ``blx_scheduler`` (diversity)
-     - 32,188
-     - 8,037
-     - 5,594
-     - -109
-     - +24
-     - 14
+     - 33,768
+     - 7,062
+     - 5,602
+     - -93
+     - +37
+     - 5
    * - ``blx_acq_pool`` (single)
      - 97,631
      - 18,920
@@ -143,19 +184,19 @@ straight from a register. Units without ``NUM_ANTENNAS`` have one row.
      - 0
      - 160
    * - ``blx_fft`` (single)
-     - 21,083
-     - 5,016
-     - 3,083
-     - -82
-     - +61
-     - 10
+     - 21,794
+     - 5,096
+     - 3,172
+     - +58
+     - +146
+     - 0
    * - ``blx_fft`` (diversity)
-     - 21,369
-     - 5,128
-     - 3,133
-     - -97
-     - +30
-     - 9
+     - 22,168
+     - 5,206
+     - 3,226
+     - +40
+     - +129
+     - 0
    * - ``blx_equalizer`` (single)
      - 56,207
      - 9,235
@@ -171,12 +212,12 @@ straight from a register. Units without ``NUM_ANTENNAS`` have one row.
      - +8
      - 43
    * - ``blx_demapper``
-     - 6,763
-     - 1,100
-     - 1,422
-     - -132
-     - +13
-     - 17
+     - 8,792
+     - 1,403
+     - 1,717
+     - -21
+     - +51
+     - 1
    * - ``blx_regfile`` (single)
      - 44,895
      - 10,043
@@ -193,6 +234,16 @@ straight from a register. Units without ``NUM_ANTENNAS`` have one row.
      - 40
 
 ``blx_tracking`` builds the same netlist for both values of ``NUM_ANTENNAS``, so it has one row.
+
+The rows of the scheduler, the FFT and the demapper come from a later run than the others, after
+those units were reworked as described under the next heading. Every failing endpoint of the
+scheduler starts at a port: ``init_busy``, ``ingest_count`` and
+``hop_sched_event``, which in the whole design come from registers of the neighbouring units. With
+the port delays set to zero (``make synth-units`` with ``SYN_UNIT_SDC`` naming a copy of
+``syn/blx_unit.sdc`` whose ``io_max`` is 0), both scheduler builds meet, by +7 ps (single) and
++73 ps (diversity). The one failing endpoint of the demapper is internal. The weight rho + 1 is
+registered and feeds the first multiplies of both axes, and the unbuffered fan-out of its bits
+leaves the high product of one axis 21 ps short. The estimate, which buffers such nets, meets.
 
 Paths that fail in the netlist
 ------------------------------
@@ -289,6 +340,14 @@ Smaller misses, down to -96 ps, are in the CORDIC gain multiply (``rtl/common/bl
 the threshold scaling of the acquisition engines, the MMSE output multiply, the CPE totals, the
 hop sequencer's tick difference and pending-symbol order, and the CSI weight multiply of the
 demapper, which takes the equalizer's output before any register (``rtl/out/blx_demap_llr.sv:76``).
+
+The rows of the FFT twiddle and the scheduler, and the demapper's weight multiply, describe those
+units before their rework, and ``make synth`` was not run on the reworked design. The twiddle now
+looks its coefficient up a cycle ahead and splits each product at bit 8 of the coefficient, the
+derotator splits its gain multiply likewise, the scheduler's age order writes a new place a cycle
+after the link enters and every waiting search has its intact bit beside it, and the demapper
+registers its input and splits its weight multiply at bit 9. The unit figures above show the
+result.
 
 Layout
 ------

@@ -155,6 +155,40 @@ flops behind it before the first clock. The exact first accepting cycle is check
 test. The AXI4-Stream and AXI4-Lite handshakes carry concurrent assertions in the interfaces
 (dv/tb/blx_*_if.sv).
 
+Bound probes
+~~~~~~~~~~~~
+
+Some corner cases can only be told apart inside the block, so small probes are bound from the
+testbench onto unit ports (dv/top/blx_top_probe_binds.sv). They read only the ports that the
+unit sections list, and they hand what they see to the tests through blx_probe_pkg. Every probe
+counts clock cycles from time zero, as the environment does, and the latency test checks that
+the demapper probe's last beats fall in the same cycles as the packets at the LLR port.
+
+====================== ================ =======================================================
+probe                  bound to         records
+====================== ================ =======================================================
+blx_sched_probe        blx_scheduler    jobs on sched_trk_job, completions on
+                                        demap_sched_done, the latest FFT offers
+blx_admission_monitor  blx_scheduler    admission order and the credit hold, below
+blx_hop_probe          blx_hop_seq      every apply strobe on hop_regs_apply
+blx_regfile_probe      blx_regfile      link CFG writes and their distance to the link's apply
+                                        strobe, with a cover property of a write in that cycle
+blx_core_probe         blx_fft_core     the last bin of every run of output bins
+blx_demap_probe        blx_demapper     the cycle of every accepted last LLR beat
+====================== ================ =======================================================
+
+The admission monitor rebuilds, from the scheduler's ports alone, every link's run of closed
+windows with the events they came in, its place in the age order, whether its FFT path, drop
+register or search is busy, the intactness of its head from the hop records and ingest_count,
+and the output credits. A link counts as a candidate only where all of that is certain, so a
+head still in the lookup pipeline, a path freed in the last two cycles, a window within two
+samples of the intactness limit or a search between its event and its result leaves the link out.
+Every admission is then checked: its job is the link's oldest window, its beats fit the credits,
+and no candidate more than two cycles older was waiting. An older candidate that lacked credits
+counts as a violation of the credit hold. The monitor also counts the cycles in which the oldest
+candidate lacks only credits while a younger one could be served, which is the case the credit
+hold exists for.
+
 Reference model
 ---------------
 
@@ -167,6 +201,17 @@ comparison. The check is on by default and is turned off with +BITEXACT=0.
 
 The LLR signs are also checked against the sent bits, which keeps a check that does not depend on
 the model.
+
+The equalizer's own output is compared as well, because a 6-bit LLR saturates and can hide an
+error in the bins it came from. An interface bound to the equalizer inside the block
+(blx_eq_tap_if, bound by dv/tb/blx_eq_tap_bind.sv, so the block gets no new port) captures every
+symbol on the equalizer's output to the demapper: its header, and per data bin z in Q3.12 and the
+CSI in Q10.6 as the equalizer section gives them. The scoreboard keeps the symbols per link and,
+when a processed packet leaves, compares its symbol with the z and CSI of the model's packet bit
+for bit, together with the epoch, mod16 and acq_miss of the header. A symbol that never comes out
+as a packet, a packet without a symbol, and a run with the model but no bound tap all fail. The tap
+also asserts that a symbol's 20 bins come on consecutive cycles under one header, from first to
+last.
 
 dv/model/blx_model_pkg.sv holds what the transmitter and the RF model need from the numerology
 section (hop generator, drift filter, slot lengths, apply point, constellations, sync and pilots),
@@ -194,9 +239,34 @@ e2e              one link over four hops at 64 to 250 cycles a sample with      
                  one mid-hop, random backpressure on the LLR and retune streams.
                  Order, count, TUSER, signs and every retune. Also run at 64
                  cycles a sample and in the diversity build.
-latency          one link alone at the nominal rate, LLR output always ready,     latency target,
-                 16-QAM from the second hop. Every data symbol against 200        R9
-                 cycles, with minimum, mean and maximum reported. Both builds.
+latency          every link of the build alone in turn at one sample per 64       latency target,
+                 cycles, LLR output always ready. The full hops of each line      R9
+                 carry every timing offset from -16 to +16 in both modulations,
+                 and every sample is delayed by 0 to 4 cycles at random, so the
+                 closing samples meet the idle FFT's offers (every 5 cycles) at
+                 every phase. Every data symbol against 200 cycles, with the
+                 minimum and maximum by modulation, offset, offer phase and for
+                 symbols 0 and 13. The test fails if an offset, modulation or
+                 phase was not reached. It also reports the cycles from the FFT
+                 core's last bin of a job to the job's last LLR beat. Run as
+                 top_latency, top_latency_middle and top_latency_upper (links 0
+                 to 10, 11 to 21 and 22 to 31, seven or eight hops each) and
+                 top_latency_div and top_latency_div_upper (links 0 to 7 and 8
+                 to 15, ten hops each).
+hop_in_flight    four hop-aligned links at one sample per 64 cycles with offsets  corner case,
+                 of -1 and -2, so the apply point follows the close of data       R1
+                 symbol 13 while its job runs. From the probes, the link's apply
+                 strobe must fall between the job's grant and its completion on
+                 some jobs, and each such symbol must come out equal to the
+                 model's. The test fails if the case is never hit.
+shadow_edge      one link, modulation changed by single CFG writes committed      shadow apply,
+                 exactly in the link's apply cycle (hops 1 and 4) and in the      corner case
+                 cycle before (hops 0 and 3). The write is placed from the
+                 apply sample's acceptance, the apply strobe 5 cycles later, and
+                 the register file probe confirms where it landed. The write in
+                 the apply cycle must take effect at the following apply point
+                 and the one before at this one, in TUSER, packet length and
+                 CFG_ACTIVE. The test fails unless both cases were hit.
 retune_late      the RF model holds the third hop's request until the link has    R7
                  sent 120 more samples. Counted late by the model and by
                  EVENT_COUNT, irq rises after the 40th sample and before the
@@ -227,6 +297,57 @@ It is not a plusarg, so Verilator runs such a line as a plain run. A unit's mark
 e2e (three hops) and reset run from a random state of blx_ofdm_rx on two seeds in each build,
 and every unit test with an RTL module under test runs once from a random state of that module.
 The reference model test has no RTL and does not.
+
+Quality tests
+~~~~~~~~~~~~~
+
+These tests measure what the LLR comparison cannot show: the accuracy of the equalized bins
+themselves and their CSI in a deep channel null, and the effect of smoothing after a cold search.
+They run the model as every other test does, and dv/top/blx_top_quality_tests.svh holds them.
+
+The EVM test runs 8 links over 8 hops at 30 dB, with a second path of amplitude 0.5 at a delay of
+1 or 2 samples and a random phase per hop and antenna. Both antennas of a diversity link start on
+one boundary. The model keeps every sample the block accepted, and after the run the test writes
+each link's samples, start and settings for the float model (dv/model/float/blx_float_rx.py) and
+runs it from the simulator. The EVM of the design's own equalized bins (z / 4096 against the sent
+point) and the float model's EVM are summed over the same bins of every link.
+
+The pilot-null test gives every hop two paths of amplitudes 1 and 0.99, one sample apart, with the
+phase set so that the null falls on one pilot. The pilot changes from hop to hop, so every pilot
+gets its turn. At that pilot the channel is 43 dB under its mean power. For this stimulus the CSI
+format of the equalizer section predicts, in Q10.6,
+
+.. math::
+
+   \mathrm{csi}(k) = 64 \sum_a \Big( \tfrac{32}{24} \, 10^{\mathrm{SNR}/10} \, |H_a(k)|^2
+   + \textstyle\sum_p |C[j][p]|^2 \Big)
+
+with H_a the channel normalized to the first path, 32/24 the ratio of all bins to used bins, and
+the second term the noise that the interpolation carries from the four pilots into data bin j.
+The data bins next to the null must stay under 4 times this value, and the mean CSI of the bins 8
+or more bins away must be at least 4 times the mean next to the null. Two paths of equal strength
+halve the normalized sync metric, which then lies close to the search threshold, so this test
+counts the misses instead of failing on them. The transmitter follows the search outcomes of the
+model, because the search may lock to either path.
+
+The smoothing test after a cold search picks its stimulus first. It draws seeds for a spare
+transmitter with the link's number and next session, runs the model's search on the sync window
+that seed gives, and keeps the first seed whose cold search leaves 1.7 to 2.5 kHz of CFO. The
+block then runs that stimulus three times from reset, with smoothing off and at smooth_shift 4
+and 7, 16-QAM at 30 dB over two hops. No data symbol of the cold hop may have more wrong signs with
+smoothing than without.
+
+=========== ====================================================================== =============
+test        what it checks                                                         covers
+=========== ====================================================================== =============
+evm         the design's equalized bins against the float model, 16,800 bins, at   accuracy
+            most 0.5 dB worse. Both builds.                                        target
+pilot_null  a pilot in a 43 dB null on every hop, 16-QAM. Packets and bins against a pilot in a
+            the model, CSI next to the null under its bound and under the far      deep null
+            bins' mean. Both builds.
+smooth_cold a cold search that leaves about 2 kHz, smoothing off, at shift 4 and   equalizer,
+            at shift 7, wrong signs compared symbol by symbol.                     smoothing
+=========== ====================================================================== =============
 
 Tests under load
 ~~~~~~~~~~~~~~~~
@@ -267,15 +388,21 @@ full_load     every link hop-aligned, output always ready. Every data symbol    
 overflow      one stream fed at 3 cycles a sample from position 150 to 620 of its  R3, corner
               second hop while every other link is at deadline. That link must     case
               drop at least once and the others never. EVENT_COUNT and the
-              dropped cause of every link agree with the packets.
+              dropped cause of every link agree with the packets. Every symbol of
+              every neighbour that closes from the start of the overflow on must
+              leave within 1,500 cycles, and the admission monitor must find no
+              fault.
 stall         LLR TREADY low from position 100 of the second hop until data        R3, S3, S4,
               symbol 0 is overwritten while symbol 1 is not, then 30 % ready.      S5
               Later low for 960 samples. At least one hop must drop its first
               data symbol and process its second, which must equal the model's
               output with that symbol as the hop's first data job, and the long
-              stall must drop at least a slot's worth. The slow release lets
-              QPSK and 16-QAM jobs compete for credits (S4), which is only
-              checked through the intactness rule and the model.
+              stall must drop at least a slot's worth. Then the output runs at
+              10 % ready from position 500 of the fourth hop to 300 of the fifth,
+              so credits come back slower than jobs could use them. The
+              admission monitor must see the oldest job wait for credits while a
+              younger one could have gone, and no admission that breaks the
+              credit hold (S4) or the age order.
 stop          link A (offset -16) stopped one sample after its data symbol 0       R2, S2
               ended, while the 32 cold searches of the first hop run. Link B
               stopped just after data symbol 5 of its second hop closed, behind
@@ -291,7 +418,13 @@ skew          diversity build, four links with antenna B 4 samples behind A.    
               Later one link's B falls 6 samples further behind: the link must     case
               stop at the sample the model finds, with STATUS skew_error, the
               interrupt and no window after it, until a start with B's boundary
-              moved by the lag. Run with +LAG_B=4.
+              moved by the lag. Run with +LAG_B=4 (top_skew_div) and +LAG_B=10
+              (top_skew_div_lag10), where B's boundary is moved by the lag at the
+              first start and the later hold is 10 samples.
+skew_one      diversity build, two links whose antenna B carries the signal one    corner case,
+              sample behind A on one link and one sample ahead on the other,       R4
+              against the same slot bases, offsets 0 on four hops. Every hop
+              must be acquired and every packet must equal the model's.
 late_symbol   one link with offset +16 on its second and third hop, the RF model   S1
               accepting every request at once, and gain_a changed in the second
               hop. Data symbol 13 of both hops is processed, equals the model and
@@ -328,6 +461,10 @@ shadow write within 40 samples of apply     shadow_cg
 settings write or cold restart by cycle     landing_cg, against the apply strobe: earlier,
                                             2 to 8 cycles before, 1 before, in it, 1 to 8 after,
                                             later
+CFG write in the apply cycle and the one    shadow_edge_cg of the shadow_edge test, and
+before                                      cover_cfg_write_on_apply in blx_regfile_probe
+oldest candidate waiting for credits while  counted by the admission monitor
+a younger one could go
 LLR TREADY low inside a packet              counted by the LLR monitor
 register access in the first ready cycle    counted by the reset test
 =========================================== ====================================================
@@ -367,10 +504,14 @@ object's own constructor, so no class draws there.
 ============================================== =========================== ===========================
 measure                                        single build                diversity build
 ============================================== =========================== ===========================
-lone-link latency, target 200 cycles           160 to 164                  195 to 199
+lone-link latency, target 200 cycles, every    160 to 164                  195 to 199
+link, offset, modulation and offer phase
+(top_latency lines)
+FFT core's last bin to the last LLR beat, lone 63                          66
+link (top_latency lines)
 worst latency, all links finishing together,   1,125                       1,129
 target 1,500 cycles
-first data symbol after a start under 32 (16)  1,391                       1,128
+first data symbol after a start under 32 (16)  1,385                       1,119
 cold searches, reported apart
 hops with their first data symbol equalized    96 of 96, no drop           48 of 48, no drop
 under full load
@@ -378,10 +519,21 @@ target link alone and under load, four hops    49 of 49 packets identical  49 of
 in 16-QAM with smoothing and an output stall
 overfed stream (3 cycles a sample)             6 of 35 dropped, 0 on the   \-
                                                31 neighbours
+neighbours' worst latency during the overflow, 1,094 over 593 symbols      \-
+target 1,500 cycles
 stall over data symbols 0 to 2, then 960       686 dropped, 14 hops with   \-
 samples                                        symbol 0 dropped and 1
                                                processed
 acquisition at 8 dB, 63 hops on 32 links       2,016 of 2,016 (100 %)      \-
+oldest job waiting for credits while a younger 337 cycles, no violation in \-
+one could go, at 10 % ready (top_stall)        2,016 admissions
+jobs with their hop boundary between grant and 12, all equal to the model  \-
+completion (top_hop_in_flight)
+CFG writes in the apply cycle and in the cycle 2 and 2, each applied where \-
+before (top_shadow_edge)                       the interface says
+antenna B one sample behind and one ahead      \-                          4 of 4 hops acquired on
+(top_skew_one_div)                                                         each, 49 of 49 packets
+                                                                           equal to the model
 ============================================== =========================== ===========================
 
 With random backpressure on the LLR output a lone diversity symbol took up to 201 cycles, which
@@ -411,3 +563,40 @@ Run times in the simulator, four runs at a time on a shared machine, were 8 to 4
 line and 59 to 145 seconds for top_acq_8db (2.6 million cycles), depending on the machine's load.
 Two at a time, the random regression took 37 to 83 seconds a run, each under half a million
 cycles.
+
+Quality results
+~~~~~~~~~~~~~~~
+
+The quality tests were run with ``make test`` in the simulator, one line at a time. Every
+equalized symbol and every packet of the evm and pilot_null runs was identical to the model's.
+
+================================================ ======================== ========================
+measure (test)                                   single build             diversity build
+================================================ ======================== ========================
+EVM of the design's equalized bins at 30 dB,     -25.68 dB, float model   -30.20 dB, float model
+second path 0.5, 16,800 bins (evm), target       -25.69 dB                -30.23 dB
+within 0.5 dB of the float model
+mean CSI next to a 43 dB pilot null              2,376 (prediction 3,320) 4,519 (prediction 6,640)
+(pilot_null)
+highest CSI next to the null over its prediction 1.60                     1.46
+mean CSI 8 or more bins from the null, over the  14.2 dB                  11.5 dB
+mean next to it (pilot_null)
+hops that missed their search in the null        4 of 16                  6 of 16
+channel (pilot_null)
+wrong LLR signs in the null channel, 16-QAM      21 of 12,320             25 of 10,640
+(pilot_null)
+================================================ ======================== ========================
+
+The CSI next to the null stays below the prediction, because a residual CFO leaks signal into the
+null bins next to bins -12, -1, 1 and 12 and raises the noise estimate. The far bins mostly sit
+at the 65,535 limit of the CSI format. Two equal paths also disturb the search's CFO estimate. In
+the diversity run a cold search left -5.5 kHz (hop 3062 of link 13), and data symbols 0 to 3 of
+that hop carry 22 of its 25 wrong signs. Warm searches in this channel were off by up to 2 kHz.
+
+In the smoothing test the cold search of the picked stimulus left -1,706 Hz. The design still
+smooths against the stored pilots without the common phase step, and data symbols 1 to 5 of the
+cold hop got 33 wrong signs in all at smooth_shift 4 and 48 at smooth_shift 7, where smoothing off
+got none. The test is listed in dv/known_failures.txt until the design follows the equalizer
+section.
+
+Run times in the simulator were 15 to 25 seconds a line with the machine lightly loaded.

@@ -36,6 +36,11 @@ module blx_chan_est
 
   logic                             cap_prep_valid;
   blx_eq_capture_t                  cap_prep_symbol;
+  // The pilot load strobe is only watched by the checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                             prep_bin_pilot_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  blx_eq_pm_t      [NUM_PILOTS-1:0] prep_bin_pilot;
   blx_eq_sym_t                      prep_bin_symbol;
   logic                             prep_cpe_valid;
   blx_eq_ls_t      [NUM_PILOTS-1:0] prep_cpe_ls;
@@ -44,6 +49,8 @@ module blx_chan_est
   logic            [ EQ_LEAD_W-1:0] prep_cpe_lead;
   logic                             prep_cpe_antenna;
   blx_eq_job_id_t                   prep_cpe_job;
+  logic            [    LINK_W-1:0] prep_step_link;
+  blx_eq_step_t                     step_prep_state;
 
   blx_eq_capture u_capture (
       .clk            (clk),
@@ -61,20 +68,27 @@ module blx_chan_est
   blx_eq_prep #(
       .NUM_ANTENNAS(NUM_ANTENNAS)
   ) u_prep (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .init_clear_valid(init_clear_valid),
-      .init_clear_index(init_clear_index),
-      .cap_prep_valid  (cap_prep_valid),
-      .cap_prep_symbol (cap_prep_symbol),
-      .prep_bin_symbol (prep_bin_symbol),
-      .prep_cpe_valid  (prep_cpe_valid),
-      .prep_cpe_ls     (prep_cpe_ls),
-      .prep_cpe_ref    (prep_cpe_ref),
-      .prep_cpe_recip  (prep_cpe_recip),
-      .prep_cpe_lead   (prep_cpe_lead),
-      .prep_cpe_antenna(prep_cpe_antenna),
-      .prep_cpe_job    (prep_cpe_job)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .init_clear_valid    (init_clear_valid),
+      .init_clear_index    (init_clear_index),
+      .fft_exp_valid       (fft_exp_valid),
+      .fft_exp_antenna     (fft_exp_antenna),
+      .fft_exp_job         (fft_exp_job),
+      .prep_step_link      (prep_step_link),
+      .step_prep_state     (step_prep_state),
+      .cap_prep_valid      (cap_prep_valid),
+      .cap_prep_symbol     (cap_prep_symbol),
+      .prep_bin_pilot_valid(prep_bin_pilot_valid),
+      .prep_bin_pilot      (prep_bin_pilot),
+      .prep_bin_symbol     (prep_bin_symbol),
+      .prep_cpe_valid      (prep_cpe_valid),
+      .prep_cpe_ls         (prep_cpe_ls),
+      .prep_cpe_ref        (prep_cpe_ref),
+      .prep_cpe_recip      (prep_cpe_recip),
+      .prep_cpe_lead       (prep_cpe_lead),
+      .prep_cpe_antenna    (prep_cpe_antenna),
+      .prep_cpe_job        (prep_cpe_job)
   );
 
   blx_eq_cpe #(
@@ -96,12 +110,25 @@ module blx_chan_est
       .est_stats_snr    (est_stats_snr)
   );
 
+  blx_eq_step #(
+      .NUM_ANTENNAS(NUM_ANTENNAS)
+  ) u_step (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .prep_step_link   (prep_step_link),
+      .step_prep_state  (step_prep_state),
+      .est_trk_cpe_valid(est_trk_cpe_valid),
+      .est_trk_cpe      (est_trk_cpe),
+      .cpe_step_follows (prep_cpe_job.follows)
+  );
+
   blx_eq_bin_path u_bin_path (
       .clk             (clk),
       .rst_n           (rst_n),
       .fft_exp_valid   (fft_exp_valid),
       .fft_data_valid  (fft_data_valid),
       .fft_data_bin    (fft_data_bin),
+      .prep_bin_pilot  (prep_bin_pilot),
       .prep_bin_symbol (prep_bin_symbol),
       .bin_term_valid  (est_comb_valid),
       .bin_term_first  (est_comb_first),

@@ -7,7 +7,8 @@ The run file names the link, its antennas, the start arguments, the settings cha
 index), the sample file (one line per sample count: I and Q of antenna A, then of antenna B) and
 the file of sent constellation points ("hop symbol bin re im ..." per line). Both antennas share
 the slot base. The result file gets the EVM of the equalized data bins against the sent points,
-the symbol and hit counts, and one line per hop.
+its error and signal power and the number of points compared, the symbol and hit counts, and one
+line per hop.
 """
 
 import sys
@@ -24,6 +25,7 @@ SYNC_WIN_LAST = 95
 DATA0_LAST = 119
 MAX_OFFSET = 16
 NOISE_FLOOR = 64.0
+STEP_MAGNITUDE_MIN = 4096.0
 
 DATA_BINS = np.array([-12, -10, -9, -8, -7, -6, -5, -3, -2, -1, 1, 2, 3, 5, 6, 7, 8, 9, 10, 12])
 PILOT_BINS = np.array([-11, -4, 4, 11])
@@ -65,6 +67,13 @@ def half_distance(body, reference):
     return 16.0 + second - first
 
 
+def reference_angle(body, reference):
+    """Angle of the second half correlation against the first at zero CFO, in turns."""
+    first = np.sum(body[:16] * np.conj(reference[:16]))
+    second = np.sum(body[16:] * np.conj(reference[16:]))
+    return np.angle(second * np.conj(first)) / (2 * np.pi)
+
+
 def interpolation_matrix():
     delays = np.arange(1, 5)
     pilot_matrix = np.exp(-2j * np.pi * np.outer(PILOT_BINS, delays) / FFT_LEN)
@@ -78,6 +87,7 @@ BODY = sync_body()
 REFERENCE = round_away(BODY.real) + 1j * round_away(BODY.imag)
 REFERENCE_ENERGY = float(np.sum(np.abs(REFERENCE) ** 2))
 HALF_DISTANCE = half_distance(BODY, REFERENCE)
+REFERENCE_ANGLE = reference_angle(BODY, REFERENCE)
 INTERP = interpolation_matrix()
 
 
@@ -145,7 +155,7 @@ def search(windows, hop, carried_cfo):
     hit = metric / (energy * REFERENCE_ENERGY) > hop.settings.threshold / 1024.0
     if hop.cold and abs(angle) > 0.375:
         hit = False
-    residual = angle / HALF_DISTANCE
+    residual = (angle - REFERENCE_ANGLE) / HALF_DISTANCE
     if hop.cold:
         cfo = (hypothesis / 32.0 + residual) * SAMPLE_RATE / carrier_hz(hop.freq)
     else:
@@ -180,6 +190,10 @@ class Link:
         self.noise_count = 0
         self.reference = np.zeros((antennas, 4), dtype=complex)
         self.previous = np.zeros((antennas, 4), dtype=complex)
+        # common phase step of the last job
+        self.step = 1.0 + 0.0j
+        self.step_valid = False
+        self.step_symbol = 0
 
     def start(self, boundary, hop, seed):
         self.running = True
@@ -327,26 +341,35 @@ class Link:
             self.noise += (null_sum - self.noise) / 2.0 ** weight
         variance = np.maximum(self.noise, NOISE_FLOOR)[:, None] / 8.0
 
-        # Pilots, alignment, smoothing, and the common phase against the previous pilots
+        # Pilots, alignment by the window move and the last step, smoothing, and the common
+        # phase against the previous pilots
+        follows = not first and symbol == (self.step_symbol + 1) % 16
         least_squares = spectrum[:, PILOT_BINS % FFT_LEN] * PILOT_VALUES
-        aligned = self.reference.copy()
+        aligned = self.reference * self.step
         previous = self.previous.copy()
         if not first and shift_step != 0:
             turn = np.exp(2j * np.pi * PILOT_BINS * shift_step / FFT_LEN)
             aligned = aligned * turn
             previous = previous * turn
-        if settings.smooth_en and not first:
+        if settings.smooth_en and self.step_valid and follows:
             pilots = aligned + (least_squares - aligned) / 2.0 ** settings.smooth_shift
         else:
             pilots = least_squares
         self.reference = pilots
         self.previous = least_squares
+        rho = 0.0j
         if not first:
             rho = np.sum(least_squares * np.conj(previous))
             angle = np.angle(rho) / (2 * np.pi)
             self.phase_error = wrap_turn(self.phase_error + angle)
             self.kick = self.phase_error / 2.0
             self.loop_freq += self.phase_error / 256.0
+
+        # The step of this job turns the reference of the next one. A correlation that short
+        # stays under the fixed-point floor of 4096 in 16 bits.
+        self.step_valid = follows and abs(rho) >= STEP_MAGNITUDE_MIN
+        self.step = rho / abs(rho) if self.step_valid else 1.0 + 0.0j
+        self.step_symbol = symbol
 
         # Interpolation, maximal-ratio sum and MMSE
         channel = pilots @ INTERP.T
@@ -398,6 +421,7 @@ def main():
 
     error_power = 0.0
     signal_power = 0.0
+    points = 0
     for hop_index, symbol, equalized in outputs:
         for j, value in enumerate(equalized):
             point = sent.get((hop_index, symbol, j))
@@ -405,10 +429,14 @@ def main():
                 continue
             error_power += abs(value - point) ** 2
             signal_power += abs(point) ** 2
+            points += 1
     evm_db = 10.0 * np.log10(error_power / signal_power) if signal_power > 0 else 100.0
 
     with open(sys.argv[2], "w") as handle:
         handle.write(f"evm_db {evm_db:.4f}\n")
+        handle.write(f"error_power {error_power:.9e}\n")
+        handle.write(f"signal_power {signal_power:.9e}\n")
+        handle.write(f"points {points}\n")
         handle.write(f"symbols {len(outputs)}\n")
         handle.write(f"hits {sum(hop.hit for hop in link.hops)}\n")
         for number, hop in enumerate(link.hops):
