@@ -474,23 +474,17 @@ The coverage of each run is printed at its end.
 Results
 -------
 
-All 39 lines of dv/top/tests.txt were run in the simulator. 36 pass, and three fail and are
-listed in dv/known_failures.txt:
+The lines of dv/top/tests.txt were run in the simulator, two at a time, with the random
+regression, the load tests and the runs from a random initial state first. Every line that ran
+passes except top_reset_div_init_2, which is listed in dv/known_failures.txt together with
+top_smooth_cold. The top_reset_div_init_2 run starts from a random state in which sample TREADY
+is high at the first clock edge while rst_n is low. rst_n falls at 100 ps, but when the reset
+synchronizer already holds 0 the flops behind it see no falling edge and keep their random values
+until their first clock. In the other seven runs from a random state every check passes.
 
-- top_smooth (seed 3) draws a second path at 0.49 of the first, and with 16-QAM and smoothing
-  shift 4, 21 of 3,920 LLR signs (0.54 %) are wrong in data symbols 1 to 4 of its fourth hop,
-  over the 0.5 % bound.
-- top_load now runs its target in 16-QAM with smoothing. 29 signs in data symbols 1 to 4 of the
-  first hop, after the cold search, are wrong (0.74 % of the run). The lone and loaded runs are
-  still identical.
-- top_reset_div_init_2 starts from a random state in which sample TREADY is high at the first
-  clock edge while rst_n is low. rst_n falls at 100 ps, but when the reset synchronizer already
-  holds 0 the flops behind it see no falling edge and keep their random values until their first
-  clock. In the other seven runs from a random state every check passes.
-
-In the two sign failures every LLR equals the model's, so they show how far the smoothed pilot
-estimate lags after a search rather than a difference from the specification. Every packet of
-every run was identical to the model's, dropped ones included.
+With the target of the load test in 16-QAM with smoothing, 1 of its 3,920 LLR signs is wrong, and
+top_smooth has 2 of 3,920. In the random regression, the load tests and the e2e and reset runs,
+every packet was identical to the model's, dropped ones included.
 
 Of the unit tests' runs from a random initial state, common_reset_sync and regfile fail in their
 testbenches, which hold rst_n low from time 0 without a falling edge, so the flops keep their
@@ -498,8 +492,10 @@ random values until the first clock, where a checker property or a command monit
 Both are listed as known failures. The other 21 pass.
 
 The testbench also builds in Verilator 5.052 with the options of the coverage target less
-coverage (--timing --assert), where e2e on two hops was run and passes. Verilator's randomize() leaves the fields at zero when it is called from the
-object's own constructor, so no class draws there.
+coverage (--timing --assert), where e2e on two hops and the random regression on six links over
+five hops (seed 61, 393 packets equal to the model) were run and pass. Verilator's randomize()
+leaves the fields at zero when it is called from the object's own constructor, so no class draws
+there.
 
 ============================================== =========================== ===========================
 measure                                        single build                diversity build
@@ -544,14 +540,14 @@ The random regression (``make test``, top_random_1 to top_random_div_4) gave, pe
 ============ ===== ======= ======= ====== ==== ===== ===== ======= ======== =======
 run          links packets dropped writes near colds stops refused run time cycles
 ============ ===== ======= ======= ====== ==== ===== ===== ======= ======== =======
-single 61    32    3,432   525     108    18   38    11    41      51 s     451,396
-single 62    32    3,454   347     109    14   39    12    30      60 s     452,811
-single 63    32    3,436   350     112    12   27    11    40      83 s     443,834
-single 64    32    3,456   506     124    26   31    12    32      63 s     416,402
-diversity 65 16    1,738   226     58     14   13    8     11      37 s     423,525
-diversity 66 16    1,692   138     48     6    10    2     19      38 s     387,390
-diversity 67 16    1,707   140     61     10   17    5     17      57 s     423,960
-diversity 68 16    1,728   368     58     8    13    5     12      81 s     416,198
+single 61    32    3,432   524     108    18   38    11    41      144 s    451,396
+single 62    32    3,454   346     109    14   39    12    30      106 s    452,811
+single 63    32    3,436   350     112    12   27    11    40      127 s    443,834
+single 64    32    3,456   505     124    26   31    12    32      124 s    416,402
+diversity 65 16    1,738   226     58     14   13    8     11      80 s     423,525
+diversity 66 16    1,692   138     48     6    10    2     19      47 s     387,390
+diversity 67 16    1,707   140     61     10   17    5     17      75 s     423,960
+diversity 68 16    1,728   368     58     8    13    5     12      44 s     416,198
 ============ ===== ======= ======= ====== ==== ===== ===== ======= ======== =======
 
 Packets are those compared with the model, dropped ones included, and dropped counts the last
@@ -561,8 +557,8 @@ the starts answered with SLVERR. Every run matched the model on every packet.
 
 Run times in the simulator, four runs at a time on a shared machine, were 8 to 48 seconds for each
 line and 59 to 145 seconds for top_acq_8db (2.6 million cycles), depending on the machine's load.
-Two at a time, the random regression took 37 to 83 seconds a run, each under half a million
-cycles.
+Two at a time on a heavily loaded machine, the random regression took 44 to 144 seconds a run,
+each under half a million cycles.
 
 Quality results
 ~~~~~~~~~~~~~~~
