@@ -185,12 +185,14 @@ latency          every link of the build alone in turn at one sample per 64     
                  cycles, LLR output always ready. The full hops of each line      R9
                  carry every timing offset from -16 to +16 in both modulations,
                  and every sample is delayed by 0 to 4 cycles at random, so the
-                 closing samples meet the idle FFT's offers (every 5 cycles) at
-                 every phase. Every data symbol against 200 cycles, with the
-                 minimum and maximum by modulation, offset, offer phase and for
-                 symbols 0 and 13. The test fails if an offset, modulation or
-                 phase was not reached. It also reports the cycles from the FFT
-                 core's last bin of a job to the job's last LLR beat. Run as
+                 closing samples fall at every phase of the idle FFT's offers,
+                 whose spacing the test measures first. Every data symbol against
+                 200 cycles, with the minimum and maximum by modulation, offset,
+                 offer phase and for symbols 0 and 13. The test fails if an
+                 offset, modulation or phase was not reached. With the level
+                 offer of the FFT section an idle unit offers in every cycle, so
+                 the phase has a single value. It also reports the cycles from
+                 the FFT core's last bin of a job to the job's last LLR beat. Run as
                  top_latency, top_latency_middle and top_latency_upper (links 0
                  to 10, 11 to 21 and 22 to 31, seven or eight hops each) and
                  top_latency_div and top_latency_div_upper (links 0 to 7 and 8

@@ -56,6 +56,9 @@ module blx_admission_monitor
 
   int credits;
   bit credit_pulse_seen;
+
+  // One job per offer: after a grant the offer must have been low for a cycle
+  bit offer_used;
   logic [NUM_STREAMS-1:0][COUNT_W-1:0] count_before;
 
   // What each link looked like in the cycle just sampled, kept to judge the admission that
@@ -128,6 +131,7 @@ module blx_admission_monitor
     end
     credits = CREDITS;
     credit_pulse_seen = 0;
+    offer_used = 0;
   endfunction
 
   // A window of the link leaves the run. The link keeps its age while the next window closed
@@ -199,8 +203,10 @@ module blx_admission_monitor
           credits -= beats_of(sched_trk_job.cfg.mod16);
           serve(link, cycle - 1);
           in_path[link] = 1;
+          offer_used = 1;
         end
       end
+      if (!fft_sched_ready) offer_used = 0;
       for (int link = 0; link < NUM_LINKS; link++) begin
         if (!sched_stats_dropped[link]) continue;
         if (group[link].size() > 0 && (!sched_demap_drop_valid ||
@@ -269,7 +275,8 @@ module blx_admission_monitor
         view[link].needs = needs;
         view[link].lacks_credit = needs > credits;
         // Besides credits, a job needs an offer and a dropped symbol a free drop register
-        view[link].could_go = (needs == BEATS_DROPPED) ? !sched_demap_drop_valid : fft_sched_ready;
+        view[link].could_go = (needs == BEATS_DROPPED) ? !sched_demap_drop_valid :
+            fft_sched_ready && !offer_used;
       end
 
       // The case of the rule: the oldest candidate lacks only credits while a younger one
