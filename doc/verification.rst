@@ -395,8 +395,10 @@ Results
 The 22 lines that dv/top/tests.txt held before the corner-case tests were run in the simulator
 and all of them pass, so dv/known_failures.txt is empty. The lines of the latency sweep, the
 corner cases, overflow, stall and both skew lags were then run one at a time with
-`make test TEST=<name>`, and all of them pass. The testbench with the tests under load also
-builds in Verilator 5.052 (--binary --timing --assert), where stop and stall were run and pass.
+`make test TEST=<name>`, and all of them pass. The figures below for those lines and for
+full_load are from these runs. The testbench with the tests under load also builds in Verilator
+5.052 (--binary --timing --assert), where stop and stall were run and pass, and so does the
+testbench with the probes, where shadow_edge and hop_in_flight were run and pass.
 The random initial state run was not repeated with the tests under load.
 
 Every packet of every run was identical to the model's, dropped ones included.
@@ -404,28 +406,28 @@ Every packet of every run was identical to the model's, dropped ones included.
 ============================================== =========================== ===========================
 measure                                        single build                diversity build
 ============================================== =========================== ===========================
-lone-link latency, target 200 cycles, every    160 to 164                  195 to 199
+lone-link latency, target 200 cycles, every    150                         185
 link, offset, modulation and offer phase
 (top_latency lines)
-FFT core's last bin to the last LLR beat, lone 63                          66
+FFT core's last bin to the last LLR beat, lone 58                          61
 link (top_latency lines)
-worst latency, all links finishing together,   1,125                       1,129
+worst latency, all links finishing together,   1,111                       1,115
 target 1,500 cycles
-first data symbol after a start under 32 (16)  1,385                       1,119
+first data symbol after a start under 32 (16)  1,111                       1,115
 cold searches, reported apart
 hops with their first data symbol equalized    96 of 96, no drop           48 of 48, no drop
 under full load
 target link alone and under load               35 of 35 packets identical  35 of 35 packets identical
-overfed stream (3 cycles a sample)             6 of 35 dropped, 0 on the   \-
+overfed stream (3 cycles a sample)             5 of 35 dropped, 0 on the   \-
                                                31 neighbours
-neighbours' worst latency during the overflow, 1,094 over 593 symbols      \-
+neighbours' worst latency during the overflow, 1,082 over 620 symbols      \-
 target 1,500 cycles
-stall over data symbols 0 to 2, then 960       686 dropped, 14 hops with   \-
+stall over data symbols 0 to 2, then 960       682 dropped, 15 hops with   \-
 samples                                        symbol 0 dropped and 1
                                                processed
 acquisition at 8 dB, 63 hops on 32 links       2,016 of 2,016 (100 %)      \-
-oldest job waiting for credits while a younger 337 cycles, no violation in \-
-one could go, at 10 % ready (top_stall)        2,016 admissions
+oldest job waiting for credits while a younger 1,789 cycles, no violation  \-
+one could go, at 10 % ready (top_stall)        in 2,016 admissions
 jobs with their hop boundary between grant and 12, all equal to the model  \-
 completion (top_hop_in_flight)
 CFG writes in the apply cycle and in the cycle 2 and 2, each applied where \-
@@ -440,6 +442,8 @@ does not count against the target because it assumes the output is ready.
 
 Run times in the simulator, four runs at a time on a shared machine, were 8 to 48 seconds for each
 line and 59 to 145 seconds for top_acq_8db (2.6 million cycles), depending on the machine's load.
+Each line of the latency sweep simulates about 3 million cycles and took 2 to 2.5 minutes with
+one other run beside it, and up to 7 minutes on the shared machine at its busiest.
 
 Quality results
 ~~~~~~~~~~~~~~~
