@@ -243,12 +243,14 @@ latency          every link of the build alone in turn at one sample per 64     
                  cycles, LLR output always ready. The full hops of each line      R9
                  carry every timing offset from -16 to +16 in both modulations,
                  and every sample is delayed by 0 to 4 cycles at random, so the
-                 closing samples meet the idle FFT's offers (every 5 cycles) at
-                 every phase. Every data symbol against 200 cycles, with the
-                 minimum and maximum by modulation, offset, offer phase and for
-                 symbols 0 and 13. The test fails if an offset, modulation or
-                 phase was not reached. It also reports the cycles from the FFT
-                 core's last bin of a job to the job's last LLR beat. Run as
+                 closing samples fall at every phase of the idle FFT's offers,
+                 whose spacing the test measures first. Every data symbol against
+                 200 cycles, with the minimum and maximum by modulation, offset,
+                 offer phase and for symbols 0 and 13. The test fails if an
+                 offset, modulation or phase was not reached. With the level
+                 offer of the FFT section an idle unit offers in every cycle, so
+                 the phase has a single value. It also reports the cycles from
+                 the FFT core's last bin of a job to the job's last LLR beat. Run as
                  top_latency, top_latency_middle and top_latency_upper (links 0
                  to 10, 11 to 21 and 22 to 31, seven or eight hops each) and
                  top_latency_div and top_latency_div_upper (links 0 to 7 and 8
@@ -498,14 +500,14 @@ there.
 ============================================== =========================== ===========================
 measure                                        single build                diversity build
 ============================================== =========================== ===========================
-lone-link latency, target 200 cycles, every    160 to 164                  195 to 199
+lone-link latency, target 200 cycles, every    150                         185
 link, offset, modulation and offer phase
 (top_latency lines)
-FFT core's last bin to the last LLR beat, lone 63                          66
+FFT core's last bin to the last LLR beat, lone 58                          61
 link (top_latency lines)
-worst latency, all links finishing together,   1,125                       1,129
+worst latency, all links finishing together,   1,111                       1,115
 target 1,500 cycles
-first data symbol after a start under 32 (16)  1,385                       1,119
+first data symbol after a start under 32 (16)  1,111                       1,115
 cold searches, reported apart
 hops with their first data symbol equalized    96 of 96, no drop           48 of 48, no drop
 under full load
@@ -513,14 +515,14 @@ target link alone and under load, four hops    49 of 49 packets identical  49 of
 in 16-QAM with smoothing and an output stall
 overfed stream (3 cycles a sample)             6 of 35 dropped, 0 on the   \-
                                                31 neighbours
-neighbours' worst latency during the overflow, 1,094 over 593 symbols      \-
+neighbours' worst latency during the overflow, 1,082 over 620 symbols      \-
 target 1,500 cycles
-stall over data symbols 0 to 2, then 960       686 dropped, 14 hops with   \-
+stall over data symbols 0 to 2, then 960       682 dropped, 15 hops with   \-
 samples                                        symbol 0 dropped and 1
                                                processed
 acquisition at 8 dB, 63 hops on 32 links       2,016 of 2,016 (100 %)      \-
-oldest job waiting for credits while a younger 337 cycles, no violation in \-
-one could go, at 10 % ready (top_stall)        2,016 admissions
+oldest job waiting for credits while a younger 1,789 cycles, no violation  \-
+one could go, at 10 % ready (top_stall)        in 2,016 admissions
 jobs with their hop boundary between grant and 12, all equal to the model  \-
 completion (top_hop_in_flight)
 CFG writes in the apply cycle and in the cycle 2 and 2, each applied where \-
