@@ -477,10 +477,12 @@ Results
 -------
 
 All 51 lines of dv/top/tests.txt were run in the simulator, two at a time. 49 pass, and
-top_reset_div_init_2 and top_smooth_cold fail and are listed in dv/known_failures.txt. The top_reset_div_init_2 run starts from a random state in which sample TREADY
-is high at the first clock edge while rst_n is low. rst_n falls at 100 ps, but when the reset
-synchronizer already holds 0 the flops behind it see no falling edge and keep their random values
-until their first clock. In the other seven runs from a random state every check passes.
+top_reset_div_init_2 and top_smooth_cold fail and are listed in dv/known_failures.txt. The
+quality tests, top_smooth_cold among them, are reported below. The top_reset_div_init_2 run
+starts from a random state in which sample TREADY is high at the first clock edge while rst_n is
+low. rst_n falls at 100 ps, but when the reset synchronizer already holds 0 the flops behind it
+see no falling edge and keep their random values until their first clock. In the other seven runs
+from a random state every check passes.
 
 With the target of the load test in 16-QAM with smoothing, 1 of its 3,920 LLR signs is wrong, and
 top_smooth has 2 of 3,920. In the random regression, the load tests and the e2e and reset runs,
@@ -495,7 +497,8 @@ The testbench also builds in Verilator 5.052 with the options of the coverage ta
 coverage (--timing --assert), where e2e on two hops and the random regression on six links over
 five hops (seed 61, 393 packets equal to the model) were run and pass. Verilator's randomize()
 leaves the fields at zero when it is called from the object's own constructor, so no class draws
-there.
+there. The tests under load were also built there with --binary --timing --assert, and
+stop and stall were run and pass.
 
 ============================================== =========================== ===========================
 measure                                        single build                diversity build
