@@ -55,8 +55,11 @@ module tb_common_reset_sync;
   initial begin
     errors = 0;
     releases = 0;
+    // A falling edge after time 0, so flops that start from a random state see the reset
+    rst_n = 1'b1;
+    #1;
     rst_n = 1'b0;
-    #23;
+    #22;
     for (int pulse = 0; pulse < NUM_PULSES; pulse++) begin
       rst_n = 1'b1;
       releases++;

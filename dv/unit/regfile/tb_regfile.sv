@@ -25,8 +25,10 @@ module tb_regfile;
       .errors(diversity_errors)
   );
 
+  // The first rising edge comes after the benches pull rst_n low at time 1
   initial begin
     clk = 1'b0;
+    #2;
     forever #1 clk = ~clk;
   end
 

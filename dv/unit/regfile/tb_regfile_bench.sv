@@ -706,6 +706,9 @@ module tb_regfile_bench
     done = 1'b0;
     errors = 0;
     model = new(NUM_ANTENNAS);
+    // A falling edge after time 0, so flops that start from a random state see the reset
+    rst_n = 1'b1;
+    #1;
     rst_n = 1'b0;
     init_busy = 1'b1;
     s_axil_awvalid = 1'b0;
