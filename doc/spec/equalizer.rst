@@ -168,7 +168,7 @@ per component. With U = (16384, 0) and no window move this leaves R_p unchanged.
 
 A job follows its predecessor when first_of_hop is clear and its symbol index is one more than
 that of the link's last job, so a dropped symbol breaks the chain. The stored step is usable when
-it is valid (see below) and the job follows its predecessor. With smoothing (cfg.smooth_en set)
+it is steady (see below) and the job follows its predecessor. With smoothing (cfg.smooth_en set)
 and a usable step the new reference is
 
 .. math::
@@ -178,9 +178,10 @@ and a usable step the new reference is
 per component, and otherwise P_p = LS_p. P_p is stored as the stream's new R_p and LS_p as its
 new L_p. A shift of 0 means no smoothing at all. For example, with smooth_shift = 2 each new LS
 value moves the estimate a quarter of the way, and every value of the 3-bit field from 0 to 7 is
-valid. Note that the first data symbol of a hop and the one after it are never blended, because
-no step is known yet. After a dropped symbol, the next two jobs of the link are not blended
-either (the first does not follow its predecessor, and the step it measures spans two symbols).
+valid. Note that the first three data symbols of a hop are never blended, because no steady
+step is known yet. After a dropped symbol, the next three jobs of the link are not blended
+either (the first does not follow its predecessor, the step it measures spans two symbols, and
+the next step has no valid step to be compared with).
 
 Common phase step
 -----------------
@@ -197,16 +198,32 @@ the reciprocal below),
    U = (\mathrm{corr} \; y_m + 2^{L_m}(1 + j)) \ggg (L_m + 1)
 
 per component, which is corr / m in 14 fraction bits and fits 16 bits signed. An invalid step is
-stored as U = (16384, 0). Each link stores U, its valid bit and the job's symbol index, 37 bits
-in flops. In the diversity build both antennas of a job read the step of the link's previous job
+stored as U = (16384, 0).
+
+A valid step is steady when the link's stored step is valid too and the two agree in angle to
+within about 3 degrees. With U the new step and U_s the stored one,
+
+.. math::
+
+   D = (\mathrm{Re}\,U \; \mathrm{Re}\,U_s + \mathrm{Im}\,U \; \mathrm{Im}\,U_s) \ggg 14
+
+(an arithmetic shift of the exact 33-bit sum), and the new step is steady when it is valid, the
+stored step is valid, and D >= 16362, which is rnd(2^14 cos 3 degrees). The stored step here is
+the one of the job's predecessor, because a valid step needs a job that follows its predecessor.
+An invalid step is never steady. The gate keeps the smoothing off while tracking's phase loop
+pulls in, when the step changes from symbol to symbol and the last one no longer predicts the
+next (for example after a cold search that leaves a residual frequency error). Smoothing then
+starts again once the step has settled, and a steady turn of any size is still followed.
+
+Each link stores U, its valid bit, its steady bit and the job's symbol index, 38 bits in flops. In the diversity build both antennas of a job read the step of the link's previous job
 and the new step is stored once, after antenna B. The step is written 50 cycles after the
 exponent beat of the job's last antenna, which is before the link's next job can arrive. Reset
-sets every link's U to (16384, 0), its valid bit to 0 and its symbol index to 0.
+sets every link's U to (16384, 0), its valid and steady bits to 0 and its symbol index to 0.
 
 Note that the step predicts the turn of the next symbol from the turn of the last one. A steady
-frequency error is then followed exactly, and what the smoothing still lags is the change of the
-step from one symbol to the next, for example while tracking's phase loop pulls in after a cold
-search.
+frequency error is then followed exactly. While the step changes by more than the steady bound
+from one symbol to the next the smoothing is off, and a change below the bound is still lagged.
+At low SNR the noise of the step can exceed the bound, so fewer symbols are blended there.
 
 For the interpolation the four pilots share one exponent. With M the largest bit length of v
 (for v >= 0) or of -v - 1 (for v < 0) over the eight components of P, the pilot exponent is
