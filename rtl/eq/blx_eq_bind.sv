@@ -27,6 +27,10 @@ bind blx_equalizer blx_eq_checker #(
     .capture_valid    (u_chan_est.u_prep.cap_prep_valid),
     .capture_due      (u_chan_est.u_prep.valid_pipe[3]),
     .den_recip_valid  (u_mmse.valid_m1),
-    .den_recip_zero   (u_mmse.den_m1 == '0)
+    .den_recip_zero   (u_mmse.den_m1 == '0),
+    .step_read        (u_chan_est.u_prep.valid_pipe[0]),
+    .step_usable      (u_chan_est.u_prep.usable_e1),
+    .step_valid       (u_chan_est.u_prep.link_step_e1.valid),
+    .step_steady      (u_chan_est.u_prep.link_step_e1.steady)
 );
 `endif

@@ -29,7 +29,11 @@ module blx_eq_checker
     input logic         capture_valid,
     input logic         capture_due,
     input logic         den_recip_valid,
-    input logic         den_recip_zero
+    input logic         den_recip_zero,
+    input logic         step_read,
+    input logic         step_usable,
+    input logic         step_valid,
+    input logic         step_steady
 );
 
   localparam int MAX_DATA_GAP = 13;
@@ -186,6 +190,13 @@ module blx_eq_checker
 
   a_den_recip_input :
   assert property (@(posedge clk) disable iff (!rst_n) den_recip_valid |-> !den_recip_zero);
+
+  // The pilots are blended only on a steady step, and a step is only steady when valid
+  a_usable_step_steady :
+  assert property (@(posedge clk) disable iff (!rst_n) step_read && step_usable |-> step_steady);
+
+  a_steady_step_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) step_read && step_steady |-> step_valid);
 
   // Output packets: 20 consecutive beats
   logic [4:0] out_count;

@@ -47,6 +47,7 @@ package blx_eq_pkg;
   localparam int EQ_STEP_W = 16;
   localparam int EQ_STEP_FRAC = 14;
   localparam int EQ_ANGLE_W = 16;
+  localparam int EQ_STEADY_MIN = 16362;
 
   // CPE and pilot SNR
   localparam int EQ_CORR_W = 42;
@@ -113,6 +114,7 @@ package blx_eq_pkg;
     logic signed [EQ_STEP_W-1:0] re;
     logic signed [EQ_STEP_W-1:0] im;
     logic                        valid;
+    logic                        steady;
     logic [SYMBOL_W-1:0]         symbol;
   } blx_eq_step_t;
 

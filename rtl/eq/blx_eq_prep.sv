@@ -87,7 +87,10 @@ module blx_eq_prep
   /* verilator lint_on UNUSEDSIGNAL */
   logic         antenna_e1;
 
+  // The valid bit of the step is only watched by the checker
+  /* verilator lint_off UNUSEDSIGNAL */
   blx_eq_step_t link_step_e1;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign prep_step_link = fft_exp_job.job.link;
 
@@ -109,7 +112,7 @@ module blx_eq_prep
   assign first_e1   = job_e1.job.first_of_hop;
   assign move_e1    = !first_e1 && (job_e1.shift_step != 2'sd0);
   assign follows_e1 = !first_e1 && (job_e1.job.symbol == link_step_e1.symbol + 1'b1);
-  assign usable_e1  = follows_e1 && link_step_e1.valid;
+  assign usable_e1  = follows_e1 && link_step_e1.steady;
 
   // Stream state
   localparam int STATE_W = $bits(blx_eq_state_t);

@@ -1,7 +1,8 @@
 // Common phase step of each link, measured on the link's last job and used to turn its stored pilots
 // before the next job smooths them. The job's CPE correlation is normalized to a unit phasor: the
 // CORDIC gives its magnitude, the Newton-Raphson unit the reciprocal of that, and one multiply scales
-// the correlation to 14 fraction bits. The result is written per link about 50 cycles after the
+// the correlation to 14 fraction bits. The new step is then compared with the link's stored one, and
+// it is steady when the two agree in angle. The result is written per link about 52 cycles after the
 // job's last exponent beat, and read at the next job's exponent beat.
 module blx_eq_step
   import blx_pkg::*;
@@ -34,7 +35,10 @@ module blx_eq_step
   localparam int LOW_W = 9;
   localparam int PART_W = BIN_W + LOW_W + 1;
   localparam int SUM_W = BIN_W + EQ_RECIP_W + 2;
+  localparam int AGREE_PRODUCT_W = 2 * EQ_STEP_W;
+  localparam int AGREE_SUM_W = AGREE_PRODUCT_W + 1;
   localparam logic signed [EQ_STEP_W-1:0] UNIT = EQ_STEP_W'(1 <<< EQ_STEP_FRAC);
+  localparam logic signed [AGREE_SUM_W-1:0] STEADY_MIN = AGREE_SUM_W'(EQ_STEADY_MIN);
 
   // Job of the correlation, held until the step is written
   logic signed [   BIN_W-1:0] corr_re_h;
@@ -150,14 +154,20 @@ module blx_eq_step
     end
   end
 
-  // Unit phasor in 14 fraction bits, or no step
-  logic                       step_valid_q3;
-  blx_eq_step_t               step_q3;
-  logic                       usable;
-  logic         [EQ_LEAD_W:0] drop;
+  // Unit phasor in 14 fraction bits, or no step. The link's stored step is taken alongside, before
+  // this job's write replaces it.
+  blx_eq_step_t                    step_store      [LINKS];
+  logic                            step_valid_q3;
+  blx_eq_step_t                    step_q3;
+  logic signed  [   EQ_STEP_W-1:0] stored_re_q3;
+  logic signed  [   EQ_STEP_W-1:0] stored_im_q3;
+  logic                            stored_valid_q3;
+  logic         [LINK_INDEX_W-1:0] link_q3;
+  logic                            measured;
+  logic         [     EQ_LEAD_W:0] drop;
 
-  assign usable = follows_h && mag_large;
-  assign drop   = (EQ_LEAD_W + 1)'(lead_q2) + 1'b1;
+  assign measured = follows_h && mag_large;
+  assign drop     = (EQ_LEAD_W + 1)'(lead_q2) + 1'b1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) step_valid_q3 <= 1'b0;
@@ -166,23 +176,77 @@ module blx_eq_step
 
   always_ff @(posedge clk) begin
     if (scale_valid_q2) begin
-      step_q3.re     <= usable ? EQ_STEP_W'(re_sum_q2 >>> drop) : UNIT;
-      step_q3.im     <= usable ? EQ_STEP_W'(im_sum_q2 >>> drop) : '0;
-      step_q3.valid  <= usable;
-      step_q3.symbol <= symbol_h;
+      step_q3.re      <= measured ? EQ_STEP_W'(re_sum_q2 >>> drop) : UNIT;
+      step_q3.im      <= measured ? EQ_STEP_W'(im_sum_q2 >>> drop) : '0;
+      step_q3.valid   <= measured;
+      step_q3.steady  <= 1'b0;
+      step_q3.symbol  <= symbol_h;
+      stored_re_q3    <= step_store[link_h[LINK_INDEX_W-1:0]].re;
+      stored_im_q3    <= step_store[link_h[LINK_INDEX_W-1:0]].im;
+      stored_valid_q3 <= step_store[link_h[LINK_INDEX_W-1:0]].valid;
+      link_q3         <= link_h[LINK_INDEX_W-1:0];
     end
   end
 
-  // Per-link store
-  blx_eq_step_t step_store[LINKS];
+  // Agreement with the stored step: products
+  logic                               step_valid_q4;
+  blx_eq_step_t                       step_q4;
+  logic                               both_valid_q4;
+  logic         [   LINK_INDEX_W-1:0] link_q4;
+  logic signed  [AGREE_PRODUCT_W-1:0] agree_re_q4;
+  logic signed  [AGREE_PRODUCT_W-1:0] agree_im_q4;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) step_valid_q4 <= 1'b0;
+    else step_valid_q4 <= step_valid_q3;
+  end
+
+  always_ff @(posedge clk) begin
+    if (step_valid_q3) begin
+      agree_re_q4   <= step_q3.re * stored_re_q3;
+      agree_im_q4   <= step_q3.im * stored_im_q3;
+      both_valid_q4 <= step_q3.valid && stored_valid_q3;
+      step_q4       <= step_q3;
+      link_q4       <= link_q3;
+    end
+  end
+
+  // Agreement: sum
+  logic                            step_valid_q5;
+  blx_eq_step_t                    step_q5;
+  logic                            both_valid_q5;
+  logic         [LINK_INDEX_W-1:0] link_q5;
+  logic signed  [ AGREE_SUM_W-1:0] agree_q5;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) step_valid_q5 <= 1'b0;
+    else step_valid_q5 <= step_valid_q4;
+  end
+
+  always_ff @(posedge clk) begin
+    if (step_valid_q4) begin
+      agree_q5      <= AGREE_SUM_W'(agree_re_q4) + AGREE_SUM_W'(agree_im_q4);
+      both_valid_q5 <= both_valid_q4;
+      step_q5       <= step_q4;
+      link_q5       <= link_q4;
+    end
+  end
+
+  // Per-link store, with the steady bit set on the way in
+  blx_eq_step_t step_write;
+
+  always_comb begin
+    step_write        = step_q5;
+    step_write.steady = both_valid_q5 && ((agree_q5 >>> EQ_STEP_FRAC) >= STEADY_MIN);
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int l = 0; l < LINKS; l++) begin
-        step_store[l] <= '{re: UNIT, im: '0, valid: 1'b0, symbol: '0};
+        step_store[l] <= '{re: UNIT, im: '0, valid: 1'b0, steady: 1'b0, symbol: '0};
       end
-    end else if (step_valid_q3) begin
-      step_store[link_h[LINK_INDEX_W-1:0]] <= step_q3;
+    end else if (step_valid_q5) begin
+      step_store[link_q5] <= step_write;
     end
   end
 
