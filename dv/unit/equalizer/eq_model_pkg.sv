@@ -254,6 +254,7 @@ package eq_model_pkg;
     longint  step_re      [NUM_STREAMS];
     longint  step_im      [NUM_STREAMS];
     bit      step_valid   [NUM_STREAMS];
+    bit      step_steady  [NUM_STREAMS];
     int      step_symbol  [NUM_STREAMS];
 
     // The current job: whether it follows its predecessor, and whether its step is usable
@@ -277,6 +278,7 @@ package eq_model_pkg;
         step_re[s]     = 16384;
         step_im[s]     = 0;
         step_valid[s]  = 0;
+        step_steady[s] = 0;
         step_symbol[s] = 0;
         for (int p = 0; p < NUM_PILOTS; p++) begin
           ref_re[s][p]  = 0;
@@ -462,9 +464,12 @@ package eq_model_pkg;
       int total_snr = 0;
       int drop;
       longint magnitude;
+      bit new_valid;
+      longint new_re, new_im;
+      longint agreement;
 
       follows = !job.first_of_hop && (job.symbol == ((step_symbol[job.link] + 1) % 16));
-      usable  = follows && step_valid[job.link];
+      usable  = follows && step_steady[job.link];
       use_re  = step_re[job.link];
       use_im  = step_im[job.link];
 
@@ -480,20 +485,26 @@ package eq_model_pkg;
       job.cpe_re = job.first_of_hop ? 0 : int'(total_re >>> drop);
       job.cpe_im = job.first_of_hop ? 0 : int'(total_im >>> drop);
 
-      // The step of this job, for the link's next one
-      magnitude = cordic_magnitude(job.cpe_re, job.cpe_im);
-      step_symbol[job.link] = job.symbol;
-      step_valid[job.link] = follows && (magnitude >= 4096);
-      if (step_valid[job.link]) begin
+      // The step of this job, for the link's next one. It is steady when the stored step was valid
+      // too and the two agree to within the steady bound.
+      magnitude  = cordic_magnitude(job.cpe_re, job.cpe_im);
+      new_valid  = follows && (magnitude >= 4096);
+      if (new_valid) begin
         longint recip_mag;
         int lead_mag;
         recip(magnitude, recip_mag, lead_mag);
-        step_re[job.link] = (job.cpe_re * recip_mag + (longint'(1) << lead_mag)) >>> (lead_mag + 1);
-        step_im[job.link] = (job.cpe_im * recip_mag + (longint'(1) << lead_mag)) >>> (lead_mag + 1);
+        new_re = (job.cpe_re * recip_mag + (longint'(1) << lead_mag)) >>> (lead_mag + 1);
+        new_im = (job.cpe_im * recip_mag + (longint'(1) << lead_mag)) >>> (lead_mag + 1);
       end else begin
-        step_re[job.link] = 16384;
-        step_im[job.link] = 0;
+        new_re = 16384;
+        new_im = 0;
       end
+      agreement = (new_re * step_re[job.link] + new_im * step_im[job.link]) >>> 14;
+      step_steady[job.link] = new_valid && step_valid[job.link] && (agreement >= 16362);
+      step_valid[job.link] = new_valid;
+      step_re[job.link] = new_re;
+      step_im[job.link] = new_im;
+      step_symbol[job.link] = job.symbol;
 
       for (int j = 0; j < NUM_DATA; j++) begin
         longint c, u_re, u_im, den, recip_den, num_re, num_im, csi;
