@@ -215,9 +215,10 @@ pulls in, when the step changes from symbol to symbol and the last one no longer
 next (for example after a cold search that leaves a residual frequency error). Smoothing then
 starts again once the step has settled, and a steady turn of any size is still followed.
 
-Each link stores U, its valid bit, its steady bit and the job's symbol index, 38 bits in flops. In the diversity build both antennas of a job read the step of the link's previous job
-and the new step is stored once, after antenna B. The step is written 50 cycles after the
-exponent beat of the job's last antenna, which is before the link's next job can arrive. Reset
+Each link stores U, its valid bit, its steady bit and the job's symbol index, 38 bits in flops.
+In the diversity build both antennas of a job read the step of the link's previous job and the
+new step is stored once, after antenna B. The step is written 52 cycles after the exponent beat
+of the job's last antenna, which is before the link's next job can arrive. Reset
 sets every link's U to (16384, 0), its valid and steady bits to 0 and its symbol index to 0.
 
 Note that the step predicts the turn of the next symbol from the turn of the last one. A steady
