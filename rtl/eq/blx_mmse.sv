@@ -26,6 +26,10 @@ module blx_mmse
   localparam int Z_PROD_W = EQ_NUM_W + EQ_RECIP_W + 1;
   localparam int Z_SHIFT = EQ_RECIP_FRAC + EQ_NUM_LEAD - EQ_FRAC;
   localparam int CSI_DROP = EQ_FRAC - EQ_SNR_FRAC;
+  localparam int NUM_LOW_W = EQ_NUM_W / 2;
+  localparam int NUM_HIGH_W = EQ_NUM_W - NUM_LOW_W;
+  localparam int HIGH_PART_W = NUM_HIGH_W + EQ_RECIP_W + 1;
+  localparam int LOW_PART_W = NUM_LOW_W + EQ_RECIP_W;
 
   typedef struct packed {
     logic                          first;
@@ -118,7 +122,8 @@ module blx_mmse
   tag_t                          tag_m7;
   logic signed [   EQ_NUM_W-1:0] num_re_m7;
   logic signed [   EQ_NUM_W-1:0] num_im_m7;
-  logic        [ EQ_RECIP_W-1:0] recip_m7;
+  (* keep *)logic        [ EQ_RECIP_W-1:0] recip_re_m7;
+  (* keep *)logic        [ EQ_RECIP_W-1:0] recip_im_m7;
   logic        [      CSI_W-1:0] csi_m7;
   logic        [EQ_COMB_C_W-1:0] csi_rounded;
 
@@ -138,17 +143,31 @@ module blx_mmse
       };
       num_re_m7 <= scale_signal(wait_carry[WAIT-1].re, recip_lead);
       num_im_m7 <= scale_signal(wait_carry[WAIT-1].im, recip_lead);
-      recip_m7 <= recip_value;
+      recip_re_m7 <= recip_value;
+      recip_im_m7 <= recip_value;
       csi_m7 <= (csi_rounded > EQ_COMB_C_W'({CSI_W{1'b1}})) ? {CSI_W{1'b1}} : CSI_W'(csi_rounded);
     end
   end
 
-  // Multiply by the reciprocal
-  logic                       valid_m8;
-  tag_t                       tag_m8;
-  logic signed [Z_PROD_W-1:0] z_re_m8;
-  logic signed [Z_PROD_W-1:0] z_im_m8;
-  logic        [   CSI_W-1:0] csi_m8;
+  // Multiply by the reciprocal, in two parts of the signal
+  // Each part is formed at its own width, which keeps its carry chain short
+  function automatic logic signed [HIGH_PART_W-1:0] times_high(
+      input logic signed [EQ_NUM_W-1:0] value, input logic [EQ_RECIP_W-1:0] recip);
+    return NUM_HIGH_W'(value >>> NUM_LOW_W) * $signed({1'b0, recip});
+  endfunction
+
+  function automatic logic [LOW_PART_W-1:0] times_low(input logic signed [EQ_NUM_W-1:0] value,
+                                                      input logic [EQ_RECIP_W-1:0] recip);
+    return value[NUM_LOW_W-1:0] * recip;
+  endfunction
+
+  logic                          valid_m8;
+  tag_t                          tag_m8;
+  logic signed [HIGH_PART_W-1:0] z_re_hi_m8;
+  logic        [ LOW_PART_W-1:0] z_re_lo_m8;
+  logic signed [HIGH_PART_W-1:0] z_im_hi_m8;
+  logic        [ LOW_PART_W-1:0] z_im_lo_m8;
+  logic        [      CSI_W-1:0] csi_m8;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) valid_m8 <= 1'b0;
@@ -157,19 +176,23 @@ module blx_mmse
 
   always_ff @(posedge clk) begin
     if (valid_m7) begin
-      tag_m8  <= tag_m7;
-      z_re_m8 <= num_re_m7 * $signed({1'b0, recip_m7});
-      z_im_m8 <= num_im_m7 * $signed({1'b0, recip_m7});
-      csi_m8  <= csi_m7;
+      tag_m8     <= tag_m7;
+      z_re_hi_m8 <= times_high(num_re_m7, recip_re_m7);
+      z_re_lo_m8 <= times_low(num_re_m7, recip_re_m7);
+      z_im_hi_m8 <= times_high(num_im_m7, recip_im_m7);
+      z_im_lo_m8 <= times_low(num_im_m7, recip_im_m7);
+      csi_m8     <= csi_m7;
     end
   end
 
-  // Round half up and saturate to Q3.12
-  function automatic logic signed [EQ_W-1:0] round_z(input logic signed [Z_PROD_W-1:0] value);
+  // Join the parts, round half up and saturate to Q3.12
+  function automatic logic signed [EQ_W-1:0] round_z(input logic signed [HIGH_PART_W-1:0] high,
+                                                     input logic [LOW_PART_W-1:0] low);
     localparam logic signed [Z_PROD_W-1:0] Max = (1 <<< (EQ_W - 1)) - 1;
     localparam logic signed [Z_PROD_W-1:0] Min = -(1 <<< (EQ_W - 1));
     logic signed [Z_PROD_W-1:0] rounded;
-    rounded = (value + Z_PROD_W'(1 <<< (Z_SHIFT - 1))) >>> Z_SHIFT;
+    rounded = ((Z_PROD_W'(high) <<< NUM_LOW_W) + $signed(Z_PROD_W'(low)) +
+               Z_PROD_W'(1 <<< (Z_SHIFT - 1))) >>> Z_SHIFT;
     if (rounded > Max) return EQ_W'(Max);
     if (rounded < Min) return EQ_W'(Min);
     return EQ_W'(rounded);
@@ -185,8 +208,8 @@ module blx_mmse
       mmse_demap_first   <= tag_m8.first;
       mmse_demap_last    <= tag_m8.last;
       mmse_demap_hdr     <= tag_m8.hdr;
-      mmse_demap_bin.re  <= round_z(z_re_m8);
-      mmse_demap_bin.im  <= round_z(z_im_m8);
+      mmse_demap_bin.re  <= round_z(z_re_hi_m8, z_re_lo_m8);
+      mmse_demap_bin.im  <= round_z(z_im_hi_m8, z_im_lo_m8);
       mmse_demap_bin.csi <= csi_m8;
     end
   end
