@@ -137,20 +137,18 @@ module blx_eq_cpe
     end
   end
 
-  // Products joined from their parts
-  function automatic logic signed [CORR_PROD_W-1:0] joined(input logic signed [PART_W-1:0] high,
-                                                           input logic signed [PART_W-1:0] low);
-    return (CORR_PROD_W'(high) <<< SPLIT_W) + CORR_PROD_W'(low);
-  endfunction
+  // Sums of the parts, high with high and low with low, so the next stages add short words
+  localparam int PART_SUM_W = PART_W + 1;
+  localparam int PART_ACC_W = PART_SUM_W + 2;
 
-  logic                          valid_j1;
-  logic                          start_j1;
-  logic signed [CORR_PROD_W-1:0] corr_rr_j1;
-  logic signed [CORR_PROD_W-1:0] corr_ii_j1;
-  logic signed [CORR_PROD_W-1:0] corr_ir_j1;
-  logic signed [CORR_PROD_W-1:0] corr_ri_j1;
-  logic        [  EQ_PPOW_W-1:0] pow_re_j1;
-  logic        [  EQ_PPOW_W-1:0] pow_im_j1;
+  logic                         valid_j1;
+  logic                         start_j1;
+  logic signed [PART_SUM_W-1:0] corr_re_hi_j1;
+  logic signed [PART_SUM_W-1:0] corr_re_lo_j1;
+  logic signed [PART_SUM_W-1:0] corr_im_hi_j1;
+  logic signed [PART_SUM_W-1:0] corr_im_lo_j1;
+  logic signed [PART_SUM_W-1:0] pow_hi_j1;
+  logic signed [PART_SUM_W-1:0] pow_lo_j1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -164,47 +162,91 @@ module blx_eq_cpe
 
   always_ff @(posedge clk) begin
     if (valid_m1) begin
-      corr_rr_j1 <= joined(corr_rr_hi_m1, corr_rr_lo_m1);
-      corr_ii_j1 <= joined(corr_ii_hi_m1, corr_ii_lo_m1);
-      corr_ir_j1 <= joined(corr_ir_hi_m1, corr_ir_lo_m1);
-      corr_ri_j1 <= joined(corr_ri_hi_m1, corr_ri_lo_m1);
-      pow_re_j1  <= EQ_PPOW_W'(joined(pow_re_hi_m1, pow_re_lo_m1));
-      pow_im_j1  <= EQ_PPOW_W'(joined(pow_im_hi_m1, pow_im_lo_m1));
+      corr_re_hi_j1 <= PART_SUM_W'(corr_rr_hi_m1) + PART_SUM_W'(corr_ii_hi_m1);
+      corr_re_lo_j1 <= PART_SUM_W'(corr_rr_lo_m1) + PART_SUM_W'(corr_ii_lo_m1);
+      corr_im_hi_j1 <= PART_SUM_W'(corr_ir_hi_m1) - PART_SUM_W'(corr_ri_hi_m1);
+      corr_im_lo_j1 <= PART_SUM_W'(corr_ir_lo_m1) - PART_SUM_W'(corr_ri_lo_m1);
+      pow_hi_j1     <= PART_SUM_W'(pow_re_hi_m1) + PART_SUM_W'(pow_im_hi_m1);
+      pow_lo_j1     <= PART_SUM_W'(pow_re_lo_m1) + PART_SUM_W'(pow_im_lo_m1);
     end
   end
 
-  // LS times conj(reference), and |LS|^2
-  logic                        valid_m2;
-  logic                        start_m2;
-  logic signed [CORR_PROD_W:0] corr_re_m2;
-  logic signed [CORR_PROD_W:0] corr_im_m2;
-  logic        [EQ_PPOW_W-1:0] pow_m2;
+  // Accumulate the parts over the pilots
+  // Antenna B starts from antenna A's sums, so the correlation comes out with both antennas added and
+  // needs no wide add after the accumulators.
+  logic                         valid_m2;
+  logic                         start_m2;
+  logic                         last_m2;
+  logic        [NUM_PILOTS-1:0] count_m2;
+  (* keep *)logic                         restart_corr_re_j1;
+  (* keep *)logic                         restart_corr_im_j1;
+  (* keep *)logic                         restart_pow_j1;
+  logic signed [PART_ACC_W-1:0] corr_re_hi_m2;
+  logic signed [PART_ACC_W-1:0] corr_re_lo_m2;
+  logic signed [PART_ACC_W-1:0] corr_im_hi_m2;
+  logic signed [PART_ACC_W-1:0] corr_im_lo_m2;
+  logic signed [PART_ACC_W-1:0] pow_hi_m2;
+  logic signed [PART_ACC_W-1:0] pow_lo_m2;
+  logic signed [PART_ACC_W-1:0] held_re_hi;
+  logic signed [PART_ACC_W-1:0] held_re_lo;
+  logic signed [PART_ACC_W-1:0] held_im_hi;
+  logic signed [PART_ACC_W-1:0] held_im_lo;
+  logic signed [PART_ACC_W-1:0] seed_re_hi_j1;
+  logic signed [PART_ACC_W-1:0] seed_re_lo_j1;
+  logic signed [PART_ACC_W-1:0] seed_im_hi_j1;
+  logic signed [PART_ACC_W-1:0] seed_im_lo_j1;
+  logic                         antenna_sum;
+  logic                         hold_only;
+
+  assign antenna_sum = (NUM_ANTENNAS == 2) && prep_cpe_antenna;
+  assign hold_only   = (NUM_ANTENNAS == 2) && !prep_cpe_antenna;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_m2 <= 1'b0;
-      start_m2 <= 1'b0;
+      restart_corr_re_j1 <= 1'b0;
+      restart_corr_im_j1 <= 1'b0;
+      restart_pow_j1     <= 1'b0;
+      valid_m2           <= 1'b0;
+      start_m2           <= 1'b0;
     end else begin
-      valid_m2 <= valid_j1;
-      start_m2 <= start_j1;
+      restart_corr_re_j1 <= start_m1;
+      restart_corr_im_j1 <= start_m1;
+      restart_pow_j1     <= start_m1;
+      valid_m2           <= valid_j1;
+      start_m2           <= start_j1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_m1 && start_m1) begin
+      seed_re_hi_j1 <= antenna_sum ? held_re_hi : '0;
+      seed_re_lo_j1 <= antenna_sum ? held_re_lo : '0;
+      seed_im_hi_j1 <= antenna_sum ? held_im_hi : '0;
+      seed_im_lo_j1 <= antenna_sum ? held_im_lo : '0;
     end
   end
 
   always_ff @(posedge clk) begin
     if (valid_j1) begin
-      corr_re_m2 <= (CORR_PROD_W + 1)'(corr_rr_j1) + (CORR_PROD_W + 1)'(corr_ii_j1);
-      corr_im_m2 <= (CORR_PROD_W + 1)'(corr_ir_j1) - (CORR_PROD_W + 1)'(corr_ri_j1);
-      pow_m2     <= pow_re_j1 + pow_im_j1;
+      corr_re_hi_m2 <= (restart_corr_re_j1 ? seed_re_hi_j1 : corr_re_hi_m2) + PART_ACC_W'(corr_re_hi_j1);
+      corr_re_lo_m2 <= (restart_corr_re_j1 ? seed_re_lo_j1 : corr_re_lo_m2) + PART_ACC_W'(corr_re_lo_j1);
+      corr_im_hi_m2 <= (restart_corr_im_j1 ? seed_im_hi_j1 : corr_im_hi_m2) + PART_ACC_W'(corr_im_hi_j1);
+      corr_im_lo_m2 <= (restart_corr_im_j1 ? seed_im_lo_j1 : corr_im_lo_m2) + PART_ACC_W'(corr_im_lo_j1);
+      pow_hi_m2 <= (restart_pow_j1 ? '0 : pow_hi_m2) + PART_ACC_W'(pow_hi_j1);
+      pow_lo_m2 <= (restart_pow_j1 ? '0 : pow_lo_m2) + PART_ACC_W'(pow_lo_j1);
     end
   end
 
-  // Accumulate over the pilots
-  logic                         last_m2;
-  logic                         done_acc;
-  logic signed [ EQ_CORR_W-1:0] corr_re_acc;
-  logic signed [ EQ_CORR_W-1:0] corr_im_acc;
-  logic        [ EQ_PPOW_W-1:0] pow_acc;
-  logic        [NUM_PILOTS-1:0] count_m2;
+  // Join the parts once the last pilot is in
+  logic                        done_acc;
+  logic signed [EQ_CORR_W-1:0] corr_re_acc;
+  logic signed [EQ_CORR_W-1:0] corr_im_acc;
+  logic        [EQ_PPOW_W-1:0] pow_acc;
+
+  function automatic logic signed [EQ_CORR_W-1:0] joined(input logic signed [PART_ACC_W-1:0] high,
+                                                         input logic signed [PART_ACC_W-1:0] low);
+    return (EQ_CORR_W'(high) <<< SPLIT_W) + EQ_CORR_W'(low);
+  endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -216,33 +258,29 @@ module blx_eq_cpe
     end
   end
 
-  assign last_m2 = valid_m2 && !start_m2 && (count_m2 == NUM_PILOTS'(NUM_PILOTS - 1));
-
   always_ff @(posedge clk) begin
-    if (valid_m2) begin
-      if (start_m2) begin
-        corr_re_acc <= EQ_CORR_W'(corr_re_m2);
-        corr_im_acc <= EQ_CORR_W'(corr_im_m2);
-        pow_acc     <= pow_m2;
-      end else begin
-        corr_re_acc <= corr_re_acc + EQ_CORR_W'(corr_re_m2);
-        corr_im_acc <= corr_im_acc + EQ_CORR_W'(corr_im_m2);
-        pow_acc     <= pow_acc + pow_m2;
-      end
+    if (done_acc && hold_only) begin
+      held_re_hi <= corr_re_hi_m2;
+      held_re_lo <= corr_re_lo_m2;
+      held_im_hi <= corr_im_hi_m2;
+      held_im_lo <= corr_im_lo_m2;
     end
   end
 
-  // Sum over antennas
-  logic                        antenna_sum;
-  logic                        hold_only;
-  logic signed [EQ_CORR_W-1:0] held_corr_re;
-  logic signed [EQ_CORR_W-1:0] held_corr_im;
+  assign last_m2 = valid_m2 && !start_m2 && (count_m2 == NUM_PILOTS'(NUM_PILOTS - 1));
+
+  always_ff @(posedge clk) begin
+    if (last_m2) begin
+      corr_re_acc <= joined(corr_re_hi_m2, corr_re_lo_m2);
+      corr_im_acc <= joined(corr_im_hi_m2, corr_im_lo_m2);
+      pow_acc     <= EQ_PPOW_W'(joined(pow_hi_m2, pow_lo_m2));
+    end
+  end
+
+  // Total over antennas, held back for antenna A
   logic                        valid_n1;
   logic signed [EQ_CORR_W-1:0] total_re_n1;
   logic signed [EQ_CORR_W-1:0] total_im_n1;
-
-  assign antenna_sum = (NUM_ANTENNAS == 2) && prep_cpe_antenna;
-  assign hold_only   = (NUM_ANTENNAS == 2) && !prep_cpe_antenna;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) valid_n1 <= 1'b0;
@@ -250,19 +288,9 @@ module blx_eq_cpe
   end
 
   always_ff @(posedge clk) begin
-    if (done_acc && hold_only) begin
-      held_corr_re <= corr_re_acc;
-      held_corr_im <= corr_im_acc;
-    end
-    // Every total of the diversity build is antenna B's, so it always adds antenna A's
     if (done_acc && !hold_only) begin
-      if (NUM_ANTENNAS == 2) begin
-        total_re_n1 <= corr_re_acc + held_corr_re;
-        total_im_n1 <= corr_im_acc + held_corr_im;
-      end else begin
-        total_re_n1 <= corr_re_acc;
-        total_im_n1 <= corr_im_acc;
-      end
+      total_re_n1 <= corr_re_acc;
+      total_im_n1 <= corr_im_acc;
     end
   end
 
