@@ -83,11 +83,15 @@ module blx_eq_prep
 
   // Job of the symbol
   /* verilator lint_off UNUSEDSIGNAL */
-  blx_fft_job_t job_e1;
+  blx_fft_job_t                                 job_e1;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic         antenna_e1;
+  logic                                         antenna_e1;
 
-  blx_eq_step_t link_step_e1;
+  blx_eq_step_t                                 link_step_e1;
+
+  // Each pilot's turn products read their own copy of the step
+  (* keep *)logic         [NUM_PILOTS-1:0][EQ_STEP_W-1:0] step_re_e1;
+  (* keep *)logic         [NUM_PILOTS-1:0][EQ_STEP_W-1:0] step_im_e1;
 
   assign prep_step_link = fft_exp_job.job.link;
 
@@ -96,6 +100,10 @@ module blx_eq_prep
       job_e1       <= fft_exp_job;
       antenna_e1   <= fft_exp_antenna;
       link_step_e1 <= step_prep_state;
+      for (int p = 0; p < NUM_PILOTS; p++) begin
+        step_re_e1[p] <= step_prep_state.re;
+        step_im_e1[p] <= step_prep_state.im;
+      end
     end
   end
 
@@ -178,20 +186,26 @@ module blx_eq_prep
   always_ff @(posedge clk) begin
     if (valid_pipe[0]) begin
       for (int p = 0; p < NUM_PILOTS; p++) begin
-        turn_re_cos_e2[p] <= link_step_e1.re * EQ_ROT_COS[p];
-        turn_im_sin_e2[p] <= link_step_e1.im * EQ_ROT_SIN[p];
-        turn_re_sin_e2[p] <= link_step_e1.re * EQ_ROT_SIN[p];
-        turn_im_cos_e2[p] <= link_step_e1.im * EQ_ROT_COS[p];
+        turn_re_cos_e2[p] <= $signed(step_re_e1[p]) * EQ_ROT_COS[p];
+        turn_im_sin_e2[p] <= $signed(step_im_e1[p]) * EQ_ROT_SIN[p];
+        turn_re_sin_e2[p] <= $signed(step_re_e1[p]) * EQ_ROT_SIN[p];
+        turn_im_cos_e2[p] <= $signed(step_im_e1[p]) * EQ_ROT_COS[p];
       end
       link_step_re_e2 <= link_step_e1.re;
       link_step_im_e2 <= link_step_e1.im;
     end
   end
 
-  logic signed [TURN_SUM_W-1:0] turn_sum_re[NUM_PILOTS];
-  logic signed [TURN_SUM_W-1:0] turn_sum_im[NUM_PILOTS];
-  logic signed [ EQ_STEP_W-1:0] turn_re_e3 [NUM_PILOTS];
-  logic signed [ EQ_STEP_W-1:0] turn_im_e3 [NUM_PILOTS];
+  logic signed [TURN_SUM_W-1:0]                turn_sum_re    [NUM_PILOTS];
+  logic signed [TURN_SUM_W-1:0]                turn_sum_im    [NUM_PILOTS];
+  logic signed [ EQ_STEP_W-1:0]                turn_re        [NUM_PILOTS];
+  logic signed [ EQ_STEP_W-1:0]                turn_im        [NUM_PILOTS];
+
+  // One copy of the turn for each product that reads it
+  (* keep *)logic        [NUM_PILOTS-1:0][EQ_STEP_W-1:0] turn_re_cos_e3;
+  (* keep *)logic        [NUM_PILOTS-1:0][EQ_STEP_W-1:0] turn_im_cos_e3;
+  (* keep *)logic        [NUM_PILOTS-1:0][EQ_STEP_W-1:0] turn_re_sin_e3;
+  (* keep *)logic        [NUM_PILOTS-1:0][EQ_STEP_W-1:0] turn_im_sin_e3;
 
   // A later window turns bin k by exp(+j 2 pi k / 32), an earlier one by its conjugate.
   always_comb begin
@@ -206,11 +220,20 @@ module blx_eq_prep
     end
   end
 
+  always_comb begin
+    for (int p = 0; p < NUM_PILOTS; p++) begin
+      turn_re[p] = move_e2 ? EQ_STEP_W'(turn_sum_re[p] >>> EQ_COEF_FRAC) : link_step_re_e2;
+      turn_im[p] = move_e2 ? EQ_STEP_W'(turn_sum_im[p] >>> EQ_COEF_FRAC) : link_step_im_e2;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (valid_pipe[1]) begin
       for (int p = 0; p < NUM_PILOTS; p++) begin
-        turn_re_e3[p] <= move_e2 ? EQ_STEP_W'(turn_sum_re[p] >>> EQ_COEF_FRAC) : link_step_re_e2;
-        turn_im_e3[p] <= move_e2 ? EQ_STEP_W'(turn_sum_im[p] >>> EQ_COEF_FRAC) : link_step_im_e2;
+        turn_re_cos_e3[p] <= turn_re[p];
+        turn_im_cos_e3[p] <= turn_re[p];
+        turn_re_sin_e3[p] <= turn_im[p];
+        turn_im_sin_e3[p] <= turn_im[p];
       end
     end
   end
@@ -318,10 +341,10 @@ module blx_eq_prep
   always_ff @(posedge clk) begin
     if (valid_pipe[2]) begin
       for (int p = 0; p < NUM_PILOTS; p++) begin
-        ref_re_cos_e4[p]  <= times_split(state_e3.pilot[p].re, turn_re_e3[p]);
-        ref_im_sin_e4[p]  <= times_split(state_e3.pilot[p].im, turn_im_e3[p]);
-        ref_re_sin_e4[p]  <= times_split(state_e3.pilot[p].re, turn_im_e3[p]);
-        ref_im_cos_e4[p]  <= times_split(state_e3.pilot[p].im, turn_re_e3[p]);
+        ref_re_cos_e4[p]  <= times_split(state_e3.pilot[p].re, turn_re_cos_e3[p]);
+        ref_im_sin_e4[p]  <= times_split(state_e3.pilot[p].im, turn_im_sin_e3[p]);
+        ref_re_sin_e4[p]  <= times_split(state_e3.pilot[p].re, turn_re_sin_e3[p]);
+        ref_im_cos_e4[p]  <= times_split(state_e3.pilot[p].im, turn_im_cos_e3[p]);
         prev_re_cos_e4[p] <= times_split(EQ_REF_W'(state_e3.previous[p].re), EQ_ROT_COS[p]);
         prev_im_sin_e4[p] <= times_split(EQ_REF_W'(state_e3.previous[p].im), EQ_ROT_SIN[p]);
         prev_re_sin_e4[p] <= times_split(EQ_REF_W'(state_e3.previous[p].re), EQ_ROT_SIN[p]);
