@@ -29,7 +29,7 @@ module blx_eq_bin_path
   localparam int INDEX_W = $clog2(NUM_DATA_BINS);
   localparam int DELAY = EQ_DATA_DELAY;
   localparam int STAGES = 10;
-  localparam int BIN_STAGES = 6;
+  localparam int BIN_STAGES = 5;
   localparam int CONTEXT_STAGE = 4;
   localparam int SHIFT_WIDE_W = 64;
   localparam int C_PRE_W = EQ_TERM_C_W + 1;
@@ -111,11 +111,14 @@ module blx_eq_bin_path
     return (value < INDEX_W'(NUM_DATA_BINS)) ? value : '0;
   endfunction
 
-  logic                        coef_valid;
-  logic        [  INDEX_W-1:0] coef_index;
-  blx_bin_t                    coef_bin;
-  logic signed [EQ_COEF_W-1:0] coef_re    [NUM_PILOTS];
-  logic signed [EQ_COEF_W-1:0] coef_im    [NUM_PILOTS];
+  logic                                     coef_valid;
+  logic     [   INDEX_W-1:0]                coef_index;
+  blx_bin_t                                 coef_bin;
+  // One copy of each coefficient for the products of each pilot component
+  (* keep *)logic     [NUM_PILOTS-1:0][EQ_COEF_W-1:0] coef_re_for_re;
+  (* keep *)logic     [NUM_PILOTS-1:0][EQ_COEF_W-1:0] coef_re_for_im;
+  (* keep *)logic     [NUM_PILOTS-1:0][EQ_COEF_W-1:0] coef_im_for_re;
+  (* keep *)logic     [NUM_PILOTS-1:0][EQ_COEF_W-1:0] coef_im_for_im;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) coef_valid <= 1'b0;
@@ -127,8 +130,10 @@ module blx_eq_bin_path
       coef_index <= delay_index[DELAY-1];
       coef_bin   <= delay_bin[DELAY-1];
       for (int p = 0; p < NUM_PILOTS; p++) begin
-        coef_re[p] <= EQ_INTERP_RE[in_table(delay_index[DELAY-1])][p];
-        coef_im[p] <= EQ_INTERP_IM[in_table(delay_index[DELAY-1])][p];
+        coef_re_for_re[p] <= EQ_INTERP_RE[in_table(delay_index[DELAY-1])][p];
+        coef_re_for_im[p] <= EQ_INTERP_RE[in_table(delay_index[DELAY-1])][p];
+        coef_im_for_re[p] <= EQ_INTERP_IM[in_table(delay_index[DELAY-1])][p];
+        coef_im_for_im[p] <= EQ_INTERP_IM[in_table(delay_index[DELAY-1])][p];
       end
     end
   end
@@ -139,6 +144,9 @@ module blx_eq_bin_path
   logic     [STAGES-1:0] stage_last;
   side_t                 side        [    STAGES];
   blx_bin_t              stage_bin   [BIN_STAGES];
+  // The data bin meets G in one copy for each component of G
+  (* keep *)blx_bin_t              bin_g_re_g2;
+  (* keep *)blx_bin_t              bin_g_im_g2;
   side_t                 side_in;
 
   assign side_in = '{
@@ -172,6 +180,10 @@ module blx_eq_bin_path
     for (int s = 1; s < BIN_STAGES; s++) begin
       if (stage_valid[s-1]) stage_bin[s] <= stage_bin[s-1];
     end
+    if (stage_valid[BIN_STAGES-1]) begin
+      bin_g_re_g2 <= stage_bin[BIN_STAGES-1];
+      bin_g_im_g2 <= stage_bin[BIN_STAGES-1];
+    end
   end
 
   // Interpolation 1: coefficient times pilot, in two parts of the pilot
@@ -187,14 +199,14 @@ module blx_eq_bin_path
   always_ff @(posedge clk) begin
     if (coef_valid) begin
       for (int p = 0; p < NUM_PILOTS; p++) begin
-        prod_rr_hi_i1[p] <= coef_re[p] * PM_HIGH_W'(prep_bin_pilot[p].re >>> LOW_W);
-        prod_ii_hi_i1[p] <= coef_im[p] * PM_HIGH_W'(prep_bin_pilot[p].im >>> LOW_W);
-        prod_ri_hi_i1[p] <= coef_re[p] * PM_HIGH_W'(prep_bin_pilot[p].im >>> LOW_W);
-        prod_ir_hi_i1[p] <= coef_im[p] * PM_HIGH_W'(prep_bin_pilot[p].re >>> LOW_W);
-        prod_rr_lo_i1[p] <= coef_re[p] * low_part(prep_bin_pilot[p].re[LOW_W-1:0]);
-        prod_ii_lo_i1[p] <= coef_im[p] * low_part(prep_bin_pilot[p].im[LOW_W-1:0]);
-        prod_ri_lo_i1[p] <= coef_re[p] * low_part(prep_bin_pilot[p].im[LOW_W-1:0]);
-        prod_ir_lo_i1[p] <= coef_im[p] * low_part(prep_bin_pilot[p].re[LOW_W-1:0]);
+        prod_rr_hi_i1[p] <= $signed(coef_re_for_re[p]) * PM_HIGH_W'(prep_bin_pilot[p].re >>> LOW_W);
+        prod_ii_hi_i1[p] <= $signed(coef_im_for_im[p]) * PM_HIGH_W'(prep_bin_pilot[p].im >>> LOW_W);
+        prod_ri_hi_i1[p] <= $signed(coef_re_for_im[p]) * PM_HIGH_W'(prep_bin_pilot[p].im >>> LOW_W);
+        prod_ir_hi_i1[p] <= $signed(coef_im_for_re[p]) * PM_HIGH_W'(prep_bin_pilot[p].re >>> LOW_W);
+        prod_rr_lo_i1[p] <= $signed(coef_re_for_re[p]) * low_part(prep_bin_pilot[p].re[LOW_W-1:0]);
+        prod_ii_lo_i1[p] <= $signed(coef_im_for_im[p]) * low_part(prep_bin_pilot[p].im[LOW_W-1:0]);
+        prod_ri_lo_i1[p] <= $signed(coef_re_for_im[p]) * low_part(prep_bin_pilot[p].im[LOW_W-1:0]);
+        prod_ir_lo_i1[p] <= $signed(coef_im_for_re[p]) * low_part(prep_bin_pilot[p].re[LOW_W-1:0]);
       end
     end
   end
@@ -285,8 +297,12 @@ module blx_eq_bin_path
   // Weight 2: G = H y / 2^15, rounded half up
   logic signed [WEIGHT_SUM_W-1:0] weight_re_round;
   logic signed [WEIGHT_SUM_W-1:0] weight_im_round;
-  logic signed [      EQ_H_W-1:0] g_re_g2;
-  logic signed [      EQ_H_W-1:0] g_im_g2;
+  logic signed [      EQ_H_W-1:0] g_re;
+  logic signed [      EQ_H_W-1:0] g_im;
+  (* keep *)logic        [      EQ_H_W-1:0] g_re_csi_g2;
+  (* keep *)logic        [      EQ_H_W-1:0] g_im_csi_g2;
+  (* keep *)logic        [      EQ_H_W-1:0] g_re_sig_g2;
+  (* keep *)logic        [      EQ_H_W-1:0] g_im_sig_g2;
   logic signed [      EQ_H_W-1:0] h_re_g2;
   logic signed [      EQ_H_W-1:0] h_im_g2;
 
@@ -297,10 +313,15 @@ module blx_eq_bin_path
                            WEIGHT_SUM_W'(weight_im_lo_g1) +
                            WEIGHT_SUM_W'(1 <<< (EQ_RECIP_FRAC - 1));
 
+  assign g_re = EQ_H_W'(weight_re_round >>> EQ_RECIP_FRAC);
+  assign g_im = EQ_H_W'(weight_im_round >>> EQ_RECIP_FRAC);
+
   always_ff @(posedge clk) begin
     if (stage_valid[4]) begin
-      g_re_g2 <= EQ_H_W'(weight_re_round >>> EQ_RECIP_FRAC);
-      g_im_g2 <= EQ_H_W'(weight_im_round >>> EQ_RECIP_FRAC);
+      g_re_csi_g2 <= g_re;
+      g_im_csi_g2 <= g_im;
+      g_re_sig_g2 <= g_re;
+      g_im_sig_g2 <= g_im;
       h_re_g2 <= h_re_g1;
       h_im_g2 <= h_im_g1;
     end
@@ -322,18 +343,18 @@ module blx_eq_bin_path
 
   always_ff @(posedge clk) begin
     if (stage_valid[5]) begin
-      csi_re_hi_p1 <= g_re_g2 * H_HIGH_W'(h_re_g2 >>> LOW_W);
-      csi_im_hi_p1 <= g_im_g2 * H_HIGH_W'(h_im_g2 >>> LOW_W);
-      csi_re_lo_p1 <= g_re_g2 * low_part(h_re_g2[LOW_W-1:0]);
-      csi_im_lo_p1 <= g_im_g2 * low_part(h_im_g2[LOW_W-1:0]);
-      sig_rr_hi_p1 <= g_re_g2 * BIN_HIGH_W'(stage_bin[5].re >>> LOW_W);
-      sig_ii_hi_p1 <= g_im_g2 * BIN_HIGH_W'(stage_bin[5].im >>> LOW_W);
-      sig_ri_hi_p1 <= g_re_g2 * BIN_HIGH_W'(stage_bin[5].im >>> LOW_W);
-      sig_ir_hi_p1 <= g_im_g2 * BIN_HIGH_W'(stage_bin[5].re >>> LOW_W);
-      sig_rr_lo_p1 <= g_re_g2 * low_part(stage_bin[5].re[LOW_W-1:0]);
-      sig_ii_lo_p1 <= g_im_g2 * low_part(stage_bin[5].im[LOW_W-1:0]);
-      sig_ri_lo_p1 <= g_re_g2 * low_part(stage_bin[5].im[LOW_W-1:0]);
-      sig_ir_lo_p1 <= g_im_g2 * low_part(stage_bin[5].re[LOW_W-1:0]);
+      csi_re_hi_p1 <= $signed(g_re_csi_g2) * H_HIGH_W'(h_re_g2 >>> LOW_W);
+      csi_im_hi_p1 <= $signed(g_im_csi_g2) * H_HIGH_W'(h_im_g2 >>> LOW_W);
+      csi_re_lo_p1 <= $signed(g_re_csi_g2) * low_part(h_re_g2[LOW_W-1:0]);
+      csi_im_lo_p1 <= $signed(g_im_csi_g2) * low_part(h_im_g2[LOW_W-1:0]);
+      sig_rr_hi_p1 <= $signed(g_re_sig_g2) * BIN_HIGH_W'(bin_g_re_g2.re >>> LOW_W);
+      sig_ii_hi_p1 <= $signed(g_im_sig_g2) * BIN_HIGH_W'(bin_g_im_g2.im >>> LOW_W);
+      sig_ri_hi_p1 <= $signed(g_re_sig_g2) * BIN_HIGH_W'(bin_g_re_g2.im >>> LOW_W);
+      sig_ir_hi_p1 <= $signed(g_im_sig_g2) * BIN_HIGH_W'(bin_g_im_g2.re >>> LOW_W);
+      sig_rr_lo_p1 <= $signed(g_re_sig_g2) * low_part(bin_g_re_g2.re[LOW_W-1:0]);
+      sig_ii_lo_p1 <= $signed(g_im_sig_g2) * low_part(bin_g_im_g2.im[LOW_W-1:0]);
+      sig_ri_lo_p1 <= $signed(g_re_sig_g2) * low_part(bin_g_re_g2.im[LOW_W-1:0]);
+      sig_ir_lo_p1 <= $signed(g_im_sig_g2) * low_part(bin_g_im_g2.re[LOW_W-1:0]);
     end
   end
 
