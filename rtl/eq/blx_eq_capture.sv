@@ -153,8 +153,16 @@ module blx_eq_capture
     end
   end
 
+  // The power is kept at zero on other beats, which takes the null flag off the accumulator's add
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      power_r3 <= '0;
+    end else if (null_r2 || null_r3) begin
+      power_r3 <= null_r2 ? POWER_W'(square_re_r2) + POWER_W'(square_im_r2) : '0;
+    end
+  end
+
   always_ff @(posedge clk) begin
-    if (null_r2) power_r3 <= POWER_W'(square_re_r2) + POWER_W'(square_im_r2);
     if (pilot_r2) begin
       pilot_index_r3 <= pilot_index_r2;
       ls_r3          <= ls_r2;
@@ -182,11 +190,23 @@ module blx_eq_capture
   logic       [  EQ_NOISE_W-1:0] closed_noise;
   blx_eq_ls_t [  NUM_PILOTS-1:0] closed_ls;
 
-  assign beat_r3   = null_r3 || pilot_r3;
-  assign close_now = beat_r3 && (beat_count == BEAT_COUNT_W'(EST_BEATS - 1));
+  // The closing beat is known a cycle ahead and registered in one copy for each group of its loads
+  logic                          beat_r2;
+  logic       [BEAT_COUNT_W-1:0] count_after;
+  logic                          close_next;
+  (* keep *)logic                          close_count_r3;
+  (* keep *)logic                          close_noise_r3;
+  (* keep *)logic                          close_ls_r3;
+  (* keep *)logic                          close_hand_r3;
+
+  assign beat_r2     = null_r2 || pilot_r2;
+  assign beat_r3     = null_r3 || pilot_r3;
+  assign close_now   = close_count_r3;
+  assign count_after = !beat_r3 ? beat_count : close_now ? '0 : beat_count + 1'b1;
+  assign close_next  = beat_r2 && (count_after == BEAT_COUNT_W'(EST_BEATS - 1));
 
   always_comb begin
-    noise_next = noise_acc + (null_r3 ? EQ_NOISE_W'(power_r3) : '0);
+    noise_next = noise_acc + EQ_NOISE_W'(power_r3);
     ls_next    = ls_acc;
     if (pilot_r3) ls_next[pilot_index_r3] = ls_r3;
   end
@@ -195,19 +215,27 @@ module blx_eq_capture
     if (!rst_n) begin
       beat_count     <= '0;
       noise_acc      <= '0;
+      close_count_r3 <= 1'b0;
+      close_noise_r3 <= 1'b0;
+      close_ls_r3    <= 1'b0;
+      close_hand_r3  <= 1'b0;
       cap_prep_valid <= 1'b0;
     end else begin
       cap_prep_valid <= marker_r3;
+      close_count_r3 <= close_next;
+      close_noise_r3 <= close_next;
+      close_ls_r3    <= close_next;
+      close_hand_r3  <= close_next;
       if (beat_r3) begin
-        beat_count <= close_now ? '0 : beat_count + 1'b1;
-        noise_acc  <= close_now ? '0 : noise_next;
+        beat_count <= count_after;
+        noise_acc  <= close_noise_r3 ? '0 : noise_next;
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (beat_r3) ls_acc <= ls_next;
-    if (close_now) begin
+    if (close_ls_r3) begin
       closed_noise <= noise_next;
       closed_ls    <= ls_next;
     end
@@ -216,8 +244,8 @@ module blx_eq_capture
   // Hand the closed symbol over at the marker, also when it closes in the same cycle
   always_ff @(posedge clk) begin
     if (marker_r3) begin
-      cap_prep_symbol.noise_sum <= close_now ? noise_next : closed_noise;
-      cap_prep_symbol.ls        <= close_now ? ls_next : closed_ls;
+      cap_prep_symbol.noise_sum <= close_hand_r3 ? noise_next : closed_noise;
+      cap_prep_symbol.ls        <= close_hand_r3 ? ls_next : closed_ls;
       cap_prep_symbol.bin_exp   <= exp_r3;
       cap_prep_symbol.antenna   <= antenna_r3;
       cap_prep_symbol.job       <= job_r3;
