@@ -49,60 +49,70 @@ module blx_nr_recip
     end
   end
 
-  // Normalize to Q1.15
+  // Normalize to Q1.15 and look up the seed
   // Bits below the mantissa are dropped here and after each multiply
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [     IN_W-1:0] normalized;
+  logic [      IN_W-1:0] normalized;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [   MANT_W-1:0] mant_s2;
-  logic [EQ_LEAD_W-1:0] lead_s2;
+  logic [    MANT_W-1:0] mant_s2;
+  logic [EQ_RECIP_W-1:0] seed_s2;
+  logic [ EQ_LEAD_W-1:0] lead_s2;
 
   assign normalized = value_s1 << (EQ_LEAD_W'(IN_W - 1) - lead_s1);
 
   always_ff @(posedge clk) begin
     if (valid_pipe[0]) begin
       mant_s2 <= normalized[IN_W-1-:MANT_W];
+      seed_s2 <= EQ_RECIP_SEED[normalized[IN_W-2-:EQ_SEED_INDEX_W]];
       lead_s2 <= lead_s1;
     end
   end
 
-  // Seed
-  logic [    MANT_W-1:0] mant_s3;
+  // x * y0
+  logic [ PRODUCT_W-2:0] check_s3;
   logic [EQ_RECIP_W-1:0] seed_s3;
   logic [ EQ_LEAD_W-1:0] lead_s3;
 
   always_ff @(posedge clk) begin
     if (valid_pipe[1]) begin
-      mant_s3 <= mant_s2;
-      seed_s3 <= EQ_RECIP_SEED[mant_s2[MANT_W-2-:EQ_SEED_INDEX_W]];
-      lead_s3 <= lead_s2;
+      check_s3 <= (PRODUCT_W - 1)'(mant_s2 * seed_s2);
+      seed_s3  <= seed_s2;
+      lead_s3  <= lead_s2;
     end
   end
 
-  // x * y0
-  logic [ PRODUCT_W-2:0] check_s4;
-  logic [EQ_RECIP_W-1:0] seed_s4;
-  logic [ EQ_LEAD_W-1:0] lead_s4;
+  // y0 * (2 - x y0), in two parts of the error term
+  localparam int ERROR_LOW_W = 9;
+  localparam int HIGH_PART_W = EQ_RECIP_W + ERROR_KEEP - ERROR_LOW_W;
+  localparam int LOW_PART_W = EQ_RECIP_W + ERROR_LOW_W;
+
+  // The one's complement of the low 31 bits is 2 - x*y0 less one LSB, which saves the adder.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [  PRODUCT_W-2:0] error_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [ ERROR_KEEP-1:0] error_kept;
+  logic [HIGH_PART_W-1:0] refined_high_s4;
+  logic [ LOW_PART_W-1:0] refined_low_s4;
+  logic [  EQ_LEAD_W-1:0] lead_s4;
+
+  assign error_full = ~check_s3;
+  assign error_kept = error_full[PRODUCT_W-2-:ERROR_KEEP];
 
   always_ff @(posedge clk) begin
     if (valid_pipe[2]) begin
-      check_s4 <= (PRODUCT_W - 1)'(mant_s3 * seed_s3);
-      seed_s4  <= seed_s3;
-      lead_s4  <= lead_s3;
+      refined_high_s4 <= seed_s3 * error_kept[ERROR_KEEP-1:ERROR_LOW_W];
+      refined_low_s4  <= seed_s3 * error_kept[ERROR_LOW_W-1:0];
+      lead_s4         <= lead_s3;
     end
   end
 
-  // y0 * (2 - x y0)
-  // The one's complement of the low 31 bits is 2 - x*y0 less one LSB, which saves the adder.
+  // Join the parts
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [ PRODUCT_W-2:0] error_full;
-  logic [   PRODUCT_W:0] refined;
+  logic [PRODUCT_W:0] refined;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [ERROR_KEEP-1:0] error_kept;
 
-  assign error_full = ~check_s4;
-  assign error_kept = error_full[PRODUCT_W-2-:ERROR_KEEP];
-  assign refined    = seed_s4 * error_kept;
+  assign refined = ((PRODUCT_W + 1)'(refined_high_s4) << ERROR_LOW_W) +
+                   (PRODUCT_W + 1)'(refined_low_s4);
 
   always_ff @(posedge clk) begin
     if (valid_pipe[3]) begin
