@@ -33,6 +33,8 @@ module blx_eq_step
   localparam int MAG_MIN = 4096;
   localparam int LOW_W = 9;
   localparam int PART_W = BIN_W + LOW_W + 1;
+  localparam int HIGH_EXACT_W = BIN_W + EQ_RECIP_W - LOW_W;
+  localparam int LOW_EXACT_W = BIN_W + LOW_W;
   localparam int SUM_W = BIN_W + EQ_RECIP_W + 2;
   localparam logic signed [EQ_STEP_W-1:0] UNIT = EQ_STEP_W'(1 <<< EQ_STEP_FRAC);
 
@@ -113,6 +115,17 @@ module blx_eq_step
   assign recip_high = $signed({1'b0, recip_value[EQ_RECIP_W-1:LOW_W]});
   assign recip_low  = $signed({1'b0, recip_value[LOW_W-1:0]});
 
+  // Each part is formed at the width it can reach, which keeps its carry chain short
+  function automatic logic signed [HIGH_EXACT_W-1:0] times_high(
+      input logic signed [BIN_W-1:0] value, input logic signed [EQ_RECIP_W-LOW_W:0] part);
+    return value * part;
+  endfunction
+
+  function automatic logic signed [LOW_EXACT_W-1:0] times_low(input logic signed [BIN_W-1:0] value,
+                                                              input logic signed [LOW_W:0] part);
+    return value * part;
+  endfunction
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) scale_valid_q1 <= 1'b0;
     else scale_valid_q1 <= recip_valid;
@@ -120,10 +133,10 @@ module blx_eq_step
 
   always_ff @(posedge clk) begin
     if (recip_valid) begin
-      re_high_q1 <= corr_re_h * recip_high;
-      im_high_q1 <= corr_im_h * recip_high;
-      re_low_q1  <= corr_re_h * recip_low;
-      im_low_q1  <= corr_im_h * recip_low;
+      re_high_q1 <= PART_W'(times_high(corr_re_h, recip_high));
+      im_high_q1 <= PART_W'(times_high(corr_im_h, recip_high));
+      re_low_q1  <= PART_W'(times_low(corr_re_h, recip_low));
+      im_low_q1  <= PART_W'(times_low(corr_im_h, recip_low));
       lead_q1    <= recip_lead;
     end
   end
