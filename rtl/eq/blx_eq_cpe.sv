@@ -29,7 +29,6 @@ module blx_eq_cpe
     output logic     [      15:0] est_stats_snr
 );
 
-  localparam int CORR_PROD_W = EQ_LS_W + EQ_REF_W;
   localparam int SNR_W = 16;
   localparam int SNR_MANT_W = 16;
   localparam int SNR_PROD_W = SNR_MANT_W + EQ_RECIP_W;
@@ -53,16 +52,18 @@ module blx_eq_cpe
     end
   end
 
-  // Picked pilot, in one copy for each pair of products that reads it, which keeps the load on each
+  // Picked pilot, in one copy for each group of products that reads it, which keeps the load on each
   // register low
-  logic        valid_k1;
-  logic        start_k1;
-  (* keep *)blx_eq_ls_t  ls_straight_k1;
-  (* keep *)blx_eq_ls_t  ls_cross_k1;
-  (* keep *)blx_eq_ls_t  ls_power_k1;
-  (* keep *)blx_eq_ls_t  ls_power_split_k1;
-  (* keep *)blx_eq_ref_t ref_straight_k1;
-  (* keep *)blx_eq_ref_t ref_cross_k1;
+  localparam int PARTS = 3;
+
+  logic valid_k1;
+  logic start_k1;
+  (* keep *) blx_eq_ls_t [PARTS-1:0] ls_straight_k1;
+  (* keep *) blx_eq_ls_t [PARTS-1:0] ls_cross_k1;
+  (* keep *) blx_eq_ls_t [PARTS-1:0] ls_power_k1;
+  (* keep *) blx_eq_ls_t ls_power_split_k1;
+  (* keep *) blx_eq_ref_t ref_straight_k1;
+  (* keep *) blx_eq_ref_t ref_cross_k1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -76,39 +77,44 @@ module blx_eq_cpe
 
   always_ff @(posedge clk) begin
     if (|walk) begin
-      ls_straight_k1    <= prep_cpe_ls[walk_index];
-      ls_cross_k1       <= prep_cpe_ls[walk_index];
-      ls_power_k1       <= prep_cpe_ls[walk_index];
+      for (int part = 0; part < PARTS; part++) begin
+        ls_straight_k1[part] <= prep_cpe_ls[walk_index];
+        ls_cross_k1[part]    <= prep_cpe_ls[walk_index];
+        ls_power_k1[part]    <= prep_cpe_ls[walk_index];
+      end
       ls_power_split_k1 <= prep_cpe_ls[walk_index];
       ref_straight_k1   <= prep_cpe_ref[walk_index];
       ref_cross_k1      <= prep_cpe_ref[walk_index];
     end
   end
 
-  // Products, each in two parts of its second operand that the next stage adds up
-  localparam int SPLIT_W = 10;
-  localparam int PART_W = EQ_LS_W + SPLIT_W + 1;
-  localparam int REF_HIGH_W = EQ_REF_W - SPLIT_W;
-  localparam int LS_HIGH_W = EQ_LS_W - SPLIT_W;
+  // Products, each in three parts of its second operand: two unsigned parts of PART_BITS bits and the
+  // signed rest
+  localparam int PART_BITS = 7;
+  localparam int PROD_W = EQ_LS_W + PART_BITS;
+  localparam int PART_SUM_W = PROD_W + 1;
+  localparam int PART_ACC_W = PART_SUM_W + 3;
 
-  function automatic logic signed [SPLIT_W:0] low_part(input logic [SPLIT_W-1:0] value);
-    return $signed({1'b0, value});
+  function automatic logic signed [PART_BITS:0] split_part(input logic signed [EQ_REF_W-1:0] value,
+                                                           input int part);
+    if (part == PARTS - 1) return (PART_BITS + 1)'(value >>> (PART_BITS * part));
+    return $signed({1'b0, value[PART_BITS*part+:PART_BITS]});
+  endfunction
+
+  // Each part is formed at the width it can reach, which keeps its carry chain short
+  function automatic logic signed [PROD_W-1:0] times_part(input logic signed [EQ_LS_W-1:0] value,
+                                                          input logic signed [PART_BITS:0] part);
+    return value * part;
   endfunction
 
   logic                     valid_m1;
   logic                     start_m1;
-  logic signed [PART_W-1:0] corr_rr_hi_m1;
-  logic signed [PART_W-1:0] corr_ii_hi_m1;
-  logic signed [PART_W-1:0] corr_ir_hi_m1;
-  logic signed [PART_W-1:0] corr_ri_hi_m1;
-  logic signed [PART_W-1:0] corr_rr_lo_m1;
-  logic signed [PART_W-1:0] corr_ii_lo_m1;
-  logic signed [PART_W-1:0] corr_ir_lo_m1;
-  logic signed [PART_W-1:0] corr_ri_lo_m1;
-  logic signed [PART_W-1:0] pow_re_hi_m1;
-  logic signed [PART_W-1:0] pow_im_hi_m1;
-  logic signed [PART_W-1:0] pow_re_lo_m1;
-  logic signed [PART_W-1:0] pow_im_lo_m1;
+  logic signed [PROD_W-1:0] corr_rr_m1[PARTS];
+  logic signed [PROD_W-1:0] corr_ii_m1[PARTS];
+  logic signed [PROD_W-1:0] corr_ir_m1[PARTS];
+  logic signed [PROD_W-1:0] corr_ri_m1[PARTS];
+  logic signed [PROD_W-1:0] pow_re_m1 [PARTS];
+  logic signed [PROD_W-1:0] pow_im_m1 [PARTS];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -122,33 +128,31 @@ module blx_eq_cpe
 
   always_ff @(posedge clk) begin
     if (valid_k1) begin
-      corr_rr_hi_m1 <= ls_straight_k1.re * REF_HIGH_W'(ref_straight_k1.re >>> SPLIT_W);
-      corr_ii_hi_m1 <= ls_straight_k1.im * REF_HIGH_W'(ref_straight_k1.im >>> SPLIT_W);
-      corr_ir_hi_m1 <= ls_cross_k1.im * REF_HIGH_W'(ref_cross_k1.re >>> SPLIT_W);
-      corr_ri_hi_m1 <= ls_cross_k1.re * REF_HIGH_W'(ref_cross_k1.im >>> SPLIT_W);
-      corr_rr_lo_m1 <= ls_straight_k1.re * low_part(ref_straight_k1.re[SPLIT_W-1:0]);
-      corr_ii_lo_m1 <= ls_straight_k1.im * low_part(ref_straight_k1.im[SPLIT_W-1:0]);
-      corr_ir_lo_m1 <= ls_cross_k1.im * low_part(ref_cross_k1.re[SPLIT_W-1:0]);
-      corr_ri_lo_m1 <= ls_cross_k1.re * low_part(ref_cross_k1.im[SPLIT_W-1:0]);
-      pow_re_hi_m1  <= ls_power_k1.re * LS_HIGH_W'(ls_power_split_k1.re >>> SPLIT_W);
-      pow_im_hi_m1  <= ls_power_k1.im * LS_HIGH_W'(ls_power_split_k1.im >>> SPLIT_W);
-      pow_re_lo_m1  <= ls_power_k1.re * low_part(ls_power_split_k1.re[SPLIT_W-1:0]);
-      pow_im_lo_m1  <= ls_power_k1.im * low_part(ls_power_split_k1.im[SPLIT_W-1:0]);
+      for (int part = 0; part < PARTS; part++) begin
+        corr_rr_m1[part] <= times_part(
+            ls_straight_k1[part].re, split_part(ref_straight_k1.re, part)
+        );
+        corr_ii_m1[part] <= times_part(
+            ls_straight_k1[part].im, split_part(ref_straight_k1.im, part)
+        );
+        corr_ir_m1[part] <= times_part(ls_cross_k1[part].im, split_part(ref_cross_k1.re, part));
+        corr_ri_m1[part] <= times_part(ls_cross_k1[part].re, split_part(ref_cross_k1.im, part));
+        pow_re_m1[part] <= times_part(
+            ls_power_k1[part].re, split_part(EQ_REF_W'(ls_power_split_k1.re), part)
+        );
+        pow_im_m1[part] <= times_part(
+            ls_power_k1[part].im, split_part(EQ_REF_W'(ls_power_split_k1.im), part)
+        );
+      end
     end
   end
 
-  // Sums of the parts, high with high and low with low, so the next stages add short words
-  localparam int PART_SUM_W = PART_W + 1;
-  localparam int PART_ACC_W = PART_SUM_W + 2;
-
+  // Sums of the products part by part, so the next stages add short words
   logic                         valid_j1;
   logic                         start_j1;
-  logic signed [PART_SUM_W-1:0] corr_re_hi_j1;
-  logic signed [PART_SUM_W-1:0] corr_re_lo_j1;
-  logic signed [PART_SUM_W-1:0] corr_im_hi_j1;
-  logic signed [PART_SUM_W-1:0] corr_im_lo_j1;
-  logic signed [PART_SUM_W-1:0] pow_hi_j1;
-  logic signed [PART_SUM_W-1:0] pow_lo_j1;
+  logic signed [PART_SUM_W-1:0] corr_re_j1[PARTS];
+  logic signed [PART_SUM_W-1:0] corr_im_j1[PARTS];
+  logic signed [PART_SUM_W-1:0] pow_j1    [PARTS];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -162,12 +166,11 @@ module blx_eq_cpe
 
   always_ff @(posedge clk) begin
     if (valid_m1) begin
-      corr_re_hi_j1 <= PART_SUM_W'(corr_rr_hi_m1) + PART_SUM_W'(corr_ii_hi_m1);
-      corr_re_lo_j1 <= PART_SUM_W'(corr_rr_lo_m1) + PART_SUM_W'(corr_ii_lo_m1);
-      corr_im_hi_j1 <= PART_SUM_W'(corr_ir_hi_m1) - PART_SUM_W'(corr_ri_hi_m1);
-      corr_im_lo_j1 <= PART_SUM_W'(corr_ir_lo_m1) - PART_SUM_W'(corr_ri_lo_m1);
-      pow_hi_j1     <= PART_SUM_W'(pow_re_hi_m1) + PART_SUM_W'(pow_im_hi_m1);
-      pow_lo_j1     <= PART_SUM_W'(pow_re_lo_m1) + PART_SUM_W'(pow_im_lo_m1);
+      for (int part = 0; part < PARTS; part++) begin
+        corr_re_j1[part] <= PART_SUM_W'(corr_rr_m1[part]) + PART_SUM_W'(corr_ii_m1[part]);
+        corr_im_j1[part] <= PART_SUM_W'(corr_ir_m1[part]) - PART_SUM_W'(corr_ri_m1[part]);
+        pow_j1[part]     <= PART_SUM_W'(pow_re_m1[part]) + PART_SUM_W'(pow_im_m1[part]);
+      end
     end
   end
 
@@ -178,23 +181,16 @@ module blx_eq_cpe
   logic                         start_m2;
   logic                         last_m2;
   logic        [NUM_PILOTS-1:0] count_m2;
-  (* keep *)logic                         restart_corr_re_j1;
-  (* keep *)logic                         restart_corr_im_j1;
-  (* keep *)logic                         restart_pow_j1;
-  logic signed [PART_ACC_W-1:0] corr_re_hi_m2;
-  logic signed [PART_ACC_W-1:0] corr_re_lo_m2;
-  logic signed [PART_ACC_W-1:0] corr_im_hi_m2;
-  logic signed [PART_ACC_W-1:0] corr_im_lo_m2;
-  logic signed [PART_ACC_W-1:0] pow_hi_m2;
-  logic signed [PART_ACC_W-1:0] pow_lo_m2;
-  logic signed [PART_ACC_W-1:0] held_re_hi;
-  logic signed [PART_ACC_W-1:0] held_re_lo;
-  logic signed [PART_ACC_W-1:0] held_im_hi;
-  logic signed [PART_ACC_W-1:0] held_im_lo;
-  logic signed [PART_ACC_W-1:0] seed_re_hi_j1;
-  logic signed [PART_ACC_W-1:0] seed_re_lo_j1;
-  logic signed [PART_ACC_W-1:0] seed_im_hi_j1;
-  logic signed [PART_ACC_W-1:0] seed_im_lo_j1;
+  (* keep *)logic        [     PARTS-1:0] restart_corr_re_j1;
+  (* keep *)logic        [     PARTS-1:0] restart_corr_im_j1;
+  (* keep *)logic        [     PARTS-1:0] restart_pow_j1;
+  logic signed [PART_ACC_W-1:0] corr_re_m2         [PARTS];
+  logic signed [PART_ACC_W-1:0] corr_im_m2         [PARTS];
+  logic signed [PART_ACC_W-1:0] pow_m2             [PARTS];
+  logic signed [PART_ACC_W-1:0] held_re            [PARTS];
+  logic signed [PART_ACC_W-1:0] held_im            [PARTS];
+  logic signed [PART_ACC_W-1:0] seed_re_j1         [PARTS];
+  logic signed [PART_ACC_W-1:0] seed_im_j1         [PARTS];
   logic                         antenna_sum;
   logic                         hold_only;
 
@@ -203,15 +199,15 @@ module blx_eq_cpe
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      restart_corr_re_j1 <= 1'b0;
-      restart_corr_im_j1 <= 1'b0;
-      restart_pow_j1     <= 1'b0;
+      restart_corr_re_j1 <= '0;
+      restart_corr_im_j1 <= '0;
+      restart_pow_j1     <= '0;
       valid_m2           <= 1'b0;
       start_m2           <= 1'b0;
     end else begin
-      restart_corr_re_j1 <= start_m1;
-      restart_corr_im_j1 <= start_m1;
-      restart_pow_j1     <= start_m1;
+      restart_corr_re_j1 <= {PARTS{start_m1}};
+      restart_corr_im_j1 <= {PARTS{start_m1}};
+      restart_pow_j1     <= {PARTS{start_m1}};
       valid_m2           <= valid_j1;
       start_m2           <= start_j1;
     end
@@ -219,21 +215,22 @@ module blx_eq_cpe
 
   always_ff @(posedge clk) begin
     if (valid_m1 && start_m1) begin
-      seed_re_hi_j1 <= antenna_sum ? held_re_hi : '0;
-      seed_re_lo_j1 <= antenna_sum ? held_re_lo : '0;
-      seed_im_hi_j1 <= antenna_sum ? held_im_hi : '0;
-      seed_im_lo_j1 <= antenna_sum ? held_im_lo : '0;
+      for (int part = 0; part < PARTS; part++) begin
+        seed_re_j1[part] <= antenna_sum ? held_re[part] : '0;
+        seed_im_j1[part] <= antenna_sum ? held_im[part] : '0;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (valid_j1) begin
-      corr_re_hi_m2 <= (restart_corr_re_j1 ? seed_re_hi_j1 : corr_re_hi_m2) + PART_ACC_W'(corr_re_hi_j1);
-      corr_re_lo_m2 <= (restart_corr_re_j1 ? seed_re_lo_j1 : corr_re_lo_m2) + PART_ACC_W'(corr_re_lo_j1);
-      corr_im_hi_m2 <= (restart_corr_im_j1 ? seed_im_hi_j1 : corr_im_hi_m2) + PART_ACC_W'(corr_im_hi_j1);
-      corr_im_lo_m2 <= (restart_corr_im_j1 ? seed_im_lo_j1 : corr_im_lo_m2) + PART_ACC_W'(corr_im_lo_j1);
-      pow_hi_m2 <= (restart_pow_j1 ? '0 : pow_hi_m2) + PART_ACC_W'(pow_hi_j1);
-      pow_lo_m2 <= (restart_pow_j1 ? '0 : pow_lo_m2) + PART_ACC_W'(pow_lo_j1);
+      for (int part = 0; part < PARTS; part++) begin
+        corr_re_m2[part] <= (restart_corr_re_j1[part] ? seed_re_j1[part] : corr_re_m2[part]) +
+            PART_ACC_W'(corr_re_j1[part]);
+        corr_im_m2[part] <= (restart_corr_im_j1[part] ? seed_im_j1[part] : corr_im_m2[part]) +
+            PART_ACC_W'(corr_im_j1[part]);
+        pow_m2[part] <= (restart_pow_j1[part] ? '0 : pow_m2[part]) + PART_ACC_W'(pow_j1[part]);
+      end
     end
   end
 
@@ -244,8 +241,10 @@ module blx_eq_cpe
   logic        [EQ_PPOW_W-1:0] pow_acc;
 
   function automatic logic signed [EQ_CORR_W-1:0] joined(input logic signed [PART_ACC_W-1:0] high,
+                                                         input logic signed [PART_ACC_W-1:0] middle,
                                                          input logic signed [PART_ACC_W-1:0] low);
-    return (EQ_CORR_W'(high) <<< SPLIT_W) + EQ_CORR_W'(low);
+    return (EQ_CORR_W'(high) <<< (2 * PART_BITS)) + (EQ_CORR_W'(middle) <<< PART_BITS) +
+        EQ_CORR_W'(low);
   endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -260,10 +259,10 @@ module blx_eq_cpe
 
   always_ff @(posedge clk) begin
     if (done_acc && hold_only) begin
-      held_re_hi <= corr_re_hi_m2;
-      held_re_lo <= corr_re_lo_m2;
-      held_im_hi <= corr_im_hi_m2;
-      held_im_lo <= corr_im_lo_m2;
+      for (int part = 0; part < PARTS; part++) begin
+        held_re[part] <= corr_re_m2[part];
+        held_im[part] <= corr_im_m2[part];
+      end
     end
   end
 
@@ -271,9 +270,9 @@ module blx_eq_cpe
 
   always_ff @(posedge clk) begin
     if (last_m2) begin
-      corr_re_acc <= joined(corr_re_hi_m2, corr_re_lo_m2);
-      corr_im_acc <= joined(corr_im_hi_m2, corr_im_lo_m2);
-      pow_acc     <= EQ_PPOW_W'(joined(pow_hi_m2, pow_lo_m2));
+      corr_re_acc <= joined(corr_re_m2[2], corr_re_m2[1], corr_re_m2[0]);
+      corr_im_acc <= joined(corr_im_m2[2], corr_im_m2[1], corr_im_m2[0]);
+      pow_acc     <= EQ_PPOW_W'(joined(pow_m2[2], pow_m2[1], pow_m2[0]));
     end
   end
 
@@ -341,12 +340,14 @@ module blx_eq_cpe
   end
 
   // Pilot SNR: 2 * sum |LS|^2 / N in Q10.6, per antenna symbol
-  logic                 valid_s1;
-  logic [EQ_PPOW_W-1:0] pow_s1;
-  logic [          5:0] pow_drop_s1;
-  logic [          6:0] pow_length;
+  logic                  valid_s1;
+  logic [SNR_MANT_W-1:0] pow_mant_s1;
+  logic [           5:0] pow_drop_s1;
+  logic [           5:0] pow_drop;
+  logic [           6:0] pow_length;
 
   assign pow_length = eq_bitlen(64'(pow_acc));
+  assign pow_drop   = (pow_length > 7'(SNR_MANT_W)) ? 6'(pow_length - 7'(SNR_MANT_W)) : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) valid_s1 <= 1'b0;
@@ -355,14 +356,19 @@ module blx_eq_cpe
 
   always_ff @(posedge clk) begin
     if (done_acc) begin
-      pow_s1      <= pow_acc;
-      pow_drop_s1 <= (pow_length > 7'(SNR_MANT_W)) ? 6'(pow_length - 7'(SNR_MANT_W)) : '0;
+      pow_mant_s1 <= SNR_MANT_W'(pow_acc >> pow_drop);
+      pow_drop_s1 <= pow_drop;
     end
   end
 
-  logic                  valid_s2;
-  logic [SNR_MANT_W-1:0] pow_mant_s2;
-  logic [           5:0] pow_drop_s2;
+  // The product carries the reciprocal's 15 fraction bits. Taking 2/N to Q10.6 drops 15 - 1 - 6 of them.
+  localparam int RECIP_LOW_W = EQ_RECIP_W / 2;
+  localparam int SNR_PART_W = SNR_MANT_W + RECIP_LOW_W;
+
+  logic                         valid_s2;
+  logic        [SNR_PART_W-1:0] snr_high_s2;
+  logic        [SNR_PART_W-1:0] snr_low_s2;
+  logic signed [EQ_SHIFT_W-1:0] snr_move_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) valid_s2 <= 1'b0;
@@ -371,8 +377,9 @@ module blx_eq_cpe
 
   always_ff @(posedge clk) begin
     if (valid_s1) begin
-      pow_mant_s2 <= SNR_MANT_W'(pow_s1 >> pow_drop_s1);
-      pow_drop_s2 <= pow_drop_s1;
+      snr_high_s2 <= pow_mant_s1 * prep_cpe_recip[EQ_RECIP_W-1:RECIP_LOW_W];
+      snr_low_s2 <= pow_mant_s1 * prep_cpe_recip[RECIP_LOW_W-1:0];
+      snr_move_s2 <= EQ_SHIFT_W'(pow_drop_s1) - EQ_SHIFT_W'(prep_cpe_lead) - EQ_SHIFT_W'(SNR_ALIGN);
     end
   end
 
@@ -385,11 +392,10 @@ module blx_eq_cpe
     else valid_s3 <= valid_s2;
   end
 
-  // The product carries the reciprocal's 15 fraction bits. Taking 2/N to Q10.6 drops 15 - 1 - 6 of them.
   always_ff @(posedge clk) begin
     if (valid_s2) begin
-      snr_prod_s3 <= pow_mant_s2 * prep_cpe_recip;
-      snr_move_s3 <= EQ_SHIFT_W'(pow_drop_s2) - EQ_SHIFT_W'(prep_cpe_lead) - EQ_SHIFT_W'(SNR_ALIGN);
+      snr_prod_s3 <= (SNR_PROD_W'(snr_high_s2) << RECIP_LOW_W) + SNR_PROD_W'(snr_low_s2);
+      snr_move_s3 <= snr_move_s2;
     end
   end
 
