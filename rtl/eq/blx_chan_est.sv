@@ -41,7 +41,9 @@ module blx_chan_est
   logic                             prep_bin_pilot_valid;
   /* verilator lint_on UNUSEDSIGNAL */
   blx_eq_pm_t      [NUM_PILOTS-1:0] prep_bin_pilot;
+  blx_eq_pm_t      [NUM_PILOTS-1:0] prep_bin_pilot_im;
   blx_eq_sym_t                      prep_bin_symbol;
+  logic            [EQ_RECIP_W-1:0] prep_bin_recip_im;
   logic                             prep_cpe_valid;
   blx_eq_ls_t      [NUM_PILOTS-1:0] prep_cpe_ls;
   blx_eq_ref_t     [NUM_PILOTS-1:0] prep_cpe_ref;
@@ -81,7 +83,9 @@ module blx_chan_est
       .cap_prep_symbol     (cap_prep_symbol),
       .prep_bin_pilot_valid(prep_bin_pilot_valid),
       .prep_bin_pilot      (prep_bin_pilot),
+      .prep_bin_pilot_im   (prep_bin_pilot_im),
       .prep_bin_symbol     (prep_bin_symbol),
+      .prep_bin_recip_im   (prep_bin_recip_im),
       .prep_cpe_valid      (prep_cpe_valid),
       .prep_cpe_ls         (prep_cpe_ls),
       .prep_cpe_ref        (prep_cpe_ref),
@@ -123,19 +127,21 @@ module blx_chan_est
   );
 
   blx_eq_bin_path u_bin_path (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .fft_exp_valid   (fft_exp_valid),
-      .fft_data_valid  (fft_data_valid),
-      .fft_data_bin    (fft_data_bin),
-      .prep_bin_pilot  (prep_bin_pilot),
-      .prep_bin_symbol (prep_bin_symbol),
-      .bin_term_valid  (est_comb_valid),
-      .bin_term_first  (est_comb_first),
-      .bin_term_last   (est_comb_last),
-      .bin_term_antenna(est_comb_antenna),
-      .bin_term_hdr    (est_comb_hdr),
-      .bin_term        (est_comb_term)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .fft_exp_valid    (fft_exp_valid),
+      .fft_data_valid   (fft_data_valid),
+      .fft_data_bin     (fft_data_bin),
+      .prep_bin_pilot   (prep_bin_pilot),
+      .prep_bin_pilot_im(prep_bin_pilot_im),
+      .prep_bin_symbol  (prep_bin_symbol),
+      .prep_bin_recip_im(prep_bin_recip_im),
+      .bin_term_valid   (est_comb_valid),
+      .bin_term_first   (est_comb_first),
+      .bin_term_last    (est_comb_last),
+      .bin_term_antenna (est_comb_antenna),
+      .bin_term_hdr     (est_comb_hdr),
+      .bin_term         (est_comb_term)
   );
 
 endmodule

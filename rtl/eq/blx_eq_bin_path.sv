@@ -16,7 +16,9 @@ module blx_eq_bin_path
     input blx_bin_t fft_data_bin,
 
     input blx_eq_pm_t  [NUM_PILOTS-1:0] prep_bin_pilot,
+    input blx_eq_pm_t  [NUM_PILOTS-1:0] prep_bin_pilot_im,
     input blx_eq_sym_t                  prep_bin_symbol,
+    input logic        [EQ_RECIP_W-1:0] prep_bin_recip_im,
 
     output logic         bin_term_valid,
     output logic         bin_term_first,
@@ -40,6 +42,9 @@ module blx_eq_bin_path
   localparam int LOW_W = 9;
   localparam int PM_HIGH_W = EQ_PM_W - LOW_W + 1;
   localparam int PILOT_PART_W = EQ_COEF_W + LOW_W + 1;
+  localparam int INTERP_HIGH_W = EQ_COEF_W + EQ_PM_W - LOW_W;
+  localparam int INTERP_LOW_W = EQ_COEF_W + LOW_W;
+  localparam int H_LOW_W = EQ_H_W + LOW_W;
   localparam int PILOT_SUM_W = EQ_COEF_W + EQ_PM_W + 1;
   localparam int PAIR_SUM_W = PILOT_SUM_W + 1;
   localparam int TOTAL_W = PILOT_SUM_W + 2;
@@ -52,6 +57,12 @@ module blx_eq_bin_path
   localparam int BIN_HIGH_W = BIN_W - LOW_W;
   localparam int SIG_PART_W = EQ_H_W + LOW_W + 1;
   localparam int SIG_SUM_W = EQ_UINT_W + 1;
+
+  // Data bin without its index
+  typedef struct packed {
+    logic signed [BIN_W-1:0] re;
+    logic signed [BIN_W-1:0] im;
+  } data_t;
 
   // Symbol context carried beside the arithmetic from the context stage on
   typedef struct packed {
@@ -145,8 +156,8 @@ module blx_eq_bin_path
   side_t                 side        [    STAGES];
   blx_bin_t              stage_bin   [BIN_STAGES];
   // The data bin meets G in one copy for each component of G
-  (* keep *)blx_bin_t              bin_g_re_g2;
-  (* keep *)blx_bin_t              bin_g_im_g2;
+  (* keep *)data_t                 bin_g_re_g2;
+  (* keep *)data_t                 bin_g_im_g2;
   side_t                 side_in;
 
   assign side_in = '{
@@ -181,12 +192,28 @@ module blx_eq_bin_path
       if (stage_valid[s-1]) stage_bin[s] <= stage_bin[s-1];
     end
     if (stage_valid[BIN_STAGES-1]) begin
-      bin_g_re_g2 <= stage_bin[BIN_STAGES-1];
-      bin_g_im_g2 <= stage_bin[BIN_STAGES-1];
+      bin_g_re_g2 <= '{re: stage_bin[BIN_STAGES-1].re, im: stage_bin[BIN_STAGES-1].im};
+      bin_g_im_g2 <= '{re: stage_bin[BIN_STAGES-1].re, im: stage_bin[BIN_STAGES-1].im};
     end
   end
 
   // Interpolation 1: coefficient times pilot, in two parts of the pilot
+  // Each part is formed at the width it can reach, which keeps its carry chain short
+  function automatic logic signed [INTERP_HIGH_W-1:0] interp_high(
+      input logic signed [EQ_COEF_W-1:0] coef, input logic signed [EQ_PM_W-1:0] pilot);
+    return coef * PM_HIGH_W'(pilot >>> LOW_W);
+  endfunction
+
+  function automatic logic signed [INTERP_LOW_W-1:0] interp_low(
+      input logic signed [EQ_COEF_W-1:0] coef, input logic [LOW_W-1:0] part);
+    return coef * low_part(part);
+  endfunction
+
+  function automatic logic signed [H_LOW_W-1:0] h_low(input logic signed [EQ_H_W-1:0] value,
+                                                      input logic [LOW_W-1:0] part);
+    return value * low_part(part);
+  endfunction
+
   logic signed [PILOT_PART_W-1:0] prod_rr_hi_i1[NUM_PILOTS];
   logic signed [PILOT_PART_W-1:0] prod_ii_hi_i1[NUM_PILOTS];
   logic signed [PILOT_PART_W-1:0] prod_ri_hi_i1[NUM_PILOTS];
@@ -199,14 +226,22 @@ module blx_eq_bin_path
   always_ff @(posedge clk) begin
     if (coef_valid) begin
       for (int p = 0; p < NUM_PILOTS; p++) begin
-        prod_rr_hi_i1[p] <= $signed(coef_re_for_re[p]) * PM_HIGH_W'(prep_bin_pilot[p].re >>> LOW_W);
-        prod_ii_hi_i1[p] <= $signed(coef_im_for_im[p]) * PM_HIGH_W'(prep_bin_pilot[p].im >>> LOW_W);
-        prod_ri_hi_i1[p] <= $signed(coef_re_for_im[p]) * PM_HIGH_W'(prep_bin_pilot[p].im >>> LOW_W);
-        prod_ir_hi_i1[p] <= $signed(coef_im_for_re[p]) * PM_HIGH_W'(prep_bin_pilot[p].re >>> LOW_W);
-        prod_rr_lo_i1[p] <= $signed(coef_re_for_re[p]) * low_part(prep_bin_pilot[p].re[LOW_W-1:0]);
-        prod_ii_lo_i1[p] <= $signed(coef_im_for_im[p]) * low_part(prep_bin_pilot[p].im[LOW_W-1:0]);
-        prod_ri_lo_i1[p] <= $signed(coef_re_for_im[p]) * low_part(prep_bin_pilot[p].im[LOW_W-1:0]);
-        prod_ir_lo_i1[p] <= $signed(coef_im_for_re[p]) * low_part(prep_bin_pilot[p].re[LOW_W-1:0]);
+        prod_rr_hi_i1[p] <= PILOT_PART_W'(interp_high(coef_re_for_re[p], prep_bin_pilot[p].re));
+        prod_ri_hi_i1[p] <= PILOT_PART_W'(interp_high(coef_re_for_im[p], prep_bin_pilot[p].im));
+        prod_ii_hi_i1[p] <= PILOT_PART_W'(interp_high(coef_im_for_im[p], prep_bin_pilot_im[p].im));
+        prod_ir_hi_i1[p] <= PILOT_PART_W'(interp_high(coef_im_for_re[p], prep_bin_pilot_im[p].re));
+        prod_rr_lo_i1[p] <= PILOT_PART_W'(interp_low(
+            coef_re_for_re[p], prep_bin_pilot[p].re[LOW_W-1:0]
+        ));
+        prod_ri_lo_i1[p] <= PILOT_PART_W'(interp_low(
+            coef_re_for_im[p], prep_bin_pilot[p].im[LOW_W-1:0]
+        ));
+        prod_ii_lo_i1[p] <= PILOT_PART_W'(interp_low(
+            coef_im_for_im[p], prep_bin_pilot_im[p].im[LOW_W-1:0]
+        ));
+        prod_ir_lo_i1[p] <= PILOT_PART_W'(interp_low(
+            coef_im_for_re[p], prep_bin_pilot_im[p].re[LOW_W-1:0]
+        ));
       end
     end
   end
@@ -277,18 +312,18 @@ module blx_eq_bin_path
   logic signed [WEIGHT_PART_W-1:0] weight_im_lo_g1;
   logic signed [       EQ_H_W-1:0] h_re_g1;
   logic signed [       EQ_H_W-1:0] h_im_g1;
-  logic signed [ RECIP_HIGH_W-1:0] recip_high;
-  logic signed [          LOW_W:0] recip_low;
+  logic signed [ RECIP_HIGH_W-1:0] recip_re_high;
+  logic signed [ RECIP_HIGH_W-1:0] recip_im_high;
 
-  assign recip_high = $signed({1'b0, prep_bin_symbol.recip[EQ_RECIP_W-1:LOW_W]});
-  assign recip_low  = low_part(prep_bin_symbol.recip[LOW_W-1:0]);
+  assign recip_re_high = $signed({1'b0, prep_bin_symbol.recip[EQ_RECIP_W-1:LOW_W]});
+  assign recip_im_high = $signed({1'b0, prep_bin_recip_im[EQ_RECIP_W-1:LOW_W]});
 
   always_ff @(posedge clk) begin
     if (stage_valid[3]) begin
-      weight_re_hi_g1 <= h_re_i4 * recip_high;
-      weight_im_hi_g1 <= h_im_i4 * recip_high;
-      weight_re_lo_g1 <= h_re_i4 * recip_low;
-      weight_im_lo_g1 <= h_im_i4 * recip_low;
+      weight_re_hi_g1 <= h_re_i4 * recip_re_high;
+      weight_im_hi_g1 <= h_im_i4 * recip_im_high;
+      weight_re_lo_g1 <= WEIGHT_PART_W'(h_low(h_re_i4, prep_bin_symbol.recip[LOW_W-1:0]));
+      weight_im_lo_g1 <= WEIGHT_PART_W'(h_low(h_im_i4, prep_bin_recip_im[LOW_W-1:0]));
       h_re_g1         <= h_re_i4;
       h_im_g1         <= h_im_i4;
     end
@@ -345,16 +380,16 @@ module blx_eq_bin_path
     if (stage_valid[5]) begin
       csi_re_hi_p1 <= $signed(g_re_csi_g2) * H_HIGH_W'(h_re_g2 >>> LOW_W);
       csi_im_hi_p1 <= $signed(g_im_csi_g2) * H_HIGH_W'(h_im_g2 >>> LOW_W);
-      csi_re_lo_p1 <= $signed(g_re_csi_g2) * low_part(h_re_g2[LOW_W-1:0]);
-      csi_im_lo_p1 <= $signed(g_im_csi_g2) * low_part(h_im_g2[LOW_W-1:0]);
+      csi_re_lo_p1 <= CSI_PART_W'(h_low(g_re_csi_g2, h_re_g2[LOW_W-1:0]));
+      csi_im_lo_p1 <= CSI_PART_W'(h_low(g_im_csi_g2, h_im_g2[LOW_W-1:0]));
       sig_rr_hi_p1 <= $signed(g_re_sig_g2) * BIN_HIGH_W'(bin_g_re_g2.re >>> LOW_W);
       sig_ii_hi_p1 <= $signed(g_im_sig_g2) * BIN_HIGH_W'(bin_g_im_g2.im >>> LOW_W);
       sig_ri_hi_p1 <= $signed(g_re_sig_g2) * BIN_HIGH_W'(bin_g_re_g2.im >>> LOW_W);
       sig_ir_hi_p1 <= $signed(g_im_sig_g2) * BIN_HIGH_W'(bin_g_im_g2.re >>> LOW_W);
-      sig_rr_lo_p1 <= $signed(g_re_sig_g2) * low_part(bin_g_re_g2.re[LOW_W-1:0]);
-      sig_ii_lo_p1 <= $signed(g_im_sig_g2) * low_part(bin_g_im_g2.im[LOW_W-1:0]);
-      sig_ri_lo_p1 <= $signed(g_re_sig_g2) * low_part(bin_g_re_g2.im[LOW_W-1:0]);
-      sig_ir_lo_p1 <= $signed(g_im_sig_g2) * low_part(bin_g_im_g2.re[LOW_W-1:0]);
+      sig_rr_lo_p1 <= SIG_PART_W'(h_low(g_re_sig_g2, bin_g_re_g2.re[LOW_W-1:0]));
+      sig_ii_lo_p1 <= SIG_PART_W'(h_low(g_im_sig_g2, bin_g_im_g2.im[LOW_W-1:0]));
+      sig_ri_lo_p1 <= SIG_PART_W'(h_low(g_re_sig_g2, bin_g_re_g2.im[LOW_W-1:0]));
+      sig_ir_lo_p1 <= SIG_PART_W'(h_low(g_im_sig_g2, bin_g_im_g2.re[LOW_W-1:0]));
     end
   end
 

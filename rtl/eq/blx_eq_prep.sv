@@ -32,7 +32,9 @@ module blx_eq_prep
 
     output logic                         prep_bin_pilot_valid,
     output blx_eq_pm_t  [NUM_PILOTS-1:0] prep_bin_pilot,
+    output blx_eq_pm_t  [NUM_PILOTS-1:0] prep_bin_pilot_im,
     output blx_eq_sym_t                  prep_bin_symbol,
+    output logic        [EQ_RECIP_W-1:0] prep_bin_recip_im,
 
     output logic                            prep_cpe_valid,
     output blx_eq_ls_t     [NUM_PILOTS-1:0] prep_cpe_ls,
@@ -46,8 +48,9 @@ module blx_eq_prep
   localparam int ROT_PRODUCT_W = EQ_REF_W + EQ_COEF_W;
   localparam int ROT_SUM_W = ROT_PRODUCT_W + 1;
   localparam int SPLIT_W = 10;
-  localparam int ROT_HIGH_W = EQ_REF_W - SPLIT_W;
   localparam int ROT_PART_W = EQ_COEF_W + SPLIT_W + 1;
+  localparam int ROT_EXACT_W = EQ_COEF_W + SPLIT_W;
+  localparam int PARTS = 2;
   localparam int DIFF_W = EQ_REF_W + 1;
   localparam int NULL_SUM_SHIFT = $clog2(NUM_NULLS);
   localparam int FRAC_ALIGN = NULL_SUM_SHIFT + EQ_FRAC;
@@ -196,16 +199,16 @@ module blx_eq_prep
     end
   end
 
-  logic signed [TURN_SUM_W-1:0]                turn_sum_re    [NUM_PILOTS];
-  logic signed [TURN_SUM_W-1:0]                turn_sum_im    [NUM_PILOTS];
-  logic signed [ EQ_STEP_W-1:0]                turn_re        [NUM_PILOTS];
-  logic signed [ EQ_STEP_W-1:0]                turn_im        [NUM_PILOTS];
+  logic signed [TURN_SUM_W-1:0]                           turn_sum_re    [NUM_PILOTS];
+  logic signed [TURN_SUM_W-1:0]                           turn_sum_im    [NUM_PILOTS];
+  logic signed [ EQ_STEP_W-1:0]                           turn_re        [NUM_PILOTS];
+  logic signed [ EQ_STEP_W-1:0]                           turn_im        [NUM_PILOTS];
 
   // One copy of the turn for each product that reads it
-  (* keep *)logic        [NUM_PILOTS-1:0][EQ_STEP_W-1:0] turn_re_cos_e3;
-  (* keep *)logic        [NUM_PILOTS-1:0][EQ_STEP_W-1:0] turn_im_cos_e3;
-  (* keep *)logic        [NUM_PILOTS-1:0][EQ_STEP_W-1:0] turn_re_sin_e3;
-  (* keep *)logic        [NUM_PILOTS-1:0][EQ_STEP_W-1:0] turn_im_sin_e3;
+  (* keep *)logic        [NUM_PILOTS-1:0][PARTS-1:0][EQ_STEP_W-1:0] turn_re_cos_e3;
+  (* keep *)logic        [NUM_PILOTS-1:0][PARTS-1:0][EQ_STEP_W-1:0] turn_im_cos_e3;
+  (* keep *)logic        [NUM_PILOTS-1:0][PARTS-1:0][EQ_STEP_W-1:0] turn_re_sin_e3;
+  (* keep *)logic        [NUM_PILOTS-1:0][PARTS-1:0][EQ_STEP_W-1:0] turn_im_sin_e3;
 
   // A later window turns bin k by exp(+j 2 pi k / 32), an earlier one by its conjugate.
   always_comb begin
@@ -230,10 +233,12 @@ module blx_eq_prep
   always_ff @(posedge clk) begin
     if (valid_pipe[1]) begin
       for (int p = 0; p < NUM_PILOTS; p++) begin
-        turn_re_cos_e3[p] <= turn_re[p];
-        turn_im_cos_e3[p] <= turn_re[p];
-        turn_re_sin_e3[p] <= turn_im[p];
-        turn_im_sin_e3[p] <= turn_im[p];
+        for (int part = 0; part < PARTS; part++) begin
+          turn_re_cos_e3[p][part] <= turn_re[p];
+          turn_im_cos_e3[p][part] <= turn_re[p];
+          turn_re_sin_e3[p][part] <= turn_im[p];
+          turn_im_sin_e3[p][part] <= turn_im[p];
+        end
       end
     end
   end
@@ -321,11 +326,18 @@ module blx_eq_prep
     logic signed [ROT_PART_W-1:0] low;
   } split_product_t;
 
+  // Each part is formed at the width it can reach, which keeps its carry chain short
+  function automatic logic signed [ROT_EXACT_W-1:0] part_product(
+      input logic signed [EQ_COEF_W-1:0] factor, input logic signed [SPLIT_W:0] part);
+    return factor * part;
+  endfunction
+
   function automatic split_product_t times_split(input logic signed [EQ_REF_W-1:0] value,
-                                                 input logic signed [EQ_COEF_W-1:0] factor);
+                                                 input logic signed [EQ_COEF_W-1:0] factor_high,
+                                                 input logic signed [EQ_COEF_W-1:0] factor_low);
     split_product_t product;
-    product.high = factor * ROT_HIGH_W'(value >>> SPLIT_W);
-    product.low  = factor * $signed({1'b0, value[SPLIT_W-1:0]});
+    product.high = ROT_PART_W'(part_product(factor_high, (SPLIT_W + 1)'(value >>> SPLIT_W)));
+    product.low  = ROT_PART_W'(part_product(factor_low, $signed({1'b0, value[SPLIT_W-1:0]})));
     return product;
   endfunction
 
@@ -341,14 +353,30 @@ module blx_eq_prep
   always_ff @(posedge clk) begin
     if (valid_pipe[2]) begin
       for (int p = 0; p < NUM_PILOTS; p++) begin
-        ref_re_cos_e4[p]  <= times_split(state_e3.pilot[p].re, turn_re_cos_e3[p]);
-        ref_im_sin_e4[p]  <= times_split(state_e3.pilot[p].im, turn_im_sin_e3[p]);
-        ref_re_sin_e4[p]  <= times_split(state_e3.pilot[p].re, turn_re_sin_e3[p]);
-        ref_im_cos_e4[p]  <= times_split(state_e3.pilot[p].im, turn_im_cos_e3[p]);
-        prev_re_cos_e4[p] <= times_split(EQ_REF_W'(state_e3.previous[p].re), EQ_ROT_COS[p]);
-        prev_im_sin_e4[p] <= times_split(EQ_REF_W'(state_e3.previous[p].im), EQ_ROT_SIN[p]);
-        prev_re_sin_e4[p] <= times_split(EQ_REF_W'(state_e3.previous[p].re), EQ_ROT_SIN[p]);
-        prev_im_cos_e4[p] <= times_split(EQ_REF_W'(state_e3.previous[p].im), EQ_ROT_COS[p]);
+        ref_re_cos_e4[p] <= times_split(
+            state_e3.pilot[p].re, turn_re_cos_e3[p][1], turn_re_cos_e3[p][0]
+        );
+        ref_im_sin_e4[p] <= times_split(
+            state_e3.pilot[p].im, turn_im_sin_e3[p][1], turn_im_sin_e3[p][0]
+        );
+        ref_re_sin_e4[p] <= times_split(
+            state_e3.pilot[p].re, turn_re_sin_e3[p][1], turn_re_sin_e3[p][0]
+        );
+        ref_im_cos_e4[p] <= times_split(
+            state_e3.pilot[p].im, turn_im_cos_e3[p][1], turn_im_cos_e3[p][0]
+        );
+        prev_re_cos_e4[p] <= times_split(
+            EQ_REF_W'(state_e3.previous[p].re), EQ_ROT_COS[p], EQ_ROT_COS[p]
+        );
+        prev_im_sin_e4[p] <= times_split(
+            EQ_REF_W'(state_e3.previous[p].im), EQ_ROT_SIN[p], EQ_ROT_SIN[p]
+        );
+        prev_re_sin_e4[p] <= times_split(
+            EQ_REF_W'(state_e3.previous[p].re), EQ_ROT_SIN[p], EQ_ROT_SIN[p]
+        );
+        prev_im_cos_e4[p] <= times_split(
+            EQ_REF_W'(state_e3.previous[p].im), EQ_ROT_COS[p], EQ_ROT_COS[p]
+        );
       end
     end
   end
@@ -476,13 +504,19 @@ module blx_eq_prep
     return EQ_PM_W'(biased >>> shift);
   endfunction
 
+  // The products with the imaginary coefficients read their own copy of the mantissas
+  (* keep *) blx_eq_pm_t [NUM_PILOTS-1:0] pilot_im_copy;
+
   assign prep_bin_pilot_valid = valid_pipe[8];
+  assign prep_bin_pilot_im    = pilot_im_copy;
 
   always_ff @(posedge clk) begin
     if (valid_pipe[8]) begin
       for (int p = 0; p < NUM_PILOTS; p++) begin
         prep_bin_pilot[p].re <= round_pilot(pilot_e9[p].re, pilot_exp_e9);
         prep_bin_pilot[p].im <= round_pilot(pilot_e9[p].im, pilot_exp_e9);
+        pilot_im_copy[p].re  <= round_pilot(pilot_e9[p].re, pilot_exp_e9);
+        pilot_im_copy[p].im  <= round_pilot(pilot_e9[p].im, pilot_exp_e9);
       end
       pilot_exp_e10 <= pilot_exp_e9;
     end
@@ -498,9 +532,17 @@ module blx_eq_prep
   assign u_shift = EQ_SHIFT_W'(pilot_exp_e10) + EQ_SHIFT_W'(cap_prep_symbol.bin_exp) -
                    EQ_SHIFT_W'(recip_lead) + EQ_SHIFT_W'(FRAC_ALIGN);
 
+  // The products of Im H and the CPE read their own copies of the reciprocal
+  (* keep *)logic [EQ_RECIP_W-1:0] recip_im_copy;
+  (* keep *)logic [EQ_RECIP_W-1:0] recip_cpe_copy;
+
+  assign prep_bin_recip_im = recip_im_copy;
+  assign prep_cpe_recip    = recip_cpe_copy;
+
   always_ff @(posedge clk) begin
     if (recip_valid) begin
       prep_bin_symbol.recip <= recip_value;
+      recip_im_copy <= recip_value;
       prep_bin_symbol.c_shift <= c_shift;
       prep_bin_symbol.u_shift <= u_shift;
       prep_bin_symbol.antenna <= antenna_e1;
@@ -524,7 +566,7 @@ module blx_eq_prep
 
   always_ff @(posedge clk) begin
     if (recip_valid) begin
-      prep_cpe_recip <= recip_value;
+      recip_cpe_copy <= recip_value;
       prep_cpe_lead <= recip_lead;
       prep_cpe_antenna <= antenna_e1;
       prep_cpe_job <= '{
