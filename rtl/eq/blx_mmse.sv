@@ -156,9 +156,9 @@ module blx_mmse
     return NUM_HIGH_W'(value >>> NUM_LOW_W) * $signed({1'b0, recip});
   endfunction
 
-  function automatic logic [LOW_PART_W-1:0] times_low(input logic signed [EQ_NUM_W-1:0] value,
+  function automatic logic [LOW_PART_W-1:0] times_low(input logic [NUM_LOW_W-1:0] value,
                                                       input logic [EQ_RECIP_W-1:0] recip);
-    return value[NUM_LOW_W-1:0] * recip;
+    return value * recip;
   endfunction
 
   logic                          valid_m8;
@@ -178,9 +178,9 @@ module blx_mmse
     if (valid_m7) begin
       tag_m8     <= tag_m7;
       z_re_hi_m8 <= times_high(num_re_m7, recip_re_m7);
-      z_re_lo_m8 <= times_low(num_re_m7, recip_re_m7);
+      z_re_lo_m8 <= times_low(num_re_m7[NUM_LOW_W-1:0], recip_re_m7);
       z_im_hi_m8 <= times_high(num_im_m7, recip_im_m7);
-      z_im_lo_m8 <= times_low(num_im_m7, recip_im_m7);
+      z_im_lo_m8 <= times_low(num_im_m7[NUM_LOW_W-1:0], recip_im_m7);
       csi_m8     <= csi_m7;
     end
   end
