@@ -125,15 +125,17 @@ module blx_eq_prep
   // Stream state
   localparam int STATE_W = $bits(blx_eq_state_t);
 
-  logic                         state_write;
-  logic          [STREAM_W-1:0] state_write_index;
-  blx_eq_state_t                state_write_data;
-  logic                         state_ram_write;
-  logic          [STREAM_W-1:0] state_ram_write_index;
-  blx_eq_state_t                state_ram_write_data;
-  blx_eq_state_t                state_read;
-  blx_eq_state_t                state_e3;
-  logic          [STREAM_W-1:0] stream_e1;
+  logic                           state_write;
+  logic          [  STREAM_W-1:0] state_write_index;
+  blx_eq_state_t                  state_write_data;
+  logic                           state_ram_write;
+  logic          [  STREAM_W-1:0] state_ram_write_index;
+  blx_eq_state_t                  state_ram_write_data;
+  blx_eq_state_t                  state_read;
+  blx_eq_state_t                  state_e3;
+  // The stored pilots in a second copy for the products with the sine terms of the turn
+  (* keep *)blx_eq_ref_t   [NUM_PILOTS-1:0] pilot_sin_e3;
+  logic          [  STREAM_W-1:0] stream_e1;
 
   assign stream_e1             = stream_of(job_e1.job.link, antenna_e1);
 
@@ -170,14 +172,33 @@ module blx_eq_prep
       move_down_e2 <= job_e1.shift_step[1];
       usable_e2    <= usable_e1;
     end
-    if (valid_pipe[1]) state_e3 <= state_read;
+    if (valid_pipe[1]) begin
+      state_e3     <= state_read;
+      pilot_sin_e3 <= state_read.pilot;
+    end
   end
 
   // Turn of each stored pilot: the step, times the pilot's window move constant when the window moved,
   // rounded half up. Without a move the step is taken as it is.
   localparam int TURN_PRODUCT_W = EQ_STEP_W + EQ_COEF_W;
   localparam int TURN_SUM_W = TURN_PRODUCT_W + 1;
+  localparam int TURN_EXACT_W = TURN_PRODUCT_W - 2;
+  localparam int TURN_LIMIT = 1 << EQ_COEF_FRAC;
   localparam logic signed [TURN_SUM_W-1:0] TURN_HALF = TURN_SUM_W'(1 <<< (EQ_COEF_FRAC - 1));
+
+  // The turn constants stay below 2^14 in magnitude, so their products are formed two bits narrower
+  // than the operands, which keeps the carry chain short.
+  for (genvar p = 0; p < NUM_PILOTS; p++) begin : g_turn_range
+    if ((EQ_ROT_COS[p] >= TURN_LIMIT) || (EQ_ROT_COS[p] <= -TURN_LIMIT) ||
+        (EQ_ROT_SIN[p] >= TURN_LIMIT) || (EQ_ROT_SIN[p] <= -TURN_LIMIT)) begin : g_error
+      $error("blx_eq_prep needs turn constants below 2^14 in magnitude");
+    end
+  end
+
+  function automatic logic signed [TURN_EXACT_W-1:0] turn_product(
+      input logic signed [EQ_STEP_W-1:0] step, input logic signed [EQ_COEF_W-1:0] constant);
+    return step * constant;
+  endfunction
 
   logic signed [TURN_PRODUCT_W-1:0] turn_re_cos_e2  [NUM_PILOTS];
   logic signed [TURN_PRODUCT_W-1:0] turn_im_sin_e2  [NUM_PILOTS];
@@ -189,10 +210,10 @@ module blx_eq_prep
   always_ff @(posedge clk) begin
     if (valid_pipe[0]) begin
       for (int p = 0; p < NUM_PILOTS; p++) begin
-        turn_re_cos_e2[p] <= $signed(step_re_e1[p]) * EQ_ROT_COS[p];
-        turn_im_sin_e2[p] <= $signed(step_im_e1[p]) * EQ_ROT_SIN[p];
-        turn_re_sin_e2[p] <= $signed(step_re_e1[p]) * EQ_ROT_SIN[p];
-        turn_im_cos_e2[p] <= $signed(step_im_e1[p]) * EQ_ROT_COS[p];
+        turn_re_cos_e2[p] <= TURN_PRODUCT_W'(turn_product($signed(step_re_e1[p]), EQ_ROT_COS[p]));
+        turn_im_sin_e2[p] <= TURN_PRODUCT_W'(turn_product($signed(step_im_e1[p]), EQ_ROT_SIN[p]));
+        turn_re_sin_e2[p] <= TURN_PRODUCT_W'(turn_product($signed(step_re_e1[p]), EQ_ROT_SIN[p]));
+        turn_im_cos_e2[p] <= TURN_PRODUCT_W'(turn_product($signed(step_im_e1[p]), EQ_ROT_COS[p]));
       end
       link_step_re_e2 <= link_step_e1.re;
       link_step_im_e2 <= link_step_e1.im;
@@ -357,10 +378,10 @@ module blx_eq_prep
             state_e3.pilot[p].re, turn_re_cos_e3[p][1], turn_re_cos_e3[p][0]
         );
         ref_im_sin_e4[p] <= times_split(
-            state_e3.pilot[p].im, turn_im_sin_e3[p][1], turn_im_sin_e3[p][0]
+            pilot_sin_e3[p].im, turn_im_sin_e3[p][1], turn_im_sin_e3[p][0]
         );
         ref_re_sin_e4[p] <= times_split(
-            state_e3.pilot[p].re, turn_re_sin_e3[p][1], turn_re_sin_e3[p][0]
+            pilot_sin_e3[p].re, turn_re_sin_e3[p][1], turn_re_sin_e3[p][0]
         );
         ref_im_cos_e4[p] <= times_split(
             state_e3.pilot[p].im, turn_im_cos_e3[p][1], turn_im_cos_e3[p][0]
