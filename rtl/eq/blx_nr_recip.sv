@@ -35,47 +35,55 @@ module blx_nr_recip
     end
   end
 
-  // Leading one
-  logic [     IN_W-1:0] value_s1;
-  logic [EQ_LEAD_W-1:0] lead_s1;
-  logic [          6:0] length_in;
-
-  assign length_in = eq_bitlen(64'(in_value));
-
-  always_ff @(posedge clk) begin
-    if (in_valid) begin
-      value_s1 <= in_value;
-      lead_s1  <= EQ_LEAD_W'(length_in - 7'd1);
-    end
-  end
-
-  // Normalize to Q1.15 and look up the seed
+  // Leading one, normalization to Q1.15 and the seed
   // Bits below the mantissa are dropped here and after each multiply
   /* verilator lint_off UNUSEDSIGNAL */
   logic [      IN_W-1:0] normalized;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [    MANT_W-1:0] mant_s2;
-  logic [EQ_RECIP_W-1:0] seed_s2;
-  logic [ EQ_LEAD_W-1:0] lead_s2;
+  logic [           6:0] length_in;
+  logic [ EQ_LEAD_W-1:0] lead_in;
+  logic [    MANT_W-1:0] mant_s1;
+  logic [EQ_RECIP_W-1:0] seed_s1;
+  logic [ EQ_LEAD_W-1:0] lead_s1;
 
-  assign normalized = value_s1 << (EQ_LEAD_W'(IN_W - 1) - lead_s1);
+  assign length_in  = eq_bitlen(64'(in_value));
+  assign lead_in    = EQ_LEAD_W'(length_in - 7'd1);
+  assign normalized = in_value << (EQ_LEAD_W'(IN_W - 1) - lead_in);
 
   always_ff @(posedge clk) begin
-    if (valid_pipe[0]) begin
-      mant_s2 <= normalized[IN_W-1-:MANT_W];
-      seed_s2 <= EQ_RECIP_SEED[normalized[IN_W-2-:EQ_SEED_INDEX_W]];
-      lead_s2 <= lead_s1;
+    if (in_valid) begin
+      mant_s1 <= normalized[IN_W-1-:MANT_W];
+      seed_s1 <= EQ_RECIP_SEED[normalized[IN_W-2-:EQ_SEED_INDEX_W]];
+      lead_s1 <= lead_in;
     end
   end
 
-  // x * y0
+  // x * y0, in two parts of the seed
+  localparam int SEED_LOW_W = EQ_RECIP_W / 2;
+  localparam int CHECK_PART_W = MANT_W + SEED_LOW_W;
+
+  logic [CHECK_PART_W-1:0] check_high_s2;
+  logic [CHECK_PART_W-1:0] check_low_s2;
+  logic [  EQ_RECIP_W-1:0] seed_s2;
+  logic [   EQ_LEAD_W-1:0] lead_s2;
+
+  always_ff @(posedge clk) begin
+    if (valid_pipe[0]) begin
+      check_high_s2 <= mant_s1 * seed_s1[EQ_RECIP_W-1:SEED_LOW_W];
+      check_low_s2  <= mant_s1 * seed_s1[SEED_LOW_W-1:0];
+      seed_s2       <= seed_s1;
+      lead_s2       <= lead_s1;
+    end
+  end
+
+  // Low 31 bits of x * y0
   logic [ PRODUCT_W-2:0] check_s3;
   logic [EQ_RECIP_W-1:0] seed_s3;
   logic [ EQ_LEAD_W-1:0] lead_s3;
 
   always_ff @(posedge clk) begin
     if (valid_pipe[1]) begin
-      check_s3 <= (PRODUCT_W - 1)'(mant_s2 * seed_s2);
+      check_s3 <= ((PRODUCT_W - 1)'(check_high_s2) << SEED_LOW_W) + (PRODUCT_W - 1)'(check_low_s2);
       seed_s3  <= seed_s2;
       lead_s3  <= lead_s2;
     end
