@@ -54,7 +54,7 @@ module blx_eq_bin_path
   localparam int H_HIGH_W = EQ_H_W - LOW_W;
   localparam int CSI_PART_W = EQ_H_W + LOW_W + 1;
   localparam int CSI_SUM_W = EQ_CINT_W + 1;
-  localparam int BIN_HIGH_W = BIN_W - LOW_W;
+  localparam int SIG_EXACT_W = BIN_W + LOW_W;
   localparam int SIG_PART_W = EQ_H_W + LOW_W + 1;
   localparam int SIG_SUM_W = EQ_UINT_W + 1;
 
@@ -207,6 +207,17 @@ module blx_eq_bin_path
   function automatic logic signed [INTERP_LOW_W-1:0] interp_low(
       input logic signed [EQ_COEF_W-1:0] coef, input logic [LOW_W-1:0] part);
     return coef * low_part(part);
+  endfunction
+
+  // The signal products are split on G, which leaves both parts narrower than a split on the bin
+  function automatic logic signed [SIG_EXACT_W-1:0] sig_high(input logic signed [BIN_W-1:0] value,
+                                                             input logic signed [EQ_H_W-1:0] g);
+    return value * (EQ_H_W - LOW_W)'(g >>> LOW_W);
+  endfunction
+
+  function automatic logic signed [SIG_EXACT_W-1:0] sig_low(input logic signed [BIN_W-1:0] value,
+                                                            input logic [LOW_W-1:0] part);
+    return value * low_part(part);
   endfunction
 
   function automatic logic signed [H_LOW_W-1:0] h_low(input logic signed [EQ_H_W-1:0] value,
@@ -382,14 +393,14 @@ module blx_eq_bin_path
       csi_im_hi_p1 <= $signed(g_im_csi_g2) * H_HIGH_W'(h_im_g2 >>> LOW_W);
       csi_re_lo_p1 <= CSI_PART_W'(h_low(g_re_csi_g2, h_re_g2[LOW_W-1:0]));
       csi_im_lo_p1 <= CSI_PART_W'(h_low(g_im_csi_g2, h_im_g2[LOW_W-1:0]));
-      sig_rr_hi_p1 <= $signed(g_re_sig_g2) * BIN_HIGH_W'(bin_g_re_g2.re >>> LOW_W);
-      sig_ii_hi_p1 <= $signed(g_im_sig_g2) * BIN_HIGH_W'(bin_g_im_g2.im >>> LOW_W);
-      sig_ri_hi_p1 <= $signed(g_re_sig_g2) * BIN_HIGH_W'(bin_g_re_g2.im >>> LOW_W);
-      sig_ir_hi_p1 <= $signed(g_im_sig_g2) * BIN_HIGH_W'(bin_g_im_g2.re >>> LOW_W);
-      sig_rr_lo_p1 <= SIG_PART_W'(h_low(g_re_sig_g2, bin_g_re_g2.re[LOW_W-1:0]));
-      sig_ii_lo_p1 <= SIG_PART_W'(h_low(g_im_sig_g2, bin_g_im_g2.im[LOW_W-1:0]));
-      sig_ri_lo_p1 <= SIG_PART_W'(h_low(g_re_sig_g2, bin_g_re_g2.im[LOW_W-1:0]));
-      sig_ir_lo_p1 <= SIG_PART_W'(h_low(g_im_sig_g2, bin_g_im_g2.re[LOW_W-1:0]));
+      sig_rr_hi_p1 <= SIG_PART_W'(sig_high(bin_g_re_g2.re, g_re_sig_g2));
+      sig_ii_hi_p1 <= SIG_PART_W'(sig_high(bin_g_im_g2.im, g_im_sig_g2));
+      sig_ri_hi_p1 <= SIG_PART_W'(sig_high(bin_g_re_g2.im, g_re_sig_g2));
+      sig_ir_hi_p1 <= SIG_PART_W'(sig_high(bin_g_im_g2.re, g_im_sig_g2));
+      sig_rr_lo_p1 <= SIG_PART_W'(sig_low(bin_g_re_g2.re, g_re_sig_g2[LOW_W-1:0]));
+      sig_ii_lo_p1 <= SIG_PART_W'(sig_low(bin_g_im_g2.im, g_im_sig_g2[LOW_W-1:0]));
+      sig_ri_lo_p1 <= SIG_PART_W'(sig_low(bin_g_re_g2.im, g_re_sig_g2[LOW_W-1:0]));
+      sig_ir_lo_p1 <= SIG_PART_W'(sig_low(bin_g_im_g2.re, g_im_sig_g2[LOW_W-1:0]));
     end
   end
 
