@@ -41,6 +41,7 @@ module blx_eq_bin_path
   // The partial products are added in the stage after, together with the sum that stage already forms.
   localparam int LOW_W = 9;
   localparam int PM_HIGH_W = EQ_PM_W - LOW_W + 1;
+  localparam int PARTS = 2;
   localparam int PILOT_PART_W = EQ_COEF_W + LOW_W + 1;
   localparam int INTERP_HIGH_W = EQ_COEF_W + EQ_PM_W - LOW_W;
   localparam int INTERP_LOW_W = EQ_COEF_W + LOW_W;
@@ -122,14 +123,14 @@ module blx_eq_bin_path
     return (value < INDEX_W'(NUM_DATA_BINS)) ? value : '0;
   endfunction
 
-  logic                                     coef_valid;
-  logic     [   INDEX_W-1:0]                coef_index;
-  blx_bin_t                                 coef_bin;
-  // One copy of each coefficient for the products of each pilot component
-  (* keep *)logic     [NUM_PILOTS-1:0][EQ_COEF_W-1:0] coef_re_for_re;
-  (* keep *)logic     [NUM_PILOTS-1:0][EQ_COEF_W-1:0] coef_re_for_im;
-  (* keep *)logic     [NUM_PILOTS-1:0][EQ_COEF_W-1:0] coef_im_for_re;
-  (* keep *)logic     [NUM_PILOTS-1:0][EQ_COEF_W-1:0] coef_im_for_im;
+  logic                                                coef_valid;
+  logic     [   INDEX_W-1:0]                           coef_index;
+  blx_bin_t                                            coef_bin;
+  // One copy of each coefficient for each part of the products of each pilot component
+  (* keep *)logic     [NUM_PILOTS-1:0][PARTS-1:0][EQ_COEF_W-1:0] coef_re_for_re;
+  (* keep *)logic     [NUM_PILOTS-1:0][PARTS-1:0][EQ_COEF_W-1:0] coef_re_for_im;
+  (* keep *)logic     [NUM_PILOTS-1:0][PARTS-1:0][EQ_COEF_W-1:0] coef_im_for_re;
+  (* keep *)logic     [NUM_PILOTS-1:0][PARTS-1:0][EQ_COEF_W-1:0] coef_im_for_im;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) coef_valid <= 1'b0;
@@ -141,10 +142,12 @@ module blx_eq_bin_path
       coef_index <= delay_index[DELAY-1];
       coef_bin   <= delay_bin[DELAY-1];
       for (int p = 0; p < NUM_PILOTS; p++) begin
-        coef_re_for_re[p] <= EQ_INTERP_RE[in_table(delay_index[DELAY-1])][p];
-        coef_re_for_im[p] <= EQ_INTERP_RE[in_table(delay_index[DELAY-1])][p];
-        coef_im_for_re[p] <= EQ_INTERP_IM[in_table(delay_index[DELAY-1])][p];
-        coef_im_for_im[p] <= EQ_INTERP_IM[in_table(delay_index[DELAY-1])][p];
+        for (int part = 0; part < PARTS; part++) begin
+          coef_re_for_re[p][part] <= EQ_INTERP_RE[in_table(delay_index[DELAY-1])][p];
+          coef_re_for_im[p][part] <= EQ_INTERP_RE[in_table(delay_index[DELAY-1])][p];
+          coef_im_for_re[p][part] <= EQ_INTERP_IM[in_table(delay_index[DELAY-1])][p];
+          coef_im_for_im[p][part] <= EQ_INTERP_IM[in_table(delay_index[DELAY-1])][p];
+        end
       end
     end
   end
@@ -237,21 +240,25 @@ module blx_eq_bin_path
   always_ff @(posedge clk) begin
     if (coef_valid) begin
       for (int p = 0; p < NUM_PILOTS; p++) begin
-        prod_rr_hi_i1[p] <= PILOT_PART_W'(interp_high(coef_re_for_re[p], prep_bin_pilot[p].re));
-        prod_ri_hi_i1[p] <= PILOT_PART_W'(interp_high(coef_re_for_im[p], prep_bin_pilot[p].im));
-        prod_ii_hi_i1[p] <= PILOT_PART_W'(interp_high(coef_im_for_im[p], prep_bin_pilot_im[p].im));
-        prod_ir_hi_i1[p] <= PILOT_PART_W'(interp_high(coef_im_for_re[p], prep_bin_pilot_im[p].re));
+        prod_rr_hi_i1[p] <= PILOT_PART_W'(interp_high(coef_re_for_re[p][1], prep_bin_pilot[p].re));
+        prod_ri_hi_i1[p] <= PILOT_PART_W'(interp_high(coef_re_for_im[p][1], prep_bin_pilot[p].im));
+        prod_ii_hi_i1[p] <= PILOT_PART_W'(interp_high(
+            coef_im_for_im[p][1], prep_bin_pilot_im[p].im
+        ));
+        prod_ir_hi_i1[p] <= PILOT_PART_W'(interp_high(
+            coef_im_for_re[p][1], prep_bin_pilot_im[p].re
+        ));
         prod_rr_lo_i1[p] <= PILOT_PART_W'(interp_low(
-            coef_re_for_re[p], prep_bin_pilot[p].re[LOW_W-1:0]
+            coef_re_for_re[p][0], prep_bin_pilot[p].re[LOW_W-1:0]
         ));
         prod_ri_lo_i1[p] <= PILOT_PART_W'(interp_low(
-            coef_re_for_im[p], prep_bin_pilot[p].im[LOW_W-1:0]
+            coef_re_for_im[p][0], prep_bin_pilot[p].im[LOW_W-1:0]
         ));
         prod_ii_lo_i1[p] <= PILOT_PART_W'(interp_low(
-            coef_im_for_im[p], prep_bin_pilot_im[p].im[LOW_W-1:0]
+            coef_im_for_im[p][0], prep_bin_pilot_im[p].im[LOW_W-1:0]
         ));
         prod_ir_lo_i1[p] <= PILOT_PART_W'(interp_low(
-            coef_im_for_re[p], prep_bin_pilot_im[p].re[LOW_W-1:0]
+            coef_im_for_re[p][0], prep_bin_pilot_im[p].re[LOW_W-1:0]
         ));
       end
     end
