@@ -32,25 +32,27 @@ module blx_eq_step
   localparam int MAG_W = BIN_W + 1;
   localparam int MAG_MIN = 4096;
   localparam int LOW_W = 9;
+  localparam int PARTS = 2;
   localparam int PART_W = BIN_W + LOW_W + 1;
   localparam int HIGH_EXACT_W = BIN_W + EQ_RECIP_W - LOW_W;
   localparam int LOW_EXACT_W = BIN_W + LOW_W;
   localparam int SUM_W = BIN_W + EQ_RECIP_W + 2;
   localparam logic signed [EQ_STEP_W-1:0] UNIT = EQ_STEP_W'(1 <<< EQ_STEP_FRAC);
 
-  // Job of the correlation, held until the step is written
-  logic signed [   BIN_W-1:0] corr_re_h;
-  logic signed [   BIN_W-1:0] corr_im_h;
+  // Job of the correlation, held until the step is written, with one copy of the correlation for each
+  // part of its products
+  (* keep *)logic [   PARTS-1:0][BIN_W-1:0] corr_re_h;
+  (* keep *)logic [   PARTS-1:0][BIN_W-1:0] corr_im_h;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic        [  LINK_W-1:0] link_h;
+  logic [  LINK_W-1:0]            link_h;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        [SYMBOL_W-1:0] symbol_h;
-  logic                       follows_h;
+  logic [SYMBOL_W-1:0]            symbol_h;
+  logic                           follows_h;
 
   always_ff @(posedge clk) begin
     if (est_trk_cpe_valid) begin
-      corr_re_h <= est_trk_cpe.corr_re;
-      corr_im_h <= est_trk_cpe.corr_im;
+      corr_re_h <= {PARTS{est_trk_cpe.corr_re}};
+      corr_im_h <= {PARTS{est_trk_cpe.corr_im}};
       link_h    <= est_trk_cpe.link;
       symbol_h  <= est_trk_cpe.symbol;
       follows_h <= cpe_step_follows;
@@ -133,10 +135,10 @@ module blx_eq_step
 
   always_ff @(posedge clk) begin
     if (recip_valid) begin
-      re_high_q1 <= PART_W'(times_high(corr_re_h, recip_high));
-      im_high_q1 <= PART_W'(times_high(corr_im_h, recip_high));
-      re_low_q1  <= PART_W'(times_low(corr_re_h, recip_low));
-      im_low_q1  <= PART_W'(times_low(corr_im_h, recip_low));
+      re_high_q1 <= PART_W'(times_high(corr_re_h[1], recip_high));
+      im_high_q1 <= PART_W'(times_high(corr_im_h[1], recip_high));
+      re_low_q1  <= PART_W'(times_low(corr_re_h[0], recip_low));
+      im_low_q1  <= PART_W'(times_low(corr_im_h[0], recip_low));
       lead_q1    <= recip_lead;
     end
   end
