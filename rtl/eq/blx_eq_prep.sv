@@ -183,7 +183,7 @@ module blx_eq_prep
   localparam int TURN_PRODUCT_W = EQ_STEP_W + EQ_COEF_W;
   localparam int TURN_SUM_W = TURN_PRODUCT_W + 1;
   localparam int TURN_EXACT_W = TURN_PRODUCT_W - 2;
-  localparam int TURN_LIMIT = 1 << EQ_COEF_FRAC;
+  localparam logic signed [EQ_COEF_W-1:0] TURN_LIMIT = EQ_COEF_W'(1 <<< EQ_COEF_FRAC);
   localparam logic signed [TURN_SUM_W-1:0] TURN_HALF = TURN_SUM_W'(1 <<< (EQ_COEF_FRAC - 1));
 
   // The turn constants stay below 2^14 in magnitude, so their products are formed two bits narrower
