@@ -86,15 +86,25 @@ module blx_eq_prep
 
   // Job of the symbol
   /* verilator lint_off UNUSEDSIGNAL */
-  blx_fft_job_t                                 job_e1;
+  blx_fft_job_t job_e1;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                         antenna_e1;
+  logic         antenna_e1;
 
-  blx_eq_step_t                                 link_step_e1;
+  blx_eq_step_t link_step_e1;
 
-  // Each pilot's turn products read their own copy of the step
-  (* keep *)logic         [NUM_PILOTS-1:0][EQ_STEP_W-1:0] step_re_e1;
-  (* keep *)logic         [NUM_PILOTS-1:0][EQ_STEP_W-1:0] step_im_e1;
+  // Each pilot's turn reads its own copy of the step. The sine terms take the step with the sign that
+  // the direction of the window move gives them, so each turned component is one sum of two products.
+  localparam int SIGNED_STEP_W = EQ_STEP_W + 1;
+
+  (* keep *)logic        [   NUM_PILOTS-1:0][    EQ_STEP_W-1:0] step_re_e1;
+  (* keep *)logic        [   NUM_PILOTS-1:0][    EQ_STEP_W-1:0] step_im_e1;
+  (* keep *)logic        [   NUM_PILOTS-1:0][SIGNED_STEP_W-1:0] sine_re_e1;
+  (* keep *)logic        [   NUM_PILOTS-1:0][SIGNED_STEP_W-1:0] sine_im_e1;
+  logic signed [SIGNED_STEP_W-1:0]                    step_re_wide;
+  logic signed [SIGNED_STEP_W-1:0]                    step_im_wide;
+
+  assign step_re_wide   = SIGNED_STEP_W'(step_prep_state.re);
+  assign step_im_wide   = SIGNED_STEP_W'(step_prep_state.im);
 
   assign prep_step_link = fft_exp_job.job.link;
 
@@ -106,6 +116,8 @@ module blx_eq_prep
       for (int p = 0; p < NUM_PILOTS; p++) begin
         step_re_e1[p] <= step_prep_state.re;
         step_im_e1[p] <= step_prep_state.im;
+        sine_re_e1[p] <= fft_exp_job.shift_step[1] ? -step_re_wide : step_re_wide;
+        sine_im_e1[p] <= fft_exp_job.shift_step[1] ? step_im_wide : -step_im_wide;
       end
     end
   end
@@ -180,14 +192,14 @@ module blx_eq_prep
 
   // Turn of each stored pilot: the step, times the pilot's window move constant when the window moved,
   // rounded half up. Without a move the step is taken as it is.
-  localparam int TURN_PRODUCT_W = EQ_STEP_W + EQ_COEF_W;
-  localparam int TURN_SUM_W = TURN_PRODUCT_W + 1;
-  localparam int TURN_EXACT_W = TURN_PRODUCT_W - 2;
+  localparam int TURN_SUM_W = EQ_STEP_W + EQ_COEF_W + 1;
+  localparam int STEP_LOW_W = 8;
+  localparam int TURN_PART_W = STEP_LOW_W + EQ_COEF_FRAC + 2;
   localparam logic signed [EQ_COEF_W-1:0] TURN_LIMIT = EQ_COEF_W'(1 <<< EQ_COEF_FRAC);
   localparam logic signed [TURN_SUM_W-1:0] TURN_HALF = TURN_SUM_W'(1 <<< (EQ_COEF_FRAC - 1));
 
-  // The turn constants stay below 2^14 in magnitude, so their products are formed two bits narrower
-  // than the operands, which keeps the carry chain short.
+  // The sums are formed in two parts of the step, the signed high bits and the low STEP_LOW_W bits.
+  // The turn constants stay below 2^14 in magnitude, which bounds each part below 2^23.
   for (genvar p = 0; p < NUM_PILOTS; p++) begin : g_turn_range
     if ((EQ_ROT_COS[p] >= TURN_LIMIT) || (EQ_ROT_COS[p] <= -TURN_LIMIT) ||
         (EQ_ROT_SIN[p] >= TURN_LIMIT) || (EQ_ROT_SIN[p] <= -TURN_LIMIT)) begin : g_error
@@ -195,25 +207,72 @@ module blx_eq_prep
     end
   end
 
-  function automatic logic signed [TURN_EXACT_W-1:0] turn_product(
-      input logic signed [EQ_STEP_W-1:0] step, input logic signed [EQ_COEF_W-1:0] constant);
-    return step * constant;
+  function automatic logic signed [STEP_LOW_W:0] step_high(
+      input logic signed [SIGNED_STEP_W-1:0] value);
+    return (STEP_LOW_W + 1)'(value >>> STEP_LOW_W);
   endfunction
 
-  logic signed [TURN_PRODUCT_W-1:0] turn_re_cos_e2  [NUM_PILOTS];
-  logic signed [TURN_PRODUCT_W-1:0] turn_im_sin_e2  [NUM_PILOTS];
-  logic signed [TURN_PRODUCT_W-1:0] turn_re_sin_e2  [NUM_PILOTS];
-  logic signed [TURN_PRODUCT_W-1:0] turn_im_cos_e2  [NUM_PILOTS];
-  logic signed [     EQ_STEP_W-1:0] link_step_re_e2;
-  logic signed [     EQ_STEP_W-1:0] link_step_im_e2;
+  function automatic logic signed [STEP_LOW_W:0] step_low(input logic [STEP_LOW_W-1:0] value);
+    return $signed({1'b0, value});
+  endfunction
 
+  function automatic logic signed [TURN_PART_W-1:0] turn_part(
+      input logic signed [STEP_LOW_W:0] cosine_factor, input logic signed [EQ_COEF_W-1:0] cosine,
+      input logic signed [STEP_LOW_W:0] sine_factor, input logic signed [EQ_COEF_W-1:0] sine);
+    return cosine_factor * cosine + sine_factor * sine;
+  endfunction
+
+  logic signed [TURN_PART_W-1:0] turn_re_high_e2 [NUM_PILOTS];
+  logic signed [TURN_PART_W-1:0] turn_re_low_e2  [NUM_PILOTS];
+  logic signed [TURN_PART_W-1:0] turn_im_high_e2 [NUM_PILOTS];
+  logic signed [TURN_PART_W-1:0] turn_im_low_e2  [NUM_PILOTS];
+  logic signed [  EQ_STEP_W-1:0] link_step_re_e2;
+  logic signed [  EQ_STEP_W-1:0] link_step_im_e2;
+
+  // A later window turns bin k by exp(+j 2 pi k / 32), an earlier one by its conjugate.
   always_ff @(posedge clk) begin
     if (valid_pipe[0]) begin
       for (int p = 0; p < NUM_PILOTS; p++) begin
-        turn_re_cos_e2[p] <= TURN_PRODUCT_W'(turn_product($signed(step_re_e1[p]), EQ_ROT_COS[p]));
-        turn_im_sin_e2[p] <= TURN_PRODUCT_W'(turn_product($signed(step_im_e1[p]), EQ_ROT_SIN[p]));
-        turn_re_sin_e2[p] <= TURN_PRODUCT_W'(turn_product($signed(step_re_e1[p]), EQ_ROT_SIN[p]));
-        turn_im_cos_e2[p] <= TURN_PRODUCT_W'(turn_product($signed(step_im_e1[p]), EQ_ROT_COS[p]));
+        turn_re_high_e2[p] <= turn_part(
+            step_high(
+                SIGNED_STEP_W'($signed(step_re_e1[p]))
+            ),
+            EQ_ROT_COS[p],
+            step_high(
+                sine_im_e1[p]
+            ),
+            EQ_ROT_SIN[p]
+        );
+        turn_re_low_e2[p] <= turn_part(
+            step_low(
+                step_re_e1[p][STEP_LOW_W-1:0]
+            ),
+            EQ_ROT_COS[p],
+            step_low(
+                sine_im_e1[p][STEP_LOW_W-1:0]
+            ),
+            EQ_ROT_SIN[p]
+        );
+        turn_im_high_e2[p] <= turn_part(
+            step_high(
+                SIGNED_STEP_W'($signed(step_im_e1[p]))
+            ),
+            EQ_ROT_COS[p],
+            step_high(
+                sine_re_e1[p]
+            ),
+            EQ_ROT_SIN[p]
+        );
+        turn_im_low_e2[p] <= turn_part(
+            step_low(
+                step_im_e1[p][STEP_LOW_W-1:0]
+            ),
+            EQ_ROT_COS[p],
+            step_low(
+                sine_re_e1[p][STEP_LOW_W-1:0]
+            ),
+            EQ_ROT_SIN[p]
+        );
       end
       link_step_re_e2 <= link_step_e1.re;
       link_step_im_e2 <= link_step_e1.im;
@@ -231,16 +290,12 @@ module blx_eq_prep
   (* keep *)logic        [NUM_PILOTS-1:0][PARTS-1:0][EQ_STEP_W-1:0] turn_re_sin_e3;
   (* keep *)logic        [NUM_PILOTS-1:0][PARTS-1:0][EQ_STEP_W-1:0] turn_im_sin_e3;
 
-  // A later window turns bin k by exp(+j 2 pi k / 32), an earlier one by its conjugate.
   always_comb begin
     for (int p = 0; p < NUM_PILOTS; p++) begin
-      if (move_down_e2) begin
-        turn_sum_re[p] = TURN_SUM_W'(turn_re_cos_e2[p]) + TURN_SUM_W'(turn_im_sin_e2[p]) + TURN_HALF;
-        turn_sum_im[p] = TURN_SUM_W'(turn_im_cos_e2[p]) - TURN_SUM_W'(turn_re_sin_e2[p]) + TURN_HALF;
-      end else begin
-        turn_sum_re[p] = TURN_SUM_W'(turn_re_cos_e2[p]) - TURN_SUM_W'(turn_im_sin_e2[p]) + TURN_HALF;
-        turn_sum_im[p] = TURN_SUM_W'(turn_im_cos_e2[p]) + TURN_SUM_W'(turn_re_sin_e2[p]) + TURN_HALF;
-      end
+      turn_sum_re[p] = (TURN_SUM_W'(turn_re_high_e2[p]) <<< STEP_LOW_W) +
+          TURN_SUM_W'(turn_re_low_e2[p]) + TURN_HALF;
+      turn_sum_im[p] = (TURN_SUM_W'(turn_im_high_e2[p]) <<< STEP_LOW_W) +
+          TURN_SUM_W'(turn_im_low_e2[p]) + TURN_HALF;
     end
   end
 
