@@ -16,7 +16,9 @@ module blx_eq_bin_path
     input blx_bin_t fft_data_bin,
 
     input blx_eq_pm_t  [NUM_PILOTS-1:0] prep_bin_pilot,
+    input blx_eq_pm_t  [NUM_PILOTS-1:0] prep_bin_pilot_im,
     input blx_eq_sym_t                  prep_bin_symbol,
+    input logic        [EQ_RECIP_W-1:0] prep_bin_recip_im,
 
     output logic         bin_term_valid,
     output logic         bin_term_first,
@@ -29,7 +31,7 @@ module blx_eq_bin_path
   localparam int INDEX_W = $clog2(NUM_DATA_BINS);
   localparam int DELAY = EQ_DATA_DELAY;
   localparam int STAGES = 10;
-  localparam int BIN_STAGES = 6;
+  localparam int BIN_STAGES = 5;
   localparam int CONTEXT_STAGE = 4;
   localparam int SHIFT_WIDE_W = 64;
   localparam int C_PRE_W = EQ_TERM_C_W + 1;
@@ -39,7 +41,11 @@ module blx_eq_bin_path
   // The partial products are added in the stage after, together with the sum that stage already forms.
   localparam int LOW_W = 9;
   localparam int PM_HIGH_W = EQ_PM_W - LOW_W + 1;
+  localparam int PARTS = 2;
   localparam int PILOT_PART_W = EQ_COEF_W + LOW_W + 1;
+  localparam int INTERP_HIGH_W = EQ_COEF_W + EQ_PM_W - LOW_W;
+  localparam int INTERP_LOW_W = EQ_COEF_W + LOW_W;
+  localparam int H_LOW_W = EQ_H_W + LOW_W;
   localparam int PILOT_SUM_W = EQ_COEF_W + EQ_PM_W + 1;
   localparam int PAIR_SUM_W = PILOT_SUM_W + 1;
   localparam int TOTAL_W = PILOT_SUM_W + 2;
@@ -49,9 +55,15 @@ module blx_eq_bin_path
   localparam int H_HIGH_W = EQ_H_W - LOW_W;
   localparam int CSI_PART_W = EQ_H_W + LOW_W + 1;
   localparam int CSI_SUM_W = EQ_CINT_W + 1;
-  localparam int BIN_HIGH_W = BIN_W - LOW_W;
+  localparam int SIG_EXACT_W = BIN_W + LOW_W;
   localparam int SIG_PART_W = EQ_H_W + LOW_W + 1;
   localparam int SIG_SUM_W = EQ_UINT_W + 1;
+
+  // Data bin without its index
+  typedef struct packed {
+    logic signed [BIN_W-1:0] re;
+    logic signed [BIN_W-1:0] im;
+  } data_t;
 
   // Symbol context carried beside the arithmetic from the context stage on
   typedef struct packed {
@@ -111,11 +123,14 @@ module blx_eq_bin_path
     return (value < INDEX_W'(NUM_DATA_BINS)) ? value : '0;
   endfunction
 
-  logic                        coef_valid;
-  logic        [  INDEX_W-1:0] coef_index;
-  blx_bin_t                    coef_bin;
-  logic signed [EQ_COEF_W-1:0] coef_re    [NUM_PILOTS];
-  logic signed [EQ_COEF_W-1:0] coef_im    [NUM_PILOTS];
+  logic                                                coef_valid;
+  logic     [   INDEX_W-1:0]                           coef_index;
+  blx_bin_t                                            coef_bin;
+  // One copy of each coefficient for each part of the products of each pilot component
+  (* keep *)logic     [NUM_PILOTS-1:0][PARTS-1:0][EQ_COEF_W-1:0] coef_re_for_re;
+  (* keep *)logic     [NUM_PILOTS-1:0][PARTS-1:0][EQ_COEF_W-1:0] coef_re_for_im;
+  (* keep *)logic     [NUM_PILOTS-1:0][PARTS-1:0][EQ_COEF_W-1:0] coef_im_for_re;
+  (* keep *)logic     [NUM_PILOTS-1:0][PARTS-1:0][EQ_COEF_W-1:0] coef_im_for_im;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) coef_valid <= 1'b0;
@@ -127,8 +142,12 @@ module blx_eq_bin_path
       coef_index <= delay_index[DELAY-1];
       coef_bin   <= delay_bin[DELAY-1];
       for (int p = 0; p < NUM_PILOTS; p++) begin
-        coef_re[p] <= EQ_INTERP_RE[in_table(delay_index[DELAY-1])][p];
-        coef_im[p] <= EQ_INTERP_IM[in_table(delay_index[DELAY-1])][p];
+        for (int part = 0; part < PARTS; part++) begin
+          coef_re_for_re[p][part] <= EQ_INTERP_RE[in_table(delay_index[DELAY-1])][p];
+          coef_re_for_im[p][part] <= EQ_INTERP_RE[in_table(delay_index[DELAY-1])][p];
+          coef_im_for_re[p][part] <= EQ_INTERP_IM[in_table(delay_index[DELAY-1])][p];
+          coef_im_for_im[p][part] <= EQ_INTERP_IM[in_table(delay_index[DELAY-1])][p];
+        end
       end
     end
   end
@@ -139,6 +158,9 @@ module blx_eq_bin_path
   logic     [STAGES-1:0] stage_last;
   side_t                 side        [    STAGES];
   blx_bin_t              stage_bin   [BIN_STAGES];
+  // The data bin meets G in one copy for each component of G
+  (* keep *)data_t                 bin_g_re_g2;
+  (* keep *)data_t                 bin_g_im_g2;
   side_t                 side_in;
 
   assign side_in = '{
@@ -172,9 +194,40 @@ module blx_eq_bin_path
     for (int s = 1; s < BIN_STAGES; s++) begin
       if (stage_valid[s-1]) stage_bin[s] <= stage_bin[s-1];
     end
+    if (stage_valid[BIN_STAGES-1]) begin
+      bin_g_re_g2 <= '{re: stage_bin[BIN_STAGES-1].re, im: stage_bin[BIN_STAGES-1].im};
+      bin_g_im_g2 <= '{re: stage_bin[BIN_STAGES-1].re, im: stage_bin[BIN_STAGES-1].im};
+    end
   end
 
   // Interpolation 1: coefficient times pilot, in two parts of the pilot
+  // Each part is formed at the width it can reach, which keeps its carry chain short
+  function automatic logic signed [INTERP_HIGH_W-1:0] interp_high(
+      input logic signed [EQ_COEF_W-1:0] coef, input logic signed [EQ_PM_W-1:0] pilot);
+    return coef * PM_HIGH_W'(pilot >>> LOW_W);
+  endfunction
+
+  function automatic logic signed [INTERP_LOW_W-1:0] interp_low(
+      input logic signed [EQ_COEF_W-1:0] coef, input logic [LOW_W-1:0] part);
+    return coef * low_part(part);
+  endfunction
+
+  // The signal products are split on G, which leaves both parts narrower than a split on the bin
+  function automatic logic signed [SIG_EXACT_W-1:0] sig_high(input logic signed [BIN_W-1:0] value,
+                                                             input logic signed [EQ_H_W-1:0] g);
+    return value * (EQ_H_W - LOW_W)'(g >>> LOW_W);
+  endfunction
+
+  function automatic logic signed [SIG_EXACT_W-1:0] sig_low(input logic signed [BIN_W-1:0] value,
+                                                            input logic [LOW_W-1:0] part);
+    return value * low_part(part);
+  endfunction
+
+  function automatic logic signed [H_LOW_W-1:0] h_low(input logic signed [EQ_H_W-1:0] value,
+                                                      input logic [LOW_W-1:0] part);
+    return value * low_part(part);
+  endfunction
+
   logic signed [PILOT_PART_W-1:0] prod_rr_hi_i1[NUM_PILOTS];
   logic signed [PILOT_PART_W-1:0] prod_ii_hi_i1[NUM_PILOTS];
   logic signed [PILOT_PART_W-1:0] prod_ri_hi_i1[NUM_PILOTS];
@@ -187,14 +240,26 @@ module blx_eq_bin_path
   always_ff @(posedge clk) begin
     if (coef_valid) begin
       for (int p = 0; p < NUM_PILOTS; p++) begin
-        prod_rr_hi_i1[p] <= coef_re[p] * PM_HIGH_W'(prep_bin_pilot[p].re >>> LOW_W);
-        prod_ii_hi_i1[p] <= coef_im[p] * PM_HIGH_W'(prep_bin_pilot[p].im >>> LOW_W);
-        prod_ri_hi_i1[p] <= coef_re[p] * PM_HIGH_W'(prep_bin_pilot[p].im >>> LOW_W);
-        prod_ir_hi_i1[p] <= coef_im[p] * PM_HIGH_W'(prep_bin_pilot[p].re >>> LOW_W);
-        prod_rr_lo_i1[p] <= coef_re[p] * low_part(prep_bin_pilot[p].re[LOW_W-1:0]);
-        prod_ii_lo_i1[p] <= coef_im[p] * low_part(prep_bin_pilot[p].im[LOW_W-1:0]);
-        prod_ri_lo_i1[p] <= coef_re[p] * low_part(prep_bin_pilot[p].im[LOW_W-1:0]);
-        prod_ir_lo_i1[p] <= coef_im[p] * low_part(prep_bin_pilot[p].re[LOW_W-1:0]);
+        prod_rr_hi_i1[p] <= PILOT_PART_W'(interp_high(coef_re_for_re[p][1], prep_bin_pilot[p].re));
+        prod_ri_hi_i1[p] <= PILOT_PART_W'(interp_high(coef_re_for_im[p][1], prep_bin_pilot[p].im));
+        prod_ii_hi_i1[p] <= PILOT_PART_W'(interp_high(
+            coef_im_for_im[p][1], prep_bin_pilot_im[p].im
+        ));
+        prod_ir_hi_i1[p] <= PILOT_PART_W'(interp_high(
+            coef_im_for_re[p][1], prep_bin_pilot_im[p].re
+        ));
+        prod_rr_lo_i1[p] <= PILOT_PART_W'(interp_low(
+            coef_re_for_re[p][0], prep_bin_pilot[p].re[LOW_W-1:0]
+        ));
+        prod_ri_lo_i1[p] <= PILOT_PART_W'(interp_low(
+            coef_re_for_im[p][0], prep_bin_pilot[p].im[LOW_W-1:0]
+        ));
+        prod_ii_lo_i1[p] <= PILOT_PART_W'(interp_low(
+            coef_im_for_im[p][0], prep_bin_pilot_im[p].im[LOW_W-1:0]
+        ));
+        prod_ir_lo_i1[p] <= PILOT_PART_W'(interp_low(
+            coef_im_for_re[p][0], prep_bin_pilot_im[p].re[LOW_W-1:0]
+        ));
       end
     end
   end
@@ -265,18 +330,18 @@ module blx_eq_bin_path
   logic signed [WEIGHT_PART_W-1:0] weight_im_lo_g1;
   logic signed [       EQ_H_W-1:0] h_re_g1;
   logic signed [       EQ_H_W-1:0] h_im_g1;
-  logic signed [ RECIP_HIGH_W-1:0] recip_high;
-  logic signed [          LOW_W:0] recip_low;
+  logic signed [ RECIP_HIGH_W-1:0] recip_re_high;
+  logic signed [ RECIP_HIGH_W-1:0] recip_im_high;
 
-  assign recip_high = $signed({1'b0, prep_bin_symbol.recip[EQ_RECIP_W-1:LOW_W]});
-  assign recip_low  = low_part(prep_bin_symbol.recip[LOW_W-1:0]);
+  assign recip_re_high = $signed({1'b0, prep_bin_symbol.recip[EQ_RECIP_W-1:LOW_W]});
+  assign recip_im_high = $signed({1'b0, prep_bin_recip_im[EQ_RECIP_W-1:LOW_W]});
 
   always_ff @(posedge clk) begin
     if (stage_valid[3]) begin
-      weight_re_hi_g1 <= h_re_i4 * recip_high;
-      weight_im_hi_g1 <= h_im_i4 * recip_high;
-      weight_re_lo_g1 <= h_re_i4 * recip_low;
-      weight_im_lo_g1 <= h_im_i4 * recip_low;
+      weight_re_hi_g1 <= h_re_i4 * recip_re_high;
+      weight_im_hi_g1 <= h_im_i4 * recip_im_high;
+      weight_re_lo_g1 <= WEIGHT_PART_W'(h_low(h_re_i4, prep_bin_symbol.recip[LOW_W-1:0]));
+      weight_im_lo_g1 <= WEIGHT_PART_W'(h_low(h_im_i4, prep_bin_recip_im[LOW_W-1:0]));
       h_re_g1         <= h_re_i4;
       h_im_g1         <= h_im_i4;
     end
@@ -285,8 +350,12 @@ module blx_eq_bin_path
   // Weight 2: G = H y / 2^15, rounded half up
   logic signed [WEIGHT_SUM_W-1:0] weight_re_round;
   logic signed [WEIGHT_SUM_W-1:0] weight_im_round;
-  logic signed [      EQ_H_W-1:0] g_re_g2;
-  logic signed [      EQ_H_W-1:0] g_im_g2;
+  logic signed [      EQ_H_W-1:0] g_re;
+  logic signed [      EQ_H_W-1:0] g_im;
+  (* keep *)logic        [      EQ_H_W-1:0] g_re_csi_g2;
+  (* keep *)logic        [      EQ_H_W-1:0] g_im_csi_g2;
+  (* keep *)logic        [      EQ_H_W-1:0] g_re_sig_g2;
+  (* keep *)logic        [      EQ_H_W-1:0] g_im_sig_g2;
   logic signed [      EQ_H_W-1:0] h_re_g2;
   logic signed [      EQ_H_W-1:0] h_im_g2;
 
@@ -297,10 +366,15 @@ module blx_eq_bin_path
                            WEIGHT_SUM_W'(weight_im_lo_g1) +
                            WEIGHT_SUM_W'(1 <<< (EQ_RECIP_FRAC - 1));
 
+  assign g_re = EQ_H_W'(weight_re_round >>> EQ_RECIP_FRAC);
+  assign g_im = EQ_H_W'(weight_im_round >>> EQ_RECIP_FRAC);
+
   always_ff @(posedge clk) begin
     if (stage_valid[4]) begin
-      g_re_g2 <= EQ_H_W'(weight_re_round >>> EQ_RECIP_FRAC);
-      g_im_g2 <= EQ_H_W'(weight_im_round >>> EQ_RECIP_FRAC);
+      g_re_csi_g2 <= g_re;
+      g_im_csi_g2 <= g_im;
+      g_re_sig_g2 <= g_re;
+      g_im_sig_g2 <= g_im;
       h_re_g2 <= h_re_g1;
       h_im_g2 <= h_im_g1;
     end
@@ -322,18 +396,18 @@ module blx_eq_bin_path
 
   always_ff @(posedge clk) begin
     if (stage_valid[5]) begin
-      csi_re_hi_p1 <= g_re_g2 * H_HIGH_W'(h_re_g2 >>> LOW_W);
-      csi_im_hi_p1 <= g_im_g2 * H_HIGH_W'(h_im_g2 >>> LOW_W);
-      csi_re_lo_p1 <= g_re_g2 * low_part(h_re_g2[LOW_W-1:0]);
-      csi_im_lo_p1 <= g_im_g2 * low_part(h_im_g2[LOW_W-1:0]);
-      sig_rr_hi_p1 <= g_re_g2 * BIN_HIGH_W'(stage_bin[5].re >>> LOW_W);
-      sig_ii_hi_p1 <= g_im_g2 * BIN_HIGH_W'(stage_bin[5].im >>> LOW_W);
-      sig_ri_hi_p1 <= g_re_g2 * BIN_HIGH_W'(stage_bin[5].im >>> LOW_W);
-      sig_ir_hi_p1 <= g_im_g2 * BIN_HIGH_W'(stage_bin[5].re >>> LOW_W);
-      sig_rr_lo_p1 <= g_re_g2 * low_part(stage_bin[5].re[LOW_W-1:0]);
-      sig_ii_lo_p1 <= g_im_g2 * low_part(stage_bin[5].im[LOW_W-1:0]);
-      sig_ri_lo_p1 <= g_re_g2 * low_part(stage_bin[5].im[LOW_W-1:0]);
-      sig_ir_lo_p1 <= g_im_g2 * low_part(stage_bin[5].re[LOW_W-1:0]);
+      csi_re_hi_p1 <= $signed(g_re_csi_g2) * H_HIGH_W'(h_re_g2 >>> LOW_W);
+      csi_im_hi_p1 <= $signed(g_im_csi_g2) * H_HIGH_W'(h_im_g2 >>> LOW_W);
+      csi_re_lo_p1 <= CSI_PART_W'(h_low(g_re_csi_g2, h_re_g2[LOW_W-1:0]));
+      csi_im_lo_p1 <= CSI_PART_W'(h_low(g_im_csi_g2, h_im_g2[LOW_W-1:0]));
+      sig_rr_hi_p1 <= SIG_PART_W'(sig_high(bin_g_re_g2.re, g_re_sig_g2));
+      sig_ii_hi_p1 <= SIG_PART_W'(sig_high(bin_g_im_g2.im, g_im_sig_g2));
+      sig_ri_hi_p1 <= SIG_PART_W'(sig_high(bin_g_re_g2.im, g_re_sig_g2));
+      sig_ir_hi_p1 <= SIG_PART_W'(sig_high(bin_g_im_g2.re, g_im_sig_g2));
+      sig_rr_lo_p1 <= SIG_PART_W'(sig_low(bin_g_re_g2.re, g_re_sig_g2[LOW_W-1:0]));
+      sig_ii_lo_p1 <= SIG_PART_W'(sig_low(bin_g_im_g2.im, g_im_sig_g2[LOW_W-1:0]));
+      sig_ri_lo_p1 <= SIG_PART_W'(sig_low(bin_g_re_g2.im, g_re_sig_g2[LOW_W-1:0]));
+      sig_ir_lo_p1 <= SIG_PART_W'(sig_low(bin_g_im_g2.re, g_im_sig_g2[LOW_W-1:0]));
     end
   end
 

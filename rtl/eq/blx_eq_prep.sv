@@ -32,7 +32,9 @@ module blx_eq_prep
 
     output logic                         prep_bin_pilot_valid,
     output blx_eq_pm_t  [NUM_PILOTS-1:0] prep_bin_pilot,
+    output blx_eq_pm_t  [NUM_PILOTS-1:0] prep_bin_pilot_im,
     output blx_eq_sym_t                  prep_bin_symbol,
+    output logic        [EQ_RECIP_W-1:0] prep_bin_recip_im,
 
     output logic                            prep_cpe_valid,
     output blx_eq_ls_t     [NUM_PILOTS-1:0] prep_cpe_ls,
@@ -46,8 +48,9 @@ module blx_eq_prep
   localparam int ROT_PRODUCT_W = EQ_REF_W + EQ_COEF_W;
   localparam int ROT_SUM_W = ROT_PRODUCT_W + 1;
   localparam int SPLIT_W = 10;
-  localparam int ROT_HIGH_W = EQ_REF_W - SPLIT_W;
   localparam int ROT_PART_W = EQ_COEF_W + SPLIT_W + 1;
+  localparam int ROT_EXACT_W = EQ_COEF_W + SPLIT_W;
+  localparam int PARTS = 2;
   localparam int DIFF_W = EQ_REF_W + 1;
   localparam int NULL_SUM_SHIFT = $clog2(NUM_NULLS);
   localparam int FRAC_ALIGN = NULL_SUM_SHIFT + EQ_FRAC;
@@ -92,6 +95,20 @@ module blx_eq_prep
   blx_eq_step_t link_step_e1;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Each pilot's turn reads its own copy of the step. The sine terms take the step with the sign that
+  // the direction of the window move gives them, so each turned component is one sum of two products.
+  localparam int SIGNED_STEP_W = EQ_STEP_W + 1;
+
+  (* keep *)logic        [   NUM_PILOTS-1:0][    EQ_STEP_W-1:0] step_re_e1;
+  (* keep *)logic        [   NUM_PILOTS-1:0][    EQ_STEP_W-1:0] step_im_e1;
+  (* keep *)logic        [   NUM_PILOTS-1:0][SIGNED_STEP_W-1:0] sine_re_e1;
+  (* keep *)logic        [   NUM_PILOTS-1:0][SIGNED_STEP_W-1:0] sine_im_e1;
+  logic signed [SIGNED_STEP_W-1:0]                    step_re_wide;
+  logic signed [SIGNED_STEP_W-1:0]                    step_im_wide;
+
+  assign step_re_wide   = SIGNED_STEP_W'(step_prep_state.re);
+  assign step_im_wide   = SIGNED_STEP_W'(step_prep_state.im);
+
   assign prep_step_link = fft_exp_job.job.link;
 
   always_ff @(posedge clk) begin
@@ -99,6 +116,12 @@ module blx_eq_prep
       job_e1       <= fft_exp_job;
       antenna_e1   <= fft_exp_antenna;
       link_step_e1 <= step_prep_state;
+      for (int p = 0; p < NUM_PILOTS; p++) begin
+        step_re_e1[p] <= step_prep_state.re;
+        step_im_e1[p] <= step_prep_state.im;
+        sine_re_e1[p] <= fft_exp_job.shift_step[1] ? -step_re_wide : step_re_wide;
+        sine_im_e1[p] <= fft_exp_job.shift_step[1] ? step_im_wide : -step_im_wide;
+      end
     end
   end
 
@@ -117,15 +140,17 @@ module blx_eq_prep
   // Stream state
   localparam int STATE_W = $bits(blx_eq_state_t);
 
-  logic                         state_write;
-  logic          [STREAM_W-1:0] state_write_index;
-  blx_eq_state_t                state_write_data;
-  logic                         state_ram_write;
-  logic          [STREAM_W-1:0] state_ram_write_index;
-  blx_eq_state_t                state_ram_write_data;
-  blx_eq_state_t                state_read;
-  blx_eq_state_t                state_e3;
-  logic          [STREAM_W-1:0] stream_e1;
+  logic                           state_write;
+  logic          [  STREAM_W-1:0] state_write_index;
+  blx_eq_state_t                  state_write_data;
+  logic                           state_ram_write;
+  logic          [  STREAM_W-1:0] state_ram_write_index;
+  blx_eq_state_t                  state_ram_write_data;
+  blx_eq_state_t                  state_read;
+  blx_eq_state_t                  state_e3;
+  // The stored pilots in a second copy for the products with the sine terms of the turn
+  (* keep *)blx_eq_ref_t   [NUM_PILOTS-1:0] pilot_sin_e3;
+  logic          [  STREAM_W-1:0] stream_e1;
 
   assign stream_e1             = stream_of(job_e1.job.link, antenna_e1);
 
@@ -162,58 +187,137 @@ module blx_eq_prep
       move_down_e2 <= job_e1.shift_step[1];
       usable_e2    <= usable_e1;
     end
-    if (valid_pipe[1]) state_e3 <= state_read;
+    if (valid_pipe[1]) begin
+      state_e3     <= state_read;
+      pilot_sin_e3 <= state_read.pilot;
+    end
   end
 
   // Turn of each stored pilot: the step, times the pilot's window move constant when the window moved,
   // rounded half up. Without a move the step is taken as it is.
-  localparam int TURN_PRODUCT_W = EQ_STEP_W + EQ_COEF_W;
-  localparam int TURN_SUM_W = TURN_PRODUCT_W + 1;
+  localparam int TURN_SUM_W = EQ_STEP_W + EQ_COEF_W + 1;
+  localparam int STEP_LOW_W = 8;
+  localparam int TURN_PART_W = STEP_LOW_W + EQ_COEF_FRAC + 2;
+  localparam logic signed [EQ_COEF_W-1:0] TURN_LIMIT = EQ_COEF_W'(1 <<< EQ_COEF_FRAC);
   localparam logic signed [TURN_SUM_W-1:0] TURN_HALF = TURN_SUM_W'(1 <<< (EQ_COEF_FRAC - 1));
 
-  logic signed [TURN_PRODUCT_W-1:0] turn_re_cos_e2  [NUM_PILOTS];
-  logic signed [TURN_PRODUCT_W-1:0] turn_im_sin_e2  [NUM_PILOTS];
-  logic signed [TURN_PRODUCT_W-1:0] turn_re_sin_e2  [NUM_PILOTS];
-  logic signed [TURN_PRODUCT_W-1:0] turn_im_cos_e2  [NUM_PILOTS];
-  logic signed [     EQ_STEP_W-1:0] link_step_re_e2;
-  logic signed [     EQ_STEP_W-1:0] link_step_im_e2;
+  // The sums are formed in two parts of the step, the signed high bits and the low STEP_LOW_W bits.
+  // The turn constants stay below 2^14 in magnitude, which bounds each part below 2^23.
+  for (genvar p = 0; p < NUM_PILOTS; p++) begin : g_turn_range
+    if ((EQ_ROT_COS[p] >= TURN_LIMIT) || (EQ_ROT_COS[p] <= -TURN_LIMIT) ||
+        (EQ_ROT_SIN[p] >= TURN_LIMIT) || (EQ_ROT_SIN[p] <= -TURN_LIMIT)) begin : g_error
+      $error("blx_eq_prep needs turn constants below 2^14 in magnitude");
+    end
+  end
 
+  function automatic logic signed [STEP_LOW_W:0] step_high(
+      input logic signed [SIGNED_STEP_W-1:0] value);
+    return (STEP_LOW_W + 1)'(value >>> STEP_LOW_W);
+  endfunction
+
+  function automatic logic signed [STEP_LOW_W:0] step_low(input logic [STEP_LOW_W-1:0] value);
+    return $signed({1'b0, value});
+  endfunction
+
+  function automatic logic signed [TURN_PART_W-1:0] turn_part(
+      input logic signed [STEP_LOW_W:0] cosine_factor, input logic signed [EQ_COEF_W-1:0] cosine,
+      input logic signed [STEP_LOW_W:0] sine_factor, input logic signed [EQ_COEF_W-1:0] sine);
+    return cosine_factor * cosine + sine_factor * sine;
+  endfunction
+
+  logic signed [TURN_PART_W-1:0] turn_re_high_e2 [NUM_PILOTS];
+  logic signed [TURN_PART_W-1:0] turn_re_low_e2  [NUM_PILOTS];
+  logic signed [TURN_PART_W-1:0] turn_im_high_e2 [NUM_PILOTS];
+  logic signed [TURN_PART_W-1:0] turn_im_low_e2  [NUM_PILOTS];
+  logic signed [  EQ_STEP_W-1:0] link_step_re_e2;
+  logic signed [  EQ_STEP_W-1:0] link_step_im_e2;
+
+  // A later window turns bin k by exp(+j 2 pi k / 32), an earlier one by its conjugate.
   always_ff @(posedge clk) begin
     if (valid_pipe[0]) begin
       for (int p = 0; p < NUM_PILOTS; p++) begin
-        turn_re_cos_e2[p] <= link_step_e1.re * EQ_ROT_COS[p];
-        turn_im_sin_e2[p] <= link_step_e1.im * EQ_ROT_SIN[p];
-        turn_re_sin_e2[p] <= link_step_e1.re * EQ_ROT_SIN[p];
-        turn_im_cos_e2[p] <= link_step_e1.im * EQ_ROT_COS[p];
+        turn_re_high_e2[p] <= turn_part(
+            step_high(
+                SIGNED_STEP_W'($signed(step_re_e1[p]))
+            ),
+            EQ_ROT_COS[p],
+            step_high(
+                sine_im_e1[p]
+            ),
+            EQ_ROT_SIN[p]
+        );
+        turn_re_low_e2[p] <= turn_part(
+            step_low(
+                step_re_e1[p][STEP_LOW_W-1:0]
+            ),
+            EQ_ROT_COS[p],
+            step_low(
+                sine_im_e1[p][STEP_LOW_W-1:0]
+            ),
+            EQ_ROT_SIN[p]
+        );
+        turn_im_high_e2[p] <= turn_part(
+            step_high(
+                SIGNED_STEP_W'($signed(step_im_e1[p]))
+            ),
+            EQ_ROT_COS[p],
+            step_high(
+                sine_re_e1[p]
+            ),
+            EQ_ROT_SIN[p]
+        );
+        turn_im_low_e2[p] <= turn_part(
+            step_low(
+                step_im_e1[p][STEP_LOW_W-1:0]
+            ),
+            EQ_ROT_COS[p],
+            step_low(
+                sine_re_e1[p][STEP_LOW_W-1:0]
+            ),
+            EQ_ROT_SIN[p]
+        );
       end
       link_step_re_e2 <= link_step_e1.re;
       link_step_im_e2 <= link_step_e1.im;
     end
   end
 
-  logic signed [TURN_SUM_W-1:0] turn_sum_re[NUM_PILOTS];
-  logic signed [TURN_SUM_W-1:0] turn_sum_im[NUM_PILOTS];
-  logic signed [ EQ_STEP_W-1:0] turn_re_e3 [NUM_PILOTS];
-  logic signed [ EQ_STEP_W-1:0] turn_im_e3 [NUM_PILOTS];
+  logic signed [TURN_SUM_W-1:0]                           turn_sum_re    [NUM_PILOTS];
+  logic signed [TURN_SUM_W-1:0]                           turn_sum_im    [NUM_PILOTS];
+  logic signed [ EQ_STEP_W-1:0]                           turn_re        [NUM_PILOTS];
+  logic signed [ EQ_STEP_W-1:0]                           turn_im        [NUM_PILOTS];
 
-  // A later window turns bin k by exp(+j 2 pi k / 32), an earlier one by its conjugate.
+  // One copy of the turn for each product that reads it
+  (* keep *)logic        [NUM_PILOTS-1:0][PARTS-1:0][EQ_STEP_W-1:0] turn_re_cos_e3;
+  (* keep *)logic        [NUM_PILOTS-1:0][PARTS-1:0][EQ_STEP_W-1:0] turn_im_cos_e3;
+  (* keep *)logic        [NUM_PILOTS-1:0][PARTS-1:0][EQ_STEP_W-1:0] turn_re_sin_e3;
+  (* keep *)logic        [NUM_PILOTS-1:0][PARTS-1:0][EQ_STEP_W-1:0] turn_im_sin_e3;
+
   always_comb begin
     for (int p = 0; p < NUM_PILOTS; p++) begin
-      if (move_down_e2) begin
-        turn_sum_re[p] = TURN_SUM_W'(turn_re_cos_e2[p]) + TURN_SUM_W'(turn_im_sin_e2[p]) + TURN_HALF;
-        turn_sum_im[p] = TURN_SUM_W'(turn_im_cos_e2[p]) - TURN_SUM_W'(turn_re_sin_e2[p]) + TURN_HALF;
-      end else begin
-        turn_sum_re[p] = TURN_SUM_W'(turn_re_cos_e2[p]) - TURN_SUM_W'(turn_im_sin_e2[p]) + TURN_HALF;
-        turn_sum_im[p] = TURN_SUM_W'(turn_im_cos_e2[p]) + TURN_SUM_W'(turn_re_sin_e2[p]) + TURN_HALF;
-      end
+      turn_sum_re[p] = (TURN_SUM_W'(turn_re_high_e2[p]) <<< STEP_LOW_W) +
+          TURN_SUM_W'(turn_re_low_e2[p]) + TURN_HALF;
+      turn_sum_im[p] = (TURN_SUM_W'(turn_im_high_e2[p]) <<< STEP_LOW_W) +
+          TURN_SUM_W'(turn_im_low_e2[p]) + TURN_HALF;
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NUM_PILOTS; p++) begin
+      turn_re[p] = move_e2 ? EQ_STEP_W'(turn_sum_re[p] >>> EQ_COEF_FRAC) : link_step_re_e2;
+      turn_im[p] = move_e2 ? EQ_STEP_W'(turn_sum_im[p] >>> EQ_COEF_FRAC) : link_step_im_e2;
     end
   end
 
   always_ff @(posedge clk) begin
     if (valid_pipe[1]) begin
       for (int p = 0; p < NUM_PILOTS; p++) begin
-        turn_re_e3[p] <= move_e2 ? EQ_STEP_W'(turn_sum_re[p] >>> EQ_COEF_FRAC) : link_step_re_e2;
-        turn_im_e3[p] <= move_e2 ? EQ_STEP_W'(turn_sum_im[p] >>> EQ_COEF_FRAC) : link_step_im_e2;
+        for (int part = 0; part < PARTS; part++) begin
+          turn_re_cos_e3[p][part] <= turn_re[p];
+          turn_im_cos_e3[p][part] <= turn_re[p];
+          turn_re_sin_e3[p][part] <= turn_im[p];
+          turn_im_sin_e3[p][part] <= turn_im[p];
+        end
       end
     end
   end
@@ -301,11 +405,18 @@ module blx_eq_prep
     logic signed [ROT_PART_W-1:0] low;
   } split_product_t;
 
+  // Each part is formed at the width it can reach, which keeps its carry chain short
+  function automatic logic signed [ROT_EXACT_W-1:0] part_product(
+      input logic signed [EQ_COEF_W-1:0] factor, input logic signed [SPLIT_W:0] part);
+    return factor * part;
+  endfunction
+
   function automatic split_product_t times_split(input logic signed [EQ_REF_W-1:0] value,
-                                                 input logic signed [EQ_COEF_W-1:0] factor);
+                                                 input logic signed [EQ_COEF_W-1:0] factor_high,
+                                                 input logic signed [EQ_COEF_W-1:0] factor_low);
     split_product_t product;
-    product.high = factor * ROT_HIGH_W'(value >>> SPLIT_W);
-    product.low  = factor * $signed({1'b0, value[SPLIT_W-1:0]});
+    product.high = ROT_PART_W'(part_product(factor_high, (SPLIT_W + 1)'(value >>> SPLIT_W)));
+    product.low  = ROT_PART_W'(part_product(factor_low, $signed({1'b0, value[SPLIT_W-1:0]})));
     return product;
   endfunction
 
@@ -321,14 +432,30 @@ module blx_eq_prep
   always_ff @(posedge clk) begin
     if (valid_pipe[2]) begin
       for (int p = 0; p < NUM_PILOTS; p++) begin
-        ref_re_cos_e4[p]  <= times_split(state_e3.pilot[p].re, turn_re_e3[p]);
-        ref_im_sin_e4[p]  <= times_split(state_e3.pilot[p].im, turn_im_e3[p]);
-        ref_re_sin_e4[p]  <= times_split(state_e3.pilot[p].re, turn_im_e3[p]);
-        ref_im_cos_e4[p]  <= times_split(state_e3.pilot[p].im, turn_re_e3[p]);
-        prev_re_cos_e4[p] <= times_split(EQ_REF_W'(state_e3.previous[p].re), EQ_ROT_COS[p]);
-        prev_im_sin_e4[p] <= times_split(EQ_REF_W'(state_e3.previous[p].im), EQ_ROT_SIN[p]);
-        prev_re_sin_e4[p] <= times_split(EQ_REF_W'(state_e3.previous[p].re), EQ_ROT_SIN[p]);
-        prev_im_cos_e4[p] <= times_split(EQ_REF_W'(state_e3.previous[p].im), EQ_ROT_COS[p]);
+        ref_re_cos_e4[p] <= times_split(
+            state_e3.pilot[p].re, turn_re_cos_e3[p][1], turn_re_cos_e3[p][0]
+        );
+        ref_im_sin_e4[p] <= times_split(
+            pilot_sin_e3[p].im, turn_im_sin_e3[p][1], turn_im_sin_e3[p][0]
+        );
+        ref_re_sin_e4[p] <= times_split(
+            pilot_sin_e3[p].re, turn_re_sin_e3[p][1], turn_re_sin_e3[p][0]
+        );
+        ref_im_cos_e4[p] <= times_split(
+            state_e3.pilot[p].im, turn_im_cos_e3[p][1], turn_im_cos_e3[p][0]
+        );
+        prev_re_cos_e4[p] <= times_split(
+            EQ_REF_W'(state_e3.previous[p].re), EQ_ROT_COS[p], EQ_ROT_COS[p]
+        );
+        prev_im_sin_e4[p] <= times_split(
+            EQ_REF_W'(state_e3.previous[p].im), EQ_ROT_SIN[p], EQ_ROT_SIN[p]
+        );
+        prev_re_sin_e4[p] <= times_split(
+            EQ_REF_W'(state_e3.previous[p].re), EQ_ROT_SIN[p], EQ_ROT_SIN[p]
+        );
+        prev_im_cos_e4[p] <= times_split(
+            EQ_REF_W'(state_e3.previous[p].im), EQ_ROT_COS[p], EQ_ROT_COS[p]
+        );
       end
     end
   end
@@ -456,13 +583,19 @@ module blx_eq_prep
     return EQ_PM_W'(biased >>> shift);
   endfunction
 
+  // The products with the imaginary coefficients read their own copy of the mantissas
+  (* keep *) blx_eq_pm_t [NUM_PILOTS-1:0] pilot_im_copy;
+
   assign prep_bin_pilot_valid = valid_pipe[8];
+  assign prep_bin_pilot_im    = pilot_im_copy;
 
   always_ff @(posedge clk) begin
     if (valid_pipe[8]) begin
       for (int p = 0; p < NUM_PILOTS; p++) begin
         prep_bin_pilot[p].re <= round_pilot(pilot_e9[p].re, pilot_exp_e9);
         prep_bin_pilot[p].im <= round_pilot(pilot_e9[p].im, pilot_exp_e9);
+        pilot_im_copy[p].re  <= round_pilot(pilot_e9[p].re, pilot_exp_e9);
+        pilot_im_copy[p].im  <= round_pilot(pilot_e9[p].im, pilot_exp_e9);
       end
       pilot_exp_e10 <= pilot_exp_e9;
     end
@@ -478,9 +611,17 @@ module blx_eq_prep
   assign u_shift = EQ_SHIFT_W'(pilot_exp_e10) + EQ_SHIFT_W'(cap_prep_symbol.bin_exp) -
                    EQ_SHIFT_W'(recip_lead) + EQ_SHIFT_W'(FRAC_ALIGN);
 
+  // The products of Im H and the CPE read their own copies of the reciprocal
+  (* keep *)logic [EQ_RECIP_W-1:0] recip_im_copy;
+  (* keep *)logic [EQ_RECIP_W-1:0] recip_cpe_copy;
+
+  assign prep_bin_recip_im = recip_im_copy;
+  assign prep_cpe_recip    = recip_cpe_copy;
+
   always_ff @(posedge clk) begin
     if (recip_valid) begin
       prep_bin_symbol.recip <= recip_value;
+      recip_im_copy <= recip_value;
       prep_bin_symbol.c_shift <= c_shift;
       prep_bin_symbol.u_shift <= u_shift;
       prep_bin_symbol.antenna <= antenna_e1;
@@ -504,7 +645,7 @@ module blx_eq_prep
 
   always_ff @(posedge clk) begin
     if (recip_valid) begin
-      prep_cpe_recip <= recip_value;
+      recip_cpe_copy <= recip_value;
       prep_cpe_lead <= recip_lead;
       prep_cpe_antenna <= antenna_e1;
       prep_cpe_job <= '{
