@@ -40,6 +40,7 @@ class blx_ref_eq;
   localparam int CSI_LIMIT_BITS = 28;
   localparam longint UNIT_STEP = 16384;
   localparam longint STEP_MAGNITUDE_MIN = 4096;
+  localparam longint STEADY_MIN = 16362;
 
   static int data_bin[NUM_DATA_BINS];
   static int pilot_bin[NUM_PILOTS];
@@ -231,6 +232,14 @@ class blx_ref_eq;
     blx_ref_recip::recip(magnitude, recip, lead);
     step = ref_cint((corr.re * recip + (longint'(1) <<< lead)) >>> (lead + 1),
                     (corr.im * recip + (longint'(1) <<< lead)) >>> (lead + 1));
+  endfunction
+
+  // A valid step is steady when the stored step is valid too and within about 3 degrees of it
+  static function bit steady_step(blx_ref_cint_t step, bit valid, blx_ref_cint_t stored,
+                                  bit stored_valid);
+    longint agreement;
+    agreement = (step.re * stored.re + step.im * stored.im) >>> 14;
+    return valid && stored_valid && agreement >= STEADY_MIN;
   endfunction
 
   // One antenna symbol: raw bins for the nulls and pilots, mantissas for the data bins. step is

@@ -113,9 +113,10 @@ class blx_ref_rx extends blx_ref_searcher;
   bit [HOP_W-1:0] last_hop[MAX_LINKS];
   bit [EPOCH_W-1:0] last_epoch[MAX_LINKS];
 
-  // Common phase step of each link's last job, with its symbol index
+  // Common phase step of each link's last job, its valid and steady bits and its symbol index
   blx_ref_cint_t step[MAX_LINKS];
   bit step_valid[MAX_LINKS];
+  bit step_steady[MAX_LINKS];
   bit [SYMBOL_W-1:0] step_symbol[MAX_LINKS];
 
   // Every accepted sample from count 0, kept while keep_samples is set, for a float model run
@@ -294,6 +295,8 @@ class blx_ref_rx extends blx_ref_searcher;
     blx_ref_cint_t sig[NUM_DATA_BINS];
     int key;
     bit follows;
+    blx_ref_cint_t new_step;
+    bit new_valid;
 
     if (jobs[link].size() == 0) return null;
     window = jobs[link].pop_front();
@@ -361,7 +364,7 @@ class blx_ref_rx extends blx_ref_searcher;
                                blx_ref_fft::mantissa(value.im, exponent));
       end
       terms[a] = blx_ref_eq::antenna(eq_state[link*num_antennas+a], fft_job, spectrum, mantissa,
-                                     exponent, step[link], step_valid[link] && follows);
+                                     exponent, step[link], step_steady[link] && follows);
       rho.re += terms[a].rho.re;
       rho.im += terms[a].rho.im;
       packet.snr += blx_ref_eq::snr(terms[a]);
@@ -389,7 +392,10 @@ class blx_ref_rx extends blx_ref_searcher;
     end
     tracking[link].cpe(cpe);
     blx_ref_eq::common_step(ref_cint(longint'(cpe.corr_re), longint'(cpe.corr_im)), follows,
-                            step[link], step_valid[link]);
+                            new_step, new_valid);
+    step_steady[link] = blx_ref_eq::steady_step(new_step, new_valid, step[link], step_valid[link]);
+    step[link] = new_step;
+    step_valid[link] = new_valid;
     step_symbol[link] = job.symbol;
 
     // Combining, MMSE and the demapper

@@ -223,6 +223,60 @@ module tb_ref_model;
         fail("a job that does not follow its predecessor has a step");
     end
 
+    // Steady gate: D is the dot product of the two steps, shifted down arithmetically by 14
+    if (!blx_ref_eq::steady_step(ref_cint(16384, 0), 1'b1, ref_cint(16384, 0), 1'b1))
+      fail("two equal steps are not steady");
+    if (blx_ref_eq::steady_step(ref_cint(16384, 0), 1'b0, ref_cint(16384, 0), 1'b1))
+      fail("an invalid step is steady");
+    if (blx_ref_eq::steady_step(ref_cint(16384, 0), 1'b1, ref_cint(16384, 0), 1'b0))
+      fail("a step after an invalid stored step is steady");
+    if (!blx_ref_eq::steady_step(ref_cint(16384, 0), 1'b1, ref_cint(16362, 0), 1'b1))
+      fail("a step with D = 16362 is not steady");
+    if (blx_ref_eq::steady_step(ref_cint(16384, 0), 1'b1, ref_cint(16361, 0), 1'b1))
+      fail("a step with D = 16361 is steady");
+    if (blx_ref_eq::steady_step(ref_cint(16384, 1), 1'b1, ref_cint(16362, -1), 1'b1))
+      fail("a dot product one under 16362 x 2^14 is rounded up to steady");
+    if (blx_ref_eq::steady_step(ref_cint(-16384, 0), 1'b1, ref_cint(16384, 0), 1'b1))
+      fail("a reversed step is steady");
+    if (!blx_ref_eq::steady_step(ref_cint(-16384, 0), 1'b1, ref_cint(-16384, 0), 1'b1))
+      fail("a steady half turn is not steady");
+    if (!blx_ref_eq::steady_step(ref_cint(0, -16384), 1'b1, ref_cint(0, -16384), 1'b1))
+      fail("a steady quarter turn is not steady");
+
+    // Steady gate on steps from correlations, 2 and 4 degrees apart at random angles
+    for (int trial = 0; trial < 200; trial++) begin
+      blx_ref_cint_t first_corr;
+      blx_ref_cint_t second_corr;
+      blx_ref_cint_t first;
+      blx_ref_cint_t second;
+      bit first_valid;
+      bit second_valid;
+      bit steady;
+      real heading;
+      real apart;
+      real length;
+      heading = uniform(-REF_PI, REF_PI);
+      apart   = ((trial % 2 == 0) ? 2.0 : 4.0) * REF_PI / 180.0;
+      if (trial % 4 >= 2) apart = -apart;
+      length = uniform(4200.0, 32000.0);
+      first_corr = ref_cint(longint'(length * $cos(heading)), longint'(length * $sin(heading)));
+      second_corr = ref_cint(longint'(length * $cos(heading + apart)),
+                             longint'(length * $sin(heading + apart)));
+      blx_ref_eq::common_step(first_corr, 1'b1, first, first_valid);
+      blx_ref_eq::common_step(second_corr, 1'b1, second, second_valid);
+      steady = blx_ref_eq::steady_step(second, second_valid, first, first_valid);
+      if (steady != (trial % 2 == 0))
+        fail($sformatf(
+             "steps (%0d, %0d) and (%0d, %0d), %.1f degrees apart, steady %0b",
+             first.re,
+             first.im,
+             second.re,
+             second.im,
+             apart * 180.0 / REF_PI,
+             steady
+             ));
+    end
+
     generator_zero = new();
     generator_one  = new();
     generator_zero.load(0);
@@ -301,6 +355,9 @@ module tb_ref_model;
     int bits_checked;
     int packet_count;
     int link;
+    int chain;
+    int last_symbol;
+    int steady_jobs;
 
     link = (num_antennas == 2) ? 5 : 3;
     tx = new();
@@ -342,6 +399,10 @@ module tb_ref_model;
     model.command(cmd);
     lazy.command(cmd);
 
+    chain = 0;
+    last_symbol = 0;
+    steady_jobs = 0;
+
     // Settings change in the middle of the hop before the one that must see them
     mod_switch_at = tx.hops[tx.switch_hop-1].slot_base + 300;
     smooth_at = smoothing ? tx.hops[3].slot_base + 300 : -1;
@@ -370,9 +431,26 @@ module tb_ref_model;
         lazy.push_sample(link * num_antennas + antenna, IQ_W'(tx.samples[antenna][n]));
         while (lazy.jobs[link].size() > 0) begin
           bit drop;
+          blx_ref_packet packet;
           drop = lazy.jobs[link][0].job.hop == HOP_W'(tx.hops[2].hop) &&
               lazy.jobs[link][0].job.symbol == 0;
-          lazy_packets.push_back(lazy.process_next(link, drop));
+          packet = lazy.process_next(link, drop);
+          lazy_packets.push_back(packet);
+
+          // Only the third and later jobs of an unbroken chain can have a steady step
+          if (!packet.dropped) begin
+            if (!packet.first_of_hop && packet.symbol == (last_symbol + 1) % 16) chain++;
+            else chain = 0;
+            last_symbol = packet.symbol;
+            if (lazy.step_steady[link]) steady_jobs++;
+            if (lazy.step_steady[link] && chain < 2)
+              fail($sformatf(
+                   "%s: step of %s is steady in a chain of %0d jobs",
+                   name,
+                   packet.sprint(),
+                   chain + 1
+                   ));
+          end
         end
         $fwrite(sample_file, "%0d %0d ", tx.component(antenna, n, 0), tx.component(antenna, n, 1));
       end
@@ -508,6 +586,9 @@ module tb_ref_model;
 
     $display("%s: %0d bits, %0d sign errors, EVM %.2f dB, float model %.2f dB over %0d symbols",
              name, bits_checked, sign_errors, evm_db, float_evm_db, float_symbols);
+    $display("%s: %0d of %0d jobs with a steady step", name, steady_jobs, lazy_packets.size());
+    if (steady_jobs < lazy_packets.size() / 2)
+      fail($sformatf("%s: only %0d steady steps at %.0f dB", name, steady_jobs, tx.snr_db));
     if (float_symbols != NUM_HOPS * NUM_DATA_SYMBOLS || float_hits != NUM_HOPS)
       fail($sformatf("%s: float model saw %0d symbols and %0d hits", name, float_symbols, float_hits
            ));
