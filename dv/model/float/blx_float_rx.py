@@ -26,6 +26,7 @@ DATA0_LAST = 119
 MAX_OFFSET = 16
 NOISE_FLOOR = 64.0
 STEP_MAGNITUDE_MIN = 4096.0
+STEADY_COS = np.cos(np.radians(3.0))
 
 DATA_BINS = np.array([-12, -10, -9, -8, -7, -6, -5, -3, -2, -1, 1, 2, 3, 5, 6, 7, 8, 9, 10, 12])
 PILOT_BINS = np.array([-11, -4, 4, 11])
@@ -193,6 +194,7 @@ class Link:
         # common phase step of the last job
         self.step = 1.0 + 0.0j
         self.step_valid = False
+        self.step_steady = False
         self.step_symbol = 0
 
     def start(self, boundary, hop, seed):
@@ -351,7 +353,7 @@ class Link:
             turn = np.exp(2j * np.pi * PILOT_BINS * shift_step / FFT_LEN)
             aligned = aligned * turn
             previous = previous * turn
-        if settings.smooth_en and self.step_valid and follows:
+        if settings.smooth_en and self.step_steady and follows:
             pilots = aligned + (least_squares - aligned) / 2.0 ** settings.smooth_shift
         else:
             pilots = least_squares
@@ -366,9 +368,13 @@ class Link:
             self.loop_freq += self.phase_error / 256.0
 
         # The step of this job turns the reference of the next one. A correlation that short
-        # stays under the fixed-point floor of 4096 in 16 bits.
-        self.step_valid = follows and abs(rho) >= STEP_MAGNITUDE_MIN
-        self.step = rho / abs(rho) if self.step_valid else 1.0 + 0.0j
+        # stays under the fixed-point floor of 4096 in 16 bits. The step is steady when it is
+        # within 3 degrees of the last one.
+        valid = follows and abs(rho) >= STEP_MAGNITUDE_MIN
+        step = rho / abs(rho) if valid else 1.0 + 0.0j
+        agreement = (step * np.conj(self.step)).real
+        self.step_steady = valid and self.step_valid and agreement >= STEADY_COS
+        self.step, self.step_valid = step, valid
         self.step_symbol = symbol
 
         # Interpolation, maximal-ratio sum and MMSE
