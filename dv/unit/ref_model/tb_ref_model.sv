@@ -587,6 +587,8 @@ module tb_ref_model;
     $display("%s: %0d bits, %0d sign errors, EVM %.2f dB, float model %.2f dB over %0d symbols",
              name, bits_checked, sign_errors, evm_db, float_evm_db, float_symbols);
     $display("%s: %0d of %0d jobs with a steady step", name, steady_jobs, lazy_packets.size());
+    if (steady_jobs < lazy_packets.size() / 2)
+      fail($sformatf("%s: only %0d steady steps at %.0f dB", name, steady_jobs, tx.snr_db));
     if (float_symbols != NUM_HOPS * NUM_DATA_SYMBOLS || float_hits != NUM_HOPS)
       fail($sformatf("%s: float model saw %0d symbols and %0d hits", name, float_symbols, float_hits
            ));
