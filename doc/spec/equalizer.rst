@@ -180,8 +180,9 @@ new L_p. A shift of 0 means no smoothing at all. For example, with smooth_shift 
 value moves the estimate a quarter of the way, and every value of the 3-bit field from 0 to 7 is
 valid. Note that the first three data symbols of a hop are never blended, because no steady
 step is known yet. After a dropped symbol, the next three jobs of the link are not blended
-either (the first does not follow its predecessor, the step it measures spans two symbols, and
-the next step has no valid step to be compared with).
+either. The first does not follow its predecessor, so its step is invalid. The second finds that
+invalid step stored, and the third finds the second's step, which had no valid step to be
+compared with and so is not steady.
 
 Common phase step
 -----------------
