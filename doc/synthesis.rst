@@ -76,31 +76,32 @@ Measured by ``make synth``.
      - Estimate slack (ps)
      - Failing endpoints
    * - single
-     - 372,699
-     - 75,222
-     - 67,768
-     - -1,237
-     - -42
-     - 170
+     - 413,912
+     - 80,011
+     - 73,547
+     - -230
+     - +15
+     - 137
    * - diversity
-     - 377,326
-     - 75,316
-     - 68,167
-     - -1,173
-     - +31
-     - 133
+     - 415,023
+     - 80,094
+     - 73,361
+     - -230
+     - +1
+     - 139
 
-Moving the sample tiles to macros took about 360,000 cells and 44,400 um2 out of each build. For
-comparison, ``make synth-single`` on the design with the tiles in flops gave 733,023 cells,
-112,229 um2, -239 ps in the netlist and +68 ps estimated, on the same day.
+These figures are of the design after the rework of the FFT, scheduler, demapper, equalizer and
+tracking stages, with the sample tiles on macros. The worst netlist paths are in the equalizer (the
+MMSE output multiply in the single build, the bin path's signal products in the diversity build),
+and the estimate of both builds is set by the equalizer's common-phase turn
+(``u_prep.turn_re_sin_e2``). No failing path starts at a sample tile or at the FFT buffer.
 
-The worst netlist slack is now on the hop sequencer's tick difference (``u_hop_seq.tick_diff_s1``),
-whose source register ``u_ingest.ingest_hop_tick`` drives 35 loads through one small inverter in
-this netlist. The path did not fail with the tiles in flops, and neither end of it changed, so we
-take it for a buffering choice of synthesis that layout repairs. The estimate of the single build
-(-42 ps) is set by the acquisition engines' scale multiply (``rtl/acq/blx_acq_engine.sv:161``),
-which was +68 ps before with the same RTL. Below these two, the worst paths are the multiply stages
-listed further down, at -168 ps (single) and -241 ps (diversity).
+Moving the sample tiles to macros takes about 360,000 cells and 44,400 um2 out of each build.
+Before the rework, ``make synth`` gave 372,699 cells and 67,768 um2 for the single build with the
+tiles on macros, and 733,023 cells and 112,229 um2 with the tiles in flops. That run with the
+tiles on macros also showed -1,237 ps on the hop sequencer's tick difference, whose source drove
+35 loads through one small inverter in that netlist. The path did not fail with the tiles in
+flops, and it does not fail now.
 
 Units
 -----

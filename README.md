@@ -91,9 +91,9 @@ Each figure names the make target that measured it.
 | RTL line coverage, unit and top-level tests together | 90% | 98.4% (both builds) | | `make coverage` |
 | RTL branch coverage, unit and top-level tests together | 90% | 98.5% (both builds) | | `make coverage` |
 | formal proofs (FIFO, ingest, scheduler at 2 links) | all pass | 8 of 8 | | `make formal` |
-| cells, slow corner | | 372,699 | 377,326 | `make synth` |
-| setup slack before layout repair, slow corner, 2,604 ps | 0 ps | -1,237 ps | -1,173 ps | `make synth` |
-| setup slack with the layout estimate | 0 ps | -42 ps | +31 ps | `make synth` |
+| cells, slow corner | | 413,912 | 415,023 | `make synth` |
+| setup slack before layout repair, slow corner, 2,604 ps | 0 ps | -230 ps | -230 ps | `make synth` |
+| setup slack with the layout estimate | 0 ps | +15 ps | +1 ps | `make synth` |
 
 The EVM figures are those of the bit-accurate model, which the design matches packet for packet in
 the top-level tests. doc/synthesis.rst, doc/formal.rst and doc/verification.rst give the detail.
@@ -104,17 +104,11 @@ Each line is a missed target, a weakness found by a test, a probe or by reasonin
 yet run, with its reason. dv/known_failures.txt lists the tests that fail and are kept in the
 suite; it is empty at present.
 
-- Timing at 384 MHz is not closed. `make synth` with the sample tiles on macros, run before the
-  FFT, scheduler and demapper rework, gave -1,237 ps (single) and -1,173 ps (diversity) of setup
-  slack before layout repair on the hop sequencer's tick difference, where one small inverter in
-  the netlist drives 35 loads, and -42 ps (single) with the layout estimate. A later `make synth`
-  of the reworked units with the tiles still in flops gave -374 ps and -237 ps, and +6 ps and
-  +22 ps with the layout estimate, with the worst paths in stages that hold a multiply together
-  with a select or a table lookup (listed in doc/synthesis.rst). The whole design has not been
-  laid out. In `make synth-units` the FFT meets, the scheduler fails only on paths from its
-  ports, and the demapper misses by 21 ps on one first-stage multiply, while in `make synth` the
-  FFT's W8 twiddle (-164 ps, single) and the demapper's metric stage (-98 ps and -109 ps) still
-  miss.
+- Timing at 384 MHz is not closed: `make synth` gives -230 ps in both builds before layout repair,
+  with the worst paths in the equalizer (the MMSE output multiply and the bin path's signal
+  products) and in other stages that hold a multiply together with a select or a table lookup
+  (listed in doc/synthesis.rst). The layout estimate is +15 ps (single) and +1 ps (diversity),
+  set by the equalizer's common-phase turn, but the whole design has not been laid out.
 - `make pnr` lays out the units one by one: 10 of 15 unit runs meet setup and hold at both corners.
   The scheduler (both builds) misses hold on its input ports by up to 209 ps, the hop sequencer
   misses setup on input-port paths by about 17 ps, and the diversity equalizer misses hold by
