@@ -19,5 +19,13 @@ module blx_ram_1r1w_checker #(
   assert property (@(posedge clk) rd_en === 1'b1 |-> !$isunknown(rd_addr) && (32'(rd_addr) < DEPTH))
   else $error("read address %0d out of range", rd_addr);
 
+  // The macros' behaviour for a read of the word being written is not described, so no client may
+  // depend on it. The wrapper's own test reads such words on purpose to check the models.
+`ifndef BLX_RAM_COLLISION_TEST
+  a_no_read_of_written_word :
+  assert property (@(posedge clk) wr_en === 1'b1 && rd_en === 1'b1 |-> rd_addr != wr_addr)
+  else $error("read of word %0d in the cycle it is written", rd_addr);
+`endif
+
 endmodule
 `endif

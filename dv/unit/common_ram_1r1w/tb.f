@@ -1,3 +1,4 @@
++define+BLX_RAM_COLLISION_TEST
 rtl/blx_pkg.sv
 -F rtl/common/common.f
 -F rtl/common/models/models.f
