@@ -239,7 +239,7 @@ class blx_corner_test extends blx_load_test;
       foreach (found[p])
       if (found[p].user.mod16 != mod_of_hop[h] ||
           found[p].beats.size() != beats_per_symbol(mod_of_hop[h]))
-        fail($sformatf("hop index %0d should be %s: %s", h, mod_of_hop[h] ? "16-QAM" : "QPSK",
+        fail($sformatf("hop index %0d should be %s: %s", h, modulation_name(mod_of_hop[h]),
                        found[p].describe()));
     end
     $display("[test] CFG writes in the apply cycle %0d, in the cycle before %0d, %0d CFG_ACTIVE reads",

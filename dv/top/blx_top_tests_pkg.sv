@@ -290,6 +290,15 @@ package blx_top_tests_pkg;
       env.drain(4000);
     endtask
 
+    // A string variable, since a conditional of two literals is padded to the longer one in
+    // Verilator's formatting
+    static function string modulation_name(bit mod16);
+      string name;
+      if (mod16) name = "16-QAM";
+      else name = "QPSK";
+      return name;
+    endfunction
+
     // Every link of the range alone in turn, for HOPS hops each. The full hops of the range draw
     // every timing offset from -16 to +16 in both modulations, and each sample of the link is
     // delayed by 0 to 4 cycles at random, so the closing samples fall at every distance from the
@@ -471,8 +480,8 @@ package blx_top_tests_pkg;
           end
           phase = phase % spacing;
           keys.push_back("all");
-          keys.push_back(packet.user.mod16 ? "16-QAM" : "QPSK");
-          keys.push_back($sformatf("%s phase %0d", packet.user.mod16 ? "16-QAM" : "QPSK", phase));
+          keys.push_back(modulation_name(packet.user.mod16));
+          keys.push_back($sformatf("%s phase %0d", modulation_name(packet.user.mod16), phase));
           if (symbol == 0) keys.push_back($sformatf("symbol 0 phase %0d", phase));
           if (symbol == NUM_DATA_SYMBOLS - 1)
             keys.push_back($sformatf("symbol 13 phase %0d", phase));
@@ -538,7 +547,7 @@ package blx_top_tests_pkg;
         for (int mod16 = 0; mod16 < 2; mod16++)
           if (!seen_pair.exists(2 * (offset + MAX_OFFSET) + mod16))
             fail($sformatf("no hop acquired with offset %0d in %s", offset,
-                           mod16 ? "16-QAM" : "QPSK"));
+                           modulation_name(1'(mod16))));
       for (int phase = 0; phase < spacing; phase++) begin
         string names[4];
         names = '{$sformatf("QPSK phase %0d", phase), $sformatf("16-QAM phase %0d", phase),
