@@ -290,8 +290,8 @@ package blx_top_tests_pkg;
       env.drain(4000);
     endtask
 
-    // Named through a string variable, because the other simulator pads a conditional of two
-    // literals to the longer one when it formats it
+    // Named through a string variable, because a conditional of two literals is padded to the
+    // longer one when Verilator formats it
     static function string modulation_name(bit mod16);
       string name;
       if (mod16) name = "16-QAM";
