@@ -398,8 +398,8 @@ corner cases, overflow, stall and both skew lags were then run one at a time wit
 `make test TEST=<name>`, and all of them pass. The figures below for those lines and for
 full_load are from these runs. The testbench with the tests under load also builds in Verilator
 5.052 (--binary --timing --assert), where stop and stall were run and pass, and so does the
-testbench with the probes, where shadow_edge, hop_in_flight and stall were run and pass on the
-design before the level FFT offer.
+testbench with the probes, where shadow_edge, hop_in_flight, stall and top_latency (links 0 to
+10) were run and pass.
 The random initial state run was not repeated with the tests under load.
 
 Every packet of every run was identical to the model's, dropped ones included.
