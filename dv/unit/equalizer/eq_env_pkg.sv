@@ -37,6 +37,7 @@ package eq_env_pkg;
     real tolerance_db;  // float model deviation allowed
     bit drops;  // now and then a symbol of a hop is skipped, as if dropped
     real evm_limit_db;  // EVM against the sent symbols from a hop's third symbol on, 0 for none
+    bit continue_links;  // the links go on with the hop and symbol where the last scenario left them
   } scenario_s;
 
   typedef struct {
@@ -669,9 +670,11 @@ package eq_env_pkg;
       latency_max     = 0;
       for (int l = 0; l < scen.num_links; l++) begin
         int link = (l * 7 + 3) % link_count();
-        links[link].symbol = 0;
-        links[link].hop    = $urandom % 65536;
-        links[link].epoch  = $urandom % 16;
+        if (!scen.continue_links) begin
+          links[link].symbol = 0;
+          links[link].hop    = $urandom % 65536;
+          links[link].epoch  = $urandom % 16;
+        end
         link_order.push_back(link);
       end
       start = vif.cycle + 4;

@@ -275,11 +275,6 @@ package eq_model_pkg;
         noise[s]       = 0;
         count[s]       = 0;
         fnoise[s]      = 0.0;
-        step_re[s]     = 16384;
-        step_im[s]     = 0;
-        step_valid[s]  = 0;
-        step_steady[s] = 0;
-        step_symbol[s] = 0;
         for (int p = 0; p < NUM_PILOTS; p++) begin
           ref_re[s][p]  = 0;
           ref_im[s][p]  = 0;
@@ -288,6 +283,18 @@ package eq_model_pkg;
           fref_re[s][p] = 0.0;
           fref_im[s][p] = 0.0;
         end
+      end
+      reset_steps();
+    endfunction
+
+    // Common phase steps as reset leaves them
+    function void reset_steps();
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        step_re[s]     = 16384;
+        step_im[s]     = 0;
+        step_valid[s]  = 0;
+        step_steady[s] = 0;
+        step_symbol[s] = 0;
       end
     endfunction
 

@@ -132,6 +132,7 @@ module tb_equalizer;
     scen.tolerance_db = tolerance_db;
     scen.drops        = 0;
     scen.evm_limit_db = 0.0;
+    scen.continue_links = 0;
     return scen;
   endfunction
 
@@ -160,6 +161,15 @@ module tb_equalizer;
     reset_and_clear(vif);
     env.model = new(env.num_antennas);
     for (int l = 0; l < MAX_LINKS; l++) env.links[l].symbol = 0;
+  endtask
+
+  // Reset without the context clear: the stream state in the RAM survives, the steps do not
+  task automatic reset_only(eq_env env, virtual eq_if vif);
+    @(negedge clk);
+    vif.rst_n <= 1'b0;
+    repeat (4) @(negedge clk);
+    vif.rst_n <= 1'b1;
+    env.model.reset_steps();
   endtask
 
   initial begin
@@ -281,6 +291,25 @@ module tb_equalizer;
       reset_in_traffic(env_diversity, diversity_if, scenarios[0]);
     join
     run_both(scenario("after reset", 16, 2, 14, CH_TWO_PATH, 2000.0, 30.0, -40.0));
+
+    // A steady turn with smoothing on, a reset without the context clear, and the same links going
+    // on in their hops. The reset must leave each link's step invalid with symbol index 0, so a
+    // link's first job after it does not follow its predecessor, and neither it nor the link's next
+    // two jobs are blended. A step of the last job before the reset that survived it would start
+    // the blending two jobs early.
+    scen = scenario("steady turn before a reset", 18, 3, 14, CH_SINGLE, 2000.0, 30.0, -30.0);
+    scen.smooth = 1;
+    scen.smooth_shift = 2;
+    scen.phase_step = 0.34;
+    run_both(scen);
+    fork
+      reset_only(env_single, single_if);
+      reset_only(env_diversity, diversity_if);
+    join
+    scen.name = "steady turn after a reset";
+    scen.jobs = 24;
+    scen.continue_links = 1;
+    run_both(scen);
 
     $display(
         "latency from the last data bin to the last equalized bin: single %0d..%0d, diversity %0d..%0d cycles",
