@@ -352,10 +352,35 @@ result.
 Layout
 ------
 
-Measured by ``make pnr`` with ``PNR_RUNS`` set to the fifteen unit runs below, each from the
-netlist of ``make synth-units`` above and ``syn/blx_unit.sdc``. Every run finished the flow to GDS
-with every signal net routed and no DRC violation left by the router. Slacks are in ps after
-extraction, and the last column is the worst register-to-register hold slack at the fast corner.
+We lay the receiver out unit by unit. Each run takes the netlist of one unit from ``make
+synth-units``, and every run uses the same flow settings (``syn/config.mk``) and the same
+constraints (``syn/blx_unit.sdc``), so a setting that one unit needs is carried by all of them.
+We do it this way for three reasons:
+
+- A unit that a designer changes can be laid out again on its own, and the sixteen runs of two
+  cores each share the machine with the rest of the team. Under that load a run took 9 minutes for the ingest (4,000 cells), 17 minutes
+  for the hop sequencer (59,000 cells) and 33 and 63 minutes for the two schedulers (34,000 and
+  57,000 cells before their hold buffers).
+- The units are cut where the RTL registers most signals on at least one side, so the paths that
+  a unit run cannot see are short.
+- The unit SDC is stricter than the whole design at every port, as described below.
+
+The unit SDC gives every input and output 40 percent of the period for setup, which is harsher
+than the whole design, where most unit outputs come straight from a register. For hold it gives a
+minimum delay of 20 ps from the ideal clock edge, while the unit's own registers sit about 260 ps
+behind the clock tree at the slow corner. Every short input path therefore needs hold buffers that
+the whole design would not need, and a unit with many input bits (the scheduler has over 10,000)
+needs more than the flow's buffer cap allows. The flow's hold repair therefore runs once more
+after the clock tree, with a 30 ps margin, a higher cap and the library's hold buffers (Synthesis
+and layout, section Hold repair after the clock tree). The constraints are unchanged. What a unit
+run cannot show is the wiring and clock skew between units, which only a layout of the whole
+design (414,000 cells in ``make synth-single``, not yet laid out) will check.
+
+Measured by ``make pnr`` with ``PNR_RUNS`` set to the sixteen unit runs below, each from the
+netlist of ``make synth-units`` and ``syn/blx_unit.sdc``. A run passes when the flow reaches GDS
+with every signal net routed, no DRC violation left by the router, and no negative setup or hold
+slack at the slow (WC) or fast (BC) corner. Slacks are in ps after extraction, and the last column
+is the worst register-to-register hold slack at the fast corner.
 
 .. list-table::
    :header-rows: 1
@@ -369,124 +394,259 @@ extraction, and the last column is the worst register-to-register hold slack at 
      - BC hold, internal
    * - ``blx_ingest``
      - pass
-     - 411.8
-     - 40.4
-     - 442.1
-     - 8.4
-     - 8.4
+     - 370.1
+     - 73.6
+     - 423.6
+     - 26.1
+     - 26.1
+   * - ``blx_sample_buf``
+     - fail (1,151 router violations)
+     - -
+     - -
+     - -
+     - -
+     - -
    * - ``blx_hop_seq`` (single)
-     - fail
-     - -17.4
-     - -39.9
-     - 796.9
-     - -59.4
-     - -3.0
+     - pass
+     - 159.9
+     - 109.8
+     - 899.0
+     - 22.0
+     - 22.0
    * - ``blx_hop_seq`` (diversity)
-     - fail
-     - -16.1
-     - 70.2
-     - 800.2
-     - 6.1
-     - 6.1
+     - not run
+     - -
+     - -
+     - -
+     - -
+     - -
    * - ``blx_scheduler`` (single)
      - fail
-     - 73.4
-     - -209.5
-     - 806.0
-     - -136.3
-     - -22.0
+     - -7.8
+     - 0.8
+     - 802.7
+     - -45.7
+     - 27.5
    * - ``blx_scheduler`` (diversity)
      - fail
-     - 78.9
-     - -195.0
-     - 841.8
-     - -134.0
-     - -14.4
+     - -14.7
+     - 110.1
+     - 789.7
+     - 8.0
+     - 27.2
    * - ``blx_acq_pool`` (single)
-     - pass
-     - 248.5
-     - 67.4
-     - 425.8
-     - 5.8
-     - 5.8
+     - not run
+     - -
+     - -
+     - -
+     - -
+     - -
    * - ``blx_acq_pool`` (diversity)
-     - pass
-     - 321.4
-     - 67.0
-     - 423.9
-     - 6.7
-     - 6.7
+     - not run
+     - -
+     - -
+     - -
+     - -
+     - -
    * - ``blx_tracking``
-     - pass
-     - 32.2
-     - 73.1
-     - 826.5
-     - 7.4
-     - 7.4
+     - not run
+     - -
+     - -
+     - -
+     - -
+     - -
    * - ``blx_fft`` (single)
-     - pass
-     - 37.5
-     - 64.5
-     - 273.5
-     - 3.8
-     - 3.8
+     - not run
+     - -
+     - -
+     - -
+     - -
+     - -
    * - ``blx_fft`` (diversity)
-     - pass
-     - 86.5
-     - 71.1
-     - 302.2
-     - 6.4
-     - 6.4
+     - not run
+     - -
+     - -
+     - -
+     - -
+     - -
    * - ``blx_equalizer`` (single)
-     - pass
-     - 280.5
-     - 32.1
-     - 976.3
-     - 5.2
-     - 5.2
+     - not run
+     - -
+     - -
+     - -
+     - -
+     - -
    * - ``blx_equalizer`` (diversity)
-     - fail
-     - 228.1
-     - 37.8
-     - 948.5
-     - -2.4
-     - -2.4
+     - not run
+     - -
+     - -
+     - -
+     - -
+     - -
    * - ``blx_demapper``
-     - pass
-     - 84.3
-     - 68.6
-     - 421.5
-     - 8.4
-     - 8.4
+     - not run
+     - -
+     - -
+     - -
+     - -
+     - -
    * - ``blx_regfile`` (single)
-     - pass
-     - 200.5
-     - 72.1
-     - 413.5
-     - 7.2
-     - 7.2
+     - not run
+     - -
+     - -
+     - -
+     - -
+     - -
    * - ``blx_regfile`` (diversity)
+     - not run
+     - -
+     - -
+     - -
+     - -
+     - -
+
+The scheduler misses only on paths from ``ingest_count``. Each of its bits feeds 32-bit
+comparisons (``not_after``) into ``grant_intact_q`` and ``head_readable_s2``, which synthesis
+builds as a ripple of full adders behind the 1,042 ps input budget, and the same bits reach the
+registers by short paths too. Hold buffers on those inputs cost the setup that the long paths
+lack, so hold repair stops (in the single build at 73 endpoints) and the worst miss is on a port.
+Both builds meet setup and hold register to register at both corners. Before the last merge of
+the RTL the diversity scheduler passed with +47.4 ps (WC setup), +105.9 ps (WC hold), +831.1 ps
+(BC setup) and +24.9 ps (BC hold), and the single scheduler, laid out with the flow's own hold
+repair alone, missed hold by 216.7 ps (WC) and 139.8 ps (BC) on its ports.
+
+The sample buffer is laid out whole with its 32 ``fakeregfile_128x64`` macros. With the stock
+halo of 2 um the macro placer warned that about 19 more wires must pass between the macros than
+there is room for, and the router left 2,392 violations (metal spacing, end-of-line rules and
+shorts, most of them between signal wires and the supply straps beside the macro pins). A second
+run with a halo of 5 um (``MACRO_PLACE_HALO="5 5" make pnr``) had no such warning and left 1,151
+violations of the same kinds, also against the macro obstructions. The sample buffer therefore
+does not reach sign-off after two attempts, and its slack is not known, because the flow stops at
+the router.
+
+The hop sequencer now registers its tick port and forms the count difference a cycle later, and
+the single build passes with +159.9 ps of setup slack at the slow corner. The diversity build was still running when these figures were taken.
+
+The acquisition pool, the tracking unit, the FFT, the equalizer, the demapper and the register
+file were not laid out from the current RTL, because a run took up to an hour on the shared
+machine. Their earlier results no longer hold, so they are listed as not run.
+
+Equivalence
+-----------
+
+Measured by ``make equiv`` with ``EQ_RUNS`` set to the routed runs above. Each routed netlist, with
+its clock tree, hold buffers and repairs, is proved equal to a reference that synthesis writes
+from the RTL, with the synthesis stages as hints. Registers are matched freely, and the netlist
+must act as the RTL does from some power-up state of the RTL. Where the RTL can give an x (an
+index past the end of an array, or an ``'x`` default), that x may take any value, and the last
+column says so (``dont_care``). Only a proof passes: a difference or an open result fails.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit (build)
+     - Result
+     - Seconds
+     - x of the RTL
+   * - ``blx_ingest``
      - pass
-     - 129.7
-     - 67.2
-     - 420.3
-     - 8.6
-     - 8.6
+     - 26
+     - free
+   * - ``blx_sample_buf``
+     - not run
+     - -
+     - -
+   * - ``blx_hop_seq`` (single)
+     - not run
+     - -
+     - -
+   * - ``blx_hop_seq`` (diversity)
+     - not run
+     - -
+     - -
+   * - ``blx_scheduler`` (single)
+     - pass
+     - 200
+     - dont_care
+   * - ``blx_scheduler`` (diversity)
+     - pass
+     - 301
+     - dont_care
+   * - ``blx_acq_pool`` (single)
+     - not run
+     - -
+     - -
+   * - ``blx_acq_pool`` (diversity)
+     - not run
+     - -
+     - -
+   * - ``blx_tracking``
+     - not run
+     - -
+     - -
+   * - ``blx_fft`` (single)
+     - not run
+     - -
+     - -
+   * - ``blx_fft`` (diversity)
+     - not run
+     - -
+     - -
+   * - ``blx_equalizer`` (single)
+     - not run
+     - -
+     - -
+   * - ``blx_equalizer`` (diversity)
+     - not run
+     - -
+     - -
+   * - ``blx_demapper``
+     - not run
+     - -
+     - -
+   * - ``blx_regfile`` (single)
+     - not run
+     - -
+     - -
+   * - ``blx_regfile`` (diversity)
+     - not run
+     - -
+     - -
 
-The setup failures of the hop sequencer are on paths from its ports (``ingest_hop_tick`` and
-``regs_hop_cmd`` into ``tick_diff_s1``), whose sources register them, so they come from the 40
-percent input budget and not from the logic. Its register-to-register setup slack is +289 ps or
-more in both builds.
+Every routed netlist that was checked is equal to its RTL. The scheduler and the hop sequencer
+hold ``'x`` defaults, so they are checked with ``dont_care``. The sample buffer has no routed
+netlist and was not checked. As a probe, we turned one output buffer of the routed diversity
+scheduler into an inverter. The checker had given no verdict after 8 minutes, when we stopped it,
+and such a run fails at its time limit, since only a proof passes.
 
-Most hold failures are on ports too. The unit SDC gives inputs a minimum delay of 20 ps from the
-ideal clock edge, while the clock tree puts the capturing registers about 260 ps later at the slow
-corner. In the whole design the launching register of the neighbouring unit sits behind the same
-tree, so these failures do not carry over. The scheduler has thousands of such inputs
-(``hop_info_cur`` and ``hop_info_prev``), which likely leaves hold repair short for its internal
-paths. The register-to-register misses of 2 to 22 ps at the fast corner
-respond to a larger hold margin: ``HOLD_SLACK_MARGIN=30 make pnr PNR_RUNS=unit-eq-diversity``
-passed with +177.2 ps setup at WC and +19.6 ps hold at BC. The same margin left the hop sequencer
-(single) failing on its ports (-61.7 ps hold at WC, -78.8 ps at BC).
+Netlist simulation
+------------------
 
-The sample buffer (363,006 cells) and the whole design (about 730,000 cells) have not been laid
-out.
+Measured by ``make gate``. Both tests run the synthesized netlist of the single build from ``make
+synth-single`` in the simulator, with the cell models of the platform and no delays, so every
+flip-flop and macro word starts at x.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+     - Result
+     - Wall time
+   * - ``gate-xstart``
+     - Reset from x: every sample, LLR and retune TVALID and TREADY, every AXI4-Lite ready and
+       valid and ``irq`` must be known on every falling edge from the first one in reset on. The
+       readies must rise at the 35th edge after release, and ID, GLOBAL_STATUS and a write and
+       read of SCRATCH must give their values.
+     - pass
+     - 20 s
+   * - ``gate-e2e``
+     - One link over two hops at one sample every 64 cycles, scored by the top-level scoreboard
+       against the reference model, every LLR packet bit for bit.
+     - pass: 21 of 21 packets, none differing from the reference model, in 70,770 cycles
+     - 400 s
+
+The netlist has no equalizer boundary, so ``gate-e2e`` runs with ``+EQ_TAP=0`` and the
+equalized bins inside the block are not compared. Its LLR packets are. To check that
+``gate-xstart`` can fail, we drove the netlist's ``s_axil_bvalid`` from x in a copy, and the test
+failed on its first unknown cycle.
