@@ -1,7 +1,4 @@
-// Reset of the synthesized netlist from an unknown start. The four-state simulator starts every
-// flip-flop and macro word at x. We assert reset, release it, wait out the context clear and then
-// use the register port, and every control output must be known on every falling clock edge from
-// the first one in reset to the end.
+// Reset of the synthesized netlist from an unknown state, with every control output known
 module tb_gate_xstart
   import blx_pkg::*;
 #(
