@@ -358,9 +358,8 @@ constraints (``syn/blx_unit.sdc``), so a setting that one unit needs is carried 
 We do it this way for three reasons:
 
 - A unit that a designer changes can be laid out again on its own, and the sixteen runs of two
-  cores each share the machine with the rest of the team. Under that load a run took 9 minutes for the ingest (4,000 cells), 17 minutes
-  for the hop sequencer (59,000 cells) and 33 and 63 minutes for the two schedulers (34,000 and
-  57,000 cells before their hold buffers).
+  cores each share the machine with the rest of the team. Under that load a run took from 2 minutes (the demapper, 9,000 cells) to 63
+  minutes (the single scheduler, 57,000 cells and some 42,000 hold buffers).
 - The units are cut where the RTL registers most signals on at least one side, so the paths that
   a unit run cannot see are short.
 - The unit SDC is stricter than the whole design at every port, as described below.
@@ -414,12 +413,12 @@ is the worst register-to-register hold slack at the fast corner.
      - 22.0
      - 22.0
    * - ``blx_hop_seq`` (diversity)
-     - not run
-     - -
-     - -
-     - -
-     - -
-     - -
+     - pass
+     - 254.9
+     - 113.2
+     - 934.4
+     - 28.1
+     - 28.1
    * - ``blx_scheduler`` (single)
      - fail
      - -7.8
@@ -449,26 +448,26 @@ is the worst register-to-register hold slack at the fast corner.
      - -
      - -
    * - ``blx_tracking``
-     - not run
-     - -
-     - -
-     - -
-     - -
-     - -
+     - pass
+     - 124.4
+     - 107.8
+     - 861.4
+     - 25.3
+     - 25.3
    * - ``blx_fft`` (single)
-     - not run
-     - -
-     - -
-     - -
-     - -
-     - -
+     - pass
+     - 193.3
+     - 74.9
+     - 424.4
+     - 24.6
+     - 24.6
    * - ``blx_fft`` (diversity)
-     - not run
-     - -
-     - -
-     - -
-     - -
-     - -
+     - pass
+     - 131.8
+     - 82.3
+     - 419.1
+     - 26.3
+     - 26.3
    * - ``blx_equalizer`` (single)
      - not run
      - -
@@ -477,33 +476,33 @@ is the worst register-to-register hold slack at the fast corner.
      - -
      - -
    * - ``blx_equalizer`` (diversity)
-     - not run
-     - -
-     - -
-     - -
-     - -
-     - -
+     - pass
+     - 145.7
+     - 46.1
+     - 926.0
+     - 22.8
+     - 22.8
    * - ``blx_demapper``
-     - not run
-     - -
-     - -
-     - -
-     - -
-     - -
+     - pass
+     - 182.8
+     - 63.5
+     - 414.3
+     - 25.0
+     - 25.0
    * - ``blx_regfile`` (single)
-     - not run
-     - -
-     - -
-     - -
-     - -
-     - -
+     - pass
+     - 45.2
+     - 114.2
+     - 277.1
+     - 25.6
+     - 25.6
    * - ``blx_regfile`` (diversity)
-     - not run
-     - -
-     - -
-     - -
-     - -
-     - -
+     - pass
+     - 163.7
+     - 79.9
+     - 414.6
+     - 26.6
+     - 26.6
 
 The scheduler misses only on paths from ``ingest_count``. Each of its bits feeds 32-bit
 comparisons (``not_after``) into ``grant_intact_q`` and ``head_readable_s2``, which synthesis
@@ -525,11 +524,11 @@ does not reach sign-off after two attempts, and its slack is not known, because 
 the router.
 
 The hop sequencer now registers its tick port and forms the count difference a cycle later, and
-the single build passes with +159.9 ps of setup slack at the slow corner. The diversity build was still running when these figures were taken.
+both builds pass, with +159.9 ps (single) and +254.9 ps (diversity) of setup slack at the slow
+corner.
 
-The acquisition pool, the tracking unit, the FFT, the equalizer, the demapper and the register
-file were not laid out from the current RTL, because a run took up to an hour on the shared
-machine. Their earlier results no longer hold, so they are listed as not run.
+The acquisition pool (both builds) and the single-build equalizer had not finished their layout
+from the current RTL when these figures were taken, so they are listed as not run.
 
 Equivalence
 -----------
@@ -557,13 +556,13 @@ column says so (``dont_care``). Only a proof passes: a difference or an open res
      - -
      - -
    * - ``blx_hop_seq`` (single)
-     - not run
-     - -
-     - -
+     - pass
+     - 110
+     - dont_care
    * - ``blx_hop_seq`` (diversity)
-     - not run
-     - -
-     - -
+     - pass
+     - 54
+     - dont_care
    * - ``blx_scheduler`` (single)
      - pass
      - 200
@@ -581,17 +580,17 @@ column says so (``dont_care``). Only a proof passes: a difference or an open res
      - -
      - -
    * - ``blx_tracking``
-     - not run
-     - -
-     - -
+     - pass
+     - 68
+     - free
    * - ``blx_fft`` (single)
-     - not run
-     - -
-     - -
+     - pass
+     - 17
+     - dont_care
    * - ``blx_fft`` (diversity)
-     - not run
-     - -
-     - -
+     - pass
+     - 20
+     - dont_care
    * - ``blx_equalizer`` (single)
      - not run
      - -
@@ -601,17 +600,17 @@ column says so (``dont_care``). Only a proof passes: a difference or an open res
      - -
      - -
    * - ``blx_demapper``
-     - not run
-     - -
-     - -
+     - pass
+     - 22
+     - free
    * - ``blx_regfile`` (single)
      - not run
      - -
      - -
    * - ``blx_regfile`` (diversity)
-     - not run
-     - -
-     - -
+     - pass
+     - 29
+     - free
 
 Every routed netlist that was checked is equal to its RTL. The scheduler and the hop sequencer
 hold ``'x`` defaults, so they are checked with ``dont_care``. The sample buffer has no routed
