@@ -434,19 +434,19 @@ is the worst register-to-register hold slack at the fast corner.
      - 8.0
      - 27.2
    * - ``blx_acq_pool`` (single)
-     - not run
-     - -
-     - -
-     - -
-     - -
-     - -
+     - pass
+     - 344.6
+     - 72.6
+     - 421.3
+     - 24.6
+     - 24.6
    * - ``blx_acq_pool`` (diversity)
-     - not run
-     - -
-     - -
-     - -
-     - -
-     - -
+     - pass
+     - 345.7
+     - 86.6
+     - 419.5
+     - 22.8
+     - 22.8
    * - ``blx_tracking``
      - pass
      - 124.4
@@ -469,12 +469,12 @@ is the worst register-to-register hold slack at the fast corner.
      - 26.3
      - 26.3
    * - ``blx_equalizer`` (single)
-     - not run
-     - -
-     - -
-     - -
-     - -
-     - -
+     - pass
+     - 195.6
+     - 61.8
+     - 934.3
+     - 23.9
+     - 23.9
    * - ``blx_equalizer`` (diversity)
      - pass
      - 145.7
@@ -527,8 +527,8 @@ The hop sequencer now registers its tick port and forms the count difference a c
 both builds pass, with +159.9 ps (single) and +254.9 ps (diversity) of setup slack at the slow
 corner.
 
-The acquisition pool (both builds) and the single-build equalizer had not finished their layout
-from the current RTL when these figures were taken, so they are listed as not run.
+Every other unit passes. The diversity equalizer, which missed hold by 2.4 ps with a 10 ps
+margin, now has +22.8 ps at the fast corner.
 
 Equivalence
 -----------
@@ -572,9 +572,9 @@ column says so (``dont_care``). Only a proof passes: a difference or an open res
      - 301
      - dont_care
    * - ``blx_acq_pool`` (single)
-     - not run
-     - -
-     - -
+     - pass
+     - 159
+     - dont_care
    * - ``blx_acq_pool`` (diversity)
      - not run
      - -
@@ -592,28 +592,29 @@ column says so (``dont_care``). Only a proof passes: a difference or an open res
      - 20
      - dont_care
    * - ``blx_equalizer`` (single)
-     - not run
-     - -
-     - -
+     - pass
+     - 210
+     - dont_care
    * - ``blx_equalizer`` (diversity)
-     - not run
-     - -
-     - -
+     - pass
+     - 310
+     - dont_care
    * - ``blx_demapper``
      - pass
      - 22
      - free
    * - ``blx_regfile`` (single)
-     - not run
-     - -
-     - -
+     - pass
+     - 91
+     - free
    * - ``blx_regfile`` (diversity)
      - pass
      - 29
      - free
 
-Every routed netlist that was checked is equal to its RTL. The scheduler and the hop sequencer
-hold ``'x`` defaults, so they are checked with ``dont_care``. The sample buffer has no routed
+Every routed netlist that was checked is equal to its RTL. The acquisition pool, hop sequencer,
+scheduler, FFT and equalizer hold ``'x`` constants or reads past the end of an array, so they are
+checked with ``dont_care``. The sample buffer has no routed
 netlist and was not checked. As a probe, we turned one output buffer of the routed diversity
 scheduler into an inverter. The checker had given no verdict after 8 minutes, when we stopped it,
 and such a run fails at its time limit, since only a proof passes.
