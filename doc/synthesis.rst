@@ -576,9 +576,9 @@ column says so (``dont_care``). Only a proof passes: a difference or an open res
      - 159
      - dont_care
    * - ``blx_acq_pool`` (diversity)
-     - not run
-     - -
-     - -
+     - no verdict yet
+     - over 300
+     - dont_care
    * - ``blx_tracking``
      - pass
      - 68
@@ -612,7 +612,8 @@ column says so (``dont_care``). Only a proof passes: a difference or an open res
      - 29
      - free
 
-Every routed netlist that was checked is equal to its RTL. The acquisition pool, hop sequencer,
+Every routed netlist that was checked is equal to its RTL. The diversity acquisition pool, the
+largest unit, was still being checked when these figures were taken. The acquisition pool, hop sequencer,
 scheduler, FFT and equalizer hold ``'x`` constants or reads past the end of an array, so they are
 checked with ``dont_care``. The sample buffer has no routed
 netlist and was not checked. As a probe, we turned one output buffer of the routed diversity
