@@ -50,8 +50,19 @@ It runs `make lint` (Verilator -Wall and slang on both builds), `make test` (uni
 tests in the simulator), `make elab` (the synthesis tool's check for latches, loops and bad
 drivers on both builds), `make formal` (SymbiYosys), `make coverage` (Verilator line and branch
 coverage over the same tests) and `make mutants`, and ends with a line `N passed, N failed`. One
-test runs alone with `make test TEST=<name>`. `make synth` and `make pnr` run outside CI, and
-tools/README.rst says which tool runs each step.
+test runs alone with `make test TEST=<name>`. `make synth`, `make pnr`, `make equiv` and
+`make gate` run outside CI, and tools/README.rst says which tool runs each step.
+
+## Layout
+
+The block is laid out unit by unit, each unit from its own netlist of `make synth-units` but all
+of them with one flow configuration (syn/config.mk) and one constraint file (syn/blx_unit.sdc).
+A unit that changes can be laid out again alone, in 2 to 63 minutes on two shared cores, the
+units are cut where most signals are registered on at least one side, and the unit constraints
+give every port 40 percent of the period, which is harsher than the whole design. What a unit
+run cannot show is the wiring and clock skew between units, and the whole design has not been
+laid out yet. doc/synthesis.rst gives the flow, the per-unit results, the equivalence checks of
+the routed netlists and the netlist simulations.
 
 ## Status
 
@@ -69,82 +80,92 @@ as the tests show it:
 - Retune requests issued at each link's apply point, in rotating order, with late ones counted.
 - Deadline-ordered admission with stated wait bounds, dropped symbols delivered in place as
   one-beat packets, and shadow configuration applied at each link's hop boundary.
-- LLRs bit-identical to the reference model on every top-level test, and bit-identical for a
-  link alone and beside 31 loaded, noisy and reacquiring neighbours.
+- LLRs and equalized bins bit-identical to the reference model on every top-level test, and
+  bit-identical for a link alone and beside 31 loaded, noisy and reacquiring neighbours.
+- Pilot smoothing that turns the stored pilots by the link's common phase step, and blends only
+  once that step is steady.
 
 The reference model (dv/model/ref) is written from the specification alone, and the top-level
-tests compare every LLR packet with it.
+tests compare every LLR packet and every equalized bin with it. The stimulus is drawn from
+constrained-random classes, and a random regression runs every link of each build with random
+settings, commands, backpressure and overflow on four seeds.
 
 ## Measured results
 
-Each figure names the make target that measured it.
+Each figure names the make target and test that measured it.
 
 | quantity | target | single build | diversity build | make target (test) |
 |---|---|---|---|---|
-| lone-link latency, last sample to last LLR beat | 200 cycles | 154 | 189 | `make test` (top_latency, top_latency_div) |
-| latency with every link finishing together | 1,500 cycles | 1,115 | 1,119 | `make test` (top_full_load, top_full_load_div) |
+| lone-link latency, last sample to last LLR beat, worst over every link, offset -16 to +16, both modulations, first and last symbol | 200 cycles | 150 | 185 | `make test` (top_latency, top_latency_middle, top_latency_upper, top_latency_div, top_latency_div_upper) |
+| FFT core's last output bin to the last LLR beat, lone link | | 58 | 61 | `make test` (same lines) |
+| latency with every link finishing together | 1,500 cycles | 1,111 | 1,115 | `make test` (top_full_load, top_full_load_div) |
 | first data symbols equalized when all sync windows end together | all | 96 of 96 | 48 of 48 | `make test` (top_full_load, top_full_load_div) |
 | hops acquired at 8 dB, offsets +-16 samples and +-20 kHz | 99% of 2,000 | 2,016 of 2,016 | | `make test` (top_acq_8db) |
 | searches acquired at 8 dB, pool alone | 99% | 2,000 of 2,000 | 200 of 200 | `make test` (acq_pool) |
-| link alone against link under load | bit-identical | 35 of 35 packets | 35 of 35 packets | `make test` (top_load, top_load_div) |
-| post-equalizer EVM at 30 dB, two-path channel, model against float model | within 0.5 dB | -27.11 / -27.15 dB | -30.92 / -30.93 dB (flat two-antenna) | `make test` (ref_model, seed 1) |
-| RTL line coverage, unit and top-level tests together | 90% | 98.4% (both builds) | | `make coverage` |
-| RTL branch coverage, unit and top-level tests together | 90% | 98.5% (both builds) | | `make coverage` |
+| mean CFO error of noise-free searches over +-20 kHz | 30 Hz | +2.4 to +3.4 Hz | | `make test` (acq_pool) |
+| link alone against link under load, four hops in 16-QAM with smoothing and an output stall | bit-identical | 49 of 49 packets | 49 of 49 packets | `make test` (top_load, top_load_div) |
+| post-equalizer EVM of the design's own bins, 30 dB, two-path channel, against the float model | within 0.5 dB | -25.98 / -26.00 dB | -29.83 / -29.87 dB | `make test` (top_evm, top_evm_div) |
+| RTL line coverage, unit and top-level tests together | 90% | COVLINES | | `make coverage` |
+| RTL branch coverage, unit and top-level tests together | 90% | COVBRANCHES | | `make coverage` |
 | formal proofs (FIFO, ingest, scheduler at 2 links) | all pass | 8 of 8 | | `make formal` |
-| cells, slow corner | | 413,912 | 415,023 | `make synth` |
-| setup slack before layout repair, slow corner, 2,604 ps | 0 ps | -230 ps | -230 ps | `make synth` |
-| setup slack with the layout estimate | 0 ps | +15 ps | +1 ps | `make synth` |
+| mutants killed or waived | 30 | MUTANTS | | `make mutants` |
+| cells, slow corner | | 429,507 | 430,426 | `make synth` |
+| setup slack before layout repair, slow corner, 2,604 ps | 0 ps | -95 ps (94 endpoints) | -150 ps (48 endpoints) | `make synth` |
+| setup slack with the layout estimate | 0 ps | 0 ps | +2 ps | `make synth` |
+| unit layouts at sign-off, both corners | 16 of 16 | 14 of 16 | | `make pnr` |
+| routed unit netlists proved equal to their RTL | 16 of 16 | 14 of 16 | | `make equiv` |
+| synthesized netlist, reset from X and two hops end to end against the model | pass | pass | | `make gate` |
 
-The EVM figures are those of the bit-accurate model, which the design matches packet for packet in
-the top-level tests. doc/synthesis.rst, doc/formal.rst and doc/verification.rst give the detail.
+The synthesis and layout figures were taken while the RTL was still moving, and each row of
+doc/synthesis.rst says which netlist it comes from. doc/formal.rst, doc/coverage.rst and
+doc/verification.rst give the detail of the rest.
 
 ## Known issues
 
 Each line is a missed target, a weakness found by a test, a probe or by reasoning, or a step not
 yet run, with its reason. dv/known_failures.txt lists the tests that fail and are kept in the
-suite; it is empty at present.
+suite.
 
-- Timing at 384 MHz is not closed: `make synth` gives -230 ps in both builds before layout repair,
-  with the worst paths in the equalizer (the MMSE output multiply and the bin path's signal
-  products) and in other stages that hold a multiply together with a select or a table lookup
-  (listed in doc/synthesis.rst). The layout estimate is +15 ps (single) and +1 ps (diversity),
-  set by the equalizer's common-phase turn, but the whole design has not been laid out.
-- `make pnr` lays out the units one by one: 10 of 15 unit runs meet setup and hold at both corners.
-  The scheduler (both builds) misses hold on its input ports by up to 209 ps, the hop sequencer
-  misses setup on input-port paths by about 17 ps, and the diversity equalizer misses hold by
-  2.4 ps. The sample buffer and the whole design were not laid out, no routed netlist was checked
-  for equivalence, and no gate-level simulation was run.
-- The macro models return the old word for a read of the word being written in the same cycle.
-  The platform's macros are described only by their timing, so this is our assumption. The sample
-  buffer never relies on it (asserted in its checker), but the equalizer state RAM, the output
-  FIFO and the FFT buffer have not been checked for such reads.
-- The lone diversity link meets its 200-cycle latency target with 11 cycles to spare
-  (top_latency_div, 189 cycles). Every stage added on the diversity path uses one of them.
+- Timing at 384 MHz is not closed in the netlist. `make synth` gives -95 ps (single) and -150 ps
+  (diversity) before layout repair, down from -280 ps and -325 ps, after two rounds of
+  pipelining. The stages that still miss are the demapper's metric sum (-95 ps and -131 ps), the
+  FFT's second twiddle multiply (-89 ps single), the equalizer's CPE power products (-71 ps), the
+  steady-step compare products and the step's reciprocal products (-62 ps single, -150 ps
+  diversity, where one register feeds four partial products), a few equalizer bin-path and
+  capture stages, the acquisition engines' cross products (-9 to -16 ps), the hop sequencer's tick
+  difference (-3 ps) and two register-file paths from ports. The layout estimate is 0 ps and
+  +2 ps. doc/synthesis.rst lists them.
+- Two of the sixteen unit layouts miss sign-off after two attempts (`make pnr`). Both schedulers
+  miss on paths from their `ingest_count` ports, whose bits feed 32-bit compares behind the 40
+  percent input budget: -7.8 ps setup and -45.7 ps hold (single) and -14.7 ps setup (diversity).
+  Both meet register to register at both corners. The sample buffer with its 32 macros does not
+  route: the router left 2,392 violations with a 2 um macro halo and 1,151 with 5 um, against the
+  supply straps beside the macro pins. The whole design has not been laid out.
+- `make equiv` proved 14 routed unit netlists equal to their RTL. The diversity acquisition pool
+  had no verdict after 300 s, and the sample buffer has no routed netlist. A probe with a netlist
+  made wrong on purpose gave no verdict in 8 minutes rather than a difference, so the check fails
+  such a netlist only at its time limit.
 - The scheduler's proof (`make formal`) runs at two links and one engine and is bounded at depth
-  18, which follows every wait that begins by cycle 7 past its bound. It follows the design's head
-  timing (due two cycles after a run's event, three after an admission) and the FFT's held offer.
-  It is not unbounded: deeper runs grew by about twice per cycle, and an unbounded run did not
-  finish within 15 minutes. The longest waits the harness reaches are 5 cycles against bounds of 9
-  and 8, so a fault that adds a few cycles to a wait passes the proof. The wait bounds are also
-  asserted in every simulation.
-- `make coverage` now reports through verilator_coverage, and the if and case arms that end in a
-  return inside a function, whose points Verilator never increments, count as misses instead of
-  being left out. The coverage figures above come from the earlier script. The new driver has
-  only been run on four unit tests, so the whole-regression figures are not measured yet, and
-  both are expected to fall by the share of those arms.
-- The credit-hold rule of the second review (S4) is checked in the scheduler unit test. The
-  top-level stall test runs the case without checking it directly.
-- The residual CFO of a search carries a fixed bias of about -190 Hz from the 4-bit sync reference
-  (acq_pool unit test). Tracking's phase loop removes it after the first symbols of a hop.
-- With pilot smoothing on, the common-phase loop lags during pull-in after a cold search, so the
-  first symbols of such a hop have a higher EVM (equalizer section, pilots and smoothing).
-- The random initial state run (the simulator started from random register values) was run by
-  hand, not in `make test`, because the option belongs to the simulator and is not yet passed by
-  the make include.
+  18, which follows every wait that begins by cycle 7 past its bound. It is not unbounded: deeper
+  runs grew about twice per cycle, and an unbounded run did not finish within 15 minutes. The
+  longest waits the harness reaches are 5 cycles against bounds of 9 and 8, so a fault that adds
+  a few cycles to a wait passes the proof. The wait bounds are also asserted in every simulation.
+- top_reset_div_init_2 fails from random initial state 58: when the reset synchronizer starts at
+  0, the flops behind it see no falling reset edge, keep their random values until the first
+  clock, and the ingest checker sees sample TREADY high at that first edge. Silicon resets these
+  flops by level, so this is taken to be the simulator's event semantics, but it is not proved.
+- Smoothing blends the pilots only once the common phase step is steady to within about 3
+  degrees, so it stays off while tracking's phase loop pulls in after a cold search. At low SNR the
+  noise of the step can exceed that bound, so fewer symbols are blended there, which was reasoned
+  and not measured.
+- With two equal paths (a pilot in a 43 dB null), 3 to 6 of 16 hops miss their search at 30 dB,
+  because the paths halve the normalized sync metric, and a cold search there can be off by up to
+  5.5 kHz (top_pilot_null, top_pilot_null_div, which count the misses).
 - The fine-timing shift of tracking is limited to -2 to +1 samples, since +2 would need the sample
   after the one that closed the symbol.
-- Of the 30 mutants (`make mutants`), 27 were killed and 2 are waived as equivalent with their
-  reasons. The lines of M030 and M031 in the demapper no longer exist: the metric stage was
-  rewritten, and the level metric that held M030's unreachable bit is now sized to its range, with
-  an assertion on it. Both rows are stale until the table names new lines, and M030 is still
-  listed in dv/mutants/known_survivors.tsv.
+- The scheduler's admission monitor in the top-level tests ignores cases it cannot judge from the
+  ports (a head under 5 cycles old, ages within 2 cycles, a window within 2 samples of the
+  intactness limit), so a fault inside those margins would go unseen there. The scheduler's own
+  checker and unit test still see them.
+- The AXI4-Lite driver has no random fields: AW and W are always sent together.
+- Each latency sweep line takes 2 to 7 minutes in the simulator, depending on machine load.
