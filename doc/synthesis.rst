@@ -63,7 +63,8 @@ elsewhere.
 Whole design
 ------------
 
-Measured by ``make synth``.
+Measured by ``make synth`` on the design with every change of this round, the sample tiles on
+macros and the steady-step gate of the equalizer included.
 
 .. list-table::
    :header-rows: 1
@@ -76,32 +77,25 @@ Measured by ``make synth``.
      - Estimate slack (ps)
      - Failing endpoints
    * - single
-     - 413,912
-     - 80,011
-     - 73,547
-     - -230
-     - +15
-     - 137
+     - 429,507
+     - 82,460
+     - 75,173
+     - -95
+     - 0
+     - 94
    * - diversity
-     - 415,023
-     - 80,094
-     - 73,361
-     - -230
-     - +1
-     - 139
+     - 430,426
+     - 82,794
+     - 75,129
+     - -150
+     - +2
+     - 48
 
-These figures are of the design after the rework of the FFT, scheduler, demapper, equalizer and
-tracking stages, with the sample tiles on macros. The worst netlist paths are in the equalizer (the
-MMSE output multiply in the single build, the bin path's signal products in the diversity build),
-and the estimate of both builds is set by the equalizer's common-phase turn
-(``u_prep.turn_re_sin_e2``). No failing path starts at a sample tile or at the FFT buffer.
-
-Moving the sample tiles to macros takes about 360,000 cells and 44,400 um2 out of each build.
-Before the rework, ``make synth`` gave 372,699 cells and 67,768 um2 for the single build with the
-tiles on macros, and 733,023 cells and 112,229 um2 with the tiles in flops. That run with the
-tiles on macros also showed -1,237 ps on the hop sequencer's tick difference, whose source drove
-35 loads through one small inverter in that netlist. The path did not fail with the tiles in
-flops, and it does not fail now.
+No failing path starts at a sample tile or at the FFT buffer. Moving the sample tiles to macros
+took about 360,000 cells and 44,400 um2 out of each build: the same RTL with the tiles in flops gave
+733,023 cells and 112,229 um2 (single build). The pipelining of this round added about 15,000
+cells, most of them in the equalizer, whose common phase step alone brought 16 multipliers, a
+CORDIC and a reciprocal.
 
 Units
 -----
@@ -236,8 +230,13 @@ straight from a register. Units without ``NUM_ANTENNAS`` have one row.
 
 ``blx_tracking`` builds the same netlist for both values of ``NUM_ANTENNAS``, so it has one row.
 
-The rows of the scheduler, the FFT and the demapper come from a later run than the others, after
-those units were reworked as described under the next heading. Every failing endpoint of the
+The rows were taken at different points of this round's work and have not been measured again
+together. Later unit runs of the reworked units gave these netlist slacks, with the failing
+endpoints in parentheses: the equalizer -63 ps (6) single and -35 ps (3) diversity, at 97,208 and
+104,727 cells; the acquisition pool -40 ps (2) single and -124 ps (69, all in the derotator's
+sine and cosine products) diversity; tracking +51 ps (0); the hop sequencer +22 ps (0) single and
++66 ps (0) diversity. The rows of the scheduler, the FFT and the demapper come from the run after
+those units were reworked. Every failing endpoint of the
 scheduler starts at a port: ``init_busy``, ``ingest_count`` and
 ``hop_sched_event``, which in the whole design come from registers of the neighbouring units. With
 the port delays set to zero (``make synth-units`` with ``SYN_UNIT_SDC`` naming a copy of
@@ -249,115 +248,91 @@ leaves the high product of one axis 21 ps short. The estimate, which buffers suc
 Paths that fail in the netlist
 ------------------------------
 
-Measured by ``make synth``. Each row groups the bits of one register pair, with the worst
-netlist slack in each build (a dash where the pair meets). The full lists are in the section
+Measured by the same ``make synth`` run. Each row groups the bits of one register pair, with the
+worst netlist slack in each build (a dash where the pair meets). The full lists are in the section
 ``failing endpoints`` of ``build/syn/top-single/synth.rpt`` and ``build/syn/top-diversity/synth.rpt``.
+Every stage below holds one multiply or one add with its operands from flops. What makes them
+miss in this netlist is a register that drives many partial products without buffering, or a
+sum whose carry chain the synthesis tool builds as a ripple of full adders.
 
 .. list-table::
    :header-rows: 1
 
-   * - Start
-     - End
+   * - End
+     - Start
      - Single (ps)
      - Diversity (ps)
      - RTL
-   * - ``u_equalizer.u_chan_est.u_cpe.walk``
-     - ``u_equalizer.u_chan_est.u_cpe.corr_*_m1``, ``pow_*_m1``
-     - -280
-     - -325
-     - ``rtl/eq/blx_eq_cpe.sv:80``, the one-hot walk is encoded, picks a pilot and feeds the multiplies in one stage
-   * - ``u_acq_pool.pool_result``
-     - ``u_tracking.residual_product_s1``
-     - -169
-     - -236
-     - ``rtl/track/blx_tracking.sv:240``, lookup in ``FREQ_RECIP`` and multiply in one stage
-   * - ``u_equalizer.u_chan_est.u_prep.valid_pipe``
-     - ``u_equalizer.u_chan_est.u_prep.rot_*_sin_p2``
-     - -197
-     - -213
-     - ``rtl/eq/blx_eq_prep.sv:156``, operand select and multiply in one stage
-   * - ``u_acq_pool...u_engine.search_q``
-     - ``u_acq_pool...u_engine.thr_product_f1``
-     - -173
-     - -187
-     - ``rtl/acq/blx_acq_engine.sv:500``
-   * - ``u_equalizer.u_chan_est.u_bin_path.g_*_g2``
-     - ``u_equalizer.u_chan_est.u_bin_path.csi_*_p1``
-     - -179
-     - -120
-     - ``rtl/eq/blx_eq_bin_path.sv:264``
-   * - ``u_fft.u_core.u_twiddle*.*_s1``
-     - ``u_fft.u_core.u_twiddle*.*_s2``
-     - -164
-     - -74
-     - ``rtl/fft/blx_fft_twiddle.sv:88``
-   * - ``u_tracking.scale_s1``
-     - ``u_tracking.scale_product_s2``
-     - -117
-     - -157
-     - ``rtl/track/blx_tracking.sv:178``
-   * - ``u_acq_pool...u_engine.search_q``
-     - ``u_acq_pool...u_engine.scale_product_q``
-     - -114
-     - -153
-     - ``rtl/acq/blx_acq_engine.sv:161``, lookup in ``FREQ_SCALE`` and multiply in one stage
-   * - ``u_acq_pool...u_corr.out_c*``
-     - ``u_acq_pool...u_engine.cross_p1``
-     - -148
-     - -139
-     - ``rtl/acq/blx_acq_engine.sv:369``
-   * - ``u_equalizer.u_chan_est.u_bin_path.stage_bin``
-     - ``u_equalizer.u_chan_est.u_bin_path.sig_*_p1``
-     - -123
-     - -147
-     - ``rtl/eq/blx_eq_bin_path.sv:266``
-   * - ``u_equalizer.u_chan_est.u_prep.weight_shift_p2``
-     - ``u_equalizer.u_chan_est.u_prep.noise_p3``
-     - -123
+   * - ``u_demapper.u_llr.s2_metric``
+     - ``u_demapper.u_llr.s1_threshold``
+     - -95
+     - -131
+     - ``rtl/out/blx_demap_llr.sv``, the clamped metric sum
+   * - ``u_equalizer.u_chan_est.u_step.re_low_q1``, ``im_low_q1``
+     - ``u_equalizer.u_chan_est.u_step.u_mag_recip.out_recip``
+     - \-
+     - -150
+     - ``rtl/eq/blx_eq_step.sv``, one reciprocal register feeds four partial products
+   * - ``u_fft.u_core.u_twiddle2.re_cos_high_s1``
+     - ``u_fft.u_core.u_twiddle2.cos_q``
+     - -89
+     - -36
+     - ``rtl/fft/blx_fft_twiddle.sv:107``
+   * - ``u_equalizer.u_chan_est.u_cpe.pow_im_m1``
+     - ``u_equalizer.u_chan_est.u_cpe.ls_power_split_k1``
+     - -71
+     - \-
+     - ``rtl/eq/blx_eq_cpe.sv:143``
+   * - ``u_equalizer.u_chan_est.u_step.agree_re_q4``, ``agree_im_q4``
+     - ``u_equalizer.u_chan_est.u_step.step_q3``
      - -62
-     - ``rtl/eq/blx_eq_prep.sv:181``
-   * - ``u_equalizer.u_chan_est.u_bin_path.side``
-     - ``u_equalizer.u_chan_est.u_bin_path.weight_*_g1``
-     - -51
-     - -121
-     - ``rtl/eq/blx_eq_bin_path.sv:224``
-   * - ``u_equalizer.u_chan_est.u_prep.u_state_ram`` (macro read data)
-     - ``u_equalizer.u_chan_est.u_prep.noise_diff_p2``
+     - -45
+     - ``rtl/eq/blx_eq_step.sv:221``, the steady-step compare
+   * - ``u_demapper.u_llr.s1_re_level_low``, ``s1_im_level_low``
+     - ``u_demapper.u_llr.s0_level_weight``
+     - \-
+     - -52
+     - ``rtl/out/blx_demap_llr.sv:152``
+   * - ``u_equalizer.u_chan_est.u_prep.noise_diff_e5``
+     - ``u_equalizer.u_chan_est.u_capture.cap_prep_symbol``
+     - \-
+     - -28
+     - ``rtl/eq/blx_eq_prep.sv:349``
+   * - ``u_equalizer.u_chan_est.u_bin_path.u_re_pre_f2``, ``sig_ir_lo_p1``
+     - ``u_move_f1``, ``g_im_sig_g2``
+     - -25
+     - \-
+     - ``rtl/eq/blx_eq_bin_path.sv:410`` and ``:501``
+   * - ``u_acq_pool...u_engine.cross_high_p1``, ``cross_low_p1``
+     - ``u_acq_pool...u_corr.out_c1_*``
+     - -9
+     - -16
+     - ``rtl/acq/blx_acq_engine.sv:419``
+   * - ``u_equalizer.u_chan_est.u_capture.cap_prep_symbol``, ``noise_acc``
+     - ``u_equalizer.u_chan_est.u_capture.power_r3``
+     - \-
+     - -10
+     - ``rtl/eq/blx_eq_capture.sv``, the null-power accumulate and its hand-over
+   * - ``u_hop_seq.tick_diff_s2``
+     - ``u_hop_seq.tick_link_s1``
+     - -3
+     - \-
+     - ``rtl/hop/blx_hop_seq.sv:134``
+   * - ``u_regfile...evm_q``, ``u_regfile.u_axil_slave.rdata_q``
+     - ``s_axil_awaddr``, ``s_axil_araddr``
+     - -0.4
      - -15
-     - -118
-     - ``rtl/eq/blx_eq_prep.sv:128``, a subtract on the macro's read data, which arrives late in the cycle
-   * - ``u_equalizer.u_chan_est.u_cpe.walk``
-     - ``u_equalizer.u_chan_est.u_cpe.corr_im_acc``
-     - -23
-     - -118
-     - ``rtl/eq/blx_eq_cpe.sv:138``
-   * - ``u_scheduler.run_count``
-     - ``u_scheduler.u_data_age.first_older``
-     - -106
-     - -
-     - ``rtl/sched/blx_sched_age_matrix.sv:66``
+     - paths from the AXI4-Lite address ports
 
-Smaller misses, down to -96 ps, are in the CORDIC gain multiply (``rtl/common/blx_cordic_vec.sv:106``),
-the threshold scaling of the acquisition engines, the MMSE output multiply, the CPE totals, the
-hop sequencer's tick difference and pending-symbol order, and the CSI weight multiply of the
-demapper, which takes the equalizer's output before any register (``rtl/out/blx_demap_llr.sv:76``).
-
-The table and the paragraph above come from the run before the FFT, the scheduler and the
-demapper were reworked. The twiddle now looks its coefficient up a cycle ahead and splits each
-product at bit 8 of the coefficient, the derotator splits its gain multiply likewise, the
-scheduler's age order writes a new place a cycle after the link enters and every waiting search
-has its intact bit beside it, and the demapper registers its input and splits its weight multiply
-at bit 9.
-
-The whole-design figures at the top of this page come from ``make synth`` on the reworked design,
-and the path table was not rebuilt from that run. There, the worst path is the equalizer's CPE
-walk (-374 ps, single build). The scheduler has no failing endpoint in either build. The FFT's
-W8 twiddle misses in the single build, on the product with the coefficient's high byte
-(-164 ps, 5 endpoints), and the demapper's metric stage misses in both builds (-98 ps single,
--109 ps diversity). The synthesis tool reported for both builds that it traded spare time for
-area against its layout estimate, which is positive, so a stage that meets in one run can miss in
-another. In the unit runs above, the W8 twiddle meets and the demapper's metric stage meets by
-+18 ps.
+The first round of this work split the multiplies that shared a stage with a select, a table
+lookup or a second wide operation (the equalizer's CPE walk, prep, bin path and MMSE, tracking's
+frequency tables, the acquisition engine's scale, cross and threshold products, the CORDIC gain,
+the FFT twiddles and derotator, the scheduler's age order and the demapper's weight), and took
+the netlist slack from -280 ps and -325 ps to -230 ps in both builds. A second round on the
+equalizer gave its registers their own copies per group of partial products and narrowed its
+sums, which took it from -155 ps to -63 ps in its own unit run. The rows above are what is left
+after those two rounds. The synthesis tool reports that it trades spare time for area against its
+layout estimate, so a stage near zero can meet in one run and miss in the next.
 
 Layout
 ------
