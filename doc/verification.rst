@@ -476,29 +476,23 @@ The coverage of each run is printed at its end.
 Results
 -------
 
-All 51 lines of dv/top/tests.txt were run in the simulator, two at a time. 49 pass, and
-top_reset_div_init_2 and top_smooth_cold fail and are listed in dv/known_failures.txt. The
-quality tests, top_smooth_cold among them, are reported below. The top_reset_div_init_2 run
-starts from a random state in which sample TREADY is high at the first clock edge while rst_n is
-low. rst_n falls at 100 ps, but when the reset synchronizer already holds 0 the flops behind it
-see no falling edge and keep their random values until their first clock. In the other seven runs
-from a random state every check passes.
+The figures on this page come from one run of ``make test`` on a clean clone, in the CI script,
+with every unit and top-level line: 124 runs pass and one, top_reset_div_init_2, fails and is
+listed in dv/known_failures.txt. That run starts from a random state in which sample TREADY is
+high at the first clock edge while rst_n is low. rst_n falls at 100 ps, but when the reset
+synchronizer already holds 0 the flops behind it see no falling edge and keep their random values
+until their first clock. Silicon resets them by level, so we take this for the simulator's event
+semantics, but it is not proved. The other seven top-level runs from a random state, and all 23
+unit runs from a random state, pass. The reset synchronizer and register file tests give their
+reset a falling edge after time 0, so that flops starting from a random state see it.
 
-With the target of the load test in 16-QAM with smoothing, 1 of its 3,920 LLR signs is wrong, and
-top_smooth has 2 of 3,920. In the random regression, the load tests and the e2e and reset runs,
-every packet was identical to the model's, dropped ones included.
+Every packet and every equalized symbol of every run was identical to the model's, dropped
+packets included. With the target of the load test in 16-QAM with smoothing, 1 of its 3,920 LLR
+signs is wrong, and top_smooth has 2 of 3,920.
 
-Of the unit tests' runs from a random initial state, common_reset_sync and regfile fail in their
-testbenches, which hold rst_n low from time 0 without a falling edge, so the flops keep their
-random values until the first clock, where a checker property or a command monitor sees them.
-Both are listed as known failures. The other 21 pass.
-
-The testbench also builds in Verilator 5.052 with the options of the coverage target less
-coverage (--timing --assert), where e2e on two hops and the random regression on six links over
-five hops (seed 61, 393 packets equal to the model) were run and pass. Verilator's randomize()
-leaves the fields at zero when it is called from the object's own constructor, so no class draws
-there. The tests under load were also built there with --binary --timing --assert, and
-stop and stall were run and pass.
+The testbench also builds in Verilator 5.052 with the options of the coverage target, where
+``make coverage`` runs every line. Verilator's randomize() leaves the fields at zero when it is
+called from the object's own constructor, so no class draws there.
 
 ============================================== =========================== ===========================
 measure                                        single build                diversity build
@@ -593,15 +587,15 @@ these runs searches in the null channel were off by up to 2.2 kHz, and in an ear
 diversity test a cold search was off by 5.5 kHz, which left 22 wrong signs in data symbols 0 to 3
 of its hop.
 
-In the smoothing test the cold search of the picked stimulus left -1,859 Hz. With the common
-phase step of the equalizer section, smoothing still costs bits while tracking pulls in. Against
-no wrong signs with smoothing off, data symbols 2 to 8 of the cold hop got 31 at smooth_shift 4,
-and symbols 2 to 13 got 125 at smooth_shift 7, every bin equal to the model's. The stored step
-also carries tracking's phase corrections and the change of the turn during pull-in, and a heavy
-pole keeps what it mispredicts for many symbols. The test is listed in dv/known_failures.txt.
+In the smoothing test the cold search of the picked stimulus left -1,859 Hz. The stored pilots
+are turned by the link's common phase step and blended only once that step is steady, so the
+smoothing stays off while tracking pulls in. All 14 data symbols of the cold hop have no wrong
+sign with smoothing off, at smooth_shift 4 and at smooth_shift 7, every bin equal to the model's.
+Before the steady-step gate, turning by the last step alone gave 31 wrong signs at shift 4 and
+125 at shift 7 on the same stimulus, because during pull-in the last step mispredicts the next
+and a heavy pole keeps the error for many symbols.
 
 Run times in the simulator were 15 to 25 seconds a line with the machine lightly loaded. The
 single build of the testbench was also built with Verilator 5.052 (--binary --timing --assert),
-where evm and pilot_null pass and smooth_cold fails as in the simulator, on its own draws. There
-the cold search left -1.8 kHz, and wrong signs came in data symbols 3 to 7 at shift 4 and 3 to
-11 at shift 7. The diversity build was not run in Verilator.
+where evm and pilot_null passed, and smooth_cold failed as the simulator did before the
+steady-step gate. The diversity build was not run in Verilator on its own.
