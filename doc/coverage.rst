@@ -116,6 +116,10 @@ with the reason on the same line. None is used at present.
    * - the ``ref_model`` unit test
      - it tests the reference model alone and compiles no RTL, so it would add a C++ build of
        the whole model and no coverage
+   * - the eight top-level lines that start from a random initial state (``top_e2e_init_1`` to
+       ``top_reset_div_init_2``)
+     - the random start is the simulator's own option, so Verilator would run them as further
+       seeds of ``top_e2e`` and ``top_reset``, and they are left out to keep the run short
 
 No other test is left out. Every unit testbench and both top-level file lists compile in Verilator
 with ``-Wno-lint -Wno-style -Wno-SYMRSVDWORD -Wno-ZERODLY``. Lint is the job of ``make lint``, and

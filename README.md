@@ -108,7 +108,7 @@ Each figure names the make target and test that measured it.
 | RTL line coverage, unit and top-level tests together | 90% | COVLINES | | `make coverage` |
 | RTL branch coverage, unit and top-level tests together | 90% | COVBRANCHES | | `make coverage` |
 | formal proofs (FIFO, ingest, scheduler at 2 links) | all pass | 8 of 8 | | `make formal` |
-| mutants killed or waived | 30 | MUTANTS | | `make mutants` |
+| mutants killed or waived | 30 | 28 killed, 2 waived as equivalent | | `make mutants` |
 | cells, slow corner | | 429,507 | 430,426 | `make synth` |
 | setup slack before layout repair, slow corner, 2,604 ps | 0 ps | -95 ps (94 endpoints) | -150 ps (48 endpoints) | `make synth` |
 | setup slack with the layout estimate | 0 ps | 0 ps | +2 ps | `make synth` |
