@@ -18,8 +18,10 @@ VERILATOR = [
     "-Wno-lint", "-Wno-style", "-Wno-SYMRSVDWORD", "-Wno-ZERODLY", "--prefix", "Vtb", "-o", "Vtb", "--build",
     "--build-jobs", "1",
 ]
-# Top-level models compile four times faster at -O1 than at Verilator's -Os and run as fast
-OPTIMIZE = {"top": ["--output-groups", "16", "-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1"],
+# Top-level models compile four times faster at -O1 than at Verilator's -Os and run as fast. Their
+# run-once code goes at -O0, because the coverage set-up is one function of several megabytes that
+# took over half an hour at -O1 and under a minute at -O0.
+OPTIMIZE = {"top": ["--output-groups", "16", "-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"],
             "unit": ["-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]}
 # Without this a run stops at its first $error and leaves no coverage
 ERROR_LIMIT = 1000000
