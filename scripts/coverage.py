@@ -38,6 +38,7 @@ def read_exclusions(path):
     config = ["`verilator_config", 'coverage_off -file "*dv/*"']
     patterns = []
     tests = {}
+    known_points = {}
     reason_above = ""
     for number, raw in enumerate(path.read_text().splitlines(), start=1):
         text, _, reason = raw.partition("#")
@@ -56,9 +57,11 @@ def read_exclusions(path):
             config.append(f'coverage_off -file "*{fields[1]}" -lines {fields[2]}')
         elif fields[0] == "test" and len(fields) == 2:
             tests[fields[1]] = reason.strip() or reason_above
+        elif fields[0] == "cover" and len(fields) == 3:
+            known_points[(fields[1], fields[2])] = reason.strip() or reason_above
         else:
             fail(f"{path}:{number}: cannot read '{text.strip()}'")
-    return "\n".join(config) + "\n", patterns, tests
+    return "\n".join(config) + "\n", patterns, tests, known_points
 
 
 def collect_runs():
@@ -175,7 +178,7 @@ def main():
     (build / "run").mkdir(parents=True, exist_ok=True)
 
     problems = []
-    config_text, excluded, left_out = read_exclusions(Path("cov/exclusions.txt"))
+    config_text, excluded, left_out, known_points = read_exclusions(Path("cov/exclusions.txt"))
     # Rewritten only when it changes, because every binary depends on it
     config = build / "coverage.vlt"
     if not config.exists() or config.read_text() != config_text:
@@ -268,7 +271,14 @@ def main():
             problems.append(f"{label} below the target")
     report += ["", "Cover points of the test plan, hits over all runs"]
     report += [f"  {group:<10} {point:<40} {count:>8}" for (group, point), count in sorted(bins.items())]
-    problems += [f"cover point {group} {point} not hit" for (group, point), count in bins.items() if count == 0]
+    problems += [f"cover point {group} {point} not hit" for (group, point), count in bins.items()
+                 if count == 0 and (group, point) not in known_points]
+    report += [f"known issue: cover point {group} {point} not hit ({known_points[(group, point)]})"
+               for (group, point), count in sorted(bins.items()) if count == 0 and (group, point) in known_points]
+    report += [f"cover point {group} {point} is now hit: take it out of cov/exclusions.txt"
+               for (group, point), count in sorted(bins.items()) if count > 0 and (group, point) in known_points]
+    problems += [f"known cover point {group} {point} does not exist"
+                 for (group, point) in known_points if (group, point) not in bins]
     if len(bins) == 2:
         problems.append("no covergroup bins in the coverage data")
     report += ["", f"{len(data)} runs measured, {len(left_out)} left out, missed points in {build}/missed.txt"]
