@@ -166,8 +166,8 @@ suite.
   scoreboard finds a symbol dropped 105 samples after its oldest sample while by its own count
   still readable (not yet analysed on either side), and top_random_div_4, where one link receives
   no symbol whole. Both pass in the simulator. Under the same draws seven bins of the random
-  test's landing cover group (a cold restart in or just before the apply cycle, writes earlier
-  than 8 cycles before it or just after it) are never hit, and cov/exclusions.txt lists them as
+  test's landing cover group (a cold restart in the apply cycle or up to 8 cycles before it, any
+  landing 9 or more cycles before it, and a settings write 1 to 8 cycles after it) are never hit, and cov/exclusions.txt lists them as
   known rather than failing the run.
 - The fine-timing shift of tracking is limited to -2 to +1 samples, since +2 would need the sample
   after the one that closed the symbol.
