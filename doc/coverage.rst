@@ -78,11 +78,12 @@ counted by ``--coverage-user``, and the script adds up their bins from ``merged.
 Results
 -------
 
-The figures of the whole regression have not been measured with this driver yet. The last full
-measurement, with the earlier script that left the 52 arms above out, gave 99.1 % of the lines
-(1,158 of 1,168) and 98.5 % of the branch arms (1,104 of 1,121), and every cover point hit. The
-driver itself was checked on partial runs (``--tests``) of a few unit tests, where its line and
-branch counts agree with the points in ``rtl.dat``.
+``make coverage`` on a clean clone measured 97.1 % of the lines (1,433 of 1,476) and 97.2 % of
+the branch arms (1,207 of 1,242), over 66 runs with 9 left out. The earlier script, which left
+the 52 arms above out, gave 99.1 % and 98.5 % on a smaller design and regression. Two random
+regression lines fail under Verilator's own draws (top_random_4 and top_random_div_4, listed in
+dv/known_failures.txt), and their data is still counted. The whole run took 20 minutes of wall
+time on 8 cores, most of it the two top-level builds and the three single-build latency sweeps.
 
 The cover points of the test plan are the covergroup bins (every data symbol index in both
 modulations, the offsets, the slot lengths, the late apply point, a retune accepted late and at
@@ -98,7 +99,10 @@ Exclusions
 without one. A ``file`` or ``lines`` entry becomes a ``coverage_off`` line of the Verilator
 configuration, and a ``test`` entry leaves a test out. Exclusions inside an RTL file can also be
 written there as ``/* verilator coverage_off */`` and ``/* verilator coverage_on */`` comments,
-with the reason on the same line. None is used at present.
+with the reason on the same line. None is used at present. A ``cover <group> <point>`` entry
+names a cover point that is known not to be hit: the run lists it as a known issue instead of
+failing, reports when it is hit after all, and fails if the point does not exist. The seven bins
+of the random test's landing cover group that Verilator's draws leave empty are listed so.
 
 .. list-table::
    :header-rows: 1
