@@ -456,6 +456,32 @@ module blx_tracking
 
   assign loop_sum = (LOOP_W + 1)'(error_loop) + ((LOOP_W + 1)'(error) <<< LOOP_SHIFT);
 
+  // Loop stage 2: saturated frequency term. It lands one cycle after the phase error, still
+  // long before the link's next grant.
+  logic loop_valid;
+  logic [LINK_W-1:0] loop_link;
+  logic signed [LOOP_W-1:0] loop_next;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loop_valid <= 1'b0;
+    end else begin
+      loop_valid <= error_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (error_valid) begin
+      loop_link <= error_link;
+      // The sum is out of range exactly when its top two bits differ
+      if (loop_sum[LOOP_W] != loop_sum[LOOP_W-1]) begin
+        loop_next <= loop_sum[LOOP_W] ? LOOP_MIN : LOOP_MAX;
+      end else begin
+        loop_next <= LOOP_W'(loop_sum);
+      end
+    end
+  end
+
   // CP vote with hysteresis
   vote_e vote;
   logic vote_repeat;
@@ -534,8 +560,9 @@ module blx_tracking
       if (error_valid) begin
         phase_error[error_link] <= error;
         kick[error_link] <= PHASE_W'(error) <<< KICK_SHIFT;
-        loop_freq[error_link] <= (loop_sum > (LOOP_W + 1)'(LOOP_MAX)) ? LOOP_MAX :
-            (loop_sum < (LOOP_W + 1)'(LOOP_MIN)) ? LOOP_MIN : LOOP_W'(loop_sum);
+      end
+      if (loop_valid) begin
+        loop_freq[loop_link] <= loop_next;
       end
 
       // Grant, last so that it wins over feedback that arrives too late

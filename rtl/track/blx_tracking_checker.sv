@@ -28,6 +28,8 @@ module blx_tracking_checker
     input logic               [    HOP_W-1:0]              angle_hop,
     input logic                                            error_valid,
     input logic               [   LINK_W-1:0]              error_link,
+    input logic                                            loop_valid,
+    input logic               [   LINK_W-1:0]              loop_link,
     input logic               [  EPOCH_W-1:0]              job_epoch          [MAX_LINKS],
     input logic               [    HOP_W-1:0]              job_hop            [MAX_LINKS],
     input logic signed        [MAX_LINKS-1:0][SHIFT_W-1:0] shift,
@@ -58,7 +60,7 @@ module blx_tracking_checker
 
   a_control_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {trk_fft_job_valid, cp_vote_valid, error_valid}
+      {trk_fft_job_valid, cp_vote_valid, error_valid, loop_valid}
   ))
   else $error("unknown tracking control");
 
@@ -139,7 +141,7 @@ module blx_tracking_checker
         end
         if (est_trk_cpe_valid && !est_trk_cpe.first_of_hop && est_trk_cpe.link == LINK_W'(l)) begin
           loop_open <= 1'b1;
-        end else if (error_valid && error_link == LINK_W'(l)) begin
+        end else if (loop_valid && loop_link == LINK_W'(l)) begin
           loop_open <= 1'b0;
         end
       end
