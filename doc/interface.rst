@@ -216,7 +216,7 @@ symbols of two links closing or finishing together              order free, each
 a dropped symbol and a processed one of one link                symbol order, like any two symbols
 cold restart or settings write near an apply point              by acceptance cycle, as in the table above
 several cold restarts before one apply point                    one cold hop, the epoch advances once
-SAMPLE_COUNT read in the cycle a sample of the stream is taken  the count without that sample
+SAMPLE_COUNT read cycle is the cycle a stream sample is taken   the count without that sample
 two retune requests pending on different links                  sent in rotating link order
 new request of a link while its old one waits                   old one dropped and counted late, unless already on the stream
 =============================================================== ===========================================

@@ -20,12 +20,13 @@ Addresses are byte addresses, and bits 1:0 are ignored, so every access reads or
 register. AWPROT and ARPROT are ignored.
 
 The write address and the write data may arrive in either order or in the same cycle. The slave
-holds whichever comes first, and the write takes effect at the clock edge that completes the
-later of the two handshakes. We call the cycle before that edge the write cycle. BVALID rises
-after the write cycle, and AWREADY and WREADY stay low from the write cycle until the B
-handshake, so one write is outstanding at a time. A read is sampled in the cycle of its AR
-handshake, and RVALID rises after it. ARREADY stays low while RVALID is high. Reads have no
-side effects.
+holds whichever comes first, and the write takes effect at the clock edge that completes the later
+of the two handshakes. We call the cycle before that edge the write cycle. BVALID rises after the
+write cycle, and AWREADY and WREADY stay low from the write cycle until the B handshake, so one
+write is outstanding at a time. The read address is registered at the AR handshake, and the register
+is read in the cycle after it, which we call the read cycle. RVALID rises after the read cycle, two
+cycles after the AR handshake, and ARREADY stays low from the AR handshake until the R handshake, so
+one read is outstanding at a time. Reads have no side effects.
 
 AWREADY, WREADY and ARREADY are low while rst_n is low and while init_busy is high (reset and
 the context clear). An access presented during that time is accepted in the first cycle after
@@ -240,6 +241,7 @@ W1C write cycle is the cycle a cause sets the same bit          the bit stays se
 read cycle is the cycle a counter increments                    the value before the increment,
                                                                 and the increment is kept
 start write cycle is the cycle a counter increments             the counter reads zero afterwards
-write and read handshakes in the same cycle                     the read returns the value from
+write cycle is the read cycle                                   the read returns the value from
                                                                 before the write
+write and AR handshakes in the same cycle                       the read returns the value written
 =============================================================== ===================================

@@ -1,7 +1,8 @@
 // AXI4-Lite slave front end of the register file.
 // Write address and write data are taken in either order and held until both are in, and the
 // write is handed to the register file in the cycle the later of the two handshakes completes.
-// A read is handed over in its address handshake cycle and answered from a registered response.
+// A read address is registered at its handshake, and the register file is read in the cycle after
+// it, so RVALID rises two cycles after the handshake.
 // One write and one read may be outstanding, and nothing is accepted while init_busy is high.
 module blx_axil_slave
   import blx_pkg::*;
@@ -51,6 +52,8 @@ module blx_axil_slave
   logic [   STROBE_W-1:0] w_strb_q;
   logic                   bvalid_q;
   logic [     RESP_W-1:0] bresp_q;
+  logic                   read_pending_q;
+  logic [WORD_ADDR_W-1:0] ar_addr_q;
   logic                   rvalid_q;
   logic [AXIL_DATA_W-1:0] rdata_q;
   logic [     RESP_W-1:0] rresp_q;
@@ -75,7 +78,7 @@ module blx_axil_slave
 
   assign s_axil_awready = accept_q & ~init_busy & ~aw_held_q & ~bvalid_q;
   assign s_axil_wready = accept_q & ~init_busy & ~w_held_q & ~bvalid_q;
-  assign s_axil_arready = accept_q & ~init_busy & ~rvalid_q;
+  assign s_axil_arready = accept_q & ~init_busy & ~read_pending_q & ~rvalid_q;
 
   assign aw_handshake = s_axil_awvalid & s_axil_awready;
   assign w_handshake = s_axil_wvalid & s_axil_wready;
@@ -149,15 +152,32 @@ module blx_axil_slave
   end
 
   assign s_axil_bvalid = bvalid_q;
-  assign s_axil_bresp = bresp_q;
+  assign s_axil_bresp  = bresp_q;
 
-  // Read
-  assign slave_regs_rd_addr = s_axil_araddr[AXIL_ADDR_W-1:BYTE_OFFSET_W];
+  // Read. The address is registered first, because the input delay of s_axil_araddr leaves too
+  // little of the cycle for the decode and the read mux of the whole map.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_pending_q <= 1'b0;
+    end else begin
+      read_pending_q <= ar_handshake;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_addr_q <= '0;
+    end else if (ar_handshake) begin
+      ar_addr_q <= s_axil_araddr[AXIL_ADDR_W-1:BYTE_OFFSET_W];
+    end
+  end
+
+  assign slave_regs_rd_addr = ar_addr_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rvalid_q <= 1'b0;
-    end else if (ar_handshake) begin
+    end else if (read_pending_q) begin
       rvalid_q <= 1'b1;
     end else if (s_axil_rready) begin
       rvalid_q <= 1'b0;

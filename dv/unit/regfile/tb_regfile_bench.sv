@@ -372,11 +372,15 @@ module tb_regfile_bench
     s_axil_rready  = 1'b1;
     @(posedge clk);
     if (s_axil_bvalid !== 1'b1 || s_axil_bresp !== OKAY) fail("no OKAY response to first write");
+    @(negedge clk);
+    s_axil_bready = 1'b0;
+
+    // The read data follows one cycle after the write response
+    @(posedge clk);
     if (s_axil_rvalid !== 1'b1 || s_axil_rresp !== OKAY || s_axil_rdata !== ID_VALUE) begin
       fail($sformatf("first read returned 0x%08h resp %0d", s_axil_rdata, s_axil_rresp));
     end
     @(negedge clk);
-    s_axil_bready = 1'b0;
     s_axil_rready = 1'b0;
     void'(model.write(ADDR_SCRATCH, 32'hA5C3_5A3C, 4'hF, ack));
     model.cmd_expected = 0;
@@ -534,7 +538,7 @@ module tb_regfile_bench
     set_status(link, status);
   endtask
 
-  // A read whose address handshake falls in the cycle a counter increments
+  // A read whose read cycle, the one after its address handshake, is the cycle a counter increments
   task automatic read_in_increment_cycle(input int offset);
     int link;
     bit [31:0] expected_data;
@@ -547,10 +551,11 @@ module tb_regfile_bench
 
     s_axil_arvalid = 1'b1;
     s_axil_araddr = AXIL_ADDR_W'(link_addr(link, offset));
+    @(negedge clk);
+    s_axil_arvalid = 1'b0;
     if (offset == OFFSET_SEARCH_COUNT) pulse_events(link, '0, 1'b0, 1);
     else pulse_events(link, events, 1'b1, -1);
-    s_axil_arvalid = 1'b0;
-    s_axil_rready  = 1'b1;
+    s_axil_rready = 1'b1;
     do @(posedge clk); while (s_axil_rvalid !== 1'b1);
     if (s_axil_rdata !== expected_data) begin
       fail($sformatf(
@@ -641,23 +646,33 @@ module tb_regfile_bench
     if (irq !== 1'b0) fail("irq still high after the last W1C");
   endtask
 
-  // Write and read of one register with both handshakes in one cycle
-  task automatic write_and_read_together();
+  // Write and read of one register, the write handshakes in the cycle of the read's address
+  // handshake (the read sees the write) or in the read cycle after it (the read sees the old value)
+  task automatic write_and_read_together(input bit write_in_read_cycle);
     bit [31:0] old_value;
     bit [31:0] new_value;
+    bit [31:0] expected;
     bit [ 4:0] ack;
     bit [ 1:0] resp;
     model.read(ADDR_SCRATCH, old_value, resp);
     new_value = ~old_value;
-    s_axil_awvalid = 1'b1;
-    s_axil_awaddr = AXIL_ADDR_W'(ADDR_SCRATCH);
-    s_axil_wvalid = 1'b1;
-    s_axil_wdata = new_value;
-    s_axil_wstrb = 4'hF;
+    expected = write_in_read_cycle ? old_value : new_value;
     s_axil_arvalid = 1'b1;
     s_axil_araddr = AXIL_ADDR_W'(ADDR_SCRATCH);
+    if (write_in_read_cycle) begin
+      @(posedge clk);
+      if (s_axil_arready !== 1'b1) fail("read address not taken at once");
+      @(negedge clk);
+      s_axil_arvalid = 1'b0;
+    end
+    s_axil_awvalid = 1'b1;
+    s_axil_awaddr  = AXIL_ADDR_W'(ADDR_SCRATCH);
+    s_axil_wvalid  = 1'b1;
+    s_axil_wdata   = new_value;
+    s_axil_wstrb   = 4'hF;
     @(posedge clk);
-    if (s_axil_awready !== 1'b1 || s_axil_wready !== 1'b1 || s_axil_arready !== 1'b1) begin
+    if (s_axil_awready !== 1'b1 || s_axil_wready !== 1'b1 ||
+        (!write_in_read_cycle && s_axil_arready !== 1'b1)) begin
       fail("write and read not taken together");
     end
     @(negedge clk);
@@ -666,11 +681,9 @@ module tb_regfile_bench
     s_axil_arvalid = 1'b0;
     s_axil_bready  = 1'b1;
     s_axil_rready  = 1'b1;
-    @(posedge clk);
-    if (s_axil_rdata !== old_value) begin
-      fail($sformatf(
-           "read beside a write returned 0x%08h, expected the old 0x%08h", s_axil_rdata, old_value
-           ));
+    do @(posedge clk); while (s_axil_rvalid !== 1'b1);
+    if (s_axil_rdata !== expected) begin
+      fail($sformatf("read beside a write gave 0x%08h, not 0x%08h", s_axil_rdata, expected));
     end
     @(negedge clk);
     s_axil_bready = 1'b0;
@@ -738,7 +751,8 @@ module tb_regfile_bench
     read_in_increment_cycle(OFFSET_EVENT_COUNT);
     w1c_in_set_cycle();
     interrupt_line();
-    write_and_read_together();
+    write_and_read_together(1'b0);
+    write_and_read_together(1'b1);
     quality();
     randomize_levels();
     sweep_reads();
