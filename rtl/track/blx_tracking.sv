@@ -456,10 +456,11 @@ module blx_tracking
 
   assign loop_sum = (LOOP_W + 1)'(error_loop) + ((LOOP_W + 1)'(error) <<< LOOP_SHIFT);
 
-  // Loop stage 2: saturated frequency term. It lands one cycle after the phase error, still
-  // long before the link's next grant.
+  // Loop stage 2: the frequency sum, saturated as it is written. It lands one cycle after the
+  // phase error, still long before the link's next grant.
   logic loop_valid;
   logic [LINK_W-1:0] loop_link;
+  logic signed [LOOP_W:0] loop_sum_s2;
   logic signed [LOOP_W-1:0] loop_next;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -472,13 +473,17 @@ module blx_tracking
 
   always_ff @(posedge clk) begin
     if (error_valid) begin
-      loop_link <= error_link;
-      // The sum is out of range exactly when its top two bits differ
-      if (loop_sum[LOOP_W] != loop_sum[LOOP_W-1]) begin
-        loop_next <= loop_sum[LOOP_W] ? LOOP_MIN : LOOP_MAX;
-      end else begin
-        loop_next <= LOOP_W'(loop_sum);
-      end
+      loop_link   <= error_link;
+      loop_sum_s2 <= loop_sum;
+    end
+  end
+
+  // The sum is out of range exactly when its top two bits differ
+  always_comb begin
+    if (loop_sum_s2[LOOP_W] != loop_sum_s2[LOOP_W-1]) begin
+      loop_next = loop_sum_s2[LOOP_W] ? LOOP_MIN : LOOP_MAX;
+    end else begin
+      loop_next = LOOP_W'(loop_sum_s2);
     end
   end
 
