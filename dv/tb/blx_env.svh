@@ -217,6 +217,7 @@ class blx_env;
     for (int l = 0; l < cfg.num_links; l++) if (links[l].running) scoreboard.end_session(l, 1'b1);
     scoreboard.end_run();
     coverage.report();
+    axil.report();
     $display("[env] %0d cycles, %0d samples, %0d LLR beats, %0d retunes, %0d register accesses",
              cycle, samples.accepted_total, llr.beats, rf.requests, axil.accesses);
   endfunction

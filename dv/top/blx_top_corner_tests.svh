@@ -318,8 +318,9 @@ class blx_corner_test extends blx_load_test;
     if (env.samples.tokens[s] < 1.0) env.samples.tokens[s] = 1.0;
   endfunction
 
-  // Called just after rst_n rises. The write and the read are queued at once, so they are shown
-  // from the first edge on, and the interface has every transfer complete at the 36th edge.
+  // Called just after rst_n rises. The write and the read are queued at once with no drawn
+  // timing, so they are shown from the first edge on, and the interface has every transfer
+  // complete at the 36th edge.
   task first_cycle_accesses(int link, string which);
     bit [1:0] write_resp;
     bit [1:0] read_resp;
@@ -335,8 +336,8 @@ class blx_corner_test extends blx_load_test;
       watch_quiet_outputs(which);
     join_none
     fork
-      env.axil.write(probe_addr, probe_data, write_resp);
-      env.axil.read(regs.id_addr(), read_data, read_resp);
+      env.axil.write(probe_addr, probe_data, write_resp, null, 1'b0);
+      env.axil.read(regs.id_addr(), read_data, read_resp, 1'b0);
     join
     check_resp(write_resp, $sformatf("write waiting at the %s release", which));
     check_resp(read_resp, $sformatf("read waiting at the %s release", which));
