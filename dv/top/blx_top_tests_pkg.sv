@@ -6,6 +6,7 @@ package blx_top_tests_pkg;
   import blx_ref_pkg::*;
 
   typedef class blx_quality_test;
+  typedef class blx_blend_test;
 
   // Knobs each test starts from, before plusargs override them
   function automatic void apply_test_defaults(blx_tb_cfg cfg);
@@ -289,6 +290,7 @@ package blx_top_tests_pkg;
         "multi": test_multi();
         "smooth": test_smooth();
         "evm", "pilot_null", "smooth_cold": blx_quality_test::run_in(env, errors);
+        "blend": blx_blend_test::run_in(env, errors);
         default: $fatal(1, "unknown test %s", cfg.test_name);
       endcase
       finish();
@@ -817,6 +819,7 @@ package blx_top_tests_pkg;
 
   `include "blx_top_load_tests.svh"
   `include "blx_top_quality_tests.svh"
+  `include "blx_top_blend_tests.svh"
   `include "blx_top_corner_tests.svh"
   `include "blx_top_random_tests.svh"
 endpackage

@@ -22,6 +22,7 @@ class blx_ref_packet;
   blx_ref_cint_t cpe;
   longint snr;
   longint error;
+  bit blended;
 
   function int num_beats();
     if (dropped) return BEATS_DROPPED;
@@ -118,6 +119,10 @@ class blx_ref_rx extends blx_ref_searcher;
   bit step_valid[MAX_LINKS];
   bit step_steady[MAX_LINKS];
   bit [SYMBOL_W-1:0] step_symbol[MAX_LINKS];
+
+  // Symbols processed with smoothing on, and those whose pilots were blended
+  int smooth_symbols[MAX_LINKS];
+  int blended_symbols[MAX_LINKS];
 
   // Every accepted sample from count 0, kept while keep_samples is set, for a float model run
   bit keep_samples;
@@ -336,6 +341,9 @@ class blx_ref_rx extends blx_ref_searcher;
 
     // A job follows its predecessor within a hop with no symbol dropped between them
     follows = !job.first_of_hop && job.symbol == step_symbol[link] + 1'b1;
+    packet.blended = job.cfg.smooth_en && step_steady[link] && follows;
+    if (job.cfg.smooth_en) smooth_symbols[link]++;
+    if (packet.blended) blended_symbols[link]++;
 
     // FFT and estimation per antenna
     rho = ref_cint(0, 0);
