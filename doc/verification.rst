@@ -59,7 +59,18 @@ blx_landing        per access               slot position of a settings write or
                                             counted from the hop's apply point
 blx_start_args     per start                hop counter, seed and the wait before the start
 blx_reset_draw     per reset                cycles held and the point inside the cycle
+blx_axil_timing    per register access      order of AW and W (AW first, W first or together), 1
+                                            or 2 cycles between them, and 0 to 2 cycles of
+                                            BREADY or RREADY low under a raised valid
 ================== ======================== =====================================================
+
+The register driver draws the channel timing of every access that a test hands it through its
+write and read tasks. An access with no timing shows AW and W together and takes its response at
+once, and the tests that aim a write at one cycle (shadow_edge) or show an access from the first
+ready cycle (reset_access) use that form. The order is drawn as a plain roll between 0 and 2 and
+turned into the order in post_randomize, because Verilator draws the conditional form of the
+random test's biased choices differently from the simulator. Each run prints how many writes took
+each order. The drawn timing has been run in the simulator only, not yet in Verilator.
 
 A settings draw starts from the link's present settings, and a test frees the groups it varies.
 A freed smoothing shift lies between 1 and 4, gains between 0.75 and 1.5, the threshold between
@@ -362,6 +373,15 @@ block then runs that stimulus three times from reset, with smoothing off and at 
 and 7, 16-QAM at 30 dB over two hops. No data symbol of the cold hop may have more wrong signs with
 smoothing than without.
 
+The blend test (dv/top/blx_top_blend_tests.svh) measures how often smoothing blends the pilots as
+the SNR falls. It runs 6 links over 12 hops in QPSK with smoothing at smooth_shift 2, two links
+each at 8, 15 and 30 dB, and takes the blend decision of every symbol from the reference model,
+whose equalized bins are compared bit for bit with the design's. It prints the share of symbols
+blended at each SNR. It fails when the model processed fewer than 200 symbols at an SNR, when the
+number of equalized symbols compared differs from the number the model processed, or when any of
+them differs from the model. The first three data symbols of a hop are never blended, so at most
+11 of 14 symbols (79 percent) can be.
+
 =========== ====================================================================== =============
 test        what it checks                                                         covers
 =========== ====================================================================== =============
@@ -372,6 +392,8 @@ pilot_null  a pilot in a 43 dB null on every hop, 16-QAM. Packets and bins again
             bins' mean. Both builds.
 smooth_cold a cold search that leaves about 2 kHz, smoothing off, at shift 4 and   equalizer,
             at shift 7, wrong signs compared symbol by symbol.                     smoothing
+blend       share of symbols blended at 8, 15 and 30 dB, every equalized symbol    smoothing
+            against the model. Single build.                                       gate
 =========== ====================================================================== =============
 
 Tests under load
@@ -609,6 +631,22 @@ sign with smoothing off, at smooth_shift 4 and at smooth_shift 7, every bin equa
 Before the steady-step gate, turning by the last step alone gave 31 wrong signs at shift 4 and
 125 at shift 7 on the same stimulus, because during pull-in the last step mispredicts the next
 and a heavy pole keeps the error for many symbols.
+
+The blend test (``make test TEST=top_blend``, single build, seed 56) gave these shares of QPSK
+symbols blended at smooth_shift 2, each over 322 symbols of two links, with all 966 equalized
+symbols and packets identical to the model's:
+
+========= ========================= ======================
+SNR       symbols blended           wrong LLR signs
+========= ========================= ======================
+8 dB      30 of 322 (9.3 percent)   260 of 12,880
+15 dB     53 of 322 (16.5 percent)  0 of 12,880
+30 dB     209 of 322 (64.9 percent) 0 of 12,880
+========= ========================= ======================
+
+So the steady-step gate keeps smoothing off for most symbols at 8 and 15 dB, as expected where the
+noise of the common phase step often exceeds the 3-degree bound. At 30 dB the share stays below the 79 percent that
+the first three symbols of each hop allow. The run took 63 seconds in the simulator.
 
 Run times in the simulator were 15 to 25 seconds a line with the machine lightly loaded. The
 single build of the testbench was also built with Verilator 5.052 (--binary --timing --assert),
