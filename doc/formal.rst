@@ -16,20 +16,20 @@ Running the proofs
 ``build/formal``, and prints one line per proof and a final count of passed and failed proofs.
 Only a pass counts. A proof that ends undecided (``UNKNOWN``), in an error or in a time-out is a
 failure. ``FORMAL_JOBS`` sets how many proofs run at once and ``FORMAL_TIMEOUT`` the limit of one
-proof in seconds (1,800 by default). CI runs the target, and the listing below is from one CI run
-on a clean clone, beside the other steps.
+proof in seconds (1,800 by default). CI runs the target. The listing below is from one run in a
+work tree with two proofs at a time, while synthesis ran beside it on three cores.
 
 .. code-block:: text
 
    $ make formal
-   PASS     fifo/fifo/depth4_induction           k-induction depth 8, smtbmc yices, 3 s
-   PASS     fifo/fifo/depth3_induction           k-induction depth 8, smtbmc yices, 3 s
-   PASS     fifo/fifo/depth4_pdr                 unbounded, abc pdr, 23 s
-   PASS     fifo/fifo/depth4_cover               cover depth 16, smtbmc yices, 1 s
-   PASS     ingest/ingest/induction              k-induction depth 6, smtbmc bitwuzla, 202 s
-   PASS     ingest/ingest/cover                  cover depth 12, smtbmc bitwuzla, 17 s
-   PASS     sched/sched/prove                    bmc depth 18, abc bmc3, 81 s
-   PASS     sched/sched/cover                    cover depth 16, smtbmc yices, 11 s
+   PASS     fifo/fifo/depth4_induction           k-induction depth 8, smtbmc yices, 5 s
+   PASS     fifo/fifo/depth3_induction           k-induction depth 8, smtbmc yices, 7 s
+   PASS     fifo/fifo/depth4_pdr                 unbounded, abc pdr, 36 s
+   PASS     fifo/fifo/depth4_cover               cover depth 16, smtbmc yices, 2 s
+   PASS     ingest/ingest/induction              k-induction depth 6, smtbmc bitwuzla, 285 s
+   PASS     ingest/ingest/cover                  cover depth 12, smtbmc bitwuzla, 25 s
+   PASS     sched/sched/prove                    bmc depth 18, abc bmc3, 157 s
+   PASS     sched/sched/cover                    cover depth 18, smtbmc yices, 17 s
    8 passed, 0 failed
 
 The FIFO and ingest harnesses follow the same rules:
@@ -95,17 +95,17 @@ pointer lies the occupancy ahead of the read pointer.
      - 4 words of 8 bits
      - k-induction
      - 8
-     - pass, 3 s
+     - pass, 5 s
    * - ``depth3_induction``
      - 3 words of 8 bits
      - k-induction
      - 8
-     - pass, 3 s
+     - pass, 7 s
    * - ``depth4_pdr``
      - 4 words of 8 bits, port properties only
      - PDR
      - unbounded
-     - pass, 23 s
+     - pass, 36 s
    * - ``depth4_cover``
      - 4 words of 8 bits
      - cover
@@ -170,7 +170,7 @@ word written there in its low 24 bits.
      - 32 streams, 10 read clients
      - k-induction
      - 6
-     - pass, 202 s
+     - pass, 285 s
    * - ``cover``
      - 32 streams, 10 read clients
      - cover
@@ -188,7 +188,7 @@ The harness instantiates the real ``blx_scheduler`` at two links with 3-bit run 
 models one acquisition engine and the FFT around it. It checks that every job and dropped symbol is
 its link's oldest window, that no window is granted twice, that a link's tiles never have two
 owners, that the reserved beats never exceed the output FIFO, and that both waits stay within the
-scheduler specification's bounds for this size. Its own view of each link is built from the ports
+longest waits that are reachable at this size. Its own view of each link is built from the ports
 (events, grants, completions, search results and credits), and events carry one window each.
 
 .. list-table:: Size of the scheduler proof
@@ -208,24 +208,29 @@ scheduler specification's bounds for this size. Its own view of each link is bui
      - hop counter 0 or 1, epoch 0
    * - output credits
      - the full pool of 64 beats
-   * - FFT wait bound, N J + 3
-     - 9 cycles
-   * - search wait bound, ceil((N - 1) / E) (S + E + 1) + 4
-     - 8 cycles
+   * - FFT wait bound
+     - 6 cycles, reached
+   * - search wait bound
+     - 5 cycles, reached
 
 The waits are counted as in the scheduler checker. A data wait counts the cycles in which the head
 is due (three cycles after the event that starts a run, and three after the admission of the
 window before it), not in the FFT path, and the output FIFO has room for a 16-QAM job. A search wait counts
 the cycles in which the search is due and neither in an engine nor blocked by its link's job.
 
+The bounds are the longest waits reachable at this size. The harness first asserted 9 cycles
+(N J + 3) and 8 cycles (ceil((N - 1) / E) (S + E + 1) + 4), which no wait reached, so a fault that
+lengthened a wait by up to three cycles passed the proof. A cover run of depth 26
+reached an FFT wait of 6 cycles at step 16 and a search wait of 5 cycles, and no FFT wait of 7 or
+search wait of 6 within the 26 cycles. The proof therefore asserts 6 and 5 cycles, and its cover
+task reaches both, so a bound that is not reached would fail the cover and a wait one cycle
+longer fails the proof.
+
 A bounded proof holds only for the cycles it covers, so the depth must hold the bounds. A wait can
 begin at cycle 4 after reset at the earliest, so at a depth of 18 every wait that begins by cycle
-7 is followed past its bound. The cover task reaches an FFT wait of 5 cycles and a search wait of
-5 cycles, both at cycle 13. A cover run of depth 24, made before the scheduler registered its
-input ports, reached no longer wait of either kind. The bounds of 9 and 8 cycles are therefore loose at this size, and a fault that lengthens a
-wait by a few cycles passes this proof. The proof is not unbounded. A run of depth 22 had reached step
-17 after 100 s on a loaded machine, with each step taking about twice as long as the one before,
-and an unbounded run (``abc pdr``) of an earlier form of this harness did not finish within 15
+10 is followed past its bound. The proof is not unbounded. A run of depth 22 had reached step 17
+after 100 s on a loaded machine, with each step taking about twice as long as the one before, and
+an unbounded run (``abc pdr``) of an earlier form of this harness did not finish within 15
 minutes.
 
 .. list-table:: Proofs of ``formal/sched/sched.sby``
@@ -238,11 +243,11 @@ minutes.
    * - ``prove``
      - bounded model check (``abc bmc3``)
      - 18
-     - pass, 81 s
+     - pass, 157 s
    * - ``cover``
      - cover (``smtbmc yices``)
-     - 16
-     - pass, 11 s, an FFT wait of 5 cycles and a search wait of 5 cycles, both at step 13
+     - 18
+     - pass, 17 s, a search wait of 5 cycles at step 13 and an FFT wait of 6 cycles at step 16
 
 Faults that the proofs catch
 ----------------------------
@@ -320,7 +325,31 @@ depth 18. Every fault failed a property.
      - read back
    * - scheduler
      - search held back while any link has a job in the FFT path
-     - bounded waits (the search wait passes 8 cycles at step 15)
+     - bounded waits (the search wait passed the bound of 8 cycles then in force at step 15)
+
+A fault of the scheduler is also kept as a deliberate test bug that runs from the tree, so that
+the wait bounds stay tight enough to catch a short delay. ``make formal-faults`` runs
+``scripts/formal_faults.py``, which applies each deliberate test bug of its table to a copy of the
+RTL in ``build/formal_faults/<name>/``, never to ``rtl/``, runs the named proof task on that copy
+and passes only if the proof fails. A proof that passes, ends undecided or cannot run on the faulty
+copy fails the target, and so does a fault whose text no longer matches the RTL.
+
+.. list-table:: Deliberate test bugs of ``make formal-faults``
+   :header-rows: 1
+
+   * - Name
+     - Fault
+     - Proof
+     - Result
+   * - ``sched_grant_delay``
+     - link 0 is a data candidate only after its head has been ready and its FFT path free for
+       two cycles, which delays its grants by two cycles
+     - ``sched/sched.sby``, task ``prove``
+     - the proof fails on the FFT wait bound of 6 cycles, 50 s
+
+The same faulty copy passed the proof of depth 18 against the harness's earlier bounds of 9 and 8
+cycles (91 s), since a wait of 6 cycles plus the delay of 2 stays within 9. That is why the
+harness now asserts the reachable waits.
 
 Simulation counterparts
 -----------------------

@@ -6,7 +6,7 @@ FORMAL_TIMEOUT ?= 1800
 FORMAL_ALL_SBY = $(sort $(wildcard formal/*/*.sby))
 FORMAL_SBY = $(if $(FORMAL),$(foreach folder,$(FORMAL),$(filter formal/$(folder)/%,$(FORMAL_ALL_SBY))),$(FORMAL_ALL_SBY))
 
-.PHONY: formal
+.PHONY: formal formal-faults
 
 # A proof is named <folder>/<job>/<task>, with the task "-" for a job that has none.
 # FORMAL=<folder> runs the proofs of one folder alone.
@@ -57,3 +57,8 @@ formal-proof/%:
 	if [ $$status -eq 124 ] || [ $$status -eq 137 ]; then verdict=TIMEOUT; \
 	else verdict=$$(awk '{ print $$1; exit }' $$work/status 2> /dev/null || true); fi; \
 	echo "$${verdict:-ERROR} $$kind, $$seconds s" > $$result
+
+# Each proof against copies of the RTL with one deliberate test bug each (scripts/formal_faults.py).
+# A bug that the proof does not catch fails the target.
+formal-faults:
+	@python3 scripts/formal_faults.py --build $(or $(BUILD),build)

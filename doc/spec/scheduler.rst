@@ -268,10 +268,13 @@ deadline. It runs on three seeds.
 
 The proof harness (formal/sched) checks, at two links with one engine, an FFT that takes a job at
 most every 3 cycles and searches of at most 2 cycles, that every job and dropped symbol is its
-link's oldest window, that no window is granted twice, that the waits stay within the bounds above
-for those sizes (N J + 3 = 9 and 8 cycles), that a link's tiles never have two owners and that the
-reserved beats never exceed the FIFO. Events there carry one window each. The proof is bounded at
-a depth of 18 cycles, which follows every wait that begins by cycle 7 past its bound, and it is not
-an unbounded proof. The longest waits the harness reaches are 5 cycles of either kind, so its
-bounds are loose at that size. The same properties are asserted as concurrent SVA in
-blx_scheduler_checker in every simulation.
+link's oldest window, that no window is granted twice, that a link's tiles never have two owners,
+that the reserved beats never exceed the FIFO, and that the FFT wait stays within 6 cycles and the
+search wait within 5. Those are the longest waits the harness reaches, and a cover run of depth 26
+found none longer. The harness first asserted 9 and 8 cycles (N J + 3 and ceil((N - 1) / E) (S + E +
+1) + 4), which no wait reached, so a fault that added up to three cycles to a wait would have
+passed. Events there carry one window each. The proof is bounded at a depth of 18 cycles, which
+follows every wait that begins by cycle 10 past its bound, and it is not an unbounded proof. The
+same properties are asserted as concurrent SVA in blx_scheduler_checker in every simulation, with
+the bounds above for the full build. How close the full build comes to those bounds has not been
+measured.

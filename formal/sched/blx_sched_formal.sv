@@ -35,12 +35,11 @@ module blx_sched_formal
   localparam int HOP_LIMIT = 2;
   localparam int LINEAR_W = 6;
   localparam int WAIT_W = 5;
-  localparam int FFT_WAIT_BOUND = LINKS * JOB_CYCLES + 3;
-  localparam int ENGINE_TURN = SEARCH_CYCLES + ENGINES + 1;
-  localparam int SEARCH_WAIT_BOUND = ((LINKS - 1 + ENGINES - 1) / ENGINES) * ENGINE_TURN + 4;
-  // The longest waits that a cover found within 24 cycles of reset
-  localparam int FFT_WAIT_SEEN = 5;
-  localparam int SEARCH_WAIT_SEEN = 5;
+  // The longest waits reachable at this size, which the cover task reaches. The general bounds
+  // would allow 9 and 8 cycles here, and a fault that lengthens a wait by up to 3 cycles would
+  // pass them. A cover run of depth 26 reached no FFT wait of 7 and no search wait of 6.
+  localparam int FFT_WAIT_BOUND = 6;
+  localparam int SEARCH_WAIT_BOUND = 5;
 
   // Only what decides between a job and a dropped symbol, and the job's size, is left free: the
   // record's hop counter (0 or 1, as the events' hops are) and modulation, and whether each
@@ -394,9 +393,9 @@ module blx_sched_formal
       assert (outstanding <= CREDIT_W'(OUT_FIFO_DEPTH));
       assert (!(sched_trk_job_valid && sched_demap_drop_valid && !drop_seen));
 
-      // The longest waits are reached well inside the depth
-      cover (data_wait[0] == WAIT_W'(FFT_WAIT_SEEN));
-      cover (search_wait[0] == WAIT_W'(SEARCH_WAIT_SEEN));
+      // The bounds are reached, so they are the longest waits
+      cover (data_wait[0] == WAIT_W'(FFT_WAIT_BOUND));
+      cover (search_wait[0] == WAIT_W'(SEARCH_WAIT_BOUND));
     end
   end
 

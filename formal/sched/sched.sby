@@ -1,5 +1,5 @@
 # Scheduler at two links and one engine: per-link order, no duplication, bounded waits, tile
-# ownership. A bounded proof whose depth holds the wait bounds, and a cover of the longest waits.
+# ownership. A bounded proof whose depth holds the wait bounds, and a cover that reaches them.
 [tasks]
 prove
 cover
@@ -8,7 +8,7 @@ cover
 prove: mode bmc
 prove: depth 18
 cover: mode cover
-cover: depth 16
+cover: depth 18
 
 [engines]
 prove: abc bmc3
