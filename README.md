@@ -194,10 +194,13 @@ empty.
   (`s_axil_araddr`). The synthesis tool trades spare time for area, so a change elsewhere can tip
   them below zero.
 - The scheduler's proof (`make formal`) runs at two links and one engine and is bounded at depth
-  18, which follows every wait that begins by cycle 7 past its bound. It is not unbounded: deeper
-  runs grew about twice per cycle, and an unbounded run did not finish within 15 minutes. The
-  longest waits the harness reaches are 5 cycles against bounds of 9 and 8, so a fault that adds
-  a few cycles to a wait passes the proof. The wait bounds are also asserted in every simulation.
+  18, which follows every wait that begins by cycle 10 past its bound. It is not unbounded: deeper
+  runs grew about twice per cycle, and an unbounded run did not finish within 15 minutes. It
+  asserts the longest waits the harness reaches (6 cycles for the FFT and 5 for a search, both
+  reached by its cover, none longer in a cover run of depth 26), and `make formal-faults` shows
+  that a two-cycle delay of one link's grants fails it. The simulation checker asserts the
+  specification's bounds for the full build, and how close the full build comes to them has not
+  been measured.
 - Smoothing blends the pilots only once the common phase step is steady to within about 3
   degrees, so it stays off while tracking's phase loop pulls in after a cold search. At low SNR the
   noise of the step can exceed that bound, so fewer symbols are blended there, which was reasoned
@@ -227,7 +230,8 @@ empty.
   ports (a head under 5 cycles old, ages within 2 cycles, a window within 2 samples of the
   intactness limit), so a fault inside those margins would go unseen there. The scheduler's own
   checker and unit test still see them.
-- The AXI4-Lite driver has no random fields: AW and W are always sent together.
+- The AXI4-Lite driver draws the order of AW and W and the gaps of every access, but this draw
+  has been run in the simulator only, not in Verilator (`make coverage`).
 - CI takes longer than the half hour aimed at: `bash .ci/run` on a clean clone took 2,386 s
   (176 passed, 0 failed) with nothing else running. The long pole is `make coverage`, where the
   single-build top-level Verilator model takes about 30 minutes to compile and its three latency
