@@ -39,8 +39,10 @@ output register within the cycle, so no latency was added. Neither the tile sele
 buffer's rounding after its macro is among the slowest paths.
 
 The commands, the file layout and the flow settings are described in ``syn/README.rst``. Every
-figure below names the make target that measured it, and all of them come from the RTL of this
-release.
+figure below names the make target that measured it. The whole-design figures come from the RTL
+of this release with the two register stages described below, and the unit, layout, equivalence
+and netlist simulation figures from the RTL of the release itself, except where a table says
+otherwise.
 
 Reading the slack
 -----------------
@@ -59,7 +61,9 @@ uses up margin that layout needs elsewhere.
 Whole design
 ------------
 
-Measured by ``make synth`` on a clean clone.
+Measured by ``make synth`` in a work tree, on the RTL of this release with tracking's loop sum and
+the register file's read address registered (below), with ``SYN_PATHS=20000`` so that the
+report lists the 20,000 worst endpoints. Setting ``SYN_PATHS`` changes only the report.
 
 .. list-table::
    :header-rows: 1
@@ -72,35 +76,70 @@ Measured by ``make synth`` on a clean clone.
      - Estimate slack (ps)
      - Failing endpoints
    * - single
-     - 442,746
-     - 86,217
-     - 77,334
-     - +40.1
-     - +3
+     - 442,650
+     - 86,260
+     - 77,347
+     - +20.5
+     - +32
      - 0
    * - diversity
-     - 449,826
-     - 88,089
-     - 78,017
-     - +10.7
-     - +26
+     - 449,234
+     - 88,131
+     - 78,040
+     - +40.6
+     - +18
      - 0
 
-Both builds meet in the netlist. The worst endpoint of the single build is the equalizer's CSI
-product (``u_equalizer.u_chan_est.u_bin_path.csi_im_lo_p1`` from ``h_im_g2``, +40.1 ps), and that
-of the diversity build is tracking's frequency loop (``u_tracking.loop_freq`` from ``error``,
-+10.7 ps). No path from a sample tile or the FFT buffer is among the worst.
+Both builds meet in the netlist. The worst endpoint of the single build is the equalizer's noise
+estimate (``u_equalizer.u_chan_est.u_prep.noise_e7`` from ``noise_step_e6``, +20.5 ps), and that of
+the diversity build is tracking's phase advance (``u_tracking.advance_s2`` from ``delta_s1``, +40.6
+ps), with the noise estimate at the same +40.6 ps. No path from a sample tile or the FFT buffer is
+among the worst.
 
 Three rounds of pipelining took the netlist slack from -280 ps (single) and -325 ps (diversity)
-to the figures above. Most stages that missed held one multiply whose operand register drove many
-partial products without buffering, or a wide sum that the synthesis tool builds as a ripple of
-full adders. We gave each group of partial products its own copy of the operand register, formed
-wide products and sums in halves that the next stage joins, and moved the demapper's clamp and
-select and the scheduler's port inputs into stages of their own. Only the last two added a cycle
-each to the lone-link latency. The synthesis tool trades spare time for area, so a path near zero
-can move from run to run. In one run on the way, tracking's frequency loop missed by 35 ps and the
-register file's read data from ``s_axil_araddr`` by 65 ps, and both met again once another stage
-was fixed. These two are the paths to watch.
+to the release figures of +40.1 ps and +10.7 ps. Most stages that missed held one multiply whose
+operand register drove many partial products without buffering, or a wide sum that the synthesis
+tool builds as a ripple of full adders. We gave each group of partial products its own copy of the
+operand register, formed wide products and sums in halves that the next stage joins, and moved the
+demapper's clamp and select and the scheduler's port inputs into stages of their own. Only the last
+two added a cycle each to the lone-link latency.
+
+The synthesis tool trades spare time for area, so a path near zero can move from run to run. At
+the release, tracking's frequency loop (``u_tracking.loop_freq`` from ``error``) sat at +10.7 ps in
+the diversity build, and the register file's read data from ``s_axil_araddr`` had missed by 65 ps
+in one run on the way. We gave each of them a register stage:
+
+- Tracking registers the 33-bit loop sum (``loop_sum_s2``) and saturates it as it writes
+  ``loop_freq``, one cycle after the phase error and the kick. The update still lands long before
+  the link's next grant, as the tracking section of the specification requires.
+- The AXI4-Lite slave registers the read address at the AR handshake (``ar_addr_q``) and reads the
+  register file in the cycle after it, so RVALID rises two cycles after the handshake instead of
+  one. The register section of the interface gives the read cycle.
+
+.. list-table:: The two paths after the change (``make synth``)
+   :header-rows: 1
+
+   * - Path
+     - Single (ps)
+     - Diversity (ps)
+   * - ``u_tracking.loop_sum_s2`` from ``error``
+     - +246.9
+     - +444.4
+   * - ``u_tracking.loop_freq`` from ``loop_sum_s2`` and ``loop_link``
+     - not among the 20,000 worst, so above +1,034.8
+     - not among the 20,000 worst, so above +993.6
+   * - ``u_regfile.u_axil_slave.rdata_q`` from ``ar_addr_q``
+     - +489.7
+     - +894.4
+   * - ``u_regfile.u_axil_slave.ar_addr_q`` from ``s_axil_araddr``
+     - not among the 20,000 worst, so above +1,034.8
+     - not among the 20,000 worst, so above +993.6
+
+Neither path is now within 100 ps of failing. In an earlier run of the single build, with the
+saturation still inside the new tracking stage, that stage reached only +92.2 ps and the
+equalizer's noise estimate above missed by 0.5 ps, with no RTL change in the equalizer between the
+two runs. The noise estimate (+20.5 ps and +40.6 ps) and tracking's phase advance (+40.6 ps in the
+diversity build) are now the paths to watch.
 
 Units
 -----

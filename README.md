@@ -188,11 +188,13 @@ empty.
 
 - The whole design has not been laid out. It is laid out unit by unit, and a unit run cannot show
   the wiring and clock skew between units.
-- Two paths sit near zero in the whole-design netlist and moved by up to 65 ps between synthesis
-  runs of nearly the same RTL: tracking's frequency loop (`loop_freq`, +10.7 ps in the diversity
-  build of `make synth`) and the register file's read data from the AXI4-Lite address
-  (`s_axil_araddr`). The synthesis tool trades spare time for area, so a change elsewhere can tip
-  them below zero.
+- Two paths sit near zero in the whole-design netlist: the equalizer's noise estimate
+  (`noise_e7`, +20.5 ps in the single build of `make synth`, and -0.5 ps in an earlier run with no
+  equalizer change) and tracking's phase advance (`advance_s2`, +40.6 ps in the diversity build).
+  The synthesis tool trades spare time for area, so a change elsewhere can tip them below zero.
+  Tracking's frequency loop and the register file's read data, the two paths that sat near zero
+  at release 1.0, now have a register stage each and at least 246 ps to spare. The unit runs,
+  layouts and equivalence checks of tracking and the register file have not been repeated since.
 - The scheduler's proof (`make formal`) runs at two links and one engine and is bounded at depth
   18, which follows every wait that begins by cycle 10 past its bound. It is not unbounded: deeper
   runs grew about twice per cycle, and an unbounded run did not finish within 15 minutes. It
