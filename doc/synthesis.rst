@@ -141,11 +141,18 @@ equalizer's noise estimate above missed by 0.5 ps, with no RTL change in the equ
 two runs. The noise estimate (+20.5 ps and +40.6 ps) and tracking's phase advance (+40.6 ps in the
 diversity build) are now the paths to watch.
 
+Neither stage changes the lone-link latency. On the RTL with both stages, ``make test
+TEST=top_latency`` gave 152 cycles over links 0 to 10 and ``make test TEST=top_latency_div`` 187
+cycles over links 0 to 7, and the FFT core's last bin to the last LLR beat took 59 and 62 cycles,
+as at the release.
+
 Units
 -----
 
-Measured by ``make synth-units`` on a clean clone, except the scheduler and register file rows,
-which come from runs in a work tree on the same RTL. Each unit is synthesized on its own with ``syn/blx_unit.sdc``,
+Measured by ``make synth-units`` on a clean clone, except the scheduler row, which comes from a
+run in a work tree on the same RTL, and the tracking and register file rows, which come from
+``make synth-units SYN_UNIT_FILTER="track regs"`` in a work tree on the RTL with the two register
+stages above. Each unit is synthesized on its own with ``syn/blx_unit.sdc``,
 which gives every port of the unit the top's 40 percent budget. A path that enters or leaves a
 unit is therefore timed more harshly than it is in the whole design, where most unit outputs come
 straight from a register. ``blx_tracking`` builds the same netlist for both values of
@@ -218,11 +225,11 @@ straight from a register. ``blx_tracking`` builds the same netlist for both valu
      - +263
      - 0
    * - ``blx_tracking``
-     - 55,608
-     - 13,647
-     - 9,041
-     - +51
-     - +108
+     - 55,879
+     - 13,679
+     - 9,065
+     - +133
+     - +148
      - 0
    * - ``blx_fft`` (single)
      - 18,277
@@ -260,18 +267,18 @@ straight from a register. ``blx_tracking`` builds the same netlist for both valu
      - +325
      - 0
    * - ``blx_regfile`` (single)
-     - 44,827
-     - 10,075
-     - 7,124
-     - +194
-     - +204
+     - 43,830
+     - 10,086
+     - 7,073
+     - +229
+     - +248
      - 0
    * - ``blx_regfile`` (diversity)
-     - 24,533
-     - 5,179
-     - 3,786
-     - +173
-     - +140
+     - 24,143
+     - 5,190
+     - 3,777
+     - +210
+     - +222
      - 0
 
 Every unit meets. The worst endpoints of the FFT and the hop sequencer start at ports (the FFT's
@@ -305,8 +312,9 @@ run cannot show is the wiring and clock skew between units, which only a layout 
 design (443,000 cells in ``make synth-single``, not yet laid out) will check.
 
 Measured by ``make pnr`` with ``PNR_RUNS`` set to the sixteen unit runs below, each from the
-netlist of ``make synth-units`` in the table above and ``syn/blx_unit.sdc``, and from the same
-clones. A run passes when the
+netlist of ``make synth-units`` and ``syn/blx_unit.sdc``, and from the same clones. The tracking
+and register file runs were laid out from the netlists of the release, before the register stages
+above, and have not been laid out again. A run passes when the
 flow reaches GDS with every signal net routed, no DRC violation left by the router, and no
 negative setup or hold slack at the slow (WC) or fast (BC) corner. Slacks are in ps after
 extraction, over all paths, ports included.
@@ -449,7 +457,8 @@ out again with the hook in place, gave the same figures as before.
 Equivalence
 -----------
 
-Measured by ``make equiv`` with ``EQ_RUNS`` set to the routed runs above. Each routed netlist, with
+Measured by ``make equiv`` with ``EQ_RUNS`` set to the routed runs above, so the tracking and
+register file checks are of the release RTL. Each routed netlist, with
 its clock tree, hold buffers and repairs, is proved equal to a reference that synthesis writes
 from the RTL, with the synthesis stages as hints. Registers are matched freely, and the netlist
 must act as the RTL does from some power-up state of the RTL. Where the RTL can give an x (an

@@ -193,7 +193,7 @@ empty.
   equalizer change) and tracking's phase advance (`advance_s2`, +40.6 ps in the diversity build).
   The synthesis tool trades spare time for area, so a change elsewhere can tip them below zero.
   Tracking's frequency loop and the register file's read data, the two paths that sat near zero
-  at release 1.0, now have a register stage each and at least 246 ps to spare. The unit runs,
+  at release 1.0, now have a register stage each and at least 246 ps to spare. The unit
   layouts and equivalence checks of tracking and the register file have not been repeated since.
 - The scheduler's proof (`make formal`) runs at two links and one engine and is bounded at depth
   18, which follows every wait that begins by cycle 10 past its bound. It is not unbounded: deeper
