@@ -7,7 +7,7 @@ virtual class blx_write_hook;
 endclass
 
 // Channel order and gaps of one access. The order is drawn as a plain roll and set in
-// post_randomize, so that Verilator's solver and the simulator's draw it alike.
+// post_randomize, because Verilator draws a conditional inside a constraint unlike the simulator.
 class blx_axil_timing;
   typedef enum int {
     AW_FIRST = 0,
