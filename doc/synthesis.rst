@@ -575,6 +575,12 @@ flip-flop and macro word starts at x.
      - pass: 21 of 21 packets, none differing from the reference model
      - 227 s
 
+Both tests were run again on the single-build netlist of ``make synth`` above, with the two
+register stages, and passed: ``gate-xstart`` in 29 s and ``gate-e2e`` in 349 s with 21 of 21
+packets equal to the model, beside other jobs. ``make gate`` reads the netlist from
+``build/gate`` whatever ``BUILD`` says, because the file lists in ``dv/gate`` name that path, so
+that run used copies of the lists that name the work tree's build folder.
+
 The netlist has no equalizer boundary, so ``gate-e2e`` runs with ``+EQ_TAP=0`` and the
 equalized bins inside the block are not compared. Its LLR packets are. To check that
 ``gate-xstart`` can fail, we drove the netlist's ``s_axil_bvalid`` from x in a copy, and the test
