@@ -23,10 +23,10 @@ The write address and the write data may arrive in either order or in the same c
 holds whichever comes first, and the write takes effect at the clock edge that completes the later
 of the two handshakes. We call the cycle before that edge the write cycle. BVALID rises after the
 write cycle, and AWREADY and WREADY stay low from the write cycle until the B handshake, so one
-write is outstanding at a time. The read address is registered at the AR handshake, and the register
-is read in the cycle after it, which we call the read cycle. RVALID rises after the read cycle, two
-cycles after the AR handshake, and ARREADY stays low from the AR handshake until the R handshake, so
-one read is outstanding at a time. Reads have no side effects.
+write is outstanding at a time. The read address is registered at the AR handshake, and the
+register is read in the cycle after it, which we call the read cycle. RVALID rises after the read
+cycle, two cycles after the AR handshake, and ARREADY stays low from the AR handshake until the R
+handshake, so one read is outstanding at a time. Reads have no side effects.
 
 AWREADY, WREADY and ARREADY are low while rst_n is low and while init_busy is high (reset and
 the context clear). An access presented during that time is accepted in the first cycle after
