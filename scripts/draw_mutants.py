@@ -84,6 +84,27 @@ def default_test(unit, path):
     return None
 
 
+def changed_lines(relative, revision):
+    # Line numbers of the work tree's file that differ from the revision, from git's hunk headers
+    result = subprocess.run(
+        ["git", "diff", "-U0", revision, "--", relative],
+        cwd=ROOT,
+        capture_output=True,
+        text=True,
+        check=True,
+    )
+    lines = set()
+    if not result.stdout:
+        if subprocess.run(["git", "cat-file", "-e", f"{revision}:{relative}"], cwd=ROOT).returncode != 0:
+            return set(range(1, len((ROOT / relative).read_text().splitlines()) + 1))
+        return lines
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", result.stdout, re.MULTILINE):
+        first = int(match.group(1))
+        count = int(match.group(2)) if match.group(2) is not None else 1
+        lines.update(range(first, first + count))
+    return lines
+
+
 def read_table():
     if not TABLE.is_file():
         return []
@@ -125,6 +146,7 @@ def main():
     parser.add_argument("unit", help="folder under rtl/, such as common or sched")
     parser.add_argument("count", type=int)
     parser.add_argument("--test", help="test that should catch the faults, where no default fits")
+    parser.add_argument("--changed-since", metavar="REV", help="draw only lines changed since this git revision")
     args = parser.parse_args()
 
     rows = read_table()
@@ -133,8 +155,11 @@ def main():
     other = []
     for path in unit_files(args.unit):
         relative = str(path.relative_to(ROOT))
+        changed = changed_lines(relative, args.changed_since) if args.changed_since else None
         for number, text in enumerate(path.read_text().splitlines(), start=1):
             if (relative, str(number)) in taken or not logic_line(text):
+                continue
+            if changed is not None and number not in changed:
                 continue
             if mutate(text, 0)[0] is None:
                 continue
