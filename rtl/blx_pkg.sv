@@ -102,6 +102,7 @@ package blx_pkg;
   localparam int SMOOTH_SHIFT_W = 3;
   localparam int ACQ_THRESHOLD_W = 8;
   localparam int MISS_LIMIT_W = 4;
+  localparam int ERASE_SHIFT_W = 3;
   localparam int STATS_W = 16;
 
   // Register interface
@@ -120,6 +121,9 @@ package blx_pkg;
     logic [GAIN_W-1:0]          gain_b;
     logic [ACQ_THRESHOLD_W-1:0] acq_threshold;
     logic [MISS_LIMIT_W-1:0]    miss_limit;
+    logic                       erase_en;
+    logic [ERASE_SHIFT_W-1:0]   erase_bin_shift;
+    logic [ERASE_SHIFT_W-1:0]   erase_burst_shift;
   } blx_link_cfg_t;
 
   // Command to one link, written through the register file
@@ -269,6 +273,7 @@ package blx_pkg;
     logic                    first_of_hop;
     logic signed [BIN_W-1:0] corr_re;
     logic signed [BIN_W-1:0] corr_im;
+    logic                    burst;
   } blx_cpe_t;
 
   // Per-symbol header that travels with the equalized bins
@@ -286,6 +291,7 @@ package blx_pkg;
     logic signed [EQ_W-1:0] re;
     logic signed [EQ_W-1:0] im;
     logic [CSI_W-1:0]       csi;
+    logic                   erased;
   } blx_eq_bin_t;
 
   // Dropped symbol, written straight into the output FIFO
