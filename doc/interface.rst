@@ -106,6 +106,10 @@ QPSK, bits 4j to 4j+3 in 16-QAM). The 20 unused LLR positions of the last QPSK b
 since 40 LLRs fill four beats exactly. An LLR is a 6-bit two's complement value from -31 to +31,
 and it is positive when the bit is more likely 0.
 
+With erasure on (ERASE_CFG), every LLR of an erased data bin is zero, and every LLR of a burst
+symbol is zero. Such a packet keeps its length and its TUSER, so an erased bin looks like a bin
+that carries no information. How bins and bursts are judged is given in the equalizer section.
+
 Packets of one link leave in symbol order. Packets of different links leave in the order they
 are admitted to the datapath, which depends on load, so the order between links is free and a
 testbench must compare per link.
@@ -183,7 +187,7 @@ decides. With w the write cycle of a register write:
 ====================== ====================================================================
 write                  reaches
 ====================== ====================================================================
-CFG or GAIN            the first apply point whose apply sample is accepted in cycle w - 4 or
+CFG, GAIN, ERASE_CFG   the first apply point whose apply sample is accepted in cycle w - 4 or
                        later, and an apply point whose sample came earlier copies the old value
 cold restart           the first apply point whose apply sample is accepted in cycle w - 3 or
                        later

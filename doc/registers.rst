@@ -5,7 +5,8 @@ at 0x000 identifies the block and shows global status, the interrupt summary and
 sample count. Link k has its own page of 16 registers at 0x100 + 0x40 k, for k below the build's
 link count (32 in the single build, 16 in the diversity build). A link's page holds its shadow
 configuration, the active configuration, the start arguments, the command register, status,
-statistics and its interrupt registers.
+statistics and its interrupt registers. The erasure page at 0x900 holds each link's active
+erasure settings and erasure counters, which did not fit in the link's own page.
 
 A link's settings are written into its shadow set and take effect at the link's next apply point
 (numerology section, hop boundary and apply point), so a change never lands in the middle of a
@@ -48,8 +49,9 @@ write to a read-only register                                 SLVERR     none
 start command while the link's idle bit is clear              SLVERR     none
 ============================================================= ========== ========================
 
-Unmapped addresses are the gaps of the global page, offset 0x3C of every link page, the pages
-of links beyond the build's link count (0x500 to 0x8FF in the diversity build) and 0x900 to
+Unmapped addresses are the gaps of the global page, the pages of links beyond the build's link
+count (0x500 to 0x8FF in the diversity build), the words of the erasure page that belong to
+links beyond that count (0x940 to 0x97F and 0x9C0 to 0x9FF in the diversity build) and 0xA00 to
 0xFFF.
 
 The access types are:
@@ -106,6 +108,7 @@ offset name           access reset        content
 0x30   QUALITY        RO     0x00000000   pilot SNR in 15:0, EVM estimate in 31:16
 0x34   IRQ_STATUS     W1C    0x00000000   interrupt causes, bits below
 0x38   IRQ_ENABLE     RW     0x00000000   interrupt enables, same bits as IRQ_STATUS
+0x3C   ERASE_CFG      RW     0x00000230   shadow erasure settings, fields below
 ====== ============== ====== ============ ===================================================
 
 BOUNDARY_A and BOUNDARY_B are sample counts of the link's streams. In the single build only
@@ -160,6 +163,20 @@ bits   field           meaning
 31:16  hop             the hop counter of the current hop
 ====== =============== ==============================================================
 
+ERASE_CFG and ERASE_ACTIVE hold the LLR erasure settings of the equalizer section:
+
+====== ================= ======= ============================================================
+bits   field             reset   meaning
+====== ================= ======= ============================================================
+0      erase_en          0       bin and burst erasure on
+6:4    erase_bin_shift   3       t, a bin is erased when its error exceeds T = 2^t times its
+                                 expected level
+10:8   erase_burst_shift 2       b, a symbol is a burst when its null power exceeds 2^b times
+                                 the noise estimate
+====== ================= ======= ============================================================
+
+With erase_en clear the two shifts have no effect, and the link behaves as without the feature.
+
 IRQ_STATUS and IRQ_ENABLE:
 
 ====== =============== ==============================================================
@@ -170,10 +187,31 @@ bit    cause           set by
 2      dropped         a symbol of the link was dropped
 3      retune_late     a retune request of the link was not accepted in time
 4      skew_error      the link's antenna streams drifted apart beyond the skew limit
+5      burst           a symbol of the link was judged a burst and erased whole
 ====== =============== ==============================================================
 
 The counters are 16 bits wide, stop at 0xFFFF and clear with a taken start. The counters, the
 SNR and the EVM estimate are defined in the link statistics section.
+
+Erasure page
+~~~~~~~~~~~~
+
+The erasure page holds one word per link in each of two arrays. Entry k exists for k below the
+build's link count.
+
+============ ================= ====== ============ ==========================================
+offset       name              access reset        content
+============ ================= ====== ============ ==========================================
+0x900 + 4 k  ERASE_ACTIVE[k]   RO     0x00000230   active erasure settings of link k, same
+                                                   fields as ERASE_CFG
+0x980 + 4 k  ERASE_COUNT[k]    RO     0x00000000   erased bins of link k in 15:0, burst
+                                                   symbols in 31:16
+============ ================= ====== ============ ==========================================
+
+The erased bin count adds the bins that the bin test erased in each job of the link. The bins of
+a burst symbol are not added to it, because the burst count already says that all 20 were
+erased. For example, a link with 3 bins erased in one symbol, then a burst symbol, reads
+0x00010003. Both counters behave as the link page's counters do.
 
 Writes take effect as follows:
 
@@ -182,7 +220,7 @@ register                    takes effect
 =========================== ==============================================================
 SCRATCH                     at the end of the write cycle
 IRQ_ENABLE                  at the end of the write cycle, and irq follows two cycles later
-CFG, GAIN                   at the link's next apply point, as described below
+CFG, GAIN, ERASE_CFG        at the link's next apply point, as described below
 BOUNDARY_A/B, START_HOP,    only when a start is written, with the values they hold in that
 SEED                        start's write cycle
 COMMAND                     one command pulse in the cycle after the write cycle
@@ -192,11 +230,14 @@ IRQ_STATUS                  the written bits clear at the end of the write cycle
 Shadow and active configuration
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The active set of link k is loaded from its shadow set in the cycle that hop_regs_apply[k] is
-high, and the hop sequencer records the same values for the new hop. Nothing else changes the
-active set. Both copies take the shadow values as they stood before that cycle, so a CFG or GAIN
-write whose write cycle is the apply cycle is stored in the shadow set and reaches the active set
-only at the following apply point. A write one cycle earlier is applied at once.
+The shadow set of a link is made of CFG, GAIN and ERASE_CFG, and the active set is shown in
+CFG_ACTIVE, GAIN_ACTIVE and ERASE_ACTIVE[k]. The active set of link k is loaded from its shadow
+set in the cycle that hop_regs_apply[k] is high, and the hop sequencer records the same values
+for the new hop. Nothing else changes the active set. Both copies take the shadow values as they
+stood before that cycle, so a CFG, GAIN or ERASE_CFG write whose write cycle is the apply cycle
+is stored in the shadow set and reaches the active set only at the following apply point. A
+write one cycle earlier is applied at once. Every symbol of a hop is equalized with the erasure
+settings of its own hop, also when it is still in the datapath after the next apply point.
 
 Commands
 ~~~~~~~~
@@ -232,7 +273,7 @@ Where requests meet
 =============================================================== ===================================
 case                                                            outcome
 =============================================================== ===================================
-CFG or GAIN write cycle is the link's apply cycle               stored in the shadow set, applied
+CFG, GAIN or ERASE_CFG write cycle is the link's apply cycle    stored in the shadow set, applied
                                                                 at the following apply point
 command while a search or a job of the link is in flight        taken, the work in flight completes
 start while the idle bit is clear                               SLVERR, no effect

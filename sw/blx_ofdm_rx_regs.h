@@ -56,6 +56,11 @@
 #define BLX_QUALITY             0x30u
 #define BLX_IRQ_STATUS          0x34u
 #define BLX_IRQ_ENABLE          0x38u
+#define BLX_ERASE_CFG           0x3Cu
+
+/* Erasure page, one word per link in each array */
+#define BLX_ERASE_ACTIVE(k)     (0x900u + 4u * (unsigned)(k))
+#define BLX_ERASE_COUNT(k)      (0x980u + 4u * (unsigned)(k))
 
 /* CFG and CFG_ACTIVE */
 #define BLX_CFG_MOD16_MASK              0x00000001u
@@ -77,6 +82,15 @@
 #define BLX_GAIN_B_SHIFT                16
 #define BLX_GAIN_ONE                    0x100u
 #define BLX_GAIN_RESET                  0x01000100u
+
+/* ERASE_CFG and ERASE_ACTIVE */
+#define BLX_ERASE_EN_MASK               0x00000001u
+#define BLX_ERASE_EN_SHIFT              0
+#define BLX_ERASE_BIN_SHIFT_MASK        0x00000070u
+#define BLX_ERASE_BIN_SHIFT_SHIFT       4
+#define BLX_ERASE_BURST_SHIFT_MASK      0x00000700u
+#define BLX_ERASE_BURST_SHIFT_SHIFT     8
+#define BLX_ERASE_CFG_RESET             0x00000230u
 
 /* START_HOP */
 #define BLX_START_HOP_HOP_MASK          0x0000FFFFu
@@ -125,6 +139,12 @@
 #define BLX_EVENT_COUNT_LATE_MASK       0xFFFF0000u
 #define BLX_EVENT_COUNT_LATE_SHIFT      16
 
+/* ERASE_COUNT */
+#define BLX_ERASE_COUNT_BINS_MASK       0x0000FFFFu
+#define BLX_ERASE_COUNT_BINS_SHIFT      0
+#define BLX_ERASE_COUNT_BURSTS_MASK     0xFFFF0000u
+#define BLX_ERASE_COUNT_BURSTS_SHIFT    16
+
 /* QUALITY */
 #define BLX_QUALITY_SNR_MASK            0x0000FFFFu
 #define BLX_QUALITY_SNR_SHIFT           0
@@ -142,7 +162,9 @@
 #define BLX_IRQ_RETUNE_LATE_SHIFT       3
 #define BLX_IRQ_SKEW_ERROR_MASK         0x00000010u
 #define BLX_IRQ_SKEW_ERROR_SHIFT        4
-#define BLX_IRQ_ALL_MASK                0x0000001Fu
+#define BLX_IRQ_BURST_MASK              0x00000020u
+#define BLX_IRQ_BURST_SHIFT             5
+#define BLX_IRQ_ALL_MASK                0x0000003Fu
 
 /* LLR stream TUSER, the same on every beat of a packet */
 #define BLX_LLR_USER_LINK_MASK          0x0000001Fu

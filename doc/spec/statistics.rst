@@ -1,8 +1,8 @@
 Link statistics
 ===============
 
-Every link keeps a small set of statistics for software: four event counters, the last pilot SNR,
-a filtered EVM estimate and five interrupt causes. They sit in blx_link_stats inside the register
+Every link keeps a small set of statistics for software: six event counters, the last pilot SNR,
+a filtered EVM estimate and six interrupt causes. They sit in blx_link_stats inside the register
 file, and the register map shows where software reads them. Statistics of one link are only
 changed by events of that link.
 
@@ -19,7 +19,16 @@ search hits         pool_result_valid with pool_result.hit set, for pool_result.
 search misses       pool_result_valid with pool_result.hit clear, for pool_result.link
 dropped symbols     cycles with sched_stats_dropped[k] high
 late retunes        cycles with hop_stats_events[k].retune_late high
+erased bins         eq_stats_erase_bins of each eq_stats_erase_valid pulse for
+                    eq_stats_erase_link
+burst symbols       eq_stats_erase_valid with eq_stats_erase_burst set, for
+                    eq_stats_erase_link
 =================== ========================================================================
+
+The equalizer reports each job once, after its last equalized bin has left. The erased bin
+counter adds that job's count of bins erased by the bin test (0 to 20) and stops at 0xFFFF, so a
+sum past it reads 0xFFFF. A burst symbol reports no bins there, and counts one burst symbol
+instead. With erasure off every report carries zero bins and no burst, and neither counter moves.
 
 A taken start command clears the link's counters, SNR and EVM estimate at the write cycle, and
 an event of that link in the same cycle is not counted. The link is idle then, so in normal
@@ -69,6 +78,8 @@ went_cold           hop_stats_events[k].went_cold                         1
 dropped             sched_stats_dropped[k]                                2
 retune_late         hop_stats_events[k].retune_late                       3
 skew_error          hop_stats_events[k].skew_error                        4
+burst               eq_stats_erase_valid and eq_stats_erase_burst, for    5
+                    eq_stats_erase_link
 =================== ===================================================== ================
 
 The search hit and miss counters follow the pool's results, while the search_miss cause follows
