@@ -103,6 +103,7 @@ package blx_pkg;
   localparam int ACQ_THRESHOLD_W = 8;
   localparam int MISS_LIMIT_W = 4;
   localparam int ERASE_SHIFT_W = 3;
+  localparam int ERASE_BINS_W = 5;
   localparam int STATS_W = 16;
 
   // Register interface

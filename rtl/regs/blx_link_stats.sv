@@ -1,6 +1,6 @@
-// Counters of search hits and misses, dropped symbols and late retunes saturate at 0xFFFF and
-// are cleared when the link is started. The pilot SNR is the link's last estimate, and the EVM
-// estimate is a one-pole filter with a pole of 1/16 over the demapper's decision error.
+// Counters of search hits and misses, dropped symbols, late retunes, erased bins and burst symbols
+// saturate at 0xFFFF and are cleared when the link is started. The pilot SNR is the link's last
+// estimate, and the EVM estimate is a one-pole filter with a pole of 1/16 over the demapper's decision error.
 // Each interrupt cause sets a sticky status bit, and irq is the registered OR of status and enable.
 // A clear is registered before it reaches the state, so the cycle after it restarts each count
 // from that cycle's event and the outputs read zero in it, as if the clear had landed at once.
@@ -27,6 +27,12 @@ module blx_link_stats
     input logic                               demap_stats_valid,
     input logic               [   LINK_W-1:0] demap_stats_link,
     input logic               [QUALITY_W-1:0] demap_stats_err,
+
+    // Erasure reports of the equalizer
+    input logic                    eq_stats_erase_valid,
+    input logic [      LINK_W-1:0] eq_stats_erase_link,
+    input logic [ERASE_BINS_W-1:0] eq_stats_erase_bins,
+    input logic                    eq_stats_erase_burst,
 
     // From the register file
     input logic            [MAX_LINKS-1:0] regs_stats_clear,
@@ -109,6 +115,12 @@ module blx_link_stats
       logic            [STAT_COUNT_W-1:0] misses_q;
       logic            [STAT_COUNT_W-1:0] dropped_q;
       logic            [STAT_COUNT_W-1:0] late_q;
+      logic                               erase_event;
+      logic                               burst_event;
+      logic            [ERASE_BINS_W-1:0] erase_bins;
+      logic            [  STAT_COUNT_W:0] erased_sum;
+      logic            [STAT_COUNT_W-1:0] erased_q;
+      logic            [STAT_COUNT_W-1:0] bursts_q;
       logic            [   QUALITY_W-1:0] snr_q;
       logic            [ EVM_STATE_W-1:0] evm_q;
       blx_irq_causes_t                    cause_set;
@@ -168,6 +180,32 @@ module blx_link_stats
         end
       end
 
+      // Erasure counters
+      assign erase_event = eq_stats_erase_valid & (eq_stats_erase_link == LINK_W'(link));
+      assign burst_event = erase_event & eq_stats_erase_burst;
+      assign erase_bins  = erase_event ? eq_stats_erase_bins : '0;
+      assign erased_sum  = {1'b0, erased_q} + (STAT_COUNT_W + 1)'(erase_bins);
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          erased_q <= '0;
+        end else if (clear_q) begin
+          erased_q <= STAT_COUNT_W'(erase_bins);
+        end else if (erase_event) begin
+          erased_q <= erased_sum[STAT_COUNT_W] ? '1 : erased_sum[STAT_COUNT_W-1:0];
+        end
+      end
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          bursts_q <= '0;
+        end else if (clear_q) begin
+          bursts_q <= STAT_COUNT_W'(burst_event);
+        end else if (burst_event && (bursts_q != '1)) begin
+          bursts_q <= bursts_q + 1'b1;
+        end
+      end
+
       // Pilot SNR
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -199,6 +237,8 @@ module blx_link_stats
       assign stats_regs_info[link].retunes_late  = clear_q ? '0 : late_q;
       assign stats_regs_info[link].snr           = clear_q ? '0 : snr_q;
       assign stats_regs_info[link].evm           = clear_q ? '0 : evm_q[EVM_STATE_W-1:EVM_FRAC];
+      assign stats_regs_info[link].erased_bins   = clear_q ? '0 : erased_q;
+      assign stats_regs_info[link].bursts        = clear_q ? '0 : bursts_q;
 
       // Interrupt causes
       assign cause_set.search_miss               = hop_stats_events[link].search_miss;
@@ -206,6 +246,7 @@ module blx_link_stats
       assign cause_set.dropped                   = sched_stats_dropped[link];
       assign cause_set.retune_late               = hop_stats_events[link].retune_late;
       assign cause_set.skew_error                = hop_stats_events[link].skew_error;
+      assign cause_set.burst                     = burst_event;
 
       // A cause that sets in the cycle of its acknowledge stays set.
       always_ff @(posedge clk or negedge rst_n) begin

@@ -19,8 +19,14 @@ module blx_link_stats_checker
     input logic               [MAX_LINKS-1:0] regs_stats_clear,
     input blx_link_stats_t    [MAX_LINKS-1:0] stats_regs_info,
     input logic               [MAX_LINKS-1:0] stats_regs_irq_pending,
-    input logic                               irq
+    input logic                               irq,
     /* verilator lint_on UNUSEDSIGNAL */
+
+    // Erasure reports
+    input logic                    eq_stats_erase_valid,
+    input logic [      LINK_W-1:0] eq_stats_erase_link,
+    input logic [ERASE_BINS_W-1:0] eq_stats_erase_bins,
+    input logic                    eq_stats_erase_burst
 );
 
   default clocking cb @(posedge clk);
@@ -44,6 +50,14 @@ module blx_link_stats_checker
 
   a_result_link :
   assert property (pool_result_valid |-> int'(pool_result.link) < NUM_LINKS);
+
+  // Erasure reports: at most the data bins of one symbol, and none counted on a burst
+  a_erase_link :
+  assert property (eq_stats_erase_valid |-> int'(eq_stats_erase_link) < NUM_LINKS);
+  a_erase_bins_range :
+  assert property (eq_stats_erase_valid |-> int'(eq_stats_erase_bins) <= NUM_DATA_BINS);
+  a_erase_burst_bins :
+  assert property (eq_stats_erase_valid && eq_stats_erase_burst |-> eq_stats_erase_bins == '0);
 
   // Interrupt line
   a_irq_level :
@@ -76,6 +90,18 @@ module blx_link_stats_checker
       ) |-> stats_regs_info[link].retunes_late - $past(
           stats_regs_info[link].retunes_late
       ) <= 1);
+      a_bursts_step :
+      assert property (!$past(
+          regs_stats_clear[link]
+      ) |-> stats_regs_info[link].bursts - $past(
+          stats_regs_info[link].bursts
+      ) <= 1);
+      a_erased_step :
+      assert property (!$past(
+          regs_stats_clear[link]
+      ) |-> stats_regs_info[link].erased_bins - $past(
+          stats_regs_info[link].erased_bins
+      ) <= STAT_COUNT_W'(NUM_DATA_BINS));
     end else begin : g_unused
       a_no_events :
       assert property (hop_stats_events[link] == '0 && !sched_stats_dropped[link]);

@@ -2,7 +2,8 @@
 // Each link's settings are written into a shadow set that is copied to the active set in the
 // cycle the hop sequencer raises hop_regs_apply for the link, so a write never changes the hop
 // in progress. Command writes become one regs_hop_cmd_valid pulse carrying the start arguments.
-// Statistics and interrupt causes are kept by blx_link_stats below this module.
+// Statistics and interrupt causes are kept by blx_link_stats below this module. The erasure page
+// above the link pages shows each link's active erasure settings and erasure counters.
 module blx_regfile
   import blx_pkg::*;
   import blx_regs_pkg::*;
@@ -57,11 +58,18 @@ module blx_regfile
     input logic               [   LINK_W-1:0] demap_stats_link,
     input logic               [QUALITY_W-1:0] demap_stats_err,
 
+    // Erasure reports of the equalizer
+    input logic                    eq_stats_erase_valid,
+    input logic [      LINK_W-1:0] eq_stats_erase_link,
+    input logic [ERASE_BINS_W-1:0] eq_stats_erase_bins,
+    input logic                    eq_stats_erase_burst,
+
     output logic irq
 );
 
   localparam int NUM_LINKS = NUM_STREAMS / NUM_ANTENNAS;
   localparam int PAGE_INDEX_W = WORD_ADDR_W - PAGE_REG_W;
+  localparam int ERASE_WORD_W = LINK_W + 1;
 
   // Register access from the slave
   logic                   wr_valid;
@@ -131,6 +139,10 @@ module blx_regfile
       .demap_stats_valid     (demap_stats_valid),
       .demap_stats_link      (demap_stats_link),
       .demap_stats_err       (demap_stats_err),
+      .eq_stats_erase_valid  (eq_stats_erase_valid),
+      .eq_stats_erase_link   (eq_stats_erase_link),
+      .eq_stats_erase_bins   (eq_stats_erase_bins),
+      .eq_stats_erase_burst  (eq_stats_erase_burst),
       .regs_stats_clear      (stats_clear),
       .regs_stats_irq_ack    (stats_irq_ack),
       .regs_stats_irq_enable (irq_enable),
@@ -165,7 +177,7 @@ module blx_regfile
   always_comb begin
     unique case (wr_reg)
       LREG_CFG, LREG_GAIN, LREG_BOUNDARY_A, LREG_BOUNDARY_B, LREG_START_HOP, LREG_SEED,
-      LREG_COMMAND, LREG_IRQ_STATUS, LREG_IRQ_ENABLE:
+      LREG_COMMAND, LREG_IRQ_STATUS, LREG_IRQ_ENABLE, LREG_ERASE_CFG:
       wr_link_writable = 1'b1;
       default: wr_link_writable = 1'b0;
     endcase
@@ -203,6 +215,8 @@ module blx_regfile
   logic [MAX_LINKS-1:0][      HOP_W-1:0] start_hop;
   logic [MAX_LINKS-1:0][     SEED_W-1:0] seed;
   logic [MAX_LINKS-1:0][AXIL_DATA_W-1:0] link_rd_word;
+  logic [MAX_LINKS-1:0][AXIL_DATA_W-1:0] erase_active_word;
+  logic [MAX_LINKS-1:0][AXIL_DATA_W-1:0] erase_count_word;
   logic [MAX_LINKS-1:0]                  start_issue;
 
   for (genvar link = 0; link < MAX_LINKS; link++) begin : g_link
@@ -212,6 +226,7 @@ module blx_regfile
       /* verilator lint_off UNUSEDSIGNAL */
       blx_cfg_word_t                  cfg_merged;
       blx_gain_word_t                 gain_merged;
+      blx_erase_word_t                erase_merged;
       /* verilator lint_on UNUSEDSIGNAL */
       blx_link_cfg_t                  shadow_q;
       blx_link_cfg_t                  active_q;
@@ -226,9 +241,10 @@ module blx_regfile
 
       // A refused start writes nothing but the command, so the page is selected without it and
       // the start checks this link's own idle bit
-      assign page_write  = wr_valid && !wr_global && wr_in_links && (wr_link == LINK_W'(link));
-      assign cfg_merged  = (blx_cfg_word(shadow_q) & ~wr_mask) | (wr_data & wr_mask);
-      assign gain_merged = (blx_gain_word(shadow_q) & ~wr_mask) | (wr_data & wr_mask);
+      assign page_write   = wr_valid && !wr_global && wr_in_links && (wr_link == LINK_W'(link));
+      assign cfg_merged   = (blx_cfg_word(shadow_q) & ~wr_mask) | (wr_data & wr_mask);
+      assign gain_merged  = (blx_gain_word(shadow_q) & ~wr_mask) | (wr_data & wr_mask);
+      assign erase_merged = (blx_erase_word(shadow_q) & ~wr_mask) | (wr_data & wr_mask);
 
       // Shadow set
       always_ff @(posedge clk or negedge rst_n) begin
@@ -243,6 +259,10 @@ module blx_regfile
         end else if (page_write && (wr_reg == LREG_GAIN)) begin
           shadow_q.gain_a <= gain_merged.gain_a;
           shadow_q.gain_b <= gain_merged.gain_b;
+        end else if (page_write && (wr_reg == LREG_ERASE_CFG)) begin
+          shadow_q.erase_en          <= erase_merged.erase_en;
+          shadow_q.erase_bin_shift   <= erase_merged.erase_bin_shift;
+          shadow_q.erase_burst_shift <= erase_merged.erase_burst_shift;
         end
       end
 
@@ -351,18 +371,23 @@ module blx_regfile
           LREG_QUALITY:     link_rd_word[link] = {stats_info[link].evm, stats_info[link].snr};
           LREG_IRQ_STATUS:  link_rd_word[link] = AXIL_DATA_W'(stats_irq_status[link]);
           LREG_IRQ_ENABLE:  link_rd_word[link] = AXIL_DATA_W'(irq_enable_q);
+          LREG_ERASE_CFG:   link_rd_word[link] = blx_erase_word(shadow_q);
           default:          link_rd_word[link] = '0;
         endcase
       end
 
-      assign regs_cfg_shadow[link] = shadow_q;
-      assign regs_cfg_active[link] = active_q;
-      assign boundary_a[link]      = boundary_a_q;
-      assign boundary_b[link]      = boundary_b_q;
-      assign start_hop[link]       = start_hop_q;
-      assign seed[link]            = seed_q;
-      assign irq_enable[link]      = irq_enable_q;
-      assign stats_clear[link]     = start_issue[link];
+      assign regs_cfg_shadow[link]   = shadow_q;
+      assign regs_cfg_active[link]   = active_q;
+      assign boundary_a[link]        = boundary_a_q;
+      assign boundary_b[link]        = boundary_b_q;
+      assign start_hop[link]         = start_hop_q;
+      assign seed[link]              = seed_q;
+      assign irq_enable[link]        = irq_enable_q;
+      assign stats_clear[link]       = start_issue[link];
+
+      // Erasure page words
+      assign erase_active_word[link] = blx_erase_word(active_q);
+      assign erase_count_word[link]  = {stats_info[link].bursts, stats_info[link].erased_bins};
     end else begin : g_unused
       logic unused_link_inputs;
       assign unused_link_inputs = ^{sched_link_busy[link], trk_regs_locked[link], stats_info[link],
@@ -381,6 +406,8 @@ module blx_regfile
       assign start_issue[link] = 1'b0;
       assign link_idle[link] = 1'b0;
       assign link_rd_word[link] = '0;
+      assign erase_active_word[link] = '0;
+      assign erase_count_word[link] = '0;
     end
   end
 
@@ -416,12 +443,22 @@ module blx_regfile
   logic            [ AXIL_DATA_W-1:0] global_rd_word;
   logic                               global_rd_mapped;
   blx_build_word_t                    build_word;
+  logic                               rd_erase;
+  logic            [      LINK_W-1:0] rd_erase_link;
+  logic            [ AXIL_DATA_W-1:0] erase_rd_word;
 
   assign rd_global = (rd_addr[WORD_ADDR_W-1:GLOBAL_WORD_W] == '0);
   assign rd_page = rd_addr[WORD_ADDR_W-1:PAGE_REG_W];
   assign rd_in_links = (rd_page >= PAGE_INDEX_W'(LINK_PAGE_FIRST)) &&
       (rd_page < PAGE_INDEX_W'(LINK_PAGE_FIRST + NUM_LINKS));
   assign rd_link = LINK_W'(rd_page - PAGE_INDEX_W'(LINK_PAGE_FIRST));
+
+  // Erasure page, the active settings in its lower half and the counters in its upper half
+  assign rd_erase = (rd_addr[WORD_ADDR_W-1:ERASE_WORD_W] ==
+      REG_ERASE_ACTIVE[AXIL_ADDR_W-1:BYTE_OFFSET_W+ERASE_WORD_W]);
+  assign rd_erase_link = rd_addr[LINK_W-1:0];
+  assign erase_rd_word = (rd_addr[LINK_W] == REG_ERASE_COUNT[BYTE_OFFSET_W+LINK_W]) ?
+      erase_count_word[rd_erase_link] : erase_active_word[rd_erase_link];
 
   always_comb begin
     build_word          = '0;
@@ -452,8 +489,11 @@ module blx_regfile
     if (rd_global) begin
       rd_error = !global_rd_mapped;
       rd_data  = global_rd_word;
+    end else if (rd_erase) begin
+      rd_error = ({1'b0, rd_erase_link} >= ERASE_WORD_W'(NUM_LINKS));
+      rd_data  = erase_rd_word;
     end else begin
-      rd_error = !rd_in_links || (rd_addr[PAGE_REG_W-1:0] == LREG_RESERVED);
+      rd_error = !rd_in_links;
       rd_data  = link_rd_word[rd_link];
     end
   end

@@ -25,6 +25,10 @@ package blx_regs_pkg;
   localparam logic [AXIL_ADDR_W-1:0] REG_IRQ_SUMMARY = 12'h014;
   localparam logic [AXIL_ADDR_W-1:0] REG_SAMPLE_COUNT = 12'h080;
 
+  // Erasure page, one word per link in each array
+  localparam logic [AXIL_ADDR_W-1:0] REG_ERASE_ACTIVE = 12'h900;
+  localparam logic [AXIL_ADDR_W-1:0] REG_ERASE_COUNT = 12'h980;
+
   // Link pages
   localparam logic [AXIL_ADDR_W-1:0] LINK_PAGE_BASE = 12'h100;
   localparam int LINK_PAGE_STRIDE = 'h40;
@@ -47,7 +51,7 @@ package blx_regs_pkg;
     LREG_QUALITY      = 4'hC,
     LREG_IRQ_STATUS   = 4'hD,
     LREG_IRQ_ENABLE   = 4'hE,
-    LREG_RESERVED     = 4'hF
+    LREG_ERASE_CFG    = 4'hF
   } blx_link_reg_e;
 
   // Configuration reset values
@@ -72,9 +76,10 @@ package blx_regs_pkg;
   };
 
   // Interrupt causes, bit order of IRQ_STATUS and IRQ_ENABLE
-  localparam int NUM_IRQ_CAUSES = 5;
+  localparam int NUM_IRQ_CAUSES = 6;
 
   typedef struct packed {
+    logic burst;
     logic skew_error;
     logic retune_late;
     logic dropped;
@@ -95,6 +100,8 @@ package blx_regs_pkg;
     logic [STAT_COUNT_W-1:0] retunes_late;
     logic [QUALITY_W-1:0]    snr;
     logic [QUALITY_W-1:0]    evm;
+    logic [STAT_COUNT_W-1:0] erased_bins;
+    logic [STAT_COUNT_W-1:0] bursts;
   } blx_link_stats_t;
 
   // Register words with their fields
@@ -109,6 +116,15 @@ package blx_regs_pkg;
     logic       smooth_en;
     logic       mod16;
   } blx_cfg_word_t;
+
+  typedef struct packed {
+    logic [AXIL_DATA_W-12:0]  reserved_high;
+    logic [ERASE_SHIFT_W-1:0] erase_burst_shift;
+    logic                     reserved_burst;
+    logic [ERASE_SHIFT_W-1:0] erase_bin_shift;
+    logic [2:0]               reserved_low;
+    logic                     erase_en;
+  } blx_erase_word_t;
 
   typedef struct packed {
     logic [AXIL_DATA_W/2-GAIN_W-1:0] reserved_high;
@@ -155,6 +171,15 @@ package blx_regs_pkg;
     word = '0;
     word.gain_a = cfg.gain_a;
     word.gain_b = cfg.gain_b;
+    return word;
+  endfunction
+
+  function automatic blx_erase_word_t blx_erase_word(input blx_link_cfg_t cfg);
+    blx_erase_word_t word;
+    word = '0;
+    word.erase_en = cfg.erase_en;
+    word.erase_bin_shift = cfg.erase_bin_shift;
+    word.erase_burst_shift = cfg.erase_burst_shift;
     return word;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
