@@ -2,7 +2,8 @@
 // The MMSE output is z = rho/(rho+1) x + noise, so we scale z by (rho+1) instead of dividing by
 // the bias: u = (rho+1) z. The 16-QAM inner/outer threshold then becomes 2 d rho, again without a
 // divide, and every LLR is a linear function of u and that threshold, clamped, scaled by one
-// constant per modulation and saturated to 6 bits.
+// constant per modulation and saturated to 6 bits. An erased bin, like a bin without CSI, gets
+// zero LLRs but keeps its decision error.
 module blx_demap_llr
   import blx_pkg::*;
 #(
@@ -68,6 +69,7 @@ module blx_demap_llr
   logic signed [EQ_W-1:0] s0_z_re;
   logic signed [EQ_W-1:0] s0_z_im;
   logic [CSI_W-1:0] s0_csi;
+  logic s0_erased;
   logic signed [EQ_W-1:0] s0_level_re;
   logic signed [EQ_W-1:0] s0_level_im;
   // One copy of the weight for each axis of u and of -|u|, so that each bit drives one
@@ -94,6 +96,7 @@ module blx_demap_llr
       s0_z_re <= in_bin.re;
       s0_z_im <= in_bin.im;
       s0_csi <= in_bin.csi;
+      s0_erased <= in_bin.erased;
       s0_level_re <= in_bin.re[EQ_W-1] ? in_bin.re : -in_bin.re;
       s0_level_im <= in_bin.im[EQ_W-1] ? in_bin.im : -in_bin.im;
       s0_weight_re <= WEIGHT_W'(in_bin.csi) + WEIGHT_W'(CSI_ONE);
@@ -128,7 +131,7 @@ module blx_demap_llr
 
   logic s1_valid;
   logic s1_mod16;
-  logic s1_no_csi;
+  logic s1_zero_llr;
   logic [TAG_W-1:0] s1_tag;
   logic signed [LOW_PRODUCT_W-1:0] s1_re_low;
   logic signed [HIGH_PRODUCT_W-1:0] s1_re_high;
@@ -155,7 +158,7 @@ module blx_demap_llr
   always_ff @(posedge clk) begin
     if (s0_valid) begin
       s1_mod16 <= s0_mod16;
-      s1_no_csi <= s0_csi == '0;
+      s1_zero_llr <= (s0_csi == '0) || s0_erased;
       s1_tag <= s0_tag;
       s1_re_low <= s0_z_re * weight_re_low;
       s1_re_high <= s0_z_re * weight_re_high;
@@ -225,7 +228,7 @@ module blx_demap_llr
 
   logic s2_valid;
   logic s2_mod16;
-  logic s2_no_csi;
+  logic s2_zero_llr;
   logic [TAG_W-1:0] s2_tag;
   axis_sums_t s2_sums_re;
   axis_sums_t s2_sums_im;
@@ -243,7 +246,7 @@ module blx_demap_llr
   always_ff @(posedge clk) begin
     if (s1_valid) begin
       s2_mod16 <= s1_mod16;
-      s2_no_csi <= s1_no_csi;
+      s2_zero_llr <= s1_zero_llr;
       s2_tag <= s1_tag;
       s2_sums_re <= sums_re;
       s2_sums_im <= sums_im;
@@ -299,8 +302,8 @@ module blx_demap_llr
       s3_point_re <= decision(s2_sums_re.inner[INNER_W-1], negative_re, s2_mod16);
       s3_point_im <= decision(s2_sums_im.inner[INNER_W-1], negative_im, s2_mod16);
       // A bin without CSI carries no information, and at a zero threshold every 16-QAM level
-      // would be equally near, so its LLRs are forced to zero
-      if (s2_no_csi) begin
+      // would be equally near, so its LLRs are forced to zero, as are those of an erased bin
+      if (s2_zero_llr) begin
         s3_metric <= '0;
       end else if (s2_mod16) begin
         s3_metric[0] <= clamp_sign_re;

@@ -1,6 +1,8 @@
 // Range assertions for the metrics of the LLR stage
 `ifndef SYNTHESIS
-module blx_demap_llr_checker #(
+module blx_demap_llr_checker
+  import blx_pkg::*;
+#(
     parameter int THR_W   = 28,
     parameter int AXIS_W  = 33,
     parameter int INNER_W = 32
@@ -14,8 +16,16 @@ module blx_demap_llr_checker #(
     input logic signed [ AXIS_W-1:0] re_outer,
     input logic signed [ AXIS_W-1:0] im_u,
     input logic signed [INNER_W-1:0] im_inner,
-    input logic signed [ AXIS_W-1:0] im_outer
+    input logic signed [ AXIS_W-1:0] im_outer,
+
+    // Bins in and LLRs out
+    input logic                  in_valid,
+    input logic                  in_erased,
+    input logic                  llr_valid,
+    input logic [3:0][LLR_W-1:0] llr
 );
+
+  localparam int LLR_LATENCY = 6;
 
   function automatic longint magnitude(input longint value);
     return (value < 0) ? -value : value;
@@ -48,6 +58,12 @@ module blx_demap_llr_checker #(
     s1_valid && im_inner < 0 |-> longint'(im_outer) == 2 * longint'(im_u)
         + ((im_u < 0) ? longint'(s1_threshold) : -longint'(s1_threshold)))
   else $error("sign metric %0d does not fit %0d bits", $sampled(im_outer), AXIS_W);
+
+  // An erased bin leaves as four zero LLRs
+  a_erased_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    in_valid && in_erased |-> ##LLR_LATENCY llr_valid && llr == '0)
+  else $error("erased bin left with nonzero LLRs");
 
 endmodule
 `endif

@@ -37,6 +37,10 @@ bind blx_demap_llr blx_demap_llr_checker #(
     .re_outer    (sums_re.outer),
     .im_u        (sums_im.u),
     .im_inner    (sums_im.inner),
-    .im_outer    (sums_im.outer)
+    .im_outer    (sums_im.outer),
+    .in_valid    (in_valid),
+    .in_erased   (in_bin.erased),
+    .llr_valid   (llr_valid),
+    .llr         (llr)
 );
 `endif
