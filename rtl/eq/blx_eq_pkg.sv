@@ -57,6 +57,28 @@ package blx_eq_pkg;
   // Pipeline placement, in cycles
   localparam int EQ_DATA_DELAY = 8;
 
+  // Decision levels in Q15: QPSK, the 16-QAM inner point, the 16-QAM threshold and outer point
+  localparam int EQ_LEVEL_W = 15;
+  localparam int EQ_LEVEL_FRAC = 15;
+  localparam logic [EQ_LEVEL_W-1:0] EQ_LEVEL_QPSK = 15'd23170;
+  localparam logic [EQ_LEVEL_W-1:0] EQ_LEVEL_INNER = 15'd10362;
+  localparam logic [EQ_LEVEL_W-1:0] EQ_LEVEL_MID = 15'd20724;
+  localparam logic [EQ_LEVEL_W-1:0] EQ_LEVEL_OUTER = 15'd31086;
+
+  // Decision error and its limit
+  localparam int EQ_DEC_C_W = 16;
+  localparam int EQ_DEC_N_W = 19;
+  localparam int EQ_DEC_E_W = 16;
+  localparam int EQ_DEC_SHIFT_W = 4;
+  localparam int EQ_FACTOR_W = 14;
+  localparam int EQ_FACTOR_FRAC = 12;
+  localparam int EQ_FACTOR_CLASSES = 3;
+  localparam int EQ_DEC_LATENCY = 8;
+
+  // Burst judgement: more than EQ_BURST_RUN bursts in a row restart the noise estimate
+  localparam int EQ_RUN_W = 2;
+  localparam int EQ_BURST_RUN = 3;
+
   typedef struct packed {
     logic signed [EQ_LS_W-1:0] re;
     logic signed [EQ_LS_W-1:0] im;
@@ -73,13 +95,37 @@ package blx_eq_pkg;
   } blx_eq_pm_t;
 
   // Per-stream state carried from one symbol of a hop to the next. The smoothed pilots feed the
-  // interpolation and the previous symbol's own LS values feed the common-phase correlation.
+  // interpolation and the previous symbol's own LS values feed the common-phase correlation. The
+  // burst run and the seeded bit belong to the erasure.
   typedef struct packed {
     logic [EQ_NOISE_W-1:0]        noise;
     logic [EQ_COUNT_W-1:0]        count;
     blx_eq_ref_t [NUM_PILOTS-1:0] pilot;
     blx_eq_ls_t [NUM_PILOTS-1:0]  previous;
+    logic [EQ_RUN_W-1:0]          run;
+    logic                         seeded;
   } blx_eq_state_t;
+
+  // Settings of the bin test for one symbol
+  typedef struct packed {
+    logic                     mod16;
+    logic                     enable;
+    logic [ERASE_SHIFT_W-1:0] shift;
+  } blx_eq_test_t;
+
+  // Erasure controls that travel with the bins of a symbol
+  typedef struct packed {
+    blx_eq_test_t test;
+    logic         burst;
+  } blx_eq_erase_t;
+
+  // Hard decision on one component pair: sign and outer level of each
+  typedef struct packed {
+    logic re_negative;
+    logic re_outer;
+    logic im_negative;
+    logic im_outer;
+  } blx_eq_point_t;
 
   // One antenna symbol as captured from the estimation beats
   typedef struct packed {

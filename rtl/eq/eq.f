@@ -8,6 +8,7 @@ blx_eq_step.sv
 blx_eq_bin_path.sv
 blx_chan_est.sv
 blx_combiner.sv
+blx_eq_decision.sv
 blx_mmse.sv
 blx_equalizer.sv
 blx_eq_checker.sv

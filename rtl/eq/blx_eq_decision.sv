@@ -1,0 +1,336 @@
+// Hard decision and bin test on the combined terms, before the MMSE division. The nearest point is
+// found by comparing the signal with the CSI times the decision levels, and the error to it is
+// taken at a scale that follows the CSI's bit length, so its square and the limit stay within 32
+// bits. A bin fails the test when its squared error exceeds 2^shift times the CSI times the factor
+// of its data bin and point class.
+module blx_eq_decision
+  import blx_pkg::*;
+  import blx_eq_pkg::*;
+  import blx_eq_tables_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic         comb_dec_valid,
+    input logic         comb_dec_first,
+    input blx_eq_comb_t comb_dec_term,
+    input blx_eq_test_t comb_dec_test,
+
+    output logic          dec_mmse_valid,
+    output logic          dec_mmse_over,
+    output blx_eq_point_t dec_mmse_point
+);
+
+  localparam int INDEX_W = $clog2(NUM_DATA_BINS);
+  localparam int CLASS_W = $clog2(EQ_FACTOR_CLASSES);
+  localparam int C_ALIGN = 12;
+  localparam int LENGTH_BIAS = 3;
+  localparam int PRODUCT_W = EQ_DEC_C_W + EQ_LEVEL_W;
+  localparam int LEVEL_DROP = EQ_LEVEL_FRAC + C_ALIGN;
+  localparam int MAX_SCALE = (EQ_COMB_C_W - LENGTH_BIAS) / 2;
+  localparam int X_W = PRODUCT_W - (LEVEL_DROP - MAX_SCALE);
+  localparam int DIFF_W = EQ_DEC_N_W + 1;
+  localparam int FACTOR_SHIFTED_W = EQ_FACTOR_W + (1 << ERASE_SHIFT_W) - 1;
+  localparam int LIMIT_PRODUCT_W = EQ_DEC_C_W + FACTOR_SHIFTED_W;
+  localparam int LIMIT_W = LIMIT_PRODUCT_W - EQ_FACTOR_FRAC;
+  localparam int SQUARE_W = 2 * EQ_DEC_E_W - 1;
+  localparam int TEST_W = SQUARE_W + 2;
+
+  typedef struct packed {
+    logic         first;
+    blx_eq_test_t test;
+  } tag_t;
+
+  // Stage 1: scale from the CSI's bit length, g = max(0, (q - 3) >> 1)
+  logic                             valid_d1;
+  tag_t                             tag_d1;
+  logic        [   EQ_COMB_C_W-1:0] csi_d1;
+  logic signed [   EQ_COMB_U_W-1:0] re_d1;
+  logic signed [   EQ_COMB_U_W-1:0] im_d1;
+  logic        [EQ_DEC_SHIFT_W-1:0] scale_d1;
+  logic        [   EQ_LENGTH_W-1:0] csi_length;
+
+  assign csi_length = eq_bitlen(64'(comb_dec_term.csi));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) valid_d1 <= 1'b0;
+    else valid_d1 <= comb_dec_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (comb_dec_valid) begin
+      tag_d1 <= '{first: comb_dec_first, test: comb_dec_test};
+      csi_d1 <= comb_dec_term.csi;
+      re_d1 <= comb_dec_term.re;
+      im_d1 <= comb_dec_term.im;
+      scale_d1 <= (csi_length > EQ_LENGTH_W'(LENGTH_BIAS)) ?
+          EQ_DEC_SHIFT_W'((csi_length - EQ_LENGTH_W'(LENGTH_BIAS)) >> 1) : '0;
+    end
+  end
+
+  // Stage 2: CSI to 16 bits and signal to the error's scale
+  function automatic logic signed [EQ_DEC_N_W-1:0] scale_signal(
+      input logic signed [EQ_COMB_U_W-1:0] value, input logic [EQ_DEC_SHIFT_W-1:0] scale);
+    localparam logic signed [EQ_COMB_U_W-1:0] Max = (1 <<< (EQ_DEC_N_W - 1)) - 1;
+    localparam logic signed [EQ_COMB_U_W-1:0] Min = -(1 <<< (EQ_DEC_N_W - 1));
+    logic signed [EQ_COMB_U_W-1:0] moved;
+    moved = value >>> scale;
+    if (moved > Max) return EQ_DEC_N_W'(Max);
+    if (moved < Min) return EQ_DEC_N_W'(Min);
+    return EQ_DEC_N_W'(moved);
+  endfunction
+
+  function automatic logic [EQ_DEC_C_W-1:0] scale_csi(input logic [EQ_COMB_C_W-1:0] value,
+                                                      input logic [EQ_DEC_SHIFT_W-1:0] scale);
+    logic [EQ_COMB_C_W+C_ALIGN-1:0] moved;
+    moved = (EQ_COMB_C_W + C_ALIGN)'(value) << C_ALIGN;
+    return EQ_DEC_C_W'(moved >> (2 * scale));
+  endfunction
+
+  logic                                              valid_d2;
+  logic         [       INDEX_W-1:0]                 bin_d2;
+  blx_eq_test_t                                      test_d2;
+  (* keep *)logic         [               2:0][EQ_DEC_C_W-1:0] csi_d2;
+  logic signed  [    EQ_DEC_N_W-1:0]                 re_d2;
+  logic signed  [    EQ_DEC_N_W-1:0]                 im_d2;
+  logic         [EQ_DEC_SHIFT_W-1:0]                 scale_d2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_d2 <= 1'b0;
+      bin_d2   <= '0;
+    end else begin
+      valid_d2 <= valid_d1;
+      if (valid_d1) bin_d2 <= tag_d1.first ? '0 : bin_d2 + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_d1) begin
+      test_d2  <= tag_d1.test;
+      csi_d2   <= {3{scale_csi(csi_d1, scale_d1)}};
+      re_d2    <= scale_signal(re_d1, scale_d1);
+      im_d2    <= scale_signal(im_d1, scale_d1);
+      scale_d2 <= scale_d1;
+    end
+  end
+
+  // Stage 3: CSI times the levels
+  logic                              valid_d3;
+  logic         [       INDEX_W-1:0] bin_d3;
+  blx_eq_test_t                      test_d3;
+  logic         [    EQ_DEC_C_W-1:0] csi_d3;
+  logic signed  [    EQ_DEC_N_W-1:0] re_d3;
+  logic signed  [    EQ_DEC_N_W-1:0] im_d3;
+  logic         [EQ_DEC_SHIFT_W-1:0] scale_d3;
+  logic         [     PRODUCT_W-1:0] inner_d3;
+  logic         [     PRODUCT_W-1:0] mid_d3;
+  logic         [     PRODUCT_W-1:0] outer_d3;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) valid_d3 <= 1'b0;
+    else valid_d3 <= valid_d2;
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_d2) begin
+      bin_d3 <= bin_d2;
+      test_d3 <= test_d2;
+      csi_d3 <= csi_d2[0];
+      re_d3 <= re_d2;
+      im_d3 <= im_d2;
+      scale_d3 <= scale_d2;
+      inner_d3 <= PRODUCT_W'(csi_d2[0]) *
+          PRODUCT_W'(test_d2.mod16 ? EQ_LEVEL_INNER : EQ_LEVEL_QPSK);
+      mid_d3 <= PRODUCT_W'(csi_d2[1]) * PRODUCT_W'(EQ_LEVEL_MID);
+      outer_d3 <= PRODUCT_W'(csi_d2[2]) * PRODUCT_W'(EQ_LEVEL_OUTER);
+    end
+  end
+
+  // Stage 4: levels at the error's scale, x = (c_s level) >> (27 - g)
+  logic                            valid_d4;
+  logic         [     INDEX_W-1:0] bin_d4;
+  blx_eq_test_t                    test_d4;
+  logic         [  EQ_DEC_C_W-1:0] csi_d4;
+  logic signed  [  EQ_DEC_N_W-1:0] re_d4;
+  logic signed  [  EQ_DEC_N_W-1:0] im_d4;
+  logic         [         X_W-1:0] inner_d4;
+  logic         [         X_W-1:0] mid_d4;
+  logic         [         X_W-1:0] outer_d4;
+  logic         [EQ_DEC_SHIFT_W:0] drop;
+
+  assign drop = (EQ_DEC_SHIFT_W + 1)'(LEVEL_DROP) - (EQ_DEC_SHIFT_W + 1)'(scale_d3);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) valid_d4 <= 1'b0;
+    else valid_d4 <= valid_d3;
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_d3) begin
+      bin_d4   <= bin_d3;
+      test_d4  <= test_d3;
+      csi_d4   <= csi_d3;
+      re_d4    <= re_d3;
+      im_d4    <= im_d3;
+      inner_d4 <= X_W'(inner_d3 >> drop);
+      mid_d4   <= X_W'(mid_d3 >> drop);
+      outer_d4 <= X_W'(outer_d3 >> drop);
+    end
+  end
+
+  // Stage 5: level compares and the four candidate errors of each component
+  typedef struct packed {
+    logic                     negative;
+    logic                     above;
+    logic                     below;
+    logic signed [DIFF_W-1:0] outer_plus;
+    logic signed [DIFF_W-1:0] inner_plus;
+    logic signed [DIFF_W-1:0] inner_minus;
+    logic signed [DIFF_W-1:0] outer_minus;
+  } candidates_t;
+
+  function automatic candidates_t candidates(input logic signed [EQ_DEC_N_W-1:0] value,
+                                             input logic [X_W-1:0] inner, input logic [X_W-1:0] mid,
+                                             input logic [X_W-1:0] outer);
+    candidates_t result;
+    logic signed [DIFF_W-1:0] wide;
+    wide               = DIFF_W'(value);
+    result.negative    = value[EQ_DEC_N_W-1];
+    result.above       = wide >= $signed(DIFF_W'(mid));
+    result.below       = (wide + $signed(DIFF_W'(mid))) < 0;
+    result.outer_plus  = wide - $signed(DIFF_W'(outer));
+    result.inner_plus  = wide - $signed(DIFF_W'(inner));
+    result.inner_minus = wide + $signed(DIFF_W'(inner));
+    result.outer_minus = wide + $signed(DIFF_W'(outer));
+    return result;
+  endfunction
+
+  logic                          valid_d5;
+  logic         [   INDEX_W-1:0] bin_d5;
+  blx_eq_test_t                  test_d5;
+  logic         [EQ_DEC_C_W-1:0] csi_d5;
+  candidates_t                   re_d5;
+  candidates_t                   im_d5;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) valid_d5 <= 1'b0;
+    else valid_d5 <= valid_d4;
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_d4) begin
+      bin_d5  <= bin_d4;
+      test_d5 <= test_d4;
+      csi_d5  <= csi_d4;
+      re_d5   <= candidates(re_d4, inner_d4, mid_d4, outer_d4);
+      im_d5   <= candidates(im_d4, inner_d4, mid_d4, outer_d4);
+    end
+  end
+
+  // Stage 6: decision, its error saturated to 16 bits, and the limit factor shifted by 2^t
+  function automatic logic signed [EQ_DEC_E_W-1:0] saturate_error(
+      input logic signed [DIFF_W-1:0] value);
+    localparam logic signed [DIFF_W-1:0] Max = (1 <<< (EQ_DEC_E_W - 1)) - 1;
+    localparam logic signed [DIFF_W-1:0] Min = -(1 <<< (EQ_DEC_E_W - 1));
+    if (value > Max) return EQ_DEC_E_W'(Max);
+    if (value < Min) return EQ_DEC_E_W'(Min);
+    return EQ_DEC_E_W'(value);
+  endfunction
+
+  function automatic logic signed [DIFF_W-1:0] chosen_error(input candidates_t value,
+                                                            input logic mod16);
+    if (!mod16) return value.negative ? value.inner_minus : value.inner_plus;
+    if (value.above) return value.outer_plus;
+    if (!value.negative) return value.inner_plus;
+    if (!value.below) return value.inner_minus;
+    return value.outer_minus;
+  endfunction
+
+  logic               re_outer;
+  logic               im_outer;
+  logic [CLASS_W-1:0] point_class;
+
+  assign re_outer    = test_d5.mod16 && (re_d5.above || re_d5.below);
+  assign im_outer    = test_d5.mod16 && (im_d5.above || im_d5.below);
+  assign point_class = test_d5.mod16 ? CLASS_W'(re_outer) + CLASS_W'(im_outer) : CLASS_W'(1);
+
+  logic                                                 valid_d6;
+  logic                                                 enable_d6;
+  blx_eq_point_t                                        point_d6;
+  (* keep *)logic          [                 1:0][EQ_DEC_E_W-1:0] re_d6;
+  (* keep *)logic          [                 1:0][EQ_DEC_E_W-1:0] im_d6;
+  logic          [      EQ_DEC_C_W-1:0]                 csi_d6;
+  logic          [FACTOR_SHIFTED_W-1:0]                 factor_d6;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) valid_d6 <= 1'b0;
+    else valid_d6 <= valid_d5;
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_d5) begin
+      enable_d6 <= test_d5.enable;
+      point_d6 <= '{
+          re_negative: re_d5.negative,
+          re_outer: re_outer,
+          im_negative: im_d5.negative,
+          im_outer: im_outer
+      };
+      re_d6 <= {2{saturate_error(chosen_error(re_d5, test_d5.mod16))}};
+      im_d6 <= {2{saturate_error(chosen_error(im_d5, test_d5.mod16))}};
+      csi_d6 <= csi_d5;
+      factor_d6 <= FACTOR_SHIFTED_W'(EQ_ERASE_FACTOR[bin_d5][point_class]) << test_d5.shift;
+    end
+  end
+
+  // Stage 7: squares and the limit floor(c_s F 2^t / 2^12)
+  logic                                valid_d7;
+  logic                                enable_d7;
+  blx_eq_point_t                       point_d7;
+  logic          [       SQUARE_W-1:0] square_re_d7;
+  logic          [       SQUARE_W-1:0] square_im_d7;
+  logic          [        LIMIT_W-1:0] limit_d7;
+  logic          [LIMIT_PRODUCT_W-1:0] limit_product;
+
+  assign limit_product = LIMIT_PRODUCT_W'(csi_d6) * LIMIT_PRODUCT_W'(factor_d6);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) valid_d7 <= 1'b0;
+    else valid_d7 <= valid_d6;
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_d6) begin
+      enable_d7    <= enable_d6;
+      point_d7     <= point_d6;
+      square_re_d7 <= SQUARE_W'($signed(re_d6[0]) * $signed(re_d6[1]));
+      square_im_d7 <= SQUARE_W'($signed(im_d6[0]) * $signed(im_d6[1]));
+      limit_d7     <= LIMIT_W'(limit_product >> EQ_FACTOR_FRAC);
+    end
+  end
+
+  // Stage 8: the test, as the sign of limit - |e|^2
+  logic signed [TEST_W-1:0] margin;
+
+  assign margin = $signed(
+      TEST_W'(limit_d7)
+  ) - $signed(
+      TEST_W'(square_re_d7)
+  ) - $signed(
+      TEST_W'(square_im_d7)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) dec_mmse_valid <= 1'b0;
+    else dec_mmse_valid <= valid_d7;
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_d7) begin
+      dec_mmse_over  <= enable_d7 && margin[TEST_W-1];
+      dec_mmse_point <= point_d7;
+    end
+  end
+
+endmodule
