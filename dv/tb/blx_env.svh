@@ -264,6 +264,9 @@ class blx_settings_hook extends blx_write_hook;
       into.smooth_shift = settings.smooth_shift;
       into.miss_limit = settings.miss_limit;
       into.acq_threshold = settings.acq_threshold;
+      into.erase_en = settings.erase_en;
+      into.erase_bin_shift = settings.erase_bin_shift;
+      into.erase_burst_shift = settings.erase_burst_shift;
     end
     return into;
   endfunction

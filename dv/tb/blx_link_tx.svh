@@ -79,6 +79,99 @@ class blx_hop_draw;
   endfunction
 endclass
 
+// Interference on one hop of one link, as the tests narrow it. Symbols count as in a hop's
+// packets (0 to 13 for data, -1 for the sync symbol). The tone sits on a subcarrier of the
+// link's own frame, so it lands on that bin after the receiver's CFO correction, and its power is
+// given over the noise that the same bin collects. The burst is noise over a span of symbols,
+// ending burst_trim samples short of the span's end.
+class blx_interference;
+  rand bit tone_on;
+  rand int tone_bin;
+  rand int tone_db;
+  rand int tone_offset_hz;
+  rand int tone_phase;
+  rand int tone_first;
+  rand int tone_last;
+  rand bit burst_on;
+  rand int burst_db;
+  rand int burst_first;
+  rand int burst_symbols;
+  rand int burst_trim;
+  rand bit [1:0] antennas;
+
+  constraint c_tone {
+    tone_bin inside {[-16 : 15]};
+    tone_db inside {[0 : 30]};
+    tone_offset_hz inside {[-24000 : 24000]};
+    tone_phase inside {[0 : 1023]};
+    tone_first inside {[-1 : NUM_DATA_SYMBOLS - 1]};
+    tone_last inside {[tone_first : NUM_DATA_SYMBOLS - 1]};
+  }
+  constraint c_tone_soft {
+    soft tone_offset_hz == 0;
+    soft tone_first == -1;
+    soft tone_last == NUM_DATA_SYMBOLS - 1;
+  }
+  constraint c_burst {
+    burst_db inside {[0 : 30]};
+    burst_first inside {[0 : NUM_DATA_SYMBOLS - 1]};
+    burst_symbols inside {[1 : NUM_DATA_SYMBOLS - burst_first]};
+    burst_trim inside {[0 : SYMBOL_LEN - 1]};
+  }
+  constraint c_burst_soft {soft burst_trim == 0;}
+  constraint c_antennas {
+    antennas != 2'b00;
+    soft antennas == 2'b11;
+  }
+
+  function bit hits(int antenna);
+    return antennas[antenna];
+  endfunction
+
+  // Slot positions of a symbol's prefix start, before the hop's timing offset
+  static function int symbol_pos(int symbol);
+    return ACTIVE_FIRST_POS + SYMBOL_LEN * (symbol + 1);
+  endfunction
+
+  function bit tone_at(int pos);
+    return tone_on && pos >= symbol_pos(tone_first) && pos < symbol_pos(tone_last + 1);
+  endfunction
+
+  function bit burst_at(int pos);
+    return burst_on && pos >= symbol_pos(burst_first) &&
+        pos < symbol_pos(burst_first + burst_symbols) - burst_trim;
+  endfunction
+
+  function bit burst_symbol(int symbol);
+    return burst_on && symbol >= burst_first && symbol < burst_first + burst_symbols;
+  endfunction
+
+  function bit tone_symbol(int symbol);
+    return tone_on && symbol >= tone_first && symbol <= tone_last;
+  endfunction
+
+  function string describe();
+    string text;
+    text = "";
+    if (tone_on)
+      text = $sformatf("tone on bin %0d (%0d Hz off), %0d dB over the bin's noise, symbols %0d to %0d",
+                       tone_bin, tone_offset_hz, tone_db, tone_first, tone_last);
+    if (burst_on)
+      text = {
+        text,
+        (text == "") ? "" : ", ",
+        $sformatf(
+            "burst %0d dB over the floor on symbols %0d to %0d",
+            burst_db,
+            burst_first,
+            burst_first + burst_symbols - 1
+        )
+      };
+    if (text == "") text = "none";
+    return text;
+  endfunction
+endclass
+
 // Transmitter and channel state of one hop of one link
 class blx_tx_hop;
   blx_slot slot;
@@ -96,6 +189,9 @@ class blx_tx_hop;
   real path_phase[MAX_ANTENNAS];
   int path_delay[MAX_ANTENNAS];
   real carrier_phase[MAX_ANTENNAS];
+
+  // Tone and burst on this hop, null when the hop is clean
+  blx_interference interference;
 
   // Retune request for this hop
   longint pending_count;
@@ -152,8 +248,10 @@ class blx_link_tx;
   // Search outcomes of the model, for hops whose first packet is held up at the output
   blx_ref_rx reference;
 
-  // Test controls: forced offsets by hop index, a link that sends no signal, per-link checks
+  // Test controls: forced offsets by hop index, a link that sends no signal, per-link checks,
+  // interference by hop index
   int offset_force[int];
+  blx_interference interference_plan[int];
   bit silent;
   bit expect_misses;
   bit check_signs;
@@ -257,6 +355,7 @@ class blx_link_tx;
       hop_draw.pin_offset = 1;
       hop_draw.pinned_offset = common_draw.offset;
     end
+    if (interference_plan.exists(hop.index)) hop.interference = interference_plan[hop.index];
     if (offset_force.exists(hop.index)) begin
       hop_draw.pin_offset = 1;
       hop_draw.pinned_offset = offset_force[hop.index];
@@ -448,6 +547,45 @@ class blx_link_tx;
       angle = hop.carrier_phase[antenna] + 2.0 * PI * hop_cfo_hz(hop) * real'(count) / SAMPLE_RATE_HZ;
       re += hop_re * $cos(angle) - hop_im * $sin(angle);
       im += hop_re * $sin(angle) + hop_im * $cos(angle);
+    end
+  endfunction
+  // Tone and burst of one antenna at a stream count, with sigma the stream's noise per part.
+  // They do not pass through the link's channel, and the burst noise has its own key, so a
+  // hop's interference never depends on when or beside what it is sent.
+  function void interference(int antenna, bit [COUNT_W-1:0] count, real sigma, output real re,
+                             output real im);
+    re = 0.0;
+    im = 0.0;
+    if (!running || tuned_freq < 0) return;
+    for (int i = hops.size() - 1; i >= 0 && i >= hops.size() - 3; i--) begin
+      blx_tx_hop hop;
+      blx_interference plan;
+      int pos;
+      hop  = hops[i];
+      plan = hop.interference;
+      if (plan == null || hop.slot.freq != tuned_freq || !plan.hits(antenna)) continue;
+      pos = int'($signed(count - hop.slot.base - delta[antenna] - COUNT_W'(hop.offset)));
+      if (plan.tone_at(pos)) begin
+        real amplitude;
+        real angle;
+        amplitude = sigma * $sqrt(2.0 * $pow(10.0, real'(plan.tone_db) / 10.0) / real'(FFT_LEN));
+        angle = 2.0 * PI * real'(plan.tone_phase + 256 * antenna) / 1024.0 +
+            2.0 * PI * (real'(plan.tone_bin) / real'(FFT_LEN) +
+                        (hop_cfo_hz(hop) + real'(plan.tone_offset_hz)) / SAMPLE_RATE_HZ) *
+            real'(count - delta[antenna]);
+        re += amplitude * $cos(angle);
+        im += amplitude * $sin(angle);
+      end
+      if (plan.burst_at(pos)) begin
+        real noise_re;
+        real noise_im;
+        real scale;
+        scale = sigma * $pow(10.0, real'(plan.burst_db) / 20.0);
+        blx_noise::gaussian(key ^ 32'hb0a5_7000 ^ 32'(antenna << 8), {hop.slot.hop, 16'(pos)},
+                            noise_re, noise_im);
+        re += scale * noise_re;
+        im += scale * noise_im;
+      end
     end
   endfunction
 endclass

@@ -8,11 +8,15 @@ class blx_link_settings;
   rand bit [7:0] acq_threshold;
   rand bit [GAIN_W-1:0] gain_a;
   rand bit [GAIN_W-1:0] gain_b;
+  rand bit erase_en;
+  rand bit [ERASE_SHIFT_W-1:0] erase_bin_shift;
+  rand bit [ERASE_SHIFT_W-1:0] erase_burst_shift;
 
   bit keep_mod;
   bit keep_smoothing;
   bit keep_acq;
   bit keep_gains;
+  bit keep_erase;
   int now_mod16;
   int now_smooth_en;
   int now_smooth_shift;
@@ -20,6 +24,9 @@ class blx_link_settings;
   int now_acq_threshold;
   int now_gain_a;
   int now_gain_b;
+  int now_erase_en;
+  int now_erase_bin_shift;
+  int now_erase_burst_shift;
 
   // Shifts past 4 are valid, but the pilot estimate then lags the phase loop for most of a hop
   // after a cold search, so the sign check would no longer hold. Gains stay within 0.75 to 1.5.
@@ -36,6 +43,10 @@ class blx_link_settings;
     keep_gains -> gain_a == now_gain_a && gain_b == now_gain_b;
     !keep_gains -> gain_a inside {[12'h0C0 : 12'h180]} && gain_b inside {[12'h0C0 : 12'h180]};
   }
+  constraint c_erase {
+    keep_erase -> erase_en == now_erase_en && erase_bin_shift == now_erase_bin_shift &&
+        erase_burst_shift == now_erase_burst_shift;
+  }
 
   function void follow(blx_link_cfg_t settings);
     now_mod16 = settings.mod16;
@@ -45,10 +56,14 @@ class blx_link_settings;
     now_acq_threshold = settings.acq_threshold;
     now_gain_a = settings.gain_a;
     now_gain_b = settings.gain_b;
+    now_erase_en = settings.erase_en;
+    now_erase_bin_shift = settings.erase_bin_shift;
+    now_erase_burst_shift = settings.erase_burst_shift;
     keep_mod = 1;
     keep_smoothing = 1;
     keep_acq = 1;
     keep_gains = 1;
+    keep_erase = 1;
   endfunction
 
   function blx_link_cfg_t value();
@@ -61,6 +76,9 @@ class blx_link_settings;
     settings.acq_threshold = acq_threshold;
     settings.gain_a = gain_a;
     settings.gain_b = gain_b;
+    settings.erase_en = erase_en;
+    settings.erase_bin_shift = erase_bin_shift;
+    settings.erase_burst_shift = erase_burst_shift;
     return settings;
   endfunction
 endclass

@@ -46,7 +46,12 @@ class blx_channel;
     real im;
     real noise_re;
     real noise_im;
+    real extra_re;
+    real extra_im;
     link.signal(antenna, count, re, im);
+    link.interference(antenna, count, sigma, extra_re, extra_im);
+    re += extra_re;
+    im += extra_im;
     if (link.running || noise_when_idle) begin
       blx_noise::gaussian(key ^ 32'(link.session << 20), count, noise_re, noise_im);
       re += sigma * noise_re;

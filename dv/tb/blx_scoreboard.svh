@@ -19,11 +19,55 @@ class blx_link_score;
   int first_dropped_then_kept;
   longint bits_checked;
   longint sign_errors;
+  int erased_bins;
+  int erased_symbols;
+  int zero_bins;
   int errors;
 
   function new();
     latency_min = 1 << 30;
     first_dropped_hop = -1;
+  endfunction
+endclass
+
+// What the erasure tests count on one processed symbol. An erased bin is the tap's mark, a zero
+// bin has every one of its LLRs zero at the output, and a corner bin was sent on a 16-QAM corner.
+class blx_erase_record;
+  localparam int WRONG_MIN = 8;
+
+  int hop_index;
+  int hop;
+  int symbol;
+  bit first;
+  bit mod16;
+  bit model_burst;
+  bit signs_known;
+  bit erased[NUM_DATA_BINS];
+  bit zero[NUM_DATA_BINS];
+  bit corner[NUM_DATA_BINS];
+  int wrong[NUM_DATA_BINS];
+  longint csi[NUM_DATA_BINS];
+  real csi_db;
+
+  function int count_erased();
+    int total;
+    total = 0;
+    foreach (erased[j]) total += erased[j];
+    return total;
+  endfunction
+
+  function int count_zero();
+    int total;
+    total = 0;
+    foreach (zero[j]) total += zero[j];
+    return total;
+  endfunction
+
+  function int count_wrong();
+    int total;
+    total = 0;
+    foreach (wrong[j]) total += wrong[j];
+    return total;
   endfunction
 endclass
 
@@ -55,6 +99,10 @@ class blx_scoreboard;
   blx_eq_symbol equalized[MAX_LINKS][$];
   bit record_equalized;
   blx_eq_symbol equalized_log[MAX_LINKS][$];
+
+  // Erasure figures of every processed symbol, kept for a test
+  bit record_erasure;
+  blx_erase_record erase_log[MAX_LINKS][$];
 
   function new(blx_tb_cfg cfg, blx_sample_driver samples, std::mailbox#(blx_llr_packet) packets);
     this.cfg = cfg;
@@ -109,8 +157,10 @@ class blx_scoreboard;
     end
   endfunction
 
-  // The equalized bins and CSI of a processed symbol, bit for bit against the model's
-  function void check_equalized(int number, blx_llr_packet packet, blx_ref_packet expected);
+  // The equalized bins, CSI and erased marks of a processed symbol, bit for bit against the
+  // model's. Returns the tap's symbol, or null when none matched.
+  function blx_eq_symbol check_equalized(int number, blx_llr_packet packet,
+                                         blx_ref_packet expected);
     blx_eq_symbol seen;
     blx_link_score state;
     string text;
@@ -130,7 +180,7 @@ class blx_scoreboard;
     if (seen == null) begin
       state.eq_mismatches++;
       fail(number, $sformatf("no equalized symbol came before %s", packet.describe()));
-      return;
+      return null;
     end
     state.eq_symbols++;
     text  = "";
@@ -144,21 +194,24 @@ class blx_scoreboard;
     for (int j = 0; j < NUM_DATA_BINS; j++) begin
       if (longint'(seen.values[j].re) == expected.z[j].re &&
           longint'(seen.values[j].im) == expected.z[j].im &&
-          longint'(seen.values[j].csi) == expected.csi[j])
+          longint'(seen.values[j].csi) == expected.csi[j] &&
+          seen.values[j].erased == expected.erased[j])
         continue;
       wrong++;
       if (wrong <= 4)
         text = {
           text,
           $sformatf(
-              " bin %0d (%0d, %0d) csi %0d / (%0d, %0d) csi %0d",
+              " bin %0d (%0d, %0d) csi %0d erased %0b / (%0d, %0d) csi %0d erased %0b",
               j,
               seen.values[j].re,
               seen.values[j].im,
               seen.values[j].csi,
+              seen.values[j].erased,
               expected.z[j].re,
               expected.z[j].im,
-              expected.csi[j]
+              expected.csi[j],
+              expected.erased[j]
           )
         };
     end
@@ -172,6 +225,64 @@ class blx_scoreboard;
         state.errors++;
       end
     end
+    return seen;
+  endfunction
+
+  // Erasure figures of a processed symbol, from the tap, the output and the sent bits
+  function void note_erasure(int number, blx_llr_packet packet, blx_ref_packet expected,
+                             blx_eq_symbol seen);
+    blx_erase_record record;
+    blx_tx_hop hop;
+    blx_link_score state;
+    int per_bin;
+    real csi_sum;
+    state = score[number];
+    hop = links[number].find_hop(packet.user.hop);
+    record = new();
+    record.hop = packet.user.hop;
+    record.hop_index = (hop != null) ? hop.index : -1;
+    record.symbol = packet.user.symbol;
+    record.first = expected.first_of_hop;
+    record.mod16 = packet.user.mod16;
+    record.model_burst = expected.burst;
+    per_bin = bits_per_symbol(packet.user.mod16) / NUM_DATA_BINS;
+    record.signs_known = hop != null && hop.whole() && links[number].check_signs &&
+        !packet.user.acq_miss && packet.user.mod16 == hop.cfg.mod16 &&
+        packet.beats.size() == beats_per_symbol(hop.cfg.mod16);
+    csi_sum = 0.0;
+    for (int j = 0; j < NUM_DATA_BINS; j++) begin
+      record.zero[j] = 1;
+      for (int n = per_bin * j; n < per_bin * (j + 1); n++) begin
+        int value;
+        value = packet.llr(n);
+        if (value != 0) record.zero[j] = 0;
+        if (record.signs_known) begin
+          bit sent;
+          sent = hop.bit_of(record.symbol, n);
+          if ((value >= blx_erase_record::WRONG_MIN && sent) ||
+              (value <= -blx_erase_record::WRONG_MIN && !sent))
+            record.wrong[j]++;
+        end
+      end
+      if (seen != null) begin
+        if (seen.values[j].erased && !record.zero[j])
+          fail(number, $sformatf("%s: bin %0d is marked erased but its LLRs are not zero",
+                                 packet.describe(), j));
+        record.erased[j] = seen.values[j].erased;
+        record.csi[j] = longint'(seen.values[j].csi);
+      end else begin
+        record.erased[j] = expected.erased[j];
+        record.csi[j] = expected.csi[j];
+      end
+      csi_sum += real'(record.csi[j]) / 64.0;
+      record.corner[j] = record.signs_known && packet.user.mod16 && hop.bit_of(
+          record.symbol, 4 * j + 1) && hop.bit_of(record.symbol, 4 * j + 3);
+    end
+    record.csi_db = 10.0 * $log10((csi_sum > 0.0 ? csi_sum : 1.0e-6) / real'(NUM_DATA_BINS));
+    state.erased_bins += record.count_erased();
+    state.zero_bins += record.count_zero();
+    if (record.count_erased() == NUM_DATA_BINS) state.erased_symbols++;
+    if (record_erasure) erase_log[number].push_back(record);
   endfunction
 
   function void check(blx_llr_packet packet);
@@ -252,7 +363,12 @@ class blx_scoreboard;
     for (int b = 0; same && b < packet.beats.size(); b++)
     if (packet.beats[b] != expected.beat(b)) same = 0;
     state.exact_packets++;
-    if (!packet.user.dropped && cfg.eq_tap) check_equalized(number, packet, expected);
+    if (!packet.user.dropped) begin
+      blx_eq_symbol seen;
+      seen = null;
+      if (cfg.eq_tap) seen = check_equalized(number, packet, expected);
+      note_erasure(number, packet, expected, seen);
+    end
     if (!same) begin
       state.exact_mismatches++;
       if (state.exact_mismatches <= 5) begin
@@ -521,6 +637,9 @@ class blx_scoreboard;
       );
       $display("[sb] link %0d: %0d of %0d equalized symbols differ from the reference model",
                number, state.eq_mismatches, state.eq_symbols);
+      if (state.erased_bins > 0 || state.zero_bins > 0)
+        $display("[sb] link %0d: %0d bins erased, %0d symbols erased whole, %0d bins of zero LLRs",
+                 number, state.erased_bins, state.erased_symbols, state.zero_bins);
       if (taps_bound == 0 && !cfg.eq_tap)
         $display("[sb] link %0d: no equalizer tap (EQ_TAP=0), equalized bins not compared", number);
       else if (taps_bound == 0) fail(number, "the equalizer tap is not bound, equalized bins unchecked");

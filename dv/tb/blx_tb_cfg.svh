@@ -40,6 +40,9 @@ class blx_tb_cfg;
   // Search threshold, the value the acquisition section uses in tests
   int acq_threshold = 113;
 
+  // Erasure switched on in every settings write of the test
+  bit erase_on = 0;
+
   // Far ends
   int rf_ready_pct = 60;
   int llr_ready_pct = 75;
@@ -101,6 +104,7 @@ class blx_tb_cfg;
     if ($value$plusargs("ACQ_HOPS_MIN=%d", value)) acq_hops_min = value;
     if ($value$plusargs("END_POS=%d", value)) end_pos = value;
     if ($value$plusargs("LINKS=%d", value)) num_run_links = value;
+    if ($value$plusargs("ERASE=%d", value)) erase_on = value != 0;
     if (snr_db_min < 0.0 || snr_db_min > snr_db) snr_db_min = snr_db;
     if ($value$plusargs("LINK=%d", value)) begin
       run_links.delete();

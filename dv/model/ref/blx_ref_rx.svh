@@ -19,6 +19,8 @@ class blx_ref_packet;
   int exponent[MAX_ANTENNAS];
   blx_ref_cint_t z[NUM_DATA_BINS];
   longint csi[NUM_DATA_BINS];
+  bit erased[NUM_DATA_BINS];
+  bit burst;
   blx_ref_cint_t cpe;
   longint snr;
   longint error;
@@ -139,6 +141,8 @@ class blx_ref_rx extends blx_ref_searcher;
     reset_cfg.acq_threshold = 8'h71;
     reset_cfg.gain_a = GAIN_W'(12'h100);
     reset_cfg.gain_b = GAIN_W'(12'h100);
+    reset_cfg.erase_bin_shift = ERASE_SHIFT_W'(3);
+    reset_cfg.erase_burst_shift = ERASE_SHIFT_W'(2);
     for (int k = 0; k < MAX_LINKS; k++) begin
       timebase[k] = new(k, num_antennas, reset_cfg);
       timebase[k].searcher = this;
