@@ -196,6 +196,10 @@ class blx_load_test extends blx_top_test;
     end
   endfunction
 
+  // Settings and interference of a link in the load test, which a derived test may change
+  virtual function void shape_load_link(int link, bit target, inout blx_link_cfg_t settings);
+  endfunction
+
   // Neighbour roles for the load test: noise only, cold restarted every hop, or plain
   task make_neighbours(int target, output int noisy[$], output int cold[$]);
     int role;
@@ -224,6 +228,7 @@ class blx_load_test extends blx_top_test;
         end
         default: ;
       endcase
+      shape_load_link(link, 1'b0, settings);
       write_shadow(link, settings);
       role++;
     end
@@ -279,6 +284,7 @@ class blx_load_test extends blx_top_test;
         })
       $fatal(1, "no target settings");
     target_settings = settings_draw.value();
+    shape_load_link(target, 1'b1, target_settings);
     if (!landing.randomize() with {position inside {[100 : 500]};}) $fatal(1, "no stall position");
     stall_pos = landing.position;
     bring_up();

@@ -6,6 +6,7 @@ package blx_top_tests_pkg;
   import blx_ref_pkg::*;
 
   typedef class blx_quality_test;
+  typedef class blx_erasure_test;
 
   // Knobs each test starts from, before plusargs override them
   function automatic void apply_test_defaults(blx_tb_cfg cfg);
@@ -33,7 +34,7 @@ package blx_top_tests_pkg;
       "shadow": cfg.hops = 5;
       "multi": cfg.num_run_links = 4;
       "smooth": cfg.hops = 4;
-      "load", "full_load", "overflow", "stall", "stop", "cold", "acq", "random": begin
+      "load", "full_load", "overflow", "stall", "stop", "cold", "acq", "random", "erase_load": begin
         cfg.num_run_links = cfg.num_links;
         cfg.hops = 3;
         cfg.period_min = MIN_CYCLES_PER_SAMPLE;
@@ -56,7 +57,7 @@ package blx_top_tests_pkg;
           end
           "stop": cfg.follow_drops = 1;
           "cold": cfg.hops = 4;
-          "load": cfg.hops = 4;
+          "load", "erase_load": cfg.hops = 4;
           "random": begin
             cfg.hops = 8;
             cfg.align_streams = 0;
@@ -218,6 +219,7 @@ package blx_top_tests_pkg;
       bit [1:0] resp;
       blx_settings_hook cfg_hook;
       blx_settings_hook gain_hook;
+      if (cfg.erase_on) settings.erase_en = 1'b1;
       cfg_hook  = new(env, link, 1'b0, settings);
       gain_hook = new(env, link, 1'b1, settings);
       regs.write_link_cfg(link, settings, resp, cfg_hook, gain_hook);
@@ -289,6 +291,8 @@ package blx_top_tests_pkg;
         "multi": test_multi();
         "smooth": test_smooth();
         "evm", "pilot_null", "smooth_cold": blx_quality_test::run_in(env, errors);
+        "erase_clean", "erase_tone", "erase_burst", "erase_enable", "erase_load":
+        blx_erasure_test::run_in(env, errors);
         default: $fatal(1, "unknown test %s", cfg.test_name);
       endcase
       finish();
@@ -817,6 +821,7 @@ package blx_top_tests_pkg;
 
   `include "blx_top_load_tests.svh"
   `include "blx_top_quality_tests.svh"
+  `include "blx_top_erasure_tests.svh"
   `include "blx_top_corner_tests.svh"
   `include "blx_top_random_tests.svh"
 endpackage
