@@ -1,6 +1,7 @@
 // Transaction-level model of the link statistics and interrupt causes
 package link_stats_model_pkg;
   import blx_pkg::*;
+  import blx_regs_pkg::NUM_IRQ_CAUSES;
 
   localparam int EVM_LATENCY = 3;
 
@@ -11,9 +12,11 @@ package link_stats_model_pkg;
     bit [15:0] dropped[MAX_LINKS];
     bit [15:0] late[MAX_LINKS];
     bit [15:0] snr[MAX_LINKS];
+    bit [15:0] erased_bins[MAX_LINKS];
+    bit [15:0] bursts[MAX_LINKS];
     bit [19:0] evm_state[MAX_LINKS];
-    bit [4:0] irq_status[MAX_LINKS];
-    bit [4:0] irq_enable[MAX_LINKS];
+    bit [NUM_IRQ_CAUSES-1:0] irq_status[MAX_LINKS];
+    bit [NUM_IRQ_CAUSES-1:0] irq_enable[MAX_LINKS];
 
     // Errors on their way through the filter pipeline, oldest first
     int evm_link_queue[$];
@@ -32,6 +35,8 @@ package link_stats_model_pkg;
         dropped[link] = 0;
         late[link] = 0;
         snr[link] = 0;
+        erased_bins[link] = 0;
+        bursts[link] = 0;
         evm_state[link] = 0;
         irq_status[link] = 0;
         irq_enable[link] = 0;
@@ -52,6 +57,8 @@ package link_stats_model_pkg;
       dropped[link] = 0;
       late[link] = 0;
       snr[link] = 0;
+      erased_bins[link] = 0;
+      bursts[link] = 0;
       evm_state[link] = 0;
       for (int i = evm_link_queue.size() - 1; i >= 0; i--) begin
         if (evm_link_queue[i] == link) begin
@@ -73,6 +80,14 @@ package link_stats_model_pkg;
 
     function void retune_late(int link);
       late[link] = saturating_increment(late[link]);
+    endfunction
+
+    // One job's erasure report: the bin test's count, or a burst symbol
+    function void erase_report(int link, int bin_count, bit burst);
+      int sum;
+      sum = int'(erased_bins[link]) + bin_count;
+      erased_bins[link] = (sum > 16'hFFFF) ? 16'hFFFF : 16'(sum);
+      if (burst) bursts[link] = saturating_increment(bursts[link]);
     endfunction
 
     function void pilot_snr(int link, bit [15:0] value);
@@ -105,7 +120,8 @@ package link_stats_model_pkg;
     endfunction
 
     // Acknowledge and set of one cycle: a cause that sets in the acknowledge cycle stays set.
-    function void irq_cycle(int link, bit [4:0] set, bit [4:0] ack);
+    function void irq_cycle(int link, bit [NUM_IRQ_CAUSES-1:0] set,
+                            bit [NUM_IRQ_CAUSES-1:0] ack);
       irq_status[link] = (irq_status[link] & ~ack) | set;
     endfunction
 
@@ -120,9 +136,15 @@ package link_stats_model_pkg;
       return vector;
     endfunction
 
-    static function bit [4:0] causes_of(blx_link_events_t events, bit dropped_pulse);
+    static function bit [NUM_IRQ_CAUSES-1:0] causes_of(blx_link_events_t events,
+                                                       bit dropped_pulse, bit burst_pulse = 1'b0);
       return {
-        events.skew_error, events.retune_late, dropped_pulse, events.went_cold, events.search_miss
+        burst_pulse,
+        events.skew_error,
+        events.retune_late,
+        dropped_pulse,
+        events.went_cold,
+        events.search_miss
       };
     endfunction
   endclass

@@ -6,7 +6,9 @@ module tb_link_stats;
 
   localparam int NUM_LINKS = MAX_LINKS;
   localparam int RANDOM_CYCLES = 40000;
-  localparam int SATURATION_CYCLES = 66000;
+  // Long enough for the burst counter too, which counts on 15 of every 16 cycles there
+  localparam int SATURATION_CYCLES = 70000;
+  localparam int MAX_ERASED_BINS = 20;
   localparam int WATCHDOG_CYCLES = 200000;
   localparam int SATURATED_LINK = 3;
 
@@ -22,6 +24,10 @@ module tb_link_stats;
   logic                               demap_stats_valid;
   logic               [   LINK_W-1:0] demap_stats_link;
   logic               [         15:0] demap_stats_err;
+  logic                               eq_stats_erase_valid;
+  logic                  [LINK_W-1:0] eq_stats_erase_link;
+  logic            [ERASE_BINS_W-1:0] eq_stats_erase_bins;
+  logic                               eq_stats_erase_burst;
   logic               [MAX_LINKS-1:0] regs_stats_clear;
   blx_irq_causes_t    [MAX_LINKS-1:0] regs_stats_irq_ack;
   blx_irq_causes_t    [MAX_LINKS-1:0] regs_stats_irq_enable;
@@ -45,6 +51,10 @@ module tb_link_stats;
       .demap_stats_valid     (demap_stats_valid),
       .demap_stats_link      (demap_stats_link),
       .demap_stats_err       (demap_stats_err),
+      .eq_stats_erase_valid  (eq_stats_erase_valid),
+      .eq_stats_erase_link   (eq_stats_erase_link),
+      .eq_stats_erase_bins   (eq_stats_erase_bins),
+      .eq_stats_erase_burst  (eq_stats_erase_burst),
       .regs_stats_clear      (regs_stats_clear),
       .regs_stats_irq_ack    (regs_stats_irq_ack),
       .regs_stats_irq_enable (regs_stats_irq_enable),
@@ -81,6 +91,10 @@ module tb_link_stats;
     demap_stats_valid   = 1'b0;
     demap_stats_link    = '0;
     demap_stats_err     = '0;
+    eq_stats_erase_valid = 1'b0;
+    eq_stats_erase_link = '0;
+    eq_stats_erase_bins = '0;
+    eq_stats_erase_burst = 1'b0;
     regs_stats_clear    = '0;
     regs_stats_irq_ack  = '0;
   endtask
@@ -106,6 +120,10 @@ module tb_link_stats;
         mismatch("snr", link, stats_regs_info[link].snr, model.snr[link]);
       if (stats_regs_info[link].evm !== model.evm(link))
         mismatch("evm", link, stats_regs_info[link].evm, model.evm(link));
+      if (stats_regs_info[link].erased_bins !== model.erased_bins[link])
+        mismatch("erased bins", link, stats_regs_info[link].erased_bins, model.erased_bins[link]);
+      if (stats_regs_info[link].bursts !== model.bursts[link])
+        mismatch("bursts", link, stats_regs_info[link].bursts, model.bursts[link]);
       if (stats_regs_irq_status[link] !== model.irq_status[link])
         mismatch("irq status", link, stats_regs_irq_status[link], model.irq_status[link]);
       if (stats_regs_irq_pending[link] !== model.pending(link))
@@ -115,8 +133,18 @@ module tb_link_stats;
   endtask
 
   // Drive one cycle of stimulus, step the model through the edge and compare
+  // A job reports either its bin test's count or a burst with no bins
+  function automatic int random_bins();
+    case ($urandom_range(3))
+      0: return 0;
+      1: return MAX_ERASED_BINS;
+      default: return $urandom_range(MAX_ERASED_BINS);
+    endcase
+  endfunction
+
   task automatic run_cycle(input int hit_link, input int drop_link, input int late_link,
-                           input int random_level);
+                           input int random_level, input int erase_link = -1,
+                           input int erase_bins = 0, input bit erase_burst = 1'b0);
     blx_link_events_t [MAX_LINKS-1:0] events;
     logic [MAX_LINKS-1:0] drops;
     blx_irq_causes_t [MAX_LINKS-1:0] acks;
@@ -129,6 +157,10 @@ module tb_link_stats;
     logic err_valid;
     logic [LINK_W-1:0] err_link;
     logic [15:0] err_value;
+    logic erase_valid;
+    logic [LINK_W-1:0] erase_link_value;
+    int erase_count;
+    bit burst;
 
     events = '0;
     drops = '0;
@@ -142,6 +174,10 @@ module tb_link_stats;
     err_valid = 1'b0;
     err_link = '0;
     err_value = '0;
+    erase_valid = 1'b0;
+    erase_link_value = '0;
+    erase_count = 0;
+    burst = 1'b0;
 
     // Random traffic
     if (random_level > 0) begin
@@ -169,6 +205,10 @@ module tb_link_stats;
       err_value = 16'($urandom());
       if (int'(err_link) == recent_demap_link[0] || int'(err_link) == recent_demap_link[1])
         err_valid = 1'b0;
+      erase_valid = ($urandom_range(99) < 30);
+      erase_link_value = LINK_W'($urandom_range(NUM_LINKS - 1));
+      burst = ($urandom_range(99) < 15);
+      erase_count = burst ? 0 : random_bins();
     end
 
     // Directed parts of the cycle
@@ -180,6 +220,13 @@ module tb_link_stats;
     end
     if (drop_link >= 0) drops[drop_link] = 1'b1;
     if (late_link >= 0) events[late_link].retune_late = 1'b1;
+    if (erase_link >= 0) begin
+      clears[erase_link] = 1'b0;
+      erase_valid = 1'b1;
+      erase_link_value = LINK_W'(erase_link);
+      erase_count = erase_bins;
+      burst = erase_burst;
+    end
 
     pool_result_valid    = result_valid;
     pool_result          = result;
@@ -191,6 +238,10 @@ module tb_link_stats;
     demap_stats_valid    = err_valid;
     demap_stats_link     = err_link;
     demap_stats_err      = err_value;
+    eq_stats_erase_valid = erase_valid;
+    eq_stats_erase_link  = erase_link_value;
+    eq_stats_erase_bins  = ERASE_BINS_W'(erase_count);
+    eq_stats_erase_burst = burst;
     regs_stats_clear     = clears;
     regs_stats_irq_ack   = acks;
 
@@ -202,10 +253,14 @@ module tb_link_stats;
     if (result_valid) model.search_result(int'(result.link), result.hit);
     if (snr_valid) model.pilot_snr(int'(snr_link), snr_value);
     if (err_valid) model.decision_error(int'(err_link), err_value);
+    if (erase_valid) model.erase_report(int'(erase_link_value), erase_count, burst);
     for (int link = 0; link < NUM_LINKS; link++) begin
+      bit burst_here;
+      burst_here = erase_valid && burst && int'(erase_link_value) == link;
       if (drops[link]) model.symbol_dropped(link);
       if (events[link].retune_late) model.retune_late(link);
-      model.irq_cycle(link, link_stats_model::causes_of(events[link], drops[link]), acks[link]);
+      model.irq_cycle(link, link_stats_model::causes_of(events[link], drops[link], burst_here),
+                      acks[link]);
       if (clears[link]) model.clear(link);
     end
 
@@ -298,6 +353,62 @@ module tb_link_stats;
     end
   endtask
 
+  // Erasure reports of one link after a start: what erasure off reports, then the register map's
+  // example of 3 bins erased in one symbol and a burst symbol after it
+  task automatic erase_example();
+    localparam int LINK = 9;
+    regs_stats_clear = MAX_LINKS'(1) << LINK;
+    model.clear(LINK);
+    expected_irq = |model.pending_vector();
+    @(posedge clk);
+    model.evm_edge();
+    @(negedge clk);
+    regs_stats_clear = '0;
+    compare();
+    repeat (3) run_cycle(-1, -1, -1, 0, LINK, 0, 1'b0);
+    if (stats_regs_info[LINK].erased_bins !== 16'd0 || stats_regs_info[LINK].bursts !== 16'd0 ||
+        stats_regs_irq_status[LINK].burst !== 1'b0) begin
+      errors++;
+      $error("a report of no bins and no burst moved the erasure statistics of link %0d", LINK);
+    end
+    run_cycle(-1, -1, -1, 0, LINK, 3, 1'b0);
+    run_cycle(-1, -1, -1, 0, LINK, 0, 1'b1);
+    if ({stats_regs_info[LINK].bursts, stats_regs_info[LINK].erased_bins} !== 32'h0001_0003 ||
+        stats_regs_irq_status[LINK].burst !== 1'b1) begin
+      errors++;
+      $error("3 erased bins and a burst read 0x%08h with burst cause %0b on link %0d",
+             {stats_regs_info[LINK].bursts, stats_regs_info[LINK].erased_bins},
+             stats_regs_irq_status[LINK].burst, LINK);
+    end
+  endtask
+
+  // W1C of the burst cause in the cycle a burst is reported again
+  task automatic burst_ack_in_set_cycle();
+    localparam int LINK = 11;
+    blx_irq_causes_t [MAX_LINKS-1:0] acks;
+    run_cycle(-1, -1, -1, 0, LINK, 0, 1'b1);
+    acks = '0;
+    acks[LINK].burst = 1'b1;
+    acks[LINK].went_cold = 1'b1;
+    regs_stats_irq_ack = acks;
+    expected_irq = |model.pending_vector();
+    model.erase_report(LINK, 0, 1'b1);
+    model.irq_cycle(LINK, link_stats_model::causes_of('0, 1'b0, 1'b1), acks[LINK]);
+    eq_stats_erase_valid = 1'b1;
+    eq_stats_erase_link  = LINK_W'(LINK);
+    eq_stats_erase_bins  = '0;
+    eq_stats_erase_burst = 1'b1;
+    @(posedge clk);
+    model.evm_edge();
+    @(negedge clk);
+    idle_inputs();
+    compare();
+    if (stats_regs_irq_status[LINK].burst !== 1'b1) begin
+      errors++;
+      $error("burst cause acknowledged in the cycle a burst set it was cleared");
+    end
+  endtask
+
   initial begin
     model = new(NUM_LINKS);
     errors = 0;
@@ -341,14 +452,20 @@ module tb_link_stats;
 
     ack_in_set_cycle();
     evm_example();
+    erase_example();
+    burst_ack_in_set_cycle();
 
-    // Saturation of every counter on one link
+    // Saturation of every counter on one link. The erased bin count goes up by 20 on every
+    // sixteenth cycle, so it passes 0xFFFF by more than one, and a burst comes on the others.
     for (int cycle = 0; cycle < SATURATION_CYCLES; cycle++) begin
-      run_cycle(SATURATED_LINK, SATURATED_LINK, SATURATED_LINK, (cycle % 16 == 0) ? 1 : 0);
+      run_cycle(SATURATED_LINK, SATURATED_LINK, SATURATED_LINK, (cycle % 16 == 0) ? 1 : 0,
+                SATURATED_LINK, (cycle % 16 == 0) ? MAX_ERASED_BINS : 0, cycle % 16 != 0);
     end
     if (stats_regs_info[SATURATED_LINK].search_hits !== 16'hFFFF ||
         stats_regs_info[SATURATED_LINK].dropped !== 16'hFFFF ||
-        stats_regs_info[SATURATED_LINK].retunes_late !== 16'hFFFF) begin
+        stats_regs_info[SATURATED_LINK].retunes_late !== 16'hFFFF ||
+        stats_regs_info[SATURATED_LINK].erased_bins !== 16'hFFFF ||
+        stats_regs_info[SATURATED_LINK].bursts !== 16'hFFFF) begin
       errors++;
       $error("counters of link %0d did not saturate", SATURATED_LINK);
     end
