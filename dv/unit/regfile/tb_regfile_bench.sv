@@ -1,6 +1,7 @@
 // One build of the register file with its stimulus and checks
 module tb_regfile_bench
   import blx_pkg::*;
+  import blx_regs_pkg::NUM_IRQ_CAUSES;
   import link_stats_model_pkg::*;
   import tb_regfile_pkg::*;
 #(
@@ -55,6 +56,10 @@ module tb_regfile_bench
   logic                                              demap_stats_valid;
   logic               [     LINK_W-1:0]              demap_stats_link;
   logic               [           15:0]              demap_stats_err;
+  logic                                              eq_stats_erase_valid;
+  logic                                 [LINK_W-1:0] eq_stats_erase_link;
+  logic                           [ERASE_BINS_W-1:0] eq_stats_erase_bins;
+  logic                                              eq_stats_erase_burst;
   logic                                              irq;
 
   blx_regfile #(
@@ -101,6 +106,10 @@ module tb_regfile_bench
       .demap_stats_valid  (demap_stats_valid),
       .demap_stats_link   (demap_stats_link),
       .demap_stats_err    (demap_stats_err),
+      .eq_stats_erase_valid(eq_stats_erase_valid),
+      .eq_stats_erase_link(eq_stats_erase_link),
+      .eq_stats_erase_bins(eq_stats_erase_bins),
+      .eq_stats_erase_burst(eq_stats_erase_burst),
       .irq                (irq)
   );
 
@@ -180,7 +189,7 @@ module tb_regfile_bench
   task automatic write_check(input int addr, input bit [31:0] data, input bit [3:0] strobe);
     bit [1:0] resp;
     bit [1:0] expected_resp;
-    bit [4:0] ack;
+    bit [NUM_IRQ_CAUSES-1:0] ack;
     axi_write(addr, data, strobe, $urandom_range(2), $urandom_range(2), $urandom_range(2), resp);
     expected_resp = model.write(addr, data, strobe, ack);
     if (addr >= 'h100 && expected_resp == OKAY) begin
@@ -238,8 +247,9 @@ module tb_regfile_bench
     for (int link = 0; link < MAX_LINKS; link++) begin
       blx_link_cfg_t shadow;
       blx_link_cfg_t active;
-      shadow = regfile_model::cfg_struct(model.cfg[link], model.gain[link]);
-      active = regfile_model::cfg_struct(model.cfg_active[link], model.gain_active[link]);
+      shadow = regfile_model::cfg_struct(model.cfg[link], model.gain[link], model.erase_cfg[link]);
+      active = regfile_model::cfg_struct(model.cfg_active[link], model.gain_active[link],
+                                         model.erase_active[link]);
       if (regs_cfg_shadow[link] !== shadow) begin
         fail($sformatf("regs_cfg_shadow[%0d] %p, expected %p", link, regs_cfg_shadow[link], shadow
              ));
@@ -264,6 +274,10 @@ module tb_regfile_bench
     demap_stats_valid   = 1'b0;
     demap_stats_link    = '0;
     demap_stats_err     = '0;
+    eq_stats_erase_valid = 1'b0;
+    eq_stats_erase_link = '0;
+    eq_stats_erase_bins = '0;
+    eq_stats_erase_burst = 1'b0;
   endtask
 
   task automatic randomize_levels();
@@ -308,18 +322,36 @@ module tb_regfile_bench
     pool_result_valid         = 1'b0;
   endtask
 
+  // One job's erasure report on one link
+  task automatic erase_report(input int link, input int bin_count, input bit burst);
+    eq_stats_erase_valid = 1'b1;
+    eq_stats_erase_link  = LINK_W'(link);
+    eq_stats_erase_bins  = ERASE_BINS_W'(bin_count);
+    eq_stats_erase_burst = burst;
+    model.stats.erase_report(link, bin_count, burst);
+    model.stats.irq_cycle(link, link_stats_model::causes_of('0, 1'b0, burst), '0);
+    @(negedge clk);
+    eq_stats_erase_valid = 1'b0;
+    eq_stats_erase_burst = 1'b0;
+  endtask
+
   task automatic random_events(input int count);
     repeat (count) begin
       blx_link_events_t events;
       events = blx_link_events_t'($urandom());
       pulse_events($urandom_range(NUM_LINKS - 1), events, 1'($urandom_range(1)), $urandom_range(2
                    ) - 1);
+      if ($urandom_range(1)) begin
+        bit burst;
+        burst = ($urandom_range(3) == 0);
+        erase_report($urandom_range(NUM_LINKS - 1), burst ? 0 : $urandom_range(20), burst);
+      end
     end
   endtask
 
   // Reset, with accesses waiting from the first cycle of the context clear
   task automatic reset_and_init(input bit mid_traffic);
-    bit [ 4:0] ack;
+    bit [NUM_IRQ_CAUSES-1:0] ack;
     bit [ 1:0] resp;
     bit [31:0] data;
     bit [31:0] expected_data;
@@ -426,27 +458,47 @@ module tb_regfile_bench
     link = $urandom_range(NUM_LINKS - 1);
     write_check(link_addr(link, OFFSET_CFG), $urandom(), 4'hF);
     write_check(link_addr(link, OFFSET_GAIN), $urandom(), 4'hF);
+    write_check(link_addr(link, OFFSET_ERASE_CFG), $urandom(), 4'hF);
+    read_check(link_addr(link, OFFSET_ERASE_CFG));
     read_check(link_addr(link, OFFSET_CFG_ACTIVE));
     read_check(link_addr(link, OFFSET_GAIN_ACTIVE));
+    read_check(ADDR_ERASE_ACTIVE + 4 * link);
     check_cfg_ports();
     apply_pulse((link + 1) % NUM_LINKS);
     check_cfg_ports();
+    read_check(ADDR_ERASE_ACTIVE + 4 * link);
     apply_pulse(link);
     read_check(link_addr(link, OFFSET_CFG_ACTIVE));
     read_check(link_addr(link, OFFSET_GAIN_ACTIVE));
+    read_check(ADDR_ERASE_ACTIVE + 4 * link);
+    check_cfg_ports();
+
+    // Erasure on with both shifts at their ends, then the reset values again
+    write_check(link_addr(link, OFFSET_ERASE_CFG), 32'h0000_0771, 4'hF);
+    apply_pulse(link);
+    read_check(ADDR_ERASE_ACTIVE + 4 * link);
+    check_cfg_ports();
+    write_check(link_addr(link, OFFSET_ERASE_CFG), 32'h0000_0001, 4'h1);
+    apply_pulse(link);
+    read_check(ADDR_ERASE_ACTIVE + 4 * link);
+    check_cfg_ports();
+    write_check(link_addr(link, OFFSET_ERASE_CFG), ERASE_RESET_WORD, 4'hF);
+    apply_pulse(link);
+    read_check(ADDR_ERASE_ACTIVE + 4 * link);
     check_cfg_ports();
   endtask
 
   // Shadow write whose handshake completes one cycle before, in, or after the apply cycle
-  task automatic write_near_apply(input int link, input int apply_offset);
+  task automatic write_near_apply(input int link, input int apply_offset,
+                                  input int offset = OFFSET_CFG);
     bit [31:0] data;
-    bit [ 4:0] ack;
+    bit [NUM_IRQ_CAUSES-1:0] ack;
     data = $urandom();
     if (apply_offset < 0) apply_pulse(link);
 
     // Both channels at once, so the handshake is at the next edge
     s_axil_awvalid = 1'b1;
-    s_axil_awaddr  = AXIL_ADDR_W'(link_addr(link, OFFSET_CFG));
+    s_axil_awaddr  = AXIL_ADDR_W'(link_addr(link, offset));
     s_axil_wvalid  = 1'b1;
     s_axil_wdata   = data;
     s_axil_wstrb   = 4'hF;
@@ -456,7 +508,7 @@ module tb_regfile_bench
     end
     @(posedge clk);
     if (s_axil_awready !== 1'b1 || s_axil_wready !== 1'b1) fail("write not taken at once");
-    void'(model.write(link_addr(link, OFFSET_CFG), data, 4'hF, ack));
+    void'(model.write(link_addr(link, offset), data, 4'hF, ack));
     @(negedge clk);
     s_axil_awvalid = 1'b0;
     s_axil_wvalid = 1'b0;
@@ -469,15 +521,18 @@ module tb_regfile_bench
     s_axil_bready = 1'b0;
     check_cfg_ports();
     read_check(link_addr(link, OFFSET_CFG_ACTIVE));
+    read_check(ADDR_ERASE_ACTIVE + 4 * link);
     apply_pulse(link);
     check_cfg_ports();
     read_check(link_addr(link, OFFSET_CFG_ACTIVE));
+    read_check(ADDR_ERASE_ACTIVE + 4 * link);
   endtask
 
   task automatic apply_cycle_writes();
     int link;
     link = $urandom_range(NUM_LINKS - 1);
     for (int offset = -1; offset <= 1; offset++) write_near_apply(link, offset);
+    for (int offset = -1; offset <= 1; offset++) write_near_apply(link, offset, OFFSET_ERASE_CFG);
   endtask
 
   // Start arguments, every command, and start refused while not idle
@@ -497,10 +552,14 @@ module tb_regfile_bench
     status = hop_regs_status[link];
     status.idle = 1'b1;
     set_status(link, status);
+    erase_report(link, 7, 1'b0);
+    erase_report(link, 0, 1'b1);
+    read_check(ADDR_ERASE_COUNT + 4 * link);
     write_check(link_addr(link, OFFSET_COMMAND), 32'(CMD_START), 4'hF);
     read_check(link_addr(link, OFFSET_STATUS));
     read_check(link_addr(link, OFFSET_SEARCH_COUNT));
     read_check(link_addr(link, OFFSET_EVENT_COUNT));
+    read_check(ADDR_ERASE_COUNT + 4 * link);
     write_check(link_addr(link, OFFSET_COMMAND), 32'(CMD_START), 4'hF);
 
     // Running link: start refused, stop and cold restart taken
@@ -566,7 +625,7 @@ module tb_regfile_bench
   task automatic w1c_in_set_cycle();
     int link;
     blx_link_events_t events;
-    bit [4:0] ack;
+    bit [NUM_IRQ_CAUSES-1:0] ack;
     link = $urandom_range(NUM_LINKS - 1);
     events = '0;
     events.search_miss = 1'b1;
@@ -607,7 +666,7 @@ module tb_regfile_bench
     // Clear every status and enable
     for (int other = 0; other < NUM_LINKS; other++) begin
       write_check(link_addr(other, OFFSET_IRQ_ENABLE), 32'h0, 4'hF);
-      write_check(link_addr(other, OFFSET_IRQ_STATUS), 32'h1F, 4'hF);
+      write_check(link_addr(other, OFFSET_IRQ_STATUS), 32'h3F, 4'hF);
     end
     @(negedge clk);
     if (irq !== 1'b0) fail("irq high with nothing enabled");
@@ -639,13 +698,27 @@ module tb_regfile_bench
     write_check(link_addr(link, OFFSET_IRQ_STATUS), 32'h08, 4'hF);
     @(negedge clk);
     if (irq !== 1'b0) fail("irq still high after the last W1C");
+
+    // The burst cause alone, enabled and then cleared
+    write_check(link_addr(link, OFFSET_IRQ_ENABLE), 32'h20, 4'hF);
+    erase_report(link, 0, 1'b1);
+    if (irq !== 1'b0) fail("irq rose in the cycle the burst cause set");
+    @(negedge clk);
+    if (irq !== 1'b1) fail("irq did not rise one cycle after the burst cause");
+    read_check(link_addr(link, OFFSET_IRQ_STATUS));
+    read_check(ADDR_IRQ_SUMMARY);
+    erase_report(link, 20, 1'b0);
+    write_check(link_addr(link, OFFSET_IRQ_STATUS), 32'h20, 4'hF);
+    @(negedge clk);
+    if (irq !== 1'b0) fail("irq still high after the burst cause was cleared");
+    read_check(link_addr(link, OFFSET_IRQ_STATUS));
   endtask
 
   // Write and read of one register with both handshakes in one cycle
   task automatic write_and_read_together();
     bit [31:0] old_value;
     bit [31:0] new_value;
-    bit [ 4:0] ack;
+    bit [NUM_IRQ_CAUSES-1:0] ack;
     bit [ 1:0] resp;
     model.read(ADDR_SCRATCH, old_value, resp);
     new_value = ~old_value;
@@ -677,6 +750,49 @@ module tb_regfile_bench
     s_axil_rready = 1'b0;
     void'(model.write(ADDR_SCRATCH, new_value, 4'hF, ack));
     read_check(ADDR_SCRATCH);
+  endtask
+
+  // The register map's example: 3 bins erased in one symbol, then a burst symbol, after a start
+  task automatic erase_counts();
+    int link;
+    blx_link_status_t status;
+    link = $urandom_range(NUM_LINKS - 1);
+    status = hop_regs_status[link];
+    status.idle = 1'b1;
+    set_status(link, status);
+    erase_report(link, 20, 1'b0);
+    write_check(link_addr(link, OFFSET_COMMAND), 32'(CMD_START), 4'hF);
+    erase_report(link, 0, 1'b0);
+    erase_report(link, 3, 1'b0);
+    erase_report(link, 0, 1'b1);
+    read_check(ADDR_ERASE_COUNT + 4 * link);
+    if ({model.stats.bursts[link], model.stats.erased_bins[link]} != 32'h0001_0003) begin
+      fail("model: erasure counts of the register map's example");
+    end
+    // A read whose address is taken in the cycle the bin count moves
+    begin
+      bit [31:0] expected_data;
+      bit [ 1:0] expected_resp;
+      model.read(ADDR_ERASE_COUNT + 4 * link, expected_data, expected_resp);
+      s_axil_arvalid = 1'b1;
+      s_axil_araddr  = AXIL_ADDR_W'(ADDR_ERASE_COUNT + 4 * link);
+      erase_report(link, 5, 1'b0);
+      s_axil_arvalid = 1'b0;
+      s_axil_rready  = 1'b1;
+      do @(posedge clk); while (s_axil_rvalid !== 1'b1);
+      if (s_axil_rdata !== expected_data) begin
+        fail($sformatf("erasure count read in its increment cycle returned 0x%08h, expected 0x%08h",
+                       s_axil_rdata, expected_data));
+      end
+      @(negedge clk);
+      s_axil_rready = 1'b0;
+    end
+    read_check(ADDR_ERASE_COUNT + 4 * link);
+    status.idle = 1'b0;
+    set_status(link, status);
+    @(negedge clk);
+    status.idle = 1'b1;
+    set_status(link, status);
   endtask
 
   // Pilot SNR and the EVM filter through the registers
@@ -739,6 +855,7 @@ module tb_regfile_bench
     w1c_in_set_cycle();
     interrupt_line();
     write_and_read_together();
+    erase_counts();
     quality();
     randomize_levels();
     sweep_reads();

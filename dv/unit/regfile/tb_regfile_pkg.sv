@@ -1,6 +1,7 @@
 // Register map model of the register file, written from the register map
 package tb_regfile_pkg;
   import blx_pkg::*;
+  import blx_regs_pkg::NUM_IRQ_CAUSES;
   import link_stats_model_pkg::*;
 
   typedef enum int {
@@ -21,7 +22,9 @@ package tb_regfile_pkg;
   localparam bit [31:0] CFG_FIELDS = 32'h00FF_0F73;
   localparam bit [31:0] GAIN_FIELDS = 32'h0FFF_0FFF;
   localparam bit [31:0] HOP_FIELDS = 32'h0000_FFFF;
-  localparam bit [31:0] IRQ_FIELDS = 32'h0000_001F;
+  localparam bit [31:0] IRQ_FIELDS = 32'h0000_003F;
+  localparam bit [31:0] ERASE_RESET_WORD = 32'h0000_0230;
+  localparam bit [31:0] ERASE_FIELDS = 32'h0000_0771;
 
   // Link page offsets
   localparam int OFFSET_CFG = 'h00;
@@ -39,12 +42,22 @@ package tb_regfile_pkg;
   localparam int OFFSET_QUALITY = 'h30;
   localparam int OFFSET_IRQ_STATUS = 'h34;
   localparam int OFFSET_IRQ_ENABLE = 'h38;
+  localparam int OFFSET_ERASE_CFG = 'h3C;
 
   localparam int ADDR_SCRATCH = 'h00C;
   localparam int ADDR_IRQ_SUMMARY = 'h014;
 
+  // Erasure page, one word per link in each array
+  localparam int ADDR_ERASE_ACTIVE = 'h900;
+  localparam int ADDR_ERASE_COUNT = 'h980;
+  localparam int ADDR_ERASE_END = 'hA00;
+
   function automatic int link_addr(int link, int offset);
     return 'h100 + 'h40 * link + offset;
+  endfunction
+
+  function automatic bit is_link_page(int addr);
+    return addr >= 'h100 && addr < ADDR_ERASE_ACTIVE;
   endfunction
 
   function automatic bit [31:0] strobe_mask(bit [3:0] strobe);
@@ -61,6 +74,8 @@ package tb_regfile_pkg;
     bit [31:0] gain[MAX_LINKS];
     bit [31:0] cfg_active[MAX_LINKS];
     bit [31:0] gain_active[MAX_LINKS];
+    bit [31:0] erase_cfg[MAX_LINKS];
+    bit [31:0] erase_active[MAX_LINKS];
     bit [31:0] boundary_a[MAX_LINKS];
     bit [31:0] boundary_b[MAX_LINKS];
     bit [31:0] start_hop[MAX_LINKS];
@@ -91,6 +106,8 @@ package tb_regfile_pkg;
         gain[link] = GAIN_RESET_WORD;
         cfg_active[link] = CFG_RESET_WORD;
         gain_active[link] = GAIN_RESET_WORD;
+        erase_cfg[link] = ERASE_RESET_WORD;
+        erase_active[link] = ERASE_RESET_WORD;
         boundary_a[link] = 0;
         boundary_b[link] = 0;
         start_hop[link] = 0;
@@ -113,15 +130,18 @@ package tb_regfile_pkg;
           default: return ACCESS_NONE;
         endcase
       end
+      if (word >= ADDR_ERASE_END) return ACCESS_NONE;
+      if (word >= ADDR_ERASE_ACTIVE) begin
+        return ((word % 'h80) / 4 < num_links) ? ACCESS_RO : ACCESS_NONE;
+      end
       link = (word - 'h100) / 'h40;
       if (link >= num_links) return ACCESS_NONE;
       case (word % 'h40)
         OFFSET_CFG, OFFSET_GAIN, OFFSET_BOUNDARY_A, OFFSET_BOUNDARY_B, OFFSET_START_HOP,
-        OFFSET_SEED, OFFSET_IRQ_ENABLE:
+        OFFSET_SEED, OFFSET_IRQ_ENABLE, OFFSET_ERASE_CFG:
         return ACCESS_RW;
         OFFSET_COMMAND: return ACCESS_WO;
         OFFSET_IRQ_STATUS: return ACCESS_W1C;
-        'h3C: return ACCESS_NONE;
         default: return ACCESS_RO;
       endcase
     endfunction
@@ -175,6 +195,15 @@ package tb_regfile_pkg;
         endcase
         return;
       end
+      if (word >= ADDR_ERASE_COUNT) begin
+        link = (word - ADDR_ERASE_COUNT) / 4;
+        data = {stats.bursts[link], stats.erased_bins[link]};
+        return;
+      end
+      if (word >= ADDR_ERASE_ACTIVE) begin
+        data = erase_active[(word-ADDR_ERASE_ACTIVE)/4];
+        return;
+      end
       link = (word - 'h100) / 'h40;
       case (word % 'h40)
         OFFSET_CFG: data = cfg[link];
@@ -192,6 +221,7 @@ package tb_regfile_pkg;
         OFFSET_QUALITY: data = {stats.evm(link), stats.snr[link]};
         OFFSET_IRQ_STATUS: data = 32'(stats.irq_status[link]);
         OFFSET_IRQ_ENABLE: data = 32'(stats.irq_enable[link]);
+        OFFSET_ERASE_CFG: data = erase_cfg[link];
         default: data = 0;
       endcase
     endfunction
@@ -205,7 +235,8 @@ package tb_regfile_pkg;
 
     // Write of one cycle; returns the response. Acknowledges of W1C go through stats.irq_cycle
     // by the caller, together with the causes of the same cycle.
-    function bit [1:0] write(int addr, bit [31:0] data, bit [3:0] strobe, output bit [4:0] ack);
+    function bit [1:0] write(int addr, bit [31:0] data, bit [3:0] strobe,
+                             output bit [NUM_IRQ_CAUSES-1:0] ack);
       int word;
       int link;
       ack = 0;
@@ -225,15 +256,17 @@ package tb_regfile_pkg;
       case (word % 'h40)
         OFFSET_CFG: cfg[link] = merge(cfg[link], data, strobe, CFG_FIELDS);
         OFFSET_GAIN: gain[link] = merge(gain[link], data, strobe, GAIN_FIELDS);
+        OFFSET_ERASE_CFG: erase_cfg[link] = merge(erase_cfg[link], data, strobe, ERASE_FIELDS);
         OFFSET_BOUNDARY_A: boundary_a[link] = merge(boundary_a[link], data, strobe, '1);
         OFFSET_BOUNDARY_B: boundary_b[link] = merge(boundary_b[link], data, strobe, '1);
         OFFSET_START_HOP: start_hop[link] = merge(start_hop[link], data, strobe, HOP_FIELDS);
         OFFSET_SEED: seed[link] = merge(seed[link], data, strobe, '1);
         OFFSET_IRQ_ENABLE: begin
-          stats.irq_enable[link] = 5'(merge(32'(stats.irq_enable[link]), data, strobe, IRQ_FIELDS));
+          stats.irq_enable[link] = NUM_IRQ_CAUSES'(merge(32'(stats.irq_enable[link]), data, strobe,
+                                                         IRQ_FIELDS));
         end
         OFFSET_IRQ_STATUS: begin
-          if (strobe[0]) ack = data[4:0];
+          if (strobe[0]) ack = data[NUM_IRQ_CAUSES-1:0];
         end
         OFFSET_COMMAND: begin
           if (strobe[0] && data[1:0] != 2'(CMD_NONE)) begin
@@ -258,8 +291,9 @@ package tb_regfile_pkg;
     endfunction
 
     function void apply(int link);
-      cfg_active[link]  = cfg[link];
-      gain_active[link] = gain[link];
+      cfg_active[link]   = cfg[link];
+      gain_active[link]  = gain[link];
+      erase_active[link] = erase_cfg[link];
     endfunction
 
     // The register file sees the hop sequencer's idle bit at every edge
@@ -269,7 +303,8 @@ package tb_regfile_pkg;
       end
     endfunction
 
-    static function blx_link_cfg_t cfg_struct(bit [31:0] cfg_word, bit [31:0] gain_word);
+    static function blx_link_cfg_t cfg_struct(bit [31:0] cfg_word, bit [31:0] gain_word,
+                                              bit [31:0] erase_word);
       blx_link_cfg_t value;
       value.mod16 = cfg_word[0];
       value.smooth_en = cfg_word[1];
@@ -278,6 +313,9 @@ package tb_regfile_pkg;
       value.acq_threshold = cfg_word[23:16];
       value.gain_a = gain_word[11:0];
       value.gain_b = gain_word[27:16];
+      value.erase_en = erase_word[0];
+      value.erase_bin_shift = erase_word[6:4];
+      value.erase_burst_shift = erase_word[10:8];
       return value;
     endfunction
   endclass
