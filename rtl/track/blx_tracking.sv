@@ -2,7 +2,9 @@
 // A granted job leaves for the FFT exactly three cycles later with its NCO phase, increment and
 // window shift. A hop's first data job takes the search result that waits for it and restarts
 // the loop, and every later job continues the NCO phase from the previous job of the link.
-// Feedback from the CP correlator and the CPE loop lands before the link's next grant.
+// Feedback from the CP correlator and the CPE loop lands before the link's next grant. A job's
+// timing vote waits until the job's CPE says whether the symbol was a burst, and a burst moves
+// neither the timing nor the loop.
 
 // CP beats name their antenna, so NUM_ANTENNAS is unused, and init_busy only feeds the checker.
 /* verilator lint_off UNUSEDPARAM */
@@ -93,6 +95,9 @@ module blx_tracking
   logic [EPOCH_W-1:0] job_epoch[MAX_LINKS];
   logic [HOP_W-1:0] job_hop[MAX_LINKS];
   pending_t pending[MAX_LINKS][2];
+  logic [MAX_LINKS-1:0] held_valid;
+  logic [MAX_LINKS-1:0] held_early;
+  logic [MAX_LINKS-1:0] held_late;
 
   // Grant stage 0: link state lookup
   blx_job_t job;
@@ -411,8 +416,8 @@ module blx_tracking
   logic [HOP_W-1:0] angle_hop;
   logic signed [ANGLE_W-1:0] angle;
 
-  // A hop's first symbol has no reference, so its CPE is not used
-  assign cpe_accept = est_trk_cpe_valid && !est_trk_cpe.first_of_hop;
+  // A hop's first symbol has no reference, so its CPE is not used, and neither is a burst's
+  assign cpe_accept = est_trk_cpe_valid && !est_trk_cpe.first_of_hop && !est_trk_cpe.burst;
 
   blx_trk_cpe #(
       .ANGLE_W(ANGLE_W)
@@ -456,23 +461,50 @@ module blx_tracking
 
   assign loop_sum = (LOOP_W + 1)'(error_loop) + ((LOOP_W + 1)'(error) <<< LOOP_SHIFT);
 
+  // The CPE of the same job arrives after its vote, and its burst mark decides whether the held
+  // vote counts. The vote is judged against the shift only when it is applied, which is the
+  // shift it would have met on arrival, since nothing else moves the link's shift in between.
+  logic cpe_link_held;
+  logic apply_valid;
+  logic [LINK_W-1:0] apply_link;
+  logic apply_early;
+  logic apply_late;
+
+  assign cpe_link_held = held_valid[est_trk_cpe.link];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apply_valid <= 1'b0;
+    end else begin
+      apply_valid <= est_trk_cpe_valid && !est_trk_cpe.burst && cpe_link_held;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (est_trk_cpe_valid) begin
+      apply_link  <= est_trk_cpe.link;
+      apply_early <= held_early[est_trk_cpe.link];
+      apply_late  <= held_late[est_trk_cpe.link];
+    end
+  end
+
   // CP vote with hysteresis
   vote_e vote;
   logic vote_repeat;
   logic signed [SHIFT_W-1:0] vote_shift;
 
-  assign vote_shift = shift[cp_vote_link];
+  assign vote_shift = shift[apply_link];
 
   always_comb begin
     vote = VOTE_NONE;
-    if (cp_vote_early && vote_shift > SHIFT_MIN) begin
+    if (apply_early && vote_shift > SHIFT_MIN) begin
       vote = VOTE_EARLY;
-    end else if (cp_vote_late && vote_shift < SHIFT_LATEST) begin
+    end else if (apply_late && vote_shift < SHIFT_LATEST) begin
       vote = VOTE_LATE;
     end
   end
 
-  assign vote_repeat = vote != VOTE_NONE && vote == hyst_vote[cp_vote_link];
+  assign vote_repeat = vote != VOTE_NONE && vote == hyst_vote[apply_link];
 
   // Per-link state updates
   logic [LINK_W-1:0] grant_link_s2;
@@ -511,22 +543,22 @@ module blx_tracking
         };
       end
 
-      // Fine-timing votes
-      if (cp_vote_valid) begin
+      // Fine-timing votes, once the job's CPE has shown no burst
+      if (apply_valid) begin
         if (vote == VOTE_NONE) begin
-          hyst_vote[cp_vote_link]  <= VOTE_NONE;
-          hyst_count[cp_vote_link] <= '0;
-        end else if (vote_repeat && hyst_count[cp_vote_link] == HYST_W'(HYST_SYMBOLS - 1)) begin
-          shift[cp_vote_link] <= (vote == VOTE_EARLY) ? vote_shift - 1'b1 : vote_shift + 1'b1;
-          anchor_base[cp_vote_link] <= (vote == VOTE_EARLY) ? anchor_base[cp_vote_link] + 1'b1 :
-              anchor_base[cp_vote_link] - 1'b1;
-          hyst_vote[cp_vote_link] <= VOTE_NONE;
-          hyst_count[cp_vote_link] <= '0;
+          hyst_vote[apply_link]  <= VOTE_NONE;
+          hyst_count[apply_link] <= '0;
+        end else if (vote_repeat && hyst_count[apply_link] == HYST_W'(HYST_SYMBOLS - 1)) begin
+          shift[apply_link] <= (vote == VOTE_EARLY) ? vote_shift - 1'b1 : vote_shift + 1'b1;
+          anchor_base[apply_link] <= (vote == VOTE_EARLY) ? anchor_base[apply_link] + 1'b1 :
+              anchor_base[apply_link] - 1'b1;
+          hyst_vote[apply_link] <= VOTE_NONE;
+          hyst_count[apply_link] <= '0;
         end else if (vote_repeat) begin
-          hyst_count[cp_vote_link] <= hyst_count[cp_vote_link] + 1'b1;
+          hyst_count[apply_link] <= hyst_count[apply_link] + 1'b1;
         end else begin
-          hyst_vote[cp_vote_link]  <= vote;
-          hyst_count[cp_vote_link] <= HYST_W'(1);
+          hyst_vote[apply_link]  <= vote;
+          hyst_count[apply_link] <= HYST_W'(1);
         end
       end
 
@@ -573,6 +605,31 @@ module blx_tracking
       end
     end else if (result_s4 && result_hit_s4) begin
       carried_cfo[result_link_s4] <= result_cfo_s4;
+    end
+  end
+
+  // Held votes. A vote waits for its job's CPE, which clears it whether or not it counts. A grant
+  // also clears it, so that a vote can never reach a later job of the link.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_valid <= '0;
+    end else begin
+      if (cp_vote_valid) begin
+        held_valid[cp_vote_link] <= 1'b1;
+      end
+      if (est_trk_cpe_valid) begin
+        held_valid[est_trk_cpe.link] <= 1'b0;
+      end
+      if (grant_s2) begin
+        held_valid[grant_link_s2] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cp_vote_valid) begin
+      held_early[cp_vote_link] <= cp_vote_early;
+      held_late[cp_vote_link]  <= cp_vote_late;
     end
   end
 

@@ -38,7 +38,11 @@ module blx_tracking_checker
     input logic                                            result_s3,
     input logic               [   LINK_W-1:0]              result_link_s3,
     input logic                                            result_s4,
-    input logic               [   LINK_W-1:0]              result_link_s4
+    input logic               [   LINK_W-1:0]              result_link_s4,
+    input logic               [MAX_LINKS-1:0]              held_valid,
+    input logic                                            apply_valid,
+    input logic               [   LINK_W-1:0]              apply_link,
+    input logic                                            cpe_accept
 );
 
   localparam int LATENCY = 3;
@@ -107,11 +111,38 @@ module blx_tracking_checker
       !est_trk_cpe.first_of_hop |-> !cpe_busy)
   else $error("CPE while the previous angle is still in the CORDIC");
 
+  // Every job's vote is held by the time its CPE arrives
+  a_vote_before_cpe :
+  assert property (@(posedge clk) disable iff (!rst_n) est_trk_cpe_valid |->
+      held_valid[est_trk_cpe.link] && !(cp_vote_valid && cp_vote_link == est_trk_cpe.link))
+  else $error("CPE of link %0d arrived before the vote of its job", est_trk_cpe.link);
+
+  a_burst_no_loop :
+  assert property (@(posedge clk) disable iff (!rst_n) est_trk_cpe_valid && est_trk_cpe.burst
+      |-> !cpe_accept ##1 !apply_valid)
+  else $error("burst CPE of link %0d moved the loop or the timing", est_trk_cpe.link);
+
   for (genvar l = 0; l < MAX_LINKS; l++) begin : g_link
     logic cp_open;
     logic cpe_open;
     logic vote_open;
     logic loop_open;
+    logic [EPOCH_W-1:0] vote_epoch;
+    logic [HOP_W-1:0] vote_hop;
+
+    // Epoch and hop of the job whose vote is held
+    always_ff @(posedge clk) begin
+      if (cp_vote_valid && cp_vote_link == LINK_W'(l)) begin
+        vote_epoch <= job_epoch[l];
+        vote_hop   <= job_hop[l];
+      end
+    end
+
+    a_held_vote_same_job :
+    assert property (@(posedge clk) disable iff (!rst_n) est_trk_cpe_valid &&
+        est_trk_cpe.link == LINK_W'(l) && held_valid[l] |->
+        est_trk_cpe.epoch == vote_epoch && est_trk_cpe.hop == vote_hop)
+    else $error("held vote of link %0d and its CPE belong to different jobs", l);
 
     // Feedback of the link's last job, from its arrival until it has been applied
     always_ff @(posedge clk or negedge rst_n) begin
@@ -147,7 +178,8 @@ module blx_tracking_checker
 
     a_feedback_before_grant :
     assert property (@(posedge clk) disable iff (!rst_n) sched_trk_job_valid &&
-        sched_trk_job.link == LINK_W'(l) |-> !cp_open && !cpe_open && !vote_open && !loop_open)
+        sched_trk_job.link == LINK_W'(l) |-> !cp_open && !cpe_open && !vote_open && !loop_open &&
+        !held_valid[l] && !(apply_valid && apply_link == LINK_W'(l)))
     else $error("link %0d granted before the feedback of its previous job landed", l);
 
     a_shift_range :
