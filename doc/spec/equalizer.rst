@@ -13,42 +13,49 @@ one-tap MMSE weight. Its output to the demapper is
 
 with transmitted pilots and data at unit power and s2_a the noise variance per bin of antenna
 a. It also sends tracking a common-phase correlation per job and link statistics a pilot SNR.
+With erasure on for a link, it marks the bins and symbols it sees hit by interference, and the
+demapper sends their LLRs as zero (see the erasure below).
 
 The unit top is blx_equalizer. Inside it, blx_chan_est handles one antenna symbol at a time
 (capture, per-stream state, per-bin terms, CPE and SNR), blx_combiner adds antennas A and B in
-the diversity build, and blx_mmse divides and formats the result. The path never stalls, and a
+the diversity build, blx_mmse divides and formats the result, and blx_eq_decision takes the hard
+decision and the bin test beside the division. The path never stalls, and a
 new antenna symbol can start every 32 cycles.
 
 Ports
 -----
 
-================== ===== ================ ==================================================
-port               dir   type             meaning
-================== ===== ================ ==================================================
-init_busy          in    1                context clear running, no beats arrive
-init_clear_valid   in    1                clear the state of stream init_clear_index
-init_clear_index   in    5                stream to clear
-fft_est_valid      in    1                null or pilot bin
-fft_est_antenna    in    1                antenna of the bin (checked only)
-fft_est_bin        in    blx_raw_bin_t    bin k and raw Y[k], 18-bit integers
-fft_exp_valid      in    1                exponent beat
-fft_exp_antenna    in    1                antenna of the symbol
-fft_exp            in    3                block exponent E
-fft_exp_job        in    blx_fft_job_t    descriptor of the job
-fft_data_valid     in    1                data bin
-fft_data_antenna   in    1                antenna of the bin (checked only)
-fft_data_bin       in    blx_bin_t        16-bit mantissas m, value m 2^E
-est_trk_cpe_valid  out   1                one per job
-est_trk_cpe        out   blx_cpe_t        pilot correlation, normalized to 16 bits
-est_stats_valid    out   1                one per job
-est_stats_link     out   5                link
-est_stats_snr      out   16               pilot SNR, unsigned Q10.6
-mmse_demap_valid   out   1                equalized bin
-mmse_demap_first   out   1                on data bin j = 0
-mmse_demap_last    out   1                on data bin j = 19
-mmse_demap_hdr     out   blx_sym_hdr_t    link, epoch, hop, symbol, mod16, acq_miss
-mmse_demap_bin     out   blx_eq_bin_t     z in signed Q3.12, csi in unsigned Q10.6
-================== ===== ================ ==================================================
+==================== === ============= ==================================================
+port                 dir type          meaning
+==================== === ============= ==================================================
+init_busy            in  1             context clear running, no beats arrive
+init_clear_valid     in  1             clear the state of stream init_clear_index
+init_clear_index     in  5             stream to clear
+fft_est_valid        in  1             null or pilot bin
+fft_est_antenna      in  1             antenna of the bin (checked only)
+fft_est_bin          in  blx_raw_bin_t bin k and raw Y[k], 18-bit integers
+fft_exp_valid        in  1             exponent beat
+fft_exp_antenna      in  1             antenna of the symbol
+fft_exp              in  3             block exponent E
+fft_exp_job          in  blx_fft_job_t descriptor of the job
+fft_data_valid       in  1             data bin
+fft_data_antenna     in  1             antenna of the bin (checked only)
+fft_data_bin         in  blx_bin_t     16-bit mantissas m, value m 2^E
+est_trk_cpe_valid    out 1             one per job
+est_trk_cpe          out blx_cpe_t     pilot correlation, normalized to 16 bits, burst
+est_stats_valid      out 1             one per job
+est_stats_link       out 5             link
+est_stats_snr        out 16            pilot SNR, unsigned Q10.6
+eq_stats_erase_valid out 1             one per job, after its last equalized bin
+eq_stats_erase_link  out 5             link
+eq_stats_erase_bins  out 5             bins erased by the bin test (0 on a burst)
+eq_stats_erase_burst out 1             the job was judged a burst
+mmse_demap_valid     out 1             equalized bin
+mmse_demap_first     out 1             on data bin j = 0
+mmse_demap_last      out 1             on data bin j = 19
+mmse_demap_hdr       out blx_sym_hdr_t link, epoch, hop, symbol, mod16, acq_miss
+mmse_demap_bin       out blx_eq_bin_t  z in signed Q3.12, csi in unsigned Q10.6, erased
+==================== === ============= ==================================================
 
 The stream of a symbol is its link in the single build, and 2 link + antenna in the
 diversity build.
@@ -85,11 +92,12 @@ output                          single build       diversity build
 est_trk_cpe_valid               +24                +24
 est_stats_valid                 +26                +26
 last equalized bin              +50                +53
+eq_stats_erase_valid            +51                +54
 last data beat to last bin      29 cycles          32 cycles
 =============================== ================== ==================
 
-The equalized bins of a symbol leave on 20 consecutive cycles, and a job's three outputs leave
-in job order.
+The equalized bins of a symbol leave on 20 consecutive cycles, and a job's four outputs leave
+in job order. The erasure adds no cycle, because the decision runs beside the division.
 
 Number formats
 --------------
@@ -113,14 +121,18 @@ For each antenna symbol the null power sum is
    S = \sum_{k \in \{-16,-15,-14,-13,0,13,14,15\}} (\mathrm{Re}\,Y[k])^2 + (\mathrm{Im}\,Y[k])^2
 
 which fits 39 bits. Each stream keeps a running estimate N (39 bits) and a symbol count c
-(4 bits). On a job with first_of_hop set, c' = 1 and N' = S. Otherwise c' = min(c + 1, 15) and
+(4 bits). A job restarts the estimate when first_of_hop is set, when its stream's seeded bit is
+clear, or when its stream's burst run is 3 (see the erasure below). With erasure off the last two
+only happen on a stream's first job after the context clear, where N = 0 and c = 0 give the same
+result as the update. On a restart, c' = 1 and N' = S. Otherwise c' = min(c + 1, 15) and
 
 .. math::
 
    N' = N + ((S - N) \ggg w), \qquad w = 0, 1, 2, 3 \text{ for } c' = 1, 2..3, 4..7, \ge 8
 
 so the first two symbols of a hop give their plain mean and later ones a one-pole average. N'
-and c' are stored. The value used for the symbol is N_f = max(N', 64). The floor of 64 (8 per
+and c' are stored, except on a burst symbol, which stores N and c unchanged. The value used for
+the symbol is N_f = max(N', 64), on a burst symbol too. The floor of 64 (8 per
 null bin) keeps the reciprocal bounded when the nulls are empty. The noise variance per bin is
 s2 = N_f / 8.
 
@@ -148,7 +160,9 @@ common phase correlation measures the step against them:
    L'_p = \mathrm{sat}_{20}\big((L_p (C_p \pm j S_p) + 2^{13}(1 + j)) \ggg 14\big)
 
 per component, with C_p = rnd(2^14 cos(2 pi k_p / 32)) and S_p = rnd(2^14 sin(2 pi k_p / 32))
-from the generated table, and the sign of S_p that of shift_step. Otherwise L'_p = L_p.
+from the generated table, and the sign of S_p that of shift_step. Otherwise L'_p = L_p. When
+the stream's seeded bit is clear, L'_p = 0 instead, because the stored L_p then belongs to an
+earlier hop or to nothing (see the erasure below).
 
 The reference is turned by the window move and the link's stored step together. First the turn
 of each pilot is formed from U (signed, 16 bits each, 14 fraction bits):
@@ -166,8 +180,9 @@ fits 16 bits signed. Then
 
 per component. With U = (16384, 0) and no window move this leaves R_p unchanged.
 
-A job follows its predecessor when first_of_hop is clear and its symbol index is one more than
-that of the link's last job, so a dropped symbol breaks the chain. The stored step is usable when
+A job follows its predecessor when first_of_hop is clear, its symbol index is one more than
+that of the link's last job, and the link's last job was not a burst. A dropped symbol and a
+burst symbol therefore break the chain in the same way. The stored step is usable when
 it is steady (see below) and the job follows its predecessor. With smoothing (cfg.smooth_en set)
 and a usable step the new reference is
 
@@ -176,7 +191,11 @@ and a usable step the new reference is
    P_p = R'_p + ((LS_p - R'_p) \ggg \mathrm{cfg.smooth\_shift})
 
 per component, and otherwise P_p = LS_p. P_p is stored as the stream's new R_p and LS_p as its
-new L_p. A shift of 0 means no smoothing at all. For example, with smooth_shift = 2 each new LS
+new L_p. A burst symbol equalizes with its own P_p in the same way, but stores R_p unchanged and
+L'_p as its L_p, so the next job measures its phase against the last clean symbol, turned by
+every window move since. L'_p is stored in 19 bits, which hold it exactly, because a turn by a
+unit phasor keeps each component of a 19-bit LS value below 2^18 in magnitude and a stream
+turns a stored L_p at most three times in a row. A shift of 0 means no smoothing at all. For example, with smooth_shift = 2 each new LS
 value moves the estimate a quarter of the way, and every value of the 3-bit field from 0 to 7 is
 valid. Note that the first three data symbols of a hop are never blended, because no steady
 step is known yet. After a dropped symbol, the next three jobs of the link are not blended
@@ -216,11 +235,13 @@ pulls in, when the step changes from symbol to symbol and the last one no longer
 next (for example after a cold search that leaves a residual frequency error). Smoothing then
 starts again once the step has settled, and a steady turn of any size is still followed.
 
-Each link stores U, its valid bit, its steady bit and the job's symbol index, 38 bits in flops.
+Each link stores U, its valid bit, its steady bit, the job's symbol index and whether the job
+was a burst, 39 bits in flops.
 In the diversity build both antennas of a job read the step of the link's previous job and the
 new step is stored once, after antenna B. The step is written 54 cycles after the exponent beat
 of the job's last antenna, which is before the link's next job can arrive. Reset
-sets every link's U to (16384, 0), its valid and steady bits to 0 and its symbol index to 0.
+sets every link's U to (16384, 0), its valid, steady and burst bits to 0 and its symbol index
+to 0. A burst job's correlation is sent as zero, so its step is never valid.
 
 Note that the step predicts the turn of the next symbol from the turn of the last one. A steady
 frequency error is then followed exactly. While the step changes by more than the steady bound
@@ -315,6 +336,180 @@ per component, which is z in Q3.12. The output CSI is
 csi_out = min((csi + 32) >> 6, 65535), unsigned Q10.6. For example, a QPSK symbol at 30 dB on
 one antenna leaves with csi_out near 64000 and z near (+-2896, +-2896) times 1000/1001.
 
+Interference-aware erasure
+--------------------------
+
+In the 2.4 GHz band a link meets bursts that cover its whole band for a few symbols and narrow
+interferers that sit on a few bins for many symbols. The decoder downstream handles a zero LLR
+as an erasure far better than a confident wrong one, so with cfg.erase_en set the equalizer marks
+the bins and symbols it can see are hit, and the demapper sends every LLR of a marked bin as
+zero. A marked bin leaves with mmse_demap_bin.erased set and keeps its z and csi. The settings
+come with the job descriptor, so a job uses those of its own hop. With erase_en clear no bin is
+marked, no job is a burst, and every output equals the release.
+
+Two tests mark bins. The bin test compares each data bin's decision error with what noise alone
+would give, and catches narrow interferers. The burst test compares a symbol's null power with
+the stream's noise estimate, and marks all 20 bins of a symbol that a wideband burst hits.
+
+Decision
+~~~~~~~~
+
+blx_eq_decision takes each data bin's combined terms (see combining; in the single build the
+terms of the one antenna), c = csi (unsigned, 12 fraction bits) and n = sig (signed, 12 fraction
+bits per component), in parallel with the MMSE division. Because n / c is the unbiased
+zero-forcing value, the nearest constellation point X is found by comparing n with c times the
+decision levels, with no division. The error e = n - c X is taken at a scale that follows the bit
+length of c, so that it has about the same resolution relative to the noise at every SNR:
+
+.. math::
+
+   q = \mathrm{bitlen}(c), \qquad g = \max(0, (q - 3) \gg 1), \qquad
+   c_s = \lfloor c \, 2^{12 - 2g} \rfloor, \qquad v = n \ggg g
+
+per component of n. g is 0 to 13, and c_s is below 2^16 and at least 2^14 whenever c >= 8.
+The four levels are the integers
+
+========= ======= ==========================
+level     value   meaning
+========= ======= ==========================
+K_Q       23170   rnd(2^15 / sqrt 2)
+K_I       10362   rnd(2^15 / sqrt 10)
+K_M       20724   rnd(2^15 2 / sqrt 10)
+K_O       31086   rnd(2^15 3 / sqrt 10)
+========= ======= ==========================
+
+and each is brought to the scale of v as x_K = (c_s K) >> (27 - g), which is below 2^17. For
+each component of v the decision and its error d are
+
+================================ ========= ==================
+condition                        point     d
+================================ ========= ==================
+QPSK, v >= 0                     +Q        v - x_Q
+QPSK, v < 0                      -Q        v + x_Q
+16-QAM, v >= x_M                 +O        v - x_O
+16-QAM, 0 <= v < x_M             +I        v - x_I
+16-QAM, -x_M <= v < 0            -I        v + x_I
+16-QAM, v < -x_M                 -O        v + x_O
+================================ ========= ==================
+
+and e_s = sat_16(d) per component. The modulation is mod16 of the job. In real units e_s is
+(n - c X) 2^-g, and c_s 2^(2g - 12) is c, so the factors 2^g cancel in the test below. The class
+m of the point is the number of components decided as O (0, 1 or 2) in 16-QAM and 1 in QPSK,
+which gives |X|^2 = 1/5, 1 and 9/5 for m = 0, 1, 2.
+
+Bin test
+~~~~~~~~
+
+Under noise alone e = H^*(w - dH X) / s2 per antenna, with w the noise of the data bin and dH the
+error of the interpolated channel, so |e|^2 / c has the mean 1 + g_j |X|^2. The noise gain of
+the interpolation at data bin j is
+
+.. math::
+
+   g_j = \sum_p \big(\mathrm{Re}\,C[j][p]^2 + \mathrm{Im}\,C[j][p]^2\big) / 2^{28}
+
+from the rounded coefficients of the interpolation above, 0.84 to 1.15. scripts/gen_eq_tables.py
+writes the factor table
+
+.. math::
+
+   F[j][m] = \mathrm{rnd}\big(2^{12} (1 + g_j P_m)\big), \qquad P_0 = 1/5, \; P_1 = 1, \; P_2 = 9/5
+
+as EQ_ERASE_FACTOR, unsigned 14-bit integers from 4785 to 12537. For example, data bin j = 0 has
+F = 5034, 8785 and 12537. With t = cfg.erase_bin_shift, the squared error and its limit are
+
+.. math::
+
+   A = \mathrm{Re}\,e_s^2 + \mathrm{Im}\,e_s^2, \qquad
+   \Lambda = (c_s \, F[j][m] \, 2^t) \gg 12
+
+and the bin fails the test when A > Lambda and the test is on for the symbol. This is the test
+|e|^2 > T c (1 + g_j |X|^2) with T = 2^t. A saturated component gives A >= 2^30, which is above
+every Lambda, so such a bin always fails. The test is on when erase_en is set and c' >= 2, where
+c' is the stream's symbol count after the noise update (in the diversity build, of both antennas'
+streams). No bin is tested while the noise estimate rests on one symbol, which is always the
+case on the first data symbol of a hop.
+
+The factor assumes the pilots are not smoothed. With smoothing on, the channel error is smaller
+and the test is a little stricter than T says. Above 48 dB, where the per-bin terms are scaled
+down by 2^t (see the per-bin terms), |e|^2 / c shrinks by the same factor and the test loses
+sensitivity. In 16-QAM, an interferer whose amplitude is close to a multiple of the point
+spacing moves a point near another point, so its error stays small and the bin is not caught.
+
+Burst test
+~~~~~~~~~~
+
+Each antenna symbol is judged at its exponent beat, against its stream's stored state before the
+noise update: N, c, the burst run r and the seeded bit. With b = cfg.erase_burst_shift, the symbol
+is a burst when
+
+.. math::
+
+   \mathrm{erase\_en} \;\wedge\; c \ne 0 \;\wedge\; r < 3 \;\wedge\; (S \gg b) > \max(N, 64)
+
+A stream with c = 0 has no earlier estimate (it was cleared) and has no burst. On the first data
+symbol of a hop the stored N is the estimate of the stream's previous hop, so a burst that lands
+on a hop's first symbol is caught and does not seed the new hop's estimate. A job is a burst
+when any of its antenna symbols is. Every bin of a burst job leaves with erased set.
+
+A burst symbol is equalized like any other symbol, with N_f from the noise update and its own
+pilots, but leaves nothing behind that later symbols use:
+
+- its stream stores N, c and R_p unchanged, and L'_p as its L_p (see the pilots above),
+- the link's step store marks the job a burst, so the next job does not follow it, and smoothing
+  starts again three jobs later, as after a dropped symbol,
+- its CPE is sent as zero with burst set, so tracking moves neither its phase loop nor its timing.
+
+The per-stream erasure state is updated with the rest of the state:
+
+=========== ==================================== ==========================================
+field       burst symbol                         any other symbol
+=========== ==================================== ==========================================
+r           r + 1                                0
+seeded      seeded and not first_of_hop          1
+=========== ==================================== ==========================================
+
+A symbol restarts the noise estimate (N' = S, c' = 1) when first_of_hop is set, when seeded is
+clear or when r = 3. So the symbol after a burst on a hop's first symbol seeds the hop's
+estimate, and its CPE, which has no clean symbol of the hop to measure against, is zero. And the
+fourth symbol of a run of bursts is not judged but taken as a new noise level, so a lasting rise
+of the noise floor is followed after three erased symbols instead of being erased for the rest of
+the hop. That symbol has no bin test, since its estimate rests on one symbol.
+
+In the diversity build each stream is judged and updated on its own, and the job's verdict is
+the OR of the two. When only one antenna's symbol is a burst, the other stream stores its new
+state as usual, so the next job's correlation adds a one-symbol step of one antenna to a
+two-symbol step of the other. A wideband burst reaches both antennas, so we accept this.
+
+Note that the carried estimate also follows the stream's digital gain. A gain raised by 2^b or
+more at a hop boundary makes the hop's first symbol a burst, and the next symbol restarts the
+estimate.
+
+Statistics and defaults
+~~~~~~~~~~~~~~~~~~~~~~~
+
+One cycle after a job's last equalized bin, eq_stats_erase_valid reports its link, the number of
+its bins that failed the bin test (0 to 20) in eq_stats_erase_bins and its verdict in
+eq_stats_erase_burst. A burst job reports zero bins. Every job reports, with erasure off too.
+
+The defaults are t = 4 (T = 16) and b = 3 (a burst needs 8 times the estimate). We chose them
+from the statistics of the estimates, in a short calculation that draws the noise estimate,
+the decision error and the null power from their distributions (not a simulation of the RTL).
+The estimate of a hop's second symbol rests on 16 null bins, so the true noise is often above it:
+
+- With T = 8, about 0.07% of clean bins would fail averaged over a hop and 0.15% on a hop's
+  second symbol. With T = 16 the rate is near 10^-6.
+- A tone 20 dB over the noise fails the test with T = 16 on 99.6% of symbols for the points
+  with two outer components (F near 12500), the hardest class, and on 99.2% on the hop's second
+  symbol. QPSK and the other classes fail on practically every symbol.
+- With b = 2, a clean second symbol (S and N each on 8 null bins) would be a burst 0.42% of the
+  time. With b = 3 it is 0.007%, and later symbols are far lower. A burst 20 dB over the noise
+  gives S / N near 100, well above 8.
+
+A run limit of three lets a three-symbol burst be erased whole. With a limit of two the third
+symbol of such a burst would restart the estimate at the burst's level and leave the clean
+symbols after it with a noise estimate many times too high.
+
 The reciprocal
 --------------
 
@@ -343,7 +538,10 @@ Per antenna symbol, with L' the turned LS values of the previous symbol from abo
 and in the diversity build the two antennas' rho are added. The CPE output is rho >>> s per
 component, where s = max(0, M - 15) and M is the largest bit length of v or -v - 1 over the two
 components, so both fit 16 bits. On a job with first_of_hop set the correlation is sent as zero
-with first_of_hop set, and tracking makes no loop update.
+with first_of_hop set, and tracking makes no loop update. On a burst job the correlation is sent
+as zero with burst set, and tracking makes no loop update and drops the job's timing vote. The
+burst bit is clear on every other job, and in the diversity build it is set when either
+antenna's symbol is a burst. The pilot SNR of a burst job is sent as computed.
 
 Tracking adds up these angles as the phase steps from one symbol to the next, so rho must not
 use the smoothed reference. Against R' a phase offset that the smoothing has not yet followed
@@ -362,10 +560,12 @@ combining.
 State and reset
 ---------------
 
-Each of the 32 streams keeps N, c, the four references and the four previous LS values, 355 bits
-in all, in one word of a 32-entry RAM behind the RAM wrapper (blx_ram_1r1w). The state is read
-when a symbol's exponent beat arrives and written back once the symbol's pilots are known. A
-job with first_of_hop set ignores all of it. The common phase step of each link is kept in flops
+Each of the 32 streams keeps N, c, the four references, the four previous LS values, the burst
+run r (2 bits) and the seeded bit, 358 bits in all, in one word of a 32-entry RAM behind the RAM
+wrapper (blx_ram_1r1w), which builds it from eight 32 x 46 macros. The state is read when a
+symbol's exponent beat arrives and written back once the symbol's pilots are known. A job with
+first_of_hop set ignores the references and reads only N, c, r and the seeded bit, for its
+burst judgement. The common phase step of each link is kept in flops
 beside the RAM (see the step above). After reset, the context clear writes zeros to
 stream init_clear_index in each of its 32 cycles. Control flops and the valid pipeline are
 reset, so a reset in mid-symbol loses the symbols in flight and nothing else.
