@@ -18,7 +18,8 @@ mmse_demap_valid       in    1                equalized bin, 20 consecutive cycl
 mmse_demap_first       in    1                on data bin j = 0
 mmse_demap_last        in    1                on data bin j = 19
 mmse_demap_hdr         in    blx_sym_hdr_t    link, epoch, hop, symbol, mod16, acq_miss
-mmse_demap_bin         in    blx_eq_bin_t     z (re, im, signed Q3.12) and csi (unsigned Q10.6)
+mmse_demap_bin         in    blx_eq_bin_t     z (re, im, signed Q3.12), csi (unsigned Q10.6)
+                                               and the erased mark
 sched_demap_drop_valid in    1                dropped symbol waiting
 sched_demap_drop_ready out   1                the dropped symbol is written in this cycle
 sched_demap_drop       in    blx_drop_t       link, hop and symbol of the dropped symbol
@@ -61,12 +62,19 @@ z = re / 4096 and rho = csi / 64.
    In 16-QAM, b0 (sign) and b1 (level) come from u_re, and b2 (sign) and b3 (level) from u_im.
 4. LLR = sat31(floor((m x G + 2^25) / 2^26)), with G = 1448 for QPSK and G = 648 for 16-QAM, and
    sat31 limiting the result to -31 .. +31.
-5. A bin with csi = 0 has all its LLRs set to 0.
+5. A bin with csi = 0, and a bin with ``erased`` set, has all its LLRs set to 0.
 
 G is 8 / sqrt(2) and 8 / sqrt(10) in units of 2^-8, so an LLR of 1 is half a nat in both
 modulations. The rounding is half up. The LLR is positive when the bit is more likely 0, and its
 value -32 never occurs. Step 5 is needed because with thr = 0 every 16-QAM level is equally near
 and the metric would be arbitrary, and such a bin carries no information anyway.
+
+The equalizer sets ``erased`` on a bin that its erasure tests judged hit by interference (the
+equalizer section gives the tests). It is set only while the link's erase_en setting is on, so
+with erasure off every LLR is as without the feature. An erased bin keeps z and csi, and only
+its LLRs change. Its decision and its share of the decision error below are taken as for any
+other bin, so the EVM estimate still sees the interference. A burst symbol arrives with all 20
+bins erased and becomes a packet of the normal length with every LLR zero.
 
 For example, a 16-QAM bin with re = -1000, im = 3000 and csi = 640 (rho = 10) gives u_re = -704,000,
 u_im = 2,112,000 and thr = 1,658,240. The metrics are -704,000, 954,240, 2,565,760 and -453,760,
