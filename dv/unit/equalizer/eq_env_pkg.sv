@@ -6,6 +6,8 @@ package eq_env_pkg;
   // Output times after the exponent beat of a job's last antenna
   localparam int CPE_LATENCY = 24;
   localparam int STATS_LATENCY = 26;
+  localparam int ERASE_LATENCY_SINGLE = 51;
+  localparam int ERASE_LATENCY_DIVERSITY = 54;
 
   // Largest CPE angle error against the stimulus's phase step, in radians
   localparam real CPE_ANGLE_TOLERANCE = 0.1;
@@ -38,6 +40,14 @@ package eq_env_pkg;
     bit drops;  // now and then a symbol of a hop is skipped, as if dropped
     real evm_limit_db;  // EVM against the sent symbols from a hop's third symbol on, 0 for none
     bit continue_links;  // the links go on with the hop and symbol where the last scenario left them
+    int erase;  // 0 off, 1 on, 2 random per job
+    int erase_bin_shift;  // -1 random per job
+    int erase_burst_shift;  // -1 random per job
+    int tone_bin;  // data bin index hit by a narrow interferer on every symbol, -1 for none
+    real tone_db;  // its power over the signal's
+    bit [15:0] burst_symbols;  // symbol indices of every hop that carry a wideband burst
+    real burst_db;  // burst power over the signal's, per bin
+    int burst_antennas;  // 1: antenna A only, 2: both
   } scenario_s;
 
   typedef struct {
@@ -205,7 +215,8 @@ package eq_env_pkg;
     // Bins of one antenna symbol as the FFT would deliver them
     // Antenna B sends what antenna A sent when the scenario checks the EVM against the sent symbols
     function eq_antenna_symbol make_symbol(eq_link_state state, int antenna, bit mod16,
-                                           scenario_s scen, eq_antenna_symbol same_as = null);
+                                           scenario_s scen, bit burst, int tone,
+                                           eq_antenna_symbol same_as = null);
       eq_antenna_symbol sym = new();
       real y_re[32];
       real y_im[32];
@@ -248,6 +259,18 @@ package eq_env_pkg;
                      state.noise_sigma[antenna] / $sqrt(2.0) * gaussian();
         y_im[k+16] = scen.amplitude * (h_re * x_im + h_im * x_re) +
                      state.noise_sigma[antenna] / $sqrt(2.0) * gaussian();
+        // Interference: a burst covers every bin, a tone one data bin with a random phase
+        if (burst) begin
+          real sigma = scen.amplitude * $sqrt(10.0 ** (scen.burst_db / 10.0) / 2.0);
+          y_re[k+16] += sigma * gaussian();
+          y_im[k+16] += sigma * gaussian();
+        end
+        if (tone >= 0 && k == DataBins[tone]) begin
+          real tone_amplitude = scen.amplitude * $sqrt(10.0 ** (scen.tone_db / 10.0));
+          real tone_phase = 2.0 * PI * real'($urandom) / 4294967296.0;
+          y_re[k+16] += tone_amplitude * $cos(tone_phase);
+          y_im[k+16] += tone_amplitude * $sin(tone_phase);
+        end
         if (scen.zero_input) begin
           y_re[k+16] = 0.0;
           y_im[k+16] = 0.0;
@@ -334,6 +357,11 @@ package eq_env_pkg;
       job.smooth_en    = (scen.smooth == 2) ? $urandom % 2 : scen.smooth;
       job.smooth_shift = (scen.smooth_shift < 0) ? $urandom % 8 : scen.smooth_shift;
       job.shift_step   = 0;
+      job.erase_en     = (scen.erase == 2) ? $urandom % 2 : scen.erase;
+      job.erase_bin_shift = (scen.erase_bin_shift < 0) ? $urandom % 8 : scen.erase_bin_shift;
+      job.erase_burst_shift = (scen.erase_burst_shift < 0) ? $urandom % 8 : scen.erase_burst_shift;
+      job.hit_burst    = scen.burst_symbols[job.symbol];
+      job.hit_tone     = scen.tone_bin;
       if (scen.moves && ($urandom % 3) == 0) begin
         int step = ($urandom % 2) ? 1 : -1;
         if (state.window_shift + step > 1 || state.window_shift + step < -1) step = -step;
@@ -342,6 +370,8 @@ package eq_env_pkg;
       end
       for (int a = 0; a < num_antennas; a++) begin
         job.antenna[a] = make_symbol(state, a, job.mod16, scen,
+                                     job.hit_burst && (a == 0 || scen.burst_antennas == 2),
+                                     job.hit_tone,
                                      (a > 0 && scen.evm_limit_db != 0.0) ? job.antenna[0] : null);
       end
       state.symbol++;
@@ -409,6 +439,9 @@ package eq_env_pkg;
         exp_beat.job.job.cfg.mod16        = job.mod16;
         exp_beat.job.job.cfg.smooth_en    = job.smooth_en;
         exp_beat.job.job.cfg.smooth_shift = 3'(job.smooth_shift);
+        exp_beat.job.job.cfg.erase_en     = job.erase_en;
+        exp_beat.job.job.cfg.erase_bin_shift = ERASE_SHIFT_W'(job.erase_bin_shift);
+        exp_beat.job.job.cfg.erase_burst_shift = ERASE_SHIFT_W'(job.erase_burst_shift);
         exp_beat.job.job.freq             = FREQ_W'($urandom % 40);
         exp_beat.job.shift_step           = 2'(job.shift_step);
         exp_beat.job.shift                = 3'($urandom % 5 - 2);

@@ -24,6 +24,10 @@ interface eq_if
   logic                      est_stats_valid;
   logic         [LINK_W-1:0] est_stats_link;
   logic         [      15:0] est_stats_snr;
+  logic                      eq_stats_erase_valid;
+  logic         [LINK_W-1:0] eq_stats_erase_link;
+  logic   [ERASE_BINS_W-1:0] eq_stats_erase_bins;
+  logic                      eq_stats_erase_burst;
   logic                      mmse_demap_valid;
   logic                      mmse_demap_first;
   logic                      mmse_demap_last;

@@ -215,7 +215,12 @@ package eq_model_pkg;
     bit smooth_en;
     int smooth_shift;
     int shift_step;
+    bit erase_en;
+    int erase_bin_shift;
+    int erase_burst_shift;
     real phase_step;  // common phase turn per symbol in the stimulus, 0 when there is none
+    bit hit_burst;  // the stimulus put a burst on this symbol
+    int hit_tone;  // data bin the stimulus put a tone on, -1 for none
     eq_antenna_symbol antenna[2];
     // Expected outputs
     int z_re[NUM_DATA];
@@ -224,6 +229,9 @@ package eq_model_pkg;
     int cpe_re;
     int cpe_im;
     int snr;
+    bit erased[NUM_DATA];
+    bit burst;
+    int erase_bins;
     // Float model outputs
     real zf_re[NUM_DATA];
     real zf_im[NUM_DATA];

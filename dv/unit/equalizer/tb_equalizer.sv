@@ -133,6 +133,14 @@ module tb_equalizer;
     scen.drops        = 0;
     scen.evm_limit_db = 0.0;
     scen.continue_links = 0;
+    scen.erase = 0;
+    scen.erase_bin_shift = 3;
+    scen.erase_burst_shift = 2;
+    scen.tone_bin = -1;
+    scen.tone_db = 0.0;
+    scen.burst_symbols = '0;
+    scen.burst_db = 0.0;
+    scen.burst_antennas = 2;
     return scen;
   endfunction
 
