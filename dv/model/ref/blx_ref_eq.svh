@@ -1,4 +1,5 @@
-// Noise estimate, pilot LS and smoothing, delay-domain interpolation, per-bin terms and MMSE
+// Noise estimate, pilot LS and smoothing, delay-domain interpolation, per-bin terms, MMSE, and
+// the decision, bin test and burst test of the erasure
 
 // Per-stream state of the estimator
 class blx_ref_eq_stream;
@@ -7,6 +8,10 @@ class blx_ref_eq_stream;
   blx_ref_cint_t pilot_ref[NUM_PILOTS];
   blx_ref_cint_t pilot_prev[NUM_PILOTS];
 
+  // Erasure state: the run of burst symbols and whether the estimate was seeded in this hop
+  int run;
+  bit seeded;
+
   function new();
     clear();
   endfunction
@@ -14,6 +19,8 @@ class blx_ref_eq_stream;
   function void clear();
     noise = 0;
     count = 0;
+    run = 0;
+    seeded = 0;
     for (int p = 0; p < NUM_PILOTS; p++) begin
       pilot_ref[p]  = ref_cint(0, 0);
       pilot_prev[p] = ref_cint(0, 0);
@@ -31,6 +38,10 @@ class blx_ref_eq_terms;
   longint noise_floor;
   longint noise_recip;
   int noise_lead;
+
+  // Burst verdict of the antenna symbol and its symbol count after the noise update
+  bit burst;
+  int count_after;
 endclass
 
 class blx_ref_eq;
@@ -47,7 +58,15 @@ class blx_ref_eq;
   static int null_bin[NUM_NULLS];
   static blx_ref_cint_t interp[NUM_DATA_BINS][NUM_PILOTS];
   static blx_ref_cint_t pilot_turn[NUM_PILOTS];
+  static longint erase_factor[NUM_DATA_BINS][3];
   static bit built;
+
+  // Decision levels in 2^-15, and the burst run that takes a new noise level
+  localparam longint LEVEL_QPSK = 23170;
+  localparam longint LEVEL_INNER = 10362;
+  localparam longint LEVEL_MIDDLE = 20724;
+  localparam longint LEVEL_OUTER = 31086;
+  localparam int RUN_LIMIT = 3;
 
   // Inverse of the 4 x 4 pilot-to-delay matrix by Gauss-Jordan elimination
   static function void invert(inout real re[NUM_PILOTS][NUM_PILOTS],
@@ -161,6 +180,22 @@ class blx_ref_eq;
       end
     end
 
+    // Limit factor 2^12 (1 + g_j P_m) with g_j from the rounded coefficients and P_m = 1/5, 1,
+    // 9/5, rounded half up in integers
+    for (int j = 0; j < NUM_DATA_BINS; j++) begin
+      longint gain;
+      longint numerator[3];
+      longint denominator[3];
+      numerator = '{1, 1, 9};
+      denominator = '{5, 1, 5};
+      gain = 0;
+      for (int p = 0; p < NUM_PILOTS; p++)
+        gain += interp[j][p].re * interp[j][p].re + interp[j][p].im * interp[j][p].im;
+      for (int m = 0; m < 3; m++)
+        erase_factor[j][m] = 4096 + (2 * gain * numerator[m] + denominator[m] * (longint'(1) <<< 16))
+            / (2 * denominator[m] * (longint'(1) <<< 16));
+    end
+
     for (int p = 0; p < NUM_PILOTS; p++) begin
       pilot_turn[p] = ref_cint(
           ref_round_real(
@@ -258,27 +293,34 @@ class blx_ref_eq;
     int pilot_exp;
     int top_bits;
     blx_ref_cint_t pilot_mant[NUM_PILOTS];
+    longint new_noise;
+    int new_count;
     if (!built) build();
     terms = new();
     job = fft_job.job;
 
-    // Noise estimate
+    // Burst test against the stored estimate, then the noise update. A restart seeds the
+    // estimate from this symbol alone.
     null_sum = 0;
     for (int n = 0; n < NUM_NULLS; n++) begin
       blx_ref_cint_t value;
       value = raw[blx_ref_fft::bin_index(null_bin[n])];
       null_sum += value.re * value.re + value.im * value.im;
     end
-    if (job.first_of_hop) begin
-      state.count = 1;
-      state.noise = null_sum;
+    terms.burst = job.cfg.erase_en && state.count != 0 && state.run < RUN_LIMIT &&
+        (null_sum >>> int'(job.cfg.erase_burst_shift)) >
+        ((state.noise > NOISE_FLOOR) ? state.noise : NOISE_FLOOR);
+    if (job.first_of_hop || !state.seeded || state.run == RUN_LIMIT) begin
+      new_count = 1;
+      new_noise = null_sum;
     end else begin
       int weight_shift;
-      state.count  = (state.count + 1 > 15) ? 15 : state.count + 1;
-      weight_shift = (state.count == 1) ? 0 : (state.count <= 3) ? 1 : (state.count <= 7) ? 2 : 3;
-      state.noise  = state.noise + ((null_sum - state.noise) >>> weight_shift);
+      new_count = (state.count + 1 > 15) ? 15 : state.count + 1;
+      weight_shift = (new_count == 1) ? 0 : (new_count <= 3) ? 1 : (new_count <= 7) ? 2 : 3;
+      new_noise = state.noise + ((null_sum - state.noise) >>> weight_shift);
     end
-    terms.noise_floor = (state.noise > NOISE_FLOOR) ? state.noise : NOISE_FLOOR;
+    terms.count_after = new_count;
+    terms.noise_floor = (new_noise > NOISE_FLOOR) ? new_noise : NOISE_FLOOR;
     blx_ref_recip::recip(terms.noise_floor, terms.noise_recip, terms.noise_lead);
 
     // Pilot LS, reference alignment and smoothing. The previous LS values turn with the window
@@ -293,6 +335,7 @@ class blx_ref_eq;
         prev_aligned[p] = turn_pilot(state.pilot_prev[p], p, fft_job.shift_step);
         turn = turn_step(step, p, fft_job.shift_step);
       end
+      if (!state.seeded) prev_aligned[p] = ref_cint(0, 0);
       aligned[p] = turn_reference(state.pilot_ref[p], turn);
       if (job.cfg.smooth_en && step_usable)
         smoothed[p] = ref_cint(
@@ -311,8 +354,6 @@ class blx_ref_eq;
       terms.rho.re += product.re;
       terms.rho.im += product.im;
       terms.pilot_power += ls[p].re * ls[p].re + ls[p].im * ls[p].im;
-      state.pilot_ref[p]  = smoothed[p];
-      state.pilot_prev[p] = ls[p];
     end
 
     // Shared pilot exponent
@@ -368,6 +409,23 @@ class blx_ref_eq;
               ref_rnd_shift(signal.im, sig_shift - scale_down), SIG_W)
       );
     end
+
+    // Stored state. A burst symbol keeps the estimate and the reference, and keeps the previous
+    // pilots as turned for this symbol's window move.
+    for (int p = 0; p < NUM_PILOTS; p++) begin
+      if (terms.burst) begin
+        state.pilot_prev[p] = prev_aligned[p];
+      end else begin
+        state.pilot_ref[p]  = smoothed[p];
+        state.pilot_prev[p] = ls[p];
+      end
+    end
+    if (!terms.burst) begin
+      state.noise = new_noise;
+      state.count = new_count;
+    end
+    state.seeded = terms.burst ? state.seeded && !job.first_of_hop : 1'b1;
+    state.run = terms.burst ? state.run + 1 : 0;
     return terms;
   endfunction
 
@@ -389,6 +447,51 @@ class blx_ref_eq;
         sig[j].im += terms[a].sig[j].im >>> down;
       end
     end
+  endfunction
+
+  // Decision on one component at the scale of v, returning the error, and whether it is outer
+  static function longint decide(bit mod16, longint v, longint c_s, int g, output bit outer);
+    longint x_qpsk;
+    longint x_inner;
+    longint x_middle;
+    longint x_outer;
+    x_qpsk = (c_s * LEVEL_QPSK) >>> (27 - g);
+    x_inner = (c_s * LEVEL_INNER) >>> (27 - g);
+    x_middle = (c_s * LEVEL_MIDDLE) >>> (27 - g);
+    x_outer = (c_s * LEVEL_OUTER) >>> (27 - g);
+    outer = 0;
+    if (!mod16) return (v >= 0) ? v - x_qpsk : v + x_qpsk;
+    if (v >= x_middle) begin
+      outer = 1;
+      return v - x_outer;
+    end
+    if (v >= 0) return v - x_inner;
+    if (v >= -x_middle) return v + x_inner;
+    outer = 1;
+    return v + x_outer;
+  endfunction
+
+  // Bin test of one data bin from its combined terms, c in Q.12 and n in Q.12 per component
+  static function bit bin_fails(bit mod16, int j, longint c, blx_ref_cint_t n, int shift);
+    int g;
+    longint c_s;
+    longint e_re;
+    longint e_im;
+    bit outer_re;
+    bit outer_im;
+    int point_class;
+    longint error_power;
+    longint limit;
+    if (!built) build();
+    g = (ref_bitlen(c) - 3) >>> 1;
+    if (g < 0) g = 0;
+    c_s = ref_shift(c, 12 - 2 * g);
+    e_re = ref_sat(decide(mod16, n.re >>> g, c_s, g, outer_re), 16);
+    e_im = ref_sat(decide(mod16, n.im >>> g, c_s, g, outer_im), 16);
+    point_class = mod16 ? int'(outer_re) + int'(outer_im) : 1;
+    error_power = e_re * e_re + e_im * e_im;
+    limit = (c_s * erase_factor[j][point_class] * (longint'(1) <<< shift)) >>> 12;
+    return error_power > limit;
   endfunction
 
   // z in Q3.12 and csi in Q10.6

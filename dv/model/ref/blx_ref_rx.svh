@@ -97,6 +97,10 @@ class blx_ref_job;
   blx_ref_cint_t samples[MAX_ANTENNAS][SPAN];
 endclass
 
+function automatic int bits_per_bin(bit mod16);
+  return mod16 ? 4 : 2;
+endfunction
+
 class blx_ref_rx extends blx_ref_searcher;
   localparam int HISTORY = 512;
 
@@ -120,6 +124,7 @@ class blx_ref_rx extends blx_ref_searcher;
   bit step_valid[MAX_LINKS];
   bit step_steady[MAX_LINKS];
   bit [SYMBOL_W-1:0] step_symbol[MAX_LINKS];
+  bit step_burst[MAX_LINKS];
 
   // Every accepted sample from count 0, kept while keep_samples is set, for a float model run
   bit keep_samples;
@@ -301,6 +306,7 @@ class blx_ref_rx extends blx_ref_searcher;
     bit follows;
     blx_ref_cint_t new_step;
     bit new_valid;
+    bit test_on;
 
     if (jobs[link].size() == 0) return null;
     window = jobs[link].pop_front();
@@ -338,8 +344,9 @@ class blx_ref_rx extends blx_ref_searcher;
     packet.mod16 = job.cfg.mod16;
     packet.acq_miss = job.acq_miss;
 
-    // A job follows its predecessor within a hop with no symbol dropped between them
-    follows = !job.first_of_hop && job.symbol == step_symbol[link] + 1'b1;
+    // A job follows its predecessor within a hop with no symbol dropped or judged a burst
+    // between them
+    follows = !job.first_of_hop && job.symbol == step_symbol[link] + 1'b1 && !step_burst[link];
 
     // FFT and estimation per antenna
     rho = ref_cint(0, 0);
@@ -381,15 +388,26 @@ class blx_ref_rx extends blx_ref_searcher;
     end
     if (packet.snr > 65535) packet.snr = 65535;
 
-    // Feedback to tracking, both before the link's next job
-    tracking[link].cp_vote(cp, num_antennas);
+    // The job is a burst when either antenna's symbol is, and the bin test needs an estimate
+    // on two symbols or more on every antenna
+    packet.burst = 0;
+    test_on = job.cfg.erase_en;
+    for (int a = 0; a < num_antennas; a++) begin
+      if (terms[a].burst) packet.burst = 1;
+      if (terms[a].count_after < 2) test_on = 0;
+    end
+
+    // Feedback to tracking, both before the link's next job. A burst drops its timing vote and
+    // sends a zero correlation marked as a burst.
+    if (!packet.burst) tracking[link].cp_vote(cp, num_antennas);
     cpe = '0;
     cpe.link = LINK_W'(link);
     cpe.epoch = job.epoch;
     cpe.hop = job.hop;
     cpe.symbol = job.symbol;
     cpe.first_of_hop = job.first_of_hop;
-    if (!job.first_of_hop) begin
+    cpe.burst = packet.burst;
+    if (!job.first_of_hop && !packet.burst) begin
       packet.cpe  = blx_ref_eq::cpe_output(rho);
       cpe.corr_re = BIN_W'(packet.cpe.re);
       cpe.corr_im = BIN_W'(packet.cpe.im);
@@ -401,6 +419,7 @@ class blx_ref_rx extends blx_ref_searcher;
     step[link] = new_step;
     step_valid[link] = new_valid;
     step_symbol[link] = job.symbol;
+    step_burst[link] = packet.burst;
 
     // Combining, MMSE and the demapper
     blx_ref_eq::combine(terms, num_antennas, csi, sig);
@@ -408,6 +427,17 @@ class blx_ref_rx extends blx_ref_searcher;
       blx_ref_eq::mmse(csi[j], sig[j], packet.z[j], packet.csi[j]);
     end
     blx_ref_demap::symbol(job.cfg.mod16, packet.z, packet.csi, packet.llr, packet.error);
+
+    // Erasure: every bin of a burst, and the bins that fail the test. An erased bin keeps its z
+    // and csi, and its LLRs are sent as zero.
+    for (int j = 0; j < NUM_DATA_BINS; j++) begin
+      packet.erased[j] = packet.burst ||
+          (test_on && blx_ref_eq::bin_fails(job.cfg.mod16, j, csi[j], sig[j],
+                                            int'(job.cfg.erase_bin_shift)));
+      if (packet.erased[j])
+        for (int b = 0; b < bits_per_bin(job.cfg.mod16); b++)
+          packet.llr[bits_per_bin(job.cfg.mod16)*j+b] = 0;
+    end
     return packet;
   endfunction
 endclass

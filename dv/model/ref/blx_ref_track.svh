@@ -175,7 +175,7 @@ class blx_ref_tracking;
   function void cpe(blx_cpe_t measure);
     longint magnitude;
     longint angle;
-    if (measure.first_of_hop) return;
+    if (measure.first_of_hop || measure.burst) return;
     blx_ref_cordic::vector(longint'(measure.corr_re), longint'(measure.corr_im), magnitude, angle);
     phase_error = ref_wrap(phase_error + angle, 16);
     kick = ref_wrap(phase_error <<< 7, PHASE_W);
