@@ -237,36 +237,42 @@ function automatic longint apply_cycle(blx_env env, blx_link_tx tx, int hop_inde
   return (accepted < 0) ? -1 : accepted + 5;
 endfunction
 
-// A CFG or GAIN write reaches the model and the transmitter in its write cycle. The settings
+// A CFG, GAIN or ERASE_CFG write reaches the model and the transmitter in its write cycle. The settings
 // apply at the apply point whose strobe comes after that cycle, which may be one whose hop the
 // transmitter has already drawn.
 class blx_settings_hook extends blx_write_hook;
   blx_env env;
   int link;
-  bit gains;
+  int part;
   blx_link_cfg_t settings;
 
-  function new(blx_env env, int link, bit gains, blx_link_cfg_t settings);
+  // The register written: CFG_PART, GAIN_PART or ERASE_PART
+  localparam int CFG_PART = 0;
+  localparam int GAIN_PART = 1;
+  localparam int ERASE_PART = 2;
+
+  function new(blx_env env, int link, int part, blx_link_cfg_t settings);
     this.env = env;
     this.link = link;
-    this.gains = gains;
+    this.part = part;
     this.settings = settings;
     delay = 0;
   endfunction
 
   function blx_link_cfg_t merge(blx_link_cfg_t into);
-    if (gains) begin
+    if (part == GAIN_PART) begin
       into.gain_a = settings.gain_a;
       into.gain_b = settings.gain_b;
+    end else if (part == ERASE_PART) begin
+      into.erase_en = settings.erase_en;
+      into.erase_bin_shift = settings.erase_bin_shift;
+      into.erase_burst_shift = settings.erase_burst_shift;
     end else begin
       into.mod16 = settings.mod16;
       into.smooth_en = settings.smooth_en;
       into.smooth_shift = settings.smooth_shift;
       into.miss_limit = settings.miss_limit;
       into.acq_threshold = settings.acq_threshold;
-      into.erase_en = settings.erase_en;
-      into.erase_bin_shift = settings.erase_bin_shift;
-      into.erase_burst_shift = settings.erase_burst_shift;
     end
     return into;
   endfunction
@@ -281,7 +287,7 @@ class blx_settings_hook extends blx_write_hook;
     if (!tx.running || tx.hops.size() < 2) return;
     applied = apply_cycle(env, tx, tx.hops.size() - 2);
     if (applied < 0 || write_cycle < applied) begin
-      if (!gains) tx.modulate(tx.hops[$], merge(tx.hops[$].cfg));
+      if (part == CFG_PART) tx.modulate(tx.hops[$], merge(tx.hops[$].cfg));
       else tx.hops[$].cfg = merge(tx.hops[$].cfg);
     end
     env.coverage.sample_landing(0, (applied < 0) ? -FAR_CYCLES : int'(write_cycle - applied));

@@ -161,6 +161,11 @@ class blx_regs;
   localparam bit [AXIL_ADDR_W-1:0] QUALITY = 12'h30;
   localparam bit [AXIL_ADDR_W-1:0] IRQ_STATUS = 12'h34;
   localparam bit [AXIL_ADDR_W-1:0] IRQ_ENABLE = 12'h38;
+  localparam bit [AXIL_ADDR_W-1:0] ERASE_CFG = 12'h3C;
+
+  // Erasure page, one word per link in each array
+  localparam bit [AXIL_ADDR_W-1:0] ERASE_ACTIVE = 12'h900;
+  localparam bit [AXIL_ADDR_W-1:0] ERASE_COUNT = 12'h980;
 
   localparam int STATUS_IDLE = 0;
   localparam int STATUS_RUNNING = 1;
@@ -169,6 +174,7 @@ class blx_regs;
   localparam int IRQ_DROPPED = 2;
   localparam int IRQ_RETUNE_LATE = 3;
   localparam int IRQ_SKEW_ERROR = 4;
+  localparam int IRQ_BURST = 5;
 
   function new(blx_axil_driver axil, blx_tb_cfg cfg);
     this.axil = axil;
@@ -188,6 +194,19 @@ class blx_regs;
     word[11:8] = settings.miss_limit;
     word[23:16] = settings.acq_threshold;
     return word;
+  endfunction
+
+  static function bit [AXIL_DATA_W-1:0] erase_word(blx_link_cfg_t settings);
+    bit [AXIL_DATA_W-1:0] word;
+    word = '0;
+    word[0] = settings.erase_en;
+    word[6:4] = settings.erase_bin_shift;
+    word[10:8] = settings.erase_burst_shift;
+    return word;
+  endfunction
+
+  static function bit [AXIL_ADDR_W-1:0] erase_reg(bit [AXIL_ADDR_W-1:0] array, int link);
+    return array + AXIL_ADDR_W'(4 * link);
   endfunction
 
   static function bit [AXIL_DATA_W-1:0] gain_word(blx_link_cfg_t settings);
@@ -217,6 +236,19 @@ class blx_regs;
     axil.write(link_reg(link, CFG), cfg_word(settings), resp, cfg_hook);
     axil.write(link_reg(link, GAIN), gain_word(settings), gain_resp, gain_hook);
     if (resp == 2'b00) resp = gain_resp;
+  endtask
+
+  task write_erase_cfg(int link, blx_link_cfg_t settings, output bit [1:0] resp,
+                       input blx_write_hook hook = null);
+    axil.write(link_reg(link, ERASE_CFG), erase_word(settings), resp, hook);
+  endtask
+
+  // Erased bins by the bin test and burst symbols of a link
+  task read_erase_count(int link, output int erased, output int bursts, output bit [1:0] resp);
+    bit [AXIL_DATA_W-1:0] word;
+    axil.read(erase_reg(ERASE_COUNT, link), word, resp);
+    erased = int'(word[15:0]);
+    bursts = int'(word[31:16]);
   endtask
 
   task start(int link, bit [COUNT_W-1:0] boundary_a, bit [COUNT_W-1:0] boundary_b,

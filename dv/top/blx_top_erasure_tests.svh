@@ -85,13 +85,45 @@ class blx_erasure_test extends blx_quality_test;
   task end_run(int link, output blx_erase_record records[$]);
     env.drain(4000);
     env.scoreboard.end_session(link, 1'b1);
-    tx(link).stop();
     records = env.scoreboard.erase_log[link];
+    check_erase_registers(link, records);
+    tx(link).stop();
     env.scoreboard.erase_log[link].delete();
     if (!env.reset_draw.randomize()) $fatal(1, "no reset timing");
     env.apply_reset(env.reset_draw.low_cycles);
     env.wait_ready();
     env.wait_cycles(4);
+  endtask
+
+  // ERASE_COUNT and the burst cause of a link against the symbols of its present session, with
+  // the burst verdict taken from the model
+  task check_erase_registers(int link, blx_erase_record records[$]);
+    int expected_bins;
+    int expected_bursts;
+    int erased;
+    int bursts;
+    bit [AXIL_DATA_W-1:0] status;
+    bit [1:0] resp;
+    expected_bins = 0;
+    expected_bursts = 0;
+    foreach (records[r]) begin
+      if (records[r].model_burst) expected_bursts++;
+      else expected_bins += records[r].count_erased();
+    end
+    if (expected_bins > 65535) expected_bins = 65535;
+    if (expected_bursts > 65535) expected_bursts = 65535;
+    regs.read_erase_count(link, erased, bursts, resp);
+    check_resp(resp, "ERASE_COUNT read");
+    env.axil.read(regs.link_reg(link, regs.IRQ_STATUS), status, resp);
+    check_resp(resp, "IRQ_STATUS read");
+    $display("[test] link %0d: ERASE_COUNT reads %0d erased bins and %0d bursts, burst cause %0b",
+             link, erased, bursts, status[regs.IRQ_BURST]);
+    if (erased != expected_bins || bursts != expected_bursts)
+      fail($sformatf("link %0d: ERASE_COUNT reads %0d bins and %0d bursts, expected %0d and %0d",
+                     link, erased, bursts, expected_bins, expected_bursts));
+    if (status[regs.IRQ_BURST] != (expected_bursts > 0))
+      fail($sformatf("link %0d: burst cause %0b after %0d bursts", link, status[regs.IRQ_BURST],
+                     expected_bursts));
   endtask
 
   function int wrong_total(blx_erase_record records[$]);
@@ -140,6 +172,8 @@ class blx_erasure_test extends blx_quality_test;
       env.wait_cycles(start_draw.delay_cycles);
     end
     env.drain(4000);
+    foreach (cfg.run_links[i])
+      check_erase_registers(cfg.run_links[i], env.scoreboard.erase_log[cfg.run_links[i]]);
 
     bin_count = '{default: 0};
     erased = '{default: 0};
@@ -252,6 +286,7 @@ class blx_erasure_test extends blx_quality_test;
     start_again(link, session, hop, seed);
     env.drain(4000);
     on = env.scoreboard.erase_log[link];
+    check_erase_registers(link, on);
 
     wrong_off = wrong_total(off);
     wrong_on = wrong_total(on);
@@ -373,6 +408,7 @@ class blx_erasure_test extends blx_quality_test;
     start_again(link, session, hop, seed);
     env.drain(4000);
     hit = env.scoreboard.erase_log[link];
+    check_erase_registers(link, hit);
     if (clean.size() != hit.size())
       fail($sformatf("%0d symbols without the bursts, %0d with them", clean.size(), hit.size()));
 
@@ -459,17 +495,20 @@ class blx_erasure_test extends blx_quality_test;
     for (int h = 1; h <= 2; h++) begin
       if (!landing.randomize() with {position inside {[200 : 450]};}) $fatal(1, "no position");
       env.wait_position(link, h, landing.position);
-      old_word = regs.cfg_word(tx(link).hops[h].cfg);
+      old_word = regs.erase_word(tx(link).hops[h].cfg);
       settings = erase_settings(link, h == 1, 1'b0);
       write_shadow(link, settings);
       $display("[test] erasure %s written at position %0d of hop %0d", (h == 1) ? "on" : "off",
                env.position(link, h), h);
-      check_active(link, h, old_word, regs.cfg_word(settings));
+      check_active_at(regs.erase_reg(regs.ERASE_ACTIVE, link), "ERASE_ACTIVE", link, h, old_word,
+                      regs.erase_word(settings));
       env.wait_position(link, h, tx(link).hops[h].slot.apply_pos());
       env.wait_cycles(APPLY_ALLOWANCE + 1);
-      check_active(link, h, old_word, regs.cfg_word(settings));
+      check_active_at(regs.erase_reg(regs.ERASE_ACTIVE, link), "ERASE_ACTIVE", link, h, old_word,
+                      regs.erase_word(settings));
     end
     env.drain(4000);
+    check_erase_registers(link, env.scoreboard.erase_log[link]);
 
     for (int r = 0; r < env.scoreboard.erase_log[link].size(); r++) begin
       blx_erase_record record;

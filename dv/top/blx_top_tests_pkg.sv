@@ -214,14 +214,22 @@ package blx_top_tests_pkg;
                seed);
     endtask
 
-    // The hooks hand each word to the transmitter and the model in the write's own cycle
+    // The hooks hand each word to the transmitter and the model in the write's own cycle.
+    // ERASE_CFG is written only when its fields change, so a test that leaves erasure alone
+    // makes the same accesses as before the feature.
     task write_shadow(int link, blx_link_cfg_t settings);
       bit [1:0] resp;
       blx_settings_hook cfg_hook;
       blx_settings_hook gain_hook;
+      blx_settings_hook erase_hook;
       if (cfg.erase_on) settings.erase_en = 1'b1;
-      cfg_hook  = new(env, link, 1'b0, settings);
-      gain_hook = new(env, link, 1'b1, settings);
+      if (regs.erase_word(settings) != regs.erase_word(env.links[link].cfg_shadow)) begin
+        erase_hook = new(env, link, blx_settings_hook::ERASE_PART, settings);
+        regs.write_erase_cfg(link, settings, resp, erase_hook);
+        check_resp(resp, "erasure settings write");
+      end
+      cfg_hook  = new(env, link, blx_settings_hook::CFG_PART, settings);
+      gain_hook = new(env, link, blx_settings_hook::GAIN_PART, settings);
       regs.write_link_cfg(link, settings, resp, cfg_hook, gain_hook);
       check_resp(resp, "shadow write");
     endtask
@@ -230,22 +238,29 @@ package blx_top_tests_pkg;
     // from a few cycles after it. Reads that land in between decide nothing.
     task check_active(int link, int hop_index, bit [AXIL_DATA_W-1:0] old_word,
                       bit [AXIL_DATA_W-1:0] new_word);
+      check_active_at(regs.link_reg(link, regs.CFG_ACTIVE), "CFG_ACTIVE", link, hop_index, old_word,
+                      new_word);
+    endtask
+
+    task check_active_at(bit [AXIL_ADDR_W-1:0] addr, string name, int link, int hop_index,
+                         bit [AXIL_DATA_W-1:0] old_word, bit [AXIL_DATA_W-1:0] new_word);
       bit [AXIL_DATA_W-1:0] word;
       bit [1:0] resp;
       longint read_cycle;
       longint apply_cycle;
       blx_tx_hop hop;
       hop = env.links[link].hops[hop_index];
-      env.axil.read_at(regs.link_reg(link, regs.CFG_ACTIVE), word, resp, read_cycle);
-      check_resp(resp, "CFG_ACTIVE read");
+      env.axil.read_at(addr, word, resp, read_cycle);
+      check_resp(resp, {name, " read"});
       apply_cycle =
           env.samples.cycle_of(env.links[link].stream(0), hop.slot.count_at(hop.slot.apply_pos()));
       if (apply_cycle < 0 || read_cycle <= apply_cycle) begin
         conclusive++;
         if (word != old_word)
           fail($sformatf(
-               "hop %0d: CFG_ACTIVE reads %h before the apply point, expected %h",
+               "hop %0d: %s reads %h before the apply point, expected %h",
                hop.slot.hop,
+               name,
                word,
                old_word
                ));
@@ -253,8 +268,9 @@ package blx_top_tests_pkg;
         conclusive++;
         if (word != new_word)
           fail($sformatf(
-               "hop %0d: CFG_ACTIVE reads %h after the apply point, expected %h",
+               "hop %0d: %s reads %h after the apply point, expected %h",
                hop.slot.hop,
+               name,
                word,
                new_word
                ));
