@@ -5,10 +5,12 @@ Usage: blx_float_rx.py RUN_FILE RESULT_FILE
 
 The run file names the link, its antennas, the start arguments, the settings changes (by sample
 index), the sample file (one line per sample count: I and Q of antenna A, then of antenna B) and
-the file of sent constellation points ("hop symbol bin re im ..." per line). Both antennas share
-the slot base. The result file gets the EVM of the equalized data bins against the sent points,
-its error and signal power and the number of points compared, the symbol and hit counts, and one
-line per hop.
+the file of sent constellation points ("hop symbol bin re im ..." per line). A settings change
+may end with the erasure enable and its bin and burst shifts. Both antennas share the slot base.
+The result file gets the EVM of the equalized data bins against the sent points, its error and
+signal power and the number of points compared, the symbol and hit counts, one line per hop, the
+erasure counts, and one line per symbol that has an erased bin ("erased hop symbol burst bits",
+bit j for data bin j).
 """
 
 import sys
@@ -91,6 +93,13 @@ HALF_DISTANCE = half_distance(BODY, REFERENCE)
 REFERENCE_ANGLE = reference_angle(BODY, REFERENCE)
 INTERP = interpolation_matrix()
 
+# Erasure: noise gain of the interpolation per data bin, decision levels, and the burst run after
+# which a symbol is taken as a new noise level
+NOISE_GAIN = np.sum(np.abs(INTERP) ** 2, axis=1)
+QPSK_LEVELS = np.array([-1.0, 1.0]) / np.sqrt(2.0)
+QAM16_LEVELS = np.array([-3.0, -1.0, 1.0, 3.0]) / np.sqrt(10.0)
+BURST_RUN_LIMIT = 3
+
 
 class HopGenerator:
     def __init__(self, seed):
@@ -109,7 +118,10 @@ class HopGenerator:
 
 class Settings:
     def __init__(self, mod16=0, smooth_en=0, smooth_shift=2, threshold=64, miss_limit=4,
-                 gain=256):
+                 gain=256, erase_en=0, erase_bin_shift=3, erase_burst_shift=2):
+        self.erase_en = erase_en
+        self.erase_bin_shift = erase_bin_shift
+        self.erase_burst_shift = erase_burst_shift
         self.mod16 = mod16
         self.smooth_en = smooth_en
         self.smooth_shift = smooth_shift
@@ -188,7 +200,11 @@ class Link:
         # estimator, per antenna
         antennas = samples.shape[0]
         self.noise = np.zeros(antennas)
-        self.noise_count = 0
+        self.noise_count = np.zeros(antennas, dtype=int)
+        self.burst_run = np.zeros(antennas, dtype=int)
+        self.seeded = np.zeros(antennas, dtype=bool)
+        self.erased = np.zeros(20, dtype=bool)
+        self.burst = False
         self.reference = np.zeros((antennas, 4), dtype=complex)
         self.previous = np.zeros((antennas, 4), dtype=complex)
         # common phase step of the last job
@@ -196,6 +212,7 @@ class Link:
         self.step_valid = False
         self.step_steady = False
         self.step_symbol = 0
+        self.step_burst = False
 
     def start(self, boundary, hop, seed):
         self.running = True
@@ -326,26 +343,29 @@ class Link:
         window = self.samples[:, window_count:window_count + FFT_LEN] * settings.gain / 256.0
         spectrum = np.fft.fft(window * np.exp(-2j * np.pi * (phase + inc * index)), axis=1)
 
-        # Fine timing from the raw prefix and tail
+        # Burst test against the stored estimate, then the noise update
+        null_sum = np.sum(np.abs(spectrum[:, NULL_BINS % FFT_LEN]) ** 2, axis=1)
+        stream_burst = (bool(settings.erase_en) & (self.noise_count != 0)
+                        & (self.burst_run < BURST_RUN_LIMIT)
+                        & (null_sum / 2.0 ** settings.erase_burst_shift
+                           > np.maximum(self.noise, NOISE_FLOOR)))
+        burst = bool(np.any(stream_burst))
+        restart = first | ~self.seeded | (self.burst_run == BURST_RUN_LIMIT)
+        count = np.where(restart, 1, np.minimum(self.noise_count + 1, 15))
+        weight = np.where(count == 1, 0, np.where(count <= 3, 1, np.where(count <= 7, 2, 3)))
+        noise = np.where(restart, null_sum, self.noise + (null_sum - self.noise) / 2.0 ** weight)
+        variance = np.maximum(noise, NOISE_FLOOR)[:, None] / 8.0
+
+        # Fine timing from the raw prefix and tail, not from a burst
         body_start = win_start + 2
         heads = self.samples[:, body_start - 10:body_start]
         tails = self.samples[:, body_start + 22:body_start + 32]
-        self.cp_vote(heads, tails)
-
-        # Noise
-        null_sum = np.sum(np.abs(spectrum[:, NULL_BINS % FFT_LEN]) ** 2, axis=1)
-        if first:
-            self.noise_count, self.noise = 1, null_sum.copy()
-        else:
-            self.noise_count = min(self.noise_count + 1, 15)
-            count = self.noise_count
-            weight = 0 if count == 1 else 1 if count <= 3 else 2 if count <= 7 else 3
-            self.noise += (null_sum - self.noise) / 2.0 ** weight
-        variance = np.maximum(self.noise, NOISE_FLOOR)[:, None] / 8.0
+        if not burst:
+            self.cp_vote(heads, tails)
 
         # Pilots, alignment by the window move and the last step, smoothing, and the common
         # phase against the previous pilots
-        follows = not first and symbol == (self.step_symbol + 1) % 16
+        follows = not first and symbol == (self.step_symbol + 1) % 16 and not self.step_burst
         least_squares = spectrum[:, PILOT_BINS % FFT_LEN] * PILOT_VALUES
         aligned = self.reference * self.step
         previous = self.previous.copy()
@@ -353,19 +373,28 @@ class Link:
             turn = np.exp(2j * np.pi * PILOT_BINS * shift_step / FFT_LEN)
             aligned = aligned * turn
             previous = previous * turn
+        previous[~self.seeded] = 0.0
         if settings.smooth_en and self.step_steady and follows:
             pilots = aligned + (least_squares - aligned) / 2.0 ** settings.smooth_shift
         else:
             pilots = least_squares
-        self.reference = pilots
-        self.previous = least_squares
         rho = 0.0j
-        if not first:
+        if not first and not burst:
             rho = np.sum(least_squares * np.conj(previous))
             angle = np.angle(rho) / (2 * np.pi)
             self.phase_error = wrap_turn(self.phase_error + angle)
             self.kick = self.phase_error / 2.0
             self.loop_freq += self.phase_error / 256.0
+
+        # Stored state. A burst symbol keeps its stream's estimate and reference, and keeps the
+        # previous pilots as turned for its window move.
+        keep = stream_burst
+        self.reference = np.where(keep[:, None], self.reference, pilots)
+        self.previous = np.where(keep[:, None], previous, least_squares)
+        self.noise = np.where(keep, self.noise, noise)
+        self.noise_count = np.where(keep, self.noise_count, count)
+        self.seeded = np.where(keep, self.seeded & (not first), True)
+        self.burst_run = np.where(keep, self.burst_run + 1, 0)
 
         # The step of this job turns the reference of the next one. A correlation that short
         # stays under the fixed-point floor of 4096 in 16 bits. The step is steady when it is
@@ -376,12 +405,24 @@ class Link:
         self.step_steady = valid and self.step_valid and agreement >= STEADY_COS
         self.step, self.step_valid = step, valid
         self.step_symbol = symbol
+        self.step_burst = burst
 
         # Interpolation, maximal-ratio sum and MMSE
         channel = pilots @ INTERP.T
         data = spectrum[:, DATA_BINS % FFT_LEN]
         csi = np.sum(np.abs(channel) ** 2 / variance, axis=0)
         signal = np.sum(np.conj(channel) * data / variance, axis=0)
+
+        # Decision on the zero-forcing value, and the bin test |e|^2 > T c (1 + g |X|^2)
+        levels = QAM16_LEVELS if settings.mod16 else QPSK_LEVELS
+        forced = signal / np.maximum(csi, 1e-30)
+        point = (levels[np.argmin(np.abs(forced.real[:, None] - levels), axis=1)]
+                 + 1j * levels[np.argmin(np.abs(forced.imag[:, None] - levels), axis=1)])
+        error = signal - csi * point
+        limit = 2.0 ** settings.erase_bin_shift * csi * (1.0 + NOISE_GAIN * np.abs(point) ** 2)
+        tested = settings.erase_en and bool(np.all(count >= 2))
+        self.erased = np.full(len(DATA_BINS), burst) | (tested & (np.abs(error) ** 2 > limit))
+        self.burst = burst
         return signal / (csi + 1.0), csi
 
 
@@ -415,20 +456,20 @@ def main():
     outputs = []
     for count in range(samples.shape[1]):
         while changes and changes[0][0] == count:
-            _, mod16, smooth_en, smooth_shift, threshold, miss_limit, gain = changes.pop(0)
-            link.settings = Settings(mod16, smooth_en, smooth_shift, threshold, miss_limit, gain)
+            link.settings = Settings(*changes.pop(0)[1:])
         if count == 0:
             link.start(boundary, first_hop, seed)
         link.tick(count)
         while link.jobs:
             hop, symbol = link.jobs.pop(0)
             equalized, _ = link.process(hop, symbol)
-            outputs.append(((hop.hop - first_hop) & 0xFFFF, symbol, equalized))
+            outputs.append(((hop.hop - first_hop) & 0xFFFF, symbol, equalized, link.erased,
+                            link.burst))
 
     error_power = 0.0
     signal_power = 0.0
     points = 0
-    for hop_index, symbol, equalized in outputs:
+    for hop_index, symbol, equalized, _, _ in outputs:
         for j, value in enumerate(equalized):
             point = sent.get((hop_index, symbol, j))
             if point is None:
@@ -448,6 +489,14 @@ def main():
         for number, hop in enumerate(link.hops):
             cfo_hz = hop.cfo * carrier_hz(hop.freq)
             handle.write(f"hop{number} {hop.offset} {int(hop.hit)} {cfo_hz:.1f}\n")
+        bursts = sum(1 for output in outputs if output[4])
+        erased = sum(int(np.sum(output[3])) for output in outputs if not output[4])
+        handle.write(f"erased_bins {erased}\n")
+        handle.write(f"burst_symbols {bursts}\n")
+        for hop_index, symbol, _, marks, burst in outputs:
+            if np.any(marks):
+                bits = sum(1 << j for j in range(len(marks)) if marks[j])
+                handle.write(f"erased {hop_index} {symbol} {int(burst)} {bits}\n")
 
 
 if __name__ == "__main__":
