@@ -81,7 +81,10 @@ class blx_env;
 
   function void enter_reset();
     if (cfg.bit_exact && (!in_reset || reference == null)) begin
+      bit keep;
+      keep = reference != null && reference.keep_samples;
       reference = new(cfg.num_antennas);
+      reference.keep_samples = keep;
       reference.auto_process = !cfg.follow_drops;
       samples.reference = reference;
       scoreboard.reference = reference;

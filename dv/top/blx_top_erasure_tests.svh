@@ -89,6 +89,7 @@ class blx_erasure_test extends blx_quality_test;
     check_erase_registers(link, records);
     tx(link).stop();
     env.scoreboard.erase_log[link].delete();
+    env.scoreboard.equalized_log[link].delete();
     if (!env.reset_draw.randomize()) $fatal(1, "no reset timing");
     env.apply_reset(env.reset_draw.low_cycles);
     env.wait_ready();
@@ -124,6 +125,86 @@ class blx_erasure_test extends blx_quality_test;
     if (status[regs.IRQ_BURST] != (expected_bursts > 0))
       fail($sformatf("link %0d: burst cause %0b after %0d bursts", link, status[regs.IRQ_BURST],
                      expected_bursts));
+  endtask
+
+  // The float model of the same algorithms on the run's samples. Bursts must agree, since a
+  // 20 dB burst is far from the limit, and the erased bins of both are reported.
+  task float_compare(int link, bit [HOP_W-1:0] hop, bit [SEED_W-1:0] seed,
+                     blx_erase_record records[$]);
+    string name;
+    real error_power;
+    real signal_power;
+    int points;
+    int status;
+    int handle;
+    string line;
+    int float_bins;
+    int float_bursts;
+    int float_marks[string];
+    bit float_burst[string];
+    int both;
+    int design_only;
+    int float_only;
+    int burst_differ;
+    name = $sformatf("%s/erase_link%0d", build_folder(), link);
+    write_float_run(name, link, COUNT_W'(start_ahead), hop, seed, error_power, signal_power,
+                    points);
+    status = $system({"python3 dv/model/float/blx_float_rx.py ", name, "_run.txt ", name,
+                      "_float.txt"});
+    if (status != 0) begin
+      fail($sformatf("float model exited with %0d on %s", status, name));
+      return;
+    end
+    handle = $fopen({name, "_float.txt"}, "r");
+    if (handle == 0) begin
+      fail($sformatf("no float model result for %s", name));
+      return;
+    end
+    float_bins = -1;
+    float_bursts = -1;
+    while ($fgets(line, handle)) begin
+      string key;
+      int values[4];
+      if ($sscanf(line, "%s %d %d %d %d", key, values[0], values[1], values[2], values[3]) < 2)
+        continue;
+      if (key == "erased_bins") float_bins = values[0];
+      if (key == "burst_symbols") float_bursts = values[0];
+      if (key == "erased") begin
+        float_marks[$sformatf("%0d/%0d", values[0], values[1])] = values[3];
+        float_burst[$sformatf("%0d/%0d", values[0], values[1])] = values[2] != 0;
+      end
+    end
+    $fclose(handle);
+    if (float_bins < 0 || float_bursts < 0) begin
+      fail($sformatf("the float model result of %s has no erasure counts", name));
+      return;
+    end
+
+    both = 0;
+    design_only = 0;
+    float_only = 0;
+    burst_differ = 0;
+    foreach (records[r]) begin
+      string where;
+      int marks;
+      bit burst;
+      where = $sformatf("%0d/%0d", records[r].hop_index, records[r].symbol);
+      marks = float_marks.exists(where) ? float_marks[where] : 0;
+      burst = float_burst.exists(where) && float_burst[where];
+      if (burst != records[r].model_burst) begin
+        burst_differ++;
+        fail($sformatf("hop %0d symbol %0d: burst %0b in the design, %0b in the float model",
+                       records[r].hop_index, records[r].symbol, records[r].model_burst, burst));
+      end
+      if (burst || records[r].model_burst) continue;
+      for (int j = 0; j < NUM_DATA_BINS; j++) begin
+        if (records[r].erased[j] && marks[j]) both++;
+        else if (records[r].erased[j]) design_only++;
+        else if (marks[j]) float_only++;
+      end
+    end
+    $display("[test] float model: %0d bins erased by the bin test and %0d bursts, design %0d bins in both, %0d only in the design, %0d only in the float model, %0d burst verdicts differ",
+             float_bins, float_bursts, both, design_only, float_only, burst_differ);
   endtask
 
   function int wrong_total(blx_erase_record records[$]);
@@ -276,8 +357,9 @@ class blx_erasure_test extends blx_quality_test;
     hop  = start_draw.hop;
     seed = start_draw.seed;
 
-    bring_up();
+    bring_up_keeping();
     env.scoreboard.record_erasure = 1;
+    env.scoreboard.record_equalized = 1;
     write_shadow(link, erase_settings(link, 1'b0, mod16));
     session = tx(link).session;
     start_again(link, session, hop, seed);
@@ -287,6 +369,7 @@ class blx_erasure_test extends blx_quality_test;
     env.drain(4000);
     on = env.scoreboard.erase_log[link];
     check_erase_registers(link, on);
+    float_compare(link, hop, seed, on);
 
     wrong_off = wrong_total(off);
     wrong_on = wrong_total(on);
@@ -383,8 +466,9 @@ class blx_erasure_test extends blx_quality_test;
     hop  = start_draw.hop;
     seed = start_draw.seed;
 
-    bring_up();
+    bring_up_keeping();
     env.scoreboard.record_erasure = 1;
+    env.scoreboard.record_equalized = 1;
     write_shadow(link, erase_settings(link, 1'b1, mod16));
     session = tx(link).session;
     start_again(link, session, hop, seed);
@@ -409,6 +493,7 @@ class blx_erasure_test extends blx_quality_test;
     env.drain(4000);
     hit = env.scoreboard.erase_log[link];
     check_erase_registers(link, hit);
+    float_compare(link, hop, seed, hit);
     if (clean.size() != hit.size())
       fail($sformatf("%0d symbols without the bursts, %0d with them", clean.size(), hit.size()));
 

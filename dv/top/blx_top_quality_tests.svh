@@ -259,8 +259,10 @@ class blx_quality_test extends blx_load_test;
     $fdisplay(handle, "link %0d", link);
     $fdisplay(handle, "antennas %0d", cfg.num_antennas);
     $fdisplay(handle, "start %0d %0d %0d", boundary, first_hop, seed);
-    $fdisplay(handle, "config 0 %0d %0d %0d %0d %0d %0d", settings.mod16, settings.smooth_en,
-              settings.smooth_shift, settings.acq_threshold, settings.miss_limit, settings.gain_a);
+    $fdisplay(handle, "config 0 %0d %0d %0d %0d %0d %0d %0d %0d %0d", settings.mod16,
+              settings.smooth_en, settings.smooth_shift, settings.acq_threshold,
+              settings.miss_limit, settings.gain_a, settings.erase_en, settings.erase_bin_shift,
+              settings.erase_burst_shift);
     $fdisplay(handle, "samples %s_samples.txt", name);
     $fdisplay(handle, "points %s_points.txt", name);
     $fclose(handle);
