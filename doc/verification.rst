@@ -59,6 +59,9 @@ blx_landing        per access               slot position of a settings write or
                                             counted from the hop's apply point
 blx_start_args     per start                hop counter, seed and the wait before the start
 blx_reset_draw     per reset                cycles held and the point inside the cycle
+blx_interference   per hop, by the test     a tone (bin, power over the bin's noise, frequency
+                                            offset, phase, span of symbols) and a noise burst
+                                            (power over the floor, first symbol, length, trim)
 ================== ======================== =====================================================
 
 A settings draw starts from the link's present settings, and a test frees the groups it varies.
@@ -213,7 +216,8 @@ The LLR signs are also checked against the sent bits, which keeps a check that d
 the model.
 
 The equalizer's own output is compared as well, because a 6-bit LLR saturates and can hide an
-error in the bins it came from. An interface bound to the equalizer inside the block
+error in the bins it came from. The erased mark of every bin is compared too, and a bin marked
+erased must leave with all its LLRs zero (two in QPSK, four in 16-QAM). An interface bound to the equalizer inside the block
 (blx_eq_tap_if, bound by dv/tb/blx_eq_tap_bind.sv, so the block gets no new port) captures every
 symbol on the equalizer's output to the demapper: its header, and per data bin z in Q3.12 and the
 CSI in Q10.6 as the equalizer section gives them. The scoreboard keeps the symbols per link and,
@@ -470,6 +474,66 @@ random        every link for eight hops or more, started at random points, at 64
               STATUS must step once after each cold restart, and EVENT_COUNT and
               IRQ_STATUS must agree with the packets. Four seeds, both builds.
 ============= ==================================================================== ===============
+
+Erasure tests
+~~~~~~~~~~~~~
+
+The erasure tests (dv/top/blx_top_erasure_tests.svh) add interference to the channel of a link.
+A tone sits on one bin of the link's own frame, so it lands on that bin after the receiver's
+CFO correction, and its power is given over the noise that the same bin collects in the FFT. A
+burst is complex Gaussian noise whose power is given over the stream's noise floor, over whole
+symbols of a hop from the start of the first symbol's prefix. Both are drawn per hop by the
+test, on both antennas in the diversity build, and are seeded like the rest of the hop, so a
+run repeats exactly after a reset with the same start.
+
+For every processed symbol the scoreboard keeps the tap's erased marks, the bins whose LLRs are
+all zero at the output, the wrong-sign LLRs of magnitude 8 or more against the sent bits, the
+mean CSI in dB and the model's burst verdict. Each test also reads ERASE_COUNT and the burst
+cause of its links at the end, which must agree with the model's bursts and with the bins the
+bin test erased. The tone and burst tests run the float model on the samples of the run with
+erasure on, where every burst verdict must agree, and report the erased bins of both.
+
+============= ==================================================================== ===============
+test          what it checks                                                       covers
+============= ==================================================================== ===============
+erase_clean   8 links over 10 hops without interference, erasure on with the       false erasure
+              reset shifts, QPSK and 16-QAM on half the links each. At most 0.1 %  target
+              of the bins of each modulation and of the 16-QAM corner points
+              erased, and at most 0.1 % of the symbols judged bursts, on at least
+              10,000 bins per modulation and 1,000 symbols. The counts of first
+              and later symbols of the hops are printed apart. At 8 dB and 30 dB,
+              both builds.
+erase_tone    one link over 8 hops with a tone 20 dB over the noise on a data bin  bin erasure
+              on every hop, run with erasure off and then, after a reset, on the
+              same samples with erasure on. The tone's bin must be erased on at
+              least 99 % of the symbols after the first of each hop, and the
+              wrong-sign LLRs of magnitude 8 or more must be at least ten times
+              fewer than with erasure off, which must show at least 10. QPSK at
+              24 dB in both builds and 16-QAM at 30 dB, where the tone flips
+              some decisions but stays inside the decision region. With
+              +TONE_ON_PILOT=1 the tone sits on a pilot, and the test only
+              reports what happens, since the equalizer section promises nothing
+              for that case.
+erase_burst   one link over 4 hops in 16-QAM at 30 dB, run without and then with   burst erasure,
+              noise 20 dB over the floor on data symbols 5 to 7 of hop 1 and 0 to  L3, L5
+              2 of hop 2. Every burst symbol erased whole, and every clean symbol
+              after a burst, to the end of hop 3, within 1 dB of the same
+              symbol's mean CSI without the bursts, with no more wrong-sign LLRs
+              in total. Both builds.
+erase_enable  one link with a tone on a data bin. Erasure switched on at a drawn   shadow apply
+              position of 200 to 450 in hop 1 and off again in hop 2, with
+              ERASE_ACTIVE read on both sides of each apply point. No bin erased
+              in hops 0, 1 and 3, and the tone's bin erased in hop 2.
+erase_load    the load test with erasure on every link. The target carries a tone  invariant 1
+              on hops 1 and 3 and a burst on hops 2 and 3 (from the first data
+              symbol on hop 3), and every neighbour a drawn tone and burst on
+              every hop. The target's packets must be identical alone and under
+              load. Both builds.
+============= ==================================================================== ===============
+
+The latency and full-load tests are also run with erasure on every link (+ERASE=1), as
+top_latency_erase, top_latency_div_erase, top_full_load_erase and top_full_load_div_erase, with
+the targets of 200 and 1,500 cycles.
 
 Cover points
 ------------
