@@ -26,12 +26,13 @@ module blx_chan_est
     output logic     [LINK_W-1:0] est_stats_link,
     output logic     [      15:0] est_stats_snr,
 
-    output logic         est_comb_valid,
-    output logic         est_comb_first,
-    output logic         est_comb_last,
-    output logic         est_comb_antenna,
-    output blx_sym_hdr_t est_comb_hdr,
-    output blx_eq_term_t est_comb_term
+    output logic          est_comb_valid,
+    output logic          est_comb_first,
+    output logic          est_comb_last,
+    output logic          est_comb_antenna,
+    output blx_sym_hdr_t  est_comb_hdr,
+    output blx_eq_erase_t est_comb_erase,
+    output blx_eq_term_t  est_comb_term
 );
 
   logic                             cap_prep_valid;
@@ -141,6 +142,7 @@ module blx_chan_est
       .bin_term_last    (est_comb_last),
       .bin_term_antenna (est_comb_antenna),
       .bin_term_hdr     (est_comb_hdr),
+      .bin_term_erase   (est_comb_erase),
       .bin_term         (est_comb_term)
   );
 

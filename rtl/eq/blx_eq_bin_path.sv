@@ -20,12 +20,13 @@ module blx_eq_bin_path
     input blx_eq_sym_t                  prep_bin_symbol,
     input logic        [EQ_RECIP_W-1:0] prep_bin_recip_im,
 
-    output logic         bin_term_valid,
-    output logic         bin_term_first,
-    output logic         bin_term_last,
-    output logic         bin_term_antenna,
-    output blx_sym_hdr_t bin_term_hdr,
-    output blx_eq_term_t bin_term
+    output logic          bin_term_valid,
+    output logic          bin_term_first,
+    output logic          bin_term_last,
+    output logic          bin_term_antenna,
+    output blx_sym_hdr_t  bin_term_hdr,
+    output blx_eq_erase_t bin_term_erase,
+    output blx_eq_term_t  bin_term
 );
 
   localparam int INDEX_W = $clog2(NUM_DATA_BINS);
@@ -71,6 +72,7 @@ module blx_eq_bin_path
     logic signed [EQ_SHIFT_W-1:0] c_shift;
     logic signed [EQ_SHIFT_W-1:0] u_shift;
     blx_sym_hdr_t                 hdr;
+    blx_eq_erase_t                erase;
   } side_t;
 
   // Low part of a signed value, as a non-negative number
@@ -167,7 +169,8 @@ module blx_eq_bin_path
           antenna: prep_bin_symbol.antenna,
           c_shift: prep_bin_symbol.c_shift,
           u_shift: prep_bin_symbol.u_shift,
-          hdr: prep_bin_symbol.hdr
+          hdr: prep_bin_symbol.hdr,
+          erase: prep_bin_symbol.erase
       };
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -533,6 +536,7 @@ module blx_eq_bin_path
       bin_term_last    <= stage_last[9];
       bin_term_antenna <= side[9].antenna;
       bin_term_hdr     <= side[9].hdr;
+      bin_term_erase   <= side[9].erase;
     end
   end
 

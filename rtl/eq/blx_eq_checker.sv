@@ -35,7 +35,24 @@ module blx_eq_checker
     input logic                      step_valid,
     input logic                      step_steady,
     input logic                      step_write,
-    input logic         [LINK_W-1:0] step_write_link
+    input logic         [LINK_W-1:0] step_write_link,
+    input logic                      step_burst,
+    input logic                      step_follows,
+    input logic                      est_trk_cpe_valid,
+    input logic                      cpe_burst,
+    input logic                      cpe_zero,
+    input logic                      burst_valid,
+    input logic                      burst_due,
+    input logic                      burst_stream,
+    input logic                      burst_enable,
+    input logic                      burst_run_full,
+    input logic                      decision_valid,
+    input logic                      product_valid,
+    input logic                      product_burst,
+    input logic                      mmse_demap_erased,
+    input logic                      eq_stats_erase_valid,
+    input logic         [       4:0] eq_stats_erase_bins,
+    input logic                      eq_stats_erase_burst
 );
 
   localparam int MAX_DATA_GAP = 13;
@@ -271,6 +288,50 @@ module blx_eq_checker
 
   c_est_with_exp :
   cover property (@(posedge clk) disable iff (!rst_n) fft_est_valid && fft_exp_valid);
+
+  // Erasure: the burst verdict, the run of bursts and the chain break
+  a_burst_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n) burst_valid == burst_due);
+
+  a_burst_enabled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      burst_valid && burst_stream |-> burst_enable);
+
+  a_burst_run_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      burst_valid && burst_stream |-> !burst_run_full);
+
+  a_burst_breaks_chain :
+  assert property (@(posedge clk) disable iff (!rst_n) step_read && step_burst |-> !step_follows);
+
+  a_burst_cpe_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) est_trk_cpe_valid && cpe_burst |-> cpe_zero);
+
+  c_burst_cpe :
+  cover property (@(posedge clk) disable iff (!rst_n) est_trk_cpe_valid && cpe_burst);
+
+  // The decision keeps pace with the MMSE product, and a burst erases every bin
+  a_decision_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) decision_valid == product_valid);
+
+  a_burst_erases_bin :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      product_valid && product_burst |=> mmse_demap_erased);
+
+  c_bin_erased :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      product_valid && !product_burst ##1 mmse_demap_erased);
+
+  // One erasure report per job, after its last bin
+  a_erase_report :
+  assert property (@(posedge clk) disable iff (!rst_n) eq_stats_erase_valid == $past(
+      mmse_demap_valid && mmse_demap_last
+  ));
+
+  a_erase_report_bins :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eq_stats_erase_valid |-> eq_stats_erase_bins <= 5'(NUM_DATA_BINS) &&
+      !(eq_stats_erase_burst && eq_stats_erase_bins != '0));
 
 endmodule
 `endif

@@ -73,7 +73,6 @@ package blx_eq_pkg;
   localparam int EQ_FACTOR_W = 14;
   localparam int EQ_FACTOR_FRAC = 12;
   localparam int EQ_FACTOR_CLASSES = 3;
-  localparam int EQ_DEC_LATENCY = 8;
 
   // Burst judgement: more than EQ_BURST_RUN bursts in a row restart the noise estimate
   localparam int EQ_RUN_W = 2;
@@ -143,6 +142,7 @@ package blx_eq_pkg;
     logic signed [EQ_SHIFT_W-1:0] u_shift;
     logic                         antenna;
     blx_sym_hdr_t                 hdr;
+    blx_eq_erase_t                erase;
   } blx_eq_sym_t;
 
   // What the CPE and statistics outputs name of a job, and whether it follows the link's last job
@@ -153,6 +153,7 @@ package blx_eq_pkg;
     logic [SYMBOL_W-1:0] symbol;
     logic                first_of_hop;
     logic                follows;
+    logic                burst;
   } blx_eq_job_id_t;
 
   // Common phase step of a link as measured on its last job
@@ -162,6 +163,7 @@ package blx_eq_pkg;
     logic                        valid;
     logic                        steady;
     logic [SYMBOL_W-1:0]         symbol;
+    logic                        burst;
   } blx_eq_step_t;
 
   // Per-antenna bin terms: csi = |H|^2/s2, signal = conj(H) Y / s2, both scaled down by 2^scale

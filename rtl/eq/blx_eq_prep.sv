@@ -3,7 +3,8 @@
 // job, so the stored pilots are turned by the step and the window move, and the previous symbol's LS
 // values by the window move, while the capture closes the symbol. The pilots are then smoothed with the
 // new LS values, written back and normalized for interpolation, and the turned LS values become the
-// reference of the CPE.
+// reference of the CPE. A burst symbol is equalized as usual but writes back the state it read, with
+// its turned LS values and its burst run.
 module blx_eq_prep
   import blx_pkg::*;
   import blx_eq_pkg::*;
@@ -132,10 +133,11 @@ module blx_eq_prep
   logic follows_e1;
   logic usable_e1;
 
-  assign first_e1   = job_e1.job.first_of_hop;
-  assign move_e1    = !first_e1 && (job_e1.shift_step != 2'sd0);
-  assign follows_e1 = !first_e1 && (job_e1.job.symbol == link_step_e1.symbol + 1'b1);
-  assign usable_e1  = follows_e1 && link_step_e1.steady;
+  assign first_e1 = job_e1.job.first_of_hop;
+  assign move_e1 = !first_e1 && (job_e1.shift_step != 2'sd0);
+  assign follows_e1 = !first_e1 && !link_step_e1.burst &&
+      (job_e1.job.symbol == link_step_e1.symbol + 1'b1);
+  assign usable_e1 = follows_e1 && link_step_e1.steady;
 
   // Stream state
   localparam int STATE_W = $bits(blx_eq_state_t);
@@ -322,19 +324,25 @@ module blx_eq_prep
     end
   end
 
-  // Noise step 1: count and weight
+  // Noise step 1: count and weight. The estimate restarts on a hop's first symbol, on a stream not
+  // yet seeded in this hop, and after the longest run of bursts.
   logic [EQ_COUNT_W-1:0] count_e4;
   logic [           1:0] weight_shift_e4;
   logic [EQ_COUNT_W-1:0] count_next;
+  logic                  restart;
+  logic                  restart_e4;
+
+  assign restart = first_e2 || !state_e3.seeded || (state_e3.run == EQ_RUN_W'(EQ_BURST_RUN));
 
   always_comb begin
-    if (first_e2) count_next = EQ_COUNT_W'(1);
+    if (restart) count_next = EQ_COUNT_W'(1);
     else if (&state_e3.count) count_next = state_e3.count;
     else count_next = state_e3.count + 1'b1;
   end
 
   always_ff @(posedge clk) begin
     if (valid_pipe[2]) begin
+      restart_e4 <= restart;
       count_e4 <= count_next;
       weight_shift_e4 <= (count_next >= 8) ? 2'd3 : (count_next >= 4) ? 2'd2 :
                          (count_next >= 2) ? 2'd1 : 2'd0;
@@ -377,10 +385,10 @@ module blx_eq_prep
 
   always_ff @(posedge clk) begin
     if (valid_pipe[4]) begin
-      noise_step_e6 <= first_e2 ? $signed(
+      noise_step_e6 <= restart_e4 ? $signed(
           {1'b0, cap_prep_symbol.noise_sum}
       ) : noise_diff_e5 >>> weight_shift_e4;
-      noise_base_e6 <= first_e2 ? '0 : state_e3.noise;
+      noise_base_e6 <= restart_e4 ? '0 : state_e3.noise;
     end
   end
 
@@ -532,7 +540,9 @@ module blx_eq_prep
       for (int p = 0; p < NUM_PILOTS; p++) begin
         ref_aligned_e6[p].re <= saturate_ref(ref_sum_re_e5[p][ROT_SUM_W-1:EQ_COEF_FRAC]);
         ref_aligned_e6[p].im <= saturate_ref(ref_sum_im_e5[p][ROT_SUM_W-1:EQ_COEF_FRAC]);
-        if (move_e2) begin
+        if (!state_e3.seeded) begin
+          previous_aligned_e6[p] <= '0;
+        end else if (move_e2) begin
           previous_aligned_e6[p].re <= saturate_ref(prev_sum_re_e5[p][ROT_SUM_W-1:EQ_COEF_FRAC]);
           previous_aligned_e6[p].im <= saturate_ref(prev_sum_im_e5[p][ROT_SUM_W-1:EQ_COEF_FRAC]);
         end else begin
@@ -578,12 +588,58 @@ module blx_eq_prep
     end
   end
 
-  assign state_write               = valid_pipe[7];
-  assign state_write_index         = stream_e2;
-  assign state_write_data.noise    = noise_e7;
-  assign state_write_data.count    = count_e4;
-  assign state_write_data.pilot    = pilot_e8;
-  assign state_write_data.previous = cap_prep_symbol.ls;
+  // Burst judgement, known from cycle 6 on. Its strobe is only watched by the checker.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic burst_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic burst_stream_e6;
+  logic burst_job_e6;
+
+  blx_eq_burst u_burst (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .prep_burst_valid  (valid_pipe[2]),
+      .prep_burst_enable (job_e1.job.cfg.erase_en),
+      .prep_burst_shift  (job_e1.job.cfg.erase_burst_shift),
+      .prep_burst_antenna(antenna_e1),
+      .prep_burst_noise  (state_e3.noise),
+      .prep_burst_count  (state_e3.count),
+      .prep_burst_run    (state_e3.run),
+      .cap_burst_valid   (valid_pipe[3]),
+      .cap_burst_null    (cap_prep_symbol.noise_sum),
+      .burst_prep_valid  (burst_valid),
+      .burst_prep_stream (burst_stream_e6),
+      .burst_prep_job    (burst_job_e6)
+  );
+
+  // The turned LS values fit 19 bits, as the specification shows, so the top bit is dropped
+  blx_eq_ls_t [NUM_PILOTS-1:0] previous_kept;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PILOTS; p++) begin
+      previous_kept[p].re = EQ_LS_W'(previous_aligned_e6[p].re);
+      previous_kept[p].im = EQ_LS_W'(previous_aligned_e6[p].im);
+    end
+  end
+
+  assign state_write       = valid_pipe[7];
+  assign state_write_index = stream_e2;
+
+  always_comb begin
+    if (burst_stream_e6) begin
+      state_write_data          = state_e3;
+      state_write_data.previous = previous_kept;
+      state_write_data.run      = state_e3.run + 1'b1;
+      state_write_data.seeded   = state_e3.seeded && !first_e2;
+    end else begin
+      state_write_data.noise    = noise_e7;
+      state_write_data.count    = count_e4;
+      state_write_data.pilot    = pilot_e8;
+      state_write_data.previous = cap_prep_symbol.ls;
+      state_write_data.run      = '0;
+      state_write_data.seeded   = 1'b1;
+    end
+  end
 
   // Normalizing shift: the pilots are brought below 2^14 in magnitude
   logic        [  EQ_PEXP_W-1:0] pilot_exp_e9;
@@ -654,8 +710,21 @@ module blx_eq_prep
   assign prep_bin_recip_im = recip_im_copy;
   assign prep_cpe_recip    = recip_cpe_copy;
 
+  // Bin test settings of the symbol: none while the estimate rests on one symbol
+  blx_eq_erase_t symbol_erase;
+
+  assign symbol_erase = '{
+          test: '{
+              mod16: job_e1.job.cfg.mod16,
+              enable: job_e1.job.cfg.erase_en && (count_e4 != EQ_COUNT_W'(1)),
+              shift: job_e1.job.cfg.erase_bin_shift
+          },
+          burst: burst_job_e6
+      };
+
   always_ff @(posedge clk) begin
     if (recip_valid) begin
+      prep_bin_symbol.erase <= symbol_erase;
       prep_bin_symbol.recip <= recip_value;
       recip_im_copy <= recip_value;
       prep_bin_symbol.c_shift <= c_shift;
@@ -690,7 +759,8 @@ module blx_eq_prep
           hop: job_e1.job.hop,
           symbol: job_e1.job.symbol,
           first_of_hop: first_e1,
-          follows: follows_e1
+          follows: follows_e1,
+          burst: burst_job_e6
       };
     end
   end

@@ -54,6 +54,7 @@ module blx_eq_step
   /* verilator lint_on UNUSEDSIGNAL */
   logic [SYMBOL_W-1:0]            symbol_h;
   logic                           follows_h;
+  logic                           burst_h;
 
   always_ff @(posedge clk) begin
     if (est_trk_cpe_valid) begin
@@ -62,6 +63,7 @@ module blx_eq_step
       link_h    <= est_trk_cpe.link;
       symbol_h  <= est_trk_cpe.symbol;
       follows_h <= cpe_step_follows;
+      burst_h   <= est_trk_cpe.burst;
     end
   end
 
@@ -227,6 +229,7 @@ module blx_eq_step
       step_q3.valid   <= measured;
       step_q3.steady  <= 1'b0;
       step_q3.symbol  <= symbol_h;
+      step_q3.burst   <= burst_h;
       stored_re_q3    <= step_store[link_h[LINK_INDEX_W-1:0]].re;
       stored_im_q3    <= step_store[link_h[LINK_INDEX_W-1:0]].im;
       stored_valid_q3 <= step_store[link_h[LINK_INDEX_W-1:0]].valid;
@@ -328,7 +331,14 @@ module blx_eq_step
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int l = 0; l < LINKS; l++) begin
-        step_store[l] <= '{re: UNIT, im: '0, valid: 1'b0, steady: 1'b0, symbol: '0};
+        step_store[l] <= '{
+            re: UNIT,
+            im: '0,
+            valid: 1'b0,
+            steady: 1'b0,
+            symbol: '0,
+            burst: 1'b0
+        };
       end
     end else if (step_valid_q6) begin
       step_store[link_q6] <= step_write;

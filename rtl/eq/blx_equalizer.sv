@@ -1,5 +1,6 @@
 // Pilot estimation and equalization unit: channel estimation per antenna symbol, maximal-ratio
-// combining in the diversity build, and the one-tap MMSE that feeds the demapper.
+// combining in the diversity build, and the one-tap MMSE that feeds the demapper. Beside the MMSE the
+// decision unit tests each bin's decision error for the erasure.
 module blx_equalizer
   import blx_pkg::*;
   import blx_eq_pkg::*;
@@ -39,24 +40,38 @@ module blx_equalizer
     output logic         mmse_demap_first,
     output logic         mmse_demap_last,
     output blx_sym_hdr_t mmse_demap_hdr,
-    output blx_eq_bin_t  mmse_demap_bin
+    output blx_eq_bin_t  mmse_demap_bin,
+
+    output logic                    eq_stats_erase_valid,
+    output logic [      LINK_W-1:0] eq_stats_erase_link,
+    output logic [ERASE_BINS_W-1:0] eq_stats_erase_bins,
+    output logic                    eq_stats_erase_burst
 );
 
-  logic         est_comb_valid;
-  logic         est_comb_first;
-  logic         est_comb_last;
-  blx_sym_hdr_t est_comb_hdr;
+  logic          est_comb_valid;
+  logic          est_comb_first;
+  logic          est_comb_last;
+  blx_sym_hdr_t  est_comb_hdr;
+  blx_eq_erase_t est_comb_erase;
   // The single build has no antenna B and no scale-down to align
   /* verilator lint_off UNUSEDSIGNAL */
-  logic         est_comb_antenna;
-  blx_eq_term_t est_comb_term;
+  logic          est_comb_antenna;
+  blx_eq_term_t  est_comb_term;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  logic         comb_mmse_valid;
-  logic         comb_mmse_first;
-  logic         comb_mmse_last;
-  blx_sym_hdr_t comb_mmse_hdr;
-  blx_eq_comb_t comb_mmse_term;
+  logic          comb_mmse_valid;
+  logic          comb_mmse_first;
+  logic          comb_mmse_last;
+  blx_sym_hdr_t  comb_mmse_hdr;
+  blx_eq_erase_t comb_mmse_erase;
+  blx_eq_comb_t  comb_mmse_term;
+
+  logic          dec_mmse_valid;
+  logic          dec_mmse_over;
+  // The decided point is for the decision-directed features, which this build does not have
+  /* verilator lint_off UNUSEDSIGNAL */
+  blx_eq_point_t dec_mmse_point;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   blx_chan_est #(
       .NUM_ANTENNAS(NUM_ANTENNAS)
@@ -83,6 +98,7 @@ module blx_equalizer
       .est_comb_last    (est_comb_last),
       .est_comb_antenna (est_comb_antenna),
       .est_comb_hdr     (est_comb_hdr),
+      .est_comb_erase   (est_comb_erase),
       .est_comb_term    (est_comb_term)
   );
 
@@ -95,11 +111,13 @@ module blx_equalizer
         .est_comb_last   (est_comb_last),
         .est_comb_antenna(est_comb_antenna),
         .est_comb_hdr    (est_comb_hdr),
+        .est_comb_erase  (est_comb_erase),
         .est_comb_term   (est_comb_term),
         .comb_mmse_valid (comb_mmse_valid),
         .comb_mmse_first (comb_mmse_first),
         .comb_mmse_last  (comb_mmse_last),
         .comb_mmse_hdr   (comb_mmse_hdr),
+        .comb_mmse_erase (comb_mmse_erase),
         .comb_mmse_term  (comb_mmse_term)
     );
   end else begin : g_single
@@ -108,24 +126,44 @@ module blx_equalizer
     assign comb_mmse_first    = est_comb_first;
     assign comb_mmse_last     = est_comb_last;
     assign comb_mmse_hdr      = est_comb_hdr;
+    assign comb_mmse_erase    = est_comb_erase;
     assign comb_mmse_term.csi = EQ_COMB_C_W'(est_comb_term.csi);
     assign comb_mmse_term.re  = EQ_COMB_U_W'(est_comb_term.re);
     assign comb_mmse_term.im  = EQ_COMB_U_W'(est_comb_term.im);
   end
 
+  blx_eq_decision u_decision (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .comb_dec_valid(comb_mmse_valid),
+      .comb_dec_first(comb_mmse_first),
+      .comb_dec_term (comb_mmse_term),
+      .comb_dec_test (comb_mmse_erase.test),
+      .dec_mmse_valid(dec_mmse_valid),
+      .dec_mmse_over (dec_mmse_over),
+      .dec_mmse_point(dec_mmse_point)
+  );
+
   blx_mmse u_mmse (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .comb_mmse_valid (comb_mmse_valid),
-      .comb_mmse_first (comb_mmse_first),
-      .comb_mmse_last  (comb_mmse_last),
-      .comb_mmse_hdr   (comb_mmse_hdr),
-      .comb_mmse_term  (comb_mmse_term),
-      .mmse_demap_valid(mmse_demap_valid),
-      .mmse_demap_first(mmse_demap_first),
-      .mmse_demap_last (mmse_demap_last),
-      .mmse_demap_hdr  (mmse_demap_hdr),
-      .mmse_demap_bin  (mmse_demap_bin)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .comb_mmse_valid     (comb_mmse_valid),
+      .comb_mmse_first     (comb_mmse_first),
+      .comb_mmse_last      (comb_mmse_last),
+      .comb_mmse_hdr       (comb_mmse_hdr),
+      .comb_mmse_burst     (comb_mmse_erase.burst),
+      .comb_mmse_term      (comb_mmse_term),
+      .dec_mmse_valid      (dec_mmse_valid),
+      .dec_mmse_over       (dec_mmse_over),
+      .mmse_demap_valid    (mmse_demap_valid),
+      .mmse_demap_first    (mmse_demap_first),
+      .mmse_demap_last     (mmse_demap_last),
+      .mmse_demap_hdr      (mmse_demap_hdr),
+      .mmse_demap_bin      (mmse_demap_bin),
+      .eq_stats_erase_valid(eq_stats_erase_valid),
+      .eq_stats_erase_link (eq_stats_erase_link),
+      .eq_stats_erase_bins (eq_stats_erase_bins),
+      .eq_stats_erase_burst(eq_stats_erase_burst)
   );
 
 endmodule

@@ -1,6 +1,7 @@
 // One-tap MMSE: divides the combined signal by the combined CSI plus one and passes the CSI on.
 // The divisor's reciprocal comes from the Newton-Raphson unit, and the signal is brought to the divisor's
-// scale by the reciprocal's leading-one position before the final multiply.
+// scale by the reciprocal's leading-one position before the final multiply. The decision unit's
+// verdict arrives with the product, and each job's count of failed bins goes to link statistics.
 module blx_mmse
   import blx_pkg::*;
   import blx_eq_pkg::*;
@@ -12,13 +13,25 @@ module blx_mmse
     input logic         comb_mmse_first,
     input logic         comb_mmse_last,
     input blx_sym_hdr_t comb_mmse_hdr,
+    input logic         comb_mmse_burst,
     input blx_eq_comb_t comb_mmse_term,
+
+    // The decision's valid is only checked against the product's, in the checker
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic dec_mmse_valid,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic dec_mmse_over,
 
     output logic         mmse_demap_valid,
     output logic         mmse_demap_first,
     output logic         mmse_demap_last,
     output blx_sym_hdr_t mmse_demap_hdr,
-    output blx_eq_bin_t  mmse_demap_bin
+    output blx_eq_bin_t  mmse_demap_bin,
+
+    output logic                    eq_stats_erase_valid,
+    output logic [      LINK_W-1:0] eq_stats_erase_link,
+    output logic [ERASE_BINS_W-1:0] eq_stats_erase_bins,
+    output logic                    eq_stats_erase_burst
 );
 
   localparam int WAIT = EQ_RECIP_LATENCY;
@@ -34,6 +47,7 @@ module blx_mmse
   typedef struct packed {
     logic                          first;
     logic                          last;
+    logic                          burst;
     blx_sym_hdr_t                  hdr;
     logic [EQ_COMB_C_W-1:0]        csi;
     logic signed [EQ_COMB_U_W-1:0] re;
@@ -43,6 +57,7 @@ module blx_mmse
   typedef struct packed {
     logic         first;
     logic         last;
+    logic         burst;
     blx_sym_hdr_t hdr;
   } tag_t;
 
@@ -62,6 +77,7 @@ module blx_mmse
       carry_m1 <= '{
           first: comb_mmse_first,
           last: comb_mmse_last,
+          burst: comb_mmse_burst,
           hdr: comb_mmse_hdr,
           csi: comb_mmse_term.csi,
           re: comb_mmse_term.re,
@@ -143,6 +159,7 @@ module blx_mmse
       tag_m7 <= '{
           first: wait_carry[WAIT-1].first,
           last: wait_carry[WAIT-1].last,
+          burst: wait_carry[WAIT-1].burst,
           hdr: wait_carry[WAIT-1].hdr
       };
       num_re_m7 <= scale_signal(wait_carry[WAIT-1].re, recip_lead);
@@ -209,12 +226,40 @@ module blx_mmse
 
   always_ff @(posedge clk) begin
     if (valid_m8) begin
-      mmse_demap_first   <= tag_m8.first;
-      mmse_demap_last    <= tag_m8.last;
-      mmse_demap_hdr     <= tag_m8.hdr;
-      mmse_demap_bin.re  <= round_z(z_re_hi_m8, z_re_lo_m8);
-      mmse_demap_bin.im  <= round_z(z_im_hi_m8, z_im_lo_m8);
-      mmse_demap_bin.csi <= csi_m8;
+      mmse_demap_first      <= tag_m8.first;
+      mmse_demap_last       <= tag_m8.last;
+      mmse_demap_hdr        <= tag_m8.hdr;
+      mmse_demap_bin.re     <= round_z(z_re_hi_m8, z_re_lo_m8);
+      mmse_demap_bin.im     <= round_z(z_im_hi_m8, z_im_lo_m8);
+      mmse_demap_bin.csi    <= csi_m8;
+      mmse_demap_bin.erased <= tag_m8.burst || dec_mmse_over;
+    end
+  end
+
+  // Failed bins of the job, reported after its last bin. A burst reports none.
+  logic [ERASE_BINS_W-1:0] failed_count;
+  logic                    failed_burst;
+  logic                    job_done;
+
+  assign job_done = mmse_demap_valid && mmse_demap_last;
+
+  always_ff @(posedge clk) begin
+    if (valid_m8) begin
+      failed_count <= (tag_m8.first ? '0 : failed_count) + ERASE_BINS_W'(dec_mmse_over);
+      failed_burst <= tag_m8.burst;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) eq_stats_erase_valid <= 1'b0;
+    else eq_stats_erase_valid <= job_done;
+  end
+
+  always_ff @(posedge clk) begin
+    if (job_done) begin
+      eq_stats_erase_link  <= mmse_demap_hdr.link;
+      eq_stats_erase_bins  <= failed_burst ? '0 : failed_count;
+      eq_stats_erase_burst <= failed_burst;
     end
   end
 

@@ -2,6 +2,7 @@ blx_eq_tables_pkg.sv
 blx_eq_pkg.sv
 blx_nr_recip.sv
 blx_eq_capture.sv
+blx_eq_burst.sv
 blx_eq_prep.sv
 blx_eq_cpe.sv
 blx_eq_step.sv

@@ -1,0 +1,77 @@
+// Burst judgement of each antenna symbol against its stream's stored noise estimate. The symbol is a
+// burst when its null power, shifted down by the burst shift, exceeds the floored estimate, the
+// stream has an estimate and its run of bursts is short of the limit. In the diversity build
+// antenna A's verdict is held, and the job is a burst when either antenna's symbol is.
+module blx_eq_burst
+  import blx_pkg::*;
+  import blx_eq_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic                     prep_burst_valid,
+    input logic                     prep_burst_enable,
+    input logic [ERASE_SHIFT_W-1:0] prep_burst_shift,
+    input logic                     prep_burst_antenna,
+    input logic [   EQ_NOISE_W-1:0] prep_burst_noise,
+    input logic [   EQ_COUNT_W-1:0] prep_burst_count,
+    input logic [     EQ_RUN_W-1:0] prep_burst_run,
+
+    input logic                  cap_burst_valid,
+    input logic [EQ_NOISE_W-1:0] cap_burst_null,
+
+    output logic burst_prep_valid,
+    output logic burst_prep_stream,
+    output logic burst_prep_job
+);
+
+  // Stored state: floored estimate and whether the symbol is judged at all
+  logic                     judge_j1;
+  logic [   EQ_NOISE_W-1:0] floor_j1;
+  logic [ERASE_SHIFT_W-1:0] shift_j1;
+  logic                     antenna_j1;
+
+  always_ff @(posedge clk) begin
+    if (prep_burst_valid) begin
+      judge_j1 <= prep_burst_enable && (prep_burst_count != '0) &&
+          (prep_burst_run != EQ_RUN_W'(EQ_BURST_RUN));
+      floor_j1 <= (prep_burst_noise < EQ_NOISE_W'(EQ_NOISE_FLOOR)) ? EQ_NOISE_W'(EQ_NOISE_FLOOR) :
+          prep_burst_noise;
+      shift_j1 <= prep_burst_shift;
+      antenna_j1 <= prep_burst_antenna;
+    end
+  end
+
+  // Null power of the symbol, shifted down
+  logic                  valid_j2;
+  logic [EQ_NOISE_W-1:0] null_j2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) valid_j2 <= 1'b0;
+    else valid_j2 <= cap_burst_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (cap_burst_valid) null_j2 <= cap_burst_null >> shift_j1;
+  end
+
+  // Verdicts of the stream and the job
+  logic verdict;
+  logic held_a;
+
+  assign verdict = judge_j1 && (null_j2 > floor_j1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) burst_prep_valid <= 1'b0;
+    else burst_prep_valid <= valid_j2;
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_j2) begin
+      burst_prep_stream <= verdict;
+      burst_prep_job    <= verdict || (antenna_j1 && held_a);
+      if (!antenna_j1) held_a <= verdict;
+    end
+  end
+
+endmodule
