@@ -2,12 +2,16 @@
 package eq_env_pkg;
   import blx_pkg::*;
   import eq_model_pkg::*;
+  import dec_model_pkg::*;
 
   // Output times after the exponent beat of a job's last antenna
   localparam int CPE_LATENCY = 24;
   localparam int STATS_LATENCY = 26;
-  localparam int ERASE_LATENCY_SINGLE = 51;
-  localparam int ERASE_LATENCY_DIVERSITY = 54;
+  // Share of a tone's tested symbols that the diversity build must catch
+  localparam real TONE_ERASED_MIN_DIVERSITY = 0.8;
+
+  // The erasure report follows a job's last equalized bin by one cycle
+  localparam int ERASE_AFTER_LAST_BIN = 1;
 
   // Largest CPE angle error against the stimulus's phase step, in radians
   localparam real CPE_ANGLE_TOLERANCE = 0.1;
@@ -48,6 +52,11 @@ package eq_env_pkg;
     bit [15:0] burst_symbols;  // symbol indices of every hop that carry a wideband burst
     real burst_db;  // burst power over the signal's, per bin
     int burst_antennas;  // 1: antenna A only, 2: both
+    bit burst_odd_hops;  // bursts only on every second hop of a link, so the hops between are clean
+    bit check_bursts;  // every job of a hop with bursts must be judged as expect_bursts says
+    bit [15:0] expect_bursts;  // symbol indices judged a burst on hops with bursts
+    real tone_erased_min;  // share of tested symbols whose tone bin must be erased, 0 for no check
+    real clean_erased_max;  // share of the other tested bins that may be erased, 0 for no check
   } scenario_s;
 
   typedef struct {
@@ -98,6 +107,7 @@ package eq_env_pkg;
     int epoch;
     int window_shift;
     bit skipped;  // a symbol was skipped since the last job
+    int hop_index;  // hops of the link since the scenario started
     real tap_re[2][8];
     real tap_im[2][8];
     real noise_sigma[2];
@@ -108,6 +118,7 @@ package eq_env_pkg;
     string        label;
     int           num_antennas;
     eq_model      model;
+    factor_table_t erase_factor;
     eq_link_state links                [MAX_LINKS];
 
     // Schedule by cycle
@@ -122,6 +133,8 @@ package eq_env_pkg;
     eq_job        pending_bins         [        $];
     eq_job        pending_cpe          [        $];
     eq_job        pending_stats        [        $];
+    eq_job        pending_erase        [        $];
+    longint       last_bin_cycle       [        $];
     longint       last_data_cycle[int];
     longint       last_exp_of_job      [        $];
     longint       last_exp_for_stats   [        $];
@@ -142,11 +155,21 @@ package eq_env_pkg;
     real          evm_error_power;
     real          evm_sent_power;
 
+    // Erasure seen at the outputs, against the stimulus
+    int           tone_tested;
+    int           tone_erased;
+    int           clean_tested;
+    int           clean_erased;
+    int           first_erased;
+    int           bursts_seen;
+    int           erased_seen;
+
     function new(virtual eq_if vif, string label, int num_antennas);
       this.vif          = vif;
       this.label        = label;
       this.num_antennas = num_antennas;
       model             = new(num_antennas);
+      erase_factor      = factor_table(model.coefs);
       for (int l = 0; l < MAX_LINKS; l++) links[l] = new();
       errors          = 0;
       bins_checked    = 0;
@@ -214,6 +237,7 @@ package eq_env_pkg;
 
     // Bins of one antenna symbol as the FFT would deliver them
     // Antenna B sends what antenna A sent when the scenario checks the EVM against the sent symbols
+    // or judges the decisions
     function eq_antenna_symbol make_symbol(eq_link_state state, int antenna, bit mod16,
                                            scenario_s scen, bit burst, int tone,
                                            eq_antenna_symbol same_as = null);
@@ -360,8 +384,12 @@ package eq_env_pkg;
       job.erase_en     = (scen.erase == 2) ? $urandom % 2 : scen.erase;
       job.erase_bin_shift = (scen.erase_bin_shift < 0) ? $urandom % 8 : scen.erase_bin_shift;
       job.erase_burst_shift = (scen.erase_burst_shift < 0) ? $urandom % 8 : scen.erase_burst_shift;
-      job.hit_burst    = scen.burst_symbols[job.symbol];
+      job.hit_burst    = scen.burst_symbols[job.symbol] &&
+          (!scen.burst_odd_hops || state.hop_index % 2 == 1);
       job.hit_tone     = scen.tone_bin;
+      job.burst_known  = scen.check_bursts && job.erase_en;
+      job.burst_expected = scen.expect_bursts[job.symbol] &&
+          (!scen.burst_odd_hops || state.hop_index % 2 == 1);
       if (scen.moves && ($urandom % 3) == 0) begin
         int step = ($urandom % 2) ? 1 : -1;
         if (state.window_shift + step > 1 || state.window_shift + step < -1) step = -step;
@@ -372,7 +400,8 @@ package eq_env_pkg;
         job.antenna[a] = make_symbol(state, a, job.mod16, scen,
                                      job.hit_burst && (a == 0 || scen.burst_antennas == 2),
                                      job.hit_tone,
-                                     (a > 0 && scen.evm_limit_db != 0.0) ? job.antenna[0] : null);
+                                     (a > 0 && (scen.evm_limit_db != 0.0 || scen.erase != 0)) ?
+                                         job.antenna[0] : null);
       end
       state.symbol++;
       // A dropped symbol leaves a gap in the symbol indices, and the channel turns on across it
@@ -393,6 +422,7 @@ package eq_env_pkg;
       if (state.symbol == scen.hop_len) begin
         state.symbol = 0;
         state.hop    = (state.hop + 1) % 65536;
+        state.hop_index++;
       end
       return job;
     endfunction
@@ -464,9 +494,22 @@ package eq_env_pkg;
         slot_base += 32 + ((idle_max > 0) ? $urandom % (idle_max + 1) : 0);
       end
       model.run_job(job);
+      erasure_of(job);
       pending_bins.push_back(job);
       pending_cpe.push_back(job);
       pending_stats.push_back(job);
+      pending_erase.push_back(job);
+    endfunction
+
+    // Bin test of every bin on the combined terms, and the marks that follow from it
+    function void erasure_of(eq_job job);
+      job.erase_bins = 0;
+      for (int j = 0; j < NUM_DATA; j++) begin
+        dec_result_s r = decide(erase_factor, job.comb_csi[j], job.comb_re[j], job.comb_im[j],
+                                job.mod16, j, job.test_on, job.erase_bin_shift);
+        job.erased[j] = job.burst || r.over;
+        if (r.over && !job.burst) job.erase_bins++;
+      end
     endfunction
 
     function void check(bit condition, string what);
@@ -527,8 +570,10 @@ package eq_env_pkg;
       pending_bins.delete();
       pending_cpe.delete();
       pending_stats.delete();
+      pending_erase.delete();
       last_exp_of_job.delete();
       last_exp_for_stats.delete();
+      last_bin_cycle.delete();
       last_exp_cycle = 0;
     endfunction
 
@@ -571,6 +616,23 @@ package eq_env_pkg;
                   vif.mmse_demap_hdr.mod16 == job.mod16 &&
                   vif.mmse_demap_hdr.acq_miss == job.acq_miss,
                 $sformatf("header of link %0d symbol %0d", job.link, job.symbol));
+            check(vif.mmse_demap_bin.erased === job.erased[bin_index], $sformatf(
+                  "link %0d hop %0d symbol %0d bin %0d: erased %b, expected %b (burst %0b, test %0b)",
+                  job.link, job.hop, job.symbol, bin_index, vif.mmse_demap_bin.erased,
+                  job.erased[bin_index], job.burst, job.test_on));
+            if (vif.mmse_demap_bin.erased === 1'b1) erased_seen++;
+            // Against the stimulus: the tone bin and the others on symbols with the test on, and
+            // no bin erased by the bin test on a hop's first symbol
+            if (job.erase_en && !job.burst && job.test_on) begin
+              if (bin_index == job.hit_tone) begin
+                tone_tested++;
+                if (vif.mmse_demap_bin.erased === 1'b1) tone_erased++;
+              end else begin
+                clean_tested++;
+                if (vif.mmse_demap_bin.erased === 1'b1) clean_erased++;
+              end
+            end
+            if (job.first_of_hop && !job.burst && vif.mmse_demap_bin.erased !== 1'b0) first_erased++;
             check($signed(vif.mmse_demap_bin.re) == job.z_re[bin_index] && $signed(
                   vif.mmse_demap_bin.im
                   ) == job.z_im[bin_index] && vif.mmse_demap_bin.csi == 16'(job.csi[bin_index]),
@@ -614,6 +676,7 @@ package eq_env_pkg;
                 last_data_cycle.delete(index);
               end
               void'(pending_bins.pop_front());
+              last_bin_cycle.push_back(vif.cycle);
               jobs_checked++;
               bin_index = 0;
             end else begin
@@ -636,6 +699,15 @@ package eq_env_pkg;
                   vif.est_trk_cpe.symbol == SYMBOL_W'(job.symbol) &&
                   vif.est_trk_cpe.first_of_hop == job.first_of_hop,
                 "CPE header");
+            check(vif.est_trk_cpe.burst === job.burst, $sformatf(
+                  "CPE of link %0d hop %0d symbol %0d: burst %b, expected %b", job.link, job.hop,
+                  job.symbol, vif.est_trk_cpe.burst, job.burst));
+            if (vif.est_trk_cpe.burst === 1'b1) bursts_seen++;
+            if (job.burst_known) begin
+              check(vif.est_trk_cpe.burst === job.burst_expected, $sformatf(
+                    "link %0d hop %0d symbol %0d: burst %b, the scenario expects %b", job.link,
+                    job.hop, job.symbol, vif.est_trk_cpe.burst, job.burst_expected));
+            end
             check($signed(vif.est_trk_cpe.corr_re) == job.cpe_re && $signed(vif.est_trk_cpe.corr_im
                   ) == job.cpe_im, $sformatf(
                   "CPE of link %0d symbol %0d: got %0d %0d, expected %0d %0d",
@@ -652,7 +724,7 @@ package eq_env_pkg;
                   ));
             // Against the stimulus: the angle to the previous symbol is the channel's phase step,
             // whatever the smoothing
-            if (job.phase_step != 0.0 && !job.first_of_hop) begin
+            if (job.phase_step != 0.0 && !job.first_of_hop && !job.burst) begin
               real angle = $atan2(
                   real'($signed(vif.est_trk_cpe.corr_im)), real'($signed(vif.est_trk_cpe.corr_re))
               );
@@ -666,6 +738,26 @@ package eq_env_pkg;
                     job.phase_step
                     ));
             end
+          end
+        end
+        if (vif.eq_stats_erase_valid) begin
+          if (pending_erase.size() == 0) begin
+            check(0, "erasure report with no job pending");
+          end else begin
+            eq_job  job = pending_erase.pop_front();
+            longint last_cycle = (last_bin_cycle.size() > 0) ? last_bin_cycle.pop_front() : -1;
+            check(vif.cycle == last_cycle + ERASE_AFTER_LAST_BIN, $sformatf(
+                  "erasure report of link %0d symbol %0d %0d cycles after its last bin, expected %0d",
+                  job.link, job.symbol, vif.cycle - last_cycle, ERASE_AFTER_LAST_BIN));
+            check(
+                vif.eq_stats_erase_link == LINK_W'(job.link) &&
+                  int'(vif.eq_stats_erase_bins) == job.erase_bins &&
+                  vif.eq_stats_erase_burst === job.burst,
+                $sformatf(
+                "erasure report of link %0d symbol %0d: link %0d bins %0d burst %b, expected %0d %0b",
+                job.link, job.symbol, vif.eq_stats_erase_link, vif.eq_stats_erase_bins,
+                vif.eq_stats_erase_burst, job.erase_bins, job.burst
+                ));
           end
         end
         if (vif.est_stats_valid) begin
@@ -696,6 +788,13 @@ package eq_env_pkg;
 
       deviation_power = 0.0;
       reference_power = 0.0;
+      tone_tested     = 0;
+      tone_erased     = 0;
+      clean_tested    = 0;
+      clean_erased    = 0;
+      first_erased    = 0;
+      bursts_seen     = 0;
+      erased_seen     = 0;
       csi_worst       = 0.0;
       evm_error_power = 0.0;
       evm_sent_power  = 0.0;
@@ -707,6 +806,7 @@ package eq_env_pkg;
           links[link].symbol = 0;
           links[link].hop    = $urandom % 65536;
           links[link].epoch  = $urandom % 16;
+          links[link].hop_index = 0;
         end
         link_order.push_back(link);
       end
@@ -717,8 +817,29 @@ package eq_env_pkg;
       end
       drive(start);
       repeat (200) @(negedge vif.clk);
-      check(pending_bins.size() == 0 && pending_cpe.size() == 0 && pending_stats.size() == 0,
+      check(pending_bins.size() == 0 && pending_cpe.size() == 0 && pending_stats.size() == 0 &&
+              pending_erase.size() == 0,
             $sformatf("%0d jobs still missing output", pending_bins.size()));
+      if (scen.erase == 0) begin
+        check(erased_seen == 0 && bursts_seen == 0, $sformatf(
+              "%s: %0d bins erased and %0d bursts with erasure off", scen.name, erased_seen,
+              bursts_seen));
+      end
+      check(first_erased == 0, $sformatf("%s: %0d bins erased by the bin test on a hop's first symbol",
+                                         scen.name, first_erased));
+      // In the diversity build the two antennas' tones add with the random phase between their
+      // channels, and on some symbols they nearly cancel, so a lower share is caught there.
+      if (scen.tone_erased_min > 0.0) begin
+        real tone_min = (num_antennas == 2) ? TONE_ERASED_MIN_DIVERSITY : scen.tone_erased_min;
+        check(tone_tested > 0 && real'(tone_erased) >= tone_min * real'(tone_tested),
+              $sformatf("%s: tone bin erased on %0d of %0d tested symbols", scen.name, tone_erased,
+                        tone_tested));
+      end
+      if (scen.clean_erased_max > 0.0) begin
+        check(clean_tested > 0 && real'(clean_erased) <= scen.clean_erased_max * real'(clean_tested),
+              $sformatf("%s: %0d of %0d clean tested bins erased", scen.name, clean_erased,
+                        clean_tested));
+      end
       deviation_db = 10.0 * $log10((deviation_power + 1e-30) / (reference_power + 1e-30));
       check(deviation_db <= scen.tolerance_db, $sformatf(
             "%s: float model deviation %.1f dB above %.1f dB",
@@ -736,6 +857,12 @@ package eq_env_pkg;
           "%s %s jobs %0d, errors %0d, float deviation %.1f dB, worst csi error %.4f, latency %0d..%0d",
           label, scen.name, jobs_checked - jobs_before, errors - errors_before, deviation_db,
           csi_worst, latency_min, latency_max);
+      if (scen.erase != 0) begin
+        $display(
+            "%s %s erased bins %0d, bursts %0d, tone bin erased on %0d of %0d, clean bins %0d of %0d",
+            label, scen.name, erased_seen, bursts_seen, tone_erased, tone_tested, clean_erased,
+            clean_tested);
+      end
     endtask
   endclass
 

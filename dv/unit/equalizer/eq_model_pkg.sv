@@ -220,6 +220,8 @@ package eq_model_pkg;
     int erase_burst_shift;
     real phase_step;  // common phase turn per symbol in the stimulus, 0 when there is none
     bit hit_burst;  // the stimulus put a burst on this symbol
+    bit burst_known;  // the scenario says whether this job is a burst
+    bit burst_expected;
     int hit_tone;  // data bin the stimulus put a tone on, -1 for none
     eq_antenna_symbol antenna[2];
     // Expected outputs
@@ -232,6 +234,11 @@ package eq_model_pkg;
     bit erased[NUM_DATA];
     bit burst;
     int erase_bins;
+    // Inputs of the decision: the combined terms, and whether the bin test is on
+    longint comb_csi[NUM_DATA];
+    longint comb_re[NUM_DATA];
+    longint comb_im[NUM_DATA];
+    bit test_on;
     // Float model outputs
     real zf_re[NUM_DATA];
     real zf_im[NUM_DATA];
@@ -257,6 +264,13 @@ package eq_model_pkg;
     longint  ref_im       [NUM_STREAMS] [NUM_PILOTS];
     longint  prev_re      [NUM_STREAMS] [NUM_PILOTS];
     longint  prev_im      [NUM_STREAMS] [NUM_PILOTS];
+    int      run          [NUM_STREAMS];
+    bit      seeded       [NUM_STREAMS];
+
+    // What the last antenna symbol of each stream did, for the float model
+    bit      restarted    [NUM_STREAMS];
+    int      weight_used  [NUM_STREAMS];
+    bit      stream_burst [NUM_STREAMS];
 
     // Common phase step per link, from its last job
     longint  step_re      [NUM_STREAMS];
@@ -264,6 +278,7 @@ package eq_model_pkg;
     bit      step_valid   [NUM_STREAMS];
     bit      step_steady  [NUM_STREAMS];
     int      step_symbol  [NUM_STREAMS];
+    bit      step_burst   [NUM_STREAMS];
 
     // The current job: whether it follows its predecessor, and whether its step is usable
     bit      follows;
@@ -282,6 +297,8 @@ package eq_model_pkg;
       for (int s = 0; s < NUM_STREAMS; s++) begin
         noise[s]       = 0;
         count[s]       = 0;
+        run[s]         = 0;
+        seeded[s]      = 0;
         fnoise[s]      = 0.0;
         for (int p = 0; p < NUM_PILOTS; p++) begin
           ref_re[s][p]  = 0;
@@ -303,6 +320,7 @@ package eq_model_pkg;
         step_valid[s]  = 0;
         step_steady[s] = 0;
         step_symbol[s] = 0;
+        step_burst[s]  = 0;
       end
     endfunction
 
@@ -341,7 +359,8 @@ package eq_model_pkg;
 
     // Bit-exact antenna symbol: per-bin terms, correlation and SNR
     function void antenna_terms(eq_job job, int antenna, output eq_term_s terms[NUM_DATA],
-                                output longint corr_re, output longint corr_im, output int snr);
+                                output longint corr_re, output longint corr_im, output int snr,
+                                output bit burst, output int symbols);
       eq_antenna_symbol sym = job.antenna[antenna];
       int               stream = stream_of(job.link, antenna);
       longint           noise_sum = 0;
@@ -367,6 +386,8 @@ package eq_model_pkg;
       longint           power;
       int               power_drop;
       longint           snr_value;
+      longint           judged_noise;
+      bit               restart;
 
       // Capture
       for (int b = 0; b < NUM_EST; b++) begin
@@ -383,11 +404,21 @@ package eq_model_pkg;
         end
       end
 
+      // Burst verdict against the stored estimate, before the update
+      judged_noise = (noise[stream] < 64) ? 64 : noise[stream];
+      burst = job.erase_en && count[stream] != 0 && run[stream] < 3 &&
+          ((noise_sum >> job.erase_burst_shift) > judged_noise);
+
       // Noise
-      new_count = job.first_of_hop ? 1 : ((count[stream] >= 15) ? 15 : count[stream] + 1);
+      restart = job.first_of_hop || !seeded[stream] || run[stream] == 3;
+      new_count = restart ? 1 : ((count[stream] >= 15) ? 15 : count[stream] + 1);
       weight_shift = (new_count >= 8) ? 3 : (new_count >= 4) ? 2 : (new_count >= 2) ? 1 : 0;
-      noise_new = job.first_of_hop ? noise_sum :
+      noise_new = restart ? noise_sum :
                   noise[stream] + ((noise_sum - noise[stream]) >>> weight_shift);
+      symbols = new_count;
+      restarted[stream] = restart;
+      weight_used[stream] = weight_shift;
+      stream_burst[stream] = burst;
       noise_floored = (noise_new < 64) ? 64 : noise_new;
       recip(noise_floored, recip_noise, lead_noise);
 
@@ -396,6 +427,11 @@ package eq_model_pkg;
       for (int p = 0; p < NUM_PILOTS; p++) begin
         turn_reference(ref_re[stream][p], ref_im[stream][p], p, step, al_re[p], al_im[p]);
         turn(prev_re[stream][p], prev_im[stream][p], p, step, pv_re[p], pv_im[p]);
+        // The stored LS values belong to an earlier hop or to nothing
+        if (!seeded[stream]) begin
+          pv_re[p] = 0;
+          pv_im[p] = 0;
+        end
       end
 
       // Correlation against the previous LS values, and power
@@ -411,7 +447,8 @@ package eq_model_pkg;
       snr_value = floor_move((power >> power_drop) * recip_noise, power_drop - lead_noise - 8);
       snr = int'((snr_value > 65535) ? 65535 : snr_value);
 
-      // Smoothing and the new state
+      // Smoothing and the new state. A burst symbol leaves the estimate and the reference as they
+      // were, and keeps the turned LS values of the last clean symbol.
       for (int p = 0; p < NUM_PILOTS; p++) begin
         if (!job.first_of_hop && job.smooth_en && usable) begin
           pn_re[p] = al_re[p] + ((ls_re[p] - al_re[p]) >>> job.smooth_shift);
@@ -420,13 +457,25 @@ package eq_model_pkg;
           pn_re[p] = ls_re[p];
           pn_im[p] = ls_im[p];
         end
-        ref_re[stream][p]  = pn_re[p];
-        ref_im[stream][p]  = pn_im[p];
-        prev_re[stream][p] = ls_re[p];
-        prev_im[stream][p] = ls_im[p];
+        if (burst) begin
+          prev_re[stream][p] = pv_re[p];
+          prev_im[stream][p] = pv_im[p];
+        end else begin
+          ref_re[stream][p]  = pn_re[p];
+          ref_im[stream][p]  = pn_im[p];
+          prev_re[stream][p] = ls_re[p];
+          prev_im[stream][p] = ls_im[p];
+        end
       end
-      noise[stream] = noise_new;
-      count[stream] = new_count;
+      if (burst) begin
+        run[stream] = run[stream] + 1;
+        seeded[stream] = seeded[stream] && !job.first_of_hop;
+      end else begin
+        noise[stream] = noise_new;
+        count[stream] = new_count;
+        run[stream] = 0;
+        seeded[stream] = 1;
+      end
 
       // Pilot mantissas
       magnitude = 0;
@@ -475,6 +524,8 @@ package eq_model_pkg;
       eq_term_s terms[2][NUM_DATA];
       longint corr_re[2], corr_im[2];
       int snr[2];
+      bit burst[2];
+      int symbols[2];
       longint total_re = 0, total_im = 0;
       int total_snr = 0;
       int drop;
@@ -483,22 +534,27 @@ package eq_model_pkg;
       longint new_re, new_im;
       longint agreement;
 
-      follows = !job.first_of_hop && (job.symbol == ((step_symbol[job.link] + 1) % 16));
+      follows = !job.first_of_hop && (job.symbol == ((step_symbol[job.link] + 1) % 16)) &&
+          !step_burst[job.link];
       usable  = follows && step_steady[job.link];
       use_re  = step_re[job.link];
       use_im  = step_im[job.link];
 
+      job.burst = 0;
+      job.test_on = job.erase_en;
       for (int a = 0; a < num_antennas; a++) begin
-        antenna_terms(job, a, terms[a], corr_re[a], corr_im[a], snr[a]);
+        antenna_terms(job, a, terms[a], corr_re[a], corr_im[a], snr[a], burst[a], symbols[a]);
         total_re += corr_re[a];
         total_im += corr_im[a];
         total_snr += snr[a];
+        if (burst[a]) job.burst = 1;
+        if (symbols[a] < 2) job.test_on = 0;
       end
       job.snr = (total_snr > 65535) ? 65535 : total_snr;
       drop = bitlen(fitmag(total_re) | fitmag(total_im)) - 15;
       if (drop < 0) drop = 0;
-      job.cpe_re = job.first_of_hop ? 0 : int'(total_re >>> drop);
-      job.cpe_im = job.first_of_hop ? 0 : int'(total_im >>> drop);
+      job.cpe_re = (job.first_of_hop || job.burst) ? 0 : int'(total_re >>> drop);
+      job.cpe_im = (job.first_of_hop || job.burst) ? 0 : int'(total_im >>> drop);
 
       // The step of this job, for the link's next one. It is steady when the stored step was valid
       // too and the two agree to within the steady bound.
@@ -520,6 +576,7 @@ package eq_model_pkg;
       step_re[job.link] = new_re;
       step_im[job.link] = new_im;
       step_symbol[job.link] = job.symbol;
+      step_burst[job.link] = job.burst;
 
       for (int j = 0; j < NUM_DATA; j++) begin
         longint c, u_re, u_im, den, recip_den, num_re, num_im, csi;
@@ -537,6 +594,9 @@ package eq_model_pkg;
           u_re = terms[0][j].re;
           u_im = terms[0][j].im;
         end
+        job.comb_csi[j] = c;
+        job.comb_re[j] = u_re;
+        job.comb_im[j] = u_im;
         den = c + 4096;
         recip(den, recip_den, lead);
         num_re = clamp(floor_move(u_re, 15 - lead), -(1 << 19), (1 << 19) - 1);
@@ -567,8 +627,9 @@ package eq_model_pkg;
         real ls_re[NUM_PILOTS];
         real ls_im[NUM_PILOTS];
         real s2;
-        int new_count;
-        int weight_shift;
+        real noise_new;
+        real new_re[NUM_PILOTS];
+        real new_im[NUM_PILOTS];
         for (int b = 0; b < NUM_EST; b++) begin
           foreach (NullBins[n]) begin
             if (sym.est_bin[b] == NullBins[n]) begin
@@ -582,12 +643,13 @@ package eq_model_pkg;
             end
           end
         end
-        // Weights follow the same count schedule as the fixed-point model, whose state was updated first
-        new_count = count[stream];
-        weight_shift = (new_count >= 8) ? 3 : (new_count >= 4) ? 2 : (new_count >= 2) ? 1 : 0;
-        if (job.first_of_hop) fnoise[stream] = noise_sum;
-        else fnoise[stream] += (noise_sum - fnoise[stream]) / real'(1 << weight_shift);
-        s2 = ((fnoise[stream] < 64.0) ? 64.0 : fnoise[stream]) / 8.0;
+        // Restarts and weights follow the fixed-point model, which ran first, and a burst symbol
+        // stores nothing
+        if (restarted[stream]) noise_new = noise_sum;
+        else noise_new = fnoise[stream] + (noise_sum - fnoise[stream]) /
+            real'(1 << weight_used[stream]);
+        if (!stream_burst[stream]) fnoise[stream] = noise_new;
+        s2 = ((noise_new < 64.0) ? 64.0 : noise_new) / 8.0;
         for (int p = 0; p < NUM_PILOTS; p++) begin
           real ar = fref_re[stream][p];
           real ai = fref_im[stream][p];
@@ -599,11 +661,11 @@ package eq_model_pkg;
           ar = fref_re[stream][p] * $cos(angle) - fref_im[stream][p] * $sin(angle);
           ai = fref_re[stream][p] * $sin(angle) + fref_im[stream][p] * $cos(angle);
           if (!job.first_of_hop && job.smooth_en && usable) begin
-            fref_re[stream][p] = ar + (ls_re[p] - ar) / real'(1 << job.smooth_shift);
-            fref_im[stream][p] = ai + (ls_im[p] - ai) / real'(1 << job.smooth_shift);
+            new_re[p] = ar + (ls_re[p] - ar) / real'(1 << job.smooth_shift);
+            new_im[p] = ai + (ls_im[p] - ai) / real'(1 << job.smooth_shift);
           end else begin
-            fref_re[stream][p] = ls_re[p];
-            fref_im[stream][p] = ls_im[p];
+            new_re[p] = ls_re[p];
+            new_im[p] = ls_im[p];
           end
         end
         for (int j = 0; j < NUM_DATA; j++) begin
@@ -612,14 +674,18 @@ package eq_model_pkg;
           real y_re = sym.data_re[j] * scale;
           real y_im = sym.data_im[j] * scale;
           for (int p = 0; p < NUM_PILOTS; p++) begin
-            h_re += coefs.float_re[j][p] * fref_re[stream][p] -
-                    coefs.float_im[j][p] * fref_im[stream][p];
-            h_im += coefs.float_re[j][p] * fref_im[stream][p] +
-                    coefs.float_im[j][p] * fref_re[stream][p];
+            h_re += coefs.float_re[j][p] * new_re[p] - coefs.float_im[j][p] * new_im[p];
+            h_im += coefs.float_re[j][p] * new_im[p] + coefs.float_im[j][p] * new_re[p];
           end
           num_re[j] += (h_re * y_re + h_im * y_im) / s2;
           num_im[j] += (h_re * y_im - h_im * y_re) / s2;
           den[j] += (h_re * h_re + h_im * h_im) / s2;
+        end
+        if (!stream_burst[stream]) begin
+          for (int p = 0; p < NUM_PILOTS; p++) begin
+            fref_re[stream][p] = new_re[p];
+            fref_im[stream][p] = new_im[p];
+          end
         end
       end
       for (int j = 0; j < NUM_DATA; j++) begin

@@ -46,6 +46,10 @@ module tb_equalizer;
       .est_stats_valid  (single_if.est_stats_valid),
       .est_stats_link   (single_if.est_stats_link),
       .est_stats_snr    (single_if.est_stats_snr),
+      .eq_stats_erase_valid(single_if.eq_stats_erase_valid),
+      .eq_stats_erase_link(single_if.eq_stats_erase_link),
+      .eq_stats_erase_bins(single_if.eq_stats_erase_bins),
+      .eq_stats_erase_burst(single_if.eq_stats_erase_burst),
       .mmse_demap_valid (single_if.mmse_demap_valid),
       .mmse_demap_first (single_if.mmse_demap_first),
       .mmse_demap_last  (single_if.mmse_demap_last),
@@ -76,6 +80,10 @@ module tb_equalizer;
       .est_stats_valid  (diversity_if.est_stats_valid),
       .est_stats_link   (diversity_if.est_stats_link),
       .est_stats_snr    (diversity_if.est_stats_snr),
+      .eq_stats_erase_valid(diversity_if.eq_stats_erase_valid),
+      .eq_stats_erase_link(diversity_if.eq_stats_erase_link),
+      .eq_stats_erase_bins(diversity_if.eq_stats_erase_bins),
+      .eq_stats_erase_burst(diversity_if.eq_stats_erase_burst),
       .mmse_demap_valid (diversity_if.mmse_demap_valid),
       .mmse_demap_first (diversity_if.mmse_demap_first),
       .mmse_demap_last  (diversity_if.mmse_demap_last),
@@ -141,6 +149,11 @@ module tb_equalizer;
     scen.burst_symbols = '0;
     scen.burst_db = 0.0;
     scen.burst_antennas = 2;
+    scen.burst_odd_hops = 0;
+    scen.check_bursts = 0;
+    scen.expect_bursts = '0;
+    scen.tone_erased_min = 0.0;
+    scen.clean_erased_max = 0.0;
     return scen;
   endfunction
 
@@ -178,6 +191,13 @@ module tb_equalizer;
     repeat (4) @(negedge clk);
     vif.rst_n <= 1'b1;
     env.model.reset_steps();
+  endtask
+
+  // Reset and context clear between scenarios, with every stream's state cleared in the model
+  task automatic fresh_streams(eq_env env, virtual eq_if vif);
+    reset_and_clear(vif);
+    env.model = new(env.num_antennas);
+    for (int l = 0; l < MAX_LINKS; l++) env.links[l].symbol = 0;
   endtask
 
   initial begin
@@ -318,6 +338,141 @@ module tb_equalizer;
     scen.jobs = 24;
     scen.continue_links = 1;
     run_both(scen);
+
+    // Erasure. A context clear first, so the first scenario's streams have no earlier estimate:
+    // a burst on their first symbol is not judged, and the estimate starts at its level.
+    fork
+      fresh_streams(env_single, single_if);
+      fresh_streams(env_diversity, diversity_if);
+    join
+    scen = scenario("erasure, no earlier estimate", 24, 2, 12, CH_SINGLE, 2000.0, 25.0, -30.0);
+    scen.erase = 1;
+    scen.erase_bin_shift = 4;
+    scen.erase_burst_shift = 3;
+    scen.burst_symbols = 16'h0001;
+    scen.burst_db = 10.0;
+    scen.check_bursts = 1;
+    run_both(scen);
+
+    // Off: interference, and nothing marked
+    scen = scenario("erasure off, bursts and a tone", 48, 2, 12, CH_TWO_PATH, 2000.0, 25.0, -30.0);
+    scen.tone_bin = 6;
+    scen.tone_db = -6.0;
+    scen.burst_symbols = 16'h0031;
+    scen.burst_db = 10.0;
+    scen.smooth = 2;
+    scen.moves = 1;
+    run_both(scen);
+
+    // A tone on one QPSK data bin, 24 dB over the noise and below half the point spacing: caught
+    // on nearly every symbol once the estimate rests on two, never on a hop's first symbol
+    scen = scenario("erasure, tone on one bin", 84, 3, 14, CH_SINGLE, 2000.0, 30.0, -30.0);
+    scen.erase = 1;
+    scen.erase_bin_shift = 4;
+    scen.erase_burst_shift = 3;
+    scen.mod16_random = 0;
+    scen.tone_bin = 7;
+    scen.tone_db = -6.0;
+    scen.tone_erased_min = 0.95;
+    scen.clean_erased_max = 0.005;
+    run_both(scen);
+
+    // The same in both modulations with every bin shift and smoothing
+    scen = scenario("erasure, tone, every shift", 84, 3, 14, CH_TWO_PATH, 2000.0, 25.0, -30.0);
+    scen.erase = 1;
+    scen.erase_bin_shift = -1;
+    scen.erase_burst_shift = 3;
+    scen.tone_bin = 12;
+    scen.tone_db = -8.0;
+    scen.smooth = 1;
+    scen.smooth_shift = -1;
+    scen.moves = 1;
+    run_both(scen);
+
+    // A burst in mid-hop, 35 dB over the noise
+    scen = scenario("erasure, burst in mid-hop", 72, 3, 12, CH_SINGLE, 2000.0, 25.0, -30.0);
+    scen.erase = 1;
+    scen.erase_bin_shift = 4;
+    scen.erase_burst_shift = 3;
+    scen.burst_symbols = 16'h0020;
+    scen.burst_db = 10.0;
+    scen.check_bursts = 1;
+    scen.expect_bursts = 16'h0020;
+    scen.smooth = 1;
+    scen.smooth_shift = 2;
+    run_both(scen);
+
+    // A burst on the first symbol of every second hop, judged against the hop before
+    scen = scenario("erasure, burst on a hop's first symbol", 64, 2, 8, CH_SINGLE, 2000.0, 25.0,
+                    -30.0);
+    scen.erase = 1;
+    scen.erase_bin_shift = 4;
+    scen.erase_burst_shift = 3;
+    scen.burst_symbols = 16'h0001;
+    scen.burst_odd_hops = 1;
+    scen.burst_db = 10.0;
+    scen.check_bursts = 1;
+    scen.expect_bursts = 16'h0001;
+    run_both(scen);
+
+    // Two bursts in a row, both erased
+    scen = scenario("erasure, two bursts in a row", 48, 2, 12, CH_TWO_PATH, 2000.0, 25.0, -30.0);
+    scen.erase = 1;
+    scen.erase_bin_shift = 4;
+    scen.erase_burst_shift = 3;
+    scen.burst_symbols = 16'h0030;
+    scen.burst_db = 10.0;
+    scen.check_bursts = 1;
+    scen.expect_bursts = 16'h0030;
+    scen.smooth = 1;
+    scen.smooth_shift = 1;
+    run_both(scen);
+
+    // A lasting rise from symbol 4 on every second hop: three symbols erased, the fourth starts a
+    // new level, and the clean hop after it is not judged against the raised estimate
+    scen = scenario("erasure, lasting rise", 96, 2, 12, CH_SINGLE, 2000.0, 25.0, -30.0);
+    scen.erase = 1;
+    scen.erase_bin_shift = 4;
+    scen.erase_burst_shift = 3;
+    scen.burst_symbols = 16'h0FF0;
+    scen.burst_odd_hops = 1;
+    scen.burst_db = 10.0;
+    scen.check_bursts = 1;
+    scen.expect_bursts = 16'h0070;
+    run_both(scen);
+
+    // A burst on antenna A alone marks the whole job
+    scen = scenario("erasure, burst on one antenna", 48, 2, 12, CH_SINGLE, 2000.0, 25.0, -30.0);
+    scen.erase = 1;
+    scen.erase_bin_shift = 4;
+    scen.erase_burst_shift = 3;
+    scen.burst_symbols = 16'h0040;
+    scen.burst_antennas = 1;
+    scen.burst_db = 10.0;
+    scen.check_bursts = 1;
+    scen.expect_bursts = 16'h0040;
+    run_both(scen);
+
+    // Everything random: settings per job, bursts of every size, tones, moves, drops, gaps
+    for (int round = 0; round < 3; round++) begin
+      scen = scenario($sformatf("erasure, random %0d", round), 60, 6, 9, CH_RANDOM, 3000.0, 15.0,
+                      -30.0);
+      scen.erase = 2;
+      scen.erase_bin_shift = -1;
+      scen.erase_burst_shift = -1;
+      scen.burst_symbols = 16'($urandom);
+      scen.burst_db = real'($urandom_range(0, 20)) - 10.0;
+      scen.burst_antennas = 1 + $urandom_range(1);
+      scen.tone_bin = $urandom_range(NUM_DATA - 1);
+      scen.tone_db = -3.0 - real'($urandom_range(0, 10));
+      scen.smooth = 2;
+      scen.smooth_shift = -1;
+      scen.moves = 1;
+      scen.drops = 1;
+      scen.exp_random = 1;
+      scen.idle_max = 40;
+      run_both(scen);
+    end
 
     $display(
         "latency from the last data bin to the last equalized bin: single %0d..%0d, diversity %0d..%0d cycles",
