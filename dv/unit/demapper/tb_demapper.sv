@@ -135,7 +135,8 @@ module tb_demapper;
     u_re = longint'(bin.re) * weight;
     u_im = longint'(bin.im) * weight;
     threshold = longint'(bin.csi) * THRESHOLD_STEP;
-    if (bin.csi == 0) begin
+    // An erased bin sends zero LLRs but keeps its decision and its share of the error
+    if (bin.csi == 0 || bin.erased) begin
       result.llr = '{0, 0, 0, 0};
     end else if (!mod16) begin
       result.llr[0] = to_llr(u_re, SCALE_QPSK);
@@ -183,6 +184,8 @@ module tb_demapper;
   int packets_out;
   int drops_out;
   int link_busy[NUM_TEST_LINKS];
+  int erased_bins_sent;
+  int erased_symbols_sent;
   int tready_percent;
   int max_fifo;
 
@@ -269,12 +272,14 @@ module tb_demapper;
         bin.csi = CSI_W'(csi);
         bin.re  = EQ_W'(((csi * 2591) / (csi + 64)) * ($urandom_range(0, 1) ? 1 : -1));
         bin.im  = EQ_W'(-int'(bin.re));
+        bin.erased = 1'b0;
         return bin;
       end
     end
     bin.csi = 16'd64;
     bin.re  = 16'sd1295;
     bin.im  = -16'sd1295;
+    bin.erased = 1'b0;
     return bin;
   endfunction
 
@@ -288,6 +293,7 @@ module tb_demapper;
     blx_sym_hdr_t hdr;
     blx_eq_bin_t bin_values[NUM_DATA_BINS];
     int kind;
+    int erase_kind;
     packet_t packet;
     hdr.link = LINK_W'(link);
     hdr.epoch = EPOCH_W'($urandom_range(0, 15));
@@ -305,6 +311,14 @@ module tb_demapper;
         bin_values[j].im  = random_axis(mod16, kind < 3 ? kind : 3 + $urandom_range(0, 9) / 9);
       end
     end
+
+    // Erasure: a burst symbol with every bin erased, a few bins erased, or none
+    erase_kind = $urandom_range(0, 9);
+    for (int j = 0; j < NUM_DATA_BINS; j++) begin
+      bin_values[j].erased = (erase_kind == 0) || (erase_kind <= 2 && $urandom_range(0, 3) == 0);
+      if (bin_values[j].erased) erased_bins_sent++;
+    end
+    if (erase_kind == 0) erased_symbols_sent++;
 
     // One axis of one bin past 2^14 but short of saturating the error sum
     if (kind == 9) begin
@@ -514,6 +528,8 @@ module tb_demapper;
     for (int link = 0; link < NUM_TEST_LINKS; link++) begin
       link_busy[link] = 0;
     end
+    erased_bins_sent = 0;
+    erased_symbols_sent = 0;
     rst_n = 1'b0;
     init_busy = 1'b1;
     mmse_demap_valid = 1'b0;
@@ -577,6 +593,13 @@ module tb_demapper;
     end
     $display("packets %0d (dropped %0d), beats %0d, FIFO held %0d beats at most", packets_out,
              drops_out, beats_popped, max_fifo);
+    $display("erased bins sent %0d, of them %0d symbols with every bin erased", erased_bins_sent,
+             erased_symbols_sent);
+    if (erased_symbols_sent == 0 || erased_bins_sent <= NUM_DATA_BINS * erased_symbols_sent) begin
+      $error("the stimulus erased too little: %0d bins, %0d whole symbols", erased_bins_sent,
+             erased_symbols_sent);
+      errors++;
+    end
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
