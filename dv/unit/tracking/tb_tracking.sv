@@ -74,6 +74,10 @@ module tb_tracking;
   blx_fft_job_t last_job;
   int last_angle;
 
+  // Window magnitudes of each link's last job, whose vote waits for the job's CPE
+  longint held_magnitude[MAX_LINKS][3];
+  bit held_valid[MAX_LINKS];
+
   // Expected jobs in grant order
   trk_expected expected_queue[$];
   blx_job_t granted_queue[$];
@@ -262,15 +266,17 @@ module tb_tracking;
           failures++;
         end
       end
-      model.cp_vote(link, magnitude);
+      held_magnitude[link] = magnitude;
+      held_valid[link] = 1'b1;
     end
     magnitudes.delete();
     cordic_in_re.delete();
     cordic_in_im.delete();
   endtask
 
-  // CPE with a given angle; the model takes the CORDIC's own angle after checking it
-  task automatic send_cpe(int link, real angle_rad, bit first);
+  // CPE with a given angle; the model takes the CORDIC's own angle after checking it. The CPE
+  // releases the job's held vote, or drops it when the job was a burst.
+  task automatic send_cpe(int link, real angle_rad, bit first, bit burst = 1'b0);
     int expected;
     int error;
     @(negedge clk);
@@ -281,12 +287,16 @@ module tb_tracking;
     est_trk_cpe.hop = HOP_W'(link_hop[link]);
     est_trk_cpe.symbol = SYMBOL_W'(link_symbol[link]);
     est_trk_cpe.first_of_hop = first;
+    est_trk_cpe.burst = burst;
     est_trk_cpe.corr_re = BIN_W'(int'($floor(16000.0 * $cos(angle_rad) + 0.5)));
     est_trk_cpe.corr_im = BIN_W'(int'($floor(16000.0 * $sin(angle_rad) + 0.5)));
     last_angle = 99999;
     @(negedge clk);
     est_trk_cpe_valid = 1'b0;
     repeat (30) @(negedge clk);
+    if (held_valid[link] && !burst) model.cp_vote(link, held_magnitude[link]);
+    held_valid[link] = 1'b0;
+    if (burst) return;
     if (first) begin
       if (last_angle != 99999) begin
         $error("CPE of a first symbol reached the loop");
@@ -316,13 +326,13 @@ module tb_tracking;
   endtask
 
   // One data symbol: grant, CP beats, CPE, then wait for the feedback to land
-  task automatic run_symbol(int link, int timing, real cpe_rad);
+  task automatic run_symbol(int link, int timing, real cpe_rad, bit burst = 1'b0);
     bit first;
     first = link_first[link];
     grant_job(link);
     repeat (4) @(negedge clk);
     send_cp(link, timing);
-    send_cpe(link, cpe_rad, first);
+    send_cpe(link, cpe_rad, first, burst);
     repeat (10) @(negedge clk);
     check_exports();
     link_first[link] = 1'b0;
@@ -569,6 +579,69 @@ module tb_tracking;
     send_result(21, 1'b1, 1'b0, 0, phase_units(5.0e3));
     run_symbol(21, 0, 0.0);
     run_symbol(21, 0, 0.1);
+
+    // A burst job's timing vote is dropped without breaking the run of votes around it, as in
+    // the example of the tracking section: late votes on symbols 4 to 7 with symbol 5 a burst
+    // move the shift on symbol 7's vote, so symbol 8 is the first to use it
+    clean_pairs = 1'b1;
+    for (int with_burst = 0; with_burst < 2; with_burst++) begin
+      int link;
+      int first_moved;
+      link = 16 + with_burst;
+      start_hop(link, 9 + with_burst);
+      send_result(link, 1'b1, 1'b0, 0, 0);
+      first_moved = -1;
+      for (int s = 0; s < 10; s++) begin
+        run_symbol(link, (s >= 4) ? 2 : 0, 0.0, with_burst == 1 && s == 5);
+        if (first_moved < 0 && last_job.shift != '0) first_moved = s;
+      end
+      $display("late votes from symbol 4%s: first symbol with the new shift %0d",
+               with_burst ? ", symbol 5 a burst" : "", first_moved);
+      if (first_moved != (with_burst ? 8 : 7)) begin
+        $error("late votes from symbol 4%s moved the shift from symbol %0d, expected %0d",
+               with_burst ? " with symbol 5 a burst" : "", first_moved, with_burst ? 8 : 7);
+        failures++;
+      end
+    end
+
+    // The same on a hop's first symbol, whose CPE releases its vote although the loop ignores it
+    for (int with_burst = 0; with_burst < 2; with_burst++) begin
+      int link;
+      int first_moved;
+      link = 18 + with_burst;
+      start_hop(link, 13 + with_burst);
+      send_result(link, 1'b1, 1'b0, 0, 0);
+      first_moved = -1;
+      for (int s = 0; s < 6; s++) begin
+        run_symbol(link, 2, 0.0, with_burst == 1 && s == 0);
+        if (first_moved < 0 && last_job.shift != '0) first_moved = s;
+      end
+      if (first_moved != (with_burst ? 4 : 3)) begin
+        $error("late votes from a hop's first symbol%s moved the shift from symbol %0d, expected %0d",
+               with_burst ? ", a burst," : "", first_moved, with_burst ? 4 : 3);
+        failures++;
+      end
+    end
+    clean_pairs = 1'b0;
+
+    // A burst CPE with a 2 rad angle in mid-hop: the loop keeps its frequency, so the job after
+    // the burst gets the burst job's own increment, and no kick
+    begin
+      int link;
+      longint burst_inc;
+      link = 22;
+      start_hop(link, 17);
+      send_result(link, 1'b1, 1'b0, 0, phase_units(1.2e3));
+      for (int s = 0; s < 10; s++) begin
+        run_symbol(link, 0, (s == 5) ? 2.0 : 0.04, s == 5);
+        if (s == 5) burst_inc = longint'(last_job.nco_inc);
+        if (s == 6 && longint'(last_job.nco_inc) != burst_inc) begin
+          $error("increment %0d after a burst CPE, %0d on the burst job", last_job.nco_inc,
+                 burst_inc);
+          failures++;
+        end
+      end
+    end
 
     $display("jobs checked: %0d", jobs_checked);
     if (failures == 0 && jobs_checked > 100) begin
