@@ -392,7 +392,7 @@ QPSK, v < 0                      -Q        v + x_Q
 16-QAM, v < -x_M                 -O        v + x_O
 ================================ ========= ==================
 
-and e_s = sat_16(d) per component. The modulation is mod16 of the job. In real units e_s is
+and e_s = sat_14(d) per component. The modulation is mod16 of the job. In real units e_s is
 (n - c X) 2^-g, and c_s 2^(2g - 12) is c, so the factors 2^g cancel in the test below. The class
 m of the point is the number of components decided as O (0, 1 or 2) in 16-QAM and 1 in QPSK,
 which gives |X|^2 = 1/5, 1 and 9/5 for m = 0, 1, 2.
@@ -424,8 +424,9 @@ F = 5034, 8785 and 12537. With t = cfg.erase_bin_shift, the squared error and it
    \Lambda = (c_s \, F[j][m] \, 2^t) \gg 12
 
 and the bin fails the test when A > Lambda and the test is on for the symbol. This is the test
-|e|^2 > T c (1 + g_j |X|^2) with T = 2^t. A saturated component gives A >= 2^30, which is above
-every Lambda, so such a bin always fails. The test is on when erase_en is set and c' >= 2, where
+|e|^2 > T c (1 + g_j |X|^2) with T = 2^t. Lambda stays below 2^25, and a saturated component
+gives A >= 2^26, so such a bin always fails (any saturation from 14 bits up gives the same
+verdict). The test is on when erase_en is set and c' >= 2, where
 c' is the stream's symbol count after the noise update (in the diversity build, of both antennas'
 streams). No bin is tested while the noise estimate rests on one symbol, which is always the
 case on the first data symbol of a hop.

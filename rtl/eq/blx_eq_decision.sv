@@ -30,11 +30,11 @@ module blx_eq_decision
   localparam int MAX_SCALE = (EQ_COMB_C_W - LENGTH_BIAS) / 2;
   localparam int X_W = PRODUCT_W - (LEVEL_DROP - MAX_SCALE);
   localparam int DIFF_W = EQ_DEC_N_W + 1;
-  localparam int FACTOR_SHIFTED_W = EQ_FACTOR_W + (1 << ERASE_SHIFT_W) - 1;
-  localparam int LIMIT_PRODUCT_W = EQ_DEC_C_W + FACTOR_SHIFTED_W;
-  localparam int LIMIT_W = LIMIT_PRODUCT_W - EQ_FACTOR_FRAC;
-  localparam int SQUARE_W = 2 * EQ_DEC_E_W - 1;
-  localparam int TEST_W = SQUARE_W + 2;
+  localparam int ERROR_W = EQ_DEC_E_W;
+  localparam int LIMIT_PRODUCT_W = EQ_DEC_C_W + EQ_FACTOR_W;
+  localparam int SQUARE_W = 2 * ERROR_W - 1;
+  localparam int POWER_W = SQUARE_W + 1;
+  localparam int TEST_W = POWER_W + EQ_FACTOR_FRAC;
 
   typedef struct packed {
     logic         first;
@@ -179,16 +179,25 @@ module blx_eq_decision
     end
   end
 
-  // Stage 5: level compares and the four candidate errors of each component
+  // Stage 5: level compares and the four candidate errors of each component, saturated
   typedef struct packed {
-    logic                     negative;
-    logic                     above;
-    logic                     below;
-    logic signed [DIFF_W-1:0] outer_plus;
-    logic signed [DIFF_W-1:0] inner_plus;
-    logic signed [DIFF_W-1:0] inner_minus;
-    logic signed [DIFF_W-1:0] outer_minus;
+    logic                      negative;
+    logic                      above;
+    logic                      below;
+    logic signed [ERROR_W-1:0] outer_plus;
+    logic signed [ERROR_W-1:0] inner_plus;
+    logic signed [ERROR_W-1:0] inner_minus;
+    logic signed [ERROR_W-1:0] outer_minus;
   } candidates_t;
+
+  function automatic logic signed [ERROR_W-1:0] saturate_error(
+      input logic signed [DIFF_W-1:0] value);
+    localparam logic signed [DIFF_W-1:0] Max = (1 <<< (ERROR_W - 1)) - 1;
+    localparam logic signed [DIFF_W-1:0] Min = -(1 <<< (ERROR_W - 1));
+    if (value > Max) return ERROR_W'(Max);
+    if (value < Min) return ERROR_W'(Min);
+    return ERROR_W'(value);
+  endfunction
 
   function automatic candidates_t candidates(input logic signed [EQ_DEC_N_W-1:0] value,
                                              input logic [X_W-1:0] inner, input logic [X_W-1:0] mid,
@@ -199,10 +208,10 @@ module blx_eq_decision
     result.negative    = value[EQ_DEC_N_W-1];
     result.above       = wide >= $signed(DIFF_W'(mid));
     result.below       = (wide + $signed(DIFF_W'(mid))) < 0;
-    result.outer_plus  = wide - $signed(DIFF_W'(outer));
-    result.inner_plus  = wide - $signed(DIFF_W'(inner));
-    result.inner_minus = wide + $signed(DIFF_W'(inner));
-    result.outer_minus = wide + $signed(DIFF_W'(outer));
+    result.outer_plus  = saturate_error(wide - $signed(DIFF_W'(outer)));
+    result.inner_plus  = saturate_error(wide - $signed(DIFF_W'(inner)));
+    result.inner_minus = saturate_error(wide + $signed(DIFF_W'(inner)));
+    result.outer_minus = saturate_error(wide + $signed(DIFF_W'(outer)));
     return result;
   endfunction
 
@@ -210,8 +219,8 @@ module blx_eq_decision
   logic         [   INDEX_W-1:0] bin_d5;
   blx_eq_test_t                  test_d5;
   logic         [EQ_DEC_C_W-1:0] csi_d5;
-  candidates_t                   re_d5;
-  candidates_t                   im_d5;
+  candidates_t  [           1:0] re_d5;
+  candidates_t  [           1:0] im_d5;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) valid_d5 <= 1'b0;
@@ -223,23 +232,14 @@ module blx_eq_decision
       bin_d5  <= bin_d4;
       test_d5 <= test_d4;
       csi_d5  <= csi_d4;
-      re_d5   <= candidates(re_d4, inner_d4, mid_d4, outer_d4);
-      im_d5   <= candidates(im_d4, inner_d4, mid_d4, outer_d4);
+      re_d5   <= {2{candidates(re_d4, inner_d4, mid_d4, outer_d4)}};
+      im_d5   <= {2{candidates(im_d4, inner_d4, mid_d4, outer_d4)}};
     end
   end
 
-  // Stage 6: decision, its error saturated to 16 bits, and the limit factor shifted by 2^t
-  function automatic logic signed [EQ_DEC_E_W-1:0] saturate_error(
-      input logic signed [DIFF_W-1:0] value);
-    localparam logic signed [DIFF_W-1:0] Max = (1 <<< (EQ_DEC_E_W - 1)) - 1;
-    localparam logic signed [DIFF_W-1:0] Min = -(1 <<< (EQ_DEC_E_W - 1));
-    if (value > Max) return EQ_DEC_E_W'(Max);
-    if (value < Min) return EQ_DEC_E_W'(Min);
-    return EQ_DEC_E_W'(value);
-  endfunction
-
-  function automatic logic signed [DIFF_W-1:0] chosen_error(input candidates_t value,
-                                                            input logic mod16);
+  // Stage 6: decision, the squares of its error, and the limit factor
+  function automatic logic signed [ERROR_W-1:0] chosen_error(input candidates_t value,
+                                                             input logic mod16);
     if (!mod16) return value.negative ? value.inner_minus : value.inner_plus;
     if (value.above) return value.outer_plus;
     if (!value.negative) return value.inner_plus;
@@ -247,21 +247,27 @@ module blx_eq_decision
     return value.outer_minus;
   endfunction
 
+  function automatic logic [SQUARE_W-1:0] square(input logic signed [ERROR_W-1:0] a,
+                                                 input logic signed [ERROR_W-1:0] b);
+    return SQUARE_W'(a * b);
+  endfunction
+
   logic               re_outer;
   logic               im_outer;
   logic [CLASS_W-1:0] point_class;
 
-  assign re_outer    = test_d5.mod16 && (re_d5.above || re_d5.below);
-  assign im_outer    = test_d5.mod16 && (im_d5.above || im_d5.below);
+  assign re_outer    = test_d5.mod16 && (re_d5[0].above || re_d5[0].below);
+  assign im_outer    = test_d5.mod16 && (im_d5[0].above || im_d5[0].below);
   assign point_class = test_d5.mod16 ? CLASS_W'(re_outer) + CLASS_W'(im_outer) : CLASS_W'(1);
 
-  logic                                                 valid_d6;
-  logic                                                 enable_d6;
-  blx_eq_point_t                                        point_d6;
-  (* keep *)logic          [                 1:0][EQ_DEC_E_W-1:0] re_d6;
-  (* keep *)logic          [                 1:0][EQ_DEC_E_W-1:0] im_d6;
-  logic          [      EQ_DEC_C_W-1:0]                 csi_d6;
-  logic          [FACTOR_SHIFTED_W-1:0]                 factor_d6;
+  logic                              valid_d6;
+  logic                              enable_d6;
+  logic          [ERASE_SHIFT_W-1:0] shift_d6;
+  blx_eq_point_t                     point_d6;
+  logic          [     SQUARE_W-1:0] square_re_d6;
+  logic          [     SQUARE_W-1:0] square_im_d6;
+  logic          [   EQ_DEC_C_W-1:0] csi_d6;
+  logic          [  EQ_FACTOR_W-1:0] factor_d6;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) valid_d6 <= 1'b0;
@@ -271,29 +277,31 @@ module blx_eq_decision
   always_ff @(posedge clk) begin
     if (valid_d5) begin
       enable_d6 <= test_d5.enable;
+      shift_d6 <= test_d5.shift;
       point_d6 <= '{
-          re_negative: re_d5.negative,
+          re_negative: re_d5[0].negative,
           re_outer: re_outer,
-          im_negative: im_d5.negative,
+          im_negative: im_d5[0].negative,
           im_outer: im_outer
       };
-      re_d6 <= {2{saturate_error(chosen_error(re_d5, test_d5.mod16))}};
-      im_d6 <= {2{saturate_error(chosen_error(im_d5, test_d5.mod16))}};
+      square_re_d6 <= square(
+          chosen_error(re_d5[0], test_d5.mod16), chosen_error(re_d5[1], test_d5.mod16)
+      );
+      square_im_d6 <= square(
+          chosen_error(im_d5[0], test_d5.mod16), chosen_error(im_d5[1], test_d5.mod16)
+      );
       csi_d6 <= csi_d5;
-      factor_d6 <= FACTOR_SHIFTED_W'(EQ_ERASE_FACTOR[bin_d5][point_class]) << test_d5.shift;
+      factor_d6 <= EQ_ERASE_FACTOR[bin_d5][point_class];
     end
   end
 
-  // Stage 7: squares and the limit floor(c_s F 2^t / 2^12)
+  // Stage 7: squared error A and the product P = c_s F
   logic                                valid_d7;
   logic                                enable_d7;
   blx_eq_point_t                       point_d7;
-  logic          [       SQUARE_W-1:0] square_re_d7;
-  logic          [       SQUARE_W-1:0] square_im_d7;
-  logic          [        LIMIT_W-1:0] limit_d7;
-  logic          [LIMIT_PRODUCT_W-1:0] limit_product;
-
-  assign limit_product = LIMIT_PRODUCT_W'(csi_d6) * LIMIT_PRODUCT_W'(factor_d6);
+  logic          [  ERASE_SHIFT_W-1:0] shift_d7;
+  logic          [        POWER_W-1:0] power_d7;
+  logic          [LIMIT_PRODUCT_W-1:0] product_d7;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) valid_d7 <= 1'b0;
@@ -302,24 +310,20 @@ module blx_eq_decision
 
   always_ff @(posedge clk) begin
     if (valid_d6) begin
-      enable_d7    <= enable_d6;
-      point_d7     <= point_d6;
-      square_re_d7 <= SQUARE_W'($signed(re_d6[0]) * $signed(re_d6[1]));
-      square_im_d7 <= SQUARE_W'($signed(im_d6[0]) * $signed(im_d6[1]));
-      limit_d7     <= LIMIT_W'(limit_product >> EQ_FACTOR_FRAC);
+      enable_d7  <= enable_d6;
+      point_d7   <= point_d6;
+      shift_d7   <= shift_d6;
+      power_d7   <= POWER_W'(square_re_d6) + POWER_W'(square_im_d6);
+      product_d7 <= LIMIT_PRODUCT_W'(csi_d6) * LIMIT_PRODUCT_W'(factor_d6);
     end
   end
 
-  // Stage 8: the test, as the sign of limit - |e|^2
-  logic signed [TEST_W-1:0] margin;
+  // Stage 8: A > floor(P 2^t / 2^12) is tested as A 2^(12 - t) > P, which is the same for integers
+  logic        [TEST_W-1:0] power_moved;
+  logic signed [  TEST_W:0] margin;
 
-  assign margin = $signed(
-      TEST_W'(limit_d7)
-  ) - $signed(
-      TEST_W'(square_re_d7)
-  ) - $signed(
-      TEST_W'(square_im_d7)
-  );
+  assign power_moved = TEST_W'(power_d7) << (EQ_FACTOR_FRAC - int'(shift_d7));
+  assign margin = $signed({1'b0, TEST_W'(product_d7)}) - $signed({1'b0, power_moved});
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) dec_mmse_valid <= 1'b0;
@@ -328,7 +332,7 @@ module blx_eq_decision
 
   always_ff @(posedge clk) begin
     if (valid_d7) begin
-      dec_mmse_over  <= enable_d7 && margin[TEST_W-1];
+      dec_mmse_over  <= enable_d7 && margin[TEST_W];
       dec_mmse_point <= point_d7;
     end
   end

@@ -68,7 +68,7 @@ package blx_eq_pkg;
   // Decision error and its limit
   localparam int EQ_DEC_C_W = 16;
   localparam int EQ_DEC_N_W = 19;
-  localparam int EQ_DEC_E_W = 16;
+  localparam int EQ_DEC_E_W = 14;
   localparam int EQ_DEC_SHIFT_W = 4;
   localparam int EQ_FACTOR_W = 14;
   localparam int EQ_FACTOR_FRAC = 12;
