@@ -46,6 +46,8 @@ module blx_link_stats
     output logic                            irq
 );
 
+  localparam int ERASE_HIGH_W = STAT_COUNT_W - ERASE_BINS_W;
+
   // EVM filter pipeline
   logic                                           evm_in_valid_q;
   logic        [     LINK_W-1:0]                  evm_in_link_q;
@@ -118,7 +120,10 @@ module blx_link_stats
       logic                               erase_event;
       logic                               burst_event;
       logic            [ERASE_BINS_W-1:0] erase_bins;
-      logic            [  STAT_COUNT_W:0] erased_sum;
+      logic            [  ERASE_BINS_W:0] erased_low_sum;
+      logic            [ERASE_HIGH_W-1:0] erased_high;
+      logic            [ERASE_HIGH_W-1:0] erased_high_next;
+      logic            [STAT_COUNT_W-1:0] erased_next;
       logic            [STAT_COUNT_W-1:0] erased_q;
       logic            [STAT_COUNT_W-1:0] bursts_q;
       logic            [   QUALITY_W-1:0] snr_q;
@@ -183,8 +188,23 @@ module blx_link_stats
       // Erasure counters
       assign erase_event = eq_stats_erase_valid & (eq_stats_erase_link == LINK_W'(link));
       assign burst_event = erase_event & eq_stats_erase_burst;
-      assign erase_bins  = erase_event ? eq_stats_erase_bins : '0;
-      assign erased_sum  = {1'b0, erased_q} + (STAT_COUNT_W + 1)'(erase_bins);
+      assign erase_bins = erase_event ? eq_stats_erase_bins : '0;
+
+      // The bins enter a narrow sum of the low bits, whose carry picks the high bits or their
+      // increment, so that the path from the report stays short
+      assign erased_low_sum = {1'b0, erased_q[ERASE_BINS_W-1:0]} + {1'b0, eq_stats_erase_bins};
+      assign erased_high = erased_q[STAT_COUNT_W-1:ERASE_BINS_W];
+      assign erased_high_next = erased_high + 1'b1;
+
+      always_comb begin
+        if (!erased_low_sum[ERASE_BINS_W]) begin
+          erased_next = {erased_high, erased_low_sum[ERASE_BINS_W-1:0]};
+        end else if (erased_high == '1) begin
+          erased_next = '1;
+        end else begin
+          erased_next = {erased_high_next, erased_low_sum[ERASE_BINS_W-1:0]};
+        end
+      end
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -192,7 +212,7 @@ module blx_link_stats
         end else if (clear_q) begin
           erased_q <= STAT_COUNT_W'(erase_bins);
         end else if (erase_event) begin
-          erased_q <= erased_sum[STAT_COUNT_W] ? '1 : erased_sum[STAT_COUNT_W-1:0];
+          erased_q <= erased_next;
         end
       end
 
