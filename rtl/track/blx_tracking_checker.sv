@@ -168,7 +168,8 @@ module blx_tracking_checker
         end else if (cp_vote_valid && cp_vote_link == LINK_W'(l)) begin
           vote_open <= 1'b0;
         end
-        if (est_trk_cpe_valid && !est_trk_cpe.first_of_hop && est_trk_cpe.link == LINK_W'(l)) begin
+        // A first-of-hop or burst CPE leaves the loop alone
+        if (cpe_accept && est_trk_cpe.link == LINK_W'(l)) begin
           loop_open <= 1'b1;
         end else if (error_valid && error_link == LINK_W'(l)) begin
           loop_open <= 1'b0;
