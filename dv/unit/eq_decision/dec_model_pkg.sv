@@ -29,9 +29,9 @@ package dec_model_pkg;
     int     point_class;
   } dec_result_s;
 
-  function automatic longint sat16(longint value);
-    if (value > 32767) return 32767;
-    if (value < -32768) return -32768;
+  function automatic longint sat14(longint value);
+    if (value > 8191) return 8191;
+    if (value < -8192) return -8192;
     return value;
   endfunction
 
@@ -97,8 +97,8 @@ package dec_model_pkg;
     decide_component(v_im, mod16, x_q, x_i, x_m, x_o, r.im_negative, r.im_outer, d_im);
     r.scale = g;
     r.c_scaled = c_s;
-    r.error_re = sat16(d_re);
-    r.error_im = sat16(d_im);
+    r.error_re = sat14(d_re);
+    r.error_im = sat14(d_im);
     r.point_class = mod16 ? int'(r.re_outer) + int'(r.im_outer) : 1;
     r.power = r.error_re * r.error_re + r.error_im * r.error_im;
     r.limit = (c_s * factor[bin][r.point_class] * (longint'(1) << shift)) >> 12;

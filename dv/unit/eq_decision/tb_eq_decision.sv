@@ -69,6 +69,10 @@ module tb_eq_decision;
   int        latency = -1;
   // Cycles to wait for the last decisions, longer than the whole equalizer path
   localparam int DRAIN_CYCLES = 40;
+  // Errors of the limit cases stay inside the saturation of e_s
+  localparam longint ERROR_LIMIT = 8192;
+  // Every limit lies below 2^25, as the bin test says
+  localparam longint LIMIT_BOUND = longint'(1) << 25;
 
   // Coverage of the decision regions and the two sides of the limit, by case group
   int        region_hits[string];
@@ -209,6 +213,10 @@ module tb_eq_decision;
           $error("%s: decision %0d cycles after its bin, the first took %0d", describe(item),
                  cycle - item.sent_cycle, latency);
         end
+        if (r.limit >= LIMIT_BOUND) begin
+          errors++;
+          $error("%s: model limit %0d not below 2^25", describe(item), r.limit);
+        end
         if (r.over) over_count++;
         class_seen[item.mod16][r.point_class]++;
       end
@@ -304,12 +312,12 @@ module tb_eq_decision;
         base_re = x_q;
         base_im = x_q;
         low_re  = -x_q;
-        high_re = 32768;
+        high_re = ERROR_LIMIT;
       end else begin
         base_re = (point_class >= 1) ? x_o : x_i;
         base_im = (point_class == 2) ? x_o : x_i;
         low_re  = (point_class >= 1) ? x_m - x_o : -x_i;
-        high_re = (point_class >= 1) ? 32768 : x_m - x_i;
+        high_re = (point_class >= 1) ? ERROR_LIMIT : x_m - x_i;
       end
       low_im  = (mod16 && point_class < 2) ? -x_i : low_re;
       high_im = (mod16 && point_class < 2) ? x_m - x_i : high_re;
