@@ -678,3 +678,90 @@ Run times in the simulator were 15 to 25 seconds a line with the machine lightly
 single build of the testbench was also built with Verilator 5.052 (--binary --timing --assert),
 where evm and pilot_null passed, and smooth_cold failed as the simulator did before the
 steady-step gate. The diversity build was not run in Verilator on its own.
+
+Erasure unit tests
+------------------
+
+The unit tests of the erasure drive each unit at its ports, and their expected values come from
+models written from the equalizer, output, tracking and link statistics sections and from the
+register map. Each runs with ``make test TEST=<unit>`` on the seeds of its seeds file, one of
+them from a random initial state of the unit.
+
+============= ==================================================================================
+test          cases
+============= ==================================================================================
+eq_decision   blx_eq_decision alone, against a model of the decision and the bin test. Each
+              decision threshold of both modulations on either side and exactly on it, and each
+              point, at 40 CSI values that give every scale g from 0 to 13. The squared error
+              exactly on the limit, one above and one below, for every bin shift 0 to 7 in QPSK
+              and in each 16-QAM point class, and the same bins with the test off. A zero
+              numerator, the largest and smallest numerators (a saturated error), CSI 0, 1, 7,
+              8 and 2^29 + 1, and every row of the factor table. The model computes the factor
+              table from its own interpolation coefficients and must give the section's example
+              (5034, 8785, 12537 for data bin 0) and range (4785 to 12537). Then 4,500 random
+              symbols back to back and with gaps, and a reset between symbols. Every bin must
+              take the same number of cycles.
+equalizer     the release cases, with erasure off, then a context clear and the erasure cases in
+              both builds: a burst on the first symbol of streams with no earlier estimate
+              (never judged), erasure off with bursts and a tone (nothing marked), a tone on one
+              QPSK data bin 24 dB over the noise, a tone with every bin shift and smoothing, a
+              burst in mid-hop, a burst on the first symbol of every second hop, two bursts in a
+              row, a rise of the noise from symbol 4 to the end of every second hop (symbols 4
+              to 6 erased, 7 taken as the new level), a burst on antenna A only, and three runs
+              with every setting, burst size and tone drawn per job, with window moves, dropped
+              symbols and gaps. Every equalized bin, its erased mark, the CPE with its burst
+              mark, the SNR and the erasure report (one cycle after the job's last bin) must
+              equal the model's. No bin may be erased by the bin test on a hop's first symbol,
+              and the cases that name their burst symbols must see exactly those.
+demapper      random erased marks on the release stimulus: every bin of 1 symbol in 10, and a
+              quarter of the bins of 2 in 10. An erased bin's LLRs must be zero, while the packet
+              length, TUSER and the decision error of the symbol stay as for any other bin.
+tracking      the release cases, then burst CPEs: the example of the tracking section (late
+              votes from symbol 4, with and without symbol 5 a burst), the same from a hop's
+              first symbol, and a burst CPE of 2 rad in mid-hop. Every job's shift, NCO phase and
+              increment must equal the model's, the first job with the new shift must be
+              symbol 8 with the burst (7 without), and the job after the burst must keep the
+              burst job's increment.
+link_stats    random erasure reports on every link beside the release traffic, the register
+              map's example of 3 erased bins and a burst symbol, reports of no bins and no burst,
+              an acknowledge of the burst cause in the cycle a burst sets it, and the two
+              counters passing 0xFFFF on one link.
+regfile       ERASE_CFG and the erasure page in the address sweeps (reset values, fields, the
+              unmapped words of the diversity build), ERASE_CFG reaching ERASE_ACTIVE and the
+              configuration ports only at the apply strobe, also for a write one cycle before,
+              in and after the apply cycle, the register map's ERASE_COUNT example after a
+              start, a read of ERASE_COUNT in the cycle it moves, and the burst cause on irq.
+============= ==================================================================================
+
+Results
+~~~~~~~
+
+These results come from ``make test TEST=<unit>`` runs in the simulator on the design with
+erasure, one unit at a time. Coverage and Verilator runs of these tests are not part of them.
+
+=========== ======= ===========================================================================
+test        runs    result
+=========== ======= ===========================================================================
+eq_decision 4 of 4  about 133,400 decisions a seed, 2,150 of them directed, all equal to the
+                    model, 8 cycles for every bin
+equalizer   4 of 4  1,722 (single) and 1,721 (diversity) jobs a seed, every output equal to the
+                    model. The release cases print the same figures as the release testbench
+                    on the same seeds. The tone's bin was erased on 78 of 78 tested symbols in
+                    the single build and 70 to 71 of 78 in the diversity build, and none of
+                    1,482 other tested bins. The named burst symbols were judged bursts in
+                    every case and no other symbol was.
+demapper    3 of 3  8,284 to 9,269 erased bins a seed, 271 to 316 symbols erased whole, every
+                    packet equal to the model
+tracking    0 of 2  every job equal to the model, and the shift moved on symbol 8 with the
+                    burst and 7 without. Both runs fail on the bound checker, which reports the
+                    grant after a burst CPE as coming before the previous job's feedback landed
+                    (link 17 and link 22). The tracking section makes no loop update for a
+                    burst CPE, so the checker is to be fixed.
+link_stats  4 of 4  110,368 cycles compared a seed, no mismatch
+regfile     4 of 4  both builds side by side, no mismatch
+=========== ======= ===========================================================================
+
+In the diversity build the tone reaches the two antennas with independent phases, and on some
+symbols the two nearly cancel after combining, so that test asks for at least 80 % of the tested
+symbols there and 95 % in the single build. These bounds check the stimulus, and the false
+erasure target of the requirements is measured at the top level (erase_clean).
