@@ -41,7 +41,9 @@ class blx_erase_record;
   bit first;
   bit mod16;
   bit model_burst;
+  bit whole;
   bit signs_known;
+  longint nco_inc;
   bit erased[NUM_DATA_BINS];
   bit zero[NUM_DATA_BINS];
   bit corner[NUM_DATA_BINS];
@@ -245,6 +247,8 @@ class blx_scoreboard;
     record.first = expected.first_of_hop;
     record.mod16 = packet.user.mod16;
     record.model_burst = expected.burst;
+    record.nco_inc = expected.nco_inc;
+    record.whole = hop != null && hop.whole() && !packet.user.acq_miss;
     per_bin = bits_per_symbol(packet.user.mod16) / NUM_DATA_BINS;
     record.signs_known = hop != null && hop.whole() && links[number].check_signs &&
         !packet.user.acq_miss && packet.user.mod16 == hop.cfg.mod16 &&
@@ -279,6 +283,13 @@ class blx_scoreboard;
           record.symbol, 4 * j + 1) && hop.bit_of(record.symbol, 4 * j + 3);
     end
     record.csi_db = 10.0 * $log10((csi_sum > 0.0 ? csi_sum : 1.0e-6) / real'(NUM_DATA_BINS));
+    // The sign check of check_content took the zero LLRs of an erased bin as wrong. They are
+    // what the erasure sends, so they leave the sanity bound.
+    for (int j = 0; j < NUM_DATA_BINS; j++)
+    if (record.signs_known && record.erased[j] && record.zero[j]) begin
+      state.bits_checked -= per_bin;
+      state.sign_errors -= per_bin;
+    end
     state.erased_bins += record.count_erased();
     state.zero_bins += record.count_zero();
     if (record.count_erased() == NUM_DATA_BINS) state.erased_symbols++;

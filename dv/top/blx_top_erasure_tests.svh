@@ -346,6 +346,7 @@ class blx_erasure_test extends blx_quality_test;
     int other_erased;
     int burst_symbols;
     int erased_by_bin[NUM_DATA_BINS];
+    int unusable;
 
     link = cfg.run_links[0];
     on_pilot = plusarg_int("TONE_ON_PILOT", 0) != 0;
@@ -380,6 +381,7 @@ class blx_erasure_test extends blx_quality_test;
     first_erased = 0;
     other_erased = 0;
     burst_symbols = 0;
+    unusable = 0;
     erased_by_bin = '{default: 0};
     foreach (off[r]) if (index >= 0) wrong_bin_off += off[r].wrong[index];
     foreach (on[r]) begin
@@ -393,10 +395,17 @@ class blx_erasure_test extends blx_quality_test;
         if (j != index) other_erased += on[r].erased[j];
       end
       if (index < 0) continue;
+      if (!on[r].whole) begin
+        unusable++;
+        continue;
+      end
       if (on[r].first) first_erased += on[r].erased[index];
       else begin
         later_symbols++;
         later_erased += on[r].erased[index];
+        if (!on[r].erased[index])
+          $display("[test] tone's bin not erased on hop %0d symbol %0d", on[r].hop_index,
+                   on[r].symbol);
       end
     end
 
@@ -409,6 +418,7 @@ class blx_erasure_test extends blx_quality_test;
                wrong_bin_on);
       $display("[test] tone's bin erased on %s later symbols of the hops, on %0d first symbols",
                per_mille(later_erased, later_symbols), first_erased);
+      $display("[test] %0d symbols of hops not received whole or missed left out", unusable);
     end
     $display("[test] %0d other bins erased, %0d symbols erased whole, of %0d symbols",
              other_erased, burst_symbols, on.size());
@@ -537,6 +547,9 @@ class blx_erasure_test extends blx_quality_test;
         continue;
       end
       after++;
+      $display("[test] hop %0d symbol %0d after the burst: CSI %0.2f dB against %0.2f dB, NCO increment %0d against %0d",
+               with_burst.hop_index, with_burst.symbol, with_burst.csi_db, without.csi_db,
+               with_burst.nco_inc, without.nco_inc);
       wrong_clean += without.count_wrong();
       wrong_hit += with_burst.count_wrong();
       difference = with_burst.csi_db - without.csi_db;
