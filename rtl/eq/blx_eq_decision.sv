@@ -147,57 +147,17 @@ module blx_eq_decision
     end
   end
 
-  // Stage 4: levels at the error's scale, x = (c_s level) >> (27 - g)
-  logic                            valid_d4;
-  logic         [     INDEX_W-1:0] bin_d4;
-  blx_eq_test_t                    test_d4;
-  logic         [  EQ_DEC_C_W-1:0] csi_d4;
-  logic signed  [  EQ_DEC_N_W-1:0] re_d4;
-  logic signed  [  EQ_DEC_N_W-1:0] im_d4;
-  logic         [         X_W-1:0] inner_d4;
-  logic         [         X_W-1:0] mid_d4;
-  logic         [         X_W-1:0] outer_d4;
-  logic         [EQ_DEC_SHIFT_W:0] drop;
-
-  assign drop = (EQ_DEC_SHIFT_W + 1)'(LEVEL_DROP) - (EQ_DEC_SHIFT_W + 1)'(scale_d3);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) valid_d4 <= 1'b0;
-    else valid_d4 <= valid_d3;
-  end
-
-  always_ff @(posedge clk) begin
-    if (valid_d3) begin
-      bin_d4   <= bin_d3;
-      test_d4  <= test_d3;
-      csi_d4   <= csi_d3;
-      re_d4    <= re_d3;
-      im_d4    <= im_d3;
-      inner_d4 <= X_W'(inner_d3 >> drop);
-      mid_d4   <= X_W'(mid_d3 >> drop);
-      outer_d4 <= X_W'(outer_d3 >> drop);
-    end
-  end
-
-  // Stage 5: level compares and the four candidate errors of each component, saturated
+  // Stage 4: levels at the error's scale, x = (c_s level) >> (27 - g), then the level compares and
+  // the four candidate errors of each component
   typedef struct packed {
-    logic                      negative;
-    logic                      above;
-    logic                      below;
-    logic signed [ERROR_W-1:0] outer_plus;
-    logic signed [ERROR_W-1:0] inner_plus;
-    logic signed [ERROR_W-1:0] inner_minus;
-    logic signed [ERROR_W-1:0] outer_minus;
+    logic                     negative;
+    logic                     above;
+    logic                     below;
+    logic signed [DIFF_W-1:0] outer_plus;
+    logic signed [DIFF_W-1:0] inner_plus;
+    logic signed [DIFF_W-1:0] inner_minus;
+    logic signed [DIFF_W-1:0] outer_minus;
   } candidates_t;
-
-  function automatic logic signed [ERROR_W-1:0] saturate_error(
-      input logic signed [DIFF_W-1:0] value);
-    localparam logic signed [DIFF_W-1:0] Max = (1 <<< (ERROR_W - 1)) - 1;
-    localparam logic signed [DIFF_W-1:0] Min = -(1 <<< (ERROR_W - 1));
-    if (value > Max) return ERROR_W'(Max);
-    if (value < Min) return ERROR_W'(Min);
-    return ERROR_W'(value);
-  endfunction
 
   function automatic candidates_t candidates(input logic signed [EQ_DEC_N_W-1:0] value,
                                              input logic [X_W-1:0] inner, input logic [X_W-1:0] mid,
@@ -208,19 +168,79 @@ module blx_eq_decision
     result.negative    = value[EQ_DEC_N_W-1];
     result.above       = wide >= $signed(DIFF_W'(mid));
     result.below       = (wide + $signed(DIFF_W'(mid))) < 0;
-    result.outer_plus  = saturate_error(wide - $signed(DIFF_W'(outer)));
-    result.inner_plus  = saturate_error(wide - $signed(DIFF_W'(inner)));
-    result.inner_minus = saturate_error(wide + $signed(DIFF_W'(inner)));
-    result.outer_minus = saturate_error(wide + $signed(DIFF_W'(outer)));
+    result.outer_plus  = wide - $signed(DIFF_W'(outer));
+    result.inner_plus  = wide - $signed(DIFF_W'(inner));
+    result.inner_minus = wide + $signed(DIFF_W'(inner));
+    result.outer_minus = wide + $signed(DIFF_W'(outer));
     return result;
   endfunction
 
-  logic                          valid_d5;
-  logic         [   INDEX_W-1:0] bin_d5;
-  blx_eq_test_t                  test_d5;
-  logic         [EQ_DEC_C_W-1:0] csi_d5;
-  candidates_t  [           1:0] re_d5;
-  candidates_t  [           1:0] im_d5;
+  logic                            valid_d4;
+  logic         [     INDEX_W-1:0] bin_d4;
+  blx_eq_test_t                    test_d4;
+  logic         [  EQ_DEC_C_W-1:0] csi_d4;
+  candidates_t                     re_d4;
+  candidates_t                     im_d4;
+  logic         [         X_W-1:0] inner_x;
+  logic         [         X_W-1:0] mid_x;
+  logic         [         X_W-1:0] outer_x;
+  logic         [EQ_DEC_SHIFT_W:0] drop;
+
+  assign drop    = (EQ_DEC_SHIFT_W + 1)'(LEVEL_DROP) - (EQ_DEC_SHIFT_W + 1)'(scale_d3);
+  assign inner_x = X_W'(inner_d3 >> drop);
+  assign mid_x   = X_W'(mid_d3 >> drop);
+  assign outer_x = X_W'(outer_d3 >> drop);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) valid_d4 <= 1'b0;
+    else valid_d4 <= valid_d3;
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_d3) begin
+      bin_d4  <= bin_d3;
+      test_d4 <= test_d3;
+      csi_d4  <= csi_d3;
+      re_d4   <= candidates(re_d3, inner_x, mid_x, outer_x);
+      im_d4   <= candidates(im_d3, inner_x, mid_x, outer_x);
+    end
+  end
+
+  // Stage 5: decision, its error saturated, and the limit factor of its class
+  function automatic logic signed [ERROR_W-1:0] saturate_error(
+      input logic signed [DIFF_W-1:0] value);
+    localparam logic signed [DIFF_W-1:0] Max = (1 <<< (ERROR_W - 1)) - 1;
+    localparam logic signed [DIFF_W-1:0] Min = -(1 <<< (ERROR_W - 1));
+    if (value > Max) return ERROR_W'(Max);
+    if (value < Min) return ERROR_W'(Min);
+    return ERROR_W'(value);
+  endfunction
+
+  function automatic logic signed [DIFF_W-1:0] chosen_error(input candidates_t value,
+                                                            input logic mod16);
+    if (!mod16) return value.negative ? value.inner_minus : value.inner_plus;
+    if (value.above) return value.outer_plus;
+    if (!value.negative) return value.inner_plus;
+    if (!value.below) return value.inner_minus;
+    return value.outer_minus;
+  endfunction
+
+  logic               re_outer;
+  logic               im_outer;
+  logic [CLASS_W-1:0] point_class;
+
+  assign re_outer    = test_d4.mod16 && (re_d4.above || re_d4.below);
+  assign im_outer    = test_d4.mod16 && (im_d4.above || im_d4.below);
+  assign point_class = test_d4.mod16 ? CLASS_W'(re_outer) + CLASS_W'(im_outer) : CLASS_W'(1);
+
+  logic                                           valid_d5;
+  logic                                           enable_d5;
+  logic          [ERASE_SHIFT_W-1:0]              shift_d5;
+  blx_eq_point_t                                  point_d5;
+  (* keep *)logic          [              1:0][ERROR_W-1:0] re_d5;
+  (* keep *)logic          [              1:0][ERROR_W-1:0] im_d5;
+  logic          [   EQ_DEC_C_W-1:0]              csi_d5;
+  logic          [  EQ_FACTOR_W-1:0]              factor_d5;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) valid_d5 <= 1'b0;
@@ -229,45 +249,29 @@ module blx_eq_decision
 
   always_ff @(posedge clk) begin
     if (valid_d4) begin
-      bin_d5  <= bin_d4;
-      test_d5 <= test_d4;
-      csi_d5  <= csi_d4;
-      re_d5   <= {2{candidates(re_d4, inner_d4, mid_d4, outer_d4)}};
-      im_d5   <= {2{candidates(im_d4, inner_d4, mid_d4, outer_d4)}};
+      enable_d5 <= test_d4.enable;
+      shift_d5 <= test_d4.shift;
+      point_d5 <= '{
+          re_negative: re_d4.negative,
+          re_outer: re_outer,
+          im_negative: im_d4.negative,
+          im_outer: im_outer
+      };
+      re_d5 <= {2{saturate_error(chosen_error(re_d4, test_d4.mod16))}};
+      im_d5 <= {2{saturate_error(chosen_error(im_d4, test_d4.mod16))}};
+      csi_d5 <= csi_d4;
+      factor_d5 <= EQ_ERASE_FACTOR[bin_d4][point_class];
     end
   end
 
-  // Stage 6: decision, the squares of its error, and the limit factor
-  function automatic logic signed [ERROR_W-1:0] chosen_error(input candidates_t value,
-                                                             input logic mod16);
-    if (!mod16) return value.negative ? value.inner_minus : value.inner_plus;
-    if (value.above) return value.outer_plus;
-    if (!value.negative) return value.inner_plus;
-    if (!value.below) return value.inner_minus;
-    return value.outer_minus;
-  endfunction
-
-  function automatic logic [SQUARE_W-1:0] square(input logic signed [ERROR_W-1:0] a,
-                                                 input logic signed [ERROR_W-1:0] b);
-    return SQUARE_W'(a * b);
-  endfunction
-
-  logic               re_outer;
-  logic               im_outer;
-  logic [CLASS_W-1:0] point_class;
-
-  assign re_outer    = test_d5.mod16 && (re_d5[0].above || re_d5[0].below);
-  assign im_outer    = test_d5.mod16 && (im_d5[0].above || im_d5[0].below);
-  assign point_class = test_d5.mod16 ? CLASS_W'(re_outer) + CLASS_W'(im_outer) : CLASS_W'(1);
-
-  logic                              valid_d6;
-  logic                              enable_d6;
-  logic          [ERASE_SHIFT_W-1:0] shift_d6;
-  blx_eq_point_t                     point_d6;
-  logic          [     SQUARE_W-1:0] square_re_d6;
-  logic          [     SQUARE_W-1:0] square_im_d6;
-  logic          [   EQ_DEC_C_W-1:0] csi_d6;
-  logic          [  EQ_FACTOR_W-1:0] factor_d6;
+  // Stage 6: squares of the error, and the product P = c_s F
+  logic                                valid_d6;
+  logic                                enable_d6;
+  logic          [  ERASE_SHIFT_W-1:0] shift_d6;
+  blx_eq_point_t                       point_d6;
+  logic          [       SQUARE_W-1:0] square_re_d6;
+  logic          [       SQUARE_W-1:0] square_im_d6;
+  logic          [LIMIT_PRODUCT_W-1:0] product_d6;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) valid_d6 <= 1'b0;
@@ -276,26 +280,16 @@ module blx_eq_decision
 
   always_ff @(posedge clk) begin
     if (valid_d5) begin
-      enable_d6 <= test_d5.enable;
-      shift_d6 <= test_d5.shift;
-      point_d6 <= '{
-          re_negative: re_d5[0].negative,
-          re_outer: re_outer,
-          im_negative: im_d5[0].negative,
-          im_outer: im_outer
-      };
-      square_re_d6 <= square(
-          chosen_error(re_d5[0], test_d5.mod16), chosen_error(re_d5[1], test_d5.mod16)
-      );
-      square_im_d6 <= square(
-          chosen_error(im_d5[0], test_d5.mod16), chosen_error(im_d5[1], test_d5.mod16)
-      );
-      csi_d6 <= csi_d5;
-      factor_d6 <= EQ_ERASE_FACTOR[bin_d5][point_class];
+      enable_d6    <= enable_d5;
+      shift_d6     <= shift_d5;
+      point_d6     <= point_d5;
+      square_re_d6 <= SQUARE_W'($signed(re_d5[0]) * $signed(re_d5[1]));
+      square_im_d6 <= SQUARE_W'($signed(im_d5[0]) * $signed(im_d5[1]));
+      product_d6   <= LIMIT_PRODUCT_W'(csi_d5) * LIMIT_PRODUCT_W'(factor_d5);
     end
   end
 
-  // Stage 7: squared error A and the product P = c_s F
+  // Stage 7: squared error A
   logic                                valid_d7;
   logic                                enable_d7;
   blx_eq_point_t                       point_d7;
@@ -314,7 +308,7 @@ module blx_eq_decision
       point_d7   <= point_d6;
       shift_d7   <= shift_d6;
       power_d7   <= POWER_W'(square_re_d6) + POWER_W'(square_im_d6);
-      product_d7 <= LIMIT_PRODUCT_W'(csi_d6) * LIMIT_PRODUCT_W'(factor_d6);
+      product_d7 <= product_d6;
     end
   end
 
