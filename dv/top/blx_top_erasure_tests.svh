@@ -349,6 +349,14 @@ class blx_erasure_test extends blx_quality_test;
     int unusable;
 
     link = cfg.run_links[0];
+
+    // +SECOND_GAIN fixes the second path of every hop, 0 for a flat channel
+    second_gain = -1.0;
+    void'($value$plusargs("SECOND_GAIN=%f", second_gain));
+    if (second_gain >= 0.0) begin
+      shape_channel = 1;
+      watch_links();
+    end
     on_pilot = plusarg_int("TONE_ON_PILOT", 0) != 0;
     mod16 = plusarg_int("MOD16", 0) != 0;
     tone_db = plusarg_int("TONE_DB", 20);
