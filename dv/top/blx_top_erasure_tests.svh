@@ -33,11 +33,17 @@ class blx_erasure_test extends blx_quality_test;
 
   // Helpers
 
+  // Erasure and modulation on the link's present settings. +ERASE_BIN_SHIFT and
+  // +ERASE_BURST_SHIFT replace the reset shifts.
   function blx_link_cfg_t erase_settings(int link, bit erase_en, bit mod16);
     blx_link_cfg_t settings;
     settings = tx(link).cfg_shadow;
     settings.erase_en = erase_en;
     settings.mod16 = mod16;
+    settings.erase_bin_shift = ERASE_SHIFT_W'(plusarg_int("ERASE_BIN_SHIFT",
+                                                          settings.erase_bin_shift));
+    settings.erase_burst_shift = ERASE_SHIFT_W'(plusarg_int("ERASE_BURST_SHIFT",
+                                                            settings.erase_burst_shift));
     return settings;
   endfunction
 
@@ -285,6 +291,9 @@ class blx_erasure_test extends blx_quality_test;
       end
     end
 
+    $display("[test] erasure shifts t = %0d and b = %0d",
+             tx(cfg.run_links[0]).cfg_shadow.erase_bin_shift,
+             tx(cfg.run_links[0]).cfg_shadow.erase_burst_shift);
     for (int mod16 = 0; mod16 < 2; mod16++)
       for (int later = 0; later < 2; later++)
         $display("[test] clean at %0.0f dB, %s, %s symbols of the hop: %s bins erased", cfg.snr_db,
