@@ -276,9 +276,10 @@ module tb_tracking;
 
   // CPE with a given angle; the model takes the CORDIC's own angle after checking it. The CPE
   // releases the job's held vote, or drops it when the job was a burst.
-  task automatic send_cpe(int link, real angle_rad, bit first, bit burst = 1'b0);
+  task automatic send_cpe(int link, real angle_rad, bit first, bit burst = 1'b0, bit zero = 1'b0);
     int expected;
     int error;
+    bit used;
     @(negedge clk);
     est_trk_cpe_valid = 1'b1;
     est_trk_cpe = '0;
@@ -288,15 +289,27 @@ module tb_tracking;
     est_trk_cpe.symbol = SYMBOL_W'(link_symbol[link]);
     est_trk_cpe.first_of_hop = first;
     est_trk_cpe.burst = burst;
-    est_trk_cpe.corr_re = BIN_W'(int'($floor(16000.0 * $cos(angle_rad) + 0.5)));
-    est_trk_cpe.corr_im = BIN_W'(int'($floor(16000.0 * $sin(angle_rad) + 0.5)));
+    est_trk_cpe.corr_re = zero ? '0 : BIN_W'(int'($floor(16000.0 * $cos(angle_rad) + 0.5)));
+    est_trk_cpe.corr_im = zero ? '0 : BIN_W'(int'($floor(16000.0 * $sin(angle_rad) + 0.5)));
     last_angle = 99999;
     @(negedge clk);
     est_trk_cpe_valid = 1'b0;
     repeat (30) @(negedge clk);
     if (held_valid[link] && !burst) model.cp_vote(link, held_magnitude[link]);
     held_valid[link] = 1'b0;
+    used = model.cpe_used(link, first, burst, zero);
     if (burst) return;
+    if (!first && !used) return;
+    // The angle of a zero vector is whatever the CORDIC gives, so the model takes it unchecked
+    if (zero) begin
+      if (last_angle == 99999) begin
+        $error("zero CPE of link %0d in a hop with a clean symbol did not reach the loop", link);
+        failures++;
+        return;
+      end
+      model.cpe(link, last_angle);
+      return;
+    end
     if (first) begin
       if (last_angle != 99999) begin
         $error("CPE of a first symbol reached the loop");
@@ -326,13 +339,14 @@ module tb_tracking;
   endtask
 
   // One data symbol: grant, CP beats, CPE, then wait for the feedback to land
-  task automatic run_symbol(int link, int timing, real cpe_rad, bit burst = 1'b0);
+  task automatic run_symbol(int link, int timing, real cpe_rad, bit burst = 1'b0,
+                            bit zero = 1'b0);
     bit first;
     first = link_first[link];
     grant_job(link);
     repeat (4) @(negedge clk);
     send_cp(link, timing);
-    send_cpe(link, cpe_rad, first, burst);
+    send_cpe(link, cpe_rad, first, burst, zero);
     repeat (10) @(negedge clk);
     check_exports();
     link_first[link] = 1'b0;
@@ -641,6 +655,30 @@ module tb_tracking;
           failures++;
         end
       end
+    end
+
+    // Bursts on a hop's first two symbols, then the zero correlation the equalizer sends when it
+    // has no clean symbol of the hop to measure against: the loop leaves it out, so the next job
+    // keeps the increment. A zero correlation after a clean symbol is used as in the release.
+    begin
+      int link;
+      longint zero_inc;
+      link = 23;
+      start_hop(link, 21);
+      send_result(link, 1'b1, 1'b0, 0, phase_units(0.8e3));
+      for (int s = 0; s < 8; s++) begin
+        run_symbol(link, 0, (s < 2) ? 1.5 : 0.05, s < 2, s == 2 || s == 5);
+        if (s == 2) zero_inc = longint'(last_job.nco_inc);
+        if (s == 3 && longint'(last_job.nco_inc) != zero_inc) begin
+          $error("increment %0d after the zero CPE of a hop without a clean symbol, %0d before",
+                 last_job.nco_inc, zero_inc);
+          failures++;
+        end
+      end
+      // A first-of-hop burst clears the hop's clean bit again
+      start_hop(link, 22);
+      send_result(link, 1'b1, 1'b0, 0, 0);
+      for (int s = 0; s < 4; s++) run_symbol(link, 0, 0.02, s == 0, s == 1);
     end
 
     $display("jobs checked: %0d", jobs_checked);

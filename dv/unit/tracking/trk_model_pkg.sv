@@ -51,6 +51,7 @@ package trk_model_pkg;
     int vote;
     int count;
     bit locked;
+    bit clean;  // a CPE with burst clear came in the current hop
     int job_epoch;
     int job_hop;
     bit pending_valid[2];
@@ -220,6 +221,18 @@ package trk_model_pkg;
         st.vote  = vote;
         st.count = 1;
       end
+    endfunction
+
+    // Whether the loop takes a CPE, and the hop's clean bit after it. A zero correlation is left
+    // out while every CPE of the hop so far had burst set.
+    function bit cpe_used(int link_index, bit first, bit burst, bit zero);
+      trk_link_state st;
+      bit used;
+      st = link[link_index];
+      used = !first && !burst && !(zero && !st.clean);
+      if (!burst) st.clean = 1'b1;
+      else if (first) st.clean = 1'b0;
+      return used;
     endfunction
 
     function void cpe(int link_index, int angle);
