@@ -472,7 +472,8 @@ seeded      seeded and not first_of_hop          1
 
 A symbol restarts the noise estimate (N' = S, c' = 1) when first_of_hop is set, when seeded is
 clear or when r = 3. So the symbol after a burst on a hop's first symbol seeds the hop's
-estimate, and its CPE, which has no clean symbol of the hop to measure against, is zero. And the
+estimate, and its job is blind (see the common phase below), so tracking skips its CPE as it skips
+a burst's. A zero CPE alone would not do, because tracking takes an angle from it. And the
 fourth symbol of a run of bursts is not judged but taken as a new noise level, so a lasting rise
 of the noise floor is followed after three erased symbols instead of being erased for the rest of
 the hop. That symbol has no bin test, since its estimate rests on one symbol.
@@ -539,10 +540,13 @@ Per antenna symbol, with L' the turned LS values of the previous symbol from abo
 and in the diversity build the two antennas' rho are added. The CPE output is rho >>> s per
 component, where s = max(0, M - 15) and M is the largest bit length of v or -v - 1 over the two
 components, so both fit 16 bits. On a job with first_of_hop set the correlation is sent as zero
-with first_of_hop set, and tracking makes no loop update. On a burst job the correlation is sent
-as zero with burst set, and tracking makes no loop update and drops the job's timing vote. The
-burst bit is clear on every other job, and in the diversity build it is set when either
-antenna's symbol is a burst. The pilot SNR of a burst job is sent as computed.
+with first_of_hop set, and tracking makes no loop update. On a burst job, and on a blind job, the
+correlation is sent as zero with burst set, and tracking makes no loop update and drops the job's
+timing vote. A job is blind when erase_en is set, first_of_hop is clear and the seeded bit of its
+stream is clear, so it has no clean symbol of the hop to measure its phase against (this is the
+job after a burst on a hop's first symbol). The burst bit is clear on every other job, and in the
+diversity build it is set when either antenna's symbol is a burst or either stream is blind. The
+pilot SNR of these jobs is sent as computed.
 
 Tracking adds up these angles as the phase steps from one symbol to the next, so rho must not
 use the smoothed reference. Against R' a phase offset that the smoothing has not yet followed

@@ -124,7 +124,8 @@ module blx_chan_est
       .step_prep_state  (step_prep_state),
       .est_trk_cpe_valid(est_trk_cpe_valid),
       .est_trk_cpe      (est_trk_cpe),
-      .cpe_step_follows (prep_cpe_job.follows)
+      .cpe_step_follows (prep_cpe_job.follows),
+      .cpe_step_burst   (prep_cpe_job.burst)
   );
 
   blx_eq_bin_path u_bin_path (

@@ -1,7 +1,8 @@
 // Burst judgement of each antenna symbol against its stream's stored noise estimate. The symbol is a
 // burst when its null power, shifted down by the burst shift, exceeds the floored estimate, the
 // stream has an estimate and its run of bursts is short of the limit. In the diversity build
-// antenna A's verdict is held, and the job is a burst when either antenna's symbol is.
+// antenna A's verdict is held, and the job is a burst when either antenna's symbol is. A job is blind
+// when a stream has no clean symbol of the hop to measure its common phase against.
 module blx_eq_burst
   import blx_pkg::*;
   import blx_eq_pkg::*;
@@ -13,6 +14,8 @@ module blx_eq_burst
     input logic                     prep_burst_enable,
     input logic [ERASE_SHIFT_W-1:0] prep_burst_shift,
     input logic                     prep_burst_antenna,
+    input logic                     prep_burst_first,
+    input logic                     prep_burst_seeded,
     input logic [   EQ_NOISE_W-1:0] prep_burst_noise,
     input logic [   EQ_COUNT_W-1:0] prep_burst_count,
     input logic [     EQ_RUN_W-1:0] prep_burst_run,
@@ -22,7 +25,8 @@ module blx_eq_burst
 
     output logic burst_prep_valid,
     output logic burst_prep_stream,
-    output logic burst_prep_job
+    output logic burst_prep_job,
+    output logic burst_prep_blind
 );
 
   // Stored state: floored estimate and whether the symbol is judged at all
@@ -30,6 +34,7 @@ module blx_eq_burst
   logic [   EQ_NOISE_W-1:0] floor_j1;
   logic [ERASE_SHIFT_W-1:0] shift_j1;
   logic                     antenna_j1;
+  logic                     blind_j1;
 
   always_ff @(posedge clk) begin
     if (prep_burst_valid) begin
@@ -39,6 +44,7 @@ module blx_eq_burst
           prep_burst_noise;
       shift_j1 <= prep_burst_shift;
       antenna_j1 <= prep_burst_antenna;
+      blind_j1 <= prep_burst_enable && !prep_burst_first && !prep_burst_seeded;
     end
   end
 
@@ -58,6 +64,7 @@ module blx_eq_burst
   // Verdicts of the stream and the job
   logic verdict;
   logic held_a;
+  logic held_blind_a;
 
   assign verdict = judge_j1 && (null_j2 > floor_j1);
 
@@ -70,7 +77,11 @@ module blx_eq_burst
     if (valid_j2) begin
       burst_prep_stream <= verdict;
       burst_prep_job    <= verdict || (antenna_j1 && held_a);
-      if (!antenna_j1) held_a <= verdict;
+      burst_prep_blind  <= blind_j1 || (antenna_j1 && held_blind_a);
+      if (!antenna_j1) begin
+        held_a       <= verdict;
+        held_blind_a <= blind_j1;
+      end
     end
   end
 

@@ -386,7 +386,7 @@ module blx_eq_cpe
   logic no_update;
 
   assign first_of_hop = prep_cpe_job.first_of_hop;
-  assign no_update    = first_of_hop || prep_cpe_job.burst;
+  assign no_update    = first_of_hop || prep_cpe_job.burst || prep_cpe_job.blind;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) est_trk_cpe_valid <= 1'b0;
@@ -400,8 +400,9 @@ module blx_eq_cpe
       est_trk_cpe.hop          <= prep_cpe_job.hop;
       est_trk_cpe.symbol       <= prep_cpe_job.symbol;
       est_trk_cpe.first_of_hop <= first_of_hop;
-      est_trk_cpe.burst        <= prep_cpe_job.burst;
-      // A hop's first symbol has no reference, and a burst symbol's pilots are not to be trusted
+      est_trk_cpe.burst        <= prep_cpe_job.burst || prep_cpe_job.blind;
+      // A hop's first symbol and a blind job have no reference, and a burst symbol's pilots are not
+      // to be trusted
       est_trk_cpe.corr_re      <= no_update ? '0 : CPE_W'(total_re_n2 >>> drop_n2);
       est_trk_cpe.corr_im      <= no_update ? '0 : CPE_W'(total_im_n2 >>> drop_n2);
     end

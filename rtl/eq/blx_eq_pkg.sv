@@ -154,6 +154,7 @@ package blx_eq_pkg;
     logic                first_of_hop;
     logic                follows;
     logic                burst;
+    logic                blind;
   } blx_eq_job_id_t;
 
   // Common phase step of a link as measured on its last job

@@ -48,9 +48,11 @@ module blx_eq_prep
 
   localparam int ROT_PRODUCT_W = EQ_REF_W + EQ_COEF_W;
   localparam int ROT_SUM_W = ROT_PRODUCT_W + 1;
-  localparam int SPLIT_W = 10;
+  // The low part of a turn product is the longer path, so it takes one bit less than the high part.
+  // Each part of the product stays within 2^24 in magnitude.
+  localparam int SPLIT_W = 9;
   localparam int ROT_PART_W = EQ_COEF_W + SPLIT_W + 1;
-  localparam int ROT_EXACT_W = EQ_COEF_W + SPLIT_W;
+  localparam int ROT_EXACT_W = ROT_PART_W;
   localparam int PARTS = 2;
   localparam int DIFF_W = EQ_REF_W + 1;
   localparam int NULL_SUM_SHIFT = $clog2(NUM_NULLS);
@@ -594,6 +596,7 @@ module blx_eq_prep
   /* verilator lint_on UNUSEDSIGNAL */
   logic burst_stream_e6;
   logic burst_job_e6;
+  logic blind_job_e6;
 
   blx_eq_burst u_burst (
       .clk               (clk),
@@ -602,6 +605,8 @@ module blx_eq_prep
       .prep_burst_enable (job_e1.job.cfg.erase_en),
       .prep_burst_shift  (job_e1.job.cfg.erase_burst_shift),
       .prep_burst_antenna(antenna_e1),
+      .prep_burst_first  (first_e2),
+      .prep_burst_seeded (state_e3.seeded),
       .prep_burst_noise  (state_e3.noise),
       .prep_burst_count  (state_e3.count),
       .prep_burst_run    (state_e3.run),
@@ -609,7 +614,8 @@ module blx_eq_prep
       .cap_burst_null    (cap_prep_symbol.noise_sum),
       .burst_prep_valid  (burst_valid),
       .burst_prep_stream (burst_stream_e6),
-      .burst_prep_job    (burst_job_e6)
+      .burst_prep_job    (burst_job_e6),
+      .burst_prep_blind  (blind_job_e6)
   );
 
   // The turned LS values fit 19 bits, as the specification shows, so the top bit is dropped
@@ -760,7 +766,8 @@ module blx_eq_prep
           symbol: job_e1.job.symbol,
           first_of_hop: first_e1,
           follows: follows_e1,
-          burst: burst_job_e6
+          burst: burst_job_e6,
+          blind: blind_job_e6
       };
     end
   end

@@ -24,7 +24,8 @@ module blx_eq_step
     input logic     est_trk_cpe_valid,
     input blx_cpe_t est_trk_cpe,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic     cpe_step_follows
+    input logic     cpe_step_follows,
+    input logic     cpe_step_burst
 );
 
   localparam int LINKS = NUM_STREAMS / NUM_ANTENNAS;
@@ -63,7 +64,7 @@ module blx_eq_step
       link_h    <= est_trk_cpe.link;
       symbol_h  <= est_trk_cpe.symbol;
       follows_h <= cpe_step_follows;
-      burst_h   <= est_trk_cpe.burst;
+      burst_h   <= cpe_step_burst;
     end
   end
 
