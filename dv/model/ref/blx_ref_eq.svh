@@ -39,9 +39,11 @@ class blx_ref_eq_terms;
   longint noise_recip;
   int noise_lead;
 
-  // Burst verdict of the antenna symbol and its symbol count after the noise update
+  // Burst verdict of the antenna symbol, its symbol count after the noise update, and whether
+  // it has no clean symbol of the hop to measure its phase against
   bit burst;
   int count_after;
+  bit blind;
 endclass
 
 class blx_ref_eq;
@@ -320,6 +322,11 @@ class blx_ref_eq;
       new_noise = state.noise + ((null_sum - state.noise) >>> weight_shift);
     end
     terms.count_after = new_count;
+    terms.blind = job.cfg.erase_en && !job.first_of_hop && !state.seeded;
+    if ($test$plusargs("REF_ERASE_TRACE"))
+      $display("[ref] link %0d hop %0d symbol %0d stream state N %0d c %0d r %0d seeded %0b, S %0d, burst %0b",
+               job.link, job.hop, job.symbol, state.noise, state.count, state.run, state.seeded,
+               null_sum, terms.burst);
     terms.noise_floor = (new_noise > NOISE_FLOOR) ? new_noise : NOISE_FLOOR;
     blx_ref_recip::recip(terms.noise_floor, terms.noise_recip, terms.noise_lead);
 
@@ -486,8 +493,8 @@ class blx_ref_eq;
     g = (ref_bitlen(c) - 3) >>> 1;
     if (g < 0) g = 0;
     c_s = ref_shift(c, 12 - 2 * g);
-    e_re = ref_sat(decide(mod16, n.re >>> g, c_s, g, outer_re), 16);
-    e_im = ref_sat(decide(mod16, n.im >>> g, c_s, g, outer_im), 16);
+    e_re = ref_sat(decide(mod16, n.re >>> g, c_s, g, outer_re), 14);
+    e_im = ref_sat(decide(mod16, n.im >>> g, c_s, g, outer_im), 14);
     point_class = mod16 ? int'(outer_re) + int'(outer_im) : 1;
     error_power = e_re * e_re + e_im * e_im;
     limit = (c_s * erase_factor[j][point_class] * (longint'(1) <<< shift)) >>> 12;

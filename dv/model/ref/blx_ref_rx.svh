@@ -307,6 +307,7 @@ class blx_ref_rx extends blx_ref_searcher;
     blx_ref_cint_t new_step;
     bit new_valid;
     bit test_on;
+    bit no_update;
 
     if (jobs[link].size() == 0) return null;
     window = jobs[link].pop_front();
@@ -391,23 +392,26 @@ class blx_ref_rx extends blx_ref_searcher;
     // The job is a burst when either antenna's symbol is, and the bin test needs an estimate
     // on two symbols or more on every antenna
     packet.burst = 0;
+    no_update = 0;
     test_on = job.cfg.erase_en;
     for (int a = 0; a < num_antennas; a++) begin
       if (terms[a].burst) packet.burst = 1;
+      if (terms[a].burst || terms[a].blind) no_update = 1;
       if (terms[a].count_after < 2) test_on = 0;
     end
 
-    // Feedback to tracking, both before the link's next job. A burst drops its timing vote and
-    // sends a zero correlation marked as a burst.
-    if (!packet.burst) tracking[link].cp_vote(cp, num_antennas);
+    // Feedback to tracking, both before the link's next job. A burst, or a job with no clean
+    // symbol of its hop before it, drops its timing vote and sends a zero correlation marked as
+    // a burst.
+    if (!no_update) tracking[link].cp_vote(cp, num_antennas);
     cpe = '0;
     cpe.link = LINK_W'(link);
     cpe.epoch = job.epoch;
     cpe.hop = job.hop;
     cpe.symbol = job.symbol;
     cpe.first_of_hop = job.first_of_hop;
-    cpe.burst = packet.burst;
-    if (!job.first_of_hop && !packet.burst) begin
+    cpe.burst = no_update;
+    if (!job.first_of_hop && !no_update) begin
       packet.cpe  = blx_ref_eq::cpe_output(rho);
       cpe.corr_re = BIN_W'(packet.cpe.re);
       cpe.corr_im = BIN_W'(packet.cpe.im);

@@ -67,6 +67,9 @@ class blx_ref_tracking;
   int vote_count;
   bit locked;
 
+  // The link has had a CPE without burst in its present hop
+  bit clean_seen;
+
   // NCO terms of a granted job
   function void grant(blx_job_t job, blx_ref_result_slot result, output blx_fft_job_t fft_job);
     longint window_count;
@@ -175,7 +178,12 @@ class blx_ref_tracking;
   function void cpe(blx_cpe_t measure);
     longint magnitude;
     longint angle;
-    if (measure.first_of_hop || measure.burst) return;
+    bit skip;
+    skip = measure.first_of_hop || measure.burst ||
+        (measure.corr_re == 0 && measure.corr_im == 0 && !clean_seen);
+    if (!measure.burst) clean_seen = 1;
+    else if (measure.first_of_hop) clean_seen = 0;
+    if (skip) return;
     blx_ref_cordic::vector(longint'(measure.corr_re), longint'(measure.corr_im), magnitude, angle);
     phase_error = ref_wrap(phase_error + angle, 16);
     kick = ref_wrap(phase_error <<< 7, PHASE_W);
