@@ -356,11 +356,13 @@ class Link:
         noise = np.where(restart, null_sum, self.noise + (null_sum - self.noise) / 2.0 ** weight)
         variance = np.maximum(noise, NOISE_FLOOR)[:, None] / 8.0
 
-        # Fine timing from the raw prefix and tail, not from a burst
+        # Fine timing from the raw prefix and tail, not from a burst nor from a job with no clean
+        # symbol of its hop before it
+        blind = bool(settings.erase_en) and not first and not bool(np.all(self.seeded))
         body_start = win_start + 2
         heads = self.samples[:, body_start - 10:body_start]
         tails = self.samples[:, body_start + 22:body_start + 32]
-        if not burst:
+        if not burst and not blind:
             self.cp_vote(heads, tails)
 
         # Pilots, alignment by the window move and the last step, smoothing, and the common
@@ -379,7 +381,7 @@ class Link:
         else:
             pilots = least_squares
         rho = 0.0j
-        if not first and not burst:
+        if not first and not burst and not blind:
             rho = np.sum(least_squares * np.conj(previous))
             angle = np.angle(rho) / (2 * np.pi)
             self.phase_error = wrap_turn(self.phase_error + angle)
