@@ -105,8 +105,14 @@ was fixed. These two are the paths to watch.
 Units
 -----
 
-Measured by ``make synth-units`` on a clean clone, except the scheduler and register file rows,
-which come from runs in a work tree on the same RTL. Each unit is synthesized on its own with ``syn/blx_unit.sdc``,
+Measured by ``make synth-units`` on a clean clone, except the scheduler row, which comes from a
+run in a work tree on the same RTL. The tracking, demapper and register file rows come from
+``make synth-units SYN_UNIT_FILTER="regs track out"`` in a work tree on the RTL with LLR erasure,
+and the release figures of those units were +51 / +108 ps (tracking), +260 / +325 ps (demapper),
++194 / +204 ps and +173 / +140 ps (register file, single and diversity) of netlist and estimate
+slack. The register file grew by the erasure settings, the two counters per link and the
+erasure page, and its worst path in the diversity build is again the read data from
+``s_axil_araddr`` (+36 ps). Each unit is synthesized on its own with ``syn/blx_unit.sdc``,
 which gives every port of the unit the top's 40 percent budget. A path that enters or leaves a
 unit is therefore timed more harshly than it is in the whole design, where most unit outputs come
 straight from a register. ``blx_tracking`` builds the same netlist for both values of
@@ -179,11 +185,11 @@ straight from a register. ``blx_tracking`` builds the same netlist for both valu
      - +263
      - 0
    * - ``blx_tracking``
-     - 55,608
-     - 13,647
-     - 9,041
-     - +51
-     - +108
+     - 56,354
+     - 13,804
+     - 9,140
+     - +74
+     - +98
      - 0
    * - ``blx_fft`` (single)
      - 18,277
@@ -214,25 +220,25 @@ straight from a register. ``blx_tracking`` builds the same netlist for both valu
      - +201
      - 0
    * - ``blx_demapper``
-     - 9,615
-     - 1,687
-     - 1,838
-     - +260
-     - +325
+     - 9,626
+     - 1,688
+     - 1,840
+     - +214
+     - +268
      - 0
    * - ``blx_regfile`` (single)
-     - 44,827
-     - 10,075
-     - 7,124
-     - +194
-     - +204
+     - 53,710
+     - 11,611
+     - 8,371
+     - +156
+     - +53
      - 0
    * - ``blx_regfile`` (diversity)
-     - 24,533
-     - 5,179
-     - 3,786
-     - +173
-     - +140
+     - 28,333
+     - 5,947
+     - 4,382
+     - +36
+     - +28
      - 0
 
 Every unit meets. The worst endpoints of the FFT and the hop sequencer start at ports (the FFT's
