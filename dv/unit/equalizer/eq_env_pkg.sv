@@ -162,6 +162,7 @@ package eq_env_pkg;
     int           clean_erased;
     int           first_erased;
     int           bursts_seen;
+    int           blind_seen;
     int           erased_seen;
 
     function new(virtual eq_if vif, string label, int num_antennas);
@@ -699,15 +700,11 @@ package eq_env_pkg;
                   vif.est_trk_cpe.symbol == SYMBOL_W'(job.symbol) &&
                   vif.est_trk_cpe.first_of_hop == job.first_of_hop,
                 "CPE header");
-            check(vif.est_trk_cpe.burst === job.burst, $sformatf(
-                  "CPE of link %0d hop %0d symbol %0d: burst %b, expected %b", job.link, job.hop,
-                  job.symbol, vif.est_trk_cpe.burst, job.burst));
-            if (vif.est_trk_cpe.burst === 1'b1) bursts_seen++;
-            if (job.burst_known) begin
-              check(vif.est_trk_cpe.burst === job.burst_expected, $sformatf(
-                    "link %0d hop %0d symbol %0d: burst %b, the scenario expects %b", job.link,
-                    job.hop, job.symbol, vif.est_trk_cpe.burst, job.burst_expected));
-            end
+            check(vif.est_trk_cpe.burst === job.cpe_burst, $sformatf(
+                  "CPE of link %0d hop %0d symbol %0d: burst %b, expected %b (blind %0b)",
+                  job.link, job.hop, job.symbol, vif.est_trk_cpe.burst, job.cpe_burst,
+                  job.blind));
+            if (vif.est_trk_cpe.burst === 1'b1 && job.blind && !job.burst) blind_seen++;
             check($signed(vif.est_trk_cpe.corr_re) == job.cpe_re && $signed(vif.est_trk_cpe.corr_im
                   ) == job.cpe_im, $sformatf(
                   "CPE of link %0d symbol %0d: got %0d %0d, expected %0d %0d",
@@ -745,6 +742,12 @@ package eq_env_pkg;
             check(0, "erasure report with no job pending");
           end else begin
             eq_job  job = pending_erase.pop_front();
+            if (vif.eq_stats_erase_burst === 1'b1) bursts_seen++;
+            if (job.burst_known) begin
+              check(vif.eq_stats_erase_burst === job.burst_expected, $sformatf(
+                    "link %0d hop %0d symbol %0d: burst %b, the scenario expects %b", job.link,
+                    job.hop, job.symbol, vif.eq_stats_erase_burst, job.burst_expected));
+            end
             longint last_cycle = (last_bin_cycle.size() > 0) ? last_bin_cycle.pop_front() : -1;
             check(vif.cycle == last_cycle + ERASE_AFTER_LAST_BIN, $sformatf(
                   "erasure report of link %0d symbol %0d %0d cycles after its last bin, expected %0d",
@@ -794,6 +797,7 @@ package eq_env_pkg;
       clean_erased    = 0;
       first_erased    = 0;
       bursts_seen     = 0;
+      blind_seen      = 0;
       erased_seen     = 0;
       csi_worst       = 0.0;
       evm_error_power = 0.0;
@@ -859,9 +863,9 @@ package eq_env_pkg;
           csi_worst, latency_min, latency_max);
       if (scen.erase != 0) begin
         $display(
-            "%s %s erased bins %0d, bursts %0d, tone bin erased on %0d of %0d, clean bins %0d of %0d",
-            label, scen.name, erased_seen, bursts_seen, tone_erased, tone_tested, clean_erased,
-            clean_tested);
+            "%s %s erased bins %0d, bursts %0d, blind %0d, tone bin erased on %0d of %0d, clean bins %0d of %0d",
+            label, scen.name, erased_seen, bursts_seen, blind_seen, tone_erased, tone_tested,
+            clean_erased, clean_tested);
       end
     endtask
   endclass

@@ -233,6 +233,8 @@ package eq_model_pkg;
     int snr;
     bit erased[NUM_DATA];
     bit burst;
+    bit blind;  // no clean symbol of the hop to measure the phase against
+    bit cpe_burst;
     int erase_bins;
     // Inputs of the decision: the combined terms, and whether the bin test is on
     longint comb_csi[NUM_DATA];
@@ -360,7 +362,7 @@ package eq_model_pkg;
     // Bit-exact antenna symbol: per-bin terms, correlation and SNR
     function void antenna_terms(eq_job job, int antenna, output eq_term_s terms[NUM_DATA],
                                 output longint corr_re, output longint corr_im, output int snr,
-                                output bit burst, output int symbols);
+                                output bit burst, output bit blind, output int symbols);
       eq_antenna_symbol sym = job.antenna[antenna];
       int               stream = stream_of(job.link, antenna);
       longint           noise_sum = 0;
@@ -408,6 +410,7 @@ package eq_model_pkg;
       judged_noise = (noise[stream] < 64) ? 64 : noise[stream];
       burst = job.erase_en && count[stream] != 0 && run[stream] < 3 &&
           ((noise_sum >> job.erase_burst_shift) > judged_noise);
+      blind = job.erase_en && !job.first_of_hop && !seeded[stream];
 
       // Noise
       restart = job.first_of_hop || !seeded[stream] || run[stream] == 3;
@@ -525,6 +528,7 @@ package eq_model_pkg;
       longint corr_re[2], corr_im[2];
       int snr[2];
       bit burst[2];
+      bit blind[2];
       int symbols[2];
       longint total_re = 0, total_im = 0;
       int total_snr = 0;
@@ -541,20 +545,25 @@ package eq_model_pkg;
       use_im  = step_im[job.link];
 
       job.burst = 0;
+      job.blind = 0;
       job.test_on = job.erase_en;
       for (int a = 0; a < num_antennas; a++) begin
-        antenna_terms(job, a, terms[a], corr_re[a], corr_im[a], snr[a], burst[a], symbols[a]);
+        antenna_terms(job, a, terms[a], corr_re[a], corr_im[a], snr[a], burst[a], blind[a],
+                      symbols[a]);
         total_re += corr_re[a];
         total_im += corr_im[a];
         total_snr += snr[a];
         if (burst[a]) job.burst = 1;
+        if (blind[a]) job.blind = 1;
         if (symbols[a] < 2) job.test_on = 0;
       end
       job.snr = (total_snr > 65535) ? 65535 : total_snr;
       drop = bitlen(fitmag(total_re) | fitmag(total_im)) - 15;
       if (drop < 0) drop = 0;
-      job.cpe_re = (job.first_of_hop || job.burst) ? 0 : int'(total_re >>> drop);
-      job.cpe_im = (job.first_of_hop || job.burst) ? 0 : int'(total_im >>> drop);
+      // A blind job's CPE goes out as a burst's, but the job is not a burst otherwise
+      job.cpe_burst = job.burst || job.blind;
+      job.cpe_re = (job.first_of_hop || job.cpe_burst) ? 0 : int'(total_re >>> drop);
+      job.cpe_im = (job.first_of_hop || job.cpe_burst) ? 0 : int'(total_im >>> drop);
 
       // The step of this job, for the link's next one. It is steady when the stored step was valid
       // too and the two agree to within the steady bound.
