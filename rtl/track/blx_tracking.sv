@@ -98,6 +98,7 @@ module blx_tracking
   logic [MAX_LINKS-1:0] held_valid;
   logic [MAX_LINKS-1:0] held_early;
   logic [MAX_LINKS-1:0] held_late;
+  logic [MAX_LINKS-1:0] cpe_reference;
 
   // Grant stage 0: link state lookup
   blx_job_t job;
@@ -416,8 +417,24 @@ module blx_tracking
   logic [HOP_W-1:0] angle_hop;
   logic signed [ANGLE_W-1:0] angle;
 
-  // A hop's first symbol has no reference, so its CPE is not used, and neither is a burst's
-  assign cpe_accept = est_trk_cpe_valid && !est_trk_cpe.first_of_hop && !est_trk_cpe.burst;
+  // A hop's first symbol has no reference, so its CPE is not used, and neither is a burst's.
+  // After a hop that so far had only bursts, the equalizer has nothing to measure against and
+  // sends a zero correlation, whose angle would be arbitrary, so we skip that one too. Any other
+  // zero correlation is used as before.
+  logic cpe_zero;
+
+  assign cpe_zero = (est_trk_cpe.corr_re == '0) && (est_trk_cpe.corr_im == '0);
+  assign cpe_accept = est_trk_cpe_valid && !est_trk_cpe.first_of_hop && !est_trk_cpe.burst &&
+      !(cpe_zero && !cpe_reference[est_trk_cpe.link]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cpe_reference <= '0;
+    end else if (est_trk_cpe_valid) begin
+      cpe_reference[est_trk_cpe.link] <= !est_trk_cpe.burst ||
+          (cpe_reference[est_trk_cpe.link] && !est_trk_cpe.first_of_hop);
+    end
+  end
 
   blx_trk_cpe #(
       .ANGLE_W(ANGLE_W)
