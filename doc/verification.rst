@@ -710,18 +710,22 @@ equalizer     the release cases, with erasure off, then a context clear and the 
               to 6 erased, 7 taken as the new level), a burst on antenna A only, and three runs
               with every setting, burst size and tone drawn per job, with window moves, dropped
               symbols and gaps. Every equalized bin, its erased mark, the CPE with its burst
-              mark, the SNR and the erasure report (one cycle after the job's last bin) must
-              equal the model's. No bin may be erased by the bin test on a hop's first symbol,
-              and the cases that name their burst symbols must see exactly those.
+              mark (also set on the blind job after a burst on a hop's first symbol), the SNR
+              and the erasure report (one cycle after the job's last bin) must equal the
+              model's. No bin may be erased by the bin test on a hop's first symbol, and the
+              cases that name their burst symbols must find exactly those in the erasure
+              reports.
 demapper      random erased marks on the release stimulus: every bin of 1 symbol in 10, and a
               quarter of the bins of 2 in 10. An erased bin's LLRs must be zero, while the packet
               length, TUSER and the decision error of the symbol stay as for any other bin.
 tracking      the release cases, then burst CPEs: the example of the tracking section (late
               votes from symbol 4, with and without symbol 5 a burst), the same from a hop's
-              first symbol, and a burst CPE of 2 rad in mid-hop. Every job's shift, NCO phase and
-              increment must equal the model's, the first job with the new shift must be
-              symbol 8 with the burst (7 without), and the job after the burst must keep the
-              burst job's increment.
+              first symbol, a burst CPE of 2 rad in mid-hop, and a zero CPE with burst clear
+              after bursts on a hop's first two symbols (left out) and after a clean symbol
+              (used). Every job's shift, NCO phase and increment must equal the model's, the
+              first job with the new shift must be symbol 8 with the burst (7 without), and the
+              job after a burst or a left-out zero CPE must keep the increment of the job
+              before it.
 link_stats    random erasure reports on every link beside the release traffic, the register
               map's example of 3 erased bins and a burst symbol, reports of no bins and no burst,
               an acknowledge of the burst cause in the cycle a burst sets it, and the two
@@ -737,7 +741,8 @@ Results
 ~~~~~~~
 
 These results come from ``make test TEST=<unit>`` runs in the simulator on the design with
-erasure, one unit at a time. Coverage and Verilator runs of these tests are not part of them.
+erasure, one unit at a time. The six tests were also built and run once in Verilator 5.052 by
+the coverage script, each alone, and passed there. Their coverage figures are not given here.
 
 =========== ======= ===========================================================================
 test        runs    result
@@ -749,14 +754,12 @@ equalizer   4 of 4  1,722 (single) and 1,721 (diversity) jobs a seed, every outp
                     on the same seeds. The tone's bin was erased on 78 of 78 tested symbols in
                     the single build and 70 to 71 of 78 in the diversity build, and none of
                     1,482 other tested bins. The named burst symbols were judged bursts in
-                    every case and no other symbol was.
+                    every case and no other symbol was, and each of the 4 bursts on a hop's
+                    first symbol was followed by a blind job.
 demapper    3 of 3  8,284 to 9,269 erased bins a seed, 271 to 316 symbols erased whole, every
                     packet equal to the model
-tracking    0 of 2  every job equal to the model, and the shift moved on symbol 8 with the
-                    burst and 7 without. Both runs fail on the bound checker, which reports the
-                    grant after a burst CPE as coming before the previous job's feedback landed
-                    (link 17 and link 22). The tracking section makes no loop update for a
-                    burst CPE, so the checker is to be fixed.
+tracking    2 of 2  250 jobs a seed, every one equal to the model, and the shift moved on
+                    symbol 8 with the burst and 7 without
 link_stats  4 of 4  110,368 cycles compared a seed, no mismatch
 regfile     4 of 4  both builds side by side, no mismatch
 =========== ======= ===========================================================================
