@@ -50,8 +50,10 @@ module blx_eq_bin_path
   localparam int PILOT_SUM_W = EQ_COEF_W + EQ_PM_W + 1;
   localparam int PAIR_SUM_W = PILOT_SUM_W + 1;
   localparam int TOTAL_W = PILOT_SUM_W + 2;
-  localparam int RECIP_HIGH_W = EQ_RECIP_W - LOW_W + 1;
-  localparam int WEIGHT_PART_W = EQ_H_W + LOW_W + 1;
+  // The weight splits the reciprocal into two halves of equal width
+  localparam int RECIP_LOW_W = EQ_RECIP_W / 2;
+  localparam int RECIP_HIGH_W = EQ_RECIP_W - RECIP_LOW_W + 1;
+  localparam int WEIGHT_PART_W = EQ_H_W + RECIP_LOW_W + 1;
   localparam int WEIGHT_SUM_W = EQ_H_W + EQ_RECIP_W + 1;
   localparam int H_HIGH_W = EQ_H_W - LOW_W;
   localparam int CSI_PART_W = EQ_H_W + LOW_W + 1;
@@ -231,6 +233,11 @@ module blx_eq_bin_path
     return value * low_part(part);
   endfunction
 
+  function automatic logic signed [WEIGHT_PART_W-1:0] weight_low(
+      input logic signed [EQ_H_W-1:0] value, input logic [RECIP_LOW_W-1:0] part);
+    return value * $signed({1'b0, part});
+  endfunction
+
   logic signed [PILOT_PART_W-1:0] prod_rr_hi_i1[NUM_PILOTS];
   logic signed [PILOT_PART_W-1:0] prod_ii_hi_i1[NUM_PILOTS];
   logic signed [PILOT_PART_W-1:0] prod_ri_hi_i1[NUM_PILOTS];
@@ -336,15 +343,15 @@ module blx_eq_bin_path
   logic signed [ RECIP_HIGH_W-1:0] recip_re_high;
   logic signed [ RECIP_HIGH_W-1:0] recip_im_high;
 
-  assign recip_re_high = $signed({1'b0, prep_bin_symbol.recip[EQ_RECIP_W-1:LOW_W]});
-  assign recip_im_high = $signed({1'b0, prep_bin_recip_im[EQ_RECIP_W-1:LOW_W]});
+  assign recip_re_high = $signed({1'b0, prep_bin_symbol.recip[EQ_RECIP_W-1:RECIP_LOW_W]});
+  assign recip_im_high = $signed({1'b0, prep_bin_recip_im[EQ_RECIP_W-1:RECIP_LOW_W]});
 
   always_ff @(posedge clk) begin
     if (stage_valid[3]) begin
       weight_re_hi_g1 <= h_re_i4 * recip_re_high;
       weight_im_hi_g1 <= h_im_i4 * recip_im_high;
-      weight_re_lo_g1 <= WEIGHT_PART_W'(h_low(h_re_i4, prep_bin_symbol.recip[LOW_W-1:0]));
-      weight_im_lo_g1 <= WEIGHT_PART_W'(h_low(h_im_i4, prep_bin_recip_im[LOW_W-1:0]));
+      weight_re_lo_g1 <= weight_low(h_re_i4, prep_bin_symbol.recip[RECIP_LOW_W-1:0]);
+      weight_im_lo_g1 <= weight_low(h_im_i4, prep_bin_recip_im[RECIP_LOW_W-1:0]);
       h_re_g1         <= h_re_i4;
       h_im_g1         <= h_im_i4;
     end
@@ -363,10 +370,10 @@ module blx_eq_bin_path
   logic signed [      EQ_H_W-1:0]             h_re_g2;
   logic signed [      EQ_H_W-1:0]             h_im_g2;
 
-  assign weight_re_round = (WEIGHT_SUM_W'(weight_re_hi_g1) <<< LOW_W) +
+  assign weight_re_round = (WEIGHT_SUM_W'(weight_re_hi_g1) <<< RECIP_LOW_W) +
                            WEIGHT_SUM_W'(weight_re_lo_g1) +
                            WEIGHT_SUM_W'(1 <<< (EQ_RECIP_FRAC - 1));
-  assign weight_im_round = (WEIGHT_SUM_W'(weight_im_hi_g1) <<< LOW_W) +
+  assign weight_im_round = (WEIGHT_SUM_W'(weight_im_hi_g1) <<< RECIP_LOW_W) +
                            WEIGHT_SUM_W'(weight_im_lo_g1) +
                            WEIGHT_SUM_W'(1 <<< (EQ_RECIP_FRAC - 1));
 
