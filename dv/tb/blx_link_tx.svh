@@ -82,14 +82,17 @@ endclass
 // Interference on one hop of one link, as the tests narrow it. Symbols count as in a hop's
 // packets (0 to 13 for data, -1 for the sync symbol). The tone sits on a subcarrier of the
 // link's own frame, so it lands on that bin after the receiver's CFO correction, and its power is
-// given over the noise that the same bin collects. The burst is noise over a span of symbols,
-// ending burst_trim samples short of the span's end.
+// given over the noise that the same bin collects. A coherent tone reaches every antenna with
+// that antenna's carrier phase, so maximal-ratio combining adds it up as it adds the signal in a
+// flat channel. The burst is noise over a span of symbols, ending burst_trim samples short of
+// the span's end.
 class blx_interference;
   rand bit tone_on;
   rand int tone_bin;
   rand int tone_db;
   rand int tone_offset_hz;
   rand int tone_phase;
+  rand bit tone_coherent;
   rand int tone_first;
   rand int tone_last;
   rand bit burst_on;
@@ -109,6 +112,7 @@ class blx_interference;
   }
   constraint c_tone_soft {
     soft tone_offset_hz == 0;
+    soft tone_coherent == 0;
     soft tone_first == -1;
     soft tone_last == NUM_DATA_SYMBOLS - 1;
   }
@@ -569,7 +573,8 @@ class blx_link_tx;
         real amplitude;
         real angle;
         amplitude = sigma * $sqrt(2.0 * $pow(10.0, real'(plan.tone_db) / 10.0) / real'(FFT_LEN));
-        angle = 2.0 * PI * real'(plan.tone_phase + 256 * antenna) / 1024.0 +
+        angle = 2.0 * PI * real'(plan.tone_phase + (plan.tone_coherent ? 0 : 256 * antenna)) /
+            1024.0 + (plan.tone_coherent ? hop.carrier_phase[antenna] : 0.0) +
             2.0 * PI * (real'(plan.tone_bin) / real'(FFT_LEN) +
                         (hop_cfo_hz(hop) + real'(plan.tone_offset_hz)) / SAMPLE_RATE_HZ) *
             real'(count - delta[antenna]);

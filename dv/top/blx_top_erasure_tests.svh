@@ -57,6 +57,8 @@ class blx_erasure_test extends blx_quality_test;
   function int plan_tone(int link, bit on_pilot, int tone_db);
     int bin;
     int index;
+    bit coherent;
+    coherent = plusarg_int("TONE_COHERENT", 0) != 0;
     index = on_pilot ? $urandom_range(NUM_PILOTS - 1, 0) : $urandom_range(NUM_DATA_BINS - 1, 0);
     bin = on_pilot ? PILOT_BIN[index] : DATA_BIN[index];
     bin = plusarg_int("TONE_BIN", bin);
@@ -68,6 +70,7 @@ class blx_erasure_test extends blx_quality_test;
             burst_on == 0;
             tone_bin == bin;
             tone_db == local::tone_db;
+            tone_coherent == coherent;
           })
         $fatal(1, "no tone on bin %0d", bin);
       env.links[link].interference_plan[h] = plan;
