@@ -111,9 +111,15 @@ class blx_rf_model;
            )
            ));
 
-    // Issue point against the apply sample
+    // Issue point against the apply sample, the later antenna's in the diversity build
     if (hop.pending_count >= 0 && !hop.request_seen) begin
       apply_cycle = samples.cycle_of(link.stream(0), COUNT_W'(hop.pending_count));
+      for (int antenna = 1; antenna < link.num_antennas && apply_cycle >= 0; antenna++) begin
+        longint later;
+        later = samples.cycle_of(link.stream(antenna),
+                                 COUNT_W'(hop.pending_count) + link.delta[antenna]);
+        if (later < 0 || later > apply_cycle) apply_cycle = later;
+      end
       if (apply_cycle < 0 || cycle <= apply_cycle)
         fail($sformatf(
              "link %0d hop %0d: request shown before the apply sample (count %0d)",
