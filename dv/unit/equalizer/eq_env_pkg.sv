@@ -742,13 +742,13 @@ package eq_env_pkg;
             check(0, "erasure report with no job pending");
           end else begin
             eq_job  job = pending_erase.pop_front();
+            longint last_cycle = (last_bin_cycle.size() > 0) ? last_bin_cycle.pop_front() : -1;
             if (vif.eq_stats_erase_burst === 1'b1) bursts_seen++;
             if (job.burst_known) begin
               check(vif.eq_stats_erase_burst === job.burst_expected, $sformatf(
                     "link %0d hop %0d symbol %0d: burst %b, the scenario expects %b", job.link,
                     job.hop, job.symbol, vif.eq_stats_erase_burst, job.burst_expected));
             end
-            longint last_cycle = (last_bin_cycle.size() > 0) ? last_bin_cycle.pop_front() : -1;
             check(vif.cycle == last_cycle + ERASE_AFTER_LAST_BIN, $sformatf(
                   "erasure report of link %0d symbol %0d %0d cycles after its last bin, expected %0d",
                   job.link, job.symbol, vif.cycle - last_cycle, ERASE_AFTER_LAST_BIN));
