@@ -741,8 +741,9 @@ Results
 ~~~~~~~
 
 These results come from ``make test TEST=<unit>`` runs in the simulator on the design with
-erasure, one unit at a time. The six tests were also built and run once in Verilator 5.052 by
-the coverage script, each alone, and passed there. Their coverage figures are not given here.
+erasure, one unit at a time. The six tests were also built and run in Verilator 5.052 by the
+coverage script, a few at a time with its --tests option, and passed there. Their coverage
+figures are not given here.
 
 =========== ======= ===========================================================================
 test        runs    result
