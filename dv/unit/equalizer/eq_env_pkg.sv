@@ -120,6 +120,7 @@ package eq_env_pkg;
     eq_model      model;
     factor_table_t erase_factor;
     eq_link_state links                [MAX_LINKS];
+    real          turn_pending         [MAX_LINKS];
 
     // Schedule by cycle
     est_beat_s    est_at[longint];
@@ -496,6 +497,10 @@ package eq_env_pkg;
       end
       model.run_job(job);
       erasure_of(job);
+      // A burst symbol's LS values are not kept, so the next CPE measures the turn since the last
+      // clean symbol
+      job.expected_turn = job.first_of_hop ? 0.0 : turn_pending[job.link] + job.phase_step;
+      turn_pending[job.link] = (job.burst && !job.first_of_hop) ? job.expected_turn : 0.0;
       pending_bins.push_back(job);
       pending_cpe.push_back(job);
       pending_stats.push_back(job);
@@ -656,7 +661,7 @@ package eq_env_pkg;
                   ));
             deviation_power += (z_re - zf_re) ** 2 + (z_im - zf_im) ** 2;
             reference_power += zf_re ** 2 + zf_im ** 2;
-            if (job.symbol >= 2) begin
+            if (job.symbol >= 2 && !job.burst) begin
               real sent_re = job.antenna[0].tx_re[bin_index];
               real sent_im = job.antenna[0].tx_im[bin_index];
               evm_error_power += (z_re - sent_re) ** 2 + (z_im - sent_im) ** 2;
@@ -721,18 +726,18 @@ package eq_env_pkg;
                   ));
             // Against the stimulus: the angle to the previous symbol is the channel's phase step,
             // whatever the smoothing
-            if (job.phase_step != 0.0 && !job.first_of_hop && !job.burst) begin
+            if (job.phase_step != 0.0 && !job.first_of_hop && !job.cpe_burst) begin
               real angle = $atan2(
                   real'($signed(vif.est_trk_cpe.corr_im)), real'($signed(vif.est_trk_cpe.corr_re))
               );
-              real angle_error = angle - job.phase_step;
+              real angle_error = angle - job.expected_turn;
               if (angle_error < 0.0) angle_error = -angle_error;
               check(angle_error <= CPE_ANGLE_TOLERANCE, $sformatf(
                     "CPE angle of link %0d symbol %0d is %.3f rad, the channel turned %.3f",
                     job.link,
                     job.symbol,
                     angle,
-                    job.phase_step
+                    job.expected_turn
                     ));
             end
           end

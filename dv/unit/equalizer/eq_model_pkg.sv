@@ -219,6 +219,7 @@ package eq_model_pkg;
     int erase_bin_shift;
     int erase_burst_shift;
     real phase_step;  // common phase turn per symbol in the stimulus, 0 when there is none
+    real expected_turn;  // turn since the link's last clean symbol, which the CPE measures
     bit hit_burst;  // the stimulus put a burst on this symbol
     bit burst_known;  // the scenario says whether this job is a burst
     bit burst_expected;

@@ -453,6 +453,24 @@ module tb_equalizer;
     scen.expect_bursts = 16'h0040;
     run_both(scen);
 
+    // A steady turn with window moves, dropped symbols and smoothing, and bursts on symbols 5, 9
+    // and 10: the CPE after a burst measures the turn since the last clean symbol, and the
+    // smoothed pilots must still follow the turn on the clean symbols
+    scen = scenario("erasure, steady turn with bursts", 84, 3, 14, CH_SINGLE, 2000.0, 30.0, -30.0);
+    scen.erase = 1;
+    scen.erase_bin_shift = 4;
+    scen.erase_burst_shift = 3;
+    scen.burst_symbols = 16'h0620;
+    scen.burst_db = 10.0;
+    scen.check_bursts = 1;
+    scen.expect_bursts = 16'h0620;
+    scen.smooth = 1;
+    scen.smooth_shift = 4;
+    scen.moves = 1;
+    scen.phase_step = 0.34;
+    scen.evm_limit_db = -20.0;
+    run_both(scen);
+
     // Everything random: settings per job, bursts of every size, tones, moves, drops, gaps
     for (int round = 0; round < 3; round++) begin
       scen = scenario($sformatf("erasure, random %0d", round), 60, 6, 9, CH_RANDOM, 3000.0, 15.0,
