@@ -707,9 +707,12 @@ equalizer     the release cases, with erasure off, then a context clear and the 
               QPSK data bin 24 dB over the noise, a tone with every bin shift and smoothing, a
               burst in mid-hop, a burst on the first symbol of every second hop, two bursts in a
               row, a rise of the noise from symbol 4 to the end of every second hop (symbols 4
-              to 6 erased, 7 taken as the new level), a burst on antenna A only, and three runs
-              with every setting, burst size and tone drawn per job, with window moves, dropped
-              symbols and gaps. Every equalized bin, its erased mark, the CPE with its burst
+              to 6 erased, 7 taken as the new level), a burst on antenna A only, a channel that
+              turns 0.34 rad a symbol with window moves, smoothing shift 4 and bursts on
+              symbols 5, 9 and 10 (each CPE within 0.1 rad of the turn since the last clean
+              symbol, and the EVM of the clean symbols from the third of each hop below
+              -20 dB), and three runs with every setting, burst size and tone drawn per job,
+              with window moves, dropped symbols and gaps. Every equalized bin, its erased mark, the CPE with its burst
               mark (also set on the blind job after a burst on a hop's first symbol), the SNR
               and the erasure report (one cycle after the job's last bin) must equal the
               model's. No bin may be erased by the bin test on a hop's first symbol, and the
@@ -750,13 +753,14 @@ test        runs    result
 =========== ======= ===========================================================================
 eq_decision 4 of 4  about 133,400 decisions a seed, 2,150 of them directed, all equal to the
                     model, 8 cycles for every bin
-equalizer   4 of 4  1,722 (single) and 1,721 (diversity) jobs a seed, every output equal to the
+equalizer   4 of 4  1,806 (single) and 1,805 (diversity) jobs a seed, every output equal to the
                     model. The release cases print the same figures as the release testbench
                     on the same seeds. The tone's bin was erased on 78 of 78 tested symbols in
                     the single build and 70 to 71 of 78 in the diversity build, and none of
                     1,482 other tested bins. The named burst symbols were judged bursts in
                     every case and no other symbol was, and each of the 4 bursts on a hop's
-                    first symbol was followed by a blind job.
+                    first symbol was followed by a blind job. With the turn and the bursts the
+                    EVM was -27.6 to -27.7 dB (single) and -29.9 to -30.8 dB (diversity).
 demapper    3 of 3  8,284 to 9,269 erased bins a seed, 271 to 316 symbols erased whole, every
                     packet equal to the model
 tracking    2 of 2  250 jobs a seed, every one equal to the model, and the shift moved on
