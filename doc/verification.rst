@@ -496,30 +496,37 @@ erasure on, where every burst verdict must agree, and report the erased bins of 
 ============= ==================================================================== ===============
 test          what it checks                                                       covers
 ============= ==================================================================== ===============
-erase_clean   8 links over 10 hops without interference, erasure on with the       false erasure
-              reset shifts, QPSK and 16-QAM on half the links each. At most 0.1 %  target
-              of the bins of each modulation and of the 16-QAM corner points
-              erased, and at most 0.1 % of the symbols judged bursts, on at least
-              10,000 bins per modulation and 1,000 symbols. The counts of first
-              and later symbols of the hops are printed apart. At 8 dB and 30 dB,
-              both builds.
-erase_tone    one link over 8 hops with a tone 20 dB over the noise on a data bin  bin erasure
-              on every hop, run with erasure off and then, after a reset, on the
-              same samples with erasure on. The tone's bin must be erased on at
-              least 99 % of the symbols after the first of each hop, and the
-              wrong-sign LLRs of magnitude 8 or more must be at least ten times
-              fewer than with erasure off, which must show at least 10. QPSK at
-              24 dB in both builds and 16-QAM at 30 dB, where the tone flips
-              some decisions but stays inside the decision region. With
-              +TONE_ON_PILOT=1 the tone sits on a pilot, and the test only
-              reports what happens, since the equalizer section promises nothing
-              for that case.
-erase_burst   one link over 4 hops in 16-QAM at 30 dB, run without and then with   burst erasure,
-              noise 20 dB over the floor on data symbols 5 to 7 of hop 1 and 0 to  L3, L5
-              2 of hop 2. Every burst symbol erased whole, and every clean symbol
-              after a burst, to the end of hop 3, within 1 dB of the same
-              symbol's mean CSI without the bursts, with no more wrong-sign LLRs
-              in total. Both builds.
+erase_clean   8 links over 10 hops without interference, erasure on, QPSK and      false erasure
+              16-QAM on half the links each. At most 0.1 % of the bins of each     target
+              modulation and of the 16-QAM corner points erased, and at most 0.1 %
+              of the symbols judged bursts, on at least 10,000 bins per modulation
+              and 1,000 symbols. The counts of first and later symbols of the hops
+              are printed apart. At 8 dB and 30 dB, both builds, once with the
+              reset shifts and once with the shifts that the equalizer section
+              chooses (t = 4, b = 3, the top_erase_clean_t4b3 lines).
+erase_tone    one link with a tone 20 dB over the noise on a data bin on every     bin erasure
+              hop, run with erasure off and then, after a reset, on the same
+              samples with erasure on. The tone's bin must be erased on at least
+              99 % of the symbols after the first of each hop, on hops received
+              whole, and the wrong-sign LLRs of magnitude 8 or more must be at
+              least ten times fewer than with erasure off, which must show at
+              least 10. The first data symbol of a hop has no bin test, so
+              erasure can remove at most 13 in 14 of them, and the lines run 40
+              hops in a flat channel, QPSK at 21 dB in both builds and 16-QAM at
+              28 dB, where the tone is a little over half the distance between
+              points. In the diversity build the tone reaches each antenna with
+              that antenna's carrier phase, so combining adds it up as it adds
+              the signal. top_erase_tone_fade runs 16 hops in the drawn two-path
+              channel at 22 dB. With +TONE_ON_PILOT=1 the tone sits on a pilot,
+              and the test only reports what happens, since the equalizer
+              section promises nothing for that case.
+erase_burst   one link over 4 hops in 16-QAM, run without and then with noise 20   burst erasure,
+              dB over the floor on data symbols 5 to 7 of hop 1 and 0 to 2 of hop  L3, L5
+              2. Every burst symbol erased whole, and every clean symbol after a
+              burst, to the end of hop 3, within 1 dB of the same symbol's mean
+              CSI without the bursts, with no more wrong-sign LLRs in total. At
+              20 dB (17 dB per antenna in the diversity build), where no bin's
+              CSI reaches the 65,535 limit of its format.
 erase_enable  one link with a tone on a data bin. Erasure switched on at a drawn   shadow apply
               position of 200 to 450 in hop 1 and off again in hop 2, with
               ERASE_ACTIVE read on both sides of each apply point. No bin erased
