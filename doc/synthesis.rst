@@ -112,7 +112,12 @@ and the release figures of those units were +51 / +108 ps (tracking), +260 / +32
 +194 / +204 ps and +173 / +140 ps (register file, single and diversity) of netlist and estimate
 slack. The register file grew by the erasure settings, the two counters per link and the
 erasure page, and its worst path in the diversity build is again the read data from
-``s_axil_araddr`` (+36 ps). Each unit is synthesized on its own with ``syn/blx_unit.sdc``,
+``s_axil_araddr`` (+36 ps). The equalizer rows come from ``make synth-units SYN_UNIT_FILTER=eq``
+in a work tree on the RTL with LLR erasure. The equalizer grew by the decision unit, the burst
+judgement and three bits of state per stream, and its release figures were +31 / +170 ps
+(single) and +37 / +201 ps (diversity). Two release multiplies of the equalizer moved with the
+new logic in the runs on the way (the pilot turn in the estimator and the noise weight in the
+bin path, by up to 28 ps), and both were split anew before this run. Each unit is synthesized on its own with ``syn/blx_unit.sdc``,
 which gives every port of the unit the top's 40 percent budget. A path that enters or leaves a
 unit is therefore timed more harshly than it is in the whole design, where most unit outputs come
 straight from a register. ``blx_tracking`` builds the same netlist for both values of
@@ -206,18 +211,18 @@ straight from a register. ``blx_tracking`` builds the same netlist for both valu
      - +130
      - 0
    * - ``blx_equalizer`` (single)
-     - 102,539
-     - 15,941
-     - 14,855
-     - +31
-     - +170
+     - 108,350
+     - 16,826
+     - 15,668
+     - +65
+     - +146
      - 0
    * - ``blx_equalizer`` (diversity)
-     - 109,689
-     - 18,389
-     - 16,047
-     - +37
-     - +201
+     - 115,521
+     - 19,274
+     - 16,866
+     - +63
+     - +116
      - 0
    * - ``blx_demapper``
      - 9,626
