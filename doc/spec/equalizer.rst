@@ -434,8 +434,10 @@ case on the first data symbol of a hop.
 The factor assumes the pilots are not smoothed. With smoothing on, the channel error is smaller
 and the test is a little stricter than T says. Above 48 dB, where the per-bin terms are scaled
 down by 2^t (see the per-bin terms), |e|^2 / c shrinks by the same factor and the test loses
-sensitivity. In 16-QAM, an interferer whose amplitude is close to a multiple of the point
-spacing moves a point near another point, so its error stays small and the bin is not caught.
+sensitivity. An interferer that moves a point close to another point leaves a small error, so
+the bin is not caught. This happens in 16-QAM when the interferer's amplitude is near a multiple
+of the point spacing, and in either modulation in a faded bin, where a tone of a given power over
+the noise moves the unbiased point further.
 
 Burst test
 ~~~~~~~~~~
@@ -501,12 +503,19 @@ The estimate of a hop's second symbol rests on 16 null bins, so the true noise i
 
 - With T = 8, about 0.07% of clean bins would fail averaged over a hop and 0.15% on a hop's
   second symbol. With T = 16 the rate is near 10^-6.
-- A tone 20 dB over the noise fails the test with T = 16 on 99.6% of symbols for the points
-  with two outer components (F near 12500), the hardest class, and on 99.2% on the hop's second
-  symbol. QPSK and the other classes fail on practically every symbol.
+- In a bin at the mean channel gain, a tone 20 dB over the noise fails the test with T = 16 on
+  99.6% of symbols for the points with two outer components (F near 12500), the hardest class,
+  and on 99.2% on the hop's second symbol. QPSK and the other classes fail on practically every
+  symbol.
 - With b = 2, a clean second symbol (S and N each on 8 null bins) would be a burst 0.42% of the
   time. With b = 3 it is 0.007%, and later symbols are far lower. A burst 20 dB over the noise
   gives S / N near 100, well above 8.
+
+The top-level clean-link test at 30 dB (``make test TEST=top_erase_clean_30db``), run with t = 3
+and b = 2, erased 0.37% of clean QPSK bins and 0.46% of clean 16-QAM bins and judged 0.28% of
+clean symbols bursts, so the real impairments at high SNR add to the noise more than the
+calculation assumes. The same test with t = 4 and b = 3 given by its plusargs erased no clean
+bin and judged no burst, at 30 dB and at 8 dB.
 
 A run limit of three lets a three-symbol burst be erased whole. With a limit of two the third
 symbol of such a burst would restart the estimate at the burst's level and leave the clean
