@@ -437,7 +437,9 @@ down by 2^t (see the per-bin terms), |e|^2 / c shrinks by the same factor and th
 sensitivity. An interferer that moves a point close to another point leaves a small error, so
 the bin is not caught. This happens in 16-QAM when the interferer's amplitude is near a multiple
 of the point spacing, and in either modulation in a faded bin, where a tone of a given power over
-the noise moves the unbiased point further.
+the noise moves the unbiased point further. In the diversity build the tone's copies at the two
+antennas add with the phase between their paths, and where they cancel the bin is not caught
+either.
 
 Burst test
 ~~~~~~~~~~
