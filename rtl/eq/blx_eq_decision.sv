@@ -1,8 +1,8 @@
 // Hard decision and bin test on the combined terms, before the MMSE division. The nearest point is
 // found by comparing the signal with the CSI times the decision levels, and the error to it is
-// taken at a scale that follows the CSI's bit length, so its square and the limit stay within 32
-// bits. A bin fails the test when its squared error exceeds 2^shift times the CSI times the factor
-// of its data bin and point class.
+// taken at a scale that follows the CSI's bit length, so it is resolved equally well at every SNR.
+// A bin fails the test when its squared error exceeds 2^shift times the CSI times the factor of its
+// data bin and point class.
 module blx_eq_decision
   import blx_pkg::*;
   import blx_eq_pkg::*;
@@ -68,7 +68,9 @@ module blx_eq_decision
     end
   end
 
-  // Stage 2: CSI to 16 bits and signal to the error's scale
+  // Stage 2: CSI to 16 bits and signal to the error's scale. The signal is clamped to 19 bits,
+  // which changes no verdict: a clamped value lies at least 2^17 past every level, so its error
+  // saturates either way.
   function automatic logic signed [EQ_DEC_N_W-1:0] scale_signal(
       input logic signed [EQ_COMB_U_W-1:0] value, input logic [EQ_DEC_SHIFT_W-1:0] scale);
     localparam logic signed [EQ_COMB_U_W-1:0] Max = (1 <<< (EQ_DEC_N_W - 1)) - 1;
