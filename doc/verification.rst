@@ -686,6 +686,67 @@ single build of the testbench was also built with Verilator 5.052 (--binary --ti
 where evm and pilot_null passed, and smooth_cold failed as the simulator did before the
 steady-step gate. The diversity build was not run in Verilator on its own.
 
+Erasure results
+~~~~~~~~~~~~~~~
+
+The erasure lines were run with ``make test TEST=<line>`` in the simulator, two at a time, on
+the design with erasure. Every packet and every equalized bin with its erased mark was identical
+to the model's in every line, and ERASE_COUNT and the burst cause agreed with the model in each.
+Where a line fails, the table says so.
+
+================================================ ============================== ==============================
+measure (line)                                   single build                   diversity build
+================================================ ============================== ==============================
+clean bins erased at 8 dB, reset shifts t = 3, b QPSK 0 of 10,640, 16-QAM 1 of  QPSK 10 of 10,640, 16-QAM 20
+= 2 (top_erase_clean_8db, _div_8db), target 0.1  10,640, corners 1 of 2,589,    of 10,640 (0.19 %), corners 5
+%                                                passes                         of 2,584, fails
+clean symbols judged bursts at 8 dB, reset       0 of 1,064                     1 of 1,064
+shifts, target 0.1 %
+clean bins erased at 30 dB, reset shifts         QPSK 39 of 10,640 (0.37 %),    QPSK 11 of 10,640 (0.10 %),
+(top_erase_clean_30db, _div_30db)                16-QAM 49 of 10,640 (0.46 %),  16-QAM 57 of 10,640 (0.54 %),
+                                                 corners 11 of 2,682, fails     corners 12 of 2,554, fails
+clean symbols judged bursts at 30 dB, reset      3 of 1,064, one of them a      2 of 1,064
+shifts                                           first symbol
+clean bins erased at 8 dB and 30 dB, t = 4, b =  0 and 0 of 21,280, no burst,   0 and 1 of 21,280 (a 16-QAM
+3 (top_erase_clean_t4b3 lines)                   passes                         corner), no burst, passes
+tone's bin erased after the first symbol of each QPSK 513 of 513, 123 and 10,   QPSK 513 of 513, 127 and 7
+hop, and wrong-sign LLRs of magnitude 8 or more  16-QAM 512 of 512, 168 and 12,
+with erasure off and on, flat channel, 40 hops   passes
+(top_erase_tone, _qam, _div)
+the same in the two-path channel, 16 hops        198 of 201 (98.5 %), 27 and 5, \-
+(top_erase_tone_fade)                            fails
+tone on a pilot, 8 hops, reported only           855 bins erased in 105         790 bins erased in 105
+(top_erase_tone_pilot, _div)                     symbols, data bins 1 to 3 on   symbols, one symbol judged a
+                                                 97 each, 77 and 6 wrong LLRs   burst, 139 and 47 wrong LLRs
+burst symbols erased whole (top_erase_burst,     6 of 6                         6 of 6
+_div)
+clean symbols after the bursts, mean CSI against up to 1.34 dB (hop 2 symbol 3, within 0.53 dB, 0 and 0 wrong
+the run without, target 1 dB, and wrong-sign     after the first-symbol burst), LLRs, passes
+LLRs                                             0 and 0 wrong LLRs, fails
+erasure written mid-hop (top_erase_enable)       no bin erased in hops 0, 1 and \-
+                                                 3, 13 in hop 2
+target link alone and under load with erasure    49 of 49 identical             49 of 49 identical
+(top_erase_load, _div)
+lone-link latency with erasure, target 200       152                            187
+cycles (top_latency_erase on links 0 to 10,
+top_latency_div_erase on links 0 to 7)
+worst latency under full load with erasure,      1,113                          1,117
+target 1,500 cycles (top_full_load_erase, _div)
+================================================ ============================== ==============================
+
+The float model of the same algorithms, run on the samples of the tone and burst runs with
+erasure on, agreed with the design on every burst verdict. Of the bins the bin test erased it
+found 521 of the design's 522 in top_erase_tone and 519 of 520 in top_erase_tone_qam, with one
+bin of its own in the latter. In the two-path tone run, the three symbols that escaped are those
+of one hop where the second path fades the tone's bin, so the tone moves the point near another
+QPSK point. The float model misses the same ones.
+
+The shifts of the reset values miss the false erasure target at 30 dB in both builds and at 8 dB
+in the diversity build. Most of these erasures come from small impairments (residual CFO and the
+channel estimate) rather than from the noise, since the same runs at 8 dB single build erase a
+single bin. With the shifts that the equalizer section chooses as its defaults every clean line
+passes.
+
 Erasure unit tests
 ------------------
 
