@@ -709,8 +709,8 @@ clean symbols judged bursts at 30 dB, reset      3 of 1,064, one of them a      
 shifts                                           first symbol
 clean bins erased at 8 dB and 30 dB, t = 4, b =  0 and 0 of 21,280, no burst,   0 and 1 of 21,280 (a 16-QAM
 3 (top_erase_clean_t4b3 lines)                   passes                         corner), no burst, passes
-tone's bin erased after the first symbol of each QPSK 513 of 513, 123 and 10,   QPSK 513 of 513, 127 and 7
-hop, and wrong-sign LLRs of magnitude 8 or more  16-QAM 512 of 512, 168 and 12,
+tone's bin erased after the first symbol of each QPSK 513 of 513, 123 and 10,   QPSK 513 of 513, 127 and 7,
+hop, and wrong-sign LLRs of magnitude 8 or more  16-QAM 512 of 512, 168 and 12, passes
 with erasure off and on, flat channel, 40 hops   passes
 (top_erase_tone, _qam, _div)
 the same in the two-path channel, 16 hops        198 of 201 (98.5 %), 27 and 5, \-
