@@ -342,10 +342,10 @@ extraction, over all paths, ports included.
      - 21.2
    * - ``blx_tracking``
      - pass
-     - 124.4
-     - 107.8
-     - 861.4
-     - 25.3
+     - 69.4
+     - 101.4
+     - 842.6
+     - 26.1
    * - ``blx_fft`` (single)
      - pass
      - 132.1
@@ -372,24 +372,29 @@ extraction, over all paths, ports included.
      - 24.8
    * - ``blx_demapper``
      - pass
-     - 339.9
-     - 57.2
-     - 417.8
-     - 23.6
+     - 363.0
+     - 68.9
+     - 420.0
+     - 24.7
    * - ``blx_regfile`` (single)
      - pass
-     - 72.5
-     - 107.6
-     - 389.6
-     - 26.1
+     - 111.4
+     - 87.0
+     - 409.2
+     - 25.5
    * - ``blx_regfile`` (diversity)
      - pass
-     - 333.8
-     - 80.3
-     - 406.7
-     - 27.6
+     - 257.7
+     - 78.8
+     - 407.5
+     - 26.2
 
-Every unit passes. The scheduler used to miss on paths from ``ingest_count``, whose bits fed
+Every unit passes. The tracking, demapper and register file rows come from ``make pnr JOBS=2
+PNR_RUNS="unit-out-single unit-regs-diversity unit-regs-single unit-track-single"`` in a work tree
+on the RTL with LLR erasure, from the netlists of the unit table above. The release gave
++124.4 / +107.8 / +861.4 / +25.3 ps (tracking), +339.9 / +57.2 / +417.8 / +23.6 ps (demapper),
++72.5 / +107.6 / +389.6 / +26.1 ps and +333.8 / +80.3 / +406.7 / +27.6 ps (register file, single
+and diversity). The scheduler used to miss on paths from ``ingest_count``, whose bits fed
 32-bit comparisons (``not_after``) behind the 1,042 ps input budget and also reached registers by
 short paths, so hold buffers on those inputs cost the setup that the long paths lacked (-7.8 ps
 setup and -45.7 ps hold in the single build). It now registers ``ingest_count``, ``init_busy``
@@ -469,7 +474,7 @@ column says so (``dont_care``). Only a proof passes: a difference or an open res
      - dont_care
    * - ``blx_tracking``
      - pass
-     - 28
+     - 52
      - free
    * - ``blx_fft`` (single)
      - pass
@@ -489,18 +494,20 @@ column says so (``dont_care``). Only a proof passes: a difference or an open res
      - dont_care
    * - ``blx_demapper``
      - pass
-     - 27
+     - 29
      - free
    * - ``blx_regfile`` (single)
      - pass
-     - 126
+     - 79
      - free
    * - ``blx_regfile`` (diversity)
      - pass
-     - 97
+     - 38
      - free
 
-Every routed netlist is equal to its RTL. The diversity acquisition pool, the largest unit at
+Every routed netlist is equal to its RTL. The tracking, demapper and register file rows come from
+``make equiv`` with ``EQ_RUNS`` set to the four erasure layouts named in the layout section, on the
+same work tree. The diversity acquisition pool, the largest unit at
 180,000 cells, needs the longest. The acquisition pool, hop sequencer, FFT and equalizer hold
 ``'x`` constants or reads past the end of an array, so they are checked with ``dont_care``. The
 scheduler's granted link selects its counts from the build's own links, so its reference has no
