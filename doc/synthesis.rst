@@ -281,7 +281,10 @@ netlist of ``make synth-units`` in the table above and ``syn/blx_unit.sdc``, and
 clones. A run passes when the
 flow reaches GDS with every signal net routed, no DRC violation left by the router, and no
 negative setup or hold slack at the slow (WC) or fast (BC) corner. Slacks are in ps after
-extraction, over all paths, ports included.
+extraction, over all paths, ports included. The equalizer rows come from ``make pnr
+PNR_RUNS="unit-eq-single unit-eq-diversity"`` in a work tree on the RTL with LLR erasure, on the
+netlists of the units table, and the release gave +287.1 / +52.7 / +949.3 / +20.4 ps (single)
+and +288.6 / +44.5 / +953.9 / +24.8 ps (diversity).
 
 .. list-table::
    :header-rows: 1
@@ -360,16 +363,16 @@ extraction, over all paths, ports included.
      - 22.5
    * - ``blx_equalizer`` (single)
      - pass
-     - 287.1
-     - 52.7
-     - 949.3
-     - 20.4
+     - 301.5
+     - 53.9
+     - 956.1
+     - 24.4
    * - ``blx_equalizer`` (diversity)
      - pass
-     - 288.6
-     - 44.5
-     - 953.9
-     - 24.8
+     - 279.1
+     - 53.1
+     - 957.3
+     - 22.8
    * - ``blx_demapper``
      - pass
      - 363.0
