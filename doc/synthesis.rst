@@ -434,7 +434,9 @@ its clock tree, hold buffers and repairs, is proved equal to a reference that sy
 from the RTL, with the synthesis stages as hints. Registers are matched freely, and the netlist
 must act as the RTL does from some power-up state of the RTL. Where the RTL can give an x (an
 index past the end of an array, or an ``'x`` default), that x may take any value, and the last
-column says so (``dont_care``). Only a proof passes: a difference or an open result fails.
+column says so (``dont_care``). Only a proof passes: a difference or an open result fails. The
+equalizer rows come from ``make equiv EQ_RUNS="unit-eq-single unit-eq-diversity"`` on the routed
+runs with LLR erasure, and both took 110 s in the release.
 
 .. list-table::
    :header-rows: 1
@@ -489,11 +491,11 @@ column says so (``dont_care``). Only a proof passes: a difference or an open res
      - dont_care
    * - ``blx_equalizer`` (single)
      - pass
-     - 110
+     - 251
      - dont_care
    * - ``blx_equalizer`` (diversity)
      - pass
-     - 110
+     - 240
      - dont_care
    * - ``blx_demapper``
      - pass
