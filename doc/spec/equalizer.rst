@@ -121,10 +121,9 @@ For each antenna symbol the null power sum is
    S = \sum_{k \in \{-16,-15,-14,-13,0,13,14,15\}} (\mathrm{Re}\,Y[k])^2 + (\mathrm{Im}\,Y[k])^2
 
 which fits 39 bits. Each stream keeps a running estimate N (39 bits) and a symbol count c
-(4 bits). A job restarts the estimate when first_of_hop is set, when its stream's seeded bit is
-clear, or when its stream's burst run is 3 (see the erasure below). With erasure off the last two
-only happen on a stream's first job after the context clear, where N = 0 and c = 0 give the same
-result as the update. On a restart, c' = 1 and N' = S. Otherwise c' = min(c + 1, 15) and
+(4 bits). A job restarts the estimate when first_of_hop is set, and when the burst judgement
+takes its symbol as a new noise level (see the erasure below, never with erasure off). On a
+restart, c' = 1 and N' = S. Otherwise c' = min(c + 1, 15) and
 
 .. math::
 
@@ -446,13 +445,15 @@ Burst test
 
 Each antenna symbol is judged at its exponent beat, against its stream's stored state before the
 noise update: N, c, the burst run r and the seeded bit. With b = cfg.erase_burst_shift, the symbol
-is a burst when
+is over the threshold when
 
 .. math::
 
-   \mathrm{erase\_en} \;\wedge\; c \ne 0 \;\wedge\; r < 3 \;\wedge\; (S \gg b) > \max(N, 64)
+   \mathrm{erase\_en} \;\wedge\; c \ne 0 \;\wedge\; (S \gg b) > \max(N, 64)
 
-A stream with c = 0 has no earlier estimate (it was cleared) and has no burst. On the first data
+and it is a burst when it is over and r < 3. An over symbol with r = 3 is taken as a new noise
+level instead: it is not a burst, and its stream restarts the estimate from it. A stream with
+c = 0 has no earlier estimate (it was cleared) and has no burst. On the first data
 symbol of a hop the stored N is the estimate of the stream's previous hop, so a burst that lands
 on a hop's first symbol is caught and does not seed the new hop's estimate. A job is a burst
 when any of its antenna symbols is. Every bin of a burst job leaves with erased set.
@@ -474,13 +475,15 @@ r           r + 1                                0
 seeded      seeded and not first_of_hop          1
 =========== ==================================== ==========================================
 
-A symbol restarts the noise estimate (N' = S, c' = 1) when first_of_hop is set, when seeded is
-clear or when r = 3. So the symbol after a burst on a hop's first symbol seeds the hop's
-estimate, and its job is blind (see the common phase below), so tracking skips its CPE as it skips
-a burst's. A zero CPE alone would not do, because tracking takes an angle from it. And the
-fourth symbol of a run of bursts is not judged but taken as a new noise level, so a lasting rise
-of the noise floor is followed after three erased symbols instead of being erased for the rest of
-the hop. That symbol has no bin test, since its estimate rests on one symbol.
+A burst on a hop's first symbol stores the estimate carried over from the previous hop
+unchanged, so the next clean symbol updates that estimate (c' = min(c + 1, 15)) instead of
+restarting from its own 8 null bins, and its CSI is as steady as that of the hop without the
+burst. Its job is blind (see the common phase below), so tracking skips its CPE as it skips a
+burst's. A zero CPE alone would not do, because tracking takes an angle from it. A clean symbol
+after a run of three bursts is judged as usual and updates the stored estimate. A fourth symbol
+over the threshold is taken as a new noise level, so a lasting rise of the noise floor is
+followed after three erased symbols instead of being erased for the rest of the hop. That symbol
+has no bin test, since its estimate rests on one symbol.
 
 In the diversity build each stream is judged and updated on its own, and the job's verdict is
 the OR of the two. When only one antenna's symbol is a burst, the other stream stores its new
@@ -488,8 +491,8 @@ state as usual, so the next job's correlation adds a one-symbol step of one ante
 two-symbol step of the other. A wideband burst reaches both antennas, so we accept this.
 
 Note that the carried estimate also follows the stream's digital gain. A gain raised by 2^b or
-more at a hop boundary makes the hop's first symbol a burst, and the next symbol restarts the
-estimate.
+more at a hop boundary makes the hop's first symbols bursts, and the fourth of them is taken as
+a new level.
 
 Statistics and defaults
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -521,7 +524,9 @@ bin and judged no burst, at 30 dB and at 8 dB.
 
 A run limit of three lets a three-symbol burst be erased whole. With a limit of two the third
 symbol of such a burst would restart the estimate at the burst's level and leave the clean
-symbols after it with a noise estimate many times too high.
+symbols after it with a noise estimate many times too high. A clean symbol after the run keeps
+the estimate from before the burst, where a restart on it would rest its CSI on 8 null bins, which
+moves it by about 1.3 dB (one standard deviation) against the run without the burst.
 
 The reciprocal
 --------------

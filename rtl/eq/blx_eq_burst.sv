@@ -1,6 +1,7 @@
-// Burst judgement of each antenna symbol against its stream's stored noise estimate. The symbol is a
-// burst when its null power, shifted down by the burst shift, exceeds the floored estimate, the
-// stream has an estimate and its run of bursts is short of the limit. In the diversity build
+// Burst judgement of each antenna symbol against its stream's stored noise estimate. The symbol is
+// over when its null power, shifted down by the burst shift, exceeds the floored estimate and the
+// stream has an estimate. An over symbol is a burst while the stream's run of bursts is short of the
+// limit, and a new noise level once the run has reached it. In the diversity build
 // antenna A's verdict is held, and the job is a burst when either antenna's symbol is. A job is blind
 // when a stream has no clean symbol of the hop to measure its common phase against.
 module blx_eq_burst
@@ -25,12 +26,14 @@ module blx_eq_burst
 
     output logic burst_prep_valid,
     output logic burst_prep_stream,
+    output logic burst_prep_level,
     output logic burst_prep_job,
     output logic burst_prep_blind
 );
 
   // Stored state: floored estimate and whether the symbol is judged at all
   logic                     judge_j1;
+  logic                     run_full_j1;
   logic [   EQ_NOISE_W-1:0] floor_j1;
   logic [ERASE_SHIFT_W-1:0] shift_j1;
   logic                     antenna_j1;
@@ -38,8 +41,8 @@ module blx_eq_burst
 
   always_ff @(posedge clk) begin
     if (prep_burst_valid) begin
-      judge_j1 <= prep_burst_enable && (prep_burst_count != '0) &&
-          (prep_burst_run != EQ_RUN_W'(EQ_BURST_RUN));
+      judge_j1 <= prep_burst_enable && (prep_burst_count != '0);
+      run_full_j1 <= prep_burst_run == EQ_RUN_W'(EQ_BURST_RUN);
       floor_j1 <= (prep_burst_noise < EQ_NOISE_W'(EQ_NOISE_FLOOR)) ? EQ_NOISE_W'(EQ_NOISE_FLOOR) :
           prep_burst_noise;
       shift_j1 <= prep_burst_shift;
@@ -62,11 +65,13 @@ module blx_eq_burst
   end
 
   // Verdicts of the stream and the job
+  logic over;
   logic verdict;
   logic held_a;
   logic held_blind_a;
 
-  assign verdict = judge_j1 && (null_j2 > floor_j1);
+  assign over    = judge_j1 && (null_j2 > floor_j1);
+  assign verdict = over && !run_full_j1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) burst_prep_valid <= 1'b0;
@@ -76,6 +81,7 @@ module blx_eq_burst
   always_ff @(posedge clk) begin
     if (valid_j2) begin
       burst_prep_stream <= verdict;
+      burst_prep_level  <= over && run_full_j1;
       burst_prep_job    <= verdict || (antenna_j1 && held_a);
       burst_prep_blind  <= blind_j1 || (antenna_j1 && held_blind_a);
       if (!antenna_j1) begin

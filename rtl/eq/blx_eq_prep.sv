@@ -326,25 +326,19 @@ module blx_eq_prep
     end
   end
 
-  // Noise step 1: count and weight. The estimate restarts on a hop's first symbol, on a stream not
-  // yet seeded in this hop, and after the longest run of bursts.
+  // Noise step 1: count and weight
   logic [EQ_COUNT_W-1:0] count_e4;
   logic [           1:0] weight_shift_e4;
   logic [EQ_COUNT_W-1:0] count_next;
-  logic                  restart;
-  logic                  restart_e4;
-
-  assign restart = first_e2 || !state_e3.seeded || (state_e3.run == EQ_RUN_W'(EQ_BURST_RUN));
 
   always_comb begin
-    if (restart) count_next = EQ_COUNT_W'(1);
+    if (first_e2) count_next = EQ_COUNT_W'(1);
     else if (&state_e3.count) count_next = state_e3.count;
     else count_next = state_e3.count + 1'b1;
   end
 
   always_ff @(posedge clk) begin
     if (valid_pipe[2]) begin
-      restart_e4 <= restart;
       count_e4 <= count_next;
       weight_shift_e4 <= (count_next >= 8) ? 2'd3 : (count_next >= 4) ? 2'd2 :
                          (count_next >= 2) ? 2'd1 : 2'd0;
@@ -387,19 +381,24 @@ module blx_eq_prep
 
   always_ff @(posedge clk) begin
     if (valid_pipe[4]) begin
-      noise_step_e6 <= restart_e4 ? $signed(
+      noise_step_e6 <= first_e2 ? $signed(
           {1'b0, cap_prep_symbol.noise_sum}
       ) : noise_diff_e5 >>> weight_shift_e4;
-      noise_base_e6 <= restart_e4 ? '0 : state_e3.noise;
+      noise_base_e6 <= first_e2 ? '0 : state_e3.noise;
     end
   end
 
-  // Noise step 4: running mean
+  // Noise step 4: running mean, or a restart from the null sum when the burst judgement takes the
+  // symbol as a new noise level
   logic [EQ_NOISE_W-1:0] noise_e7;
+  logic                  level_e6;
 
   // The mean lies between the old value and the new sum, so the add cannot wrap.
   always_ff @(posedge clk) begin
-    if (valid_pipe[5]) noise_e7 <= EQ_NOISE_W'($signed({1'b0, noise_base_e6}) + noise_step_e6);
+    if (valid_pipe[5]) begin
+      noise_e7 <= level_e6 ? cap_prep_symbol.noise_sum :
+          EQ_NOISE_W'($signed({1'b0, noise_base_e6}) + noise_step_e6);
+    end
   end
 
   // Noise floor and its leading zeros, then the reciprocal
@@ -614,6 +613,7 @@ module blx_eq_prep
       .cap_burst_null    (cap_prep_symbol.noise_sum),
       .burst_prep_valid  (burst_valid),
       .burst_prep_stream (burst_stream_e6),
+      .burst_prep_level  (level_e6),
       .burst_prep_job    (burst_job_e6),
       .burst_prep_blind  (blind_job_e6)
   );
@@ -639,7 +639,7 @@ module blx_eq_prep
       state_write_data.seeded   = state_e3.seeded && !first_e2;
     end else begin
       state_write_data.noise    = noise_e7;
-      state_write_data.count    = count_e4;
+      state_write_data.count    = level_e6 ? EQ_COUNT_W'(1) : count_e4;
       state_write_data.pilot    = pilot_e8;
       state_write_data.previous = cap_prep_symbol.ls;
       state_write_data.run      = '0;
@@ -722,7 +722,7 @@ module blx_eq_prep
   assign symbol_erase = '{
           test: '{
               mod16: job_e1.job.cfg.mod16,
-              enable: job_e1.job.cfg.erase_en && (count_e4 != EQ_COUNT_W'(1)),
+              enable: job_e1.job.cfg.erase_en && !level_e6 && (count_e4 != EQ_COUNT_W'(1)),
               shift: job_e1.job.cfg.erase_bin_shift
           },
           burst: burst_job_e6
