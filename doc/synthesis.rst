@@ -211,18 +211,18 @@ straight from a register. ``blx_tracking`` builds the same netlist for both valu
      - +130
      - 0
    * - ``blx_equalizer`` (single)
-     - 108,350
-     - 16,826
-     - 15,668
-     - +65
-     - +146
+     - 108,716
+     - 16,827
+     - 15,695
+     - +31
+     - +169
      - 0
    * - ``blx_equalizer`` (diversity)
-     - 115,521
-     - 19,274
-     - 16,866
-     - +63
-     - +116
+     - 115,966
+     - 19,275
+     - 16,900
+     - +61
+     - +109
      - 0
    * - ``blx_demapper``
      - 9,626
