@@ -43,6 +43,7 @@ bind blx_equalizer blx_eq_checker #(
     .burst_due           (u_chan_est.u_prep.valid_pipe[5]),
     .burst_stream        (u_chan_est.u_prep.burst_stream_e6),
     .burst_enable        (u_chan_est.u_prep.job_e1.job.cfg.erase_en),
+    .burst_level         (u_chan_est.u_prep.level_e6),
     .burst_run_full      (u_chan_est.u_prep.state_e3.run == 2'(blx_eq_pkg::EQ_BURST_RUN)),
     .decision_valid      (dec_mmse_valid),
     .product_valid       (u_mmse.valid_m8),

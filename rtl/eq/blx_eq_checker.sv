@@ -46,6 +46,7 @@ module blx_eq_checker
     input logic                      burst_stream,
     input logic                      burst_enable,
     input logic                      burst_run_full,
+    input logic                      burst_level,
     input logic                      decision_valid,
     input logic                      product_valid,
     input logic                      product_burst,
@@ -300,6 +301,13 @@ module blx_eq_checker
   a_burst_run_limit :
   assert property (@(posedge clk) disable iff (!rst_n)
       burst_valid && burst_stream |-> !burst_run_full);
+
+  a_level_after_run :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      burst_valid && burst_level |-> burst_run_full && burst_enable && !burst_stream);
+
+  c_level :
+  cover property (@(posedge clk) disable iff (!rst_n) burst_valid && burst_level);
 
   a_burst_breaks_chain :
   assert property (@(posedge clk) disable iff (!rst_n) step_read && step_burst |-> !step_follows);
