@@ -108,7 +108,7 @@ offset name           access reset        content
 0x30   QUALITY        RO     0x00000000   pilot SNR in 15:0, EVM estimate in 31:16
 0x34   IRQ_STATUS     W1C    0x00000000   interrupt causes, bits below
 0x38   IRQ_ENABLE     RW     0x00000000   interrupt enables, same bits as IRQ_STATUS
-0x3C   ERASE_CFG      RW     0x00000230   shadow erasure settings, fields below
+0x3C   ERASE_CFG      RW     0x00000340   shadow erasure settings, fields below
 ====== ============== ====== ============ ===================================================
 
 BOUNDARY_A and BOUNDARY_B are sample counts of the link's streams. In the single build only
@@ -169,9 +169,9 @@ ERASE_CFG and ERASE_ACTIVE hold the LLR erasure settings of the equalizer sectio
 bits   field             reset   meaning
 ====== ================= ======= ============================================================
 0      erase_en          0       bin and burst erasure on
-6:4    erase_bin_shift   3       t, a bin is erased when its error exceeds T = 2^t times its
+6:4    erase_bin_shift   4       t, a bin is erased when its error exceeds T = 2^t times its
                                  expected level
-10:8   erase_burst_shift 2       b, a symbol is a burst when its null power exceeds 2^b times
+10:8   erase_burst_shift 3       b, a symbol is a burst when its null power exceeds 2^b times
                                  the noise estimate
 ====== ================= ======= ============================================================
 
@@ -202,7 +202,7 @@ build's link count.
 ============ ================= ====== ============ ==========================================
 offset       name              access reset        content
 ============ ================= ====== ============ ==========================================
-0x900 + 4 k  ERASE_ACTIVE[k]   RO     0x00000230   active erasure settings of link k, same
+0x900 + 4 k  ERASE_ACTIVE[k]   RO     0x00000340   active erasure settings of link k, same
                                                    fields as ERASE_CFG
 0x980 + 4 k  ERASE_COUNT[k]    RO     0x00000000   erased bins of link k in 15:0, burst
                                                    symbols in 31:16

@@ -59,8 +59,8 @@ package blx_regs_pkg;
   localparam logic [3:0] MISS_LIMIT_RESET = 4'd4;
   localparam logic [7:0] ACQ_THRESHOLD_RESET = 8'h71;
   localparam logic [GAIN_W-1:0] GAIN_RESET = GAIN_W'(1 << GAIN_FRAC);
-  localparam logic [ERASE_SHIFT_W-1:0] ERASE_BIN_SHIFT_RESET = ERASE_SHIFT_W'(3);
-  localparam logic [ERASE_SHIFT_W-1:0] ERASE_BURST_SHIFT_RESET = ERASE_SHIFT_W'(2);
+  localparam logic [ERASE_SHIFT_W-1:0] ERASE_BIN_SHIFT_RESET = ERASE_SHIFT_W'(4);
+  localparam logic [ERASE_SHIFT_W-1:0] ERASE_BURST_SHIFT_RESET = ERASE_SHIFT_W'(3);
 
   localparam blx_link_cfg_t CFG_RESET = '{
       mod16: 1'b0,
