@@ -110,8 +110,8 @@ package blx_model_pkg;
     settings.acq_threshold = 8'h71;
     settings.gain_a = GAIN_W'(12'h100);
     settings.gain_b = GAIN_W'(12'h100);
-    settings.erase_bin_shift = ERASE_SHIFT_W'(3);
-    settings.erase_burst_shift = ERASE_SHIFT_W'(2);
+    settings.erase_bin_shift = ERASE_SHIFT_W'(4);
+    settings.erase_burst_shift = ERASE_SHIFT_W'(3);
     return settings;
   endfunction
 

@@ -118,7 +118,7 @@ class HopGenerator:
 
 class Settings:
     def __init__(self, mod16=0, smooth_en=0, smooth_shift=2, threshold=64, miss_limit=4,
-                 gain=256, erase_en=0, erase_bin_shift=3, erase_burst_shift=2):
+                 gain=256, erase_en=0, erase_bin_shift=4, erase_burst_shift=3):
         self.erase_en = erase_en
         self.erase_bin_shift = erase_bin_shift
         self.erase_burst_shift = erase_burst_shift
@@ -343,14 +343,16 @@ class Link:
         window = self.samples[:, window_count:window_count + FFT_LEN] * settings.gain / 256.0
         spectrum = np.fft.fft(window * np.exp(-2j * np.pi * (phase + inc * index)), axis=1)
 
-        # Burst test against the stored estimate, then the noise update
+        # Burst test against the stored estimate, then the noise update. Over the threshold after
+        # a full run of bursts is a new noise level.
         null_sum = np.sum(np.abs(spectrum[:, NULL_BINS % FFT_LEN]) ** 2, axis=1)
-        stream_burst = (bool(settings.erase_en) & (self.noise_count != 0)
-                        & (self.burst_run < BURST_RUN_LIMIT)
-                        & (null_sum / 2.0 ** settings.erase_burst_shift
-                           > np.maximum(self.noise, NOISE_FLOOR)))
+        over = (bool(settings.erase_en) & (self.noise_count != 0)
+                & (null_sum / 2.0 ** settings.erase_burst_shift
+                   > np.maximum(self.noise, NOISE_FLOOR)))
+        stream_burst = over & (self.burst_run < BURST_RUN_LIMIT)
+        new_level = over & (self.burst_run == BURST_RUN_LIMIT)
         burst = bool(np.any(stream_burst))
-        restart = first | ~self.seeded | (self.burst_run == BURST_RUN_LIMIT)
+        restart = first | new_level
         count = np.where(restart, 1, np.minimum(self.noise_count + 1, 15))
         weight = np.where(count == 1, 0, np.where(count <= 3, 1, np.where(count <= 7, 2, 3)))
         noise = np.where(restart, null_sum, self.noise + (null_sum - self.noise) / 2.0 ** weight)

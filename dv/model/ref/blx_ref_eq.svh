@@ -297,22 +297,26 @@ class blx_ref_eq;
     blx_ref_cint_t pilot_mant[NUM_PILOTS];
     longint new_noise;
     int new_count;
+    bit over;
+    bit new_level;
     if (!built) build();
     terms = new();
     job = fft_job.job;
 
-    // Burst test against the stored estimate, then the noise update. A restart seeds the
-    // estimate from this symbol alone.
+    // Burst test against the stored estimate, then the noise update. A symbol over the threshold
+    // after a full run of bursts is a new noise level and restarts the estimate.
     null_sum = 0;
     for (int n = 0; n < NUM_NULLS; n++) begin
       blx_ref_cint_t value;
       value = raw[blx_ref_fft::bin_index(null_bin[n])];
       null_sum += value.re * value.re + value.im * value.im;
     end
-    terms.burst = job.cfg.erase_en && state.count != 0 && state.run < RUN_LIMIT &&
+    over = job.cfg.erase_en && state.count != 0 &&
         (null_sum >>> int'(job.cfg.erase_burst_shift)) >
         ((state.noise > NOISE_FLOOR) ? state.noise : NOISE_FLOOR);
-    if (job.first_of_hop || !state.seeded || state.run == RUN_LIMIT) begin
+    terms.burst = over && state.run < RUN_LIMIT;
+    new_level = over && state.run == RUN_LIMIT;
+    if (job.first_of_hop || new_level) begin
       new_count = 1;
       new_noise = null_sum;
     end else begin

@@ -391,6 +391,8 @@ package eq_model_pkg;
       longint           snr_value;
       longint           judged_noise;
       bit               restart;
+      bit               over;
+      bit               new_level;
 
       // Capture
       for (int b = 0; b < NUM_EST; b++) begin
@@ -407,14 +409,17 @@ package eq_model_pkg;
         end
       end
 
-      // Burst verdict against the stored estimate, before the update
+      // Burst verdict against the stored estimate, before the update. Over the threshold after
+      // a full run of bursts is a new noise level instead.
       judged_noise = (noise[stream] < 64) ? 64 : noise[stream];
-      burst = job.erase_en && count[stream] != 0 && run[stream] < 3 &&
+      over = job.erase_en && count[stream] != 0 &&
           ((noise_sum >> job.erase_burst_shift) > judged_noise);
+      burst = over && run[stream] < 3;
+      new_level = over && run[stream] == 3;
       blind = job.erase_en && !job.first_of_hop && !seeded[stream];
 
       // Noise
-      restart = job.first_of_hop || !seeded[stream] || run[stream] == 3;
+      restart = job.first_of_hop || new_level;
       new_count = restart ? 1 : ((count[stream] >= 15) ? 15 : count[stream] + 1);
       weight_shift = (new_count >= 8) ? 3 : (new_count >= 4) ? 2 : (new_count >= 2) ? 1 : 0;
       noise_new = restart ? noise_sum :

@@ -428,6 +428,18 @@ module tb_equalizer;
     scen.smooth_shift = 1;
     run_both(scen);
 
+    // Three bursts in a row and then clean symbols, which update the estimate from before the
+    // run instead of restarting it
+    scen = scenario("erasure, three bursts then clean", 48, 2, 12, CH_SINGLE, 2000.0, 25.0, -30.0);
+    scen.erase = 1;
+    scen.erase_bin_shift = 4;
+    scen.erase_burst_shift = 3;
+    scen.burst_symbols = 16'h0070;
+    scen.burst_db = 10.0;
+    scen.check_bursts = 1;
+    scen.expect_bursts = 16'h0070;
+    run_both(scen);
+
     // A lasting rise from symbol 4 on every second hop: three symbols erased, the fourth starts a
     // new level, and the clean hop after it is not judged against the raised estimate
     scen = scenario("erasure, lasting rise", 96, 2, 12, CH_SINGLE, 2000.0, 25.0, -30.0);

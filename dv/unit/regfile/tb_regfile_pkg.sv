@@ -23,7 +23,7 @@ package tb_regfile_pkg;
   localparam bit [31:0] GAIN_FIELDS = 32'h0FFF_0FFF;
   localparam bit [31:0] HOP_FIELDS = 32'h0000_FFFF;
   localparam bit [31:0] IRQ_FIELDS = 32'h0000_003F;
-  localparam bit [31:0] ERASE_RESET_WORD = 32'h0000_0230;
+  localparam bit [31:0] ERASE_RESET_WORD = 32'h0000_0340;
   localparam bit [31:0] ERASE_FIELDS = 32'h0000_0771;
 
   // Link page offsets
