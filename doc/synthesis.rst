@@ -363,16 +363,16 @@ and +288.6 / +44.5 / +953.9 / +24.8 ps (diversity).
      - 22.5
    * - ``blx_equalizer`` (single)
      - pass
-     - 301.5
-     - 53.9
-     - 956.1
-     - 24.4
+     - 200.2
+     - 47.9
+     - 873.4
+     - 23.5
    * - ``blx_equalizer`` (diversity)
      - pass
-     - 279.1
-     - 53.1
-     - 957.3
-     - 22.8
+     - 243.3
+     - 55.1
+     - 932.7
+     - 21.4
    * - ``blx_demapper``
      - pass
      - 363.0
@@ -491,11 +491,11 @@ runs with LLR erasure, and both took 110 s in the release.
      - dont_care
    * - ``blx_equalizer`` (single)
      - pass
-     - 251
+     - 310
      - dont_care
    * - ``blx_equalizer`` (diversity)
      - pass
-     - 240
+     - 297
      - dont_care
    * - ``blx_demapper``
      - pass
