@@ -150,9 +150,18 @@ Units
 -----
 
 Measured by ``make synth-units`` on a clean clone, except the scheduler row, which comes from a
-run in a work tree on the same RTL, and the tracking and register file rows, which come from
-``make synth-units SYN_UNIT_FILTER="track regs"`` in a work tree on the RTL with the two register
-stages above. Each unit is synthesized on its own with ``syn/blx_unit.sdc``,
+run in a work tree on the same RTL. The tracking, demapper and register file rows come from
+``make synth-units SYN_UNIT_FILTER="regs track out"`` in a work tree on the RTL with LLR erasure,
+and the release figures of those units were +51 / +108 ps (tracking), +260 / +325 ps (demapper),
++194 / +204 ps and +173 / +140 ps (register file, single and diversity) of netlist and estimate
+slack. The register file grew by the erasure settings, the two counters per link and the
+erasure page, and its worst path in the diversity build is again the read data from
+``s_axil_araddr`` (+36 ps). The equalizer rows come from ``make synth-units SYN_UNIT_FILTER=eq``
+in a work tree on the RTL with LLR erasure. The equalizer grew by the decision unit, the burst
+judgement and three bits of state per stream, and its release figures were +31 / +170 ps
+(single) and +37 / +201 ps (diversity). Two release multiplies of the equalizer moved with the
+new logic in the runs on the way (the pilot turn in the estimator and the noise weight in the
+bin path, by up to 28 ps), and both were split anew before this run. Each unit is synthesized on its own with ``syn/blx_unit.sdc``,
 which gives every port of the unit the top's 40 percent budget. A path that enters or leaves a
 unit is therefore timed more harshly than it is in the whole design, where most unit outputs come
 straight from a register. ``blx_tracking`` builds the same netlist for both values of
@@ -225,11 +234,11 @@ straight from a register. ``blx_tracking`` builds the same netlist for both valu
      - +263
      - 0
    * - ``blx_tracking``
-     - 55,879
-     - 13,679
-     - 9,065
-     - +133
-     - +148
+     - 56,354
+     - 13,804
+     - 9,140
+     - +74
+     - +98
      - 0
    * - ``blx_fft`` (single)
      - 18,277
@@ -246,39 +255,39 @@ straight from a register. ``blx_tracking`` builds the same netlist for both valu
      - +130
      - 0
    * - ``blx_equalizer`` (single)
-     - 102,539
-     - 15,941
-     - 14,855
+     - 108,716
+     - 16,827
+     - 15,695
      - +31
-     - +170
+     - +169
      - 0
    * - ``blx_equalizer`` (diversity)
-     - 109,689
-     - 18,389
-     - 16,047
-     - +37
-     - +201
+     - 115,966
+     - 19,275
+     - 16,900
+     - +61
+     - +109
      - 0
    * - ``blx_demapper``
-     - 9,615
-     - 1,687
-     - 1,838
-     - +260
-     - +325
+     - 9,626
+     - 1,688
+     - 1,840
+     - +214
+     - +268
      - 0
    * - ``blx_regfile`` (single)
-     - 43,830
-     - 10,086
-     - 7,073
-     - +229
-     - +248
+     - 53,710
+     - 11,611
+     - 8,371
+     - +156
+     - +53
      - 0
    * - ``blx_regfile`` (diversity)
-     - 24,143
-     - 5,190
-     - 3,777
-     - +210
-     - +222
+     - 28,333
+     - 5,947
+     - 4,382
+     - +36
+     - +28
      - 0
 
 Every unit meets. The worst endpoints of the FFT and the hop sequencer start at ports (the FFT's
@@ -317,7 +326,10 @@ and register file runs were laid out from the netlists of the release, before th
 above, and have not been laid out again. A run passes when the
 flow reaches GDS with every signal net routed, no DRC violation left by the router, and no
 negative setup or hold slack at the slow (WC) or fast (BC) corner. Slacks are in ps after
-extraction, over all paths, ports included.
+extraction, over all paths, ports included. The equalizer rows come from ``make pnr
+PNR_RUNS="unit-eq-single unit-eq-diversity"`` in a work tree on the RTL with LLR erasure, on the
+netlists of the units table, and the release gave +287.1 / +52.7 / +949.3 / +20.4 ps (single)
+and +288.6 / +44.5 / +953.9 / +24.8 ps (diversity).
 
 .. list-table::
    :header-rows: 1
@@ -378,10 +390,10 @@ extraction, over all paths, ports included.
      - 21.2
    * - ``blx_tracking``
      - pass
-     - 124.4
-     - 107.8
-     - 861.4
-     - 25.3
+     - 69.4
+     - 101.4
+     - 842.6
+     - 26.1
    * - ``blx_fft`` (single)
      - pass
      - 132.1
@@ -396,36 +408,41 @@ extraction, over all paths, ports included.
      - 22.5
    * - ``blx_equalizer`` (single)
      - pass
-     - 287.1
-     - 52.7
-     - 949.3
-     - 20.4
+     - 200.2
+     - 47.9
+     - 873.4
+     - 23.5
    * - ``blx_equalizer`` (diversity)
      - pass
-     - 288.6
-     - 44.5
-     - 953.9
-     - 24.8
+     - 243.3
+     - 55.1
+     - 932.7
+     - 21.4
    * - ``blx_demapper``
      - pass
-     - 339.9
-     - 57.2
-     - 417.8
-     - 23.6
+     - 363.0
+     - 68.9
+     - 420.0
+     - 24.7
    * - ``blx_regfile`` (single)
      - pass
-     - 72.5
-     - 107.6
-     - 389.6
-     - 26.1
+     - 111.4
+     - 87.0
+     - 409.2
+     - 25.5
    * - ``blx_regfile`` (diversity)
      - pass
-     - 333.8
-     - 80.3
-     - 406.7
-     - 27.6
+     - 257.7
+     - 78.8
+     - 407.5
+     - 26.2
 
-Every unit passes. The scheduler used to miss on paths from ``ingest_count``, whose bits fed
+Every unit passes. The tracking, demapper and register file rows come from ``make pnr JOBS=2
+PNR_RUNS="unit-out-single unit-regs-diversity unit-regs-single unit-track-single"`` in a work tree
+on the RTL with LLR erasure, from the netlists of the unit table above. The release gave
++124.4 / +107.8 / +861.4 / +25.3 ps (tracking), +339.9 / +57.2 / +417.8 / +23.6 ps (demapper),
++72.5 / +107.6 / +389.6 / +26.1 ps and +333.8 / +80.3 / +406.7 / +27.6 ps (register file, single
+and diversity). The scheduler used to miss on paths from ``ingest_count``, whose bits fed
 32-bit comparisons (``not_after``) behind the 1,042 ps input budget and also reached registers by
 short paths, so hold buffers on those inputs cost the setup that the long paths lacked (-7.8 ps
 setup and -45.7 ps hold in the single build). It now registers ``ingest_count``, ``init_busy``
@@ -463,7 +480,9 @@ its clock tree, hold buffers and repairs, is proved equal to a reference that sy
 from the RTL, with the synthesis stages as hints. Registers are matched freely, and the netlist
 must act as the RTL does from some power-up state of the RTL. Where the RTL can give an x (an
 index past the end of an array, or an ``'x`` default), that x may take any value, and the last
-column says so (``dont_care``). Only a proof passes: a difference or an open result fails.
+column says so (``dont_care``). Only a proof passes: a difference or an open result fails. The
+equalizer rows come from ``make equiv EQ_RUNS="unit-eq-single unit-eq-diversity"`` on the routed
+runs with LLR erasure, and both took 110 s in the release.
 
 .. list-table::
    :header-rows: 1
@@ -506,7 +525,7 @@ column says so (``dont_care``). Only a proof passes: a difference or an open res
      - dont_care
    * - ``blx_tracking``
      - pass
-     - 28
+     - 52
      - free
    * - ``blx_fft`` (single)
      - pass
@@ -518,26 +537,28 @@ column says so (``dont_care``). Only a proof passes: a difference or an open res
      - dont_care
    * - ``blx_equalizer`` (single)
      - pass
-     - 110
+     - 310
      - dont_care
    * - ``blx_equalizer`` (diversity)
      - pass
-     - 110
+     - 297
      - dont_care
    * - ``blx_demapper``
      - pass
-     - 27
+     - 29
      - free
    * - ``blx_regfile`` (single)
      - pass
-     - 126
+     - 79
      - free
    * - ``blx_regfile`` (diversity)
      - pass
-     - 97
+     - 38
      - free
 
-Every routed netlist is equal to its RTL. The diversity acquisition pool, the largest unit at
+Every routed netlist is equal to its RTL. The tracking, demapper and register file rows come from
+``make equiv`` with ``EQ_RUNS`` set to the four erasure layouts named in the layout section, on the
+same work tree. The diversity acquisition pool, the largest unit at
 180,000 cells, needs the longest. The acquisition pool, hop sequencer, FFT and equalizer hold
 ``'x`` constants or reads past the end of an array, so they are checked with ``dont_care``. The
 scheduler's granted link selects its counts from the build's own links, so its reference has no

@@ -62,6 +62,9 @@ blx_reset_draw     per reset                cycles held and the point inside the
 blx_axil_timing    per register access      order of AW and W (AW first, W first or together), 1
                                             or 2 cycles between them, and 0 to 2 cycles of
                                             BREADY or RREADY low under a raised valid
+blx_interference   per hop, by the test     a tone (bin, power over the bin's noise, frequency
+                                            offset, phase, span of symbols) and a noise burst
+                                            (power over the floor, first symbol, length, trim)
 ================== ======================== =====================================================
 
 The register driver draws the channel timing of every access that a test hands it through its
@@ -224,7 +227,8 @@ The LLR signs are also checked against the sent bits, which keeps a check that d
 the model.
 
 The equalizer's own output is compared as well, because a 6-bit LLR saturates and can hide an
-error in the bins it came from. An interface bound to the equalizer inside the block
+error in the bins it came from. The erased mark of every bin is compared too, and a bin marked
+erased must leave with all its LLRs zero (two in QPSK, four in 16-QAM). An interface bound to the equalizer inside the block
 (blx_eq_tap_if, bound by dv/tb/blx_eq_tap_bind.sv, so the block gets no new port) captures every
 symbol on the equalizer's output to the demapper: its header, and per data bin z in Q3.12 and the
 CSI in Q10.6 as the equalizer section gives them. The scoreboard keeps the symbols per link and,
@@ -493,6 +497,73 @@ random        every link for eight hops or more, started at random points, at 64
               IRQ_STATUS must agree with the packets. Four seeds, both builds.
 ============= ==================================================================== ===============
 
+Erasure tests
+~~~~~~~~~~~~~
+
+The erasure tests (dv/top/blx_top_erasure_tests.svh) add interference to the channel of a link.
+A tone sits on one bin of the link's own frame, so it lands on that bin after the receiver's
+CFO correction, and its power is given over the noise that the same bin collects in the FFT. A
+burst is complex Gaussian noise whose power is given over the stream's noise floor, over whole
+symbols of a hop from the start of the first symbol's prefix. Both are drawn per hop by the
+test, on both antennas in the diversity build, and are seeded like the rest of the hop, so a
+run repeats exactly after a reset with the same start.
+
+For every processed symbol the scoreboard keeps the tap's erased marks, the bins whose LLRs are
+all zero at the output, the wrong-sign LLRs of magnitude 8 or more against the sent bits, the
+mean CSI in dB and the model's burst verdict. Each test also reads ERASE_COUNT and the burst
+cause of its links at the end, which must agree with the model's bursts and with the bins the
+bin test erased. The tone and burst tests run the float model on the samples of the run with
+erasure on, where every burst verdict must agree, and report the erased bins of both.
+
+============= ==================================================================== ===============
+test          what it checks                                                       covers
+============= ==================================================================== ===============
+erase_clean   8 links over 10 hops without interference, erasure on, QPSK and      false erasure
+              16-QAM on half the links each. At most 0.1 % of the bins of each     target
+              modulation and of the 16-QAM corner points erased, and at most 0.1 %
+              of the symbols judged bursts, on at least 10,000 bins per modulation
+              and 1,000 symbols. The counts of first and later symbols of the hops
+              are printed apart. At 8 dB and 30 dB, both builds, once with the
+              reset shifts and once with the shifts that the equalizer section
+              chooses (t = 4, b = 3, the top_erase_clean_t4b3 lines).
+erase_tone    one link with a tone 20 dB over the noise on a data bin on every     bin erasure
+              hop, run with erasure off and then, after a reset, on the same
+              samples with erasure on. The tone's bin must be erased on at least
+              99 % of the symbols after the first of each hop, on hops received
+              whole, and the wrong-sign LLRs of magnitude 8 or more must be at
+              least ten times fewer than with erasure off, which must show at
+              least 10. The first data symbol of a hop has no bin test, so
+              erasure can remove at most 13 in 14 of them, and the lines run 40
+              hops in a flat channel, QPSK at 21 dB in both builds and 16-QAM at
+              28 dB, where the tone is a little over half the distance between
+              points. In the diversity build the tone reaches each antenna with
+              that antenna's carrier phase, so combining adds it up as it adds
+              the signal. top_erase_tone_fade runs 16 hops in the drawn two-path
+              channel at 22 dB. With +TONE_ON_PILOT=1 the tone sits on a pilot,
+              and the test only reports what happens, since the equalizer
+              section promises nothing for that case.
+erase_burst   one link over 4 hops in 16-QAM, run without and then with noise 20   burst erasure,
+              dB over the floor on data symbols 5 to 7 of hop 1 and 0 to 2 of hop  L3, L5
+              2. Every burst symbol erased whole, and every clean symbol after a
+              burst, to the end of hop 3, within 1 dB of the same symbol's mean
+              CSI without the bursts, with no more wrong-sign LLRs in total. At
+              20 dB (17 dB per antenna in the diversity build), where no bin's
+              CSI reaches the 65,535 limit of its format.
+erase_enable  one link with a tone on a data bin. Erasure switched on at a drawn   shadow apply
+              position of 200 to 450 in hop 1 and off again in hop 2, with
+              ERASE_ACTIVE read on both sides of each apply point. No bin erased
+              in hops 0, 1 and 3, and the tone's bin erased in hop 2.
+erase_load    the load test with erasure on every link. The target carries a tone  invariant 1
+              on hops 1 and 3 and a burst on hops 2 and 3 (from the first data
+              symbol on hop 3), and every neighbour a drawn tone and burst on
+              every hop. The target's packets must be identical alone and under
+              load. Both builds.
+============= ==================================================================== ===============
+
+The latency and full-load tests are also run with erasure on every link (+ERASE=1), as
+top_latency_erase, top_latency_div_erase, top_full_load_erase and top_full_load_div_erase, with
+the targets of 200 and 1,500 cycles.
+
 Cover points
 ------------
 
@@ -652,3 +723,159 @@ Run times in the simulator were 15 to 25 seconds a line with the machine lightly
 single build of the testbench was also built with Verilator 5.052 (--binary --timing --assert),
 where evm and pilot_null passed, and smooth_cold failed as the simulator did before the
 steady-step gate. The diversity build was not run in Verilator on its own.
+
+Erasure results
+~~~~~~~~~~~~~~~
+
+The erasure lines were run with ``make test TEST=<line>`` in the simulator, two at a time, on
+the design with erasure. Every packet and every equalized bin with its erased mark was identical
+to the model's in every line, and ERASE_COUNT and the burst cause agreed with the model in each.
+Where a line fails, the table says so.
+
+================================================ ============================== ==============================
+measure (line)                                   single build                   diversity build
+================================================ ============================== ==============================
+clean bins erased at 8 dB, reset shifts t = 3, b QPSK 0 of 10,640, 16-QAM 1 of  QPSK 10 of 10,640, 16-QAM 20
+= 2 (top_erase_clean_8db, _div_8db), target 0.1  10,640, corners 1 of 2,589,    of 10,640 (0.19 %), corners 5
+%                                                passes                         of 2,584, fails
+clean symbols judged bursts at 8 dB, reset       0 of 1,064                     1 of 1,064
+shifts, target 0.1 %
+clean bins erased at 30 dB, reset shifts         QPSK 39 of 10,640 (0.37 %),    QPSK 11 of 10,640 (0.10 %),
+(top_erase_clean_30db, _div_30db)                16-QAM 49 of 10,640 (0.46 %),  16-QAM 57 of 10,640 (0.54 %),
+                                                 corners 11 of 2,682, fails     corners 12 of 2,554, fails
+clean symbols judged bursts at 30 dB, reset      3 of 1,064, one of them a      2 of 1,064
+shifts                                           first symbol
+clean bins erased at 8 dB and 30 dB, t = 4, b =  0 and 0 of 21,280, no burst,   0 and 1 of 21,280 (a 16-QAM
+3 (top_erase_clean_t4b3 lines)                   passes                         corner), no burst, passes
+tone's bin erased after the first symbol of each QPSK 513 of 513, 123 and 10,   QPSK 513 of 513, 127 and 7,
+hop, and wrong-sign LLRs of magnitude 8 or more  16-QAM 512 of 512, 168 and 12, passes
+with erasure off and on, flat channel, 40 hops   passes
+(top_erase_tone, _qam, _div)
+the same in the two-path channel, 16 hops        198 of 201 (98.5 %), 27 and 5, \-
+(top_erase_tone_fade)                            fails
+tone on a pilot, 8 hops, reported only           855 bins erased in 105         790 bins erased in 105
+(top_erase_tone_pilot, _div)                     symbols, data bins 1 to 3 on   symbols, one symbol judged a
+                                                 97 each, 77 and 6 wrong LLRs   burst, 139 and 47 wrong LLRs
+burst symbols erased whole (top_erase_burst,     6 of 6                         6 of 6
+_div)
+clean symbols after the bursts, mean CSI against up to 1.34 dB (hop 2 symbol 3, within 0.53 dB, 0 and 0 wrong
+the run without, target 1 dB, and wrong-sign     after the first-symbol burst), LLRs, passes
+LLRs                                             0 and 0 wrong LLRs, fails
+erasure written mid-hop (top_erase_enable)       no bin erased in hops 0, 1 and \-
+                                                 3, 13 in hop 2
+target link alone and under load with erasure    49 of 49 identical             49 of 49 identical
+(top_erase_load, _div)
+lone-link latency with erasure, target 200       152                            187
+cycles (top_latency_erase on links 0 to 10,
+top_latency_div_erase on links 0 to 7)
+worst latency under full load with erasure,      1,113                          1,117
+target 1,500 cycles (top_full_load_erase, _div)
+================================================ ============================== ==============================
+
+The float model of the same algorithms, run on the samples of the tone and burst runs with
+erasure on, agreed with the design on every burst verdict. Of the bins the bin test erased it
+found 521 of the design's 522 in top_erase_tone and 519 of 520 in top_erase_tone_qam, with one
+bin of its own in the latter. In the two-path tone run, the three symbols that escaped are those
+of one hop where the second path fades the tone's bin, so the tone moves the point near another
+QPSK point. The float model misses the same ones.
+
+The shifts of the reset values miss the false erasure target at 30 dB in both builds and at 8 dB
+in the diversity build. Most of these erasures come from small impairments (residual CFO and the
+channel estimate) rather than from the noise, since the same runs at 8 dB single build erase a
+single bin. With the shifts that the equalizer section chooses as its defaults every clean line
+passes.
+
+Erasure unit tests
+------------------
+
+The unit tests of the erasure drive each unit at its ports, and their expected values come from
+models written from the equalizer, output, tracking and link statistics sections and from the
+register map. Each runs with ``make test TEST=<unit>`` on the seeds of its seeds file, one of
+them from a random initial state of the unit.
+
+============= ==================================================================================
+test          cases
+============= ==================================================================================
+eq_decision   blx_eq_decision alone, against a model of the decision and the bin test. Each
+              decision threshold of both modulations on either side and exactly on it, and each
+              point, at 40 CSI values that give every scale g from 0 to 13. The squared error
+              exactly on the limit, one above and one below, for every bin shift 0 to 7 in QPSK
+              and in each 16-QAM point class, and the same bins with the test off. A zero
+              numerator, the largest and smallest numerators (a saturated error), CSI 0, 1, 7,
+              8 and 2^29 + 1, and every row of the factor table. The model computes the factor
+              table from its own interpolation coefficients and must give the section's example
+              (5034, 8785, 12537 for data bin 0) and range (4785 to 12537). Then 4,500 random
+              symbols back to back and with gaps, and a reset between symbols. Every bin must
+              take the same number of cycles.
+equalizer     the release cases, with erasure off, then a context clear and the erasure cases in
+              both builds: a burst on the first symbol of streams with no earlier estimate
+              (never judged), erasure off with bursts and a tone (nothing marked), a tone on one
+              QPSK data bin 24 dB over the noise, a tone with every bin shift and smoothing, a
+              burst in mid-hop, a burst on the first symbol of every second hop, two bursts in a
+              row, a rise of the noise from symbol 4 to the end of every second hop (symbols 4
+              to 6 erased, 7 taken as the new level), a burst on antenna A only, a channel that
+              turns 0.34 rad a symbol with window moves, smoothing shift 4 and bursts on
+              symbols 5, 9 and 10 (each CPE within 0.1 rad of the turn since the last clean
+              symbol, and the EVM of the clean symbols from the third of each hop below
+              -20 dB), and three runs with every setting, burst size and tone drawn per job,
+              with window moves, dropped symbols and gaps. Every equalized bin, its erased mark, the CPE with its burst
+              mark (also set on the blind job after a burst on a hop's first symbol), the SNR
+              and the erasure report (one cycle after the job's last bin) must equal the
+              model's. No bin may be erased by the bin test on a hop's first symbol, and the
+              cases that name their burst symbols must find exactly those in the erasure
+              reports.
+demapper      random erased marks on the release stimulus: every bin of 1 symbol in 10, and a
+              quarter of the bins of 2 in 10. An erased bin's LLRs must be zero, while the packet
+              length, TUSER and the decision error of the symbol stay as for any other bin.
+tracking      the release cases, then burst CPEs: the example of the tracking section (late
+              votes from symbol 4, with and without symbol 5 a burst), the same from a hop's
+              first symbol, a burst CPE of 2 rad in mid-hop, and a zero CPE with burst clear
+              after bursts on a hop's first two symbols (left out) and after a clean symbol
+              (used). Every job's shift, NCO phase and increment must equal the model's, the
+              first job with the new shift must be symbol 8 with the burst (7 without), and the
+              job after a burst or a left-out zero CPE must keep the increment of the job
+              before it.
+link_stats    random erasure reports on every link beside the release traffic, the register
+              map's example of 3 erased bins and a burst symbol, reports of no bins and no burst,
+              an acknowledge of the burst cause in the cycle a burst sets it, and the two
+              counters passing 0xFFFF on one link.
+regfile       ERASE_CFG and the erasure page in the address sweeps (reset values, fields, the
+              unmapped words of the diversity build), ERASE_CFG reaching ERASE_ACTIVE and the
+              configuration ports only at the apply strobe, also for a write one cycle before,
+              in and after the apply cycle, the register map's ERASE_COUNT example after a
+              start, a read of ERASE_COUNT in the cycle it moves, and the burst cause on irq.
+============= ==================================================================================
+
+Results
+~~~~~~~
+
+These results come from ``make test TEST=<unit>`` runs in the simulator on the design with
+erasure, one unit at a time. The six tests were also built and run in Verilator 5.052 by the
+coverage script, a few at a time with its --tests option, and passed there. Their coverage
+figures are not given here.
+
+=========== ======= ===========================================================================
+test        runs    result
+=========== ======= ===========================================================================
+eq_decision 4 of 4  about 133,400 decisions a seed, 2,150 of them directed, all equal to the
+                    model, 8 cycles for every bin
+equalizer   4 of 4  1,806 (single) and 1,805 (diversity) jobs a seed, every output equal to the
+                    model. The release cases print the same figures as the release testbench
+                    on the same seeds. The tone's bin was erased on 78 of 78 tested symbols in
+                    the single build and 70 to 71 of 78 in the diversity build, and none of
+                    1,482 other tested bins. The named burst symbols were judged bursts in
+                    every case and no other symbol was, and each of the 4 bursts on a hop's
+                    first symbol was followed by a blind job. With the turn and the bursts the
+                    EVM was -27.6 to -27.7 dB (single) and -29.9 to -30.8 dB (diversity).
+demapper    3 of 3  8,284 to 9,269 erased bins a seed, 271 to 316 symbols erased whole, every
+                    packet equal to the model
+tracking    2 of 2  250 jobs a seed, every one equal to the model, and the shift moved on
+                    symbol 8 with the burst and 7 without
+link_stats  4 of 4  110,368 cycles compared a seed, no mismatch
+regfile     4 of 4  both builds side by side, no mismatch
+=========== ======= ===========================================================================
+
+In the diversity build the tone reaches the two antennas with independent phases, and on some
+symbols the two nearly cancel after combining, so that test asks for at least 80 % of the tested
+symbols there and 95 % in the single build. These bounds check the stimulus, and the false
+erasure target of the requirements is measured at the top level (erase_clean).

@@ -8,11 +8,15 @@ class blx_link_settings;
   rand bit [7:0] acq_threshold;
   rand bit [GAIN_W-1:0] gain_a;
   rand bit [GAIN_W-1:0] gain_b;
+  rand bit erase_en;
+  rand bit [ERASE_SHIFT_W-1:0] erase_bin_shift;
+  rand bit [ERASE_SHIFT_W-1:0] erase_burst_shift;
 
   bit keep_mod;
   bit keep_smoothing;
   bit keep_acq;
   bit keep_gains;
+  bit keep_erase;
   int now_mod16;
   int now_smooth_en;
   int now_smooth_shift;
@@ -20,6 +24,9 @@ class blx_link_settings;
   int now_acq_threshold;
   int now_gain_a;
   int now_gain_b;
+  int now_erase_en;
+  int now_erase_bin_shift;
+  int now_erase_burst_shift;
 
   // Shifts past 4 are valid, but the pilot estimate then lags the phase loop for most of a hop
   // after a cold search, so the sign check would no longer hold. Gains stay within 0.75 to 1.5.
@@ -36,6 +43,10 @@ class blx_link_settings;
     keep_gains -> gain_a == now_gain_a && gain_b == now_gain_b;
     !keep_gains -> gain_a inside {[12'h0C0 : 12'h180]} && gain_b inside {[12'h0C0 : 12'h180]};
   }
+  constraint c_erase {
+    keep_erase -> erase_en == now_erase_en && erase_bin_shift == now_erase_bin_shift &&
+        erase_burst_shift == now_erase_burst_shift;
+  }
 
   function void follow(blx_link_cfg_t settings);
     now_mod16 = settings.mod16;
@@ -45,10 +56,14 @@ class blx_link_settings;
     now_acq_threshold = settings.acq_threshold;
     now_gain_a = settings.gain_a;
     now_gain_b = settings.gain_b;
+    now_erase_en = settings.erase_en;
+    now_erase_bin_shift = settings.erase_bin_shift;
+    now_erase_burst_shift = settings.erase_burst_shift;
     keep_mod = 1;
     keep_smoothing = 1;
     keep_acq = 1;
     keep_gains = 1;
+    keep_erase = 1;
   endfunction
 
   function blx_link_cfg_t value();
@@ -61,6 +76,9 @@ class blx_link_settings;
     settings.acq_threshold = acq_threshold;
     settings.gain_a = gain_a;
     settings.gain_b = gain_b;
+    settings.erase_en = erase_en;
+    settings.erase_bin_shift = erase_bin_shift;
+    settings.erase_burst_shift = erase_burst_shift;
     return settings;
   endfunction
 endclass
@@ -143,6 +161,11 @@ class blx_regs;
   localparam bit [AXIL_ADDR_W-1:0] QUALITY = 12'h30;
   localparam bit [AXIL_ADDR_W-1:0] IRQ_STATUS = 12'h34;
   localparam bit [AXIL_ADDR_W-1:0] IRQ_ENABLE = 12'h38;
+  localparam bit [AXIL_ADDR_W-1:0] ERASE_CFG = 12'h3C;
+
+  // Erasure page, one word per link in each array
+  localparam bit [AXIL_ADDR_W-1:0] ERASE_ACTIVE = 12'h900;
+  localparam bit [AXIL_ADDR_W-1:0] ERASE_COUNT = 12'h980;
 
   localparam int STATUS_IDLE = 0;
   localparam int STATUS_RUNNING = 1;
@@ -151,6 +174,7 @@ class blx_regs;
   localparam int IRQ_DROPPED = 2;
   localparam int IRQ_RETUNE_LATE = 3;
   localparam int IRQ_SKEW_ERROR = 4;
+  localparam int IRQ_BURST = 5;
 
   function new(blx_axil_driver axil, blx_tb_cfg cfg);
     this.axil = axil;
@@ -170,6 +194,19 @@ class blx_regs;
     word[11:8] = settings.miss_limit;
     word[23:16] = settings.acq_threshold;
     return word;
+  endfunction
+
+  static function bit [AXIL_DATA_W-1:0] erase_word(blx_link_cfg_t settings);
+    bit [AXIL_DATA_W-1:0] word;
+    word = '0;
+    word[0] = settings.erase_en;
+    word[6:4] = settings.erase_bin_shift;
+    word[10:8] = settings.erase_burst_shift;
+    return word;
+  endfunction
+
+  static function bit [AXIL_ADDR_W-1:0] erase_reg(bit [AXIL_ADDR_W-1:0] array, int link);
+    return array + AXIL_ADDR_W'(4 * link);
   endfunction
 
   static function bit [AXIL_DATA_W-1:0] gain_word(blx_link_cfg_t settings);
@@ -199,6 +236,19 @@ class blx_regs;
     axil.write(link_reg(link, CFG), cfg_word(settings), resp, cfg_hook);
     axil.write(link_reg(link, GAIN), gain_word(settings), gain_resp, gain_hook);
     if (resp == 2'b00) resp = gain_resp;
+  endtask
+
+  task write_erase_cfg(int link, blx_link_cfg_t settings, output bit [1:0] resp,
+                       input blx_write_hook hook = null);
+    axil.write(link_reg(link, ERASE_CFG), erase_word(settings), resp, hook);
+  endtask
+
+  // Erased bins by the bin test and burst symbols of a link
+  task read_erase_count(int link, output int erased, output int bursts, output bit [1:0] resp);
+    bit [AXIL_DATA_W-1:0] word;
+    axil.read(erase_reg(ERASE_COUNT, link), word, resp);
+    erased = int'(word[15:0]);
+    bursts = int'(word[31:16]);
   endtask
 
   task start(int link, bit [COUNT_W-1:0] boundary_a, bit [COUNT_W-1:0] boundary_b,

@@ -7,6 +7,7 @@ package blx_top_tests_pkg;
 
   typedef class blx_quality_test;
   typedef class blx_blend_test;
+  typedef class blx_erasure_test;
 
   // Knobs each test starts from, before plusargs override them
   function automatic void apply_test_defaults(blx_tb_cfg cfg);
@@ -34,7 +35,7 @@ package blx_top_tests_pkg;
       "shadow": cfg.hops = 5;
       "multi": cfg.num_run_links = 4;
       "smooth": cfg.hops = 4;
-      "load", "full_load", "overflow", "stall", "stop", "cold", "acq", "random": begin
+      "load", "full_load", "overflow", "stall", "stop", "cold", "acq", "random", "erase_load": begin
         cfg.num_run_links = cfg.num_links;
         cfg.hops = 3;
         cfg.period_min = MIN_CYCLES_PER_SAMPLE;
@@ -57,7 +58,7 @@ package blx_top_tests_pkg;
           end
           "stop": cfg.follow_drops = 1;
           "cold": cfg.hops = 4;
-          "load": cfg.hops = 4;
+          "load", "erase_load": cfg.hops = 4;
           "random": begin
             cfg.hops = 8;
             cfg.align_streams = 0;
@@ -214,13 +215,22 @@ package blx_top_tests_pkg;
                seed);
     endtask
 
-    // The hooks hand each word to the transmitter and the model in the write's own cycle
+    // The hooks hand each word to the transmitter and the model in the write's own cycle.
+    // ERASE_CFG is written only when its fields change, so a test that leaves erasure alone
+    // makes the same accesses as before the feature.
     task write_shadow(int link, blx_link_cfg_t settings);
       bit [1:0] resp;
       blx_settings_hook cfg_hook;
       blx_settings_hook gain_hook;
-      cfg_hook  = new(env, link, 1'b0, settings);
-      gain_hook = new(env, link, 1'b1, settings);
+      blx_settings_hook erase_hook;
+      if (cfg.erase_on) settings.erase_en = 1'b1;
+      if (regs.erase_word(settings) != regs.erase_word(env.links[link].cfg_shadow)) begin
+        erase_hook = new(env, link, blx_settings_hook::ERASE_PART, settings);
+        regs.write_erase_cfg(link, settings, resp, erase_hook);
+        check_resp(resp, "erasure settings write");
+      end
+      cfg_hook  = new(env, link, blx_settings_hook::CFG_PART, settings);
+      gain_hook = new(env, link, blx_settings_hook::GAIN_PART, settings);
       regs.write_link_cfg(link, settings, resp, cfg_hook, gain_hook);
       check_resp(resp, "shadow write");
     endtask
@@ -229,22 +239,29 @@ package blx_top_tests_pkg;
     // from a few cycles after it. Reads that land in between decide nothing.
     task check_active(int link, int hop_index, bit [AXIL_DATA_W-1:0] old_word,
                       bit [AXIL_DATA_W-1:0] new_word);
+      check_active_at(regs.link_reg(link, regs.CFG_ACTIVE), "CFG_ACTIVE", link, hop_index, old_word,
+                      new_word);
+    endtask
+
+    task check_active_at(bit [AXIL_ADDR_W-1:0] addr, string name, int link, int hop_index,
+                         bit [AXIL_DATA_W-1:0] old_word, bit [AXIL_DATA_W-1:0] new_word);
       bit [AXIL_DATA_W-1:0] word;
       bit [1:0] resp;
       longint read_cycle;
       longint apply_cycle;
       blx_tx_hop hop;
       hop = env.links[link].hops[hop_index];
-      env.axil.read_at(regs.link_reg(link, regs.CFG_ACTIVE), word, resp, read_cycle);
-      check_resp(resp, "CFG_ACTIVE read");
+      env.axil.read_at(addr, word, resp, read_cycle);
+      check_resp(resp, {name, " read"});
       apply_cycle =
           env.samples.cycle_of(env.links[link].stream(0), hop.slot.count_at(hop.slot.apply_pos()));
       if (apply_cycle < 0 || read_cycle <= apply_cycle) begin
         conclusive++;
         if (word != old_word)
           fail($sformatf(
-               "hop %0d: CFG_ACTIVE reads %h before the apply point, expected %h",
+               "hop %0d: %s reads %h before the apply point, expected %h",
                hop.slot.hop,
+               name,
                word,
                old_word
                ));
@@ -252,8 +269,9 @@ package blx_top_tests_pkg;
         conclusive++;
         if (word != new_word)
           fail($sformatf(
-               "hop %0d: CFG_ACTIVE reads %h after the apply point, expected %h",
+               "hop %0d: %s reads %h after the apply point, expected %h",
                hop.slot.hop,
+               name,
                word,
                new_word
                ));
@@ -291,6 +309,8 @@ package blx_top_tests_pkg;
         "smooth": test_smooth();
         "evm", "pilot_null", "smooth_cold": blx_quality_test::run_in(env, errors);
         "blend": blx_blend_test::run_in(env, errors);
+        "erase_clean", "erase_tone", "erase_burst", "erase_enable", "erase_load":
+        blx_erasure_test::run_in(env, errors);
         default: $fatal(1, "unknown test %s", cfg.test_name);
       endcase
       finish();
@@ -820,6 +840,7 @@ package blx_top_tests_pkg;
   `include "blx_top_load_tests.svh"
   `include "blx_top_quality_tests.svh"
   `include "blx_top_blend_tests.svh"
+  `include "blx_top_erasure_tests.svh"
   `include "blx_top_corner_tests.svh"
   `include "blx_top_random_tests.svh"
 endpackage
