@@ -782,15 +782,17 @@ module tb_regfile_bench
     if ({model.stats.bursts[link], model.stats.erased_bins[link]} != 32'h0001_0003) begin
       fail("model: erasure counts of the register map's example");
     end
-    // A read whose address is taken in the cycle the bin count moves
+    // A read whose read cycle, the one after its address handshake, is the cycle the bin count
+    // moves
     begin
       bit [31:0] expected_data;
       bit [ 1:0] expected_resp;
       model.read(ADDR_ERASE_COUNT + 4 * link, expected_data, expected_resp);
       s_axil_arvalid = 1'b1;
       s_axil_araddr  = AXIL_ADDR_W'(ADDR_ERASE_COUNT + 4 * link);
-      erase_report(link, 5, 1'b0);
+      @(negedge clk);
       s_axil_arvalid = 1'b0;
+      erase_report(link, 5, 1'b0);
       s_axil_rready  = 1'b1;
       do @(posedge clk); while (s_axil_rvalid !== 1'b1);
       if (s_axil_rdata !== expected_data) begin
