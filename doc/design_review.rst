@@ -158,3 +158,72 @@ Second review
      - A dropped symbol is a one-beat packet with the modulation and miss fields zero, and its
        hop and symbol numbers come from the run.
      - top_stall checks the header of every dropped packet, and the demapper and scheduler unit tests cover dropped packets.
+
+Review of the later work
+------------------------
+
+The plan for the work after the first release (acquisition over multipath and decision feedback
+in the equalizer) was reviewed the same way, by a reviewer who had the requirements, the plan
+and the released specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - L1
+     - With the timing at the start of a four-lag window, taps land at 0 to +3 from it, and +3 is
+       outside the interpolation's range of -1 to +2. Two paths two samples apart pick the early
+       window on most hops, and a flat channel at 8 dB on some, so the first data symbols of such
+       hops leave with confident wrong LLRs while the hop counts as acquired.
+     - high
+     - The timing is one sample after the earliest strong lag of the peak window (acquisition
+       section), so every path that the window gathers sits at -1 to +2 from it, and a weaker
+       echo up to three samples late does too.
+     - acq_pool counts every hit that leaves a path outside -1 to +2 and fails on one (echoes of
+       0.33 and 0.5 one and two samples late, equal paths 1 to 3 apart, paths at both ends of
+       the span). top_acq_multipath and top_acq_multipath_div check every acquired hop's
+       first data symbols against the hop's later symbols, and fail today for the reason in the
+       README's known issues.
+   * - L2
+     - At 15 dB the 3-degree steady test on the common phase step passes on about a quarter of
+       symbols, so clearing the decision-directed state on every unusable step would clear it on
+       three symbols in four.
+     - high
+     - The state is cleared only at the hop start and on a dropped or burst symbol, and an
+       unusable step skips the blend but keeps the state.
+     - None yet. Decision-directed tracking is not built.
+   * - L3
+     - A burst symbol still sends its common phase and timing vote to tracking. Its angle is
+       random, so the loop frequency moves by up to about 2 kHz for the rest of the hop.
+     - high
+     - A burst symbol's CPE goes to tracking marked as a burst, which makes no loop update, and
+       its timing vote is held until that CPE and then dropped (tracking section).
+     - The tracking unit test sends burst CPEs and checks the loop and the shift against its
+       model. top_erase_burst and top_erase_burst_div compare the CSI and wrong signs of the
+       symbols after a burst with the same run without it.
+   * - L4
+     - The normalized decision error carries the channel estimate's noise scaled by the point's
+       power, so a fixed threshold erases 1 to 7 percent of clean bins, outer 16-QAM points
+       most.
+     - high
+     - The bin test is scaled per data bin and decision magnitude by a factor table, no bin is
+       erased while the noise estimate rests on one symbol, and the false erasure rate is a
+       stated target (equalizer section).
+     - eq_decision checks the factor table and the limit compare on each side for every shift.
+       top_erase_clean_8db, top_erase_clean_30db and their diversity lines count the erased
+       bins of clean links (outer 16-QAM points and first symbols apart) against 0.1 percent.
+   * - L5
+     - A burst on a hop's first data symbol seeds the hop's noise estimate and leaves it 6 to 17
+       dB high for the rest of the hop.
+     - high
+     - The first data symbol of a hop is judged against the estimate carried over from the
+       previous hop, and after a burst there the next clean symbol updates that estimate instead
+       of restarting it.
+     - The equalizer unit test has bursts on a hop's first symbol. top_erase_burst and
+       top_erase_burst_div put a three-symbol burst on a hop's first data symbol and check the
+       CSI of the symbols after it against the run without the burst.
