@@ -184,9 +184,9 @@ and the released specification.
      - The timing is one sample after the earliest strong lag of the peak window (acquisition
        section), so every path that the window gathers sits at -1 to +2 from it, and a weaker
        echo up to three samples late does too.
-     - acq_pool counts every hit that leaves a path outside -1 to +2 and fails on one (echoes of
-       0.33 and 0.5 one and two samples late, equal paths 1 to 3 apart, paths at both ends of
-       the span). top_acq_multipath and top_acq_multipath_div check every acquired hop's
+     - acq_pool counts a hit that leaves a path outside -1 to +2 as not acquired, in cases with
+       echoes of 0.33 and 0.5 one and two samples late, equal paths 1 to 3 apart and paths at
+       both ends of the span, and an equal-path case fails on any such hit. top_acq_multipath and top_acq_multipath_div check every acquired hop's
        first data symbols against the hop's later symbols, and fail today for the reason in the
        README's known issues.
    * - L2
