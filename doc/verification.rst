@@ -502,8 +502,8 @@ erase_clean   8 links over 10 hops without interference, erasure on, QPSK and   
               of the symbols judged bursts, on at least 10,000 bins per modulation
               and 1,000 symbols. The counts of first and later symbols of the hops
               are printed apart. At 8 dB and 30 dB, both builds, once with the
-              reset shifts and once with the shifts that the equalizer section
-              chooses (t = 4, b = 3, the top_erase_clean_t4b3 lines).
+              reset shifts (t = 4, b = 3) and once with the same shifts given by
+              plusargs (the top_erase_clean_t4b3 lines).
 erase_tone    one link with a tone 20 dB over the noise on a data bin on every     bin erasure
               hop, run with erasure off and then, after a reset, on the same
               samples with erasure on. The tone's bin must be erased on at least
@@ -689,40 +689,41 @@ steady-step gate. The diversity build was not run in Verilator on its own.
 Erasure results
 ~~~~~~~~~~~~~~~
 
-The erasure lines were run with ``make test TEST=<line>`` in the simulator, two at a time, on
-the design with erasure. Every packet and every equalized bin with its erased mark was identical
-to the model's in every line, and ERASE_COUNT and the burst cause agreed with the model in each.
-Where a line fails, the table says so.
+The erasure lines were run with ``make test TEST=<line>`` in the simulator, two or three at a
+time, on the design with erasure and the reset shifts t = 4 and b = 3. Every packet and every
+equalized bin with its erased mark was identical to the model's in every line, and ERASE_COUNT
+and the burst cause agreed with the model in each. Where a line fails, the table says so.
 
 ================================================ ============================== ==============================
 measure (line)                                   single build                   diversity build
 ================================================ ============================== ==============================
-clean bins erased at 8 dB, reset shifts t = 3, b QPSK 0 of 10,640, 16-QAM 1 of  QPSK 10 of 10,640, 16-QAM 20
-= 2 (top_erase_clean_8db, _div_8db), target 0.1  10,640, corners 1 of 2,589,    of 10,640 (0.19 %), corners 5
-%                                                passes                         of 2,584, fails
-clean symbols judged bursts at 8 dB, reset       0 of 1,064                     1 of 1,064
+clean bins erased at 8 dB, reset shifts          QPSK 0 of 10,640, 16-QAM 0 of  QPSK 0 of 10,640, 16-QAM 0 of
+(top_erase_clean_8db, _div_8db), target 0.1 %    10,640, corners 0 of 2,589,    10,640, corners 0 of 2,584,
+                                                 passes                         passes
+clean symbols judged bursts at 8 dB, reset       0 of 1,064                     0 of 1,064
 shifts, target 0.1 %
-clean bins erased at 30 dB, reset shifts         QPSK 39 of 10,640 (0.37 %),    QPSK 11 of 10,640 (0.10 %),
-(top_erase_clean_30db, _div_30db)                16-QAM 49 of 10,640 (0.46 %),  16-QAM 57 of 10,640 (0.54 %),
-                                                 corners 11 of 2,682, fails     corners 12 of 2,554, fails
-clean symbols judged bursts at 30 dB, reset      3 of 1,064, one of them a      2 of 1,064
-shifts                                           first symbol
+clean bins erased at 30 dB, reset shifts         QPSK 0 of 10,640, 16-QAM 0 of  QPSK 0 of 10,640, 16-QAM 1 of
+(top_erase_clean_30db, _div_30db)                10,640, corners 0 of 2,682,    10,640 (0.01 %), corners 1 of
+                                                 passes                         2,554, passes
+clean symbols judged bursts at 30 dB, reset      0 of 1,064                     0 of 1,064
+shifts
 clean bins erased at 8 dB and 30 dB, t = 4, b =  0 and 0 of 21,280, no burst,   0 and 1 of 21,280 (a 16-QAM
-3 (top_erase_clean_t4b3 lines)                   passes                         corner), no burst, passes
-tone's bin erased after the first symbol of each QPSK 513 of 513, 123 and 10,   QPSK 513 of 513, 127 and 7,
-hop, and wrong-sign LLRs of magnitude 8 or more  16-QAM 512 of 512, 168 and 12, passes
+3 by plusargs (top_erase_clean_t4b3 lines)       passes                         corner), no burst, passes
+tone's bin erased after the first symbol of each QPSK 512 of 513, 123 and 10,   QPSK 513 of 513, 127 and 7,
+hop, and wrong-sign LLRs of magnitude 8 or more  16-QAM 509 of 513, 168 and 16, passes
 with erasure off and on, flat channel, 40 hops   passes
 (top_erase_tone, _qam, _div)
-the same in the two-path channel, 16 hops        198 of 201 (98.5 %), 27 and 5, \-
+the same in the two-path channel, 16 hops        194 of 201 (96.5 %), 27 and 9, \-
 (top_erase_tone_fade)                            fails
-tone on a pilot, 8 hops, reported only           855 bins erased in 105         790 bins erased in 105
-(top_erase_tone_pilot, _div)                     symbols, data bins 1 to 3 on   symbols, one symbol judged a
-                                                 97 each, 77 and 6 wrong LLRs   burst, 139 and 47 wrong LLRs
+tone on a pilot, 8 hops, reported only           640 bins erased in 105         541 bins erased in 105
+(top_erase_tone_pilot, _div)                     symbols, data bins 1 to 7 on   symbols, no burst, 139 and 87
+                                                 89 to 96 each, 77 and 14       wrong LLRs
+                                                 wrong LLRs
 burst symbols erased whole (top_erase_burst,     6 of 6                         6 of 6
 _div)
-clean symbols after the bursts, mean CSI against up to 1.34 dB (hop 2 symbol 3, within 0.53 dB, 0 and 0 wrong
-the run without, target 1 dB, and wrong-sign     after the first-symbol burst), LLRs, passes
-LLRs                                             0 and 0 wrong LLRs, fails
+clean symbols after the bursts, mean CSI against within 0.40 dB, 0 and 0 wrong  within 0.51 dB, 0 and 0 wrong
+the run without, target 1 dB, and wrong-sign     LLRs, passes                   LLRs, passes
+LLRs
 erasure written mid-hop (top_erase_enable)       no bin erased in hops 0, 1 and \-
                                                  3, 13 in hop 2
 target link alone and under load with erasure    49 of 49 identical             49 of 49 identical
@@ -735,17 +736,15 @@ target 1,500 cycles (top_full_load_erase, _div)
 ================================================ ============================== ==============================
 
 The float model of the same algorithms, run on the samples of the tone and burst runs with
-erasure on, agreed with the design on every burst verdict. Of the bins the bin test erased it
-found 521 of the design's 522 in top_erase_tone and 519 of 520 in top_erase_tone_qam, with one
-bin of its own in the latter. In the two-path tone run, the three symbols that escaped are those
-of one hop where the second path fades the tone's bin, so the tone moves the point near another
-QPSK point. The float model misses the same ones.
+erasure on, agreed with the design on every burst verdict and on every bin the bin test erased
+in top_erase_tone, _qam, _div and _fade. With the tone on a pilot it erased 3 bins more than the
+design in the single build, and 2 bins the design did not (and missed 2 of its bins) in the
+diversity build.
 
-The shifts of the reset values miss the false erasure target at 30 dB in both builds and at 8 dB
-in the diversity build. Most of these erasures come from small impairments (residual CFO and the
-channel estimate) rather than from the noise, since the same runs at 8 dB single build erase a
-single bin. With the shifts that the equalizer section chooses as its defaults every clean line
-passes.
+In the two-path tone run, the 7 symbols that escaped lie on hops 4 and 5, where the second path
+fades the tone's bin, so the tone moves the point near another QPSK point. The float model
+misses the same ones, so the design follows the equalizer section there, and the line fails on
+the limit of the bin test that the section describes.
 
 Erasure unit tests
 ------------------
@@ -773,9 +772,12 @@ equalizer     the release cases, with erasure off, then a context clear and the 
               both builds: a burst on the first symbol of streams with no earlier estimate
               (never judged), erasure off with bursts and a tone (nothing marked), a tone on one
               QPSK data bin 24 dB over the noise, a tone with every bin shift and smoothing, a
-              burst in mid-hop, a burst on the first symbol of every second hop, two bursts in a
-              row, a rise of the noise from symbol 4 to the end of every second hop (symbols 4
-              to 6 erased, 7 taken as the new level), a burst on antenna A only, a channel that
+              burst in mid-hop, a burst on the first symbol of every second hop (the next
+              symbol updates the estimate carried from the hop before), two bursts in a row,
+              three bursts in a row followed by clean symbols (the first clean one updates the
+              estimate from before the run), a rise of the noise from symbol 4 to the end of
+              every second hop (symbols 4 to 6 erased, 7 taken as the new level), a burst on
+              antenna A only, a channel that
               turns 0.34 rad a symbol with window moves, smoothing shift 4 and bursts on
               symbols 5, 9 and 10 (each CPE within 0.1 rad of the turn since the last clean
               symbol, and the EVM of the clean symbols from the third of each hop below
@@ -821,14 +823,14 @@ test        runs    result
 =========== ======= ===========================================================================
 eq_decision 4 of 4  about 133,400 decisions a seed, 2,150 of them directed, all equal to the
                     model, 8 cycles for every bin
-equalizer   4 of 4  1,806 (single) and 1,805 (diversity) jobs a seed, every output equal to the
+equalizer   4 of 4  1,852 jobs a seed in each build, every output equal to the
                     model. The release cases print the same figures as the release testbench
                     on the same seeds. The tone's bin was erased on 78 of 78 tested symbols in
                     the single build and 70 to 71 of 78 in the diversity build, and none of
                     1,482 other tested bins. The named burst symbols were judged bursts in
                     every case and no other symbol was, and each of the 4 bursts on a hop's
                     first symbol was followed by a blind job. With the turn and the bursts the
-                    EVM was -27.6 to -27.7 dB (single) and -29.9 to -30.8 dB (diversity).
+                    EVM was -26.8 to -27.0 dB (single) and -30.0 to -30.7 dB (diversity).
 demapper    3 of 3  8,284 to 9,269 erased bins a seed, 271 to 316 symbols erased whole, every
                     packet equal to the model
 tracking    2 of 2  250 jobs a seed, every one equal to the model, and the shift moved on
