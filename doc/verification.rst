@@ -523,9 +523,8 @@ erase_clean   8 links over 10 hops without interference, erasure on, QPSK and   
               modulation and of the 16-QAM corner points erased, and at most 0.1 %
               of the symbols judged bursts, on at least 10,000 bins per modulation
               and 1,000 symbols. The counts of first and later symbols of the hops
-              are printed apart. At 8 dB and 30 dB, both builds, once with the
-              reset shifts (t = 4, b = 3) and once with the same shifts given by
-              plusargs (the top_erase_clean_t4b3 lines).
+              are printed apart. At 8 dB and 30 dB, both builds, with the reset
+              shifts (t = 4, b = 3).
 erase_tone    one link with a tone 20 dB over the noise on a data bin on every     bin erasure
               hop, run with erasure off and then, after a reset, on the same
               samples with erasure on. The tone's bin must be erased on at least
@@ -745,8 +744,6 @@ clean bins erased at 30 dB, reset shifts         QPSK 0 of 10,640, 16-QAM 0 of  
                                                  passes                         2,554, passes
 clean symbols judged bursts at 30 dB, reset      0 of 1,064                     0 of 1,064
 shifts
-clean bins erased at 8 dB and 30 dB, t = 4, b =  0 and 0 of 21,280, no burst,   0 and 1 of 21,280 (a 16-QAM
-3 by plusargs (top_erase_clean_t4b3 lines)       passes                         corner), no burst, passes
 tone's bin erased after the first symbol of each QPSK 512 of 513, 123 and 10,   QPSK 513 of 513, 127 and 7,
 hop, and wrong-sign LLRs of magnitude 8 or more  16-QAM 509 of 513, 168 and 16, passes
 with erasure off and on, flat channel, 40 hops   passes

@@ -516,11 +516,12 @@ The estimate of a hop's second symbol rests on 16 null bins, so the true noise i
   time. With b = 3 it is 0.007%, and later symbols are far lower. A burst 20 dB over the noise
   gives S / N near 100, well above 8.
 
-The top-level clean-link test at 30 dB (``make test TEST=top_erase_clean_30db``), run with t = 3
-and b = 2, erased 0.37% of clean QPSK bins and 0.46% of clean 16-QAM bins and judged 0.28% of
-clean symbols bursts, so the real impairments at high SNR add to the noise more than the
-calculation assumes. The same test with t = 4 and b = 3 given by its plusargs erased no clean
-bin and judged no burst, at 30 dB and at 8 dB.
+The top-level clean-link test at 30 dB (top_erase_clean_30db), run once by hand with
+``+ERASE_BIN_SHIFT=3 +ERASE_BURST_SHIFT=2`` added, erased 0.37% of clean QPSK bins and 0.46% of
+clean 16-QAM bins and judged 0.28% of clean symbols bursts, so the real impairments at high SNR
+add to the noise more than the calculation assumes. At the reset values t = 4 and b = 3 the same
+lines in ``make test`` erase no clean bin in the single build and judge no burst, at 30 dB and at
+8 dB.
 
 A run limit of three lets a three-symbol burst be erased whole. With a limit of two the third
 symbol of such a burst would restart the estimate at the burst's level and leave the clean
