@@ -152,7 +152,7 @@ $(addprefix elab-,$(BUILDS)): elab-%: filelists
 
 # Mutants of the units listed in dv/mutants/units.txt, each run on its own copy of the tree
 mutants:
-	python3 scripts/run_mutants.py --jobs $(JOBS)
+	python3 scripts/run_mutants.py --jobs $(JOBS) $(if $(MUTANT_IDS),--ids $(MUTANT_IDS))
 
 clean:
 	rm -rf $(BUILD)

@@ -87,6 +87,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=int, default=600, help="wall-clock limit per test run, seconds")
+    parser.add_argument("--ids", help="comma-separated row ids to run instead of the whole table")
     args = parser.parse_args()
 
     if not TABLE.is_file() or not UNITS.is_file():
@@ -95,6 +96,9 @@ def main():
         return 1
     units = {line.split("#", 1)[0].strip() for line in UNITS.read_text().splitlines()} - {""}
     rows = [row for row in read_rows() if row["unit"] in units]
+    if args.ids:
+        wanted = set(args.ids.split(","))
+        rows = [row for row in rows if row["id"] in wanted]
     if not rows:
         print("no mutants for the units in dv/mutants/units.txt")
         print("0 passed, 1 failed")
