@@ -14,11 +14,11 @@ bind blx_hop_seq blx_hop_seq_checker #(
 );
 
 bind blx_hop_link blx_hop_link_checker #(
-    .NUM_ANTENNAS(NUM_ANTENNAS),
-    .LINK        (LINK)
+    .NUM_ANTENNAS(NUM_ANTENNAS)
 ) u_hop_link_checker (
     .clk              (clk),
     .rst_n            (rst_n),
+    .link_index       (link_index),
     .sync_fire        (sync_fire),
     .sync_left        (sync_left),
     .new_closed       (new_closed),

@@ -8,11 +8,11 @@ module blx_hop_link
   import blx_pkg::*;
   import blx_hop_pkg::*;
 #(
-    parameter int NUM_ANTENNAS = 1,
-    parameter int LINK = 0
+    parameter int NUM_ANTENNAS = 1
 ) (
-    input logic clk,
-    input logic rst_n,
+    input logic              clk,
+    input logic              rst_n,
+    input logic [LINK_W-1:0] link_index,
 
     input logic                         tick_valid,
     input logic                         tick_antenna,
@@ -550,7 +550,7 @@ module blx_hop_link
   assign event_pending = pend_sync_q || (pend_data_count_q != '0);
 
   always_comb begin
-    event_head.link = LINK_W'(LINK);
+    event_head.link = link_index;
     if (head_is_data) begin
       event_head.kind   = EV_DATA;
       event_head.hop    = pend_data_hop_q;

@@ -4,11 +4,11 @@ module blx_hop_link_checker
   import blx_pkg::*;
   import blx_hop_pkg::*;
 #(
-    parameter int NUM_ANTENNAS = 1,
-    parameter int LINK = 0
+    parameter int NUM_ANTENNAS = 1
 ) (
     input logic                           clk,
     input logic                           rst_n,
+    input logic        [      LINK_W-1:0] link_index,
     input logic                           sync_fire,
     input logic                           sync_left,
     input logic        [    SYMBOL_W-1:0] new_closed,
@@ -37,13 +37,13 @@ module blx_hop_link_checker
   // Events are queued, never dropped
   a_no_lost_sync :
   assert property (@(posedge clk) disable iff (!rst_n) !(sync_fire && sync_left))
-  else $error("link %0d: sync event lost, one still queued", LINK);
+  else $error("link %0d: sync event lost, one still queued", link_index);
 
   a_no_lost_data :
   assert property (@(posedge clk) disable iff (!rst_n)
     (new_closed != '0 && data_left != '0) |->
         (pend_data_hop_q == cur_hop && pend_data_epoch_q == cur_epoch))
-  else $error("link %0d: data event of a newer hop while an older one is queued", LINK);
+  else $error("link %0d: data event of a newer hop while an older one is queued", link_index);
 
   a_closed_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -53,7 +53,12 @@ module blx_hop_link_checker
   a_result_matches :
   assert property (@(posedge clk) disable iff (!rst_n) result_valid |-> result_take)
   else
-    $error("link %0d: search result for hop %0d epoch %0d ignored", LINK, result_hop, result_epoch);
+    $error(
+        "link %0d: search result for hop %0d epoch %0d ignored",
+        link_index,
+        result_hop,
+        result_epoch
+    );
 
   a_offset_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) result_take && result_hit |-> int'($signed(
@@ -65,7 +70,10 @@ module blx_hop_link_checker
   // Every hop has its outcome before its latest apply point
   a_outcome_before_apply :
   assert property (@(posedge clk) disable iff (!rst_n) !apply_forced)
-  else $error("link %0d: hop %0d reached its apply point without a search outcome", LINK, cur_hop);
+  else
+    $error(
+        "link %0d: hop %0d reached its apply point without a search outcome", link_index, cur_hop
+    );
 
   a_position_bounded :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -76,14 +84,14 @@ module blx_hop_link_checker
     a_diff_follows_tick :
     assert property (@(posedge clk) disable iff (!rst_n) diff_pending_q[a] |->
         diff_valid && (NUM_ANTENNAS == 1 || diff_antenna == 1'(a)))
-    else $error("link %0d: count difference of stream %0d missing", LINK, a);
+    else $error("link %0d: count difference of stream %0d missing", link_index, a);
   end
 
   a_link_pos_later_stream :
   assert property (@(posedge clk) disable iff (!rst_n)
     link_pos == ((NUM_ANTENNAS == 1 || pos_q[0] < pos_q[NUM_ANTENNAS-1]) ? pos_q[0] :
         pos_q[NUM_ANTENNAS-1]))
-  else $error("link %0d: link position is not that of its later stream", LINK);
+  else $error("link %0d: link position is not that of its later stream", link_index);
 
 endmodule
 `endif

@@ -188,11 +188,11 @@ module blx_hop_seq
       assign event_presented = hop_sched_event_valid && (hop_sched_event.link == LINK_W'(k));
 
       blx_hop_link #(
-          .NUM_ANTENNAS(NUM_ANTENNAS),
-          .LINK        (k)
+          .NUM_ANTENNAS(NUM_ANTENNAS)
       ) u_link (
           .clk            (clk),
           .rst_n          (rst_n),
+          .link_index     (LINK_W'(k)),
           .tick_valid     (tick_valid_s1 && (tick_link_s1 == LINK_W'(k))),
           .tick_antenna   (tick_antenna_s1),
           .diff_valid     (diff_valid_s2 && (diff_link_s2 == LINK_W'(k))),
