@@ -1,15 +1,19 @@
 // Random regression over every link of the build
 
+// The draws below give each action its share through a roll alone and decide in post_randomize.
+// Under Verilator a constraint of the form x == (roll < pct ? a : b) did not keep those shares,
+// and left near landings and early cold restarts out altogether.
+
 // What a link does in one hop, besides receiving it
 class blx_hop_plan;
   rand int settings_roll;
   rand int cold_roll;
   rand int stop_roll;
   rand int probe_roll;
-  rand bit change_settings;
-  rand bit cold;
-  rand bit stop;
-  rand bit start_probe;
+  bit change_settings;
+  bit cold;
+  bit stop;
+  bit start_probe;
 
   int settings_pct = 50;
   int cold_pct = 15;
@@ -23,23 +27,63 @@ class blx_hop_plan;
     stop_roll inside {[0 : 99]};
     probe_roll inside {[0 : 99]};
   }
-  constraint c_actions {
-    change_settings == (settings_roll < settings_pct);
-    cold == (cold_roll < cold_pct);
-    stop == (stop_allowed && stop_roll < stop_pct);
-    start_probe == (probe_roll < probe_pct);
-  }
+
+  function void post_randomize();
+    change_settings = settings_roll < settings_pct;
+    cold = cold_roll < cold_pct;
+    stop = stop_allowed && stop_roll < stop_pct;
+    start_probe = probe_roll < probe_pct;
+  endfunction
 endclass
 
 // Whether a link carries a signal or noise alone
 class blx_link_role;
   rand int roll;
-  rand bit silent;
+  bit silent;
+  bit silent_allowed = 1;
   int silent_pct = 20;
-  constraint c_role {
-    roll inside {[0 : 99]};
-    silent == (roll < silent_pct);
+
+  constraint c_role {roll inside {[0 : 99]};}
+
+  function void post_randomize();
+    silent = silent_allowed && roll < silent_pct;
+  endfunction
+endclass
+
+// Where a command lands in a hop: within two positions of the apply point in near_pct percent of
+// the draws, where that fits between first and last, and anywhere between them otherwise
+class blx_apply_landing;
+  rand int near_roll;
+  rand int near_offset;
+  rand int free_position;
+  int first;
+  int last;
+  int apply_pos;
+  int near_pct;
+  int position;
+
+  constraint c_draw {
+    near_roll inside {[0 : 99]};
+    near_offset inside {[-2 : 2]};
+    free_position inside {[first : last]};
   }
+
+  function void post_randomize();
+    int near_position;
+    near_position = apply_pos + near_offset;
+    position = free_position;
+    if (near_roll < near_pct && near_position >= first && near_position <= last) begin
+      position = near_position;
+    end
+  endfunction
+
+  // Draws a landing between first and last
+  function int draw(int first, int last);
+    this.first = first;
+    this.last  = last;
+    if (!randomize()) $fatal(1, "no landing between %0d and %0d", first, last);
+    return position;
+  endfunction
 endclass
 
 // One stream pair fed too fast for part of a hop, and one output stall long enough to drop
@@ -73,6 +117,8 @@ class blx_overload_plan;
 endclass
 
 class blx_random_test extends blx_load_test;
+  localparam int LAST_POSITION = NOMINAL_SLOT_LEN + 2 * MAX_OFFSET;
+
   int overfed;
   int dropped_before[MAX_LINKS];
   int stops;
@@ -128,8 +174,8 @@ class blx_random_test extends blx_load_test;
       blx_link_role role;
       link = cfg.run_links[i];
       role = new();
-      if (!role.randomize() with {local::link == local::overfed -> !silent;})
-        $fatal(1, "no role for link %0d", link);
+      role.silent_allowed = link != overfed;
+      if (!role.randomize()) $fatal(1, "no role for link %0d", link);
       env.links[link].drops_allowed = 1 << 20;
       if (role.silent) begin
         env.links[link].silent = 1;
@@ -189,7 +235,7 @@ class blx_random_test extends blx_load_test;
   // One link's hops, with its actions of each hop in position order
   task run_link(int link);
     blx_hop_plan plan;
-    blx_landing where;
+    blx_apply_landing where;
     bit stopped_once;
     int hop_index;
     plan = new();
@@ -211,23 +257,19 @@ class blx_random_test extends blx_load_test;
 
       // Settings writes and cold restarts land around the apply point, the rest inside the hop
       if (plan.change_settings) begin
-        if (!where.randomize() with {position >= 210;}) $fatal(1, "no landing");
-        positions.push_back(where.position);
+        positions.push_back(where.draw(210, LAST_POSITION));
         kinds.push_back(0);
       end
       if (plan.cold) begin
-        if (!where.randomize() with {position >= 210;}) $fatal(1, "no landing");
-        positions.push_back(where.position);
+        positions.push_back(where.draw(210, LAST_POSITION));
         kinds.push_back(1);
       end
       if (plan.start_probe) begin
-        if (!where.randomize() with {position inside {[210 : 600]};}) $fatal(1, "no landing");
-        positions.push_back(where.position);
+        positions.push_back(where.draw(210, 600));
         kinds.push_back(2);
       end
       if (plan.stop) begin
-        if (!where.randomize() with {position inside {[210 : 600]};}) $fatal(1, "no landing");
-        positions.push_back(where.position);
+        positions.push_back(where.draw(210, 600));
         kinds.push_back(3);
       end
 
