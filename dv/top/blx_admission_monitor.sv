@@ -164,6 +164,7 @@ module blx_admission_monitor
       note($sformatf("link %0d admitted with %0d beats against %0d credits", link, beats,
                      view_credits));
     end
+    /* verilator unroll_disable */
     for (int other = 0; other < NUM_LINKS; other++) begin
       if (other == link || !view[other].candidate) continue;
       if (view[other].age + AGE_MARGIN >= view[link].age) continue;
@@ -207,6 +208,7 @@ module blx_admission_monitor
         end
       end
       if (!fft_sched_ready) offer_used = 0;
+      /* verilator unroll_disable */
       for (int link = 0; link < NUM_LINKS; link++) begin
         if (!sched_stats_dropped[link]) continue;
         if (group[link].size() > 0 && (!sched_demap_drop_valid ||
@@ -260,6 +262,7 @@ module blx_admission_monitor
 
       // View of this cycle
       view_credits = credits;
+      /* verilator unroll_disable */
       for (int link = 0; link < NUM_LINKS; link++) begin
         int needs;
         view[link].candidate = 0;
