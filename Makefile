@@ -13,7 +13,6 @@ TEST_TIMEOUT ?= 900
 
 include $(sort $(wildcard tools/*.mk))
 include formal/formal.mk
-include cov/coverage.mk
 
 COMMON_MODULES := blx_ram_1r1w blx_ram_1rw blx_sync_fifo blx_rr_arbiter blx_reset_sync \
   blx_init_seq blx_cordic_vec blx_axis_checker blx_axil_checker
@@ -156,3 +155,6 @@ mutants:
 
 clean:
 	rm -rf $(BUILD)
+
+# Coverage reads the test lists above
+include cov/coverage.mk

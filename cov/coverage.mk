@@ -1,12 +1,80 @@
 # Line and branch coverage of the RTL with Verilator, over the unit and top-level tests
 
-BUILD ?= build
-JOBS ?= $(shell nproc)
 COV_BUILD ?= $(BUILD)/cov
+COV_TIMEOUT ?= 1200
+COV_VERILATOR := verilator --cc --exe --main --timing --assert --coverage-line --coverage-user -Wno-lint \
+  -Wno-style -Wno-SYMRSVDWORD -Wno-ZERODLY --prefix Vtb -o Vtb
+
+# The top-level models split their long functions and files, so that make can compile the pieces
+# side by side in the job slots it shares with the runs. They are compiled at -O1, which took a
+# quarter of the CPU time of Verilator's -Os and simulated as fast, and their run-once code at -O0.
+# The unit models are not optimized, because their runs are short.
+COV_SPLIT := --output-split 20000 --output-split-cfuncs 2000 --output-groups 24
+COV_OPT_top := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+COV_OPT_unit := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 
 .PHONY: coverage
+.PRECIOUS: $(COV_BUILD)/bin/top_%/Vtb.mk $(COV_BUILD)/bin/unit_%/Vtb.mk $(COV_BUILD)/bin/%/Vtb
+
+# COV_TESTS="<name> ..." runs a few tests alone for a quick look, and such a partial run fails.
+# Each unit runs on its first seed and every top-level line on its own, except the tests that
+# cov/exclusions.txt leaves out. Without the raised error limit a run would stop at its first
+# $error and leave no coverage.
+ifneq ($(filter coverage,$(MAKECMDGOALS))$(COV_RULES),)
+COV_LEFT_OUT := $(shell awk '$$1 == "test" {print $$2}' cov/exclusions.txt)
+COV_TOP_TESTS := $(filter $(or $(COV_TESTS),%),$(filter-out $(COV_LEFT_OUT),$(shell awk '!/^[[:space:]]*(\#|$$)/ {print $$1}' dv/top/tests.txt)))
+COV_UNIT_TESTS := $(filter $(or $(COV_TESTS),%),$(filter-out $(COV_LEFT_OUT),$(UNIT_TESTS)))
+COV_EXITS := $(foreach test,$(COV_TOP_TESTS) $(COV_UNIT_TESTS),$(COV_BUILD)/run/$(test)/exit)
+cov_field = $(shell awk -v name=$(1) '$$1 == name {print $$$(2); exit}' dv/top/tests.txt)
+
+define cov_top_run
+$(COV_BUILD)/run/$(1)/exit: $(COV_BUILD)/bin/top_$(basename $(notdir $(call cov_field,$(1),2)))/Vtb
+$(COV_BUILD)/run/$(1)/exit: COV_ARGS := +verilator+seed+$(call cov_field,$(1),4) $(filter-out random-init:%,$(call top_words,$(1),$(call cov_field,$(1),4)))
+endef
+
+define cov_unit_run
+$(COV_BUILD)/run/$(1)/exit: $(COV_BUILD)/bin/unit_$(1)/Vtb
+$(COV_BUILD)/run/$(1)/exit: COV_ARGS := +verilator+seed+$(firstword $(call unit_seeds,$(1)))
+endef
+
+$(foreach test,$(COV_TOP_TESTS),$(eval $(call cov_top_run,$(test))))
+$(foreach test,$(COV_UNIT_TESTS),$(eval $(call cov_unit_run,$(test))))
+-include $(wildcard $(COV_BUILD)/bin/*/Vtb__ver.d)
+endif
 
 coverage:
 	@command -v verilator > /dev/null && command -v verilator_coverage > /dev/null || \
 	  { echo "coverage: verilator or verilator_coverage missing"; exit 1; }
-	python3 scripts/coverage.py --jobs $(JOBS) --build $(COV_BUILD)
+	@rm -f $(COV_EXITS)
+	@$(MAKE) --no-print-directory -k -j $(JOBS) COV_RULES=1 $(COV_EXITS) || true
+	python3 scripts/coverage.py --build $(COV_BUILD) $(if $(COV_TESTS),--partial) $(COV_TOP_TESTS) $(COV_UNIT_TESTS)
+
+$(COV_BUILD)/coverage.vlt: cov/exclusions.txt scripts/coverage.py
+	@mkdir -p $(@D)
+	python3 scripts/coverage.py --config $@
+
+# A model is verilated again when its command or a source named in its dependency file changed.
+# Its objects take about 200 MB, so they go once it links.
+$(COV_BUILD)/bin/top_%/Vtb.mk: $(COV_BUILD)/coverage.vlt cov/coverage.mk
+	@mkdir -p $(@D)
+	$(COV_VERILATOR) $(COV_SPLIT) --Mdir $(@D) $(abspath $<) -f dv/top/$*.f --top-module tb_top > $(@D).log 2>&1
+	@touch $@
+
+$(COV_BUILD)/bin/unit_%/Vtb.mk: $(COV_BUILD)/coverage.vlt cov/coverage.mk
+	@mkdir -p $(@D)
+	$(COV_VERILATOR) --Mdir $(@D) $(abspath $<) -f dv/unit/$*/tb.f --top-module tb_$* > $(@D).log 2>&1
+	@touch $@
+
+$(COV_BUILD)/bin/%/Vtb: $(COV_BUILD)/bin/%/Vtb.mk
+	@echo "coverage: build $(@D)"
+	@rm -f $@
+	@$(MAKE) --no-print-directory -C $(@D) -f Vtb.mk $(COV_OPT_$(firstword $(subst _, ,$*))) Vtb >> $(@D).log 2>&1 || \
+	  { echo "coverage: build $(@D) FAILED, see $(@D).log"; rm -f $(@D)/*.o; exit 1; }
+	@rm -f $(@D)/*.o $(@D)/*.gch $(@D)/*.a
+
+$(COV_BUILD)/run/%/exit:
+	@mkdir -p $(@D)
+	@rm -f $(@D)/coverage.dat
+	@status=0; timeout --kill-after=10 $(COV_TIMEOUT) $< $(COV_ARGS) +verilator+error+limit+1000000 \
+	  +verilator+coverage+file+$(@D)/coverage.dat > $(@D)/sim.log 2>&1 || status=$$?; \
+	echo $$status > $@; echo "coverage: run $* exit $$status"
