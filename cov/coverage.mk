@@ -26,6 +26,10 @@ COV_TOP_TESTS := $(filter $(or $(COV_TESTS),%),$(filter-out $(COV_LEFT_OUT),$(sh
 COV_UNIT_TESTS := $(filter $(or $(COV_TESTS),%),$(filter-out $(COV_LEFT_OUT),$(UNIT_TESTS)))
 COV_EXITS := $(foreach test,$(COV_TOP_TESTS) $(COV_UNIT_TESTS),$(COV_BUILD)/run/$(test)/exit)
 cov_field = $(shell awk -v name=$(1) '$$1 == name {print $$$(2); exit}' dv/top/tests.txt)
+# The single build's model goes first, because its three latency sweeps are the longest runs
+COV_TOP_MODELS := $(sort $(foreach test,$(COV_TOP_TESTS),top_$(basename $(notdir $(call cov_field,$(test),2)))))
+COV_MODELS := $(foreach model,$(filter %_single,$(COV_TOP_MODELS)) $(filter-out %_single,$(COV_TOP_MODELS)) \
+  $(addprefix unit_,$(COV_UNIT_TESTS)),$(COV_BUILD)/bin/$(model)/Vtb)
 
 define cov_top_run
 $(COV_BUILD)/run/$(1)/exit: $(COV_BUILD)/bin/top_$(basename $(notdir $(call cov_field,$(1),2)))/Vtb
@@ -46,7 +50,8 @@ coverage:
 	@command -v verilator > /dev/null && command -v verilator_coverage > /dev/null || \
 	  { echo "coverage: verilator or verilator_coverage missing"; exit 1; }
 	@rm -f $(COV_EXITS)
-	@$(MAKE) --no-print-directory -k -j $(JOBS) COV_RULES=1 $(COV_EXITS) || true
+	@$(MAKE) --no-print-directory -k -j $(JOBS) COV_RULES=1 $(addsuffix .mk,$(COV_MODELS)) || true
+	@$(MAKE) --no-print-directory -k -j $(JOBS) COV_RULES=1 $(COV_MODELS) $(COV_EXITS) || true
 	python3 scripts/coverage.py --build $(COV_BUILD) $(if $(COV_TESTS),--partial) $(COV_TOP_TESTS) $(COV_UNIT_TESTS)
 
 $(COV_BUILD)/coverage.vlt: cov/exclusions.txt scripts/coverage.py
@@ -54,7 +59,9 @@ $(COV_BUILD)/coverage.vlt: cov/exclusions.txt scripts/coverage.py
 	python3 scripts/coverage.py --config $@
 
 # A model is verilated again when its command or a source named in its dependency file changed.
-# Its objects take about 200 MB, so they go once it links.
+# Every model is verilated before any is compiled, so that make starts the long top-level compiles
+# first rather than after the unit models its first pass over the goals reached. The objects of
+# a model take about 200 MB, so they go once it links.
 $(COV_BUILD)/bin/top_%/Vtb.mk: $(COV_BUILD)/coverage.vlt cov/coverage.mk
 	@mkdir -p $(@D)
 	$(COV_VERILATOR) $(COV_SPLIT) --Mdir $(@D) $(abspath $<) -f dv/top/$*.f --top-module tb_top > $(@D).log 2>&1
