@@ -26,10 +26,7 @@ COV_TOP_TESTS := $(filter $(or $(COV_TESTS),%),$(filter-out $(COV_LEFT_OUT),$(sh
 COV_UNIT_TESTS := $(filter $(or $(COV_TESTS),%),$(filter-out $(COV_LEFT_OUT),$(UNIT_TESTS)))
 COV_EXITS := $(foreach test,$(COV_TOP_TESTS) $(COV_UNIT_TESTS),$(COV_BUILD)/run/$(test)/exit)
 cov_field = $(shell awk -v name=$(1) '$$1 == name {print $$$(2); exit}' dv/top/tests.txt)
-# The single build's model goes first, because its three latency sweeps are the longest runs
-COV_TOP_MODELS := $(sort $(foreach test,$(COV_TOP_TESTS),top_$(basename $(notdir $(call cov_field,$(test),2)))))
-COV_MODELS := $(foreach model,$(filter %_single,$(COV_TOP_MODELS)) $(filter-out %_single,$(COV_TOP_MODELS)) \
-  $(addprefix unit_,$(COV_UNIT_TESTS)),$(COV_BUILD)/bin/$(model)/Vtb)
+COV_TOP_MODELS := $(sort $(foreach test,$(COV_TOP_TESTS),$(COV_BUILD)/bin/top_$(basename $(notdir $(call cov_field,$(test),2)))/Vtb))
 
 define cov_top_run
 $(COV_BUILD)/run/$(1)/exit: $(COV_BUILD)/bin/top_$(basename $(notdir $(call cov_field,$(1),2)))/Vtb
@@ -43,6 +40,11 @@ endef
 
 $(foreach test,$(COV_TOP_TESTS),$(eval $(call cov_top_run,$(test))))
 $(foreach test,$(COV_UNIT_TESTS),$(eval $(call cov_unit_run,$(test))))
+
+# Every model's compile is a make of its own, which holds a job slot. The unit models wait for the
+# top-level ones, so that these have the spare slots for their C++ files and start their long runs
+# early.
+$(foreach test,$(COV_UNIT_TESTS),$(COV_BUILD)/bin/unit_$(test)/Vtb): | $(COV_TOP_MODELS)
 -include $(wildcard $(COV_BUILD)/bin/*/Vtb__ver.d)
 endif
 
@@ -50,8 +52,7 @@ coverage:
 	@command -v verilator > /dev/null && command -v verilator_coverage > /dev/null || \
 	  { echo "coverage: verilator or verilator_coverage missing"; exit 1; }
 	@rm -f $(COV_EXITS)
-	@$(MAKE) --no-print-directory -k -j $(JOBS) COV_RULES=1 $(addsuffix .mk,$(COV_MODELS)) || true
-	@$(MAKE) --no-print-directory -k -j $(JOBS) COV_RULES=1 $(COV_MODELS) $(COV_EXITS) || true
+	@$(MAKE) --no-print-directory -k -j $(JOBS) COV_RULES=1 $(COV_EXITS) || true
 	python3 scripts/coverage.py --build $(COV_BUILD) $(if $(COV_TESTS),--partial) $(COV_TOP_TESTS) $(COV_UNIT_TESTS)
 
 $(COV_BUILD)/coverage.vlt: cov/exclusions.txt scripts/coverage.py
@@ -59,9 +60,7 @@ $(COV_BUILD)/coverage.vlt: cov/exclusions.txt scripts/coverage.py
 	python3 scripts/coverage.py --config $@
 
 # A model is verilated again when its command or a source named in its dependency file changed.
-# Every model is verilated before any is compiled, so that make starts the long top-level compiles
-# first rather than after the unit models its first pass over the goals reached. The objects of
-# a model take about 200 MB, so they go once it links.
+# The objects of a model take about 200 MB, so they go once it links.
 $(COV_BUILD)/bin/top_%/Vtb.mk: $(COV_BUILD)/coverage.vlt cov/coverage.mk
 	@mkdir -p $(@D)
 	$(COV_VERILATOR) $(COV_SPLIT) --Mdir $(@D) $(abspath $<) -f dv/top/$*.f --top-module tb_top > $(@D).log 2>&1
