@@ -24,7 +24,11 @@ ifneq ($(filter coverage,$(MAKECMDGOALS))$(COV_RULES),)
 COV_LEFT_OUT := $(shell awk '$$1 == "test" {print $$2}' cov/exclusions.txt)
 COV_TOP_TESTS := $(filter $(or $(COV_TESTS),%),$(filter-out $(COV_LEFT_OUT),$(shell awk '!/^[[:space:]]*(\#|$$)/ {print $$1}' dv/top/tests.txt)))
 COV_UNIT_TESTS := $(filter $(or $(COV_TESTS),%),$(filter-out $(COV_LEFT_OUT),$(UNIT_TESTS)))
-COV_EXITS := $(foreach test,$(COV_TOP_TESTS) $(COV_UNIT_TESTS),$(COV_BUILD)/run/$(test)/exit)
+# Runs start longest first in the order of make test, as scripts/run_times.txt gives it
+cov_unique = $(if $(1),$(firstword $(1)) $(call cov_unique,$(filter-out $(firstword $(1)),$(1))))
+COV_ORDER := $(call cov_unique,$(foreach run,$(TEST_ORDER),$(word 2,$(subst /, ,$(run)))))
+COV_EXITS := $(foreach test,$(filter $(COV_TOP_TESTS) $(COV_UNIT_TESTS),$(COV_ORDER)) \
+  $(filter-out $(COV_ORDER),$(COV_TOP_TESTS) $(COV_UNIT_TESTS)),$(COV_BUILD)/run/$(test)/exit)
 cov_field = $(shell awk -v name=$(1) '$$1 == name {print $$$(2); exit}' dv/top/tests.txt)
 COV_TOP_MODELS := $(sort $(foreach test,$(COV_TOP_TESTS),$(COV_BUILD)/bin/top_$(basename $(notdir $(call cov_field,$(test),2)))/Vtb))
 
