@@ -5,22 +5,22 @@ We measure line and branch coverage of the RTL with Verilator 5.052, because the
 runs ``make test`` counts neither. Verilator builds the same testbenches as the regression: every
 ``dv/unit/<name>/tb.f`` with its top ``tb_<name>`` and the first seed of its ``seeds`` file, and
 every line of ``dv/top/tests.txt`` with its seed and plusargs. Each distinct file list is built
-once, and all the lines that name it run on that one binary. ``verilator_coverage`` merges the
-data of all runs and reports it. The target is 90 % of the RTL's lines and 90 % of its branches,
-and the test plan's cover points must all be hit.
+once, and all the lines that name it run on that one model. ``verilator_coverage`` merges the
+data of all runs and gives the figures. The target is 90 % of the RTL's lines and 90 % of its
+branches, as ``verilator_coverage`` counts them, and the test plan's cover points must all be hit.
 
 Running it
 ----------
 
-``make coverage`` runs ``scripts/coverage.py``, which writes a makefile for the builds and runs
-into ``build/cov`` and runs it with ``JOBS`` jobs, so C++ compiles and simulations share one job
-limit. A binary is built again only when one of the sources in its Verilator dependency file or
-its command changed. The command prints the status of every run, the two figures, the cover points
-and the verdict. It fails when a figure is under the target, when a cover point was not hit, when a
-run left no coverage data or fails under Verilator (unless it is in ``dv/known_failures.txt``),
-when an RTL file was compiled by no run, and when a line of the exclusion list, of a coverage data
-file or of the lcov file cannot be read. ``--tests a,b`` runs a few tests alone for a quick look,
-and such a partial run always fails.
+``make coverage`` builds and runs everything through the rules of ``cov/coverage.mk`` with
+``JOBS`` job slots, which the C++ compiles of every model and the runs share. A model is
+verilated again only when its command or one of the sources in its Verilator dependency file
+changed. Then ``scripts/coverage.py`` merges the runs and prints the two figures, the cover points
+and the verdict. The step fails when a figure is under the target, when a cover point was not
+hit, when a run left no coverage data or fails under Verilator (unless it is in
+``dv/known_failures.txt``), and when a line of the exclusion list cannot be read.
+``COV_TESTS="top_random_4 hop_seq"`` runs a few tests alone for a quick look, and such a partial
+run always fails.
 
 .. list-table:: Files in ``build/cov``
    :header-rows: 1
@@ -31,14 +31,11 @@ and such a partial run always fails.
      - the figures, cover points and verdict as printed
    * - ``merged.dat``
      - the data of every run, merged by ``verilator_coverage --write``
-   * - ``rtl.dat``
-     - the RTL's line and branch points, merged over instances
-   * - ``lines.info``
-     - the RTL's line points in lcov format (``--filter-type line --write-info``), for ``genhtml``
    * - ``annotated/``
-     - every measured RTL file with the count of each point (``verilator_coverage --annotate``)
-   * - ``missed.txt``
-     - every line and branch arm that no run reached
+     - every measured RTL file with the count of each point, where ``%00`` marks a point no run
+       reached (``verilator_coverage --annotate``)
+   * - ``bin/<model>.log``
+     - the Verilator and C++ build log of one model
    * - ``run/<test>/sim.log``
      - the log of one run, beside its ``coverage.dat``
 
@@ -51,11 +48,38 @@ What is counted
 
 ``--coverage-line`` gives two kinds of point. A line point is a basic block of procedural code and
 names the source lines it spans. A branch point is one arm of an ``if``, ``case`` or ``?:``. The
-script only takes the instance and parameter names out of the RTL's points, so that
-``verilator_coverage`` adds up the points of one source line or arm over every instance, in either
-build and in any run. The 32 link contexts of one module, for example, need not each reach a line.
-The line figure is the share of the source lines in ``lines.info`` that a line point which ran
-spans, and the branch figure is the ``branch`` line of ``verilator_coverage``'s own summary.
+figures are those of ``verilator_coverage``'s own summary over the merged data. It adds up the
+points of one module over its instances, in either build and in any run, but it keeps the points
+of each parameter set of a module apart. The 32 link contexts of one module, for example, need not
+each reach a line, while a module built with two widths must reach a line in each.
+
+For that reason no RTL module takes its index as a parameter. The hop sequencer's link block gets
+its link number as a constant input (``link_index``), so that its 32 instances are one module.
+Before, each link was a parameter set of its own and each missed a few per-link arms, which left
+the branch figure at 89.1 %. The modules that Verilator still builds in several parameter sets
+differ in their widths or structure, and each set is real hardware:
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - parameter sets in a build
+     - parameters
+   * - ``blx_fft_bf_stage``
+     - 5
+     - input width, delay-line depth, rotation
+   * - ``blx_nr_recip``
+     - 3
+     - input width
+   * - ``blx_fft_twiddle``
+     - 2
+     - input width, growth, eighth-turn table
+   * - ``blx_rr_arbiter``
+     - 2
+     - number of requesters
+   * - ``blx_cordic_vec``
+     - 2
+     - widths
 
 Verilator has some limits that the figures inherit:
 
@@ -67,8 +91,7 @@ Verilator has some limits that the figures inherit:
 * An ``if`` or ``case`` arm that ends in a ``return`` inside a function keeps its point, but
   Verilator never increments it. A saturating function such as ``saturate_gain`` in
   ``blx_gain_derotate`` reads zero on its clipping arms however often it clips. These arms count
-  as misses. The earlier script found 52 of them in the generated C++ and left them out of both
-  counts, which this driver no longer does, so the branch figure drops by their share.
+  as misses.
 * Toggle, expression and FSM coverage are not measured.
 
 Only the RTL is instrumented. The script gives Verilator a configuration file that turns coverage
@@ -78,31 +101,45 @@ counted by ``--coverage-user``, and the script adds up their bins from ``merged.
 Results
 -------
 
-``make coverage``, run by the CI script on a clean clone, measured 97.3 % of the lines (1,495 of
-1,536) and 97.3 % of the branch arms (1,242 of 1,276), over 73 runs with 9 left out. Every run
-passed under Verilator. The earlier script, which left the 52 arms above out, gave 99.1 % and
-98.5 % on a smaller design and regression. The run took 2,386 s of wall time on five of the
-eight cores, beside the other CI steps, most of it the single-build top-level model's compile
-(about 30 minutes) and the three single-build latency sweeps after it.
+``make coverage`` with ``JOBS=4`` on the shared machine gave, by ``verilator_coverage``'s own
+summary, 93.0 % of the lines (2,690 of 2,891) and 94.3 % of the branches (4,302 of 4,560), over
+73 runs with 9 left out. These counts are larger than the source lines and arms that the earlier
+script counted (97.3 % of 1,536 lines and 97.3 % of 1,276 arms), because ``verilator_coverage``
+counts points rather than source lines, and those of each parameter set apart. Four
+single-build lines were repeated after the run with the same model: top_acq_8db, which passed the
+1,200 s limit of a run at the load of the machine then and was run again with a limit of 3,600 s,
+and three lines whose model was being rebuilt while they started.
+
+Two findings came out of the run. top_random_1 fails under Verilator, where link 8's EVENT_COUNT
+shows one late retune and the RF model saw two. It passes in the simulator, and it was not
+examined further. Of the seven landing bins that Verilator's draws had left empty, five are now
+hit, and two (a cold restart 2 to 8 cycles before the apply strobe, a settings write 1 to 8
+cycles after it) stay empty on the eight seeds and are listed as known misses.
 
 The cover points of the test plan are the covergroup bins (every data symbol index in both
 modulations, the offsets, the slot lengths, the late apply point, a retune accepted late and at
-once, a shadow write within 40 samples of the apply point) and two counters that the top-level
-testbench prints rather than covergroup bins: LLR TREADY low inside a packet, and a register access
-in the first ready cycle of the reset test. The late retune and the shadow write near the apply
-point are each hit by one run only (``top_retune_late`` and ``top_shadow``).
+once, a shadow write within 40 samples of the apply point, and where settings writes and cold
+restarts of the random regression land against the apply strobe) and two counters that the
+top-level testbench prints rather than covergroup bins: LLR TREADY low inside a packet, and a
+register access in the first ready cycle of the reset test. The late retune and the shadow write
+near the apply point are each hit by one run only (``top_retune_late`` and ``top_shadow``).
+
+The random regression draws each action and landing from a roll of its own and makes the choice
+in ``post_randomize`` (see the Stimulus section of the verification plan). Written as a
+constraint of the form ``x == (roll < pct ? a : b)``, the same draws kept the plan's shares in the
+simulator, but under Verilator no settings write or cold restart landed within 8 cycles of an
+apply point.
 
 Exclusions
 ----------
 
 ``cov/exclusions.txt`` holds every exclusion with its reason, and the script refuses an entry
-without one. A ``file`` or ``lines`` entry becomes a ``coverage_off`` line of the Verilator
-configuration, and a ``test`` entry leaves a test out. Exclusions inside an RTL file can also be
-written there as ``/* verilator coverage_off */`` and ``/* verilator coverage_on */`` comments,
-with the reason on the same line. None is used at present. A ``cover <group> <point>`` entry
-names a cover point that is known not to be hit: the run lists it as a known issue instead of
-failing, reports when it is hit after all, and fails if the point does not exist. The seven bins
-of the random test's landing cover group that Verilator's draws leave empty are listed so.
+without one. A ``file`` entry becomes a ``coverage_off`` line of the Verilator configuration, and
+a ``test`` entry leaves a test out. Exclusions inside an RTL file can also be written there as
+``/* verilator coverage_off */`` and ``/* verilator coverage_on */`` comments, with the reason on
+the same line. None is used at present. A ``cover <group> <point>`` entry names a cover point that
+is known not to be hit. The run then marks it as a known miss instead of failing, says when it is
+hit after all, and fails if the point does not exist. The two landing bins above are listed so.
 
 .. list-table::
    :header-rows: 1
@@ -133,11 +170,23 @@ whose value is only known at run time).
 Run time
 --------
 
-Verilator builds each binary itself (``--build``). The top-level models are compiled at ``-O1`` in
-16 grouped files, which took a quarter of the CPU time of Verilator's default ``-Os`` and simulated
-just as fast, and the unit models without optimization, because their runs are short. The objects
-of a binary (about 200 MB) are deleted once it links.
+``cov/coverage.mk`` verilates every model and has make compile it with Verilator's generated
+makefile, so the C++ files of all models and the runs share the ``JOBS`` slots. The top-level
+models split their long functions (``--output-split-cfuncs 2000``) and files, and the unit models
+wait for them, so that the two top-level models get the spare slots and their long runs start
+first. The runs start longest first, in the order that ``make test`` takes from
+``scripts/run_times.txt``. The top-level models are compiled at ``-O1``, which took a quarter of
+the CPU time of Verilator's ``-Os`` and simulated just as fast, with their run-once code at
+``-O0``. The unit models are not optimized, because their runs are short. The objects of a model
+(about 200 MB) are deleted once it links.
 
-On an 8-core machine the earlier script took about 7 minutes of wall time from a clean
-``build/cov`` and 2,250 CPU seconds. This driver no longer shares Verilator's run-time library
-between binaries, so each binary compiles it again, which adds some CPU time per binary.
+Built alone, the single-build top-level model compiled in 447 s of wall time with 4 jobs and
+615 CPU seconds, and again in 177 s with 3 jobs once the machine was less loaded. With the
+release's options the same model had taken 677 s with 2 jobs on that machine, and about 30
+minutes in the release's CI run, where Verilator's own build compiled one file at a time. The
+machine was shared with other work throughout, with a load average of 12 to 40 on its eight
+cores, so these wall times are long by a factor of two or more. In ``make coverage`` with
+``JOBS=4`` both top-level models were verilated and compiled 10 minutes after the start. The three
+single-build latency sweeps then took 406 to 422 CPU seconds each (11 minutes of wall time), and
+the random lines spent most of their 4 to 10 minutes in Verilator's constraint solver.
+The verification plan gives the whole run under Run time of CI.

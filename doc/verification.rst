@@ -57,9 +57,18 @@ blx_ready_pattern  per span of 1,024 to     ready level and an optional stall at
                                             port
 blx_landing        per access               slot position of a settings write or command, also
                                             counted from the hop's apply point
+blx_hop_plan       per hop and link         which of a settings write, cold restart, stop and
+                                            refused start the random regression issues
+blx_apply_landing  per access               slot position of a command of the random regression,
+                                            near the apply point or anywhere in the hop
 blx_start_args     per start                hop counter, seed and the wait before the start
 blx_reset_draw     per reset                cycles held and the point inside the cycle
 ================== ======================== =====================================================
+
+The classes of the random regression give each action its share through a roll alone and make
+the choice in post_randomize. Verilator's solver does not keep the share of a roll when the choice
+is a constraint of the form ``x == (roll < pct ? a : b)``, and under it no settings write or cold
+restart landed near an apply point.
 
 A settings draw starts from the link's present settings, and a test frees the groups it varies.
 A freed smoothing shift lies between 1 and 4, gains between 0.75 and 1.5, the threshold between
@@ -554,14 +563,14 @@ The random regression (``make test``, top_random_1 to top_random_div_4) gave, pe
 ============ ===== ======= ======= ====== ==== ===== ===== ======= ======== =======
 run          links packets dropped writes near colds stops refused run time cycles
 ============ ===== ======= ======= ====== ==== ===== ===== ======= ======== =======
-single 61    32    3,432   529     108    18   38    11    41      42 s     451,389
-single 62    32    3,454   350     109    14   39    12    30      47 s     452,811
-single 63    32    3,436   354     112    12   27    11    40      41 s     443,834
-single 64    32    3,456   509     124    26   31    12    32      41 s     416,402
-diversity 65 16    1,738   227     58     14   13    8     11      26 s     423,524
-diversity 66 16    1,692   138     48     6    10    2     19      22 s     387,390
-diversity 67 16    1,707   140     61     10   17    5     17      19 s     423,960
-diversity 68 16    1,728   373     58     8    13    5     12      22 s     416,198
+single 61    32    3,442   520     108    22   38    11    42      129 s    451,392
+single 62    32    3,450   344     108    14   39    12    30      100 s    452,811
+single 63    32    3,445   356     113    12   27    11    41      99 s     443,258
+single 64    32    3,452   511     122    18   31    12    32      143 s    416,266
+diversity 65 16    1,732   227     58     16   13    8     11      82 s     411,208
+diversity 66 16    1,690   132     48     8    10    2     19      47 s     387,390
+diversity 67 16    1,707   139     61     12   17    5     17      52 s     423,958
+diversity 68 16    1,717   378     58     10   13    5     12      56 s     406,139
 ============ ===== ======= ======= ====== ==== ===== ===== ======= ======== =======
 
 Packets are those compared with the model, dropped ones included, and dropped counts the last
@@ -569,8 +578,11 @@ session of each link. Near counts the settings writes whose write cycle fell wit
 an apply strobe. Colds, stops and refused are the cold restarts, the stops with a new start, and
 the starts answered with SLVERR. Every run matched the model on every packet.
 
-Run times are those of the CI run above, where the tests had three of the eight cores beside the
-coverage run. The whole of ``make test`` took 577 seconds there.
+These eight lines were run again with ``make test`` after the random regression's draws moved to
+post_randomize, one or two at a time on the shared machine with its eight cores loaded about four
+times over, which is why they took two to three times as long as in the CI run. In that CI run
+the tests had three of the eight cores beside the coverage run, and the whole of ``make test``
+took 577 seconds.
 
 Quality results
 ~~~~~~~~~~~~~~~
@@ -614,3 +626,48 @@ Run times in the simulator were 15 to 25 seconds a line with the machine lightly
 single build of the testbench was also built with Verilator 5.052 (--binary --timing --assert),
 where evm and pilot_null passed, and smooth_cold failed as the simulator did before the
 steady-step gate. The diversity build was not run in Verilator on its own.
+
+Run time of CI
+--------------
+
+``.ci/run`` runs the steps side by side on the machine's cores. On the release, with nothing
+else running on the eight cores, it took 2,386 s against the half hour aimed at, and the long pole
+was ``make coverage``. There the single-build top-level Verilator model compiled in one C++ job
+for about 30 minutes, and its three latency sweeps could only start after it.
+
+Two things made that compile slow. Verilator's own build ran one compiler at a time, and the
+admission monitor's loops over the 32 links, with the functions called in them, were unrolled
+into one C++ function of about 68,000 lines, the longest compile of the model. The loops now
+carry ``/* verilator unroll_disable */``. Verilator splits the long functions and files of the
+top-level models, and make compiles the files of every model side by side in the job slots that
+it shares with the runs, the top-level models first. The next longest functions are the reference
+model's acquisition search (about 35,000 lines, 17 CPU seconds) and the coverage set-up, which
+is compiled at ``-O0``.
+
+The table gives each step's wall time in the release's CI run and after these changes. The
+release figures come from ``bash .ci/run`` on a clean clone with nothing else running. The later
+figures were measured step by step on the same eight-core machine while other work kept its load
+average between 12 and 40, so they are long by a factor of two or more, and the CI script itself
+was not run again.
+
+============================ ====================================== ======================================
+step                         release CI run                         after
+============================ ====================================== ======================================
+single-build top-level model about 30 minutes, one C++ job; 677 s   447 s with 4 jobs (615 CPU seconds);
+compile alone                with 2 jobs on the loaded machine      177 s with 3 jobs at a lower load
+``make coverage``            2,386 s on 5 cores                     3,709 s with ``JOBS=4``, both
+                                                                    top-level models ready after 10
+                                                                    minutes
+``make test``                577 s on 3 cores                       not run again as a whole
+lint, elaboration, formal,   not recorded apart, within the         not run again, except ``make
+mutants                      2,386 s                                lint-single lint-diversity`` (51 s)
+whole CI script              2,386 s                                not run
+============================ ====================================== ======================================
+
+The 3,709 s of ``make coverage`` include a top_acq_8db run that reached the 1,200 s limit at that
+load, and the five latency sweeps and eight random lines, which took 4 to 11 minutes each there,
+ran four at a time. The random lines spend most of their time in Verilator's constraint solver,
+which runs as a process of its own. From the 615 CPU seconds a model, the two top-level models
+would be ready in about 4 minutes on five idle slots, which leaves the latency sweeps (about 410
+CPU seconds each) well inside the half hour, but that was not measured. The CI script keeps five eighths of the cores for
+coverage, because coverage still has the most CPU time of the steps.
