@@ -121,8 +121,8 @@ modulations, the offsets, the slot lengths, the late apply point, a retune accep
 once, a shadow write within 40 samples of the apply point, and where settings writes and cold
 restarts of the random regression land against the apply strobe) and two counters that the
 top-level testbench prints rather than covergroup bins: LLR TREADY low inside a packet, and a
-register access in the first ready cycle of the reset test. The late retune and the shadow write
-near the apply point are each hit by one run only (``top_retune_late`` and ``top_shadow``).
+register access in the first ready cycle of the reset test. The shadow write near the apply point
+is hit once over all runs.
 
 The random regression draws each action and landing from a roll of its own and makes the choice
 in ``post_randomize`` (see the Stimulus section of the verification plan). Written as a
