@@ -103,12 +103,12 @@ Results
 
 ``make coverage`` with ``JOBS=4`` on the shared machine gave, by ``verilator_coverage``'s own
 summary, 93.0 % of the lines (2,690 of 2,891) and 94.3 % of the branches (4,302 of 4,560), over
-73 runs with 9 left out. These counts are larger than the source lines and arms that the earlier
-script counted (97.3 % of 1,536 lines and 97.3 % of 1,276 arms), because ``verilator_coverage``
-counts points rather than source lines, and those of each parameter set apart. Four
-single-build lines were repeated after the run with the same model: top_acq_8db, which passed the
-1,200 s limit of a run at the load of the machine then and was run again with a limit of 3,600 s,
-and three lines whose model was being rebuilt while they started.
+72 of the 73 runs, with 9 tests left out. These counts are larger than the source lines and arms
+that the earlier script counted (97.3 % of 1,536 lines and 97.3 % of 1,276 arms), because
+``verilator_coverage`` counts points rather than source lines, and those of each parameter set
+apart. The missing run is top_acq_8db, which reached the 1,200 s limit of a run at the load of the
+machine then and left no data. Three other single-build lines were repeated after the run on the
+same model, because their model was being rebuilt while they started, and gave the same figures.
 
 Two findings came out of the run. top_random_1 fails under Verilator, where link 8's EVENT_COUNT
 shows one late retune and the RF model saw two. It passes in the simulator, and it was not
