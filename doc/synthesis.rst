@@ -150,13 +150,14 @@ Units
 -----
 
 Measured by ``make synth-units`` on a clean clone, except the scheduler row, which comes from a
-run in a work tree on the same RTL. The tracking, demapper and register file rows come from
-``make synth-units SYN_UNIT_FILTER="regs track out"`` in a work tree on the RTL with LLR erasure,
-and the release figures of those units were +51 / +108 ps (tracking), +260 / +325 ps (demapper),
+run in a work tree on the same RTL. The tracking and register file rows come from ``make
+synth-units SYN_UNIT_FILTER="track regs"`` on the RTL with LLR erasure and the two register stages
+above together, and the demapper row from ``make synth-units SYN_UNIT_FILTER=out`` on the RTL with
+LLR erasure. The release figures of those units were +51 / +108 ps (tracking), +260 / +325 ps (demapper),
 +194 / +204 ps and +173 / +140 ps (register file, single and diversity) of netlist and estimate
 slack. The register file grew by the erasure settings, the two counters per link and the
-erasure page, and its worst path in the diversity build is again the read data from
-``s_axil_araddr`` (+36 ps). The equalizer rows come from ``make synth-units SYN_UNIT_FILTER=eq``
+erasure page. Before its read address was registered, its worst path in the diversity build was
+again the read data from ``s_axil_araddr`` (+36 ps in a run on the RTL with erasure alone). The equalizer rows come from ``make synth-units SYN_UNIT_FILTER=eq``
 in a work tree on the RTL with LLR erasure. The equalizer grew by the decision unit, the burst
 judgement and three bits of state per stream, and its release figures were +31 / +170 ps
 (single) and +37 / +201 ps (diversity). Two release multiplies of the equalizer moved with the
@@ -234,11 +235,11 @@ straight from a register. ``blx_tracking`` builds the same netlist for both valu
      - +263
      - 0
    * - ``blx_tracking``
-     - 56,354
-     - 13,804
-     - 9,140
-     - +74
-     - +98
+     - 56,549
+     - 13,836
+     - 9,162
+     - +137
+     - +120
      - 0
    * - ``blx_fft`` (single)
      - 18,277
@@ -276,18 +277,18 @@ straight from a register. ``blx_tracking`` builds the same netlist for both valu
      - +268
      - 0
    * - ``blx_regfile`` (single)
-     - 53,710
-     - 11,611
-     - 8,371
-     - +156
-     - +53
+     - 52,874
+     - 11,622
+     - 8,338
+     - +144
+     - +92
      - 0
    * - ``blx_regfile`` (diversity)
-     - 28,333
-     - 5,947
-     - 4,382
-     - +36
-     - +28
+     - 28,155
+     - 5,958
+     - 4,377
+     - +63
+     - +56
      - 0
 
 Every unit meets. The worst endpoints of the FFT and the hop sequencer start at ports (the FFT's
@@ -390,10 +391,10 @@ and +288.6 / +44.5 / +953.9 / +24.8 ps (diversity).
      - 21.2
    * - ``blx_tracking``
      - pass
-     - 69.4
-     - 101.4
-     - 842.6
-     - 26.1
+     - 94.7
+     - 102.3
+     - 848.1
+     - 24.7
    * - ``blx_fft`` (single)
      - pass
      - 132.1
@@ -426,20 +427,22 @@ and +288.6 / +44.5 / +953.9 / +24.8 ps (diversity).
      - 24.7
    * - ``blx_regfile`` (single)
      - pass
-     - 111.4
-     - 87.0
-     - 409.2
-     - 25.5
+     - 146.7
+     - 99.7
+     - 405.5
+     - 23.5
    * - ``blx_regfile`` (diversity)
      - pass
-     - 257.7
-     - 78.8
-     - 407.5
-     - 26.2
+     - 279.8
+     - 78.6
+     - 400.3
+     - 27.0
 
-Every unit passes. The tracking, demapper and register file rows come from ``make pnr JOBS=2
-PNR_RUNS="unit-out-single unit-regs-diversity unit-regs-single unit-track-single"`` in a work tree
-on the RTL with LLR erasure, from the netlists of the unit table above. The release gave
+Every unit passes. The tracking and register file rows come from ``make pnr JOBS=4
+PNR_RUNS="unit-track-single unit-regs-single unit-regs-diversity unit-track-diversity"`` on the
+RTL with LLR erasure and the two register stages together, and the demapper row from ``make pnr``
+on the RTL with LLR erasure, each from the netlists of the unit table above (the diversity run of
+tracking gave the same figures as the single one). The release gave
 +124.4 / +107.8 / +861.4 / +25.3 ps (tracking), +339.9 / +57.2 / +417.8 / +23.6 ps (demapper),
 +72.5 / +107.6 / +389.6 / +26.1 ps and +333.8 / +80.3 / +406.7 / +27.6 ps (register file, single
 and diversity). The scheduler used to miss on paths from ``ingest_count``, whose bits fed
@@ -525,7 +528,7 @@ runs with LLR erasure, and both took 110 s in the release.
      - dont_care
    * - ``blx_tracking``
      - pass
-     - 52
+     - 54
      - free
    * - ``blx_fft`` (single)
      - pass
@@ -549,16 +552,17 @@ runs with LLR erasure, and both took 110 s in the release.
      - free
    * - ``blx_regfile`` (single)
      - pass
-     - 79
+     - 52
      - free
    * - ``blx_regfile`` (diversity)
      - pass
-     - 38
+     - 19
      - free
 
-Every routed netlist is equal to its RTL. The tracking, demapper and register file rows come from
-``make equiv`` with ``EQ_RUNS`` set to the four erasure layouts named in the layout section, on the
-same work tree. The diversity acquisition pool, the largest unit at
+Every routed netlist is equal to its RTL. The tracking and register file rows come from ``make
+equiv`` with ``EQ_RUNS`` set to the four layouts of the RTL with erasure and the register stages
+named in the layout section (the diversity run of tracking took 47 s), and the demapper row from
+the erasure layout of the demapper. The diversity acquisition pool, the largest unit at
 180,000 cells, needs the longest. The acquisition pool, hop sequencer, FFT and equalizer hold
 ``'x`` constants or reads past the end of an array, so they are checked with ``dont_care``. The
 scheduler's granted link selects its counts from the build's own links, so its reference has no
