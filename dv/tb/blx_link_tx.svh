@@ -236,6 +236,9 @@ class blx_link_tx;
   blx_tx_hop hops[$];
   int hops_planned;
   bit [COUNT_W-1:0] delta[MAX_ANTENNAS];
+  // The count offset of each antenna as the start loaded it into the receiver. A test may move
+  // delta to shift what an antenna carries, but the receiver's slots keep this one.
+  bit [COUNT_W-1:0] start_delta[MAX_ANTENNAS];
   longint end_count;
   bit ended;
 
@@ -296,6 +299,7 @@ class blx_link_tx;
     cfo_ppm = real'(link_draw.cfo_hz) / freq_mhz(NUM_FREQS - 1);
     delta[0] = '0;
     delta[1] = boundary_b - boundary_a;
+    start_delta = delta;
     hops.delete();
     hops_planned = planned;
     ended = 0;

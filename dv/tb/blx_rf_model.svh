@@ -117,7 +117,7 @@ class blx_rf_model;
       for (int antenna = 1; antenna < link.num_antennas && apply_cycle >= 0; antenna++) begin
         longint later;
         later = samples.cycle_of(link.stream(antenna),
-                                 COUNT_W'(hop.pending_count) + link.delta[antenna]);
+                                 COUNT_W'(hop.pending_count) + link.start_delta[antenna]);
         if (later < 0 || later > apply_cycle) apply_cycle = later;
       end
       if (apply_cycle < 0 || cycle <= apply_cycle)
