@@ -14,6 +14,20 @@ module tb_acq_pool;
   localparam real SWEEP_SPAN_HZ = 40.0e3;
   localparam real DIRECTED_CFO_HZ[5] = '{-20.0e3, -7.0e3, 0.0, 7.0e3, 20.0e3};
   localparam int DEFAULT_THRESHOLD = 113;
+  localparam int BODY_ENERGY = 572;
+  localparam int METRIC_FIELD_SHIFT = 17;
+
+  // Noise-only windows at the signal's own level, so the metric field resolves the peak
+  localparam int NOISE_SEARCHES = 2000;
+  localparam int NOISE_COLD_SEARCHES = 1000;
+  localparam int NOISE_DIVERSITY_SEARCHES = 500;
+  localparam real NOISE_SNR_DB = 0.0;
+
+  // False hits of the release on the same windows over seeds 1 to 3: none of 6,000 warm, one of
+  // 3,000 cold and none of 1,500 in the diversity build. A run may not see more than that.
+  localparam int FALSE_HITS_WARM_MAX = 0;
+  localparam int FALSE_HITS_COLD_MAX = 1;
+  localparam int FALSE_HITS_DIVERSITY_MAX = 0;
   localparam int WATCHDOG_CYCLES = 2_000_000;
 
   logic   clk = 1'b0;
@@ -87,6 +101,8 @@ module tb_acq_pool;
   real group_error_sum;
   real group_error_square_sum;
   real group_error_max;
+  int group_hits;
+  real group_norm[$];
   bit expect_acquired;
   int last_int_cfo;
   bit last_hit;
@@ -117,6 +133,27 @@ module tb_acq_pool;
     end
     total = base + longint'(r.residual_inc);
     return real'(total) * SAMPLE_RATE / 16777216.0;
+  endfunction
+
+  // Normalized peak metric from the result's metric field and the window energy after the gain.
+  // The field drops 17 bits, so we take the middle of its step.
+  function automatic real normalized_metric(acq_case c, blx_search_result_t r);
+    real energy;
+    real scale;
+    energy = 0.0;
+    scale  = real'(c.gain) / 256.0;
+    for (int a = 0; a < c.num_antennas; a++) begin
+      for (int i = 0; i < WINDOW; i++) begin
+        real re;
+        real im;
+        re = scale * real'($signed(c.window[a][i][11:0]));
+        im = scale * real'($signed(c.window[a][i][23:12]));
+        energy += re * re + im * im;
+      end
+    end
+    if (energy <= 0.0) return 0.0;
+    return (real'(r.metric) + 0.5) * (2.0 ** METRIC_FIELD_SHIFT) * 256.0 /
+        (energy * real'(BODY_ENERGY));
   endfunction
 
   function automatic bit offset_allowed(acq_case c, int offset);
@@ -167,6 +204,8 @@ module tb_acq_pool;
     last_cfo_error = error;
     checked[b]++;
     group_checked++;
+    if (r.hit) group_hits++;
+    group_norm.push_back(normalized_metric(c, r));
     if (good) begin
       acquired[b]++;
       group_acquired++;
@@ -175,7 +214,19 @@ module tb_acq_pool;
       if (error > group_error_max) group_error_max = error;
       if (-error > group_error_max) group_error_max = -error;
     end
-    if (good != expect_acquired || (!good && c.snr_db < 10.0)) begin
+    if (c.noise_only) begin
+      if (r.hit)
+        $display(
+            "FALSE HIT search %0d build %0d: cold %0d round %0d -> offset %0d int %0d metric %0d",
+            c.id,
+            b,
+            c.cold,
+            c.cold_round,
+            int'(r.offset),
+            int'(r.int_cfo),
+            r.metric
+        );
+    end else if (good != expect_acquired || (!good && c.snr_db < 10.0)) begin
       $display(
           "%s search %0d build %0d: lag %0d cfo %0.0f Hz snr %0.1f dB cold %0d round %0d -> hit %0d offset %0d int %0d cfo error %0.0f Hz metric %0d",
           good ? "UNEXPECTED HIT" : "MISS", c.id, b, c.lag, c.cfo_hz, c.snr_db, c.cold,
@@ -268,6 +319,52 @@ module tb_acq_pool;
     group_error_sum = 0.0;
     group_error_square_sum = 0.0;
     group_error_max = 0.0;
+    group_hits = 0;
+    group_norm.delete();
+  endtask
+
+  // Spread of the normalized peak metric over the group, against the threshold
+  task automatic show_metric_spread(string name);
+    real sorted[$];
+    real sum;
+    int  under;
+    sorted = group_norm;
+    sorted.sort();
+    if (sorted.size() == 0) return;
+    sum   = 0.0;
+    under = 0;
+    foreach (sorted[i]) begin
+      sum += sorted[i];
+      if (sorted[i] <= real'(DEFAULT_THRESHOLD) / 1024.0) under++;
+    end
+    $display(
+        "%s: normalized metric over %0d searches: mean %0.4f, min %0.4f, 1st percentile %0.4f, median %0.4f, 99th percentile %0.4f, max %0.4f, %0d at or under %0.4f",
+        name, sorted.size(), sum / real'(sorted.size()), sorted[0], sorted[sorted.size()/100],
+        sorted[sorted.size()/2], sorted[(sorted.size()*99)/100], sorted[$], under,
+        real'(DEFAULT_THRESHOLD) / 1024.0);
+  endtask
+
+  // Hits on windows of noise alone, warm or cold
+  task automatic measure_false_hits(string name, int build, int searches, bit cold, int limit);
+    acq_case c;
+    start_group();
+    expect_acquired = 1'b0;
+    for (int i = 0; i < searches; i++) begin
+      c = new_case(build, NOISE_SNR_DB, 0, 0.0);
+      c.noise_only = 1'b1;
+      c.cold = cold;
+      c.cold_round = i % 3;
+      run_search(c);
+    end
+    drain();
+    $display("%s: %0d false hits in %0d windows (%0.3f%%)", name, group_hits, group_checked,
+             100.0 * real'(group_hits) / real'(group_checked));
+    show_metric_spread(name);
+    if (group_hits > limit) begin
+      $error("%s: %0d false hits, the release saw at most %0d", name, group_hits, limit);
+      failures++;
+    end
+    expect_acquired = 1'b1;
   endtask
 
   task automatic expect_group(string name, int minimum);
@@ -498,6 +595,7 @@ module tb_acq_pool;
       run_search(new_case(0, 8.0, $urandom_range(32) - 16, uniform(-20.0e3, 20.0e3)));
     end
     expect_group("8 dB, single build", (RANDOM_SEARCHES * 99 + 99) / 100);
+    show_metric_spread("8 dB, single build");
 
     // Low-SNR target, diversity build
     start_group();
@@ -505,6 +603,15 @@ module tb_acq_pool;
       run_search(new_case(1, 8.0, $urandom_range(32) - 16, uniform(-20.0e3, 20.0e3)));
     end
     expect_group("8 dB, diversity build", (DIVERSITY_SEARCHES * 99 + 99) / 100);
+    show_metric_spread("8 dB, diversity build");
+
+    // False hits on noise alone
+    measure_false_hits("noise only, warm, single build", 0, NOISE_SEARCHES, 1'b0,
+                       FALSE_HITS_WARM_MAX);
+    measure_false_hits("noise only, cold, single build", 0, NOISE_COLD_SEARCHES, 1'b1,
+                       FALSE_HITS_COLD_MAX);
+    measure_false_hits("noise only, warm, diversity build", 1, NOISE_DIVERSITY_SEARCHES, 1'b0,
+                       FALSE_HITS_DIVERSITY_MAX);
 
     // Reset in mid-search, then a grant in the first ready cycle
     for (int i = 0; i < 3; i++) begin
