@@ -1,0 +1,254 @@
+// Peak search, threshold test and residual CFO of one sync search engine.
+// The strongest lag of every pass is kept, and once the last lag is in, its metric is tested
+// against the window energy times the threshold while the CORDIC takes the angle of its cross
+// term. The angle is scaled to a phase step per sample for the result.
+module blx_acq_peak
+  import blx_pkg::*;
+  import blx_sync_table_pkg::*;
+#(
+    parameter int PASS_W        = 2,
+    parameter int INDEX_W       = 6,
+    parameter int METRIC_FULL_W = 33,
+    parameter int CROSS_W       = 33,
+    parameter int ENERGY_W      = 31,
+    parameter int THRESHOLD_W   = 8,
+    parameter int ANGLE_W       = 16
+) (
+    input  logic                                       clk,
+    input  logic                                       rst_n,
+    input  logic        [                ENERGY_W-1:0] in_energy,
+    input  logic        [             THRESHOLD_W-1:0] in_threshold,
+    input  logic                                       in_cold,
+    input  logic                                       in_intact,
+    input  logic                                       in_valid,
+    input  logic                                       in_first,
+    input  logic                                       in_last,
+    input  logic        [                 INDEX_W-1:0] in_index,
+    input  logic        [                  PASS_W-1:0] in_pass,
+    input  logic        [           METRIC_FULL_W-1:0] in_metric,
+    input  logic signed [                 CROSS_W-1:0] in_cross_re,
+    input  logic signed [                 CROSS_W-1:0] in_cross_im,
+    output logic                                       out_valid,
+    output logic                                       out_hit,
+    output logic        [                 INDEX_W-1:0] out_index,
+    output logic        [                  PASS_W-1:0] out_pass,
+    output logic        [           METRIC_FULL_W-1:0] out_metric,
+    output logic signed [ANGLE_W+SYNC_CFO_SCALE_W-1:0] out_residual_product
+);
+
+  localparam int THR_PRODUCT_W = ENERGY_W + THRESHOLD_W;
+  localparam int THR_SHIFT = 18;
+  localparam int CORDIC_IN_W = 18;
+  localparam int NORM_MAX = CROSS_W - CORDIC_IN_W;
+  localparam int NORM_SHIFT_W = $clog2(NORM_MAX + 1);
+  localparam int RESIDUAL_PRODUCT_W = ANGLE_W + SYNC_CFO_SCALE_W;
+  localparam logic signed [SYNC_CFO_SCALE_W-1:0] RESIDUAL_SCALE = SYNC_CFO_SCALE_W'(SYNC_CFO_SCALE);
+  localparam int ENERGY_LOW_W = (ENERGY_W + 1) / 2;
+  localparam int THRESHOLD_LOW_W = THRESHOLD_W / 2;
+  localparam int THR_PARTIAL_W = ENERGY_LOW_W + THRESHOLD_W - THRESHOLD_LOW_W;
+  localparam int REF_ENERGY_W = $clog2(SYNC_REF_ENERGY + 1);
+  localparam int THR_HIGH_W = THR_PRODUCT_W - THR_SHIFT;
+  // Three quarters of a half turn, in CORDIC angle units
+  localparam logic signed [ANGLE_W-1:0] COLD_ANGLE_LIMIT = 16'sd24576;
+
+  // Running peak, the earliest lag and hypothesis keep a tie
+  logic [METRIC_FULL_W-1:0] best_metric;
+  logic signed [CROSS_W-1:0] best_cross_re;
+  logic signed [CROSS_W-1:0] best_cross_im;
+  logic [INDEX_W-1:0] best_index;
+  logic [PASS_W-1:0] best_pass;
+  logic peak_done;
+
+  always_ff @(posedge clk) begin
+    if (in_valid && (in_first || in_metric > best_metric)) begin
+      best_metric <= in_metric;
+      best_cross_re <= in_cross_re;
+      best_cross_im <= in_cross_im;
+      best_index <= in_index;
+      best_pass <= in_pass;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      peak_done <= 1'b0;
+    end else begin
+      peak_done <= in_valid && in_last;
+    end
+  end
+
+  // Final stage 1: threshold product in four partial products, and the cross normalization
+  // shift. The threshold takes five stages, all within the CORDIC's latency.
+  logic final_valid_f1;
+  logic [THR_PARTIAL_W-1:0] thr_partial_f1[4];
+  logic [ENERGY_LOW_W-1:0] energy_low;
+  logic [ENERGY_W-ENERGY_LOW_W-1:0] energy_high;
+  logic [THRESHOLD_LOW_W-1:0] threshold_low;
+  logic [THRESHOLD_W-THRESHOLD_LOW_W-1:0] threshold_high;
+
+  assign energy_low = in_energy[ENERGY_LOW_W-1:0];
+  assign energy_high = in_energy[ENERGY_W-1:ENERGY_LOW_W];
+  assign threshold_low = in_threshold[THRESHOLD_LOW_W-1:0];
+  assign threshold_high = in_threshold[THRESHOLD_W-1:THRESHOLD_LOW_W];
+  logic [NORM_SHIFT_W-1:0] norm_shift_f1;
+  logic [NORM_SHIFT_W-1:0] norm_shift;
+
+  // Smallest right shift that brings both cross components into the CORDIC input width
+  localparam logic signed [CROSS_W-1:0] CORDIC_MAX = (1 <<< (CORDIC_IN_W - 1)) - 1;
+  localparam logic signed [CROSS_W-1:0] CORDIC_MIN = -(1 <<< (CORDIC_IN_W - 1));
+
+  always_comb begin
+    logic signed [CROSS_W-1:0] shifted_re;
+    logic signed [CROSS_W-1:0] shifted_im;
+    norm_shift = NORM_SHIFT_W'(NORM_MAX);
+    for (int n = NORM_MAX; n >= 0; n--) begin
+      shifted_re = best_cross_re >>> n;
+      shifted_im = best_cross_im >>> n;
+      if (shifted_re <= CORDIC_MAX && shifted_re >= CORDIC_MIN && shifted_im <= CORDIC_MAX &&
+          shifted_im >= CORDIC_MIN) begin
+        norm_shift = NORM_SHIFT_W'(n);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      final_valid_f1 <= 1'b0;
+    end else begin
+      final_valid_f1 <= peak_done;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (peak_done) begin
+      thr_partial_f1[0] <= energy_low * threshold_low;
+      thr_partial_f1[1] <= energy_low * threshold_high;
+      thr_partial_f1[2] <= energy_high * threshold_low;
+      thr_partial_f1[3] <= energy_high * threshold_high;
+      norm_shift_f1 <= norm_shift;
+    end
+  end
+
+  // Final stage 2: whole threshold product and CORDIC input
+  logic final_valid_f2;
+  logic [THR_PRODUCT_W-1:0] thr_product_f2;
+  logic signed [CORDIC_IN_W-1:0] cordic_x;
+  logic signed [CORDIC_IN_W-1:0] cordic_y;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      final_valid_f2 <= 1'b0;
+    end else begin
+      final_valid_f2 <= final_valid_f1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (final_valid_f1) begin
+      thr_product_f2 <= THR_PRODUCT_W'(thr_partial_f1[0]) +
+          (THR_PRODUCT_W'(thr_partial_f1[1]) << THRESHOLD_LOW_W) +
+          (THR_PRODUCT_W'(thr_partial_f1[2]) << ENERGY_LOW_W) +
+          (THR_PRODUCT_W'(thr_partial_f1[3]) << (ENERGY_LOW_W + THRESHOLD_LOW_W));
+      cordic_x <= CORDIC_IN_W'(best_cross_re >>> norm_shift_f1);
+      cordic_y <= CORDIC_IN_W'(best_cross_im >>> norm_shift_f1);
+    end
+  end
+
+  // Final stages 3 and 4: reference energy. The product is split at the threshold shift, so
+  // (P * 572) >> 18 = P_high * 572 + ((P_low * 572) >> 18) holds exactly with narrow terms.
+  logic final_valid_f3;
+  logic final_valid_f4;
+  logic [THR_HIGH_W+REF_ENERGY_W-1:0] thr_ref_high_f3;
+  logic [THR_SHIFT+REF_ENERGY_W-1:0] thr_ref_low_f3;
+  logic [METRIC_FULL_W-1:0] thr_limit_f4;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      final_valid_f3 <= 1'b0;
+      final_valid_f4 <= 1'b0;
+    end else begin
+      final_valid_f3 <= final_valid_f2;
+      final_valid_f4 <= final_valid_f3;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (final_valid_f2) begin
+      thr_ref_high_f3 <= thr_product_f2[THR_PRODUCT_W-1:THR_SHIFT] * REF_ENERGY_W'(SYNC_REF_ENERGY);
+      thr_ref_low_f3 <= thr_product_f2[THR_SHIFT-1:0] * REF_ENERGY_W'(SYNC_REF_ENERGY);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (final_valid_f3) begin
+      thr_limit_f4 <= METRIC_FULL_W'(thr_ref_high_f3) + METRIC_FULL_W'(thr_ref_low_f3 >> THR_SHIFT);
+    end
+  end
+
+  // Final stage 5: threshold test
+  logic metric_pass;
+
+  always_ff @(posedge clk) begin
+    if (final_valid_f4) begin
+      metric_pass <= best_metric > thr_limit_f4;
+    end
+  end
+
+  // Residual angle of the winning lag
+  logic angle_valid;
+  // The magnitude output of the CORDIC is not needed here
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [CORDIC_IN_W:0] angle_magnitude;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic signed [ANGLE_W-1:0] angle;
+
+  blx_cordic_vec #(
+      .IN_W   (CORDIC_IN_W),
+      .ANGLE_W(ANGLE_W)
+  ) u_cordic (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (final_valid_f2),
+      .in_x     (cordic_x),
+      .in_y     (cordic_y),
+      .out_valid(angle_valid),
+      .out_mag  (angle_magnitude),
+      .out_angle(angle)
+  );
+
+  // Hit test and residual scaling
+  logic angle_ok;
+  logic hit;
+  logic scale_valid;
+  logic scale_hit;
+  logic signed [RESIDUAL_PRODUCT_W-1:0] residual_product;
+
+  assign angle_ok = angle >= -COLD_ANGLE_LIMIT && angle <= COLD_ANGLE_LIMIT;
+  // A window overwritten before the grant is searched all the same, but it can only miss
+  assign hit = metric_pass && (!in_cold || angle_ok) && in_intact;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scale_valid <= 1'b0;
+    end else begin
+      scale_valid <= angle_valid;
+    end
+  end
+
+  // The halves' correlation centroids are D = 13.98 samples apart, not 16, so the angle is
+  // scaled by 2^8 / D to give the phase step per sample.
+  always_ff @(posedge clk) begin
+    if (angle_valid) begin
+      scale_hit <= hit;
+      residual_product <= angle * RESIDUAL_SCALE;
+    end
+  end
+
+  assign out_valid = scale_valid;
+  assign out_hit = scale_hit;
+  assign out_index = best_index;
+  assign out_pass = best_pass;
+  assign out_metric = best_metric;
+  assign out_residual_product = residual_product;
+
+endmodule
