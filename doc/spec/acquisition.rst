@@ -4,9 +4,11 @@ Acquisition engine pool
 The pool (``blx_acq_pool``) holds four identical engines that find each hop's sync symbol. An
 engine reads the link's 64-sample sync window from the sample buffer, applies the stream gain,
 derotates by the link's carried CFO and correlates with the known sync body at the 33 lags from
--16 to +16. The strongest lag gives the hop's timing offset, and the phase between the two halves
-of its correlation gives the residual CFO. A cold search repeats this for up to three integer
-CFO hypotheses and keeps the best. Engines keep no state between searches, so which engine runs
+-16 to +16. The metrics of four neighbouring lags are summed, so that a channel whose paths are a
+few samples apart still gathers all its energy into one value, and the strongest four-lag window
+gives the hop's timing offset. The phase between the two halves of the window's correlations
+gives the residual CFO. A cold search repeats this for up to three integer CFO hypotheses and
+keeps the best. Engines keep no state between searches, so which engine runs
 a search never changes its result.
 
 Ports
@@ -37,8 +39,8 @@ search takes a fixed time.
 ============ ============ ============ ================
 search       passes       cycles       bound
 ============ ============ ============ ================
-warm         1            106 to 109   160
-cold         3            233 to 236   300
+warm         1            110 to 113   160
+cold         3            237 to 240   300
 ============ ============ ============ ================
 
 The upper figure applies when all four engines finish together.
@@ -93,34 +95,80 @@ delayed by 16 samples to meet C2 of the same lag, so one lag completes per cycle
 sample 31 on. Splitting the body keeps a CFO of 20 kHz, which turns the phase by 75 degrees over a
 half, from costing more than 0.6 dB.
 
-Metric, peak and threshold
---------------------------
+Lag metric
+----------
 
 With each correlation truncated to 16 bits, C' = C >>> 4, lag L of pass p has
 
 .. code-block:: text
 
-   metric(L) = sum over antennas of |C1'|^2 + |C2'|^2       (33 bits)
-   cross(L)  = sum over antennas of C2' * conj(C1')         (33 bits per part)
+   m(L) = sum over antennas of |C1'|^2 + |C2'|^2       (33 bits)
+   x(L) = sum over antennas of C2' * conj(C1')         (33 bits per part)
 
-The peak is the largest metric over the lags of every pass. A later lag or pass replaces the peak
-only with a strictly larger metric, so ties go to the earliest lag of the earliest pass. The
-window energy is E = sum over antennas and the 64 samples of the first pass of ``|y|^2`` (31 bits).
-The peak is a hit when
+for L = -16 to +16. Lags outside that range are not searched, and a window sum that reaches past
+them counts them as zero (m = 0 and x = 0).
+
+Window sum and timing
+---------------------
+
+Two paths of equal power a few samples apart split the correlation into two peaks of half the
+power each, so a single lag holds only half of the body's energy. We therefore sum the metric
+over a window of four lags, which is the delay range of the channel model of the equalizer
+section. For a timing T the window holds the lags T - 1 to T + 2:
 
 .. code-block:: text
 
-   metric > (E * threshold * 572) >> 18
+   M(T) = m(T - 1) + m(T) + m(T + 1) + m(T + 2)        (35 bits, exact)
+   X(T) = x(T - 1) + x(T) + x(T + 1) + x(T + 2)        (35 bits per part, exact)
 
-that is, when the normalized metric metric * 256 / (E * 572) exceeds threshold / 1024. An ideal
-noise-free body gives 1/4, which threshold = 256 would reach. Noise alone rarely passes 0.10, and
-the body at 8 dB over a flat channel rarely falls under 0.15, so we use threshold = 113 in the tests.
+for T = -16 to +16, so T = -16 holds the lags -16 to -14 and T = +16 holds +15 and +16. The timing
+is the window's start plus one, so that every path that the window gathers lies at -1 to +2
+samples from the timing, which is exactly where the equalizer's interpolation expects its taps. A
+timing at the window's start would put the last lag at +3, outside that range.
+
+For example, two equal paths at lags +3 and +5 give the largest M at T = 4 (lags 3 to 6) or at
+T = 5 (lags 4 to 7), depending on the sidelobes, and either timing keeps both paths inside -1 to
++2. A single path at lag L0 is gathered by the four windows T = L0 - 2 to L0 + 1, and the
+sidelobes and the noise decide between them. Every one of them is a valid timing.
+
+The peak is the largest M(T) over the timings of every pass. A later timing or pass replaces the
+peak only with a strictly larger M, so ties go to the earliest timing of the earliest pass. The
+peak's X is the one of the same timing and pass.
+
+In the hardware the lags of a pass leave the correlator one per cycle, from -16 to +16, followed
+by two lags of value zero for +17 and +18. A pair sum m(L) + m(L - 1), with m(-17) = 0, is formed
+in one stage and the window M(L - 2) = pair(L) + pair(L - 2) in the next, and X in the same way.
+The windows that this stream forms for T = -18 and T = -17 at the start of each pass are not
+candidates.
+
+Threshold
+---------
+
+The window energy is E = sum over antennas and the 64 samples of the first pass of ``|y|^2``
+(31 bits). The peak is a hit when
+
+.. code-block:: text
+
+   M > (E * threshold * 572) >> 17
+
+with every product exact. This says that the normalized window metric M * 256 / (E * 572)
+exceeds threshold / 512. An ideal noise-free body over a flat channel puts 1/4 into one lag, and
+the three other lags of the window add the correlation sidelobes of the neighbouring samples.
+
+Noise alone puts about 1/64 into every lag, so the window sum of noise is about four times the
+single lag's, and the threshold must be higher than it was for one lag. We use threshold = 108
+(0.211) in the tests and as the register's reset value. It was chosen with a float model of the
+search over 100,000 noise-only windows and 20,000 searches at 8 dB over a flat channel with
+random lags. There the largest normalized window metric of a noise-only warm search passed 0.21
+in 5 of 100,000 searches, against 10 of 100,000 for the single-lag metric and the previous value
+of 0.110, and a search at 8 dB fell under 0.21 in 0.5 % of cases.
 
 Residual CFO
 ------------
 
-The phase of the peak's cross term is the CFO left after derotation, accumulated over the distance
-between the two halves. That distance is not 16 samples. The reference puts its energy unevenly
+The phase of the peak's cross term X is the CFO left after derotation, accumulated over the
+distance between the two halves. Every path of the window turns its own cross term by the same
+angle, so summing x over the window adds them in phase, weighted by their power. That distance is not 16 samples. The reference puts its energy unevenly
 over each half, so a CFO turns C1 and C2 by its phase step times the weight centroid of their own
 half, and the cross term turns by the step times
 
@@ -133,7 +181,7 @@ half, and the cross term turns by the step times
 
 With 16 in place of D every CFO reads about 13 % low, so that 20 kHz reads 17.3 kHz.
 
-Both parts of cross are shifted right arithmetically by the smallest n (0 to 15) that brings both
+Both parts of X are shifted right arithmetically by the smallest n (0 to 17) that brings both
 into 18 bits, and the shared CORDIC (IN_W = 18) gives the angle a in units of 2 pi / 2^16.
 
 The 4-bit reference also turns the cross term by a fixed angle of its own. At zero CFO the two
@@ -172,7 +220,8 @@ Some error remains with a noise-free flat channel. The curvature of the angle ma
 and the rounding add less than 5 Hz.
 
 A cold hit also needs ``|a| <= 24576``, three quarters of a half turn, tested on the CORDIC angle
-a before the bias is taken off. When the true offset lies a whole subcarrier or more from every
+a of the peak's X before the bias is taken off. Every hypothesis is searched with the same window
+metric, and the peak is taken over all of them before the angle test. When the true offset lies a whole subcarrier or more from every
 hypothesis of the round, the angle is near a half turn and ambiguous, so the search reports a miss
 instead of a wrong integer CFO.
 
@@ -202,10 +251,10 @@ field             value
 link, epoch, hop  from the grant
 freq, cold        from the grant
 hit               the threshold test, and for a cold search the angle test
-offset            the peak's lag L on a hit, 0 on a miss
+offset            the peak's timing T on a hit, 0 on a miss
 int_cfo           the peak's hypothesis on a cold hit, 0 otherwise
 residual_inc      as above on a hit, 0 on a miss
-metric            the peak metric >> 17 (16 bits), hit or miss
+metric            the peak window metric M >> 19 (16 bits), hit or miss
 ================= ===================================================================
 
 The total CFO that a hit measures is inc of the derotation plus residual_inc, per sample.
