@@ -6,6 +6,7 @@ package blx_top_tests_pkg;
   import blx_ref_pkg::*;
 
   typedef class blx_quality_test;
+  typedef class blx_acq_test;
 
   // Knobs each test starts from, before plusargs override them
   function automatic void apply_test_defaults(blx_tb_cfg cfg);
@@ -33,7 +34,7 @@ package blx_top_tests_pkg;
       "shadow": cfg.hops = 5;
       "multi": cfg.num_run_links = 4;
       "smooth": cfg.hops = 4;
-      "load", "full_load", "overflow", "stall", "stop", "cold", "acq", "random": begin
+      "load", "full_load", "overflow", "stall", "stop", "cold", "acq", "acq_multipath", "random": begin
         cfg.num_run_links = cfg.num_links;
         cfg.hops = 3;
         cfg.period_min = MIN_CYCLES_PER_SAMPLE;
@@ -64,6 +65,7 @@ package blx_top_tests_pkg;
             cfg.follow_drops = 1;
             cfg.gap_pct = 10;
           end
+          "acq_multipath": cfg.common_offsets = 0;
           "acq": begin
             cfg.common_offsets = 0;
             cfg.snr_db = 8.0;
@@ -289,6 +291,7 @@ package blx_top_tests_pkg;
         "multi": test_multi();
         "smooth": test_smooth();
         "evm", "pilot_null", "smooth_cold": blx_quality_test::run_in(env, errors);
+        "acq_multipath": blx_acq_test::run_in(env, errors);
         default: $fatal(1, "unknown test %s", cfg.test_name);
       endcase
       finish();
@@ -817,6 +820,7 @@ package blx_top_tests_pkg;
 
   `include "blx_top_load_tests.svh"
   `include "blx_top_quality_tests.svh"
+  `include "blx_top_acq_tests.svh"
   `include "blx_top_corner_tests.svh"
   `include "blx_top_random_tests.svh"
 endpackage
