@@ -1,4 +1,5 @@
-// Acquisition search: split-body correlation over 33 lags, peak, threshold and residual CFO
+// Acquisition search: split-body correlation over 33 lags, four-lag window sums, peak, threshold
+// and residual CFO
 
 class blx_ref_acq;
   localparam int HALF_LEN = 16;
@@ -6,6 +7,11 @@ class blx_ref_acq;
   localparam int ANGLE_LIMIT = 24576;
   localparam int COLD_PASSES = 3;
   localparam int CFO_SCALE_SHIFT = 10;
+  localparam int WINDOW_BEFORE = 1;
+  localparam int WINDOW_AFTER = 2;
+  localparam int CROSS_SHIFT_MAX = 17;
+  localparam int THRESHOLD_SHIFT = 17;
+  localparam int METRIC_SHIFT = 19;
 
   static blx_ref_cint_t body[FFT_LEN];
   static longint body_energy;
@@ -117,6 +123,8 @@ class blx_ref_acq;
 
     for (int pass = 0; pass < passes; pass++) begin
       blx_ref_cint_t y[MAX_ANTENNAS][SYNC_WIN_LEN];
+      longint lag_metric[2*MAX_OFFSET+1];
+      blx_ref_cint_t lag_cross[2*MAX_OFFSET+1];
       longint inc;
       int hypothesis;
       hypothesis = grant.cold ? cold_hypothesis(int'(grant.cold_round), pass) : 0;
@@ -133,12 +141,10 @@ class blx_ref_acq;
         end
       end
 
-      // Lags in arrival order
+      // Lag metrics and cross terms, zero outside -16 to +16
       for (int lag = -MAX_OFFSET; lag <= MAX_OFFSET; lag++) begin
-        longint metric;
-        blx_ref_cint_t cross_term;
-        metric = 0;
-        cross_term = ref_cint(0, 0);
+        lag_metric[lag+MAX_OFFSET] = 0;
+        lag_cross[lag+MAX_OFFSET]  = ref_cint(0, 0);
         for (int a = 0; a < num_antennas; a++) begin
           blx_ref_cint_t first;
           blx_ref_cint_t second;
@@ -153,29 +159,43 @@ class blx_ref_acq;
             second.re += product.re;
             second.im += product.im;
           end
-          first  = ref_cint(first.re >>> CORR_SHIFT, first.im >>> CORR_SHIFT);
+          first = ref_cint(first.re >>> CORR_SHIFT, first.im >>> CORR_SHIFT);
           second = ref_cint(second.re >>> CORR_SHIFT, second.im >>> CORR_SHIFT);
-          metric += first.re * first.re + first.im * first.im + second.re * second.re +
-              second.im * second.im;
+          lag_metric[lag+MAX_OFFSET] += first.re * first.re + first.im * first.im +
+              second.re * second.re + second.im * second.im;
           product = ref_cmul_conj(second, first);
-          cross_term.re += product.re;
-          cross_term.im += product.im;
+          lag_cross[lag+MAX_OFFSET].re += product.re;
+          lag_cross[lag+MAX_OFFSET].im += product.im;
+        end
+      end
+
+      // Window of lags T - 1 to T + 2 for every timing, earliest timing first
+      for (int timing = -MAX_OFFSET; timing <= MAX_OFFSET; timing++) begin
+        longint metric;
+        blx_ref_cint_t cross_term;
+        metric = 0;
+        cross_term = ref_cint(0, 0);
+        for (int lag = timing - WINDOW_BEFORE; lag <= timing + WINDOW_AFTER; lag++) begin
+          if (lag < -MAX_OFFSET || lag > MAX_OFFSET) continue;
+          metric += lag_metric[lag+MAX_OFFSET];
+          cross_term.re += lag_cross[lag+MAX_OFFSET].re;
+          cross_term.im += lag_cross[lag+MAX_OFFSET].im;
         end
         if (metric > peak_metric) begin
           peak_metric = metric;
-          peak_lag = lag;
+          peak_lag = timing;
           peak_hypothesis = hypothesis;
           peak_cross = cross_term;
         end
       end
     end
 
-    // Angle of the peak's cross_term term, both parts brought into 18 bits
+    // Angle of the peak's window cross term, both parts brought into 18 bits
     begin
       int shift;
       longint magnitude;
       shift = 0;
-      while (shift < 15 && (ref_sbitlen(
+      while (shift < CROSS_SHIFT_MAX && (ref_sbitlen(
           peak_cross.re >>> shift
       ) > 17 || ref_sbitlen(
           peak_cross.im >>> shift
@@ -187,7 +207,7 @@ class blx_ref_acq;
     // The reference's own angle comes off before scaling, the cold limit applies before that
     residual = ((angle - angle_bias) * cfo_scale + (longint'(1) <<< (CFO_SCALE_SHIFT - 1))) >>>
         CFO_SCALE_SHIFT;
-    hit = peak_metric > ((energy * longint'(grant.threshold) * body_energy) >>> 18);
+    hit = peak_metric > ((energy * longint'(grant.threshold) * body_energy) >>> THRESHOLD_SHIFT);
     if (grant.cold && (angle > ANGLE_LIMIT || angle < -ANGLE_LIMIT)) hit = 0;
     if (!grant.intact) hit = 0;
 
@@ -201,7 +221,7 @@ class blx_ref_acq;
     result.offset = hit ? OFFSET_W'(peak_lag) : '0;
     result.int_cfo = (hit && grant.cold) ? HYP_W'(peak_hypothesis) : '0;
     result.residual_inc = hit ? PHASE_W'(residual) : '0;
-    result.metric = METRIC_W'(peak_metric >>> 17);
+    result.metric = METRIC_W'(peak_metric >>> METRIC_SHIFT);
     return result;
   endfunction
 endclass
