@@ -24,6 +24,8 @@ SYNC_WIN_FIRST = 32
 SYNC_WIN_LAST = 95
 DATA0_LAST = 119
 MAX_OFFSET = 16
+WINDOW_BEFORE = 1
+WINDOW_AFTER = 2
 NOISE_FLOOR = 64.0
 STEP_MAGNITUDE_MIN = 4096.0
 STEADY_COS = np.cos(np.radians(3.0))
@@ -133,11 +135,13 @@ class Hop:
 
 
 def search(windows, hop, carried_cfo):
-    """Split-body correlation at the 33 lags of one or three passes, summed over antennas."""
+    """Split-body correlation at the 33 lags of one or three passes, summed over antennas and
+    over the four lags T - 1 to T + 2 of each timing T."""
     gain = hop.settings.gain / 256.0
     index = np.arange(windows.shape[1])
     passes = [COLD_ORDER[(3 * (hop.cold_round if hop.cold_round <= 2 else 0) + p) % 5]
               for p in range(3)] if hop.cold else [0]
+    lags = np.arange(-MAX_OFFSET, MAX_OFFSET + 1)
     peak = (-1.0, 0, 0, 0.0)
     energy = None
     for hypothesis in passes:
@@ -145,15 +149,21 @@ def search(windows, hop, carried_cfo):
         samples = windows * gain * np.exp(-2j * np.pi * step * index)
         if energy is None:
             energy = float(np.sum(np.abs(samples) ** 2))
-        for lag in range(-MAX_OFFSET, MAX_OFFSET + 1):
+        lag_metric = np.zeros(len(lags))
+        lag_cross = np.zeros(len(lags), dtype=complex)
+        for i, lag in enumerate(lags):
             first = samples[:, 16 + lag:32 + lag] @ np.conj(REFERENCE[:16])
             second = samples[:, 32 + lag:48 + lag] @ np.conj(REFERENCE[16:])
-            metric = float(np.sum(np.abs(first) ** 2 + np.abs(second) ** 2))
+            lag_metric[i] = float(np.sum(np.abs(first) ** 2 + np.abs(second) ** 2))
+            lag_cross[i] = np.sum(second * np.conj(first))
+        for timing in lags:
+            inside = (lags >= timing - WINDOW_BEFORE) & (lags <= timing + WINDOW_AFTER)
+            metric = float(np.sum(lag_metric[inside]))
             if metric > peak[0]:
-                peak = (metric, lag, hypothesis, np.sum(second * np.conj(first)))
-    metric, lag, hypothesis, cross = peak
+                peak = (metric, int(timing), hypothesis, np.sum(lag_cross[inside]))
+    metric, timing, hypothesis, cross = peak
     angle = np.angle(cross) / (2 * np.pi)
-    hit = metric / (energy * REFERENCE_ENERGY) > hop.settings.threshold / 1024.0
+    hit = metric / (energy * REFERENCE_ENERGY) > hop.settings.threshold / 512.0
     if hop.cold and abs(angle) > 0.375:
         hit = False
     residual = (angle - REFERENCE_ANGLE) / HALF_DISTANCE
@@ -161,7 +171,7 @@ def search(windows, hop, carried_cfo):
         cfo = (hypothesis / 32.0 + residual) * SAMPLE_RATE / carrier_hz(hop.freq)
     else:
         cfo = carried_cfo + residual * SAMPLE_RATE / carrier_hz(hop.freq)
-    return hit, lag if hit else 0, cfo
+    return hit, timing if hit else 0, cfo
 
 
 class Link:
