@@ -64,6 +64,7 @@ package acq_tx_pkg;
     real snr_db;
     bit two_path;
     int path_delay;
+    real path_gain = 0.5;
     int antenna_skew;
     bit noise_only;
     bit not_intact;
@@ -162,12 +163,12 @@ package acq_tx_pkg;
           y_re = tx_re[t];
           y_im = tx_im[t];
           if (c.two_path) begin
-            y_re += 0.5 * ($cos(
+            y_re += c.path_gain * ($cos(
                 second_phase
             ) * tx_re[t-c.path_delay] - $sin(
                 second_phase
             ) * tx_im[t-c.path_delay]);
-            y_im += 0.5 * ($sin(
+            y_im += c.path_gain * ($sin(
                 second_phase
             ) * tx_re[t-c.path_delay] + $cos(
                 second_phase

@@ -3,6 +3,8 @@ rtl/blx_pkg.sv
 +incdir+rtl/fft
 rtl/fft/blx_gain_derotate.sv
 -F rtl/acq/acq.f
++incdir+dv/model/ref
+dv/model/ref/blx_ref_pkg.sv
 dv/unit/acq_pool/acq_tx_pkg.sv
 dv/unit/acq_pool/acq_tile_model.sv
 dv/unit/acq_pool/tb_acq_pool.sv

@@ -2,6 +2,7 @@
 module tb_acq_pool;
   import blx_pkg::*;
   import acq_tx_pkg::*;
+  import blx_ref_pkg::*;
 
   localparam int BUILDS = 2;
   localparam int CLIENTS = NUM_ENGINES * MAX_ANTENNAS;
@@ -13,9 +14,24 @@ module tb_acq_pool;
   localparam int SWEEP_STEPS = 41;
   localparam real SWEEP_SPAN_HZ = 40.0e3;
   localparam real DIRECTED_CFO_HZ[5] = '{-20.0e3, -7.0e3, 0.0, 7.0e3, 20.0e3};
-  localparam int DEFAULT_THRESHOLD = 113;
+  localparam int DEFAULT_THRESHOLD = 108;
+  localparam real THRESHOLD_SCALE = 512.0;
   localparam int BODY_ENERGY = 572;
-  localparam int METRIC_FIELD_SHIFT = 17;
+  localparam int METRIC_FIELD_SHIFT = 19;
+
+  // A timing is right when every path of the window lies at -1 to +2 samples from it
+  localparam int PATH_EARLY_MAX = 1;
+  localparam int PATH_LATE_MAX = 2;
+
+  // Search times of the acquisition section, from the grant to the valid result
+  localparam int WARM_CYCLES_MIN = 110;
+  localparam int WARM_CYCLES_MAX = 113;
+  localparam int COLD_CYCLES_MIN = 237;
+  localparam int COLD_CYCLES_MAX = 240;
+
+  // Two equal paths at 30 dB, paths 1, 2 and 3 samples apart
+  localparam int EQUAL_PATH_SEARCHES = 200;
+  localparam real EQUAL_PATH_SNR_DB = 30.0;
 
   // Noise-only windows at the signal's own level, so the metric field resolves the peak
   localparam int NOISE_SEARCHES = 2000;
@@ -90,12 +106,16 @@ module tb_acq_pool;
 
   // Scoreboard state
   acq_case pending[int];
+  blx_search_t pending_grant[int];
+  int model_mismatches;
   longint grant_cycle[int];
   int checked[BUILDS];
   int acquired[BUILDS];
   int failures;
   int max_warm_latency;
   int max_cold_latency;
+  int min_warm_latency = 1 << 30;
+  int min_cold_latency = 1 << 30;
   int group_checked;
   int group_acquired;
   real group_error_sum;
@@ -135,8 +155,8 @@ module tb_acq_pool;
     return real'(total) * SAMPLE_RATE / 16777216.0;
   endfunction
 
-  // Normalized peak metric from the result's metric field and the window energy after the gain.
-  // The field drops 17 bits, so we take the middle of its step.
+  // Normalized window metric from the result's metric field and the window energy after the gain.
+  // The field drops 19 bits, so we take the middle of its step.
   function automatic real normalized_metric(acq_case c, blx_search_result_t r);
     real energy;
     real scale;
@@ -156,10 +176,46 @@ module tb_acq_pool;
         (energy * real'(BODY_ENERGY));
   endfunction
 
+  // Every path on every antenna within the window's reach of the timing
   function automatic bit offset_allowed(acq_case c, int offset);
-    if (offset == c.lag) return 1'b1;
-    return c.antenna_skew == 1 && offset == c.lag + 1;
+    int first;
+    int last;
+    first = c.lag;
+    last  = c.lag + (c.two_path ? c.path_delay : 0);
+    if (c.num_antennas == 2) last += c.antenna_skew;
+    return first >= offset - PATH_EARLY_MAX && last <= offset + PATH_LATE_MAX;
   endfunction
+
+  // The result bit for bit against the reference model on the same window and grant
+  task automatic check_model(acq_case c, blx_search_t grant, blx_search_result_t r);
+    blx_ref_cint_t window[MAX_ANTENNAS][SYNC_WIN_LEN];
+    blx_search_result_t expected;
+    for (int a = 0; a < MAX_ANTENNAS; a++) begin
+      for (int i = 0; i < SYNC_WIN_LEN; i++) begin
+        window[a][i] = ref_unpack_iq(a < c.num_antennas ? c.window[a][i] : '0);
+      end
+    end
+    expected = blx_ref_acq::search(grant, window, c.num_antennas);
+    if (r != expected) begin
+      model_mismatches++;
+      if (model_mismatches <= 10)
+        $error(
+            "search %0d: hit %0d offset %0d int %0d residual %0d metric %0d, the model gives hit %0d offset %0d int %0d residual %0d metric %0d",
+            c.id,
+            r.hit,
+            int'(r.offset),
+            int'(r.int_cfo),
+            int'(r.residual_inc),
+            r.metric,
+            expected.hit,
+            int'(expected.offset),
+            int'(expected.int_cfo),
+            int'(expected.residual_inc),
+            expected.metric
+        );
+      failures++;
+    end
+  endtask
 
   task automatic check_result(int b, blx_search_result_t r);
     int key;
@@ -176,16 +232,22 @@ module tb_acq_pool;
     c = pending[key];
     latency = int'(cycle - grant_cycle[key]);
     pending.delete(key);
+    check_model(c, pending_grant[key], r);
+    pending_grant.delete(key);
     if (c.cold) begin
       if (latency > max_cold_latency) max_cold_latency = latency;
-      if (latency > COLD_SEARCH_CYCLES) begin
-        $error("cold search %0d took %0d cycles", c.id, latency);
+      if (latency < min_cold_latency) min_cold_latency = latency;
+      if (latency < COLD_CYCLES_MIN || latency > COLD_CYCLES_MAX) begin
+        $error("cold search %0d took %0d cycles, not %0d to %0d", c.id, latency, COLD_CYCLES_MIN,
+               COLD_CYCLES_MAX);
         failures++;
       end
     end else begin
       if (latency > max_warm_latency) max_warm_latency = latency;
-      if (latency > WARM_SEARCH_CYCLES) begin
-        $error("warm search %0d took %0d cycles", c.id, latency);
+      if (latency < min_warm_latency) min_warm_latency = latency;
+      if (latency < WARM_CYCLES_MIN || latency > WARM_CYCLES_MAX) begin
+        $error("warm search %0d took %0d cycles, not %0d to %0d", c.id, latency, WARM_CYCLES_MIN,
+               WARM_CYCLES_MAX);
         failures++;
       end
     end
@@ -285,6 +347,7 @@ module tb_acq_pool;
     grant[b].threshold = 8'(c.threshold);
     grant[b].cfo_norm = CFO_W'(c.cfo_norm);
     pending[key] = c;
+    pending_grant[key] = grant[b];
     grant_cycle[key] = cycle;
     @(negedge clk);
     grant_valid[b] = 1'b0;
@@ -335,13 +398,13 @@ module tb_acq_pool;
     under = 0;
     foreach (sorted[i]) begin
       sum += sorted[i];
-      if (sorted[i] <= real'(DEFAULT_THRESHOLD) / 1024.0) under++;
+      if (sorted[i] <= real'(DEFAULT_THRESHOLD) / THRESHOLD_SCALE) under++;
     end
     $display(
         "%s: normalized metric over %0d searches: mean %0.4f, min %0.4f, 1st percentile %0.4f, median %0.4f, 99th percentile %0.4f, max %0.4f, %0d at or under %0.4f",
         name, sorted.size(), sum / real'(sorted.size()), sorted[0], sorted[sorted.size()/100],
         sorted[sorted.size()/2], sorted[(sorted.size()*99)/100], sorted[$], under,
-        real'(DEFAULT_THRESHOLD) / 1024.0);
+        real'(DEFAULT_THRESHOLD) / THRESHOLD_SCALE);
   endtask
 
   // Hits on windows of noise alone, warm or cold
@@ -538,11 +601,11 @@ module tb_acq_pool;
       run_search(c);
     end
     drain();
-    if (group_acquired != 0) begin
-      $error("noise alone acquired %0d times", group_acquired);
+    if (group_hits != 0) begin
+      $error("noise alone hit %0d times", group_hits);
       failures++;
     end
-    $display("noise only: %0d of %0d acquired", group_acquired, group_checked);
+    $display("noise only: %0d hits in %0d searches", group_hits, group_checked);
 
     // A clean window granted as no longer intact must miss
     start_group();
@@ -613,6 +676,21 @@ module tb_acq_pool;
     measure_false_hits("noise only, warm, diversity build", 1, NOISE_DIVERSITY_SEARCHES, 1'b0,
                        FALSE_HITS_DIVERSITY_MAX);
 
+    // Two equal paths, both inside the search span
+    for (int delay = 1; delay <= 3; delay++) begin
+      start_group();
+      for (int i = 0; i < EQUAL_PATH_SEARCHES; i++) begin
+        c = new_case(0, EQUAL_PATH_SNR_DB, $urandom_range(32 - delay) - 16,
+                     uniform(-20.0e3, 20.0e3));
+        c.two_path = 1'b1;
+        c.path_delay = delay;
+        c.path_gain = 1.0;
+        run_search(c);
+      end
+      expect_group($sformatf("two equal paths %0d apart at 30 dB", delay),
+                   (EQUAL_PATH_SEARCHES * 99 + 99) / 100);
+    end
+
     // Reset in mid-search, then a grant in the first ready cycle
     for (int i = 0; i < 3; i++) begin
       run_search(new_case(0, 20.0, 0, 0.0));
@@ -621,6 +699,7 @@ module tb_acq_pool;
     rst_n = 1'b0;
     init_busy = 1'b1;
     pending.delete();
+    pending_grant.delete();
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     @(negedge clk);
@@ -634,7 +713,10 @@ module tb_acq_pool;
     run_search(c);
     expect_group("first grant after reset", 1);
 
-    $display("latency: warm %0d cycles, cold %0d cycles", max_warm_latency, max_cold_latency);
+    $display("latency: warm %0d to %0d cycles, cold %0d to %0d cycles", min_warm_latency,
+             max_warm_latency, min_cold_latency, max_cold_latency);
+    $display("reference model: %0d of %0d results differ", model_mismatches,
+             checked[0] + checked[1]);
     if (failures == 0) begin
       $display("TEST PASSED");
     end else begin
