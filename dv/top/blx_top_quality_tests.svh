@@ -362,9 +362,6 @@ class blx_quality_test extends blx_load_test;
       bit [COUNT_W-1:0] boundary;
       bit [HOP_W-1:0] hop;
       bit [SEED_W-1:0] seed;
-      // Two paths of equal strength halve the normalized sync metric, which then lies close to
-      // the search threshold, so misses are counted here rather than failed
-      env.links[cfg.run_links[i]].expect_misses = 1;
       settings = tx(cfg.run_links[i]).cfg_shadow;
       settings.mod16 = 1'b1;
       write_shadow(cfg.run_links[i], settings);
@@ -451,7 +448,11 @@ class blx_quality_test extends blx_load_test;
         hop = link.hops[h];
         if (!hop.outcome_seen || !hop.whole()) continue;
         hops++;
-        if (hop.acq_miss) misses++;
+        if (hop.acq_miss) begin
+          misses++;
+          $display("[test] miss: link %0d hop %0d (index %0d), offset %0d, null on pilot %0d",
+                   link.link, hop.slot.hop, h, hop.offset, null_pilot[link.link][hop.index]);
+        end
       end
     end
     $display("[test] %0d symbols with a pilot in a %0.1f dB null, per-bin SNR %0.0f, %0d of %0d hops missed their search",
@@ -475,6 +476,7 @@ class blx_quality_test extends blx_load_test;
       fail($sformatf("only %0d symbols with a pilot in a null were acquired whole, the figure needs %0d",
                      symbols, NULL_SYMBOLS_MIN));
     if (over_bound > 5) fail($sformatf("%0d bins next to the null over their bound", over_bound));
+    if (misses > 0) fail($sformatf("%0d of %0d hops missed their search", misses, hops));
   endtask
 
   // Noise the interpolation carries from four pilots into data bin j, over s2
