@@ -52,13 +52,22 @@ class blx_acq_test extends blx_quality_test;
     check_first_symbols();
   endtask
 
+  // The second path of a hop at offset +16 lies past the last lag searched
+  function bit inside_span(blx_tx_hop hop);
+    return hop.offset + hop.path_delay[0] <= MAX_OFFSET;
+  endfunction
+
   // Misses over the hops whose retune landed before the sync window, each one listed
   task count_misses();
     int  hops;
     int  misses;
+    int  inside_hops;
+    int  inside_misses;
     real percent;
-    hops   = 0;
+    hops = 0;
     misses = 0;
+    inside_hops = 0;
+    inside_misses = 0;
     foreach (cfg.run_links[i]) begin
       blx_link_tx link;
       link = tx(cfg.run_links[i]);
@@ -67,8 +76,10 @@ class blx_acq_test extends blx_quality_test;
         hop = link.hops[h];
         if (!hop.outcome_seen || !hop.whole()) continue;
         hops++;
+        if (inside_span(hop)) inside_hops++;
         if (hop.acq_miss) begin
           misses++;
+          if (inside_span(hop)) inside_misses++;
           $display(
               "[test] miss: link %0d hop %0d (index %0d), offset %0d, CFO %0.0f Hz, null on pilot %0d",
               link.link, hop.slot.hop, h, hop.offset, link.hop_cfo_hz(hop),
@@ -76,6 +87,8 @@ class blx_acq_test extends blx_quality_test;
         end
       end
     end
+    $display("[test] hops with both paths inside the search span: %0d of %0d acquired",
+             inside_hops - inside_misses, inside_hops);
     percent = (hops > 0) ? 100.0 * real'(misses) / real'(hops) : 100.0;
     $display("[test] two equal paths at %0.1f dB: %0d of %0d hops acquired, %0d missed (%0.2f%%)",
              cfg.snr_db, hops - misses, hops, misses, percent);
@@ -156,10 +169,14 @@ class blx_acq_test extends blx_quality_test;
   task check_first_symbols();
     int hops;
     int over;
+    int inside_hops;
+    int inside_over;
     real worst;
     string worst_text;
     hops = 0;
     over = 0;
+    inside_hops = 0;
+    inside_over = 0;
     worst = -100.0;
     worst_text = "none";
     foreach (cfg.run_links[i]) begin
@@ -204,6 +221,7 @@ class blx_acq_test extends blx_quality_test;
         if (!first_count[link].exists(index) || !later_count[link].exists(index)) continue;
         hop = link_tx.hops[index];
         hops++;
+        if (inside_span(hop)) inside_hops++;
         first_db = db(first_error[link][index], first_signal[link][index]);
         later_db = db(later_error[link][index], later_signal[link][index]);
         if (first_db - later_db > worst) begin
@@ -220,6 +238,7 @@ class blx_acq_test extends blx_quality_test;
         end
         if (first_db - later_db > FIRST_EVM_MARGIN_DB) begin
           over++;
+          if (inside_span(hop)) inside_over++;
           fail($sformatf(
                "link %0d hop %0d (offset %0d, search offset %0d, CFO left %0.0f Hz): EVM of data symbols 0 to %0d %0.2f dB, of the later ones %0.2f dB",
                link,
@@ -239,6 +258,9 @@ class blx_acq_test extends blx_quality_test;
     $display(
         "[test] first data symbols of %0d acquired hops against their later ones: %0d more than %0.1f dB worse, largest difference %0.2f dB (%s)",
         hops, over, FIRST_EVM_MARGIN_DB, worst, worst_text);
+    $display(
+        "[test] of them with both paths inside the search span: %0d of %0d more than %0.1f dB worse",
+        inside_over, inside_hops, FIRST_EVM_MARGIN_DB);
     if (hops == 0) fail("no acquired hop had both first and later symbols equalized");
   endtask
 endclass
