@@ -39,8 +39,8 @@ search takes a fixed time.
 ============ ============ ============ ================
 search       passes       cycles       bound
 ============ ============ ============ ================
-warm         1            110 to 113   160
-cold         3            237 to 240   300
+warm         1            113 to 116   160
+cold         3            240 to 243   300
 ============ ============ ============ ================
 
 The upper figure applies when all four engines finish together.
@@ -119,9 +119,13 @@ section. For a timing T the window holds the lags T - 1 to T + 2:
 .. code-block:: text
 
    M(T) = m(T - 1) + m(T) + m(T + 1) + m(T + 2)        (35 bits, exact)
-   X(T) = x(T - 1) + x(T) + x(T + 1) + x(T + 2)        (35 bits per part, exact)
+   X(T) = sum over L = T - 1 .. T + 2 with 4 * m(L) >= M(T) of x(L)
+                                                       (35 bits per part, exact)
 
-for T = -16 to +16, so T = -16 holds the lags -16 to -14 and T = +16 holds +15 and +16. The timing
+for T = -16 to +16, so T = -16 holds the lags -16 to -14 and T = +16 holds +15 and +16. The cross
+term takes only the lags that hold at least a quarter of the window metric, which are the paths.
+At least one lag of every window passes this test. A lag outside -16 to +16 has m = 0 and x = 0,
+so it changes nothing either way. The timing
 is the window's start plus one, so that every path that the window gathers lies at -1 to +2
 samples from the timing, which is exactly where the equalizer's interpolation expects its taps. A
 timing at the window's start would put the last lag at +3, outside that range.
@@ -135,11 +139,18 @@ The peak is the largest M(T) over the timings of every pass. A later timing or p
 peak only with a strictly larger M, so ties go to the earliest timing of the earliest pass. The
 peak's X is the one of the same timing and pass.
 
+The four lags of a window all come from the sync body and its cyclic prefix when the path is
+near the window's middle, so their correlation sidelobes are the same from hop to hop and have a
+fixed phase of their own. Summing them into X would pull the CFO estimate by a few hundred hertz,
+and by up to about 1 kHz at 20 kHz of CFO, in a direction that depends on which of the four
+windows wins. The quarter test keeps those sidelobes, each about a sixteenth of the path's
+metric, out of the cross term, while two equal paths, each holding about half of M, both stay in.
+
 In the hardware the lags of a pass leave the correlator one per cycle, from -16 to +16, followed
 by two lags of value zero for +17 and +18. A pair sum m(L) + m(L - 1), with m(-17) = 0, is formed
-in one stage and the window M(L - 2) = pair(L) + pair(L - 2) in the next, and X in the same way.
-The windows that this stream forms for T = -18 and T = -17 at the start of each pass are not
-candidates.
+in one stage and the window M(L - 2) = pair(L) + pair(L - 2) in the next. The quarter test, the
+pair sums of the cross terms that pass it and their total take three more stages. The windows
+that this stream forms for T = -18 and T = -17 at the start of each pass are not candidates.
 
 Threshold
 ---------
@@ -168,7 +179,7 @@ Residual CFO
 
 The phase of the peak's cross term X is the CFO left after derotation, accumulated over the
 distance between the two halves. Every path of the window turns its own cross term by the same
-angle, so summing x over the window adds them in phase, weighted by their power. That distance is not 16 samples. The reference puts its energy unevenly
+angle, so the sum adds them in phase, weighted by their power. That distance is not 16 samples. The reference puts its energy unevenly
 over each half, so a CFO turns C1 and C2 by its phase step times the weight centroid of their own
 half, and the cross term turns by the step times
 
