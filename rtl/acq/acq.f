@@ -6,4 +6,5 @@ blx_acq_peak.sv
 blx_acq_engine.sv
 blx_acq_pool.sv
 blx_acq_checker.sv
+blx_acq_metric_checker.sv
 blx_acq_bind.sv

@@ -1,4 +1,9 @@
-// Checker bind for the acquisition pool
+// Checker binds for the acquisition pool
 `ifndef SYNTHESIS
 bind blx_acq_pool blx_acq_checker u_checker (.*);
+
+bind blx_acq_metric blx_acq_metric_checker #(
+    .PASS_W (PASS_W),
+    .INDEX_W(INDEX_W)
+) u_checker (.*);
 `endif

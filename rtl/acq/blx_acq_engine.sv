@@ -1,8 +1,8 @@
 // One sync search engine of the acquisition pool.
 // It reads the link's 64-sample sync window from each antenna tile once per CFO hypothesis, applies
 // the stream gain and derotates by the carried CFO plus the hypothesis. The metric block
-// correlates against the two reference halves at the 33 lags, and the peak block tests the
-// strongest lag over all hypotheses and measures its residual CFO.
+// correlates against the two reference halves at the 33 lags and sums them over four-lag windows,
+// and the peak block tests the strongest window over all hypotheses and measures its residual CFO.
 module blx_acq_engine
   import blx_pkg::*;
   import blx_sync_table_pkg::*;
@@ -33,9 +33,10 @@ module blx_acq_engine
   localparam int SQUARE_W = 2 * TRUNC_W - 2;
   localparam int METRIC_FULL_W = SQUARE_W + 3;
   localparam int CROSS_W = 2 * TRUNC_W + 1;
+  localparam int WINDOW_W = METRIC_FULL_W + 2;
   localparam int ENERGY_W = POWER_W + 7;
   localparam int THRESHOLD_W = 8;
-  localparam int METRIC_SHIFT = 17;
+  localparam int METRIC_SHIFT = WINDOW_W - METRIC_W;
   localparam int ANGLE_W = 16;
   localparam int RESIDUAL_PRODUCT_W = ANGLE_W + SYNC_CFO_SCALE_W;
   // Rounding half step less the reference's own angle, which would read every CFO 190 Hz low
@@ -55,7 +56,6 @@ module blx_acq_engine
   localparam int PASS_W = 2;
   localparam int INDEX_W = 6;
   localparam int LAST_INDEX = SYNC_WIN_LEN - 1;
-  localparam int LAG_BASE = FFT_LEN + MAX_OFFSET - 1;
   localparam int READ_LATENCY = 2;
   localparam int COLD_HYPOTHESES = 5;
   localparam int MAX_HYPOTHESIS = 2;
@@ -284,16 +284,16 @@ module blx_acq_engine
     );
   end
 
-  // Correlation and lag metric
+  // Correlation and window metric
   logic [ENERGY_W-1:0] energy;
-  logic lag_valid;
-  logic lag_first;
-  logic lag_last;
-  logic [INDEX_W-1:0] lag_index;
-  logic [PASS_W-1:0] lag_pass;
-  logic [METRIC_FULL_W-1:0] lag_metric;
-  logic signed [CROSS_W-1:0] lag_cross_re;
-  logic signed [CROSS_W-1:0] lag_cross_im;
+  logic window_valid;
+  logic window_first;
+  logic window_last;
+  logic [INDEX_W-1:0] window_timing;
+  logic [PASS_W-1:0] window_pass;
+  logic [WINDOW_W-1:0] window_metric;
+  logic signed [WINDOW_W-1:0] window_cross_re;
+  logic signed [WINDOW_W-1:0] window_cross_im;
 
   blx_acq_metric #(
       .NUM_ANTENNAS (NUM_ANTENNAS),
@@ -304,6 +304,7 @@ module blx_acq_engine
       .CORR_SHIFT   (CORR_SHIFT),
       .METRIC_FULL_W(METRIC_FULL_W),
       .CROSS_W      (CROSS_W),
+      .WINDOW_W     (WINDOW_W),
       .ENERGY_W     (ENERGY_W)
   ) u_metric (
       .clk         (clk),
@@ -313,31 +314,30 @@ module blx_acq_engine
       .in_valid    (rotated_valid),
       .in_sample   (rotated_sample),
       .out_energy  (energy),
-      .out_valid   (lag_valid),
-      .out_first   (lag_first),
-      .out_last    (lag_last),
-      .out_index   (lag_index),
-      .out_pass    (lag_pass),
-      .out_metric  (lag_metric),
-      .out_cross_re(lag_cross_re),
-      .out_cross_im(lag_cross_im)
+      .out_valid   (window_valid),
+      .out_first   (window_first),
+      .out_last    (window_last),
+      .out_index   (window_timing),
+      .out_pass    (window_pass),
+      .out_metric  (window_metric),
+      .out_cross_re(window_cross_re),
+      .out_cross_im(window_cross_im)
   );
 
   // Peak, threshold and residual CFO
   logic scale_hit;
   logic [INDEX_W-1:0] best_index;
   logic [PASS_W-1:0] best_pass;
-  logic [METRIC_FULL_W-1:0] best_metric;
+  logic [WINDOW_W-1:0] best_metric;
   logic signed [RESIDUAL_PRODUCT_W-1:0] residual_product;
 
   blx_acq_peak #(
-      .PASS_W       (PASS_W),
-      .INDEX_W      (INDEX_W),
-      .METRIC_FULL_W(METRIC_FULL_W),
-      .CROSS_W      (CROSS_W),
-      .ENERGY_W     (ENERGY_W),
-      .THRESHOLD_W  (THRESHOLD_W),
-      .ANGLE_W      (ANGLE_W)
+      .PASS_W     (PASS_W),
+      .INDEX_W    (INDEX_W),
+      .WINDOW_W   (WINDOW_W),
+      .ENERGY_W   (ENERGY_W),
+      .THRESHOLD_W(THRESHOLD_W),
+      .ANGLE_W    (ANGLE_W)
   ) u_peak (
       .clk                 (clk),
       .rst_n               (rst_n),
@@ -345,14 +345,14 @@ module blx_acq_engine
       .in_threshold        (search_q.threshold),
       .in_cold             (search_q.cold),
       .in_intact           (search_q.intact),
-      .in_valid            (lag_valid),
-      .in_first            (lag_first),
-      .in_last             (lag_last),
-      .in_index            (lag_index),
-      .in_pass             (lag_pass),
-      .in_metric           (lag_metric),
-      .in_cross_re         (lag_cross_re),
-      .in_cross_im         (lag_cross_im),
+      .in_valid            (window_valid),
+      .in_first            (window_first),
+      .in_last             (window_last),
+      .in_index            (window_timing),
+      .in_pass             (window_pass),
+      .in_metric           (window_metric),
+      .in_cross_re         (window_cross_re),
+      .in_cross_im         (window_cross_im),
       .out_valid           (final_done),
       .out_hit             (scale_hit),
       .out_index           (best_index),
@@ -374,7 +374,7 @@ module blx_acq_engine
       engine_pool_result.freq <= search_q.freq;
       engine_pool_result.cold <= search_q.cold;
       engine_pool_result.hit <= scale_hit;
-      engine_pool_result.offset <= scale_hit ? OFFSET_W'(best_index) - OFFSET_W'(LAG_BASE) : '0;
+      engine_pool_result.offset <= scale_hit ? OFFSET_W'(best_index) - OFFSET_W'(MAX_OFFSET) : '0;
       engine_pool_result.int_cfo <= scale_hit ? best_hypothesis : '0;
       engine_pool_result.residual_inc <= scale_hit ?
           PHASE_W'((residual_product + RESIDUAL_OFFSET) >>> SYNC_CFO_SCALE_SHIFT) : '0;

@@ -1,7 +1,9 @@
-// Correlators and lag metric of one sync search engine.
+// Correlators and window metric of one sync search engine.
 // Each antenna's derotated samples run through its own correlator, and every lag from -16 to +16
-// of every pass leaves as one metric and one cross term per cycle, summed over the antennas. The
-// window energy is summed over the samples of the first pass.
+// of every pass gives one metric and one cross term per cycle, summed over the antennas. A sliding
+// sum over four lags then gives one window per cycle, for the timings -16 to +16, and the window's
+// cross term sums only the lags that hold a quarter of its metric or more. The window energy is
+// summed over the samples of the first pass.
 module blx_acq_metric
   import blx_pkg::*;
 #(
@@ -13,23 +15,24 @@ module blx_acq_metric
     parameter int CORR_SHIFT    = 4,
     parameter int METRIC_FULL_W = 33,
     parameter int CROSS_W       = 33,
+    parameter int WINDOW_W      = 35,
     parameter int ENERGY_W      = 31
 ) (
-    input  logic                                      clk,
-    input  logic                                      rst_n,
-    input  logic                                      in_clear,
-    input  logic        [       PASS_W-1:0]           in_last_pass,
-    input  logic        [ NUM_ANTENNAS-1:0]           in_valid,
-    input  logic        [ NUM_ANTENNAS-1:0][IQ_W-1:0] in_sample,
-    output logic        [     ENERGY_W-1:0]           out_energy,
-    output logic                                      out_valid,
-    output logic                                      out_first,
-    output logic                                      out_last,
-    output logic        [      INDEX_W-1:0]           out_index,
-    output logic        [       PASS_W-1:0]           out_pass,
-    output logic        [METRIC_FULL_W-1:0]           out_metric,
-    output logic signed [      CROSS_W-1:0]           out_cross_re,
-    output logic signed [      CROSS_W-1:0]           out_cross_im
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+    input  logic                                     in_clear,
+    input  logic        [      PASS_W-1:0]           in_last_pass,
+    input  logic        [NUM_ANTENNAS-1:0]           in_valid,
+    input  logic        [NUM_ANTENNAS-1:0][IQ_W-1:0] in_sample,
+    output logic        [    ENERGY_W-1:0]           out_energy,
+    output logic                                     out_valid,
+    output logic                                     out_first,
+    output logic                                     out_last,
+    output logic        [     INDEX_W-1:0]           out_index,
+    output logic        [      PASS_W-1:0]           out_pass,
+    output logic        [    WINDOW_W-1:0]           out_metric,
+    output logic signed [    WINDOW_W-1:0]           out_cross_re,
+    output logic signed [    WINDOW_W-1:0]           out_cross_im
 );
 
   localparam int PROD_W = 16;
@@ -37,6 +40,13 @@ module blx_acq_metric
   localparam int SQUARE_W = 2 * TRUNC_W - 2;
   localparam int LAST_INDEX = SYNC_WIN_LEN - 1;
   localparam int FIRST_LAG_INDEX = FFT_LEN - 1;
+  localparam int PAIR_W = METRIC_FULL_W + 1;
+  localparam int PAIR_CROSS_W = CROSS_W + 1;
+  localparam int WINDOW_LAGS = 4;
+  // Lag index of the first window that is a candidate, timing -16 with lags -17 to -14
+  localparam int FIRST_WINDOW_INDEX = FIRST_LAG_INDEX + 2;
+  // Timings of the two windows that end on the zero lags +17 and +18
+  localparam int FLUSH_TIMING = 2 * MAX_OFFSET - 1;
   localparam int CORR_LOW_W = TRUNC_W / 2;
   localparam int CORR_HIGH_W = TRUNC_W - CORR_LOW_W;
   // The lag metric sums the squares' low and high bits apart, and joins them with the antenna sum
@@ -123,7 +133,6 @@ module blx_acq_metric
   // Stage 1: products of the truncated correlations
   logic lag_valid_p1;
   logic lag_last_p1;
-  logic lag_first_p1;
   logic [INDEX_W-1:0] lag_index_p1;
   logic [PASS_W-1:0] lag_pass_p1;
   logic [SQUARE_W-1:0] square_p1[MAX_ANTENNAS][4];
@@ -145,7 +154,6 @@ module blx_acq_metric
     if (lag_in_range) begin
       lag_index_p1 <= corr_index;
       lag_pass_p1  <= corr_pass;
-      lag_first_p1 <= corr_pass == '0 && corr_index == INDEX_W'(FIRST_LAG_INDEX);
       lag_last_p1  <= corr_pass == in_last_pass && corr_index == INDEX_W'(LAST_INDEX);
     end
   end
@@ -197,7 +205,6 @@ module blx_acq_metric
   // Stage 2: per-antenna sums
   logic lag_valid_p2;
   logic lag_last_p2;
-  logic lag_first_p2;
   logic [INDEX_W-1:0] lag_index_p2;
   logic [PASS_W-1:0] lag_pass_p2;
   logic [METRIC_LOW_W+1:0] metric_low_p2[MAX_ANTENNAS];
@@ -217,7 +224,6 @@ module blx_acq_metric
     if (lag_valid_p1) begin
       lag_index_p2 <= lag_index_p1;
       lag_pass_p2  <= lag_pass_p1;
-      lag_first_p2 <= lag_first_p1;
       lag_last_p2  <= lag_last_p1;
       for (int a = 0; a < MAX_ANTENNAS; a++) begin
         metric_low_p2[a] <= (METRIC_LOW_W + 2)'(square_p1[a][0][METRIC_LOW_W-1:0]) +
@@ -241,7 +247,6 @@ module blx_acq_metric
   // Stage 3: sum over antennas
   logic lag_valid_p3;
   logic lag_last_p3;
-  logic lag_first_p3;
   logic [INDEX_W-1:0] lag_index_p3;
   logic [PASS_W-1:0] lag_pass_p3;
   logic [METRIC_FULL_W-1:0] metric_p3;
@@ -260,7 +265,6 @@ module blx_acq_metric
     if (lag_valid_p2) begin
       lag_index_p3 <= lag_index_p2;
       lag_pass_p3 <= lag_pass_p2;
-      lag_first_p3 <= lag_first_p2;
       lag_last_p3 <= lag_last_p2;
       metric_p3 <= (METRIC_FULL_W'(metric_high_p2[0]) << METRIC_LOW_W) +
           METRIC_FULL_W'(metric_low_p2[0]) +
@@ -271,13 +275,232 @@ module blx_acq_metric
     end
   end
 
-  assign out_valid = lag_valid_p3;
-  assign out_first = lag_first_p3;
-  assign out_last = lag_last_p3;
-  assign out_index = lag_index_p3;
-  assign out_pass = lag_pass_p3;
-  assign out_metric = metric_p3;
-  assign out_cross_re = cross_re_p3;
-  assign out_cross_im = cross_im_p3;
+  // Zero lags +17 and +18 in the two cycles after the last lag of a pass
+  logic [1:0] flush;
+  logic [1:0] flush_last;
+  logic entry_valid;
+  logic pass_start;
+  logic [METRIC_FULL_W-1:0] entry_metric;
+  logic signed [CROSS_W-1:0] entry_cross_re;
+  logic signed [CROSS_W-1:0] entry_cross_im;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush <= '0;
+    end else begin
+      flush <= {flush[0], lag_valid_p3 && lag_index_p3 == INDEX_W'(LAST_INDEX)};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    flush_last <= {flush_last[0], lag_last_p3};
+  end
+
+  assign entry_valid = lag_valid_p3 || (|flush);
+  assign pass_start = lag_valid_p3 && lag_index_p3 == INDEX_W'(FIRST_LAG_INDEX);
+  assign entry_metric = lag_valid_p3 ? metric_p3 : '0;
+  assign entry_cross_re = lag_valid_p3 ? cross_re_p3 : '0;
+  assign entry_cross_im = lag_valid_p3 ? cross_im_p3 : '0;
+
+  // Stage 4: the last four lags and the pair sum m(L) + m(L - 1). A pass starts from zero lags.
+  logic window_valid_p4;
+  logic candidate_p4;
+  logic window_first_p4;
+  logic window_last_p4;
+  logic [INDEX_W-1:0] timing_index_p4;
+  logic [PASS_W-1:0] window_pass_p4;
+  logic [METRIC_FULL_W-1:0] lag_metric_p4[WINDOW_LAGS];
+  logic signed [CROSS_W-1:0] lag_cross_re_p4[WINDOW_LAGS];
+  logic signed [CROSS_W-1:0] lag_cross_im_p4[WINDOW_LAGS];
+  logic [PAIR_W-1:0] pair_metric_p4;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_valid_p4 <= 1'b0;
+    end else begin
+      window_valid_p4 <= entry_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (entry_valid) begin
+      lag_metric_p4[0]   <= entry_metric;
+      lag_cross_re_p4[0] <= entry_cross_re;
+      lag_cross_im_p4[0] <= entry_cross_im;
+      for (int k = 1; k < WINDOW_LAGS; k++) begin
+        lag_metric_p4[k]   <= pass_start ? '0 : lag_metric_p4[k-1];
+        lag_cross_re_p4[k] <= pass_start ? '0 : lag_cross_re_p4[k-1];
+        lag_cross_im_p4[k] <= pass_start ? '0 : lag_cross_im_p4[k-1];
+      end
+      pair_metric_p4 <= PAIR_W'(entry_metric) + (pass_start ? '0 : PAIR_W'(lag_metric_p4[0]));
+      window_pass_p4 <= lag_pass_p3;
+      if (lag_valid_p3) begin
+        candidate_p4 <= lag_index_p3 >= INDEX_W'(FIRST_WINDOW_INDEX);
+        timing_index_p4 <= lag_index_p3 - INDEX_W'(FIRST_WINDOW_INDEX);
+        window_first_p4 <= lag_pass_p3 == '0 && lag_index_p3 == INDEX_W'(FIRST_WINDOW_INDEX);
+        window_last_p4 <= 1'b0;
+      end else begin
+        candidate_p4 <= 1'b1;
+        timing_index_p4 <= flush[1] ? INDEX_W'(FLUSH_TIMING + 1) : INDEX_W'(FLUSH_TIMING);
+        window_first_p4 <= 1'b0;
+        window_last_p4 <= flush[1] && flush_last[1];
+      end
+    end
+  end
+
+  // Stage 5: window metric pair(L) + pair(L - 2) for the timing L - 2
+  logic [PAIR_W-1:0] pair_metric_d1;
+  logic [PAIR_W-1:0] pair_metric_d2;
+  logic window_valid_p5;
+  logic window_first_p5;
+  logic window_last_p5;
+  logic [INDEX_W-1:0] timing_index_p5;
+  logic [PASS_W-1:0] window_pass_p5;
+  logic [WINDOW_W-1:0] window_metric_p5;
+  logic [METRIC_FULL_W-1:0] lag_metric_p5[WINDOW_LAGS];
+  logic signed [CROSS_W-1:0] lag_cross_re_p5[WINDOW_LAGS];
+  logic signed [CROSS_W-1:0] lag_cross_im_p5[WINDOW_LAGS];
+
+  always_ff @(posedge clk) begin
+    if (window_valid_p4) begin
+      pair_metric_d1 <= pair_metric_p4;
+      pair_metric_d2 <= pair_metric_d1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_valid_p5 <= 1'b0;
+    end else begin
+      window_valid_p5 <= window_valid_p4 && candidate_p4;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (window_valid_p4 && candidate_p4) begin
+      window_first_p5 <= window_first_p4;
+      window_last_p5 <= window_last_p4;
+      timing_index_p5 <= timing_index_p4;
+      window_pass_p5 <= window_pass_p4;
+      window_metric_p5 <= WINDOW_W'(pair_metric_p4) + WINDOW_W'(pair_metric_d2);
+      lag_metric_p5 <= lag_metric_p4;
+      lag_cross_re_p5 <= lag_cross_re_p4;
+      lag_cross_im_p5 <= lag_cross_im_p4;
+    end
+  end
+
+  // Stage 6: lags that hold at least a quarter of the window metric
+  logic window_valid_p6;
+  logic window_first_p6;
+  logic window_last_p6;
+  logic [INDEX_W-1:0] timing_index_p6;
+  logic [PASS_W-1:0] window_pass_p6;
+  logic [WINDOW_W-1:0] window_metric_p6;
+  logic [WINDOW_LAGS-1:0] lag_strong_p6;
+  logic signed [CROSS_W-1:0] lag_cross_re_p6[WINDOW_LAGS];
+  logic signed [CROSS_W-1:0] lag_cross_im_p6[WINDOW_LAGS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_valid_p6 <= 1'b0;
+    end else begin
+      window_valid_p6 <= window_valid_p5;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (window_valid_p5) begin
+      window_first_p6  <= window_first_p5;
+      window_last_p6   <= window_last_p5;
+      timing_index_p6  <= timing_index_p5;
+      window_pass_p6   <= window_pass_p5;
+      window_metric_p6 <= window_metric_p5;
+      for (int k = 0; k < WINDOW_LAGS; k++) begin
+        lag_strong_p6[k] <= {lag_metric_p5[k], 2'b00} >= window_metric_p5;
+      end
+      lag_cross_re_p6 <= lag_cross_re_p5;
+      lag_cross_im_p6 <= lag_cross_im_p5;
+    end
+  end
+
+  // Stage 7: cross terms of the strong lags, in pairs
+  logic window_valid_p7;
+  logic window_first_p7;
+  logic window_last_p7;
+  logic [INDEX_W-1:0] timing_index_p7;
+  logic [PASS_W-1:0] window_pass_p7;
+  logic [WINDOW_W-1:0] window_metric_p7;
+  logic signed [PAIR_CROSS_W-1:0] pair_cross_re_p7[WINDOW_LAGS/2];
+  logic signed [PAIR_CROSS_W-1:0] pair_cross_im_p7[WINDOW_LAGS/2];
+  logic signed [CROSS_W-1:0] strong_cross_re[WINDOW_LAGS];
+  logic signed [CROSS_W-1:0] strong_cross_im[WINDOW_LAGS];
+
+  for (genvar k = 0; k < WINDOW_LAGS; k++) begin : g_strong
+    assign strong_cross_re[k] = lag_strong_p6[k] ? lag_cross_re_p6[k] : '0;
+    assign strong_cross_im[k] = lag_strong_p6[k] ? lag_cross_im_p6[k] : '0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_valid_p7 <= 1'b0;
+    end else begin
+      window_valid_p7 <= window_valid_p6;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (window_valid_p6) begin
+      window_first_p7  <= window_first_p6;
+      window_last_p7   <= window_last_p6;
+      timing_index_p7  <= timing_index_p6;
+      window_pass_p7   <= window_pass_p6;
+      window_metric_p7 <= window_metric_p6;
+      for (int k = 0; k < WINDOW_LAGS / 2; k++) begin
+        pair_cross_re_p7[k] <= PAIR_CROSS_W'(strong_cross_re[2*k]) +
+            PAIR_CROSS_W'(strong_cross_re[2*k+1]);
+        pair_cross_im_p7[k] <= PAIR_CROSS_W'(strong_cross_im[2*k]) +
+            PAIR_CROSS_W'(strong_cross_im[2*k+1]);
+      end
+    end
+  end
+
+  // Stage 8: window cross term
+  logic window_valid_p8;
+  logic window_first_p8;
+  logic window_last_p8;
+  logic [INDEX_W-1:0] timing_index_p8;
+  logic [PASS_W-1:0] window_pass_p8;
+  logic [WINDOW_W-1:0] window_metric_p8;
+  logic signed [WINDOW_W-1:0] window_cross_re_p8;
+  logic signed [WINDOW_W-1:0] window_cross_im_p8;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_valid_p8 <= 1'b0;
+    end else begin
+      window_valid_p8 <= window_valid_p7;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (window_valid_p7) begin
+      window_first_p8 <= window_first_p7;
+      window_last_p8 <= window_last_p7;
+      timing_index_p8 <= timing_index_p7;
+      window_pass_p8 <= window_pass_p7;
+      window_metric_p8 <= window_metric_p7;
+      window_cross_re_p8 <= WINDOW_W'(pair_cross_re_p7[0]) + WINDOW_W'(pair_cross_re_p7[1]);
+      window_cross_im_p8 <= WINDOW_W'(pair_cross_im_p7[0]) + WINDOW_W'(pair_cross_im_p7[1]);
+    end
+  end
+
+  assign out_valid = window_valid_p8;
+  assign out_first = window_first_p8;
+  assign out_last = window_last_p8;
+  assign out_index = timing_index_p8;
+  assign out_pass = window_pass_p8;
+  assign out_metric = window_metric_p8;
+  assign out_cross_re = window_cross_re_p8;
+  assign out_cross_im = window_cross_im_p8;
 
 endmodule

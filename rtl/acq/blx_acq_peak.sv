@@ -1,18 +1,17 @@
 // Peak search, threshold test and residual CFO of one sync search engine.
-// The strongest lag of every pass is kept, and once the last lag is in, its metric is tested
-// against the window energy times the threshold while the CORDIC takes the angle of its cross
-// term. The angle is scaled to a phase step per sample for the result.
+// The strongest four-lag window of every pass is kept, and once the last one is in, its metric is
+// tested against the window energy times the threshold while the CORDIC takes the angle of its
+// cross term. The angle is scaled to a phase step per sample for the result.
 module blx_acq_peak
   import blx_pkg::*;
   import blx_sync_table_pkg::*;
 #(
-    parameter int PASS_W        = 2,
-    parameter int INDEX_W       = 6,
-    parameter int METRIC_FULL_W = 33,
-    parameter int CROSS_W       = 33,
-    parameter int ENERGY_W      = 31,
-    parameter int THRESHOLD_W   = 8,
-    parameter int ANGLE_W       = 16
+    parameter int PASS_W      = 2,
+    parameter int INDEX_W     = 6,
+    parameter int WINDOW_W    = 35,
+    parameter int ENERGY_W    = 31,
+    parameter int THRESHOLD_W = 8,
+    parameter int ANGLE_W     = 16
 ) (
     input  logic                                       clk,
     input  logic                                       rst_n,
@@ -25,21 +24,21 @@ module blx_acq_peak
     input  logic                                       in_last,
     input  logic        [                 INDEX_W-1:0] in_index,
     input  logic        [                  PASS_W-1:0] in_pass,
-    input  logic        [           METRIC_FULL_W-1:0] in_metric,
-    input  logic signed [                 CROSS_W-1:0] in_cross_re,
-    input  logic signed [                 CROSS_W-1:0] in_cross_im,
+    input  logic        [                WINDOW_W-1:0] in_metric,
+    input  logic signed [                WINDOW_W-1:0] in_cross_re,
+    input  logic signed [                WINDOW_W-1:0] in_cross_im,
     output logic                                       out_valid,
     output logic                                       out_hit,
     output logic        [                 INDEX_W-1:0] out_index,
     output logic        [                  PASS_W-1:0] out_pass,
-    output logic        [           METRIC_FULL_W-1:0] out_metric,
+    output logic        [                WINDOW_W-1:0] out_metric,
     output logic signed [ANGLE_W+SYNC_CFO_SCALE_W-1:0] out_residual_product
 );
 
   localparam int THR_PRODUCT_W = ENERGY_W + THRESHOLD_W;
-  localparam int THR_SHIFT = 18;
+  localparam int THR_SHIFT = 17;
   localparam int CORDIC_IN_W = 18;
-  localparam int NORM_MAX = CROSS_W - CORDIC_IN_W;
+  localparam int NORM_MAX = WINDOW_W - CORDIC_IN_W;
   localparam int NORM_SHIFT_W = $clog2(NORM_MAX + 1);
   localparam int RESIDUAL_PRODUCT_W = ANGLE_W + SYNC_CFO_SCALE_W;
   localparam logic signed [SYNC_CFO_SCALE_W-1:0] RESIDUAL_SCALE = SYNC_CFO_SCALE_W'(SYNC_CFO_SCALE);
@@ -51,10 +50,10 @@ module blx_acq_peak
   // Three quarters of a half turn, in CORDIC angle units
   localparam logic signed [ANGLE_W-1:0] COLD_ANGLE_LIMIT = 16'sd24576;
 
-  // Running peak, the earliest lag and hypothesis keep a tie
-  logic [METRIC_FULL_W-1:0] best_metric;
-  logic signed [CROSS_W-1:0] best_cross_re;
-  logic signed [CROSS_W-1:0] best_cross_im;
+  // Running peak, the earliest timing and hypothesis keep a tie
+  logic [WINDOW_W-1:0] best_metric;
+  logic signed [WINDOW_W-1:0] best_cross_re;
+  logic signed [WINDOW_W-1:0] best_cross_im;
   logic [INDEX_W-1:0] best_index;
   logic [PASS_W-1:0] best_pass;
   logic peak_done;
@@ -94,12 +93,12 @@ module blx_acq_peak
   logic [NORM_SHIFT_W-1:0] norm_shift;
 
   // Smallest right shift that brings both cross components into the CORDIC input width
-  localparam logic signed [CROSS_W-1:0] CORDIC_MAX = (1 <<< (CORDIC_IN_W - 1)) - 1;
-  localparam logic signed [CROSS_W-1:0] CORDIC_MIN = -(1 <<< (CORDIC_IN_W - 1));
+  localparam logic signed [WINDOW_W-1:0] CORDIC_MAX = (1 <<< (CORDIC_IN_W - 1)) - 1;
+  localparam logic signed [WINDOW_W-1:0] CORDIC_MIN = -(1 <<< (CORDIC_IN_W - 1));
 
   always_comb begin
-    logic signed [CROSS_W-1:0] shifted_re;
-    logic signed [CROSS_W-1:0] shifted_im;
+    logic signed [WINDOW_W-1:0] shifted_re;
+    logic signed [WINDOW_W-1:0] shifted_im;
     norm_shift = NORM_SHIFT_W'(NORM_MAX);
     for (int n = NORM_MAX; n >= 0; n--) begin
       shifted_re = best_cross_re >>> n;
@@ -155,12 +154,12 @@ module blx_acq_peak
   end
 
   // Final stages 3 and 4: reference energy. The product is split at the threshold shift, so
-  // (P * 572) >> 18 = P_high * 572 + ((P_low * 572) >> 18) holds exactly with narrow terms.
+  // (P * 572) >> 17 = P_high * 572 + ((P_low * 572) >> 17) holds exactly with narrow terms.
   logic final_valid_f3;
   logic final_valid_f4;
   logic [THR_HIGH_W+REF_ENERGY_W-1:0] thr_ref_high_f3;
   logic [THR_SHIFT+REF_ENERGY_W-1:0] thr_ref_low_f3;
-  logic [METRIC_FULL_W-1:0] thr_limit_f4;
+  logic [WINDOW_W-1:0] thr_limit_f4;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -181,7 +180,7 @@ module blx_acq_peak
 
   always_ff @(posedge clk) begin
     if (final_valid_f3) begin
-      thr_limit_f4 <= METRIC_FULL_W'(thr_ref_high_f3) + METRIC_FULL_W'(thr_ref_low_f3 >> THR_SHIFT);
+      thr_limit_f4 <= WINDOW_W'(thr_ref_high_f3) + WINDOW_W'(thr_ref_low_f3 >> THR_SHIFT);
     end
   end
 
@@ -194,7 +193,7 @@ module blx_acq_peak
     end
   end
 
-  // Residual angle of the winning lag
+  // Residual angle of the winning window
   logic angle_valid;
   // The magnitude output of the CORDIC is not needed here
   /* verilator lint_off UNUSEDSIGNAL */
