@@ -169,15 +169,19 @@ class blx_ref_acq;
         end
       end
 
-      // Window of lags T - 1 to T + 2 for every timing, earliest timing first
+      // Window of lags T - 1 to T + 2 for every timing, earliest timing first. The cross term
+      // takes only the lags that hold at least a quarter of the window metric.
       for (int timing = -MAX_OFFSET; timing <= MAX_OFFSET; timing++) begin
         longint metric;
         blx_ref_cint_t cross_term;
         metric = 0;
         cross_term = ref_cint(0, 0);
         for (int lag = timing - WINDOW_BEFORE; lag <= timing + WINDOW_AFTER; lag++) begin
+          if (lag >= -MAX_OFFSET && lag <= MAX_OFFSET) metric += lag_metric[lag+MAX_OFFSET];
+        end
+        for (int lag = timing - WINDOW_BEFORE; lag <= timing + WINDOW_AFTER; lag++) begin
           if (lag < -MAX_OFFSET || lag > MAX_OFFSET) continue;
-          metric += lag_metric[lag+MAX_OFFSET];
+          if (4 * lag_metric[lag+MAX_OFFSET] < metric) continue;
           cross_term.re += lag_cross[lag+MAX_OFFSET].re;
           cross_term.im += lag_cross[lag+MAX_OFFSET].im;
         end
