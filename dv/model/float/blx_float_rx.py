@@ -136,7 +136,8 @@ class Hop:
 
 def search(windows, hop, carried_cfo):
     """Split-body correlation at the 33 lags of one or three passes, summed over antennas and
-    over the four lags T - 1 to T + 2 of each timing T."""
+    over the four lags T - 1 to T + 2 of each timing T. The cross term of a window takes only
+    its lags that hold at least a quarter of the window's metric."""
     gain = hop.settings.gain / 256.0
     index = np.arange(windows.shape[1])
     passes = [COLD_ORDER[(3 * (hop.cold_round if hop.cold_round <= 2 else 0) + p) % 5]
@@ -159,8 +160,9 @@ def search(windows, hop, carried_cfo):
         for timing in lags:
             inside = (lags >= timing - WINDOW_BEFORE) & (lags <= timing + WINDOW_AFTER)
             metric = float(np.sum(lag_metric[inside]))
+            paths = inside & (4.0 * lag_metric >= metric)
             if metric > peak[0]:
-                peak = (metric, int(timing), hypothesis, np.sum(lag_cross[inside]))
+                peak = (metric, int(timing), hypothesis, np.sum(lag_cross[paths]))
     metric, timing, hypothesis, cross = peak
     angle = np.angle(cross) / (2 * np.pi)
     hit = metric / (energy * REFERENCE_ENERGY) > hop.settings.threshold / 512.0
