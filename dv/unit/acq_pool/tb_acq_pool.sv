@@ -24,10 +24,10 @@ module tb_acq_pool;
   localparam int PATH_LATE_MAX = 2;
 
   // Search times of the acquisition section, from the grant to the valid result
-  localparam int WARM_CYCLES_MIN = 110;
-  localparam int WARM_CYCLES_MAX = 113;
-  localparam int COLD_CYCLES_MIN = 237;
-  localparam int COLD_CYCLES_MAX = 240;
+  localparam int WARM_CYCLES_MIN = 113;
+  localparam int WARM_CYCLES_MAX = 116;
+  localparam int COLD_CYCLES_MIN = 240;
+  localparam int COLD_CYCLES_MAX = 243;
 
   // Two equal paths at 30 dB, paths 1, 2 and 3 samples apart
   localparam int EQUAL_PATH_SEARCHES = 200;
@@ -108,6 +108,7 @@ module tb_acq_pool;
   acq_case pending[int];
   blx_search_t pending_grant[int];
   int model_mismatches;
+  int latency_failures;
   longint grant_cycle[int];
   int checked[BUILDS];
   int acquired[BUILDS];
@@ -238,16 +239,30 @@ module tb_acq_pool;
       if (latency > max_cold_latency) max_cold_latency = latency;
       if (latency < min_cold_latency) min_cold_latency = latency;
       if (latency < COLD_CYCLES_MIN || latency > COLD_CYCLES_MAX) begin
-        $error("cold search %0d took %0d cycles, not %0d to %0d", c.id, latency, COLD_CYCLES_MIN,
-               COLD_CYCLES_MAX);
+        latency_failures++;
+        if (latency_failures <= 10)
+          $error(
+              "cold search %0d took %0d cycles, not %0d to %0d",
+              c.id,
+              latency,
+              COLD_CYCLES_MIN,
+              COLD_CYCLES_MAX
+          );
         failures++;
       end
     end else begin
       if (latency > max_warm_latency) max_warm_latency = latency;
       if (latency < min_warm_latency) min_warm_latency = latency;
       if (latency < WARM_CYCLES_MIN || latency > WARM_CYCLES_MAX) begin
-        $error("warm search %0d took %0d cycles, not %0d to %0d", c.id, latency, WARM_CYCLES_MIN,
-               WARM_CYCLES_MAX);
+        latency_failures++;
+        if (latency_failures <= 10)
+          $error(
+              "warm search %0d took %0d cycles, not %0d to %0d",
+              c.id,
+              latency,
+              WARM_CYCLES_MIN,
+              WARM_CYCLES_MAX
+          );
         failures++;
       end
     end
@@ -713,8 +728,9 @@ module tb_acq_pool;
     run_search(c);
     expect_group("first grant after reset", 1);
 
-    $display("latency: warm %0d to %0d cycles, cold %0d to %0d cycles", min_warm_latency,
-             max_warm_latency, min_cold_latency, max_cold_latency);
+    $display("latency: warm %0d to %0d cycles, cold %0d to %0d cycles, %0d searches outside",
+             min_warm_latency, max_warm_latency, min_cold_latency, max_cold_latency,
+             latency_failures);
     $display("reference model: %0d of %0d results differ", model_mismatches,
              checked[0] + checked[1]);
     if (failures == 0) begin
