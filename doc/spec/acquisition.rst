@@ -167,12 +167,49 @@ exceeds threshold / 512. An ideal noise-free body over a flat channel puts 1/4 i
 the three other lags of the window add the correlation sidelobes of the neighbouring samples.
 
 Noise alone puts about 1/64 into every lag, so the window sum of noise is about four times the
-single lag's, and the threshold must be higher than it was for one lag. We use threshold = 108
-(0.211) in the tests and as the register's reset value. It was chosen with a float model of the
-search over 100,000 noise-only windows and 20,000 searches at 8 dB over a flat channel with
-random lags. There the largest normalized window metric of a noise-only warm search passed 0.21
-in 5 of 100,000 searches, against 10 of 100,000 for the single-lag metric and the previous value
-of 0.110, and a search at 8 dB fell under 0.21 in 0.5 % of cases.
+single lag's, and the threshold must be higher than it was for one lag. We use threshold = 107
+(0.209) in the tests and as the register's reset value. This is the lowest value at which noise
+alone passes no more often than the single-lag metric passed the release's threshold of 113
+(0.110). A lower value would give more hits at low SNR and more false hits on noise.
+
+The pool bench (``make test TEST=acq_pool``, seed 1) gives these normalized window metrics at the
+peak:
+
+================================== ========= ======= ======= ============= =======
+case                               searches  mean    min     1st or 99th   max
+                                                             percentile
+================================== ========= ======= ======= ============= =======
+8 dB, flat, single build           2,000     0.263   0.195   0.212 (1st)   0.361
+8 dB, flat, diversity build        200       0.263   0.213   0.221 (1st)   0.316
+noise alone, warm, single build    2,000     0.107   0.059   0.159 (99th)  0.195
+noise alone, cold, single build    1,000     0.118   0.066   0.171 (99th)  0.191
+================================== ========= ======= ======= ============= =======
+
+These runs are too short to show rates near 10^-4, so the threshold was set with a float model of
+the search (``scripts/acq_threshold_stats.py``, the same lag metric, window and normalization
+without the truncations, seed 2026) over 1,600,000 noise-only windows, 40,000 searches at 8 dB
+over a flat channel with random lags and CFOs of +-20 kHz, and 20,000 searches of two equal paths
+at 30 dB with the same ranges:
+
+========================================== =============== =============== ===============
+case                                       threshold 106   threshold 107   threshold 108
+========================================== =============== =============== ===============
+noise alone, window metric over threshold  158             135             108
+(single-lag metric over 113 / 1024: 147)
+8 dB flat, window metric at or under       253 (0.63 %)    333 (0.83 %)    446 (1.12 %)
+two paths 2 apart, equal phase, missed     314 (1.6 %)     409 (2.0 %)     495 (2.5 %)
+two paths 2 apart, random phase, missed    55 (0.28 %)     66 (0.33 %)     82 (0.41 %)
+two paths 3 apart, equal phase, missed     9 (0.05 %)      15 (0.08 %)     23 (0.12 %)
+========================================== =============== =============== ===============
+
+In every two-path search of the model the paths lay at -1 to +2 samples from the timing, except
+one with random phase three samples apart.
+
+The margin is small. Two equal paths two samples apart and in phase lose most, because the body's
+correlation at a distance of two samples is about -0.25 of its peak, so each path's lag also
+carries the other's sidelobe in opposite phase. With threshold 107 that case misses about 2 % of
+searches at 30 dB and the CFO extremes, and the flat channel at 8 dB about 0.8 %. Neither target
+leaves room for a higher threshold, and a lower one gives more false hits than the release.
 
 Residual CFO
 ------------
