@@ -244,8 +244,10 @@ module blx_acq_metric
     end
   end
 
-  // Stage 3: sum over antennas
+  // Stage 3: sum over antennas. The sums are cleared after the last lag of a pass, so that the
+  // zero lags that follow need no gating in front of the window adders.
   logic lag_valid_p3;
+  logic lag_start_p3;
   logic lag_last_p3;
   logic [INDEX_W-1:0] lag_index_p3;
   logic [PASS_W-1:0] lag_pass_p3;
@@ -264,14 +266,24 @@ module blx_acq_metric
   always_ff @(posedge clk) begin
     if (lag_valid_p2) begin
       lag_index_p3 <= lag_index_p2;
-      lag_pass_p3 <= lag_pass_p2;
-      lag_last_p3 <= lag_last_p2;
+      lag_pass_p3  <= lag_pass_p2;
+      lag_start_p3 <= lag_index_p2 == INDEX_W'(FIRST_LAG_INDEX);
+      lag_last_p3  <= lag_last_p2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (lag_valid_p2) begin
       metric_p3 <= (METRIC_FULL_W'(metric_high_p2[0]) << METRIC_LOW_W) +
           METRIC_FULL_W'(metric_low_p2[0]) +
           (METRIC_FULL_W'(metric_high_p2[MAX_ANTENNAS-1]) << METRIC_LOW_W) +
           METRIC_FULL_W'(metric_low_p2[MAX_ANTENNAS-1]);
       cross_re_p3 <= CROSS_W'(cross_re_p2[0]) + CROSS_W'(cross_re_p2[MAX_ANTENNAS-1]);
       cross_im_p3 <= CROSS_W'(cross_im_p2[0]) + CROSS_W'(cross_im_p2[MAX_ANTENNAS-1]);
+    end else if (lag_valid_p3) begin
+      metric_p3   <= '0;
+      cross_re_p3 <= '0;
+      cross_im_p3 <= '0;
     end
   end
 
@@ -280,9 +292,6 @@ module blx_acq_metric
   logic [1:0] flush_last;
   logic entry_valid;
   logic pass_start;
-  logic [METRIC_FULL_W-1:0] entry_metric;
-  logic signed [CROSS_W-1:0] entry_cross_re;
-  logic signed [CROSS_W-1:0] entry_cross_im;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -297,10 +306,8 @@ module blx_acq_metric
   end
 
   assign entry_valid = lag_valid_p3 || (|flush);
-  assign pass_start = lag_valid_p3 && lag_index_p3 == INDEX_W'(FIRST_LAG_INDEX);
-  assign entry_metric = lag_valid_p3 ? metric_p3 : '0;
-  assign entry_cross_re = lag_valid_p3 ? cross_re_p3 : '0;
-  assign entry_cross_im = lag_valid_p3 ? cross_im_p3 : '0;
+  // The last lag of a pass leaves lag_start_p3 low through the zero lags
+  assign pass_start  = lag_start_p3;
 
   // Stage 4: the last four lags and the pair sum m(L) + m(L - 1). A pass starts from zero lags.
   logic window_valid_p4;
@@ -324,15 +331,15 @@ module blx_acq_metric
 
   always_ff @(posedge clk) begin
     if (entry_valid) begin
-      lag_metric_p4[0]   <= entry_metric;
-      lag_cross_re_p4[0] <= entry_cross_re;
-      lag_cross_im_p4[0] <= entry_cross_im;
+      lag_metric_p4[0]   <= metric_p3;
+      lag_cross_re_p4[0] <= cross_re_p3;
+      lag_cross_im_p4[0] <= cross_im_p3;
       for (int k = 1; k < WINDOW_LAGS; k++) begin
         lag_metric_p4[k]   <= pass_start ? '0 : lag_metric_p4[k-1];
         lag_cross_re_p4[k] <= pass_start ? '0 : lag_cross_re_p4[k-1];
         lag_cross_im_p4[k] <= pass_start ? '0 : lag_cross_im_p4[k-1];
       end
-      pair_metric_p4 <= PAIR_W'(entry_metric) + (pass_start ? '0 : PAIR_W'(lag_metric_p4[0]));
+      pair_metric_p4 <= PAIR_W'(metric_p3) + (pass_start ? '0 : PAIR_W'(lag_metric_p4[0]));
       window_pass_p4 <= lag_pass_p3;
       if (lag_valid_p3) begin
         candidate_p4 <= lag_index_p3 >= INDEX_W'(FIRST_WINDOW_INDEX);
