@@ -106,7 +106,8 @@ Units
 -----
 
 Measured by ``make synth-units`` on a clean clone, except the scheduler and register file rows,
-which come from runs in a work tree on the same RTL. Each unit is synthesized on its own with ``syn/blx_unit.sdc``,
+which come from runs in a work tree on the same RTL, and the acquisition pool rows, which come
+from a work tree with the four-lag window search of the acquisition section. Each unit is synthesized on its own with ``syn/blx_unit.sdc``,
 which gives every port of the unit the top's 40 percent budget. A path that enters or leaves a
 unit is therefore timed more harshly than it is in the whole design, where most unit outputs come
 straight from a register. ``blx_tracking`` builds the same netlist for both values of
@@ -165,18 +166,18 @@ straight from a register. ``blx_tracking`` builds the same netlist for both valu
      - +22
      - 0
    * - ``blx_acq_pool`` (single)
-     - 109,038
-     - 21,595
-     - 16,252
-     - +163
-     - +326
+     - 127,260
+     - 27,775
+     - 19,510
+     - +178
+     - +217
      - 0
    * - ``blx_acq_pool`` (diversity)
-     - 180,187
-     - 36,027
-     - 27,116
-     - +247
-     - +263
+     - 198,924
+     - 42,327
+     - 30,365
+     - +113
+     - +176
      - 0
    * - ``blx_tracking``
      - 55,608
@@ -238,6 +239,12 @@ straight from a register. ``blx_tracking`` builds the same netlist for both valu
 Every unit meets. The worst endpoints of the FFT and the hop sequencer start at ports (the FFT's
 NCO phase step from ``trk_fft_job``, and the hop sequencer's link registers from ``regs_hop_cmd``
 and ``init_busy``), which come from registers in the whole design.
+
+The four-lag window search added about 1,550 registers to each acquisition engine (the last four
+lags of every window, their metrics and cross terms, and the stages of the quarter test), which
+took the pool 20 percent over its release area in both builds. In the first run of the window
+search, the gate in front of the pair sum missed by 8 ps (single) and 25 ps (diversity), and it
+met once the lag sums were cleared after each pass instead.
 
 Layout
 ------
