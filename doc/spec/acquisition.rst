@@ -130,8 +130,8 @@ is the window's start plus one, so that every path that the window gathers lies 
 samples from the timing, which is exactly where the equalizer's interpolation expects its taps. A
 timing at the window's start would put the last lag at +3, outside that range.
 
-For example, two equal paths at lags +3 and +5 give the largest M at T = 4 (lags 3 to 6) or at
-T = 5 (lags 4 to 7), depending on the sidelobes, and either timing keeps both paths inside -1 to
+For example, two equal paths at lags +3 and +5 give the largest M at T = 3 (lags 2 to 5) or at
+T = 4 (lags 3 to 6), depending on the sidelobes, and either timing keeps both paths inside -1 to
 +2. A single path at lag L0 is gathered by the four windows T = L0 - 2 to L0 + 1, and the
 sidelobes and the noise decide between them. Every one of them is a valid timing.
 
