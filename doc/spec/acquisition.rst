@@ -312,32 +312,119 @@ Verification
 
 ``dv/unit/acq_pool`` runs both builds against a transmitter of the slot (random QPSK symbols
 around the sync symbol), a flat or two-path channel, CFO, AWGN and 12-bit quantization, all
-written as SystemVerilog classes. Signal power is 700^2 per sample. A search counts as acquired
-when it is a hit with exactly the true lag and a total CFO within 10 kHz of the truth. In the
-diversity build with antenna B one sample behind antenna A, either of the two lags counts. Every
-miss is printed. The figures seen are those of ``make test TEST=acq_pool``.
+written as SystemVerilog classes. Signal power is 700^2 per sample. Every result is compared field
+by field with the reference model on the same window and grant, and every search time with the
+table of Grants and results. A search counts as acquired when it is a hit with a total CFO within
+10 kHz of the truth and a timing that holds every path of every antenna at -1 to +2 samples from
+it. A single path at lag L0 therefore allows the timings L0 - 2 to L0 + 1, and two paths at L0
+and L0 + 2 allow L0 and L0 + 1. Every miss is printed, and the bench runs at threshold 107.
 
-================================================== ====================== ===================
-case                                               required               seen (seed 1)
-================================================== ====================== ===================
-2,000 searches at 8 dB, lag and CFO (+-20 kHz)     99 %                   2,000 of 2,000
-random per search, single build
-200 such searches, diversity build                 99 %                   200 of 200
-lags -16, 0, +16 and CFO +-20 kHz at 20 dB         all                    all
-noise-free, CFO -20, -7, 0, +7 and +20 kHz, warm   total CFO within       -16 to +26 Hz
-and cold (round 0)                                 500 Hz
-noise-free, 41 CFOs evenly from -20 to +20 kHz,    mean total CFO error   +3.0 Hz warm,
-warm and cold (round 0)                            within 30 Hz           +3.2 Hz cold
-carried CFO of 61 and -83 kHz, warm                all                    all
-gain of 4.0 on a quiet stream                      all                    all
-two-path channel, second path 0.5 at 1 or 2        all                    all
-samples
-cold, m = -2 to +2 in every round                  tested m hits with     all
-                                                   int_cfo = m, others
-                                                   miss or hit right
-noise alone                                        no hit                 none of 20
-diversity, peaks one sample apart                  one lag, one CFO       10 of 10
-cold and warm results in the same cycle            both delivered         both
-search latency                                     160 warm, 300 cold     106, 233
-grant in the first ready cycle after a reset       acquired               acquired
-================================================== ====================== ===================
+Noise-only windows hold noise at the signal's own level (700 rms per sample) and nothing else,
+which lets the 16-bit metric field resolve the peak. A false hit is any hit on such a window. The
+limits are what the release's single-lag search gave at its threshold of 113 over seeds 1 to 3:
+no false hit in 6,000 warm windows, one in 3,000 cold windows and none in 1,500 windows of the
+diversity build.
+
+The figures are those of ``make test TEST=acq_pool``, seed 1 unless a seed is named. The release
+column is the single-lag search of release 1.0, judged by its own rule (exactly the true lag).
+
+=============================================== ============== ============== =================
+case                                            required       release        seen
+=============================================== ============== ============== =================
+2,000 searches at 8 dB, lag and CFO (+-20 kHz)  99 %           2,000 of 2,000 1,988 of 2,000,
+random per search, single build                                               1,985 and 1,987
+                                                                              in seeds 2 and 3
+200 such searches, diversity build              99 %           200 of 200     200 of 200
+two equal paths 1, 2 and 3 samples apart at     99 % each      \-             200, 199 and 200
+30 dB, 200 searches each, both paths in the                                   of 200
+span
+noise alone, 2,000 warm searches                no false hit   none           none
+noise alone, 1,000 cold searches                at most one    one            none
+noise alone, 500 warm searches, diversity       no false hit   none           none
+lags -16, 0, +16 and CFO +-20 kHz at 20 dB      all            all            all
+noise-free, CFO -20, -7, 0, +7 and +20 kHz,     total CFO      -16 to +26 Hz  -16 to +26 Hz
+warm and cold (round 0)                         within 500 Hz
+noise-free, 41 CFOs evenly from -20 to +20 kHz, mean total CFO +3.0 Hz warm,  +3.0 Hz warm,
+warm and cold (round 0)                         error within   +3.2 Hz cold   +3.2 Hz cold
+                                                30 Hz
+carried CFO of 61 and -83 kHz, warm             all            all            all
+gain of 4.0 on a quiet stream                   all            all            all
+two-path channel, second path 0.5 at 1 or 2     all            all            all, 17 of 20 in
+samples                                                                       seed 2, 18 of 20
+                                                                              in seed 3
+cold, m = -2 to +2 in every round               tested m hits  all            all
+                                                with int_cfo =
+                                                m, others miss
+                                                or hit right
+noise alone at the 8 dB level, 20 searches      no hit         none           none
+diversity, peaks one sample apart               one timing,    10 of 10       10 of 10
+                                                one CFO
+cold and warm results in the same cycle         both delivered both           both
+search time, warm and cold                      113 to 116,    106, 233       112 to 113, 240
+                                                240 to 243
+results against the reference model             all equal      \-             all 6,485
+grant in the first ready cycle after a reset    acquired       acquired       acquired
+=============================================== ============== ============== =================
+
+acq_pool fails on this design for two reasons. Every warm search takes one cycle less than the
+table of Grants and results gives (the release met the lower figure of its own table, 106 and
+233). In the two-path case the timing sometimes leaves the 0.5 echo at +3 (lag 8 with the echo
+at lag 10 gave timing 7). The model gives the same timing, so that comes from the window rule and
+not from the hardware.
+
+The release's normalized metric at the peak, metric * 256 / (E * 572) against 113 / 1024 = 0.110,
+is given here for comparison with the window metric of the Threshold subsection. Both are taken
+from the 16-bit metric field and the bench's own window energy, and they hold to about 1 % at
+8 dB and 3 % on noise.
+
+=========================================== ========== ======= ===================
+release, seed 1                             searches   mean    spread
+=========================================== ========== ======= ===================
+8 dB, flat, single build                    2,000      0.213   min 0.155, 1st
+                                                               percentile 0.170
+noise alone, warm, single build             2,000      0.046   99th percentile
+                                                               0.079, max 0.098
+noise alone, cold, single build             1,000      0.054   max 0.110
+=========================================== ========== ======= ===================
+
+The 8 dB body sat 1.5 times over the release's threshold at its 1st percentile. The window
+metric sits right at 107 / 512 there, because the window gathers four lags of noise but only one
+lag of a flat channel's path.
+
+``top_acq_multipath`` (single build, every link for 8 hops) and ``top_acq_multipath_div``
+(diversity build, every link for 15 hops) give every hop the channel of the pilot-null test, two
+paths of amplitude 1 and 0.99 one sample apart with a pilot in the null, at 30 dB and threshold
+107. Offsets are drawn per hop from -16 to +16 and CFOs per link within +-20 kHz. Every packet
+and every equalized bin is compared with the reference model. The runs print every miss and fail
+when more than 1 % of the hops received whole miss. They print the CFO that each hit leaves
+against the CFO sent (the model's folded estimate, which the bit-exact packets tie to the design)
+and fail when a cold hit is half a subcarrier or more off. For every acquired hop they compare the
+EVM of the first data symbols, 0 to 2, with that of the later ones, 3 to 13 or up to the last
+one sent. The EVM is the error power over the signal power of the design's equalized data bins
+against the points sent, and a hop fails when its first symbols are more than 1 dB worse.
+
+================================================ ======== ================= =================
+measure                                          required release           this design
+================================================ ======== ================= =================
+hops acquired, single build (top_acq_multipath)  99 %     197 of 256        250 of 256
+                                                          (77.0 %)          (97.7 %)
+the same, both paths inside the search span      \-       186 of 244        242 of 244
+hops acquired, diversity build                   99 %     190 of 240        235 of 240
+(top_acq_multipath_div)                                   (79.2 %)          (97.9 %)
+the same, both paths inside the search span      \-       \-                227 of 228
+cold hits on a wrong subcarrier                  none     none              none
+worst CFO left by a hit, single and diversity    \-       -4,312 and        -4,272 and
+                                                          -2,525 Hz         -2,420 Hz
+median CFO left by a hit, single build           \-       1,159 Hz          750 Hz
+acquired hops whose data symbols 0 to 2 are more none     125 of 197 and    138 of 250 and
+than 1 dB worse than 3 to 13, single and                  122 of 190        158 of 235
+diversity
+================================================ ======== ================= =================
+
+Both lines fail. Most misses of this design are hops at offset +16, whose second path at +17 lies
+past the last lag searched. Such a hop either misses or is found at timing +14, which puts the
+second path at +3, outside the interpolation's delay range. Its data symbols 0 to 2 then come out
+near +5 dB EVM with saturated LLRs while the hop counts as acquired. The first-symbol check fails
+on the release as well. There the first symbols are typically 1 to 6 dB worse than the later
+ones, and the worst hops are those whose search left 1.5 to 4 kHz of CFO, which tracking removes
+only over the first symbols. The 1 dB limit was kept.
