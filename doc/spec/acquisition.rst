@@ -39,7 +39,7 @@ search takes a fixed time.
 ============ ============ ============ ================
 search       passes       cycles       bound
 ============ ============ ============ ================
-warm         1            113 to 116   160
+warm         1            112 to 115   160
 cold         3            240 to 243   300
 ============ ============ ============ ================
 
