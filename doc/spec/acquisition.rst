@@ -411,7 +411,7 @@ hops acquired, single build (top_acq_multipath)  99 %     197 of 256        250 
 the same, both paths inside the search span      \-       186 of 244        242 of 244
 hops acquired, diversity build                   99 %     190 of 240        235 of 240
 (top_acq_multipath_div)                                   (79.2 %)          (97.9 %)
-the same, both paths inside the search span      \-       \-                227 of 228
+the same, both paths inside the search span      \-       180 of 228        227 of 228
 cold hits on a wrong subcarrier                  none     none              none
 worst CFO left by a hit, single and diversity    \-       -4,312 and        -4,272 and
                                                           -2,525 Hz         -2,420 Hz
