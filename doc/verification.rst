@@ -95,8 +95,10 @@ stimulus ends at position 380 of its last hop. That point lies between the close
 and the earliest close of symbol 7 at any offset, so the set of closed symbols is known whatever
 offset the search found. Streams of links that are not running carry noise.
 
-Every start first writes CFG with the search threshold of 113 that the acquisition section uses
-for tests, because a start copies the shadow settings into the first hop.
+Every start first writes CFG with the search threshold, because a start copies the shadow
+settings into the first hop. The testbench's default is still 113, the release's value. The
+acquisition section now gives 107 for tests, and the pool bench and the acq_multipath lines use it
+(+ACQ_THRESHOLD=107).
 
 Settings writes and commands
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -350,10 +352,13 @@ format of the equalizer section predicts, in Q10.6,
 with H_a the channel normalized to the first path, 32/24 the ratio of all bins to used bins, and
 the second term the noise that the interpolation carries from the four pilots into data bin j.
 The data bins next to the null must stay under 4 times this value, and the mean CSI of the bins 8
-or more bins away must be at least 4 times the mean next to the null. Two paths of equal strength
-halve the normalized sync metric, which then lies close to the search threshold, so this test
-counts the misses instead of failing on them. The transmitter follows the search outcomes of the
+or more bins away must be at least 4 times the mean next to the null. Every hop received whole
+must be acquired, and each miss is listed. The transmitter follows the search outcomes of the
 model, because the search may lock to either path.
+
+The acq_multipath test gives the same channel to every link of the build at the fastest input
+rate, for at least 200 hops, and holds the search to the acquisition targets over two equal paths.
+Its rules and figures are in the Verification subsection of the acquisition section.
 
 The smoothing test after a cold search picks its stimulus first. It draws seeds for a spare
 transmitter with the link's number and next session, runs the model's search on the sync window
@@ -369,7 +374,7 @@ evm         the design's equalized bins against the float model, 16,800 bins, at
             most 0.5 dB worse. Both builds.                                        target
 pilot_null  a pilot in a 43 dB null on every hop, 16-QAM. Packets and bins against a pilot in a
             the model, CSI next to the null under its bound and under the far      deep null
-            bins' mean. Both builds.
+            bins' mean, every hop acquired. Both builds.
 smooth_cold a cold search that leaves about 2 kHz, smoothing off, at shift 4 and   equalizer,
             at shift 7, wrong signs compared symbol by symbol.                     smoothing
 =========== ====================================================================== =============
@@ -457,6 +462,12 @@ late_symbol   one link with offset +16 on its second and third hop, the RF model
 acq           every link for 63 hops at 8 dB with offsets drawn per hop within     acquisition
               +-16 samples and CFO within +-20 kHz, no model. At least 2,000 hops  target, R11
               searched, misses listed, hit rate at least 99 %.
+acq_multipath every link for 8 hops (15 in the diversity build) over the channel   acquisition
+              of the pilot-null test at 30 dB and threshold 107. At least 200      over
+              hops, misses listed and at most 1 %, the CFO of every hit listed, no multipath,
+              cold hit on a wrong subcarrier, and data symbols 0 to 2 of every     L1
+              acquired hop within 1 dB of the hop's later ones in EVM. Both
+              builds.
 random        every link for eight hops or more, started at random points, at 64   invariants,
               to 72 cycles a sample and 24 to 30 dB, a fifth of them noise only.   R2, R3, R7,
               In each hop a link may write new settings of every group, cold       shadow apply,
@@ -614,3 +625,32 @@ Run times in the simulator were 15 to 25 seconds a line with the machine lightly
 single build of the testbench was also built with Verilator 5.052 (--binary --timing --assert),
 where evm and pilot_null passed, and smooth_cold failed as the simulator did before the
 steady-step gate. The diversity build was not run in Verilator on its own.
+
+Acquisition with the four-lag window
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The acquisition figures of the four-lag window search, and those of release 1.0 beside them, are
+in the Verification subsection of the acquisition section. The top-level lines that this change
+touches were run one or two at a time with ``make test TEST=<line>``, every equalized symbol and
+packet equal to the model's, with these outcomes:
+
+====================== ======= ============================================================
+line                   result  reason
+====================== ======= ============================================================
+top_pilot_null,        pass    0 of 16 hops missed in each build, at the testbench's
+top_pilot_null_div             threshold of 113
+top_acq_multipath,     fail    the misses of hops at offset +16 and the first-symbol EVM
+top_acq_multipath_div          check, as the acquisition section explains
+top_e2e,               fail    the testbench places a hop's symbols at the offset it sent,
+top_full_load,                 while the window search may report a timing up to two
+top_full_load_div,             samples earlier or one later on a flat channel, so the
+top_load                       transmitter's slots and the scoreboard's close positions
+                               drift from the receiver's
+top_acq_8db            fail    as above, and this line runs without the model, so the
+                               testbench has no other source of the timing the search found
+====================== ======= ============================================================
+
+With the transmitter and the scoreboard following the model's search outcome in place of the
+sent offset, top_e2e and top_full_load_div pass. top_full_load and top_load then fail on hops
+whose weaker echo (0.33 to 0.45, two samples late) the search leaves at +3 from its timing, where
+every data symbol of a 16-QAM hop has 6 to 15 wrong signs.
