@@ -24,8 +24,8 @@ module tb_acq_pool;
   localparam int PATH_LATE_MAX = 2;
 
   // Search times of the acquisition section, from the grant to the valid result
-  localparam int WARM_CYCLES_MIN = 113;
-  localparam int WARM_CYCLES_MAX = 116;
+  localparam int WARM_CYCLES_MIN = 112;
+  localparam int WARM_CYCLES_MAX = 115;
   localparam int COLD_CYCLES_MIN = 240;
   localparam int COLD_CYCLES_MAX = 243;
 
