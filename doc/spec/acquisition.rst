@@ -360,17 +360,16 @@ noise alone at the 8 dB level, 20 searches      no hit         none           no
 diversity, peaks one sample apart               one timing,    10 of 10       10 of 10
                                                 one CFO
 cold and warm results in the same cycle         both delivered both           both
-search time, warm and cold                      113 to 116,    106, 233       112 to 113, 240
+search time, warm and cold                      112 to 115,    106, 233       112 to 113, 240
                                                 240 to 243
 results against the reference model             all equal      \-             all 6,485
 grant in the first ready cycle after a reset    acquired       acquired       acquired
 =============================================== ============== ============== =================
 
-acq_pool fails on this design for two reasons. Every warm search takes one cycle less than the
-table of Grants and results gives (the release met the lower figure of its own table, 106 and
-233). In the two-path case the timing sometimes leaves the 0.5 echo at +3 (lag 8 with the echo
-at lag 10 gave timing 7). The model gives the same timing, so that comes from the window rule and
-not from the hardware.
+acq_pool passes on seed 1 and from a random initial state, and fails on seeds 2 and 3 in the
+two-path case, where the timing sometimes leaves the 0.5 echo at +3 (lag 8 with the echo at lag 10
+gave timing 7). The model gives the same timing, so that comes from the window rule and not from
+the hardware. The release's search times are those of its own table (106 to 109 and 233 to 236).
 
 The release's normalized metric at the peak, metric * 256 / (E * 572) against 113 / 1024 = 0.110,
 is given here for comparison with the window metric of the Threshold subsection. Both are taken
