@@ -274,7 +274,7 @@ design (443,000 cells in ``make synth-single``, not yet laid out) will check.
 
 Measured by ``make pnr`` with ``PNR_RUNS`` set to the sixteen unit runs below, each from the
 netlist of ``make synth-units`` in the table above and ``syn/blx_unit.sdc``, and from the same
-clones. A run passes when the
+clones or work trees. A run passes when the
 flow reaches GDS with every signal net routed, no DRC violation left by the router, and no
 negative setup or hold slack at the slow (WC) or fast (BC) corner. Slacks are in ps after
 extraction, over all paths, ports included.
@@ -326,10 +326,10 @@ extraction, over all paths, ports included.
      - 25.3
    * - ``blx_acq_pool`` (single)
      - pass
-     - 174.6
-     - 86.1
-     - 418.6
-     - 22.6
+     - 212.2
+     - 85.2
+     - 407.9
+     - 23.3
    * - ``blx_acq_pool`` (diversity)
      - pass
      - 312.6
