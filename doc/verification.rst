@@ -653,4 +653,6 @@ top_acq_8db            fail    as above, and this line runs without the model, s
 With the transmitter and the scoreboard following the model's search outcome in place of the
 sent offset, top_e2e and top_full_load_div pass. top_full_load and top_load then fail on hops
 whose weaker echo (0.33 to 0.45, two samples late) the search leaves at +3 from its timing, where
-every data symbol of a 16-QAM hop has 6 to 15 wrong signs.
+every data symbol of a 16-QAM hop has 6 to 15 wrong signs. With the same change and with
++BITEXACT=1 +ACQ_THRESHOLD=107 added to its line, top_acq_8db acquired 1,987 of 2,016 hops
+(98.56 %), under the 99 % target, where the release acquired all 2,016 at its threshold of 113.
