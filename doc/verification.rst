@@ -648,6 +648,10 @@ top_load                       transmitter's slots and the scoreboard's close po
                                drift from the receiver's
 top_acq_8db            fail    as above, and this line runs without the model, so the
                                testbench has no other source of the timing the search found
+top_evm                fail    as above
+top_late_symbol        fail    the test expects the timing +16 for a path sent at +16, and
+                               the search reports +14, which the window rule allows
+ref_model (unit)       fail    the test expects every hop at exactly its sent lag
 ====================== ======= ============================================================
 
 With the transmitter and the scoreboard following the model's search outcome in place of the
@@ -656,3 +660,6 @@ whose weaker echo (0.33 to 0.45, two samples late) the search leaves at +3 from 
 every data symbol of a 16-QAM hop has 6 to 15 wrong signs. With the same change and with
 +BITEXACT=1 +ACQ_THRESHOLD=107 added to its line, top_acq_8db acquired 1,987 of 2,016 hops
 (98.56 %), under the 99 % target, where the release acquired all 2,016 at its threshold of 113.
+top_evm then gives -18.04 dB for the design and -18.05 dB for the float model of the same search,
+against -25.98 dB on the release, and fails on wrong signs in the hops whose 0.5 echo ends up at
++3.
