@@ -332,10 +332,10 @@ extraction, over all paths, ports included.
      - 23.3
    * - ``blx_acq_pool`` (diversity)
      - pass
-     - 312.6
-     - 79.1
-     - 410.6
-     - 21.2
+     - 336.8
+     - 77.4
+     - 419.7
+     - 17.0
    * - ``blx_tracking``
      - pass
      - 124.4
@@ -457,7 +457,7 @@ column says so (``dont_care``). Only a proof passes: a difference or an open res
      - free
    * - ``blx_acq_pool`` (single)
      - pass
-     - 134
+     - 377
      - dont_care
    * - ``blx_acq_pool`` (diversity)
      - pass
