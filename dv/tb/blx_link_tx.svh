@@ -218,10 +218,28 @@ class blx_link_tx;
     stop_hop_index = hops.size() - 1;
   endfunction
 
-  // The offset the receiver places the hop's symbols with, before its packets have told
+  // The offset the receiver places the hop's symbols with. The search may report any timing
+  // that holds the paths at -1 to +2, so the model's search decides before the packets have
+  // told, and the sent offset is only a guess without the model.
   function int receiver_offset(blx_tx_hop hop);
+    bit hit;
+    int offset;
     if (hop.slot.outcome_known) return hop.slot.offset;
+    hit = 1;
+    offset = hop.offset;
+    if (model_outcome(hop, hit, offset)) return hit ? offset : 0;
     return silent ? 0 : hop.offset;
+  endfunction
+
+  // Every path of the hop on the antennas in use lies at -1 to +2 samples from the timing
+  function bit holds_paths(blx_tx_hop hop, int timing);
+    for (int antenna = 0; antenna < num_antennas; antenna++) begin
+      if (hop.offset < timing - 1 || hop.offset > timing + 2) return 0;
+      if (hop.path_gain[antenna] > 0.0 && (hop.offset + hop.path_delay[antenna] < timing - 1 ||
+                                           hop.offset + hop.path_delay[antenna] > timing + 2))
+        return 0;
+    end
+    return 1;
   endfunction
 
   function bit closed_before_stop(blx_tx_hop hop, int symbol);
@@ -388,7 +406,14 @@ class blx_link_tx;
     if (hop.outcome_seen) return;
     hop.outcome_seen = 1;
     hop.acq_miss = acq_miss;
-    if (!hop.slot.outcome_known) timebase.set_outcome(hop.slot, !acq_miss, hop.offset);
+    if (!hop.slot.outcome_known) begin
+      bit hit;
+      int offset;
+      hit = !acq_miss;
+      offset = hop.offset;
+      void'(model_outcome(hop, hit, offset));
+      timebase.set_outcome(hop.slot, !acq_miss, offset);
+    end
   endfunction
 
   function blx_tx_hop find_hop(bit [HOP_W-1:0] hop);

@@ -346,7 +346,7 @@ class blx_scoreboard;
     end
 
     // Latency from the symbol's close
-    close_pos   = DATA0_LAST_POS + SYMBOL_LEN * symbol + (packet.user.acq_miss ? 0 : hop.offset);
+    close_pos   = DATA0_LAST_POS + SYMBOL_LEN * symbol + (packet.user.acq_miss ? 0 : link.receiver_offset(hop));
     close_cycle = reach_cycle(link, hop, close_pos);
     if (close_cycle < 0 || close_cycle >= packet.first_cycle) begin
       fail(number, $sformatf(

@@ -496,7 +496,7 @@ class blx_load_test extends blx_top_test;
     // Short stall over data symbols 0 to 2 of the second hop
     env.wait_position(reference, 1, 100);
     env.llr.ready_pct = 0;
-    offset = env.links[reference].hops[1].offset;
+    offset = tx(reference).receiver_offset(env.links[reference].hops[1]);
     env.wait_position(reference, 1, 214 + offset);
     env.llr.ready_pct = 30;
     $display("[test] short stall from position 100 to %0d, released at 30%% ready", 214 + offset);
@@ -727,15 +727,16 @@ class blx_load_test extends blx_top_test;
         if (packet.user.hop != hop.slot.hop || packet.user.symbol != NUM_DATA_SYMBOLS - 1) continue;
         found = 1;
         conclusive++;
-        if (packet.user.dropped || packet.user.acq_miss || hop.slot.offset != MAX_OFFSET)
+        if (packet.user.dropped || packet.user.acq_miss || !tx(link).holds_paths(hop, hop.slot.offset))
           fail($sformatf(
-               "hop %0d with offset %0d: %s", hop.slot.hop, hop.slot.offset, packet.describe()));
+               "hop %0d sent at +16 (echo %0.2f at +%0d), timing %0d: %s", hop.slot.hop,
+               hop.path_gain[0], hop.path_delay[0], hop.slot.offset, packet.describe()));
         wrong = 0;
         for (int n = 0; n < bits_per_symbol(hop.cfg.mod16) && !packet.user.dropped; n++)
         if ((packet.llr(n) > 0) == hop.bit_of(NUM_DATA_SYMBOLS - 1, n) || packet.llr(n) == 0)
           wrong++;
-        $display("[test] hop %0d, offset +16: last data symbol has %0d wrong signs", hop.slot.hop,
-                 wrong);
+        $display("[test] hop %0d, offset +16, timing %0d: last data symbol has %0d wrong signs",
+                 hop.slot.hop, hop.slot.offset, wrong);
         if (wrong > 2)
           fail($sformatf(
                "%s: %0d wrong signs, the symbol was not received whole", packet.describe(), wrong));
@@ -751,6 +752,10 @@ class blx_load_test extends blx_top_test;
     int  misses;
     real rate;
     bring_up();
+    if (env.reference == null) begin
+      fail("the test needs the reference model to follow the search's timing, +BITEXACT=0 is not allowed");
+      return;
+    end
     start_aligned(cfg.hops);
     env.drain(6000);
     hops   = 0;

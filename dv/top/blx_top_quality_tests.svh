@@ -592,7 +592,7 @@ class blx_quality_test extends blx_load_test;
       grant.threshold = 8'(cfg.acq_threshold);
       grant.intact = 1'b1;
       result = blx_ref_acq::search(grant, window, cfg.num_antennas);
-      if (!result.hit || int'($signed(result.offset)) != spare.hops[0].offset) continue;
+      if (!result.hit || !spare.holds_paths(spare.hops[0], int'($signed(result.offset)))) continue;
       cfo_norm = blx_ref_freq::fold(result, 0);
       error_hz = blx_ref_freq::cfo_hz(cfo_norm, freq) - spare.hop_cfo_hz(spare.hops[0]);
       if (abs_real(error_hz) >= COLD_ERROR_MIN_HZ && abs_real(error_hz) <= COLD_ERROR_MAX_HZ) begin

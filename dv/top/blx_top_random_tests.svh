@@ -86,13 +86,12 @@ class blx_random_test extends blx_load_test;
     super.new(env);
   endfunction
 
-  // Apply point of a hop as far as it is known: the receiver's offset once the outcome is out,
-  // else the one sent
+  // Apply point of a hop as far as it is known, from the receiver's offset
   function int apply_estimate(int link, int hop_index);
     blx_tx_hop hop;
     int offset;
     hop = tx(link).hops[hop_index];
-    offset = hop.slot.outcome_known ? hop.slot.offset : hop.offset;
+    offset = tx(link).receiver_offset(hop);
     return (hop.slot.length - 1 > 639 + offset) ? hop.slot.length - 1 : 639 + offset;
   endfunction
 

@@ -481,7 +481,8 @@ package blx_top_tests_pkg;
             fail($sformatf("lone link: %s", packet.describe()));
             continue;
           end
-          close_pos = DATA0_LAST_POS + SYMBOL_LEN * symbol + (packet.user.acq_miss ? 0 : hop.offset);
+          close_pos = DATA0_LAST_POS + SYMBOL_LEN * symbol +
+              (packet.user.acq_miss ? 0 : tx.receiver_offset(hop));
           close_cycle = env.scoreboard.reach_cycle(tx, hop, close_pos);
           latency = int'(packet.last_cycle - close_cycle);
           phase = -1;

@@ -331,6 +331,13 @@ module tb_ref_model;
     end
   endfunction
 
+  // Every path of the hop lies at -1 to +2 samples from the timing
+  function automatic bit holds_paths(blx_ref_tx tx, blx_tx_hop hop, int timing);
+    int last;
+    last = tx.two_path ? hop.offset + hop.path_delay : hop.offset;
+    return hop.offset >= timing - 1 && last <= timing + 2;
+  endfunction
+
   // One link through the model and the float model
   task automatic run_link(string name, int num_antennas, bit two_path, bit smoothing);
     blx_ref_tx tx;
@@ -462,7 +469,7 @@ module tb_ref_model;
     $fclose(run_file);
     @(posedge clk);
 
-    // Every hop acquired at its true lag, with its CFO
+    // Every hop acquired with its CFO and a timing that holds its paths
     if (model.searches[link].size() != NUM_HOPS)
       fail($sformatf("%s: %0d searches for %0d hops", name, model.searches[link].size(), NUM_HOPS));
     foreach (model.searches[link][h]) begin
@@ -475,8 +482,15 @@ module tb_ref_model;
                name, h, search.grant.freq, search.result.hit ? "hit" : "miss",
                $signed(search.result.offset), tx.hops[h].offset, search.cfo_hz, tx.hops[h].cfo_hz,
                search.result.metric);
-      if (!search.result.hit || $signed(search.result.offset) != tx.hops[h].offset)
-        fail($sformatf("%s hop %0d not acquired at lag %0d", name, h, tx.hops[h].offset));
+      if (!search.result.hit || !holds_paths(tx, tx.hops[h], int'($signed(search.result.offset))))
+        fail($sformatf(
+             "%s hop %0d: timing %0d does not hold its paths at -1 to +2 (lag %0d, second path %0s)",
+             name,
+             h,
+             $signed(search.result.offset),
+             tx.hops[h].offset,
+             two_path ? $sformatf("at +%0d", tx.hops[h].path_delay) : "none"
+             ));
       if (cfo_error > CFO_TOLERANCE_HZ || cfo_error < -CFO_TOLERANCE_HZ)
         fail($sformatf("%s hop %0d CFO off by %.0f Hz", name, h, cfo_error));
       if (int'(search.grant.freq) != tx.hops[h].freq || int'(search.grant.hop) != tx.hops[h].hop)
