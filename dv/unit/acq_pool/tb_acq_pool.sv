@@ -33,6 +33,12 @@ module tb_acq_pool;
   localparam int EQUAL_PATH_SEARCHES = 200;
   localparam real EQUAL_PATH_SNR_DB = 30.0;
 
+  // Echoes of 0.33 and 0.5 one and two samples late at 20 dB, and two equal paths at each end of
+  // the search span at 30 dB
+  localparam int ECHO_SEARCHES = 50;
+  localparam real ECHO_GAIN[2] = '{0.33, 0.5};
+  localparam int EDGE_SEARCHES = 50;
+
   // Noise-only windows at the signal's own level, so the metric field resolves the peak
   localparam int NOISE_SEARCHES = 2000;
   localparam int NOISE_COLD_SEARCHES = 1000;
@@ -123,6 +129,7 @@ module tb_acq_pool;
   real group_error_square_sum;
   real group_error_max;
   int group_hits;
+  int group_misplaced;
   real group_norm[$];
   bit expect_acquired;
   int last_int_cfo;
@@ -282,6 +289,7 @@ module tb_acq_pool;
     checked[b]++;
     group_checked++;
     if (r.hit) group_hits++;
+    if (r.hit && !c.noise_only && !offset_allowed(c, int'($signed(r.offset)))) group_misplaced++;
     group_norm.push_back(normalized_metric(c, r));
     if (good) begin
       acquired[b]++;
@@ -398,6 +406,7 @@ module tb_acq_pool;
     group_error_square_sum = 0.0;
     group_error_max = 0.0;
     group_hits = 0;
+    group_misplaced = 0;
     group_norm.delete();
   endtask
 
@@ -455,8 +464,9 @@ module tb_acq_pool;
       mean = group_error_sum / real'(group_acquired);
       rms  = $sqrt(group_error_square_sum / real'(group_acquired));
     end
-    $display("%s: %0d of %0d acquired, CFO error mean %0.0f Hz, rms %0.0f Hz, largest %0.0f Hz",
-             name, group_acquired, group_checked, mean, rms, group_error_max);
+    $display(
+        "%s: %0d of %0d acquired, %0d hits with a path outside -1 to +2, CFO error mean %0.0f Hz, rms %0.0f Hz, largest %0.0f Hz",
+        name, group_acquired, group_checked, group_misplaced, mean, rms, group_error_max);
     if (group_acquired < minimum) begin
       $error("%s: %0d acquired, at least %0d expected", name, group_acquired, minimum);
       failures++;
@@ -704,6 +714,41 @@ module tb_acq_pool;
       end
       expect_group($sformatf("two equal paths %0d apart at 30 dB", delay),
                    (EQUAL_PATH_SEARCHES * 99 + 99) / 100);
+    end
+
+    // Echo of 0.33 or 0.5 one or two samples behind the main path
+    start_group();
+    foreach (ECHO_GAIN[g]) begin
+      for (int delay = 1; delay <= 2; delay++) begin
+        for (int i = 0; i < ECHO_SEARCHES; i++) begin
+          c = new_case(0, 20.0, $urandom_range(32 - delay) - 16, uniform(-20.0e3, 20.0e3));
+          c.two_path = 1'b1;
+          c.path_delay = delay;
+          c.path_gain = ECHO_GAIN[g];
+          run_search(c);
+        end
+      end
+    end
+    expect_group("echo 0.33 and 0.5, 1 and 2 samples late", 4 * ECHO_SEARCHES);
+
+    // Two equal paths at -16 and -15, both searched, and at +16 and +17, where the second lies
+    // past the span. A hit must hold both paths. The hops at the top may miss.
+    for (int top = 0; top <= 1; top++) begin
+      start_group();
+      for (int i = 0; i < EDGE_SEARCHES; i++) begin
+        c = new_case(0, EQUAL_PATH_SNR_DB, top ? 16 : -16, uniform(-20.0e3, 20.0e3));
+        c.two_path = 1'b1;
+        c.path_delay = 1;
+        c.path_gain = 1.0;
+        run_search(c);
+      end
+      expect_group(top ? "two equal paths at +16 and +17" : "two equal paths at -16 and -15",
+                   top ? 0 : (EDGE_SEARCHES * 99 + 99) / 100);
+      if (group_misplaced != 0) begin
+        $error("two equal paths at %s: %0d hits leave a path outside -1 to +2",
+               top ? "+16 and +17" : "-16 and -15", group_misplaced);
+        failures++;
+      end
     end
 
     // Reset in mid-search, then a grant in the first ready cycle
