@@ -120,7 +120,7 @@ bits   field           reset   meaning
 1      smooth_en       0       one-pole smoothing of the pilot estimates
 6:4    smooth_shift    2       smoothing pole as a shift, see the estimator section
 11:8   miss_limit      4       searches missed in a row before the link goes cold, 0 never
-23:16  acq_threshold   0x6B    search threshold, see the acquisition section
+23:16  acq_threshold   0x7C    search threshold, see the acquisition section
 ====== =============== ======= ==============================================================
 
 GAIN and GAIN_ACTIVE hold unsigned Q4.8 gains, so 0x100 is a gain of 1.0:

@@ -1,10 +1,10 @@
 #!/usr/bin/env python3
-"""Float model of the sync search statistics behind the recommended acquisition threshold.
+"""Float model of the sync search statistics behind the acquisition threshold.
 
-Counts noise-only windows whose normalized window metric passes each threshold, against the
-single-lag metric and the release threshold, and searches at 8 dB over a flat channel and at
-30 dB over two equal paths that fall at or under it. The lag metric, the four-lag window and the
-normalization follow the acquisition section without the truncations.
+Follows the acquisition section without the truncations: lag metric, four-lag window, strong lags,
+the strong-lag metric S, timing from the first strong lag and the hit test of the lag limit and
+the pair limit. Counts noise-only windows that pass each threshold against the release's
+single-lag test, and the misses and timings of searches over flat and two-path channels.
 """
 
 import argparse
@@ -16,21 +16,24 @@ FFT_LEN = 32
 HALF_LEN = 16
 WINDOW_LEN = 64
 MAX_OFFSET = 16
+LAG_COUNT = 2 * MAX_OFFSET + 1
+WINDOW_LAGS = 4
 CP_LEN = 8
 SAMPLE_RATE = 1.536e6
 REF_ENERGY = 572
 RELEASE_THRESHOLD = 113
-THRESHOLDS = [104, 105, 106, 107, 108]
+THRESHOLDS = [120, 122, 124, 126, 128]
 DATA_BINS = list(range(-12, 0)) + list(range(1, 13))
 # Body start in the transmitted burst: two data symbols, then the sync prefix
 BODY_START = 2 * (FFT_LEN + CP_LEN) + CP_LEN
+BLOCK = 50000
 
 
 def lag_metrics(samples, ref):
     """m(L) and x(L) for L = -16..+16, and the window energy, scaled as the specification."""
     count = samples.shape[0]
-    metric = np.zeros((count, 2 * MAX_OFFSET + 1))
-    cross = np.zeros((count, 2 * MAX_OFFSET + 1), complex)
+    metric = np.zeros((count, LAG_COUNT))
+    cross = np.zeros((count, LAG_COUNT), complex)
     for i, lag in enumerate(range(-MAX_OFFSET, MAX_OFFSET + 1)):
         start = HALF_LEN + lag
         c1 = (samples[:, start:start + HALF_LEN] * np.conj(ref[:HALF_LEN])).sum(1)
@@ -41,11 +44,33 @@ def lag_metrics(samples, ref):
     return metric, cross, energy
 
 
-def window_metrics(metric):
-    """M(T) for T = -16..+16 over the lags T - 1 to T + 2, missing lags counted as zero."""
+def search(metric, cross):
+    """Peak strong-lag metric S, its timing and cross term, over the windows T = -16..+16."""
     count = metric.shape[0]
     padded = np.concatenate([np.zeros((count, 1)), metric, np.zeros((count, 2))], 1)
-    return np.stack([padded[:, t:t + 4].sum(1) for t in range(2 * MAX_OFFSET + 1)], 1)
+    padded_cross = np.concatenate([np.zeros((count, 1)), cross, np.zeros((count, 2))], 1)
+    lags = np.stack([padded[:, t:t + WINDOW_LAGS] for t in range(LAG_COUNT)], 1)
+    lag_cross = np.stack([padded_cross[:, t:t + WINDOW_LAGS] for t in range(LAG_COUNT)], 1)
+    window = lags.sum(2)
+    strong = 4 * lags >= window[:, :, None]
+    strong_metric = (lags * strong).sum(2)
+    peak = strong_metric.argmax(1)
+    rows = np.arange(count)
+    first = strong[rows, peak].argmax(1)
+    timing = np.minimum(peak - MAX_OFFSET + first, MAX_OFFSET)
+    peak_cross = (lag_cross[rows, peak] * strong[rows, peak]).sum(1)
+    return lags[rows, peak], strong[rows, peak], timing, peak_cross
+
+
+def hit(lags, strong, energy, threshold, pair_factor=19):
+    """Largest lag over the lag limit, or the strong lags that reach half the pair limit over it.
+
+    The pair limit is pair_factor / 16 of the lag limit.
+    """
+    limit = energy * REF_ENERGY * threshold / 2**18
+    pair_limit = limit * pair_factor / 16
+    counted = strong & (2 * lags >= pair_limit[:, None])
+    return ((lags * strong).max(1) > limit) | ((lags * counted).sum(1) > pair_limit)
 
 
 def normalized(value, energy):
@@ -82,13 +107,46 @@ def add_noise(rng, signal, snr_db):
 def rotate(rng, signal, cfo_max):
     cfo = rng.uniform(-cfo_max, cfo_max, signal.shape[0])
     n = np.arange(WINDOW_LEN)
-    return signal * np.exp(2j * np.pi * cfo[:, None] / SAMPLE_RATE * n)
+    return signal * np.exp(2j * np.pi * cfo[:, None] / SAMPLE_RATE * n), cfo
+
+
+def channel(rng, count, first_lags, gains, delays):
+    """Paths at first_lags + delay with complex gains, one row per search."""
+    signal = burst(rng, count)
+    samples = np.zeros((count, WINDOW_LEN), complex)
+    for gain, delay in zip(gains, delays):
+        samples += gain[:, None] * np.stack(
+            [window_at(signal[i], first_lags[i] + delay[i]) for i in range(count)])
+    return samples
+
+
+def report(name, rng, ref, count, first_lags, gains, delays, snr_db, last_delay, pair_factor):
+    samples = channel(rng, count, first_lags, gains, delays)
+    samples, cfo = rotate(rng, samples, 20000)
+    samples = add_noise(rng, samples, snr_db)
+    metric, cross, energy = lag_metrics(samples, ref)
+    lags, strong, timing, peak_cross = search(metric, cross)
+    value = normalized((lags * strong).sum(1), energy)
+    first_tap = first_lags - timing
+    last_tap = first_lags + last_delay - timing
+    inside = (first_tap >= -1) & (last_tap <= 2)
+    # CFO left by the cross term over D = 13.98 samples
+    residual = np.angle(peak_cross) / (2 * np.pi * 13.9849) * SAMPLE_RATE - cfo
+    print(f"{name}: {count} searches, first tap at", dict(zip(*np.unique(first_tap,
+                                                                        return_counts=True))),
+          f"timing outside {(~inside).sum()}, normalized S mean {value.mean():.4f},",
+          f"1st percentile {np.percentile(value, 1):.4f},",
+          f"CFO error 99th percentile {np.percentile(abs(residual), 99):.0f} Hz")
+    print("  missed (no hit, or timing outside):", " ".join(
+        f"{t}:{(~hit(lags, strong, energy, t, pair_factor) | ~inside).sum()}" for t in THRESHOLDS))
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--seed", type=int, default=2026)
     parser.add_argument("--noise-blocks", type=int, default=32, help="blocks of 50,000 windows")
+    parser.add_argument("--count", type=int, default=20000, help="searches per channel case")
+    parser.add_argument("--pair-factor", type=int, default=19, help="pair limit in lag limit / 16")
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
     ref_re, ref_im = gen_sync_table.quantized_reference()
@@ -97,54 +155,55 @@ def main():
     # Noise alone
     windows = 0
     single_over = 0
-    window_over = {t: 0 for t in THRESHOLDS}
+    strong_over = {t: 0 for t in THRESHOLDS}
     for _ in range(args.noise_blocks):
-        count = 50000
-        noise = rng.standard_normal((count, WINDOW_LEN)) + 1j * rng.standard_normal(
-            (count, WINDOW_LEN))
-        metric, _, energy = lag_metrics(noise, ref)
-        peak = normalized(window_metrics(metric).max(1), energy)
+        noise = rng.standard_normal((BLOCK, WINDOW_LEN)) + 1j * rng.standard_normal(
+            (BLOCK, WINDOW_LEN))
+        metric, cross, energy = lag_metrics(noise, ref)
+        lags, strong, _, _ = search(metric, cross)
         single = normalized(metric.max(1), energy)
-        windows += count
+        windows += BLOCK
         single_over += (single > RELEASE_THRESHOLD / 1024).sum()
         for t in THRESHOLDS:
-            window_over[t] += (peak > t / 512).sum()
-    print(f"noise windows {windows}: single over {RELEASE_THRESHOLD}/1024 {single_over}")
-    for t in THRESHOLDS:
-        print(f"  window over {t}/512: {window_over[t]}")
+            strong_over[t] += hit(lags, strong, energy, t, args.pair_factor).sum()
+    print(f"noise windows {windows}: single lag over {RELEASE_THRESHOLD}/1024 {single_over}")
+    print("  hits at threshold t:", " ".join(f"{t}:{strong_over[t]}" for t in THRESHOLDS))
 
-    # Flat channel at 8 dB
-    count = 40000
-    lags = rng.integers(-MAX_OFFSET, MAX_OFFSET + 1, count)
-    signal = burst(rng, count)
-    samples = np.stack([window_at(signal[i], lags[i]) for i in range(count)])
-    samples = add_noise(rng, rotate(rng, samples, 20000), 8)
-    metric, _, energy = lag_metrics(samples, ref)
-    peak = normalized(window_metrics(metric).max(1), energy)
-    print(f"flat 8 dB, CFO +-20 kHz, {count} searches",
-          " ".join(f"{t}:{(peak <= t / 512).sum()}" for t in THRESHOLDS))
+    count = args.count
+    ones = np.ones(count)
+    zeros = np.zeros(count, int)
+    full_span = rng.integers(-MAX_OFFSET, MAX_OFFSET + 1, count)
+    report("flat 8 dB", rng, ref, count, full_span, [ones], [zeros], 8, 0, args.pair_factor)
 
-    # Two equal paths at 30 dB
-    for distance in [2, 3]:
-        for phase in ["same", "random"]:
-            count = 20000
+    # Testbench default echo: up to 0.5, one or two samples late
+    lags = rng.integers(-MAX_OFFSET, MAX_OFFSET - 1, count)
+    echo = rng.uniform(0, 0.5, count) * np.exp(2j * np.pi * rng.uniform(0, 1, count))
+    delay = rng.integers(1, 3, count)
+    scale = 1 / np.sqrt(1 + abs(echo) ** 2)
+    report("8 dB, echo 0 to 0.5 at 1 or 2", rng, ref, count, lags, [scale, echo * scale],
+           [zeros, delay], 8, delay, args.pair_factor)
+
+    for distance in [1, 2, 3]:
+        for phase in ["equal", "random"]:
             lags = rng.integers(-MAX_OFFSET, MAX_OFFSET + 1 - distance, count)
-            signal = burst(rng, count)
             turn = (np.exp(2j * np.pi * rng.uniform(0, 1, count))
-                    if phase == "random" else np.ones(count))
-            samples = np.stack([
-                (window_at(signal[i], lags[i]) + turn[i] * window_at(signal[i], lags[i] + distance))
-                / np.sqrt(2) for i in range(count)
-            ])
-            samples = add_noise(rng, rotate(rng, samples, 20000), 30)
-            metric, _, energy = lag_metrics(samples, ref)
-            windows_metric = window_metrics(metric)
-            peak = normalized(windows_metric.max(1), energy)
-            timing = windows_metric.argmax(1) - MAX_OFFSET
-            inside = ((lags - timing) >= -1) & ((lags + distance - timing) <= 2)
-            print(f"two paths {distance} apart, {phase} phase, 30 dB, CFO +-20 kHz, {count}:",
-                  f"timing inside -1 to +2 {inside.sum()},",
-                  " ".join(f"{t}:{(peak <= t / 512).sum()}" for t in THRESHOLDS))
+                    if phase == "random" else ones)
+            report(f"two paths {distance} apart, {phase} phase, 30 dB", rng, ref, count, lags,
+                   [ones / np.sqrt(2), turn / np.sqrt(2)], [zeros, zeros + distance], 30,
+                   distance, args.pair_factor)
+
+    for distance in [1, 2, 3]:
+        lags = rng.integers(-MAX_OFFSET, MAX_OFFSET + 1 - distance, count)
+        echo = rng.uniform(0.33, 0.5, count) * np.exp(2j * np.pi * rng.uniform(0, 1, count))
+        scale = 1 / np.sqrt(1 + abs(echo) ** 2)
+        report(f"echo 0.33 to 0.5 at {distance}, 20 dB", rng, ref, count, lags,
+               [scale, echo * scale], [zeros, zeros + distance], 20, distance, args.pair_factor)
+
+    # Paths at +16 and +17, the second past the span
+    lags = zeros + MAX_OFFSET
+    report("equal paths at +16 and +17, 30 dB", rng, ref, count // 10, lags[:count // 10],
+           [ones[:count // 10] / np.sqrt(2), ones[:count // 10] * 0.99 / np.sqrt(2)],
+           [zeros[:count // 10], zeros[:count // 10] + 1], 30, 1, args.pair_factor)
 
 
 if __name__ == "__main__":

@@ -4,10 +4,11 @@ Acquisition engine pool
 The pool (``blx_acq_pool``) holds four identical engines that find each hop's sync symbol. An
 engine reads the link's 64-sample sync window from the sample buffer, applies the stream gain,
 derotates by the link's carried CFO and correlates with the known sync body at the 33 lags from
--16 to +16. The metrics of four neighbouring lags are summed, so that a channel whose paths are a
-few samples apart still gathers all its energy into one value, and the strongest four-lag window
-gives the hop's timing offset. The phase between the two halves of the window's correlations
-gives the residual CFO. A cold search repeats this for up to three integer CFO hypotheses and
+-16 to +16. Within every window of four neighbouring lags, the lags that hold at least a quarter
+of the window's metric are summed, so that a channel whose paths are a few samples apart still
+gathers its energy into one value. The strongest window gives the hop's timing from its first
+such lag, and the phase between the two halves of those lags' correlations gives the residual
+CFO. A cold search repeats this for up to three integer CFO hypotheses and
 keeps the best. Engines keep no state between searches, so which engine runs
 a search never changes its result.
 
@@ -112,104 +113,139 @@ Window sum and timing
 ---------------------
 
 Two paths of equal power a few samples apart split the correlation into two peaks of half the
-power each, so a single lag holds only half of the body's energy. We therefore sum the metric
-over a window of four lags, which is the delay range of the channel model of the equalizer
-section. For a timing T the window holds the lags T - 1 to T + 2:
+power each, so a single lag holds only half of the body's energy. We therefore look at windows of
+four lags, which is the delay range of the channel model of the equalizer section, and gather the
+lags of a window that carry a path. The window of T (T = -16 to +16) holds the lags T - 1 to
+T + 2, so T = -16 holds the lags -17 to -14 and T = +16 holds +15 to +18. With k = 0 to 3 the
+position of lag T - 1 + k in the window:
 
 .. code-block:: text
 
-   M(T) = m(T - 1) + m(T) + m(T + 1) + m(T + 2)        (35 bits, exact)
-   X(T) = sum over L = T - 1 .. T + 2 with 4 * m(L) >= M(T) of x(L)
-                                                       (35 bits per part, exact)
+   M(T)         = m(T - 1) + m(T) + m(T + 1) + m(T + 2)              (35 bits, exact)
+   strong(T, k) = 4 * m(T - 1 + k) >= M(T)
+   S(T)         = sum over strong k of m(T - 1 + k)                 (35 bits, exact)
+   X(T)         = sum over strong k of x(T - 1 + k)                 (35 bits per part, exact)
+   k0(T)        = the smallest strong k
+   F(T)         = T - 1 + k0(T)                                     (the first strong lag)
+   timing(T)    = min(F(T) + 1, +16) = min(T + k0(T), +16)
 
-for T = -16 to +16, so T = -16 holds the lags -16 to -14 and T = +16 holds +15 and +16. The cross
-term takes only the lags that hold at least a quarter of the window metric, which are the paths.
-At least one lag of every window passes this test. A lag outside -16 to +16 has m = 0 and x = 0,
-so it changes nothing either way. The timing
-is the window's start plus one, so that every path that the window gathers lies at -1 to +2
-samples from the timing, which is exactly where the equalizer's interpolation expects its taps. A
-timing at the window's start would put the last lag at +3, outside that range.
+A lag is strong when it holds at least a quarter of its window's metric, and the largest lag of
+a window always is, so every window has a strong lag. A lag outside -16 to +16 has m = 0 and
+x = 0. It can only be strong in a window whose four lags are all zero, where it adds nothing to S
+or X and gives a timing inside -16 to +16 all the same.
 
-For example, two equal paths at lags +3 and +5 give the largest M at T = 3 (lags 2 to 5) or at
-T = 4 (lags 3 to 6), depending on the sidelobes, and either timing keeps both paths inside -1 to
-+2. A single path at lag L0 is gathered by the four windows T = L0 - 2 to L0 + 1, and the
-sidelobes and the noise decide between them. Every one of them is a valid timing.
+S is the detection metric. Over a flat channel the path's lag is the only strong one, and the
+sidelobes of its neighbours, each about a sixteenth of the path, stay out. S is then the
+single-lag metric of the release, with its margin at low SNR. Two equal paths each hold about
+half of M, so both are strong and S gathers their energy. The cross term takes the same lags,
+which keeps the fixed-phase sidelobes of the sync body out of the CFO estimate while two paths
+both stay in.
 
-The peak is the largest M(T) over the timings of every pass. A later timing or pass replaces the
-peak only with a strictly larger M, so ties go to the earliest timing of the earliest pass. The
-peak's X is the one of the same timing and pass.
+The timing puts the first strong lag at -1. Every strong lag of the window then lies at -1 to +2
+from the timing, which is exactly where the equalizer's interpolation expects its taps, whatever
+the sidelobes do. A weaker echo that is not strong does not move the timing, so an echo up to
+three samples after the first path also lies inside that range. The limit at +16 applies only
+when the first strong lag is +16, and then puts it at 0 and a second path at +17 at +1.
 
-The four lags of a window all come from the sync body and its cyclic prefix when the path is
-near the window's middle, so their correlation sidelobes are the same from hop to hop and have a
-fixed phase of their own. Summing them into X would pull the CFO estimate by a few hundred hertz,
-and by up to about 1 kHz at 20 kHz of CFO, in a direction that depends on which of the four
-windows wins. The quarter test keeps those sidelobes, each about a sixteenth of the path's
-metric, out of the cross term, while two equal paths, each holding about half of M, both stay in.
+For example, a flat channel at lag L0 gives S(T) = m(L0) for the four windows T = L0 - 2 to
+L0 + 1. The earliest of them wins the tie, F = L0 and the timing is L0 + 1, so the path sits at -1
+every time. Two equal paths at +3 and +5 are both strong in T = 3 and T = 4, and T = 3 wins with
+F = +3 and timing +4, which puts them at -1 and +1. Two paths at +16 and +17 give F = +16 and
+timing +16. A main path at L0 with a 0.5 echo at L0 + 2 usually has only the main lag strong,
+because the body's correlation two samples off is about -0.25 of its peak and cancels most of the
+echo's lag, so the timing is L0 + 1 and the echo sits at +1.
+
+The peak is the largest S(T) over the windows of every pass. A later window or pass replaces the
+peak only with a strictly larger S, so ties go to the earliest window of the earliest pass. The
+peak keeps its timing, pass, X and the four lag metrics with their strong flags, which the hit
+test reads.
 
 In the hardware the lags of a pass leave the correlator one per cycle, from -16 to +16, followed
 by two lags of value zero for +17 and +18. A pair sum m(L) + m(L - 1), with m(-17) = 0, is formed
-in one stage and the window M(L - 2) = pair(L) + pair(L - 2) in the next. The quarter test, the
-pair sums of the cross terms that pass it and their total take three more stages. The windows
-that this stream forms for T = -18 and T = -17 at the start of each pass are not candidates.
+in one stage and the window M(L - 2) = pair(L) + pair(L - 2) in the next. The strong test takes
+one stage. The next forms the pair sums of the strong lags' metrics and cross terms and k0, and
+the last one S, X and the timing with its limit. The windows that this stream forms for T = -18
+and T = -17 at the start of each pass are not candidates.
 
 Threshold
 ---------
 
 The window energy is E = sum over antennas and the 64 samples of the first pass of ``|y|^2``
-(31 bits). The peak is a hit when
+(31 bits). With the peak's strong lags, and every product exact:
 
 .. code-block:: text
 
-   M > (E * threshold * 572) >> 17
+   lag_limit  = (E * threshold * 572) >> 18
+   pair_limit = lag_limit + (lag_limit >> 3) + (lag_limit >> 4)
+   P          = sum over the peak's strong lags with 2 * m >= pair_limit of m    (35 bits)
 
-with every product exact. This says that the normalized window metric M * 256 / (E * 572)
-exceeds threshold / 512. An ideal noise-free body over a flat channel puts 1/4 into one lag, and
-the three other lags of the window add the correlation sidelobes of the neighbouring samples.
+   hit when some strong lag of the peak has m > lag_limit, or P > pair_limit
 
-Noise alone puts about 1/64 into every lag, so the window sum of noise is about four times the
-single lag's, and the threshold must be higher than it was for one lag. We use threshold = 107
-(0.209) in the tests and as the register's reset value. This is the lowest value at which noise
-alone passes no more often than the single-lag metric passed the release's threshold of 113
-(0.110). A lower value would give more hits at low SNR and more false hits on noise.
+The first part is the release's single-lag test, since m > lag_limit says that the normalized
+lag metric m * 256 / (E * 572) exceeds threshold / 1024. The largest lag of the peak is always
+strong, so it is the one that decides. The second part catches two paths that split the energy.
+Their strong lags each reach about 0.59 of the lag limit and together exceed 19/16 of it. The
+threshold is 124 (0.121), which is the register's reset value and the value of the tests.
 
-The pool bench (``make test TEST=acq_pool``, seed 1) gives these normalized window metrics at the
-peak:
+We do not test S itself against one limit. Noise alone spreads its energy evenly over the four
+lags of a window, so all of them are usually strong and S of noise is close to M. To keep the
+release's rate of false hits, a limit on S would have to sit at about 179 / 1024 (an earlier run
+of the same model over 400,000 noise windows), while a flat
+channel at 8 dB has its 1st percentile of S at 0.169 and the 8 dB channel with an echo at 0.142.
+Counting only lags that reach half the pair limit keeps the small lags of noise out of P, and the
+pair limit above the lag limit pays for the second lag that noise can bring in.
 
-================================== ========= ======= ======= ============= =======
-case                               searches  mean    min     1st or 99th   max
-                                                             percentile
-================================== ========= ======= ======= ============= =======
-8 dB, flat, single build           2,000     0.263   0.195   0.212 (1st)   0.361
-8 dB, flat, diversity build        200       0.263   0.213   0.221 (1st)   0.316
-noise alone, warm, single build    2,000     0.107   0.059   0.159 (99th)  0.195
-noise alone, cold, single build    1,000     0.118   0.066   0.171 (99th)  0.191
-================================== ========= ======= ======= ============= =======
+The threshold and the pair factor were set with a float model of the search
+(``scripts/acq_threshold_stats.py``, the same lag metric, windows, strong test, timing and hit
+test without the truncations, seed 2026). It runs 1,600,000 noise-only windows, and 20,000
+searches per channel with random lags and CFOs of +-20 kHz. A search counts as missed when it does
+not hit or when its timing leaves a path outside -1 to +2. An echo is drawn with a random phase
+and the channel is scaled to unit power.
 
-These runs are too short to show rates near 10^-4, so the threshold was set with a float model of
-the search (``scripts/acq_threshold_stats.py``, the same lag metric, window and normalization
-without the truncations, seed 2026) over 1,600,000 noise-only windows, 40,000 searches at 8 dB
-over a flat channel with random lags and CFOs of +-20 kHz, and 20,000 searches of two equal paths
-at 30 dB with the same ranges:
+================================================== ============ ============ ============
+case                                               threshold    threshold    threshold
+                                                   122          124          126
+================================================== ============ ============ ============
+noise alone, hits (release, single lag over        153          112          87
+113 / 1024: 147)
+flat, 8 dB                                         0            0            0
+8 dB, echo of 0 to 0.5 one or two samples late     23           25           28
+two equal paths 1 apart, equal phase, 30 dB        0            0            0
+two equal paths 1 apart, random phase, 30 dB       14           27           60
+two equal paths 2 apart, equal phase, 30 dB        40           58 (0.29 %)  95
+two equal paths 2 apart, random phase, 30 dB       5            7            11
+two equal paths 3 apart, equal or random phase     0            0            0
+echo of 0.33 to 0.5 one or two samples late, 20 dB 0            0            0
+echo of 0.33 to 0.5 three samples late, 20 dB      4            4            4
+equal paths at +16 and +17, 30 dB (2,000)          4            4            4
+================================================== ============ ============ ============
 
-========================================== =============== =============== ===============
-case                                       threshold 106   threshold 107   threshold 108
-========================================== =============== =============== ===============
-noise alone, window metric over threshold  158             135             108
-(single-lag metric over 113 / 1024: 147)
-8 dB flat, window metric at or under       253 (0.63 %)    333 (0.83 %)    446 (1.12 %)
-two paths 2 apart, equal phase, missed     314 (1.6 %)     409 (2.0 %)     495 (2.5 %)
-two paths 2 apart, random phase, missed    55 (0.28 %)     66 (0.33 %)     82 (0.41 %)
-two paths 3 apart, equal phase, missed     9 (0.05 %)      15 (0.08 %)     23 (0.12 %)
-========================================== =============== =============== ===============
+124 is the lowest threshold at which noise alone hits less often than the release. The same runs
+with the pair limit at 18/16 and 20/16 of the lag limit (``--pair-factor``) place the balance:
 
-In every two-path search of the model the paths lay at -1 to +2 samples from the timing, except
-one with random phase three samples apart.
+=================================== ================ ================ ================
+pair limit, threshold               noise alone,     8 dB, echo,      two paths 2
+                                    hits             missed           apart, equal
+                                                                      phase, missed
+=================================== ================ ================ ================
+18/16, 128                          143              32               32
+19/16, 124                          112              25               58
+20/16, 120                          104              19               101
+=================================== ================ ================ ================
 
-The margin is small. Two equal paths two samples apart and in phase lose most, because the body's
-correlation at a distance of two samples is about -0.25 of its peak, so each path's lag also
-carries the other's sidelobe in opposite phase. With threshold 107 that case misses about 2 % of
-searches at 30 dB and the CFO extremes, and the flat channel at 8 dB about 0.8 %. Neither target
-leaves room for a higher threshold, and a lower one gives more false hits than the release.
+At 18/16 the lowest threshold that keeps under the release's noise figure is 128, and only by the
+statistical spread of the run. It also loses more of the 8 dB searches with an echo, which is
+the tightest case at the top level. 20/16 loses two-path searches. We keep 19/16 at 124.
+
+Where the peak lay on the path, the first path sat at -1 from the timing in every two-path search
+and every echo search at 20 dB, and in all but one of the searches at 8 dB with an echo. Over the flat channel at 8 dB it sat at -1 in 19,438 searches and at 0 in 562, where
+noise and a sidelobe raised the lag before the path to a quarter of the window. The misses of the
+echo at three samples, of the paths at +16 and +17 and 6 of the 25 at 8 dB with an echo are
+searches whose peak lay on a window far from the path. There the lags of the data symbols around
+the sync symbol, all four of about equal size, gave an S above that of the path.
+
+The pool bench measures the same rule bit-exact at rates it can resolve, as the Verification
+subsection says.
 
 Residual CFO
 ------------
@@ -268,8 +304,8 @@ Some error remains with a noise-free flat channel. The curvature of the angle ma
 and the rounding add less than 5 Hz.
 
 A cold hit also needs ``|a| <= 24576``, three quarters of a half turn, tested on the CORDIC angle
-a of the peak's X before the bias is taken off. Every hypothesis is searched with the same window
-metric, and the peak is taken over all of them before the angle test. When the true offset lies a whole subcarrier or more from every
+a of the peak's X before the bias is taken off. Every hypothesis is searched with the same windows,
+strong lags and S, and the peak is taken over all of them before the hit test and the angle test. When the true offset lies a whole subcarrier or more from every
 hypothesis of the round, the angle is near a half turn and ambiguous, so the search reports a miss
 instead of a wrong integer CFO.
 
@@ -299,10 +335,10 @@ field             value
 link, epoch, hop  from the grant
 freq, cold        from the grant
 hit               the threshold test, and for a cold search the angle test
-offset            the peak's timing T on a hit, 0 on a miss
+offset            the peak's timing on a hit, 0 on a miss
 int_cfo           the peak's hypothesis on a cold hit, 0 otherwise
 residual_inc      as above on a hit, 0 on a miss
-metric            the peak window metric M >> 19 (16 bits), hit or miss
+metric            the peak's strong-lag metric S >> 19 (16 bits), hit or miss
 ================= ===================================================================
 
 The total CFO that a hit measures is inc of the derotation plus residual_inc, per sample.

@@ -53,7 +53,7 @@ package blx_regs_pkg;
   // Configuration reset values
   localparam logic [2:0] SMOOTH_SHIFT_RESET = 3'd2;
   localparam logic [3:0] MISS_LIMIT_RESET = 4'd4;
-  localparam logic [7:0] ACQ_THRESHOLD_RESET = 8'h6B;
+  localparam logic [7:0] ACQ_THRESHOLD_RESET = 8'h7C;
   localparam logic [GAIN_W-1:0] GAIN_RESET = GAIN_W'(1 << GAIN_FRAC);
 
   localparam blx_link_cfg_t CFG_RESET = '{
