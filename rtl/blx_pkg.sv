@@ -95,6 +95,7 @@ package blx_pkg;
   localparam int NUM_ENGINES = 4;
   localparam int ENGINE_W = 2;
   localparam int METRIC_W = 16;
+  localparam int ACQ_WINDOW_LAGS = 4;
   localparam int WARM_SEARCH_CYCLES = 160;
   localparam int COLD_SEARCH_CYCLES = 300;
 

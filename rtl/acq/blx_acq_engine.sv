@@ -292,6 +292,7 @@ module blx_acq_engine
   logic [INDEX_W-1:0] window_timing;
   logic [PASS_W-1:0] window_pass;
   logic [WINDOW_W-1:0] window_metric;
+  logic [ACQ_WINDOW_LAGS-1:0][METRIC_FULL_W-1:0] window_lag_metric;
   logic signed [WINDOW_W-1:0] window_cross_re;
   logic signed [WINDOW_W-1:0] window_cross_im;
 
@@ -307,21 +308,22 @@ module blx_acq_engine
       .WINDOW_W     (WINDOW_W),
       .ENERGY_W     (ENERGY_W)
   ) u_metric (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .in_clear    (state == ST_IDLE),
-      .in_last_pass(last_pass),
-      .in_valid    (rotated_valid),
-      .in_sample   (rotated_sample),
-      .out_energy  (energy),
-      .out_valid   (window_valid),
-      .out_first   (window_first),
-      .out_last    (window_last),
-      .out_index   (window_timing),
-      .out_pass    (window_pass),
-      .out_metric  (window_metric),
-      .out_cross_re(window_cross_re),
-      .out_cross_im(window_cross_im)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .in_clear      (state == ST_IDLE),
+      .in_last_pass  (last_pass),
+      .in_valid      (rotated_valid),
+      .in_sample     (rotated_sample),
+      .out_energy    (energy),
+      .out_valid     (window_valid),
+      .out_first     (window_first),
+      .out_last      (window_last),
+      .out_timing    (window_timing),
+      .out_pass      (window_pass),
+      .out_metric    (window_metric),
+      .out_lag_metric(window_lag_metric),
+      .out_cross_re  (window_cross_re),
+      .out_cross_im  (window_cross_im)
   );
 
   // Peak, threshold and residual CFO
@@ -335,6 +337,7 @@ module blx_acq_engine
       .PASS_W     (PASS_W),
       .INDEX_W    (INDEX_W),
       .WINDOW_W   (WINDOW_W),
+      .LAG_W      (METRIC_FULL_W),
       .ENERGY_W   (ENERGY_W),
       .THRESHOLD_W(THRESHOLD_W),
       .ANGLE_W    (ANGLE_W)
@@ -348,9 +351,10 @@ module blx_acq_engine
       .in_valid            (window_valid),
       .in_first            (window_first),
       .in_last             (window_last),
-      .in_index            (window_timing),
+      .in_timing           (window_timing),
       .in_pass             (window_pass),
       .in_metric           (window_metric),
+      .in_lag_metric       (window_lag_metric),
       .in_cross_re         (window_cross_re),
       .in_cross_im         (window_cross_im),
       .out_valid           (final_done),

@@ -1,9 +1,8 @@
-// Correlators and window metric of one sync search engine.
+// Correlators and strong-lag window metric of one sync search engine.
 // Each antenna's derotated samples run through its own correlator, and every lag from -16 to +16
 // of every pass gives one metric and one cross term per cycle, summed over the antennas. A sliding
-// sum over four lags then gives one window per cycle, for the timings -16 to +16, and the window's
-// cross term sums only the lags that hold a quarter of its metric or more. The window energy is
-// summed over the samples of the first pass.
+// sum over four lags gives one window per cycle, and the lags that hold a quarter of it or more
+// give the window's metric S, its cross term and its timing, one past the first of them.
 module blx_acq_metric
   import blx_pkg::*;
 #(
@@ -18,21 +17,22 @@ module blx_acq_metric
     parameter int WINDOW_W      = 35,
     parameter int ENERGY_W      = 31
 ) (
-    input  logic                                     clk,
-    input  logic                                     rst_n,
-    input  logic                                     in_clear,
-    input  logic        [      PASS_W-1:0]           in_last_pass,
-    input  logic        [NUM_ANTENNAS-1:0]           in_valid,
-    input  logic        [NUM_ANTENNAS-1:0][IQ_W-1:0] in_sample,
-    output logic        [    ENERGY_W-1:0]           out_energy,
-    output logic                                     out_valid,
-    output logic                                     out_first,
-    output logic                                     out_last,
-    output logic        [     INDEX_W-1:0]           out_index,
-    output logic        [      PASS_W-1:0]           out_pass,
-    output logic        [    WINDOW_W-1:0]           out_metric,
-    output logic signed [    WINDOW_W-1:0]           out_cross_re,
-    output logic signed [    WINDOW_W-1:0]           out_cross_im
+    input  logic                                                 clk,
+    input  logic                                                 rst_n,
+    input  logic                                                 in_clear,
+    input  logic        [         PASS_W-1:0]                    in_last_pass,
+    input  logic        [   NUM_ANTENNAS-1:0]                    in_valid,
+    input  logic        [   NUM_ANTENNAS-1:0][         IQ_W-1:0] in_sample,
+    output logic        [       ENERGY_W-1:0]                    out_energy,
+    output logic                                                 out_valid,
+    output logic                                                 out_first,
+    output logic                                                 out_last,
+    output logic        [        INDEX_W-1:0]                    out_timing,
+    output logic        [         PASS_W-1:0]                    out_pass,
+    output logic        [       WINDOW_W-1:0]                    out_metric,
+    output logic        [ACQ_WINDOW_LAGS-1:0][METRIC_FULL_W-1:0] out_lag_metric,
+    output logic signed [       WINDOW_W-1:0]                    out_cross_re,
+    output logic signed [       WINDOW_W-1:0]                    out_cross_im
 );
 
   localparam int PROD_W = 16;
@@ -42,7 +42,9 @@ module blx_acq_metric
   localparam int FIRST_LAG_INDEX = FFT_LEN - 1;
   localparam int PAIR_W = METRIC_FULL_W + 1;
   localparam int PAIR_CROSS_W = CROSS_W + 1;
-  localparam int WINDOW_LAGS = 4;
+  localparam int WINDOW_LAGS = ACQ_WINDOW_LAGS;
+  localparam int LAST_TIMING = 2 * MAX_OFFSET;
+  localparam int STRONG_W = $clog2(WINDOW_LAGS);
   // Lag index of the first window that is a candidate, timing -16 with lags -17 to -14
   localparam int FIRST_WINDOW_INDEX = FIRST_LAG_INDEX + 2;
   // Timings of the two windows that end on the zero lags +17 and +18
@@ -402,8 +404,8 @@ module blx_acq_metric
   logic window_last_p6;
   logic [INDEX_W-1:0] timing_index_p6;
   logic [PASS_W-1:0] window_pass_p6;
-  logic [WINDOW_W-1:0] window_metric_p6;
   logic [WINDOW_LAGS-1:0] lag_strong_p6;
+  logic [METRIC_FULL_W-1:0] lag_metric_p6[WINDOW_LAGS];
   logic signed [CROSS_W-1:0] lag_cross_re_p6[WINDOW_LAGS];
   logic signed [CROSS_W-1:0] lag_cross_im_p6[WINDOW_LAGS];
 
@@ -417,34 +419,49 @@ module blx_acq_metric
 
   always_ff @(posedge clk) begin
     if (window_valid_p5) begin
-      window_first_p6  <= window_first_p5;
-      window_last_p6   <= window_last_p5;
-      timing_index_p6  <= timing_index_p5;
-      window_pass_p6   <= window_pass_p5;
-      window_metric_p6 <= window_metric_p5;
+      window_first_p6 <= window_first_p5;
+      window_last_p6  <= window_last_p5;
+      timing_index_p6 <= timing_index_p5;
+      window_pass_p6  <= window_pass_p5;
       for (int k = 0; k < WINDOW_LAGS; k++) begin
         lag_strong_p6[k] <= {lag_metric_p5[k], 2'b00} >= window_metric_p5;
       end
+      lag_metric_p6   <= lag_metric_p5;
       lag_cross_re_p6 <= lag_cross_re_p5;
       lag_cross_im_p6 <= lag_cross_im_p5;
     end
   end
 
-  // Stage 7: cross terms of the strong lags, in pairs
+  // Stage 7: strong lags in pairs, and the first strong lag
   logic window_valid_p7;
   logic window_first_p7;
   logic window_last_p7;
   logic [INDEX_W-1:0] timing_index_p7;
   logic [PASS_W-1:0] window_pass_p7;
-  logic [WINDOW_W-1:0] window_metric_p7;
+  logic [STRONG_W-1:0] first_strong_p7;
+  logic [PAIR_W-1:0] pair_metric_p7[WINDOW_LAGS/2];
   logic signed [PAIR_CROSS_W-1:0] pair_cross_re_p7[WINDOW_LAGS/2];
   logic signed [PAIR_CROSS_W-1:0] pair_cross_im_p7[WINDOW_LAGS/2];
+  logic [WINDOW_LAGS-1:0][METRIC_FULL_W-1:0] strong_metric_p7;
+  logic [WINDOW_LAGS-1:0][METRIC_FULL_W-1:0] strong_metric;
   logic signed [CROSS_W-1:0] strong_cross_re[WINDOW_LAGS];
   logic signed [CROSS_W-1:0] strong_cross_im[WINDOW_LAGS];
+  logic [STRONG_W-1:0] first_strong;
 
   for (genvar k = 0; k < WINDOW_LAGS; k++) begin : g_strong
+    assign strong_metric[k]   = lag_strong_p6[k] ? lag_metric_p6[k] : '0;
     assign strong_cross_re[k] = lag_strong_p6[k] ? lag_cross_re_p6[k] : '0;
     assign strong_cross_im[k] = lag_strong_p6[k] ? lag_cross_im_p6[k] : '0;
+  end
+
+  // Index 0 holds the newest lag, T + 2, so the highest strong index is the first strong lag
+  always_comb begin
+    first_strong = '0;
+    for (int k = 0; k < WINDOW_LAGS; k++) begin
+      if (lag_strong_p6[k]) begin
+        first_strong = STRONG_W'(WINDOW_LAGS - 1 - k);
+      end
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -461,8 +478,10 @@ module blx_acq_metric
       window_last_p7   <= window_last_p6;
       timing_index_p7  <= timing_index_p6;
       window_pass_p7   <= window_pass_p6;
-      window_metric_p7 <= window_metric_p6;
+      first_strong_p7  <= first_strong;
+      strong_metric_p7 <= strong_metric;
       for (int k = 0; k < WINDOW_LAGS / 2; k++) begin
+        pair_metric_p7[k] <= PAIR_W'(strong_metric[2*k]) + PAIR_W'(strong_metric[2*k+1]);
         pair_cross_re_p7[k] <= PAIR_CROSS_W'(strong_cross_re[2*k]) +
             PAIR_CROSS_W'(strong_cross_re[2*k+1]);
         pair_cross_im_p7[k] <= PAIR_CROSS_W'(strong_cross_im[2*k]) +
@@ -471,15 +490,24 @@ module blx_acq_metric
     end
   end
 
-  // Stage 8: window cross term
+  // Stage 8: window metric S, cross term and timing
   logic window_valid_p8;
   logic window_first_p8;
   logic window_last_p8;
+  // Window position, read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [INDEX_W-1:0] timing_index_p8;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [INDEX_W-1:0] timing_p8;
   logic [PASS_W-1:0] window_pass_p8;
   logic [WINDOW_W-1:0] window_metric_p8;
   logic signed [WINDOW_W-1:0] window_cross_re_p8;
   logic signed [WINDOW_W-1:0] window_cross_im_p8;
+  logic [WINDOW_LAGS-1:0][METRIC_FULL_W-1:0] strong_metric_p8;
+  logic [INDEX_W-1:0] first_timing;
+
+  // The window of timing index t starts at lag t - 17, so the first strong lag plus one is t + k
+  assign first_timing = timing_index_p7 + INDEX_W'(first_strong_p7);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -494,19 +522,22 @@ module blx_acq_metric
       window_first_p8 <= window_first_p7;
       window_last_p8 <= window_last_p7;
       timing_index_p8 <= timing_index_p7;
+      timing_p8 <= (first_timing > INDEX_W'(LAST_TIMING)) ? INDEX_W'(LAST_TIMING) : first_timing;
       window_pass_p8 <= window_pass_p7;
-      window_metric_p8 <= window_metric_p7;
+      window_metric_p8 <= WINDOW_W'(pair_metric_p7[0]) + WINDOW_W'(pair_metric_p7[1]);
       window_cross_re_p8 <= WINDOW_W'(pair_cross_re_p7[0]) + WINDOW_W'(pair_cross_re_p7[1]);
       window_cross_im_p8 <= WINDOW_W'(pair_cross_im_p7[0]) + WINDOW_W'(pair_cross_im_p7[1]);
+      strong_metric_p8 <= strong_metric_p7;
     end
   end
 
   assign out_valid = window_valid_p8;
   assign out_first = window_first_p8;
   assign out_last = window_last_p8;
-  assign out_index = timing_index_p8;
+  assign out_timing = timing_p8;
   assign out_pass = window_pass_p8;
   assign out_metric = window_metric_p8;
+  assign out_lag_metric = strong_metric_p8;
   assign out_cross_re = window_cross_re_p8;
   assign out_cross_im = window_cross_im_p8;
 

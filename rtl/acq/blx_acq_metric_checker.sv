@@ -15,7 +15,8 @@ module blx_acq_metric_checker
     input logic               out_valid,
     input logic               out_first,
     input logic               out_last,
-    input logic [INDEX_W-1:0] out_index,
+    input logic [INDEX_W-1:0] timing_index_p8,
+    input logic [INDEX_W-1:0] out_timing,
     input logic [ PASS_W-1:0] out_pass
 );
 
@@ -28,29 +29,36 @@ module blx_acq_metric_checker
 
   // Timings of a pass leave in order, one per cycle
   a_timing_order :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid && out_index != '0 |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid && timing_index_p8 != '0 |-> $past(
       out_valid
   ) && $past(
-      out_index
-  ) == out_index - 1'b1 && $past(
+      timing_index_p8
+  ) == timing_index_p8 - 1'b1 && $past(
       out_pass
   ) == out_pass)
-  else $error("window timing %0d out of order", out_index);
+  else $error("window timing %0d out of order", timing_index_p8);
 
   a_timing_range :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |->
-      out_index <= INDEX_W'(LAST_TIMING))
-  else $error("window timing index %0d outside the search", out_index);
+      timing_index_p8 <= INDEX_W'(LAST_TIMING))
+  else $error("window timing index %0d outside the search", timing_index_p8);
 
   a_first_window :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid && out_first |->
-      out_index == '0 && out_pass == '0)
-  else $error("first window of a search at timing index %0d", out_index);
+      timing_index_p8 == '0 && out_pass == '0)
+  else $error("first window of a search at timing index %0d", timing_index_p8);
 
   a_last_window :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid && out_last |->
-      out_index == INDEX_W'(LAST_TIMING))
-  else $error("last window of a search at timing index %0d", out_index);
+      timing_index_p8 == INDEX_W'(LAST_TIMING))
+  else $error("last window of a search at timing index %0d", timing_index_p8);
+
+  // The first strong lag lies inside the window, and the timing inside the search
+  a_first_strong_lag :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |->
+      out_timing >= timing_index_p8 && out_timing <= INDEX_W'(LAST_TIMING) &&
+      out_timing <= timing_index_p8 + INDEX_W'(ACQ_WINDOW_LAGS - 1))
+  else $error("timing %0d outside window %0d", out_timing, timing_index_p8);
 
   // The strongest lag always holds a quarter of the window
   a_strong_lag :

@@ -1,7 +1,8 @@
-// Peak search, threshold test and residual CFO of one sync search engine.
-// The strongest four-lag window of every pass is kept, and once the last one is in, its metric is
-// tested against the window energy times the threshold while the CORDIC takes the angle of its
-// cross term. The angle is scaled to a phase step per sample for the result.
+// Peak search, hit test and residual CFO of one sync search engine.
+// The window with the largest strong-lag metric over every pass is kept. Once the last one is in,
+// its strong lags are tested against the lag limit and the pair limit, both scaled from the window
+// energy and the threshold, while the CORDIC takes the angle of its cross term. The angle is scaled
+// to a phase step per sample for the result.
 module blx_acq_peak
   import blx_pkg::*;
   import blx_sync_table_pkg::*;
@@ -9,34 +10,37 @@ module blx_acq_peak
     parameter int PASS_W      = 2,
     parameter int INDEX_W     = 6,
     parameter int WINDOW_W    = 35,
+    parameter int LAG_W       = 33,
     parameter int ENERGY_W    = 31,
     parameter int THRESHOLD_W = 8,
     parameter int ANGLE_W     = 16
 ) (
-    input  logic                                       clk,
-    input  logic                                       rst_n,
-    input  logic        [                ENERGY_W-1:0] in_energy,
-    input  logic        [             THRESHOLD_W-1:0] in_threshold,
-    input  logic                                       in_cold,
-    input  logic                                       in_intact,
-    input  logic                                       in_valid,
-    input  logic                                       in_first,
-    input  logic                                       in_last,
-    input  logic        [                 INDEX_W-1:0] in_index,
-    input  logic        [                  PASS_W-1:0] in_pass,
-    input  logic        [                WINDOW_W-1:0] in_metric,
-    input  logic signed [                WINDOW_W-1:0] in_cross_re,
-    input  logic signed [                WINDOW_W-1:0] in_cross_im,
-    output logic                                       out_valid,
-    output logic                                       out_hit,
-    output logic        [                 INDEX_W-1:0] out_index,
-    output logic        [                  PASS_W-1:0] out_pass,
-    output logic        [                WINDOW_W-1:0] out_metric,
-    output logic signed [ANGLE_W+SYNC_CFO_SCALE_W-1:0] out_residual_product
+    input  logic                                                  clk,
+    input  logic                                                  rst_n,
+    input  logic        [                ENERGY_W-1:0]            in_energy,
+    input  logic        [             THRESHOLD_W-1:0]            in_threshold,
+    input  logic                                                  in_cold,
+    input  logic                                                  in_intact,
+    input  logic                                                  in_valid,
+    input  logic                                                  in_first,
+    input  logic                                                  in_last,
+    input  logic        [                 INDEX_W-1:0]            in_timing,
+    input  logic        [                  PASS_W-1:0]            in_pass,
+    input  logic        [                WINDOW_W-1:0]            in_metric,
+    input  logic        [         ACQ_WINDOW_LAGS-1:0][LAG_W-1:0] in_lag_metric,
+    input  logic signed [                WINDOW_W-1:0]            in_cross_re,
+    input  logic signed [                WINDOW_W-1:0]            in_cross_im,
+    output logic                                                  out_valid,
+    output logic                                                  out_hit,
+    output logic        [                 INDEX_W-1:0]            out_index,
+    output logic        [                  PASS_W-1:0]            out_pass,
+    output logic        [                WINDOW_W-1:0]            out_metric,
+    output logic signed [ANGLE_W+SYNC_CFO_SCALE_W-1:0]            out_residual_product
 );
 
   localparam int THR_PRODUCT_W = ENERGY_W + THRESHOLD_W;
-  localparam int THR_SHIFT = 17;
+  localparam int THR_SHIFT = 18;
+  localparam int PAIR_W = LAG_W + 1;
   localparam int CORDIC_IN_W = 18;
   localparam int NORM_MAX = WINDOW_W - CORDIC_IN_W;
   localparam int NORM_SHIFT_W = $clog2(NORM_MAX + 1);
@@ -50,8 +54,9 @@ module blx_acq_peak
   // Three quarters of a half turn, in CORDIC angle units
   localparam logic signed [ANGLE_W-1:0] COLD_ANGLE_LIMIT = 16'sd24576;
 
-  // Running peak, the earliest timing and hypothesis keep a tie
+  // Running peak, the earliest window and hypothesis keep a tie
   logic [WINDOW_W-1:0] best_metric;
+  logic [ACQ_WINDOW_LAGS-1:0][LAG_W-1:0] best_lag_metric;
   logic signed [WINDOW_W-1:0] best_cross_re;
   logic signed [WINDOW_W-1:0] best_cross_im;
   logic [INDEX_W-1:0] best_index;
@@ -63,7 +68,8 @@ module blx_acq_peak
       best_metric <= in_metric;
       best_cross_re <= in_cross_re;
       best_cross_im <= in_cross_im;
-      best_index <= in_index;
+      best_lag_metric <= in_lag_metric;
+      best_index <= in_timing;
       best_pass <= in_pass;
     end
   end
@@ -77,7 +83,7 @@ module blx_acq_peak
   end
 
   // Final stage 1: threshold product in four partial products, and the cross normalization
-  // shift. The threshold takes five stages, all within the CORDIC's latency.
+  // shift. The hit test takes nine stages, all within the CORDIC's latency.
   logic final_valid_f1;
   logic [THR_PARTIAL_W-1:0] thr_partial_f1[4];
   logic [ENERGY_LOW_W-1:0] energy_low;
@@ -154,7 +160,7 @@ module blx_acq_peak
   end
 
   // Final stages 3 and 4: reference energy. The product is split at the threshold shift, so
-  // (P * 572) >> 17 = P_high * 572 + ((P_low * 572) >> 17) holds exactly with narrow terms.
+  // (P * 572) >> 18 = P_high * 572 + ((P_low * 572) >> 18) holds exactly with narrow terms.
   logic final_valid_f3;
   logic final_valid_f4;
   logic [THR_HIGH_W+REF_ENERGY_W-1:0] thr_ref_high_f3;
@@ -184,12 +190,105 @@ module blx_acq_peak
     end
   end
 
-  // Final stage 5: threshold test
-  logic metric_pass;
+  // Final stage 5: pair limit of 19/16, and the lags over the lag limit
+  logic final_valid_f5;
+  logic [WINDOW_W-1:0] pair_limit_f5;
+  logic [ACQ_WINDOW_LAGS-1:0] lag_over_f5;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      final_valid_f5 <= 1'b0;
+    end else begin
+      final_valid_f5 <= final_valid_f4;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (final_valid_f4) begin
-      metric_pass <= best_metric > thr_limit_f4;
+      pair_limit_f5 <= thr_limit_f4 + (thr_limit_f4 >> 3) + (thr_limit_f4 >> 4);
+      for (int k = 0; k < ACQ_WINDOW_LAGS; k++) begin
+        lag_over_f5[k] <= WINDOW_W'(best_lag_metric[k]) > thr_limit_f4;
+      end
+    end
+  end
+
+  // Final stage 6: strong lags that reach half the pair limit
+  logic final_valid_f6;
+  logic lag_pass_f6;
+  logic [WINDOW_W-1:0] pair_limit_f6;
+  logic [ACQ_WINDOW_LAGS-1:0][LAG_W-1:0] counted_metric_f6;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      final_valid_f6 <= 1'b0;
+    end else begin
+      final_valid_f6 <= final_valid_f5;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (final_valid_f5) begin
+      lag_pass_f6   <= |lag_over_f5;
+      pair_limit_f6 <= pair_limit_f5;
+      for (int k = 0; k < ACQ_WINDOW_LAGS; k++) begin
+        counted_metric_f6[k] <= ((WINDOW_W'(best_lag_metric[k]) << 1) >= pair_limit_f5) ?
+            best_lag_metric[k] : '0;
+      end
+    end
+  end
+
+  // Final stage 7: counted lags in pairs
+  logic final_valid_f7;
+  logic lag_pass_f7;
+  logic [WINDOW_W-1:0] pair_limit_f7;
+  logic [PAIR_W-1:0] counted_pair_f7[ACQ_WINDOW_LAGS/2];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      final_valid_f7 <= 1'b0;
+    end else begin
+      final_valid_f7 <= final_valid_f6;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (final_valid_f6) begin
+      lag_pass_f7   <= lag_pass_f6;
+      pair_limit_f7 <= pair_limit_f6;
+      for (int k = 0; k < ACQ_WINDOW_LAGS / 2; k++) begin
+        counted_pair_f7[k] <= PAIR_W'(counted_metric_f6[2*k]) + PAIR_W'(counted_metric_f6[2*k+1]);
+      end
+    end
+  end
+
+  // Final stage 8: pair metric P
+  logic final_valid_f8;
+  logic lag_pass_f8;
+  logic [WINDOW_W-1:0] pair_limit_f8;
+  logic [WINDOW_W-1:0] pair_metric_f8;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      final_valid_f8 <= 1'b0;
+    end else begin
+      final_valid_f8 <= final_valid_f7;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (final_valid_f7) begin
+      lag_pass_f8    <= lag_pass_f7;
+      pair_limit_f8  <= pair_limit_f7;
+      pair_metric_f8 <= WINDOW_W'(counted_pair_f7[0]) + WINDOW_W'(counted_pair_f7[1]);
+    end
+  end
+
+  // Final stage 9: hit test
+  logic metric_pass;
+
+  always_ff @(posedge clk) begin
+    if (final_valid_f8) begin
+      metric_pass <= lag_pass_f8 || pair_metric_f8 > pair_limit_f8;
     end
   end
 
