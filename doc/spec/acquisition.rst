@@ -187,6 +187,11 @@ strong, so it is the one that decides. The second part catches two paths that sp
 Their strong lags each reach about 0.59 of the lag limit and together exceed 19/16 of it. The
 threshold is 124 (0.121), which is the register's reset value and the value of the tests.
 
+In the hardware the lag limit takes five stages after the last window and the pair limit, the
+half-limit test, the pair sums of the counted lags, P and the test one stage each. All of them end
+inside the CORDIC's latency, so the hit test adds nothing to the search times of the table in
+Grants and results.
+
 We do not test S itself against one limit. Noise alone spreads its energy evenly over the four
 lags of a window, so all of them are usually strong and S of noise is close to M. To keep the
 release's rate of false hits, a limit on S would have to sit at about 179 / 1024 (an earlier run
