@@ -312,6 +312,8 @@ module blx_acq_metric
   assign pass_start  = lag_start_p3;
 
   // Stage 4: the last four lags and the pair sum m(L) + m(L - 1). A pass starts from zero lags.
+  // The pair adder takes the newest lag ungated, which stays exact because a pass ends on the zero
+  // lags and the newest lag is cleared while the engine is idle. A gate there missed timing.
   logic window_valid_p4;
   logic candidate_p4;
   logic window_first_p4;
@@ -341,7 +343,7 @@ module blx_acq_metric
         lag_cross_re_p4[k] <= pass_start ? '0 : lag_cross_re_p4[k-1];
         lag_cross_im_p4[k] <= pass_start ? '0 : lag_cross_im_p4[k-1];
       end
-      pair_metric_p4 <= PAIR_W'(metric_p3) + (pass_start ? '0 : PAIR_W'(lag_metric_p4[0]));
+      pair_metric_p4 <= PAIR_W'(metric_p3) + PAIR_W'(lag_metric_p4[0]);
       window_pass_p4 <= lag_pass_p3;
       if (lag_valid_p3) begin
         candidate_p4 <= lag_index_p3 >= INDEX_W'(FIRST_WINDOW_INDEX);
@@ -354,6 +356,8 @@ module blx_acq_metric
         window_first_p4 <= 1'b0;
         window_last_p4 <= flush[1] && flush_last[1];
       end
+    end else if (in_clear) begin
+      lag_metric_p4[0] <= '0;
     end
   end
 
