@@ -24,6 +24,7 @@ REF_ENERGY = 572
 RELEASE_THRESHOLD = 113
 THRESHOLDS = [120, 122, 124, 126, 128]
 DATA_BINS = list(range(-12, 0)) + list(range(1, 13))
+PILOT_BINS = [-11, -4, 4, 11]
 # Body start in the transmitted burst: two data symbols, then the sync prefix
 BODY_START = 2 * (FFT_LEN + CP_LEN) + CP_LEN
 BLOCK = 50000
@@ -204,6 +205,14 @@ def main():
     report("equal paths at +16 and +17, 30 dB", rng, ref, count // 10, lags[:count // 10],
            [ones[:count // 10] / np.sqrt(2), ones[:count // 10] * 0.99 / np.sqrt(2)],
            [zeros[:count // 10], zeros[:count // 10] + 1], 30, 1, args.pair_factor)
+
+    # The same with the second path turned to put a null on one pilot (-11, -4, 4 or 11)
+    edge = count // 10
+    for pilot in PILOT_BINS:
+        turn = np.exp(1j * (np.pi + 2 * np.pi * pilot / FFT_LEN)) * np.ones(edge)
+        report(f"paths at +16 and +17, null on pilot {pilot}, 30 dB", rng, ref, edge,
+               zeros[:edge] + MAX_OFFSET, [ones[:edge] / np.sqrt(2), 0.99 * turn / np.sqrt(2)],
+               [zeros[:edge], zeros[:edge] + 1], 30, 1, args.pair_factor)
 
 
 if __name__ == "__main__":

@@ -249,6 +249,13 @@ echo at three samples, of the paths at +16 and +17 and 6 of the 25 at 8 dB with 
 searches whose peak lay on a window far from the path. There the lags of the data symbols around
 the sync symbol, all four of about equal size, gave an S above that of the path.
 
+Two paths at +16 and +17 hit only when the sidelobe of the second path adds to lag +16, which
+holds about half of the energy. With the channel of the pilot-null test (1 and 0.99 one sample
+apart, the second turned to put a null on one pilot, 30 dB), the model finds 1,978 and 1,985 of
+2,000 such searches with the null on pilot -11 and +11, but only 11 and 48 with the null on -4 and
++4. The second path lies past the search span, and a lag limit low enough to catch them would let
+noise through far more often than the release.
+
 The pool bench measures the same rule bit-exact at rates it can resolve, as the Verification
 subsection says.
 
