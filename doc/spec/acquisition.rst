@@ -116,8 +116,8 @@ Two paths of equal power a few samples apart split the correlation into two peak
 power each, so a single lag holds only half of the body's energy. We therefore look at windows of
 four lags, which is the delay range of the channel model of the equalizer section, and gather the
 lags of a window that carry a path. The window of T (T = -16 to +16) holds the lags T - 1 to
-T + 2, so T = -16 holds the lags -17 to -14 and T = +16 holds +15 to +18. With k = 0 to 3 the
-position of lag T - 1 + k in the window:
+T + 2, so T = -16 holds the lags -17 to -14 and T = +16 holds +15 to +18. With k (0 to 3) the
+position of lag T - 1 + k in the window, the search forms:
 
 .. code-block:: text
 
@@ -149,7 +149,7 @@ when the first strong lag is +16, and then puts it at 0 and a second path at +17
 
 For example, a flat channel at lag L0 gives S(T) = m(L0) for the four windows T = L0 - 2 to
 L0 + 1. The earliest of them wins the tie, F = L0 and the timing is L0 + 1, so the path sits at -1
-every time. Two equal paths at +3 and +5 are both strong in T = 3 and T = 4, and T = 3 wins with
+unless noise raises the lag before it to a quarter of the window. Two equal paths at +3 and +5 are both strong in T = 3 and T = 4, and either window gives
 F = +3 and timing +4, which puts them at -1 and +1. Two paths at +16 and +17 give F = +16 and
 timing +16. A main path at L0 with a 0.5 echo at L0 + 2 usually has only the main lag strong,
 because the body's correlation two samples off is about -0.25 of its peak and cancels most of the
