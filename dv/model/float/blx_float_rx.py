@@ -25,7 +25,8 @@ SYNC_WIN_LAST = 95
 DATA0_LAST = 119
 MAX_OFFSET = 16
 WINDOW_BEFORE = 1
-WINDOW_AFTER = 2
+WINDOW_LAGS = 4
+PAIR_FACTOR = 19.0 / 16.0
 NOISE_FLOOR = 64.0
 STEP_MAGNITUDE_MIN = 4096.0
 STEADY_COS = np.cos(np.radians(3.0))
@@ -135,37 +136,46 @@ class Hop:
 
 
 def search(windows, hop, carried_cfo):
-    """Split-body correlation at the 33 lags of one or three passes, summed over antennas and
-    over the four lags T - 1 to T + 2 of each timing T. The cross term of a window takes only
-    its lags that hold at least a quarter of the window's metric."""
+    """Split-body correlation at the 33 lags of one or three passes, summed over antennas. In
+    every window of the four lags T - 1 to T + 2 the lags that hold a quarter of the window's
+    metric are strong. The window with the largest sum of strong lags wins, its timing puts the
+    first strong lag at -1 (at most +16), and its cross term takes the strong lags. It hits when
+    a strong lag passes the single-lag limit or the strong lags over half the pair limit together
+    pass the pair limit."""
     gain = hop.settings.gain / 256.0
     index = np.arange(windows.shape[1])
     passes = [COLD_ORDER[(3 * (hop.cold_round if hop.cold_round <= 2 else 0) + p) % 5]
               for p in range(3)] if hop.cold else [0]
     lags = np.arange(-MAX_OFFSET, MAX_OFFSET + 1)
-    peak = (-1.0, 0, 0, 0.0)
+    peak = (-1.0, 0, 0, 0.0, None)
     energy = None
     for hypothesis in passes:
         step = hypothesis / 32.0 if hop.cold else carried_cfo * carrier_hz(hop.freq) / SAMPLE_RATE
         samples = windows * gain * np.exp(-2j * np.pi * step * index)
         if energy is None:
             energy = float(np.sum(np.abs(samples) ** 2))
-        lag_metric = np.zeros(len(lags))
-        lag_cross = np.zeros(len(lags), dtype=complex)
+        lag_metric = np.zeros(len(lags) + WINDOW_LAGS)
+        lag_cross = np.zeros(len(lags) + WINDOW_LAGS, dtype=complex)
         for i, lag in enumerate(lags):
             first = samples[:, 16 + lag:32 + lag] @ np.conj(REFERENCE[:16])
             second = samples[:, 32 + lag:48 + lag] @ np.conj(REFERENCE[16:])
-            lag_metric[i] = float(np.sum(np.abs(first) ** 2 + np.abs(second) ** 2))
-            lag_cross[i] = np.sum(second * np.conj(first))
-        for timing in lags:
-            inside = (lags >= timing - WINDOW_BEFORE) & (lags <= timing + WINDOW_AFTER)
-            metric = float(np.sum(lag_metric[inside]))
-            paths = inside & (4.0 * lag_metric >= metric)
+            lag_metric[i + WINDOW_BEFORE] = float(np.sum(np.abs(first) ** 2 + np.abs(second) ** 2))
+            lag_cross[i + WINDOW_BEFORE] = np.sum(second * np.conj(first))
+        # Lags outside -16 to +16 stay zero
+        for i, start in enumerate(lags):
+            window = lag_metric[i:i + WINDOW_LAGS]
+            strong = 4.0 * window >= np.sum(window)
+            metric = float(np.sum(window[strong]))
             if metric > peak[0]:
-                peak = (metric, int(timing), hypothesis, np.sum(lag_cross[paths]))
-    metric, timing, hypothesis, cross = peak
+                timing = min(int(start) + int(np.argmax(strong)), MAX_OFFSET)
+                cross = np.sum(lag_cross[i:i + WINDOW_LAGS][strong])
+                peak = (metric, timing, hypothesis, cross, window[strong])
+    metric, timing, hypothesis, cross, strong_lags = peak
     angle = np.angle(cross) / (2 * np.pi)
-    hit = metric / (energy * REFERENCE_ENERGY) > hop.settings.threshold / 512.0
+    lag_limit = energy * REFERENCE_ENERGY * hop.settings.threshold / 1024.0
+    pair_limit = lag_limit * PAIR_FACTOR
+    counted = strong_lags[2.0 * strong_lags >= pair_limit]
+    hit = bool(np.any(strong_lags > lag_limit)) or float(np.sum(counted)) > pair_limit
     if hop.cold and abs(angle) > 0.375:
         hit = False
     residual = (angle - REFERENCE_ANGLE) / HALF_DISTANCE

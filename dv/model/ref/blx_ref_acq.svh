@@ -1,5 +1,5 @@
-// Acquisition search: split-body correlation over 33 lags, four-lag window sums, peak, threshold
-// and residual CFO
+// Acquisition search: split-body correlation over 33 lags, strong lags of four-lag windows,
+// peak, hit test and residual CFO
 
 class blx_ref_acq;
   localparam int HALF_LEN = 16;
@@ -8,9 +8,9 @@ class blx_ref_acq;
   localparam int COLD_PASSES = 3;
   localparam int CFO_SCALE_SHIFT = 10;
   localparam int WINDOW_BEFORE = 1;
-  localparam int WINDOW_AFTER = 2;
+  localparam int WINDOW_LAGS = 4;
   localparam int CROSS_SHIFT_MAX = 17;
-  localparam int THRESHOLD_SHIFT = 17;
+  localparam int THRESHOLD_SHIFT = 18;
   localparam int METRIC_SHIFT = 19;
 
   static blx_ref_cint_t body[FFT_LEN];
@@ -108,6 +108,11 @@ class blx_ref_acq;
     int peak_lag;
     int peak_hypothesis;
     blx_ref_cint_t peak_cross;
+    longint peak_lags[WINDOW_LAGS];
+    bit peak_strong[WINDOW_LAGS];
+    longint lag_limit;
+    longint pair_limit;
+    longint pair_metric;
     int passes;
     longint angle;
     longint residual;
@@ -120,6 +125,10 @@ class blx_ref_acq;
     peak_lag = 0;
     peak_hypothesis = 0;
     peak_cross = ref_cint(0, 0);
+    foreach (peak_lags[k]) begin
+      peak_lags[k] = 0;
+      peak_strong[k] = 0;
+    end
 
     for (int pass = 0; pass < passes; pass++) begin
       blx_ref_cint_t y[MAX_ANTENNAS][SYNC_WIN_LEN];
@@ -169,27 +178,49 @@ class blx_ref_acq;
         end
       end
 
-      // Window of lags T - 1 to T + 2 for every timing, earliest timing first. The cross term
-      // takes only the lags that hold at least a quarter of the window metric.
-      for (int timing = -MAX_OFFSET; timing <= MAX_OFFSET; timing++) begin
-        longint metric;
+      // Windows of lags T - 1 to T + 2, earliest first. A lag is strong when it holds a quarter
+      // of its window's metric, and the strong lags give S, X and the timing.
+      for (int window_start = -MAX_OFFSET; window_start <= MAX_OFFSET; window_start++) begin
+        longint lags[WINDOW_LAGS];
+        blx_ref_cint_t crosses[WINDOW_LAGS];
+        bit strong_lag[WINDOW_LAGS];
+        longint window_metric;
+        longint strong_metric;
         blx_ref_cint_t cross_term;
-        metric = 0;
+        int first_strong;
+        int timing;
+        window_metric = 0;
+        for (int k = 0; k < WINDOW_LAGS; k++) begin
+          int lag;
+          lag = window_start - WINDOW_BEFORE + k;
+          lags[k] = 0;
+          crosses[k] = ref_cint(0, 0);
+          if (lag >= -MAX_OFFSET && lag <= MAX_OFFSET) begin
+            lags[k] = lag_metric[lag+MAX_OFFSET];
+            crosses[k] = lag_cross[lag+MAX_OFFSET];
+          end
+          window_metric += lags[k];
+        end
+        strong_metric = 0;
         cross_term = ref_cint(0, 0);
-        for (int lag = timing - WINDOW_BEFORE; lag <= timing + WINDOW_AFTER; lag++) begin
-          if (lag >= -MAX_OFFSET && lag <= MAX_OFFSET) metric += lag_metric[lag+MAX_OFFSET];
+        first_strong = -1;
+        for (int k = 0; k < WINDOW_LAGS; k++) begin
+          strong_lag[k] = 4 * lags[k] >= window_metric;
+          if (!strong_lag[k]) continue;
+          if (first_strong < 0) first_strong = k;
+          strong_metric += lags[k];
+          cross_term.re += crosses[k].re;
+          cross_term.im += crosses[k].im;
         end
-        for (int lag = timing - WINDOW_BEFORE; lag <= timing + WINDOW_AFTER; lag++) begin
-          if (lag < -MAX_OFFSET || lag > MAX_OFFSET) continue;
-          if (4 * lag_metric[lag+MAX_OFFSET] < metric) continue;
-          cross_term.re += lag_cross[lag+MAX_OFFSET].re;
-          cross_term.im += lag_cross[lag+MAX_OFFSET].im;
-        end
-        if (metric > peak_metric) begin
-          peak_metric = metric;
+        timing = window_start + first_strong;
+        if (timing > MAX_OFFSET) timing = MAX_OFFSET;
+        if (strong_metric > peak_metric) begin
+          peak_metric = strong_metric;
           peak_lag = timing;
           peak_hypothesis = hypothesis;
           peak_cross = cross_term;
+          peak_lags = lags;
+          peak_strong = strong_lag;
         end
       end
     end
@@ -211,7 +242,18 @@ class blx_ref_acq;
     // The reference's own angle comes off before scaling, the cold limit applies before that
     residual = ((angle - angle_bias) * cfo_scale + (longint'(1) <<< (CFO_SCALE_SHIFT - 1))) >>>
         CFO_SCALE_SHIFT;
-    hit = peak_metric > ((energy * longint'(grant.threshold) * body_energy) >>> THRESHOLD_SHIFT);
+    // A strong lag over the single-lag limit, or the strong lags over half the pair limit
+    // together over the pair limit
+    lag_limit = (energy * longint'(grant.threshold) * body_energy) >>> THRESHOLD_SHIFT;
+    pair_limit = lag_limit + (lag_limit >>> 3) + (lag_limit >>> 4);
+    pair_metric = 0;
+    hit = 0;
+    for (int k = 0; k < WINDOW_LAGS; k++) begin
+      if (!peak_strong[k]) continue;
+      if (peak_lags[k] > lag_limit) hit = 1;
+      if (2 * peak_lags[k] >= pair_limit) pair_metric += peak_lags[k];
+    end
+    if (pair_metric > pair_limit) hit = 1;
     if (grant.cold && (angle > ANGLE_LIMIT || angle < -ANGLE_LIMIT)) hit = 0;
     if (!grant.intact) hit = 0;
 
