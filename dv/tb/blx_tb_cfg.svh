@@ -37,8 +37,11 @@ class blx_tb_cfg;
   // Shadow test: toggle smoothing along with the modulation
   bit toggle_smoothing = 1;
 
-  // Search threshold, the value the acquisition section uses in tests
-  int acq_threshold = 113;
+  // Search threshold, the value the acquisition section gives for tests and as the reset value.
+  // It was the release's 113 until the search moved to the strong lags of four-lag windows, whose
+  // hit test compares single lags against threshold / 1024 again and needs 124 to keep the
+  // release's rate of false hits on noise.
+  int acq_threshold = 124;
 
   // Far ends
   int rf_ready_pct = 60;

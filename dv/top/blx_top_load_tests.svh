@@ -727,7 +727,9 @@ class blx_load_test extends blx_top_test;
         if (packet.user.hop != hop.slot.hop || packet.user.symbol != NUM_DATA_SYMBOLS - 1) continue;
         found = 1;
         conclusive++;
-        if (packet.user.dropped || packet.user.acq_miss || !tx(link).holds_paths(hop, hop.slot.offset))
+        // The first path at +16 gives the timing +16, which also holds an echo at +17 or +18
+        if (packet.user.dropped || packet.user.acq_miss || hop.slot.offset != MAX_OFFSET ||
+            !tx(link).holds_paths(hop, hop.slot.offset))
           fail($sformatf(
                "hop %0d sent at +16 (echo %0.2f at +%0d), timing %0d: %s", hop.slot.hop,
                hop.path_gain[0], hop.path_delay[0], hop.slot.offset, packet.describe()));

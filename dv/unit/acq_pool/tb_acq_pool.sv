@@ -14,8 +14,8 @@ module tb_acq_pool;
   localparam int SWEEP_STEPS = 41;
   localparam real SWEEP_SPAN_HZ = 40.0e3;
   localparam real DIRECTED_CFO_HZ[5] = '{-20.0e3, -7.0e3, 0.0, 7.0e3, 20.0e3};
-  localparam int DEFAULT_THRESHOLD = 107;
-  localparam real THRESHOLD_SCALE = 512.0;
+  localparam int DEFAULT_THRESHOLD = 124;
+  localparam real THRESHOLD_SCALE = 1024.0;
   localparam int BODY_ENERGY = 572;
   localparam int METRIC_FIELD_SHIFT = 19;
 
@@ -130,6 +130,7 @@ module tb_acq_pool;
   real group_error_max;
   int group_hits;
   int group_misplaced;
+  int group_first_early;
   real group_norm[$];
   bit expect_acquired;
   int last_int_cfo;
@@ -163,8 +164,8 @@ module tb_acq_pool;
     return real'(total) * SAMPLE_RATE / 16777216.0;
   endfunction
 
-  // Normalized window metric from the result's metric field and the window energy after the gain.
-  // The field drops 19 bits, so we take the middle of its step.
+  // Normalized strong-lag metric from the result's metric field and the window energy after the
+  // gain. The field drops 19 bits, so we take the middle of its step.
   function automatic real normalized_metric(acq_case c, blx_search_result_t r);
     real energy;
     real scale;
@@ -290,6 +291,7 @@ module tb_acq_pool;
     group_checked++;
     if (r.hit) group_hits++;
     if (r.hit && !c.noise_only && !offset_allowed(c, int'($signed(r.offset)))) group_misplaced++;
+    if (good && c.lag < 16 && int'($signed(r.offset)) != c.lag + 1) group_first_early++;
     group_norm.push_back(normalized_metric(c, r));
     if (good) begin
       acquired[b]++;
@@ -407,6 +409,7 @@ module tb_acq_pool;
     group_error_max = 0.0;
     group_hits = 0;
     group_misplaced = 0;
+    group_first_early = 0;
     group_norm.delete();
   endtask
 
@@ -465,8 +468,9 @@ module tb_acq_pool;
       rms  = $sqrt(group_error_square_sum / real'(group_acquired));
     end
     $display(
-        "%s: %0d of %0d acquired, %0d hits with a path outside -1 to +2, CFO error mean %0.0f Hz, rms %0.0f Hz, largest %0.0f Hz",
-        name, group_acquired, group_checked, group_misplaced, mean, rms, group_error_max);
+        "%s: %0d of %0d acquired, %0d hits with a path outside -1 to +2, %0d acquired with the first path not at -1, CFO error mean %0.0f Hz, rms %0.0f Hz, largest %0.0f Hz",
+        name, group_acquired, group_checked, group_misplaced, group_first_early, mean, rms,
+        group_error_max);
     if (group_acquired < minimum) begin
       $error("%s: %0d acquired, at least %0d expected", name, group_acquired, minimum);
       failures++;

@@ -42,6 +42,11 @@ package blx_ref_tx_pkg;
     blx_tx_cplx_t path_gain[MAX_ANTENNAS][2];
     bit bits[NUM_DATA_SYMBOLS][];
     blx_tx_cplx_t points[NUM_DATA_SYMBOLS][NUM_DATA_BINS];
+
+    // Timing of the acquisition section for a channel whose first path is its only strong lag
+    function int timing();
+      return (offset < MAX_OFFSET) ? offset + 1 : MAX_OFFSET;
+    endfunction
   endclass
 
   class blx_ref_tx;
@@ -230,8 +235,9 @@ package blx_ref_tx_pkg;
         end
         hops.push_back(hop);
 
-        // Next slot, as the receiver's drift filter chooses it after a hit
-        drift = drift + ((16 * hop.offset - drift) >>> 3);
+        // Next slot, as the receiver's drift filter chooses it after a hit. The search puts the
+        // first path at -1, or at 0 when it is at +16, and the filter takes that timing.
+        drift = drift + ((16 * hop.timing() - drift) >>> 3);
         base += length;
         if (drift >= 8) begin
           length = SLOT_LEN + 1;

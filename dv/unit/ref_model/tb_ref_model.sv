@@ -331,11 +331,13 @@ module tb_ref_model;
     end
   endfunction
 
-  // Every path of the hop lies at -1 to +2 samples from the timing
+  // Every path of the hop lies at -1 to +2 samples from the timing, and the first one at -1
+  // unless it is at +16. At 30 dB the echo of 0.35 is never a strong lag, so this is the timing
+  // of the acquisition section.
   function automatic bit holds_paths(blx_ref_tx tx, blx_tx_hop hop, int timing);
     int last;
     last = tx.two_path ? hop.offset + hop.path_delay : hop.offset;
-    return hop.offset >= timing - 1 && last <= timing + 2;
+    return hop.offset >= timing - 1 && last <= timing + 2 && timing == hop.timing();
   endfunction
 
   // One link through the model and the float model
@@ -386,7 +388,7 @@ module tb_ref_model;
     cfg = '0;
     cfg.smooth_shift = 3'd2;
     cfg.miss_limit = 4'd4;
-    cfg.acq_threshold = 8'd113;
+    cfg.acq_threshold = 8'd124;
     cfg.gain_a = GAIN_W'(12'h100);
     cfg.gain_b = GAIN_W'(12'h100);
     model = new(num_antennas);
@@ -418,20 +420,20 @@ module tb_ref_model;
     $fdisplay(run_file, "link %0d", link);
     $fdisplay(run_file, "antennas %0d", num_antennas);
     $fdisplay(run_file, "start %0d %0d %0d", tx.boundary, tx.first_hop, tx.seed);
-    $fdisplay(run_file, "config 0 0 0 2 113 4 256");
+    $fdisplay(run_file, "config 0 0 0 2 124 4 256");
     sample_file = $fopen(build_path(name, "samples"), "w");
     for (int n = 0; n < total; n++) begin
       if (n == smooth_at) begin
         cfg.smooth_en = 1'b1;
         model.set_config(link, cfg);
         lazy.set_config(link, cfg);
-        $fdisplay(run_file, "config %0d %0d 1 2 113 4 256", n, cfg.mod16);
+        $fdisplay(run_file, "config %0d %0d 1 2 124 4 256", n, cfg.mod16);
       end
       if (n == mod_switch_at) begin
         cfg.mod16 = 1'b1;
         model.set_config(link, cfg);
         lazy.set_config(link, cfg);
-        $fdisplay(run_file, "config %0d 1 %0d 2 113 4 256", n, cfg.smooth_en);
+        $fdisplay(run_file, "config %0d 1 %0d 2 124 4 256", n, cfg.smooth_en);
       end
       for (int antenna = 0; antenna < num_antennas; antenna++) begin
         model.push_sample(link * num_antennas + antenna, IQ_W'(tx.samples[antenna][n]));
@@ -484,7 +486,7 @@ module tb_ref_model;
                search.result.metric);
       if (!search.result.hit || !holds_paths(tx, tx.hops[h], int'($signed(search.result.offset))))
         fail($sformatf(
-             "%s hop %0d: timing %0d does not hold its paths at -1 to +2 (lag %0d, second path %0s)",
+             "%s hop %0d: timing %0d is not the first path's lag plus one, or leaves a path outside -1 to +2 (lag %0d, second path %0s)",
              name,
              h,
              $signed(search.result.offset),
