@@ -107,7 +107,7 @@ Units
 
 Measured by ``make synth-units`` on a clean clone, except the scheduler and register file rows,
 which come from runs in a work tree on the same RTL, and the acquisition pool rows, which come
-from a work tree with the four-lag window search of the acquisition section. Each unit is synthesized on its own with ``syn/blx_unit.sdc``,
+from a work tree with the strong-lag search of the acquisition section. Each unit is synthesized on its own with ``syn/blx_unit.sdc``,
 which gives every port of the unit the top's 40 percent budget. A path that enters or leaves a
 unit is therefore timed more harshly than it is in the whole design, where most unit outputs come
 straight from a register. ``blx_tracking`` builds the same netlist for both values of
@@ -166,18 +166,18 @@ straight from a register. ``blx_tracking`` builds the same netlist for both valu
      - +22
      - 0
    * - ``blx_acq_pool`` (single)
-     - 127,260
-     - 27,775
-     - 19,510
-     - +178
-     - +217
+     - 140,695
+     - 31,391
+     - 21,573
+     - +164
+     - +89
      - 0
    * - ``blx_acq_pool`` (diversity)
-     - 198,924
-     - 42,327
-     - 30,365
-     - +113
-     - +176
+     - 212,792
+     - 45,927
+     - 32,442
+     - +249
+     - +1
      - 0
    * - ``blx_tracking``
      - 55,608
@@ -242,9 +242,13 @@ and ``init_busy``), which come from registers in the whole design.
 
 The four-lag window search added about 1,550 registers to each acquisition engine (the last four
 lags of every window, their metrics and cross terms, and the stages of the quarter test), which
-took the pool 20 percent over its release area in both builds. In the first run of the window
-search, the gate in front of the pair sum missed by 8 ps (single) and 25 ps (diversity), and it
-met once the lag sums were cleared after each pass instead.
+took the pool 20 percent over its release area in both builds. The strong-lag search adds about
+900 more per engine (the four lag metrics carried to the peak and kept there, and the stages of
+the hit test), 11 percent of the pool's area in the single build and 7 percent in the diversity
+build. In its first run, the gate that cleared the newest lag in front of the pair sum at a pass
+start missed by 5 ps in the diversity build. Clearing that lag while the engine is idle took the
+gate off the path, and the netlist slack went to +249 ps. The diversity pool's layout estimate
+is only +1 ps, so its layout is the run to watch.
 
 Layout
 ------
