@@ -364,8 +364,8 @@ written as SystemVerilog classes. Signal power is 700^2 per sample. Every result
 by field with the reference model on the same window and grant, and every search time with the
 table of Grants and results. A search counts as acquired when it is a hit with a total CFO within
 10 kHz of the truth and a timing that holds every path of every antenna at -1 to +2 samples from
-it. A single path at lag L0 therefore allows the timings L0 - 2 to L0 + 1, and two paths at L0
-and L0 + 2 allow L0 and L0 + 1. Every miss is printed, and the bench runs at threshold 107.
+it. The bench also counts the hits that leave a path outside that range and the acquired searches
+whose first path is not at -1. Every miss is printed, and the bench runs at threshold 124.
 
 Noise-only windows hold noise at the signal's own level (700 rms per sample) and nothing else,
 which lets the 16-bit metric field resolve the peak. A false hit is any hit on such a window. The
@@ -373,33 +373,41 @@ limits are what the release's single-lag search gave at its threshold of 113 ove
 no false hit in 6,000 warm windows, one in 3,000 cold windows and none in 1,500 windows of the
 diversity build.
 
-The figures are those of ``make test TEST=acq_pool``, seed 1 unless a seed is named. The release
-column is the single-lag search of release 1.0, judged by its own rule (exactly the true lag).
+The figures are those of ``make test TEST=acq_pool`` over seeds 1 to 3 (the fourth run, seed 1
+from a random initial state, gives the figures of seed 1). The release column is the single-lag
+search of release 1.0, judged by its own rule (exactly the true lag).
 
 =============================================== ============== ============== =================
 case                                            required       release        seen
 =============================================== ============== ============== =================
-2,000 searches at 8 dB, lag and CFO (+-20 kHz)  99 %           2,000 of 2,000 1,988 of 2,000,
-random per search, single build                                               1,985 and 1,987
-                                                                              in seeds 2 and 3
+2,000 searches at 8 dB, lag and CFO (+-20 kHz)  99 %           2,000 of 2,000 2,000 of 2,000 in
+random per search, single build                                               every seed
 200 such searches, diversity build              99 %           200 of 200     200 of 200
-two equal paths 1, 2 and 3 samples apart at     99 % each      \-             200, 199 and 200
-30 dB, 200 searches each, both paths in the                                   of 200
+two equal paths 1, 2 and 3 samples apart at     99 % each      \-             200 of 200 each,
+30 dB, 200 searches each, both paths in the                                   every seed
 span
+echo of 0.33 and of 0.5, one and two samples    all, every     \-             200 of 200, first
+late, 20 dB, 50 searches each                   path at -1 to                 path at -1 in all
+                                                +2
+two equal paths at -16 and -15, 30 dB, 50       99 %           \-             50 of 50
+searches
+two equal paths at +16 and +17, 30 dB, 50       no hit with a  \-             33, 30 and 34 of
+searches                                        path outside                  50, the rest
+                                                -1 to +2                      missed
 noise alone, 2,000 warm searches                no false hit   none           none
-noise alone, 1,000 cold searches                at most one    one            none
+noise alone, 1,000 cold searches                at most one    one            none, one in seed
+                                                                              2, none
 noise alone, 500 warm searches, diversity       no false hit   none           none
 lags -16, 0, +16 and CFO +-20 kHz at 20 dB      all            all            all
-noise-free, CFO -20, -7, 0, +7 and +20 kHz,     total CFO      -16 to +26 Hz  -16 to +26 Hz
+noise-free, CFO -20, -7, 0, +7 and +20 kHz,     total CFO      -16 to +26 Hz  -16 to +31 Hz
 warm and cold (round 0)                         within 500 Hz
-noise-free, 41 CFOs evenly from -20 to +20 kHz, mean total CFO +3.0 Hz warm,  +3.0 Hz warm,
-warm and cold (round 0)                         error within   +3.2 Hz cold   +3.2 Hz cold
-                                                30 Hz
+noise-free, 41 CFOs evenly from -20 to +20 kHz, mean total CFO +3.0 Hz warm,  +2.4 to +3.0 Hz
+warm and cold (round 0)                         error within   +3.2 Hz cold   warm, +2.5 to
+                                                30 Hz                         +3.4 Hz cold
 carried CFO of 61 and -83 kHz, warm             all            all            all
 gain of 4.0 on a quiet stream                   all            all            all
-two-path channel, second path 0.5 at 1 or 2     all            all            all, 17 of 20 in
-samples                                                                       seed 2, 18 of 20
-                                                                              in seed 3
+two-path channel, second path 0.5 at 1 or 2     all            all            all
+samples, 20 searches
 cold, m = -2 to +2 in every round               tested m hits  all            all
                                                 with int_cfo =
                                                 m, others miss
@@ -410,68 +418,91 @@ diversity, peaks one sample apart               one timing,    10 of 10       10
 cold and warm results in the same cycle         both delivered both           both
 search time, warm and cold                      112 to 115,    106, 233       112 to 113, 240
                                                 240 to 243
-results against the reference model             all equal      \-             all 6,485
+results against the reference model             all equal      \-             all 6,785 in
+                                                                              every seed
 grant in the first ready cycle after a reset    acquired       acquired       acquired
 =============================================== ============== ============== =================
 
-acq_pool passes on seed 1 and from a random initial state, and fails on seeds 2 and 3 in the
-two-path case, where the timing sometimes leaves the 0.5 echo at +3 (lag 8 with the echo at lag 10
-gave timing 7). The model gives the same timing, so that comes from the window rule and not from
-the hardware. The release's search times are those of its own table (106 to 109 and 233 to 236).
+acq_pool passes on all four runs. In every acquired search of the bench the first path sat at -1
+from the timing, the flat channel at 8 dB included. The Threshold subsection expects the lag
+before the path to become strong in about 3 % of those searches, so the bench's noise may raise
+that lag less often than the float model's. The release's search times are those of its own table
+(106 to 109 and 233 to 236).
 
-The release's normalized metric at the peak, metric * 256 / (E * 572) against 113 / 1024 = 0.110,
-is given here for comparison with the window metric of the Threshold subsection. Both are taken
-from the 16-bit metric field and the bench's own window energy, and they hold to about 1 % at
-8 dB and 3 % on noise.
+The bench also prints the normalized strong-lag metric S * 256 / (E * 572) at the peak, taken
+from the 16-bit metric field and the bench's own window energy, against threshold / 1024 = 0.121.
+It is given here for comparison with the release, whose single-lag metric at the peak had a mean
+of 0.213 at 8 dB and 0.046 on warm noise. Noise alone often passes 0.121 in S, because it makes
+two or more lags strong, and it is the lag and pair limits that keep it out.
 
-=========================================== ========== ======= ===================
-release, seed 1                             searches   mean    spread
-=========================================== ========== ======= ===================
-8 dB, flat, single build                    2,000      0.213   min 0.155, 1st
+=========================================== ========== ======= =========================
+seed 1                                      searches   mean    spread
+=========================================== ========== ======= =========================
+8 dB, flat, single build                    2,000      0.213   min 0.154, 1st
                                                                percentile 0.170
-noise alone, warm, single build             2,000      0.046   99th percentile
-                                                               0.079, max 0.098
-noise alone, cold, single build             1,000      0.054   max 0.110
-=========================================== ========== ======= ===================
-
-The 8 dB body sat 1.5 times over the release's threshold at its 1st percentile. The window
-metric sits right at 107 / 512 there, because the window gathers four lags of noise but only one
-lag of a flat channel's path.
+8 dB, flat, diversity build                 200        0.214   min 0.173
+noise alone, warm, single build             2,000      0.080   99th percentile 0.125,
+                                                               max 0.164
+noise alone, cold, single build             1,000      0.091   max 0.172
+=========================================== ========== ======= =========================
 
 ``top_acq_multipath`` (single build, every link for 8 hops) and ``top_acq_multipath_div``
 (diversity build, every link for 15 hops) give every hop the channel of the pilot-null test, two
 paths of amplitude 1 and 0.99 one sample apart with a pilot in the null, at 30 dB and threshold
-107. Offsets are drawn per hop from -16 to +16 and CFOs per link within +-20 kHz. Every packet
+124. Offsets are drawn per hop from -16 to +16 and CFOs per link within +-20 kHz. Every packet
 and every equalized bin is compared with the reference model. The runs print every miss and fail
 when more than 1 % of the hops received whole miss. They print the CFO that each hit leaves
 against the CFO sent (the model's folded estimate, which the bit-exact packets tie to the design)
 and fail when a cold hit is half a subcarrier or more off. For every acquired hop they compare the
 EVM of the first data symbols, 0 to 2, with that of the later ones, 3 to 13 or up to the last
 one sent. The EVM is the error power over the signal power of the design's equalized data bins
-against the points sent, and a hop fails when its first symbols are more than 1 dB worse.
+against the points sent, and a hop fails when its first symbols are more than 1 dB worse (the L1
+check).
 
 ================================================ ======== ================= =================
 measure                                          required release           this design
 ================================================ ======== ================= =================
-hops acquired, single build (top_acq_multipath)  99 %     197 of 256        250 of 256
-                                                          (77.0 %)          (97.7 %)
-the same, both paths inside the search span      \-       186 of 244        242 of 244
-hops acquired, diversity build                   99 %     190 of 240        235 of 240
-(top_acq_multipath_div)                                   (79.2 %)          (97.9 %)
-the same, both paths inside the search span      \-       180 of 228        227 of 228
+hops acquired, single build (top_acq_multipath)  99 %     197 of 256        253 of 256
+                                                          (77.0 %)          (98.83 %)
+the same, both paths inside the search span      \-       186 of 244        244 of 244
+hops acquired, diversity build                   99 %     190 of 240        238 of 240
+(top_acq_multipath_div)                                   (79.2 %)          (99.17 %)
+the same, both paths inside the search span      \-       180 of 228        228 of 228
 cold hits on a wrong subcarrier                  none     none              none
-worst CFO left by a hit, single and diversity    \-       -4,312 and        -4,272 and
+worst CFO left by a hit, single and diversity    \-       -4,312 and        2,818 and
                                                           -2,525 Hz         -2,420 Hz
-median CFO left by a hit, single build           \-       1,159 Hz          750 Hz
-acquired hops whose data symbols 0 to 2 are more none     125 of 197 and    138 of 250 and
-than 1 dB worse than 3 to 13, single and                  122 of 190        158 of 235
-diversity
+acquired hops whose data symbols 0 to 2 are more none     125 of 197 and    135 of 253 and
+than 1 dB worse than 3 to 13, single and                  122 of 190        153 of 238
+diversity (L1)
 ================================================ ======== ================= =================
 
-Both lines fail. Most misses of this design are hops at offset +16, whose second path at +17 lies
-past the last lag searched. Such a hop either misses or is found at timing +14, which puts the
-second path at +3, outside the interpolation's delay range. Its data symbols 0 to 2 then come out
-near +5 dB EVM with saturated LLRs while the hop counts as acquired. The first-symbol check fails
-on the release as well. There the first symbols are typically 1 to 6 dB worse than the later
-ones, and the worst hops are those whose search left 1.5 to 4 kHz of CFO, which tracking removes
-only over the first symbols. The 1 dB limit was kept.
+Both lines fail. Every miss is a hop at offset +16 whose second path at +17 lies past the span,
+with the null on pilot -4 or +4, as the Threshold subsection predicts. The single build misses
+three such hops of 256, which is 1.17 % against the 1 % allowed, and the diversity build two of
+240, which passes.
+
+The L1 check fails on more than half of the acquired hops, as it did on the release, and the
+failures follow the CFO that the search leaves. Tracking removes that CFO only over the first
+symbols. Sorted by the CFO left by each hit, the hops more than 1 dB worse were:
+
+============================ ================== =====================
+CFO left by the search       top_acq_multipath  top_acq_multipath_div
+============================ ================== =====================
+under 300 Hz                 23 of 103          32 of 108
+300 to 700 Hz                5 of 18            2 of 8
+700 to 1,000 Hz              26 of 41           39 of 41
+1,000 to 1,500 Hz            63 of 73           70 of 71
+1,500 Hz or more             18 of 18           10 of 10
+============================ ================== =====================
+
+Above 700 Hz almost every hop fails, and the largest differences (up to 7.8 dB single and 9.1 dB
+diversity) are hops with 1.5 to 2.8 kHz left. In this channel the two paths pull the estimate by
+about 1 kHz in either direction in close to half of the hits. The hops that fail with less than
+300 Hz left are up to 5.1 dB worse and have a different cause, which we have not traced. The 1 dB limit
+was kept.
+
+The 8 dB target is measured at the top level by ``top_acq_8db`` (every link for 63 hops, offsets
++-16, CFO +-20 kHz, the testbench's echo of up to 0.5 one or two samples late), which runs with
+the model so that the testbench can follow the timing the search reports. It acquired 2,016 of
+2,016 hops (100 %) at threshold 124. The window-sum search that this one replaced gave 1,987
+(98.56 %) at its threshold of 107, and the release 2,016 at 113.
