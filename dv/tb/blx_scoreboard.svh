@@ -333,7 +333,16 @@ class blx_scoreboard;
         coverage.sample_hop(hop.offset, hop.slot.length, hop.slot.apply_pos());
       if (packet.user.acq_miss) begin
         state.misses++;
-        $display("[sb] link %0d hop %0d: search missed", number, hop.slot.hop);
+        $display("[sb] link %0d hop %0d: search missed, sent offset %0d, echo %0.2f at +%0d, CFO %0.0f Hz",
+                 number, hop.slot.hop, hop.offset, hop.path_gain[0], hop.path_delay[0],
+                 link.hop_cfo_hz(hop));
+        if (reference != null)
+          foreach (reference.searches[number][i])
+            if (reference.searches[number][i].grant.hop == hop.slot.hop)
+              $display("[sb] link %0d hop %0d: model's search %s round %0d, metric %0d",
+                       number, hop.slot.hop, reference.searches[number][i].grant.cold ? "cold" :
+                       "warm", reference.searches[number][i].grant.cold_round,
+                       reference.searches[number][i].result.metric);
         if (hop.index >= cfg.cold_hops && hop.whole() && cfg.snr_db >= 20.0 && !link.expect_misses)
         begin
           state.unexpected_misses++;

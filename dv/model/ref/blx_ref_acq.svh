@@ -131,6 +131,8 @@ class blx_ref_acq;
     end
 
     for (int pass = 0; pass < passes; pass++) begin
+      longint pass_peak;
+      int pass_timing;
       blx_ref_cint_t y[MAX_ANTENNAS][SYNC_WIN_LEN];
       longint lag_metric[2*MAX_OFFSET+1];
       blx_ref_cint_t lag_cross[2*MAX_OFFSET+1];
@@ -214,6 +216,10 @@ class blx_ref_acq;
         end
         timing = window_start + first_strong;
         if (timing > MAX_OFFSET) timing = MAX_OFFSET;
+        if (window_start == -MAX_OFFSET || strong_metric > pass_peak) begin
+          pass_peak = strong_metric;
+          pass_timing = timing;
+        end
         if (strong_metric > peak_metric) begin
           peak_metric = strong_metric;
           peak_lag = timing;
@@ -223,6 +229,9 @@ class blx_ref_acq;
           peak_strong = strong_lag;
         end
       end
+      if ($test$plusargs("ACQ_DEBUG"))
+        $display("[acq] link %0d hop %0d hypothesis %0d: largest S %0d at timing %0d", grant.link,
+                 grant.hop, hypothesis, pass_peak, pass_timing);
     end
 
     // Angle of the peak's window cross term, both parts brought into 18 bits
@@ -256,6 +265,15 @@ class blx_ref_acq;
     if (pair_metric > pair_limit) hit = 1;
     if (grant.cold && (angle > ANGLE_LIMIT || angle < -ANGLE_LIMIT)) hit = 0;
     if (!grant.intact) hit = 0;
+
+    // Peak and limits of every search with +ACQ_DEBUG
+    if ($test$plusargs("ACQ_DEBUG"))
+      $display(
+          "[acq] link %0d hop %0d %s: timing %0d pass %0d, lags %0d %0d %0d %0d strong %b%b%b%b, lag limit %0d, pair limit %0d, pair sum %0d, angle %0d, intact %0d, hit %0d",
+          grant.link, grant.hop, grant.cold ? "cold" : "warm", peak_lag, peak_hypothesis,
+          peak_lags[0], peak_lags[1], peak_lags[2], peak_lags[3], peak_strong[0], peak_strong[1],
+          peak_strong[2], peak_strong[3], lag_limit, pair_limit, pair_metric, angle, grant.intact,
+          hit);
 
     result = '0;
     result.link = grant.link;
