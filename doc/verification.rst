@@ -80,9 +80,12 @@ relies on.
 
 Offsets are taken against the slot that the receiver schedules. The transmitter runs its own copy
 of the timebase (hop generator, drift filter and slot lengths) and starts hop h at the scheduled
-base plus the hop's offset. The drift filter needs each hop's search outcome, which is read from
-the acq_miss flag of the hop's first packet. When that packet is still held up at the output near
-the apply point, the outcome of the model's search is used instead.
+base plus the hop's offset. The drift filter needs each hop's search outcome. The search may
+report any timing that holds every path at -1 to +2, so the timing is taken from the model's
+search of the hop, and so are the close positions of its symbols, the windows by which a drop is
+judged and the start of every latency count. Without the model only the hit or miss is known,
+from the acq_miss flag of the hop's first packet, and the sent offset stands in for the timing.
+Tests that follow the search's timing therefore run with the model.
 
 The channel follows accepted retunes. A stream carries only the signal on the frequency its link
 was last tuned to, so a symbol sent before a retune is received whole and one sent after a late
@@ -96,9 +99,8 @@ and the earliest close of symbol 7 at any offset, so the set of closed symbols i
 offset the search found. Streams of links that are not running carry noise.
 
 Every start first writes CFG with the search threshold, because a start copies the shadow
-settings into the first hop. The testbench's default is still 113, the release's value. The
-acquisition section now gives 107 for tests, and the pool bench and the acq_multipath lines use it
-(+ACQ_THRESHOLD=107).
+settings into the first hop. The testbench's default is 124, the value that the acquisition
+section gives for tests and as the reset value. The release used 113.
 
 Settings writes and commands
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -457,13 +459,14 @@ skew_one      diversity build, two links whose antenna B carries the signal one 
               must be acquired and every packet must equal the model's.
 late_symbol   one link with offset +16 on its second and third hop, the RF model   S1
               accepting every request at once, and gain_a changed in the second
-              hop. Data symbol 13 of both hops is processed, equals the model and
-              has at most 2 wrong signs, so the retune came after its last sample.
+              hop. Both hops get the timing +16, and data symbol 13 of both is
+              processed, equals the model and has at most 2 wrong signs, so the
+              retune came after its last sample.
 acq           every link for 63 hops at 8 dB with offsets drawn per hop within     acquisition
-              +-16 samples and CFO within +-20 kHz, no model. At least 2,000 hops  target, R11
-              searched, misses listed, hit rate at least 99 %.
+              +-16 samples and CFO within +-20 kHz, with the model. At least 2,000 target, R11
+              hops searched, misses listed, hit rate at least 99 %.
 acq_multipath every link for 8 hops (15 in the diversity build) over the channel   acquisition
-              of the pilot-null test at 30 dB and threshold 107. At least 200      over
+              of the pilot-null test at 30 dB and threshold 124. At least 200      over
               hops, misses listed and at most 1 %, the CFO of every hit listed, no multipath,
               cold hit on a wrong subcarrier, and data symbols 0 to 2 of every     L1
               acquired hop within 1 dB of the hop's later ones in EVM. Both
@@ -626,40 +629,50 @@ single build of the testbench was also built with Verilator 5.052 (--binary --ti
 where evm and pilot_null passed, and smooth_cold failed as the simulator did before the
 steady-step gate. The diversity build was not run in Verilator on its own.
 
-Acquisition with the four-lag window
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Acquisition with the strong-lag search
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The acquisition figures of the four-lag window search, and those of release 1.0 beside them, are
-in the Verification subsection of the acquisition section. The top-level lines that this change
-touches were run one or two at a time with ``make test TEST=<line>``, every equalized symbol and
-packet equal to the model's, with these outcomes:
+The acquisition figures of the strong-lag search, and those of release 1.0 beside them, are in
+the Verification subsection of the acquisition section. The lines that this change touches were
+run one or two at a time with ``make test TEST=<line>`` at the testbench's threshold of 124, the
+testbench following the timing of the model's search. Every equalized symbol and every packet
+was equal to the model's, and the pool bench's results were equal to the model's in every field.
 
 ====================== ======= ============================================================
-line                   result  reason
+line                   result  outcome
 ====================== ======= ============================================================
-top_pilot_null,        pass    0 of 16 hops missed in each build, at the testbench's
-top_pilot_null_div             threshold of 113
-top_acq_multipath,     fail    the misses of hops at offset +16 and the first-symbol EVM
-top_acq_multipath_div          check, as the acquisition section explains
-top_e2e,               fail    the testbench places a hop's symbols at the offset it sent,
-top_full_load,                 while the window search may report a timing up to two
-top_full_load_div,             samples earlier or one later on a flat channel, so the
-top_load                       transmitter's slots and the scoreboard's close positions
-                               drift from the receiver's
-top_acq_8db            fail    as above, and this line runs without the model, so the
-                               testbench has no other source of the timing the search found
-top_evm                fail    as above
-top_late_symbol        fail    the test expects the timing +16 for a path sent at +16, and
-                               the search reports +14, which the window rule allows
-ref_model (unit)       fail    the test expects every hop at exactly its sent lag
+acq_pool (unit)        pass    four runs, with the figures of the acquisition section
+ref_model (unit)       pass    three seeds, every hop at exactly the timing that the
+                               acquisition section gives for its channel (first path at -1,
+                               or 0 at +16), and the float model within its EVM margin
+top_acq_8db            pass    2,016 of 2,016 hops acquired at 8 dB (100 %)
+top_acq_multipath      fail    253 of 256 hops acquired (98.83 %), the three misses at
+                               offset +16 with the second path past the span, and 135 of
+                               253 hops fail the L1 check
+top_acq_multipath_div  fail    238 of 240 hops acquired (99.17 %), and 153 of 238 hops fail
+                               the L1 check
+top_full_load          fail    the cold search of one link's first hop misses at 30 dB, so
+                               its first data symbol is not equalized under full load
+top_full_load_div      pass    no miss, no wrong sign in 22,400
+top_load               pass    2 wrong signs in 35,280, every miss on the noise-only and
+                               cold-restart neighbours
+top_e2e, top_e2e_div   pass    no miss, no wrong sign
+top_evm                pass    -25.82 dB for the design, -25.83 dB for the float model
+top_evm_div            pass    -29.83 dB for the design, -29.87 dB for the float model
+top_pilot_null,        pass    0 of 16 hops missed in each build, 10 and 8 wrong signs of
+top_pilot_null_div             16,800
+top_late_symbol        pass    both hops sent at +16 get the timing +16, data symbol 13 of
+                               each without a wrong sign
+top_latency_div        pass    lone-link latency 187 cycles on every symbol, 62 cycles from
+                               the FFT core's last bin to the last LLR beat
 ====================== ======= ============================================================
 
-With the transmitter and the scoreboard following the model's search outcome in place of the
-sent offset, top_e2e and top_full_load_div pass. top_full_load and top_load then fail on hops
-whose weaker echo (0.33 to 0.45, two samples late) the search leaves at +3 from its timing, where
-every data symbol of a 16-QAM hop has 6 to 15 wrong signs. With the same change and with
-+BITEXACT=1 +ACQ_THRESHOLD=107 added to its line, top_acq_8db acquired 1,987 of 2,016 hops
-(98.56 %), under the 99 % target, where the release acquired all 2,016 at its threshold of 113.
-top_evm then gives -18.04 dB for the design and -18.05 dB for the float model of the same search,
-against -25.98 dB on the release, and fails on wrong signs in the hops whose 0.5 echo ends up at
-+3.
+The miss of top_full_load is link 27's first hop (offset 7, echo 0.49 two samples late, CFO
+-11.3 kHz, cold round 0). Hypothesis -1 leaves 36.7 kHz after derotation, which lifts the echo's
+lag to a quarter of its window, and S of that hypothesis (main and echo lags) beats S of
+hypothesis 0, whose main lag is larger but alone. The angle test then rejects the peak, so the
+search misses where hypothesis 0 would have hit. The line prints each miss with the model's
+search, and +ACQ_DEBUG prints the model's largest S per hypothesis and the peak's lags and limits.
+
+The failures of the L1 check follow the CFO that the search leaves, as the acquisition section
+shows. The lines that are not listed here were not run with this change.
