@@ -675,4 +675,5 @@ search misses where hypothesis 0 would have hit. The line prints each miss with 
 search, and +ACQ_DEBUG prints the model's largest S per hypothesis and the peak's lags and limits.
 
 The failures of the L1 check follow the CFO that the search leaves, as the acquisition section
-shows. The lines that are not listed here were not run with this change.
+shows. Of the other lines, which the testbench's timing change also touches, top_smooth_cold,
+top_stall, top_cold and top_random_1 were run and pass. The rest were not run with this change.
