@@ -248,7 +248,7 @@ the hit test), 11 percent of the pool's area in the single build and 7 percent i
 build. In its first run, the gate that cleared the newest lag in front of the pair sum at a pass
 start missed by 5 ps in the diversity build. Clearing that lag while the engine is idle took the
 gate off the path, and the netlist slack went to +249 ps. The diversity pool's layout estimate
-is only +1 ps, so its layout is the run to watch.
+was only +1 ps, but its layout met with +339 ps at the slow corner.
 
 Layout
 ------
@@ -330,16 +330,16 @@ extraction, over all paths, ports included.
      - 25.3
    * - ``blx_acq_pool`` (single)
      - pass
-     - 212.2
-     - 85.2
-     - 407.9
-     - 23.3
+     - 252.9
+     - 80.9
+     - 397.6
+     - 23.7
    * - ``blx_acq_pool`` (diversity)
      - pass
-     - 336.8
-     - 77.4
-     - 419.7
-     - 17.0
+     - 339.3
+     - 78.8
+     - 421.6
+     - 19.4
    * - ``blx_tracking``
      - pass
      - 124.4
