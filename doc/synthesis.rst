@@ -461,11 +461,11 @@ column says so (``dont_care``). Only a proof passes: a difference or an open res
      - free
    * - ``blx_acq_pool`` (single)
      - pass
-     - 377
+     - 365
      - dont_care
    * - ``blx_acq_pool`` (diversity)
      - pass
-     - 189
+     - 433
      - dont_care
    * - ``blx_tracking``
      - pass
@@ -501,7 +501,7 @@ column says so (``dont_care``). Only a proof passes: a difference or an open res
      - free
 
 Every routed netlist is equal to its RTL. The diversity acquisition pool, the largest unit at
-180,000 cells, needs the longest. The acquisition pool, hop sequencer, FFT and equalizer hold
+213,000 cells, needs the longest. The acquisition pool, hop sequencer, FFT and equalizer hold
 ``'x`` constants or reads past the end of an array, so they are checked with ``dont_care``. The
 scheduler's granted link selects its counts from the build's own links, so its reference has no
 x and it is checked with ``free``. The sample buffer's 32 macros are compared at their pins. As a
