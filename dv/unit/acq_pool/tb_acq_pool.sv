@@ -10,6 +10,7 @@ module tb_acq_pool;
   localparam int DIVERSITY_SEARCHES = 200;
   localparam real CFO_TOLERANCE_HZ = 10.0e3;
   localparam real CFO_ACCURACY_HZ = 500.0;
+  localparam real SUBCARRIER_HZ = 48.0e3;
   localparam real CFO_MEAN_LIMIT_HZ = 30.0;
   localparam int SWEEP_STEPS = 41;
   localparam real SWEEP_SPAN_HZ = 40.0e3;
@@ -38,6 +39,14 @@ module tb_acq_pool;
   localparam int ECHO_SEARCHES = 50;
   localparam real ECHO_GAIN[2] = '{0.33, 0.5};
   localparam int EDGE_SEARCHES = 50;
+
+  // Cold searches at 30 dB with an echo of 0.3 to 0.5 two samples late, in each cold round.
+  // Rounds 0 and 1 test hypothesis 0, which is the right one for every CFO within +-20 kHz.
+  localparam int COLD_ECHO_SEARCHES = 300;
+  localparam int COLD_ECHO_DELAY = 2;
+  localparam real COLD_ECHO_GAIN_MIN = 0.3;
+  localparam real COLD_ECHO_GAIN_MAX = 0.5;
+  localparam int COLD_ROUNDS = 3;
 
   // Noise-only windows at the signal's own level, so the metric field resolves the peak
   localparam int NOISE_SEARCHES = 2000;
@@ -131,6 +140,8 @@ module tb_acq_pool;
   int group_hits;
   int group_misplaced;
   int group_first_early;
+  int group_wrong_int;
+  int group_wrong_cfo;
   real group_norm[$];
   bit expect_acquired;
   int last_int_cfo;
@@ -183,6 +194,11 @@ module tb_acq_pool;
     if (energy <= 0.0) return 0.0;
     return (real'(r.metric) + 0.5) * (2.0 ** METRIC_FIELD_SHIFT) * 256.0 /
         (energy * real'(BODY_ENERGY));
+  endfunction
+
+  // Integer CFO hypothesis closest to the CFO sent
+  function automatic int nearest_hypothesis(acq_case c);
+    return int'($floor(c.cfo_hz / SUBCARRIER_HZ + 0.5));
   endfunction
 
   // Every path on every antenna within the window's reach of the timing
@@ -292,6 +308,10 @@ module tb_acq_pool;
     if (r.hit) group_hits++;
     if (r.hit && !c.noise_only && !offset_allowed(c, int'($signed(r.offset)))) group_misplaced++;
     if (good && c.lag < 16 && int'($signed(r.offset)) != c.lag + 1) group_first_early++;
+    if (r.hit && !c.noise_only && c.cold && int'($signed(r.int_cfo)) != nearest_hypothesis(c))
+      group_wrong_int++;
+    if (r.hit && !c.noise_only && (error > CFO_TOLERANCE_HZ || error < -CFO_TOLERANCE_HZ))
+      group_wrong_cfo++;
     group_norm.push_back(normalized_metric(c, r));
     if (good) begin
       acquired[b]++;
@@ -315,9 +335,10 @@ module tb_acq_pool;
         );
     end else if (good != expect_acquired || (!good && c.snr_db < 10.0)) begin
       $display(
-          "%s search %0d build %0d: lag %0d cfo %0.0f Hz snr %0.1f dB cold %0d round %0d -> hit %0d offset %0d int %0d cfo error %0.0f Hz metric %0d",
-          good ? "UNEXPECTED HIT" : "MISS", c.id, b, c.lag, c.cfo_hz, c.snr_db, c.cold,
-          c.cold_round, r.hit, int'(r.offset), int'(r.int_cfo), error, r.metric);
+          "%s search %0d build %0d: lag %0d cfo %0.0f Hz snr %0.1f dB second path %0.2f at +%0d cold %0d round %0d -> hit %0d offset %0d int %0d cfo error %0.0f Hz metric %0d",
+          good ? "UNEXPECTED HIT" : "MISS", c.id, b, c.lag, c.cfo_hz, c.snr_db,
+          c.two_path ? c.path_gain : 0.0, c.two_path ? c.path_delay : 0, c.cold, c.cold_round,
+          r.hit, int'(r.offset), int'(r.int_cfo), error, r.metric);
     end
   endtask
 
@@ -410,6 +431,8 @@ module tb_acq_pool;
     group_hits = 0;
     group_misplaced = 0;
     group_first_early = 0;
+    group_wrong_int = 0;
+    group_wrong_cfo = 0;
     group_norm.delete();
   endtask
 
@@ -734,6 +757,35 @@ module tb_acq_pool;
       end
     end
     expect_group("echo 0.33 and 0.5, 1 and 2 samples late", 4 * ECHO_SEARCHES);
+
+    // Cold search with an echo two samples late, every round. A wrong hypothesis can gather the
+    // echo's lag into its strong-lag sum and win over the right one. Rounds 0 and 1 must acquire
+    // 99 %. Round 2 does not test hypothesis 0, so its searches may miss, but a hit must still
+    // give the right total CFO.
+    for (int round = 0; round < COLD_ROUNDS; round++) begin
+      start_group();
+      for (int i = 0; i < COLD_ECHO_SEARCHES; i++) begin
+        c = new_case(0, EQUAL_PATH_SNR_DB, $urandom_range(32 - COLD_ECHO_DELAY) - 16,
+                     uniform(-20.0e3, 20.0e3));
+        c.cold = 1'b1;
+        c.cold_round = round;
+        c.two_path = 1'b1;
+        c.path_delay = COLD_ECHO_DELAY;
+        c.path_gain = uniform(COLD_ECHO_GAIN_MIN, COLD_ECHO_GAIN_MAX);
+        run_search(c);
+      end
+      expect_group($sformatf("cold, echo 0.3 to 0.5 two samples late, round %0d", round),
+                   round < 2 ? (COLD_ECHO_SEARCHES * 99 + 99) / 100 : 0);
+      $display(
+          "cold, echo two samples late, round %0d: %0d misses, %0d hits on an integer CFO other than the nearest, %0d hits with the CFO more than %0.0f Hz off",
+          round, group_checked - group_hits, group_wrong_int, group_wrong_cfo, CFO_TOLERANCE_HZ);
+      if (group_wrong_cfo != 0 || group_misplaced != 0) begin
+        $error(
+            "cold, echo two samples late, round %0d: %0d hits with a wrong CFO, %0d with a path outside -1 to +2",
+            round, group_wrong_cfo, group_misplaced);
+        failures++;
+      end
+    end
 
     // Two equal paths at -16 and -15, both searched, and at +16 and +17, where the second lies
     // past the span. A hit must hold both paths. The hops at the top may miss.
