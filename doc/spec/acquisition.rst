@@ -8,8 +8,8 @@ derotates by the link's carried CFO and correlates with the known sync body at t
 of the window's metric are summed, so that a channel whose paths are a few samples apart still
 gathers its energy into one value. The strongest window gives the hop's timing from its first
 such lag, and the phase between the two halves of those lags' correlations gives the residual
-CFO. A cold search repeats this for up to three integer CFO hypotheses and
-keeps the best. Engines keep no state between searches, so which engine runs
+CFO. A cold search repeats this for up to three integer CFO hypotheses and keeps the window with
+the largest sum over all four lags. Engines keep no state between searches, so which engine runs
 a search never changes its result.
 
 Ports
@@ -155,17 +155,32 @@ timing +16. A main path at L0 with a 0.5 echo at L0 + 2 usually has only the mai
 because the body's correlation two samples off is about -0.25 of its peak and cancels most of the
 echo's lag, so the timing is L0 + 1 and the echo sits at +1.
 
-The peak is the largest S(T) over the windows of every pass. A later window or pass replaces the
-peak only with a strictly larger S, so ties go to the earliest window of the earliest pass. The
-peak keeps its timing, pass, X and the four lag metrics with their strong flags, which the hit
-test reads.
+The peak of a warm search is the window with the largest S(T). A cold search ranks the windows
+of all its passes by M(T) instead and takes the largest. A later window or pass replaces the peak
+only with a strictly larger value, so ties go to the earliest window of the earliest pass. The
+peak keeps its timing, pass, S, X and the four lag metrics with their strong flags, which the hit
+test reads. The strong lags, S, X and the timing of the peak window are formed as above whichever
+value ranked it.
+
+We rank a cold search by M because a wrong hypothesis leaves a CFO of a subcarrier or more, which
+smears the correlation over the neighbouring lags. An echo's lag can then reach a quarter of its
+window and add to S, while the right hypothesis has its main lag alone strong. For example, a path
+with a 0.49 echo two samples late, 30 dB and a CFO of -11.3 kHz gave S = 3,278,404 under
+hypothesis 0 and 3,571,649 under hypothesis -1, whose 36.7 kHz left its lags at 2,590,223,
+169,597, 981,426 and 143,370. The angle of hypothesis -1 then fails the angle test and the search
+misses. M sums the same lags whether or not they are strong, so the smearing moves energy inside
+the window without adding to it, and the right hypothesis usually keeps the larger M. In the float
+model of the Threshold subsection this channel, run at all 360 whole-degree echo phases, took
+hypothesis 0 every time when ranked by M, and hypothesis -1 in 9 searches when ranked by S. A warm
+search keeps S because there M loses searches with paths at the edge of the span (see Threshold).
 
 In the hardware the lags of a pass leave the correlator one per cycle, from -16 to +16, followed
 by two lags of value zero for +17 and +18. A pair sum m(L) + m(L - 1), with m(-17) = 0, is formed
 in one stage and the window M(L - 2) = pair(L) + pair(L - 2) in the next. The strong test takes
 one stage. The next forms the pair sums of the strong lags' metrics and cross terms and k0, and
-the last one S, X and the timing with its limit. The windows that this stream forms for T = -18
-and T = -17 at the start of each pass are not candidates.
+the last one S, X and the timing with its limit. M is carried alongside these three stages, and
+the peak compares M or S according to the grant's cold bit. The windows that this stream forms for
+T = -18 and T = -17 at the start of each pass are not candidates.
 
 Threshold
 ---------
@@ -256,6 +271,35 @@ apart, the second turned to put a null on one pilot, 30 dB), the model finds 1,9
 +4. The second path lies past the search span, and a lag limit low enough to catch them would let
 noise through far more often than the release.
 
+A cold search was run through the same model (``--cold``) over 20,000 channels per SNR, each with
+an echo of 0 to 0.5 one or two samples late, a random echo phase and a CFO uniform over
++-20 kHz, and each channel through the hypotheses of every round. A search counts as missed when
+it does not pass the hit test and the angle test, or when its timing leaves a path outside -1 to
++2. Its CFO is wrong when the hypothesis plus the angle of X over D is more than 24 kHz from the
+channel's. Round 2 does not hold hypothesis 0, so it is expected to miss about a third of these
+channels.
+
+========================= ============== ============== ============== ==============
+channel, round            missed, by S   missed, by M   wrong CFO,     wrong CFO,
+                                                        by S           by M
+========================= ============== ============== ============== ==============
+30 dB, round 0            85             0              0              0
+30 dB, round 1            0              0              0              0
+30 dB, round 2            6,966          6,729          4              1
+8 dB, round 0             189            16             0              0
+8 dB, round 1             22             13             0              0
+8 dB, round 2             7,794          7,503          3              0
+========================= ============== ============== ============== ==============
+
+Gating every candidate window by its cross term instead (admitting it only when
+Re X + |Im X| >= 0, which is the angle test without the CORDIC) and keeping S missed 0 and 58 in
+round 0 at 30 dB and 8 dB, and it needs a stage more in front of the peak. Ranking warm searches by
+M as well was run with ``--peak window``. It kept noise alone at 114 hits, the flat channel at 0
+and the two-path cases as in the first table, and lowered the 8 dB echo misses from 25 to 20 and
+those of the echo three samples late from 4 to 0. It raised the misses of the paths at +16 and +17
+from 4 to 29, and with the pilot null on -11 and +11 from 22 to 77 and from 15 to 45 of 2,000, so
+warm searches keep S.
+
 The pool bench measures the same rule bit-exact at rates it can resolve, as the Verification
 subsection says.
 
@@ -317,7 +361,7 @@ and the rounding add less than 5 Hz.
 
 A cold hit also needs ``|a| <= 24576``, three quarters of a half turn, tested on the CORDIC angle
 a of the peak's X before the bias is taken off. Every hypothesis is searched with the same windows,
-strong lags and S, and the peak is taken over all of them before the hit test and the angle test. When the true offset lies a whole subcarrier or more from every
+strong lags and M, and the peak is taken over all of them before the hit test and the angle test. When the true offset lies a whole subcarrier or more from every
 hypothesis of the round, the angle is near a half turn and ambiguous, so the search reports a miss
 instead of a wrong integer CFO.
 
