@@ -138,16 +138,18 @@ class Hop:
 def search(windows, hop, carried_cfo):
     """Split-body correlation at the 33 lags of one or three passes, summed over antennas. In
     every window of the four lags T - 1 to T + 2 the lags that hold a quarter of the window's
-    metric are strong. The window with the largest sum of strong lags wins, its timing puts the
-    first strong lag at -1 (at most +16), and its cross term takes the strong lags. It hits when
-    a strong lag passes the single-lag limit or the strong lags over half the pair limit together
-    pass the pair limit."""
+    metric are strong. A warm search takes the window with the largest sum of strong lags, and a
+    cold one the window with the largest sum of all four lags over every pass. The timing puts
+    the first strong lag at -1 (at most +16), and the cross term takes the strong lags. It hits
+    when a strong lag passes the single-lag limit or the strong lags over half the pair limit
+    together pass the pair limit."""
     gain = hop.settings.gain / 256.0
     index = np.arange(windows.shape[1])
     passes = [COLD_ORDER[(3 * (hop.cold_round if hop.cold_round <= 2 else 0) + p) % 5]
               for p in range(3)] if hop.cold else [0]
     lags = np.arange(-MAX_OFFSET, MAX_OFFSET + 1)
     peak = (-1.0, 0, 0, 0.0, None)
+    peak_rank = -1.0
     energy = None
     for hypothesis in passes:
         step = hypothesis / 32.0 if hop.cold else carried_cfo * carrier_hz(hop.freq) / SAMPLE_RATE
@@ -166,7 +168,9 @@ def search(windows, hop, carried_cfo):
             window = lag_metric[i:i + WINDOW_LAGS]
             strong = 4.0 * window >= np.sum(window)
             metric = float(np.sum(window[strong]))
-            if metric > peak[0]:
+            rank = float(np.sum(window)) if hop.cold else metric
+            if rank > peak_rank:
+                peak_rank = rank
                 timing = min(int(start) + int(np.argmax(strong)), MAX_OFFSET)
                 cross = np.sum(lag_cross[i:i + WINDOW_LAGS][strong])
                 peak = (metric, timing, hypothesis, cross, window[strong])

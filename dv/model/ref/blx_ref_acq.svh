@@ -1,5 +1,5 @@
 // Acquisition search: split-body correlation over 33 lags, strong lags of four-lag windows,
-// peak, hit test and residual CFO
+// peak (by S warm, by M cold), hit test and residual CFO
 
 class blx_ref_acq;
   localparam int HALF_LEN = 16;
@@ -104,6 +104,7 @@ class blx_ref_acq;
       input int num_antennas);
     blx_search_result_t result;
     longint energy;
+    longint peak_rank;
     longint peak_metric;
     int peak_lag;
     int peak_hypothesis;
@@ -121,7 +122,8 @@ class blx_ref_acq;
 
     passes = grant.cold ? COLD_PASSES : 1;
     energy = 0;
-    peak_metric = -1;
+    peak_rank = -1;
+    peak_metric = 0;
     peak_lag = 0;
     peak_hypothesis = 0;
     peak_cross = ref_cint(0, 0);
@@ -131,7 +133,7 @@ class blx_ref_acq;
     end
 
     for (int pass = 0; pass < passes; pass++) begin
-      longint pass_peak;
+      longint pass_rank;
       int pass_timing;
       blx_ref_cint_t y[MAX_ANTENNAS][SYNC_WIN_LEN];
       longint lag_metric[2*MAX_OFFSET+1];
@@ -188,6 +190,7 @@ class blx_ref_acq;
         bit strong_lag[WINDOW_LAGS];
         longint window_metric;
         longint strong_metric;
+        longint rank;
         blx_ref_cint_t cross_term;
         int first_strong;
         int timing;
@@ -216,11 +219,15 @@ class blx_ref_acq;
         end
         timing = window_start + first_strong;
         if (timing > MAX_OFFSET) timing = MAX_OFFSET;
-        if (window_start == -MAX_OFFSET || strong_metric > pass_peak) begin
-          pass_peak = strong_metric;
+
+        // Warm searches rank windows by S, cold ones by M over every pass
+        rank = grant.cold ? window_metric : strong_metric;
+        if (window_start == -MAX_OFFSET || rank > pass_rank) begin
+          pass_rank = rank;
           pass_timing = timing;
         end
-        if (strong_metric > peak_metric) begin
+        if (rank > peak_rank) begin
+          peak_rank = rank;
           peak_metric = strong_metric;
           peak_lag = timing;
           peak_hypothesis = hypothesis;
@@ -230,8 +237,8 @@ class blx_ref_acq;
         end
       end
       if ($test$plusargs("ACQ_DEBUG"))
-        $display("[acq] link %0d hop %0d hypothesis %0d: largest S %0d at timing %0d", grant.link,
-                 grant.hop, hypothesis, pass_peak, pass_timing);
+        $display("[acq] link %0d hop %0d hypothesis %0d: largest %s %0d at timing %0d", grant.link,
+                 grant.hop, hypothesis, grant.cold ? "M" : "S", pass_rank, pass_timing);
     end
 
     // Angle of the peak's window cross term, both parts brought into 18 bits
