@@ -3,7 +3,8 @@
 bind blx_acq_pool blx_acq_checker u_checker (.*);
 
 bind blx_acq_metric blx_acq_metric_checker #(
-    .PASS_W (PASS_W),
-    .INDEX_W(INDEX_W)
+    .PASS_W  (PASS_W),
+    .INDEX_W (INDEX_W),
+    .WINDOW_W(WINDOW_W)
 ) u_checker (.*);
 `endif

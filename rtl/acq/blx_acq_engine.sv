@@ -291,6 +291,7 @@ module blx_acq_engine
   logic window_last;
   logic [INDEX_W-1:0] window_timing;
   logic [PASS_W-1:0] window_pass;
+  logic [WINDOW_W-1:0] window_sum;
   logic [WINDOW_W-1:0] window_metric;
   logic [ACQ_WINDOW_LAGS-1:0][METRIC_FULL_W-1:0] window_lag_metric;
   logic signed [WINDOW_W-1:0] window_cross_re;
@@ -320,6 +321,7 @@ module blx_acq_engine
       .out_last      (window_last),
       .out_timing    (window_timing),
       .out_pass      (window_pass),
+      .out_window    (window_sum),
       .out_metric    (window_metric),
       .out_lag_metric(window_lag_metric),
       .out_cross_re  (window_cross_re),
@@ -353,6 +355,7 @@ module blx_acq_engine
       .in_last             (window_last),
       .in_timing           (window_timing),
       .in_pass             (window_pass),
+      .in_window           (window_sum),
       .in_metric           (window_metric),
       .in_lag_metric       (window_lag_metric),
       .in_cross_re         (window_cross_re),

@@ -2,7 +2,8 @@
 // Each antenna's derotated samples run through its own correlator, and every lag from -16 to +16
 // of every pass gives one metric and one cross term per cycle, summed over the antennas. A sliding
 // sum over four lags gives one window per cycle, and the lags that hold a quarter of it or more
-// give the window's metric S, its cross term and its timing, one past the first of them.
+// give the window's metric S, its cross term and its timing, one past the first of them. The
+// four-lag metric M travels alongside for the peak of a cold search.
 module blx_acq_metric
   import blx_pkg::*;
 #(
@@ -29,6 +30,7 @@ module blx_acq_metric
     output logic                                                 out_last,
     output logic        [        INDEX_W-1:0]                    out_timing,
     output logic        [         PASS_W-1:0]                    out_pass,
+    output logic        [       WINDOW_W-1:0]                    out_window,
     output logic        [       WINDOW_W-1:0]                    out_metric,
     output logic        [ACQ_WINDOW_LAGS-1:0][METRIC_FULL_W-1:0] out_lag_metric,
     output logic signed [       WINDOW_W-1:0]                    out_cross_re,
@@ -409,6 +411,7 @@ module blx_acq_metric
   logic [INDEX_W-1:0] timing_index_p6;
   logic [PASS_W-1:0] window_pass_p6;
   logic [WINDOW_LAGS-1:0] lag_strong_p6;
+  logic [WINDOW_W-1:0] window_sum_p6;
   logic [METRIC_FULL_W-1:0] lag_metric_p6[WINDOW_LAGS];
   logic signed [CROSS_W-1:0] lag_cross_re_p6[WINDOW_LAGS];
   logic signed [CROSS_W-1:0] lag_cross_im_p6[WINDOW_LAGS];
@@ -430,6 +433,7 @@ module blx_acq_metric
       for (int k = 0; k < WINDOW_LAGS; k++) begin
         lag_strong_p6[k] <= {lag_metric_p5[k], 2'b00} >= window_metric_p5;
       end
+      window_sum_p6   <= window_metric_p5;
       lag_metric_p6   <= lag_metric_p5;
       lag_cross_re_p6 <= lag_cross_re_p5;
       lag_cross_im_p6 <= lag_cross_im_p5;
@@ -443,6 +447,7 @@ module blx_acq_metric
   logic [INDEX_W-1:0] timing_index_p7;
   logic [PASS_W-1:0] window_pass_p7;
   logic [STRONG_W-1:0] first_strong_p7;
+  logic [WINDOW_W-1:0] window_sum_p7;
   logic [PAIR_W-1:0] pair_metric_p7[WINDOW_LAGS/2];
   logic signed [PAIR_CROSS_W-1:0] pair_cross_re_p7[WINDOW_LAGS/2];
   logic signed [PAIR_CROSS_W-1:0] pair_cross_im_p7[WINDOW_LAGS/2];
@@ -483,6 +488,7 @@ module blx_acq_metric
       timing_index_p7  <= timing_index_p6;
       window_pass_p7   <= window_pass_p6;
       first_strong_p7  <= first_strong;
+      window_sum_p7    <= window_sum_p6;
       strong_metric_p7 <= strong_metric;
       for (int k = 0; k < WINDOW_LAGS / 2; k++) begin
         pair_metric_p7[k] <= PAIR_W'(strong_metric[2*k]) + PAIR_W'(strong_metric[2*k+1]);
@@ -504,6 +510,7 @@ module blx_acq_metric
   /* verilator lint_on UNUSEDSIGNAL */
   logic [INDEX_W-1:0] timing_p8;
   logic [PASS_W-1:0] window_pass_p8;
+  logic [WINDOW_W-1:0] window_sum_p8;
   logic [WINDOW_W-1:0] window_metric_p8;
   logic signed [WINDOW_W-1:0] window_cross_re_p8;
   logic signed [WINDOW_W-1:0] window_cross_im_p8;
@@ -528,6 +535,7 @@ module blx_acq_metric
       timing_index_p8 <= timing_index_p7;
       timing_p8 <= (first_timing > INDEX_W'(LAST_TIMING)) ? INDEX_W'(LAST_TIMING) : first_timing;
       window_pass_p8 <= window_pass_p7;
+      window_sum_p8 <= window_sum_p7;
       window_metric_p8 <= WINDOW_W'(pair_metric_p7[0]) + WINDOW_W'(pair_metric_p7[1]);
       window_cross_re_p8 <= WINDOW_W'(pair_cross_re_p7[0]) + WINDOW_W'(pair_cross_re_p7[1]);
       window_cross_im_p8 <= WINDOW_W'(pair_cross_im_p7[0]) + WINDOW_W'(pair_cross_im_p7[1]);
@@ -540,6 +548,7 @@ module blx_acq_metric
   assign out_last = window_last_p8;
   assign out_timing = timing_p8;
   assign out_pass = window_pass_p8;
+  assign out_window = window_sum_p8;
   assign out_metric = window_metric_p8;
   assign out_lag_metric = strong_metric_p8;
   assign out_cross_re = window_cross_re_p8;

@@ -3,21 +3,24 @@
 module blx_acq_metric_checker
   import blx_pkg::*;
 #(
-    parameter int PASS_W  = 2,
-    parameter int INDEX_W = 6
+    parameter int PASS_W   = 2,
+    parameter int INDEX_W  = 6,
+    parameter int WINDOW_W = 35
 ) (
-    input logic               clk,
-    input logic               rst_n,
-    input logic               lag_valid_p3,
-    input logic [        1:0] flush,
-    input logic               window_valid_p6,
-    input logic [        3:0] lag_strong_p6,
-    input logic               out_valid,
-    input logic               out_first,
-    input logic               out_last,
-    input logic [INDEX_W-1:0] timing_index_p8,
-    input logic [INDEX_W-1:0] out_timing,
-    input logic [ PASS_W-1:0] out_pass
+    input logic                clk,
+    input logic                rst_n,
+    input logic                lag_valid_p3,
+    input logic [         1:0] flush,
+    input logic                window_valid_p6,
+    input logic [         3:0] lag_strong_p6,
+    input logic                out_valid,
+    input logic                out_first,
+    input logic                out_last,
+    input logic [ INDEX_W-1:0] timing_index_p8,
+    input logic [ INDEX_W-1:0] out_timing,
+    input logic [  PASS_W-1:0] out_pass,
+    input logic [WINDOW_W-1:0] out_window,
+    input logic [WINDOW_W-1:0] out_metric
 );
 
   localparam int LAST_TIMING = 2 * MAX_OFFSET;
@@ -59,6 +62,11 @@ module blx_acq_metric_checker
       out_timing >= timing_index_p8 && out_timing <= INDEX_W'(LAST_TIMING) &&
       out_timing <= timing_index_p8 + INDEX_W'(ACQ_WINDOW_LAGS - 1))
   else $error("timing %0d outside window %0d", out_timing, timing_index_p8);
+
+  // S sums some of the lags that M sums
+  a_strong_within_window :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> out_metric <= out_window)
+  else $error("window metric S %0d above M %0d", out_metric, out_window);
 
   // The strongest lag always holds a quarter of the window
   a_strong_lag :

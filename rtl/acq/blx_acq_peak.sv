@@ -1,8 +1,9 @@
 // Peak search, hit test and residual CFO of one sync search engine.
-// The window with the largest strong-lag metric over every pass is kept. Once the last one is in,
-// its strong lags are tested against the lag limit and the pair limit, both scaled from the window
-// energy and the threshold, while the CORDIC takes the angle of its cross term. The angle is scaled
-// to a phase step per sample for the result.
+// The window with the largest strong-lag metric S is kept, or in a cold search the one with the
+// largest four-lag metric M over every pass. Once the last one is in, its strong lags are tested
+// against the lag limit and the pair limit, both scaled from the window energy and the threshold,
+// while the CORDIC takes the angle of its cross term. The angle is scaled to a phase step per
+// sample for the result.
 module blx_acq_peak
   import blx_pkg::*;
   import blx_sync_table_pkg::*;
@@ -26,6 +27,7 @@ module blx_acq_peak
     input  logic                                                  in_last,
     input  logic        [                 INDEX_W-1:0]            in_timing,
     input  logic        [                  PASS_W-1:0]            in_pass,
+    input  logic        [                WINDOW_W-1:0]            in_window,
     input  logic        [                WINDOW_W-1:0]            in_metric,
     input  logic        [         ACQ_WINDOW_LAGS-1:0][LAG_W-1:0] in_lag_metric,
     input  logic signed [                WINDOW_W-1:0]            in_cross_re,
@@ -55,6 +57,8 @@ module blx_acq_peak
   localparam logic signed [ANGLE_W-1:0] COLD_ANGLE_LIMIT = 16'sd24576;
 
   // Running peak, the earliest window and hypothesis keep a tie
+  logic [WINDOW_W-1:0] rank;
+  logic [WINDOW_W-1:0] best_rank;
   logic [WINDOW_W-1:0] best_metric;
   logic [ACQ_WINDOW_LAGS-1:0][LAG_W-1:0] best_lag_metric;
   logic signed [WINDOW_W-1:0] best_cross_re;
@@ -63,8 +67,13 @@ module blx_acq_peak
   logic [PASS_W-1:0] best_pass;
   logic peak_done;
 
+  // A cold search ranks by M, because a wrong hypothesis smears the correlation into an echo's lag
+  // and can lift its S over that of the right hypothesis.
+  assign rank = in_cold ? in_window : in_metric;
+
   always_ff @(posedge clk) begin
-    if (in_valid && (in_first || in_metric > best_metric)) begin
+    if (in_valid && (in_first || rank > best_rank)) begin
+      best_rank <= rank;
       best_metric <= in_metric;
       best_cross_re <= in_cross_re;
       best_cross_im <= in_cross_im;
