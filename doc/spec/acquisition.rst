@@ -291,6 +291,9 @@ channel, round            missed, by S   missed, by M   wrong CFO,     wrong CFO
 8 dB, round 2             7,794          7,503          3              0
 ========================= ============== ============== ============== ==============
 
+Noise alone, run through the three passes of round 0 in 1,600,000 windows, hit 270 times when
+ranked by S and 279 times when ranked by M, which is within the spread of the run.
+
 Gating every candidate window by its cross term instead (admitting it only when
 Re X + |Im X| >= 0, which is the angle test without the CORDIC) and keeping S missed 0 and 58 in
 round 0 at 30 dB and 8 dB, and it needs a stage more in front of the peak. Ranking warm searches by
@@ -433,9 +436,14 @@ span
 echo of 0.33 and of 0.5, one and two samples    all, every     \-             200 of 200, first
 late, 20 dB, 50 searches each                   path at -1 to                 path at -1 in all
                                                 +2
+cold, echo of 0.3 to 0.5 two samples late,      99 % in rounds \-             300 of 300 in
+30 dB, CFO +-20 kHz, 300 searches in each of    0 and 1, no                   rounds 0 and 1,
+rounds 0, 1 and 2                               hit with the                  190 to 206 of 300
+                                                CFO more than                 in round 2, no
+                                                10 kHz off                    wrong CFO
 two equal paths at -16 and -15, 30 dB, 50       99 %           \-             50 of 50
 searches
-two equal paths at +16 and +17, 30 dB, 50       no hit with a  \-             33, 30 and 34 of
+two equal paths at +16 and +17, 30 dB, 50       no hit with a  \-             29, 28 and 30 of
 searches                                        path outside                  50, the rest
                                                 -1 to +2                      missed
 noise alone, 2,000 warm searches                no false hit   none           none
@@ -462,12 +470,19 @@ diversity, peaks one sample apart               one timing,    10 of 10       10
 cold and warm results in the same cycle         both delivered both           both
 search time, warm and cold                      112 to 115,    106, 233       112 to 113, 240
                                                 240 to 243
-results against the reference model             all equal      \-             all 6,785 in
+results against the reference model             all equal      \-             all 7,685 in
                                                                               every seed
 grant in the first ready cycle after a reset    acquired       acquired       acquired
 =============================================== ============== ============== =================
 
-acq_pool passes on all four runs. In every acquired search of the bench the first path sat at -1
+acq_pool passes on all four runs. The cold searches with an echo are counted per round, as
+misses, as hits on an integer CFO other than the nearest and as hits whose CFO is more than
+10 kHz off. Rounds 0 and 1 hold hypothesis 0, which is the nearest for every CFO of the case, and
+neither missed in any seed. Round 2 does not hold it, so about a third of its searches miss as the
+Threshold subsection expects, and every hit of round 2 came from hypothesis -1 or +1 with the
+total CFO right. In round 0, two searches of seed 2 and two of seed 3 hit on hypothesis -1 or +1
+with the total CFO right. With the peak ranked by S in cold searches as well, round 0 missed 8, 6
+and 3 of 300 in seeds 1 to 3 and the case failed in seeds 1 and 2. In every acquired search of the bench the first path sat at -1
 from the timing, the flat channel at 8 dB included. The Threshold subsection expects the lag
 before the path to become strong in about 3 % of those searches, so the bench's noise may raise
 that lag less often than the float model's. The release's search times are those of its own table
@@ -487,7 +502,7 @@ seed 1                                      searches   mean    spread
 8 dB, flat, diversity build                 200        0.214   min 0.173
 noise alone, warm, single build             2,000      0.080   99th percentile 0.125,
                                                                max 0.164
-noise alone, cold, single build             1,000      0.091   max 0.172
+noise alone, cold, single build             1,000      0.079   max 0.172
 =========================================== ========== ======= =========================
 
 ``top_acq_multipath`` (single build, every link for 8 hops) and ``top_acq_multipath_div``
