@@ -107,7 +107,8 @@ Units
 
 Measured by ``make synth-units`` on a clean clone, except the scheduler and register file rows,
 which come from runs in a work tree on the same RTL, and the acquisition pool rows, which come
-from a work tree with the strong-lag search of the acquisition section. Each unit is synthesized on its own with ``syn/blx_unit.sdc``,
+from a work tree with the strong-lag search of the acquisition section and its cold searches
+ranked by M. Each unit is synthesized on its own with ``syn/blx_unit.sdc``,
 which gives every port of the unit the top's 40 percent budget. A path that enters or leaves a
 unit is therefore timed more harshly than it is in the whole design, where most unit outputs come
 straight from a register. ``blx_tracking`` builds the same netlist for both values of
@@ -166,18 +167,18 @@ straight from a register. ``blx_tracking`` builds the same netlist for both valu
      - +22
      - 0
    * - ``blx_acq_pool`` (single)
-     - 140,695
-     - 31,391
-     - 21,573
-     - +164
-     - +89
+     - 142,154
+     - 31,875
+     - 21,810
+     - +190
+     - +118
      - 0
    * - ``blx_acq_pool`` (diversity)
-     - 212,792
-     - 45,927
-     - 32,442
-     - +249
-     - +1
+     - 214,473
+     - 46,411
+     - 32,674
+     - +227
+     - +27
      - 0
    * - ``blx_tracking``
      - 55,608
@@ -248,7 +249,9 @@ the hit test), 11 percent of the pool's area in the single build and 7 percent i
 build. In its first run, the gate that cleared the newest lag in front of the pair sum at a pass
 start missed by 5 ps in the diversity build. Clearing that lag while the engine is idle took the
 gate off the path, and the netlist slack went to +249 ps. The diversity pool's layout estimate
-was only +1 ps, but its layout met with +339 ps at the slow corner.
+was only +1 ps, but its layout met with +339 ps at the slow corner. Ranking cold searches by M
+carries M from the window stage to the peak and keeps it there, about 120 registers per engine,
+and leaves both builds meeting with +190 ps and +227 ps.
 
 Layout
 ------
@@ -278,7 +281,8 @@ design (443,000 cells in ``make synth-single``, not yet laid out) will check.
 
 Measured by ``make pnr`` with ``PNR_RUNS`` set to the sixteen unit runs below, each from the
 netlist of ``make synth-units`` in the table above and ``syn/blx_unit.sdc``, and from the same
-clones or work trees. A run passes when the
+clones or work trees. The acquisition pool rows here and under Equivalence are from its netlists
+before cold searches were ranked by M, and have not been run again since. A run passes when the
 flow reaches GDS with every signal net routed, no DRC violation left by the router, and no
 negative setup or hold slack at the slow (WC) or fast (BC) corner. Slacks are in ps after
 extraction, over all paths, ports included.
