@@ -633,47 +633,59 @@ Acquisition with the strong-lag search
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The acquisition figures of the strong-lag search, and those of release 1.0 beside them, are in
-the Verification subsection of the acquisition section. The lines that this change touches were
-run one or two at a time with ``make test TEST=<line>`` at the testbench's threshold of 124, the
-testbench following the timing of the model's search. Every equalized symbol and every packet
-was equal to the model's, and the pool bench's results were equal to the model's in every field.
+the Verification subsection of the acquisition section. The lines that this search touches were
+run with ``make test TEST=<line>``, two or three at a time, at the testbench's threshold of 124,
+the testbench following the timing of the model's search. The figures below are those of the
+search with cold searches ranked by M. Every equalized symbol and every packet was equal to the
+model's, and the pool bench's results were equal to the model's in every field.
 
 ====================== ======= ============================================================
 line                   result  outcome
 ====================== ======= ============================================================
-acq_pool (unit)        pass    four runs, with the figures of the acquisition section
+acq_pool (unit)        pass    four runs, with the figures of the acquisition section,
+                               among them 300 of 300 cold searches with an echo two
+                               samples late acquired in rounds 0 and 1 of every seed
 ref_model (unit)       pass    three seeds, every hop at exactly the timing that the
                                acquisition section gives for its channel (first path at -1,
                                or 0 at +16), and the float model within its EVM margin
 top_acq_8db            pass    2,016 of 2,016 hops acquired at 8 dB (100 %)
-top_acq_multipath      fail    253 of 256 hops acquired (98.83 %), the three misses at
-                               offset +16 with the second path past the span, and 135 of
-                               253 hops fail the L1 check
+top_acq_multipath      fail    254 of 256 hops acquired (99.22 %), both misses warm at
+                               offset +16 with the second path past the span, and 136 of
+                               254 hops fail the L1 check
 top_acq_multipath_div  fail    238 of 240 hops acquired (99.17 %), and 153 of 238 hops fail
                                the L1 check
-top_full_load          fail    the cold search of one link's first hop misses at 30 dB, so
-                               its first data symbol is not equalized under full load
-top_full_load_div      pass    no miss, no wrong sign in 22,400
-top_load               pass    2 wrong signs in 35,280, every miss on the noise-only and
-                               cold-restart neighbours
-top_e2e, top_e2e_div   pass    no miss, no wrong sign
-top_evm                pass    -25.82 dB for the design, -25.83 dB for the float model
-top_evm_div            pass    -29.83 dB for the design, -29.87 dB for the float model
+top_full_load          pass    96 first data symbols equalized, worst latency 1,113 cycles,
+                               no wrong sign in 64,400
+top_full_load_div      pass    48 first data symbols equalized, worst latency 1,117 cycles,
+                               no wrong sign in 22,400
+top_load               pass    no wrong sign in 35,280, link 11's 49 packets identical alone
+                               and under load
+top_e2e                pass    no miss, no wrong sign in 3,360
+top_evm                pass    -25.79 dB for the design, -25.82 dB for the float model
 top_pilot_null,        pass    0 of 16 hops missed in each build, 10 and 8 wrong signs of
 top_pilot_null_div             16,800
-top_late_symbol        pass    both hops sent at +16 get the timing +16, data symbol 13 of
-                               each without a wrong sign
-top_latency_div        pass    lone-link latency 187 cycles on every symbol, 62 cycles from
-                               the FFT core's last bin to the last LLR beat
 ====================== ======= ============================================================
 
-The miss of top_full_load is link 27's first hop (offset 7, echo 0.49 two samples late, CFO
--11.3 kHz, cold round 0). Hypothesis -1 leaves 36.7 kHz after derotation, which lifts the echo's
-lag to a quarter of its window, and S of that hypothesis (main and echo lags) beats S of
-hypothesis 0, whose main lag is larger but alone. The angle test then rejects the peak, so the
-search misses where hypothesis 0 would have hit. The line prints each miss with the model's
-search, and +ACQ_DEBUG prints the model's largest S per hypothesis and the peak's lags and limits.
+Before cold searches were ranked by M, top_full_load failed on link 27's first hop (offset 7,
+echo 0.49 two samples late, CFO -11.3 kHz, cold round 0). Hypothesis -1 left 36.7 kHz after
+derotation, which lifted the echo's lag to a quarter of its window, and S of that hypothesis beat
+S of hypothesis 0. The angle test then rejected the peak, so the search missed where hypothesis 0
+would have hit. The pool bench's cold case with an echo two samples late reproduces it, and
+missed 8, 6 and 3 of 300 searches of round 0 in seeds 1 to 3 with that ranking. Ranked by M,
+both pass. The lines print each miss with the model's search, and +ACQ_DEBUG prints the model's
+largest S (warm) or M (cold) per hypothesis and the peak's lags and limits.
 
-The failures of the L1 check follow the CFO that the search leaves, as the acquisition section
-shows. Of the other lines, which the testbench's timing change also touches, top_smooth_cold,
-top_stall, top_cold and top_random_1 were run and pass. The rest were not run with this change.
+The L1 check still fails in top_acq_multipath and top_acq_multipath_div, on more than half of
+the acquired hops, as it did on the release. Its failures follow the CFO that the search leaves,
+as the acquisition section shows. Two equal paths at +16 and +17 with the null on pilot -4 or +4
+still miss their warm search, two hops in each build. That is inside the 1 % allowed in these
+draws. With S ranking the single build missed a third such hop, a cold search that M now
+acquires, and failed the limit, so another draw can fail it. One cold search of top_acq_multipath at +16 now hits on hypothesis -1 and leaves
+-4,272 Hz, the worst CFO of the run, which is inside the half subcarrier the line allows.
+
+top_e2e_div, top_evm_div, top_late_symbol and top_latency_div passed with S ranking in cold
+searches (no miss and no wrong sign, -29.83 dB against -29.87 dB for the float model, timing +16
+for both hops at +16, and a lone-link latency of 187 cycles) and were not run again. Of the
+other lines that the testbench's timing change touches, top_smooth_cold, top_stall, top_cold and
+top_random_1 passed with S ranking and were not run again either. The rest were not run with the
+strong-lag search.

@@ -505,6 +505,9 @@ noise alone, warm, single build             2,000      0.080   99th percentile 0
 noise alone, cold, single build             1,000      0.079   max 0.172
 =========================================== ========== ======= =========================
 
+A cold peak is ranked by M, so on noise its S is often below the largest S of the search. Ranked
+by S, the same cold windows gave a mean of 0.091.
+
 ``top_acq_multipath`` (single build, every link for 8 hops) and ``top_acq_multipath_div``
 (diversity build, every link for 15 hops) give every hop the channel of the pilot-null test, two
 paths of amplitude 1 and 0.99 one sample apart with a pilot in the null, at 30 dB and threshold
@@ -521,24 +524,31 @@ check).
 ================================================ ======== ================= =================
 measure                                          required release           this design
 ================================================ ======== ================= =================
-hops acquired, single build (top_acq_multipath)  99 %     197 of 256        253 of 256
-                                                          (77.0 %)          (98.83 %)
+hops acquired, single build (top_acq_multipath)  99 %     197 of 256        254 of 256
+                                                          (77.0 %)          (99.22 %)
 the same, both paths inside the search span      \-       186 of 244        244 of 244
 hops acquired, diversity build                   99 %     190 of 240        238 of 240
 (top_acq_multipath_div)                                   (79.2 %)          (99.17 %)
 the same, both paths inside the search span      \-       180 of 228        228 of 228
 cold hits on a wrong subcarrier                  none     none              none
-worst CFO left by a hit, single and diversity    \-       -4,312 and        2,818 and
+worst CFO left by a hit, single and diversity    \-       -4,312 and        -4,272 and
                                                           -2,525 Hz         -2,420 Hz
-acquired hops whose data symbols 0 to 2 are more none     125 of 197 and    135 of 253 and
+acquired hops whose data symbols 0 to 2 are more none     125 of 197 and    136 of 254 and
 than 1 dB worse than 3 to 13, single and                  122 of 190        153 of 238
 diversity (L1)
 ================================================ ======== ================= =================
 
-Both lines fail. Every miss is a hop at offset +16 whose second path at +17 lies past the span,
-with the null on pilot -4 or +4, as the Threshold subsection predicts. The single build misses
-three such hops of 256, which is 1.17 % against the 1 % allowed, and the diversity build two of
-240, which passes.
+Both lines fail, on the L1 check alone. Every miss is a warm search of a hop at offset +16 whose
+second path at +17 lies past the span, with the null on pilot -4 or +4, as the Threshold
+subsection predicts. Each build misses two such hops, which is 0.78 % of 256 and 0.83 % of 240.
+With cold searches ranked by S the single build also missed the cold search of one such hop and
+failed the 1 % limit with 253 of 256 (98.83 %).
+
+Ranking by M changed the outcome of two cold searches in the single build, both at offset +16. One
+that missed now hits with 2,250 Hz left. The other hit on hypothesis 0 with 1,431 Hz left and now
+hits on hypothesis -1 with -4,272 Hz left, which is the worst CFO of either run and leaves its
+first data symbols 6.6 dB worse than the later ones. The diversity build's cold searches gave the
+same results as before.
 
 The L1 check fails on more than half of the acquired hops, as it did on the release, and the
 failures follow the CFO that the search leaves. Tracking removes that CFO only over the first
@@ -548,10 +558,10 @@ symbols. Sorted by the CFO left by each hit, the hops more than 1 dB worse were:
 CFO left by the search       top_acq_multipath  top_acq_multipath_div
 ============================ ================== =====================
 under 300 Hz                 23 of 103          32 of 108
-300 to 700 Hz                5 of 18            2 of 8
-700 to 1,000 Hz              26 of 41           39 of 41
-1,000 to 1,500 Hz            63 of 73           70 of 71
-1,500 Hz or more             18 of 18           10 of 10
+300 to 700 Hz                7 of 20            2 of 8
+700 to 1,000 Hz              25 of 40           39 of 41
+1,000 to 1,500 Hz            61 of 71           70 of 71
+1,500 Hz or more             20 of 20           10 of 10
 ============================ ================== =====================
 
 Above 700 Hz almost every hop fails, and the largest differences (up to 7.8 dB single and 9.1 dB
