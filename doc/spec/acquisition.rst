@@ -482,10 +482,12 @@ neither missed in any seed. Round 2 does not hold it, so about a third of its se
 Threshold subsection expects, and every hit of round 2 came from hypothesis -1 or +1 with the
 total CFO right. In round 0, two searches of seed 2 and two of seed 3 hit on hypothesis -1 or +1
 with the total CFO right. With the peak ranked by S in cold searches as well, round 0 missed 8, 6
-and 3 of 300 in seeds 1 to 3 and the case failed in seeds 1 and 2. In every acquired search of the bench the first path sat at -1
-from the timing, the flat channel at 8 dB included. The Threshold subsection expects the lag
-before the path to become strong in about 3 % of those searches, so the bench's noise may raise
-that lag less often than the float model's. The release's search times are those of its own table
+and 3 of 300 in seeds 1 to 3 and the case failed in seeds 1 and 2.
+
+In every acquired search of the bench the first path sat at -1 from the timing, the flat channel
+at 8 dB included. The Threshold subsection expects the lag before the path to become strong in
+about 3 % of those searches, so the bench's noise may raise that lag less often than the float
+model's. The release's search times are those of its own table
 (106 to 109 and 233 to 236).
 
 The bench also prints the normalized strong-lag metric S * 256 / (E * 572) at the peak, taken
