@@ -150,7 +150,9 @@ Units
 -----
 
 Measured by ``make synth-units`` on a clean clone, except the scheduler row, which comes from a
-run in a work tree on the same RTL. The tracking and register file rows come from ``make
+run in a work tree on the same RTL, and the acquisition pool rows, which come from a work tree
+with the strong-lag search of the acquisition section and its cold searches ranked by M. The
+tracking and register file rows come from ``make
 synth-units SYN_UNIT_FILTER="track regs"`` on the RTL with LLR erasure and the two register stages
 above together, and the demapper row from ``make synth-units SYN_UNIT_FILTER=out`` on the RTL with
 LLR erasure. The release figures of those units were +51 / +108 ps (tracking), +260 / +325 ps (demapper),
@@ -221,18 +223,18 @@ straight from a register. ``blx_tracking`` builds the same netlist for both valu
      - +22
      - 0
    * - ``blx_acq_pool`` (single)
-     - 109,038
-     - 21,595
-     - 16,252
-     - +163
-     - +326
+     - 142,154
+     - 31,875
+     - 21,810
+     - +190
+     - +118
      - 0
    * - ``blx_acq_pool`` (diversity)
-     - 180,187
-     - 36,027
-     - 27,116
-     - +247
-     - +263
+     - 214,473
+     - 46,411
+     - 32,674
+     - +227
+     - +27
      - 0
    * - ``blx_tracking``
      - 56,549
@@ -295,6 +297,18 @@ Every unit meets. The worst endpoints of the FFT and the hop sequencer start at 
 NCO phase step from ``trk_fft_job``, and the hop sequencer's link registers from ``regs_hop_cmd``
 and ``init_busy``), which come from registers in the whole design.
 
+The four-lag window search added about 1,550 registers to each acquisition engine (the last four
+lags of every window, their metrics and cross terms, and the stages of the quarter test), which
+took the pool 20 percent over its release area in both builds. The strong-lag search adds about
+900 more per engine (the four lag metrics carried to the peak and kept there, and the stages of
+the hit test), 11 percent of the pool's area in the single build and 7 percent in the diversity
+build. In its first run, the gate that cleared the newest lag in front of the pair sum at a pass
+start missed by 5 ps in the diversity build. Clearing that lag while the engine is idle took the
+gate off the path, and the netlist slack went to +249 ps. The diversity pool's layout estimate
+was only +1 ps, but its layout met with +339 ps at the slow corner. Ranking cold searches by M
+carries M from the window stage to the peak and keeps it there, about 120 registers per engine,
+and leaves both builds meeting with +190 ps and +227 ps.
+
 Layout
 ------
 
@@ -322,9 +336,9 @@ run cannot show is the wiring and clock skew between units, which only a layout 
 design (443,000 cells in ``make synth-single``, not yet laid out) will check.
 
 Measured by ``make pnr`` with ``PNR_RUNS`` set to the sixteen unit runs below, each from the
-netlist of ``make synth-units`` and ``syn/blx_unit.sdc``, and from the same clones. The tracking
-and register file runs were laid out from the netlists of the release, before the register stages
-above, and have not been laid out again. A run passes when the
+netlist of ``make synth-units`` in the table above and ``syn/blx_unit.sdc``, and from the same
+clones or work trees. The acquisition pool rows here and under Equivalence are from its netlists
+before cold searches were ranked by M, and have not been run again since. A run passes when the
 flow reaches GDS with every signal net routed, no DRC violation left by the router, and no
 negative setup or hold slack at the slow (WC) or fast (BC) corner. Slacks are in ps after
 extraction, over all paths, ports included. The equalizer rows come from ``make pnr
@@ -379,16 +393,16 @@ and +288.6 / +44.5 / +953.9 / +24.8 ps (diversity).
      - 25.3
    * - ``blx_acq_pool`` (single)
      - pass
-     - 174.6
-     - 86.1
-     - 418.6
-     - 22.6
+     - 252.9
+     - 80.9
+     - 397.6
+     - 23.7
    * - ``blx_acq_pool`` (diversity)
      - pass
-     - 312.6
-     - 79.1
-     - 410.6
-     - 21.2
+     - 339.3
+     - 78.8
+     - 421.6
+     - 19.4
    * - ``blx_tracking``
      - pass
      - 94.7
@@ -520,11 +534,11 @@ runs with LLR erasure, and both took 110 s in the release.
      - free
    * - ``blx_acq_pool`` (single)
      - pass
-     - 134
+     - 365
      - dont_care
    * - ``blx_acq_pool`` (diversity)
      - pass
-     - 189
+     - 433
      - dont_care
    * - ``blx_tracking``
      - pass
@@ -563,7 +577,7 @@ Every routed netlist is equal to its RTL. The tracking and register file rows co
 equiv`` with ``EQ_RUNS`` set to the four layouts of the RTL with erasure and the register stages
 named in the layout section (the diversity run of tracking took 47 s), and the demapper row from
 the erasure layout of the demapper. The diversity acquisition pool, the largest unit at
-180,000 cells, needs the longest. The acquisition pool, hop sequencer, FFT and equalizer hold
+213,000 cells, needs the longest. The acquisition pool, hop sequencer, FFT and equalizer hold
 ``'x`` constants or reads past the end of an array, so they are checked with ``dont_care``. The
 scheduler's granted link selects its counts from the build's own links, so its reference has no
 x and it is checked with ``free``. The sample buffer's 32 macros are compared at their pins. As a

@@ -103,9 +103,12 @@ relies on.
 
 Offsets are taken against the slot that the receiver schedules. The transmitter runs its own copy
 of the timebase (hop generator, drift filter and slot lengths) and starts hop h at the scheduled
-base plus the hop's offset. The drift filter needs each hop's search outcome, which is read from
-the acq_miss flag of the hop's first packet. When that packet is still held up at the output near
-the apply point, the outcome of the model's search is used instead.
+base plus the hop's offset. The drift filter needs each hop's search outcome. The search may
+report any timing that holds every path at -1 to +2, so the timing is taken from the model's
+search of the hop, and so are the close positions of its symbols, the windows by which a drop is
+judged and the start of every latency count. Without the model only the hit or miss is known,
+from the acq_miss flag of the hop's first packet, and the sent offset stands in for the timing.
+Tests that follow the search's timing therefore run with the model.
 
 The channel follows accepted retunes. A stream carries only the signal on the frequency its link
 was last tuned to, so a symbol sent before a retune is received whole and one sent after a late
@@ -118,8 +121,9 @@ stimulus ends at position 380 of its last hop. That point lies between the close
 and the earliest close of symbol 7 at any offset, so the set of closed symbols is known whatever
 offset the search found. Streams of links that are not running carry noise.
 
-Every start first writes CFG with the search threshold of 113 that the acquisition section uses
-for tests, because a start copies the shadow settings into the first hop.
+Every start first writes CFG with the search threshold, because a start copies the shadow
+settings into the first hop. The testbench's default is 124, the value that the acquisition
+section gives for tests and as the reset value. The release used 113.
 
 Settings writes and commands
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -374,10 +378,13 @@ format of the equalizer section predicts, in Q10.6,
 with H_a the channel normalized to the first path, 32/24 the ratio of all bins to used bins, and
 the second term the noise that the interpolation carries from the four pilots into data bin j.
 The data bins next to the null must stay under 4 times this value, and the mean CSI of the bins 8
-or more bins away must be at least 4 times the mean next to the null. Two paths of equal strength
-halve the normalized sync metric, which then lies close to the search threshold, so this test
-counts the misses instead of failing on them. The transmitter follows the search outcomes of the
+or more bins away must be at least 4 times the mean next to the null. Every hop received whole
+must be acquired, and each miss is listed. The transmitter follows the search outcomes of the
 model, because the search may lock to either path.
+
+The acq_multipath test gives the same channel to every link of the build at the fastest input
+rate, for at least 200 hops, and holds the search to the acquisition targets over two equal paths.
+Its rules and figures are in the Verification subsection of the acquisition section.
 
 The smoothing test after a cold search picks its stimulus first. It draws seeds for a spare
 transmitter with the link's number and next session, runs the model's search on the sync window
@@ -402,7 +409,7 @@ evm         the design's equalized bins against the float model, 16,800 bins, at
             most 0.5 dB worse. Both builds.                                        target
 pilot_null  a pilot in a 43 dB null on every hop, 16-QAM. Packets and bins against a pilot in a
             the model, CSI next to the null under its bound and under the far      deep null
-            bins' mean. Both builds.
+            bins' mean, every hop acquired. Both builds.
 smooth_cold a cold search that leaves about 2 kHz, smoothing off, at shift 4 and   equalizer,
             at shift 7, wrong signs compared symbol by symbol.                     smoothing
 blend       share of symbols blended at 8, 15 and 30 dB, every equalized symbol    smoothing
@@ -487,11 +494,18 @@ skew_one      diversity build, two links whose antenna B carries the signal one 
               must be acquired and every packet must equal the model's.
 late_symbol   one link with offset +16 on its second and third hop, the RF model   S1
               accepting every request at once, and gain_a changed in the second
-              hop. Data symbol 13 of both hops is processed, equals the model and
-              has at most 2 wrong signs, so the retune came after its last sample.
+              hop. Both hops get the timing +16, and data symbol 13 of both is
+              processed, equals the model and has at most 2 wrong signs, so the
+              retune came after its last sample.
 acq           every link for 63 hops at 8 dB with offsets drawn per hop within     acquisition
-              +-16 samples and CFO within +-20 kHz, no model. At least 2,000 hops  target, R11
-              searched, misses listed, hit rate at least 99 %.
+              +-16 samples and CFO within +-20 kHz, with the model. At least 2,000 target, R11
+              hops searched, misses listed, hit rate at least 99 %.
+acq_multipath every link for 8 hops (15 in the diversity build) over the channel   acquisition
+              of the pilot-null test at 30 dB and threshold 124. At least 200      over
+              hops, misses listed and at most 1 %, the CFO of every hit listed, no multipath,
+              cold hit on a wrong subcarrier, and data symbols 0 to 2 of every     L1
+              acquired hop within 1 dB of the hop's later ones in EVM. Both
+              builds.
 random        every link for eight hops or more, started at random points, at 64   invariants,
               to 72 cycles a sample and 24 to 30 dB, a fifth of them noise only.   R2, R3, R7,
               In each hop a link may write new settings of every group, cold       shadow apply,
@@ -743,7 +757,7 @@ time, on the design with erasure and the reset shifts t = 4 and b = 3. Every pac
 equalized bin with its erased mark was identical to the model's in every line, and ERASE_COUNT
 and the burst cause agreed with the model in each. Where a line fails, the table says so.
 
-================================================ ============================== =======================
+================================================ ============================== ================
 measure (line)                                   single build                   diversity build
 ================================================ ============================== ==============================
 clean bins erased at 8 dB, reset shifts          QPSK 0 of 10,640, 16-QAM 0 of  QPSK 0 of 10,640, 16-QAM 0 of
@@ -935,3 +949,64 @@ which runs as a process of its own. From the 615 CPU seconds a model, the two to
 would be ready in about 4 minutes on five idle slots, which leaves the latency sweeps (about 410
 CPU seconds each) well inside the half hour, but that was not measured. The CI script keeps five eighths of the cores for
 coverage, because coverage still has the most CPU time of the steps.
+=======
+Acquisition with the strong-lag search
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The acquisition figures of the strong-lag search, and those of release 1.0 beside them, are in
+the Verification subsection of the acquisition section. The lines that this search touches were
+run with ``make test TEST=<line>``, two or three at a time, at the testbench's threshold of 124,
+the testbench following the timing of the model's search. The figures below are those of the
+search with cold searches ranked by M. Every equalized symbol and every packet was equal to the
+model's, and the pool bench's results were equal to the model's in every field.
+
+====================== ======= ============================================================
+line                   result  outcome
+====================== ======= ============================================================
+acq_pool (unit)        pass    four runs, with the figures of the acquisition section,
+                               among them 300 of 300 cold searches with an echo two
+                               samples late acquired in rounds 0 and 1 of every seed
+ref_model (unit)       pass    three seeds, every hop at exactly the timing that the
+                               acquisition section gives for its channel (first path at -1,
+                               or 0 at +16), and the float model within its EVM margin
+top_acq_8db            pass    2,016 of 2,016 hops acquired at 8 dB (100 %)
+top_acq_multipath      fail    254 of 256 hops acquired (99.22 %), both misses warm at
+                               offset +16 with the second path past the span, and 136 of
+                               254 hops fail the L1 check
+top_acq_multipath_div  fail    238 of 240 hops acquired (99.17 %), and 153 of 238 hops fail
+                               the L1 check
+top_full_load          pass    96 first data symbols equalized, worst latency 1,113 cycles,
+                               no wrong sign in 64,400
+top_full_load_div      pass    48 first data symbols equalized, worst latency 1,117 cycles,
+                               no wrong sign in 22,400
+top_load               pass    no wrong sign in 35,280, link 11's 49 packets identical alone
+                               and under load
+top_e2e                pass    no miss, no wrong sign in 3,360
+top_evm                pass    -25.79 dB for the design, -25.82 dB for the float model
+top_pilot_null,        pass    0 of 16 hops missed in each build, 10 and 8 wrong signs of
+top_pilot_null_div             16,800
+====================== ======= ============================================================
+
+Before cold searches were ranked by M, top_full_load failed on link 27's first hop (offset 7,
+echo 0.49 two samples late, CFO -11.3 kHz, cold round 0). Hypothesis -1 left 36.7 kHz after
+derotation, which lifted the echo's lag to a quarter of its window, and S of that hypothesis beat
+S of hypothesis 0. The angle test then rejected the peak, so the search missed where hypothesis 0
+would have hit. The pool bench's cold case with an echo two samples late reproduces it, and
+missed 8, 6 and 3 of 300 searches of round 0 in seeds 1 to 3 with that ranking. Ranked by M,
+both pass. The lines print each miss with the model's search, and +ACQ_DEBUG prints the model's
+largest S (warm) or M (cold) per hypothesis and the peak's lags and limits.
+
+The L1 check still fails in top_acq_multipath and top_acq_multipath_div, on more than half of
+the acquired hops, as it did on the release. Its failures follow the CFO that the search leaves,
+as the acquisition section shows. Two equal paths at +16 and +17 with the null on pilot -4 or +4
+still miss their warm search, two hops in each build. That is inside the 1 % allowed in these
+draws. With S ranking the single build missed a third such hop, a cold search that M now
+acquires, and failed the limit, so another draw can fail it. One cold search of top_acq_multipath at +16 now hits on hypothesis -1 and leaves
+-4,272 Hz, the worst CFO of the run, which is inside the half subcarrier the line allows.
+
+top_e2e_div, top_evm_div, top_late_symbol and top_latency_div passed with S ranking in cold
+searches (no miss and no wrong sign, -29.83 dB against -29.87 dB for the float model, timing +16
+for both hops at +16, and a lone-link latency of 187 cycles) and were not run again. Of the
+other lines that the testbench's timing change touches, top_smooth_cold, top_stall, top_cold and
+top_random_1 passed with S ranking and were not run again either. The rest were not run with the
+strong-lag search.

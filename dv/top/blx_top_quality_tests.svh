@@ -364,9 +364,6 @@ class blx_quality_test extends blx_load_test;
       bit [COUNT_W-1:0] boundary;
       bit [HOP_W-1:0] hop;
       bit [SEED_W-1:0] seed;
-      // Two paths of equal strength halve the normalized sync metric, which then lies close to
-      // the search threshold, so misses are counted here rather than failed
-      env.links[cfg.run_links[i]].expect_misses = 1;
       settings = tx(cfg.run_links[i]).cfg_shadow;
       settings.mod16 = 1'b1;
       write_shadow(cfg.run_links[i], settings);
@@ -453,7 +450,11 @@ class blx_quality_test extends blx_load_test;
         hop = link.hops[h];
         if (!hop.outcome_seen || !hop.whole()) continue;
         hops++;
-        if (hop.acq_miss) misses++;
+        if (hop.acq_miss) begin
+          misses++;
+          $display("[test] miss: link %0d hop %0d (index %0d), offset %0d, null on pilot %0d",
+                   link.link, hop.slot.hop, h, hop.offset, null_pilot[link.link][hop.index]);
+        end
       end
     end
     $display("[test] %0d symbols with a pilot in a %0.1f dB null, per-bin SNR %0.0f, %0d of %0d hops missed their search",
@@ -477,6 +478,7 @@ class blx_quality_test extends blx_load_test;
       fail($sformatf("only %0d symbols with a pilot in a null were acquired whole, the figure needs %0d",
                      symbols, NULL_SYMBOLS_MIN));
     if (over_bound > 5) fail($sformatf("%0d bins next to the null over their bound", over_bound));
+    if (misses > 0) fail($sformatf("%0d of %0d hops missed their search", misses, hops));
   endtask
 
   // Noise the interpolation carries from four pilots into data bin j, over s2
@@ -592,7 +594,7 @@ class blx_quality_test extends blx_load_test;
       grant.threshold = 8'(cfg.acq_threshold);
       grant.intact = 1'b1;
       result = blx_ref_acq::search(grant, window, cfg.num_antennas);
-      if (!result.hit || int'($signed(result.offset)) != spare.hops[0].offset) continue;
+      if (!result.hit || !spare.holds_paths(spare.hops[0], int'($signed(result.offset)))) continue;
       cfo_norm = blx_ref_freq::fold(result, 0);
       error_hz = blx_ref_freq::cfo_hz(cfo_norm, freq) - spare.hop_cfo_hz(spare.hops[0]);
       if (abs_real(error_hz) >= COLD_ERROR_MIN_HZ && abs_real(error_hz) <= COLD_ERROR_MAX_HZ) begin

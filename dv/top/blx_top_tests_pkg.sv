@@ -8,6 +8,7 @@ package blx_top_tests_pkg;
   typedef class blx_quality_test;
   typedef class blx_blend_test;
   typedef class blx_erasure_test;
+  typedef class blx_acq_test;
 
   // Knobs each test starts from, before plusargs override them
   function automatic void apply_test_defaults(blx_tb_cfg cfg);
@@ -35,7 +36,8 @@ package blx_top_tests_pkg;
       "shadow": cfg.hops = 5;
       "multi": cfg.num_run_links = 4;
       "smooth": cfg.hops = 4;
-      "load", "full_load", "overflow", "stall", "stop", "cold", "acq", "random", "erase_load": begin
+      "load", "full_load", "overflow", "stall", "stop", "cold", "acq", "acq_multipath", "random",
+          "erase_load": begin
         cfg.num_run_links = cfg.num_links;
         cfg.hops = 3;
         cfg.period_min = MIN_CYCLES_PER_SAMPLE;
@@ -66,6 +68,7 @@ package blx_top_tests_pkg;
             cfg.follow_drops = 1;
             cfg.gap_pct = 10;
           end
+          "acq_multipath": cfg.common_offsets = 0;
           "acq": begin
             cfg.common_offsets = 0;
             cfg.snr_db = 8.0;
@@ -311,6 +314,7 @@ package blx_top_tests_pkg;
         "blend": blx_blend_test::run_in(env, errors);
         "erase_clean", "erase_tone", "erase_burst", "erase_enable", "erase_load":
         blx_erasure_test::run_in(env, errors);
+        "acq_multipath": blx_acq_test::run_in(env, errors);
         default: $fatal(1, "unknown test %s", cfg.test_name);
       endcase
       finish();
@@ -500,7 +504,8 @@ package blx_top_tests_pkg;
             fail($sformatf("lone link: %s", packet.describe()));
             continue;
           end
-          close_pos = DATA0_LAST_POS + SYMBOL_LEN * symbol + (packet.user.acq_miss ? 0 : hop.offset);
+          close_pos = DATA0_LAST_POS + SYMBOL_LEN * symbol +
+              (packet.user.acq_miss ? 0 : tx.receiver_offset(hop));
           close_cycle = env.scoreboard.reach_cycle(tx, hop, close_pos);
           latency = int'(packet.last_cycle - close_cycle);
           phase = -1;
@@ -841,6 +846,7 @@ package blx_top_tests_pkg;
   `include "blx_top_quality_tests.svh"
   `include "blx_top_blend_tests.svh"
   `include "blx_top_erasure_tests.svh"
+  `include "blx_top_acq_tests.svh"
   `include "blx_top_corner_tests.svh"
   `include "blx_top_random_tests.svh"
 endpackage

@@ -26,6 +26,9 @@ SYNC_WIN_FIRST = 32
 SYNC_WIN_LAST = 95
 DATA0_LAST = 119
 MAX_OFFSET = 16
+WINDOW_BEFORE = 1
+WINDOW_LAGS = 4
+PAIR_FACTOR = 19.0 / 16.0
 NOISE_FLOOR = 64.0
 STEP_MAGNITUDE_MIN = 4096.0
 STEADY_COS = np.cos(np.radians(3.0))
@@ -145,27 +148,50 @@ class Hop:
 
 
 def search(windows, hop, carried_cfo):
-    """Split-body correlation at the 33 lags of one or three passes, summed over antennas."""
+    """Split-body correlation at the 33 lags of one or three passes, summed over antennas. In
+    every window of the four lags T - 1 to T + 2 the lags that hold a quarter of the window's
+    metric are strong. A warm search takes the window with the largest sum of strong lags, and a
+    cold one the window with the largest sum of all four lags over every pass. The timing puts
+    the first strong lag at -1 (at most +16), and the cross term takes the strong lags. It hits
+    when a strong lag passes the single-lag limit or the strong lags over half the pair limit
+    together pass the pair limit."""
     gain = hop.settings.gain / 256.0
     index = np.arange(windows.shape[1])
     passes = [COLD_ORDER[(3 * (hop.cold_round if hop.cold_round <= 2 else 0) + p) % 5]
               for p in range(3)] if hop.cold else [0]
-    peak = (-1.0, 0, 0, 0.0)
+    lags = np.arange(-MAX_OFFSET, MAX_OFFSET + 1)
+    peak = (-1.0, 0, 0, 0.0, None)
+    peak_rank = -1.0
     energy = None
     for hypothesis in passes:
         step = hypothesis / 32.0 if hop.cold else carried_cfo * carrier_hz(hop.freq) / SAMPLE_RATE
         samples = windows * gain * np.exp(-2j * np.pi * step * index)
         if energy is None:
             energy = float(np.sum(np.abs(samples) ** 2))
-        for lag in range(-MAX_OFFSET, MAX_OFFSET + 1):
+        lag_metric = np.zeros(len(lags) + WINDOW_LAGS)
+        lag_cross = np.zeros(len(lags) + WINDOW_LAGS, dtype=complex)
+        for i, lag in enumerate(lags):
             first = samples[:, 16 + lag:32 + lag] @ np.conj(REFERENCE[:16])
             second = samples[:, 32 + lag:48 + lag] @ np.conj(REFERENCE[16:])
-            metric = float(np.sum(np.abs(first) ** 2 + np.abs(second) ** 2))
-            if metric > peak[0]:
-                peak = (metric, lag, hypothesis, np.sum(second * np.conj(first)))
-    metric, lag, hypothesis, cross = peak
+            lag_metric[i + WINDOW_BEFORE] = float(np.sum(np.abs(first) ** 2 + np.abs(second) ** 2))
+            lag_cross[i + WINDOW_BEFORE] = np.sum(second * np.conj(first))
+        # Lags outside -16 to +16 stay zero
+        for i, start in enumerate(lags):
+            window = lag_metric[i:i + WINDOW_LAGS]
+            strong = 4.0 * window >= np.sum(window)
+            metric = float(np.sum(window[strong]))
+            rank = float(np.sum(window)) if hop.cold else metric
+            if rank > peak_rank:
+                peak_rank = rank
+                timing = min(int(start) + int(np.argmax(strong)), MAX_OFFSET)
+                cross = np.sum(lag_cross[i:i + WINDOW_LAGS][strong])
+                peak = (metric, timing, hypothesis, cross, window[strong])
+    metric, timing, hypothesis, cross, strong_lags = peak
     angle = np.angle(cross) / (2 * np.pi)
-    hit = metric / (energy * REFERENCE_ENERGY) > hop.settings.threshold / 1024.0
+    lag_limit = energy * REFERENCE_ENERGY * hop.settings.threshold / 1024.0
+    pair_limit = lag_limit * PAIR_FACTOR
+    counted = strong_lags[2.0 * strong_lags >= pair_limit]
+    hit = bool(np.any(strong_lags > lag_limit)) or float(np.sum(counted)) > pair_limit
     if hop.cold and abs(angle) > 0.375:
         hit = False
     residual = (angle - REFERENCE_ANGLE) / HALF_DISTANCE
@@ -173,7 +199,7 @@ def search(windows, hop, carried_cfo):
         cfo = (hypothesis / 32.0 + residual) * SAMPLE_RATE / carrier_hz(hop.freq)
     else:
         cfo = carried_cfo + residual * SAMPLE_RATE / carrier_hz(hop.freq)
-    return hit, lag if hit else 0, cfo
+    return hit, timing if hit else 0, cfo
 
 
 class Link:

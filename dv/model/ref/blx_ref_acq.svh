@@ -1,4 +1,5 @@
-// Acquisition search: split-body correlation over 33 lags, peak, threshold and residual CFO
+// Acquisition search: split-body correlation over 33 lags, strong lags of four-lag windows,
+// peak (by S warm, by M cold), hit test and residual CFO
 
 class blx_ref_acq;
   localparam int HALF_LEN = 16;
@@ -6,6 +7,11 @@ class blx_ref_acq;
   localparam int ANGLE_LIMIT = 24576;
   localparam int COLD_PASSES = 3;
   localparam int CFO_SCALE_SHIFT = 10;
+  localparam int WINDOW_BEFORE = 1;
+  localparam int WINDOW_LAGS = 4;
+  localparam int CROSS_SHIFT_MAX = 17;
+  localparam int THRESHOLD_SHIFT = 18;
+  localparam int METRIC_SHIFT = 19;
 
   static blx_ref_cint_t body[FFT_LEN];
   static longint body_energy;
@@ -98,10 +104,16 @@ class blx_ref_acq;
       input int num_antennas);
     blx_search_result_t result;
     longint energy;
+    longint peak_rank;
     longint peak_metric;
     int peak_lag;
     int peak_hypothesis;
     blx_ref_cint_t peak_cross;
+    longint peak_lags[WINDOW_LAGS];
+    bit peak_strong[WINDOW_LAGS];
+    longint lag_limit;
+    longint pair_limit;
+    longint pair_metric;
     int passes;
     longint angle;
     longint residual;
@@ -110,13 +122,22 @@ class blx_ref_acq;
 
     passes = grant.cold ? COLD_PASSES : 1;
     energy = 0;
-    peak_metric = -1;
+    peak_rank = -1;
+    peak_metric = 0;
     peak_lag = 0;
     peak_hypothesis = 0;
     peak_cross = ref_cint(0, 0);
+    foreach (peak_lags[k]) begin
+      peak_lags[k] = 0;
+      peak_strong[k] = 0;
+    end
 
     for (int pass = 0; pass < passes; pass++) begin
+      longint pass_rank;
+      int pass_timing;
       blx_ref_cint_t y[MAX_ANTENNAS][SYNC_WIN_LEN];
+      longint lag_metric[2*MAX_OFFSET+1];
+      blx_ref_cint_t lag_cross[2*MAX_OFFSET+1];
       longint inc;
       int hypothesis;
       hypothesis = grant.cold ? cold_hypothesis(int'(grant.cold_round), pass) : 0;
@@ -133,12 +154,10 @@ class blx_ref_acq;
         end
       end
 
-      // Lags in arrival order
+      // Lag metrics and cross terms, zero outside -16 to +16
       for (int lag = -MAX_OFFSET; lag <= MAX_OFFSET; lag++) begin
-        longint metric;
-        blx_ref_cint_t cross_term;
-        metric = 0;
-        cross_term = ref_cint(0, 0);
+        lag_metric[lag+MAX_OFFSET] = 0;
+        lag_cross[lag+MAX_OFFSET]  = ref_cint(0, 0);
         for (int a = 0; a < num_antennas; a++) begin
           blx_ref_cint_t first;
           blx_ref_cint_t second;
@@ -153,29 +172,81 @@ class blx_ref_acq;
             second.re += product.re;
             second.im += product.im;
           end
-          first  = ref_cint(first.re >>> CORR_SHIFT, first.im >>> CORR_SHIFT);
+          first = ref_cint(first.re >>> CORR_SHIFT, first.im >>> CORR_SHIFT);
           second = ref_cint(second.re >>> CORR_SHIFT, second.im >>> CORR_SHIFT);
-          metric += first.re * first.re + first.im * first.im + second.re * second.re +
-              second.im * second.im;
+          lag_metric[lag+MAX_OFFSET] += first.re * first.re + first.im * first.im +
+              second.re * second.re + second.im * second.im;
           product = ref_cmul_conj(second, first);
-          cross_term.re += product.re;
-          cross_term.im += product.im;
-        end
-        if (metric > peak_metric) begin
-          peak_metric = metric;
-          peak_lag = lag;
-          peak_hypothesis = hypothesis;
-          peak_cross = cross_term;
+          lag_cross[lag+MAX_OFFSET].re += product.re;
+          lag_cross[lag+MAX_OFFSET].im += product.im;
         end
       end
+
+      // Windows of lags T - 1 to T + 2, earliest first. A lag is strong when it holds a quarter
+      // of its window's metric, and the strong lags give S, X and the timing.
+      for (int window_start = -MAX_OFFSET; window_start <= MAX_OFFSET; window_start++) begin
+        longint lags[WINDOW_LAGS];
+        blx_ref_cint_t crosses[WINDOW_LAGS];
+        bit strong_lag[WINDOW_LAGS];
+        longint window_metric;
+        longint strong_metric;
+        longint rank;
+        blx_ref_cint_t cross_term;
+        int first_strong;
+        int timing;
+        window_metric = 0;
+        for (int k = 0; k < WINDOW_LAGS; k++) begin
+          int lag;
+          lag = window_start - WINDOW_BEFORE + k;
+          lags[k] = 0;
+          crosses[k] = ref_cint(0, 0);
+          if (lag >= -MAX_OFFSET && lag <= MAX_OFFSET) begin
+            lags[k] = lag_metric[lag+MAX_OFFSET];
+            crosses[k] = lag_cross[lag+MAX_OFFSET];
+          end
+          window_metric += lags[k];
+        end
+        strong_metric = 0;
+        cross_term = ref_cint(0, 0);
+        first_strong = -1;
+        for (int k = 0; k < WINDOW_LAGS; k++) begin
+          strong_lag[k] = 4 * lags[k] >= window_metric;
+          if (!strong_lag[k]) continue;
+          if (first_strong < 0) first_strong = k;
+          strong_metric += lags[k];
+          cross_term.re += crosses[k].re;
+          cross_term.im += crosses[k].im;
+        end
+        timing = window_start + first_strong;
+        if (timing > MAX_OFFSET) timing = MAX_OFFSET;
+
+        // Warm searches rank windows by S, cold ones by M over every pass
+        rank = grant.cold ? window_metric : strong_metric;
+        if (window_start == -MAX_OFFSET || rank > pass_rank) begin
+          pass_rank = rank;
+          pass_timing = timing;
+        end
+        if (rank > peak_rank) begin
+          peak_rank = rank;
+          peak_metric = strong_metric;
+          peak_lag = timing;
+          peak_hypothesis = hypothesis;
+          peak_cross = cross_term;
+          peak_lags = lags;
+          peak_strong = strong_lag;
+        end
+      end
+      if ($test$plusargs("ACQ_DEBUG"))
+        $display("[acq] link %0d hop %0d hypothesis %0d: largest %s %0d at timing %0d", grant.link,
+                 grant.hop, hypothesis, grant.cold ? "M" : "S", pass_rank, pass_timing);
     end
 
-    // Angle of the peak's cross_term term, both parts brought into 18 bits
+    // Angle of the peak's window cross term, both parts brought into 18 bits
     begin
       int shift;
       longint magnitude;
       shift = 0;
-      while (shift < 15 && (ref_sbitlen(
+      while (shift < CROSS_SHIFT_MAX && (ref_sbitlen(
           peak_cross.re >>> shift
       ) > 17 || ref_sbitlen(
           peak_cross.im >>> shift
@@ -187,9 +258,29 @@ class blx_ref_acq;
     // The reference's own angle comes off before scaling, the cold limit applies before that
     residual = ((angle - angle_bias) * cfo_scale + (longint'(1) <<< (CFO_SCALE_SHIFT - 1))) >>>
         CFO_SCALE_SHIFT;
-    hit = peak_metric > ((energy * longint'(grant.threshold) * body_energy) >>> 18);
+    // A strong lag over the single-lag limit, or the strong lags over half the pair limit
+    // together over the pair limit
+    lag_limit = (energy * longint'(grant.threshold) * body_energy) >>> THRESHOLD_SHIFT;
+    pair_limit = lag_limit + (lag_limit >>> 3) + (lag_limit >>> 4);
+    pair_metric = 0;
+    hit = 0;
+    for (int k = 0; k < WINDOW_LAGS; k++) begin
+      if (!peak_strong[k]) continue;
+      if (peak_lags[k] > lag_limit) hit = 1;
+      if (2 * peak_lags[k] >= pair_limit) pair_metric += peak_lags[k];
+    end
+    if (pair_metric > pair_limit) hit = 1;
     if (grant.cold && (angle > ANGLE_LIMIT || angle < -ANGLE_LIMIT)) hit = 0;
     if (!grant.intact) hit = 0;
+
+    // Peak and limits of every search with +ACQ_DEBUG
+    if ($test$plusargs("ACQ_DEBUG"))
+      $display(
+          "[acq] link %0d hop %0d %s: timing %0d pass %0d, lags %0d %0d %0d %0d strong %b%b%b%b, lag limit %0d, pair limit %0d, pair sum %0d, angle %0d, intact %0d, hit %0d",
+          grant.link, grant.hop, grant.cold ? "cold" : "warm", peak_lag, peak_hypothesis,
+          peak_lags[0], peak_lags[1], peak_lags[2], peak_lags[3], peak_strong[0], peak_strong[1],
+          peak_strong[2], peak_strong[3], lag_limit, pair_limit, pair_metric, angle, grant.intact,
+          hit);
 
     result = '0;
     result.link = grant.link;
@@ -201,7 +292,7 @@ class blx_ref_acq;
     result.offset = hit ? OFFSET_W'(peak_lag) : '0;
     result.int_cfo = (hit && grant.cold) ? HYP_W'(peak_hypothesis) : '0;
     result.residual_inc = hit ? PHASE_W'(residual) : '0;
-    result.metric = METRIC_W'(peak_metric >>> 17);
+    result.metric = METRIC_W'(peak_metric >>> METRIC_SHIFT);
     return result;
   endfunction
 endclass

@@ -2,6 +2,7 @@
 module tb_acq_pool;
   import blx_pkg::*;
   import acq_tx_pkg::*;
+  import blx_ref_pkg::*;
 
   localparam int BUILDS = 2;
   localparam int CLIENTS = NUM_ENGINES * MAX_ANTENNAS;
@@ -9,11 +10,55 @@ module tb_acq_pool;
   localparam int DIVERSITY_SEARCHES = 200;
   localparam real CFO_TOLERANCE_HZ = 10.0e3;
   localparam real CFO_ACCURACY_HZ = 500.0;
+  localparam real SUBCARRIER_HZ = 48.0e3;
   localparam real CFO_MEAN_LIMIT_HZ = 30.0;
   localparam int SWEEP_STEPS = 41;
   localparam real SWEEP_SPAN_HZ = 40.0e3;
   localparam real DIRECTED_CFO_HZ[5] = '{-20.0e3, -7.0e3, 0.0, 7.0e3, 20.0e3};
-  localparam int DEFAULT_THRESHOLD = 113;
+  localparam int DEFAULT_THRESHOLD = 124;
+  localparam real THRESHOLD_SCALE = 1024.0;
+  localparam int BODY_ENERGY = 572;
+  localparam int METRIC_FIELD_SHIFT = 19;
+
+  // A timing is right when every path of the window lies at -1 to +2 samples from it
+  localparam int PATH_EARLY_MAX = 1;
+  localparam int PATH_LATE_MAX = 2;
+
+  // Search times of the acquisition section, from the grant to the valid result
+  localparam int WARM_CYCLES_MIN = 112;
+  localparam int WARM_CYCLES_MAX = 115;
+  localparam int COLD_CYCLES_MIN = 240;
+  localparam int COLD_CYCLES_MAX = 243;
+
+  // Two equal paths at 30 dB, paths 1, 2 and 3 samples apart
+  localparam int EQUAL_PATH_SEARCHES = 200;
+  localparam real EQUAL_PATH_SNR_DB = 30.0;
+
+  // Echoes of 0.33 and 0.5 one and two samples late at 20 dB, and two equal paths at each end of
+  // the search span at 30 dB
+  localparam int ECHO_SEARCHES = 50;
+  localparam real ECHO_GAIN[2] = '{0.33, 0.5};
+  localparam int EDGE_SEARCHES = 50;
+
+  // Cold searches at 30 dB with an echo of 0.3 to 0.5 two samples late, in each cold round.
+  // Rounds 0 and 1 test hypothesis 0, which is the right one for every CFO within +-20 kHz.
+  localparam int COLD_ECHO_SEARCHES = 300;
+  localparam int COLD_ECHO_DELAY = 2;
+  localparam real COLD_ECHO_GAIN_MIN = 0.3;
+  localparam real COLD_ECHO_GAIN_MAX = 0.5;
+  localparam int COLD_ROUNDS = 3;
+
+  // Noise-only windows at the signal's own level, so the metric field resolves the peak
+  localparam int NOISE_SEARCHES = 2000;
+  localparam int NOISE_COLD_SEARCHES = 1000;
+  localparam int NOISE_DIVERSITY_SEARCHES = 500;
+  localparam real NOISE_SNR_DB = 0.0;
+
+  // False hits of the release on the same windows over seeds 1 to 3: none of 6,000 warm, one of
+  // 3,000 cold and none of 1,500 in the diversity build. A run may not see more than that.
+  localparam int FALSE_HITS_WARM_MAX = 0;
+  localparam int FALSE_HITS_COLD_MAX = 1;
+  localparam int FALSE_HITS_DIVERSITY_MAX = 0;
   localparam int WATCHDOG_CYCLES = 2_000_000;
 
   logic   clk = 1'b0;
@@ -76,17 +121,28 @@ module tb_acq_pool;
 
   // Scoreboard state
   acq_case pending[int];
+  blx_search_t pending_grant[int];
+  int model_mismatches;
+  int latency_failures;
   longint grant_cycle[int];
   int checked[BUILDS];
   int acquired[BUILDS];
   int failures;
   int max_warm_latency;
   int max_cold_latency;
+  int min_warm_latency = 1 << 30;
+  int min_cold_latency = 1 << 30;
   int group_checked;
   int group_acquired;
   real group_error_sum;
   real group_error_square_sum;
   real group_error_max;
+  int group_hits;
+  int group_misplaced;
+  int group_first_early;
+  int group_wrong_int;
+  int group_wrong_cfo;
+  real group_norm[$];
   bit expect_acquired;
   int last_int_cfo;
   bit last_hit;
@@ -119,10 +175,72 @@ module tb_acq_pool;
     return real'(total) * SAMPLE_RATE / 16777216.0;
   endfunction
 
-  function automatic bit offset_allowed(acq_case c, int offset);
-    if (offset == c.lag) return 1'b1;
-    return c.antenna_skew == 1 && offset == c.lag + 1;
+  // Normalized strong-lag metric from the result's metric field and the window energy after the
+  // gain. The field drops 19 bits, so we take the middle of its step.
+  function automatic real normalized_metric(acq_case c, blx_search_result_t r);
+    real energy;
+    real scale;
+    energy = 0.0;
+    scale  = real'(c.gain) / 256.0;
+    for (int a = 0; a < c.num_antennas; a++) begin
+      for (int i = 0; i < WINDOW; i++) begin
+        real re;
+        real im;
+        re = scale * real'($signed(c.window[a][i][11:0]));
+        im = scale * real'($signed(c.window[a][i][23:12]));
+        energy += re * re + im * im;
+      end
+    end
+    if (energy <= 0.0) return 0.0;
+    return (real'(r.metric) + 0.5) * (2.0 ** METRIC_FIELD_SHIFT) * 256.0 /
+        (energy * real'(BODY_ENERGY));
   endfunction
+
+  // Integer CFO hypothesis closest to the CFO sent
+  function automatic int nearest_hypothesis(acq_case c);
+    return int'($floor(c.cfo_hz / SUBCARRIER_HZ + 0.5));
+  endfunction
+
+  // Every path on every antenna within the window's reach of the timing
+  function automatic bit offset_allowed(acq_case c, int offset);
+    int first;
+    int last;
+    first = c.lag;
+    last  = c.lag + (c.two_path ? c.path_delay : 0);
+    if (c.num_antennas == 2) last += c.antenna_skew;
+    return first >= offset - PATH_EARLY_MAX && last <= offset + PATH_LATE_MAX;
+  endfunction
+
+  // The result bit for bit against the reference model on the same window and grant
+  task automatic check_model(acq_case c, blx_search_t grant, blx_search_result_t r);
+    blx_ref_cint_t window[MAX_ANTENNAS][SYNC_WIN_LEN];
+    blx_search_result_t expected;
+    for (int a = 0; a < MAX_ANTENNAS; a++) begin
+      for (int i = 0; i < SYNC_WIN_LEN; i++) begin
+        window[a][i] = ref_unpack_iq(a < c.num_antennas ? c.window[a][i] : '0);
+      end
+    end
+    expected = blx_ref_acq::search(grant, window, c.num_antennas);
+    if (r != expected) begin
+      model_mismatches++;
+      if (model_mismatches <= 10)
+        $error(
+            "search %0d: hit %0d offset %0d int %0d residual %0d metric %0d, the model gives hit %0d offset %0d int %0d residual %0d metric %0d",
+            c.id,
+            r.hit,
+            int'(r.offset),
+            int'(r.int_cfo),
+            int'(r.residual_inc),
+            r.metric,
+            expected.hit,
+            int'(expected.offset),
+            int'(expected.int_cfo),
+            int'(expected.residual_inc),
+            expected.metric
+        );
+      failures++;
+    end
+  endtask
 
   task automatic check_result(int b, blx_search_result_t r);
     int key;
@@ -139,16 +257,36 @@ module tb_acq_pool;
     c = pending[key];
     latency = int'(cycle - grant_cycle[key]);
     pending.delete(key);
+    check_model(c, pending_grant[key], r);
+    pending_grant.delete(key);
     if (c.cold) begin
       if (latency > max_cold_latency) max_cold_latency = latency;
-      if (latency > COLD_SEARCH_CYCLES) begin
-        $error("cold search %0d took %0d cycles", c.id, latency);
+      if (latency < min_cold_latency) min_cold_latency = latency;
+      if (latency < COLD_CYCLES_MIN || latency > COLD_CYCLES_MAX) begin
+        latency_failures++;
+        if (latency_failures <= 10)
+          $error(
+              "cold search %0d took %0d cycles, not %0d to %0d",
+              c.id,
+              latency,
+              COLD_CYCLES_MIN,
+              COLD_CYCLES_MAX
+          );
         failures++;
       end
     end else begin
       if (latency > max_warm_latency) max_warm_latency = latency;
-      if (latency > WARM_SEARCH_CYCLES) begin
-        $error("warm search %0d took %0d cycles", c.id, latency);
+      if (latency < min_warm_latency) min_warm_latency = latency;
+      if (latency < WARM_CYCLES_MIN || latency > WARM_CYCLES_MAX) begin
+        latency_failures++;
+        if (latency_failures <= 10)
+          $error(
+              "warm search %0d took %0d cycles, not %0d to %0d",
+              c.id,
+              latency,
+              WARM_CYCLES_MIN,
+              WARM_CYCLES_MAX
+          );
         failures++;
       end
     end
@@ -167,6 +305,14 @@ module tb_acq_pool;
     last_cfo_error = error;
     checked[b]++;
     group_checked++;
+    if (r.hit) group_hits++;
+    if (r.hit && !c.noise_only && !offset_allowed(c, int'($signed(r.offset)))) group_misplaced++;
+    if (good && c.lag < 16 && int'($signed(r.offset)) != c.lag + 1) group_first_early++;
+    if (r.hit && !c.noise_only && c.cold && int'($signed(r.int_cfo)) != nearest_hypothesis(c))
+      group_wrong_int++;
+    if (r.hit && !c.noise_only && (error > CFO_TOLERANCE_HZ || error < -CFO_TOLERANCE_HZ))
+      group_wrong_cfo++;
+    group_norm.push_back(normalized_metric(c, r));
     if (good) begin
       acquired[b]++;
       group_acquired++;
@@ -175,11 +321,24 @@ module tb_acq_pool;
       if (error > group_error_max) group_error_max = error;
       if (-error > group_error_max) group_error_max = -error;
     end
-    if (good != expect_acquired || (!good && c.snr_db < 10.0)) begin
+    if (c.noise_only) begin
+      if (r.hit)
+        $display(
+            "FALSE HIT search %0d build %0d: cold %0d round %0d -> offset %0d int %0d metric %0d",
+            c.id,
+            b,
+            c.cold,
+            c.cold_round,
+            int'(r.offset),
+            int'(r.int_cfo),
+            r.metric
+        );
+    end else if (good != expect_acquired || (!good && c.snr_db < 10.0)) begin
       $display(
-          "%s search %0d build %0d: lag %0d cfo %0.0f Hz snr %0.1f dB cold %0d round %0d -> hit %0d offset %0d int %0d cfo error %0.0f Hz metric %0d",
-          good ? "UNEXPECTED HIT" : "MISS", c.id, b, c.lag, c.cfo_hz, c.snr_db, c.cold,
-          c.cold_round, r.hit, int'(r.offset), int'(r.int_cfo), error, r.metric);
+          "%s search %0d build %0d: lag %0d cfo %0.0f Hz snr %0.1f dB second path %0.2f at +%0d cold %0d round %0d -> hit %0d offset %0d int %0d cfo error %0.0f Hz metric %0d",
+          good ? "UNEXPECTED HIT" : "MISS", c.id, b, c.lag, c.cfo_hz, c.snr_db,
+          c.two_path ? c.path_gain : 0.0, c.two_path ? c.path_delay : 0, c.cold, c.cold_round,
+          r.hit, int'(r.offset), int'(r.int_cfo), error, r.metric);
     end
   endtask
 
@@ -234,6 +393,7 @@ module tb_acq_pool;
     grant[b].threshold = 8'(c.threshold);
     grant[b].cfo_norm = CFO_W'(c.cfo_norm);
     pending[key] = c;
+    pending_grant[key] = grant[b];
     grant_cycle[key] = cycle;
     @(negedge clk);
     grant_valid[b] = 1'b0;
@@ -268,6 +428,56 @@ module tb_acq_pool;
     group_error_sum = 0.0;
     group_error_square_sum = 0.0;
     group_error_max = 0.0;
+    group_hits = 0;
+    group_misplaced = 0;
+    group_first_early = 0;
+    group_wrong_int = 0;
+    group_wrong_cfo = 0;
+    group_norm.delete();
+  endtask
+
+  // Spread of the normalized peak metric over the group, against the threshold
+  task automatic show_metric_spread(string name);
+    real sorted[$];
+    real sum;
+    int  under;
+    sorted = group_norm;
+    sorted.sort();
+    if (sorted.size() == 0) return;
+    sum   = 0.0;
+    under = 0;
+    foreach (sorted[i]) begin
+      sum += sorted[i];
+      if (sorted[i] <= real'(DEFAULT_THRESHOLD) / THRESHOLD_SCALE) under++;
+    end
+    $display(
+        "%s: normalized metric over %0d searches: mean %0.4f, min %0.4f, 1st percentile %0.4f, median %0.4f, 99th percentile %0.4f, max %0.4f, %0d at or under %0.4f",
+        name, sorted.size(), sum / real'(sorted.size()), sorted[0], sorted[sorted.size()/100],
+        sorted[sorted.size()/2], sorted[(sorted.size()*99)/100], sorted[$], under,
+        real'(DEFAULT_THRESHOLD) / THRESHOLD_SCALE);
+  endtask
+
+  // Hits on windows of noise alone, warm or cold
+  task automatic measure_false_hits(string name, int build, int searches, bit cold, int limit);
+    acq_case c;
+    start_group();
+    expect_acquired = 1'b0;
+    for (int i = 0; i < searches; i++) begin
+      c = new_case(build, NOISE_SNR_DB, 0, 0.0);
+      c.noise_only = 1'b1;
+      c.cold = cold;
+      c.cold_round = i % 3;
+      run_search(c);
+    end
+    drain();
+    $display("%s: %0d false hits in %0d windows (%0.3f%%)", name, group_hits, group_checked,
+             100.0 * real'(group_hits) / real'(group_checked));
+    show_metric_spread(name);
+    if (group_hits > limit) begin
+      $error("%s: %0d false hits, the release saw at most %0d", name, group_hits, limit);
+      failures++;
+    end
+    expect_acquired = 1'b1;
   endtask
 
   task automatic expect_group(string name, int minimum);
@@ -280,8 +490,10 @@ module tb_acq_pool;
       mean = group_error_sum / real'(group_acquired);
       rms  = $sqrt(group_error_square_sum / real'(group_acquired));
     end
-    $display("%s: %0d of %0d acquired, CFO error mean %0.0f Hz, rms %0.0f Hz, largest %0.0f Hz",
-             name, group_acquired, group_checked, mean, rms, group_error_max);
+    $display(
+        "%s: %0d of %0d acquired, %0d hits with a path outside -1 to +2, %0d acquired with the first path not at -1, CFO error mean %0.0f Hz, rms %0.0f Hz, largest %0.0f Hz",
+        name, group_acquired, group_checked, group_misplaced, group_first_early, mean, rms,
+        group_error_max);
     if (group_acquired < minimum) begin
       $error("%s: %0d acquired, at least %0d expected", name, group_acquired, minimum);
       failures++;
@@ -441,11 +653,11 @@ module tb_acq_pool;
       run_search(c);
     end
     drain();
-    if (group_acquired != 0) begin
-      $error("noise alone acquired %0d times", group_acquired);
+    if (group_hits != 0) begin
+      $error("noise alone hit %0d times", group_hits);
       failures++;
     end
-    $display("noise only: %0d of %0d acquired", group_acquired, group_checked);
+    $display("noise only: %0d hits in %0d searches", group_hits, group_checked);
 
     // A clean window granted as no longer intact must miss
     start_group();
@@ -498,6 +710,7 @@ module tb_acq_pool;
       run_search(new_case(0, 8.0, $urandom_range(32) - 16, uniform(-20.0e3, 20.0e3)));
     end
     expect_group("8 dB, single build", (RANDOM_SEARCHES * 99 + 99) / 100);
+    show_metric_spread("8 dB, single build");
 
     // Low-SNR target, diversity build
     start_group();
@@ -505,6 +718,94 @@ module tb_acq_pool;
       run_search(new_case(1, 8.0, $urandom_range(32) - 16, uniform(-20.0e3, 20.0e3)));
     end
     expect_group("8 dB, diversity build", (DIVERSITY_SEARCHES * 99 + 99) / 100);
+    show_metric_spread("8 dB, diversity build");
+
+    // False hits on noise alone
+    measure_false_hits("noise only, warm, single build", 0, NOISE_SEARCHES, 1'b0,
+                       FALSE_HITS_WARM_MAX);
+    measure_false_hits("noise only, cold, single build", 0, NOISE_COLD_SEARCHES, 1'b1,
+                       FALSE_HITS_COLD_MAX);
+    measure_false_hits("noise only, warm, diversity build", 1, NOISE_DIVERSITY_SEARCHES, 1'b0,
+                       FALSE_HITS_DIVERSITY_MAX);
+
+    // Two equal paths, both inside the search span
+    for (int delay = 1; delay <= 3; delay++) begin
+      start_group();
+      for (int i = 0; i < EQUAL_PATH_SEARCHES; i++) begin
+        c = new_case(0, EQUAL_PATH_SNR_DB, $urandom_range(32 - delay) - 16,
+                     uniform(-20.0e3, 20.0e3));
+        c.two_path = 1'b1;
+        c.path_delay = delay;
+        c.path_gain = 1.0;
+        run_search(c);
+      end
+      expect_group($sformatf("two equal paths %0d apart at 30 dB", delay),
+                   (EQUAL_PATH_SEARCHES * 99 + 99) / 100);
+    end
+
+    // Echo of 0.33 or 0.5 one or two samples behind the main path
+    start_group();
+    foreach (ECHO_GAIN[g]) begin
+      for (int delay = 1; delay <= 2; delay++) begin
+        for (int i = 0; i < ECHO_SEARCHES; i++) begin
+          c = new_case(0, 20.0, $urandom_range(32 - delay) - 16, uniform(-20.0e3, 20.0e3));
+          c.two_path = 1'b1;
+          c.path_delay = delay;
+          c.path_gain = ECHO_GAIN[g];
+          run_search(c);
+        end
+      end
+    end
+    expect_group("echo 0.33 and 0.5, 1 and 2 samples late", 4 * ECHO_SEARCHES);
+
+    // Cold search with an echo two samples late, every round. A wrong hypothesis can gather the
+    // echo's lag into its strong-lag sum and win over the right one. Rounds 0 and 1 must acquire
+    // 99 %. Round 2 does not test hypothesis 0, so its searches may miss, but a hit must still
+    // give the right total CFO.
+    for (int round = 0; round < COLD_ROUNDS; round++) begin
+      start_group();
+      for (int i = 0; i < COLD_ECHO_SEARCHES; i++) begin
+        c = new_case(0, EQUAL_PATH_SNR_DB, $urandom_range(32 - COLD_ECHO_DELAY) - 16,
+                     uniform(-20.0e3, 20.0e3));
+        c.cold = 1'b1;
+        c.cold_round = round;
+        c.two_path = 1'b1;
+        c.path_delay = COLD_ECHO_DELAY;
+        c.path_gain = uniform(COLD_ECHO_GAIN_MIN, COLD_ECHO_GAIN_MAX);
+        run_search(c);
+      end
+      expect_group($sformatf("cold, echo 0.3 to 0.5 two samples late, round %0d", round),
+                   round < 2 ? (COLD_ECHO_SEARCHES * 99 + 99) / 100 : 0);
+      $display(
+          "cold, echo two samples late, round %0d: %0d misses, %0d hits on an integer CFO other than the nearest, %0d hits with the CFO more than %0.0f Hz off",
+          round, group_checked - group_hits, group_wrong_int, group_wrong_cfo, CFO_TOLERANCE_HZ);
+      if (group_wrong_cfo != 0 || group_misplaced != 0) begin
+        $error(
+            "cold, echo two samples late, round %0d: %0d hits with a wrong CFO, %0d with a path outside -1 to +2",
+            round, group_wrong_cfo, group_misplaced);
+        failures++;
+      end
+    end
+
+    // Two equal paths at -16 and -15, both searched, and at +16 and +17, where the second lies
+    // past the span. A hit must hold both paths. The hops at the top may miss.
+    for (int top = 0; top <= 1; top++) begin
+      start_group();
+      for (int i = 0; i < EDGE_SEARCHES; i++) begin
+        c = new_case(0, EQUAL_PATH_SNR_DB, top ? 16 : -16, uniform(-20.0e3, 20.0e3));
+        c.two_path = 1'b1;
+        c.path_delay = 1;
+        c.path_gain = 1.0;
+        run_search(c);
+      end
+      expect_group(top ? "two equal paths at +16 and +17" : "two equal paths at -16 and -15",
+                   top ? 0 : (EDGE_SEARCHES * 99 + 99) / 100);
+      if (group_misplaced != 0) begin
+        $error("two equal paths at %s: %0d hits leave a path outside -1 to +2",
+               top ? "+16 and +17" : "-16 and -15", group_misplaced);
+        failures++;
+      end
+    end
 
     // Reset in mid-search, then a grant in the first ready cycle
     for (int i = 0; i < 3; i++) begin
@@ -514,6 +815,7 @@ module tb_acq_pool;
     rst_n = 1'b0;
     init_busy = 1'b1;
     pending.delete();
+    pending_grant.delete();
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     @(negedge clk);
@@ -527,7 +829,11 @@ module tb_acq_pool;
     run_search(c);
     expect_group("first grant after reset", 1);
 
-    $display("latency: warm %0d cycles, cold %0d cycles", max_warm_latency, max_cold_latency);
+    $display("latency: warm %0d to %0d cycles, cold %0d to %0d cycles, %0d searches outside",
+             min_warm_latency, max_warm_latency, min_cold_latency, max_cold_latency,
+             latency_failures);
+    $display("reference model: %0d of %0d results differ", model_mismatches,
+             checked[0] + checked[1]);
     if (failures == 0) begin
       $display("TEST PASSED");
     end else begin

@@ -1,0 +1,557 @@
+// Correlators and strong-lag window metric of one sync search engine.
+// Each antenna's derotated samples run through its own correlator, and every lag from -16 to +16
+// of every pass gives one metric and one cross term per cycle, summed over the antennas. A sliding
+// sum over four lags gives one window per cycle, and the lags that hold a quarter of it or more
+// give the window's metric S, its cross term and its timing, one past the first of them. The
+// four-lag metric M travels alongside for the peak of a cold search.
+module blx_acq_metric
+  import blx_pkg::*;
+#(
+    parameter int NUM_ANTENNAS  = 1,
+    parameter int PASS_W        = 2,
+    parameter int INDEX_W       = 6,
+    parameter int ACC_W         = 20,
+    parameter int POWER_W       = 24,
+    parameter int CORR_SHIFT    = 4,
+    parameter int METRIC_FULL_W = 33,
+    parameter int CROSS_W       = 33,
+    parameter int WINDOW_W      = 35,
+    parameter int ENERGY_W      = 31
+) (
+    input  logic                                                 clk,
+    input  logic                                                 rst_n,
+    input  logic                                                 in_clear,
+    input  logic        [         PASS_W-1:0]                    in_last_pass,
+    input  logic        [   NUM_ANTENNAS-1:0]                    in_valid,
+    input  logic        [   NUM_ANTENNAS-1:0][         IQ_W-1:0] in_sample,
+    output logic        [       ENERGY_W-1:0]                    out_energy,
+    output logic                                                 out_valid,
+    output logic                                                 out_first,
+    output logic                                                 out_last,
+    output logic        [        INDEX_W-1:0]                    out_timing,
+    output logic        [         PASS_W-1:0]                    out_pass,
+    output logic        [       WINDOW_W-1:0]                    out_window,
+    output logic        [       WINDOW_W-1:0]                    out_metric,
+    output logic        [ACQ_WINDOW_LAGS-1:0][METRIC_FULL_W-1:0] out_lag_metric,
+    output logic signed [       WINDOW_W-1:0]                    out_cross_re,
+    output logic signed [       WINDOW_W-1:0]                    out_cross_im
+);
+
+  localparam int PROD_W = 16;
+  localparam int TRUNC_W = ACC_W - CORR_SHIFT;
+  localparam int SQUARE_W = 2 * TRUNC_W - 2;
+  localparam int LAST_INDEX = SYNC_WIN_LEN - 1;
+  localparam int FIRST_LAG_INDEX = FFT_LEN - 1;
+  localparam int PAIR_W = METRIC_FULL_W + 1;
+  localparam int PAIR_CROSS_W = CROSS_W + 1;
+  localparam int WINDOW_LAGS = ACQ_WINDOW_LAGS;
+  localparam int LAST_TIMING = 2 * MAX_OFFSET;
+  localparam int STRONG_W = $clog2(WINDOW_LAGS);
+  // Lag index of the first window that is a candidate, timing -16 with lags -17 to -14
+  localparam int FIRST_WINDOW_INDEX = FIRST_LAG_INDEX + 2;
+  // Timings of the two windows that end on the zero lags +17 and +18
+  localparam int FLUSH_TIMING = 2 * MAX_OFFSET - 1;
+  localparam int CORR_LOW_W = TRUNC_W / 2;
+  localparam int CORR_HIGH_W = TRUNC_W - CORR_LOW_W;
+  // The lag metric sums the squares' low and high bits apart, and joins them with the antenna sum
+  localparam int METRIC_LOW_W = SQUARE_W / 2;
+  localparam int METRIC_HIGH_W = SQUARE_W - METRIC_LOW_W;
+  // The correlator registers its outputs once for the squares and once for each cross component
+  localparam int CORR_COPIES = 3;
+  localparam int COPY_SQUARE = 0;
+  localparam int COPY_CROSS_RE = 1;
+  localparam int COPY_CROSS_IM = 2;
+
+  // Correlation per antenna
+  // Both antennas run in lockstep, so only antenna A's valid is read
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NUM_ANTENNAS-1:0] corr_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [CORR_COPIES-1:0][ACC_W-1:0] c1_re[MAX_ANTENNAS];
+  logic [CORR_COPIES-1:0][ACC_W-1:0] c1_im[MAX_ANTENNAS];
+  logic [CORR_COPIES-1:0][ACC_W-1:0] c2_re[MAX_ANTENNAS];
+  logic [CORR_COPIES-1:0][ACC_W-1:0] c2_im[MAX_ANTENNAS];
+  logic [POWER_W-1:0] power[MAX_ANTENNAS];
+
+  for (genvar a = 0; a < MAX_ANTENNAS; a++) begin : g_antenna
+    if (a < NUM_ANTENNAS) begin : g_used
+      blx_acq_corr #(
+          .PROD_W (PROD_W),
+          .ACC_W  (ACC_W),
+          .POWER_W(POWER_W),
+          .COPIES (CORR_COPIES)
+      ) u_corr (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .in_valid (in_valid[a]),
+          .in_sample(in_sample[a]),
+          .out_valid(corr_valid[a]),
+          .out_c1_re(c1_re[a]),
+          .out_c1_im(c1_im[a]),
+          .out_c2_re(c2_re[a]),
+          .out_c2_im(c2_im[a]),
+          .out_power(power[a])
+      );
+    end else begin : g_unused
+      assign c1_re[a] = '0;
+      assign c1_im[a] = '0;
+      assign c2_re[a] = '0;
+      assign c2_im[a] = '0;
+      assign power[a] = '0;
+    end
+  end
+
+  // Position of each correlator output within its pass
+  logic [INDEX_W-1:0] corr_index;
+  logic [ PASS_W-1:0] corr_pass;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      corr_index <= '0;
+      corr_pass  <= '0;
+    end else if (in_clear) begin
+      corr_index <= '0;
+      corr_pass  <= '0;
+    end else if (corr_valid[0]) begin
+      corr_index <= corr_index + 1'b1;
+      if (corr_index == INDEX_W'(LAST_INDEX)) begin
+        corr_pass <= corr_pass + 1'b1;
+      end
+    end
+  end
+
+  // Window energy over the first pass
+  logic [ENERGY_W-1:0] energy_q;
+  logic [POWER_W:0] power_sum;
+
+  assign power_sum = (POWER_W + 1)'(power[0]) + (POWER_W + 1)'(power[MAX_ANTENNAS-1]);
+
+  always_ff @(posedge clk) begin
+    if (corr_valid[0] && corr_pass == '0) begin
+      energy_q <= (corr_index == '0) ? ENERGY_W'(power_sum) : energy_q + ENERGY_W'(power_sum);
+    end
+  end
+
+  assign out_energy = energy_q;
+
+  // Stage 1: products of the truncated correlations
+  logic lag_valid_p1;
+  logic lag_last_p1;
+  logic [INDEX_W-1:0] lag_index_p1;
+  logic [PASS_W-1:0] lag_pass_p1;
+  logic [SQUARE_W-1:0] square_p1[MAX_ANTENNAS][4];
+  logic signed [TRUNC_W+CORR_HIGH_W-1:0] cross_high_p1[MAX_ANTENNAS][4];
+  logic signed [TRUNC_W+CORR_LOW_W:0] cross_low_p1[MAX_ANTENNAS][4];
+  logic lag_in_range;
+
+  assign lag_in_range = corr_valid[0] && corr_index >= INDEX_W'(FIRST_LAG_INDEX);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lag_valid_p1 <= 1'b0;
+    end else begin
+      lag_valid_p1 <= lag_in_range;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (lag_in_range) begin
+      lag_index_p1 <= corr_index;
+      lag_pass_p1  <= corr_pass;
+      lag_last_p1  <= corr_pass == in_last_pass && corr_index == INDEX_W'(LAST_INDEX);
+    end
+  end
+
+  for (genvar a = 0; a < MAX_ANTENNAS; a++) begin : g_lag_products
+    logic signed [TRUNC_W-1:0] c1_re_t[CORR_COPIES];
+    logic signed [TRUNC_W-1:0] c1_im_t[CORR_COPIES];
+    logic signed [TRUNC_W-1:0] c2_re_t[CORR_COPIES];
+    logic signed [TRUNC_W-1:0] c2_im_t[CORR_COPIES];
+
+    for (genvar copy = 0; copy < CORR_COPIES; copy++) begin : g_truncate
+      assign c1_re_t[copy] = c1_re[a][copy][ACC_W-1:CORR_SHIFT];
+      assign c1_im_t[copy] = c1_im[a][copy][ACC_W-1:CORR_SHIFT];
+      assign c2_re_t[copy] = c2_re[a][copy][ACC_W-1:CORR_SHIFT];
+      assign c2_im_t[copy] = c2_im[a][copy][ACC_W-1:CORR_SHIFT];
+    end
+
+    // The cross products are taken in two halves of C1, which stage 2 adds
+    logic signed [CORR_HIGH_W-1:0] c1_re_high[CORR_COPIES];
+    logic signed [CORR_HIGH_W-1:0] c1_im_high[CORR_COPIES];
+    logic signed [CORR_LOW_W:0] c1_re_low[CORR_COPIES];
+    logic signed [CORR_LOW_W:0] c1_im_low[CORR_COPIES];
+
+    for (genvar copy = 0; copy < CORR_COPIES; copy++) begin : g_halves
+      assign c1_re_high[copy] = c1_re_t[copy][TRUNC_W-1:CORR_LOW_W];
+      assign c1_im_high[copy] = c1_im_t[copy][TRUNC_W-1:CORR_LOW_W];
+      assign c1_re_low[copy]  = {1'b0, c1_re_t[copy][CORR_LOW_W-1:0]};
+      assign c1_im_low[copy]  = {1'b0, c1_im_t[copy][CORR_LOW_W-1:0]};
+    end
+
+    always_ff @(posedge clk) begin
+      if (lag_in_range) begin
+        square_p1[a][0] <= SQUARE_W'(c1_re_t[COPY_SQUARE] * c1_re_t[COPY_SQUARE]);
+        square_p1[a][1] <= SQUARE_W'(c1_im_t[COPY_SQUARE] * c1_im_t[COPY_SQUARE]);
+        square_p1[a][2] <= SQUARE_W'(c2_re_t[COPY_SQUARE] * c2_re_t[COPY_SQUARE]);
+        square_p1[a][3] <= SQUARE_W'(c2_im_t[COPY_SQUARE] * c2_im_t[COPY_SQUARE]);
+        cross_high_p1[a][0] <= c2_re_t[COPY_CROSS_RE] * c1_re_high[COPY_CROSS_RE];
+        cross_high_p1[a][1] <= c2_im_t[COPY_CROSS_RE] * c1_im_high[COPY_CROSS_RE];
+        cross_high_p1[a][2] <= c2_im_t[COPY_CROSS_IM] * c1_re_high[COPY_CROSS_IM];
+        cross_high_p1[a][3] <= c2_re_t[COPY_CROSS_IM] * c1_im_high[COPY_CROSS_IM];
+        cross_low_p1[a][0] <= c2_re_t[COPY_CROSS_RE] * c1_re_low[COPY_CROSS_RE];
+        cross_low_p1[a][1] <= c2_im_t[COPY_CROSS_RE] * c1_im_low[COPY_CROSS_RE];
+        cross_low_p1[a][2] <= c2_im_t[COPY_CROSS_IM] * c1_re_low[COPY_CROSS_IM];
+        cross_low_p1[a][3] <= c2_re_t[COPY_CROSS_IM] * c1_im_low[COPY_CROSS_IM];
+      end
+    end
+  end
+
+  // Stage 2: per-antenna sums
+  logic lag_valid_p2;
+  logic lag_last_p2;
+  logic [INDEX_W-1:0] lag_index_p2;
+  logic [PASS_W-1:0] lag_pass_p2;
+  logic [METRIC_LOW_W+1:0] metric_low_p2[MAX_ANTENNAS];
+  logic [METRIC_HIGH_W+1:0] metric_high_p2[MAX_ANTENNAS];
+  logic signed [CROSS_W-2:0] cross_re_p2[MAX_ANTENNAS];
+  logic signed [CROSS_W-2:0] cross_im_p2[MAX_ANTENNAS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lag_valid_p2 <= 1'b0;
+    end else begin
+      lag_valid_p2 <= lag_valid_p1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (lag_valid_p1) begin
+      lag_index_p2 <= lag_index_p1;
+      lag_pass_p2  <= lag_pass_p1;
+      lag_last_p2  <= lag_last_p1;
+      for (int a = 0; a < MAX_ANTENNAS; a++) begin
+        metric_low_p2[a] <= (METRIC_LOW_W + 2)'(square_p1[a][0][METRIC_LOW_W-1:0]) +
+            (METRIC_LOW_W + 2)'(square_p1[a][1][METRIC_LOW_W-1:0]) +
+            (METRIC_LOW_W + 2)'(square_p1[a][2][METRIC_LOW_W-1:0]) +
+            (METRIC_LOW_W + 2)'(square_p1[a][3][METRIC_LOW_W-1:0]);
+        metric_high_p2[a] <= (METRIC_HIGH_W + 2)'(square_p1[a][0][SQUARE_W-1:METRIC_LOW_W]) +
+            (METRIC_HIGH_W + 2)'(square_p1[a][1][SQUARE_W-1:METRIC_LOW_W]) +
+            (METRIC_HIGH_W + 2)'(square_p1[a][2][SQUARE_W-1:METRIC_LOW_W]) +
+            (METRIC_HIGH_W + 2)'(square_p1[a][3][SQUARE_W-1:METRIC_LOW_W]);
+        cross_re_p2[a] <= ((CROSS_W - 1)'(cross_high_p1[a][0]) <<< CORR_LOW_W) +
+            (CROSS_W - 1)'(cross_low_p1[a][0]) + ((CROSS_W - 1)'(cross_high_p1[a][1]) <<< CORR_LOW_W) +
+            (CROSS_W - 1)'(cross_low_p1[a][1]);
+        cross_im_p2[a] <= ((CROSS_W - 1)'(cross_high_p1[a][2]) <<< CORR_LOW_W) +
+            (CROSS_W - 1)'(cross_low_p1[a][2]) - ((CROSS_W - 1)'(cross_high_p1[a][3]) <<< CORR_LOW_W) -
+            (CROSS_W - 1)'(cross_low_p1[a][3]);
+      end
+    end
+  end
+
+  // Stage 3: sum over antennas. The sums are cleared after the last lag of a pass, so that the
+  // zero lags that follow need no gating in front of the window adders.
+  logic lag_valid_p3;
+  logic lag_start_p3;
+  logic lag_last_p3;
+  logic [INDEX_W-1:0] lag_index_p3;
+  logic [PASS_W-1:0] lag_pass_p3;
+  logic [METRIC_FULL_W-1:0] metric_p3;
+  logic signed [CROSS_W-1:0] cross_re_p3;
+  logic signed [CROSS_W-1:0] cross_im_p3;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lag_valid_p3 <= 1'b0;
+    end else begin
+      lag_valid_p3 <= lag_valid_p2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (lag_valid_p2) begin
+      lag_index_p3 <= lag_index_p2;
+      lag_pass_p3  <= lag_pass_p2;
+      lag_start_p3 <= lag_index_p2 == INDEX_W'(FIRST_LAG_INDEX);
+      lag_last_p3  <= lag_last_p2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (lag_valid_p2) begin
+      metric_p3 <= (METRIC_FULL_W'(metric_high_p2[0]) << METRIC_LOW_W) +
+          METRIC_FULL_W'(metric_low_p2[0]) +
+          (METRIC_FULL_W'(metric_high_p2[MAX_ANTENNAS-1]) << METRIC_LOW_W) +
+          METRIC_FULL_W'(metric_low_p2[MAX_ANTENNAS-1]);
+      cross_re_p3 <= CROSS_W'(cross_re_p2[0]) + CROSS_W'(cross_re_p2[MAX_ANTENNAS-1]);
+      cross_im_p3 <= CROSS_W'(cross_im_p2[0]) + CROSS_W'(cross_im_p2[MAX_ANTENNAS-1]);
+    end else if (lag_valid_p3) begin
+      metric_p3   <= '0;
+      cross_re_p3 <= '0;
+      cross_im_p3 <= '0;
+    end
+  end
+
+  // Zero lags +17 and +18 in the two cycles after the last lag of a pass
+  logic [1:0] flush;
+  logic [1:0] flush_last;
+  logic entry_valid;
+  logic pass_start;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush <= '0;
+    end else begin
+      flush <= {flush[0], lag_valid_p3 && lag_index_p3 == INDEX_W'(LAST_INDEX)};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    flush_last <= {flush_last[0], lag_last_p3};
+  end
+
+  assign entry_valid = lag_valid_p3 || (|flush);
+  // The last lag of a pass leaves lag_start_p3 low through the zero lags
+  assign pass_start  = lag_start_p3;
+
+  // Stage 4: the last four lags and the pair sum m(L) + m(L - 1). A pass starts from zero lags.
+  // The pair adder takes the newest lag ungated, which stays exact because a pass ends on the zero
+  // lags and the newest lag is cleared while the engine is idle. A gate there missed timing.
+  logic window_valid_p4;
+  logic candidate_p4;
+  logic window_first_p4;
+  logic window_last_p4;
+  logic [INDEX_W-1:0] timing_index_p4;
+  logic [PASS_W-1:0] window_pass_p4;
+  logic [METRIC_FULL_W-1:0] lag_metric_p4[WINDOW_LAGS];
+  logic signed [CROSS_W-1:0] lag_cross_re_p4[WINDOW_LAGS];
+  logic signed [CROSS_W-1:0] lag_cross_im_p4[WINDOW_LAGS];
+  logic [PAIR_W-1:0] pair_metric_p4;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_valid_p4 <= 1'b0;
+    end else begin
+      window_valid_p4 <= entry_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (entry_valid) begin
+      lag_metric_p4[0]   <= metric_p3;
+      lag_cross_re_p4[0] <= cross_re_p3;
+      lag_cross_im_p4[0] <= cross_im_p3;
+      for (int k = 1; k < WINDOW_LAGS; k++) begin
+        lag_metric_p4[k]   <= pass_start ? '0 : lag_metric_p4[k-1];
+        lag_cross_re_p4[k] <= pass_start ? '0 : lag_cross_re_p4[k-1];
+        lag_cross_im_p4[k] <= pass_start ? '0 : lag_cross_im_p4[k-1];
+      end
+      pair_metric_p4 <= PAIR_W'(metric_p3) + PAIR_W'(lag_metric_p4[0]);
+      window_pass_p4 <= lag_pass_p3;
+      if (lag_valid_p3) begin
+        candidate_p4 <= lag_index_p3 >= INDEX_W'(FIRST_WINDOW_INDEX);
+        timing_index_p4 <= lag_index_p3 - INDEX_W'(FIRST_WINDOW_INDEX);
+        window_first_p4 <= lag_pass_p3 == '0 && lag_index_p3 == INDEX_W'(FIRST_WINDOW_INDEX);
+        window_last_p4 <= 1'b0;
+      end else begin
+        candidate_p4 <= 1'b1;
+        timing_index_p4 <= flush[1] ? INDEX_W'(FLUSH_TIMING + 1) : INDEX_W'(FLUSH_TIMING);
+        window_first_p4 <= 1'b0;
+        window_last_p4 <= flush[1] && flush_last[1];
+      end
+    end else if (in_clear) begin
+      lag_metric_p4[0] <= '0;
+    end
+  end
+
+  // Stage 5: window metric pair(L) + pair(L - 2) for the timing L - 2
+  logic [PAIR_W-1:0] pair_metric_d1;
+  logic [PAIR_W-1:0] pair_metric_d2;
+  logic window_valid_p5;
+  logic window_first_p5;
+  logic window_last_p5;
+  logic [INDEX_W-1:0] timing_index_p5;
+  logic [PASS_W-1:0] window_pass_p5;
+  logic [WINDOW_W-1:0] window_metric_p5;
+  logic [METRIC_FULL_W-1:0] lag_metric_p5[WINDOW_LAGS];
+  logic signed [CROSS_W-1:0] lag_cross_re_p5[WINDOW_LAGS];
+  logic signed [CROSS_W-1:0] lag_cross_im_p5[WINDOW_LAGS];
+
+  always_ff @(posedge clk) begin
+    if (window_valid_p4) begin
+      pair_metric_d1 <= pair_metric_p4;
+      pair_metric_d2 <= pair_metric_d1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_valid_p5 <= 1'b0;
+    end else begin
+      window_valid_p5 <= window_valid_p4 && candidate_p4;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (window_valid_p4 && candidate_p4) begin
+      window_first_p5 <= window_first_p4;
+      window_last_p5 <= window_last_p4;
+      timing_index_p5 <= timing_index_p4;
+      window_pass_p5 <= window_pass_p4;
+      window_metric_p5 <= WINDOW_W'(pair_metric_p4) + WINDOW_W'(pair_metric_d2);
+      lag_metric_p5 <= lag_metric_p4;
+      lag_cross_re_p5 <= lag_cross_re_p4;
+      lag_cross_im_p5 <= lag_cross_im_p4;
+    end
+  end
+
+  // Stage 6: lags that hold at least a quarter of the window metric
+  logic window_valid_p6;
+  logic window_first_p6;
+  logic window_last_p6;
+  logic [INDEX_W-1:0] timing_index_p6;
+  logic [PASS_W-1:0] window_pass_p6;
+  logic [WINDOW_LAGS-1:0] lag_strong_p6;
+  logic [WINDOW_W-1:0] window_sum_p6;
+  logic [METRIC_FULL_W-1:0] lag_metric_p6[WINDOW_LAGS];
+  logic signed [CROSS_W-1:0] lag_cross_re_p6[WINDOW_LAGS];
+  logic signed [CROSS_W-1:0] lag_cross_im_p6[WINDOW_LAGS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_valid_p6 <= 1'b0;
+    end else begin
+      window_valid_p6 <= window_valid_p5;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (window_valid_p5) begin
+      window_first_p6 <= window_first_p5;
+      window_last_p6  <= window_last_p5;
+      timing_index_p6 <= timing_index_p5;
+      window_pass_p6  <= window_pass_p5;
+      for (int k = 0; k < WINDOW_LAGS; k++) begin
+        lag_strong_p6[k] <= {lag_metric_p5[k], 2'b00} >= window_metric_p5;
+      end
+      window_sum_p6   <= window_metric_p5;
+      lag_metric_p6   <= lag_metric_p5;
+      lag_cross_re_p6 <= lag_cross_re_p5;
+      lag_cross_im_p6 <= lag_cross_im_p5;
+    end
+  end
+
+  // Stage 7: strong lags in pairs, and the first strong lag
+  logic window_valid_p7;
+  logic window_first_p7;
+  logic window_last_p7;
+  logic [INDEX_W-1:0] timing_index_p7;
+  logic [PASS_W-1:0] window_pass_p7;
+  logic [STRONG_W-1:0] first_strong_p7;
+  logic [WINDOW_W-1:0] window_sum_p7;
+  logic [PAIR_W-1:0] pair_metric_p7[WINDOW_LAGS/2];
+  logic signed [PAIR_CROSS_W-1:0] pair_cross_re_p7[WINDOW_LAGS/2];
+  logic signed [PAIR_CROSS_W-1:0] pair_cross_im_p7[WINDOW_LAGS/2];
+  logic [WINDOW_LAGS-1:0][METRIC_FULL_W-1:0] strong_metric_p7;
+  logic [WINDOW_LAGS-1:0][METRIC_FULL_W-1:0] strong_metric;
+  logic signed [CROSS_W-1:0] strong_cross_re[WINDOW_LAGS];
+  logic signed [CROSS_W-1:0] strong_cross_im[WINDOW_LAGS];
+  logic [STRONG_W-1:0] first_strong;
+
+  for (genvar k = 0; k < WINDOW_LAGS; k++) begin : g_strong
+    assign strong_metric[k]   = lag_strong_p6[k] ? lag_metric_p6[k] : '0;
+    assign strong_cross_re[k] = lag_strong_p6[k] ? lag_cross_re_p6[k] : '0;
+    assign strong_cross_im[k] = lag_strong_p6[k] ? lag_cross_im_p6[k] : '0;
+  end
+
+  // Index 0 holds the newest lag, T + 2, so the highest strong index is the first strong lag
+  always_comb begin
+    first_strong = '0;
+    for (int k = 0; k < WINDOW_LAGS; k++) begin
+      if (lag_strong_p6[k]) begin
+        first_strong = STRONG_W'(WINDOW_LAGS - 1 - k);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_valid_p7 <= 1'b0;
+    end else begin
+      window_valid_p7 <= window_valid_p6;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (window_valid_p6) begin
+      window_first_p7  <= window_first_p6;
+      window_last_p7   <= window_last_p6;
+      timing_index_p7  <= timing_index_p6;
+      window_pass_p7   <= window_pass_p6;
+      first_strong_p7  <= first_strong;
+      window_sum_p7    <= window_sum_p6;
+      strong_metric_p7 <= strong_metric;
+      for (int k = 0; k < WINDOW_LAGS / 2; k++) begin
+        pair_metric_p7[k] <= PAIR_W'(strong_metric[2*k]) + PAIR_W'(strong_metric[2*k+1]);
+        pair_cross_re_p7[k] <= PAIR_CROSS_W'(strong_cross_re[2*k]) +
+            PAIR_CROSS_W'(strong_cross_re[2*k+1]);
+        pair_cross_im_p7[k] <= PAIR_CROSS_W'(strong_cross_im[2*k]) +
+            PAIR_CROSS_W'(strong_cross_im[2*k+1]);
+      end
+    end
+  end
+
+  // Stage 8: window metric S, cross term and timing
+  logic window_valid_p8;
+  logic window_first_p8;
+  logic window_last_p8;
+  // Window position, read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [INDEX_W-1:0] timing_index_p8;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [INDEX_W-1:0] timing_p8;
+  logic [PASS_W-1:0] window_pass_p8;
+  logic [WINDOW_W-1:0] window_sum_p8;
+  logic [WINDOW_W-1:0] window_metric_p8;
+  logic signed [WINDOW_W-1:0] window_cross_re_p8;
+  logic signed [WINDOW_W-1:0] window_cross_im_p8;
+  logic [WINDOW_LAGS-1:0][METRIC_FULL_W-1:0] strong_metric_p8;
+  logic [INDEX_W-1:0] first_timing;
+
+  // The window of timing index t starts at lag t - 17, so the first strong lag plus one is t + k
+  assign first_timing = timing_index_p7 + INDEX_W'(first_strong_p7);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_valid_p8 <= 1'b0;
+    end else begin
+      window_valid_p8 <= window_valid_p7;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (window_valid_p7) begin
+      window_first_p8 <= window_first_p7;
+      window_last_p8 <= window_last_p7;
+      timing_index_p8 <= timing_index_p7;
+      timing_p8 <= (first_timing > INDEX_W'(LAST_TIMING)) ? INDEX_W'(LAST_TIMING) : first_timing;
+      window_pass_p8 <= window_pass_p7;
+      window_sum_p8 <= window_sum_p7;
+      window_metric_p8 <= WINDOW_W'(pair_metric_p7[0]) + WINDOW_W'(pair_metric_p7[1]);
+      window_cross_re_p8 <= WINDOW_W'(pair_cross_re_p7[0]) + WINDOW_W'(pair_cross_re_p7[1]);
+      window_cross_im_p8 <= WINDOW_W'(pair_cross_im_p7[0]) + WINDOW_W'(pair_cross_im_p7[1]);
+      strong_metric_p8 <= strong_metric_p7;
+    end
+  end
+
+  assign out_valid = window_valid_p8;
+  assign out_first = window_first_p8;
+  assign out_last = window_last_p8;
+  assign out_timing = timing_p8;
+  assign out_pass = window_pass_p8;
+  assign out_window = window_sum_p8;
+  assign out_metric = window_metric_p8;
+  assign out_lag_metric = strong_metric_p8;
+  assign out_cross_re = window_cross_re_p8;
+  assign out_cross_im = window_cross_im_p8;
+
+endmodule
