@@ -153,6 +153,9 @@ module tb_scheduler;
     cfg.gain_b = GAIN_W'($urandom_range(128, 1024));
     cfg.acq_threshold = 8'($urandom_range(0, 255));
     cfg.miss_limit = 4'($urandom_range(0, 15));
+    cfg.erase_en = 1'($urandom_range(0, 1));
+    cfg.erase_bin_shift = ERASE_SHIFT_W'($urandom_range(0, 7));
+    cfg.erase_burst_shift = ERASE_SHIFT_W'($urandom_range(0, 7));
     return cfg;
   endfunction
 
