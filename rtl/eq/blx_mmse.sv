@@ -1,6 +1,6 @@
 // One-tap MMSE: divides the combined signal by the combined CSI plus one and passes the CSI on.
 // The divisor's reciprocal comes from the Newton-Raphson unit, and the signal is brought to the divisor's
-// scale by the reciprocal's leading-one position before the final multiply. The decision unit's
+// scale by the divisor's leading-one position before the final multiply. The decision unit's
 // verdict arrives with the product, and each job's count of failed bins goes to link statistics.
 module blx_mmse
   import blx_pkg::*;
@@ -61,6 +61,11 @@ module blx_mmse
     blx_sym_hdr_t hdr;
   } tag_t;
 
+  typedef struct packed {
+    logic                 left;
+    logic [EQ_LEAD_W-1:0] amount;
+  } shift_t;
+
   // Divisor
   logic                  valid_m1;
   logic   [EQ_DEN_W-1:0] den_m1;
@@ -89,7 +94,10 @@ module blx_mmse
   // Reciprocal of the divisor
   logic                   recip_valid;
   logic [ EQ_RECIP_W-1:0] recip_value;
+  // The lead is taken from den_zeros instead, below
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [  EQ_LEAD_W-1:0] recip_lead;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [EQ_LENGTH_W-1:0] den_zeros;
 
   assign den_zeros = eq_leading_zeros(64'(den_m1));
@@ -107,8 +115,25 @@ module blx_mmse
       .out_lead (recip_lead)
   );
 
+  // Shift of the signal to the divisor's scale
+  // The reciprocal's lead register fed both parts' shifters and missed timing in the whole design.
+  // We form the shift from den_zeros, as the reciprocal forms its lead, and carry one kept copy per
+  // part down the wait pipeline.
+  function automatic shift_t signal_shift(input logic [EQ_LEAD_W-1:0] lead);
+    if (lead <= EQ_LEAD_W'(EQ_NUM_LEAD)) begin
+      return '{left: 1'b1, amount: EQ_LEAD_W'(EQ_NUM_LEAD) - lead};
+    end
+    return '{left: 1'b0, amount: lead - EQ_LEAD_W'(EQ_NUM_LEAD)};
+  endfunction
+
+  logic [EQ_LEAD_W-1:0] den_lead;
+
+  assign den_lead = ~den_zeros[EQ_LEAD_W-1:0];
+
   logic   [WAIT-1:0] wait_valid;
-  carry_t            wait_carry [WAIT];
+  carry_t            wait_carry   [WAIT];
+  (* keep *)shift_t            wait_shift_re[WAIT];
+  (* keep *)shift_t            wait_shift_im[WAIT];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) wait_valid <= '0;
@@ -116,22 +141,30 @@ module blx_mmse
   end
 
   always_ff @(posedge clk) begin
-    if (valid_m1) wait_carry[0] <= carry_m1;
+    if (valid_m1) begin
+      wait_carry[0] <= carry_m1;
+      wait_shift_re[0] <= signal_shift(den_lead);
+      wait_shift_im[0] <= signal_shift(den_lead);
+    end
     for (int s = 1; s < WAIT; s++) begin
-      if (wait_valid[s-1]) wait_carry[s] <= wait_carry[s-1];
+      if (wait_valid[s-1]) begin
+        wait_carry[s] <= wait_carry[s-1];
+        wait_shift_re[s] <= wait_shift_re[s-1];
+        wait_shift_im[s] <= wait_shift_im[s-1];
+      end
     end
   end
 
   // Signal to the divisor's scale, truncating and saturating
   function automatic logic signed [EQ_NUM_W-1:0] scale_signal(
-      input logic signed [EQ_COMB_U_W-1:0] value, input logic [EQ_LEAD_W-1:0] lead);
+      input logic signed [EQ_COMB_U_W-1:0] value, input shift_t shift);
     localparam logic signed [SHIFT_WIDE_W-1:0] Max = (1 <<< (EQ_NUM_W - 1)) - 1;
     localparam logic signed [SHIFT_WIDE_W-1:0] Min = -(1 <<< (EQ_NUM_W - 1));
     logic signed [SHIFT_WIDE_W-1:0] moved;
-    if (lead <= EQ_LEAD_W'(EQ_NUM_LEAD)) begin
-      moved = SHIFT_WIDE_W'(value) <<< (EQ_LEAD_W'(EQ_NUM_LEAD) - lead);
+    if (shift.left) begin
+      moved = SHIFT_WIDE_W'(value) <<< shift.amount;
     end else begin
-      moved = SHIFT_WIDE_W'(value) >>> (lead - EQ_LEAD_W'(EQ_NUM_LEAD));
+      moved = SHIFT_WIDE_W'(value) >>> shift.amount;
     end
     if (moved > Max) return EQ_NUM_W'(Max);
     if (moved < Min) return EQ_NUM_W'(Min);
@@ -162,8 +195,8 @@ module blx_mmse
           burst: wait_carry[WAIT-1].burst,
           hdr: wait_carry[WAIT-1].hdr
       };
-      num_re_m7 <= scale_signal(wait_carry[WAIT-1].re, recip_lead);
-      num_im_m7 <= scale_signal(wait_carry[WAIT-1].im, recip_lead);
+      num_re_m7 <= scale_signal(wait_carry[WAIT-1].re, wait_shift_re[WAIT-1]);
+      num_im_m7 <= scale_signal(wait_carry[WAIT-1].im, wait_shift_im[WAIT-1]);
       recip_re_m7 <= recip_value;
       recip_im_m7 <= recip_value;
       csi_m7 <= (csi_rounded > EQ_COMB_C_W'({CSI_W{1'b1}})) ? {CSI_W{1'b1}} : CSI_W'(csi_rounded);
