@@ -117,17 +117,17 @@ module blx_eq_decision
     end
   end
 
-  // Stage 3: CSI times the levels
-  logic                              valid_d3;
-  logic         [       INDEX_W-1:0] bin_d3;
-  blx_eq_test_t                      test_d3;
-  logic         [    EQ_DEC_C_W-1:0] csi_d3;
-  logic signed  [    EQ_DEC_N_W-1:0] re_d3;
-  logic signed  [    EQ_DEC_N_W-1:0] im_d3;
-  logic         [EQ_DEC_SHIFT_W-1:0] scale_d3;
-  logic         [     PRODUCT_W-1:0] inner_d3;
-  logic         [     PRODUCT_W-1:0] mid_d3;
-  logic         [     PRODUCT_W-1:0] outer_d3;
+  // Stage 3: CSI times the levels, and their shift to the error's scale
+  logic                                            valid_d3;
+  logic         [   INDEX_W-1:0]                   bin_d3;
+  blx_eq_test_t                                    test_d3;
+  logic         [EQ_DEC_C_W-1:0]                   csi_d3;
+  logic signed  [EQ_DEC_N_W-1:0]                   re_d3;
+  logic signed  [EQ_DEC_N_W-1:0]                   im_d3;
+  (* keep *)logic         [           2:0][EQ_DEC_SHIFT_W:0] drop_d3;
+  logic         [ PRODUCT_W-1:0]                   inner_d3;
+  logic         [ PRODUCT_W-1:0]                   mid_d3;
+  logic         [ PRODUCT_W-1:0]                   outer_d3;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) valid_d3 <= 1'b0;
@@ -141,7 +141,7 @@ module blx_eq_decision
       csi_d3 <= csi_d2[0];
       re_d3 <= re_d2;
       im_d3 <= im_d2;
-      scale_d3 <= scale_d2;
+      drop_d3 <= {3{(EQ_DEC_SHIFT_W + 1)'(LEVEL_DROP) - (EQ_DEC_SHIFT_W + 1)'(scale_d2)}};
       inner_d3 <= PRODUCT_W'(csi_d2[0]) *
           PRODUCT_W'(test_d2.mod16 ? EQ_LEVEL_INNER : EQ_LEVEL_QPSK);
       mid_d3 <= PRODUCT_W'(csi_d2[1]) * PRODUCT_W'(EQ_LEVEL_MID);
@@ -177,21 +177,19 @@ module blx_eq_decision
     return result;
   endfunction
 
-  logic                            valid_d4;
-  logic         [     INDEX_W-1:0] bin_d4;
-  blx_eq_test_t                    test_d4;
-  logic         [  EQ_DEC_C_W-1:0] csi_d4;
-  candidates_t                     re_d4;
-  candidates_t                     im_d4;
-  logic         [         X_W-1:0] inner_x;
-  logic         [         X_W-1:0] mid_x;
-  logic         [         X_W-1:0] outer_x;
-  logic         [EQ_DEC_SHIFT_W:0] drop;
+  logic                          valid_d4;
+  logic         [   INDEX_W-1:0] bin_d4;
+  blx_eq_test_t                  test_d4;
+  logic         [EQ_DEC_C_W-1:0] csi_d4;
+  candidates_t                   re_d4;
+  candidates_t                   im_d4;
+  logic         [       X_W-1:0] inner_x;
+  logic         [       X_W-1:0] mid_x;
+  logic         [       X_W-1:0] outer_x;
 
-  assign drop    = (EQ_DEC_SHIFT_W + 1)'(LEVEL_DROP) - (EQ_DEC_SHIFT_W + 1)'(scale_d3);
-  assign inner_x = X_W'(inner_d3 >> drop);
-  assign mid_x   = X_W'(mid_d3 >> drop);
-  assign outer_x = X_W'(outer_d3 >> drop);
+  assign inner_x = X_W'(inner_d3 >> drop_d3[0]);
+  assign mid_x   = X_W'(mid_d3 >> drop_d3[1]);
+  assign outer_x = X_W'(outer_d3 >> drop_d3[2]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) valid_d4 <= 1'b0;
