@@ -61,9 +61,8 @@ uses up margin that layout needs elsewhere.
 Whole design
 ------------
 
-Measured by ``make synth`` in a work tree, on the RTL of this release with tracking's loop sum and
-the register file's read address registered (below), with ``SYN_PATHS=20000`` so that the
-report lists the 20,000 worst endpoints. Setting ``SYN_PATHS`` changes only the report.
+Measured by ``make synth`` in a work tree, on the RTL of release 1.1 (LLR erasure, the multipath
+search and the two register stages below).
 
 .. list-table::
    :header-rows: 1
@@ -76,25 +75,39 @@ report lists the 20,000 worst endpoints. Setting ``SYN_PATHS`` changes only the 
      - Estimate slack (ps)
      - Failing endpoints
    * - single
-     - 442,650
-     - 86,260
-     - 77,347
-     - +20.5
-     - +32
+     - 493,394
+     - 99,682
+     - 85,336
+     - +3.1
+     - +6
      - 0
    * - diversity
-     - 449,234
-     - 88,131
-     - 78,040
-     - +40.6
-     - +18
+     - 496,673
+     - 100,557
+     - 85,448
+     - +39.0
+     - +10
      - 0
 
-Both builds meet in the netlist. The worst endpoint of the single build is the equalizer's noise
-estimate (``u_equalizer.u_chan_est.u_prep.noise_e7`` from ``noise_step_e6``, +20.5 ps), and that of
-the diversity build is tracking's phase advance (``u_tracking.advance_s2`` from ``delta_s1``, +40.6
-ps), with the noise estimate at the same +40.6 ps. No path from a sample tile or the FFT buffer is
-among the worst.
+Both builds meet in the netlist. The worst endpoint of the single build is in the acquisition
+engine's strong-lag sum (``u_acq_pool.g_engine[0].u_engine.u_metric.pair_metric_p7`` from
+``lag_strong_p6``, +3.1 ps), followed by the decision unit's limit product
+(``u_equalizer.u_decision.product_d6`` from ``factor_d5``, +32.5 ps) and tracking's phase advance
+(+52.9 ps). That of the diversity build is the common phase correlation
+(``u_equalizer.u_chan_est.u_cpe.corr_im_m2`` from ``restart_corr_im_j1``, +39.0 ps), then the
+decision unit's limit product (+46.3 ps). The estimate's worst endpoint in both builds is the
+scheduler's intact bit (``u_scheduler.grant_intact_q``, +5.6 and +10.2 ps). No path from a sample
+tile or the FFT buffer is among the worst.
+
+The first run on this RTL missed in the diversity build by 125.6 ps on 24 endpoints, in two
+stages of the equalizer that the unit run had met: the MMSE's signal shift, whose shift amount
+came from the reciprocal's lead register with a fan-out of 79, and the decision unit's level
+shift, from one register of the scale. The MMSE now forms the shift from the divisor's leading
+zeros at its input and carries one kept copy for each part down its wait pipeline, and the
+decision unit registers the level shift in one kept copy per level product. Both are bit-exact
+and neither changes the latency. The same run gave the single build +36.1 ps on the RTL before
+the change, so the +3.1 ps of the acquisition metric after it is the synthesis tool's area
+recovery moving from run to run, and that path is the one to watch.
 
 Three rounds of pipelining took the netlist slack from -280 ps (single) and -325 ps (diversity)
 to the release figures of +40.1 ps and +10.7 ps. Most stages that missed held one multiply whose
@@ -135,11 +148,9 @@ in one run on the way. We gave each of them a register stage:
      - not among the 20,000 worst, so above +1,034.8
      - not among the 20,000 worst, so above +993.6
 
-Neither path is now within 100 ps of failing. In an earlier run of the single build, with the
-saturation still inside the new tracking stage, that stage reached only +92.2 ps and the
-equalizer's noise estimate above missed by 0.5 ps, with no RTL change in the equalizer between the
-two runs. The noise estimate (+20.5 ps and +40.6 ps) and tracking's phase advance (+40.6 ps in the
-diversity build) are now the paths to watch.
+Neither path is now within 100 ps of failing. These figures come from ``make synth`` on the
+release 1.0 RTL with the two stages alone, with ``SYN_PATHS=20000`` so that the report lists the
+20,000 worst endpoints (``SYN_PATHS`` changes only the report).
 
 Neither stage changes the lone-link latency. On the RTL with both stages, ``make test
 TEST=top_latency`` gave 152 cycles over links 0 to 10 and ``make test TEST=top_latency_div`` 187
