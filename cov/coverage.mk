@@ -1,7 +1,9 @@
 # Line and branch coverage of the RTL with Verilator, over the unit and top-level tests
 
 COV_BUILD ?= $(BUILD)/cov
-COV_TIMEOUT ?= 1200
+# Wall-clock limit of one Verilator run. It was 1,200 s, which top_acq_8db reached under Verilator
+# while the machine was loaded, so it is 2,400 s.
+COV_TIMEOUT ?= 2400
 COV_VERILATOR := verilator --cc --exe --main --timing --assert --coverage-line --coverage-user -Wno-lint \
   -Wno-style -Wno-SYMRSVDWORD -Wno-ZERODLY --prefix Vtb -o Vtb
 
