@@ -160,8 +160,9 @@ as at the release.
 Units
 -----
 
-Measured by ``make synth-units`` on a clean clone, except the scheduler row, which comes from a
-run in a work tree on the same RTL, and the acquisition pool rows, which come from a work tree
+Measured by ``make synth-units``. The hop sequencer, scheduler and FFT rows come from ``make
+synth-units SYN_UNIT_FILTER="hop sched fft"`` on the RTL of release 1.1, whose job descriptor and
+hop records carry the erasure settings, and the acquisition pool rows, which come from a work tree
 with the strong-lag search of the acquisition section and its cold searches ranked by M. The
 tracking and register file rows come from ``make
 synth-units SYN_UNIT_FILTER="track regs"`` on the RTL with LLR erasure and the two register stages
@@ -206,32 +207,32 @@ straight from a register. ``blx_tracking`` builds the same netlist for both valu
      - +1,072
      - 0
    * - ``blx_hop_seq`` (single)
-     - 59,731
-     - 11,906
-     - 8,942
-     - +89
-     - +64
+     - 60,941
+     - 12,354
+     - 9,180
+     - +79
+     - +1
      - 0
    * - ``blx_hop_seq`` (diversity)
-     - 42,869
-     - 7,551
-     - 6,117
+     - 43,630
+     - 7,775
+     - 6,248
+     - +7
      - +59
-     - +21
      - 0
    * - ``blx_scheduler`` (single)
-     - 57,389
-     - 13,182
-     - 9,618
-     - +49
-     - +27
+     - 57,986
+     - 13,413
+     - 9,753
+     - +66
+     - +81
      - 0
    * - ``blx_scheduler`` (diversity)
-     - 34,957
-     - 8,138
-     - 5,982
-     - +69
-     - +22
+     - 35,129
+     - 8,257
+     - 6,035
+     - +64
+     - +9
      - 0
    * - ``blx_acq_pool`` (single)
      - 142,154
@@ -255,18 +256,18 @@ straight from a register. ``blx_tracking`` builds the same netlist for both valu
      - +120
      - 0
    * - ``blx_fft`` (single)
-     - 18,277
-     - 3,761
-     - 2,829
-     - +40
-     - +140
+     - 18,357
+     - 3,796
+     - 2,846
+     - +32
+     - +145
      - 0
    * - ``blx_fft`` (diversity)
-     - 18,617
-     - 3,871
-     - 2,882
-     - +38
-     - +130
+     - 18,733
+     - 3,906
+     - 2,900
+     - +75
+     - +156
      - 0
    * - ``blx_equalizer`` (single)
      - 108,716
@@ -380,16 +381,16 @@ and +288.6 / +44.5 / +953.9 / +24.8 ps (diversity).
      - 32.0
    * - ``blx_hop_seq`` (single)
      - pass
-     - 126.5
-     - 110.6
-     - 871.1
-     - 27.3
+     - 65.0
+     - 107.9
+     - 852.6
+     - 27.7
    * - ``blx_hop_seq`` (diversity)
      - pass
-     - 337.2
-     - 106.0
-     - 966.1
-     - 24.0
+     - 218.0
+     - 110.0
+     - 907.3
+     - 26.9
    * - ``blx_scheduler`` (single)
      - pass
      - 145.4
@@ -404,10 +405,10 @@ and +288.6 / +44.5 / +953.9 / +24.8 ps (diversity).
      - 25.3
    * - ``blx_acq_pool`` (single)
      - pass
-     - 252.9
-     - 80.9
-     - 397.6
-     - 23.7
+     - 191.1
+     - 95.6
+     - 378.6
+     - 21.3
    * - ``blx_acq_pool`` (diversity)
      - pass
      - 339.3
@@ -463,7 +464,13 @@ and +288.6 / +44.5 / +953.9 / +24.8 ps (diversity).
      - 400.3
      - 27.0
 
-Every unit passes. The tracking and register file rows come from ``make pnr JOBS=4
+Every unit passes. On the RTL of release 1.1, nine of the sixteen runs were laid out: the hop
+sequencer in both builds and the single-build acquisition pool with ``make pnr`` from the unit
+netlists above, and tracking, the register file and the demapper as below, while the ingest and
+the sample buffer have not changed since release 1.0. The scheduler and the FFT rows are from the
+RTL before the job descriptor grew by the erasure settings, the equalizer rows from the RTL before
+its two kept register copies (whole design, above), and the diversity acquisition pool from its
+netlist before cold searches were ranked by M. Those layouts were not run again. The tracking and register file rows come from ``make pnr JOBS=4
 PNR_RUNS="unit-track-single unit-regs-single unit-regs-diversity unit-track-diversity"`` on the
 RTL with LLR erasure and the two register stages together, and the demapper row from ``make pnr``
 on the RTL with LLR erasure, each from the netlists of the unit table above (the diversity run of
