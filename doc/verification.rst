@@ -942,6 +942,12 @@ mutants                      2,386 s                                lint-single 
 whole CI script              2,386 s                                not run
 ============================ ====================================== ======================================
 
+On the RTL of release 1.1, with the erasure and acquisition lines added, ``bash .ci/run`` on a
+clean clone ran lint, elaboration and the proofs to the end and ``make test`` in 1,345 s on three
+of its job slots, while synthesis and layout runs kept the machine busy. It then ran out of disk
+space in ``make coverage``, so the whole script has not been timed on this RTL, and coverage and
+the mutants were run again apart.
+
 The 3,709 s of ``make coverage`` include a top_acq_8db run that reached the 1,200 s limit at that
 load, and the five latency sweeps and eight random lines, which took 4 to 11 minutes each there,
 ran four at a time. The random lines spend most of their time in Verilator's constraint solver,
