@@ -202,7 +202,7 @@ this release, as doc/synthesis.rst says unit by unit.
 | RTL line and branch coverage, unit and top-level tests together, as verilator_coverage counts them | 90% | lines 93.0% (2,690 of 2,891), branches 94.3% (4,302 of 4,560), measured before erasure and the new search were merged; not yet measured on the RTL of release 1.1 | | `make coverage` |
 | formal proofs (FIFO, ingest, scheduler at 2 links) | all pass | 8 of 8 | | `make formal` |
 | scheduler proof fails on a planted two-cycle grant delay (a deliberate test bug on a copy) | fails | fails | | `make formal-faults` |
-| mutants killed or waived | all 45 rows | not yet run as a whole on the RTL of release 1.1; every row drawn or moved this release was run on its own: 13 killed, 3 known survivors (M040, M046, M050) | | `make mutants` |
+| mutants killed or waived | all 45 rows | not yet run as a whole on the RTL of release 1.1; of the 15 rows drawn for it, run on their own, 12 are killed and 3 are known survivors (M040, M046, M050), and the rows whose lines moved were run again and killed | | `make mutants` |
 | cells, slow corner | | 493,394 | 496,673 | `make synth` |
 | setup slack in the netlist, slow corner, 2,604 ps | 0 ps | +3.1 ps (0 failing) | +39.0 ps (0 failing) | `make synth` |
 | setup slack with the layout estimate | 0 ps | +6 ps | +10 ps | `make synth` |
