@@ -119,7 +119,7 @@ file. What works, as the tests show it:
   searches over integer offsets of -2 to +2 subcarriers, CFO carried across hops by the frequency
   ratio, flywheel on a miss and a return to cold after the programmed number of misses.
 - A sync search that gathers the energy of paths up to three samples apart and places the hop's
-  timing one sample before the first path, so every path it finds lies inside the equalizer's
+  timing one sample after the first path, so every path it finds lies inside the equalizer's
   channel model.
 - Interference-aware LLR erasure, off after reset and switched per link at its hop boundary: a
   decision unit beside the MMSE division, bin erasure on the decision error scaled per data bin
@@ -146,17 +146,19 @@ settings, commands, backpressure and overflow on four seeds.
 Release 1.1 adds interference-aware LLR erasure (equalizer section of the specification, the
 ERASE_CFG, ERASE_ACTIVE and ERASE_COUNT registers and the burst interrupt cause) and the
 multipath sync search (acquisition section). With erasure off every LLR and register reads as it
-would without the feature, and every test of release 1.0 passes unchanged with it off. The new
-search changes what a hop's timing reports (one sample before the first path) and the reset value
-of the search threshold in CFG (0x7C, where it was 0x71). It also registers two paths that sat near zero at release 1.0
+would without the feature, and every test of release 1.0 passes with it off. The new search
+changes what a hop's timing reports (one sample after the first path) and the reset value of the
+search threshold in CFG (0x7C, where it was 0x71). It also registers two paths that sat near zero at release 1.0
 (tracking's frequency loop and the register file's read data, so a read's data now comes two
 cycles after its address handshake), passes the hop sequencer's link number as a constant input,
 and draws the order and gaps of every register access in the top-level tests.
 
-At this release both builds meet their clock in the synthesized netlist, every unit that changed
-was laid out again and proved equal to its RTL (doc/synthesis.rst), and the targets in the table
-below are met except the ones marked as failing there, which the known issues explain. No data
-corruption or hang is known. Five top-level lines are listed in dv/known_failures.txt.
+At this release both builds meet their clock in the synthesized netlist, and the targets in the
+table below are met except the ones marked as failing there, which the known issues explain.
+Nine of the sixteen unit layouts and six of their equivalence checks were run on this release's
+RTL, and the others passed on the RTL just before its last changes (doc/synthesis.rst). No data
+corruption or hang is known. Five top-level lines are listed in dv/known_failures.txt, one of them
+failing under Verilator only.
 
 Decision-directed channel tracking, hop-set blacklisting, four antennas, the 64-point mode and the
 transmitter sharing the FFT are not in it. The known issues below hold for this release.
@@ -171,8 +173,8 @@ against the model from X.
 ## Measured results
 
 Each figure names the make target and test that measured it. The simulation figures come from
-runs of release 1.1's RTL (the CI script on a clean clone for the counts of tests, coverage, proofs
-and mutants, the named lines for the rest), and the synthesis and layout figures from the RTL of
+runs of release 1.1's RTL (the CI script on a clean clone for the counts of tests and proofs, a
+separate run for the mutants, the named lines for the rest), and the synthesis and layout figures from the RTL of
 this release, as doc/synthesis.rst says unit by unit.
 
 | quantity | target | single build | diversity build | make target (test) |
