@@ -160,27 +160,33 @@ as at the release.
 Units
 -----
 
-Measured by ``make synth-units``. The hop sequencer, scheduler and FFT rows come from ``make
-synth-units SYN_UNIT_FILTER="hop sched fft"`` on the RTL of release 1.1, whose job descriptor and
-hop records carry the erasure settings, and the acquisition pool rows, which come from a work tree
-with the strong-lag search of the acquisition section and its cold searches ranked by M. The
-tracking and register file rows come from ``make
-synth-units SYN_UNIT_FILTER="track regs"`` on the RTL with LLR erasure and the two register stages
-above together, and the demapper row from ``make synth-units SYN_UNIT_FILTER=out`` on the RTL with
-LLR erasure. The release figures of those units were +51 / +108 ps (tracking), +260 / +325 ps (demapper),
-+194 / +204 ps and +173 / +140 ps (register file, single and diversity) of netlist and estimate
-slack. The register file grew by the erasure settings, the two counters per link and the
-erasure page. Before its read address was registered, its worst path in the diversity build was
-again the read data from ``s_axil_araddr`` (+36 ps in a run on the RTL with erasure alone). The equalizer rows come from ``make synth-units SYN_UNIT_FILTER=eq``
-in a work tree on the RTL with LLR erasure. The equalizer grew by the decision unit, the burst
-judgement and three bits of state per stream, and its release figures were +31 / +170 ps
-(single) and +37 / +201 ps (diversity). Two release multiplies of the equalizer moved with the
-new logic in the runs on the way (the pilot turn in the estimator and the noise weight in the
-bin path, by up to 28 ps), and both were split anew before this run. Each unit is synthesized on its own with ``syn/blx_unit.sdc``,
+Measured by ``make synth-units``. Each unit is synthesized on its own with ``syn/blx_unit.sdc``,
 which gives every port of the unit the top's 40 percent budget. A path that enters or leaves a
 unit is therefore timed more harshly than it is in the whole design, where most unit outputs come
 straight from a register. ``blx_tracking`` builds the same netlist for both values of
 ``NUM_ANTENNAS``, and the units without that parameter have one row.
+
+The scheduler, FFT, acquisition pool, hop sequencer and equalizer rows come from ``make
+synth-units`` with ``SYN_UNIT_FILTER`` set to ``sched``, ``fft``, ``acq``, ``hop`` and ``eq`` in
+turn, in one work tree on the RTL of release 1.1. That RTL has the job descriptor and hop records
+with the erasure settings, the hop sequencer's link index as a constant input, the strong-lag
+search with its cold searches ranked by M, and the equalizer's two kept register copies (whole
+design, above). The first four units gave exactly the figures of their earlier runs, and their
+layouts below are from these netlists. The tracking and register file rows come from ``make
+synth-units SYN_UNIT_FILTER="track regs"`` on the RTL with LLR erasure and the two register
+stages above together, and the demapper row from ``make synth-units SYN_UNIT_FILTER=out`` on the
+RTL with LLR erasure. The release figures of those units were +51 / +108 ps (tracking), +260 /
++325 ps (demapper), +194 / +204 ps and +173 / +140 ps (register file, single and diversity) of
+netlist and estimate slack. The register file grew by the erasure settings, the two counters per
+link and the erasure page. Before its read address was registered, its worst path in the
+diversity build was again the read data from ``s_axil_araddr`` (+36 ps in a run on the RTL with
+erasure alone).
+
+The equalizer grew by the decision unit, the burst judgement and three bits of state per stream.
+Its release figures were +31 / +170 ps (single) and +37 / +201 ps (diversity), and on the RTL
+with LLR erasure before the two kept copies it gave +31 / +169 ps and +61 / +109 ps. Two release
+multiplies of the equalizer moved with the new logic in the runs on the way (the pilot turn in
+the estimator and the noise weight in the bin path, by up to 28 ps), and both were split anew.
 
 .. list-table::
    :header-rows: 1
@@ -270,18 +276,18 @@ straight from a register. ``blx_tracking`` builds the same netlist for both valu
      - +156
      - 0
    * - ``blx_equalizer`` (single)
-     - 108,716
-     - 16,827
-     - 15,695
-     - +31
-     - +169
+     - 108,928
+     - 16,878
+     - 15,731
+     - +41
+     - +153
      - 0
    * - ``blx_equalizer`` (diversity)
-     - 115,966
-     - 19,275
-     - 16,900
-     - +61
-     - +109
+     - 116,167
+     - 19,326
+     - 16,914
+     - +32
+     - +134
      - 0
    * - ``blx_demapper``
      - 9,626
