@@ -353,16 +353,11 @@ and layout, section Hold repair after the clock tree). The constraints are uncha
 run cannot show is the wiring and clock skew between units, which only a layout of the whole
 design (443,000 cells in ``make synth-single``, not yet laid out) will check.
 
-Measured by ``make pnr`` with ``PNR_RUNS`` set to the sixteen unit runs below, each from the
-netlist of ``make synth-units`` in the table above and ``syn/blx_unit.sdc``, and from the same
-clones or work trees. The acquisition pool rows here and under Equivalence are from its netlists
-before cold searches were ranked by M, and have not been run again since. A run passes when the
-flow reaches GDS with every signal net routed, no DRC violation left by the router, and no
-negative setup or hold slack at the slow (WC) or fast (BC) corner. Slacks are in ps after
-extraction, over all paths, ports included. The equalizer rows come from ``make pnr
-PNR_RUNS="unit-eq-single unit-eq-diversity"`` in a work tree on the RTL with LLR erasure, on the
-netlists of the units table, and the release gave +287.1 / +52.7 / +949.3 / +20.4 ps (single)
-and +288.6 / +44.5 / +953.9 / +24.8 ps (diversity).
+Measured by ``make pnr`` with ``PNR_RUNS`` set to the sixteen unit runs below, each from a
+netlist of ``make synth-units`` and ``syn/blx_unit.sdc``. Which RTL and which netlist each row
+comes from is given below the table. A run passes when the flow reaches GDS with every signal net
+routed, no DRC violation left by the router, and no negative setup or hold slack at the slow (WC)
+or fast (BC) corner. Slacks are in ps after extraction, over all paths, ports included.
 
 .. list-table::
    :header-rows: 1
@@ -399,16 +394,16 @@ and +288.6 / +44.5 / +953.9 / +24.8 ps (diversity).
      - 26.9
    * - ``blx_scheduler`` (single)
      - pass
-     - 145.4
-     - 112.8
-     - 880.7
-     - 28.1
+     - 142.8
+     - 106.5
+     - 887.7
+     - 25.2
    * - ``blx_scheduler`` (diversity)
      - pass
-     - 107.7
-     - 106.3
-     - 862.4
-     - 25.3
+     - 5.4
+     - 106.5
+     - 830.0
+     - 25.1
    * - ``blx_acq_pool`` (single)
      - pass
      - 191.1
@@ -429,16 +424,16 @@ and +288.6 / +44.5 / +953.9 / +24.8 ps (diversity).
      - 24.7
    * - ``blx_fft`` (single)
      - pass
-     - 132.1
-     - 84.7
-     - 416.2
-     - 24.6
+     - 120.9
+     - 108.5
+     - 405.8
+     - 24.9
    * - ``blx_fft`` (diversity)
      - pass
-     - 108.6
-     - 76.4
-     - 420.0
-     - 22.5
+     - 110.3
+     - 73.3
+     - 418.5
+     - 24.3
    * - ``blx_equalizer`` (single)
      - pass
      - 200.2
@@ -470,20 +465,54 @@ and +288.6 / +44.5 / +953.9 / +24.8 ps (diversity).
      - 400.3
      - 27.0
 
-Every unit passes. On the RTL of release 1.1, nine of the sixteen runs were laid out: the hop
-sequencer in both builds and the single-build acquisition pool with ``make pnr`` from the unit
-netlists above, and tracking, the register file and the demapper as below, while the ingest and
-the sample buffer have not changed since release 1.0. The scheduler and the FFT rows are from the
-RTL before the job descriptor grew by the erasure settings, the equalizer rows from the RTL before
-its two kept register copies (whole design, above), and the diversity acquisition pool from its
-netlist before cold searches were ranked by M. Those layouts were not run again. The tracking and register file rows come from ``make pnr JOBS=4
-PNR_RUNS="unit-track-single unit-regs-single unit-regs-diversity unit-track-diversity"`` on the
-RTL with LLR erasure and the two register stages together, and the demapper row from ``make pnr``
-on the RTL with LLR erasure, each from the netlists of the unit table above (the diversity run of
-tracking gave the same figures as the single one). The release gave
-+124.4 / +107.8 / +861.4 / +25.3 ps (tracking), +339.9 / +57.2 / +417.8 / +23.6 ps (demapper),
-+72.5 / +107.6 / +389.6 / +26.1 ps and +333.8 / +80.3 / +406.7 / +27.6 ps (register file, single
-and diversity). The scheduler used to miss on paths from ``ingest_count``, whose bits fed
+Every unit passes. The rows come from these runs:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rows
+     - RTL and netlist
+     - Command
+   * - scheduler and FFT, both builds
+     - RTL of release 1.1, netlists of the units table
+     - ``make pnr JOBS=3 PNR_RUNS=<run>``, one run at a time in the work tree of the units table
+   * - hop sequencer, both builds, and single-build acquisition pool
+     - RTL of release 1.1, in an earlier work tree, from netlists with the figures of the units
+       table
+     - ``make pnr``
+   * - diversity acquisition pool
+     - RTL before cold searches were ranked by M
+     - ``make pnr``
+   * - equalizer, both builds
+     - RTL with LLR erasure before the two kept register copies (whole design, above), so not the
+       netlists of the units table
+     - ``make pnr PNR_RUNS="unit-eq-single unit-eq-diversity"``
+   * - tracking and register file, both builds
+     - RTL with LLR erasure and the two register stages, netlists of the units table
+     - ``make pnr JOBS=4 PNR_RUNS="unit-track-single unit-regs-single unit-regs-diversity
+       unit-track-diversity"``
+   * - demapper
+     - RTL with LLR erasure, netlist of the units table
+     - ``make pnr``
+   * - ingest and sample buffer
+     - unchanged since release 1.0
+     - ``make pnr``
+
+So thirteen of the sixteen rows are from the RTL of release 1.1 or from RTL that has not changed
+since. The diversity run of tracking gave the same figures as the single one.
+
+On the RTL before the job descriptor grew by the erasure settings, the scheduler gave +145.4 /
++112.8 / +880.7 / +28.1 ps (single) and +107.7 / +106.3 / +862.4 / +25.3 ps (diversity), and the
+FFT +132.1 / +84.7 / +416.2 / +24.6 ps and +108.6 / +76.4 / +420.0 / +22.5 ps. The diversity
+scheduler now keeps only +5.4 ps of setup slack at the slow corner. That path runs from the input
+``hop_info_cur`` to ``head_limit_span_s1`` and carries the unit SDC's 40 percent input budget,
+while its worst register-to-register path has +327.4 ps. With a load of about 20 on the eight
+cores, the scheduler runs took 20 and 14 minutes and the FFT runs 3 and 2 minutes.
+
+At release 1.0 the equalizer gave +287.1 / +52.7 / +949.3 / +20.4 ps (single) and +288.6 /
++44.5 / +953.9 / +24.8 ps (diversity), tracking +124.4 / +107.8 / +861.4 / +25.3 ps, the
+demapper +339.9 / +57.2 / +417.8 / +23.6 ps, and the register file +72.5 / +107.6 / +389.6 /
++26.1 ps and +333.8 / +80.3 / +406.7 / +27.6 ps (single and diversity). The scheduler used to miss on paths from ``ingest_count``, whose bits fed
 32-bit comparisons (``not_after``) behind the 1,042 ps input budget and also reached registers by
 short paths, so hold buffers on those inputs cost the setup that the long paths lacked (-7.8 ps
 setup and -45.7 ps hold in the single build). It now registers ``ingest_count``, ``init_busy``
@@ -515,15 +544,13 @@ out again with the hook in place, gave the same figures as before.
 Equivalence
 -----------
 
-Measured by ``make equiv`` with ``EQ_RUNS`` set to the routed runs above, so the tracking and
-register file checks are of the release RTL. Each routed netlist, with
+Measured by ``make equiv`` with ``EQ_RUNS`` set to the routed runs above, each check on the
+layout of its row there and so on the same RTL, except where said below. Each routed netlist, with
 its clock tree, hold buffers and repairs, is proved equal to a reference that synthesis writes
 from the RTL, with the synthesis stages as hints. Registers are matched freely, and the netlist
 must act as the RTL does from some power-up state of the RTL. Where the RTL can give an x (an
 index past the end of an array, or an ``'x`` default), that x may take any value, and the last
-column says so (``dont_care``). Only a proof passes: a difference or an open result fails. The
-equalizer rows come from ``make equiv EQ_RUNS="unit-eq-single unit-eq-diversity"`` on the routed
-runs with LLR erasure, and both took 110 s in the release.
+column says so (``dont_care``). Only a proof passes: a difference or an open result fails.
 
 .. list-table::
    :header-rows: 1
@@ -550,11 +577,11 @@ runs with LLR erasure, and both took 110 s in the release.
      - dont_care
    * - ``blx_scheduler`` (single)
      - pass
-     - 140
+     - 272
      - free
    * - ``blx_scheduler`` (diversity)
      - pass
-     - 68
+     - 72
      - free
    * - ``blx_acq_pool`` (single)
      - pass
@@ -570,11 +597,11 @@ runs with LLR erasure, and both took 110 s in the release.
      - free
    * - ``blx_fft`` (single)
      - pass
-     - 7
+     - 18
      - dont_care
    * - ``blx_fft`` (diversity)
      - pass
-     - 10
+     - 25
      - dont_care
    * - ``blx_equalizer`` (single)
      - pass
@@ -597,10 +624,17 @@ runs with LLR erasure, and both took 110 s in the release.
      - 19
      - free
 
-Every routed netlist is equal to its RTL. The tracking and register file rows come from ``make
-equiv`` with ``EQ_RUNS`` set to the four layouts of the RTL with erasure and the register stages
-named in the layout section (the diversity run of tracking took 47 s), and the demapper row from
-the erasure layout of the demapper. The diversity acquisition pool, the largest unit at
+Every routed netlist is equal to its RTL. The scheduler and FFT rows come from ``make equiv
+JOBS=2 EQ_RUNS=<run>`` on each of their four layouts on the RTL of release 1.1, started as each
+layout finished while the next one ran, and on the RTL before the job descriptor grew they took
+140 s and 68 s (scheduler) and 7 s and 10 s (FFT). The tracking and register file rows come from
+``make equiv`` with ``EQ_RUNS`` set to the four layouts of the RTL with erasure and the register
+stages (the diversity run of tracking took 47 s), and the demapper row from the erasure layout of
+the demapper. The hop sequencer rows were not run on the layouts of the RTL of release 1.1. They
+are from its layouts before its link index became a constant input, and the acquisition pool rows
+from its layouts with the strong-lag search before cold searches were ranked by M. The equalizer
+rows are from its layouts on the RTL with LLR erasure before the two kept copies, and took 110 s
+each at release 1.0. The diversity acquisition pool, the largest unit at
 213,000 cells, needs the longest. The acquisition pool, hop sequencer, FFT and equalizer hold
 ``'x`` constants or reads past the end of an array, so they are checked with ``dont_care``. The
 scheduler's granted link selects its counts from the build's own links, so its reference has no
