@@ -412,10 +412,10 @@ or fast (BC) corner. Slacks are in ps after extraction, over all paths, ports in
      - 21.3
    * - ``blx_acq_pool`` (diversity)
      - pass
-     - 339.3
-     - 78.8
-     - 421.6
-     - 19.4
+     - 308.5
+     - 78.9
+     - 420.3
+     - 20.4
    * - ``blx_tracking``
      - pass
      - 94.7
@@ -473,15 +473,12 @@ Every unit passes. The rows come from these runs:
    * - Rows
      - RTL and netlist
      - Command
-   * - scheduler and FFT, both builds
+   * - scheduler, FFT and acquisition pool, both builds
      - RTL of release 1.1, netlists of the units table
      - ``make pnr JOBS=3 PNR_RUNS=<run>``, one run at a time in the work tree of the units table
-   * - hop sequencer, both builds, and single-build acquisition pool
+   * - hop sequencer, both builds
      - RTL of release 1.1, in an earlier work tree, from netlists with the figures of the units
        table
-     - ``make pnr``
-   * - diversity acquisition pool
-     - RTL before cold searches were ranked by M
      - ``make pnr``
    * - equalizer, both builds
      - RTL with LLR erasure before the two kept register copies (whole design, above), so not the
@@ -498,16 +495,21 @@ Every unit passes. The rows come from these runs:
      - unchanged since release 1.0
      - ``make pnr``
 
-So thirteen of the sixteen rows are from the RTL of release 1.1 or from RTL that has not changed
-since. The diversity run of tracking gave the same figures as the single one.
+So fourteen of the sixteen rows are from the RTL of release 1.1 or from RTL that has not changed
+since. The diversity run of tracking gave the same figures as the single one, and the single-build
+acquisition pool gave the figures of its earlier layout on the same RTL.
 
 On the RTL before the job descriptor grew by the erasure settings, the scheduler gave +145.4 /
 +112.8 / +880.7 / +28.1 ps (single) and +107.7 / +106.3 / +862.4 / +25.3 ps (diversity), and the
 FFT +132.1 / +84.7 / +416.2 / +24.6 ps and +108.6 / +76.4 / +420.0 / +22.5 ps. The diversity
 scheduler now keeps only +5.4 ps of setup slack at the slow corner. That path runs from the input
 ``hop_info_cur`` to ``head_limit_span_s1`` and carries the unit SDC's 40 percent input budget,
-while its worst register-to-register path has +327.4 ps. With a load of about 20 on the eight
-cores, the scheduler runs took 20 and 14 minutes and the FFT runs 3 and 2 minutes.
+while its worst register-to-register path has +327.4 ps. The diversity acquisition pool gave
++339.3 / +78.8 / +421.6 / +19.4 ps on its netlist before cold searches were ranked by M. With a
+load of 12 to 25 on the eight cores, the scheduler runs took 20 and 14 minutes, the FFT runs 3
+and 2 minutes, and the acquisition pool 9 minutes (single) and 10 minutes (diversity, 331,814
+signal nets). The diversity pool's run needed 5.4 GB of disk before its intermediate files were
+deleted.
 
 At release 1.0 the equalizer gave +287.1 / +52.7 / +949.3 / +20.4 ps (single) and +288.6 /
 +44.5 / +953.9 / +24.8 ps (diversity), tracking +124.4 / +107.8 / +861.4 / +25.3 ps, the
@@ -585,11 +587,11 @@ column says so (``dont_care``). Only a proof passes: a difference or an open res
      - free
    * - ``blx_acq_pool`` (single)
      - pass
-     - 365
+     - 276
      - dont_care
    * - ``blx_acq_pool`` (diversity)
      - pass
-     - 433
+     - 400
      - dont_care
    * - ``blx_tracking``
      - pass
@@ -624,15 +626,15 @@ column says so (``dont_care``). Only a proof passes: a difference or an open res
      - 19
      - free
 
-Every routed netlist is equal to its RTL. The scheduler and FFT rows come from ``make equiv
-JOBS=2 EQ_RUNS=<run>`` on each of their four layouts on the RTL of release 1.1, started as each
-layout finished while the next one ran, and on the RTL before the job descriptor grew they took
-140 s and 68 s (scheduler) and 7 s and 10 s (FFT). The tracking and register file rows come from
+Every routed netlist is equal to its RTL. The scheduler, FFT and acquisition pool rows come from
+``make equiv JOBS=2 EQ_RUNS=<run>`` on each of their six layouts on the RTL of release 1.1,
+started as each layout finished while the next one ran. On the RTL before the job descriptor grew
+the scheduler took 140 s and 68 s and the FFT 7 s and 10 s, and with the strong-lag search before
+cold searches were ranked by M the acquisition pool took 365 s and 433 s. The tracking and register file rows come from
 ``make equiv`` with ``EQ_RUNS`` set to the four layouts of the RTL with erasure and the register
 stages (the diversity run of tracking took 47 s), and the demapper row from the erasure layout of
 the demapper. The hop sequencer rows were not run on the layouts of the RTL of release 1.1. They
-are from its layouts before its link index became a constant input, and the acquisition pool rows
-from its layouts with the strong-lag search before cold searches were ranked by M. The equalizer
+are from its layouts before its link index became a constant input. The equalizer
 rows are from its layouts on the RTL with LLR erasure before the two kept copies, and took 110 s
 each at release 1.0. The diversity acquisition pool, the largest unit at
 213,000 cells, needs the longest. The acquisition pool, hop sequencer, FFT and equalizer hold
