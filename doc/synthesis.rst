@@ -473,13 +473,9 @@ Every unit passes. The rows come from these runs:
    * - Rows
      - RTL and netlist
      - Command
-   * - scheduler, FFT and acquisition pool, both builds
+   * - scheduler, FFT, acquisition pool and hop sequencer, both builds
      - RTL of release 1.1, netlists of the units table
      - ``make pnr JOBS=3 PNR_RUNS=<run>``, one run at a time in the work tree of the units table
-   * - hop sequencer, both builds
-     - RTL of release 1.1, in an earlier work tree, from netlists with the figures of the units
-       table
-     - ``make pnr``
    * - equalizer, both builds
      - RTL with LLR erasure before the two kept register copies (whole design, above), so not the
        netlists of the units table
@@ -497,7 +493,7 @@ Every unit passes. The rows come from these runs:
 
 So fourteen of the sixteen rows are from the RTL of release 1.1 or from RTL that has not changed
 since. The diversity run of tracking gave the same figures as the single one, and the single-build
-acquisition pool gave the figures of its earlier layout on the same RTL.
+acquisition pool and the hop sequencer gave the figures of their earlier layouts on the same RTL.
 
 On the RTL before the job descriptor grew by the erasure settings, the scheduler gave +145.4 /
 +112.8 / +880.7 / +28.1 ps (single) and +107.7 / +106.3 / +862.4 / +25.3 ps (diversity), and the
@@ -507,9 +503,9 @@ scheduler now keeps only +5.4 ps of setup slack at the slow corner. That path ru
 while its worst register-to-register path has +327.4 ps. The diversity acquisition pool gave
 +339.3 / +78.8 / +421.6 / +19.4 ps on its netlist before cold searches were ranked by M. With a
 load of 12 to 25 on the eight cores, the scheduler runs took 20 and 14 minutes, the FFT runs 3
-and 2 minutes, and the acquisition pool 9 minutes (single) and 10 minutes (diversity, 331,814
-signal nets). The diversity pool's run needed 5.4 GB of disk before its intermediate files were
-deleted.
+and 2 minutes, the acquisition pool 9 minutes (single) and 10 minutes (diversity, 331,814 signal
+nets), and the hop sequencer 7 and 3 minutes. The diversity pool's run needed 5.4 GB of disk
+before its intermediate files were deleted.
 
 At release 1.0 the equalizer gave +287.1 / +52.7 / +949.3 / +20.4 ps (single) and +288.6 /
 +44.5 / +953.9 / +24.8 ps (diversity), tracking +124.4 / +107.8 / +861.4 / +25.3 ps, the
@@ -571,7 +567,7 @@ column says so (``dont_care``). Only a proof passes: a difference or an open res
      - free
    * - ``blx_hop_seq`` (single)
      - pass
-     - 61
+     - 76
      - dont_care
    * - ``blx_hop_seq`` (diversity)
      - pass
@@ -626,15 +622,15 @@ column says so (``dont_care``). Only a proof passes: a difference or an open res
      - 19
      - free
 
-Every routed netlist is equal to its RTL. The scheduler, FFT and acquisition pool rows come from
-``make equiv JOBS=2 EQ_RUNS=<run>`` on each of their six layouts on the RTL of release 1.1,
-started as each layout finished while the next one ran. On the RTL before the job descriptor grew
+Every routed netlist is equal to its RTL. The scheduler, FFT, acquisition pool and hop sequencer
+rows come from ``make equiv JOBS=2 EQ_RUNS=<run>`` on each of their eight layouts on the RTL of
+release 1.1, started as each layout finished while the next one ran. On the RTL before the job descriptor grew
 the scheduler took 140 s and 68 s and the FFT 7 s and 10 s, and with the strong-lag search before
 cold searches were ranked by M the acquisition pool took 365 s and 433 s. The tracking and register file rows come from
 ``make equiv`` with ``EQ_RUNS`` set to the four layouts of the RTL with erasure and the register
 stages (the diversity run of tracking took 47 s), and the demapper row from the erasure layout of
-the demapper. The hop sequencer rows were not run on the layouts of the RTL of release 1.1. They
-are from its layouts before its link index became a constant input. The equalizer
+the demapper. Before its link index became a constant input, the hop sequencer took 61 s and
+39 s. The equalizer
 rows are from its layouts on the RTL with LLR erasure before the two kept copies, and took 110 s
 each at release 1.0. The diversity acquisition pool, the largest unit at
 213,000 cells, needs the longest. The acquisition pool, hop sequencer, FFT and equalizer hold
