@@ -174,11 +174,17 @@ class blx_erasure_test extends blx_quality_test;
     while ($fgets(line, handle)) begin
       string key;
       int values[4];
-      if ($sscanf(line, "%s %d %d %d %d", key, values[0], values[1], values[2], values[3]) < 2)
-        continue;
-      if (key == "erased_bins") float_bins = values[0];
-      if (key == "burst_symbols") float_bursts = values[0];
-      if (key == "erased") begin
+      // Each key is read with its own count of fields, because Verilator's $sscanf returns -1
+      // where the line ends before the format does
+      if ($sscanf(line, "%s", key) != 1) continue;
+      if (key == "erased_bins" && $sscanf(line, "%s %d", key, values[0]) == 2) begin
+        float_bins = values[0];
+      end
+      if (key == "burst_symbols" && $sscanf(line, "%s %d", key, values[0]) == 2) begin
+        float_bursts = values[0];
+      end
+      if (key == "erased" &&
+          $sscanf(line, "%s %d %d %d %d", key, values[0], values[1], values[2], values[3]) == 5) begin
         float_marks[$sformatf("%0d/%0d", values[0], values[1])] = values[3];
         float_burst[$sformatf("%0d/%0d", values[0], values[1])] = values[2] != 0;
       end
