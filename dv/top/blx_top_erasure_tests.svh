@@ -683,6 +683,11 @@ class blx_erasure_test extends blx_quality_test;
             })
           $fatal(1, "no interference for the target");
       end else begin
+        // A neighbour's interference is drawn wider than the erasure's targets reach (a tone on a
+        // pilot, or one that moves a point onto another and leaves a small decision error), so
+        // the clean-link limit on wrong signs does not hold for it. Under Verilator's draws a
+        // neighbour reached 18 of 3,424. Its packets are still checked against the model.
+        env.links[link].check_signs = 0;
         if (!plan.randomize() with {
               tone_db inside {[10 : 25]};
               tone_bin inside {DATA_BIN, PILOT_BIN};
