@@ -94,10 +94,6 @@ module blx_mmse
   // Reciprocal of the divisor
   logic                   recip_valid;
   logic [ EQ_RECIP_W-1:0] recip_value;
-  // The lead is taken from den_zeros instead, below
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [  EQ_LEAD_W-1:0] recip_lead;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [EQ_LENGTH_W-1:0] den_zeros;
 
   assign den_zeros = eq_leading_zeros(64'(den_m1));
@@ -112,7 +108,7 @@ module blx_mmse
       .in_zeros (den_zeros),
       .out_valid(recip_valid),
       .out_recip(recip_value),
-      .out_lead (recip_lead)
+      .out_lead ()
   );
 
   // Shift of the signal to the divisor's scale
