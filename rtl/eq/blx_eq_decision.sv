@@ -98,17 +98,14 @@ module blx_eq_decision
   logic         [EQ_DEC_SHIFT_W-1:0]                 scale_d2;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_d2 <= 1'b0;
-      bin_d2   <= '0;
-    end else begin
-      valid_d2 <= valid_d1;
-      if (valid_d1) bin_d2 <= tag_d1.first ? '0 : bin_d2 + 1'b1;
-    end
+    if (!rst_n) valid_d2 <= 1'b0;
+    else valid_d2 <= valid_d1;
   end
 
+  // The bin count restarts on the first bin of every symbol, so it needs no reset
   always_ff @(posedge clk) begin
     if (valid_d1) begin
+      bin_d2   <= tag_d1.first ? '0 : bin_d2 + 1'b1;
       test_d2  <= tag_d1.test;
       csi_d2   <= {3{scale_csi(csi_d1, scale_d1)}};
       re_d2    <= scale_signal(re_d1, scale_d1);
