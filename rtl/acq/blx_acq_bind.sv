@@ -3,8 +3,9 @@
 bind blx_acq_pool blx_acq_checker u_checker (.*);
 
 bind blx_acq_metric blx_acq_metric_checker #(
-    .PASS_W  (PASS_W),
-    .INDEX_W (INDEX_W),
+    .NUM_ANTENNAS(NUM_ANTENNAS),
+    .PASS_W(PASS_W),
+    .INDEX_W(INDEX_W),
     .WINDOW_W(WINDOW_W)
 ) u_checker (.*);
 `endif

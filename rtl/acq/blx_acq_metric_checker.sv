@@ -3,27 +3,48 @@
 module blx_acq_metric_checker
   import blx_pkg::*;
 #(
-    parameter int PASS_W   = 2,
-    parameter int INDEX_W  = 6,
+    parameter int NUM_ANTENNAS = 1,
+    parameter int PASS_W = 2,
+    parameter int INDEX_W = 6,
     parameter int WINDOW_W = 35
 ) (
-    input logic                clk,
-    input logic                rst_n,
-    input logic                lag_valid_p3,
-    input logic [         1:0] flush,
-    input logic                window_valid_p6,
-    input logic [         3:0] lag_strong_p6,
-    input logic                out_valid,
-    input logic                out_first,
-    input logic                out_last,
-    input logic [ INDEX_W-1:0] timing_index_p8,
-    input logic [ INDEX_W-1:0] out_timing,
-    input logic [  PASS_W-1:0] out_pass,
-    input logic [WINDOW_W-1:0] out_window,
-    input logic [WINDOW_W-1:0] out_metric
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    in_clear,
+    input logic [NUM_ANTENNAS-1:0] corr_valid,
+    input logic                    lag_valid_p3,
+    input logic [             1:0] flush,
+    input logic                    window_valid_p6,
+    input logic [             3:0] lag_strong_p6,
+    input logic                    out_valid,
+    input logic                    out_first,
+    input logic                    out_last,
+    input logic [     INDEX_W-1:0] timing_index_p8,
+    input logic [     INDEX_W-1:0] out_timing,
+    input logic [      PASS_W-1:0] out_pass,
+    input logic [    WINDOW_W-1:0] out_window,
+    input logic [    WINDOW_W-1:0] out_metric
 );
 
   localparam int LAST_TIMING = 2 * MAX_OFFSET;
+
+  // Counters cleared before the first correlator output
+  // The index and pass counters keep their reset as control state, but their reset values are
+  // never read, because the engine clears them in every idle cycle and so before its first search.
+  logic counters_cleared;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      counters_cleared <= 1'b0;
+    end else if (in_clear) begin
+      counters_cleared <= 1'b1;
+    end
+  end
+
+  a_counters_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n) (|corr_valid) |->
+      counters_cleared || in_clear)
+  else $error("correlator output before the index and pass counters were cleared");
 
   // The zero lags +17 and +18 fall in the gap before the next pass
   a_flush_gap :
