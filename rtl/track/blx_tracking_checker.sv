@@ -179,6 +179,24 @@ module blx_tracking_checker
       end
     end
 
+    // First CPE of the link after reset
+    // The clean-symbol bit of the link keeps its reset as control state, but its reset value is
+    // never read, because a first-of-hop CPE writes the bit without reading it.
+    logic cpe_seen;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        cpe_seen <= 1'b0;
+      end else if (est_trk_cpe_valid && est_trk_cpe.link == LINK_W'(l)) begin
+        cpe_seen <= 1'b1;
+      end
+    end
+
+    a_first_cpe_of_hop :
+    assert property (@(posedge clk) disable iff (!rst_n) est_trk_cpe_valid &&
+        est_trk_cpe.link == LINK_W'(l) && !cpe_seen |-> est_trk_cpe.first_of_hop)
+    else $error("first CPE of link %0d after reset is not the first of a hop", l);
+
     a_feedback_before_grant :
     assert property (@(posedge clk) disable iff (!rst_n) sched_trk_job_valid &&
         sched_trk_job.link == LINK_W'(l) |-> !cp_open && !cpe_open && !vote_open && !loop_open &&

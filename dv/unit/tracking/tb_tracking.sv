@@ -681,6 +681,26 @@ module tb_tracking;
       for (int s = 0; s < 4; s++) run_symbol(link, 0, 0.02, s == 0, s == 1);
     end
 
+    // A burst on a hop's first symbol, then the blind job, whose zero CPE the equalizer marks as a
+    // burst, then a clean job with a zero correlation, as when the blind symbol's pilots were
+    // silent. The hop still has no clean CPE, so the loop leaves the zero out.
+    begin
+      int link;
+      longint zero_inc;
+      link = 24;
+      start_hop(link, 23);
+      send_result(link, 1'b1, 1'b0, 0, phase_units(0.6e3));
+      for (int s = 0; s < 6; s++) begin
+        run_symbol(link, 0, (s == 0) ? 1.5 : 0.05, s < 2, s == 1 || s == 2);
+        if (s == 2) zero_inc = longint'(last_job.nco_inc);
+        if (s == 3 && longint'(last_job.nco_inc) != zero_inc) begin
+          $error("increment %0d after a zero CPE that followed a blind job, %0d before",
+                 last_job.nco_inc, zero_inc);
+          failures++;
+        end
+      end
+    end
+
     $display("jobs checked: %0d", jobs_checked);
     if (failures == 0 && jobs_checked > 100) begin
       $display("TEST PASSED");
