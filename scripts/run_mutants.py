@@ -49,7 +49,9 @@ def run_mutant(row, args):
         shutil.rmtree(tree, ignore_errors=True)
         return row, "STALE"
     subprocess.run(
-        ["make", "-C", str(tree), "test", f"TEST={row['test']}", "JOBS=1", f"TEST_TIMEOUT={args.timeout}"],
+        # BUILD is named, because a BUILD given to the outer make reaches this one through MAKEFLAGS
+        ["make", "-C", str(tree), "test", f"TEST={row['test']}", "JOBS=1", f"TEST_TIMEOUT={args.timeout}",
+         f"BUILD={tree / 'build'}"],
         stdout=subprocess.DEVNULL,
         stderr=subprocess.DEVNULL,
     )
