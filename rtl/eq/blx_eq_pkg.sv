@@ -7,6 +7,9 @@ package blx_eq_pkg;
   localparam int EQ_NOISE_FLOOR = 64;
   localparam int EQ_COUNT_W = 4;
 
+  // Bit length of the estimate that the stream's last restart replaced, 0 to 39
+  localparam int EQ_CARRIED_W = $clog2(EQ_NOISE_W + 1);
+
   // Pilots: LS values, stored references and normalized mantissas
   localparam int EQ_LS_W = RAW_BIN_W + 1;
   localparam int EQ_REF_W = RAW_BIN_W + 2;
@@ -95,7 +98,7 @@ package blx_eq_pkg;
 
   // Per-stream state carried from one symbol of a hop to the next. The smoothed pilots feed the
   // interpolation and the previous symbol's own LS values feed the common-phase correlation. The
-  // burst run and the seeded bit belong to the erasure.
+  // burst run, the seeded bit and the carried length belong to the erasure.
   typedef struct packed {
     logic [EQ_NOISE_W-1:0]        noise;
     logic [EQ_COUNT_W-1:0]        count;
@@ -103,6 +106,7 @@ package blx_eq_pkg;
     blx_eq_ls_t [NUM_PILOTS-1:0]  previous;
     logic [EQ_RUN_W-1:0]          run;
     logic                         seeded;
+    logic [EQ_CARRIED_W-1:0]      carried;
   } blx_eq_state_t;
 
   // Settings of the bin test for one symbol

@@ -337,6 +337,15 @@ module blx_eq_prep
     else count_next = state_e3.count + 1'b1;
   end
 
+  // Bit length of the stored estimate, kept as the carried length when this symbol restarts it
+  logic [EQ_CARRIED_W-1:0] carried_e4;
+
+  always_ff @(posedge clk) begin
+    if (valid_pipe[2]) begin
+      carried_e4 <= EQ_CARRIED_W'(7'd64 - eq_leading_zeros(64'(state_e3.noise)));
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (valid_pipe[2]) begin
       count_e4 <= count_next;
@@ -609,6 +618,7 @@ module blx_eq_prep
       .prep_burst_noise  (state_e3.noise),
       .prep_burst_count  (state_e3.count),
       .prep_burst_run    (state_e3.run),
+      .prep_burst_carried(state_e3.carried),
       .cap_burst_valid   (valid_pipe[3]),
       .cap_burst_null    (cap_prep_symbol.noise_sum),
       .burst_prep_valid  (burst_valid),
@@ -644,6 +654,7 @@ module blx_eq_prep
       state_write_data.previous = cap_prep_symbol.ls;
       state_write_data.run      = '0;
       state_write_data.seeded   = 1'b1;
+      state_write_data.carried  = (first_e2 || level_e6) ? carried_e4 : state_e3.carried;
     end
   end
 

@@ -227,6 +227,7 @@ class Link:
         antennas = samples.shape[0]
         self.noise = np.zeros(antennas)
         self.noise_count = np.zeros(antennas, dtype=int)
+        self.carried = np.zeros(antennas)
         self.burst_run = np.zeros(antennas, dtype=int)
         self.seeded = np.zeros(antennas, dtype=bool)
         self.erased = np.zeros(20, dtype=bool)
@@ -369,12 +370,15 @@ class Link:
         window = self.samples[:, window_count:window_count + FFT_LEN] * settings.gain / 256.0
         spectrum = np.fft.fft(window * np.exp(-2j * np.pi * (phase + inc * index)), axis=1)
 
-        # Burst test against the stored estimate, then the noise update. Over the threshold after
-        # a full run of bursts is a new noise level.
+        # Burst test against the stored estimate, then the noise update. An estimate that rests on
+        # one symbol is raised to the one its restart replaced, rounded up to all ones of its bit
+        # length. Over the threshold after a full run of bursts is a new noise level.
         null_sum = np.sum(np.abs(spectrum[:, NULL_BINS % FFT_LEN]) ** 2, axis=1)
+        carried = np.array([2.0 ** int(value).bit_length() - 1.0 for value in self.carried])
+        judged = np.maximum(self.noise, NOISE_FLOOR)
+        judged = np.where(self.noise_count == 1, np.maximum(judged, carried), judged)
         over = (bool(settings.erase_en) & (self.noise_count != 0)
-                & (null_sum / 2.0 ** settings.erase_burst_shift
-                   > np.maximum(self.noise, NOISE_FLOOR)))
+                & (null_sum / 2.0 ** settings.erase_burst_shift > judged))
         stream_burst = over & (self.burst_run < BURST_RUN_LIMIT)
         new_level = over & (self.burst_run == BURST_RUN_LIMIT)
         burst = bool(np.any(stream_burst))
@@ -421,6 +425,7 @@ class Link:
         keep = stream_burst
         self.reference = np.where(keep[:, None], self.reference, pilots)
         self.previous = np.where(keep[:, None], previous, least_squares)
+        self.carried = np.where(keep | ~restart, self.carried, self.noise)
         self.noise = np.where(keep, self.noise, noise)
         self.noise_count = np.where(keep, self.noise_count, count)
         self.seeded = np.where(keep, self.seeded & (not first), True)

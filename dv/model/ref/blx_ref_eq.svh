@@ -8,9 +8,11 @@ class blx_ref_eq_stream;
   blx_ref_cint_t pilot_ref[NUM_PILOTS];
   blx_ref_cint_t pilot_prev[NUM_PILOTS];
 
-  // Erasure state: the run of burst symbols and whether the estimate was seeded in this hop
+  // Erasure state: the run of burst symbols, whether the estimate was seeded in this hop, and the
+  // bit length of the estimate that the last restart replaced
   int run;
   bit seeded;
+  int carried;
 
   function new();
     clear();
@@ -21,6 +23,7 @@ class blx_ref_eq_stream;
     count = 0;
     run = 0;
     seeded = 0;
+    carried = 0;
     for (int p = 0; p < NUM_PILOTS; p++) begin
       pilot_ref[p]  = ref_cint(0, 0);
       pilot_prev[p] = ref_cint(0, 0);
@@ -271,6 +274,16 @@ class blx_ref_eq;
                     (corr.im * recip + (longint'(1) <<< lead)) >>> (lead + 1));
   endfunction
 
+  static function int bit_length(longint value);
+    int length;
+    length = 0;
+    while (value > 0) begin
+      length++;
+      value = value >> 1;
+    end
+    return length;
+  endfunction
+
   // A valid step is steady when the stored step is valid too and within about 3 degrees of it
   static function bit steady_step(blx_ref_cint_t step, bit valid, blx_ref_cint_t stored,
                                   bit stored_valid);
@@ -299,21 +312,25 @@ class blx_ref_eq;
     int new_count;
     bit over;
     bit new_level;
+    longint reference;
     if (!built) build();
     terms = new();
     job = fft_job.job;
 
-    // Burst test against the stored estimate, then the noise update. A symbol over the threshold
-    // after a full run of bursts is a new noise level and restarts the estimate.
+    // Burst test against the stored estimate, then the noise update. An estimate that rests on one
+    // symbol is raised to the carried one, all ones of its bit length, if that is larger. A symbol
+    // over the threshold after a full run of bursts is a new noise level and restarts the estimate.
     null_sum = 0;
     for (int n = 0; n < NUM_NULLS; n++) begin
       blx_ref_cint_t value;
       value = raw[blx_ref_fft::bin_index(null_bin[n])];
       null_sum += value.re * value.re + value.im * value.im;
     end
+    reference = (state.noise > NOISE_FLOOR) ? state.noise : NOISE_FLOOR;
+    if (state.count == 1 && (longint'(1) << state.carried) - 1 > reference)
+      reference = (longint'(1) << state.carried) - 1;
     over = job.cfg.erase_en && state.count != 0 &&
-        (null_sum >>> int'(job.cfg.erase_burst_shift)) >
-        ((state.noise > NOISE_FLOOR) ? state.noise : NOISE_FLOOR);
+        (null_sum >>> int'(job.cfg.erase_burst_shift)) > reference;
     terms.burst = over && state.run < RUN_LIMIT;
     new_level = over && state.run == RUN_LIMIT;
     if (job.first_of_hop || new_level) begin
@@ -328,9 +345,9 @@ class blx_ref_eq;
     terms.count_after = new_count;
     terms.blind = job.cfg.erase_en && !job.first_of_hop && !state.seeded;
     if ($test$plusargs("REF_ERASE_TRACE"))
-      $display("[ref] link %0d hop %0d symbol %0d stream state N %0d c %0d r %0d seeded %0b, S %0d, burst %0b",
+      $display("[ref] link %0d hop %0d symbol %0d stream state N %0d c %0d r %0d seeded %0b carried %0d, S %0d, burst %0b",
                job.link, job.hop, job.symbol, state.noise, state.count, state.run, state.seeded,
-               null_sum, terms.burst);
+               state.carried, null_sum, terms.burst);
     terms.noise_floor = (new_noise > NOISE_FLOOR) ? new_noise : NOISE_FLOOR;
     blx_ref_recip::recip(terms.noise_floor, terms.noise_recip, terms.noise_lead);
 
@@ -432,6 +449,7 @@ class blx_ref_eq;
       end
     end
     if (!terms.burst) begin
+      if (job.first_of_hop || new_level) state.carried = bit_length(state.noise);
       state.noise = new_noise;
       state.count = new_count;
     end

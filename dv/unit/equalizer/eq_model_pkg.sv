@@ -268,6 +268,7 @@ package eq_model_pkg;
     longint  prev_re      [NUM_STREAMS] [NUM_PILOTS];
     longint  prev_im      [NUM_STREAMS] [NUM_PILOTS];
     int      run          [NUM_STREAMS];
+    int      carried      [NUM_STREAMS];
     bit      seeded       [NUM_STREAMS];
 
     // What the last antenna symbol of each stream did, for the float model
@@ -301,6 +302,7 @@ package eq_model_pkg;
         noise[s]       = 0;
         count[s]       = 0;
         run[s]         = 0;
+        carried[s]     = 0;
         seeded[s]      = 0;
         fnoise[s]      = 0.0;
         for (int p = 0; p < NUM_PILOTS; p++) begin
@@ -409,9 +411,12 @@ package eq_model_pkg;
         end
       end
 
-      // Burst verdict against the stored estimate, before the update. Over the threshold after
-      // a full run of bursts is a new noise level instead.
+      // Burst verdict against the stored estimate, before the update. An estimate of one symbol
+      // is raised to all ones of the carried bit length. Over the threshold after a full run of
+      // bursts is a new noise level instead.
       judged_noise = (noise[stream] < 64) ? 64 : noise[stream];
+      if (count[stream] == 1 && (longint'(1) << carried[stream]) - 1 > judged_noise)
+        judged_noise = (longint'(1) << carried[stream]) - 1;
       over = job.erase_en && count[stream] != 0 &&
           ((noise_sum >> job.erase_burst_shift) > judged_noise);
       burst = over && run[stream] < 3;
@@ -480,6 +485,7 @@ package eq_model_pkg;
         run[stream] = run[stream] + 1;
         seeded[stream] = seeded[stream] && !job.first_of_hop;
       end else begin
+        if (restart) carried[stream] = bitlen(noise[stream]);
         noise[stream] = noise_new;
         count[stream] = new_count;
         run[stream] = 0;
