@@ -444,12 +444,13 @@ Burst test
 ~~~~~~~~~~
 
 Each antenna symbol is judged at its exponent beat, against its stream's stored state before the
-noise update: N, c, the burst run r and the seeded bit. With b = cfg.erase_burst_shift, the symbol
-is over the threshold when
+noise update: N, c, the burst run r, the seeded bit and the carried length q. With
+b = cfg.erase_burst_shift, the symbol is over the threshold when
 
 .. math::
 
-   \mathrm{erase\_en} \;\wedge\; c \ne 0 \;\wedge\; (S \gg b) > \max(N, 64)
+   \mathrm{erase\_en} \;\wedge\; c \ne 0 \;\wedge\; (S \gg b) > R, \qquad
+   R = \begin{cases} \max(N, 64, 2^q - 1) & c = 1 \\ \max(N, 64) & c \ge 2 \end{cases}
 
 and it is a burst when it is over and r < 3. An over symbol with r = 3 is taken as a new noise
 level instead: it is not a burst, and its stream restarts the estimate from it. A stream with
@@ -457,6 +458,17 @@ c = 0 has no earlier estimate (it was cleared) and has no burst. On the first da
 symbol of a hop the stored N is the estimate of the stream's previous hop, so a burst that lands
 on a hop's first symbol is caught and does not seed the new hop's estimate. A job is a burst
 when any of its antenna symbols is. Every bin of a burst job leaves with erased set.
+
+The carried length q (6 bits) is the bit length of the estimate that the stream's last restart
+replaced. A restart that is not a burst stores q' = bitlen(N) of the N it read, and every other
+symbol stores q unchanged. The second symbol of a hop, whose N is the first symbol's own null
+power, must therefore also pass the estimate carried from the previous hop, taken as all ones of
+its bit length, which is 1 to 2 times that estimate. For example, a carried N of 21,611 has
+q = 15 and gives R = 32,767 unless the first symbol's N is larger. After a new level the carried
+estimate is the older, lower one and changes nothing, and a cleared stream has q = 0. The first
+symbols of a hop are not judged on noise alone, because the CFO that the search leaves puts data
+power into the null bins until tracking has removed it (see the defaults below), and the carried
+estimate rests on up to 15 symbols of the earlier hop, where that leakage has died out.
 
 A burst symbol is equalized like any other symbol, with N_f from the noise update and its own
 pilots, but leaves nothing behind that later symbols use:
@@ -473,6 +485,7 @@ field       burst symbol                         any other symbol
 =========== ==================================== ==========================================
 r           r + 1                                0
 seeded      seeded and not first_of_hop          1
+q           q                                    bitlen(N) on a restart, q otherwise
 =========== ==================================== ==========================================
 
 A burst on a hop's first symbol stores the estimate carried over from the previous hop
@@ -522,6 +535,28 @@ clean 16-QAM bins and judged 0.28% of clean symbols bursts, so the real impairme
 add to the noise more than the calculation assumes. At the reset values t = 4 and b = 3 the same
 lines in ``make test`` erase no clean bin in the single build and judge no burst, at 30 dB and at
 8 dB.
+
+The calculation takes the null power as noise alone, which it is not on the first symbols of a hop.
+The search leaves a CFO that tracking removes over about five symbols, and the data bins leak into
+the nulls until then, mostly into DC (34 % of the leakage) and bins -13 and 13 (17 % and 19 %). We
+measured this on the line top_erase_clean_30db (``make test``, seed 82) and on the same line run by
+hand with seeds 101 to 107, with a diagnostic (not kept in the tree) that passed the signal and the
+noise of each window through the receiver's FFT separately. Over those 640 hops the search left 539
+Hz rms (2.4 kHz at most), and the leakage averaged 25, 23, 17 and 9 % of the thermal null power on
+symbols 0 to 3 and under 1 % from symbol 5 on, with single symbols at several times the thermal
+power. Before the carried estimate was added, one clean second symbol of top_erase_clean_30db (seed
+82) was a burst. Its first symbol's null power was 0.18 of the thermal mean, and its own was 8.67
+times that where the noise alone gave 5.65. Drawing noise around the leakage of the 640 hops put a
+clean second symbol over b = 3 with a probability of 1.5e-4, against 7.7e-5 for noise alone. With
+the carried estimate none of 11.5 million draws passed, except on a link's first hop, which has no
+carried estimate and stays at 7e-4 because a cold search leaves more CFO.
+
+The leakage follows the signal, so it grows by 10 dB for every 10 dB of SNR while the noise does
+not. The same line, run by hand with ``+SNR_DB=40`` on seeds 82 and 101, judged 14 and 16 of
+1,064 clean symbols bursts, and with ``+SNR_DB=35`` on seed 101 it judged 2. Every one of
+them was judged against the carried estimate, most on a hop's first symbol, where the carried
+estimate is the only one. Above about 30 dB the burst test therefore needs a search that leaves
+less CFO.
 
 A run limit of three lets a three-symbol burst be erased whole. With a limit of two the third
 symbol of such a burst would restart the estimate at the burst's level and leave the clean
@@ -582,15 +617,15 @@ combining.
 State and reset
 ---------------
 
-Each of the 32 streams keeps N, c, the four references, the four previous LS values, the burst
-run r (2 bits) and the seeded bit, 358 bits in all, in one word of a 32-entry RAM behind the RAM
-wrapper (blx_ram_1r1w), which builds it from eight 32 x 46 macros. The state is read when a
-symbol's exponent beat arrives and written back once the symbol's pilots are known. A job with
-first_of_hop set ignores the references and reads only N, c, r and the seeded bit, for its
-burst judgement. The common phase step of each link is kept in flops
-beside the RAM (see the step above). After reset, the context clear writes zeros to
-stream init_clear_index in each of its 32 cycles. Control flops and the valid pipeline are
-reset, so a reset in mid-symbol loses the symbols in flight and nothing else.
+Each of the 32 streams keeps N, c, the four references, the four previous LS values, the burst run
+r (2 bits), the seeded bit and the carried length q (6 bits), 364 bits in all, in one word of a
+32-entry RAM behind the RAM wrapper (blx_ram_1r1w), which builds it from eight 32 x 46 macros. The
+state is read when a symbol's exponent beat arrives and written back once the symbol's pilots are
+known. A job with first_of_hop set ignores the references and reads only N, c, r, q and the seeded
+bit, for its burst judgement. The common phase step of each link is kept in flops beside the RAM
+(see the step above). After reset, the context clear writes zeros to stream init_clear_index in
+each of its 32 cycles. Control flops and the valid pipeline are reset, so a reset in mid-symbol
+loses the symbols in flight and nothing else.
 
 Verification
 ------------
