@@ -55,6 +55,9 @@ package eq_env_pkg;
     bit burst_odd_hops;  // bursts only on every second hop of a link, so the hops between are clean
     bit check_bursts;  // every job of a hop with bursts must be judged as expect_bursts says
     bit [15:0] expect_bursts;  // symbol indices judged a burst on hops with bursts
+    bit [15:0] rise_symbols;  // with burst_odd_hops, symbol indices of the clean hops after the
+                              // first whose noise rises by rise_db
+    real rise_db;  // that rise's power over the signal's, per bin
     real tone_erased_min;  // share of tested symbols whose tone bin must be erased, 0 for no check
     real clean_erased_max;  // share of the other tested bins that may be erased, 0 for no check
   } scenario_s;
@@ -241,7 +244,7 @@ package eq_env_pkg;
     // Antenna B sends what antenna A sent when the scenario checks the EVM against the sent symbols
     // or judges the decisions
     function eq_antenna_symbol make_symbol(eq_link_state state, int antenna, bit mod16,
-                                           scenario_s scen, bit burst, int tone,
+                                           scenario_s scen, bit burst, real burst_db, int tone,
                                            eq_antenna_symbol same_as = null);
       eq_antenna_symbol sym = new();
       real y_re[32];
@@ -287,7 +290,7 @@ package eq_env_pkg;
                      state.noise_sigma[antenna] / $sqrt(2.0) * gaussian();
         // Interference: a burst covers every bin, a tone one data bin with a random phase
         if (burst) begin
-          real sigma = scen.amplitude * $sqrt(10.0 ** (scen.burst_db / 10.0) / 2.0);
+          real sigma = scen.amplitude * $sqrt(10.0 ** (burst_db / 10.0) / 2.0);
           y_re[k+16] += sigma * gaussian();
           y_im[k+16] += sigma * gaussian();
         end
@@ -357,6 +360,7 @@ package eq_env_pkg;
       eq_job        job = new();
       eq_link_state state = links[link];
       bit           first = (state.symbol == 0);
+      bit           rise;
 
       if (first) begin
         new_channel(state, scen);
@@ -388,6 +392,8 @@ package eq_env_pkg;
       job.erase_burst_shift = (scen.erase_burst_shift < 0) ? $urandom % 8 : scen.erase_burst_shift;
       job.hit_burst    = scen.burst_symbols[job.symbol] &&
           (!scen.burst_odd_hops || state.hop_index % 2 == 1);
+      rise = scen.burst_odd_hops && state.hop_index % 2 == 0 && state.hop_index > 0 &&
+          scen.rise_symbols[job.symbol];
       job.hit_tone     = scen.tone_bin;
       job.burst_known  = scen.check_bursts && job.erase_en;
       job.burst_expected = scen.expect_bursts[job.symbol] &&
@@ -400,8 +406,9 @@ package eq_env_pkg;
       end
       for (int a = 0; a < num_antennas; a++) begin
         job.antenna[a] = make_symbol(state, a, job.mod16, scen,
-                                     job.hit_burst && (a == 0 || scen.burst_antennas == 2),
-                                     job.hit_tone,
+                                     (job.hit_burst || rise) &&
+                                         (a == 0 || scen.burst_antennas == 2),
+                                     rise ? scen.rise_db : scen.burst_db, job.hit_tone,
                                      (a > 0 && (scen.evm_limit_db != 0.0 || scen.erase != 0)) ?
                                          job.antenna[0] : null);
       end

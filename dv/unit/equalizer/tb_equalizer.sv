@@ -152,6 +152,8 @@ module tb_equalizer;
     scen.burst_odd_hops = 0;
     scen.check_bursts = 0;
     scen.expect_bursts = '0;
+    scen.rise_symbols = '0;
+    scen.rise_db = 0.0;
     scen.tone_erased_min = 0.0;
     scen.clean_erased_max = 0.0;
     return scen;
@@ -449,6 +451,23 @@ module tb_equalizer;
     scen.burst_symbols = 16'h0FF0;
     scen.burst_odd_hops = 1;
     scen.burst_db = 10.0;
+    scen.check_bursts = 1;
+    scen.expect_bursts = 16'h0070;
+    run_both(scen);
+
+    // The same rise, and on the clean hops between a rise of symbol 1 to 20 dB over the noise. It
+    // passes 8 times the first symbol's null power but not the estimate carried from the raised
+    // hop, so it is no burst.
+    scen = scenario("erasure, second symbol against the carried estimate", 144, 2, 12, CH_SINGLE,
+                    2000.0, 25.0, -30.0);
+    scen.erase = 1;
+    scen.erase_bin_shift = 4;
+    scen.erase_burst_shift = 3;
+    scen.burst_symbols = 16'h0FF0;
+    scen.burst_odd_hops = 1;
+    scen.burst_db = 10.0;
+    scen.rise_symbols = 16'h0002;
+    scen.rise_db = -5.0;
     scen.check_bursts = 1;
     scen.expect_bursts = 16'h0070;
     run_both(scen);
