@@ -229,6 +229,34 @@ class blx_erasure_test extends blx_quality_test;
     return null;
   endfunction
 
+  // Timing and CFO of the hop of a clean symbol judged a burst. The CFO left is the one sent less
+  // the symbol's NCO frequency, which tracking moves over the first symbols of a hop.
+  function void report_burst(int link, blx_erase_record record);
+    blx_link_tx sender;
+    blx_tx_hop hop;
+    longint increment;
+    real nco_hz;
+    real search_hz;
+    int timing;
+    sender = tx(link);
+    hop = sender.find_hop(HOP_W'(record.hop));
+    if (hop == null) return;
+    search_hz = 0.0;
+    timing = 0;
+    if (env.reference != null) foreach (env.reference.searches[link][i]) begin
+      if (env.reference.searches[link][i].grant.hop == HOP_W'(record.hop)) begin
+        search_hz = env.reference.searches[link][i].cfo_hz;
+        timing = int'(env.reference.searches[link][i].result.offset);
+      end
+    end
+    increment = record.nco_inc;
+    if (increment >= (longint'(1) << (PHASE_W - 1))) increment -= longint'(1) << PHASE_W;
+    nco_hz = real'(increment) * SAMPLE_RATE_HZ / real'(longint'(1) << PHASE_W);
+    $display("[test] link %0d hop %0d symbol %0d judged a burst: timing %0d (sent %0d, echo %0.2f at +%0d), CFO sent %0.0f Hz, search %0.0f Hz, left at this symbol %0.0f Hz",
+             link, record.hop, record.symbol, timing, hop.offset, hop.path_gain[0],
+             hop.path_delay[0], sender.hop_cfo_hz(hop), search_hz, sender.hop_cfo_hz(hop) - nco_hz);
+  endfunction
+
   function string per_mille(longint part, longint whole);
     if (whole == 0) return "none measured";
     return $sformatf("%0d of %0d (%0.3f%%)", part, whole, 100.0 * real'(part) / real'(whole));
@@ -282,6 +310,7 @@ class blx_erasure_test extends blx_quality_test;
         later = !record.first;
         symbols[later]++;
         if (record.count_erased() == NUM_DATA_BINS) bursts[later]++;
+        if (record.model_burst) report_burst(link, record);
         for (int j = 0; j < NUM_DATA_BINS; j++) begin
           bin_count[record.mod16][later]++;
           erased[record.mod16][later] += record.erased[j];
