@@ -174,11 +174,17 @@ class blx_erasure_test extends blx_quality_test;
     while ($fgets(line, handle)) begin
       string key;
       int values[4];
-      if ($sscanf(line, "%s %d %d %d %d", key, values[0], values[1], values[2], values[3]) < 2)
-        continue;
-      if (key == "erased_bins") float_bins = values[0];
-      if (key == "burst_symbols") float_bursts = values[0];
-      if (key == "erased") begin
+      // Each key is read with its own count of fields, because Verilator's $sscanf returns -1
+      // where the line ends before the format does
+      if ($sscanf(line, "%s", key) != 1) continue;
+      if (key == "erased_bins" && $sscanf(line, "%s %d", key, values[0]) == 2) begin
+        float_bins = values[0];
+      end
+      if (key == "burst_symbols" && $sscanf(line, "%s %d", key, values[0]) == 2) begin
+        float_bursts = values[0];
+      end
+      if (key == "erased" &&
+          $sscanf(line, "%s %d %d %d %d", key, values[0], values[1], values[2], values[3]) == 5) begin
         float_marks[$sformatf("%0d/%0d", values[0], values[1])] = values[3];
         float_burst[$sformatf("%0d/%0d", values[0], values[1])] = values[2] != 0;
       end
@@ -227,6 +233,34 @@ class blx_erasure_test extends blx_quality_test;
     foreach (records[r])
     if (records[r].hop_index == hop_index && records[r].symbol == symbol) return records[r];
     return null;
+  endfunction
+
+  // Timing and CFO of the hop of a clean symbol judged a burst. The CFO left is the one sent less
+  // the symbol's NCO frequency, which tracking moves over the first symbols of a hop.
+  function void report_burst(int link, blx_erase_record record);
+    blx_link_tx sender;
+    blx_tx_hop hop;
+    longint increment;
+    real nco_hz;
+    real search_hz;
+    int timing;
+    sender = tx(link);
+    hop = sender.find_hop(HOP_W'(record.hop));
+    if (hop == null) return;
+    search_hz = 0.0;
+    timing = 0;
+    if (env.reference != null) foreach (env.reference.searches[link][i]) begin
+      if (env.reference.searches[link][i].grant.hop == HOP_W'(record.hop)) begin
+        search_hz = env.reference.searches[link][i].cfo_hz;
+        timing = int'(env.reference.searches[link][i].result.offset);
+      end
+    end
+    increment = record.nco_inc;
+    if (increment >= (longint'(1) << (PHASE_W - 1))) increment -= longint'(1) << PHASE_W;
+    nco_hz = real'(increment) * SAMPLE_RATE_HZ / real'(longint'(1) << PHASE_W);
+    $display("[test] link %0d hop %0d symbol %0d judged a burst: timing %0d (sent %0d, echo %0.2f at +%0d), CFO sent %0.0f Hz, search %0.0f Hz, left at this symbol %0.0f Hz",
+             link, record.hop, record.symbol, timing, hop.offset, hop.path_gain[0],
+             hop.path_delay[0], sender.hop_cfo_hz(hop), search_hz, sender.hop_cfo_hz(hop) - nco_hz);
   endfunction
 
   function string per_mille(longint part, longint whole);
@@ -282,6 +316,7 @@ class blx_erasure_test extends blx_quality_test;
         later = !record.first;
         symbols[later]++;
         if (record.count_erased() == NUM_DATA_BINS) bursts[later]++;
+        if (record.model_burst) report_burst(link, record);
         for (int j = 0; j < NUM_DATA_BINS; j++) begin
           bin_count[record.mod16][later]++;
           erased[record.mod16][later] += record.erased[j];
@@ -677,6 +712,11 @@ class blx_erasure_test extends blx_quality_test;
             })
           $fatal(1, "no interference for the target");
       end else begin
+        // A neighbour's interference is drawn wider than the erasure's targets reach (a tone on a
+        // pilot, or one that moves a point onto another and leaves a small decision error), so
+        // the clean-link limit on wrong signs does not hold for it. Under Verilator's draws a
+        // neighbour reached 18 of 3,424. Its packets are still checked against the model.
+        env.links[link].check_signs = 0;
         if (!plan.randomize() with {
               tone_db inside {[10 : 25]};
               tone_bin inside {DATA_BIN, PILOT_BIN};
