@@ -166,13 +166,19 @@ unit is therefore timed more harshly than it is in the whole design, where most 
 straight from a register. ``blx_tracking`` builds the same netlist for both values of
 ``NUM_ANTENNAS``, and the units without that parameter have one row.
 
-The scheduler, FFT, acquisition pool, hop sequencer and equalizer rows come from ``make
-synth-units`` with ``SYN_UNIT_FILTER`` set to ``sched``, ``fft``, ``acq``, ``hop`` and ``eq`` in
-turn, in one work tree on the RTL of release 1.1. That RTL has the job descriptor and hop records
-with the erasure settings, the hop sequencer's link index as a constant input, the strong-lag
-search with its cold searches ranked by M, and the equalizer's two kept register copies (whole
-design, above). The first four units gave exactly the figures of their earlier runs, and their
-layouts below are from these netlists. The tracking and register file rows come from ``make
+The scheduler, FFT, acquisition pool and hop sequencer rows come from ``make synth-units`` with
+``SYN_UNIT_FILTER`` set to ``sched``, ``fft``, ``acq`` and ``hop`` in turn, in one work tree on
+the RTL of release 1.1. That RTL has the job descriptor and hop records with the erasure
+settings, the hop sequencer's link index as a constant input, and the strong-lag search with its
+cold searches ranked by M. These units gave exactly the figures of their earlier runs, and their
+layouts below are from these netlists. The equalizer rows come from ``make synth-units
+SYN_UNIT_FILTER=eq`` in the same work tree on a later equalizer RTL: release 1.1 with the burst
+test's carried estimate (equalizer section of the specification), the decision's bin count out
+of reset and the MMSE reciprocal's lead output left open. On release 1.1 itself, with its two
+kept register copies, the equalizer gave 108,928 and 116,167 cells and +41 / +153 ps and +32 /
++134 ps (single and diversity). The single build's worst path is now a low-half product of the
+bin path (``u_chan_est.u_bin_path.prod_rr_lo_i1`` from ``coef_re_for_re``, +12.9 ps), and
+the diversity build's the decision unit's limit product (``u_decision.product_d6``, +31.6 ps). The tracking and register file rows come from ``make
 synth-units SYN_UNIT_FILTER="track regs"`` on the RTL with LLR erasure and the two register
 stages above together, and the demapper row from ``make synth-units SYN_UNIT_FILTER=out`` on the
 RTL with LLR erasure. The release figures of those units were +51 / +108 ps (tracking), +260 /
@@ -183,7 +189,7 @@ diversity build was again the read data from ``s_axil_araddr`` (+36 ps in a run 
 erasure alone).
 
 The equalizer grew by the decision unit, the burst judgement and three bits of state per stream.
-Its release figures were +31 / +170 ps (single) and +37 / +201 ps (diversity), and on the RTL
+Its release 1.0 figures were +31 / +170 ps (single) and +37 / +201 ps (diversity), and on the RTL
 with LLR erasure before the two kept copies it gave +31 / +169 ps and +61 / +109 ps. Two release
 multiplies of the equalizer moved with the new logic in the runs on the way (the pilot turn in
 the estimator and the noise weight in the bin path, by up to 28 ps), and both were split anew.
@@ -276,18 +282,18 @@ the estimator and the noise weight in the bin path, by up to 28 ps), and both we
      - +156
      - 0
    * - ``blx_equalizer`` (single)
-     - 108,928
-     - 16,878
-     - 15,731
-     - +41
-     - +153
+     - 108,708
+     - 16,930
+     - 15,719
+     - +13
+     - +151
      - 0
    * - ``blx_equalizer`` (diversity)
-     - 116,167
-     - 19,326
-     - 16,914
+     - 116,890
+     - 19,378
+     - 16,984
      - +32
-     - +134
+     - +172
      - 0
    * - ``blx_demapper``
      - 9,626
