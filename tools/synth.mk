@@ -111,7 +111,7 @@ pnr: $(addprefix pnr-,$(PNR_RUNS))
 # flow's make must not inherit this make's jobserver and command-line variables.
 pnr_top = $(shell awk '{print $$2}' $(SYN_BUILD)/$(1)/figures 2>/dev/null)
 pnr_sdc = $(if $(filter top-%,$(1)),$(SYN_SDC),$(SYN_UNIT_SDC))
-pnr_results = $(CURDIR)/$(PNR_BUILD)/$(1)/results/asap7/$(1)/base
+pnr_results = $(abspath $(PNR_BUILD))/$(1)/results/asap7/$(1)/base
 
 $(addprefix pnr-,$(PNR_RUNS)): pnr-%:
 	@[ -s $(SYN_BUILD)/$*/figures ] || { echo "no netlist for $*: run make synth or synth-units first"; exit 1; }
@@ -122,8 +122,8 @@ $(addprefix pnr-,$(PNR_RUNS)): pnr-%:
 	@status=0; \
 	env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL timeout --kill-after=30 $(PNR_TIMEOUT) \
 	  make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	  WORK_HOME=$(CURDIR)/$(PNR_BUILD)/$* OPENROAD_EXE=$$(command -v $(PNR_TOOLS)) NUM_CORES=$(JOBS) \
-	  BLX_TOP=$(call pnr_top,$*) BLX_RUN=$* BLX_NETLIST=$(CURDIR)/$(SYN_BUILD)/$*/$(call pnr_top,$*).v \
+	  WORK_HOME=$(abspath $(PNR_BUILD))/$* OPENROAD_EXE=$$(command -v $(PNR_TOOLS)) NUM_CORES=$(JOBS) \
+	  BLX_TOP=$(call pnr_top,$*) BLX_RUN=$* BLX_NETLIST=$(abspath $(SYN_BUILD))/$*/$(call pnr_top,$*).v \
 	  BLX_SDC=$(CURDIR)/$(call pnr_sdc,$*) \
 	  -o $(call pnr_results,$*)/1_2_yosys.v -o $(call pnr_results,$*)/1_2_yosys.sdc finish \
 	  > $(PNR_BUILD)/$*/flow.log 2>&1 || status=$$?; \
