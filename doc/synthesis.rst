@@ -167,26 +167,26 @@ straight from a register. ``blx_tracking`` builds the same netlist for both valu
 ``NUM_ANTENNAS``, and the units without that parameter have one row.
 
 The scheduler, FFT, acquisition pool and hop sequencer rows come from ``make synth-units`` with
-``SYN_UNIT_FILTER`` set to ``sched``, ``fft``, ``acq`` and ``hop`` in turn, in one work tree on
-the RTL of release 1.1. That RTL has the job descriptor and hop records with the erasure
-settings, the hop sequencer's link index as a constant input, and the strong-lag search with its
-cold searches ranked by M. These units gave exactly the figures of their earlier runs, and their
-layouts below are from these netlists. The equalizer rows come from ``make synth-units
-SYN_UNIT_FILTER=eq`` in the same work tree on a later equalizer RTL: release 1.1 with the burst
-test's carried estimate (equalizer section of the specification), the decision's bin count out
-of reset and the MMSE reciprocal's lead output left open. On release 1.1 itself, with its two
-kept register copies, the equalizer gave 108,928 and 116,167 cells and +41 / +153 ps and +32 /
-+134 ps (single and diversity). The single build's worst path is now a low-half product of the
-bin path (``u_chan_est.u_bin_path.prod_rr_lo_i1`` from ``coef_re_for_re``, +12.9 ps), and
-the diversity build's the decision unit's limit product (``u_decision.product_d6``, +31.6 ps). The tracking and register file rows come from ``make
-synth-units SYN_UNIT_FILTER="track regs"`` on the RTL with LLR erasure and the two register
-stages above together, and the demapper row from ``make synth-units SYN_UNIT_FILTER=out`` on the
-RTL with LLR erasure. The release figures of those units were +51 / +108 ps (tracking), +260 /
-+325 ps (demapper), +194 / +204 ps and +173 / +140 ps (register file, single and diversity) of
-netlist and estimate slack. The register file grew by the erasure settings, the two counters per
-link and the erasure page. Before its read address was registered, its worst path in the
-diversity build was again the read data from ``s_axil_araddr`` (+36 ps in a run on the RTL with
-erasure alone).
+``SYN_UNIT_FILTER`` set to ``sched``, ``fft``, ``acq`` and ``hop`` in turn, in one work tree on the
+RTL of release 1.1. That RTL has the job descriptor and hop records with the erasure settings, the
+hop sequencer's link index as a constant input, and the strong-lag search with its cold searches
+ranked by M. These units gave exactly the figures of their earlier runs, and their layouts below
+are from these netlists. The equalizer rows come from ``make synth-units SYN_UNIT_FILTER=eq`` in
+the same work tree on a later equalizer RTL: release 1.1 with the burst test's carried estimate
+(equalizer section of the specification), the decision's bin count out of reset and the MMSE
+reciprocal's lead output left open. On release 1.1 itself, with its two kept register copies, the
+equalizer gave 108,928 and 116,167 cells and +41 / +153 ps and +32 / +134 ps (single and
+diversity). The single build's worst path is now a low-half product of the bin path
+(``u_chan_est.u_bin_path.prod_rr_lo_i1`` from ``coef_re_for_re``, +12.9 ps), and the diversity
+build's the decision unit's limit product (``u_decision.product_d6``, +31.6 ps). The tracking and
+register file rows come from ``make synth-units SYN_UNIT_FILTER="track regs"`` on the RTL with LLR
+erasure and the two register stages above together, and the demapper row from ``make synth-units
+SYN_UNIT_FILTER=out`` on the RTL with LLR erasure. The release 1.0 figures of those units
+were +51 / +108 ps (tracking), +260 / +325 ps (demapper), +194 / +204 ps and +173 / +140 ps
+(register file, single and diversity) of netlist and estimate slack. The register file grew by the
+erasure settings, the two counters per link and the erasure page. Before its read address was
+registered, its worst path in the diversity build was again the read data from ``s_axil_araddr``
+(+36 ps in a run on the RTL with erasure alone).
 
 The equalizer grew by the decision unit, the burst judgement and three bits of state per stream.
 Its release 1.0 figures were +31 / +170 ps (single) and +37 / +201 ps (diversity), and on the RTL
@@ -442,16 +442,16 @@ or fast (BC) corner. Slacks are in ps after extraction, over all paths, ports in
      - 24.3
    * - ``blx_equalizer`` (single)
      - pass
-     - 200.2
-     - 47.9
-     - 873.4
-     - 23.5
+     - 239.7
+     - 51.7
+     - 938.5
+     - 24.2
    * - ``blx_equalizer`` (diversity)
      - pass
-     - 243.3
-     - 55.1
-     - 932.7
-     - 21.4
+     - 322.0
+     - 54.6
+     - 993.0
+     - 23.2
    * - ``blx_demapper``
      - pass
      - 363.0
@@ -483,9 +483,8 @@ Every unit passes. The rows come from these runs:
      - RTL of release 1.1, netlists of the units table
      - ``make pnr JOBS=3 PNR_RUNS=<run>``, one run at a time in the work tree of the units table
    * - equalizer, both builds
-     - RTL with LLR erasure before the two kept register copies (whole design, above), so not the
-       netlists of the units table
-     - ``make pnr PNR_RUNS="unit-eq-single unit-eq-diversity"``
+     - equalizer RTL with the burst test's carried estimate, netlists of the units table
+     - the same
    * - tracking and register file, both builds
      - RTL with LLR erasure and the two register stages, netlists of the units table
      - ``make pnr JOBS=4 PNR_RUNS="unit-track-single unit-regs-single unit-regs-diversity
@@ -497,31 +496,39 @@ Every unit passes. The rows come from these runs:
      - unchanged since release 1.0
      - ``make pnr``
 
-So fourteen of the sixteen rows are from the RTL of release 1.1 or from RTL that has not changed
-since. The diversity run of tracking gave the same figures as the single one, and the single-build
-acquisition pool and the hop sequencer gave the figures of their earlier layouts on the same RTL.
+So every row is from the RTL of release 1.1, from RTL that has not changed since, or, for the
+equalizer, from the later RTL of the units table. On that later RTL the scheduler, FFT,
+acquisition pool and hop sequencer were synthesized again, and their netlists came out byte for
+byte the same, so their rows hold for it as well. The diversity run of tracking gave the same
+figures as the single one, and the single-build acquisition pool and the hop sequencer gave the
+figures of their earlier layouts on the same RTL.
 
-On the RTL before the job descriptor grew by the erasure settings, the scheduler gave +145.4 /
-+112.8 / +880.7 / +28.1 ps (single) and +107.7 / +106.3 / +862.4 / +25.3 ps (diversity), and the
-FFT +132.1 / +84.7 / +416.2 / +24.6 ps and +108.6 / +76.4 / +420.0 / +22.5 ps. The diversity
-scheduler now keeps only +5.4 ps of setup slack at the slow corner. That path runs from the input
-``hop_info_cur`` to ``head_limit_span_s1`` and carries the unit SDC's 40 percent input budget,
-while its worst register-to-register path has +327.4 ps. The diversity acquisition pool gave
-+339.3 / +78.8 / +421.6 / +19.4 ps on its netlist before cold searches were ranked by M. With a
-load of 12 to 25 on the eight cores, the scheduler runs took 20 and 14 minutes, the FFT runs 3
-and 2 minutes, the acquisition pool 9 minutes (single) and 10 minutes (diversity, 331,814 signal
-nets), and the hop sequencer 7 and 3 minutes. The diversity pool's run needed 5.4 GB of disk
-before its intermediate files were deleted.
+On the RTL before the job descriptor grew by the erasure settings, the scheduler
+gave +145.4 / +112.8 / +880.7 / +28.1 ps (single) and +107.7 / +106.3 / +862.4 / +25.3 ps
+(diversity), and the FFT +132.1 / +84.7 / +416.2 / +24.6 ps and +108.6 / +76.4 / +420.0 / +22.5 ps.
+The diversity scheduler now keeps only +5.4 ps of setup slack at the slow corner. That path runs
+from the input ``hop_info_cur`` to ``head_limit_span_s1`` and carries the unit SDC's 40 percent
+input budget, while its worst register-to-register path has +327.4 ps. The diversity acquisition
+pool gave +339.3 / +78.8 / +421.6 / +19.4 ps on its netlist before cold searches were ranked by M.
+With a load of 12 to 25 on the eight cores, the scheduler runs took 20 and 14 minutes, the FFT runs
+3 and 2 minutes, the acquisition pool 9 minutes (single) and 10 minutes (diversity, 331,814 signal
+nets), the hop sequencer 7 and 3 minutes, and the equalizer 6 minutes each. The diversity pool's
+run needed 5.4 GB of disk before its intermediate files were deleted.
 
-At release 1.0 the equalizer gave +287.1 / +52.7 / +949.3 / +20.4 ps (single) and +288.6 /
-+44.5 / +953.9 / +24.8 ps (diversity), tracking +124.4 / +107.8 / +861.4 / +25.3 ps, the
-demapper +339.9 / +57.2 / +417.8 / +23.6 ps, and the register file +72.5 / +107.6 / +389.6 /
-+26.1 ps and +333.8 / +80.3 / +406.7 / +27.6 ps (single and diversity). The scheduler used to miss on paths from ``ingest_count``, whose bits fed
-32-bit comparisons (``not_after``) behind the 1,042 ps input budget and also reached registers by
-short paths, so hold buffers on those inputs cost the setup that the long paths lacked (-7.8 ps
-setup and -45.7 ps hold in the single build). It now registers ``ingest_count``, ``init_busy``
-and ``hop_sched_event`` on entry, so every bit of those ports reaches one register by a short
-path and the comparisons start at a register.
+On the RTL with LLR erasure before its two kept register copies, the equalizer
+gave +200.2 / +47.9 / +873.4 / +23.5 ps (single) and +243.3 / +55.1 / +932.7 / +21.4 ps
+(diversity). At release 1.0 it gave +287.1 / +52.7 / +949.3 / +20.4 ps (single)
+and +288.6 / +44.5 / +953.9 / +24.8 ps (diversity), tracking +124.4 / +107.8 / +861.4 / +25.3 ps,
+the demapper +339.9 / +57.2 / +417.8 / +23.6 ps, and the register
+file +72.5 / +107.6 / +389.6 / +26.1 ps and +333.8 / +80.3 / +406.7 / +27.6 ps (single and
+diversity).
+
+The scheduler used to miss on paths from ``ingest_count``, whose bits fed 32-bit comparisons
+(``not_after``) behind the 1,042 ps input budget and also reached registers by short paths, so hold
+buffers on those inputs cost the setup that the long paths lacked (-7.8 ps setup and -45.7 ps hold
+in the single build). It now registers ``ingest_count``, ``init_busy`` and ``hop_sched_event`` on
+entry, so every bit of those ports reaches one register by a short path and the comparisons start
+at a register.
 
 The sample buffer is laid out whole with its 32 ``fakeregfile_128x64`` macros, and it passes once M5
 is kept off the column of macro pins. The macro's abstract has all of its signal pins on one edge in
@@ -609,11 +616,11 @@ column says so (``dont_care``). Only a proof passes: a difference or an open res
      - dont_care
    * - ``blx_equalizer`` (single)
      - pass
-     - 310
+     - 160
      - dont_care
    * - ``blx_equalizer`` (diversity)
      - pass
-     - 297
+     - 136
      - dont_care
    * - ``blx_demapper``
      - pass
@@ -628,25 +635,24 @@ column says so (``dont_care``). Only a proof passes: a difference or an open res
      - 19
      - free
 
-Every routed netlist is equal to its RTL. The scheduler, FFT, acquisition pool and hop sequencer
-rows come from ``make equiv JOBS=2 EQ_RUNS=<run>`` on each of their eight layouts on the RTL of
-release 1.1, started as each layout finished while the next one ran. On the RTL before the job descriptor grew
-the scheduler took 140 s and 68 s and the FFT 7 s and 10 s, and with the strong-lag search before
-cold searches were ranked by M the acquisition pool took 365 s and 433 s. The tracking and register file rows come from
-``make equiv`` with ``EQ_RUNS`` set to the four layouts of the RTL with erasure and the register
-stages (the diversity run of tracking took 47 s), and the demapper row from the erasure layout of
-the demapper. Before its link index became a constant input, the hop sequencer took 61 s and
-39 s. The equalizer
-rows are from its layouts on the RTL with LLR erasure before the two kept copies, and took 110 s
-each at release 1.0. The diversity acquisition pool, the largest unit at
-213,000 cells, needs the longest. The acquisition pool, hop sequencer, FFT and equalizer hold
-``'x`` constants or reads past the end of an array, so they are checked with ``dont_care``. The
-scheduler's granted link selects its counts from the build's own links, so its reference has no
-x and it is checked with ``free``. The sample buffer's 32 macros are compared at their pins. As a
-probe, we turned the output buffer of ``sched_trk_job[0]`` in a copy of the routed diversity
-scheduler into an inverter, and the check reported it not equivalent after 294 s. An earlier probe
-of the same kind, on a netlist checked with ``dont_care``, had no verdict after 8 minutes, and
-such a run fails at its time limit, since only a proof passes.
+Every routed netlist is equal to its RTL. The scheduler, FFT, acquisition pool, hop sequencer and
+equalizer rows come from ``make equiv JOBS=2 EQ_RUNS=<run>`` on each of their ten layouts, on the
+RTL of the layout table, started as each layout finished while the next one ran. On the RTL before
+the job descriptor grew the scheduler took 140 s and 68 s and the FFT 7 s and 10 s, and with the
+strong-lag search before cold searches were ranked by M the acquisition pool took 365 s and 433 s.
+The tracking and register file rows come from ``make equiv`` with ``EQ_RUNS`` set to the four
+layouts of the RTL with erasure and the register stages (the diversity run of tracking took 47 s),
+and the demapper row from the erasure layout of the demapper. Before its link index became a
+constant input, the hop sequencer took 61 s and 39 s, and the equalizer took 310 s and 297 s on the
+RTL with LLR erasure before its two kept copies, and 110 s each at release 1.0. The diversity
+acquisition pool, the largest unit at 213,000 cells, needs the longest. The acquisition pool, hop
+sequencer, FFT and equalizer hold ``'x`` constants or reads past the end of an array, so they are
+checked with ``dont_care``. The scheduler's granted link selects its counts from the build's own
+links, so its reference has no x and it is checked with ``free``. The sample buffer's 32 macros are
+compared at their pins. As a probe, we turned the output buffer of ``sched_trk_job[0]`` in a copy
+of the routed diversity scheduler into an inverter, and the check reported it not equivalent after
+294 s. An earlier probe of the same kind, on a netlist checked with ``dont_care``, had no verdict
+after 8 minutes, and such a run fails at its time limit, since only a proof passes.
 
 Netlist simulation
 ------------------
