@@ -652,7 +652,9 @@ links, so its reference has no x and it is checked with ``free``. The sample buf
 compared at their pins. As a probe, we turned the output buffer of ``sched_trk_job[0]`` in a copy
 of the routed diversity scheduler into an inverter, and the check reported it not equivalent after
 294 s. An earlier probe of the same kind, on a netlist checked with ``dont_care``, had no verdict
-after 8 minutes, and such a run fails at its time limit, since only a proof passes.
+after 8 minutes, and such a run fails at its time limit, since only a proof passes. On the routed
+single-build FFT of release 1.1, which is checked with ``dont_care``, the same probe on the output
+buffer of ``fft_data_valid`` was reported not equivalent after 72 s.
 
 Netlist simulation
 ------------------
