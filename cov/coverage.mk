@@ -15,6 +15,12 @@ COV_SPLIT := --output-split 20000 --output-split-cfuncs 2000 --output-groups 24
 COV_OPT_top := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 COV_OPT_unit := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 
+# Verilator's randomize() asks an SMT solver, a process of its own beside each run, for every
+# draw. With Z3, Verilator's default, the solver took three quarters of the CPU time of a random
+# line. Yices answers the same queries, sat and unsat alike, in about a tenth of Z3's CPU time,
+# so the runs use it. Its draws differ from Z3's, as any two solvers' do.
+COV_SOLVER ?= yices-smt2 --incremental
+
 .PHONY: coverage
 .PRECIOUS: $(COV_BUILD)/bin/top_%/Vtb.mk $(COV_BUILD)/bin/unit_%/Vtb.mk $(COV_BUILD)/bin/%/Vtb
 
@@ -55,8 +61,9 @@ $(foreach test,$(COV_UNIT_TESTS),$(COV_BUILD)/bin/unit_$(test)/Vtb): | $(COV_TOP
 endif
 
 coverage:
-	@command -v verilator > /dev/null && command -v verilator_coverage > /dev/null || \
-	  { echo "coverage: verilator or verilator_coverage missing"; exit 1; }
+	@for tool in verilator verilator_coverage $(firstword $(COV_SOLVER)); do \
+	  command -v $$tool > /dev/null || { echo "coverage: $$tool missing"; exit 1; }; \
+	done
 	@rm -f $(COV_EXITS)
 	@$(MAKE) --no-print-directory -k -j $(JOBS) COV_RULES=1 $(COV_EXITS) || true
 	python3 scripts/coverage.py --build $(COV_BUILD) $(if $(COV_TESTS),--partial) $(COV_TOP_TESTS) $(COV_UNIT_TESTS)
@@ -87,6 +94,8 @@ $(COV_BUILD)/bin/%/Vtb: $(COV_BUILD)/bin/%/Vtb.mk
 $(COV_BUILD)/run/%/exit:
 	@mkdir -p $(@D)
 	@rm -f $(@D)/coverage.dat
-	@status=0; timeout --kill-after=10 $(COV_TIMEOUT) $< $(COV_ARGS) +verilator+error+limit+1000000 \
+	@status=0; start=$$(date +%s); \
+	VERILATOR_SOLVER='$(COV_SOLVER)' timeout --kill-after=10 $(COV_TIMEOUT) $< $(COV_ARGS) +verilator+error+limit+1000000 \
 	  +verilator+coverage+file+$(@D)/coverage.dat > $(@D)/sim.log 2>&1 || status=$$?; \
-	echo $$status > $@; echo "coverage: run $* exit $$status"
+	echo $$(( $$(date +%s) - start )) > $(@D)/seconds; \
+	echo $$status > $@; echo "coverage: run $* exit $$status, $$(cat $(@D)/seconds) s"
