@@ -757,7 +757,7 @@ time, on the design with erasure and the reset shifts t = 4 and b = 3. Every pac
 equalized bin with its erased mark was identical to the model's in every line, and ERASE_COUNT
 and the burst cause agreed with the model in each. Where a line fails, the table says so.
 
-================================================ ============================== ================
+================================================ ============================== ==============================
 measure (line)                                   single build                   diversity build
 ================================================ ============================== ==============================
 clean bins erased at 8 dB, reset shifts          QPSK 0 of 10,640, 16-QAM 0 of  QPSK 0 of 10,640, 16-QAM 0 of
@@ -904,58 +904,7 @@ In the diversity build the tone reaches the two antennas with independent phases
 symbols the two nearly cancel after combining, so that test asks for at least 80 % of the tested
 symbols there and 95 % in the single build. These bounds check the stimulus, and the false
 erasure target of the requirements is measured at the top level (erase_clean).
-=======
-Run time of CI
---------------
 
-``.ci/run`` runs the steps side by side on the machine's cores. On the release, with nothing
-else running on the eight cores, it took 2,386 s against the half hour aimed at, and the long pole
-was ``make coverage``. There the single-build top-level Verilator model compiled in one C++ job
-for about 30 minutes, and its three latency sweeps could only start after it.
-
-Two things made that compile slow. Verilator's own build ran one compiler at a time, and the
-admission monitor's loops over the 32 links, with the functions called in them, were unrolled
-into one C++ function of about 68,000 lines, the longest compile of the model. The loops now
-carry ``/* verilator unroll_disable */``. Verilator splits the long functions and files of the
-top-level models, and make compiles the files of every model side by side in the job slots that
-it shares with the runs, the top-level models first. The next longest functions are the reference
-model's acquisition search (about 35,000 lines, 17 CPU seconds) and the coverage set-up, which
-is compiled at ``-O0``.
-
-The table gives each step's wall time in the release's CI run and after these changes. The
-release figures come from ``bash .ci/run`` on a clean clone with nothing else running. The later
-figures were measured step by step on the same eight-core machine while other work kept its load
-average between 12 and 40, so they are long by a factor of two or more, and the CI script itself
-was not run again.
-
-============================ ====================================== ======================================
-step                         release CI run                         after
-============================ ====================================== ======================================
-single-build top-level model about 30 minutes, one C++ job; 677 s   447 s with 4 jobs (615 CPU seconds);
-compile alone                with 2 jobs on the loaded machine      177 s with 3 jobs at a lower load
-``make coverage``            2,386 s on 5 cores                     3,709 s with ``JOBS=4``, both
-                                                                    top-level models ready after 10
-                                                                    minutes
-``make test``                577 s on 3 cores                       not run again as a whole
-lint, elaboration, formal,   not recorded apart, within the         not run again, except ``make
-mutants                      2,386 s                                lint-single lint-diversity`` (51 s)
-whole CI script              2,386 s                                not run
-============================ ====================================== ======================================
-
-On the RTL of release 1.1, with the erasure and acquisition lines added, ``bash .ci/run`` on a
-clean clone ran lint, elaboration and the proofs to the end and ``make test`` in 1,345 s on three
-of its job slots, while synthesis and layout runs kept the machine busy. It then ran out of disk
-space in ``make coverage``, so the whole script has not been timed on this RTL, and coverage and
-the mutants were run again apart.
-
-The 3,709 s of ``make coverage`` include a top_acq_8db run that reached the 1,200 s limit at that
-load, and the five latency sweeps and eight random lines, which took 4 to 11 minutes each there,
-ran four at a time. The random lines spend most of their time in Verilator's constraint solver,
-which runs as a process of its own. From the 615 CPU seconds a model, the two top-level models
-would be ready in about 4 minutes on five idle slots, which leaves the latency sweeps (about 410
-CPU seconds each) well inside the half hour, but that was not measured. The CI script keeps five eighths of the cores for
-coverage, because coverage still has the most CPU time of the steps.
-=======
 Acquisition with the strong-lag search
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1016,3 +965,54 @@ for both hops at +16, and a lone-link latency of 187 cycles) and were not run ag
 other lines that the testbench's timing change touches, top_smooth_cold, top_stall, top_cold and
 top_random_1 passed with S ranking and were not run again either. The rest were not run with the
 strong-lag search.
+
+Run time of CI
+--------------
+
+``.ci/run`` runs the steps side by side on the machine's cores. On the release, with nothing
+else running on the eight cores, it took 2,386 s against the half hour aimed at, and the long pole
+was ``make coverage``. There the single-build top-level Verilator model compiled in one C++ job
+for about 30 minutes, and its three latency sweeps could only start after it.
+
+Two things made that compile slow. Verilator's own build ran one compiler at a time, and the
+admission monitor's loops over the 32 links, with the functions called in them, were unrolled
+into one C++ function of about 68,000 lines, the longest compile of the model. The loops now
+carry ``/* verilator unroll_disable */``. Verilator splits the long functions and files of the
+top-level models, and make compiles the files of every model side by side in the job slots that
+it shares with the runs, the top-level models first. The next longest functions are the reference
+model's acquisition search (about 35,000 lines, 17 CPU seconds) and the coverage set-up, which
+is compiled at ``-O0``.
+
+The table gives each step's wall time in the release's CI run and after these changes. The
+release figures come from ``bash .ci/run`` on a clean clone with nothing else running. The later
+figures were measured step by step on the same eight-core machine while other work kept its load
+average between 12 and 40, so they are long by a factor of two or more, and the CI script itself
+was not run again.
+
+============================ ====================================== ======================================
+step                         release CI run                         after
+============================ ====================================== ======================================
+single-build top-level model about 30 minutes, one C++ job; 677 s   447 s with 4 jobs (615 CPU seconds);
+compile alone                with 2 jobs on the loaded machine      177 s with 3 jobs at a lower load
+``make coverage``            2,386 s on 5 cores                     3,709 s with ``JOBS=4``, both
+                                                                    top-level models ready after 10
+                                                                    minutes
+``make test``                577 s on 3 cores                       not run again as a whole
+lint, elaboration, formal,   not recorded apart, within the         not run again, except ``make
+mutants                      2,386 s                                lint-single lint-diversity`` (51 s)
+whole CI script              2,386 s                                not run
+============================ ====================================== ======================================
+
+On the RTL of release 1.1, with the erasure and acquisition lines added, ``bash .ci/run`` on a
+clean clone ran lint, elaboration and the proofs to the end and ``make test`` in 1,345 s on three
+of its job slots, while synthesis and layout runs kept the machine busy. It then ran out of disk
+space in ``make coverage``, so the whole script has not been timed on this RTL, and coverage and
+the mutants were run again apart.
+
+The 3,709 s of ``make coverage`` include a top_acq_8db run that reached the 1,200 s limit at that
+load, and the five latency sweeps and eight random lines, which took 4 to 11 minutes each there,
+ran four at a time. The random lines spend most of their time in Verilator's constraint solver,
+which runs as a process of its own. From the 615 CPU seconds a model, the two top-level models
+would be ready in about 4 minutes on five idle slots, which leaves the latency sweeps (about 410
+CPU seconds each) well inside the half hour, but that was not measured. The CI script keeps five eighths of the cores for
+coverage, because coverage still has the most CPU time of the steps.
