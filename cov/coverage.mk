@@ -4,6 +4,7 @@ COV_BUILD ?= $(BUILD)/cov
 # Wall-clock limit of one Verilator run. It was 1,200 s, which top_acq_8db reached under Verilator
 # while the machine was loaded, so it is 2,400 s.
 COV_TIMEOUT ?= 2400
+COV_TIMES := cov/run_times.txt
 COV_VERILATOR := verilator --cc --exe --main --timing --assert --coverage-line --coverage-user -Wno-lint \
   -Wno-style -Wno-SYMRSVDWORD -Wno-ZERODLY --prefix Vtb -o Vtb
 
@@ -32,11 +33,13 @@ ifneq ($(filter coverage,$(MAKECMDGOALS))$(COV_RULES),)
 COV_LEFT_OUT := $(shell awk '$$1 == "test" {print $$2}' cov/exclusions.txt)
 COV_TOP_TESTS := $(filter $(or $(COV_TESTS),%),$(filter-out $(COV_LEFT_OUT),$(shell awk '!/^[[:space:]]*(\#|$$)/ {print $$1}' dv/top/tests.txt)))
 COV_UNIT_TESTS := $(filter $(or $(COV_TESTS),%),$(filter-out $(COV_LEFT_OUT),$(UNIT_TESTS)))
-# Runs start longest first in the order of make test, as scripts/run_times.txt gives it
-cov_unique = $(if $(1),$(firstword $(1)) $(call cov_unique,$(filter-out $(firstword $(1)),$(1))))
-COV_ORDER := $(call cov_unique,$(foreach run,$(TEST_ORDER),$(word 2,$(subst /, ,$(run)))))
-COV_EXITS := $(foreach test,$(filter $(COV_TOP_TESTS) $(COV_UNIT_TESTS),$(COV_ORDER)) \
-  $(filter-out $(COV_ORDER),$(COV_TOP_TESTS) $(COV_UNIT_TESTS)),$(COV_BUILD)/run/$(test)/exit)
+# Runs start longest first by their Verilator run times in cov/run_times.txt. A run missing from
+# the table starts first, because its length is not known. make test's order does not serve here,
+# because a line's time under Verilator is not in proportion to its time in the simulator.
+COV_ORDER := $(shell printf '%s\n' $(COV_TOP_TESTS) $(COV_UNIT_TESTS) | awk -v table=$(COV_TIMES) \
+  'FILENAME == table { if (!/^\#/) seconds[$$1] = $$2; next } { print ($$1 in seconds ? seconds[$$1] : 1e9), FNR, $$1 }' \
+  $(or $(wildcard $(COV_TIMES)),/dev/null) - | sort -k1,1gr -k2,2n | cut -d' ' -f3)
+COV_EXITS := $(foreach test,$(COV_ORDER),$(COV_BUILD)/run/$(test)/exit)
 cov_field = $(shell awk -v name=$(1) '$$1 == name {print $$$(2); exit}' dv/top/tests.txt)
 COV_TOP_MODELS := $(sort $(foreach test,$(COV_TOP_TESTS),$(COV_BUILD)/bin/top_$(basename $(notdir $(call cov_field,$(test),2)))/Vtb))
 
@@ -67,6 +70,11 @@ coverage:
 	@rm -f $(COV_EXITS)
 	@$(MAKE) --no-print-directory -k -j $(JOBS) COV_RULES=1 $(COV_EXITS) || true
 	python3 scripts/coverage.py --build $(COV_BUILD) $(if $(COV_TESTS),--partial) $(COV_TOP_TESTS) $(COV_UNIT_TESTS)
+
+# The run-time table from the seconds files of the last full make coverage in this build folder
+.PHONY: coverage-times
+coverage-times:
+	python3 scripts/coverage.py --build $(COV_BUILD) --times $(COV_TIMES)
 
 $(COV_BUILD)/coverage.vlt: cov/exclusions.txt scripts/coverage.py
 	@mkdir -p $(@D)
