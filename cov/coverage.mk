@@ -17,10 +17,12 @@ COV_OPT_top := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 COV_OPT_unit := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 
 # Verilator's randomize() asks an SMT solver, a process of its own beside each run, for every
-# draw. With Z3, Verilator's default, the solver took three quarters of the CPU time of a random
-# line. Yices answers the same queries, sat and unsat alike, in about a tenth of Z3's CPU time,
-# so the runs use it. Its draws differ from Z3's, as any two solvers' do.
-COV_SOLVER ?= yices-smt2 --incremental
+# draw. Z3, Verilator's default, took three quarters of the CPU time of a random line. Yices
+# ('yices-smt2 --incremental') answers the same queries in about a tenth of the time, but
+# Verilator's draws through it leaned to non-negative values, so that no cold restart of the
+# random lines landed before an apply point and three landing bins stayed empty. The runs
+# therefore keep Z3.
+COV_SOLVER ?= z3 --in
 
 .PHONY: coverage
 .PRECIOUS: $(COV_BUILD)/bin/top_%/Vtb.mk $(COV_BUILD)/bin/unit_%/Vtb.mk $(COV_BUILD)/bin/%/Vtb
@@ -33,13 +35,20 @@ ifneq ($(filter coverage,$(MAKECMDGOALS))$(COV_RULES),)
 COV_LEFT_OUT := $(shell awk '$$1 == "test" {print $$2}' cov/exclusions.txt)
 COV_TOP_TESTS := $(filter $(or $(COV_TESTS),%),$(filter-out $(COV_LEFT_OUT),$(shell awk '!/^[[:space:]]*(\#|$$)/ {print $$1}' dv/top/tests.txt)))
 COV_UNIT_TESTS := $(filter $(or $(COV_TESTS),%),$(filter-out $(COV_LEFT_OUT),$(UNIT_TESTS)))
-# Runs start longest first by their Verilator run times in cov/run_times.txt. A run missing from
-# the table starts first, because its length is not known. make test's order does not serve here,
-# because a line's time under Verilator is not in proportion to its time in the simulator.
+# Runs start longest first by their Verilator run times in cov/run_times.txt, and a run missing
+# from it starts first, because its length is not known. Without that table they follow make
+# test's order from scripts/run_times.txt, although a line's time under Verilator is not in
+# proportion to its time in the simulator.
+ifneq ($(wildcard $(COV_TIMES)),)
 COV_ORDER := $(shell printf '%s\n' $(COV_TOP_TESTS) $(COV_UNIT_TESTS) | awk -v table=$(COV_TIMES) \
   'FILENAME == table { if (!/^\#/) seconds[$$1] = $$2; next } { print ($$1 in seconds ? seconds[$$1] : 1e9), FNR, $$1 }' \
-  $(or $(wildcard $(COV_TIMES)),/dev/null) - | sort -k1,1gr -k2,2n | cut -d' ' -f3)
-COV_EXITS := $(foreach test,$(COV_ORDER),$(COV_BUILD)/run/$(test)/exit)
+  $(COV_TIMES) - | sort -k1,1gr -k2,2n | cut -d' ' -f3)
+else
+cov_unique = $(if $(1),$(firstword $(1)) $(call cov_unique,$(filter-out $(firstword $(1)),$(1))))
+COV_ORDER := $(call cov_unique,$(foreach run,$(TEST_ORDER),$(word 2,$(subst /, ,$(run)))))
+endif
+COV_EXITS := $(foreach test,$(filter $(COV_TOP_TESTS) $(COV_UNIT_TESTS),$(COV_ORDER)) \
+  $(filter-out $(COV_ORDER),$(COV_TOP_TESTS) $(COV_UNIT_TESTS)),$(COV_BUILD)/run/$(test)/exit)
 cov_field = $(shell awk -v name=$(1) '$$1 == name {print $$$(2); exit}' dv/top/tests.txt)
 COV_TOP_MODELS := $(sort $(foreach test,$(COV_TOP_TESTS),$(COV_BUILD)/bin/top_$(basename $(notdir $(call cov_field,$(test),2)))/Vtb))
 
