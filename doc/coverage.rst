@@ -168,8 +168,8 @@ hit after all, and fails if the point does not exist. The two landing bins above
        equalizer and decision unit tests
    * - the later link ranges of the latency sweep (``top_latency_middle``,
        ``top_latency_upper``, ``top_latency_div_upper``)
-     - the links are one module under Verilator, and these three hit no line, branch or cover bin
-       that the other runs miss, at 400 to 520 CPU seconds each
+     - the links are one module under Verilator, and in the full run with Yices these three hit no
+       line, branch or cover bin that the other runs missed, at 400 to 520 CPU seconds each
 
 No other test is left out. Every unit testbench and both top-level file lists compile in Verilator
 with ``-Wno-lint -Wno-style -Wno-SYMRSVDWORD -Wno-ZERODLY``. Lint is the job of ``make lint``, and
@@ -183,11 +183,13 @@ Run time
 makefile, so the C++ files of all models and the runs share the ``JOBS`` slots. The top-level
 models split their long functions (``--output-split-cfuncs 2000``) and files, and the unit models
 wait for them, so that the two top-level models get the spare slots and their long runs start
-first. The runs start longest first, by the Verilator run times in ``cov/run_times.txt``, and a
-run missing from the table starts before them. ``make coverage-times`` writes that table from the
-``seconds`` files that the runs of the last full ``make coverage`` left in the build folder. The
-simulator's table of ``make test`` does not serve here, because the two tools' times of a line are
-far from proportional, and the erasure lines, missing from it, took the first slots. The
+first. The runs start longest first, by the Verilator run times in ``cov/run_times.txt`` where
+that table exists, and otherwise in the order that ``make test`` takes from
+``scripts/run_times.txt``. ``make coverage-times`` writes the table from the ``seconds`` files
+that the runs of the last full ``make coverage`` left in the build folder. The simulator's order
+serves poorly, because the two tools' times of a line are far from proportional, and the erasure
+lines, which its table does not list, take the first slots. No table is committed yet, because
+the only full run so far used Yices (below), under which the random lines are much shorter. The
 top-level models are compiled at ``-O1``, which took a quarter of
 the CPU time of Verilator's ``-Os`` and simulated just as fast, with their run-once code at
 ``-O0``. The unit models are not optimized, because their runs are short. The objects of a model
@@ -206,14 +208,17 @@ the random lines spent most of their 4 to 10 minutes in Verilator's constraint s
 Verilator hands every ``randomize()`` to an SMT solver, which it starts as a process of its own
 beside the run, and it asks several queries for each draw, because it spreads the solutions by
 fixing random bits and by enumerating samples. With Z3, Verilator's default, the solver had three
-quarters of the CPU time of a random line and a tenth of a latency sweep's. The runs therefore use
-Yices (``COV_SOLVER``, which the run rule hands to Verilator as ``VERILATOR_SOLVER``), and the step
-fails at once if it is not installed. Yices answers the same queries, and a log of Z3's session
-replayed into both gave the same sat or unsat answer to every query. Its models differ, so a line
-draws other values under Yices than it did under Z3, within the same constraints. Neither
-solver's draws are those of the simulator in ``make test``.
+quarters of the CPU time of a random line and a tenth of a latency sweep's. Yices answers the same
+queries much faster, and a log of Z3's session replayed into both gave the same sat or unsat
+answer to every query. ``COV_SOLVER='yices-smt2 --incremental'`` runs the models with it (the run
+rule hands ``COV_SOLVER`` to Verilator as ``VERILATOR_SOLVER``). The runs still use Z3, because
+Verilator's draws through Yices were skewed. In the full run with Yices, none of the 297 cold
+restarts of the random lines landed before an apply point, and the landing bins
+``cold_x_earlier``, ``cold_x_cycle_before`` and ``cold_x_apply_cycle`` stayed empty, where the
+earlier runs with Z3 hit them. Why the skew falls there was not examined. Neither solver's draws are those of the simulator in
+``make test``.
 
-Once the solver was cheap, the model itself had most of the CPU time of every long line. In
+Without the solver's share, the model itself has most of the CPU time of every long line. In
 top_latency_upper and top_acq_8db (``perf record`` on the coverage model) about 70 % of the
 model's samples fell in the RTL's evaluation, 6 to 9 % in the testbench classes, about 5 % in
 Verilator's run-time library, and the reference model had under 1 %. The latency sweeps and
