@@ -992,14 +992,17 @@ was not run again.
 ============================ ====================================== ======================================
 step                         release CI run                         after
 ============================ ====================================== ======================================
-single-build top-level model about 30 minutes, one C++ job; 677 s   447 s with 4 jobs (615 CPU seconds);
-compile alone                with 2 jobs on the loaded machine      177 s with 3 jobs at a lower load
+single-build model compile   about 30 minutes, one C++ job; 677 s   447 s with 4 jobs (615 CPU seconds);
+                             with 2 jobs on the loaded machine      177 s with 3 jobs at a lower load
 ``make coverage``            2,386 s on 5 cores                     3,709 s with ``JOBS=4``, both
                                                                     top-level models ready after 10
                                                                     minutes
 ``make test``                577 s on 3 cores                       not run again as a whole
-lint, elaboration, formal,   not recorded apart, within the         not run again, except ``make
-mutants                      2,386 s                                lint-single lint-diversity`` (51 s)
+lint and elaboration         not recorded apart, within the         not run again, except
+                             2,386 s                                ``make lint-single lint-diversity``
+                                                                    (51 s)
+formal, mutants              not recorded apart, within the         not run again
+                             2,386 s
 whole CI script              2,386 s                                not run
 ============================ ====================================== ======================================
 
@@ -1011,8 +1014,53 @@ the mutants were run again apart.
 
 The 3,709 s of ``make coverage`` include a top_acq_8db run that reached the 1,200 s limit at that
 load, and the five latency sweeps and eight random lines, which took 4 to 11 minutes each there,
-ran four at a time. The random lines spend most of their time in Verilator's constraint solver,
-which runs as a process of its own. From the 615 CPU seconds a model, the two top-level models
-would be ready in about 4 minutes on five idle slots, which leaves the latency sweeps (about 410
-CPU seconds each) well inside the half hour, but that was not measured. The CI script keeps five eighths of the cores for
-coverage, because coverage still has the most CPU time of the steps.
+ran four at a time. From the 615 CPU seconds a model, the two top-level models would be ready in
+about 4 minutes on five idle slots, but that was not measured. The CI script keeps five eighths of
+the cores for coverage, because coverage still has the most CPU time of the steps.
+
+CPU time of the coverage runs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In the last run of ``.ci/run``, ``make coverage`` took 4,619 s of wall time on its five slots,
+while the other steps had finished after about 2,130 s, so coverage alone set the length of CI.
+Its Verilator runs were then measured, each as the run rule of ``cov/coverage.mk`` starts it, on
+the top-level models of that coverage build. The figures are the CPU seconds of the model and of
+its solver process together, on the shared machine at a load average of 11 to 39 on its eight
+cores. The Z3 figures come from ``perf record`` of single runs, and the Yices figures from the
+processes of one ``make coverage JOBS=2`` with Yices as ``COV_SOLVER``, sampled every 3 s. Eight short runs that had finished before the sampling started are counted at their wall
+time.
+
+=============================== ============================== ==============================
+run, CPU seconds                Z3                             Yices
+=============================== ============================== ==============================
+top_random_1                    433, of which the solver 322   136, of which the solver 39
+top_latency_upper               681, of which the solver 65    518, of which the solver 6
+the solver alone, on the        31.9                           2.5
+20,420 queries of the first
+minute of top_random_2
+the 69 top-level runs           not measured                   at most 7,814, of which the
+                                                               solver 521
+=============================== ============================== ==============================
+
+The model's own time in top_latency_upper also fell, from 616 to 512 s, with the load lower in the
+second run. The whole ``make coverage`` with Yices took 9,511 CPU seconds (``perf stat`` over the
+make, solver processes included) and 84 minutes of wall time with ``JOBS=2``. Its two top-level
+models were taken from the coverage build above, so their compile (615 CPU seconds each, see
+above) is not in that figure. It failed on three empty landing bins, as the coverage page
+describes, and the runs therefore keep Z3, whose share of the random lines stays.
+
+With Yices the four diversity random lines took 76 to 80 CPU seconds and the four single-build
+ones 136 to 148, and the seven latency sweeps and top_acq_8db took 389 to 518 each. These eight
+runs had 3,740 of the 7,814 CPU seconds. Three of the sweeps (top_latency_middle,
+top_latency_upper and top_latency_div_upper) covered nothing that the other runs missed, by
+``verilator_coverage`` over the merged data of the other runs with and without them (1,442 of
+1,552 lines and 2,273 of 2,418 branches either way) and by every point and cover bin of the data.
+They are now left out of coverage (Coverage, Exclusions), which takes 1,430 CPU seconds off the
+step. top_acq_8db (518 s) also covered nothing of its own, and it still runs. Six lines failed
+under Verilator in that run: top_smooth_cold (a first-hop CFO error of -1,510 Hz outside the
+picked range), top_erase_load (19 of 3,404 LLR signs wrong on link 23), and four erasure lines
+whose float model result had no erasure counts. The four erasure lines failed the same way with
+Z3 on the same models, and top_erase_load failed there too, with 18 of 3,424 signs wrong on
+link 31.
+
+The whole CI script was not run again with these changes.
