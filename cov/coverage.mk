@@ -4,6 +4,7 @@ COV_BUILD ?= $(BUILD)/cov
 # Wall-clock limit of one Verilator run. It was 1,200 s, which top_acq_8db reached under Verilator
 # while the machine was loaded, so it is 2,400 s.
 COV_TIMEOUT ?= 2400
+COV_TIMES := cov/run_times.txt
 COV_VERILATOR := verilator --cc --exe --main --timing --assert --coverage-line --coverage-user -Wno-lint \
   -Wno-style -Wno-SYMRSVDWORD -Wno-ZERODLY --prefix Vtb -o Vtb
 
@@ -14,6 +15,14 @@ COV_VERILATOR := verilator --cc --exe --main --timing --assert --coverage-line -
 COV_SPLIT := --output-split 20000 --output-split-cfuncs 2000 --output-groups 24
 COV_OPT_top := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 COV_OPT_unit := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
+
+# Verilator's randomize() asks an SMT solver, a process of its own beside each run, for every
+# draw. Z3, Verilator's default, took three quarters of the CPU time of a random line. Yices
+# ('yices-smt2 --incremental') answers the same queries in about a tenth of the time, but
+# Verilator's draws through it leaned to non-negative values, so that no cold restart of the
+# random lines landed before an apply point and three landing bins stayed empty. The runs
+# therefore keep Z3.
+COV_SOLVER ?= z3 --in
 
 .PHONY: coverage
 .PRECIOUS: $(COV_BUILD)/bin/top_%/Vtb.mk $(COV_BUILD)/bin/unit_%/Vtb.mk $(COV_BUILD)/bin/%/Vtb
@@ -26,9 +35,18 @@ ifneq ($(filter coverage,$(MAKECMDGOALS))$(COV_RULES),)
 COV_LEFT_OUT := $(shell awk '$$1 == "test" {print $$2}' cov/exclusions.txt)
 COV_TOP_TESTS := $(filter $(or $(COV_TESTS),%),$(filter-out $(COV_LEFT_OUT),$(shell awk '!/^[[:space:]]*(\#|$$)/ {print $$1}' dv/top/tests.txt)))
 COV_UNIT_TESTS := $(filter $(or $(COV_TESTS),%),$(filter-out $(COV_LEFT_OUT),$(UNIT_TESTS)))
-# Runs start longest first in the order of make test, as scripts/run_times.txt gives it
+# Runs start longest first by their Verilator run times in cov/run_times.txt, and a run missing
+# from it starts first, because its length is not known. Without that table they follow make
+# test's order from scripts/run_times.txt, although a line's time under Verilator is not in
+# proportion to its time in the simulator.
+ifneq ($(wildcard $(COV_TIMES)),)
+COV_ORDER := $(shell printf '%s\n' $(COV_TOP_TESTS) $(COV_UNIT_TESTS) | awk -v table=$(COV_TIMES) \
+  'FILENAME == table { if (!/^\#/) seconds[$$1] = $$2; next } { print ($$1 in seconds ? seconds[$$1] : 1e9), FNR, $$1 }' \
+  $(COV_TIMES) - | sort -k1,1gr -k2,2n | cut -d' ' -f3)
+else
 cov_unique = $(if $(1),$(firstword $(1)) $(call cov_unique,$(filter-out $(firstword $(1)),$(1))))
 COV_ORDER := $(call cov_unique,$(foreach run,$(TEST_ORDER),$(word 2,$(subst /, ,$(run)))))
+endif
 COV_EXITS := $(foreach test,$(filter $(COV_TOP_TESTS) $(COV_UNIT_TESTS),$(COV_ORDER)) \
   $(filter-out $(COV_ORDER),$(COV_TOP_TESTS) $(COV_UNIT_TESTS)),$(COV_BUILD)/run/$(test)/exit)
 cov_field = $(shell awk -v name=$(1) '$$1 == name {print $$$(2); exit}' dv/top/tests.txt)
@@ -55,11 +73,17 @@ $(foreach test,$(COV_UNIT_TESTS),$(COV_BUILD)/bin/unit_$(test)/Vtb): | $(COV_TOP
 endif
 
 coverage:
-	@command -v verilator > /dev/null && command -v verilator_coverage > /dev/null || \
-	  { echo "coverage: verilator or verilator_coverage missing"; exit 1; }
+	@for tool in verilator verilator_coverage $(firstword $(COV_SOLVER)); do \
+	  command -v $$tool > /dev/null || { echo "coverage: $$tool missing"; exit 1; }; \
+	done
 	@rm -f $(COV_EXITS)
 	@$(MAKE) --no-print-directory -k -j $(JOBS) COV_RULES=1 $(COV_EXITS) || true
 	python3 scripts/coverage.py --build $(COV_BUILD) $(if $(COV_TESTS),--partial) $(COV_TOP_TESTS) $(COV_UNIT_TESTS)
+
+# The run-time table from the seconds files of the last full make coverage in this build folder
+.PHONY: coverage-times
+coverage-times:
+	python3 scripts/coverage.py --build $(COV_BUILD) --times $(COV_TIMES)
 
 $(COV_BUILD)/coverage.vlt: cov/exclusions.txt scripts/coverage.py
 	@mkdir -p $(@D)
@@ -87,6 +111,8 @@ $(COV_BUILD)/bin/%/Vtb: $(COV_BUILD)/bin/%/Vtb.mk
 $(COV_BUILD)/run/%/exit:
 	@mkdir -p $(@D)
 	@rm -f $(@D)/coverage.dat
-	@status=0; timeout --kill-after=10 $(COV_TIMEOUT) $< $(COV_ARGS) +verilator+error+limit+1000000 \
+	@status=0; start=$$(date +%s); \
+	VERILATOR_SOLVER='$(COV_SOLVER)' timeout --kill-after=10 $(COV_TIMEOUT) $< $(COV_ARGS) +verilator+error+limit+1000000 \
 	  +verilator+coverage+file+$(@D)/coverage.dat > $(@D)/sim.log 2>&1 || status=$$?; \
-	echo $$status > $@; echo "coverage: run $* exit $$status"
+	echo $$(( $$(date +%s) - start )) > $(@D)/seconds; \
+	echo $$status > $@; echo "coverage: run $* exit $$status, $$(cat $(@D)/seconds) s"
