@@ -261,14 +261,18 @@ module blx_eq_decision
     end
   end
 
-  // Stage 6: squares of the error, and the product P = c_s F
-  logic                                valid_d6;
-  logic                                enable_d6;
-  logic          [  ERASE_SHIFT_W-1:0] shift_d6;
-  blx_eq_point_t                       point_d6;
-  logic          [       SQUARE_W-1:0] square_re_d6;
-  logic          [       SQUARE_W-1:0] square_im_d6;
-  logic          [LIMIT_PRODUCT_W-1:0] product_d6;
+  // Stage 6: squares of the error, and the product P = c_s F in two parts of F, which stage 7 adds
+  localparam int FACTOR_LOW_W = EQ_FACTOR_W / 2;
+  localparam int FACTOR_HIGH_W = EQ_FACTOR_W - FACTOR_LOW_W;
+
+  logic                                         valid_d6;
+  logic                                         enable_d6;
+  logic          [           ERASE_SHIFT_W-1:0] shift_d6;
+  blx_eq_point_t                                point_d6;
+  logic          [                SQUARE_W-1:0] square_re_d6;
+  logic          [                SQUARE_W-1:0] square_im_d6;
+  logic          [ EQ_DEC_C_W+FACTOR_LOW_W-1:0] product_low_d6;
+  logic          [EQ_DEC_C_W+FACTOR_HIGH_W-1:0] product_high_d6;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) valid_d6 <= 1'b0;
@@ -277,12 +281,13 @@ module blx_eq_decision
 
   always_ff @(posedge clk) begin
     if (valid_d5) begin
-      enable_d6    <= enable_d5;
-      shift_d6     <= shift_d5;
-      point_d6     <= point_d5;
-      square_re_d6 <= SQUARE_W'($signed(re_d5[0]) * $signed(re_d5[1]));
-      square_im_d6 <= SQUARE_W'($signed(im_d5[0]) * $signed(im_d5[1]));
-      product_d6   <= LIMIT_PRODUCT_W'(csi_d5) * LIMIT_PRODUCT_W'(factor_d5);
+      enable_d6       <= enable_d5;
+      shift_d6        <= shift_d5;
+      point_d6        <= point_d5;
+      square_re_d6    <= SQUARE_W'($signed(re_d5[0]) * $signed(re_d5[1]));
+      square_im_d6    <= SQUARE_W'($signed(im_d5[0]) * $signed(im_d5[1]));
+      product_low_d6  <= csi_d5 * factor_d5[FACTOR_LOW_W-1:0];
+      product_high_d6 <= csi_d5 * factor_d5[EQ_FACTOR_W-1:FACTOR_LOW_W];
     end
   end
 
@@ -301,11 +306,12 @@ module blx_eq_decision
 
   always_ff @(posedge clk) begin
     if (valid_d6) begin
-      enable_d7  <= enable_d6;
-      point_d7   <= point_d6;
-      shift_d7   <= shift_d6;
-      power_d7   <= POWER_W'(square_re_d6) + POWER_W'(square_im_d6);
-      product_d7 <= product_d6;
+      enable_d7 <= enable_d6;
+      point_d7 <= point_d6;
+      shift_d7 <= shift_d6;
+      power_d7 <= POWER_W'(square_re_d6) + POWER_W'(square_im_d6);
+      product_d7 <= LIMIT_PRODUCT_W'(product_low_d6) +
+                    (LIMIT_PRODUCT_W'(product_high_d6) << FACTOR_LOW_W);
     end
   end
 
