@@ -1,3 +1,13 @@
+// A settings write or cold restart waiting for the apply strobe after it to be known
+class blx_pending_landing;
+  int kind;
+  int link;
+  int session;
+  longint cycle;
+  longint previous;
+  int next_hop;
+endclass
+
 // Top-level environment: every agent runs from one clocked loop, so their order is fixed
 class blx_env;
   blx_tb_cfg cfg;
@@ -29,6 +39,7 @@ class blx_env;
   int first_arready;
   longint irq_first_high;
   int errors;
+  blx_pending_landing landings_due[$];
 
   // Edge of the first transfer, counting from the first edge with rst_n high (interface, Reset)
   localparam int READY_CYCLE = 36;
@@ -159,6 +170,7 @@ class blx_env;
     llr.observe(cycle);
     axil.observe(cycle);
     scoreboard.drain();
+    resolve_landings(0);
 
     samples.drive(cycle);
     rf.drive();
@@ -216,7 +228,64 @@ class blx_env;
     end
   endtask
 
+  // Cycle of the apply strobe that starts a link's hop, -1 before its apply sample is accepted.
+  // The apply sample's tick comes 2 cycles after its acceptance and the strobe 3 after that.
+  function longint strobe_cycle(blx_link_tx tx, int hop_index);
+    blx_tx_hop hop;
+    longint accepted;
+    if (hop_index < 1 || hop_index > tx.hops.size()) return -1;
+    hop = tx.hops[hop_index-1];
+    accepted = scoreboard.reach_cycle(tx, hop, hop.slot.apply_pos());
+    return (accepted < 0) ? -1 : accepted + 5;
+  endfunction
+
+  // A landing is counted against the nearer of the apply strobes around it. The strobe after it
+  // is often not known yet, because the transmitter draws the next hop only at its apply sample.
+  function void note_landing(int kind, int link, longint at);
+    blx_pending_landing landing;
+    blx_link_tx tx;
+    longint next;
+    tx = links[link];
+    if (!tx.running || tx.hops.size() < 1) return;
+    landing = new();
+    landing.kind = kind;
+    landing.link = link;
+    landing.session = tx.session;
+    landing.cycle = at;
+    landing.next_hop = (tx.hops.size() > 1) ? tx.hops.size() - 1 : 1;
+    next = strobe_cycle(tx, landing.next_hop);
+    if (next >= 0 && next <= at) landing.next_hop++;
+    landing.previous = strobe_cycle(tx, landing.next_hop - 1);
+    landings_due.push_back(landing);
+    resolve_landings(0);
+  endfunction
+
+  // At the end of a run the landings still waiting count against the strobe before them
+  function void resolve_landings(bit flush);
+    for (int i = 0; i < landings_due.size(); i++) begin
+      blx_pending_landing landing;
+      blx_link_tx tx;
+      longint next;
+      bit ended;
+      landing = landings_due[i];
+      tx = links[landing.link];
+      ended = flush || tx.session != landing.session || !tx.running || tx.stopped;
+      next = ended ? -1 : strobe_cycle(tx, landing.next_hop);
+      // An unknown strobe is at least 6 cycles away, after its apply sample's acceptance
+      if (next < 0 && !ended && (landing.previous < 0 || cycle + 6 - landing.cycle <= landing.cycle -
+                                                        landing.previous))
+        continue;
+      if (next >= 0 && (landing.previous < 0 || next - landing.cycle < landing.cycle - landing.previous))
+        coverage.sample_landing(landing.kind, int'(landing.cycle - next));
+      else if (landing.previous >= 0)
+        coverage.sample_landing(landing.kind, int'(landing.cycle - landing.previous));
+      landings_due.delete(i);
+      i--;
+    end
+  endfunction
+
   function void report();
+    resolve_landings(1);
     for (int l = 0; l < cfg.num_links; l++) if (links[l].running) scoreboard.end_session(l, 1'b1);
     scoreboard.end_run();
     coverage.report();
@@ -230,15 +299,10 @@ class blx_env;
   endfunction
 endclass
 
-// Cycle in which the block applies a link's settings for the hop after hop_index: the apply
-// sample's tick comes 2 cycles after its acceptance and the apply strobe 3 after that
+// Cycle in which the block applies a link's settings for the hop after hop_index
 function automatic longint apply_cycle(blx_env env, blx_link_tx tx, int hop_index);
-  blx_tx_hop hop;
-  longint accepted;
   if (hop_index < 0 || hop_index >= tx.hops.size()) return -1;
-  hop = tx.hops[hop_index];
-  accepted = env.scoreboard.reach_cycle(tx, hop, hop.slot.apply_pos());
-  return (accepted < 0) ? -1 : accepted + 5;
+  return env.strobe_cycle(tx, hop_index + 1);
 endfunction
 
 // A CFG, GAIN or ERASE_CFG write reaches the model and the transmitter in its write cycle. The settings
@@ -294,7 +358,7 @@ class blx_settings_hook extends blx_write_hook;
       if (part == CFG_PART) tx.modulate(tx.hops[$], merge(tx.hops[$].cfg));
       else tx.hops[$].cfg = merge(tx.hops[$].cfg);
     end
-    env.coverage.sample_landing(0, (applied < 0) ? -FAR_CYCLES : int'(write_cycle - applied));
+    env.note_landing(0, link, write_cycle);
   endfunction
 endclass
 
@@ -321,7 +385,6 @@ class blx_command_hook extends blx_write_hook;
   virtual function void landed();
     blx_link_tx tx;
     blx_cmd_t command;
-    longint applied;
     tx = env.links[link];
     command = '0;
     command.link = LINK_W'(link);
@@ -339,9 +402,6 @@ class blx_command_hook extends blx_write_hook;
     end
     if (env.reference != null) env.reference.command(command);
     done = 1;
-    if (cmd == CMD_COLD && tx.running && tx.hops.size() >= 2) begin
-      applied = apply_cycle(env, tx, tx.hops.size() - 2);
-      env.coverage.sample_landing(1, (applied < 0) ? -FAR_CYCLES : int'(write_cycle + 1 - applied));
-    end
+    if (cmd == CMD_COLD) env.note_landing(1, link, write_cycle + 1);
   endfunction
 endclass
