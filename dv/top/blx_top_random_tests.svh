@@ -51,29 +51,36 @@ class blx_link_role;
 endclass
 
 // Where a command lands in a hop: within two positions of the apply point in near_pct percent of
-// the draws, where that fits between first and last, and anywhere between them otherwise
+// the draws, where that fits between first and last, and anywhere between them otherwise. A near
+// landing on the apply position itself is aimed at a cycle around the apply strobe instead, because
+// a position is 64 or more cycles long and the strobe's edges are single cycles.
 class blx_apply_landing;
   rand int near_roll;
   rand int near_offset;
   rand int free_position;
+  rand int strobe_offset;
   int first;
   int last;
   int apply_pos;
   int near_pct;
   int position;
+  bit aimed;
 
   constraint c_draw {
     near_roll inside {[0 : 99]};
     near_offset inside {[-2 : 2]};
     free_position inside {[first : last]};
+    strobe_offset inside {[-10 : 4]};
   }
 
   function void post_randomize();
     int near_position;
     near_position = apply_pos + near_offset;
     position = free_position;
+    aimed = 0;
     if (near_roll < near_pct && near_position >= first && near_position <= last) begin
       position = near_position;
+      aimed = near_offset == 0;
     end
   endfunction
 
@@ -85,6 +92,14 @@ class blx_apply_landing;
     return position;
   endfunction
 endclass
+
+// One action of a link in a hop, with its landing
+typedef struct {
+  int position;
+  int kind;
+  bit aimed;
+  int strobe_offset;
+} blx_hop_action_t;
 
 // One stream pair fed too fast for part of a hop, and one output stall long enough to drop
 class blx_overload_plan;
@@ -118,6 +133,15 @@ endclass
 
 class blx_random_test extends blx_load_test;
   localparam int LAST_POSITION = NOMINAL_SLOT_LEN + 2 * MAX_OFFSET;
+  // A write's handshake comes 1 to 4 cycles after the test hands it to the driver, and the
+  // cold restart's command pulse one cycle after that
+  localparam int ISSUE_LEAD = 3;
+  // STATUS may show an apply point's epoch a few cycles after its strobe
+  localparam int STATUS_MARGIN = 3;
+  localparam int ACTION_SETTINGS = 0;
+  localparam int ACTION_COLD = 1;
+  localparam int ACTION_PROBE = 2;
+  localparam int ACTION_STOP = 3;
 
   int overfed;
   int dropped_before[MAX_LINKS];
@@ -127,9 +151,17 @@ class blx_random_test extends blx_load_test;
   int probes;
   int epoch_checks;
   int commands[MAX_LINKS];
+  int undecided_epochs;
+  int double_epochs;
+  // The hop whose apply point takes the link's last cold restart, -1 when none is pending in
+  // this session. A restart that was still pending at a stop may or may not be taken at the first
+  // apply point of the next session, which the timebase section leaves open, so it is unsure.
+  int cold_hop[MAX_LINKS];
+  bit cold_sure[MAX_LINKS];
 
   function new(blx_env env);
     super.new(env);
+    foreach (cold_hop[i]) cold_hop[i] = -1;
   endfunction
 
   // Apply point of a hop as far as it is known, from the receiver's offset
@@ -211,8 +243,9 @@ class blx_random_test extends blx_load_test;
     foreach (cfg.run_links[i]) dropped += env.scoreboard.score[cfg.run_links[i]].dropped;
     check_counters();
     $display(
-        "[test] random: %0d links, %0d settings writes, %0d cold restarts, %0d stops, %0d refused starts, %0d epoch checks",
-        cfg.run_links.size(), writes, colds, stops, probes, epoch_checks);
+        "[test] random: %0d links, %0d settings writes, %0d cold restarts, %0d stops, %0d refused starts, %0d epoch checks (%0d of two steps, %0d undecided)",
+        cfg.run_links.size(), writes, colds, stops, probes, epoch_checks, double_epochs,
+        undecided_epochs);
     $display("[test] random: %0d symbols dropped in the last sessions, link %0d overfed", dropped,
              overfed);
     if (dropped == 0) fail("the long output stall dropped no symbol");
@@ -244,8 +277,7 @@ class blx_random_test extends blx_load_test;
     hop_index = 0;
     while (hop_index < tx(link).hops_planned - 1) begin
       int apply;
-      int positions[$];
-      int kinds[$];
+      blx_hop_action_t actions[$];
       bit restarted;
       plan.stop_allowed = !stopped_once && link != overfed && hop_index >= 1 &&
           hop_index < tx(link).hops_planned - 2;
@@ -255,37 +287,29 @@ class blx_random_test extends blx_load_test;
       where.apply_pos = apply;
 
       // Settings writes and cold restarts land around the apply point, the rest inside the hop
-      if (plan.change_settings) begin
-        positions.push_back(where.draw(210, LAST_POSITION));
-        kinds.push_back(0);
-      end
-      if (plan.cold) begin
-        positions.push_back(where.draw(210, LAST_POSITION));
-        kinds.push_back(1);
-      end
-      if (plan.start_probe) begin
-        positions.push_back(where.draw(210, 600));
-        kinds.push_back(2);
-      end
-      if (plan.stop) begin
-        positions.push_back(where.draw(210, 600));
-        kinds.push_back(3);
-      end
+      if (plan.change_settings) add_action(actions, where, 210, LAST_POSITION, ACTION_SETTINGS);
+      if (plan.cold) add_action(actions, where, 210, LAST_POSITION, ACTION_COLD);
+      if (plan.start_probe) add_action(actions, where, 210, 600, ACTION_PROBE);
+      if (plan.stop) add_action(actions, where, 210, 600, ACTION_STOP);
 
       // A stop ends the session, and what the plan had after it is dropped
       restarted = 0;
-      while (positions.size() > 0 && !restarted) begin
+      while (actions.size() > 0 && !restarted) begin
         int first;
+        longint aim;
         first = 0;
-        foreach (positions[i]) if (positions[i] < positions[first]) first = i;
-        env.wait_position(link, hop_index, positions[first]);
-        case (kinds[first])
-          0: begin
+        foreach (actions[i]) if (actions[i].position < actions[first].position) first = i;
+        aim = -1;
+        if (actions[first].aimed) aim_cycle(link, hop_index, apply, actions[first].strobe_offset, aim);
+        else env.wait_position(link, hop_index, actions[first].position);
+        case (actions[first].kind)
+          ACTION_SETTINGS: begin
+            while (env.cycle < aim) env.wait_cycles(1);
             write_shadow(link, draw_settings(link));
             writes++;
           end
-          1: cold_with_epoch(link);
-          2: begin
+          ACTION_COLD: cold_with_epoch(link, aim);
+          ACTION_PROBE: begin
             expect_start_refused(link, "while it runs");
             probes++;
           end
@@ -295,22 +319,57 @@ class blx_random_test extends blx_load_test;
             restarted = 1;
           end
         endcase
-        positions.delete(first);
-        kinds.delete(first);
+        actions.delete(first);
       end
       hop_index = restarted ? 0 : hop_index + 1;
     end
   endtask
 
+  function void add_action(ref blx_hop_action_t actions[$], input blx_apply_landing where,
+                           input int first, input int last, input int kind);
+    blx_hop_action_t action;
+    action.position = where.draw(first, last);
+    action.kind = kind;
+    action.aimed = where.aimed;
+    action.strobe_offset = where.strobe_offset;
+    actions.push_back(action);
+  endfunction
+
+  // Cycle to hand a write to the driver so that it lands about strobe_offset cycles from the apply
+  // strobe of the hop, predicted from the sample before the apply sample and the stream's period
+  task aim_cycle(int link, int hop_index, int apply, int strobe_offset, output longint aim);
+    blx_tx_hop hop;
+    longint previous;
+    hop = tx(link).hops[hop_index];
+    env.wait_position(link, hop_index, apply - 1);
+    previous = env.scoreboard.reach_cycle(tx(link), hop, apply - 1);
+    while (previous < 0) begin
+      env.wait_cycles(1);
+      previous = env.scoreboard.reach_cycle(tx(link), hop, apply - 1);
+    end
+    aim = previous + env.samples.period[tx(link).stream(0)] + 5 + strobe_offset - ISSUE_LEAD;
+  endtask
+
   // A stop inside the hop, the link's last windows out, idle, and a start of a new session that
   // makes up the hops left
   task stop_and_restart(int link);
+    blx_command_hook hook;
+    longint strobe;
     int left;
     left = cfg.hops - tx(link).hops.size() + 1;
     if (left < 2) left = 2;
     commands[link]++;
-    stop_link(link);
+    issue_command(link, CMD_STOP, hook);
+    $display("[test] link %0d stopped at count %0d", link, tx(link).stop_count);
     stops++;
+
+    // A cold restart whose apply strobe had not clearly passed before the stop is unsure
+    if (cold_hop[link] >= 0) begin
+      strobe = env.strobe_cycle(tx(link), cold_hop[link]);
+      cold_sure[link] = 0;
+      cold_hop[link] = (strobe >= 0 && strobe + STATUS_MARGIN < hook.write_cycle) ? -1 : 1;
+    end
+
     wait_idle(link);
     finish_session(link);
     dropped_before[link] += env.scoreboard.score[link].dropped;
@@ -318,15 +377,24 @@ class blx_random_test extends blx_load_test;
   endtask
 
   // A cold restart, after which this session's hops may miss or lock to a wrong subcarrier. The
-  // epoch in STATUS must step once, at the apply point after the command pulse, which is checked
-  // beside the link's later actions unless another command comes first.
-  task cold_with_epoch(int link);
+  // epoch in STATUS steps at the apply point after the command pulse, once for every restart
+  // before it, which is checked beside the link's later actions unless another command comes
+  // first. The STATUS read before the restart may come before the apply point of an earlier
+  // restart, which then steps the epoch too.
+  task cold_with_epoch(int link, longint aim);
     bit [AXIL_DATA_W-1:0] epoch_word;
+    bit [1:0] resp;
+    longint read_cycle;
     blx_command_hook hook;
     longint applied;
+    longint earlier;
     int target;
     int issued;
-    read_word(regs.link_reg(link, regs.STATUS), epoch_word, "STATUS read");
+    int steps;
+    bit decided;
+    env.axil.read_at(regs.link_reg(link, regs.STATUS), epoch_word, resp, read_cycle);
+    check_resp(resp, "STATUS read");
+    while (env.cycle < aim) env.wait_cycles(1);
     issue_command(link, CMD_COLD, hook);
     colds++;
     commands[link]++;
@@ -334,30 +402,62 @@ class blx_random_test extends blx_load_test;
     env.links[link].expect_misses = 1;
     env.links[link].check_signs = 0;
 
-    // The hop whose apply strobe comes after the command pulse, unless it is too close to tell
+    // Taken at the first apply point whose apply sample came 3 cycles before the write cycle or
+    // later, which is the first strobe after the command pulse
     target = tx(link).hops.size() - 1;
-    applied = apply_cycle(env, tx(link), target - 1);
+    applied = env.strobe_cycle(tx(link), target);
     if (target == 0 || (applied >= 0 && applied <= hook.write_cycle + 1)) target++;
-    if (applied >= hook.write_cycle && applied <= hook.write_cycle + 3) return;
+
+    // Steps between the STATUS read and the check
+    steps = 1;
+    decided = 1;
+    earlier = -1;
+    if (cold_hop[link] >= 0 && cold_hop[link] < target) begin
+      earlier = env.strobe_cycle(tx(link), cold_hop[link]);
+      if (earlier >= read_cycle - STATUS_MARGIN && earlier <= read_cycle + STATUS_MARGIN) begin
+        decided = 0;
+      end else if (earlier < 0 || earlier > read_cycle) begin
+        steps = 2;
+        decided = cold_sure[link];
+      end
+    end
+    cold_hop[link] = target;
+    cold_sure[link] = 1;
     if (target >= tx(link).hops_planned) return;
+    if (!decided) begin
+      undecided_epochs++;
+      return;
+    end
+    if (steps == 2) begin
+      double_epochs++;
+      $display("[test] link %0d: cold restart in cycle %0d follows one whose apply point came after the STATUS read in cycle %0d",
+               link, hook.write_cycle, read_cycle);
+    end
     fork
-      check_epoch(link, target, issued, epoch_word);
+      check_epoch(link, target, issued, epoch_word[11:8], 4'(steps), $sformatf(
+                  "STATUS read in cycle %0d, write cycle %0d, earlier restart's strobe in cycle %0d",
+                  read_cycle, hook.write_cycle, earlier));
     join_none
   endtask
 
-  task check_epoch(int link, int target, int issued, bit [AXIL_DATA_W-1:0] epoch_word);
+  task check_epoch(int link, int target, int issued, bit [3:0] epoch_before, bit [3:0] steps,
+                   string detail);
     bit [AXIL_DATA_W-1:0] after;
     env.wait_position(link, target, 120);
     if (commands[link] != issued || tx(link).stopped) return;
     read_word(regs.link_reg(link, regs.STATUS), after, "STATUS read");
     if (commands[link] != issued) return;
     epoch_checks++;
-    if (after[11:8] != epoch_word[11:8] + 4'd1)
+    if (after[11:8] != epoch_before + steps)
       fail($sformatf(
-           "link %0d: epoch %0d before the cold restart and %0d in the hop after it",
+           "link %0d: epoch %0d before the cold restart, %0d expected and %0d seen in hop %0d, whose strobe came in cycle %0d (%s)",
            link,
-           epoch_word[11:8],
-           after[11:8]
+           epoch_before,
+           epoch_before + steps,
+           after[11:8],
+           tx(link).hops[target].slot.hop,
+           env.strobe_cycle(tx(link), target),
+           detail
            ));
   endtask
 
