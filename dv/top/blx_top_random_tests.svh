@@ -138,6 +138,7 @@ class blx_random_test extends blx_load_test;
   localparam int ISSUE_LEAD = 3;
   // STATUS may show an apply point's epoch a few cycles after its strobe
   localparam int STATUS_MARGIN = 3;
+  localparam int LATE_MARGIN = 5;
   localparam int ACTION_SETTINGS = 0;
   localparam int ACTION_COLD = 1;
   localparam int ACTION_PROBE = 2;
@@ -483,6 +484,37 @@ class blx_random_test extends blx_load_test;
     $display("[test] LLR output stalled for %0d cycles", plan.stall_cycles);
   endtask
 
+  // Retunes of the session that waited for 40 samples of antenna A, counting only samples accepted
+  // after the apply strobe and at least LATE_MARGIN cycles before the TREADY handshake. The block
+  // sees a sample through its tick, which reaches the link 3 cycles after acceptance, so one
+  // accepted just before the handshake may not have counted yet. The RF model's own count takes
+  // every sample after the apply sample up to the handshake cycle, and can be one higher.
+  function int clearly_late(int link, bit report);
+    int late;
+    late = 0;
+    for (int i = 1; i < tx(link).hops.size(); i++) begin
+      blx_tx_hop hop;
+      longint strobe;
+      longint accepted;
+      int counted;
+      hop = tx(link).hops[i];
+      strobe = env.strobe_cycle(tx(link), i);
+      if (!hop.accepted || hop.pending_count < 0 || strobe < 0) continue;
+      counted = 0;
+      for (longint count = hop.pending_count + 1; count <= hop.accept_count; count++) begin
+        accepted = env.samples.cycle_of(tx(link).stream(0), COUNT_W'(count));
+        if (accepted < 0 || accepted > hop.accept_cycle - LATE_MARGIN) break;
+        if (accepted > strobe) counted++;
+      end
+      if (counted >= RETUNE_LATE_SAMPLES) late++;
+      else if (hop.late && report)
+        $display("[test] link %0d hop %0d: late retune left undecided, %0d samples counted, the 40th after the apply sample accepted %0d cycles before the handshake",
+                 link, hop.slot.hop, counted, hop.accept_cycle - env.samples.cycle_of(
+                 tx(link).stream(0), COUNT_W'(hop.pending_count + RETUNE_LATE_SAMPLES)));
+    end
+    return late;
+  endfunction
+
   // Drop counts and interrupt causes against the packets. Interrupt status outlives a start.
   task check_counters();
     foreach (cfg.run_links[i]) begin
@@ -499,12 +531,13 @@ class blx_random_test extends blx_load_test;
              env.scoreboard.score[link].dropped
              ));
       late = int'(word[31:16]);
-      if (late < env.rf.late_count[link])
+      if (late < clearly_late(link, 1))
         fail($sformatf(
-             "link %0d: EVENT_COUNT shows %0d late retunes, the RF model saw %0d",
+             "link %0d: EVENT_COUNT shows %0d late retunes, the RF model saw %0d, %0d of them clearly late",
              link,
              late,
-             env.rf.late_count[link]
+             env.rf.late_count[link],
+             clearly_late(link, 0)
              ));
       read_word(regs.link_reg(link, regs.IRQ_STATUS), word, "IRQ_STATUS read");
       if (word[regs.IRQ_DROPPED] != (env.scoreboard.score[link].dropped + dropped_before[link] > 0))
