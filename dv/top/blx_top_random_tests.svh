@@ -50,12 +50,14 @@ class blx_link_role;
   endfunction
 endclass
 
-// Where a command lands in a hop: within two positions of the apply point in near_pct percent of
-// the draws, where that fits between first and last, and anywhere between them otherwise. A near
-// landing on the apply position itself is aimed at a cycle around the apply strobe instead, because
-// a position is 64 or more cycles long and the strobe's edges are single cycles.
+// Where a command lands in a hop: near the apply point in near_pct percent of the draws, where
+// that fits between first and last, and anywhere between them otherwise. A near landing is aimed
+// at a cycle around the apply strobe in aim_pct percent of them, because a position is 64 or more
+// cycles long and the strobe's edges are single cycles, and lies within two positions of the
+// apply point in the rest.
 class blx_apply_landing;
   rand int near_roll;
+  rand int aim_roll;
   rand int near_offset;
   rand int free_position;
   rand int strobe_offset;
@@ -63,24 +65,28 @@ class blx_apply_landing;
   int last;
   int apply_pos;
   int near_pct;
+  int aim_pct = 50;
   int position;
   bit aimed;
 
   constraint c_draw {
     near_roll inside {[0 : 99]};
+    aim_roll inside {[0 : 99]};
     near_offset inside {[-2 : 2]};
     free_position inside {[first : last]};
-    strobe_offset inside {[-10 : 4]};
+    strobe_offset inside {[-9 : 3]};
   }
 
   function void post_randomize();
     int near_position;
+    aimed = 0;
     near_position = apply_pos + near_offset;
     position = free_position;
-    aimed = 0;
-    if (near_roll < near_pct && near_position >= first && near_position <= last) begin
+    if (near_roll < near_pct && apply_pos >= first && apply_pos <= last && aim_roll < aim_pct) begin
+      position = apply_pos;
+      aimed = 1;
+    end else if (near_roll < near_pct && near_position >= first && near_position <= last) begin
       position = near_position;
-      aimed = near_offset == 0;
     end
   endfunction
 
