@@ -513,10 +513,12 @@ class blx_random_test extends blx_load_test;
         if (accepted > strobe) counted++;
       end
       if (counted >= RETUNE_LATE_SAMPLES) late++;
-      else if (hop.late && report)
-        $display("[test] link %0d hop %0d: late retune left undecided, %0d samples counted, the 40th after the apply sample accepted %0d cycles before the handshake",
-                 link, hop.slot.hop, counted, hop.accept_cycle - env.samples.cycle_of(
-                 tx(link).stream(0), COUNT_W'(hop.pending_count + RETUNE_LATE_SAMPLES)));
+      if (hop.late && report)
+        $display("[test] link %0d hop %0d: retune shown %0d and taken %0d cycles after the apply strobe, its 40th sample accepted after %0d, %0d samples counted%s",
+                 link, hop.slot.hop, hop.request_cycle - strobe, hop.accept_cycle - strobe,
+                 env.samples.cycle_of(tx(link).stream(0), COUNT_W'(
+                 hop.pending_count + RETUNE_LATE_SAMPLES)) - strobe, counted,
+                 (counted < RETUNE_LATE_SAMPLES) ? ", left undecided" : "");
     end
     return late;
   endfunction
