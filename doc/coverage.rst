@@ -110,11 +110,17 @@ apart. The missing run is top_acq_8db, which reached the 1,200 s limit of a run 
 machine then and left no data. Three other single-build lines were repeated after the run on the
 same model, because their model was being rebuilt while they started, and gave the same figures.
 
-Two findings came out of the run. top_random_1 fails under Verilator, where link 8's EVENT_COUNT
-shows one late retune and the RF model saw two. It passes in the simulator, and it was not
-examined further. Of the seven landing bins that Verilator's draws had left empty, five are now
-hit, and two (a cold restart 2 to 8 cycles before the apply strobe, a settings write 1 to 8
-cycles after it) stay empty on the eight seeds and are listed as known misses.
+Two findings came out of that run, and both were the testbench's. top_random_1 failed under
+Verilator, where link 8's EVENT_COUNT showed one late retune and the RF model two. The RF model
+counts a sample up to the cycle of the request's handshake, while the block sees a sample through
+its tick about three cycles later, so a retune whose 40th sample comes within those cycles is
+late to one and not to the other. The regression now requires in EVENT_COUNT every retune that
+clearly waited 40 samples and prints the borderline ones as undecided. Landing bins were empty
+because a cold restart before an apply point was counted against the previous hop's strobe and
+because the test read STATUS between reaching its position and writing. Landings are now counted
+against the nearer strobe, and half of the near landings are aimed at -9 to +3 cycles from it.
+With these changes the eight random lines pass under Verilator and every landing bin is hit
+(199, 15, 3, 10, 71 and 130 cold restarts from earlier to later).
 
 The cover points of the test plan are the covergroup bins (every data symbol index in both
 modulations, the offsets, the slot lengths, the late apply point, a retune accepted late and at
@@ -139,7 +145,7 @@ a ``test`` entry leaves a test out. Exclusions inside an RTL file can also be wr
 ``/* verilator coverage_off */`` and ``/* verilator coverage_on */`` comments, with the reason on
 the same line. None is used at present. A ``cover <group> <point>`` entry names a cover point that
 is known not to be hit. The run then marks it as a known miss instead of failing, says when it is
-hit after all, and fails if the point does not exist. The two landing bins above are listed so.
+hit after all, and fails if the point does not exist. No cover point is listed so at present.
 
 .. list-table::
    :header-rows: 1
@@ -211,11 +217,14 @@ fixing random bits and by enumerating samples. With Z3, Verilator's default, the
 quarters of the CPU time of a random line and a tenth of a latency sweep's. Yices answers the same
 queries much faster, and a log of Z3's session replayed into both gave the same sat or unsat
 answer to every query. ``COV_SOLVER='yices-smt2 --incremental'`` runs the models with it (the run
-rule hands ``COV_SOLVER`` to Verilator as ``VERILATOR_SOLVER``). The runs still use Z3, because
-Verilator's draws through Yices were skewed. In the full run with Yices, none of the 297 cold
-restarts of the random lines landed before an apply point, and the landing bins
-``cold_x_earlier``, ``cold_x_cycle_before`` and ``cold_x_apply_cycle`` stayed empty, where the
-earlier runs with Z3 hit them. Why the skew falls there was not examined. Neither solver's draws are those of the simulator in
+rule hands ``COV_SOLVER`` to Verilator as ``VERILATOR_SOLVER``). The runs still use Z3. In the
+full run with Yices, none of the 297 cold restarts of the random lines landed before an apply
+point, and the landing bins ``cold_x_earlier``, ``cold_x_cycle_before`` and ``cold_x_apply_cycle``
+stayed empty, but a run with Z3 on the same testbench left them empty too. The cause was the
+testbench's landing measure described above, and a full run with Yices has not been made since
+it was mended. In that run top_smooth_cold also failed, because the cold search of the real hop
+left 1,510 Hz where the stimulus it had picked by the model's search left 1,909 Hz, outside the
+1.7 to 2.5 kHz the line needs, so a change of solver also changes which lines see such draws. Neither solver's draws are those of the simulator in
 ``make test``.
 
 Without the solver's share, the model itself has most of the CPU time of every long line. In

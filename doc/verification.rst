@@ -1046,8 +1046,9 @@ The model's own time in top_latency_upper also fell, from 616 to 512 s, with the
 second run. The whole ``make coverage`` with Yices took 9,511 CPU seconds (``perf stat`` over the
 make, solver processes included) and 84 minutes of wall time with ``JOBS=2``. Its two top-level
 models were taken from the coverage build above, so their compile (615 CPU seconds each, see
-above) is not in that figure. It failed on three empty landing bins, as the coverage page
-describes, and the runs therefore keep Z3, whose share of the random lines stays.
+above) is not in that figure. It failed on three empty landing bins, which a run with Z3 on the same testbench
+also left empty (the coverage page gives the cause, since mended), and on top_smooth_cold. The
+runs keep Z3 until a full run with Yices passes, so its share of the random lines stays.
 
 With Yices the four diversity random lines took 76 to 80 CPU seconds and the four single-build
 ones 136 to 148, and the seven latency sweeps and top_acq_8db took 389 to 518 each. These eight
