@@ -60,7 +60,8 @@ blx_landing        per access               slot position of a settings write or
 blx_hop_plan       per hop and link         which of a settings write, cold restart, stop and
                                             refused start the random regression issues
 blx_apply_landing  per access               slot position of a command of the random regression,
-                                            near the apply point or anywhere in the hop
+                                            aimed at -9 to +3 cycles from the apply
+                                            strobe, near the apply point or anywhere in the hop
 blx_start_args     per start                hop counter, seed and the wait before the start
 blx_reset_draw     per reset                cycles held and the point inside the cycle
 blx_axil_timing    per register access      order of AW and W (AW first, W first or together), 1
