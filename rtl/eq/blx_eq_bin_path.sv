@@ -362,8 +362,9 @@ module blx_eq_bin_path
   logic signed [WEIGHT_SUM_W-1:0]             weight_im_round;
   logic signed [      EQ_H_W-1:0]             g_re;
   logic signed [      EQ_H_W-1:0]             g_im;
-  (* keep *)logic        [      EQ_H_W-1:0]             g_re_csi_g2;
-  (* keep *)logic        [      EQ_H_W-1:0]             g_im_csi_g2;
+  // One copy of G for each part of the CSI products
+  (* keep *)logic        [       PARTS-1:0][EQ_H_W-1:0] g_re_csi_g2;
+  (* keep *)logic        [       PARTS-1:0][EQ_H_W-1:0] g_im_csi_g2;
   // One copy of G for each signal product that reads it
   (* keep *)logic        [       PARTS-1:0][EQ_H_W-1:0] g_re_sig_g2;
   (* keep *)logic        [       PARTS-1:0][EQ_H_W-1:0] g_im_sig_g2;
@@ -382,8 +383,8 @@ module blx_eq_bin_path
 
   always_ff @(posedge clk) begin
     if (stage_valid[4]) begin
-      g_re_csi_g2 <= g_re;
-      g_im_csi_g2 <= g_im;
+      g_re_csi_g2 <= {PARTS{g_re}};
+      g_im_csi_g2 <= {PARTS{g_im}};
       g_re_sig_g2 <= {PARTS{g_re}};
       g_im_sig_g2 <= {PARTS{g_im}};
       h_re_g2 <= h_re_g1;
@@ -407,10 +408,10 @@ module blx_eq_bin_path
 
   always_ff @(posedge clk) begin
     if (stage_valid[5]) begin
-      csi_re_hi_p1 <= $signed(g_re_csi_g2) * H_HIGH_W'(h_re_g2 >>> LOW_W);
-      csi_im_hi_p1 <= $signed(g_im_csi_g2) * H_HIGH_W'(h_im_g2 >>> LOW_W);
-      csi_re_lo_p1 <= CSI_PART_W'(h_low(g_re_csi_g2, h_re_g2[LOW_W-1:0]));
-      csi_im_lo_p1 <= CSI_PART_W'(h_low(g_im_csi_g2, h_im_g2[LOW_W-1:0]));
+      csi_re_hi_p1 <= $signed(g_re_csi_g2[1]) * H_HIGH_W'(h_re_g2 >>> LOW_W);
+      csi_im_hi_p1 <= $signed(g_im_csi_g2[1]) * H_HIGH_W'(h_im_g2 >>> LOW_W);
+      csi_re_lo_p1 <= CSI_PART_W'(h_low(g_re_csi_g2[0], h_re_g2[LOW_W-1:0]));
+      csi_im_lo_p1 <= CSI_PART_W'(h_low(g_im_csi_g2[0], h_im_g2[LOW_W-1:0]));
       sig_rr_hi_p1 <= SIG_PART_W'(sig_high(bin_g_re_g2.re, g_re_sig_g2[0]));
       sig_ii_hi_p1 <= SIG_PART_W'(sig_high(bin_g_im_g2.im, g_im_sig_g2[1]));
       sig_ri_hi_p1 <= SIG_PART_W'(sig_high(bin_g_re_g2.im, g_re_sig_g2[1]));
