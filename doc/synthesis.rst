@@ -61,8 +61,8 @@ uses up margin that layout needs elsewhere.
 Whole design
 ------------
 
-Measured by ``make synth`` in a work tree, on the RTL of release 1.1 (LLR erasure, the multipath
-search and the two register stages below).
+Measured by ``make synth`` in a work tree, on the RTL of release 1.1 (LLR erasure with the burst
+test's carried length, the multipath search and the two register stages below).
 
 .. list-table::
    :header-rows: 1
@@ -75,39 +75,37 @@ search and the two register stages below).
      - Estimate slack (ps)
      - Failing endpoints
    * - single
-     - 493,394
-     - 99,682
-     - 85,336
-     - +3.1
-     - +6
-     - 0
-   * - diversity
-     - 496,673
-     - 100,557
-     - 85,448
-     - +39.0
+     - 493,827
+     - 99,786
+     - 85,467
+     - +24.9
      - +10
      - 0
+   * - diversity
+     - 496,336
+     - 100,661
+     - 85,443
+     - +28.7
+     - +19
+     - 0
 
-Both builds meet in the netlist. The worst endpoint of the single build is in the acquisition
-engine's strong-lag sum (``u_acq_pool.g_engine[0].u_engine.u_metric.pair_metric_p7`` from
-``lag_strong_p6``, +3.1 ps), followed by the decision unit's limit product
-(``u_equalizer.u_decision.product_d6`` from ``factor_d5``, +32.5 ps) and tracking's phase advance
-(+52.9 ps). That of the diversity build is the common phase correlation
-(``u_equalizer.u_chan_est.u_cpe.corr_im_m2`` from ``restart_corr_im_j1``, +39.0 ps), then the
-decision unit's limit product (+46.3 ps). The estimate's worst endpoint in both builds is the
-scheduler's intact bit (``u_scheduler.grant_intact_q``, +5.6 and +10.2 ps). No path from a sample
+Both builds meet in the netlist. The worst endpoints of the single build are tracking's anchor
+registers (``u_tracking.anchor_base`` from ``apply_link``, +24.9 ps), and that of the diversity
+build is the common phase correlation (``u_equalizer.u_chan_est.u_cpe.corr_rr_m1`` from
+``ref_straight_k1``, +28.7 ps), then tracking's phase advance (+62.6 ps). No path from a sample
 tile or the FFT buffer is among the worst.
 
-The first run on this RTL missed in the diversity build by 125.6 ps on 24 endpoints, in two
-stages of the equalizer that the unit run had met: the MMSE's signal shift, whose shift amount
-came from the reciprocal's lead register with a fan-out of 79, and the decision unit's level
-shift, from one register of the scale. The MMSE now forms the shift from the divisor's leading
-zeros at its input and carries one kept copy for each part down its wait pipeline, and the
-decision unit registers the level shift in one kept copy per level product. Both are bit-exact
-and neither changes the latency. The same run gave the single build +36.1 ps on the RTL before
-the change, so the +3.1 ps of the acquisition metric after it is the synthesis tool's area
-recovery moving from run to run, and that path is the one to watch.
+The RTL of the release's burst test with its carried length took three runs. The first missed in
+the diversity build by 149.4 ps on 3 endpoints, all in the decision unit's limit product
+(``product_d6`` from ``factor_d5``), a 16 by 14 bit multiply in one stage. It is now formed as two
+products on the halves of the factor, which the next stage adds, so it needs no extra cycle. The
+second run met in the diversity build (+46.5 ps) and missed in the single build by 1.8 ps on one
+endpoint of the bin path's CSI product (``csi_im_lo_p1`` from ``h_im_g2``), which had met by
++32.6 ps in the first run, so the synthesis tool's area recovery moved it. Each part of the CSI
+products now reads its own kept copy of G, as the signal products already did, and the third run
+gave the table above. Both changes are bit-exact. An earlier run on the RTL before the burst
+test's carried length missed in the diversity build by 125.6 ps, in the MMSE's signal shift and
+the decision unit's level shift, which now carry kept copies of their shift registers.
 
 Three rounds of pipelining took the netlist slack from -280 ps (single) and -325 ps (diversity)
 to the release figures of +40.1 ps and +10.7 ps. Most stages that missed held one multiply whose

@@ -838,7 +838,9 @@ equalizer     the release cases, with erasure off, then a context clear and the 
               symbol updates the estimate carried from the hop before), two bursts in a row,
               three bursts in a row followed by clean symbols (the first clean one updates the
               estimate from before the run), a rise of the noise from symbol 4 to the end of
-              every second hop (symbols 4 to 6 erased, 7 taken as the new level), a burst on
+              every second hop (symbols 4 to 6 erased, 7 taken as the new level), a hop's
+              second symbol that passes 8 times its first symbol's null power but not the
+              estimate carried from the raised level before it (a burst), a burst on
               antenna A only, a channel that
               turns 0.34 rad a symbol with window moves, smoothing shift 4 and bursts on
               symbols 5, 9 and 10 (each CPE within 0.1 rad of the turn since the last clean

@@ -192,8 +192,8 @@ this release, as doc/synthesis.rst says unit by unit.
 | mean CFO error of noise-free searches over +-20 kHz | 30 Hz | +2.4 to +3.4 Hz | | `make test` (acq_pool) |
 | link alone against link under load, four hops in 16-QAM with smoothing and an output stall, erasure off and on | bit-identical | 49 of 49 packets | 49 of 49 packets | `make test` (top_load, top_load_div, top_erase_load, top_erase_load_div) |
 | post-equalizer EVM of the design's own bins, 30 dB, two-path channel, against the float model | within 0.5 dB | -25.62 / -25.63 dB | -30.00 / -30.03 dB | `make test` (top_evm, top_evm_div) |
-| clean bins erased, erasure on with the reset settings, 8 dB and 30 dB, QPSK and 16-QAM | 0.1% | 0 of 21,280 at 8 dB, 20 of 10,640 16-QAM bins at 30 dB (one symbol judged a burst, fails) | 0 at 8 dB, 1 of 10,640 16-QAM bins at 30 dB | `make test` (top_erase_clean_8db, top_erase_clean_30db, top_erase_clean_div_8db, top_erase_clean_div_30db) |
-| clean symbols judged bursts, same runs | 0.1% | 0 of 1,064 at 8 dB, 1 of 1,064 at 30 dB (fails) | 0 of 1,064 at each SNR | `make test` (same lines) |
+| clean bins erased, erasure on with the reset settings, 8 dB and 30 dB, QPSK and 16-QAM | 0.1% | 0 of 21,280 at 8 dB, 0 of 21,280 at 30 dB | 0 at 8 dB, 1 of 10,640 16-QAM bins at 30 dB | `make test` (top_erase_clean_8db, top_erase_clean_30db, top_erase_clean_div_8db, top_erase_clean_div_30db) |
+| clean symbols judged bursts, same runs | 0.1% | 0 of 1,064 at each SNR | 0 of 1,064 at each SNR | `make test` (same lines) |
 | tone 20 dB over the noise on one data bin, flat channel, symbols after the first of each hop erased | 99% | QPSK 511 of 513, 16-QAM 511 of 513 | 513 of 513 | `make test` (top_erase_tone, top_erase_tone_qam, top_erase_tone_div) |
 | wrong-sign LLRs of magnitude 8 or more, same runs, erasure off against on | ten times fewer | 128 to 10, 195 to 18 | 120 to 7 | `make test` (same lines) |
 | the same tone over the two-path channel, where it can fade | 99% | 192 of 201 (fails) | | `make test` (top_erase_tone_fade) |
@@ -205,9 +205,9 @@ this release, as doc/synthesis.rst says unit by unit.
 | formal proofs (FIFO, ingest, scheduler at 2 links) | all pass | 8 of 8 | | `make formal` |
 | scheduler proof fails on a planted two-cycle grant delay (a deliberate test bug on a copy) | fails | fails | | `make formal-faults` |
 | mutants killed or waived | all 45 rows | 40 killed, 2 waived as equivalent, 3 known survivors (M040, M046, M050) not counted | | `make mutants` |
-| cells, slow corner | | 493,394 | 496,673 | `make synth` |
-| setup slack in the netlist, slow corner, 2,604 ps | 0 ps | +3.1 ps (0 failing) | +39.0 ps (0 failing) | `make synth` |
-| setup slack with the layout estimate | 0 ps | +6 ps | +10 ps | `make synth` |
+| cells, slow corner | | 493,827 | 496,336 | `make synth` |
+| setup slack in the netlist, slow corner, 2,604 ps | 0 ps | +24.9 ps (0 failing) | +28.7 ps (0 failing) | `make synth` |
+| setup slack with the layout estimate | 0 ps | +10 ps | +19 ps | `make synth` |
 | unit layouts at sign-off, both corners | 16 of 16 | 16 of 16, of which 9 on the RTL of release 1.1 | | `make pnr` |
 | routed unit netlists proved equal to their RTL | 16 of 16 | 16 of 16, of which 6 on the RTL of release 1.1 | | `make equiv` |
 
@@ -235,18 +235,26 @@ reason.
   on one antenna alone in the diversity build mixes steps of one and two symbols in the next
   phase value, the bin test ignores pilot smoothing and loses sensitivity above 48 dB, and raising
   a stream's gain by 2^b or more at a hop boundary makes the hop's first symbols bursts.
-- In top_erase_clean_30db one clean symbol, the second data symbol of a hop, is judged a burst
-  and erased whole, which puts that line over the 0.1% targets for clean bins (20 of 10,640 16-QAM
-  bins) and for bursts (1 of 984 later symbols). The equalizer section expects a clean second
-  symbol to pass the burst test about once in 14,000 at the reset settings. The line passed before
-  the multipath search was merged, and why this symbol's null power rose has not been examined.
-- Three mutants of this release's draws survive (M040, M046, M050 in dv/mutants/known_survivors.tsv):
-  each changes the reset value of a register that is loaded before its first use in every legal
-  sequence, so no test can reach it. No equivalence proof under the interfaces' assumptions has
+- The burst test judges clean symbols bursts above about 30 dB. The CFO that the search leaves
+  (539 Hz rms at 30 dB, more with a strong echo) leaks data power into the null bins of a hop's
+  first symbols until tracking removes it, and at high SNR that leakage outgrows the noise. While a
+  stream's estimate rests on one symbol, a symbol must also pass the estimate its restart replaced,
+  which keeps top_erase_clean_30db at 0 bursts, but top_erase_clean_30db run by hand at 40 dB
+  (seeds 82 and 101) judged 14 and 16 of 1,064 clean symbols bursts, most of them on a hop's first
+  symbol against the carried estimate, and a false burst keeps its CPE from tracking, so the next
+  symbols leak too. A link's first hop after a cold start has no carried estimate, and a draw of
+  the statistics gives it about 7 false bursts in 10,000 second symbols.
+- Two mutants of this release's draws survive (M040 and M050 in dv/mutants/known_survivors.tsv).
+  Each changes the reset value of a control register that is loaded before its first use in every
+  legal sequence, so no test can reach it, and a checker assertion now states that sequence
+  (tracking's first CPE of a link is a first-of-hop one, and the search engine clears the metric's
+  counters before its first correlator output). No equivalence proof under those assumptions has
   been written, and they are not counted as killed.
-- The single build's netlist slack is +3.1 ps, on the acquisition engine's strong-lag sum, which
-  had +36 ps to spare in the run before the last equalizer change. The synthesis tool trades spare
-  time for area, so a change elsewhere can tip such a path below zero.
+- The netlist slack moves from run to run by a few tens of picoseconds, because the synthesis tool
+  trades spare time for area: on this release's final RTL the first run missed by 149.4 ps in the
+  decision unit and the second by 1.8 ps on a bin-path product that had met by +32.6 ps, and both
+  were mended (doc/synthesis.rst). The diversity scheduler's unit layout passes with +5.4 ps of
+  setup slack, on an input port path under the unit constraints' 40 percent input budget.
 - The scheduler's proof (`make formal`) runs at two links and one engine and is bounded at depth
   18, which follows every wait that begins by cycle 10 past its bound. It is not unbounded: deeper
   runs grew about twice per cycle, and an unbounded run did not finish within 15 minutes. It
@@ -262,12 +270,27 @@ reason.
   single build only).
 - The fine-timing shift of tracking is limited to -2 to +1 samples, since +2 would need the sample
   after the one that closed the symbol.
-- Under Verilator, two landing bins of the random regression (a cold restart 2 to 8 cycles before
-  the apply strobe, a settings write 1 to 8 cycles after it) stay empty on the eight random
-  seeds, and cov/exclusions.txt lists them as known misses. In the simulator top_random_4 lands 18
-  settings writes and 2 cold restarts within 8 cycles of an apply point. top_random_1 fails under
-  Verilator only, with one late retune in EVENT_COUNT against two seen by the RF model, which has
-  not been examined.
+- Two lines fail under Verilator's own random draws in `make coverage` and pass in the simulator,
+  and dv/known_failures.txt lists them. In top_pilot_null_div 3 of 16 hops miss, each with its
+  paths at +16 and +17 samples, the limit given above. In top_erase_burst the first clean symbol
+  after a burst on a hop's symbols 0 to 2 has its CSI 1.04 dB below the run without the burst
+  (limit 1 dB). With the burst its noise estimate is the previous hop's carried one, and tracking's
+  increment also differs after three bursts without a phase update; which of the two gives how
+  much has not been examined.
+- The random regression requires in EVENT_COUNT every retune that clearly waited 40 samples and
+  prints those within a few cycles of the edge as undecided, because the RF model counts a sample
+  up to the cycle of the handshake while the block sees it through its tick about three cycles
+  later, and the specification does not give that edge to the cycle. Its epoch check allows STATUS
+  3 cycles to show a new epoch after the apply strobe, a margin the testbench assumes and the
+  specification does not state.
+- The ready pattern of the output and retune ports draws its stall with a constraint of the form
+  `x == (roll < pct ? a : b)`, which Verilator's solver does not draw in the stated shares. Under
+  Verilator 88% of spans stalled where 10% were meant, so the coverage runs see more backpressure
+  than the simulator's.
+- The coverage runs keep Z3 as Verilator's solver for randomize(). Yices answered the same queries
+  in about a tenth of the CPU time, but a full coverage run with it has not passed: top_smooth_cold
+  then picked a cold hop whose real search left 1,510 Hz where the line needs 1.7 to 2.5 kHz
+  (doc/coverage.rst).
 - The scheduler's admission monitor in the top-level tests ignores cases it cannot judge from the
   ports (a head under 5 cycles old, ages within 2 cycles, a window within 2 samples of the
   intactness limit), so a fault inside those margins would go unseen there. The scheduler's own
@@ -279,11 +302,6 @@ reason.
   when these figures were written, so coverage has not been measured on the RTL of release 1.1. The half hour aimed at for CI
   has not been shown, and with the erasure and acquisition lines the test step alone is over 20
   minutes under load.
-- The unit layouts of the scheduler, the FFT and the equalizer, the diversity layout of the
-  acquisition pool, and the equivalence checks of the hop sequencer and the acquisition pool
-  were not run again on the RTL of release 1.1, whose job descriptor grew by the erasure settings
-  and whose equalizer got two kept register copies after its layout. Their last layouts and
-  checks passed on the RTL just before those changes (doc/synthesis.rst).
 - blx_eq_prep.sv holds a little over 600 lines of logic and was not split.
 - The layout's pin keepout acts on `fakeregfile_128x64` alone. The `fakeram7_*` macros of the
   platform, which no array uses today, have the same narrow gap between pins and supply rails and
