@@ -169,14 +169,17 @@ The scheduler, FFT, acquisition pool and hop sequencer rows come from ``make syn
 RTL of release 1.1. That RTL has the job descriptor and hop records with the erasure settings, the
 hop sequencer's link index as a constant input, and the strong-lag search with its cold searches
 ranked by M. These units gave exactly the figures of their earlier runs, and their layouts below
-are from these netlists. The equalizer rows come from ``make synth-units SYN_UNIT_FILTER=eq`` in
-the same work tree on a later equalizer RTL: release 1.1 with the burst test's carried estimate
-(equalizer section of the specification), the decision's bin count out of reset and the MMSE
-reciprocal's lead output left open. On release 1.1 itself, with its two kept register copies, the
-equalizer gave 108,928 and 116,167 cells and +41 / +153 ps and +32 / +134 ps (single and
-diversity). The single build's worst path is now a low-half product of the bin path
-(``u_chan_est.u_bin_path.prod_rr_lo_i1`` from ``coef_re_for_re``, +12.9 ps), and the diversity
-build's the decision unit's limit product (``u_decision.product_d6``, +31.6 ps). The tracking and
+are from these netlists. The equalizer rows come from ``make synth-units SYN_UNIT_FILTER=eq JOBS=2`` on the final
+equalizer RTL: release 1.1 with the burst test's carried estimate (equalizer section of the
+specification), the decision's bin count out of reset, the MMSE reciprocal's lead output left
+open, the decision's limit product in two parts and a copy of G per part of the bin path's CSI
+products. The single build's worst path is the bin path's noise weight
+(``u_chan_est.u_bin_path.weight_im_lo_g1``, +40.2 ps), and the diversity build's the step's
+correlation sum (``u_chan_est.u_step.im_sum_q2`` from ``lead_q1``, +6.5 ps). Before the last two
+changes the same command gave +12.9 / +151 ps and +31.6 / +172 ps, with a low-half product of the
+bin path and the decision's limit product as worst paths, and on release 1.1 itself, with its two
+kept register copies, 108,928 and 116,167 cells and +41 / +153 ps and +32 / +134 ps (single and
+diversity). The tracking and
 register file rows come from ``make synth-units SYN_UNIT_FILTER="track regs"`` on the RTL with LLR
 erasure and the two register stages above together, and the demapper row from ``make synth-units
 SYN_UNIT_FILTER=out`` on the RTL with LLR erasure. The release 1.0 figures of those units
@@ -280,18 +283,18 @@ the estimator and the noise weight in the bin path, by up to 28 ps), and both we
      - +156
      - 0
    * - ``blx_equalizer`` (single)
-     - 108,708
-     - 16,930
-     - 15,719
-     - +13
-     - +151
+     - 108,974
+     - 16,982
+     - 15,762
+     - +40
+     - +159
      - 0
    * - ``blx_equalizer`` (diversity)
-     - 116,890
-     - 19,378
-     - 16,984
-     - +32
-     - +172
+     - 116,759
+     - 19,430
+     - 16,991
+     - +7
+     - +170
      - 0
    * - ``blx_demapper``
      - 9,626
@@ -440,16 +443,16 @@ or fast (BC) corner. Slacks are in ps after extraction, over all paths, ports in
      - 24.3
    * - ``blx_equalizer`` (single)
      - pass
-     - 239.7
-     - 51.7
-     - 938.5
-     - 24.2
+     - 340.1
+     - 47.4
+     - 981.3
+     - 22.8
    * - ``blx_equalizer`` (diversity)
      - pass
-     - 322.0
-     - 54.6
-     - 993.0
-     - 23.2
+     - 168.2
+     - 48.6
+     - 924.4
+     - 22.1
    * - ``blx_demapper``
      - pass
      - 363.0
@@ -481,8 +484,8 @@ Every unit passes. The rows come from these runs:
      - RTL of release 1.1, netlists of the units table
      - ``make pnr JOBS=3 PNR_RUNS=<run>``, one run at a time in the work tree of the units table
    * - equalizer, both builds
-     - equalizer RTL with the burst test's carried estimate, netlists of the units table
-     - the same
+     - final equalizer RTL of the units table, its netlists
+     - ``make pnr JOBS=2 PNR_RUNS="unit-eq-single unit-eq-diversity"``
    * - tracking and register file, both builds
      - RTL with LLR erasure and the two register stages, netlists of the units table
      - ``make pnr JOBS=4 PNR_RUNS="unit-track-single unit-regs-single unit-regs-diversity
@@ -495,7 +498,9 @@ Every unit passes. The rows come from these runs:
      - ``make pnr``
 
 So every row is from the RTL of release 1.1, from RTL that has not changed since, or, for the
-equalizer, from the later RTL of the units table. On that later RTL the scheduler, FFT,
+equalizer, from its final RTL of the units table. On the RTL with the carried estimate but before
+the decision's product split and the bin path's copies, the equalizer gave +239.7 / +51.7 /
++938.5 / +24.2 ps (single) and +322.0 / +54.6 / +993.0 / +23.2 ps (diversity). On that later RTL the scheduler, FFT,
 acquisition pool and hop sequencer were synthesized again, and their netlists came out byte for
 byte the same, so their rows hold for it as well. The diversity run of tracking gave the same
 figures as the single one, and the single-build acquisition pool and the hop sequencer gave the
@@ -614,11 +619,11 @@ column says so (``dont_care``). Only a proof passes: a difference or an open res
      - dont_care
    * - ``blx_equalizer`` (single)
      - pass
-     - 160
+     - 141
      - dont_care
    * - ``blx_equalizer`` (diversity)
      - pass
-     - 136
+     - 140
      - dont_care
    * - ``blx_demapper``
      - pass
@@ -635,7 +640,8 @@ column says so (``dont_care``). Only a proof passes: a difference or an open res
 
 Every routed netlist is equal to its RTL. The scheduler, FFT, acquisition pool, hop sequencer and
 equalizer rows come from ``make equiv JOBS=2 EQ_RUNS=<run>`` on each of their ten layouts, on the
-RTL of the layout table, started as each layout finished while the next one ran. On the RTL before
+RTL of the layout table, started as each layout finished while the next one ran (the equalizer's
+pair after both of its layouts, while the CI script ran beside them). On the RTL before
 the job descriptor grew the scheduler took 140 s and 68 s and the FFT 7 s and 10 s, and with the
 strong-lag search before cold searches were ranked by M the acquisition pool took 365 s and 433 s.
 The tracking and register file rows come from ``make equiv`` with ``EQ_RUNS`` set to the four
