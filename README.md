@@ -53,7 +53,8 @@ doc/interface.rst, and sw/blx_ofdm_rx_regs.h gives the register map to software.
 
 ## Building and testing
 
-The flow needs Verilator 5.052, slang, Verible, SymbiYosys with Yices and Bitwuzla, Python 3, and
+The flow needs Verilator 5.052 with Z3 (which its randomize() asks in the coverage runs), slang,
+Verible, SymbiYosys with Yices and Bitwuzla, Python 3, and
 the simulator, synthesis tool, router and equivalence checker named in tools/README.rst. Layout
 also needs OpenROAD-flow-scripts with its ASAP7 platform at `FLOW_HOME`. `make check-tools` says
 which tool is missing.
