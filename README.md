@@ -245,12 +245,14 @@ reason.
   symbol against the carried estimate, and a false burst keeps its CPE from tracking, so the next
   symbols leak too. A link's first hop after a cold start has no carried estimate, and a draw of
   the statistics gives it about 7 false bursts in 10,000 second symbols.
-- Two mutants of this release's draws survive (M040 and M050 in dv/mutants/known_survivors.tsv).
-  Each changes the reset value of a control register that is loaded before its first use in every
-  legal sequence, so no test can reach it, and a checker assertion now states that sequence
-  (tracking's first CPE of a link is a first-of-hop one, and the search engine clears the metric's
-  counters before its first correlator output). No equivalence proof under those assumptions has
-  been written, and they are not counted as killed.
+- Three mutants of this release's draws survive (M040, M050 and M054 in
+  dv/mutants/known_survivors.tsv). M040 and M050 change the reset value of a control register that
+  is loaded before its first use in every legal sequence, so no test can reach them, and a checker
+  assertion now states that sequence (tracking's first CPE of a link is a first-of-hop one, and the
+  search engine clears the metric's counters before its first correlator output). M054 loads the
+  equalizer's carried noise length one cycle later, from a register that holds until the next
+  symbol, so it stores the same value. Both waivers the mutant table allows are in use, no
+  equivalence proof has been written, and the three are not counted as killed.
 - The netlist slack moves from run to run by a few tens of picoseconds, because the synthesis tool
   trades spare time for area: on this release's final RTL the first run missed by 149.4 ps in the
   decision unit and the second by 1.8 ps on a bin-path product that had met by +32.6 ps, and both
