@@ -229,7 +229,10 @@ reason.
   4.2 kHz on the worst, which tracking removes only over the first symbols. Release 1.0 failed the
   same check on 125 of 197 hops. Two paths at +16 and +17 with a pilot in the null still miss
   most of their searches, because the second path lies past the search span (2 of 256 and 2 of
-  240 hops in those lines).
+  240 hops in those lines). Verilator's draws in `make coverage` place the first path at +16 far
+  more often, and there the same lines miss 14 of 256 and 14 of 240 hops (5.47% and 5.83%, against
+  the 1% target), every miss at +16 and +17, while every hop with both paths inside the span is
+  acquired (192 of 192 and 167 of 167).
 - A tone that falls in a faded bin can move a point onto a neighbouring point, where the decision
   error cannot see it, so it is not erased (top_erase_tone_fade, a known failure: 194 of 201
   symbols against 99%). Other limits of the erasure are stated in the equalizer section: a burst
