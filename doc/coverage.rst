@@ -101,9 +101,17 @@ counted by ``--coverage-user``, and the script adds up their bins from ``merged.
 Results
 -------
 
-``make coverage`` with ``JOBS=4`` on the shared machine gave, by ``verilator_coverage``'s own
-summary, 93.0 % of the lines (2,690 of 2,891) and 94.3 % of the branches (4,302 of 4,560), over
-72 of the 73 runs, with 9 tests left out. These counts are larger than the source lines and arms
+On the RTL of release 1.1, ``make coverage`` in the CI script on a clean clone (five job slots
+of eight cores) gave, by ``verilator_coverage``'s own summary, 93.9 % of the lines (2,995 of
+3,189) and 94.6 % of the branches (4,833 of 5,108), over all 90 runs, with 15 tests left out
+(cov/exclusions.txt gives each reason), and every cover point of the test plan hit. It took
+3,486 s of wall time. Five lines failed under Verilator's draws, each listed in
+dv/known_failures.txt: top_acq_multipath and top_acq_multipath_div (hops at +16 and +17 past the
+search span), top_erase_tone_fade, top_pilot_null_div and top_erase_burst.
+
+Before LLR erasure and the multipath search were merged, ``make coverage`` with ``JOBS=4`` on the
+shared machine gave 93.0 % of the lines (2,690 of 2,891) and 94.3 % of the branches (4,302 of
+4,560), over 72 of the 73 runs, with 9 tests left out. These counts are larger than the source lines and arms
 that the earlier script counted (97.3 % of 1,536 lines and 97.3 % of 1,276 arms), because
 ``verilator_coverage`` counts points rather than source lines, and those of each parameter set
 apart. The missing run is top_acq_8db, which reached the 1,200 s limit of a run at the load of the

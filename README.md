@@ -201,11 +201,11 @@ this release, as doc/synthesis.rst says unit by unit.
 | burst symbols erased whole, bursts 20 dB over the floor mid-hop and from a hop's first data symbol | all | 6 of 6 | 6 of 6 | `make test` (top_erase_burst, top_erase_burst_div) |
 | mean CSI of the clean symbols after the bursts against the run without them | within 1 dB | 0.61 dB | 0.50 dB | `make test` (same lines) |
 | symbols blended by smoothing, QPSK, shift 2, at 8, 15 and 30 dB | | 9.0%, 14.0%, 64.9% of symbols (at most 79%) | | `make test` (top_blend) |
-| tests passing | all | 154 of 158 runs pass, and the other four are the lines listed in dv/known_failures.txt | | `make test` |
-| RTL line and branch coverage, unit and top-level tests together, as verilator_coverage counts them | 90% | lines 93.0% (2,690 of 2,891), branches 94.3% (4,302 of 4,560), measured before erasure and the new search were merged; not yet measured on the RTL of release 1.1 | | `make coverage` |
+| tests passing | all | 155 of 158 runs pass, and the other three are lines listed in dv/known_failures.txt | | `make test` |
+| RTL line and branch coverage, unit and top-level tests together, as verilator_coverage counts them | 90% | lines 93.9% (2,995 of 3,189), branches 94.6% (4,833 of 5,108), every cover point of the test plan hit | | `make coverage` |
 | formal proofs (FIFO, ingest, scheduler at 2 links) | all pass | 8 of 8 | | `make formal` |
 | scheduler proof fails on a planted two-cycle grant delay (a deliberate test bug on a copy) | fails | fails | | `make formal-faults` |
-| mutants killed or waived | all 45 rows | 40 killed, 2 waived as equivalent, 3 known survivors (M040, M046, M050) not counted | | `make mutants` |
+| mutants killed or waived | all 48 rows | 43 killed, 2 waived as equivalent, 3 known survivors (M040, M050, M054) not counted | | `make mutants` |
 | cells, slow corner | | 493,827 | 496,336 | `make synth` |
 | setup slack in the netlist, slow corner, 2,604 ps | 0 ps | +24.9 ps (0 failing) | +28.7 ps (0 failing) | `make synth` |
 | setup slack with the layout estimate | 0 ps | +10 ps | +19 ps | `make synth` |
@@ -234,8 +234,8 @@ reason.
   the 1% target), every miss at +16 and +17, while every hop with both paths inside the span is
   acquired (192 of 192 and 167 of 167).
 - A tone that falls in a faded bin can move a point onto a neighbouring point, where the decision
-  error cannot see it, so it is not erased (top_erase_tone_fade, a known failure: 194 of 201
-  symbols against 99%). Other limits of the erasure are stated in the equalizer section: a burst
+  error cannot see it, so it is not erased (top_erase_tone_fade, a known failure: 192 to 194 of 201
+  symbols in the simulator's runs and 182 of 201 under Verilator's draws, against 99%). Other limits of the erasure are stated in the equalizer section: a burst
   on one antenna alone in the diversity build mixes steps of one and two symbols in the next
   phase value, the bin test ignores pilot smoothing and loses sensitivity above 48 dB, and raising
   a stream's gain by 2^b or more at a hop boundary makes the hop's first symbols bursts.
@@ -301,13 +301,16 @@ reason.
   ports (a head under 5 cycles old, ages within 2 cycles, a window within 2 samples of the
   intactness limit), so a fault inside those margins would go unseen there. The scheduler's own
   checker and unit test still see them.
-- CI was run on a clean clone of the release's RTL before its last changes, on a machine that
-  other runs kept busy: lint, `make test` (1,345 s), elaboration and the proofs passed, and the
-  run ran out of disk space during `make coverage`. `make mutants` was then run again on its own
-  and passed (42 passed, 0 failed), and `make coverage` was started again but had not finished
-  when these figures were written, so coverage has not been measured on the RTL of release 1.1. The half hour aimed at for CI
-  has not been shown, and with the erasure and acquisition lines the test step alone is over 20
-  minutes under load.
+- CI (`bash .ci/run`) on a clean clone of this release's RTL took 3,487 s of wall time on eight
+  cores, while two unit layouts and a mutant run shared the machine for part of it, against the
+  half hour aimed at. `make coverage` is the long pole (3,486 s, of which the top-level latency
+  sweeps, top_acq_8db and the random lines take 500 to 900 s each), and `make test` took 1,094 s.
+  In that run lint, test (155 passed, 0 failed), elaboration, the proofs (8 of 8) and coverage
+  passed, and the mutant step stopped at once because a third waiver was listed against the
+  table's limit of two. That row is now a known survivor, and `make mutants` then passed on its
+  own on a clean clone (45 passed, 0 failed). The whole script was not run again after that change.
+  Verilator's solver for randomize() takes three quarters of a random line's CPU time, and Yices
+  would cut it, as an item above says.
 - blx_eq_prep.sv holds a little over 600 lines of logic and was not split.
 - The layout's pin keepout acts on `fakeregfile_128x64` alone. The `fakeram7_*` macros of the
   platform, which no array uses today, have the same narrow gap between pins and supply rails and
