@@ -286,9 +286,9 @@ reason.
 - The random regression requires in EVENT_COUNT every retune that clearly waited 40 samples and
   prints those within a few cycles of the edge as undecided, because the RF model counts a sample
   up to the cycle of the handshake while the block sees it through its tick about three cycles
-  later, and the specification does not give that edge to the cycle. Its epoch check allows STATUS
-  3 cycles to show a new epoch after the apply strobe, a margin the testbench assumes and the
-  specification does not state.
+  later, and the specification does not give that edge to the cycle. As before, the check sets no
+  upper bound on the count. Its epoch check allows STATUS 3 cycles to show a new epoch after the
+  apply strobe, a margin the testbench assumes and the specification does not state.
 - The ready pattern of the output and retune ports draws its stall with a constraint of the form
   `x == (roll < pct ? a : b)`, which Verilator's solver does not draw in the stated shares. Under
   Verilator 88% of spans stalled where 10% were meant, so the coverage runs see more backpressure
