@@ -753,8 +753,8 @@ steady-step gate. The diversity build was not run in Verilator on its own.
 Erasure results
 ~~~~~~~~~~~~~~~
 
-The erasure lines were run with ``make test TEST=<line>`` in the simulator, two or three at a
-time, on the design with erasure and the reset shifts t = 4 and b = 3. Every packet and every
+The erasure figures below come from ``make test`` in the CI script on a clean clone of the
+release's final RTL, with erasure and the reset shifts t = 4 and b = 3. Every packet and every
 equalized bin with its erased mark was identical to the model's in every line, and ERASE_COUNT
 and the burst cause agreed with the model in each. Where a line fails, the table says so.
 
@@ -771,19 +771,18 @@ clean bins erased at 30 dB, reset shifts         QPSK 0 of 10,640, 16-QAM 0 of  
                                                  passes                         2,554, passes
 clean symbols judged bursts at 30 dB, reset      0 of 1,064                     0 of 1,064
 shifts
-tone's bin erased after the first symbol of each QPSK 512 of 513, 123 and 10,   QPSK 513 of 513, 127 and 7,
-hop, and wrong-sign LLRs of magnitude 8 or more  16-QAM 509 of 513, 168 and 16, passes
+tone's bin erased after the first symbol of each QPSK 511 of 513, 128 and 10,   QPSK 513 of 513, 120 and 7,
+hop, and wrong-sign LLRs of magnitude 8 or more  16-QAM 511 of 513, 195 and 18, passes
 with erasure off and on, flat channel, 40 hops   passes
 (top_erase_tone, _qam, _div)
-the same in the two-path channel, 16 hops        194 of 201 (96.5 %), 27 and 9, \-
-(top_erase_tone_fade)                            fails
-tone on a pilot, 8 hops, reported only           640 bins erased in 105         541 bins erased in 105
-(top_erase_tone_pilot, _div)                     symbols, data bins 1 to 7 on   symbols, no burst, 139 and 87
-                                                 89 to 96 each, 77 and 14       wrong LLRs
-                                                 wrong LLRs
+the same in the two-path channel, 16 hops        192 of 201 (95.5 %), 30 and    \-
+(top_erase_tone_fade)                            11, fails
+tone on a pilot, 8 hops, reported only           634 bins erased in 105         576 bins erased in 105
+(top_erase_tone_pilot, _div)                     symbols, no burst, 85 and 17   symbols, no burst, 151 and 84
+                                                 wrong LLRs                     wrong LLRs
 burst symbols erased whole (top_erase_burst,     6 of 6                         6 of 6
 _div)
-clean symbols after the bursts, mean CSI against within 0.40 dB, 0 and 0 wrong  within 0.51 dB, 0 and 0 wrong
+clean symbols after the bursts, mean CSI against within 0.61 dB, 1 and 1 wrong  within 0.50 dB, 0 and 0 wrong
 the run without, target 1 dB, and wrong-sign     LLRs, passes                   LLRs, passes
 LLRs
 erasure written mid-hop (top_erase_enable)       no bin erased in hops 0, 1 and \-
