@@ -301,16 +301,12 @@ reason.
   ports (a head under 5 cycles old, ages within 2 cycles, a window within 2 samples of the
   intactness limit), so a fault inside those margins would go unseen there. The scheduler's own
   checker and unit test still see them.
-- CI (`bash .ci/run`) on a clean clone of this release's RTL took 3,487 s of wall time on eight
-  cores, while two unit layouts and a mutant run shared the machine for part of it, against the
-  half hour aimed at. `make coverage` is the long pole (3,486 s, of which the top-level latency
-  sweeps, top_acq_8db and the random lines take 500 to 900 s each), and `make test` took 1,094 s.
-  In that run lint, test (155 passed, 0 failed), elaboration, the proofs (8 of 8) and coverage
-  passed, and the mutant step stopped at once because a third waiver was listed against the
-  table's limit of two. That row is now a known survivor, and `make mutants` then passed on its
-  own on a clean clone (45 passed, 0 failed). The whole script was not run again after that change.
-  Verilator's solver for randomize() takes three quarters of a random line's CPU time, and Yices
-  would cut it, as an item above says.
+- CI (`bash .ci/run`) on a clean clone of this release's final RTL, with nothing else running on
+  the eight cores, passed (214 passed, 0 failed) in 3,341 s of wall time, against the half hour
+  aimed at. `make coverage` is the long pole (3,340 s, of which the top-level latency sweeps,
+  top_acq_8db and the random lines take 500 to 900 s each), while `make test` took 964 s and
+  `make mutants` 945 s beside it. Verilator's solver for randomize() takes three quarters of a
+  random line's CPU time, and Yices would cut it, as an item above says.
 - blx_eq_prep.sv holds a little over 600 lines of logic and was not split.
 - The layout's pin keepout acts on `fakeregfile_128x64` alone. The `fakeram7_*` macros of the
   platform, which no array uses today, have the same narrow gap between pins and supply rails and
