@@ -105,7 +105,7 @@ On the RTL of release 1.1, ``make coverage`` in the CI script on a clean clone (
 of eight cores) gave, by ``verilator_coverage``'s own summary, 93.9 % of the lines (2,995 of
 3,189) and 94.6 % of the branches (4,833 of 5,108), over all 90 runs, with 15 tests left out
 (cov/exclusions.txt gives each reason), and every cover point of the test plan hit. It took
-3,486 s of wall time. Five lines failed under Verilator's draws, each listed in
+3,340 s of wall time in the final run. Five lines failed under Verilator's draws, each listed in
 dv/known_failures.txt: top_acq_multipath and top_acq_multipath_div (hops at +16 and +17 past the
 search span), top_erase_tone_fade, top_pilot_null_div and top_erase_burst.
 

@@ -1008,11 +1008,12 @@ formal, mutants              not recorded apart, within the         not run agai
 whole CI script              2,386 s                                not run
 ============================ ====================================== ======================================
 
-On the RTL of release 1.1, with the erasure and acquisition lines added, ``bash .ci/run`` on a
-clean clone ran lint, elaboration and the proofs to the end and ``make test`` in 1,345 s on three
-of its job slots, while synthesis and layout runs kept the machine busy. It then ran out of disk
-space in ``make coverage``, so the whole script has not been timed on this RTL, and coverage and
-the mutants were run again apart.
+On the final RTL of release 1.1, ``bash .ci/run`` on a clean clone with nothing else on the
+eight cores passed (214 passed, 0 failed) in 3,341 s of wall time. ``make coverage`` took 3,340 s
+on its five slots, ``make test`` 964 s and ``make mutants`` 945 s on the other three, lint 118 s,
+elaboration 8 s and the proofs 143 s. Coverage alone sets the length of CI, and the half hour
+aimed at is not met. An earlier run of the script on the RTL of release 1.1, while synthesis and
+layout runs kept the machine busy, ran out of disk space in ``make coverage``.
 
 The 3,709 s of ``make coverage`` include a top_acq_8db run that reached the 1,200 s limit at that
 load, and the five latency sweeps and eight random lines, which took 4 to 11 minutes each there,
