@@ -23,7 +23,7 @@ bind blx_equalizer blx_eq_checker #(
     .bin_context_valid   (u_chan_est.u_bin_path.stage_valid[3]),
     .bin_coef_valid      (u_chan_est.u_bin_path.coef_valid),
     .noise_recip_valid   (u_chan_est.u_prep.valid_pipe[7]),
-    .noise_recip_zero    (u_chan_est.u_prep.noise_floored_e8 == '0),
+    .noise_recip_zero    (u_chan_est.u_prep.u_noise.noise_floored_e8 == '0),
     .capture_valid       (u_chan_est.u_prep.cap_prep_valid),
     .capture_due         (u_chan_est.u_prep.valid_pipe[3]),
     .den_recip_valid     (u_mmse.valid_m1),

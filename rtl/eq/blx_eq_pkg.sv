@@ -59,6 +59,7 @@ package blx_eq_pkg;
 
   // Pipeline placement, in cycles
   localparam int EQ_DATA_DELAY = 8;
+  localparam int EQ_PREP_PIPE_W = 12;
 
   // Decision levels in Q15: QPSK, the 16-QAM inner point, the 16-QAM threshold and outer point
   localparam int EQ_LEVEL_W = 15;

@@ -3,6 +3,9 @@ blx_eq_pkg.sv
 blx_nr_recip.sv
 blx_eq_capture.sv
 blx_eq_burst.sv
+blx_eq_turn.sv
+blx_eq_noise.sv
+blx_eq_smooth.sv
 blx_eq_prep.sv
 blx_eq_cpe.sv
 blx_eq_step.sv

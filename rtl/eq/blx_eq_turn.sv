@@ -1,0 +1,336 @@
+// Turn of a stream's stored pilots and previous LS values to the window of the new symbol. The
+// link's common phase step is taken times each pilot's window move constant when the window moved,
+// and the stored pilots are turned by the result. The previous LS values are turned by the window
+// move alone, and pass as stored when the window stayed.
+module blx_eq_turn
+  import blx_pkg::*;
+  import blx_eq_pkg::*;
+  import blx_eq_tables_pkg::*;
+(
+    input logic clk,
+
+    input logic                        fft_exp_valid,
+    input logic                        fft_turn_down,
+    input logic signed [EQ_STEP_W-1:0] step_turn_re,
+    input logic signed [EQ_STEP_W-1:0] step_turn_im,
+
+    input logic        [EQ_PREP_PIPE_W-1:0] prep_turn_pipe,
+    input logic signed [     EQ_STEP_W-1:0] prep_turn_step_re_e1,
+    input logic signed [     EQ_STEP_W-1:0] prep_turn_step_im_e1,
+    input logic                             prep_turn_move_e2,
+    input logic                             prep_turn_down_e2,
+    input blx_eq_ref_t [    NUM_PILOTS-1:0] prep_turn_pilot_e3,
+    input blx_eq_ref_t [    NUM_PILOTS-1:0] prep_turn_pilot_sin_e3,
+    input blx_eq_ls_t  [    NUM_PILOTS-1:0] prep_turn_previous_e3,
+    input logic                             prep_turn_seeded_e3,
+
+    output blx_eq_ref_t [NUM_PILOTS-1:0] turn_smooth_reference_e6,
+    output blx_eq_ref_t [NUM_PILOTS-1:0] turn_prep_previous_e6
+);
+
+  localparam int ROT_PRODUCT_W = EQ_REF_W + EQ_COEF_W;
+  localparam int ROT_SUM_W = ROT_PRODUCT_W + 1;
+  // The low part of a turn product is the longer path, so it takes one bit less than the high part.
+  // Each part of the product stays within 2^24 in magnitude.
+  localparam int SPLIT_W = 9;
+  localparam int ROT_PART_W = EQ_COEF_W + SPLIT_W + 1;
+  localparam int ROT_EXACT_W = ROT_PART_W;
+  localparam int PARTS = 2;
+  localparam logic signed [ROT_SUM_W-1:0] ROT_HALF = ROT_SUM_W'(1 <<< (EQ_COEF_FRAC - 1));
+
+  function automatic logic signed [EQ_REF_W-1:0] saturate_ref(
+      input logic signed [ROT_SUM_W-EQ_COEF_FRAC-1:0] value);
+    localparam logic signed [ROT_SUM_W-EQ_COEF_FRAC-1:0] Max = (1 <<< (EQ_REF_W - 1)) - 1;
+    localparam logic signed [ROT_SUM_W-EQ_COEF_FRAC-1:0] Min = -(1 <<< (EQ_REF_W - 1));
+    if (value > Max) return EQ_REF_W'(Max);
+    if (value < Min) return EQ_REF_W'(Min);
+    return EQ_REF_W'(value);
+  endfunction
+
+  // Cycles since the exponent beat, as counted in the prep stage
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [EQ_PREP_PIPE_W-1:0] valid_pipe;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign valid_pipe = prep_turn_pipe;
+
+  // Each pilot's turn reads its own copy of the step. The sine terms take the step with the sign that
+  // the direction of the window move gives them, so each turned component is one sum of two products.
+  localparam int SIGNED_STEP_W = EQ_STEP_W + 1;
+
+  (* keep *)logic        [   NUM_PILOTS-1:0][    EQ_STEP_W-1:0] step_re_e1;
+  (* keep *)logic        [   NUM_PILOTS-1:0][    EQ_STEP_W-1:0] step_im_e1;
+  (* keep *)logic        [   NUM_PILOTS-1:0][SIGNED_STEP_W-1:0] sine_re_e1;
+  (* keep *)logic        [   NUM_PILOTS-1:0][SIGNED_STEP_W-1:0] sine_im_e1;
+  logic signed [SIGNED_STEP_W-1:0]                    step_re_wide;
+  logic signed [SIGNED_STEP_W-1:0]                    step_im_wide;
+
+  assign step_re_wide = SIGNED_STEP_W'(step_turn_re);
+  assign step_im_wide = SIGNED_STEP_W'(step_turn_im);
+
+  always_ff @(posedge clk) begin
+    if (fft_exp_valid) begin
+      for (int p = 0; p < NUM_PILOTS; p++) begin
+        step_re_e1[p] <= step_turn_re;
+        step_im_e1[p] <= step_turn_im;
+        sine_re_e1[p] <= fft_turn_down ? -step_re_wide : step_re_wide;
+        sine_im_e1[p] <= fft_turn_down ? step_im_wide : -step_im_wide;
+      end
+    end
+  end
+
+  // Turn of each stored pilot: the step, times the pilot's window move constant when the window moved,
+  // rounded half up. Without a move the step is taken as it is.
+  localparam int TURN_SUM_W = EQ_STEP_W + EQ_COEF_W + 1;
+  localparam int STEP_LOW_W = 8;
+  localparam int TURN_PART_W = STEP_LOW_W + EQ_COEF_FRAC + 2;
+  localparam logic signed [EQ_COEF_W-1:0] TURN_LIMIT = EQ_COEF_W'(1 <<< EQ_COEF_FRAC);
+  localparam logic signed [TURN_SUM_W-1:0] TURN_HALF = TURN_SUM_W'(1 <<< (EQ_COEF_FRAC - 1));
+
+  // The sums are formed in two parts of the step, the signed high bits and the low STEP_LOW_W bits.
+  // The turn constants stay below 2^14 in magnitude, which bounds each part below 2^23.
+  for (genvar p = 0; p < NUM_PILOTS; p++) begin : g_turn_range
+    if ((EQ_ROT_COS[p] >= TURN_LIMIT) || (EQ_ROT_COS[p] <= -TURN_LIMIT) ||
+        (EQ_ROT_SIN[p] >= TURN_LIMIT) || (EQ_ROT_SIN[p] <= -TURN_LIMIT)) begin : g_error
+      $error("blx_eq_turn needs turn constants below 2^14 in magnitude");
+    end
+  end
+
+  function automatic logic signed [STEP_LOW_W:0] step_high(
+      input logic signed [SIGNED_STEP_W-1:0] value);
+    return (STEP_LOW_W + 1)'(value >>> STEP_LOW_W);
+  endfunction
+
+  function automatic logic signed [STEP_LOW_W:0] step_low(input logic [STEP_LOW_W-1:0] value);
+    return $signed({1'b0, value});
+  endfunction
+
+  function automatic logic signed [TURN_PART_W-1:0] turn_part(
+      input logic signed [STEP_LOW_W:0] cosine_factor, input logic signed [EQ_COEF_W-1:0] cosine,
+      input logic signed [STEP_LOW_W:0] sine_factor, input logic signed [EQ_COEF_W-1:0] sine);
+    return cosine_factor * cosine + sine_factor * sine;
+  endfunction
+
+  logic signed [TURN_PART_W-1:0] turn_re_high_e2 [NUM_PILOTS];
+  logic signed [TURN_PART_W-1:0] turn_re_low_e2  [NUM_PILOTS];
+  logic signed [TURN_PART_W-1:0] turn_im_high_e2 [NUM_PILOTS];
+  logic signed [TURN_PART_W-1:0] turn_im_low_e2  [NUM_PILOTS];
+  logic signed [  EQ_STEP_W-1:0] link_step_re_e2;
+  logic signed [  EQ_STEP_W-1:0] link_step_im_e2;
+
+  // A later window turns bin k by exp(+j 2 pi k / 32), an earlier one by its conjugate.
+  always_ff @(posedge clk) begin
+    if (valid_pipe[0]) begin
+      for (int p = 0; p < NUM_PILOTS; p++) begin
+        turn_re_high_e2[p] <= turn_part(
+            step_high(
+                SIGNED_STEP_W'($signed(step_re_e1[p]))
+            ),
+            EQ_ROT_COS[p],
+            step_high(
+                sine_im_e1[p]
+            ),
+            EQ_ROT_SIN[p]
+        );
+        turn_re_low_e2[p] <= turn_part(
+            step_low(
+                step_re_e1[p][STEP_LOW_W-1:0]
+            ),
+            EQ_ROT_COS[p],
+            step_low(
+                sine_im_e1[p][STEP_LOW_W-1:0]
+            ),
+            EQ_ROT_SIN[p]
+        );
+        turn_im_high_e2[p] <= turn_part(
+            step_high(
+                SIGNED_STEP_W'($signed(step_im_e1[p]))
+            ),
+            EQ_ROT_COS[p],
+            step_high(
+                sine_re_e1[p]
+            ),
+            EQ_ROT_SIN[p]
+        );
+        turn_im_low_e2[p] <= turn_part(
+            step_low(
+                step_im_e1[p][STEP_LOW_W-1:0]
+            ),
+            EQ_ROT_COS[p],
+            step_low(
+                sine_re_e1[p][STEP_LOW_W-1:0]
+            ),
+            EQ_ROT_SIN[p]
+        );
+      end
+      link_step_re_e2 <= prep_turn_step_re_e1;
+      link_step_im_e2 <= prep_turn_step_im_e1;
+    end
+  end
+
+  logic signed [TURN_SUM_W-1:0]                           turn_sum_re    [NUM_PILOTS];
+  logic signed [TURN_SUM_W-1:0]                           turn_sum_im    [NUM_PILOTS];
+  logic signed [ EQ_STEP_W-1:0]                           turn_re        [NUM_PILOTS];
+  logic signed [ EQ_STEP_W-1:0]                           turn_im        [NUM_PILOTS];
+
+  // One copy of the turn for each product that reads it
+  (* keep *)logic        [NUM_PILOTS-1:0][PARTS-1:0][EQ_STEP_W-1:0] turn_re_cos_e3;
+  (* keep *)logic        [NUM_PILOTS-1:0][PARTS-1:0][EQ_STEP_W-1:0] turn_im_cos_e3;
+  (* keep *)logic        [NUM_PILOTS-1:0][PARTS-1:0][EQ_STEP_W-1:0] turn_re_sin_e3;
+  (* keep *)logic        [NUM_PILOTS-1:0][PARTS-1:0][EQ_STEP_W-1:0] turn_im_sin_e3;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PILOTS; p++) begin
+      turn_sum_re[p] = (TURN_SUM_W'(turn_re_high_e2[p]) <<< STEP_LOW_W) +
+          TURN_SUM_W'(turn_re_low_e2[p]) + TURN_HALF;
+      turn_sum_im[p] = (TURN_SUM_W'(turn_im_high_e2[p]) <<< STEP_LOW_W) +
+          TURN_SUM_W'(turn_im_low_e2[p]) + TURN_HALF;
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NUM_PILOTS; p++) begin
+      turn_re[p] = prep_turn_move_e2 ? EQ_STEP_W'(turn_sum_re[p] >>> EQ_COEF_FRAC) :
+          link_step_re_e2;
+      turn_im[p] = prep_turn_move_e2 ? EQ_STEP_W'(turn_sum_im[p] >>> EQ_COEF_FRAC) :
+          link_step_im_e2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_pipe[1]) begin
+      for (int p = 0; p < NUM_PILOTS; p++) begin
+        for (int part = 0; part < PARTS; part++) begin
+          turn_re_cos_e3[p][part] <= turn_re[p];
+          turn_im_cos_e3[p][part] <= turn_re[p];
+          turn_re_sin_e3[p][part] <= turn_im[p];
+          turn_im_sin_e3[p][part] <= turn_im[p];
+        end
+      end
+    end
+  end
+
+  // Pilot turn step 1: the stored pilots times their turn, and the previous LS values times the
+  // pilot's constant. Each product is formed in two parts, on the high and the low SPLIT_W bits of the
+  // value, which the next step adds up with the rest of the sum.
+  typedef struct packed {
+    logic signed [ROT_PART_W-1:0] high;
+    logic signed [ROT_PART_W-1:0] low;
+  } split_product_t;
+
+  // Each part is formed at the width it can reach, which keeps its carry chain short. The high part
+  // keeps its own width too, so its sign bit drives one row of the multiplier.
+  localparam int SPLIT_HIGH_W = EQ_REF_W - SPLIT_W;
+
+  function automatic logic signed [ROT_EXACT_W-1:0] high_product(
+      input logic signed [EQ_COEF_W-1:0] factor, input logic signed [SPLIT_HIGH_W-1:0] part);
+    return factor * part;
+  endfunction
+
+  function automatic logic signed [ROT_EXACT_W-1:0] low_product(
+      input logic signed [EQ_COEF_W-1:0] factor, input logic [SPLIT_W-1:0] part);
+    return factor * $signed({1'b0, part});
+  endfunction
+
+  function automatic split_product_t times_split(input logic signed [EQ_REF_W-1:0] value,
+                                                 input logic signed [EQ_COEF_W-1:0] factor_high,
+                                                 input logic signed [EQ_COEF_W-1:0] factor_low);
+    split_product_t product;
+    product.high = ROT_PART_W'(high_product(factor_high, SPLIT_HIGH_W'(value >>> SPLIT_W)));
+    product.low  = ROT_PART_W'(low_product(factor_low, value[SPLIT_W-1:0]));
+    return product;
+  endfunction
+
+  split_product_t ref_re_cos_e4 [NUM_PILOTS];
+  split_product_t ref_im_sin_e4 [NUM_PILOTS];
+  split_product_t ref_re_sin_e4 [NUM_PILOTS];
+  split_product_t ref_im_cos_e4 [NUM_PILOTS];
+  split_product_t prev_re_cos_e4[NUM_PILOTS];
+  split_product_t prev_im_sin_e4[NUM_PILOTS];
+  split_product_t prev_re_sin_e4[NUM_PILOTS];
+  split_product_t prev_im_cos_e4[NUM_PILOTS];
+
+  always_ff @(posedge clk) begin
+    if (valid_pipe[2]) begin
+      for (int p = 0; p < NUM_PILOTS; p++) begin
+        ref_re_cos_e4[p] <= times_split(
+            prep_turn_pilot_e3[p].re, turn_re_cos_e3[p][1], turn_re_cos_e3[p][0]
+        );
+        ref_im_sin_e4[p] <= times_split(
+            prep_turn_pilot_sin_e3[p].im, turn_im_sin_e3[p][1], turn_im_sin_e3[p][0]
+        );
+        ref_re_sin_e4[p] <= times_split(
+            prep_turn_pilot_sin_e3[p].re, turn_re_sin_e3[p][1], turn_re_sin_e3[p][0]
+        );
+        ref_im_cos_e4[p] <= times_split(
+            prep_turn_pilot_e3[p].im, turn_im_cos_e3[p][1], turn_im_cos_e3[p][0]
+        );
+        prev_re_cos_e4[p] <= times_split(
+            EQ_REF_W'(prep_turn_previous_e3[p].re), EQ_ROT_COS[p], EQ_ROT_COS[p]
+        );
+        prev_im_sin_e4[p] <= times_split(
+            EQ_REF_W'(prep_turn_previous_e3[p].im), EQ_ROT_SIN[p], EQ_ROT_SIN[p]
+        );
+        prev_re_sin_e4[p] <= times_split(
+            EQ_REF_W'(prep_turn_previous_e3[p].re), EQ_ROT_SIN[p], EQ_ROT_SIN[p]
+        );
+        prev_im_cos_e4[p] <= times_split(
+            EQ_REF_W'(prep_turn_previous_e3[p].im), EQ_ROT_COS[p], EQ_ROT_COS[p]
+        );
+      end
+    end
+  end
+
+  // Pilot turn step 2: sums, rounded half up
+  function automatic logic signed [ROT_SUM_W-1:0] joined(input split_product_t product);
+    return (ROT_SUM_W'(product.high) <<< SPLIT_W) + ROT_SUM_W'(product.low);
+  endfunction
+
+  function automatic logic signed [ROT_SUM_W-1:0] turn_sum(
+      input split_product_t straight, input split_product_t other, input logic add_other);
+    if (add_other) return joined(straight) + joined(other) + ROT_HALF;
+    return joined(straight) - joined(other) + ROT_HALF;
+  endfunction
+
+  logic signed [ROT_SUM_W-1:0] ref_sum_re_e5 [NUM_PILOTS];
+  logic signed [ROT_SUM_W-1:0] ref_sum_im_e5 [NUM_PILOTS];
+  logic signed [ROT_SUM_W-1:0] prev_sum_re_e5[NUM_PILOTS];
+  logic signed [ROT_SUM_W-1:0] prev_sum_im_e5[NUM_PILOTS];
+
+  always_ff @(posedge clk) begin
+    if (valid_pipe[3]) begin
+      for (int p = 0; p < NUM_PILOTS; p++) begin
+        ref_sum_re_e5[p]  <= turn_sum(ref_re_cos_e4[p], ref_im_sin_e4[p], 1'b0);
+        ref_sum_im_e5[p]  <= turn_sum(ref_im_cos_e4[p], ref_re_sin_e4[p], 1'b1);
+        prev_sum_re_e5[p] <= turn_sum(prev_re_cos_e4[p], prev_im_sin_e4[p], prep_turn_down_e2);
+        prev_sum_im_e5[p] <= turn_sum(prev_im_cos_e4[p], prev_re_sin_e4[p], !prep_turn_down_e2);
+      end
+    end
+  end
+
+  // Aligned reference, always turned, and previous LS values, turned or as stored
+  blx_eq_ref_t [NUM_PILOTS-1:0] ref_aligned_e6;
+  blx_eq_ref_t [NUM_PILOTS-1:0] previous_aligned_e6;
+
+  always_ff @(posedge clk) begin
+    if (valid_pipe[4]) begin
+      for (int p = 0; p < NUM_PILOTS; p++) begin
+        ref_aligned_e6[p].re <= saturate_ref(ref_sum_re_e5[p][ROT_SUM_W-1:EQ_COEF_FRAC]);
+        ref_aligned_e6[p].im <= saturate_ref(ref_sum_im_e5[p][ROT_SUM_W-1:EQ_COEF_FRAC]);
+        if (!prep_turn_seeded_e3) begin
+          previous_aligned_e6[p] <= '0;
+        end else if (prep_turn_move_e2) begin
+          previous_aligned_e6[p].re <= saturate_ref(prev_sum_re_e5[p][ROT_SUM_W-1:EQ_COEF_FRAC]);
+          previous_aligned_e6[p].im <= saturate_ref(prev_sum_im_e5[p][ROT_SUM_W-1:EQ_COEF_FRAC]);
+        end else begin
+          previous_aligned_e6[p].re <= EQ_REF_W'(prep_turn_previous_e3[p].re);
+          previous_aligned_e6[p].im <= EQ_REF_W'(prep_turn_previous_e3[p].im);
+        end
+      end
+    end
+  end
+
+  assign turn_smooth_reference_e6 = ref_aligned_e6;
+  assign turn_prep_previous_e6    = previous_aligned_e6;
+
+endmodule
