@@ -48,6 +48,9 @@ module blx_eq_checker
     input logic                      burst_run_full,
     input logic                      burst_level,
     input logic                      decision_valid,
+    input logic                      factor_read,
+    input logic         [       4:0] factor_bin,
+    input logic         [       1:0] factor_class,
     input logic                      product_valid,
     input logic                      product_burst,
     input logic                      mmse_demap_erased,
@@ -321,6 +324,15 @@ module blx_eq_checker
   // The decision keeps pace with the MMSE product, and a burst erases every bin
   a_decision_aligned :
   assert property (@(posedge clk) disable iff (!rst_n) decision_valid == product_valid);
+
+  // The decision's factor table is read inside its bins and point classes
+  a_factor_bin_in_table :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      factor_read |-> factor_bin < 5'(NUM_DATA_BINS));
+
+  a_factor_class_in_table :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      factor_read |-> factor_class < 2'(blx_eq_pkg::EQ_FACTOR_CLASSES));
 
   a_burst_erases_bin :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -222,6 +222,17 @@ module blx_eq_decision
     return value.outer_minus;
   endfunction
 
+  // The factor table is read through saturated indices, so that a count or class past the table,
+  // which the bin order and the class sum never give, reads the last entry in simulation as well as
+  // in the netlist instead of an undefined value. The checker asserts both limits.
+  function automatic logic [INDEX_W-1:0] bin_in_table(input logic [INDEX_W-1:0] bin);
+    return (bin < INDEX_W'(NUM_DATA_BINS)) ? bin : INDEX_W'(NUM_DATA_BINS - 1);
+  endfunction
+
+  function automatic logic [CLASS_W-1:0] class_in_table(input logic [CLASS_W-1:0] value);
+    return (value < CLASS_W'(EQ_FACTOR_CLASSES)) ? value : CLASS_W'(EQ_FACTOR_CLASSES - 1);
+  endfunction
+
   logic               re_outer;
   logic               im_outer;
   logic [CLASS_W-1:0] point_class;
@@ -257,7 +268,7 @@ module blx_eq_decision
       re_d5 <= {2{saturate_error(chosen_error(re_d4, test_d4.mod16))}};
       im_d5 <= {2{saturate_error(chosen_error(im_d4, test_d4.mod16))}};
       csi_d5 <= csi_d4;
-      factor_d5 <= EQ_ERASE_FACTOR[bin_d4][point_class];
+      factor_d5 <= EQ_ERASE_FACTOR[bin_in_table(bin_d4)][class_in_table(point_class)];
     end
   end
 
