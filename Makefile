@@ -21,7 +21,7 @@ VERILATOR_LINT := verilator --lint-only --quiet -Wall lint/verilator.vlt
 SLANG_LINT := slang --quiet
 
 .PHONY: all check-tools filelists lint lint-common $(addprefix lint-,$(BUILDS)) test elab \
-  $(addprefix elab-,$(BUILDS)) mutants clean
+  $(addprefix elab-,$(BUILDS)) mutants float-ddt clean
 
 all: lint test elab
 
@@ -152,6 +152,12 @@ $(addprefix elab-,$(BUILDS)): elab-%: filelists
 # Mutants of the units listed in dv/mutants/units.txt, each run on its own copy of the tree
 mutants:
 	python3 scripts/run_mutants.py --jobs $(JOBS) $(if $(MUTANT_IDS),--ids $(MUTANT_IDS))
+
+# Float model of decision-directed channel tracking: the results table of its specification
+# section, which fails when a target is missed. FLOAT_ARGS=--quick takes a quarter of the draws.
+float-ddt:
+	@mkdir -p $(BUILD)/float_ddt
+	python3 dv/model/float/blx_float_ddt.py --out $(BUILD)/float_ddt/results.txt $(FLOAT_ARGS)
 
 clean:
 	rm -rf $(BUILD)
