@@ -14,7 +14,11 @@ class blx_ref_eq_stream;
   bit seeded;
   int carried;
 
+  // Decision-directed tracking of the stream
+  blx_ref_ddt_stream track;
+
   function new();
+    track = new();
     clear();
   endfunction
 
@@ -47,6 +51,8 @@ class blx_ref_eq_terms;
   bit burst;
   int count_after;
   bit blind;
+
+  blx_ref_ddt_stream track;
 endclass
 
 class blx_ref_eq;
@@ -397,6 +403,8 @@ class blx_ref_eq;
       pilot_mant[p] =
           ref_cint((smoothed[p].re + half) >>> pilot_exp, (smoothed[p].im + half) >>> pilot_exp);
     end
+    terms.track = state.track;
+    blx_ref_ddt::prepare(state.track, fft_job, pilot_exp, mantissa, exponent);
 
     // Interpolation and per-bin terms
     for (int j = 0; j < NUM_DATA_BINS; j++) begin
@@ -415,6 +423,7 @@ class blx_ref_eq;
         channel.im += product.im;
       end
       channel = ref_cint(channel.re >>> 14, channel.im >>> 14);
+      channel = blx_ref_ddt::blend(state.track, j, channel);
 
       weight = ref_cint(
           (channel.re * terms.noise_recip + 16384) >>> 15,
@@ -476,6 +485,7 @@ class blx_ref_eq;
         sig[j].im += terms[a].sig[j].im >>> down;
       end
     end
+    blx_ref_ddt::update(terms, num_antennas, csi, sig);
   endfunction
 
   // Decision on one component at the scale of v, returning the error, and whether it is outer

@@ -9,6 +9,12 @@ module tb_ref_model;
   localparam real EVM_MARGIN_DB = 0.5;
   localparam real CFO_TOLERANCE_HZ = 10_000.0;
 
+  // Tracking runs: the fixed-point gain must follow the float model's on the same samples and
+  // stay clear of zero, which one link of 14 hops shows where the 1 dB target needs more draws
+  localparam real TRACK_SNR_DB = 15.0;
+  localparam real TRACK_GAIN_MARGIN_DB = 0.3;
+  localparam real TRACK_GAIN_MIN_DB = 0.5;
+
   logic clk;
   int   cycles;
   int   errors;
@@ -331,6 +337,33 @@ module tb_ref_model;
     end
   endfunction
 
+  // With tracking off every packet equals the release's, field by field
+  function automatic int packet_differs(blx_ref_packet a, blx_ref_packet b);
+    if (a.hop != b.hop || a.symbol != b.symbol || a.dropped != b.dropped || a.llr != b.llr ||
+        a.burst != b.burst || a.cpe != b.cpe || a.snr != b.snr || a.error != b.error ||
+        a.blended != b.blended || a.nco_phase != b.nco_phase || a.nco_inc != b.nco_inc ||
+        a.exponent != b.exponent)
+      return 1;
+    for (int j = 0; j < NUM_DATA_BINS; j++)
+      if (a.z[j] != b.z[j] || a.csi[j] != b.csi[j] || a.erased[j] != b.erased[j]) return 1;
+    return 0;
+  endfunction
+
+  function automatic void check_release(string name, blx_ref_packet tracked[$],
+                                        blx_ref_packet untracked[$]);
+    int differ;
+    differ = 0;
+    if (tracked.size() != untracked.size() || tracked.size() == 0) begin
+      fail($sformatf("%s: %0d packets with tracking off, %0d in the release's path", name,
+                     tracked.size(), untracked.size()));
+      return;
+    end
+    foreach (tracked[index]) differ += packet_differs(tracked[index], untracked[index]);
+    $display("%s: tracking off against the release's path, %0d of %0d packets differ", name,
+             differ, tracked.size());
+    if (differ != 0) fail($sformatf("%s: %0d packets differ with tracking off", name, differ));
+  endfunction
+
   // Every path of the hop lies at -1 to +2 samples from the timing, and the first one at -1
   // unless it is at +16. At 30 dB the echo of 0.35 is never a strong lag, so this is the timing
   // of the acquisition section.
@@ -345,6 +378,7 @@ module tb_ref_model;
     blx_ref_tx tx;
     blx_ref_rx model;
     blx_ref_rx lazy;
+    blx_ref_rx untracked;
     blx_ref_packet lazy_packets[$];
     blx_link_cfg_t cfg;
     blx_cmd_t cmd;
@@ -394,6 +428,11 @@ module tb_ref_model;
     model = new(num_antennas);
     model.set_config(link, cfg);
 
+    // The release's code path, with the tracking hooks skipped
+    untracked = new(num_antennas);
+    foreach (untracked.eq_state[s]) untracked.eq_state[s].track.bypass = 1'b1;
+    untracked.set_config(link, cfg);
+
     // A second model follows a design that dropped data symbol 0 of the third hop
     lazy = new(num_antennas);
     lazy.auto_process = 0;
@@ -407,6 +446,7 @@ module tb_ref_model;
     cmd.seed = tx.seed;
     model.command(cmd);
     lazy.command(cmd);
+    untracked.command(cmd);
 
     chain = 0;
     last_symbol = 0;
@@ -427,17 +467,20 @@ module tb_ref_model;
         cfg.smooth_en = 1'b1;
         model.set_config(link, cfg);
         lazy.set_config(link, cfg);
+        untracked.set_config(link, cfg);
         $fdisplay(run_file, "config %0d %0d 1 2 124 4 256", n, cfg.mod16);
       end
       if (n == mod_switch_at) begin
         cfg.mod16 = 1'b1;
         model.set_config(link, cfg);
         lazy.set_config(link, cfg);
+        untracked.set_config(link, cfg);
         $fdisplay(run_file, "config %0d 1 %0d 2 124 4 256", n, cfg.smooth_en);
       end
       for (int antenna = 0; antenna < num_antennas; antenna++) begin
         model.push_sample(link * num_antennas + antenna, IQ_W'(tx.samples[antenna][n]));
         lazy.push_sample(link * num_antennas + antenna, IQ_W'(tx.samples[antenna][n]));
+        untracked.push_sample(link * num_antennas + antenna, IQ_W'(tx.samples[antenna][n]));
         while (lazy.jobs[link].size() > 0) begin
           bit drop;
           blx_ref_packet packet;
@@ -562,6 +605,7 @@ module tb_ref_model;
     end
     $fclose(point_file);
     check_drop(name, model, lazy_packets, link, tx.hops[2].hop);
+    check_release(name, model.packets[link], untracked.packets[link]);
     if (sign_errors != 0)
       fail($sformatf("%s: %0d of %0d LLR signs wrong", name, sign_errors, bits_checked));
     if (bits_checked == 0) fail($sformatf("%s: no bits checked", name));
@@ -618,6 +662,167 @@ module tb_ref_model;
            ));
   endtask
 
+  // EVM of a link's equalized bins against the sent points
+  function automatic real link_evm_db(blx_ref_tx tx, blx_ref_packet packets[$]);
+    real error_power;
+    real signal_power;
+    error_power  = 0.0;
+    signal_power = 0.0;
+    foreach (packets[index]) begin
+      blx_tx_hop hop;
+      int symbol;
+      if (index >= NUM_HOPS * NUM_DATA_SYMBOLS) break;
+      hop = tx.hops[index/NUM_DATA_SYMBOLS];
+      symbol = index % NUM_DATA_SYMBOLS;
+      for (int j = 0; j < NUM_DATA_BINS; j++) begin
+        real re;
+        real im;
+        re = real'(packets[index].z[j].re) / 4096.0 - hop.points[symbol][j].re;
+        im = real'(packets[index].z[j].im) / 4096.0 - hop.points[symbol][j].im;
+        error_power += re * re + im * im;
+        signal_power += hop.points[symbol][j].re ** 2 + hop.points[symbol][j].im ** 2;
+      end
+    end
+    return 10.0 * $log10(error_power / signal_power);
+  endfunction
+
+  // Decision-directed tracking off and on over the same 16-QAM link at 15 dB, against the float
+  // model of the same algorithms on the same samples
+  task automatic run_tracking(string name, int num_antennas);
+    blx_ref_tx tx;
+    blx_ref_rx off;
+    blx_ref_rx on;
+    blx_link_cfg_t cfg;
+    blx_cmd_t cmd;
+    int total;
+    int link;
+    int run_file;
+    int sample_file;
+    int point_file;
+    int status;
+    int result_file;
+    string key;
+    real value;
+    real off_db;
+    real on_db;
+    real float_off_db;
+    real float_on_db;
+    int float_points;
+
+    link = (num_antennas == 2) ? 6 : 9;
+    tx = new();
+    tx.num_antennas = num_antennas;
+    tx.boundary = 200 + $urandom_range(300);
+    tx.first_hop = $urandom_range(65535);
+    tx.seed = $urandom;
+    tx.num_hops = NUM_HOPS;
+    tx.rms = 600.0;
+    tx.snr_db = TRACK_SNR_DB;
+    tx.ppm = uniform(-18.0, 18.0);
+    tx.two_path = 1'b1;
+    tx.second_gain = 0.5;
+    tx.switch_hop = 0;
+    total = tx.boundary + NUM_HOPS * (SLOT_LEN + 1) + 40;
+    tx.generate_samples(total);
+    @(posedge clk);
+
+    cfg = '0;
+    cfg.mod16 = 1'b1;
+    cfg.smooth_shift = 3'd2;
+    cfg.miss_limit = 4'd4;
+    cfg.acq_threshold = 8'd124;
+    cfg.gain_a = GAIN_W'(12'h100);
+    cfg.gain_b = GAIN_W'(12'h100);
+    off = new(num_antennas);
+    on = new(num_antennas);
+    off.set_config(link, cfg);
+    on.set_config(link, cfg);
+    for (int antenna = 0; antenna < num_antennas; antenna++) begin
+      on.eq_state[link*num_antennas+antenna].track.shadow_enable = 1'b1;
+      on.eq_state[link*num_antennas+antenna].track.shadow_shift = DDT_SHIFT_RESET;
+    end
+    cmd = '0;
+    cmd.link = LINK_W'(link);
+    cmd.cmd = CMD_START;
+    cmd.boundary_a = COUNT_W'(tx.boundary);
+    cmd.boundary_b = COUNT_W'(tx.boundary);
+    cmd.hop = HOP_W'(tx.first_hop);
+    cmd.seed = tx.seed;
+    off.command(cmd);
+    on.command(cmd);
+
+    run_file = $fopen(build_path(name, "run"), "w");
+    $fdisplay(run_file, "link %0d", link);
+    $fdisplay(run_file, "antennas %0d", num_antennas);
+    $fdisplay(run_file, "start %0d %0d %0d", tx.boundary, tx.first_hop, tx.seed);
+    $fdisplay(run_file, "config 0 1 0 2 124 4 256");
+    sample_file = $fopen(build_path(name, "samples"), "w");
+    for (int n = 0; n < total; n++) begin
+      for (int antenna = 0; antenna < num_antennas; antenna++) begin
+        off.push_sample(link * num_antennas + antenna, IQ_W'(tx.samples[antenna][n]));
+        on.push_sample(link * num_antennas + antenna, IQ_W'(tx.samples[antenna][n]));
+        $fwrite(sample_file, "%0d %0d ", tx.component(antenna, n, 0), tx.component(antenna, n, 1));
+      end
+      $fwrite(sample_file, "\n");
+    end
+    $fclose(sample_file);
+    point_file = $fopen(build_path(name, "points"), "w");
+    foreach (tx.hops[h]) begin
+      if (h >= NUM_HOPS) break;
+      for (int symbol = 0; symbol < NUM_DATA_SYMBOLS; symbol++)
+        for (int j = 0; j < NUM_DATA_BINS; j++)
+          $fdisplay(point_file, "%0d %0d %0d %.9f %.9f", tx.hops[h].index, symbol, j,
+                    tx.hops[h].points[symbol][j].re, tx.hops[h].points[symbol][j].im);
+    end
+    $fclose(point_file);
+    $fdisplay(run_file, "samples %s", build_path(name, "samples"));
+    $fdisplay(run_file, "points %s", build_path(name, "points"));
+    $fclose(run_file);
+    @(posedge clk);
+
+    if (off.packets[link].size() != NUM_HOPS * NUM_DATA_SYMBOLS ||
+        on.packets[link].size() != NUM_HOPS * NUM_DATA_SYMBOLS) begin
+      fail($sformatf("%s: %0d and %0d packets for %0d symbols", name, off.packets[link].size(),
+                     on.packets[link].size(), NUM_HOPS * NUM_DATA_SYMBOLS));
+      return;
+    end
+    off_db = link_evm_db(tx, off.packets[link]);
+    on_db  = link_evm_db(tx, on.packets[link]);
+
+    float_off_db = 100.0;
+    float_on_db = 100.0;
+    float_points = 0;
+    status = $system({"python3 dv/model/float/blx_float_ddt.py --run ", build_path(name, "run"),
+                      " ", build_path(name, "float")});
+    if (status != 0) fail($sformatf("%s: float model exited with %0d", name, status));
+    result_file = $fopen(build_path(name, "float"), "r");
+    if (result_file == 0) begin
+      fail($sformatf("%s: no float model result", name));
+    end else begin
+      while ($fscanf(result_file, "%s %f", key, value) == 2) begin
+        if (key == "evm_off_db") float_off_db = value;
+        if (key == "evm_on_db") float_on_db = value;
+        if (key == "points") float_points = int'(value);
+      end
+      $fclose(result_file);
+    end
+
+    $display("%s: EVM tracking off %.2f dB, on %.2f dB, gain %.2f dB; float model %.2f, %.2f and %.2f dB over %0d bins",
+             name, off_db, on_db, off_db - on_db, float_off_db, float_on_db,
+             float_off_db - float_on_db, float_points);
+    if (float_points != NUM_HOPS * NUM_DATA_SYMBOLS * NUM_DATA_BINS)
+      fail($sformatf("%s: the float model compared %0d bins", name, float_points));
+    if (on_db - float_on_db > EVM_MARGIN_DB || float_on_db - on_db > EVM_MARGIN_DB)
+      fail($sformatf("%s: EVM with tracking %.2f dB is more than %.1f dB from the float model's %.2f dB",
+                     name, on_db, EVM_MARGIN_DB, float_on_db));
+    if ((off_db - on_db) - (float_off_db - float_on_db) > TRACK_GAIN_MARGIN_DB ||
+        (float_off_db - float_on_db) - (off_db - on_db) > TRACK_GAIN_MARGIN_DB)
+      fail($sformatf("%s: tracking gains %.2f dB, the float model %.2f dB", name, off_db - on_db,
+                     float_off_db - float_on_db));
+    if (off_db - on_db < TRACK_GAIN_MIN_DB)
+      fail($sformatf("%s: tracking gains only %.2f dB", name, off_db - on_db));
+  endtask
+
   initial begin
     if (!$value$plusargs("RUN_DIR=%s", folder)) folder = "build/model";
     folder = $sformatf("%s/run_%08x", folder, $urandom);
@@ -627,6 +832,8 @@ module tb_ref_model;
     run_link("two_path", 1, 1'b1, 1'b0);
     run_link("diversity", 2, 1'b1, 1'b0);
     run_link("two_path_smooth", 1, 1'b1, 1'b1);
+    run_tracking("tracking", 1);
+    run_tracking("tracking_diversity", 2);
     check_demapper();
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
