@@ -34,6 +34,9 @@ SECOND_GAIN = 0.5
 BLEND_SHIFT = 1
 AVERAGE_SHIFT = 3
 
+# What brings the state to a symbol's phase before its update: its decisions, or its pilot step
+UPDATE_TURN = "decisions"
+
 
 class Tracking:
     def __init__(self, enable=0, shift=AVERAGE_SHIFT):
@@ -200,7 +203,9 @@ class TrackedLink(rx.Link):
             decided = data / point
             kept = ~self.erased[None, :] & state_valid[:, None]
             correlation = np.sum(np.where(kept, decided * np.conj(turned), 0.0))
-            if abs(correlation) > 0.0:
+            if UPDATE_TURN == "pilot step":
+                turned = self.state * self.step * move
+            elif abs(correlation) > 0.0:
                 turned = turned * correlation / abs(correlation)
             base = np.where(state_valid[:, None], turned, pilots @ rx.INTERP.T)
             updated = base + (decided - base) / 2.0 ** tracking.shift
@@ -429,9 +434,13 @@ def main():
     parser.add_argument("--out", default="build/float_ddt/results.txt")
     parser.add_argument("--run", nargs=2, metavar=("RUN_FILE", "RESULT_FILE"))
     parser.add_argument("--shift", type=int, default=AVERAGE_SHIFT)
+    parser.add_argument("--sweep", action="store_true", help="the blend weight and update turn")
     args = parser.parse_args()
     if args.run:
         run_file(args.run[0], args.run[1], args.shift)
+        return
+    if args.sweep:
+        sweep()
         return
     draws = 2 if args.quick else 8
     seeds = list(range(101, 101 + draws))
@@ -462,8 +471,14 @@ def main():
         return off, on, off_db, on_db
 
     for antennas in (1, 2):
-        _, on, off_db, on_db = line("15 dB 16-QAM, smoothing off", Scenario(15.0, 1, antennas))
+        off, on, off_db, on_db = line("15 dB 16-QAM, smoothing off", Scenario(15.0, 1, antennas))
         require(off_db - on_db >= 1.0, f"15 dB gain below 1 dB with smoothing off, {antennas} antennas")
+        later = lambda record: record["symbol"] >= 2  # noqa: E731
+        blended = sum(r["blended"] for r in on if r["hit"] and later(r))
+        chosen = sum(1 for r in on if r["hit"] and later(r))
+        report(f"the same, symbols 2 to 13 only | {'diversity' if antennas == 2 else 'single'} | "
+               f"{evm_db(off, later)[0]:.2f} | {evm_db(on, later)[0]:.2f} | "
+               f"{evm_db(off, later)[0] - evm_db(on, later)[0]:.2f} | {20 * chosen} ({blended} symbols blended)")
         if antennas == 1:
             turn_source = on
         else:
@@ -531,12 +546,31 @@ def main():
     print("all targets met")
 
 
+def sweep():
+    """EVM at 15 dB, 16-QAM, single build, for each blend weight and update turn"""
+    global BLEND_SHIFT, UPDATE_TURN
+    seeds = [101, 102, 103]
+    scenario = Scenario(15.0, 1, 1)
+    off = []
+    for seed in seeds:
+        off += run(scenario, seed, Tracking(0))[0]
+    print(f"tracking off | {evm_db(off)[0]:.2f}")
+    print("pilot weight | update turn | tracking on (dB)")
+    for turn in ("decisions", "pilot step"):
+        for shift in (1, 2, 3):
+            BLEND_SHIFT, UPDATE_TURN = shift, turn
+            on = []
+            for seed in seeds:
+                on += run(scenario, seed, Tracking(1, AVERAGE_SHIFT))[0]
+            print(f"1/{2 ** shift} | {turn} | {evm_db(on)[0]:.2f}")
+
+
 def run_with_moves(scenario, seed, tracking, symbol):
     original = TrackedLink.process
 
     def process(self, hop, job_symbol):
         if job_symbol == symbol and self.last_hop is hop:
-            self.shift = self.shift + 1 if self.shift < 1 else self.shift - 1
+            self.shift = max(self.shift - 1, -2)
         return original(self, hop, job_symbol)
 
     TrackedLink.process = process

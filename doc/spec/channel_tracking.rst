@@ -1,0 +1,389 @@
+Decision-directed channel tracking
+==================================
+
+The four pilots give the equalizer a four-tap channel model, so its estimate carries the noise of
+four observations and the model error of any longer channel. The twenty data bins give twenty
+more observations per symbol once they are decided. With tracking on, each stream keeps a
+channel estimate G[j] for each of its 20 data bins, made from the decisions of the earlier
+symbols of the hop. The next symbol equalizes with a blend of its own pilot interpolation and G,
+turned to that symbol before its first data bin, and its decisions then update G.
+
+A symbol's weights come from its own pilots and from the decisions of earlier symbols, never from
+its own. The feature is off after reset, and with it off every LLR, equalized bin, CPE and
+register reads as in the release. This section is a specification and a pair of models. No RTL
+or register is built yet, and the register fields below are a proposal.
+
+Operation
+---------
+
+Take a hop in 16-QAM at 15 dB on one antenna. Data symbol 0 equalizes with its pilots, as in the
+release. Its decisions and its own pilot interpolation then start G (the state is seeded).
+Symbol 1 cannot blend yet, because the turn that brings G to symbol 1 needs a measured common
+phase step, and symbol 0, being the first of its hop, has none. Symbol 1 only updates G, after
+turning it to its own phase from its decisions. From symbol 2 on, every symbol blends:
+
+.. math::
+
+   H_b[j] = G_t[j] + (H[j] - G_t[j]) / 2
+
+where H[j] is the symbol's pilot interpolation and G_t[j] is G turned by the predicted turn and
+any window move. After the symbol's decisions, G is turned once more by the angle that its
+decisions show against G_t, and every bin whose decision is not erased moves a part 2^-s of the
+way to D[j] = Y[j] / X[j], the channel that the decision implies. With the default s = 3 the state
+averages about eight symbols. On the two-path channel of the testbench this gives 1.2 dB of EVM
+over the whole hop, and 1.45 dB on symbols 2 to 13, which are the ones that blend (see the
+results).
+
+The state is cleared at the start of every hop, and when the chain of a link's symbols breaks
+(a dropped or burst symbol). A clear costs no RAM write, because a cleared state is only marked
+as not seeded and the next update starts it again from that symbol's pilot interpolation.
+
+Settings
+--------
+
+Two per-link settings are proposed, applied at the hop boundary like every other shadow setting
+and carried with the job. They would take the free bits 15:12 of CFG and CFG_ACTIVE (interface
+specification, "Control and interrupt", link page).
+
+====== =============== ======= ============================================================
+bits   field           reset   meaning
+====== =============== ======= ============================================================
+12     track_en        0       decision-directed channel tracking on (not yet built)
+15:13  track_shift     3       s, the averaging shift of the state, 1 to 7 (not yet built)
+====== =============== ======= ============================================================
+
+A shift of 0 would replace the state by the last symbol's decisions and is not allowed. The
+pilots' weight in the blend is fixed at 1/2. Over three links of 12 hops at 15 dB in 16-QAM with
+s = 3 (``make float-ddt FLOAT_ARGS=--sweep``), the weights 1/2, 1/4 and 1/8 gave an EVM of
+-13.72, -13.65 and -13.41 dB, against -12.56 dB with tracking off.
+
+State and formats
+-----------------
+
+Each stream keeps, for data bin j = 0 to 19, G[j] with 18-bit signed components in units of
+2^e_G of the raw FFT units, the units of the pilot estimates. e_G (3 bits) is the pilot exponent
+e_P of the symbol that wrote the state, so G is in the format of the interpolated H of that
+symbol. Each stream also keeps its seeded bit. Each link keeps the turn registers of its last
+job: its NCO phase phi and increment inc (24 bits each, as the job descriptor carries them), its
+corrected advance A (24 bits), and the angle a (16 bits, 2 pi / 2^16) of its common phase step.
+The step's valid bit is the one the equalizer already stores for smoothing.
+
+The state is valid for a job when tracking is on, the stream is seeded, and the job follows its
+predecessor in the sense of the equalizer section (first_of_hop clear, the next symbol index, the
+last job not a burst). A dropped symbol therefore leaves the next job with no valid state, as
+does a burst, and every first job of a hop.
+
+We round half up, and >>> is an arithmetic shift, as in the equalizer section.
+
+Realignment
+~~~~~~~~~~~
+
+Before use the state is brought to the current antenna symbol's pilot exponent. With d = e_G -
+e_P, each component becomes sat_18(G 2^d) for d >= 0 and (G + 2^(-d-1)) >>> -d for d < 0.
+
+Predicted turn
+~~~~~~~~~~~~~~
+
+The turn that brings G from symbol n to symbol n + 1 must be known before the first data bin of
+n + 1, so it cannot use that symbol's own pilots. We predict it from the last measured step and
+from what tracking's phase loop changed in the NCO since. The loop moves the NCO's phase advance
+between symbols by its kick and by its change of increment, and the step of the next symbol
+falls by exactly that much. Let L = 40 + shift_step be the distance in samples from job n's
+window to job n + 1's, and phi and inc the NCO fields of job n + 1. Then
+
+.. math::
+
+   \mathit{adv} = (\phi - \phi_n) \bmod 2^{24}, \qquad
+   B = (\mathit{adv} - L \, \mathit{inc}_n) \bmod 2^{24}, \qquad
+   c = \mathrm{wrap}_{24}(A_n - B)
+
+.. math::
+
+   \theta = (a_n + ((c + 2^7) \ggg 8)) \bmod 2^{16}
+
+and the link stores A = (adv - L inc) mod 2^24, phi and inc for the next job. In tracking's own
+terms A_n - B is the kick of job n - 1 less the kick of job n, less job n's distance times the
+change of increment that took effect at job n. The turn T is read from a constant table of 1024
+entries, T = (rnd(2^14 cos(2 pi i / 1024)), rnd(2^14 sin(2 pi i / 1024))) with i = ((theta + 32) >>
+6) mod 1024, whose angle is within 0.18 degrees of theta. The turn is usable when the job follows
+its predecessor and the stored step is valid. Otherwise T = (16384, 0).
+
+For a window move the turn of data bin k is formed as the pilots' is, from a constant table of the
+20 data bins with C_j = rnd(2^14 cos(2 pi k_j / 32)) and S_j = rnd(2^14 sin(2 pi k_j / 32)):
+
+.. math::
+
+   V_j = (T (C_j \pm j S_j) + 2^{13}(1 + j)) \ggg 14
+
+per component, with the sign of shift_step, and V_j = T without a move. The turned state is
+G_t[j] = sat_18((G_a[j] V_j + 2^13 (1 + j)) >>> 14) per component, with G_a the realigned state.
+
+Blend
+~~~~~
+
+When the state is valid and the turn usable, bin j equalizes with
+
+.. math::
+
+   H_b = \mathrm{sat}_{18}(G_t + ((H - G_t) \ggg 1))
+
+per component in place of H, in the per-bin terms of the equalizer section. Everything after,
+combining, the MMSE division, the decision and the erasure tests, is unchanged. The erasure's
+factor F assumes the unsmoothed pilot channel, so with the blend, as with smoothing, the bin test
+is a little stricter than T says.
+
+Update
+~~~~~~
+
+The decision unit's point X on each combined bin gives 1/X from a constant table. Its components,
+in 14 fraction bits, are
+
+================================ ================= ======================================
+decision                         value             component of 1/X
+================================ ================= ======================================
+QPSK                             11585             rnd(2^14 / sqrt 2)
+16-QAM, both components inner    25905             rnd(2^14 sqrt 10 / 2)
+16-QAM, one outer, inner part    5181              rnd(2^14 sqrt 10 / 10)
+16-QAM, one outer, outer part    15543             rnd(2^14 3 sqrt 10 / 10)
+16-QAM, both components outer    8635              rnd(2^14 3 sqrt 10 / 18)
+================================ ================= ======================================
+
+with the sign of the decided component for the real part and the opposite sign for the
+imaginary part, since 1/X = conj(X) / ``|X|^2``. The squared magnitude takes only three values,
+so no divide is needed. With m_j the data bin's mantissa and E its block exponent, the channel
+that the decision implies is
+
+.. math::
+
+   D_j = \mathrm{sat}_{18}\big(\mathrm{rnd}((m_j \cdot 1/X_j) \, 2^{E - e_P - 14})\big)
+
+per component, in the units of G_t. In the diversity build each antenna forms its own D from its
+own mantissas and the combined decision.
+
+The state is then turned to the symbol's own phase by what its decisions show. Over every
+antenna and every bin that is not erased, rho_d = sum D_j conj(G_t[j]) is formed exactly, brought
+to 16 bits as the CPE is (equalizer section, common phase), and made a unit phasor R as the
+common phase step is (the shared CORDIC magnitude, the reciprocal, and R = (16384, 0) when the
+magnitude is below 4096). Each bin then stores
+
+.. math::
+
+   B_j = \mathrm{sat}_{18}((G_t[j] \, R + 2^{13}(1 + j)) \ggg 14), \qquad
+   G'[j] = B_j + ((D_j - B_j) \ggg s)
+
+per component, or G'[j] = B_j when bin j is erased. When the state was not valid for the job,
+B_j is the job's own pilot interpolation H[j] and no rho_d is needed. The stream stores e_G =
+e_P, and its seeded bit is set unless the job was a burst. With tracking off for the hop nothing
+is stored except the link's turn registers.
+
+Why the turn is predicted this way
+----------------------------------
+
+The release's smoothing turns the stored pilots by the last step alone, and only once that step
+agrees with the one before it within 3 degrees. At 15 dB that test fails on most symbols (in QPSK
+the release blends 14.0% of symbols where 79% could blend, line top_blend), so a state that needed
+it, or that was cleared whenever it failed, would seldom be used. The turn above is used on every
+symbol that follows its predecessor, and its error at 15 dB in 16-QAM over the testbench's channel
+is
+
+============================================ =========== ============== ================
+turn                                         build       rms            99th percentile
+============================================ =========== ============== ================
+last step and the loop's correction (chosen) single      4.3 degrees    11.3 degrees
+last step alone                              single      6.9 degrees    18.3 degrees
+last step and the loop's correction (chosen) diversity   2.9 degrees    7.6 degrees
+last step alone                              diversity   4.7 degrees    12.4 degrees
+============================================ =========== ============== ================
+
+from ``make float-ddt``, over 1,152 turned symbols per build against the true phase change of the
+channel. The loop's correction removes the part of the step that tracking itself caused. What is
+left is mostly the pilot noise of the last step. A turn error
+e costs the blended channel an error of about (e/2)^2 of its power, which at 4.3 degrees is
+-28 dB and well under the noise at 15 dB.
+
+The state is then brought to the symbol's own phase by its decisions rather than by the symbol's
+pilot step. The pilot step rests on four pilots against four and is about as noisy as the
+prediction, and each symbol's turn error would stay in the state for about 2^s symbols. The
+decisions measure the same angle over 20 bins per antenna. In the same sweep the pilot step in
+their place gave -13.60, -13.36 and -13.03 dB for the three weights, and the angle from the
+decisions is ready with the decisions, where the pilot step is not.
+
+Chain breaks
+------------
+
+============================ ================================================================
+event                        what the state does next
+============================ ================================================================
+hop start                    Not valid for the hop's first job, which starts it from its own
+                             pilot interpolation and decisions. The second job updates it
+                             without blending, because the first job's step is never valid.
+                             The third blends.
+dropped symbol               The next job does not follow its predecessor, so it starts the
+                             state again like a hop's first job, and the job after it updates
+                             without blending, since the restarted job's step is not valid.
+burst symbol                 Its bins are erased, and it leaves the stream not seeded, so the
+                             next job starts the state again, as after a drop.
+window move                  The state is kept. Both turns carry the move, bin by bin.
+step not valid               The job does not blend, and still updates the state, turned by
+                             its decisions. A job that follows its predecessor keeps the state.
+step not steady              Nothing changes. The steady test is smoothing's and does not
+                             gate tracking.
+============================ ================================================================
+
+The float model shows each break on 8 links of 12 hops at 15 dB in 16-QAM, single build
+(``make float-ddt``). Each event is placed at data symbol 6 of every hop, except the hop start,
+and the burst, which hop 0 does not carry. The table gives the EVM of three symbols with tracking
+off and on, and how many of the 96 hops blended on each of them.
+
+============================== ========== ========== ========== ===========================
+event                          symbols    off (dB)   on (dB)    blended
+============================== ========== ========== ========== ===========================
+hop start                      0, 1, 2    -11.93     -12.32     0, 0 and 96 of 96
+dropped symbol 6               7, 8, 9    -12.40     -12.78     0, 0 and 96 of 96
+burst on symbol 6, erasure on  7, 8, 9    -12.34     -12.74     8, 8 and 94 of 96
+window move of -1 at symbol 6  6, 7, 8    -11.27     -13.49     96, 96 and 96 of 96
+CFO step of 1.5 kHz at 6       6, 7, 8    -12.04     -13.27     96, 96 and 96 of 96
+no event                       7, 8, 9    -12.41     -13.85     96, 96 and 96 of 96
+============================== ========== ========== ========== ===========================
+
+The CFO step stands for a run of steps that are not steady. Tracking's loop pulls in over the
+following symbols, the release's steady test fails meanwhile, and tracking keeps blending with a
+turn that follows the loop.
+
+Diversity build
+---------------
+
+Each antenna has its own state, its own D and its own realignment, since the two channels and
+their exponents differ. Both use the link's one predicted turn and the one turn R from the
+decisions, whose rho_d adds both antennas. In the equalizer antenna A's data bins are equalized
+before antenna B's arrive, so A's turned state and mantissas must be held until the combined
+decisions come, beside the terms the combiner already holds.
+
+Hardware placement and latency
+-------------------------------
+
+The state is 32 streams of 20 bins of 36 bits (23,040 bits), a one-read one-write RAM of 640
+words behind the RAM wrapper, which builds it from five 128 x 64 register-file macros. Each
+antenna symbol reads its stream's 20 words while its data bins stream in and writes them once
+after its decisions, so each port is busy at most 20 of every 32 cycles and no arbitration is
+needed. The per-stream exponent and seeded bit (128 bits) and the link's turn registers
+(88 bits per link, 2,816 in all) are flops.
+
+The steps sit as follows, counted from the exponent beat of the job's last antenna as in the
+output timing table of the equalizer section.
+
+============================================ ==================================== ==============
+step                                         where                                cycles added
+============================================ ==================================== ==============
+predicted turn: wrap, add, table read        at the exponent beat, beside the     0
+                                             pilot exponent
+per-bin turn V_j, RAM read, realignment,     a side pipeline beside the data      0
+turned state G_t                             bins' wait and interpolation 1 to 4
+blend H_b                                    between interpolation 4 and weight 1 2
+1/X, D, rho_d, R, B and the write of G'      after the decisions, off the LLR     0
+                                             path
+============================================ ==================================== ==============
+
+The blend is a subtraction, then a halved addition with saturation, one stage each. The turned
+state needs about seven stages after the bin's read (two for V_j, one for the realignment, two for
+the product and its rounding, two of margin), which the data bins' wait until their symbol's
+pilots are ready and the four interpolation stages cover. If synthesis shows that they do not,
+the bins wait two cycles longer. The lone-link latency would then be 154 cycles in the single
+build and 189 in the diversity build (release 152 and 187), or 156 and 191 with the longer wait,
+against 200.
+
+The update is off the latency path, but it takes time. The last decision comes at about +50,
+rho_d is complete a cycle later, R needs the normalization (1), the CORDIC (14), the reciprocal
+(5) and the product (2), and the write pass then takes 20 cycles per antenna with two stages of
+turn and one of update. The last word is written at about +95 in the single build and +120 in the
+diversity build. Each bin's D, G_t and erased bit wait in a delay of about 45 entries until R is
+known. The equalizer's input rule on a link's jobs (at least 60 cycles between their exponent
+beats) must therefore rise to 128 cycles. At the top level a link's next job enters the FFT only
+after its previous job has left the demapper, so its exponent beat comes about 145 cycles or more
+after the previous one (the 59 or 62 cycles from the core's last bin to the last LLR beat, then
+about 6 for the scheduler, 38 for the feed and 45 for the core), and the rule holds.
+
+Results
+-------
+
+EVM of the equalized data bins against the sent points, every data symbol of every acquired hop,
+over the two-path channel of the testbench (second path at 1 or 2 samples, gain 0.5, random
+phase, CFO up to 20 kHz, offsets up to 8 samples). Each line is 8 links of 12 hops with the same
+draws for tracking off and on, so each figure rests on 26,880 bins. The targets are the
+architecture's.
+
+All lines come from ``make float-ddt``, which fails when a target is missed.
+
+=============================================== ========= ========= ========= ==========================
+case                                            build     off (dB)  on (dB)   target
+=============================================== ========= ========= ========= ==========================
+15 dB, 16-QAM, smoothing off                    single    -12.25    -13.44    1 dB better, met (1.19)
+15 dB, 16-QAM, smoothing off                    diversity -16.38    -17.59    1 dB better, met (1.21)
+same, symbols 2 to 13 only                      single    -12.32    -13.77
+same, symbols 2 to 13 only                      diversity -16.42    -17.88
+15 dB, 16-QAM, smoothing on (shift 2)           single    -12.35    -13.43    1 dB better, met (1.08)
+15 dB, 16-QAM, smoothing on (shift 2)           diversity -16.54    -17.57    1 dB better, met (1.03)
+30 dB, 16-QAM, smoothing off                    single    -25.70    -26.65    stated, the RTL within 0.5
+30 dB, 16-QAM, smoothing off                    diversity -30.01    -30.95    stated, the RTL within 0.5
+30 dB, QPSK, smoothing off                      single    -25.70    -26.67    stated
+30 dB, QPSK, smoothing off                      diversity -30.05    -31.01    stated
+8 dB, QPSK, smoothing off                       single    -6.49     -7.53     at most 0.2 dB worse, met
+8 dB, QPSK, smoothing off                       diversity -9.80     -11.02    at most 0.2 dB worse, met
+8 dB, 16-QAM, smoothing off                     single    -6.47     -7.45     stated
+8 dB, 16-QAM, smoothing off                     diversity -9.80     -10.90    stated
+15 dB, QPSK, second path 0.25 at 4 samples      single    -8.40     -10.86    stated
+15 dB, QPSK, second path 0.25 at 4 samples      diversity -11.59    -13.86    stated
+15 dB, 16-QAM, second path 0.25 at 4 samples    single    -8.36     -10.01    stated
+15 dB, 16-QAM, second path 0.25 at 4 samples    diversity -11.55    -13.34    stated
+30 dB, 16-QAM, second path 0.25 at 4 samples    single    -9.86     -12.11    stated
+30 dB, 16-QAM, second path 0.25 at 4 samples    diversity -13.16    -15.59    stated
+30 dB, 16-QAM, second path 0.5 at 4 samples     single    -3.49     -4.89     stated
+30 dB, 16-QAM, second path 0.5 at 4 samples     diversity -7.30     -8.60     stated
+=============================================== ========= ========= ========= ==========================
+
+At 8 dB the decisions are wrong more often, but the update still gains, so no error propagation
+shows at that SNR. The second path at 4 samples puts a tap at +3 from the timing, outside the
+interpolation model. The 30 dB figures with tracking off are those of the testbench's own float
+model in the release (-25.63 and -30.03 dB on top_evm and top_evm_div), since the transmitter here
+draws its channel as the testbench does.
+
+The fixed-point reference model follows this section. Its self-test (``make test TEST=ref_model``)
+runs the release's four self-test links twice, with the tracking hooks present and tracking off,
+and with the hooks skipped, which is the release's code path, and every packet agrees field by
+field. It then runs one link of 14 hops of 16-QAM at 15 dB over the two-path channel in each
+build with tracking off and on, and runs the float model on the same samples:
+
+================== ============= ============ ============ =========== ============= ============
+build              seed          off (dB)     on (dB)      gain (dB)   float gain    packets equal
+                                                                       (dB)          with off
+================== ============= ============ ============ =========== ============= ============
+single             1             -12.20       -13.43       1.22        1.22          784 of 784
+diversity          1             -16.52       -17.63       1.12        1.12
+single             2             -12.31       -13.57       1.26        1.26          784 of 784
+diversity          2             -16.62       -17.87       1.25        1.25
+single             3             -12.09       -13.42       1.33        1.32          784 of 784
+diversity          3             -16.32       -17.50       1.19        1.18
+================== ============= ============ ============ =========== ============= ============
+
+The packets column counts the four release links of each seed together (196 packets each). The
+fixed-point EVM with tracking on is within 0.01 dB of the float model's in every run.
+
+The self-test requires the fixed-point EVM with tracking within 0.5 dB of the float model's and
+the two gains within 0.3 dB of each other. It requires only 0.5 dB of gain, because one link of
+14 hops is too few for the 1 dB target, which the float model's lines above show.
+
+Limits and open points
+----------------------
+
+- No RTL is built, so the lone-link latency, the netlist timing of the blend and the side
+  pipeline, and the RAM's area are estimates.
+- The second symbol of every hop and of every restarted chain never blends. About a seventh of
+  the symbols of a hop are therefore equalized as in the release.
+- A path outside the interpolation model's delay range biases H. Tracking halves that bias on
+  the blended symbols, since the pilots keep half the weight, and wrong decisions limit it further
+  where the bias is large.
+- The state's components saturate at 18 bits. The one-pole update truncates, so the state can
+  stay up to 2^s LSB from the mean of D, which matters only for inputs so small that H has few
+  significant bits.
+- The settings are model settings. The reference model takes them per stream and latches them
+  at the link's first job of a hop, and a top-level test would need the register fields first.
