@@ -111,7 +111,7 @@ bits     field  reset        meaning
 ======== ====== ============ ============================================================
 15:0     score  0            s, unsigned, the scale of b
 30:16    hold   0            hold count, in visits of the link's pointer (40 hops each)
-31       in     1            the frequency is in the link's proposal
+31       member 1            the frequency is in the link's proposal
 ======== ====== ============ ============================================================
 
 Each link also keeps, in flops:
@@ -119,7 +119,7 @@ Each link also keeps, in flops:
 =================== ====== ========= ===========================================================
 state               bits   reset     meaning
 =================== ====== ========= ===========================================================
-proposal            40     all ones  copy of the entries' in bits, read by software
+proposal            40     all ones  copy of the entries' member bits, read by software
 size                6      40        number of frequencies in the proposal, 20 to 40
 score sum           22     0         sum of the scores of the frequencies in the proposal
 pointer             6      0         frequency that the next hop end visits, 0 to 39
@@ -140,29 +140,30 @@ One update
 ~~~~~~~~~~
 
 A hop end of link L on frequency f carries the hop's settings. Its update runs the steps below in
-this order, each step seeing the results of the ones before. Here s, hold and in are the fields of
-an entry, SUM, SIZE and P are the link's score sum, size and pointer, and >>> is an arithmetic
-shift of the signed 17-bit difference, rounding towards minus infinity.
+this order, each step seeing the results of the ones before. Here s, hold and member are the
+fields of an entry, SUM, SIZE and P are the link's score sum, size and pointer, and >>> is an
+arithmetic shift of the signed 17-bit difference, rounding towards minus infinity.
 
-1. Measurement, only when the hop is booked. With s and in from entry f:
+1. Measurement, only when the hop is booked. With s and member from entry f:
 
    * s' = s + ((b - s) >>> k). The result always lies between b and s.
-   * With in set, the frequency leaves the proposal when s' > bad_level,
+   * With member set, the frequency leaves the proposal when s' > bad_level,
      s' x SIZE > SUM + margin x SIZE, and SIZE > 20. The products are exact (22 bits), and the
-     second test says that s' exceeds the mean by more than the margin. Leaving sets in to 0 and
+     second test says that s' exceeds the mean by more than the margin. Leaving clears member and
      loads hold with hold_time.
-   * With in clear, the frequency rejoins the proposal when s' < good_level, which sets in to 1
-     and hold to 0.
+   * With member clear, the frequency rejoins the proposal when s' < good_level, which sets member
+     and clears hold.
    * SUM moves by the frequency's new contribution less its old one, where a frequency's
-     contribution is its score while in is set and 0 otherwise, and SIZE by the change of in.
-   * Entry f is written with s', in and hold.
+     contribution is its score while member is set and 0 otherwise. SIZE moves by the change of
+     member.
+   * Entry f is written with s', member and hold.
 
 2. Pointer step, always when the quality update is enabled. With entry P, which is entry f as
    step 1 left it when P = f:
 
-   * When in is clear, hold is not 0, and the frequency did not leave the proposal in step 1 of
+   * When member is clear, hold is not 0, and the frequency did not leave the proposal in step 1 of
      this same update, hold steps down by one.
-   * When it reaches 0 that way, the frequency returns: s is set to return_score and in to 1, SUM
+   * When it reaches 0 that way, the frequency returns: s is set to return_score, member is set, SUM
      grows by return_score, and SIZE by one.
    * P becomes P + 1, or 0 after 39.
 
@@ -225,8 +226,8 @@ The read returns the entry as the table holds it in the cycle of its RAM read. A
 write comes later is not seen, and an update written in an earlier cycle or in that same cycle is
 seen, because a write to the entry being read is forwarded. Every entry is written at most once
 per update, so a read never sees half an update. Note that entry f is written one cycle before
-the link's proposal and counts are updated, so a read that lands exactly between the two shows an
-in bit that PROPOSAL does not show yet. During the table clear a read returns the reset entry.
+the link's proposal and counts are updated, so a read that lands exactly between the two shows a
+member bit that PROPOSAL does not show yet. During the table clear a read returns the reset entry.
 
 Proposal snapshot
 ~~~~~~~~~~~~~~~~~
@@ -259,6 +260,10 @@ group that holds rank r, and the member inside that group take one stage each.
 
 Ports
 -----
+
+The types and constants of both sub-units are in the package blx_hopset_pkg (rtl/hop), whose
+field names are those of this section. The file list rtl/hop/hopset.f reads the package, the two
+sub-units and their checkers, and no build list reads it yet.
 
 blx_hop_set_select
 ~~~~~~~~~~~~~~~~~~

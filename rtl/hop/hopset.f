@@ -1,0 +1,1 @@
+blx_hopset_pkg.sv
