@@ -14,7 +14,6 @@ package blx_hopset_pkg;
   localparam int SCORE_W = 16;
   localparam int SCORE_SHIFT_W = 4;
   localparam int HOLD_W = 15;
-  localparam int SYMBOL_ERR_W = 16;
   localparam int ERR_SUM_W = 20;
   localparam int SYMBOL_COUNT_W = 4;
   localparam logic [SCORE_W-1:0] BADNESS_CEILING = 16'hFFFF;

@@ -1,0 +1,205 @@
+// Assertions for blx_hop_quality
+`ifndef SYNTHESIS
+module blx_hop_quality_checker
+  import blx_pkg::*;
+  import blx_hopset_pkg::*;
+(
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic                               quality_busy,
+    input logic                               hop_end_valid,
+    input logic                               hop_end_ready,
+    input blx_hop_end_t                       hop_end,
+    input logic                               score_read_valid,
+    input logic          [        FREQ_W-1:0] score_read_freq,
+    input logic                               quality_done_valid,
+    input logic          [        LINK_W-1:0] quality_done_link,
+    input logic                               quality_change_valid,
+    input logic          [        LINK_W-1:0] quality_change_link,
+    input logic                               table_wr_en,
+    input logic          [  TABLE_ADDR_W-1:0] table_wr_addr,
+    input blx_hop_entry_t                     table_wr_data,
+    input logic                               entry_f_read,
+    input logic                               entry_p_read,
+    input logic          [  TABLE_ADDR_W-1:0] table_rd_addr,
+    input logic                               update_done,
+    input logic                               freq_write,
+    input logic                               pointer_write,
+    input blx_freq_set_t                      proposal      [MAX_LINKS],
+    input logic          [    SET_SIZE_W-1:0] size          [MAX_LINKS],
+    input logic          [   SCORE_SUM_W-1:0] score_sum     [MAX_LINKS],
+    input logic          [        FREQ_W-1:0] pointer       [MAX_LINKS]
+);
+
+  localparam int MIN_LINK_SPACING = 16;
+  localparam int SCORE_READ_SPACING = 3;
+
+  // Entries of the updates in flight, in a ring from the oldest
+  localparam int FLIGHT_DEPTH = 8;
+  localparam int FLIGHT_W = $clog2(FLIGHT_DEPTH);
+
+  logic [TABLE_ADDR_W:0] flight_freq[FLIGHT_DEPTH];
+  logic [TABLE_ADDR_W:0] flight_pointer[FLIGHT_DEPTH];
+  logic [FLIGHT_DEPTH-1:0] flight_valid;
+  logic [FLIGHT_W-1:0] flight_head;
+  logic [FLIGHT_W-1:0] flight_tail;
+  logic [FLIGHT_W-1:0] flight_newest;
+  logic [TABLE_ADDR_W:0] read_addr;
+  logic entry_f_busy;
+  logic entry_p_busy;
+
+  assign flight_newest = flight_tail - 1'b1;
+  assign read_addr = {1'b0, table_rd_addr};
+
+  // The newest update's entry P may be its own entry f
+  always_comb begin
+    entry_f_busy = 1'b0;
+    entry_p_busy = 1'b0;
+    for (int slot = 0; slot < FLIGHT_DEPTH; slot++) begin
+      if (flight_valid[slot]
+          && (flight_freq[slot] == read_addr || flight_pointer[slot] == read_addr)) begin
+        entry_f_busy = 1'b1;
+        if (FLIGHT_W'(slot) != flight_newest) entry_p_busy = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flight_valid <= '0;
+      flight_head  <= '0;
+      flight_tail  <= '0;
+    end else begin
+      if (update_done) begin
+        flight_valid[flight_head] <= 1'b0;
+        flight_head <= flight_head + 1'b1;
+      end
+      if (entry_f_read) begin
+        flight_valid[flight_tail] <= 1'b1;
+        flight_freq[flight_tail] <= read_addr;
+        flight_pointer[flight_tail] <= {1'b1, TABLE_ADDR_W'(0)};
+        flight_tail <= flight_tail + 1'b1;
+      end
+      if (entry_p_read) flight_pointer[flight_newest] <= read_addr;
+    end
+  end
+
+  a_entry_f_free :
+  assert property (@(posedge clk) disable iff (!rst_n) entry_f_read |-> !entry_f_busy)
+  else $error("entry %0d read for an update while an earlier update of it is in flight",
+              table_rd_addr);
+
+  a_entry_p_free :
+  assert property (@(posedge clk) disable iff (!rst_n) entry_p_read |-> !entry_p_busy)
+  else $error("pointer entry %0d read while an earlier update of it is in flight", table_rd_addr);
+
+  // Shadow of the table from its writes, for the score sum and the proposal
+  blx_hop_entry_t shadow[TABLE_DEPTH];
+  logic [SCORE_SUM_W-1:0] shadow_sum;
+  blx_freq_set_t shadow_members;
+
+  always_ff @(posedge clk) begin
+    if (table_wr_en) shadow[table_wr_addr] <= table_wr_data;
+  end
+
+  always_comb begin
+    shadow_sum = '0;
+    shadow_members = '0;
+    for (int freq = 0; freq < NUM_FREQS; freq++) begin
+      logic member;
+      logic [SCORE_W-1:0] score;
+      member = shadow[int'(quality_done_link)*NUM_FREQS+freq].member;
+      score = shadow[int'(quality_done_link)*NUM_FREQS+freq].score;
+      shadow_members[freq] = member;
+      if (member) shadow_sum += SCORE_SUM_W'(score);
+    end
+  end
+
+  a_sum_matches_table :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    quality_done_valid |-> score_sum[quality_done_link] == shadow_sum)
+  else $error("link %0d score sum %0d, table gives %0d", quality_done_link,
+              score_sum[quality_done_link], shadow_sum);
+
+  a_proposal_matches_table :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    quality_done_valid |-> proposal[quality_done_link] == shadow_members)
+  else $error("link %0d proposal differs from the table's member bits", quality_done_link);
+
+  // Every link's size, floor and pointer
+  logic link_state_ok;
+
+  always_comb begin
+    link_state_ok = 1'b1;
+    for (int link = 0; link < MAX_LINKS; link++) begin
+      if (size[link] < SET_SIZE_W'(MIN_SET_SIZE) || size[link] > SET_SIZE_W'(SET_W)) begin
+        link_state_ok = 1'b0;
+      end
+      if (size[link] != SET_SIZE_W'($countones(proposal[link]))) link_state_ok = 1'b0;
+      if (int'(pointer[link]) >= NUM_FREQS) link_state_ok = 1'b0;
+    end
+  end
+
+  a_link_state :
+  assert property (@(posedge clk) disable iff (!rst_n) link_state_ok)
+  else $error("a link's size is off its proposal or the floor, or its pointer is past 39");
+
+  // Writes and the hop-end handshake
+  a_one_write :
+  assert property (@(posedge clk) disable iff (!rst_n) !(freq_write && pointer_write))
+  else $error("entry f and entry P written in one cycle");
+
+  a_no_update_while_clearing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    quality_busy |-> !hop_end_ready && !freq_write && !pointer_write)
+  else $error("hop end or update during the table clear");
+
+  a_hop_end_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hop_end_valid && !hop_end_ready |=> hop_end_valid && $stable(hop_end))
+  else $error("hop end withdrawn or changed before it was taken");
+
+  a_hop_end_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hop_end_valid |-> (int'(hop_end.freq) < NUM_FREQS)
+        && (int'(hop_end.clean_count) + int'(hop_end.burst_count) <= NUM_DATA_SYMBOLS))
+  else $error("hop end with frequency %0d or %0d symbols", hop_end.freq,
+              int'(hop_end.clean_count) + int'(hop_end.burst_count));
+
+  // Spacing of one link's hop ends and of score reads
+  longint cycle;
+  longint last_take[MAX_LINKS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle <= 0;
+      for (int link = 0; link < MAX_LINKS; link++) last_take[link] <= -longint'(MIN_LINK_SPACING);
+    end else begin
+      cycle <= cycle + 1;
+      if (hop_end_valid && hop_end_ready) last_take[hop_end.link] <= cycle;
+    end
+  end
+
+  a_link_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hop_end_valid && hop_end_ready |-> cycle - last_take[hop_end.link] >= longint'(MIN_LINK_SPACING))
+  else $error("hop ends of link %0d only %0d cycles apart", hop_end.link,
+              cycle - last_take[hop_end.link]);
+
+  a_score_read_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    score_read_valid |=> !score_read_valid [* (SCORE_READ_SPACING - 1)])
+  else $error("score reads closer than %0d cycles", SCORE_READ_SPACING);
+
+  a_score_read_freq :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    score_read_valid |-> int'(score_read_freq) < NUM_FREQS)
+  else $error("score read of frequency %0d", score_read_freq);
+
+  a_change_with_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    quality_change_valid |-> quality_done_valid && quality_change_link == quality_done_link)
+  else $error("proposal change without its update");
+
+endmodule
+`endif

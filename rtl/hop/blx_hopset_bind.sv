@@ -1,0 +1,46 @@
+// Attach the hop-set assertions
+`ifndef SYNTHESIS
+bind blx_hop_set_select blx_hop_set_select_checker #(
+    .TAG_W(TAG_W)
+) u_hop_set_select_checker (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (in_valid),
+    .in_draw  (in_draw),
+    .in_set   (in_set),
+    .in_size  (in_size),
+    .in_tag   (in_tag),
+    .out_valid(out_valid),
+    .out_rank (out_rank),
+    .out_freq (out_freq),
+    .out_tag  (out_tag)
+);
+
+bind blx_hop_quality blx_hop_quality_checker u_hop_quality_checker (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .quality_busy        (quality_busy),
+    .hop_end_valid       (hop_end_valid),
+    .hop_end_ready       (hop_end_ready),
+    .hop_end             (hop_end),
+    .score_read_valid    (score_read_valid),
+    .score_read_freq     (score_read_freq),
+    .quality_done_valid  (quality_done_valid),
+    .quality_done_link   (quality_done_link),
+    .quality_change_valid(quality_change_valid),
+    .quality_change_link (quality_change_link),
+    .table_wr_en         (table_wr_en),
+    .table_wr_addr       (table_wr_addr),
+    .table_wr_data       (table_wr_data),
+    .entry_f_read        (hop_end_take),
+    .entry_p_read        (valid_d1),
+    .table_rd_addr       (table_rd_addr),
+    .update_done         (valid_d8),
+    .freq_write          (freq_write),
+    .pointer_write       (valid_d8 && enabled_d8),
+    .proposal            (proposal_q),
+    .size                (size_q),
+    .score_sum           (score_sum_q),
+    .pointer             (pointer_q)
+);
+`endif
