@@ -17,11 +17,11 @@ module blx_hop_quality
     output logic         hop_end_ready,
     input  blx_hop_end_t hop_end,
 
-    input  logic              score_read_valid,
-    input  logic [LINK_W-1:0] score_read_link,
-    input  logic [FREQ_W-1:0] score_read_freq,
-    output logic              score_read_data_valid,
-    output blx_hop_entry_t    score_read_data,
+    input  logic                        score_read_valid,
+    input  logic           [LINK_W-1:0] score_read_link,
+    input  logic           [FREQ_W-1:0] score_read_freq,
+    output logic                        score_read_data_valid,
+    output blx_hop_entry_t              score_read_data,
 
     input  logic              snap_read_valid,
     input  logic [LINK_W-1:0] snap_read_link,
@@ -57,19 +57,19 @@ module blx_hop_quality
   endfunction
 
   // Per-link state
-  blx_freq_set_t                            proposal_q    [MAX_LINKS];
-  logic          [    SET_SIZE_W-1:0]       size_q        [MAX_LINKS];
-  logic          [   SCORE_SUM_W-1:0]       score_sum_q   [MAX_LINKS];
-  logic          [        FREQ_W-1:0]       pointer_q     [MAX_LINKS];
-  logic          [CHANGE_COUNT_W-1:0]       change_count_q[MAX_LINKS];
+  blx_freq_set_t                       proposal_q    [MAX_LINKS];
+  logic           [    SET_SIZE_W-1:0] size_q        [MAX_LINKS];
+  logic           [   SCORE_SUM_W-1:0] score_sum_q   [MAX_LINKS];
+  logic           [        FREQ_W-1:0] pointer_q     [MAX_LINKS];
+  logic           [CHANGE_COUNT_W-1:0] change_count_q[MAX_LINKS];
 
   // Table RAM
-  logic                                     table_wr_en;
-  table_addr_t                              table_wr_addr;
-  blx_hop_entry_t                           table_wr_data;
-  logic                                     table_rd_en;
-  table_addr_t                              table_rd_addr;
-  blx_hop_entry_t                           table_rd_data;
+  logic                                table_wr_en;
+  table_addr_t                         table_wr_addr;
+  blx_hop_entry_t                      table_wr_data;
+  logic                                table_rd_en;
+  table_addr_t                         table_rd_addr;
+  blx_hop_entry_t                      table_rd_data;
 
   blx_ram_1r1w #(
       .DEPTH(TABLE_DEPTH),
@@ -114,8 +114,9 @@ module blx_hop_quality
   assign hop_end_take = hop_end_valid && hop_end_ready;
 
   assign score_request = score_read_valid || score_pending_q;
-  assign score_request_addr = score_pending_q ? score_pending_addr_q :
-      table_addr(score_read_link, score_read_freq);
+  assign score_request_addr = score_pending_q ? score_pending_addr_q : table_addr(
+      score_read_link, score_read_freq
+  );
   assign score_go = score_request && !hop_end_take && !valid_d1;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -161,27 +162,29 @@ module blx_hop_quality
   assign pointer_addr = link_base_d1 + table_addr_t'(pointer_q[end_d1.link]);
 
   // Stage 2: entry f, the link's state, the symbol sum and its reciprocal
-  logic                                    valid_d2;
-  logic           [        LINK_W-1:0]     link_d2;
-  logic           [        FREQ_W-1:0]     freq_d2;
-  blx_hop_quality_cfg_t                    cfg_d2;
-  logic                                    booked_d2;
-  logic                                    miss_d2;
-  logic           [     ERR_SUM_W-1:0]     symbol_sum_d2;
-  logic           [       RECIP_W-1:0]     recip_d2;
-  blx_hop_entry_t                          entry_f_d2;
-  table_addr_t                             freq_addr_d2;
-  table_addr_t                             pointer_addr_d2;
-  logic           [        FREQ_W-1:0]     pointer_d2;
-  blx_freq_set_t                           proposal_d2;
-  logic           [    SET_SIZE_W-1:0]     size_d2;
-  logic           [   SCORE_SUM_W-1:0]     score_sum_d2;
-  logic           [CHANGE_COUNT_W-1:0]     change_count_d2;
-  logic           [SYMBOL_COUNT_W-1:0]     symbol_count;
-  logic                                    booked;
+  logic                                      valid_d2;
+  logic                 [        LINK_W-1:0] link_d2;
+  logic                 [        FREQ_W-1:0] freq_d2;
+  blx_hop_quality_cfg_t                      cfg_d2;
+  logic                                      booked_d2;
+  logic                                      miss_d2;
+  logic                 [     ERR_SUM_W-1:0] symbol_sum_d2;
+  logic                 [       RECIP_W-1:0] recip_d2;
+  blx_hop_entry_t                            entry_f_d2;
+  table_addr_t                               freq_addr_d2;
+  table_addr_t                               pointer_addr_d2;
+  logic                 [        FREQ_W-1:0] pointer_d2;
+  blx_freq_set_t                             proposal_d2;
+  logic                 [    SET_SIZE_W-1:0] size_d2;
+  logic                 [   SCORE_SUM_W-1:0] score_sum_d2;
+  logic                 [CHANGE_COUNT_W-1:0] change_count_d2;
+  logic                 [SYMBOL_COUNT_W-1:0] symbol_count;
+  logic                                      booked;
+  logic                 [   (1<<FREQ_W)-1:0] end_set_padded;
 
+  assign end_set_padded = (1 << FREQ_W)'(end_d1.set);
   assign symbol_count = end_d1.clean_count + end_d1.burst_count;
-  assign booked = end_d1.cfg.quality_en && end_d1.set[end_d1.freq] && end_d1.warm
+  assign booked = end_d1.cfg.quality_en && end_set_padded[end_d1.freq] && end_d1.warm
       && (end_d1.acq_miss ? !end_d1.quiet : (symbol_count != '0));
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -191,48 +194,48 @@ module blx_hop_quality
 
   always_ff @(posedge clk) begin
     if (valid_d1) begin
-      link_d2         <= end_d1.link;
-      freq_d2         <= end_d1.freq;
-      cfg_d2          <= end_d1.cfg;
-      booked_d2       <= booked;
-      miss_d2         <= end_d1.acq_miss;
+      link_d2 <= end_d1.link;
+      freq_d2 <= end_d1.freq;
+      cfg_d2 <= end_d1.cfg;
+      booked_d2 <= booked;
+      miss_d2 <= end_d1.acq_miss;
       symbol_sum_d2   <= end_d1.err_sum
           + ERR_SUM_W'(end_d1.burst_count) * ERR_SUM_W'(BADNESS_CEILING);
-      recip_d2        <= blx_badness_recip(symbol_count);
-      entry_f_d2      <= table_rd_data;
-      freq_addr_d2    <= freq_addr_d1;
+      recip_d2 <= blx_badness_recip(symbol_count);
+      entry_f_d2 <= table_rd_data;
+      freq_addr_d2 <= freq_addr_d1;
       pointer_addr_d2 <= pointer_addr;
-      pointer_d2      <= pointer_q[end_d1.link];
-      proposal_d2     <= proposal_q[end_d1.link];
-      size_d2         <= size_q[end_d1.link];
-      score_sum_d2    <= score_sum_q[end_d1.link];
+      pointer_d2 <= pointer_q[end_d1.link];
+      proposal_d2 <= proposal_q[end_d1.link];
+      size_d2 <= size_q[end_d1.link];
+      score_sum_d2 <= score_sum_q[end_d1.link];
       change_count_d2 <= change_count_q[end_d1.link];
     end
   end
 
   // Stage 3: entry P, the mean of the symbols and the margin over the link's size
-  logic                                      valid_d3;
-  logic           [          LINK_W-1:0]     link_d3;
-  logic           [          FREQ_W-1:0]     freq_d3;
-  blx_hop_quality_cfg_t                      cfg_d3;
-  logic                                      booked_d3;
-  logic                                      miss_d3;
-  logic           [         SCORE_W-1:0]     mean_d3;
-  logic           [ LEVEL_PRODUCT_W-1:0]     margin_product_d3;
-  blx_hop_entry_t                            entry_f_d3;
-  blx_hop_entry_t                            entry_p_d3;
-  table_addr_t                               freq_addr_d3;
-  table_addr_t                               pointer_addr_d3;
-  logic           [          FREQ_W-1:0]     pointer_d3;
-  blx_freq_set_t                             proposal_d3;
-  logic           [      SET_SIZE_W-1:0]     size_d3;
-  logic           [     SCORE_SUM_W-1:0]     score_sum_d3;
-  logic           [  CHANGE_COUNT_W-1:0]     change_count_d3;
+  logic                                       valid_d3;
+  logic                 [         LINK_W-1:0] link_d3;
+  logic                 [         FREQ_W-1:0] freq_d3;
+  blx_hop_quality_cfg_t                       cfg_d3;
+  logic                                       booked_d3;
+  logic                                       miss_d3;
+  logic                 [        SCORE_W-1:0] mean_d3;
+  logic                 [LEVEL_PRODUCT_W-1:0] margin_product_d3;
+  blx_hop_entry_t                             entry_f_d3;
+  blx_hop_entry_t                             entry_p_d3;
+  table_addr_t                                freq_addr_d3;
+  table_addr_t                                pointer_addr_d3;
+  logic                 [         FREQ_W-1:0] pointer_d3;
+  blx_freq_set_t                              proposal_d3;
+  logic                 [     SET_SIZE_W-1:0] size_d3;
+  logic                 [    SCORE_SUM_W-1:0] score_sum_d3;
+  logic                 [ CHANGE_COUNT_W-1:0] change_count_d3;
 
   // The product of a sum of n errors of at most 65,535 and ceil(2^20 / n) stays below 2^36, and
   // its low 20 bits are the fraction that the mean drops
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [PRODUCT_W-1:0] mean_product;
+  logic                 [      PRODUCT_W-1:0] mean_product;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign mean_product = PRODUCT_W'(symbol_sum_d2) * PRODUCT_W'(recip_d2);
@@ -265,22 +268,22 @@ module blx_hop_quality
 
   // Stage 4: badness, its distance from the score, and the limit of the mean test
   logic                                      valid_d4;
-  logic           [          LINK_W-1:0]     link_d4;
-  logic           [          FREQ_W-1:0]     freq_d4;
+  logic                 [        LINK_W-1:0] link_d4;
+  logic                 [        FREQ_W-1:0] freq_d4;
   blx_hop_quality_cfg_t                      cfg_d4;
   logic                                      booked_d4;
-  logic signed    [          DIFF_W-1:0]     diff_d4;
-  logic           [         LIMIT_W-1:0]     limit_d4;
+  logic signed          [        DIFF_W-1:0] diff_d4;
+  logic                 [       LIMIT_W-1:0] limit_d4;
   blx_hop_entry_t                            entry_f_d4;
   blx_hop_entry_t                            entry_p_d4;
   table_addr_t                               freq_addr_d4;
   table_addr_t                               pointer_addr_d4;
-  logic           [          FREQ_W-1:0]     pointer_d4;
+  logic                 [        FREQ_W-1:0] pointer_d4;
   blx_freq_set_t                             proposal_d4;
-  logic           [      SET_SIZE_W-1:0]     size_d4;
-  logic           [     SCORE_SUM_W-1:0]     score_sum_d4;
-  logic           [  CHANGE_COUNT_W-1:0]     change_count_d4;
-  logic           [         SCORE_W-1:0]     badness;
+  logic                 [    SET_SIZE_W-1:0] size_d4;
+  logic                 [   SCORE_SUM_W-1:0] score_sum_d4;
+  logic                 [CHANGE_COUNT_W-1:0] change_count_d4;
+  logic                 [       SCORE_W-1:0] badness;
 
   assign badness = miss_d3 ? BADNESS_CEILING : mean_d3;
 
@@ -311,22 +314,22 @@ module blx_hop_quality
 
   // Stage 5: the new score
   logic                                      valid_d5;
-  logic           [          LINK_W-1:0]     link_d5;
-  logic           [          FREQ_W-1:0]     freq_d5;
+  logic                 [        LINK_W-1:0] link_d5;
+  logic                 [        FREQ_W-1:0] freq_d5;
   blx_hop_quality_cfg_t                      cfg_d5;
   logic                                      booked_d5;
-  logic           [         SCORE_W-1:0]     score_d5;
-  logic           [         LIMIT_W-1:0]     limit_d5;
+  logic                 [       SCORE_W-1:0] score_d5;
+  logic                 [       LIMIT_W-1:0] limit_d5;
   blx_hop_entry_t                            entry_f_d5;
   blx_hop_entry_t                            entry_p_d5;
   table_addr_t                               freq_addr_d5;
   table_addr_t                               pointer_addr_d5;
-  logic           [          FREQ_W-1:0]     pointer_d5;
+  logic                 [        FREQ_W-1:0] pointer_d5;
   blx_freq_set_t                             proposal_d5;
-  logic           [      SET_SIZE_W-1:0]     size_d5;
-  logic           [     SCORE_SUM_W-1:0]     score_sum_d5;
-  logic           [  CHANGE_COUNT_W-1:0]     change_count_d5;
-  logic signed    [          DIFF_W-1:0]     score_step;
+  logic                 [    SET_SIZE_W-1:0] size_d5;
+  logic                 [   SCORE_SUM_W-1:0] score_sum_d5;
+  logic                 [CHANGE_COUNT_W-1:0] change_count_d5;
+  logic signed          [        DIFF_W-1:0] score_step;
 
   assign score_step = diff_d4 >>> cfg_d4.score_shift;
 
@@ -357,28 +360,28 @@ module blx_hop_quality
   end
 
   // Stage 6: the new score against the levels and the link's mean
-  logic                                      valid_d6;
-  logic           [          LINK_W-1:0]     link_d6;
-  logic           [          FREQ_W-1:0]     freq_d6;
+  logic                                       valid_d6;
+  logic                 [         LINK_W-1:0] link_d6;
+  logic                 [         FREQ_W-1:0] freq_d6;
   // The settings travel whole, and synthesis drops the fields that no later stage reads
   /* verilator lint_off UNUSEDSIGNAL */
-  blx_hop_quality_cfg_t                      cfg_d6;
+  blx_hop_quality_cfg_t                       cfg_d6;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                      booked_d6;
-  logic           [         SCORE_W-1:0]     score_d6;
-  logic           [         LIMIT_W-1:0]     limit_d6;
-  logic           [ LEVEL_PRODUCT_W-1:0]     level_product_d6;
-  logic                                      above_bad_d6;
-  logic                                      below_good_d6;
-  blx_hop_entry_t                            entry_f_d6;
-  blx_hop_entry_t                            entry_p_d6;
-  table_addr_t                               freq_addr_d6;
-  table_addr_t                               pointer_addr_d6;
-  logic           [          FREQ_W-1:0]     pointer_d6;
-  blx_freq_set_t                             proposal_d6;
-  logic           [      SET_SIZE_W-1:0]     size_d6;
-  logic           [     SCORE_SUM_W-1:0]     score_sum_d6;
-  logic           [  CHANGE_COUNT_W-1:0]     change_count_d6;
+  logic                                       booked_d6;
+  logic                 [        SCORE_W-1:0] score_d6;
+  logic                 [        LIMIT_W-1:0] limit_d6;
+  logic                 [LEVEL_PRODUCT_W-1:0] level_product_d6;
+  logic                                       above_bad_d6;
+  logic                                       below_good_d6;
+  blx_hop_entry_t                             entry_f_d6;
+  blx_hop_entry_t                             entry_p_d6;
+  table_addr_t                                freq_addr_d6;
+  table_addr_t                                pointer_addr_d6;
+  logic                 [         FREQ_W-1:0] pointer_d6;
+  blx_freq_set_t                              proposal_d6;
+  logic                 [     SET_SIZE_W-1:0] size_d6;
+  logic                 [    SCORE_SUM_W-1:0] score_sum_d6;
+  logic                 [ CHANGE_COUNT_W-1:0] change_count_d6;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) valid_d6 <= 1'b0;
@@ -409,29 +412,29 @@ module blx_hop_quality
   end
 
   // Stage 7: entry f after the measurement
-  logic                                    valid_d7;
-  logic           [        LINK_W-1:0]     link_d7;
-  logic           [        FREQ_W-1:0]     freq_d7;
-  logic                                    enabled_d7;
-  logic           [       SCORE_W-1:0]     return_score_d7;
-  logic                                    booked_d7;
-  logic                                    left_d7;
-  blx_hop_entry_t                          entry_f_d7;
-  blx_hop_entry_t                          entry_p_d7;
-  logic signed    [       DELTA_W-1:0]     sum_delta_d7;
-  table_addr_t                             freq_addr_d7;
-  table_addr_t                             pointer_addr_d7;
-  logic           [        FREQ_W-1:0]     pointer_d7;
-  blx_freq_set_t                           proposal_d7;
-  blx_freq_set_t                           proposal_before_d7;
-  logic           [    SET_SIZE_W-1:0]     size_d7;
-  logic           [   SCORE_SUM_W-1:0]     score_sum_d7;
-  logic           [CHANGE_COUNT_W-1:0]     change_count_d7;
-  logic                                    leave;
-  logic                                    rejoin;
-  blx_hop_entry_t                          measured;
-  logic           [    SET_SIZE_W-1:0]     measured_size;
-  blx_freq_set_t                           measured_proposal;
+  logic                                valid_d7;
+  logic           [        LINK_W-1:0] link_d7;
+  logic           [        FREQ_W-1:0] freq_d7;
+  logic                                enabled_d7;
+  logic           [       SCORE_W-1:0] return_score_d7;
+  logic                                booked_d7;
+  logic                                left_d7;
+  blx_hop_entry_t                      entry_f_d7;
+  blx_hop_entry_t                      entry_p_d7;
+  logic signed    [       DELTA_W-1:0] sum_delta_d7;
+  table_addr_t                         freq_addr_d7;
+  table_addr_t                         pointer_addr_d7;
+  logic           [        FREQ_W-1:0] pointer_d7;
+  blx_freq_set_t                       proposal_d7;
+  blx_freq_set_t                       proposal_before_d7;
+  logic           [    SET_SIZE_W-1:0] size_d7;
+  logic           [   SCORE_SUM_W-1:0] score_sum_d7;
+  logic           [CHANGE_COUNT_W-1:0] change_count_d7;
+  logic                                leave;
+  logic                                rejoin;
+  blx_hop_entry_t                      measured;
+  logic           [    SET_SIZE_W-1:0] measured_size;
+  blx_freq_set_t                       measured_proposal;
 
   assign leave = booked_d6 && entry_f_d6.member && above_bad_d6
       && (LIMIT_W'(level_product_d6) > limit_d6) && (size_d6 > FLOOR_SIZE);
@@ -444,13 +447,13 @@ module blx_hop_quality
     if (booked_d6) measured.score = score_d6;
     if (leave) begin
       measured.member = 1'b0;
-      measured.hold = cfg_d6.hold_time;
-      measured_size = size_d6 - 1'b1;
+      measured.hold   = cfg_d6.hold_time;
+      measured_size   = size_d6 - 1'b1;
     end
     if (rejoin) begin
       measured.member = 1'b1;
-      measured.hold = '0;
-      measured_size = size_d6 + 1'b1;
+      measured.hold   = '0;
+      measured_size   = size_d6 + 1'b1;
     end
     measured_proposal[freq_d6] = measured.member;
   end
@@ -462,53 +465,56 @@ module blx_hop_quality
 
   always_ff @(posedge clk) begin
     if (valid_d6) begin
-      link_d7            <= link_d6;
-      freq_d7            <= freq_d6;
-      enabled_d7         <= cfg_d6.quality_en;
-      return_score_d7    <= cfg_d6.return_score;
-      booked_d7          <= booked_d6;
-      left_d7            <= leave;
-      entry_f_d7         <= measured;
-      entry_p_d7         <= entry_p_d6;
-      sum_delta_d7       <= DELTA_W'(contribution(measured.member, measured.score))
-          - DELTA_W'(contribution(entry_f_d6.member, entry_f_d6.score));
-      freq_addr_d7       <= freq_addr_d6;
-      pointer_addr_d7    <= pointer_addr_d6;
-      pointer_d7         <= pointer_d6;
-      proposal_d7        <= measured_proposal;
+      link_d7 <= link_d6;
+      freq_d7 <= freq_d6;
+      enabled_d7 <= cfg_d6.quality_en;
+      return_score_d7 <= cfg_d6.return_score;
+      booked_d7 <= booked_d6;
+      left_d7 <= leave;
+      entry_f_d7 <= measured;
+      entry_p_d7 <= entry_p_d6;
+      sum_delta_d7 <= DELTA_W'(contribution(
+          measured.member, measured.score
+      )) - DELTA_W'(contribution(
+          entry_f_d6.member, entry_f_d6.score
+      ));
+      freq_addr_d7 <= freq_addr_d6;
+      pointer_addr_d7 <= pointer_addr_d6;
+      pointer_d7 <= pointer_d6;
+      proposal_d7 <= measured_proposal;
       proposal_before_d7 <= proposal_d6;
-      size_d7            <= measured_size;
-      score_sum_d7       <= score_sum_d6;
-      change_count_d7    <= change_count_d6;
+      size_d7 <= measured_size;
+      score_sum_d7 <= score_sum_d6;
+      change_count_d7 <= change_count_d6;
     end
   end
 
   // Stage 8: write entry f, and the pointer step on entry P
-  logic                                    valid_d8;
-  logic           [        LINK_W-1:0]     link_d8;
-  logic                                    enabled_d8;
-  logic                                    returned_d8;
-  logic           [       SCORE_W-1:0]     return_score_d8;
-  blx_hop_entry_t                          entry_p_d8;
-  table_addr_t                             pointer_addr_d8;
-  logic           [        FREQ_W-1:0]     pointer_d8;
-  blx_freq_set_t                           proposal_d8;
-  blx_freq_set_t                           proposal_before_d8;
-  logic           [    SET_SIZE_W-1:0]     size_d8;
-  logic           [   SCORE_SUM_W-1:0]     score_sum_d8;
-  logic           [CHANGE_COUNT_W-1:0]     change_count_d8;
-  logic                                    pointer_on_freq;
-  logic                                    freq_write;
-  blx_hop_entry_t                          visited;
-  blx_hop_entry_t                          stepped;
-  logic                                    returned;
+  logic                                valid_d8;
+  logic           [        LINK_W-1:0] link_d8;
+  logic                                enabled_d8;
+  logic                                returned_d8;
+  logic           [       SCORE_W-1:0] return_score_d8;
+  blx_hop_entry_t                      entry_p_d8;
+  table_addr_t                         pointer_addr_d8;
+  logic           [        FREQ_W-1:0] pointer_d8;
+  blx_freq_set_t                       proposal_d8;
+  blx_freq_set_t                       proposal_before_d8;
+  logic           [    SET_SIZE_W-1:0] size_d8;
+  logic           [   SCORE_SUM_W-1:0] score_sum_d8;
+  logic           [CHANGE_COUNT_W-1:0] change_count_d8;
+  logic                                pointer_on_freq;
+  logic                                freq_write;
+  blx_hop_entry_t                      visited;
+  blx_hop_entry_t                      stepped;
+  logic                                returned;
 
   assign pointer_on_freq = pointer_d7 == freq_d7;
   assign freq_write = valid_d7 && booked_d7 && !pointer_on_freq;
   assign visited = pointer_on_freq ? entry_f_d7 : entry_p_d7;
 
   always_comb begin
-    stepped = visited;
+    stepped  = visited;
     returned = 1'b0;
     if (!visited.member && (visited.hold != '0) && !(pointer_on_freq && left_d7)) begin
       stepped.hold = visited.hold - 1'b1;
@@ -544,7 +550,7 @@ module blx_hop_quality
 
   // Stage 9: write entry P and the link's state
   blx_freq_set_t                   final_proposal;
-  logic          [SET_SIZE_W-1:0]  final_size;
+  logic          [ SET_SIZE_W-1:0] final_size;
   logic          [SCORE_SUM_W-1:0] final_score_sum;
   logic          [     FREQ_W-1:0] next_pointer;
   logic                            proposal_changed;
@@ -599,15 +605,15 @@ module blx_hop_quality
 
   // Write port: the clear, entry f in stage 8, entry P in stage 9
   always_comb begin
-    table_wr_en = 1'b0;
+    table_wr_en   = 1'b0;
     table_wr_addr = freq_addr_d7;
     table_wr_data = entry_f_d7;
     if (clear_active_q) begin
-      table_wr_en = 1'b1;
+      table_wr_en   = 1'b1;
       table_wr_addr = clear_addr_q;
       table_wr_data = RESET_ENTRY;
     end else if (valid_d8 && enabled_d8) begin
-      table_wr_en = 1'b1;
+      table_wr_en   = 1'b1;
       table_wr_addr = pointer_addr_d8;
       table_wr_data = entry_p_d8;
     end else if (freq_write) begin

@@ -4,31 +4,31 @@ module blx_hop_quality_checker
   import blx_pkg::*;
   import blx_hopset_pkg::*;
 (
-    input logic                               clk,
-    input logic                               rst_n,
-    input logic                               quality_busy,
-    input logic                               hop_end_valid,
-    input logic                               hop_end_ready,
-    input blx_hop_end_t                       hop_end,
-    input logic                               score_read_valid,
-    input logic          [        FREQ_W-1:0] score_read_freq,
-    input logic                               quality_done_valid,
-    input logic          [        LINK_W-1:0] quality_done_link,
-    input logic                               quality_change_valid,
-    input logic          [        LINK_W-1:0] quality_change_link,
-    input logic                               table_wr_en,
-    input logic          [  TABLE_ADDR_W-1:0] table_wr_addr,
-    input blx_hop_entry_t                     table_wr_data,
-    input logic                               entry_f_read,
-    input logic                               entry_p_read,
-    input logic          [  TABLE_ADDR_W-1:0] table_rd_addr,
-    input logic                               update_done,
-    input logic                               freq_write,
-    input logic                               pointer_write,
-    input blx_freq_set_t                      proposal      [MAX_LINKS],
-    input logic          [    SET_SIZE_W-1:0] size          [MAX_LINKS],
-    input logic          [   SCORE_SUM_W-1:0] score_sum     [MAX_LINKS],
-    input logic          [        FREQ_W-1:0] pointer       [MAX_LINKS]
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic                              quality_busy,
+    input logic                              hop_end_valid,
+    input logic                              hop_end_ready,
+    input blx_hop_end_t                      hop_end,
+    input logic                              score_read_valid,
+    input logic           [      FREQ_W-1:0] score_read_freq,
+    input logic                              quality_done_valid,
+    input logic           [      LINK_W-1:0] quality_done_link,
+    input logic                              quality_change_valid,
+    input logic           [      LINK_W-1:0] quality_change_link,
+    input logic                              table_wr_en,
+    input logic           [TABLE_ADDR_W-1:0] table_wr_addr,
+    input blx_hop_entry_t                    table_wr_data,
+    input logic                              entry_f_read,
+    input logic                              entry_p_read,
+    input logic           [TABLE_ADDR_W-1:0] table_rd_addr,
+    input logic                              update_done,
+    input logic                              freq_write,
+    input logic                              pointer_write,
+    input blx_freq_set_t                     proposal            [MAX_LINKS],
+    input logic           [  SET_SIZE_W-1:0] size                [MAX_LINKS],
+    input logic           [ SCORE_SUM_W-1:0] score_sum           [MAX_LINKS],
+    input logic           [      FREQ_W-1:0] pointer             [MAX_LINKS]
 );
 
   localparam int MIN_LINK_SPACING = 16;
@@ -86,8 +86,10 @@ module blx_hop_quality_checker
 
   a_entry_f_free :
   assert property (@(posedge clk) disable iff (!rst_n) entry_f_read |-> !entry_f_busy)
-  else $error("entry %0d read for an update while an earlier update of it is in flight",
-              table_rd_addr);
+  else
+    $error(
+        "entry %0d read for an update while an earlier update of it is in flight", table_rd_addr
+    );
 
   a_entry_p_free :
   assert property (@(posedge clk) disable iff (!rst_n) entry_p_read |-> !entry_p_busy)
@@ -118,8 +120,13 @@ module blx_hop_quality_checker
   a_sum_matches_table :
   assert property (@(posedge clk) disable iff (!rst_n)
     quality_done_valid |-> score_sum[quality_done_link] == shadow_sum)
-  else $error("link %0d score sum %0d, table gives %0d", quality_done_link,
-              score_sum[quality_done_link], shadow_sum);
+  else
+    $error(
+        "link %0d score sum %0d, table gives %0d",
+        quality_done_link,
+        score_sum[quality_done_link],
+        shadow_sum
+    );
 
   a_proposal_matches_table :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -156,15 +163,21 @@ module blx_hop_quality_checker
 
   a_hop_end_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-    hop_end_valid && !hop_end_ready |=> hop_end_valid && $stable(hop_end))
+    hop_end_valid && !hop_end_ready |=> hop_end_valid && $stable(
+      hop_end
+  ))
   else $error("hop end withdrawn or changed before it was taken");
 
   a_hop_end_fields :
   assert property (@(posedge clk) disable iff (!rst_n)
     hop_end_valid |-> (int'(hop_end.freq) < NUM_FREQS)
         && (int'(hop_end.clean_count) + int'(hop_end.burst_count) <= NUM_DATA_SYMBOLS))
-  else $error("hop end with frequency %0d or %0d symbols", hop_end.freq,
-              int'(hop_end.clean_count) + int'(hop_end.burst_count));
+  else
+    $error(
+        "hop end with frequency %0d or %0d symbols",
+        hop_end.freq,
+        int'(hop_end.clean_count) + int'(hop_end.burst_count)
+    );
 
   // Spacing of one link's hop ends and of score reads
   longint cycle;
@@ -183,8 +196,10 @@ module blx_hop_quality_checker
   a_link_spacing :
   assert property (@(posedge clk) disable iff (!rst_n)
     hop_end_valid && hop_end_ready |-> cycle - last_take[hop_end.link] >= longint'(MIN_LINK_SPACING))
-  else $error("hop ends of link %0d only %0d cycles apart", hop_end.link,
-              cycle - last_take[hop_end.link]);
+  else
+    $error(
+        "hop ends of link %0d only %0d cycles apart", hop_end.link, cycle - last_take[hop_end.link]
+    );
 
   a_score_read_spacing :
   assert property (@(posedge clk) disable iff (!rst_n)

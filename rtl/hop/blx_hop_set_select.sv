@@ -12,11 +12,11 @@ module blx_hop_set_select
     input logic clk,
     input logic rst_n,
 
-    input logic                  in_valid,
-    input logic [    DRAW_W-1:0] in_draw,
-    input blx_freq_set_t         in_set,
-    input logic [SET_SIZE_W-1:0] in_size,
-    input logic [     TAG_W-1:0] in_tag,
+    input logic                           in_valid,
+    input logic          [    DRAW_W-1:0] in_draw,
+    input blx_freq_set_t                  in_set,
+    input logic          [SET_SIZE_W-1:0] in_size,
+    input logic          [     TAG_W-1:0] in_tag,
 
     output logic                  out_valid,
     output logic [SET_SIZE_W-1:0] out_rank,
@@ -32,11 +32,11 @@ module blx_hop_set_select
   typedef logic [SET_GROUP_W-1:0] group_bits_t;
 
   // Stage 1: inputs
-  logic                  valid_d1;
-  logic [    DRAW_W-1:0] draw_d1;
-  blx_freq_set_t         set_d1;
-  logic [SET_SIZE_W-1:0] size_d1;
-  logic [     TAG_W-1:0] tag_d1;
+  logic                           valid_d1;
+  logic          [    DRAW_W-1:0] draw_d1;
+  blx_freq_set_t                  set_d1;
+  logic          [SET_SIZE_W-1:0] size_d1;
+  logic          [     TAG_W-1:0] tag_d1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) valid_d1 <= 1'b0;
@@ -55,11 +55,11 @@ module blx_hop_set_select
   // Stage 2: rank and group counts
   logic                                              valid_d2;
   logic          [SET_SIZE_W-1:0]                    rank_d2;
-  logic          [ SET_GROUPS-1:0][GROUP_COUNT_W-1:0] group_count_d2;
+  logic          [SET_GROUPS-1:0][GROUP_COUNT_W-1:0] group_count_d2;
   blx_freq_set_t                                     set_d2;
   logic          [     TAG_W-1:0]                    tag_d2;
   logic          [ PRODUCT_W-1:0]                    rank_product;
-  logic          [ SET_GROUPS-1:0][GROUP_COUNT_W-1:0] group_count;
+  logic          [SET_GROUPS-1:0][GROUP_COUNT_W-1:0] group_count;
 
   assign rank_product = PRODUCT_W'(draw_d1) * PRODUCT_W'(size_d1);
 
@@ -89,11 +89,11 @@ module blx_hop_set_select
   // Stage 3: running bases, the members below each group
   logic                                           valid_d3;
   logic          [SET_SIZE_W-1:0]                 rank_d3;
-  logic          [ SET_GROUPS-1:0][SET_SIZE_W-1:0] group_base_d3;
-  logic          [ SET_GROUPS-1:0][SET_SIZE_W-1:0] group_end_d3;
+  logic          [SET_GROUPS-1:0][SET_SIZE_W-1:0] group_base_d3;
+  logic          [SET_GROUPS-1:0][SET_SIZE_W-1:0] group_end_d3;
   blx_freq_set_t                                  set_d3;
   logic          [     TAG_W-1:0]                 tag_d3;
-  logic          [ SET_GROUPS-1:0][SET_SIZE_W-1:0] group_base;
+  logic          [SET_GROUPS-1:0][SET_SIZE_W-1:0] group_base;
 
   always_comb begin
     logic [SET_SIZE_W-1:0] running;
@@ -122,16 +122,16 @@ module blx_hop_set_select
   end
 
   // Stage 4: the group that holds the rank, and the rank inside it
-  logic                     valid_d4;
-  logic [SET_SIZE_W-1:0]    rank_d4;
-  logic [GROUP_INDEX_W-1:0] group_d4;
-  group_bits_t              group_bits_d4;
-  logic [   POSITION_W-1:0] local_rank_d4;
-  logic [     TAG_W-1:0]    tag_d4;
-  logic [   SET_GROUPS-1:0] group_hit;
-  logic [GROUP_INDEX_W-1:0] group_index;
-  group_bits_t              group_bits;
-  logic [   SET_SIZE_W-1:0] group_base_hit;
+  logic                            valid_d4;
+  logic        [   SET_SIZE_W-1:0] rank_d4;
+  logic        [GROUP_INDEX_W-1:0] group_d4;
+  group_bits_t                     group_bits_d4;
+  logic        [   POSITION_W-1:0] local_rank_d4;
+  logic        [        TAG_W-1:0] tag_d4;
+  logic        [   SET_GROUPS-1:0] group_hit;
+  logic        [GROUP_INDEX_W-1:0] group_index;
+  group_bits_t                     group_bits;
+  logic        [   SET_SIZE_W-1:0] group_base_hit;
 
   always_comb begin
     group_index = '0;

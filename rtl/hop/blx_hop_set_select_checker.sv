@@ -6,27 +6,27 @@ module blx_hop_set_select_checker
 #(
     parameter int TAG_W = 5
 ) (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic                  in_valid,
-    input logic [    DRAW_W-1:0] in_draw,
-    input blx_freq_set_t         in_set,
-    input logic [SET_SIZE_W-1:0] in_size,
-    input logic [     TAG_W-1:0] in_tag,
-    input logic                  out_valid,
-    input logic [SET_SIZE_W-1:0] out_rank,
-    input logic [    FREQ_W-1:0] out_freq,
-    input logic [     TAG_W-1:0] out_tag
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           in_valid,
+    input logic          [    DRAW_W-1:0] in_draw,
+    input blx_freq_set_t                  in_set,
+    input logic          [SET_SIZE_W-1:0] in_size,
+    input logic          [     TAG_W-1:0] in_tag,
+    input logic                           out_valid,
+    input logic          [SET_SIZE_W-1:0] out_rank,
+    input logic          [    FREQ_W-1:0] out_freq,
+    input logic          [     TAG_W-1:0] out_tag
 );
 
   localparam int LATENCY = 5;
 
   typedef struct packed {
     logic                  valid;
-    logic [    DRAW_W-1:0] draw;
+    logic [DRAW_W-1:0]     draw;
     blx_freq_set_t         set;
     logic [SET_SIZE_W-1:0] size;
-    logic [     TAG_W-1:0] tag;
+    logic [TAG_W-1:0]      tag;
   } request_t;
 
   request_t history[LATENCY];
@@ -53,7 +53,9 @@ module blx_hop_set_select_checker
 
   a_size_matches_set :
   assert property (@(posedge clk) disable iff (!rst_n)
-    in_valid |-> (in_size == SET_SIZE_W'($countones(in_set))) && (in_size != '0))
+    in_valid |-> (in_size == SET_SIZE_W'($countones(
+      in_set
+  ))) && (in_size != '0))
   else $error("set size %0d for a set of %0d", in_size, $countones(in_set));
 
   a_latency :
