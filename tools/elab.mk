@@ -5,3 +5,6 @@ ELAB_TOOLS := gatesyn
 ELAB_MACRO_MODELS := $(addprefix rtl/common/models/,$(filter %.sv,$(shell cat rtl/common/models/models.f)))
 elab_command = gatesyn lint --top blx_ofdm_rx --rules chip --no-latches -D BLX_USE_MACROS \
   $(addprefix --ours ,$(ELAB_MACRO_MODELS)) -f $(1)
+# The same reading of one module alone. Arguments: top module, source files and lists.
+elab_unit_command = gatesyn lint --top $(1) --rules chip --no-latches -D BLX_USE_MACROS \
+  $(addprefix --ours ,$(ELAB_MACRO_MODELS)) $(2)
