@@ -17,11 +17,14 @@ include formal/formal.mk
 COMMON_MODULES := blx_ram_1r1w blx_ram_1rw blx_sync_fifo blx_rr_arbiter blx_reset_sync \
   blx_init_seq blx_cordic_vec blx_axis_checker blx_axil_checker
 COMMON_LIST := rtl/blx_pkg.sv -F rtl/common/common.f
+# Hop-set sub-units, built and tested alone until they are connected to the block
+HOPSET_MODULES := blx_hop_set_select blx_hop_quality
+HOPSET_LIST := $(COMMON_LIST) -F rtl/hop/hopset.f
 VERILATOR_LINT := verilator --lint-only --quiet -Wall lint/verilator.vlt
 SLANG_LINT := slang --quiet
 
-.PHONY: all check-tools filelists lint lint-common $(addprefix lint-,$(BUILDS)) test elab \
-  $(addprefix elab-,$(BUILDS)) mutants clean
+.PHONY: all check-tools filelists lint lint-common lint-hopset $(addprefix lint-,$(BUILDS)) test \
+  elab elab-hopset $(addprefix elab-,$(BUILDS)) mutants clean
 
 all: lint test elab
 
@@ -38,14 +41,23 @@ filelists:
 	done; \
 	exit $$missing
 
-# Lint: the shared blocks one by one, then each build whole, with and without the checkers
-lint: lint-common $(addprefix lint-,$(BUILDS))
+# Lint: the shared blocks and the hop-set sub-units one by one, then each build whole, with and
+# without the checkers
+lint: lint-common lint-hopset $(addprefix lint-,$(BUILDS))
 
 lint-common:
 	@for module in $(COMMON_MODULES); do \
 	  echo "lint $$module"; \
 	  $(VERILATOR_LINT) lint/verilator_checkers.vlt $(COMMON_LIST) --top-module $$module; \
 	  $(SLANG_LINT) $(COMMON_LIST) --top $$module; \
+	done
+
+lint-hopset:
+	@for module in $(HOPSET_MODULES); do \
+	  echo "lint $$module"; \
+	  $(VERILATOR_LINT) lint/hopset.vlt -DSYNTHESIS $(HOPSET_LIST) --top-module $$module; \
+	  $(VERILATOR_LINT) lint/hopset.vlt lint/verilator_checkers.vlt $(HOPSET_LIST) --top-module $$module; \
+	  $(SLANG_LINT) $(HOPSET_LIST) --top $$module; \
 	done
 
 $(addprefix lint-,$(BUILDS)): lint-%: filelists
@@ -139,8 +151,18 @@ test:
 	echo "$$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
 
-# The synthesis tool reads each build and refuses latches, loops and bad drivers
-elab: $(addprefix elab-,$(BUILDS))
+# The synthesis tool reads each build and each hop-set sub-unit, and refuses latches, loops and
+# bad drivers
+elab: $(addprefix elab-,$(BUILDS)) elab-hopset
+
+elab-hopset:
+	@mkdir -p $(BUILD)/elab
+	@for module in $(HOPSET_MODULES); do \
+	  echo "elab $$module"; \
+	  $(call elab_unit_command,$$module,$(HOPSET_LIST)) > $(BUILD)/elab/$$module.log 2>&1 || \
+	    { cat $(BUILD)/elab/$$module.log; echo "elab $$module FAILED"; exit 1; }; \
+	  echo "elab $$module clean"; \
+	done
 
 $(addprefix elab-,$(BUILDS)): elab-%: filelists
 	@mkdir -p $(BUILD)/elab
