@@ -36,6 +36,9 @@ module blx_hop_quality
 
   localparam int DIFF_W = SCORE_W + 1;
   localparam int PRODUCT_W = RECIP_FRAC + SCORE_W;
+  localparam int SUM_SPLIT = ERR_SUM_W / 2;
+  localparam int RECIP_SPLIT = RECIP_W / 2;
+  localparam int PARTIAL_W = ERR_SUM_W - SUM_SPLIT + RECIP_W - RECIP_SPLIT;
   localparam int LEVEL_PRODUCT_W = SCORE_W + SET_SIZE_W;
   localparam int LIMIT_W = SCORE_SUM_W + 1;
   localparam int DELTA_W = SCORE_W + 2;
@@ -49,6 +52,20 @@ module blx_hop_quality
   function automatic table_addr_t table_addr(input logic [LINK_W-1:0] link,
                                              input logic [FREQ_W-1:0] freq);
     return table_addr_t'({link, 5'b0}) + table_addr_t'({link, 3'b0}) + table_addr_t'(freq);
+  endfunction
+
+  // Four partial products of the symbol sum and its reciprocal, each of two halves
+  function automatic logic [3:0][PARTIAL_W-1:0] mean_parts(input logic [ERR_SUM_W-1:0] sum,
+                                                           input logic [RECIP_W-1:0] recip);
+    logic [PARTIAL_W-1:0] sum_high;
+    logic [PARTIAL_W-1:0] sum_low;
+    logic [PARTIAL_W-1:0] recip_high;
+    logic [PARTIAL_W-1:0] recip_low;
+    sum_high = PARTIAL_W'(sum[ERR_SUM_W-1:SUM_SPLIT]);
+    sum_low = PARTIAL_W'(sum[SUM_SPLIT-1:0]);
+    recip_high = PARTIAL_W'(recip[RECIP_W-1:RECIP_SPLIT]);
+    recip_low = PARTIAL_W'(recip[RECIP_SPLIT-1:0]);
+    return {sum_high * recip_high, sum_high * recip_low, sum_low * recip_high, sum_low * recip_low};
   endfunction
 
   function automatic logic [SCORE_W-1:0] contribution(input logic member,
@@ -213,32 +230,24 @@ module blx_hop_quality
     end
   end
 
-  // Stage 3: entry P, the mean of the symbols and the margin over the link's size
-  logic                                       valid_d3;
-  logic                 [         LINK_W-1:0] link_d3;
-  logic                 [         FREQ_W-1:0] freq_d3;
-  blx_hop_quality_cfg_t                       cfg_d3;
-  logic                                       booked_d3;
-  logic                                       miss_d3;
-  logic                 [        SCORE_W-1:0] mean_d3;
-  logic                 [LEVEL_PRODUCT_W-1:0] margin_product_d3;
-  blx_hop_entry_t                             entry_f_d3;
-  blx_hop_entry_t                             entry_p_d3;
-  table_addr_t                                freq_addr_d3;
-  table_addr_t                                pointer_addr_d3;
-  logic                 [         FREQ_W-1:0] pointer_d3;
-  blx_freq_set_t                              proposal_d3;
-  logic                 [     SET_SIZE_W-1:0] size_d3;
-  logic                 [    SCORE_SUM_W-1:0] score_sum_d3;
-  logic                 [ CHANGE_COUNT_W-1:0] change_count_d3;
-
-  // The product of a sum of n errors of at most 65,535 and ceil(2^20 / n) stays below 2^36, and
-  // its low 20 bits are the fraction that the mean drops
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                 [      PRODUCT_W-1:0] mean_product;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign mean_product = PRODUCT_W'(symbol_sum_d2) * PRODUCT_W'(recip_d2);
+  // Stage 3: entry P, the mean's product in two halves of the sum, and the margin over the size
+  logic                                                      valid_d3;
+  logic                 [         LINK_W-1:0]                link_d3;
+  logic                 [         FREQ_W-1:0]                freq_d3;
+  blx_hop_quality_cfg_t                                      cfg_d3;
+  logic                                                      booked_d3;
+  logic                                                      miss_d3;
+  logic                 [                3:0][PARTIAL_W-1:0] mean_part_d3;
+  logic                 [LEVEL_PRODUCT_W-1:0]                margin_product_d3;
+  blx_hop_entry_t                                            entry_f_d3;
+  blx_hop_entry_t                                            entry_p_d3;
+  table_addr_t                                               freq_addr_d3;
+  table_addr_t                                               pointer_addr_d3;
+  logic                 [         FREQ_W-1:0]                pointer_d3;
+  blx_freq_set_t                                             proposal_d3;
+  logic                 [     SET_SIZE_W-1:0]                size_d3;
+  logic                 [    SCORE_SUM_W-1:0]                score_sum_d3;
+  logic                 [ CHANGE_COUNT_W-1:0]                change_count_d3;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) valid_d3 <= 1'b0;
@@ -252,7 +261,7 @@ module blx_hop_quality
       cfg_d3            <= cfg_d2;
       booked_d3         <= booked_d2;
       miss_d3           <= miss_d2;
-      mean_d3           <= mean_product[RECIP_FRAC+:SCORE_W];
+      mean_part_d3      <= mean_parts(symbol_sum_d2, recip_d2);
       margin_product_d3 <= LEVEL_PRODUCT_W'(cfg_d2.margin) * LEVEL_PRODUCT_W'(size_d2);
       entry_f_d3        <= entry_f_d2;
       entry_p_d3        <= table_rd_data;
@@ -266,13 +275,13 @@ module blx_hop_quality
     end
   end
 
-  // Stage 4: badness, its distance from the score, and the limit of the mean test
+  // Stage 4: badness and the limit of the mean test
   logic                                      valid_d4;
   logic                 [        LINK_W-1:0] link_d4;
   logic                 [        FREQ_W-1:0] freq_d4;
   blx_hop_quality_cfg_t                      cfg_d4;
   logic                                      booked_d4;
-  logic signed          [        DIFF_W-1:0] diff_d4;
+  logic                 [       SCORE_W-1:0] badness_d4;
   logic                 [       LIMIT_W-1:0] limit_d4;
   blx_hop_entry_t                            entry_f_d4;
   blx_hop_entry_t                            entry_p_d4;
@@ -283,9 +292,15 @@ module blx_hop_quality
   logic                 [    SET_SIZE_W-1:0] size_d4;
   logic                 [   SCORE_SUM_W-1:0] score_sum_d4;
   logic                 [CHANGE_COUNT_W-1:0] change_count_d4;
-  logic                 [       SCORE_W-1:0] badness;
+  // The product of a sum of n errors of at most 65,535 and ceil(2^20 / n) stays below 2^36, and
+  // its low 20 bits are the fraction that the mean drops
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                 [     PRODUCT_W-1:0] mean_product;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign badness = miss_d3 ? BADNESS_CEILING : mean_d3;
+  assign mean_product = (PRODUCT_W'(mean_part_d3[3]) << (SUM_SPLIT + RECIP_SPLIT))
+      + (PRODUCT_W'(mean_part_d3[2]) << SUM_SPLIT) + (PRODUCT_W'(mean_part_d3[1]) << RECIP_SPLIT)
+      + PRODUCT_W'(mean_part_d3[0]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) valid_d4 <= 1'b0;
@@ -298,7 +313,7 @@ module blx_hop_quality
       freq_d4         <= freq_d3;
       cfg_d4          <= cfg_d3;
       booked_d4       <= booked_d3;
-      diff_d4         <= DIFF_W'(badness) - DIFF_W'(entry_f_d3.score);
+      badness_d4      <= miss_d3 ? BADNESS_CEILING : mean_product[RECIP_FRAC+:SCORE_W];
       limit_d4        <= LIMIT_W'(score_sum_d3) + LIMIT_W'(margin_product_d3);
       entry_f_d4      <= entry_f_d3;
       entry_p_d4      <= entry_p_d3;
@@ -329,9 +344,11 @@ module blx_hop_quality
   logic                 [    SET_SIZE_W-1:0] size_d5;
   logic                 [   SCORE_SUM_W-1:0] score_sum_d5;
   logic                 [CHANGE_COUNT_W-1:0] change_count_d5;
+  logic signed          [        DIFF_W-1:0] score_diff;
   logic signed          [        DIFF_W-1:0] score_step;
 
-  assign score_step = diff_d4 >>> cfg_d4.score_shift;
+  assign score_diff = DIFF_W'(badness_d4) - DIFF_W'(entry_f_d4.score);
+  assign score_step = score_diff >>> cfg_d4.score_shift;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) valid_d5 <= 1'b0;
