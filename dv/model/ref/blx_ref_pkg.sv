@@ -27,6 +27,7 @@ package blx_ref_pkg;
   `include "blx_ref_fft.svh"
   `include "blx_ref_track.svh"
   `include "blx_ref_timebase.svh"
+  `include "blx_ref_hopset.svh"
   `include "blx_ref_acq.svh"
   `include "blx_ref_eq.svh"
   `include "blx_ref_demap.svh"
