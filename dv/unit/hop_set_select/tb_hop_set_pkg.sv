@@ -23,6 +23,10 @@ package tb_hop_set_pkg;
     }
 
     function void post_randomize();
+      fill();
+    endfunction
+
+    function void fill();
       int order[NUM_FREQS];
       bit [31:0] state;
       state = (shuffle_seed == 0) ? 32'd1 : shuffle_seed;
@@ -44,6 +48,14 @@ package tb_hop_set_pkg;
 
     function blx_ref_freq_set_t draw_set(int wanted_size);
       void'(this.randomize() with {size == wanted_size;});
+      return set;
+    endfunction
+
+    // Any size from 1 to 40, also below the floor that active sets keep
+    function blx_ref_freq_set_t draw_any(int wanted_size);
+      size = wanted_size;
+      shuffle_seed = $urandom();
+      fill();
       return set;
     endfunction
   endclass
