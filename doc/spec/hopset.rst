@@ -233,7 +233,8 @@ Proposal snapshot
 ~~~~~~~~~~~~~~~~~
 
 Software reads the 40-bit proposal, its size and its change count in two words. A request on
-snap_read_valid in cycle t returns the word on snap_read_data in cycle t + 1:
+snap_read_valid in cycle t returns the word on snap_read_data in cycle t + 2, where it stays until
+the next result:
 
 ============== ==============================================================================
 word           content
@@ -247,7 +248,9 @@ high (1)       bits 39:32 in 7:0, the size in 13:8 and the change count in 31:16
 
 Reading the low word and then the high word therefore always gives one consistent snapshot, even
 when updates change the proposal between the two reads. A second read of the low word replaces
-the capture. Each link has its own capture, so reads of different links may interleave.
+the capture. Each link has its own capture, so reads of different links may interleave. The
+captures are kept in a 32-word RAM behind blx_ram_1r1w, which the high word reads in cycle t, and
+the data is registered once more before it leaves.
 
 Set select
 ----------
@@ -306,7 +309,7 @@ score_read_data                     out   32         the entry, fields as in the
 snap_read_valid                     in    1          proposal read request
 snap_read_link                      in    5          link to read
 snap_read_high                      in    1          1 for the high word, 0 for the low
-snap_read_data                      out   32         the word, a cycle after the request
+snap_read_data                      out   32         the word, two cycles after the request
 quality_done_valid                  out   1          a hop end's update is complete
 quality_done_link                   out   5          its link
 quality_change_valid                out   1          the update changed the link's proposal
