@@ -10,7 +10,7 @@ hop on the link draws its frequencies from the set instead of from all 40.
 Two sub-units do the work. blx_hop_quality keeps the table of scores, hold counts and proposed
 bits for every link and frequency, and updates it once per hop after the hop's last packet.
 blx_hop_set_select turns a draw of the hop generator and a set into a frequency index. Both are
-built and tested alone in this release and are not yet connected to the block, so the block's
+built and tested alone for now and are not yet connected to the block, so the block's
 ports, registers, LLRs and retune requests are those of the release, and none of the registers
 proposed at the end of this section exists yet.
 
@@ -62,8 +62,7 @@ bins, at most 65,535), the same value that the EVM estimate of link statistics f
 symbols are not equalized and appear in neither count. clean_count plus burst_count never exceeds
 14.
 
-Every burst symbol counts at the ceiling C = 65,535, which is what the error of a symbol with no
-usable decisions reads. With n = clean_count + burst_count and S = err_sum + C x burst_count, the
+Every burst symbol counts at the ceiling C = 65,535, the largest value the error can take. With n = clean_count + burst_count and S = err_sum + C x burst_count, the
 mean is taken with a constant reciprocal instead of a divide:
 
    R[n] = ceil(2^20 / n), n = 1 to 14
@@ -134,7 +133,9 @@ alone, and in normal use software arms the proposal, so the two sets agree.
 After reset the unit writes the reset entry into all 1,280 words, one per cycle. quality_busy is
 high while rst_n is low and for the 1,280 cycles after its release, and no hop end is taken
 while it is high. The per-link state is reset with rst_n. Nothing else clears the table, and a
-start, stop or cold restart of a link keeps its scores, proposal and counts.
+start, stop or cold restart of a link keeps its scores, proposal and counts. The table has rows
+for 32 links in both builds, and in the diversity build the rows of links 16 to 31 stay at their
+reset values.
 
 One update
 ~~~~~~~~~~
@@ -225,9 +226,10 @@ Score reads must be at least three cycles apart, as the register file's reads ar
 The read returns the entry as the table holds it in the cycle of its RAM read. An update whose
 write comes later is not seen, and an update written in an earlier cycle or in that same cycle is
 seen, because a write to the entry being read is forwarded. Every entry is written at most once
-per update, so a read never sees half an update. Note that entry f is written one cycle before
-the link's proposal and counts are updated, so a read that lands exactly between the two shows a
-member bit that PROPOSAL does not show yet. During the table clear a read returns the reset entry.
+per update, so a read never sees half an update. Note that entry f is written in cycle a + 7 and
+the link's proposal and counts change only from a + 9, so a read of entry f made in cycle a + 7
+or a + 8 shows a member bit that the proposal does not show yet. During the table clear a read
+returns the reset entry.
 
 Proposal snapshot
 ~~~~~~~~~~~~~~~~~
