@@ -260,6 +260,8 @@ module tb_hop_set_select;
     compared = 0;
     counting = 1'b0;
     idle();
+    rst_n = 1'b1;
+    #1;
     rst_n = 1'b0;
     wait_cycles(4);
     rst_n = 1'b1;
