@@ -1,0 +1,10 @@
+rtl/blx_pkg.sv
+-F rtl/common/common.f
+-F rtl/hop/hopset.f
++incdir+dv/model/ref
++incdir+dv/unit/hop_quality
+dv/model/ref/blx_ref_pkg.sv
+dv/unit/hop_set_select/tb_hop_set_pkg.sv
+dv/unit/hop_quality/tb_hop_quality_pkg.sv
+dv/unit/hop_quality/tb_hop_quality_probe.sv
+dv/unit/hop_quality/tb_hop_quality.sv
