@@ -664,16 +664,23 @@ module blx_hop_quality
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (score_read_d1) begin
-      if (score_clearing_d1) score_hold_q <= RESET_ENTRY;
-      else if (score_forward_d1) score_hold_q <= score_forward_data_d1;
-      else score_hold_q <= table_rd_data;
-    end
+  blx_hop_entry_t score_word;
+
+  always_comb begin
+    if (score_clearing_d1) score_word = RESET_ENTRY;
+    else if (score_forward_d1) score_word = score_forward_data_d1;
+    else score_word = table_rd_data;
   end
 
   always_ff @(posedge clk) begin
-    if (score_request_pipe_q[SCORE_READ_LATENCY-2]) score_read_data <= score_hold_q;
+    if (score_read_d1) score_hold_q <= score_word;
+  end
+
+  // A read made two cycles late has its word only now, so it bypasses the hold register
+  always_ff @(posedge clk) begin
+    if (score_request_pipe_q[SCORE_READ_LATENCY-2]) begin
+      score_read_data <= score_read_d1 ? score_word : score_hold_q;
+    end
   end
 
   assign score_read_data_valid = score_request_pipe_q[SCORE_READ_LATENCY-1];
