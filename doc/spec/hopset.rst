@@ -95,8 +95,9 @@ hop at the ceiling whatever its symbols gave. A cold hop is never booked, becaus
 acquisition has no reliable timing to judge a frequency by. A miss is quiet when the search's
 window energy E (acquisition section, threshold) is below floor_level x 2^12, where floor_level is
 the link's setting. With floor_level at its reset value of 0 no miss is quiet, and a link whose
-body pack is switched off then books every frequency at the ceiling. Its mean score rises with
-them, so the margin of the proposal rule still keeps every frequency in the proposal.
+body pack is switched off books the frequencies of its warm hops at the ceiling. It normally turns
+cold after miss_limit misses and books nothing more, and where it stays warm (miss_limit 0) the
+margin of the proposal rule has to keep its frequencies in the proposal, as described below.
 
 Table and link state
 ~~~~~~~~~~~~~~~~~~~~
@@ -187,12 +188,38 @@ The floor of 20 is never broken: only step 1 takes a frequency out, one at most 
 only while SIZE is above 20.
 
 For example, take a link with all 40 frequencies in the proposal, every score at 1,000 (SUM =
-40,000), k = 3, bad_level 0x8000, margin 0x2000 and hold_time 2. A WLAN covers frequency 12, and
-every hop on it misses its search loudly. Booking b = 65,535 takes the score to 9,066, 16,124,
-22,300, 27,704 and 32,432, and the sixth booked hop gives 36,569, above bad_level. The mean is
+40,000), k = 3, bad_level 0x8000, margin 0x2000 and hold_time 2, which are short settings for the
+example and not the reset values. A WLAN covers frequency 12, and every hop on it misses its
+search loudly. Booking b = 65,535 takes the score to 9,066, 16,124, 22,300, 27,704 and 32,432,
+and the sixth booked hop gives 36,569, above bad_level. The mean is
 then (40,000 - 1,000 + 32,432) / 40 = 1,785.8, so 36,569 exceeds it by more than the margin and
 frequency 12 leaves the proposal with hold 2. The second pointer visit after that sets its score
 to return_score and brings it back.
+
+The margin and k decide whether a link that is bad everywhere proposes anything out. Its scores
+climb together, but not in step: a frequency that happened to be visited more often than the
+others leads the mean by one or more filter steps of (b - s) >> k, and the margin has to cover
+that lead rather than any final level. scripts/hopset_rule_runs.py plays the rule of this section
+on one link, with each hop's frequency drawn from all 40 and its badness drawn from a scenario
+(about 1,000 on clean frequencies, and on a hit frequency the ceiling on 60% of its hops and about
+40,000 on the others). It prints the most frequencies out of the proposal at any time in a run,
+over 30 seeds:
+
+=================== ============ ============ ============= ============= ==============
+k, margin, hops     all at 45k   body pack    2 hit         10 hit        20 hit
+                                 off
+=================== ============ ============ ============= ============= ==============
+3, 0x2000, 1,000    1 to 20      20           2             10            20
+5, 0x5000, 1,000    0            0            0 to 2        0 to 5        0 to 9
+5, 0x5000, 6,000    0            0            2             10            20
+=================== ============ ============ ============= ============= ==============
+
+With k = 3 and a margin of 0x2000 a link at a uniform 45,000 proposes up to 20 frequencies out. We
+therefore take k = 5 and a margin of 0x5000 as reset values. With them no run of a uniformly bad
+link (35,000, 45,000 or 60,000) or of a body pack switched off proposed a frequency out, and an
+interferer on 2, 10 or 20 frequencies had all of them out within 6,000 hops (2.5 s), though not
+always within 1,000. These runs draw the badness and do not prove the rule for every channel, and
+they were not made on the RTL, whose rule the unit test compares with the model.
 
 Timing and rates
 ~~~~~~~~~~~~~~~~
@@ -393,9 +420,9 @@ offset       name               access reset        content
 ============ ================== ====== ============ =====================================================
 0x020        SCORE_SELECT       RW     0x00000000   link in 4:0, frequency in 13:8
 0x024        SCORE_DATA         RO     \-           the selected entry, fields as in the table
-0xA00 + 4 k  HOPSET_CFG[k]      RW     0x0E100030   shadow settings, fields below
+0xA00 + 4 k  HOPSET_CFG[k]      RW     0x0E100050   shadow settings, fields below
 0xA80 + 4 k  HOPSET_LEVEL[k]    RW     0x40008000   shadow bad_level in 15:0, good_level in 31:16
-0xB00 + 4 k  HOPSET_RETURN[k]   RW     0x20002000   shadow margin in 15:0, return_score in 31:16
+0xB00 + 4 k  HOPSET_RETURN[k]   RW     0x20005000   shadow margin in 15:0, return_score in 31:16
 0xB80 + 4 k  NEXT_SET_LO[k]     RW     0xFFFFFFFF   set to arm, bits 31:0
 0xC00 + 4 k  NEXT_SET_ARM[k]    RW     0x000000FF   set bits 39:32 in 7:0, instant in 31:16, a write arms
 0xC80 + 4 k  START_SET_LO[k]    RW     0xFFFFFFFF   set loaded by a start, bits 31:0
@@ -412,7 +439,7 @@ HOPSET_CFG:
 bits   field           reset   meaning
 ====== =============== ======= ==============================================================
 0      quality_en      0       book hops and step the pointer
-7:4    score_shift     3       k
+7:4    score_shift     5       k
 15:8   floor_level     0       a missed search is quiet below floor_level x 2^12 of energy
 30:16  hold_time       0x0E10  3,600 visits, 60 s at the nominal hop rate
 ====== =============== ======= ==============================================================
@@ -432,8 +459,9 @@ A read of SCORE_DATA makes a score read of the selected entry, and its RVALID co
 later than that of other registers, with the outcome of the score reads above. A read of
 PROPOSAL_LO captures the snapshot of the link, and a read of PROPOSAL_HI returns and releases it.
 Two new causes take IRQ_STATUS bits 6 (set_refused, an arm was refused) and 7 (proposal_change,
-quality_change_valid for the link). The reset values of the levels, the margin, the return score
-and the hold time are a starting point and have not been tuned against a measured interferer.
+quality_change_valid for the link). The reset values of k and the margin come from the runs
+above. Those of the levels, the return score and the hold time are a starting point, and none of
+them has been tuned against a measured interferer.
 
 A change of set follows this sequence:
 
