@@ -685,15 +685,8 @@ module blx_hop_quality
 
   assign score_read_data_valid = score_request_pipe_q[SCORE_READ_LATENCY-1];
 
-  // Proposal snapshot: a read of the low word holds the high word of the same cycle in a small
-  // RAM, which only reads of the high word read
-  logic               [MAX_LINKS-1:0] snapshot_held_q;
-  blx_snapshot_high_t                 live_high;
-  blx_snapshot_high_t                 snapshot_rd_data;
-  logic                               snap_read_d1;
-  logic                               snap_high_d1;
-  logic                               snap_held_d1;
-  logic               [         31:0] snap_word_d1;
+  // Proposal snapshot
+  blx_snapshot_high_t live_high;
 
   assign live_high = '{
           change_count: change_count_q[snap_read_link],
@@ -702,41 +695,15 @@ module blx_hop_quality
           set_high: proposal_q[snap_read_link][SET_W-1:32]
       };
 
-  blx_ram_1r1w #(
-      .DEPTH(MAX_LINKS),
-      .WIDTH($bits(blx_snapshot_high_t))
-  ) u_snapshot (
-      .clk    (clk),
-      .wr_en  (snap_read_valid && !snap_read_high),
-      .wr_addr(snap_read_link),
-      .wr_data(live_high),
-      .rd_en  (snap_read_valid && snap_read_high),
-      .rd_addr(snap_read_link),
-      .rd_data(snapshot_rd_data)
+  blx_hop_snapshot u_snapshot (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .snap_read_valid(snap_read_valid),
+      .snap_read_link (snap_read_link),
+      .snap_read_high (snap_read_high),
+      .live_low       (proposal_q[snap_read_link][31:0]),
+      .live_high      (live_high),
+      .snap_read_data (snap_read_data)
   );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) snapshot_held_q <= '0;
-    else if (snap_read_valid) snapshot_held_q[snap_read_link] <= !snap_read_high;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) snap_read_d1 <= 1'b0;
-    else snap_read_d1 <= snap_read_valid;
-  end
-
-  always_ff @(posedge clk) begin
-    if (snap_read_valid) begin
-      snap_high_d1 <= snap_read_high;
-      snap_held_d1 <= snapshot_held_q[snap_read_link];
-      snap_word_d1 <= snap_read_high ? live_high : proposal_q[snap_read_link][31:0];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (snap_read_d1) begin
-      snap_read_data <= (snap_high_d1 && snap_held_d1) ? snapshot_rd_data : snap_word_d1;
-    end
-  end
 
 endmodule
