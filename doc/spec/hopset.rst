@@ -278,8 +278,9 @@ high (1)       bits 39:32 in 7:0, the size in 13:8 and the change count in 31:16
 Reading the low word and then the high word therefore always gives one consistent snapshot, even
 when updates change the proposal between the two reads. A second read of the low word replaces
 the capture. Each link has its own capture, so reads of different links may interleave. The
-captures are kept in a 32-word RAM behind blx_ram_1r1w, which the high word reads in cycle t, and
-the data is registered once more before it leaves.
+captures are kept by blx_hop_snapshot, a sub-module of blx_hop_quality, in a 32-word RAM behind
+blx_ram_1r1w, which the high word reads in cycle t, and the data is registered once more before
+it leaves.
 
 Set select
 ----------
