@@ -11,6 +11,7 @@ module tb_hop_quality;
   localparam int POINTER_WRITE_DELAY = 8;
   localparam int UPDATE_DELAY = 9;
   localparam int SCORE_READ_DELAY = 4;
+  localparam int SNAPSHOT_DELAY = 2;
   localparam int LINK_SPACING = 16;
   localparam int SCORE_READ_SPACING = 3;
   localparam int TAKE_SPACING = 2;
@@ -96,6 +97,13 @@ module tb_hop_quality;
   } score_request_t;
 
   typedef struct {
+    longint due;
+    bit [31:0] word;
+    int link;
+    bit high;
+  } snap_expect_t;
+
+  typedef struct {
     int link;
     bit high;
   } snap_request_t;
@@ -124,10 +132,9 @@ module tb_hop_quality;
   bit took;
   longint take_cycles[$];
   longint last_take[MAX_LINKS];
-  bit snap_expected;
-  bit [31:0] snap_word;
-  int snap_link;
-  bit snap_high;
+  snap_expect_t snap_expect_q[$];
+  bit snap_held;
+  bit [31:0] snap_last_word;
   int last_low_link;
   bit [31:0] last_low_word;
   longint last_low_cycle;
@@ -218,7 +225,8 @@ module tb_hop_quality;
     clear_complete = 1'b0;
     reset_release = -1;
     took_previous = 1'b0;
-    snap_expected = 1'b0;
+    snap_expect_q.delete();
+    snap_held = 1'b0;
     last_low_link = -1;
   endfunction
 
@@ -366,32 +374,44 @@ module tb_hop_quality;
     end
   endfunction
 
+  // A snapshot word two cycles after its request, held until the next one
   function automatic void check_snapshot_data();
-    if (!snap_expected) return;
-    checks++;
-    if (snap_read_data !== snap_word) begin
-      fail($sformatf("%s word of link %0d reads 0x%08h, expected 0x%08h",
-                     snap_high ? "high" : "low", snap_link, snap_read_data, snap_word));
+    snap_expect_t expected;
+    if (snap_expect_q.size() == 0 || snap_expect_q[0].due != cycle) begin
+      if (snap_held && snap_read_data !== snap_last_word)
+        fail($sformatf("snapshot word changed to 0x%08h with no read", snap_read_data));
       return;
     end
-    if (!snap_high) begin
-      last_low_link = snap_link;
+    expected = snap_expect_q.pop_front();
+    checks++;
+    snap_held = 1'b1;
+    snap_last_word = expected.word;
+    if (snap_read_data !== expected.word) begin
+      fail($sformatf("%s word of link %0d reads 0x%08h, expected 0x%08h",
+                     expected.high ? "high" : "low", expected.link, snap_read_data, expected.word));
+      last_low_link = -1;
+      return;
+    end
+    if (!expected.high) begin
+      last_low_link = expected.link;
       last_low_word = snap_read_data;
       last_low_cycle = cycle;
-    end else if (last_low_link == snap_link) begin
+    end else if (last_low_link == expected.link) begin
       blx_ref_freq_set_t proposal;
       int size;
       proposal = {snap_read_data[7:0], last_low_word};
       size = int'(snap_read_data[13:8]);
-      observed_proposal[snap_link] = proposal;
-      observed_size[snap_link] = size;
+      observed_proposal[expected.link] = proposal;
+      observed_size[expected.link] = size;
       observed_snapshots++;
       if (size < min_observed_size) min_observed_size = size;
       if (blx_ref_hop_set::count(proposal) != size)
-        fail($sformatf("snapshot of link %0d holds %0d frequencies and size %0d", snap_link,
+        fail($sformatf("snapshot of link %0d holds %0d frequencies and size %0d", expected.link,
                        blx_ref_hop_set::count(proposal), size));
       if (size < blx_ref_hop_quality::FLOOR_SIZE)
-        fail($sformatf("snapshot of link %0d below the floor: %0d", snap_link, size));
+        fail($sformatf("snapshot of link %0d below the floor: %0d", expected.link, size));
+      last_low_link = -1;
+    end else begin
       last_low_link = -1;
     end
   endfunction
@@ -422,7 +442,6 @@ module tb_hop_quality;
     evaluate_score_reads();
     check_score_data();
     check_snapshot_data();
-    snap_expected = 1'b0;
 
     if (hop_end_ready !== ready) fail($sformatf("hop_end_ready %b, expected %b", hop_end_ready, ready));
 
@@ -482,11 +501,13 @@ module tb_hop_quality;
 
     // Snapshot read requested
     if (snap_read_valid === 1'b1) begin
-      snap_link = int'(snap_read_link);
-      snap_high = snap_read_high;
-      snap_word = snapshot.read(snap_link, snap_high, shown_proposal[snap_link],
-                                shown_size[snap_link], shown_count[snap_link]);
-      snap_expected = 1'b1;
+      snap_expect_t expected;
+      expected.due = cycle + SNAPSHOT_DELAY;
+      expected.link = int'(snap_read_link);
+      expected.high = snap_read_high;
+      expected.word = snapshot.read(expected.link, expected.high, shown_proposal[expected.link],
+                                    shown_size[expected.link], shown_count[expected.link]);
+      snap_expect_q.push_back(expected);
     end
 
     took_previous = took;
@@ -565,7 +586,7 @@ module tb_hop_quality;
       wait_cycles(1);
     end while (hop_q.size() > 0 || hop_end_valid || visible_q.size() > 0 || write_q.size() > 0 ||
                score_q.size() > 0 || score_pending.size() > 0 || score_expect_q.size() > 0 ||
-               snap_q.size() > 0);
+               snap_q.size() > 0 || snap_expect_q.size() > 0);
     wait_cycles(2);
   endtask
 
@@ -644,6 +665,7 @@ module tb_hop_quality;
     test_return();
     test_hold_zero();
     test_margin_range();
+    test_level_edges();
     test_bad_everywhere();
     test_back_to_back();
     test_snapshot_across_change();

@@ -39,82 +39,103 @@ package tb_hop_quality_pkg;
   function automatic blx_ref_quality_cfg_t reset_cfg();
     blx_ref_quality_cfg_t cfg;
     cfg.quality_en   = 1'b1;
-    cfg.score_shift  = 3;
+    cfg.score_shift  = 5;
     cfg.bad_level    = 'h8000;
     cfg.good_level   = 'h4000;
-    cfg.margin       = 'h2000;
+    cfg.margin       = 'h5000;
     cfg.hold_time    = 'h0E10;
     cfg.return_score = 'h2000;
     return cfg;
   endfunction
 
+  // Settings of a hop, mostly in the ranges a link would use
+  // Each field is drawn as a roll and a value, and chosen in post_randomize, because Verilator's
+  // solver does not draw dist weights.
   class tb_quality_settings;
-    rand bit quality_en;
-    rand int score_shift;
-    rand int bad_level;
-    rand int good_level;
-    rand int margin;
-    rand int hold_time;
-    rand int return_score;
+    rand int enable_roll;
+    rand int shift_roll;
+    rand int level_roll;
+    rand int hold_roll;
+    rand int small_shift;
+    rand int any_shift;
+    rand int usual_bad;
+    rand int any_bad;
+    rand int good_fraction;
+    rand int usual_margin;
+    rand int any_margin;
+    rand int usual_return;
+    rand int any_return;
+    rand int short_hold;
+    rand int long_hold;
+    blx_ref_quality_cfg_t value;
 
-    constraint enable_mostly {quality_en dist {1'b1 := 19, 1'b0 := 1};}
-    constraint shift_range {
-      score_shift inside {[0 : 15]};
-      score_shift dist {[0 : 4] :/ 8, [5 : 15] :/ 2};
+    constraint rolls {
+      enable_roll inside {[0 : 19]};
+      shift_roll inside {[0 : 9]};
+      level_roll inside {[0 : 9]};
+      hold_roll inside {[0 : 8]};
     }
-    constraint level_range {
-      bad_level inside {[0 : 65535]};
-      good_level inside {[0 : 65535]};
-      margin inside {[0 : 65535]};
-      return_score inside {[0 : 65535]};
-      good_level <= bad_level;
-      bad_level dist {[16'h2000 : 16'hC000] :/ 9, [0 : 16'hFFFF] :/ 1};
-      margin dist {[0 : 16'h4000] :/ 9, [16'h4001 : 16'hFFFF] :/ 1};
-      return_score dist {[0 : 16'h3FFF] :/ 9, [0 : 16'hFFFF] :/ 1};
+    constraint ranges {
+      small_shift inside {[0 : 4]};
+      any_shift inside {[0 : 15]};
+      usual_bad inside {[16'h2000 : 16'hC000]};
+      any_bad inside {[0 : 16'hFFFF]};
+      good_fraction inside {[0 : 16]};
+      usual_margin inside {[0 : 16'h4000]};
+      any_margin inside {[0 : 16'hFFFF]};
+      usual_return inside {[0 : 16'h3FFF]};
+      any_return inside {[0 : 16'hFFFF]};
+      short_hold inside {[1 : 3]};
+      long_hold inside {[4 : 32767]};
     }
-    constraint hold_range {
-      hold_time inside {[0 : 32767]};
-      hold_time dist {0 := 1, [1 : 3] :/ 7, [4 : 32767] :/ 1};
-    }
+
+    function void post_randomize();
+      bit usual;
+      usual = (level_roll != 0);
+      value.quality_en = (enable_roll != 0);
+      value.score_shift = (shift_roll < 8) ? small_shift : any_shift;
+      value.bad_level = usual ? usual_bad : any_bad;
+      value.good_level = (value.bad_level * good_fraction) / 16;
+      value.margin = usual ? usual_margin : any_margin;
+      value.return_score = usual ? usual_return : any_return;
+      if (hold_roll == 0) value.hold_time = 0;
+      else if (hold_roll < 8) value.hold_time = short_hold;
+      else value.hold_time = long_hold;
+    endfunction
 
     function blx_ref_quality_cfg_t cfg();
-      blx_ref_quality_cfg_t value;
-      value.quality_en   = quality_en;
-      value.score_shift  = score_shift;
-      value.bad_level    = bad_level;
-      value.good_level   = good_level;
-      value.margin       = margin;
-      value.hold_time    = hold_time;
-      value.return_score = return_score;
       return value;
     endfunction
   endclass
 
   // The symbols of one hop: dropped, burst or equalized with a decision error
   class tb_hop_symbols;
-    rand int dropped;
-    rand int bursts;
-    rand bit burst_hop;
+    rand int drop_roll;
+    rand int some_dropped;
+    rand int burst_roll;
+    rand int some_bursts;
     int error_level;
     int error_spread;
     int err_sum;
     int clean_count;
     int burst_count;
 
-    constraint dropped_range {
-      dropped inside {[0 : NUM_DATA_SYMBOLS]};
-      dropped dist {0 := 12, [1 : NUM_DATA_SYMBOLS - 1] :/ 3, NUM_DATA_SYMBOLS := 1};
-    }
-    constraint burst_range {
-      bursts inside {[0 : NUM_DATA_SYMBOLS]};
-      burst_hop dist {1'b0 := 9, 1'b1 := 1};
-      !burst_hop -> bursts == 0;
+    constraint rolls {
+      drop_roll inside {[0 : 15]};
+      some_dropped inside {[1 : NUM_DATA_SYMBOLS - 1]};
+      burst_roll inside {[0 : 9]};
+      some_bursts inside {[1 : NUM_DATA_SYMBOLS]};
     }
 
     function void post_randomize();
+      int dropped;
       int equalized;
+      if (drop_roll < 12) dropped = 0;
+      else if (drop_roll < 15) dropped = some_dropped;
+      else dropped = NUM_DATA_SYMBOLS;
       equalized = NUM_DATA_SYMBOLS - dropped;
-      burst_count = (bursts < equalized) ? bursts : equalized;
+      burst_count = (burst_roll == 0) ? some_bursts : 0;
+      if (burst_count > equalized) burst_count = equalized;
       clean_count = equalized - burst_count;
       err_sum = 0;
       for (int symbol = 0; symbol < clean_count; symbol++) begin
@@ -204,7 +225,7 @@ package tb_hop_quality_pkg;
 
       symbols.error_level = bad ? bad_error : clean_error;
       symbols.error_spread = error_spread;
-      void'(symbols.randomize());
+      if (!symbols.randomize()) $fatal(1, "symbols draw failed");
       hop.err_sum = symbols.err_sum;
       hop.clean_count = symbols.clean_count;
       hop.burst_count = symbols.burst_count;

@@ -176,7 +176,7 @@ endtask
 function automatic blx_ref_freq_set_t random_frequencies(int count);
   tb_set_draw sets;
   sets = new();
-  return sets.draw_any(count);
+  return sets.draw_set(count);
 endfunction
 
 // Bookings at the ceiling that take a score from start past the threshold
@@ -192,7 +192,8 @@ function automatic int bookings_to_pass(int start, int threshold, int shift);
   return bookings;
 endfunction
 
-// An interferer's frequencies leave within a bounded number of bookings, clean ones never
+// An interferer's frequencies leave within a bounded number of bookings, clean ones never, with
+// the reset settings
 task automatic test_interferer();
   tb_link_scene scene;
   tb_link_scene scenes[$];
@@ -211,7 +212,7 @@ task automatic test_interferer();
   scene.bad_miss_percent = 100;
   scene.cfg.hold_time = 1000;
   scenes.push_back(scene);
-  run_scenes(scenes, 800, 0);
+  run_scenes(scenes, 2000, 0);
 
   clean_most = scene.clean_error + scene.error_spread;
   worst_mean = ((NUM_FREQS - 8) * clean_most + 8 * CEILING + NUM_FREQS - 1) / NUM_FREQS;
@@ -242,7 +243,7 @@ task automatic test_interferer();
            blx_ref_hop_set::count(bad), bound);
 endtask
 
-// A link bad on 21 frequencies keeps 20
+// A link bad on 21 frequencies keeps 20, with the short settings of the specification's example
 task automatic test_floor();
   tb_link_scene scene;
   tb_link_scene scenes[$];
@@ -253,6 +254,8 @@ task automatic test_floor();
   bad = random_frequencies(21);
   scene.interfere(bad);
   scene.bad_miss_percent = 100;
+  scene.cfg.score_shift = 3;
+  scene.cfg.margin = 'h2000;
   scene.cfg.hold_time = 1000;
   scenes.push_back(scene);
   run_scenes(scenes, 1200, 0);
@@ -266,7 +269,7 @@ task automatic test_floor();
            observed_size[link]);
 endtask
 
-// Return at the hold time's visit and a second exit while the interferer stays
+// Return at the hold time's visit and a second exit while the interferer stays, short settings
 task automatic test_return();
   tb_link_scene scene;
   tb_link_scene scenes[$];
@@ -279,6 +282,8 @@ task automatic test_return();
   scene = new(link);
   scene.interfere(random_frequencies(3));
   scene.bad_miss_percent = 100;
+  scene.cfg.score_shift = 3;
+  scene.cfg.margin = 'h2000;
   scene.cfg.hold_time = hold;
   scene.cfg.return_score = 2000;
   scenes.push_back(scene);
@@ -318,7 +323,7 @@ task automatic test_return();
            checked_returns, second_exits);
 endtask
 
-// A hold time of zero turns the return off
+// A hold time of zero turns the return off, short settings
 task automatic test_hold_zero();
   tb_link_scene scene;
   tb_link_scene scenes[$];
@@ -329,6 +334,8 @@ task automatic test_hold_zero();
   bad = random_frequencies(3);
   scene.interfere(bad);
   scene.bad_miss_percent = 100;
+  scene.cfg.score_shift = 3;
+  scene.cfg.margin = 'h2000;
   scene.cfg.hold_time = 0;
   scenes.push_back(scene);
   run_scenes(scenes, 600, 1);
@@ -377,7 +384,7 @@ task automatic test_margin_range();
     fail($sformatf("a score one over the mean with margin 0 gives proposal %h", observed_proposal[link]));
 endtask
 
-// A link bad on every frequency proposes nothing out
+// A link bad on every frequency proposes nothing out, with the reset settings
 task automatic test_bad_everywhere();
   tb_link_scene scene;
   tb_link_scene scenes[$];
@@ -498,7 +505,7 @@ task automatic test_random(bit follow);
   for (int link = 0; link < MAX_LINKS; link++) begin
     tb_link_scene scene;
     scene = new(link);
-    void'(sets.randomize());
+    if (!sets.randomize()) $fatal(1, "set draw failed");
     scene.set = sets.set;
     scene.interfere(random_frequencies($urandom_range(0, 12)));
     scene.bad_miss_percent = $urandom_range(0, 100);
@@ -509,7 +516,7 @@ task automatic test_random(bit follow);
     scene.loud_miss_percent = $urandom_range(0, 3);
     scene.cold_percent = $urandom_range(0, 5);
     scene.outside_percent = $urandom_range(0, 2);
-    void'(settings.randomize());
+    if (!settings.randomize()) $fatal(1, "settings draw failed");
     scene.cfg = settings.cfg();
     scenes.push_back(scene);
   end
@@ -518,7 +525,7 @@ task automatic test_random(bit follow);
   for (int block = 0; block < 12; block++) begin
     foreach (scenes[index]) begin
       if ($urandom_range(9) == 0) begin
-        void'(settings.randomize());
+        if (!settings.randomize()) $fatal(1, "settings draw failed");
         scenes[index].cfg = settings.cfg();
       end
     end
@@ -547,4 +554,30 @@ task automatic test_reset_in_traffic();
   aimed_reads = 1'b0;
   apply_reset($urandom_range(1, 6));
   test_clear_and_first_update();
+endtask
+
+// Scores exactly at the levels: at bad_level a frequency stays, at good_level it stays out
+task automatic test_level_edges();
+  blx_ref_quality_cfg_t cfg;
+  int link;
+  int freq;
+  int steps[4];
+  bit proposed[4];
+  link = 11;
+  freq = 4;
+  cfg = reset_cfg();
+  cfg.score_shift = 0;
+  cfg.margin = 0;
+  cfg.hold_time = 1000;
+  steps = '{cfg.bad_level, cfg.bad_level + 1, cfg.good_level, cfg.good_level - 1};
+  proposed = '{1'b1, 1'b0, 1'b0, 1'b1};
+  for (int other = 0; other < NUM_FREQS; other++) hop_q.push_back(plain_hop(link, other, cfg, 1000, 14));
+  foreach (steps[index]) begin
+    hop_q.push_back(plain_hop(link, freq, cfg, steps[index], 14));
+    settle();
+    checks++;
+    if (observed_proposal[link][freq] != proposed[index])
+      fail($sformatf("score 0x%04h (bad_level 0x%04h, good_level 0x%04h) leaves member %b",
+                     steps[index], cfg.bad_level, cfg.good_level, observed_proposal[link][freq]));
+  end
 endtask

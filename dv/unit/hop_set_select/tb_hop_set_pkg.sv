@@ -6,23 +6,22 @@ package tb_hop_set_pkg;
   localparam int MIN_SET_SIZE = 20;
 
   // A set of a drawn size with its members drawn uniformly
-  // The members are placed in post_randomize, because a count constraint on 40 bits is slow to
-  // solve in Verilator and drawn unevenly there.
+  // The size is drawn as a roll and a middle value and the members are placed in post_randomize,
+  // because Verilator's solver does not draw dist weights and is slow on a count over 40 bits.
   class tb_set_draw;
-    rand int size;
+    rand int roll;
+    rand int middle;
     rand bit [31:0] shuffle_seed;
+    int size;
     blx_ref_freq_set_t set;
 
-    constraint size_range {
-      size inside {[MIN_SET_SIZE : NUM_FREQS]};
-      size dist {
-        MIN_SET_SIZE := 3,
-        NUM_FREQS := 2,
-        [MIN_SET_SIZE + 1 : NUM_FREQS - 1] :/ 5
-      };
-    }
+    constraint roll_range {roll inside {[0 : 9]};}
+    constraint middle_range {middle inside {[MIN_SET_SIZE + 1 : NUM_FREQS - 1]};}
 
     function void post_randomize();
+      if (roll < 3) size = MIN_SET_SIZE;
+      else if (roll < 5) size = NUM_FREQS;
+      else size = middle;
       fill();
     endfunction
 
@@ -46,13 +45,8 @@ package tb_hop_set_pkg;
       for (int i = 0; i < size; i++) set[order[i]] = 1'b1;
     endfunction
 
+    // A set of a given size, from 1 to 40, also below the floor that active sets keep
     function blx_ref_freq_set_t draw_set(int wanted_size);
-      void'(this.randomize() with {size == wanted_size;});
-      return set;
-    endfunction
-
-    // Any size from 1 to 40, also below the floor that active sets keep
-    function blx_ref_freq_set_t draw_any(int wanted_size);
       size = wanted_size;
       shuffle_seed = $urandom();
       fill();

@@ -160,7 +160,7 @@ module tb_hop_set_select;
     sets = new();
     for (int size = 1; size <= NUM_FREQS; size++) begin
       blx_ref_freq_set_t set;
-      set = sets.draw_any(size);
+      set = sets.draw_set(size);
       request(16'h0000, set);
       request(16'hFFFF, set);
       for (int rank = 1; rank < size; rank++) begin
@@ -178,7 +178,9 @@ module tb_hop_set_select;
     tb_set_draw sets;
     sets = new();
     for (int index = 0; index < RANDOM_REQUESTS; index++) begin
-      if (index % 8 == 0) void'(sets.randomize());
+      if (index % 8 == 0) begin
+        if (!sets.randomize()) $fatal(1, "set draw failed");
+      end
       request(16'($urandom()), sets.set);
       if ($urandom_range(3) == 0) wait_cycles($urandom_range(1, 4));
     end
@@ -236,7 +238,7 @@ module tb_hop_set_select;
   task automatic reset_in_traffic();
     tb_set_draw sets;
     sets = new();
-    void'(sets.randomize());
+    if (!sets.randomize()) $fatal(1, "set draw failed");
     repeat (LATENCY - 1) begin
       in_valid = 1'b1;
       in_draw  = 16'($urandom());
