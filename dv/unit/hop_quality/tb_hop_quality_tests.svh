@@ -1,7 +1,8 @@
 // Directed and random cases of the hop quality test, included in tb_hop_quality
 
 // Table clear after reset, reads during it, and a hop end held from the release
-task automatic test_clear_and_first_update();
+// High words of the first links are read first, for captures that a reset must have dropped.
+task automatic test_clear_and_first_update(int captured_links = 0);
   blx_ref_quality_cfg_t cfg;
   longint first_take;
   drivers_on = 1'b0;
@@ -10,6 +11,13 @@ task automatic test_clear_and_first_update();
   hop_end = to_port_hop_end(plain_hop(0, 5, cfg, 3000, 14));
   hop_end_valid = 1'b1;
   wait_cycles(1);
+  for (int link = 0; link < captured_links; link++) begin
+    snap_read_valid = 1'b1;
+    snap_read_link = LINK_W'(link);
+    snap_read_high = 1'b1;
+    wait_cycles(1);
+  end
+  snap_read_valid = 1'b0;
   for (int read = 0; read < 40; read++) begin
     score_read_valid = 1'b1;
     score_read_link = LINK_W'($urandom_range(MAX_LINKS - 1));
@@ -552,8 +560,15 @@ task automatic test_reset_in_traffic();
   wait_cycles($urandom_range(100, 400));
   random_reads = 1'b0;
   aimed_reads = 1'b0;
+
+  // Captures held across the reset must not survive it
+  auto_snapshots = 1'b0;
+  snap_q.delete();
+  for (int link = 0; link < 8; link++) snap_q.push_back('{link: link, high: 1'b0});
+  wait_cycles(9);
   apply_reset($urandom_range(1, 6));
-  test_clear_and_first_update();
+  auto_snapshots = 1'b1;
+  test_clear_and_first_update(8);
 endtask
 
 // Scores exactly at the levels: at bad_level a frequency stays, at good_level it stays out
