@@ -137,7 +137,6 @@ module tb_hop_quality;
   bit [31:0] snap_last_word;
   int last_low_link;
   bit [31:0] last_low_word;
-  longint last_low_cycle;
 
   // What the DUT showed
   blx_ref_freq_set_t observed_proposal[MAX_LINKS];
@@ -395,7 +394,6 @@ module tb_hop_quality;
     if (!expected.high) begin
       last_low_link = expected.link;
       last_low_word = snap_read_data;
-      last_low_cycle = cycle;
     end else if (last_low_link == expected.link) begin
       blx_ref_freq_set_t proposal;
       int size;
@@ -668,6 +666,7 @@ module tb_hop_quality;
     test_level_edges();
     test_bad_everywhere();
     test_back_to_back();
+    test_closest_spacing();
     test_snapshot_across_change();
     test_random(1);
     test_reset_in_traffic();

@@ -596,3 +596,33 @@ task automatic test_level_edges();
                      steps[index], cfg.bad_level, cfg.good_level, observed_proposal[link][freq]));
   end
 endtask
+
+// One link alone at the closest spacing, on the frequency the pointer visits and its neighbours
+task automatic test_closest_spacing();
+  blx_ref_quality_cfg_t cfg;
+  int link;
+  int first;
+  int widest;
+  int start;
+  link = 12;
+  cfg = reset_cfg();
+  cfg.score_shift = 1;
+  cfg.margin = 'h1000;
+  cfg.hold_time = 1;
+  settle();
+  first = take_cycles.size();
+  start = model.pointer[link];
+  for (int hop = 0; hop < 120; hop++) begin
+    int freq;
+    freq = (start + hop + ((hop % 3 == 0) ? 0 : $urandom_range(1, 2))) % NUM_FREQS;
+    hop_q.push_back(plain_hop(link, freq, cfg, (hop % 4 == 0) ? 60000 : 500, 14));
+  end
+  settle();
+  widest = 0;
+  for (int index = first + 1; index < take_cycles.size(); index++) begin
+    if (take_cycles[index] - take_cycles[index-1] > widest)
+      widest = int'(take_cycles[index] - take_cycles[index-1]);
+  end
+  checks++;
+  if (widest != LINK_SPACING) fail($sformatf("one link's hop ends up to %0d cycles apart", widest));
+endtask
