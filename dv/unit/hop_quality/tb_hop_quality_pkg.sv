@@ -109,32 +109,25 @@ package tb_hop_quality_pkg;
   endclass
 
   // The symbols of one hop: dropped, burst or equalized with a decision error
+  // Drawn with $urandom rather than randomize(), because every hop draws one and Verilator's
+  // randomize() manages about a hundred calls a second.
   class tb_hop_symbols;
-    rand int drop_roll;
-    rand int some_dropped;
-    rand int burst_roll;
-    rand int some_bursts;
     int error_level;
     int error_spread;
     int err_sum;
     int clean_count;
     int burst_count;
 
-    constraint rolls {
-      drop_roll inside {[0 : 15]};
-      some_dropped inside {[1 : NUM_DATA_SYMBOLS - 1]};
-      burst_roll inside {[0 : 9]};
-      some_bursts inside {[1 : NUM_DATA_SYMBOLS]};
-    }
-
-    function void post_randomize();
+    function void draw();
+      int drop_roll;
       int dropped;
       int equalized;
+      drop_roll = $urandom_range(15);
       if (drop_roll < 12) dropped = 0;
-      else if (drop_roll < 15) dropped = some_dropped;
+      else if (drop_roll < 15) dropped = $urandom_range(1, NUM_DATA_SYMBOLS - 1);
       else dropped = NUM_DATA_SYMBOLS;
       equalized = NUM_DATA_SYMBOLS - dropped;
-      burst_count = (burst_roll == 0) ? some_bursts : 0;
+      burst_count = ($urandom_range(9) == 0) ? $urandom_range(1, NUM_DATA_SYMBOLS) : 0;
       if (burst_count > equalized) burst_count = equalized;
       clean_count = equalized - burst_count;
       err_sum = 0;
@@ -225,7 +218,7 @@ package tb_hop_quality_pkg;
 
       symbols.error_level = bad ? bad_error : clean_error;
       symbols.error_spread = error_spread;
-      if (!symbols.randomize()) $fatal(1, "symbols draw failed");
+      symbols.draw();
       hop.err_sum = symbols.err_sum;
       hop.clean_count = symbols.clean_count;
       hop.burst_count = symbols.burst_count;
