@@ -410,7 +410,7 @@ task automatic test_bad_everywhere();
   scenes[0].body_pack_off = 1'b1;
   scenes[1].clean_error = 45000;
   scenes[1].error_spread = 3000;
-  run_scenes(scenes, 1000, 0);
+  run_scenes(scenes, 3000, 0);
   for (int index = 0; index < 2; index++) begin
     int link;
     link = scenes[index].link;
@@ -418,10 +418,10 @@ task automatic test_bad_everywhere();
     $display("%s: proposal %h, size %0d",
              index == 0 ? "body pack off, every miss loud" : "uniform error of 45,000",
              observed_proposal[link], observed_size[link]);
-    if (observed_size[link] != NUM_FREQS)
-      fail($sformatf("%s: %0d frequencies proposed out",
+    if (observed_size[link] != NUM_FREQS || shown_count[link] != 0)
+      fail($sformatf("%s: %0d frequencies proposed out, %0d proposal changes",
                      index == 0 ? "body pack off" : "uniformly low SNR",
-                     NUM_FREQS - observed_size[link]));
+                     NUM_FREQS - observed_size[link], shown_count[link]));
   end
 endtask
 
