@@ -19,6 +19,11 @@
 // model then skips the window without touching any state, or processes it, and returns the
 // expected packet. A scoreboard that only counts drops can keep auto_process set and accept a
 // dropped packet in place of the expected one.
+//
+// The hop-set classes stand alone, since their units are not yet part of the receiver:
+//   blx_ref_hop_set::freq(state, set)  frequency of a hop from the generator state and a set
+//   quality.update(hop_end)            one hop end of blx_ref_hop_quality, in the order taken
+//   snapshot.read(link, high, ...)     a proposal word, with the per-link capture
 package blx_ref_pkg;
   import blx_pkg::*;
 
