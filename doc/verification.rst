@@ -968,8 +968,40 @@ other lines that the testbench's timing change touches, top_smooth_cold, top_sta
 top_random_1 passed with S ranking and were not run again either. The rest were not run with the
 strong-lag search.
 
+Continuous integration
+----------------------
+
+CI (``bash .ci/run``) runs ``make lint``, ``make test``, ``make elab`` and ``make formal`` on a
+clean clone with an empty home folder, and ends with one line ``N passed, N failed`` in which a
+step that cannot run counts as a failure. The tests take every core of the machine, and lint,
+elaboration and the proofs run one after another beside them at a lower priority, so that they
+fill the slots the tests leave idle as the last runs finish. The script prints each step's wall
+time and when it started.
+
+``make coverage`` and ``make mutants`` are not part of CI. They run exactly as before, every test,
+line and mutant row included, and they are run by hand before a release is tagged and whenever a
+feature lands complete. A release is not tagged while either of them fails. They were taken out
+because a CI run has a limit of 120 minutes and may land on a machine with only two cores. In
+the release's CI run coverage held five cores for 3,340 s, up to 16,700 CPU seconds, which two
+cores could not finish within the limit even alone. The figures of their last runs are these:
+
+=================== ============================================ ============================
+make target         result                                       tree
+=================== ============================================ ============================
+``make coverage``   lines 93.9 % (2,995 of 3,189), branches      final RTL of release 1.1
+                    94.6 % (4,833 of 5,108), every cover point   (``rtl/`` as of commit
+                    of the plan hit, 3,340 s on five of eight    e8e07dc)
+                    cores
+``make mutants``    43 of 48 rows killed, 2 waived as            the same
+                    equivalent, 3 known survivors (M040, M050,
+                    M054), 945 s on three of eight cores
+=================== ============================================ ============================
+
 Run time of CI
 --------------
+
+The figures of this section come from the CI script of release 1.1, which also ran coverage and
+the mutants.
 
 ``.ci/run`` runs the steps side by side on the machine's cores. On the release, with nothing
 else running on the eight cores, it took 2,386 s against the half hour aimed at, and the long pole
