@@ -17,8 +17,8 @@ class blx_hop_draw;
   rand int echo_delay_b;
   rand int carrier_phase_a;
   rand int carrier_phase_b;
-  rand int guard_roll;
-  rand bit guard_noise;
+  int guard_roll;
+  bit guard_noise;
 
   // Bounds from the test knobs, and an offset the test pins
   int offset_max;
@@ -48,10 +48,6 @@ class blx_hop_draw;
     carrier_phase_a inside {[0 : 1023]};
     carrier_phase_b inside {[0 : 1023]};
   }
-  constraint c_guard {
-    guard_roll inside {[0 : 99]};
-    guard_noise == (guard_roll < guard_pct);
-  }
 
   function new(blx_tb_cfg cfg);
     offset_max = cfg.offset_max;
@@ -60,6 +56,12 @@ class blx_hop_draw;
     delay_min = cfg.delay_min;
     delay_max = cfg.delay_max;
     guard_pct = cfg.guard_noise_pct;
+  endfunction
+
+  // Rolled here rather than by the solver, whose rolls are uneven under Verilator
+  function void post_randomize();
+    guard_roll = $urandom_range(99, 0);
+    guard_noise = guard_roll < guard_pct;
   endfunction
 
   function real echo_gain(int antenna);

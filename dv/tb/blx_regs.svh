@@ -92,30 +92,29 @@ class blx_start_args;
 endclass
 
 // Where in a hop a register access is issued: a slot position, also counted from the hop's
-// apply point, which the test sets once the hop's offset is known. A near landing and a free one
-// are both drawn every time, so that near_pct is the share of near landings.
+// apply point, which the test sets once the hop's offset is known. A near landing takes
+// near_pct percent of the draws. It is rolled and placed in post_randomize, because Verilator's
+// solver keeps the share neither of a conditional constraint nor of a constrained roll, so a
+// near landing ignores a range that the caller gives the position.
 class blx_landing;
   rand int position;
-  rand int from_apply;
-  rand int near_roll;
   rand int near_offset;
-  rand int free_position;
+  int near_roll;
+  int from_apply;
   int apply_pos;
   int near_pct;
 
-  constraint c_position {
-    position inside {[SYNC_WIN_FIRST_POS : NOMINAL_SLOT_LEN + 2 * MAX_OFFSET]};
-    free_position inside {[SYNC_WIN_FIRST_POS : NOMINAL_SLOT_LEN + 2 * MAX_OFFSET]};
-    from_apply == position - apply_pos;
-  }
-  constraint c_near {
-    near_roll inside {[0 : 99]};
-    near_offset inside {[-2 : 2]};
-    position == ((near_roll < near_pct) ? apply_pos + near_offset : free_position);
-  }
+  constraint c_position {position inside {[SYNC_WIN_FIRST_POS : NOMINAL_SLOT_LEN + 2 * MAX_OFFSET]};}
+  constraint c_near {near_offset inside {[-2 : 2]};}
 
   function new();
     apply_pos = NOMINAL_SLOT_LEN - 1;
+  endfunction
+
+  function void post_randomize();
+    near_roll = $urandom_range(99, 0);
+    if (near_roll < near_pct) position = apply_pos + near_offset;
+    from_apply = position - apply_pos;
   endfunction
 endclass
 

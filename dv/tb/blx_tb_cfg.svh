@@ -137,17 +137,19 @@ endclass
 
 // Cycle pattern of a port's ready (or of a stream's offers) over a span of cycles, with a stall
 // at its start in some spans. The cycles are filled here so that no randomize() runs per cycle.
+// Whether a span stalls is rolled in post_randomize with $urandom_range, not by the solver.
+// The solver of Verilator does not keep the share of a roll in a constraint of the form
+// x == (roll < pct ? a : b), and it does not draw a constrained roll evenly either.
 class blx_ready_pattern;
   rand int ready_pct;
   rand int span;
-  rand int stall_roll;
   rand int stall_length;
-  rand int stall_cycles;
+  int stall_roll;
+  int stall_cycles;
   bit pattern[];
   int index;
 
-  // Bounds the owner or a test sets. The stall length is drawn in every span, so that each roll
-  // has as many solutions as any other and stall_pct is the share of spans that stall.
+  // Bounds the owner or a test sets. stall_pct is the share of spans that stall.
   int pct_min;
   int pct_max;
   int stall_pct;
@@ -156,11 +158,7 @@ class blx_ready_pattern;
 
   constraint c_pct {ready_pct inside {[pct_min : pct_max]};}
   constraint c_span {span inside {[1024 : 4096]};}
-  constraint c_stall {
-    stall_roll inside {[0 : 99]};
-    stall_length inside {[stall_min : stall_max]};
-    stall_cycles == ((stall_roll < stall_pct) ? stall_length : 0);
-  }
+  constraint c_stall {stall_length inside {[stall_min : stall_max]};}
 
   function new(int pct);
     pct_min = pct;
@@ -168,6 +166,8 @@ class blx_ready_pattern;
   endfunction
 
   function void post_randomize();
+    stall_roll = $urandom_range(99, 0);
+    stall_cycles = (stall_roll < stall_pct) ? stall_length : 0;
     pattern = new[stall_cycles + span];
     foreach (pattern[i]) pattern[i] = (i >= stall_cycles) && ($urandom_range(99, 0) < ready_pct);
     index = 0;

@@ -29,12 +29,12 @@ module tb_env_selftest;
   int out_i_probe;
   int out_q_probe;
 
-  // Stand-in ports: ready 35 cycles after release, nothing ever valid
+  // Stand-in ports: ready 36 cycles after release, nothing ever valid
   int release_count;
   always @(posedge clk or negedge ctrl.rst_n)
     if (!ctrl.rst_n) release_count <= 0;
     else if (release_count < 40) release_count <= release_count + 1;
-  assign sample.tready = ctrl.rst_n && release_count >= 34;
+  assign sample.tready = ctrl.rst_n && release_count >= 35;
   assign axil.awready = 1'b0;
   assign axil.wready = 1'b0;
   assign axil.arready = 1'b0;
@@ -322,7 +322,7 @@ module tb_env_selftest;
       fail($sformatf("unity gain at phase 0 gives (%0d, %0d)", out_i_probe, out_q_probe));
   endtask
 
-  // The environment's reset window check must see the stand-in's ready in cycle 35
+  // The environment's reset window check must see the stand-in's ready in cycle 36
   task automatic check_reset_window();
     blx_tb_cfg cfg;
     blx_env env;
@@ -339,14 +339,67 @@ module tb_env_selftest;
     @(negedge clk);
     ctrl.rst_n = 1'b1;
     env.wait_cycles(400);
-    if (env.first_sample_ready != 35)
+    if (env.first_sample_ready != blx_env::READY_CYCLE)
       fail($sformatf("sample TREADY first seen in cycle %0d after release", env.first_sample_ready
            ));
     if (env.samples.accepted_total == 0) fail("no sample accepted after reset");
     if (env.total_errors() != 0) fail("environment reported errors");
   endtask
 
+  // A share drawn in draws, against its expected value within four standard deviations
+  function automatic void check_share(string name, int hits, int draws, real expected);
+    real share;
+    real tolerance;
+    share = real'(hits) / real'(draws);
+    tolerance = 4.0 * $sqrt(expected * (1.0 - expected) / real'(draws));
+    $display("[selftest] %s: %0d of %0d draws (%0.1f%%), expected %0.1f%% +- %0.1f%%", name, hits,
+             draws, 100.0 * share, 100.0 * expected, 100.0 * tolerance);
+    if (abs_real(share - expected) > tolerance)
+      fail($sformatf("%s drawn in %0.1f%% of draws, expected %0.1f%%", name, 100.0 * share,
+                     100.0 * expected));
+  endfunction
+
+  // Shares of the rolled choices under this simulator's solver, as the random lines set them
+  task automatic check_draw_shares();
+    localparam int NUM_DRAWS = 1000;
+    blx_tb_cfg cfg;
+    blx_ready_pattern pattern;
+    blx_hop_draw hop_draw;
+    blx_landing landing;
+    int stalls;
+    int guarded;
+    int near;
+    int positions;
+    real near_share;
+    cfg = new();
+    pattern = new(75);
+    pattern.stall_pct = 10;
+    pattern.stall_min = 200;
+    pattern.stall_max = 3000;
+    hop_draw = new(cfg);
+    landing = new();
+    landing.near_pct = 30;
+    for (int draw = 0; draw < NUM_DRAWS; draw++) begin
+      if (!pattern.randomize()) fail("ready pattern: no draw");
+      if (pattern.stall_cycles != 0) stalls++;
+      if (pattern.stall_cycles != 0 && (pattern.stall_cycles < 200 || pattern.stall_cycles > 3000))
+        fail($sformatf("ready pattern: stall of %0d cycles", pattern.stall_cycles));
+      if (!hop_draw.randomize()) fail("hop draw: no draw");
+      if (hop_draw.guard_noise) guarded++;
+      if (!landing.randomize()) fail("landing: no draw");
+      if (landing.from_apply >= -2 && landing.from_apply <= 2) near++;
+    end
+
+    // A free landing falls within two positions of the apply point by chance too
+    positions = NOMINAL_SLOT_LEN + 2 * MAX_OFFSET - SYNC_WIN_FIRST_POS + 1;
+    near_share = 0.3 + 0.7 * 5.0 / real'(positions);
+    check_share("ready pattern spans that stall", stalls, NUM_DRAWS, 0.1);
+    check_share("hops with guard noise", guarded, NUM_DRAWS, real'(cfg.guard_noise_pct) / 100.0);
+    check_share("landings within 2 of the apply point", near, NUM_DRAWS, near_share);
+  endtask
+
   initial begin
+    check_draw_shares();
     check_hop_gen();
     check_timebase();
     check_mapper();
