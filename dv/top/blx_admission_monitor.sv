@@ -18,6 +18,9 @@ module blx_admission_monitor
     input logic          [NUM_STREAMS-1:0][COUNT_W-1:0] ingest_count,
     input logic                                         pool_result_valid,
     input blx_search_result_t                           pool_result,
+    input logic                                         sched_pool_grant_valid,
+    input blx_search_t                                  sched_pool_grant,
+    input logic                                         pool_sched_ready,
     input logic                                         sched_trk_job_valid,
     input blx_job_t                                     sched_trk_job,
     input logic                                         fft_sched_ready,
@@ -39,6 +42,14 @@ module blx_admission_monitor
   localparam int INTACT_SLACK = 2;
   localparam int NEVER = -1;
 
+  // Wait bounds of the scheduler section: J cycles per job, four engines of at most 300 cycles
+  localparam int JOB_CYCLES = 32 * NUM_ANTENNAS;
+  localparam int SEARCH_ENGINES = 4;
+  localparam int SEARCH_CYCLES_MAX = 300;
+  localparam int SEARCH_WAIT_BOUND = (NUM_LINKS - 1 + SEARCH_ENGINES - 1) / SEARCH_ENGINES *
+      SEARCH_CYCLES_MAX + 4;
+  localparam int SEARCH_DUE_CYCLES = 3;
+
   longint cycle = 0;
 
   // Run of closed windows per link, as groups of windows closed in one event
@@ -57,6 +68,17 @@ module blx_admission_monitor
   int credits;
   bit credit_pulse_seen;
 
+  // Waits of each link's head and search. A head's wait starts at the first cycle the ports
+  // allow it to be a candidate, which is up to three cycles before the scheduler's own lookup
+  // lets it, so the measured waits are never shorter than the ones the section bounds.
+  bit fft_waiting[NUM_LINKS];
+  int fft_wait[NUM_LINKS];
+  int fft_wait_bound[NUM_LINKS];
+  bit search_pending[NUM_LINKS];
+  longint search_due[NUM_LINKS];
+  int search_wait[NUM_LINKS];
+  bit tiles_to_search[NUM_LINKS];
+
   // One job per offer: after a grant the offer must have been low for a cycle
   bit offer_used;
   logic [NUM_STREAMS-1:0][COUNT_W-1:0] count_before;
@@ -73,7 +95,11 @@ module blx_admission_monitor
   blx_view_t view[NUM_LINKS];
   int view_credits;
 
-  initial blx_probe_pkg::credit_monitors++;
+  initial begin
+    blx_probe_pkg::credit_monitors++;
+    blx_probe_pkg::fft_wait_plain_bound = (NUM_LINKS + 1) * JOB_CYCLES + 8;
+    blx_probe_pkg::search_wait_bound = SEARCH_WAIT_BOUND;
+  end
 
   function automatic int beats_of(bit mod16);
     return mod16 ? BEATS_QAM16 : BEATS_QPSK;
@@ -120,8 +146,55 @@ module blx_admission_monitor
       blx_probe_pkg::violation_text.push_back($sformatf("cycle %0d: %s", cycle, text));
   endfunction
 
+  // Windows of other links that keep their place ahead of a new wait, E of the section
+  function automatic int same_event_windows(int link);
+    int windows;
+    windows = 0;
+    for (int other = 0; other < NUM_LINKS; other++)
+    if (other != link && group[other].size() > 0 && group[other][0] > 1)
+      windows += group[other][0] - 1;
+    return windows;
+  endfunction
+
+  function automatic void end_fft_wait(int link);
+    if (!fft_waiting[link]) return;
+    blx_probe_pkg::fft_waits_measured++;
+    if (fft_wait[link] > blx_probe_pkg::fft_wait_longest) begin
+      blx_probe_pkg::fft_wait_longest = fft_wait[link];
+      blx_probe_pkg::fft_wait_longest_bound = fft_wait_bound[link];
+    end
+    if (fft_wait_bound[link] - fft_wait[link] < blx_probe_pkg::fft_wait_margin) begin
+      blx_probe_pkg::fft_wait_margin = fft_wait_bound[link] - fft_wait[link];
+      blx_probe_pkg::fft_wait_margin_wait = fft_wait[link];
+    end
+    if (fft_wait[link] > fft_wait_bound[link]) begin
+      blx_probe_pkg::wait_violations++;
+      blx_probe_pkg::note_wait($sformatf("cycle %0d: link %0d waited %0d cycles for the FFT, bound %0d",
+                                         cycle, link, fft_wait[link], fft_wait_bound[link]));
+    end
+    fft_waiting[link] = 0;
+  endfunction
+
+  function automatic void end_search_wait(int link);
+    blx_probe_pkg::search_waits_measured++;
+    if (search_wait[link] > blx_probe_pkg::search_wait_longest)
+      blx_probe_pkg::search_wait_longest = search_wait[link];
+    if (search_wait[link] > SEARCH_WAIT_BOUND) begin
+      blx_probe_pkg::wait_violations++;
+      blx_probe_pkg::note_wait($sformatf("cycle %0d: link %0d search waited %0d cycles, bound %0d",
+                                         cycle, link, search_wait[link], SEARCH_WAIT_BOUND));
+    end
+    search_pending[link] = 0;
+    search_wait[link] = 0;
+  endfunction
+
   function automatic void reset_state();
     for (int link = 0; link < NUM_LINKS; link++) begin
+      fft_waiting[link] = 0;
+      fft_wait[link] = 0;
+      search_pending[link] = 0;
+      search_wait[link] = 0;
+      tiles_to_search[link] = 0;
       group[link].delete();
       in_path[link] = 0;
       drop_waiting[link] = 0;
@@ -201,6 +274,7 @@ module blx_admission_monitor
                            head_symbol[link]));
           end
           check_admission(link, beats_of(sched_trk_job.cfg.mod16));
+          end_fft_wait(link);
           credits -= beats_of(sched_trk_job.cfg.mod16);
           serve(link, cycle - 1);
           in_path[link] = 1;
@@ -219,6 +293,7 @@ module blx_admission_monitor
                          head_hop[link], head_symbol[link]));
         end
         check_admission(link, BEATS_DROPPED);
+        end_fft_wait(link);
         credits -= BEATS_DROPPED;
         serve(link, cycle - 1);
         drop_waiting[link] = 1;
@@ -242,6 +317,7 @@ module blx_admission_monitor
       // Searches hold the link's tiles from their event until their result
       if (pool_result_valid && int'(pool_result.link) < NUM_LINKS) begin
         search_open[pool_result.link] = 0;
+        tiles_to_search[pool_result.link] = 0;
         if (free_since[pool_result.link] < cycle + 1) free_since[pool_result.link] = cycle + 1;
       end
       if (hop_sched_event_valid && int'(hop_sched_event.link) < NUM_LINKS) begin
@@ -249,6 +325,9 @@ module blx_admission_monitor
         link = int'(hop_sched_event.link);
         if (hop_sched_event.kind == EV_SYNC) begin
           search_open[link] = 1;
+          search_pending[link] = 1;
+          search_due[link] = cycle + SEARCH_DUE_CYCLES;
+          search_wait[link] = 0;
         end else begin
           if (group[link].size() == 0) begin
             head_hop[link] = hop_sched_event.hop;
@@ -258,6 +337,47 @@ module blx_admission_monitor
           end
           group[link].push_back(int'(hop_sched_event_num));
         end
+      end
+
+      // A search waits while it is a candidate, which needs the link's FFT path free, and while
+      // its grant waits for an engine. It is admitted when the pool takes the grant.
+      if (sched_pool_grant_valid && int'(sched_pool_grant.link) < NUM_LINKS)
+        tiles_to_search[sched_pool_grant.link] = 1;
+      /* verilator unroll_disable */
+      for (int link = 0; link < NUM_LINKS; link++) begin
+        if (!search_pending[link] || cycle < search_due[link]) continue;
+        if (in_path[link] && !tiles_to_search[link]) search_wait[link] = 0;
+        else search_wait[link]++;
+      end
+      if (sched_pool_grant_valid && pool_sched_ready && int'(sched_pool_grant.link) < NUM_LINKS &&
+          search_pending[sched_pool_grant.link])
+        end_search_wait(int'(sched_pool_grant.link));
+
+      // A head waits from its first possible candidate cycle. Cycles in which the oldest waiting
+      // head lacks credits are not counted, as the section says.
+      begin
+        int oldest;
+        int needs;
+        oldest = -1;
+        /* verilator unroll_disable */
+        for (int link = 0; link < NUM_LINKS; link++) begin
+          bit waiting;
+          waiting = group[link].size() > 0 && !in_path[link] && !drop_waiting[link] &&
+              !tiles_to_search[link] && cycle >= head_since[link] &&
+              (free_since[link] == NEVER || cycle >= free_since[link]);
+          if (waiting && !fft_waiting[link]) begin
+            fft_waiting[link] = 1;
+            fft_wait[link] = 0;
+            fft_wait_bound[link] = (NUM_LINKS - 1 + same_event_windows(link)) * JOB_CYCLES +
+                2 * JOB_CYCLES + 8;
+          end
+          if (!waiting) fft_waiting[link] = 0;
+          if (waiting && (oldest < 0 || age[link] < age[oldest])) oldest = link;
+        end
+        needs = (oldest >= 0) ? head_needs(oldest) : 0;
+        if (oldest >= 0 && !(needs > credits))
+          /* verilator unroll_disable */
+          for (int link = 0; link < NUM_LINKS; link++) if (fft_waiting[link]) fft_wait[link]++;
       end
 
       // View of this cycle

@@ -68,6 +68,24 @@ package blx_probe_pkg;
   int admissions_checked;
   string violation_text[$];
 
+  // Longest scheduler waits of the whole run against the scheduler section's bounds, which
+  // clear() keeps
+  int fft_waits_measured;
+  int fft_wait_plain_bound;
+  int fft_wait_longest;
+  int fft_wait_longest_bound;
+  int fft_wait_margin = 1 << 30;
+  int fft_wait_margin_wait;
+  int search_waits_measured;
+  int search_wait_longest;
+  int search_wait_bound;
+  int wait_violations;
+  string wait_text[$];
+
+  function automatic void note_wait(string text);
+    if (wait_text.size() < 10) wait_text.push_back(text);
+  endfunction
+
   function automatic void clear();
     jobs.delete();
     completions.delete();

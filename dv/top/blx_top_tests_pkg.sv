@@ -285,6 +285,7 @@ package blx_top_tests_pkg;
       int total;
       env.report();
       check_reset_ports();
+      check_sched_waits();
       total = env.total_errors() + errors;
       if (total == 0) $display("TEST PASSED");
       else $error("TEST FAILED with %0d errors", total);
@@ -298,6 +299,31 @@ package blx_top_tests_pkg;
         fail($sformatf("%0d reset port checkers bound", blx_probe_pkg::reset_port_checkers));
       if (blx_probe_pkg::reset_port_edges < 1 || blx_probe_pkg::reset_port_falls < 1 + env.resets)
         fail("the reset port checker missed a reset");
+    endfunction
+
+    // Longest waits the admission monitor measured at the scheduler's ports over the whole run.
+    // The synthesized netlist has no scheduler to bind it to.
+    function void check_sched_waits();
+`ifdef BLX_NETLIST_ANTENNAS
+      $display("[test] scheduler waits not measured on the netlist");
+`else
+      if (blx_probe_pkg::credit_monitors != 1) begin
+        fail("the admission monitor is not bound, so the scheduler waits are not measured");
+        return;
+      end
+      $display("[test] longest FFT wait %0d cycles (bound %0d at that wait, %0d with E = 0), least margin %0d cycles (a wait of %0d), over %0d waits",
+               blx_probe_pkg::fft_wait_longest, blx_probe_pkg::fft_wait_longest_bound,
+               blx_probe_pkg::fft_wait_plain_bound,
+               blx_probe_pkg::fft_wait_margin, blx_probe_pkg::fft_wait_margin_wait,
+               blx_probe_pkg::fft_waits_measured);
+      $display("[test] longest search wait %0d cycles (bound %0d) over %0d searches",
+               blx_probe_pkg::search_wait_longest, blx_probe_pkg::search_wait_bound,
+               blx_probe_pkg::search_waits_measured);
+      foreach (blx_probe_pkg::wait_text[i]) $display("[test] wait: %s", blx_probe_pkg::wait_text[i]);
+      if (blx_probe_pkg::wait_violations > 0)
+        fail($sformatf("%0d scheduler waits over the scheduler section's bounds",
+                       blx_probe_pkg::wait_violations));
+`endif
     endfunction
 
     virtual task run();
