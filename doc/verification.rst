@@ -85,6 +85,15 @@ the choice in post_randomize. Verilator's solver does not keep the share of a ro
 is a constraint of the form ``x == (roll < pct ? a : b)``, and under it no settings write or cold
 restart landed near an apply point.
 
+The ready pattern of the output and retune ports, the guard noise of a hop and the register
+landing near an apply point had that form as well. They now take their roll from
+``$urandom_range`` in post_randomize and make the choice there, outside the solver, because the
+solver also drew a constrained roll unevenly under Verilator. With the choice already in
+post_randomize but the roll still a constrained field, 42.7 and 40.8 % of the hops had guard noise
+on seeds 1 and 2, where 50 % are meant. The environment self-test checks the three shares
+(Reference model). The rolls of the random regression's own classes are still constrained fields,
+and their shares under Verilator have not been measured.
+
 A settings draw starts from the link's present settings, and a test frees the groups it varies.
 A freed smoothing shift lies between 1 and 4, gains between 0.75 and 1.5, the threshold between
 104 and 124 and the miss limit between 0 and 8. Shifts up to 7 are valid, but a heavier pole
@@ -256,13 +265,44 @@ dv/model/blx_model_pkg.sv holds what the transmitter and the RF model need from 
 section (hop generator, drift filter, slot lengths, apply point, constellations, sync and pilots),
 with the gain, derotation and FFT core of the FFT section for the self-test.
 
-The environment self-test (dv/top/tb_env_selftest.sv, not part of the regression) checks the
-model and the transmitter alone. It compares the hop generator and the drift filter with
-dv/tests/cases/hop_gen.txt and timebase.txt, which gen_numerology_cases.py in the same folder
-computes independently in Python. It demodulates every transmitted symbol with a double-precision
-DFT, compares the FFT model with that DFT over 200 inputs (impulses, full-scale tones and random
-levels) and the derotator with its formula. It runs with the simulator and with Verilator, from
-the repository root, with the file list dv/top/tb_env_selftest.f.
+The environment self-test (the unit test env_selftest, which ``make test`` runs on seeds 1 and 2
+and ``make coverage`` under Verilator on seed 1) checks the model and the transmitter alone. It
+compares the hop generator and the drift filter with dv/tests/cases/hop_gen.txt and
+timebase.txt, which gen_numerology_cases.py in the same folder computes independently in Python.
+It demodulates every transmitted symbol with a double-precision DFT, compares the FFT model with
+that DFT over 200 inputs (impulses, full-scale tones and random levels) and the derotator with its
+formula. Its stand-in ports raise the sample TREADY in cycle 36 after the reset release, where
+the environment's reset window check expects it. That check had moved from cycle 35 while the
+self-test still ran by hand, so the self-test failed until it became a unit test.
+
+The self-test also draws the three rolled choices of the stimulus 1,000 times each: a ready
+pattern span that stalls in 10 % of the spans, the guard noise of a hop in 50 % of the hops, and
+a register landing near the apply point in 30 % of the accesses. A free landing counts as near
+too when it falls within two positions of the apply point, which raises the expected share to
+30.5 %. Each share must lie within four standard deviations of its expected value, 3.8, 6.3 and
+5.8 percentage points, so a correct draw fails one of the three about once in 5,000 runs. The table gives the
+shares drawn by the self-test's own build with each simulator, and by the earlier testbench, whose
+constraints had the form ``x == (roll < pct ? a : b)``, with the same self-test.
+
+================================ ============== ============== ============== ==============
+share drawn, seeds 1 and 2       simulator,     Verilator,     simulator,     Verilator,
+                                 now            now            earlier form   earlier form
+================================ ============== ============== ============== ==============
+spans that stall (10 %)          11.3, 7.8 %    8.7, 9.2 %     8.0, 8.6 %     91.9, 89.1 %
+hops with guard noise (50 %)     47.8, 48.7 %   50.6, 48.7 %   51.2, 46.8 %   56.8, 51.2 %
+landings near the apply point    32.1, 31.1 %   28.9, 30.4 %   30.6, 31.8 %   28.1, 26.8 %
+(30.5 %)
+================================ ============== ============== ============== ==============
+
+Under Verilator the earlier form stalled nine spans in ten, so the coverage runs saw far more
+backpressure on the output and retune ports than the simulator's runs. The self-test fails there
+on that share, and on seed 1 also on the guard noise.
+
+Under Verilator on seed 2 the derotator check fails on one of its 2,000 random inputs, both with
+the present and the earlier testbench: when one output rail saturates, the other one is 9.0 to
+9.3 LSB from the formula, against a limit of 9. The simulator's draws on seeds 1 and 2 and
+Verilator's on seed 1 do not reach such an input. Whether the model or the check's limit is at
+fault has not been examined.
 
 Tests
 -----
