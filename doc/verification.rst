@@ -236,6 +236,21 @@ counts as a violation of the credit hold. The monitor also counts the cycles in 
 candidate lacks only credits while a younger one could be served, which is the case the credit
 hold exists for.
 
+The monitor also measures the scheduler's waits as the scheduler section counts them, and every
+top-level run prints its longest FFT wait and longest search wait against the section's bounds,
+and fails if a wait exceeds its bound. Here we do not leave uncertain cycles out but count them,
+so a measured wait is never shorter than the scheduler's own. A head waits from the first cycle
+the ports allow it to be a candidate (its window closed, the link's FFT path and drop register
+free, and no search grant of the link holding its tiles) up to and including the cycle of its
+admission, and cycles in which the oldest waiting head lacks credits are skipped. The ports show
+a new head up to three cycles before the scheduler's lookup has it, so a lone link's wait reads
+3 cycles. The bound of each wait is taken when it starts, with E counted from the windows that
+other links still hold from an event that closed several of them. A search waits from the third
+cycle after its EV_SYNC event until the pool takes its grant, and starts again from zero while a
+job of its own link holds the FFT path. With J = 32 x NUM_ANTENNAS the bounds are 1,064 cycles for
+the FFT (E = 0) and 2,404 for a search in the single build, and 1,096 and 1,204 in the diversity
+build. The scheduler's bound checker asserts the same bounds on the scheduler's own signals.
+
 Reference model
 ---------------
 
@@ -731,8 +746,44 @@ times over, which is why they took two to three times as long as in the CI run. 
 the tests had three of the eight cores beside the coverage run, and the whole of ``make test``
 took 577 seconds.
 
-Quality results
+Scheduler waits
 ~~~~~~~~~~~~~~~
+
+The longest waits that the admission monitor measured (Bound probes) in one ``make test`` of
+the present testbench are given below for the lines that load the scheduler most. In the
+full-load lines every link finishes its data symbols within one round of the input and every
+sync window closes together, and top_acq_8db starts all 32 links hop-aligned for 63 hops, so
+their searches come due together. Every wait of every top-level run was within its bound. The
+longest wait of each line and the wait with the least margin both started with no same-event
+window of another link ahead of them, so their bound is the one for E = 0.
+
+========================= ========= ================= ============ ================= ============
+run                       build     FFT waits         longest FFT  searches          longest
+                                    measured          wait (bound)                   search wait
+                                                                                     (bound)
+========================= ========= ================= ============ ================= ============
+top_full_load             single    1,120             964 (1,064)  96                1,654 (2,404)
+top_full_load_erase       single    1,120             964 (1,064)  96                1,654 (2,404)
+top_acq_8db               single    28,000            186 (1,064)  2,016             1,654 (2,404)
+top_stall                 single    2,016             995 (1,064)  160               1,654 (2,404)
+top_random_1              single    3,459             827 (1,064)  267               2 (2,404)
+top_random_2              single    3,436             825 (1,064)  265               2 (2,404)
+top_random_3              single    3,387             943 (1,064)  261               2 (2,404)
+top_random_4              single    3,461             859 (1,064)  270               2 (2,404)
+top_full_load_div         diversity 560               933 (1,096)  48                698 (1,204)
+top_full_load_div_erase   diversity 560               933 (1,096)  48                698 (1,204)
+top_random_div_1          diversity 1,737             935 (1,096)  134               2 (1,204)
+top_random_div_2          diversity 1,706             999 (1,096)  132               2 (1,204)
+top_random_div_3          diversity 1,724             954 (1,096)  134               2 (1,204)
+top_random_div_4          diversity 1,705             894 (1,096)  132               2 (1,204)
+========================= ========= ================= ============ ================= ============
+
+The longest FFT wait of the single build, 995 cycles in top_stall, comes 69 cycles short of its
+bound, and that of the diversity build, 999 cycles in top_random_div_2, 97 cycles short. The
+longest search waits are those of the last four links in line when every search comes due at
+once, 1,654 cycles (69 % of the bound) and 698 cycles (58 %). The random lines' links do not
+come due together, so their searches wait only the monitor's 2 counted cycles. A lone link's
+FFT wait reads 3 cycles in every line.
 
 The quality tests were run with ``make test`` in the simulator, one line at a time. Every
 equalized symbol and every packet of these runs was identical to the model's.
