@@ -150,6 +150,7 @@ module blx_admission_monitor
   function automatic int same_event_windows(int link);
     int windows;
     windows = 0;
+    /* verilator unroll_disable */
     for (int other = 0; other < NUM_LINKS; other++)
     if (other != link && group[other].size() > 0 && group[other][0] > 1)
       windows += group[other][0] - 1;
