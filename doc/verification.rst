@@ -1088,6 +1088,41 @@ make target         result                                       tree
                     M054), 945 s on three of eight cores
 =================== ============================================ ============================
 
+The new script has not been run whole yet. Its steps were timed one by one on the shared
+eight-core machine while other work kept it busy. ``make test JOBS=3`` ran its 158 runs in 2,964 s
+of wall time (155 passed, and 3 known failures were not counted), at a load average of 15 to 60
+(42 on average), so a run took about two to three times its CPU time. The CPU time of the simulator
+processes was sampled every 3 s for the 43 runs that started after the sampling did (2,208 s in
+all), and the other 117 runs, with the two runs of env_selftest, were run again under ``time``
+(2,355 s of user and system time, at a load average of 25 to 65). make test therefore takes about
+4,600 CPU seconds, or about 38 minutes of two cores. The runs are started longest first from
+scripts/run_times.txt, which scripts/run_times.py wrote from this run.
+
+==================================== ============ ============
+step or run                          wall time    CPU time
+==================================== ============ ============
+``make test JOBS=3``, 158 runs       2,964 s      about 4,600 s
+top_acq_8db                          578 s        180 s
+top_erase_tone_qam                   516 s        not sampled
+top_latency_erase                    412 s        not sampled
+top_latency_middle                   397 s        189 s
+top_latency_div                      385 s        138 s
+top_latency_upper                    369 s        137 s
+top_latency                          358 s        149 s
+top_erase_tone                       356 s        not sampled
+top_latency_div_upper                333 s        154 s
+the 78 unit runs together            135 s        not sampled
+``make lint``                        76 s         one core
+``make elab``                        4 s          one core
+``make formal JOBS=2``               92 s         170 s
+==================================== ============ ============
+
+Lint, elaboration and the proofs were timed at a load average of 13 to 18, and the proofs' CPU
+time is the sum of their own times. With about 4,850 CPU seconds in all, the script should end in
+about 40 minutes on two idle cores, against the 90 aimed at, and in 10 to 12 minutes on eight,
+against 15, since the longest run needs only 3 minutes of a core. Neither figure has been
+measured, and no line had to be made cheaper.
+
 Run time of CI
 --------------
 
