@@ -104,7 +104,9 @@ class blx_landing;
   int apply_pos;
   int near_pct;
 
-  constraint c_position {position inside {[SYNC_WIN_FIRST_POS : NOMINAL_SLOT_LEN + 2 * MAX_OFFSET]};}
+  constraint c_position {
+    position inside {[SYNC_WIN_FIRST_POS : NOMINAL_SLOT_LEN + 2 * MAX_OFFSET]};
+  }
   constraint c_near {near_offset inside {[-2 : 2]};}
 
   function new();

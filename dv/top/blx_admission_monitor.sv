@@ -170,8 +170,13 @@ module blx_admission_monitor
     end
     if (fft_wait[link] > fft_wait_bound[link]) begin
       blx_probe_pkg::wait_violations++;
-      blx_probe_pkg::note_wait($sformatf("cycle %0d: link %0d waited %0d cycles for the FFT, bound %0d",
-                                         cycle, link, fft_wait[link], fft_wait_bound[link]));
+      blx_probe_pkg::note_wait($sformatf(
+                               "cycle %0d: link %0d waited %0d cycles for the FFT, bound %0d",
+                               cycle,
+                               link,
+                               fft_wait[link],
+                               fft_wait_bound[link]
+                               ));
     end
     fft_waiting[link] = 0;
   endfunction
@@ -182,8 +187,13 @@ module blx_admission_monitor
       blx_probe_pkg::search_wait_longest = search_wait[link];
     if (search_wait[link] > SEARCH_WAIT_BOUND) begin
       blx_probe_pkg::wait_violations++;
-      blx_probe_pkg::note_wait($sformatf("cycle %0d: link %0d search waited %0d cycles, bound %0d",
-                                         cycle, link, search_wait[link], SEARCH_WAIT_BOUND));
+      blx_probe_pkg::note_wait($sformatf(
+                               "cycle %0d: link %0d search waited %0d cycles, bound %0d",
+                               cycle,
+                               link,
+                               search_wait[link],
+                               SEARCH_WAIT_BOUND
+                               ));
     end
     search_pending[link] = 0;
     search_wait[link] = 0;

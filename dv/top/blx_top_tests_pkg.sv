@@ -319,7 +319,8 @@ package blx_top_tests_pkg;
       $display("[test] longest search wait %0d cycles (bound %0d) over %0d searches",
                blx_probe_pkg::search_wait_longest, blx_probe_pkg::search_wait_bound,
                blx_probe_pkg::search_waits_measured);
-      foreach (blx_probe_pkg::wait_text[i]) $display("[test] wait: %s", blx_probe_pkg::wait_text[i]);
+      foreach (blx_probe_pkg::wait_text[i])
+        $display("[test] wait: %s", blx_probe_pkg::wait_text[i]);
       if (blx_probe_pkg::wait_violations > 0)
         fail($sformatf("%0d scheduler waits over the scheduler section's bounds",
                        blx_probe_pkg::wait_violations));

@@ -355,8 +355,9 @@ module tb_env_selftest;
     $display("[selftest] %s: %0d of %0d draws (%0.1f%%), expected %0.1f%% +- %0.1f%%", name, hits,
              draws, 100.0 * share, 100.0 * expected, 100.0 * tolerance);
     if (abs_real(share - expected) > tolerance)
-      fail($sformatf("%s drawn in %0.1f%% of draws, expected %0.1f%%", name, 100.0 * share,
-                     100.0 * expected));
+      fail($sformatf(
+           "%s drawn in %0.1f%% of draws, expected %0.1f%%", name, 100.0 * share, 100.0 * expected
+           ));
   endfunction
 
   // Shares of the rolled choices under this simulator's solver, as the random lines set them
@@ -391,7 +392,7 @@ module tb_env_selftest;
     end
 
     // A free landing falls within two positions of the apply point by chance too
-    positions = NOMINAL_SLOT_LEN + 2 * MAX_OFFSET - SYNC_WIN_FIRST_POS + 1;
+    positions  = NOMINAL_SLOT_LEN + 2 * MAX_OFFSET - SYNC_WIN_FIRST_POS + 1;
     near_share = 0.3 + 0.7 * 5.0 / real'(positions);
     check_share("ready pattern spans that stall", stalls, NUM_DRAWS, 0.1);
     check_share("hops with guard noise", guarded, NUM_DRAWS, real'(cfg.guard_noise_pct) / 100.0);
