@@ -85,6 +85,15 @@ the choice in post_randomize. Verilator's solver does not keep the share of a ro
 is a constraint of the form ``x == (roll < pct ? a : b)``, and under it no settings write or cold
 restart landed near an apply point.
 
+The ready pattern of the output and retune ports, the guard noise of a hop and the register
+landing near an apply point had that form as well. They now take their roll from
+``$urandom_range`` in post_randomize and make the choice there, outside the solver, because the
+solver also drew a constrained roll unevenly under Verilator. With the choice already in
+post_randomize but the roll still a constrained field, 42.7 and 40.8 % of the hops had guard noise
+on seeds 1 and 2, where 50 % are meant. The environment self-test checks the three shares
+(Reference model). The rolls of the random regression's own classes are still constrained fields,
+and their shares under Verilator have not been measured.
+
 A settings draw starts from the link's present settings, and a test frees the groups it varies.
 A freed smoothing shift lies between 1 and 4, gains between 0.75 and 1.5, the threshold between
 104 and 124 and the miss limit between 0 and 8. Shifts up to 7 are valid, but a heavier pole
@@ -227,6 +236,21 @@ counts as a violation of the credit hold. The monitor also counts the cycles in 
 candidate lacks only credits while a younger one could be served, which is the case the credit
 hold exists for.
 
+The monitor also measures the scheduler's waits as the scheduler section counts them, and every
+top-level run prints its longest FFT wait and longest search wait against the section's bounds,
+and fails if a wait exceeds its bound. Here we do not leave uncertain cycles out but count them,
+so a measured wait is never shorter than the scheduler's own. A head waits from the first cycle
+the ports allow it to be a candidate (its window closed, the link's FFT path and drop register
+free, and no search grant of the link holding its tiles) up to and including the cycle of its
+admission, and cycles in which the oldest waiting head lacks credits are skipped. The ports show
+a new head up to three cycles before the scheduler's lookup has it, so a lone link's wait reads
+3 cycles. The bound of each wait is taken when it starts, with E counted from the windows that
+other links still hold from an event that closed several of them. A search waits from the third
+cycle after its EV_SYNC event until the pool takes its grant, and starts again from zero while a
+job of its own link holds the FFT path. With J = 32 x NUM_ANTENNAS the bounds are 1,064 cycles for
+the FFT (E = 0) and 2,404 for a search in the single build, and 1,096 and 1,204 in the diversity
+build. The scheduler's bound checker asserts the same bounds on the scheduler's own signals.
+
 Reference model
 ---------------
 
@@ -256,13 +280,44 @@ dv/model/blx_model_pkg.sv holds what the transmitter and the RF model need from 
 section (hop generator, drift filter, slot lengths, apply point, constellations, sync and pilots),
 with the gain, derotation and FFT core of the FFT section for the self-test.
 
-The environment self-test (dv/top/tb_env_selftest.sv, not part of the regression) checks the
-model and the transmitter alone. It compares the hop generator and the drift filter with
-dv/tests/cases/hop_gen.txt and timebase.txt, which gen_numerology_cases.py in the same folder
-computes independently in Python. It demodulates every transmitted symbol with a double-precision
-DFT, compares the FFT model with that DFT over 200 inputs (impulses, full-scale tones and random
-levels) and the derotator with its formula. It runs with the simulator and with Verilator, from
-the repository root, with the file list dv/top/tb_env_selftest.f.
+The environment self-test (the unit test env_selftest, which ``make test`` runs on seeds 1 and 2
+and ``make coverage`` under Verilator on seed 1) checks the model and the transmitter alone. It
+compares the hop generator and the drift filter with dv/tests/cases/hop_gen.txt and
+timebase.txt, which gen_numerology_cases.py in the same folder computes independently in Python.
+It demodulates every transmitted symbol with a double-precision DFT, compares the FFT model with
+that DFT over 200 inputs (impulses, full-scale tones and random levels) and the derotator with its
+formula. Its stand-in ports raise the sample TREADY in cycle 36 after the reset release, where
+the environment's reset window check expects it. That check had moved from cycle 35 while the
+self-test still ran by hand, so the self-test failed until it became a unit test.
+
+The self-test also draws the three rolled choices of the stimulus 1,000 times each: a ready
+pattern span that stalls in 10 % of the spans, the guard noise of a hop in 50 % of the hops, and
+a register landing near the apply point in 30 % of the accesses. A free landing counts as near
+too when it falls within two positions of the apply point, which raises the expected share to
+30.5 %. Each share must lie within four standard deviations of its expected value, 3.8, 6.3 and
+5.8 percentage points, so a correct draw fails one of the three about once in 5,000 runs. The table gives the
+shares drawn by the self-test's own build with each simulator, and by the earlier testbench, whose
+constraints had the form ``x == (roll < pct ? a : b)``, with the same self-test.
+
+================================ ============== ============== ============== ==============
+share drawn, seeds 1 and 2       simulator,     Verilator,     simulator,     Verilator,
+                                 now            now            earlier form   earlier form
+================================ ============== ============== ============== ==============
+spans that stall (10 %)          11.3, 7.8 %    8.7, 9.2 %     8.0, 8.6 %     91.9, 89.1 %
+hops with guard noise (50 %)     47.8, 48.7 %   50.6, 48.7 %   51.2, 46.8 %   56.8, 51.2 %
+landings near the apply point    32.1, 31.1 %   28.9, 30.4 %   30.6, 31.8 %   28.1, 26.8 %
+(30.5 %)
+================================ ============== ============== ============== ==============
+
+Under Verilator the earlier form stalled nine spans in ten, so the coverage runs saw far more
+backpressure on the output and retune ports than the simulator's runs. The self-test fails there
+on that share, and on seed 1 also on the guard noise.
+
+Under Verilator on seed 2 the derotator check fails on one of its 2,000 random inputs, both with
+the present and the earlier testbench: when one output rail saturates, the other one is 9.0 to
+9.3 LSB from the formula, against a limit of 9. The simulator's draws on seeds 1 and 2 and
+Verilator's on seed 1 do not reach such an input. Whether the model or the check's limit is at
+fault has not been examined.
 
 Tests
 -----
@@ -691,8 +746,44 @@ times over, which is why they took two to three times as long as in the CI run. 
 the tests had three of the eight cores beside the coverage run, and the whole of ``make test``
 took 577 seconds.
 
-Quality results
+Scheduler waits
 ~~~~~~~~~~~~~~~
+
+The longest waits that the admission monitor measured (Bound probes) in one ``make test`` of
+the present testbench are given below for the lines that load the scheduler most. In the
+full-load lines every link finishes its data symbols within one round of the input and every
+sync window closes together, and top_acq_8db starts all 32 links hop-aligned for 63 hops, so
+their searches come due together. Every wait of every top-level run was within its bound. The
+longest wait of each line and the wait with the least margin both started with no same-event
+window of another link ahead of them, so their bound is the one for E = 0.
+
+========================= ========= ================= ============ ================= ============
+run                       build     FFT waits         longest FFT  searches          longest
+                                    measured          wait (bound)                   search wait
+                                                                                     (bound)
+========================= ========= ================= ============ ================= ============
+top_full_load             single    1,120             964 (1,064)  96                1,654 (2,404)
+top_full_load_erase       single    1,120             964 (1,064)  96                1,654 (2,404)
+top_acq_8db               single    28,000            186 (1,064)  2,016             1,654 (2,404)
+top_stall                 single    2,016             995 (1,064)  160               1,654 (2,404)
+top_random_1              single    3,459             827 (1,064)  267               2 (2,404)
+top_random_2              single    3,436             825 (1,064)  265               2 (2,404)
+top_random_3              single    3,387             943 (1,064)  261               2 (2,404)
+top_random_4              single    3,461             859 (1,064)  270               2 (2,404)
+top_full_load_div         diversity 560               933 (1,096)  48                698 (1,204)
+top_full_load_div_erase   diversity 560               933 (1,096)  48                698 (1,204)
+top_random_div_1          diversity 1,737             935 (1,096)  134               2 (1,204)
+top_random_div_2          diversity 1,706             999 (1,096)  132               2 (1,204)
+top_random_div_3          diversity 1,724             954 (1,096)  134               2 (1,204)
+top_random_div_4          diversity 1,705             894 (1,096)  132               2 (1,204)
+========================= ========= ================= ============ ================= ============
+
+The longest FFT wait of the single build, 995 cycles in top_stall, comes 69 cycles short of its
+bound, and that of the diversity build, 999 cycles in top_random_div_2, 97 cycles short. The
+longest search waits are those of the last four links in line when every search comes due at
+once, 1,654 cycles (69 % of the bound) and 698 cycles (58 %). The random lines' links do not
+come due together, so their searches wait only the monitor's 2 counted cycles. A lone link's
+FFT wait reads 3 cycles in every line.
 
 The quality tests were run with ``make test`` in the simulator, one line at a time. Every
 equalized symbol and every packet of these runs was identical to the model's.
@@ -968,8 +1059,75 @@ other lines that the testbench's timing change touches, top_smooth_cold, top_sta
 top_random_1 passed with S ranking and were not run again either. The rest were not run with the
 strong-lag search.
 
+Continuous integration
+----------------------
+
+CI (``bash .ci/run``) runs ``make lint``, ``make test``, ``make elab`` and ``make formal`` on a
+clean clone with an empty home folder, and ends with one line ``N passed, N failed`` in which a
+step that cannot run counts as a failure. The tests take every core of the machine, and lint,
+elaboration and the proofs run one after another beside them at a lower priority, so that they
+fill the slots the tests leave idle as the last runs finish. The script prints each step's wall
+time and when it started.
+
+``make coverage`` and ``make mutants`` are not part of CI. They run exactly as before, every test,
+line and mutant row included, and they are run by hand before a release is tagged and whenever a
+feature lands complete. A release is not tagged while either of them fails. They were taken out
+because a CI run has a limit of 120 minutes and may land on a machine with only two cores. In
+the release's CI run coverage held five cores for 3,340 s, up to 16,700 CPU seconds, which two
+cores could not finish within the limit even alone. The figures of their last runs are these:
+
+=================== ============================================ ============================
+make target         result                                       tree
+=================== ============================================ ============================
+``make coverage``   lines 93.9 % (2,995 of 3,189), branches      final RTL of release 1.1
+                    94.6 % (4,833 of 5,108), every cover point   (``rtl/`` as of commit
+                    of the plan hit, 3,340 s on five of eight    e8e07dc)
+                    cores
+``make mutants``    43 of 48 rows killed, 2 waived as            the same
+                    equivalent, 3 known survivors (M040, M050,
+                    M054), 945 s on three of eight cores
+=================== ============================================ ============================
+
+The new script has not been run whole yet. Its steps were timed one by one on the shared
+eight-core machine while other work kept it busy. ``make test JOBS=3`` ran its 158 runs in 2,964 s
+of wall time (155 passed, and 3 known failures were not counted), at a load average of 15 to 60
+(42 on average), so a run took about two to three times its CPU time. The CPU time of the simulator
+processes was sampled every 3 s for the 43 runs that started after the sampling did (2,208 s in
+all), and the other 117 runs, with the two runs of env_selftest, were run again under ``time``
+(2,355 s of user and system time, at a load average of 25 to 65). make test therefore takes about
+4,600 CPU seconds, or about 38 minutes of two cores. The runs are started longest first from
+scripts/run_times.txt, which scripts/run_times.py wrote from this run.
+
+==================================== ============ ============
+step or run                          wall time    CPU time
+==================================== ============ ============
+``make test JOBS=3``, 158 runs       2,964 s      about 4,600 s
+top_acq_8db                          578 s        180 s
+top_erase_tone_qam                   516 s        not sampled
+top_latency_erase                    412 s        not sampled
+top_latency_middle                   397 s        189 s
+top_latency_div                      385 s        138 s
+top_latency_upper                    369 s        137 s
+top_latency                          358 s        149 s
+top_erase_tone                       356 s        not sampled
+top_latency_div_upper                333 s        154 s
+the 78 unit runs together            135 s        not sampled
+``make lint``                        76 s         one core
+``make elab``                        4 s          one core
+``make formal JOBS=2``               92 s         170 s
+==================================== ============ ============
+
+Lint, elaboration and the proofs were timed at a load average of 13 to 18, and the proofs' CPU
+time is the sum of their own times. With about 4,850 CPU seconds in all, the script should end in
+about 40 minutes on two idle cores, against the 90 aimed at, and in 10 to 12 minutes on eight,
+against 15, since the longest run needs only 3 minutes of a core. Neither figure has been
+measured, and no line had to be made cheaper.
+
 Run time of CI
 --------------
+
+The figures of this section come from the CI script of release 1.1, which also ran coverage and
+the mutants.
 
 ``.ci/run`` runs the steps side by side on the machine's cores. On the release, with nothing
 else running on the eight cores, it took 2,386 s against the half hour aimed at, and the long pole
