@@ -12,6 +12,11 @@ class blx_acq_test extends blx_quality_test;
   localparam real FIRST_EVM_REPORT_DB = 1.0;
   localparam int FIRST_BANDS = 5;
 
+  // Three later symbols against the other later ones, which nothing in the receiver sets apart,
+  // show how far three symbols stray by chance in this channel
+  localparam int MIDDLE_FIRST = 8;
+  localparam int MIDDLE_LAST = 10;
+
   // Error and signal power of the equalized bins, first and later symbols of each hop
   real first_error [MAX_LINKS][int];
   real first_signal[MAX_LINKS][int];
@@ -20,6 +25,10 @@ class blx_acq_test extends blx_quality_test;
   int  first_count [MAX_LINKS][int];
   int  later_count [MAX_LINKS][int];
   real symbol_db   [MAX_LINKS][int][int];
+  real middle_error [MAX_LINKS][int];
+  real middle_signal[MAX_LINKS][int];
+  real rest_error   [MAX_LINKS][int];
+  real rest_signal  [MAX_LINKS][int];
 
   // CFO left by the search of each hop, by hop index
   real search_error[MAX_LINKS][int];
@@ -192,6 +201,10 @@ class blx_acq_test extends blx_quality_test;
     string worst_text;
     int band_hops[FIRST_BANDS];
     int band_over[FIRST_BANDS];
+    int band_under[FIRST_BANDS];
+    int band_middle_over[FIRST_BANDS];
+    real band_worst[FIRST_BANDS];
+    real band_middle_worst[FIRST_BANDS];
     real band_sum[FIRST_BANDS];
     hops = 0;
     hops_within = 0;
@@ -203,6 +216,10 @@ class blx_acq_test extends blx_quality_test;
     worst_text = "none";
     band_hops = '{default: 0};
     band_over = '{default: 0};
+    band_under = '{default: 0};
+    band_middle_over = '{default: 0};
+    band_worst = '{default: -100.0};
+    band_middle_worst = '{default: -100.0};
     band_sum = '{default: 0.0};
     foreach (cfg.run_links[i]) begin
       int link;
@@ -239,6 +256,13 @@ class blx_acq_test extends blx_quality_test;
           later_error[link][hop.index] += error;
           later_signal[link][hop.index] += signal;
           later_count[link][hop.index]++;
+          if (index >= MIDDLE_FIRST && index <= MIDDLE_LAST) begin
+            middle_error[link][hop.index] += error;
+            middle_signal[link][hop.index] += signal;
+          end else begin
+            rest_error[link][hop.index] += error;
+            rest_signal[link][hop.index] += signal;
+          end
         end
       end
 
@@ -274,6 +298,15 @@ class blx_acq_test extends blx_quality_test;
               later_count[link][index]
           );
         end
+        if (difference < -FIRST_EVM_REPORT_DB) band_under[band]++;
+        if (difference > band_worst[band]) band_worst[band] = difference;
+        if (middle_signal[link].exists(index) && rest_signal[link].exists(index)) begin
+          real middle;
+          middle = db(middle_error[link][index], middle_signal[link][index]) -
+              db(rest_error[link][index], rest_signal[link][index]);
+          if (middle > FIRST_EVM_REPORT_DB) band_middle_over[band]++;
+          if (middle > band_middle_worst[band]) band_middle_worst[band] = middle;
+        end
         if (difference > FIRST_EVM_REPORT_DB) begin
           over_one++;
           band_over[band]++;
@@ -293,10 +326,13 @@ class blx_acq_test extends blx_quality_test;
     mean = (hops > 0) ? difference_sum / real'(hops) : 0.0;
     percent = (hops > 0) ? 100.0 * real'(hops_within) / real'(hops) : 0.0;
     for (int band = 0; band < FIRST_BANDS; band++)
-      $display("[test] CFO left %s: %0d hops, mean difference %0.2f dB, %0d more than %0.1f dB worse",
-               band_name(band), band_hops[band],
-               (band_hops[band] > 0) ? band_sum[band] / real'(band_hops[band]) : 0.0,
-               band_over[band], FIRST_EVM_REPORT_DB);
+      $display(
+          "[test] CFO left %s: %0d hops, mean difference %0.2f dB, %0d more than %0.1f dB worse (up to %0.2f dB) and %0d more than %0.1f dB better, symbols %0d to %0d more than %0.1f dB worse than the other later ones in %0d (up to %0.2f dB)",
+          band_name(band), band_hops[band],
+          (band_hops[band] > 0) ? band_sum[band] / real'(band_hops[band]) : 0.0, band_over[band],
+          FIRST_EVM_REPORT_DB, band_worst[band], band_under[band], FIRST_EVM_REPORT_DB,
+          MIDDLE_FIRST, MIDDLE_LAST, FIRST_EVM_REPORT_DB, band_middle_over[band],
+          band_middle_worst[band]);
     $display(
         "[test] first data symbols of %0d acquired hops against their later ones: mean difference %0.2f dB (at most %0.1f), %0d within %0.1f dB (%0.2f%%, at least %0.0f%%), largest %0.2f dB (%s)",
         hops, mean, FIRST_EVM_MEAN_MAX_DB, hops_within, FIRST_EVM_HOP_MAX_DB, percent,
