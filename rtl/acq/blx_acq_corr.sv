@@ -1,17 +1,19 @@
-// Sync-body correlator of one antenna: two 16-tap matched filters and the sample power.
-// Both halves of the quantized reference run as transposed FIRs on the same sample stream, so
-// the first-half output is delayed by 16 samples to line up with the second half of the same lag.
-// Every output lags its input sample by exactly four valid cycles, and the stream must be
-// contiguous within a search for the delay line to hold the right samples. The correlations leave
-// in COPIES identical registers, so that each group of products downstream has its own.
+// Sync-body correlator of one antenna: one 13-tap matched filter and the sample power.
+// The two halves of the sync body are the same 16-sample sequence, so one transposed FIR against
+// the first 13 reference samples serves both. Its output is the second-half correlation of a lag,
+// and the same output 16 samples earlier is the first-half one. Every output lags its input sample
+// by exactly four valid cycles, and the stream must be contiguous within a search for the delay
+// line to hold the right samples. The correlations leave in COPIES identical registers, so that
+// each group of products downstream has its own.
 module blx_acq_corr
   import blx_pkg::*;
   import blx_sync_table_pkg::*;
 #(
-    parameter int PROD_W  = 16,
-    parameter int ACC_W   = 20,
-    parameter int POWER_W = 24,
-    parameter int COPIES  = 1
+    parameter int CORR_LEN = 13,
+    parameter int PROD_W   = 16,
+    parameter int ACC_W    = 18,
+    parameter int POWER_W  = 24,
+    parameter int COPIES   = 1
 ) (
     input  logic                          clk,
     input  logic                          rst_n,
@@ -59,27 +61,21 @@ module blx_acq_corr
   end
 
   // Tap products and sample power
-  logic signed [PROD_W-1:0] first_re_s1[HALF_LEN];
-  logic signed [PROD_W-1:0] first_im_s1[HALF_LEN];
-  logic signed [PROD_W-1:0] second_re_s1[HALF_LEN];
-  logic signed [PROD_W-1:0] second_im_s1[HALF_LEN];
+  logic signed [PROD_W-1:0] tap_re_s1[CORR_LEN];
+  logic signed [PROD_W-1:0] tap_im_s1[CORR_LEN];
   logic [SQUARE_W-1:0] square_re_s1;
   logic [SQUARE_W-1:0] square_im_s1;
 
-  for (genvar m = 0; m < HALF_LEN; m++) begin : g_tap
-    // Register m of a transposed FIR holds tap 15 - m
-    localparam int FIRST_RE = SYNC_REF_RE[HALF_LEN-1-m];
-    localparam int FIRST_IM = SYNC_REF_IM[HALF_LEN-1-m];
-    localparam int SECOND_RE = SYNC_REF_RE[FFT_LEN-1-m];
-    localparam int SECOND_IM = SYNC_REF_IM[FFT_LEN-1-m];
+  for (genvar m = 0; m < CORR_LEN; m++) begin : g_tap
+    // Register m of a transposed FIR holds tap CORR_LEN - 1 - m
+    localparam int TAP_RE = SYNC_REF_RE[CORR_LEN-1-m];
+    localparam int TAP_IM = SYNC_REF_IM[CORR_LEN-1-m];
 
     // Multiply by the conjugate of the reference
     always_ff @(posedge clk) begin
       if (valid_s0) begin
-        first_re_s1[m]  <= PROD_W'(sample_re_s0 * FIRST_RE + sample_im_s0 * FIRST_IM);
-        first_im_s1[m]  <= PROD_W'(sample_im_s0 * FIRST_RE - sample_re_s0 * FIRST_IM);
-        second_re_s1[m] <= PROD_W'(sample_re_s0 * SECOND_RE + sample_im_s0 * SECOND_IM);
-        second_im_s1[m] <= PROD_W'(sample_im_s0 * SECOND_RE - sample_re_s0 * SECOND_IM);
+        tap_re_s1[m] <= PROD_W'(sample_re_s0 * TAP_RE + sample_im_s0 * TAP_IM);
+        tap_im_s1[m] <= PROD_W'(sample_im_s0 * TAP_RE - sample_re_s0 * TAP_IM);
       end
     end
   end
@@ -91,30 +87,24 @@ module blx_acq_corr
     end
   end
 
-  // Transposed accumulator chains
-  logic signed [ACC_W-1:0] first_re_acc[HALF_LEN];
-  logic signed [ACC_W-1:0] first_im_acc[HALF_LEN];
-  logic signed [ACC_W-1:0] second_re_acc[HALF_LEN];
-  logic signed [ACC_W-1:0] second_im_acc[HALF_LEN];
+  // Transposed accumulator chain
+  logic signed [ACC_W-1:0] tap_re_acc[CORR_LEN];
+  logic signed [ACC_W-1:0] tap_im_acc[CORR_LEN];
   logic [POWER_W-1:0] power_s2;
 
-  for (genvar m = 0; m < HALF_LEN; m++) begin : g_acc
-    if (m == HALF_LEN - 1) begin : g_last
+  for (genvar m = 0; m < CORR_LEN; m++) begin : g_acc
+    if (m == CORR_LEN - 1) begin : g_last
       always_ff @(posedge clk) begin
         if (valid_s1) begin
-          first_re_acc[m]  <= ACC_W'(first_re_s1[m]);
-          first_im_acc[m]  <= ACC_W'(first_im_s1[m]);
-          second_re_acc[m] <= ACC_W'(second_re_s1[m]);
-          second_im_acc[m] <= ACC_W'(second_im_s1[m]);
+          tap_re_acc[m] <= ACC_W'(tap_re_s1[m]);
+          tap_im_acc[m] <= ACC_W'(tap_im_s1[m]);
         end
       end
     end else begin : g_mid
       always_ff @(posedge clk) begin
         if (valid_s1) begin
-          first_re_acc[m]  <= first_re_acc[m+1] + ACC_W'(first_re_s1[m]);
-          first_im_acc[m]  <= first_im_acc[m+1] + ACC_W'(first_im_s1[m]);
-          second_re_acc[m] <= second_re_acc[m+1] + ACC_W'(second_re_s1[m]);
-          second_im_acc[m] <= second_im_acc[m+1] + ACC_W'(second_im_s1[m]);
+          tap_re_acc[m] <= tap_re_acc[m+1] + ACC_W'(tap_re_s1[m]);
+          tap_im_acc[m] <= tap_im_acc[m+1] + ACC_W'(tap_im_s1[m]);
         end
       end
     end
@@ -132,8 +122,8 @@ module blx_acq_corr
 
   always_ff @(posedge clk) begin
     if (valid_s2) begin
-      delay_re[0] <= first_re_acc[0];
-      delay_im[0] <= first_im_acc[0];
+      delay_re[0] <= tap_re_acc[0];
+      delay_im[0] <= tap_im_acc[0];
       for (int i = 1; i < HALF_LEN; i++) begin
         delay_re[i] <= delay_re[i-1];
         delay_im[i] <= delay_im[i-1];
@@ -153,8 +143,8 @@ module blx_acq_corr
       for (int copy = 0; copy < COPIES; copy++) begin
         c1_re_s3[copy] <= delay_re[HALF_LEN-1];
         c1_im_s3[copy] <= delay_im[HALF_LEN-1];
-        c2_re_s3[copy] <= second_re_acc[0];
-        c2_im_s3[copy] <= second_im_acc[0];
+        c2_re_s3[copy] <= tap_re_acc[0];
+        c2_im_s3[copy] <= tap_im_acc[0];
       end
       power_s3 <= power_s2;
     end

@@ -1,8 +1,9 @@
 // One sync search engine of the acquisition pool.
 // It reads the link's 64-sample sync window from each antenna tile once per CFO hypothesis, applies
 // the stream gain and derotates by the carried CFO plus the hypothesis. The metric block
-// correlates against the two reference halves at the 33 lags and sums them over four-lag windows,
-// and the peak block tests the strongest window over all hypotheses and measures its residual CFO.
+// correlates both halves of the sync body against one reference at the 33 lags and sums them over
+// four-lag windows, and the peak block tests the strongest window over all hypotheses and measures
+// its residual CFO.
 module blx_acq_engine
   import blx_pkg::*;
   import blx_sync_table_pkg::*;
@@ -26,9 +27,26 @@ module blx_acq_engine
     output blx_search_result_t                              engine_pool_result
 );
 
-  localparam int ACC_W = 20;
+  // The correlation leaves out the last three samples of each half, so that the second half of
+  // a path up to three samples late stays clear of the prefix of data symbol 0.
+  localparam int CORR_LEN = FFT_LEN / 2 - (ACQ_WINDOW_LAGS - 1);
+
+  // Largest correlation magnitude, from a full-scale sample against every tap
+  function automatic int corr_bound();
+    int taps;
+    taps = 0;
+    for (int n = 0; n < CORR_LEN; n++) begin
+      taps += (SYNC_REF_RE[n] < 0) ? -SYNC_REF_RE[n] : SYNC_REF_RE[n];
+      taps += (SYNC_REF_IM[n] < 0) ? -SYNC_REF_IM[n] : SYNC_REF_IM[n];
+    end
+    return taps << (SAMPLE_W - 1);
+  endfunction
+
   localparam int POWER_W = 24;
   localparam int CORR_SHIFT = 4;
+  // The margin of one truncation step keeps -2^(TRUNC_W - 1) out of the truncated correlation,
+  // which lets each square drop its top bit.
+  localparam int ACC_W = $clog2(corr_bound() + (1 << CORR_SHIFT)) + 1;
   localparam int TRUNC_W = ACC_W - CORR_SHIFT;
   localparam int SQUARE_W = 2 * TRUNC_W - 2;
   localparam int METRIC_FULL_W = SQUARE_W + 3;
@@ -36,10 +54,10 @@ module blx_acq_engine
   localparam int WINDOW_W = METRIC_FULL_W + 2;
   localparam int ENERGY_W = POWER_W + 7;
   localparam int THRESHOLD_W = 8;
-  localparam int METRIC_SHIFT = WINDOW_W - METRIC_W;
+  localparam int METRIC_SHIFT = 19;
   localparam int ANGLE_W = 16;
   localparam int RESIDUAL_PRODUCT_W = ANGLE_W + SYNC_CFO_SCALE_W;
-  // Rounding half step less the reference's own angle, which would read every CFO 190 Hz low
+  // Rounding half step less the reference's own angle
   localparam logic signed [RESIDUAL_PRODUCT_W-1:0] RESIDUAL_OFFSET =
       (1 <<< (SYNC_CFO_SCALE_SHIFT - 1)) - SYNC_ANGLE_BIAS * SYNC_CFO_SCALE;
   localparam int SCALE_PRODUCT_W = CFO_W + FREQ_SCALE_W + 1;
@@ -301,6 +319,7 @@ module blx_acq_engine
       .NUM_ANTENNAS (NUM_ANTENNAS),
       .PASS_W       (PASS_W),
       .INDEX_W      (INDEX_W),
+      .CORR_LEN     (CORR_LEN),
       .ACC_W        (ACC_W),
       .POWER_W      (POWER_W),
       .CORR_SHIFT   (CORR_SHIFT),

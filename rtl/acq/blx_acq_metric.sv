@@ -1,6 +1,7 @@
 // Correlators and strong-lag window metric of one sync search engine.
 // Each antenna's derotated samples run through its own correlator, and every lag from -16 to +16
-// of every pass gives one metric and one cross term per cycle, summed over the antennas. A sliding
+// of every pass gives one metric and one cross term per cycle, summed over the antennas. The lags
+// leave from window sample 28 to 60, and the last three samples of a pass only add to the energy. A sliding
 // sum over four lags gives one window per cycle, and the lags that hold a quarter of it or more
 // give the window's metric S, its cross term and its timing, one past the first of them. The
 // four-lag metric M travels alongside for the peak of a cold search.
@@ -10,12 +11,13 @@ module blx_acq_metric
     parameter int NUM_ANTENNAS  = 1,
     parameter int PASS_W        = 2,
     parameter int INDEX_W       = 6,
-    parameter int ACC_W         = 20,
+    parameter int CORR_LEN      = 13,
+    parameter int ACC_W         = 18,
     parameter int POWER_W       = 24,
     parameter int CORR_SHIFT    = 4,
-    parameter int METRIC_FULL_W = 33,
-    parameter int CROSS_W       = 33,
-    parameter int WINDOW_W      = 35,
+    parameter int METRIC_FULL_W = 29,
+    parameter int CROSS_W       = 29,
+    parameter int WINDOW_W      = 31,
     parameter int ENERGY_W      = 31
 ) (
     input  logic                                                 clk,
@@ -41,7 +43,9 @@ module blx_acq_metric
   localparam int TRUNC_W = ACC_W - CORR_SHIFT;
   localparam int SQUARE_W = 2 * TRUNC_W - 2;
   localparam int LAST_INDEX = SYNC_WIN_LEN - 1;
-  localparam int FIRST_LAG_INDEX = FFT_LEN - 1;
+  // Window samples that complete the second-half correlations of lags -16 and +16
+  localparam int FIRST_LAG_INDEX = FFT_LEN - MAX_OFFSET + CORR_LEN - 1;
+  localparam int LAST_LAG_INDEX = FIRST_LAG_INDEX + 2 * MAX_OFFSET;
   localparam int PAIR_W = METRIC_FULL_W + 1;
   localparam int PAIR_CROSS_W = CROSS_W + 1;
   localparam int WINDOW_LAGS = ACQ_WINDOW_LAGS;
@@ -76,10 +80,11 @@ module blx_acq_metric
   for (genvar a = 0; a < MAX_ANTENNAS; a++) begin : g_antenna
     if (a < NUM_ANTENNAS) begin : g_used
       blx_acq_corr #(
-          .PROD_W (PROD_W),
-          .ACC_W  (ACC_W),
-          .POWER_W(POWER_W),
-          .COPIES (CORR_COPIES)
+          .CORR_LEN(CORR_LEN),
+          .PROD_W  (PROD_W),
+          .ACC_W   (ACC_W),
+          .POWER_W (POWER_W),
+          .COPIES  (CORR_COPIES)
       ) u_corr (
           .clk      (clk),
           .rst_n    (rst_n),
@@ -144,7 +149,8 @@ module blx_acq_metric
   logic signed [TRUNC_W+CORR_LOW_W:0] cross_low_p1[MAX_ANTENNAS][4];
   logic lag_in_range;
 
-  assign lag_in_range = corr_valid[0] && corr_index >= INDEX_W'(FIRST_LAG_INDEX);
+  assign lag_in_range = corr_valid[0] && corr_index >= INDEX_W'(FIRST_LAG_INDEX) &&
+      corr_index <= INDEX_W'(LAST_LAG_INDEX);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -158,7 +164,7 @@ module blx_acq_metric
     if (lag_in_range) begin
       lag_index_p1 <= corr_index;
       lag_pass_p1  <= corr_pass;
-      lag_last_p1  <= corr_pass == in_last_pass && corr_index == INDEX_W'(LAST_INDEX);
+      lag_last_p1  <= corr_pass == in_last_pass && corr_index == INDEX_W'(LAST_LAG_INDEX);
     end
   end
 
@@ -301,7 +307,7 @@ module blx_acq_metric
     if (!rst_n) begin
       flush <= '0;
     end else begin
-      flush <= {flush[0], lag_valid_p3 && lag_index_p3 == INDEX_W'(LAST_INDEX)};
+      flush <= {flush[0], lag_valid_p3 && lag_index_p3 == INDEX_W'(LAST_LAG_INDEX)};
     end
   end
 

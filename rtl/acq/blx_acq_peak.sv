@@ -10,8 +10,8 @@ module blx_acq_peak
 #(
     parameter int PASS_W      = 2,
     parameter int INDEX_W     = 6,
-    parameter int WINDOW_W    = 35,
-    parameter int LAG_W       = 33,
+    parameter int WINDOW_W    = 31,
+    parameter int LAG_W       = 29,
     parameter int ENERGY_W    = 31,
     parameter int THRESHOLD_W = 8,
     parameter int ANGLE_W     = 16
@@ -53,6 +53,9 @@ module blx_acq_peak
   localparam int THR_PARTIAL_W = ENERGY_LOW_W + THRESHOLD_W - THRESHOLD_LOW_W;
   localparam int REF_ENERGY_W = $clog2(SYNC_REF_ENERGY + 1);
   localparam int THR_HIGH_W = THR_PRODUCT_W - THR_SHIFT;
+  // Limits and the sums compared with them, wide enough for the pair limit and for P
+  localparam int LIMIT_W = (THR_HIGH_W + REF_ENERGY_W + 1 > WINDOW_W) ?
+      THR_HIGH_W + REF_ENERGY_W + 1 : WINDOW_W;
   // Three quarters of a half turn, in CORDIC angle units
   localparam logic signed [ANGLE_W-1:0] COLD_ANGLE_LIMIT = 16'sd24576;
 
@@ -169,12 +172,12 @@ module blx_acq_peak
   end
 
   // Final stages 3 and 4: reference energy. The product is split at the threshold shift, so
-  // (P * 572) >> 18 = P_high * 572 + ((P_low * 572) >> 18) holds exactly with narrow terms.
+  // (P * R) >> 18 = P_high * R + ((P_low * R) >> 18) holds exactly with narrow terms.
   logic final_valid_f3;
   logic final_valid_f4;
   logic [THR_HIGH_W+REF_ENERGY_W-1:0] thr_ref_high_f3;
   logic [THR_SHIFT+REF_ENERGY_W-1:0] thr_ref_low_f3;
-  logic [WINDOW_W-1:0] thr_limit_f4;
+  logic [LIMIT_W-1:0] thr_limit_f4;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -195,13 +198,13 @@ module blx_acq_peak
 
   always_ff @(posedge clk) begin
     if (final_valid_f3) begin
-      thr_limit_f4 <= WINDOW_W'(thr_ref_high_f3) + WINDOW_W'(thr_ref_low_f3 >> THR_SHIFT);
+      thr_limit_f4 <= LIMIT_W'(thr_ref_high_f3) + LIMIT_W'(thr_ref_low_f3 >> THR_SHIFT);
     end
   end
 
   // Final stage 5: pair limit of 19/16, and the lags over the lag limit
   logic final_valid_f5;
-  logic [WINDOW_W-1:0] pair_limit_f5;
+  logic [LIMIT_W-1:0] pair_limit_f5;
   logic [ACQ_WINDOW_LAGS-1:0] lag_over_f5;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -216,7 +219,7 @@ module blx_acq_peak
     if (final_valid_f4) begin
       pair_limit_f5 <= thr_limit_f4 + (thr_limit_f4 >> 3) + (thr_limit_f4 >> 4);
       for (int k = 0; k < ACQ_WINDOW_LAGS; k++) begin
-        lag_over_f5[k] <= WINDOW_W'(best_lag_metric[k]) > thr_limit_f4;
+        lag_over_f5[k] <= LIMIT_W'(best_lag_metric[k]) > thr_limit_f4;
       end
     end
   end
@@ -224,7 +227,7 @@ module blx_acq_peak
   // Final stage 6: strong lags that reach half the pair limit
   logic final_valid_f6;
   logic lag_pass_f6;
-  logic [WINDOW_W-1:0] pair_limit_f6;
+  logic [LIMIT_W-1:0] pair_limit_f6;
   logic [ACQ_WINDOW_LAGS-1:0][LAG_W-1:0] counted_metric_f6;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -240,7 +243,7 @@ module blx_acq_peak
       lag_pass_f6   <= |lag_over_f5;
       pair_limit_f6 <= pair_limit_f5;
       for (int k = 0; k < ACQ_WINDOW_LAGS; k++) begin
-        counted_metric_f6[k] <= ((WINDOW_W'(best_lag_metric[k]) << 1) >= pair_limit_f5) ?
+        counted_metric_f6[k] <= ((LIMIT_W'(best_lag_metric[k]) << 1) >= pair_limit_f5) ?
             best_lag_metric[k] : '0;
       end
     end
@@ -249,7 +252,7 @@ module blx_acq_peak
   // Final stage 7: counted lags in pairs
   logic final_valid_f7;
   logic lag_pass_f7;
-  logic [WINDOW_W-1:0] pair_limit_f7;
+  logic [LIMIT_W-1:0] pair_limit_f7;
   logic [PAIR_W-1:0] counted_pair_f7[ACQ_WINDOW_LAGS/2];
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -273,8 +276,8 @@ module blx_acq_peak
   // Final stage 8: pair metric P
   logic final_valid_f8;
   logic lag_pass_f8;
-  logic [WINDOW_W-1:0] pair_limit_f8;
-  logic [WINDOW_W-1:0] pair_metric_f8;
+  logic [LIMIT_W-1:0] pair_limit_f8;
+  logic [LIMIT_W-1:0] pair_metric_f8;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -288,7 +291,7 @@ module blx_acq_peak
     if (final_valid_f7) begin
       lag_pass_f8    <= lag_pass_f7;
       pair_limit_f8  <= pair_limit_f7;
-      pair_metric_f8 <= WINDOW_W'(counted_pair_f7[0]) + WINDOW_W'(counted_pair_f7[1]);
+      pair_metric_f8 <= LIMIT_W'(counted_pair_f7[0]) + LIMIT_W'(counted_pair_f7[1]);
     end
   end
 
@@ -342,8 +345,7 @@ module blx_acq_peak
     end
   end
 
-  // The halves' correlation centroids are D = 13.98 samples apart, not 16, so the angle is
-  // scaled by 2^8 / D to give the phase step per sample.
+  // Angle over the 16 samples between the halves to a phase step per sample
   always_ff @(posedge clk) begin
     if (angle_valid) begin
       scale_hit <= hit;
