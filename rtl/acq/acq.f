@@ -7,4 +7,5 @@ blx_acq_engine.sv
 blx_acq_pool.sv
 blx_acq_checker.sv
 blx_acq_metric_checker.sv
+blx_acq_corr_checker.sv
 blx_acq_bind.sv

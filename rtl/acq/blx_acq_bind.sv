@@ -8,4 +8,9 @@ bind blx_acq_metric blx_acq_metric_checker #(
     .INDEX_W(INDEX_W),
     .WINDOW_W(WINDOW_W)
 ) u_checker (.*);
+
+bind blx_acq_corr blx_acq_corr_checker #(
+    .ACC_W (ACC_W),
+    .COPIES(COPIES)
+) u_checker (.*);
 `endif
