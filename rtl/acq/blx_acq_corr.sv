@@ -11,7 +11,7 @@ module blx_acq_corr
 #(
     parameter int CORR_LEN = 13,
     parameter int PROD_W   = 16,
-    parameter int ACC_W    = 18,
+    parameter int ACC_W    = 19,
     parameter int POWER_W  = 24,
     parameter int COPIES   = 1
 ) (
@@ -27,7 +27,7 @@ module blx_acq_corr
     output logic [POWER_W-1:0]            out_power
 );
 
-  localparam int HALF_LEN = FFT_LEN / 2;
+  localparam int HALF_LEN = SYNC_HALF_DELAY;
   localparam int SQUARE_W = 2 * SAMPLE_W - 1;
 
   logic valid_s0;

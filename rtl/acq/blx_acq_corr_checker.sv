@@ -3,7 +3,7 @@
 module blx_acq_corr_checker
   import blx_pkg::*;
 #(
-    parameter int ACC_W  = 18,
+    parameter int ACC_W  = 19,
     parameter int COPIES = 1
 ) (
     input logic                         clk,

@@ -29,7 +29,7 @@ module blx_acq_engine
 
   // The correlation leaves out the last three samples of each half, so that the second half of
   // a path up to three samples late stays clear of the prefix of data symbol 0.
-  localparam int CORR_LEN = FFT_LEN / 2 - (ACQ_WINDOW_LAGS - 1);
+  localparam int CORR_LEN = SYNC_CORR_LEN;
 
   // Largest correlation magnitude, from a full-scale sample against every tap
   function automatic int corr_bound();

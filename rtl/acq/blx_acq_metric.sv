@@ -1,7 +1,8 @@
 // Correlators and strong-lag window metric of one sync search engine.
 // Each antenna's derotated samples run through its own correlator, and every lag from -16 to +16
-// of every pass gives one metric and one cross term per cycle, summed over the antennas. The lags
-// leave from window sample 28 to 60, and the last three samples of a pass only add to the energy. A sliding
+// of every pass gives one metric, twice the weaker of its two halves' powers, and one cross term
+// per cycle, both summed over the antennas. The lags leave from window sample 28 to 60, and the
+// last three samples of a pass only add to the energy. A sliding
 // sum over four lags gives one window per cycle, and the lags that hold a quarter of it or more
 // give the window's metric S, its cross term and its timing, one past the first of them. The
 // four-lag metric M travels alongside for the peak of a cold search.
@@ -12,12 +13,12 @@ module blx_acq_metric
     parameter int PASS_W        = 2,
     parameter int INDEX_W       = 6,
     parameter int CORR_LEN      = 13,
-    parameter int ACC_W         = 18,
+    parameter int ACC_W         = 19,
     parameter int POWER_W       = 24,
     parameter int CORR_SHIFT    = 4,
-    parameter int METRIC_FULL_W = 29,
-    parameter int CROSS_W       = 29,
-    parameter int WINDOW_W      = 31,
+    parameter int METRIC_FULL_W = 31,
+    parameter int CROSS_W       = 31,
+    parameter int WINDOW_W      = 33,
     parameter int ENERGY_W      = 31
 ) (
     input  logic                                                 clk,
@@ -57,9 +58,13 @@ module blx_acq_metric
   localparam int FLUSH_TIMING = 2 * MAX_OFFSET - 1;
   localparam int CORR_LOW_W = TRUNC_W / 2;
   localparam int CORR_HIGH_W = TRUNC_W - CORR_LOW_W;
-  // The lag metric sums the squares' low and high bits apart, and joins them with the antenna sum
+  // Each half's power sums the squares' low and high bits apart, and joins them with the antenna
+  // sum
   localparam int METRIC_LOW_W = SQUARE_W / 2;
   localparam int METRIC_HIGH_W = SQUARE_W - METRIC_LOW_W;
+  localparam int HALF_LOW_W = METRIC_LOW_W + 1;
+  localparam int HALF_HIGH_W = METRIC_HIGH_W + 1;
+  localparam int HALF_POWER_W = METRIC_FULL_W - 1;
   // The correlator registers its outputs once for the squares and once for each cross component
   localparam int CORR_COPIES = 3;
   localparam int COPY_SQUARE = 0;
@@ -212,13 +217,15 @@ module blx_acq_metric
     end
   end
 
-  // Stage 2: per-antenna sums
+  // Stage 2: per-antenna sums, the powers of the two halves apart
   logic lag_valid_p2;
   logic lag_last_p2;
   logic [INDEX_W-1:0] lag_index_p2;
   logic [PASS_W-1:0] lag_pass_p2;
-  logic [METRIC_LOW_W+1:0] metric_low_p2[MAX_ANTENNAS];
-  logic [METRIC_HIGH_W+1:0] metric_high_p2[MAX_ANTENNAS];
+  logic [HALF_LOW_W-1:0] first_low_p2[MAX_ANTENNAS];
+  logic [HALF_HIGH_W-1:0] first_high_p2[MAX_ANTENNAS];
+  logic [HALF_LOW_W-1:0] second_low_p2[MAX_ANTENNAS];
+  logic [HALF_HIGH_W-1:0] second_high_p2[MAX_ANTENNAS];
   logic signed [CROSS_W-2:0] cross_re_p2[MAX_ANTENNAS];
   logic signed [CROSS_W-2:0] cross_im_p2[MAX_ANTENNAS];
 
@@ -236,14 +243,14 @@ module blx_acq_metric
       lag_pass_p2  <= lag_pass_p1;
       lag_last_p2  <= lag_last_p1;
       for (int a = 0; a < MAX_ANTENNAS; a++) begin
-        metric_low_p2[a] <= (METRIC_LOW_W + 2)'(square_p1[a][0][METRIC_LOW_W-1:0]) +
-            (METRIC_LOW_W + 2)'(square_p1[a][1][METRIC_LOW_W-1:0]) +
-            (METRIC_LOW_W + 2)'(square_p1[a][2][METRIC_LOW_W-1:0]) +
-            (METRIC_LOW_W + 2)'(square_p1[a][3][METRIC_LOW_W-1:0]);
-        metric_high_p2[a] <= (METRIC_HIGH_W + 2)'(square_p1[a][0][SQUARE_W-1:METRIC_LOW_W]) +
-            (METRIC_HIGH_W + 2)'(square_p1[a][1][SQUARE_W-1:METRIC_LOW_W]) +
-            (METRIC_HIGH_W + 2)'(square_p1[a][2][SQUARE_W-1:METRIC_LOW_W]) +
-            (METRIC_HIGH_W + 2)'(square_p1[a][3][SQUARE_W-1:METRIC_LOW_W]);
+        first_low_p2[a] <= HALF_LOW_W'(square_p1[a][0][METRIC_LOW_W-1:0]) +
+            HALF_LOW_W'(square_p1[a][1][METRIC_LOW_W-1:0]);
+        first_high_p2[a] <= HALF_HIGH_W'(square_p1[a][0][SQUARE_W-1:METRIC_LOW_W]) +
+            HALF_HIGH_W'(square_p1[a][1][SQUARE_W-1:METRIC_LOW_W]);
+        second_low_p2[a] <= HALF_LOW_W'(square_p1[a][2][METRIC_LOW_W-1:0]) +
+            HALF_LOW_W'(square_p1[a][3][METRIC_LOW_W-1:0]);
+        second_high_p2[a] <= HALF_HIGH_W'(square_p1[a][2][SQUARE_W-1:METRIC_LOW_W]) +
+            HALF_HIGH_W'(square_p1[a][3][SQUARE_W-1:METRIC_LOW_W]);
         cross_re_p2[a] <= ((CROSS_W - 1)'(cross_high_p1[a][0]) <<< CORR_LOW_W) +
             (CROSS_W - 1)'(cross_low_p1[a][0]) + ((CROSS_W - 1)'(cross_high_p1[a][1]) <<< CORR_LOW_W) +
             (CROSS_W - 1)'(cross_low_p1[a][1]);
@@ -254,14 +261,13 @@ module blx_acq_metric
     end
   end
 
-  // Stage 3: sum over antennas. The sums are cleared after the last lag of a pass, so that the
-  // zero lags that follow need no gating in front of the window adders.
+  // Stage 3: sum over antennas, P1 and P2
   logic lag_valid_p3;
-  logic lag_start_p3;
   logic lag_last_p3;
   logic [INDEX_W-1:0] lag_index_p3;
   logic [PASS_W-1:0] lag_pass_p3;
-  logic [METRIC_FULL_W-1:0] metric_p3;
+  logic [HALF_POWER_W-1:0] first_power_p3;
+  logic [HALF_POWER_W-1:0] second_power_p3;
   logic signed [CROSS_W-1:0] cross_re_p3;
   logic signed [CROSS_W-1:0] cross_im_p3;
 
@@ -276,24 +282,63 @@ module blx_acq_metric
   always_ff @(posedge clk) begin
     if (lag_valid_p2) begin
       lag_index_p3 <= lag_index_p2;
-      lag_pass_p3  <= lag_pass_p2;
-      lag_start_p3 <= lag_index_p2 == INDEX_W'(FIRST_LAG_INDEX);
-      lag_last_p3  <= lag_last_p2;
+      lag_pass_p3 <= lag_pass_p2;
+      lag_last_p3 <= lag_last_p2;
+      first_power_p3 <= (HALF_POWER_W'(first_high_p2[0]) << METRIC_LOW_W) +
+          HALF_POWER_W'(first_low_p2[0]) +
+          (HALF_POWER_W'(first_high_p2[MAX_ANTENNAS-1]) << METRIC_LOW_W) +
+          HALF_POWER_W'(first_low_p2[MAX_ANTENNAS-1]);
+      second_power_p3 <= (HALF_POWER_W'(second_high_p2[0]) << METRIC_LOW_W) +
+          HALF_POWER_W'(second_low_p2[0]) +
+          (HALF_POWER_W'(second_high_p2[MAX_ANTENNAS-1]) << METRIC_LOW_W) +
+          HALF_POWER_W'(second_low_p2[MAX_ANTENNAS-1]);
+      cross_re_p3 <= CROSS_W'(cross_re_p2[0]) + CROSS_W'(cross_re_p2[MAX_ANTENNAS-1]);
+      cross_im_p3 <= CROSS_W'(cross_im_p2[0]) + CROSS_W'(cross_im_p2[MAX_ANTENNAS-1]);
+    end
+  end
+
+  // Stage 4: lag metric, twice the weaker half. At a sidelobe 16 lags from a path only one half
+  // correlates, so the weaker half keeps it low. The metric and cross term are cleared after the
+  // last lag of a pass, so that the zero lags that follow need no gating in front of the window
+  // adders.
+  logic lag_valid_p4;
+  logic lag_start_p4;
+  logic lag_last_p4;
+  logic [INDEX_W-1:0] lag_index_p4;
+  logic [PASS_W-1:0] lag_pass_p4;
+  logic [METRIC_FULL_W-1:0] metric_p4;
+  logic signed [CROSS_W-1:0] cross_re_p4;
+  logic signed [CROSS_W-1:0] cross_im_p4;
+  logic [HALF_POWER_W-1:0] weaker_power;
+
+  assign weaker_power = (second_power_p3 < first_power_p3) ? second_power_p3 : first_power_p3;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lag_valid_p4 <= 1'b0;
+    end else begin
+      lag_valid_p4 <= lag_valid_p3;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (lag_valid_p2) begin
-      metric_p3 <= (METRIC_FULL_W'(metric_high_p2[0]) << METRIC_LOW_W) +
-          METRIC_FULL_W'(metric_low_p2[0]) +
-          (METRIC_FULL_W'(metric_high_p2[MAX_ANTENNAS-1]) << METRIC_LOW_W) +
-          METRIC_FULL_W'(metric_low_p2[MAX_ANTENNAS-1]);
-      cross_re_p3 <= CROSS_W'(cross_re_p2[0]) + CROSS_W'(cross_re_p2[MAX_ANTENNAS-1]);
-      cross_im_p3 <= CROSS_W'(cross_im_p2[0]) + CROSS_W'(cross_im_p2[MAX_ANTENNAS-1]);
-    end else if (lag_valid_p3) begin
-      metric_p3   <= '0;
-      cross_re_p3 <= '0;
-      cross_im_p3 <= '0;
+    if (lag_valid_p3) begin
+      lag_index_p4 <= lag_index_p3;
+      lag_pass_p4  <= lag_pass_p3;
+      lag_start_p4 <= lag_index_p3 == INDEX_W'(FIRST_LAG_INDEX);
+      lag_last_p4  <= lag_last_p3;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (lag_valid_p3) begin
+      metric_p4   <= {weaker_power, 1'b0};
+      cross_re_p4 <= cross_re_p3;
+      cross_im_p4 <= cross_im_p3;
+    end else if (lag_valid_p4) begin
+      metric_p4   <= '0;
+      cross_re_p4 <= '0;
+      cross_im_p4 <= '0;
     end
   end
 
@@ -307,177 +352,120 @@ module blx_acq_metric
     if (!rst_n) begin
       flush <= '0;
     end else begin
-      flush <= {flush[0], lag_valid_p3 && lag_index_p3 == INDEX_W'(LAST_LAG_INDEX)};
+      flush <= {flush[0], lag_valid_p4 && lag_index_p4 == INDEX_W'(LAST_LAG_INDEX)};
     end
   end
 
   always_ff @(posedge clk) begin
-    flush_last <= {flush_last[0], lag_last_p3};
+    flush_last <= {flush_last[0], lag_last_p4};
   end
 
-  assign entry_valid = lag_valid_p3 || (|flush);
-  // The last lag of a pass leaves lag_start_p3 low through the zero lags
-  assign pass_start  = lag_start_p3;
+  assign entry_valid = lag_valid_p4 || (|flush);
+  // The last lag of a pass leaves lag_start_p4 low through the zero lags
+  assign pass_start  = lag_start_p4;
 
-  // Stage 4: the last four lags and the pair sum m(L) + m(L - 1). A pass starts from zero lags.
+  // Stage 5: the last four lags and the pair sum m(L) + m(L - 1). A pass starts from zero lags.
   // The pair adder takes the newest lag ungated, which stays exact because a pass ends on the zero
   // lags and the newest lag is cleared while the engine is idle. A gate there missed timing.
-  logic window_valid_p4;
-  logic candidate_p4;
-  logic window_first_p4;
-  logic window_last_p4;
-  logic [INDEX_W-1:0] timing_index_p4;
-  logic [PASS_W-1:0] window_pass_p4;
-  logic [METRIC_FULL_W-1:0] lag_metric_p4[WINDOW_LAGS];
-  logic signed [CROSS_W-1:0] lag_cross_re_p4[WINDOW_LAGS];
-  logic signed [CROSS_W-1:0] lag_cross_im_p4[WINDOW_LAGS];
-  logic [PAIR_W-1:0] pair_metric_p4;
+  logic window_valid_p5;
+  logic candidate_p5;
+  logic window_first_p5;
+  logic window_last_p5;
+  logic [INDEX_W-1:0] timing_index_p5;
+  logic [PASS_W-1:0] window_pass_p5;
+  logic [METRIC_FULL_W-1:0] lag_metric_p5[WINDOW_LAGS];
+  logic signed [CROSS_W-1:0] lag_cross_re_p5[WINDOW_LAGS];
+  logic signed [CROSS_W-1:0] lag_cross_im_p5[WINDOW_LAGS];
+  logic [PAIR_W-1:0] pair_metric_p5;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      window_valid_p4 <= 1'b0;
+      window_valid_p5 <= 1'b0;
     end else begin
-      window_valid_p4 <= entry_valid;
+      window_valid_p5 <= entry_valid;
     end
   end
 
   always_ff @(posedge clk) begin
     if (entry_valid) begin
-      lag_metric_p4[0]   <= metric_p3;
-      lag_cross_re_p4[0] <= cross_re_p3;
-      lag_cross_im_p4[0] <= cross_im_p3;
+      lag_metric_p5[0]   <= metric_p4;
+      lag_cross_re_p5[0] <= cross_re_p4;
+      lag_cross_im_p5[0] <= cross_im_p4;
       for (int k = 1; k < WINDOW_LAGS; k++) begin
-        lag_metric_p4[k]   <= pass_start ? '0 : lag_metric_p4[k-1];
-        lag_cross_re_p4[k] <= pass_start ? '0 : lag_cross_re_p4[k-1];
-        lag_cross_im_p4[k] <= pass_start ? '0 : lag_cross_im_p4[k-1];
+        lag_metric_p5[k]   <= pass_start ? '0 : lag_metric_p5[k-1];
+        lag_cross_re_p5[k] <= pass_start ? '0 : lag_cross_re_p5[k-1];
+        lag_cross_im_p5[k] <= pass_start ? '0 : lag_cross_im_p5[k-1];
       end
-      pair_metric_p4 <= PAIR_W'(metric_p3) + PAIR_W'(lag_metric_p4[0]);
-      window_pass_p4 <= lag_pass_p3;
-      if (lag_valid_p3) begin
-        candidate_p4 <= lag_index_p3 >= INDEX_W'(FIRST_WINDOW_INDEX);
-        timing_index_p4 <= lag_index_p3 - INDEX_W'(FIRST_WINDOW_INDEX);
-        window_first_p4 <= lag_pass_p3 == '0 && lag_index_p3 == INDEX_W'(FIRST_WINDOW_INDEX);
-        window_last_p4 <= 1'b0;
+      pair_metric_p5 <= PAIR_W'(metric_p4) + PAIR_W'(lag_metric_p5[0]);
+      window_pass_p5 <= lag_pass_p4;
+      if (lag_valid_p4) begin
+        candidate_p5 <= lag_index_p4 >= INDEX_W'(FIRST_WINDOW_INDEX);
+        timing_index_p5 <= lag_index_p4 - INDEX_W'(FIRST_WINDOW_INDEX);
+        window_first_p5 <= lag_pass_p4 == '0 && lag_index_p4 == INDEX_W'(FIRST_WINDOW_INDEX);
+        window_last_p5 <= 1'b0;
       end else begin
-        candidate_p4 <= 1'b1;
-        timing_index_p4 <= flush[1] ? INDEX_W'(FLUSH_TIMING + 1) : INDEX_W'(FLUSH_TIMING);
-        window_first_p4 <= 1'b0;
-        window_last_p4 <= flush[1] && flush_last[1];
+        candidate_p5 <= 1'b1;
+        timing_index_p5 <= flush[1] ? INDEX_W'(FLUSH_TIMING + 1) : INDEX_W'(FLUSH_TIMING);
+        window_first_p5 <= 1'b0;
+        window_last_p5 <= flush[1] && flush_last[1];
       end
     end else if (in_clear) begin
-      lag_metric_p4[0] <= '0;
+      lag_metric_p5[0] <= '0;
     end
   end
 
-  // Stage 5: window metric pair(L) + pair(L - 2) for the timing L - 2
+  // Stage 6: window metric pair(L) + pair(L - 2) for the timing L - 2
   logic [PAIR_W-1:0] pair_metric_d1;
   logic [PAIR_W-1:0] pair_metric_d2;
-  logic window_valid_p5;
-  logic window_first_p5;
-  logic window_last_p5;
-  logic [INDEX_W-1:0] timing_index_p5;
-  logic [PASS_W-1:0] window_pass_p5;
-  logic [WINDOW_W-1:0] window_metric_p5;
-  logic [METRIC_FULL_W-1:0] lag_metric_p5[WINDOW_LAGS];
-  logic signed [CROSS_W-1:0] lag_cross_re_p5[WINDOW_LAGS];
-  logic signed [CROSS_W-1:0] lag_cross_im_p5[WINDOW_LAGS];
+  logic window_valid_p6;
+  logic window_first_p6;
+  logic window_last_p6;
+  logic [INDEX_W-1:0] timing_index_p6;
+  logic [PASS_W-1:0] window_pass_p6;
+  logic [WINDOW_W-1:0] window_metric_p6;
+  logic [METRIC_FULL_W-1:0] lag_metric_p6[WINDOW_LAGS];
+  logic signed [CROSS_W-1:0] lag_cross_re_p6[WINDOW_LAGS];
+  logic signed [CROSS_W-1:0] lag_cross_im_p6[WINDOW_LAGS];
 
   always_ff @(posedge clk) begin
-    if (window_valid_p4) begin
-      pair_metric_d1 <= pair_metric_p4;
+    if (window_valid_p5) begin
+      pair_metric_d1 <= pair_metric_p5;
       pair_metric_d2 <= pair_metric_d1;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      window_valid_p5 <= 1'b0;
-    end else begin
-      window_valid_p5 <= window_valid_p4 && candidate_p4;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (window_valid_p4 && candidate_p4) begin
-      window_first_p5 <= window_first_p4;
-      window_last_p5 <= window_last_p4;
-      timing_index_p5 <= timing_index_p4;
-      window_pass_p5 <= window_pass_p4;
-      window_metric_p5 <= WINDOW_W'(pair_metric_p4) + WINDOW_W'(pair_metric_d2);
-      lag_metric_p5 <= lag_metric_p4;
-      lag_cross_re_p5 <= lag_cross_re_p4;
-      lag_cross_im_p5 <= lag_cross_im_p4;
-    end
-  end
-
-  // Stage 6: lags that hold at least a quarter of the window metric
-  logic window_valid_p6;
-  logic window_first_p6;
-  logic window_last_p6;
-  logic [INDEX_W-1:0] timing_index_p6;
-  logic [PASS_W-1:0] window_pass_p6;
-  logic [WINDOW_LAGS-1:0] lag_strong_p6;
-  logic [WINDOW_W-1:0] window_sum_p6;
-  logic [METRIC_FULL_W-1:0] lag_metric_p6[WINDOW_LAGS];
-  logic signed [CROSS_W-1:0] lag_cross_re_p6[WINDOW_LAGS];
-  logic signed [CROSS_W-1:0] lag_cross_im_p6[WINDOW_LAGS];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
       window_valid_p6 <= 1'b0;
     end else begin
-      window_valid_p6 <= window_valid_p5;
+      window_valid_p6 <= window_valid_p5 && candidate_p5;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (window_valid_p5) begin
+    if (window_valid_p5 && candidate_p5) begin
       window_first_p6 <= window_first_p5;
-      window_last_p6  <= window_last_p5;
+      window_last_p6 <= window_last_p5;
       timing_index_p6 <= timing_index_p5;
-      window_pass_p6  <= window_pass_p5;
-      for (int k = 0; k < WINDOW_LAGS; k++) begin
-        lag_strong_p6[k] <= {lag_metric_p5[k], 2'b00} >= window_metric_p5;
-      end
-      window_sum_p6   <= window_metric_p5;
-      lag_metric_p6   <= lag_metric_p5;
+      window_pass_p6 <= window_pass_p5;
+      window_metric_p6 <= WINDOW_W'(pair_metric_p5) + WINDOW_W'(pair_metric_d2);
+      lag_metric_p6 <= lag_metric_p5;
       lag_cross_re_p6 <= lag_cross_re_p5;
       lag_cross_im_p6 <= lag_cross_im_p5;
     end
   end
 
-  // Stage 7: strong lags in pairs, and the first strong lag
+  // Stage 7: lags that hold at least a quarter of the window metric
   logic window_valid_p7;
   logic window_first_p7;
   logic window_last_p7;
   logic [INDEX_W-1:0] timing_index_p7;
   logic [PASS_W-1:0] window_pass_p7;
-  logic [STRONG_W-1:0] first_strong_p7;
+  logic [WINDOW_LAGS-1:0] lag_strong_p7;
   logic [WINDOW_W-1:0] window_sum_p7;
-  logic [PAIR_W-1:0] pair_metric_p7[WINDOW_LAGS/2];
-  logic signed [PAIR_CROSS_W-1:0] pair_cross_re_p7[WINDOW_LAGS/2];
-  logic signed [PAIR_CROSS_W-1:0] pair_cross_im_p7[WINDOW_LAGS/2];
-  logic [WINDOW_LAGS-1:0][METRIC_FULL_W-1:0] strong_metric_p7;
-  logic [WINDOW_LAGS-1:0][METRIC_FULL_W-1:0] strong_metric;
-  logic signed [CROSS_W-1:0] strong_cross_re[WINDOW_LAGS];
-  logic signed [CROSS_W-1:0] strong_cross_im[WINDOW_LAGS];
-  logic [STRONG_W-1:0] first_strong;
-
-  for (genvar k = 0; k < WINDOW_LAGS; k++) begin : g_strong
-    assign strong_metric[k]   = lag_strong_p6[k] ? lag_metric_p6[k] : '0;
-    assign strong_cross_re[k] = lag_strong_p6[k] ? lag_cross_re_p6[k] : '0;
-    assign strong_cross_im[k] = lag_strong_p6[k] ? lag_cross_im_p6[k] : '0;
-  end
-
-  // Index 0 holds the newest lag, T + 2, so the highest strong index is the first strong lag
-  always_comb begin
-    first_strong = '0;
-    for (int k = 0; k < WINDOW_LAGS; k++) begin
-      if (lag_strong_p6[k]) begin
-        first_strong = STRONG_W'(WINDOW_LAGS - 1 - k);
-      end
-    end
-  end
+  logic [METRIC_FULL_W-1:0] lag_metric_p7[WINDOW_LAGS];
+  logic signed [CROSS_W-1:0] lag_cross_re_p7[WINDOW_LAGS];
+  logic signed [CROSS_W-1:0] lag_cross_im_p7[WINDOW_LAGS];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -489,42 +477,52 @@ module blx_acq_metric
 
   always_ff @(posedge clk) begin
     if (window_valid_p6) begin
-      window_first_p7  <= window_first_p6;
-      window_last_p7   <= window_last_p6;
-      timing_index_p7  <= timing_index_p6;
-      window_pass_p7   <= window_pass_p6;
-      first_strong_p7  <= first_strong;
-      window_sum_p7    <= window_sum_p6;
-      strong_metric_p7 <= strong_metric;
-      for (int k = 0; k < WINDOW_LAGS / 2; k++) begin
-        pair_metric_p7[k] <= PAIR_W'(strong_metric[2*k]) + PAIR_W'(strong_metric[2*k+1]);
-        pair_cross_re_p7[k] <= PAIR_CROSS_W'(strong_cross_re[2*k]) +
-            PAIR_CROSS_W'(strong_cross_re[2*k+1]);
-        pair_cross_im_p7[k] <= PAIR_CROSS_W'(strong_cross_im[2*k]) +
-            PAIR_CROSS_W'(strong_cross_im[2*k+1]);
+      window_first_p7 <= window_first_p6;
+      window_last_p7  <= window_last_p6;
+      timing_index_p7 <= timing_index_p6;
+      window_pass_p7  <= window_pass_p6;
+      for (int k = 0; k < WINDOW_LAGS; k++) begin
+        lag_strong_p7[k] <= {lag_metric_p6[k], 2'b00} >= window_metric_p6;
       end
+      window_sum_p7   <= window_metric_p6;
+      lag_metric_p7   <= lag_metric_p6;
+      lag_cross_re_p7 <= lag_cross_re_p6;
+      lag_cross_im_p7 <= lag_cross_im_p6;
     end
   end
 
-  // Stage 8: window metric S, cross term and timing
+  // Stage 8: strong lags in pairs, and the first strong lag
   logic window_valid_p8;
   logic window_first_p8;
   logic window_last_p8;
-  // Window position, read only by the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [INDEX_W-1:0] timing_index_p8;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [INDEX_W-1:0] timing_p8;
   logic [PASS_W-1:0] window_pass_p8;
+  logic [STRONG_W-1:0] first_strong_p8;
   logic [WINDOW_W-1:0] window_sum_p8;
-  logic [WINDOW_W-1:0] window_metric_p8;
-  logic signed [WINDOW_W-1:0] window_cross_re_p8;
-  logic signed [WINDOW_W-1:0] window_cross_im_p8;
+  logic [PAIR_W-1:0] pair_metric_p8[WINDOW_LAGS/2];
+  logic signed [PAIR_CROSS_W-1:0] pair_cross_re_p8[WINDOW_LAGS/2];
+  logic signed [PAIR_CROSS_W-1:0] pair_cross_im_p8[WINDOW_LAGS/2];
   logic [WINDOW_LAGS-1:0][METRIC_FULL_W-1:0] strong_metric_p8;
-  logic [INDEX_W-1:0] first_timing;
+  logic [WINDOW_LAGS-1:0][METRIC_FULL_W-1:0] strong_metric;
+  logic signed [CROSS_W-1:0] strong_cross_re[WINDOW_LAGS];
+  logic signed [CROSS_W-1:0] strong_cross_im[WINDOW_LAGS];
+  logic [STRONG_W-1:0] first_strong;
 
-  // The window of timing index t starts at lag t - 17, so the first strong lag plus one is t + k
-  assign first_timing = timing_index_p7 + INDEX_W'(first_strong_p7);
+  for (genvar k = 0; k < WINDOW_LAGS; k++) begin : g_strong
+    assign strong_metric[k]   = lag_strong_p7[k] ? lag_metric_p7[k] : '0;
+    assign strong_cross_re[k] = lag_strong_p7[k] ? lag_cross_re_p7[k] : '0;
+    assign strong_cross_im[k] = lag_strong_p7[k] ? lag_cross_im_p7[k] : '0;
+  end
+
+  // Index 0 holds the newest lag, T + 2, so the highest strong index is the first strong lag
+  always_comb begin
+    first_strong = '0;
+    for (int k = 0; k < WINDOW_LAGS; k++) begin
+      if (lag_strong_p7[k]) begin
+        first_strong = STRONG_W'(WINDOW_LAGS - 1 - k);
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -536,28 +534,75 @@ module blx_acq_metric
 
   always_ff @(posedge clk) begin
     if (window_valid_p7) begin
-      window_first_p8 <= window_first_p7;
-      window_last_p8 <= window_last_p7;
-      timing_index_p8 <= timing_index_p7;
-      timing_p8 <= (first_timing > INDEX_W'(LAST_TIMING)) ? INDEX_W'(LAST_TIMING) : first_timing;
-      window_pass_p8 <= window_pass_p7;
-      window_sum_p8 <= window_sum_p7;
-      window_metric_p8 <= WINDOW_W'(pair_metric_p7[0]) + WINDOW_W'(pair_metric_p7[1]);
-      window_cross_re_p8 <= WINDOW_W'(pair_cross_re_p7[0]) + WINDOW_W'(pair_cross_re_p7[1]);
-      window_cross_im_p8 <= WINDOW_W'(pair_cross_im_p7[0]) + WINDOW_W'(pair_cross_im_p7[1]);
-      strong_metric_p8 <= strong_metric_p7;
+      window_first_p8  <= window_first_p7;
+      window_last_p8   <= window_last_p7;
+      timing_index_p8  <= timing_index_p7;
+      window_pass_p8   <= window_pass_p7;
+      first_strong_p8  <= first_strong;
+      window_sum_p8    <= window_sum_p7;
+      strong_metric_p8 <= strong_metric;
+      for (int k = 0; k < WINDOW_LAGS / 2; k++) begin
+        pair_metric_p8[k] <= PAIR_W'(strong_metric[2*k]) + PAIR_W'(strong_metric[2*k+1]);
+        pair_cross_re_p8[k] <= PAIR_CROSS_W'(strong_cross_re[2*k]) +
+            PAIR_CROSS_W'(strong_cross_re[2*k+1]);
+        pair_cross_im_p8[k] <= PAIR_CROSS_W'(strong_cross_im[2*k]) +
+            PAIR_CROSS_W'(strong_cross_im[2*k+1]);
+      end
     end
   end
 
-  assign out_valid = window_valid_p8;
-  assign out_first = window_first_p8;
-  assign out_last = window_last_p8;
-  assign out_timing = timing_p8;
-  assign out_pass = window_pass_p8;
-  assign out_window = window_sum_p8;
-  assign out_metric = window_metric_p8;
-  assign out_lag_metric = strong_metric_p8;
-  assign out_cross_re = window_cross_re_p8;
-  assign out_cross_im = window_cross_im_p8;
+  // Stage 9: window metric S, cross term and timing
+  logic window_valid_p9;
+  logic window_first_p9;
+  logic window_last_p9;
+  // Window position, read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [INDEX_W-1:0] timing_index_p9;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [INDEX_W-1:0] timing_p9;
+  logic [PASS_W-1:0] window_pass_p9;
+  logic [WINDOW_W-1:0] window_sum_p9;
+  logic [WINDOW_W-1:0] window_metric_p9;
+  logic signed [WINDOW_W-1:0] window_cross_re_p9;
+  logic signed [WINDOW_W-1:0] window_cross_im_p9;
+  logic [WINDOW_LAGS-1:0][METRIC_FULL_W-1:0] strong_metric_p9;
+  logic [INDEX_W-1:0] first_timing;
+
+  // The window of timing index t starts at lag t - 17, so the first strong lag plus one is t + k
+  assign first_timing = timing_index_p8 + INDEX_W'(first_strong_p8);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_valid_p9 <= 1'b0;
+    end else begin
+      window_valid_p9 <= window_valid_p8;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (window_valid_p8) begin
+      window_first_p9 <= window_first_p8;
+      window_last_p9 <= window_last_p8;
+      timing_index_p9 <= timing_index_p8;
+      timing_p9 <= (first_timing > INDEX_W'(LAST_TIMING)) ? INDEX_W'(LAST_TIMING) : first_timing;
+      window_pass_p9 <= window_pass_p8;
+      window_sum_p9 <= window_sum_p8;
+      window_metric_p9 <= WINDOW_W'(pair_metric_p8[0]) + WINDOW_W'(pair_metric_p8[1]);
+      window_cross_re_p9 <= WINDOW_W'(pair_cross_re_p8[0]) + WINDOW_W'(pair_cross_re_p8[1]);
+      window_cross_im_p9 <= WINDOW_W'(pair_cross_im_p8[0]) + WINDOW_W'(pair_cross_im_p8[1]);
+      strong_metric_p9 <= strong_metric_p8;
+    end
+  end
+
+  assign out_valid = window_valid_p9;
+  assign out_first = window_first_p9;
+  assign out_last = window_last_p9;
+  assign out_timing = timing_p9;
+  assign out_pass = window_pass_p9;
+  assign out_window = window_sum_p9;
+  assign out_metric = window_metric_p9;
+  assign out_lag_metric = strong_metric_p9;
+  assign out_cross_re = window_cross_re_p9;
+  assign out_cross_im = window_cross_im_p9;
 
 endmodule

@@ -6,20 +6,20 @@ module blx_acq_metric_checker
     parameter int NUM_ANTENNAS = 1,
     parameter int PASS_W = 2,
     parameter int INDEX_W = 6,
-    parameter int WINDOW_W = 35
+    parameter int WINDOW_W = 33
 ) (
     input logic                    clk,
     input logic                    rst_n,
     input logic                    in_clear,
     input logic [NUM_ANTENNAS-1:0] corr_valid,
-    input logic                    lag_valid_p3,
+    input logic                    lag_valid_p4,
     input logic [             1:0] flush,
-    input logic                    window_valid_p6,
-    input logic [             3:0] lag_strong_p6,
+    input logic                    window_valid_p7,
+    input logic [             3:0] lag_strong_p7,
     input logic                    out_valid,
     input logic                    out_first,
     input logic                    out_last,
-    input logic [     INDEX_W-1:0] timing_index_p8,
+    input logic [     INDEX_W-1:0] timing_index_p9,
     input logic [     INDEX_W-1:0] out_timing,
     input logic [      PASS_W-1:0] out_pass,
     input logic [    WINDOW_W-1:0] out_window,
@@ -48,41 +48,41 @@ module blx_acq_metric_checker
 
   // The zero lags +17 and +18 fall in the gap before the next pass
   a_flush_gap :
-  assert property (@(posedge clk) disable iff (!rst_n) (|flush) |-> !lag_valid_p3)
+  assert property (@(posedge clk) disable iff (!rst_n) (|flush) |-> !lag_valid_p4)
   else $error("zero lag meets a correlator lag");
 
   // Timings of a pass leave in order, one per cycle
   a_timing_order :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid && timing_index_p8 != '0 |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid && timing_index_p9 != '0 |-> $past(
       out_valid
   ) && $past(
-      timing_index_p8
-  ) == timing_index_p8 - 1'b1 && $past(
+      timing_index_p9
+  ) == timing_index_p9 - 1'b1 && $past(
       out_pass
   ) == out_pass)
-  else $error("window timing %0d out of order", timing_index_p8);
+  else $error("window timing %0d out of order", timing_index_p9);
 
   a_timing_range :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |->
-      timing_index_p8 <= INDEX_W'(LAST_TIMING))
-  else $error("window timing index %0d outside the search", timing_index_p8);
+      timing_index_p9 <= INDEX_W'(LAST_TIMING))
+  else $error("window timing index %0d outside the search", timing_index_p9);
 
   a_first_window :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid && out_first |->
-      timing_index_p8 == '0 && out_pass == '0)
-  else $error("first window of a search at timing index %0d", timing_index_p8);
+      timing_index_p9 == '0 && out_pass == '0)
+  else $error("first window of a search at timing index %0d", timing_index_p9);
 
   a_last_window :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid && out_last |->
-      timing_index_p8 == INDEX_W'(LAST_TIMING))
-  else $error("last window of a search at timing index %0d", timing_index_p8);
+      timing_index_p9 == INDEX_W'(LAST_TIMING))
+  else $error("last window of a search at timing index %0d", timing_index_p9);
 
   // The first strong lag lies inside the window, and the timing inside the search
   a_first_strong_lag :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |->
-      out_timing >= timing_index_p8 && out_timing <= INDEX_W'(LAST_TIMING) &&
-      out_timing <= timing_index_p8 + INDEX_W'(ACQ_WINDOW_LAGS - 1))
-  else $error("timing %0d outside window %0d", out_timing, timing_index_p8);
+      out_timing >= timing_index_p9 && out_timing <= INDEX_W'(LAST_TIMING) &&
+      out_timing <= timing_index_p9 + INDEX_W'(ACQ_WINDOW_LAGS - 1))
+  else $error("timing %0d outside window %0d", out_timing, timing_index_p9);
 
   // S sums some of the lags that M sums
   a_strong_within_window :
@@ -91,7 +91,7 @@ module blx_acq_metric_checker
 
   // The strongest lag always holds a quarter of the window
   a_strong_lag :
-  assert property (@(posedge clk) disable iff (!rst_n) window_valid_p6 |-> |lag_strong_p6)
+  assert property (@(posedge clk) disable iff (!rst_n) window_valid_p7 |-> |lag_strong_p7)
   else $error("window cross term without a lag");
 
 endmodule

@@ -10,8 +10,8 @@ module blx_acq_peak
 #(
     parameter int PASS_W      = 2,
     parameter int INDEX_W     = 6,
-    parameter int WINDOW_W    = 31,
-    parameter int LAG_W       = 29,
+    parameter int WINDOW_W    = 33,
+    parameter int LAG_W       = 31,
     parameter int ENERGY_W    = 31,
     parameter int THRESHOLD_W = 8,
     parameter int ANGLE_W     = 16
