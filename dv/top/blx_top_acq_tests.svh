@@ -191,6 +191,9 @@ class blx_acq_test extends blx_quality_test;
   task check_first_symbols();
     int hops;
     int hops_within;
+    int middle_hops;
+    int middle_within;
+    real middle_sum;
     int over_one;
     int inside_hops;
     int inside_over;
@@ -208,6 +211,9 @@ class blx_acq_test extends blx_quality_test;
     real band_sum[FIRST_BANDS];
     hops = 0;
     hops_within = 0;
+    middle_hops = 0;
+    middle_within = 0;
+    middle_sum = 0.0;
     over_one = 0;
     inside_hops = 0;
     inside_over = 0;
@@ -304,6 +310,9 @@ class blx_acq_test extends blx_quality_test;
           real middle;
           middle = db(middle_error[link][index], middle_signal[link][index]) -
               db(rest_error[link][index], rest_signal[link][index]);
+          middle_hops++;
+          middle_sum += middle;
+          if (middle <= FIRST_EVM_HOP_MAX_DB) middle_within++;
           if (middle > FIRST_EVM_REPORT_DB) band_middle_over[band]++;
           if (middle > band_middle_worst[band]) band_middle_worst[band] = middle;
         end
@@ -337,6 +346,12 @@ class blx_acq_test extends blx_quality_test;
         "[test] first data symbols of %0d acquired hops against their later ones: mean difference %0.2f dB (at most %0.1f), %0d within %0.1f dB (%0.2f%%, at least %0.0f%%), largest %0.2f dB (%s)",
         hops, mean, FIRST_EVM_MEAN_MAX_DB, hops_within, FIRST_EVM_HOP_MAX_DB, percent,
         FIRST_EVM_WITHIN_PERCENT, worst, worst_text);
+    $display(
+        "[test] symbols %0d to %0d against the other later ones of the same %0d hops: mean difference %0.2f dB, %0d within %0.1f dB (%0.2f%%)",
+        MIDDLE_FIRST, MIDDLE_LAST, middle_hops,
+        (middle_hops > 0) ? middle_sum / real'(middle_hops) : 0.0, middle_within,
+        FIRST_EVM_HOP_MAX_DB,
+        (middle_hops > 0) ? 100.0 * real'(middle_within) / real'(middle_hops) : 0.0);
     $display(
         "[test] %0d hops more than %0.1f dB worse, %0d of the %0d with both paths inside the search span",
         over_one, FIRST_EVM_REPORT_DB, inside_over, inside_hops);
