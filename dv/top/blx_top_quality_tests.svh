@@ -17,6 +17,8 @@ class blx_quality_test extends blx_load_test;
   localparam real COLD_ERROR_MIN_HZ = 1700.0;
   localparam real COLD_ERROR_MAX_HZ = 2500.0;
   localparam int COLD_SEEDS_MAX = 20_000;
+  localparam int SYNC_TONE_DB_MIN = 15;
+  localparam int SYNC_TONE_DB_MAX = 30;
 
   // Channel per hop index, forced on the transmitter before the hop's first active sample
   bit shape_channel;
@@ -503,6 +505,7 @@ class blx_quality_test extends blx_load_test;
     int shifts[3];
     int wrong[3][NUM_DATA_SYMBOLS];
     bit [COUNT_W-1:0] boundary;
+    blx_interference sync_tone;
 
     link = cfg.run_links[0];
     cfg.hops = 2;
@@ -510,7 +513,7 @@ class blx_quality_test extends blx_load_test;
     boundary = COUNT_W'(start_ahead);
     session = tx(link).session;
     hop = HOP_W'($urandom());
-    if (!pick_cold_stimulus(link, session, boundary, hop, seed, error_hz)) begin
+    if (!pick_cold_stimulus(link, session, boundary, hop, seed, sync_tone, error_hz)) begin
       fail("no stimulus found whose cold search leaves 1.7 to 2.5 kHz");
       return;
     end
@@ -531,6 +534,7 @@ class blx_quality_test extends blx_load_test;
       settings.smooth_shift = 3'(shifts[run]);
       write_shadow(link, settings);
       env.links[link].session = session;
+      env.links[link].interference_plan[0] = sync_tone;
       start_link_with(link, cfg.hops, 1'b1, boundary, boundary, hop, seed);
       env.drain(4000);
       env.scoreboard.end_session(link, 1'b1);
@@ -556,10 +560,12 @@ class blx_quality_test extends blx_load_test;
 
   // Draw seeds until the model's cold search on the first hop leaves an error in range. The
   // samples come from a spare transmitter with the link's number and next session, so the real
-  // start with that seed sends the same ones.
+  // start with that seed sends the same ones. The search leaves no bias of its own and about
+  // 100 Hz rms at 30 dB, so a tone on the sync symbol alone, drawn with each seed, pulls the
+  // estimate off while the data symbols stay clean.
   function bit pick_cold_stimulus(int link, int session, bit [COUNT_W-1:0] boundary,
                                   bit [HOP_W-1:0] hop, output bit [SEED_W-1:0] seed,
-                                  output real error_hz);
+                                  output blx_interference sync_tone, output real error_hz);
     blx_link_tx spare;
     blx_channel channels[MAX_ANTENNAS];
     spare = new(link, cfg.num_antennas, cfg);
@@ -574,6 +580,16 @@ class blx_quality_test extends blx_load_test;
       longint cfo_norm;
       int freq;
       seed = $urandom();
+      sync_tone = new();
+      if (!sync_tone.randomize() with {
+            tone_on == 1;
+            burst_on == 0;
+            tone_first == -1;
+            tone_last == -1;
+            tone_db inside {[SYNC_TONE_DB_MIN : SYNC_TONE_DB_MAX]};
+          })
+        $fatal(1, "no tone for the sync symbol");
+      spare.interference_plan[0] = sync_tone;
       spare.session = session;
       spare.start(boundary, boundary, hop, seed, cfg.hops);
       freq = spare.hops[0].slot.freq;
@@ -598,9 +614,9 @@ class blx_quality_test extends blx_load_test;
       cfo_norm = blx_ref_freq::fold(result, 0);
       error_hz = blx_ref_freq::cfo_hz(cfo_norm, freq) - spare.hop_cfo_hz(spare.hops[0]);
       if (abs_real(error_hz) >= COLD_ERROR_MIN_HZ && abs_real(error_hz) <= COLD_ERROR_MAX_HZ) begin
-        $display("[test] seed %h after %0d draws: cold search leaves %0.0f Hz, offset %0d, path %0.2f at %0d",
+        $display("[test] seed %h after %0d draws: cold search leaves %0.0f Hz, offset %0d, path %0.2f at %0d, %s",
                  seed, attempt + 1, error_hz, spare.hops[0].offset, spare.hops[0].path_gain[0],
-                 spare.hops[0].path_delay[0]);
+                 spare.hops[0].path_delay[0], sync_tone.describe());
         return 1;
       end
     end
