@@ -502,11 +502,21 @@ acq           every link for 63 hops at 8 dB with offsets drawn per hop within  
               +-16 samples and CFO within +-20 kHz, with the model. At least 2,000 target, R11
               hops searched, misses listed, hit rate at least 99 %.
 acq_multipath every link for 8 hops (15 in the diversity build) over the channel   acquisition
-              of the pilot-null test at 30 dB and threshold 124. At least 200      over
+              of the pilot-null test at 30 dB and the test threshold. At least 200 over
               hops, misses listed and at most 1 %, the CFO of every hit listed, no multipath,
-              cold hit on a wrong subcarrier, and data symbols 0 to 2 of every     L1
-              acquired hop within 1 dB of the hop's later ones in EVM. Both
-              builds.
+              cold hit on a wrong subcarrier. The EVM of data symbols 0 to 2 of    L1
+              each acquired hop, less that of symbols 3 to 13, must average at
+              most 0.5 dB over the hops and stay within 2 dB on at least 99 % of
+              them. Both builds.
+acq_cfo       every link for 32 hops (60 in the diversity build) at one sample per residual CFO
+              64 cycles, the links split over a flat channel, the testbench's
+              echo and two equal paths 1 to 3 samples apart, with a cold restart
+              of every link before every fourth hop and a CFO step of up to
+              10 kHz per hop. The CFO each search leaves is taken against the
+              CFO sent, and its rms, mean and worst are printed for the warm hits
+              of each channel and for the cold hits. At 30 dB each set must stay
+              within 300 Hz rms, at 8 dB within 1.1 times the release's rms on
+              the same line. At least 200 hits per set. Both builds.
 random        every link for eight hops or more, started at random points, at 64   invariants,
               to 72 cycles a sample and 24 to 30 dB, a fifth of them noise only.   R2, R3, R7,
               In each hop a link may write new settings of every group, cold       shadow apply,
@@ -548,7 +558,10 @@ erase_clean   8 links over 10 hops without interference, erasure on, QPSK and   
               of the symbols judged bursts, on at least 10,000 bins per modulation
               and 1,000 symbols. The counts of first and later symbols of the hops
               are printed apart. At 8 dB and 30 dB, both builds, with the reset
-              shifts (t = 4, b = 3).
+              shifts (t = 4, b = 3). At 40 dB every link runs (32 for 4 hops, 16
+              for 7 in the diversity build), so that each link's first hop after
+              its start is counted, and those hops' symbols and bursts are
+              printed apart.
 erase_tone    one link with a tone 20 dB over the noise on a data bin on every     bin erasure
               hop, run with erasure off and then, after a reset, on the same
               samples with erasure on. The tone's bin must be erased on at least
@@ -967,6 +980,171 @@ for both hops at +16, and a lone-link latency of 187 cycles) and were not run ag
 other lines that the testbench's timing change touches, top_smooth_cold, top_stall, top_cold and
 top_random_1 passed with S ranking and were not run again either. The rest were not run with the
 strong-lag search.
+
+Residual CFO of the equal-halves search
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The sync body is now two equal halves on the even bins, and both halves are correlated with the
+first 13 samples of one reference (acquisition section). We measured the CFO that each search
+leaves with the acq_cfo lines, first on release 1.1's RTL and then on the equal-halves RTL, on
+the same lines and seeds. A line splits its links over three channels (flat, the testbench's
+echo of up to 0.5 one or two samples late, and two paths of equal amplitude 1 to 3 samples
+apart), restarts every link cold before every fourth hop and steps the CFO by up to 10 kHz per
+hop, so that its cold hits cover +-20 kHz. The CFO left is the model's folded estimate less the
+CFO sent, and the bit-exact packets tie the model's estimate to the design's.
+
+At 30 dB every set must stay within 300 Hz rms. The figures are rms, mean and worst in Hz.
+
+=================== ================================ ================================
+set, line           release 1.1                      equal halves
+=================== ================================ ================================
+flat, single        139.0, -12.1, -446               119.6, +8.9, +330
+echo, single        644.8, -35.4, +2,376             106.5, -6.4, -344
+two equal paths,    1,705.5, -88.0, -4,468           86.2, +5.2, +349
+single
+cold, single        863.0, -30.4, -3,506             116.0, -2.7, -387
+flat, diversity     102.3, -3.1, -356                82.4, -3.4, -250
+echo, diversity     524.4, +3.8, -2,758              89.8, -1.1, -300
+two equal paths,    1,285.8, -24.5, +5,166           72.3, +5.2, -250
+diversity
+cold, diversity     656.8, -59.8, -3,198             79.0, +4.6, +258
+=================== ================================ ================================
+
+Each set holds 222 to 270 hits (top_acq_cfo, top_acq_cfo_div). At 8 dB each set may exceed the
+release's rms on the same line by at most 10 %, and the equal-halves search stays below the
+release in every set (top_acq_cfo_8db, top_acq_cfo_div_8db).
+
+=================== ============ ============ ============ ============
+8 dB, rms in Hz     flat         echo         two equal    cold
+                                              paths
+=================== ============ ============ ============ ============
+release, single     1,743.2      1,618.8      2,090.3      1,854.8
+equal halves,       1,647.0      1,523.6      1,207.6      1,649.1
+single
+release, diversity  1,264.0      1,297.7      1,533.3      1,390.4
+equal halves,       1,093.1      1,105.4      819.5        988.0
+diversity
+=================== ============ ============ ============ ============
+
+One cold hit of top_acq_cfo_8db (link 18, two equal paths at +14 and +17, so the second one
+past the search span) left 13,452 Hz, inside the half subcarrier that the line allows but
+beyond the 10 kHz that the pool bench calls a wrong CFO. The release's worst cold hit on that
+line was 4,847 Hz off.
+
+The pool bench adds noise-free searches over 41 CFOs from -20 to +20 kHz on the same three
+channels, warm and cold, where the mean error must stay within 10 Hz and every error within
+50 Hz, and 200 warm searches per channel at 30 dB within 300 Hz rms. Over seeds 1 to 3 the
+noise-free means were -1.0 to +0.9 Hz with no error over 11.7 Hz, and the 30 dB figures 122 to
+133 Hz (flat), 118 to 127 Hz (echo) and 93 to 97 Hz (two equal paths). Release 1.1's RTL on
+the same rows left noise-free means of +31 and -132 Hz with the echo and -168 and -211 Hz over
+two equal paths, errors up to 4,450 Hz, and 140 to 141, 683 to 747 and 1,835 to 2,108 Hz rms at
+30 dB.
+
+First data symbols over two equal paths
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The L1 check of the acq_multipath lines now takes, for every acquired hop, the EVM of data
+symbols 0 to 2 less that of symbols 3 to 13. The mean over the hops must be at most 0.5 dB, and
+at least 99 % of the hops must lie within 2 dB. The lines also print the same difference for
+symbols 8 to 10 against the other later symbols of each hop, which nothing in the receiver sets
+apart, to show how far three symbols stray by chance in this channel.
+
+=============================== ================== ================== ================== ==================
+measure                         single, release    single, equal      diversity,         diversity, equal
+                                                   halves             release            halves
+=============================== ================== ================== ================== ==================
+hops acquired                   254 of 256         255 of 256         238 of 240         240 of 240
+worst CFO left by a hit         -4,272 Hz          -338 Hz            -2,420 Hz          +198 Hz
+mean difference, symbols 0 to 2 +1.43 dB           -0.27 dB           +2.18 dB           0.00 dB
+hops within 2 dB                158 of 254         227 of 255         115 of 238         210 of 240
+                                (62.20 %)          (89.02 %)          (48.32 %)          (87.50 %)
+symbols 8 to 10 within 2 dB of  \-                 203 of 223         \-                 203 of 224
+the other later ones                               (91.03 %)                             (90.62 %)
+=============================== ================== ================== ================== ==================
+
+Both lines fail on the 99 % part alone, and stay in dv/known_failures.txt. The mean meets its
+limit in both builds, and the first symbols fall within 2 dB about as often as symbols 8 to 10
+do, so no three symbols of these hops would meet the target.
+
+The acquisition section left one cause open: hops whose search left under 300 Hz and whose first
+data symbols were still up to 5.1 dB worse. On release 1.1's RTL the lines had 98 and 106 such
+hops (single and diversity). Their first symbols were more than 1 dB worse than the later ones in
+24 and 34 of them, but also more than 1 dB better in 33 and 23, and symbols 8 to 10 were more
+than 1 dB worse than the other later symbols in 22 and 28 of the same hops. With the equal-halves
+search all but one of the acquired hops leave under 300 Hz. Their first symbols are more than
+1 dB worse in 56 and 68 hops, by up to 4.27 and 4.58 dB, and more than 1 dB better in 87 and 63,
+while symbols 8 to 10 are more than 1 dB worse in 53 and 58 hops, by up to 4.41 and 5.41 dB. The
+first symbols of these hops are therefore no worse than any three later ones, and the spread is
+the channel's. With a pilot in a null about 43 dB deep, the few data bins beside it carry little
+SNR and set most of a symbol's EVM, so three symbols differ from eleven by several dB by chance.
+No cause in the design was found.
+
+Clean links at 40 dB
+~~~~~~~~~~~~~~~~~~~~
+
+top_erase_clean_40db and top_erase_clean_div_40db run erase_clean on every link, so that each
+link's first hop after its start, which has no carried noise estimate, is among the symbols
+counted. At most 0.1 % of the symbols may be judged bursts.
+
+=========================================== ============================ ============================
+measure                                     release 1.1                  equal halves
+=========================================== ============================ ============================
+symbols judged bursts, single               18 of 1,568 (1.15 %), 7 of   0 of 1,568
+                                            them first symbols of a hop
+symbols judged bursts, diversity            3 of 1,456 (0.21 %)          0 of 1,456
+symbols of the first hops after a start     0 of 448 and 0 of 224        0 of 448 and 0 of 224
+(32 and 16 hops)
+clean bins erased, single, QPSK and 16-QAM  264 and 196 of 15,680 each   0 and 0
+clean bins erased, diversity                56 and 62 of 14,560 each     0 and 0
+=========================================== ============================ ============================
+
+The 224 to 448 symbols of the first hops after a start cannot resolve the rate of about 7 in
+10,000 that the known issues give for them. They are printed apart so that a longer run can.
+
+Other lines on the equal-halves RTL
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These lines were run with ``make test TEST=<line>`` on the equal-halves RTL at the test threshold
+of 100, three at a time. Every packet and every equalized bin was equal to the model's.
+
+====================== ======= ============================================================
+line                   result  outcome
+====================== ======= ============================================================
+acq_pool (unit)        fail    seeds 1, 3 and init1 pass, seed 2 fails one noise-free cold
+                               search at +20 kHz that hits on hypothesis +1 with the total
+                               CFO 8 Hz off, where the bench expects hypothesis 0. Every
+                               result equals the model's (8,531 a seed), searches take 110
+                               to 111 cycles warm and 238 cold, and noise alone hits none
+                               of 6,000 warm, 1 of 3,000 cold and none of 1,500 diversity
+                               windows over seeds 1 to 3
+ref_model (unit)       pass    three seeds, with the float model of the equal-halves body
+top_acq_8db            pass    2,015 of 2,016 hops acquired at 8 dB (99.95 %), the miss a
+                               link's first cold hop at offset 10 and 12.4 kHz
+top_acq_cfo, _div      pass    the tables above
+top_acq_cfo_8db, _div  pass    the tables above
+top_acq_multipath,     fail    L1 within 2 dB on 89.02 % and 87.50 % of the hops, as above
+_div
+top_erase_clean_40db,  pass    as above
+_div_40db
+top_erase_clean_30db   pass    0 bins erased, 0 of 1,064 symbols judged bursts
+top_e2e, top_e2e_div,  pass    no miss
+top_e2e_fast
+top_evm, top_evm_div   pass    -26.93 dB for the design against -26.95 dB for the float
+                               model, and -31.34 against -31.39 dB (release -25.62 and
+                               -30.00 dB)
+top_full_load, _div    pass    96 and 48 first data symbols equalized, worst latency 1,113
+                               and 1,117 cycles
+top_load, top_load_div pass    49 of 49 packets identical alone and under load
+top_pilot_null, _div   pass    0 of 16 hops missed in each build
+top_cold, top_random_1 pass    every check of the lines passed
+top_random_div_1
+top_smooth_cold        pass    with a tone on the sync symbol alone, which pulls the cold
+                               search 1.7 to 2.5 kHz off (1,919 Hz picked)
+top_reset              fail    CFG_ACTIVE reads the release's threshold 0x7C after reset,
+                               where the model holds 0x64
+top_latency_middle,    pass    152 and 187 cycles
+top_latency_div
+====================== ======= ============================================================
 
 Run time of CI
 --------------
