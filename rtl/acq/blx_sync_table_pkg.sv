@@ -4,85 +4,25 @@ package blx_sync_table_pkg;
   // Not every user of the table reads every constant
   /* verilator lint_off UNUSEDPARAM */
   localparam int SYNC_REF_W = 4;
-  localparam int SYNC_REF_ENERGY = 572;
+  localparam int SYNC_REF_LEN = 16;
+  localparam int SYNC_CORR_LEN = 13;
+  localparam int SYNC_HALF_DELAY = 16;
 
-  // Residual CFO scale 2^18 / D rounded, D = 13.98490 samples
+  // Energy of one correlation's 13 taps, and of both halves' together
+  localparam int SYNC_REF_HALF_ENERGY = 471;
+  localparam int SYNC_REF_ENERGY = 942;
+
+  // Residual CFO scale 2^18 / D rounded, D = 16.00000 samples
   localparam int SYNC_CFO_SCALE_W = 16;
   localparam int SYNC_CFO_SCALE_SHIFT = 10;
-  localparam int SYNC_CFO_SCALE = 18745;
+  localparam int SYNC_CFO_SCALE = 16384;
 
   // Angle of C2 * conj(C1) at zero CFO, 2 pi / 2^16 units
   localparam int SYNC_ANGLE_BIAS_W = 16;
-  localparam int SYNC_ANGLE_BIAS = -115;
+  localparam int SYNC_ANGLE_BIAS = 0;
 
-  localparam int SYNC_REF_RE[32] = '{
-      3,
-      -1,
-      -2,
-      -1,
-      -1,
-      3,
-      1,
-      -1,
-      3,
-      1,
-      -1,
-      -3,
-      -6,
-      1,
-      2,
-      1,
-      3,
-      1,
-      2,
-      1,
-      -6,
-      -3,
-      -1,
-      1,
-      3,
-      -1,
-      1,
-      3,
-      -1,
-      -1,
-      -2,
-      -1
-  };
-  localparam int SYNC_REF_IM[32] = '{
-      0,
-      0,
-      2,
-      -3,
-      -2,
-      4,
-      -3,
-      -4,
-      7,
-      7,
-      0,
-      1,
-      2,
-      2,
-      4,
-      4,
-      0,
-      -4,
-      -4,
-      -2,
-      -2,
-      -1,
-      0,
-      -7,
-      -7,
-      4,
-      3,
-      -4,
-      2,
-      3,
-      -2,
-      0
-  };
+  localparam int SYNC_REF_RE[16] = '{4, -5, -5, 4, 2, 4, 2, -5, -4, -1, 5, 2, -2, 2, -2, -1};
+  localparam int SYNC_REF_IM[16] = '{7, 6, 3, -1, 0, 6, -4, -4, 7, -2, -7, -3, -4, -1, -1, 0};
 
   /* verilator lint_on UNUSEDPARAM */
 
