@@ -1,11 +1,12 @@
 #!/usr/bin/env python3
 """Float model of the sync search statistics behind the acquisition threshold.
 
-Follows the acquisition section without the truncations: lag metric, four-lag window, strong lags,
-the strong-lag metric S, timing from the first strong lag and the hit test of the lag limit and
-the pair limit. Counts noise-only windows that pass each threshold against the release's
-single-lag test, and the misses and timings of searches over flat and two-path channels. With
---cold it runs the hypotheses of each cold round instead and compares the choices of the peak.
+Follows the acquisition section without the truncations: the 13-tap correlation of both sync
+halves against one reference, lag metric, four-lag window, strong lags, the strong-lag metric S,
+timing from the first strong lag, the hit test of the lag limit and the pair limit, and the
+residual CFO from the cross term. The release's split-body search runs beside it on the same
+draws (data, channel, CFO and noise), with its own sync body. With --cold it runs the hypotheses
+of each cold round instead.
 """
 
 import argparse
@@ -21,38 +22,116 @@ LAG_COUNT = 2 * MAX_OFFSET + 1
 WINDOW_LAGS = 4
 CP_LEN = 8
 SAMPLE_RATE = 1.536e6
-REF_ENERGY = 572
-RELEASE_THRESHOLD = 113
-THRESHOLDS = [120, 122, 124, 126, 128]
-DATA_BINS = list(range(-12, 0)) + list(range(1, 13))
+SUBCARRIER = SAMPLE_RATE / FFT_LEN
+USED_BINS = list(range(-12, 0)) + list(range(1, 13))
 PILOT_BINS = [-11, -4, 4, 11]
 # Body start in the transmitted burst: two data symbols, then the sync prefix
 BODY_START = 2 * (FFT_LEN + CP_LEN) + CP_LEN
 BLOCK = 50000
+COLD_ROUNDS = [[0, -1, 1], [-2, 2, 0], [-1, 1, -2]]
+
+# Release 1.1 sync body, +1 or -1 on every used bin, and its constants
+RELEASE_VALUES = [+1, +1, +1, -1, -1, +1, +1, -1, +1, -1, +1, -1,
+                  +1, -1, -1, +1, +1, -1, +1, +1, +1, -1, -1, +1]
+RELEASE_DISTANCE = 13.98490
+RELEASE_BIAS = -115 * 2 * np.pi / 2**16
+RELEASE_THRESHOLD = 124
+RELEASE_SINGLE_THRESHOLD = 113
 
 
-def lag_metrics(samples, ref):
-    """m(L) and x(L) for L = -16..+16, and the window energy, scaled as the specification."""
-    count = samples.shape[0]
-    metric = np.zeros((count, LAG_COUNT))
-    cross = np.zeros((count, LAG_COUNT), complex)
-    for i, lag in enumerate(range(-MAX_OFFSET, MAX_OFFSET + 1)):
-        start = HALF_LEN + lag
-        c1 = (samples[:, start:start + HALF_LEN] * np.conj(ref[:HALF_LEN])).sum(1)
-        c2 = (samples[:, start + HALF_LEN:start + FFT_LEN] * np.conj(ref[HALF_LEN:])).sum(1)
-        metric[:, i] = (abs(c1) ** 2 + abs(c2) ** 2) / 256
-        cross[:, i] = c2 * np.conj(c1) / 256
-    energy = (abs(samples) ** 2).sum(1)
-    return metric, cross, energy
+class Estimator:
+    """One sync body with its reference, correlation, lag-limit constant and CFO distance."""
+
+    def __init__(self, name, body, ref, split, ref_energy, distance, bias, threshold,
+                 pair_factor=19, lag_metric="sum", edge_lags=0):
+        self.name = name
+        self.edge_lags = edge_lags
+        self.lag_metric = lag_metric
+        self.pair_factor = pair_factor
+        self.body = body
+        self.ref = ref
+        self.split = split
+        self.ref_energy = ref_energy
+        self.distance = distance
+        self.bias = bias
+        self.threshold = threshold
+
+    def correlations(self, samples):
+        """C1(L) and C2(L) for L = -16..+16."""
+        if self.split:
+            c1 = sum(samples[:, n:n + LAG_COUNT] * np.conj(self.ref[n]) for n in range(HALF_LEN))
+            c2 = sum(samples[:, HALF_LEN + n:HALF_LEN + n + LAG_COUNT] *
+                     np.conj(self.ref[HALF_LEN + n]) for n in range(HALF_LEN))
+            return c1, c2
+        # One 13-tap correlator output r(s); C1(L) = r(16 + L) and C2(L) = r(32 + L), and the
+        # lags +17 and +18 past the span when the edge lags are counted
+        lags = LAG_COUNT + self.edge_lags
+        outputs = lags + HALF_LEN
+        r = sum(samples[:, n:n + outputs] * np.conj(self.ref[n]) for n in range(len(self.ref)))
+        return r[:, :lags], r[:, HALF_LEN:]
+
+    def lag_metrics(self, samples):
+        """m(L) and x(L), scaled as the specification, and the window energy."""
+        c1, c2 = self.correlations(samples)
+        if self.lag_metric == "min":
+            metric = 2 * np.minimum(abs(c1) ** 2, abs(c2) ** 2) / 256
+        else:
+            metric = (abs(c1) ** 2 + abs(c2) ** 2) / 256
+        cross = c2 * np.conj(c1) / 256
+        energy = (abs(samples) ** 2).sum(1)
+        return metric, cross, energy
+
+    def residual_hz(self, cross):
+        return (np.angle(cross) - self.bias) / (2 * np.pi * self.distance) * SAMPLE_RATE
+
+    def hit(self, lags, strong, energy, threshold=None, pair_factor=None):
+        """A strong lag over the lag limit, or the strong lags that reach half the pair limit
+        over the pair limit, which is pair_factor / 16 of the lag limit."""
+        threshold = self.threshold if threshold is None else threshold
+        pair_factor = self.pair_factor if pair_factor is None else pair_factor
+        limit = energy * self.ref_energy * threshold / 2**18
+        pair_limit = limit * pair_factor / 16
+        counted = strong & (2 * lags >= pair_limit[:, None])
+        return ((lags * strong).max(1) > limit) | ((lags * counted).sum(1) > pair_limit)
+
+    def normalized(self, value, energy):
+        return value * 256 / (energy * self.ref_energy)
+
+
+def new_estimator(threshold, pair_factor, lag_metric, edge_lags):
+    ref_re, ref_im, half_energy, distance, _, bias = gen_sync_table.constants()
+    ref = (ref_re + 1j * ref_im)[:gen_sync_table.CORR_LEN]
+    return Estimator("new", gen_sync_table.sync_body(), ref, False, 2 * half_energy, distance,
+                     bias * 2 * np.pi / 2**16, threshold, pair_factor, lag_metric, edge_lags)
+
+
+def release_estimator():
+    bins = np.zeros(FFT_LEN, complex)
+    for value, k in zip(RELEASE_VALUES, USED_BINS):
+        bins[k % FFT_LEN] = value
+    body = np.fft.ifft(bins) * FFT_LEN
+    peak = np.max(np.abs(np.concatenate([body.real, body.imag])))
+    ref = (np.floor(body.real * 7 / peak + 0.5) + 1j * np.floor(body.imag * 7 / peak + 0.5))
+    energy = int(np.sum(abs(ref) ** 2))
+    return Estimator("release", body, ref, True, energy, RELEASE_DISTANCE, RELEASE_BIAS,
+                     RELEASE_THRESHOLD)
+
+
+def windows_of(metric, cross):
+    """The four lags T - 1..T + 2 of every window T = -16..+16, lags outside the span zero."""
+    count = metric.shape[0]
+    after = LAG_COUNT + 2 - metric.shape[1]
+    padded = np.concatenate([np.zeros((count, 1)), metric, np.zeros((count, after))], 1)
+    padded_cross = np.concatenate([np.zeros((count, 1)), cross, np.zeros((count, after))], 1)
+    lags = np.stack([padded[:, t:t + WINDOW_LAGS] for t in range(LAG_COUNT)], 1)
+    lag_cross = np.stack([padded_cross[:, t:t + WINDOW_LAGS] for t in range(LAG_COUNT)], 1)
+    return lags, lag_cross
 
 
 def search(metric, cross, choice="strong"):
-    """Peak window by S (or by M), its strong lags, timing and cross term, over T = -16..+16."""
+    """Peak window by S (or by M), its strong lags, timing and cross term."""
     count = metric.shape[0]
-    padded = np.concatenate([np.zeros((count, 1)), metric, np.zeros((count, 2))], 1)
-    padded_cross = np.concatenate([np.zeros((count, 1)), cross, np.zeros((count, 2))], 1)
-    lags = np.stack([padded[:, t:t + WINDOW_LAGS] for t in range(LAG_COUNT)], 1)
-    lag_cross = np.stack([padded_cross[:, t:t + WINDOW_LAGS] for t in range(LAG_COUNT)], 1)
+    lags, lag_cross = windows_of(metric, cross)
     window = lags.sum(2)
     strong = 4 * lags >= window[:, :, None]
     strong_metric = (lags * strong).sum(2)
@@ -64,38 +143,26 @@ def search(metric, cross, choice="strong"):
     return lags[rows, peak], strong[rows, peak], timing, peak_cross
 
 
-def cold_search(metric_passes, cross_passes, choice):
-    """Peak over the passes of a cold search, with its pass, by S, by M or by S gated on X.
-
-    The gate admits a window only when Re X + |Im X| >= 0, which is |angle X| <= 3/4 half turn.
-    """
+def cold_search(metric_passes, cross_passes, choice="window"):
+    """Peak over the passes of a cold search, with its pass index, ranked by M or by S."""
     count = metric_passes[0].shape[0]
     rows = np.arange(count)
     best_value = np.full(count, -1.0)
     best = None
     for index, (metric, cross) in enumerate(zip(metric_passes, cross_passes)):
-        padded = np.concatenate([np.zeros((count, 1)), metric, np.zeros((count, 2))], 1)
-        padded_cross = np.concatenate([np.zeros((count, 1)), cross, np.zeros((count, 2))], 1)
-        lags = np.stack([padded[:, t:t + WINDOW_LAGS] for t in range(LAG_COUNT)], 1)
-        lag_cross = np.stack([padded_cross[:, t:t + WINDOW_LAGS] for t in range(LAG_COUNT)], 1)
+        lags, lag_cross = windows_of(metric, cross)
         window = lags.sum(2)
         strong = 4 * lags >= window[:, :, None]
         strong_metric = (lags * strong).sum(2)
-        window_cross = (lag_cross * strong).sum(2)
-        if choice == "window":
-            value = window
-        elif choice == "gate":
-            value = np.where(window_cross.real + abs(window_cross.imag) >= 0, strong_metric, -1.0)
-        else:
-            value = strong_metric
+        value = window if choice == "window" else strong_metric
         peak = value.argmax(1)
         peak_value = value[rows, peak]
         first = strong[rows, peak].argmax(1)
-        found = (lags[rows, peak], strong[rows, peak],
-                 np.minimum(peak - MAX_OFFSET + first, MAX_OFFSET), window_cross[rows, peak],
-                 np.full(count, index), peak_value >= 0)
+        found = [lags[rows, peak], strong[rows, peak],
+                 np.minimum(peak - MAX_OFFSET + first, MAX_OFFSET),
+                 (lag_cross[rows, peak] * strong[rows, peak]).sum(1), np.full(count, index)]
         if best is None:
-            best = list(found)
+            best = found
         else:
             better = peak_value > best_value
             for field, new in zip(best, found):
@@ -104,114 +171,252 @@ def cold_search(metric_passes, cross_passes, choice):
     return best
 
 
-COLD_ROUNDS = [[0, -1, 1], [-2, 2, 0], [-1, 1, -2]]
+class Draw:
+    """Data, paths, CFO and noise of a set of searches, shared by both estimators."""
+
+    guard = "data"
+
+    def __init__(self, rng, count, first_lags, gains, delays, snr_db, last_delay,
+                 cfo_max=20000.0):
+        self.count = count
+        self.first_lags = first_lags
+        self.gains = gains
+        self.delays = delays
+        self.last_delay = last_delay
+        self.snr_db = snr_db
+        values = (rng.choice([-1, 1], (count, 4, len(USED_BINS))) +
+                  1j * rng.choice([-1, 1], (count, 4, len(USED_BINS)))) / np.sqrt(2)
+        self.data = np.zeros((count, 4, FFT_LEN), complex)
+        self.data[:, :, [k % FFT_LEN for k in USED_BINS]] = values
+        self.cfo = rng.uniform(-cfo_max, cfo_max, count)
+        self.noise = (rng.standard_normal((count, WINDOW_LEN)) +
+                      1j * rng.standard_normal((count, WINDOW_LEN)))
+
+    def samples(self, estimator, noisy=True):
+        """The window as received with this estimator's sync body."""
+        body = np.fft.ifft(self.data, axis=2) * FFT_LEN
+        data = np.concatenate([body[:, :, -CP_LEN:], body], 2).reshape(self.count, -1)
+        sync = np.concatenate([estimator.body[-CP_LEN:], estimator.body])
+        half = 2 * (FFT_LEN + CP_LEN)
+        if Draw.guard == "silent":
+            data[:, FFT_LEN + CP_LEN:half] = 0
+        signal = np.concatenate([data[:, :half], np.tile(sync, (self.count, 1)),
+                                 data[:, half:]], 1)
+        rows = np.arange(self.count)[:, None]
+        samples = np.zeros((self.count, WINDOW_LEN), complex)
+        for gain, delay in zip(self.gains, self.delays):
+            start = BODY_START - HALF_LEN - (self.first_lags + delay)
+            samples += gain[:, None] * signal[rows, start[:, None] + np.arange(WINDOW_LEN)]
+        n = np.arange(WINDOW_LEN)
+        samples *= np.exp(2j * np.pi * self.cfo[:, None] / SAMPLE_RATE * n)
+        if noisy:
+            power = np.mean(abs(estimator.body) ** 2)
+            sigma = np.sqrt(power / 10 ** (self.snr_db / 10) / 2)
+            samples += sigma * self.noise
+        return samples
+
+    def inside(self, timing):
+        return ((self.first_lags - timing >= -1) &
+                (self.first_lags + self.last_delay - timing <= 2))
 
 
-def cold_report(name, rng, ref, count, first_lags, gains, delays, snr_db, last_delay):
-    """Misses and wrong integer CFOs of a cold search per round, for each choice of the peak."""
-    samples = channel(rng, count, first_lags, gains, delays)
-    samples, cfo = rotate(rng, samples, 20000)
-    samples = add_noise(rng, samples, snr_db)
+def cfo_figures(error):
+    if len(error) == 0:
+        return "no hits"
+    return (f"rms {np.sqrt(np.mean(error ** 2)):.1f} mean {np.mean(error):+.1f} "
+            f"worst {error[np.argmax(abs(error))]:+.1f} Hz")
+
+
+def warm_report(name, draw, estimators, args):
+    """Misses per threshold, timing, sidelobe peaks and residual CFO of single-pass searches."""
+    print(f"{name}: {draw.count} searches")
+    for estimator in estimators:
+        metric, cross, energy = estimator.lag_metrics(draw.samples(estimator))
+        lags, strong, timing, peak_cross = search(metric, cross, args.peak)
+        inside = draw.inside(timing)
+        value = estimator.normalized((lags * strong).sum(1), energy)
+        first_tap = draw.first_lags - timing
+        taps = dict(zip(*np.unique(np.clip(first_tap, -3, 3), return_counts=True)))
+        line = f"  {estimator.name}: first tap at {taps}, normalized S mean {value.mean():.4f}"
+        line += f", 1st percentile {np.percentile(value, 1):.4f}"
+        print(line)
+        if estimator.name == "new":
+            misses = " ".join(
+                f"{t}:{(~estimator.hit(lags, strong, energy, t, args.pair_factor) | ~inside).sum()}"
+                for t in args.thresholds)
+            print(f"    missed (no hit, or timing outside) at threshold {misses}")
+        detected = estimator.hit(lags, strong, energy)
+        acquired = detected & inside
+        # A peak within 3 lags of the path's own timing moved by 16 is one on a +-16 sidelobe
+        away = timing - (draw.first_lags + 1)
+        late = abs(away - 16) <= 3
+        early = abs(away + 16) <= 3
+        far = (abs(away) > 3) & ~late & ~early
+        print(f"    threshold {estimator.threshold}: missed {(~acquired).sum()},"
+              f" peaks on the -16 sidelobe {early.sum()} (hit {(early & detected).sum()}),"
+              f" on the +16 sidelobe {late.sum()} (hit {(late & detected).sum()}),"
+              f" elsewhere {far.sum()} (hit {(far & detected).sum()})")
+        error = estimator.residual_hz(peak_cross) - draw.cfo
+        print(f"    residual CFO of acquired searches: {cfo_figures(error[acquired])}")
+        if args.noise_free:
+            metric, cross, energy = estimator.lag_metrics(draw.samples(estimator, noisy=False))
+            lags, strong, timing, peak_cross = search(metric, cross, args.peak)
+            acquired = estimator.hit(lags, strong, energy) & draw.inside(timing)
+            error = estimator.residual_hz(peak_cross) - draw.cfo
+            print(f"    noise-free, {acquired.sum()} acquired, residual CFO:"
+                  f" {cfo_figures(error[acquired])}")
+
+
+def cold_report(name, draw, estimators, args):
+    """Misses, wrong integer CFOs and residual CFO of a cold search per round."""
     n = np.arange(WINDOW_LEN)
-    for round_index, hypotheses in enumerate(COLD_ROUNDS):
-        passes = [lag_metrics(samples * np.exp(-2j * np.pi * m * n / FFT_LEN), ref)
-                  for m in hypotheses]
-        energy = passes[0][2]
-        line = []
-        for choice in ["strong", "window", "gate"]:
-            lags, strong, timing, peak_cross, index, found = cold_search(
-                [p[0] for p in passes], [p[1] for p in passes], choice)
+    print(f"{name}: {draw.count} searches")
+    for estimator in estimators:
+        samples = draw.samples(estimator)
+        clean = draw.samples(estimator, noisy=False)
+        for round_index, hypotheses in enumerate(COLD_ROUNDS):
+            line = []
+            for choice in ["window", "strong"]:
+                passes = [estimator.lag_metrics(samples * np.exp(-2j * np.pi * m * n / FFT_LEN))
+                          for m in hypotheses]
+                energy = passes[0][2]
+                lags, strong, timing, peak_cross, index = cold_search(
+                    [p[0] for p in passes], [p[1] for p in passes], choice)
+                angle_ok = abs(np.angle(peak_cross)) <= 0.75 * np.pi
+                detected = estimator.hit(lags, strong, energy) & angle_ok
+                measured = (np.array(hypotheses)[index] * SUBCARRIER +
+                            estimator.residual_hz(peak_cross))
+                error = measured - draw.cfo
+                wrong = detected & (abs(error) > SUBCARRIER / 2)
+                acquired = detected & draw.inside(timing) & ~wrong
+                text = f"by {choice}: missed {(~acquired & ~wrong).sum()} wrong {wrong.sum()}"
+                if choice == "window":
+                    text += f", CFO {cfo_figures(error[acquired])}"
+                line.append(text)
+            print(f"  {estimator.name}, round {round_index}: " + "; ".join(line))
+            if args.noise_free and round_index == 0:
+                passes = [estimator.lag_metrics(clean * np.exp(-2j * np.pi * m * n / FFT_LEN))
+                          for m in hypotheses]
+                lags, strong, timing, peak_cross, index = cold_search(
+                    [p[0] for p in passes], [p[1] for p in passes])
+                acquired = (estimator.hit(lags, strong, passes[0][2]) & draw.inside(timing) &
+                            (abs(np.angle(peak_cross)) <= 0.75 * np.pi))
+                error = (np.array(hypotheses)[index] * SUBCARRIER +
+                         estimator.residual_hz(peak_cross) - draw.cfo)
+                print(f"    noise-free, round 0, {acquired.sum()} acquired, CFO:"
+                      f" {cfo_figures(error[acquired])}")
+
+
+def noise_alone(rng, estimators, args):
+    """Hits of noise-only windows, the same windows through every estimator."""
+    windows = 0
+    single_over = 0
+    hits = {t: 0 for t in args.thresholds}
+    release_hits = 0
+    for _ in range(args.noise_blocks):
+        noise = rng.standard_normal((BLOCK, WINDOW_LEN)) + 1j * rng.standard_normal(
+            (BLOCK, WINDOW_LEN))
+        windows += BLOCK
+        for estimator in estimators:
+            metric, cross, energy = estimator.lag_metrics(noise)
+            lags, strong, _, _ = search(metric, cross, args.peak)
+            if estimator.name == "new":
+                for t in args.thresholds:
+                    hits[t] += estimator.hit(lags, strong, energy, t, args.pair_factor).sum()
+            else:
+                release_hits += estimator.hit(lags, strong, energy).sum()
+                single = estimator.normalized(metric.max(1), energy)
+                single_over += (single > RELEASE_SINGLE_THRESHOLD / 1024).sum()
+    print(f"noise windows {windows}: release {release_hits} at {RELEASE_THRESHOLD},"
+          f" release single lag over {RELEASE_SINGLE_THRESHOLD}/1024 {single_over}")
+    print("  new, hits at threshold t:", " ".join(f"{t}:{hits[t]}" for t in args.thresholds))
+
+
+def cold_noise_alone(rng, estimators, args):
+    n = np.arange(WINDOW_LEN)
+    windows = 0
+    hits = {estimator.name: 0 for estimator in estimators}
+    for _ in range(args.noise_blocks):
+        noise = rng.standard_normal((BLOCK, WINDOW_LEN)) + 1j * rng.standard_normal(
+            (BLOCK, WINDOW_LEN))
+        windows += BLOCK
+        for estimator in estimators:
+            passes = [estimator.lag_metrics(noise * np.exp(-2j * np.pi * m * n / FFT_LEN))
+                      for m in COLD_ROUNDS[0]]
+            lags, strong, _, peak_cross, _ = cold_search(
+                [p[0] for p in passes], [p[1] for p in passes])
             angle_ok = abs(np.angle(peak_cross)) <= 0.75 * np.pi
-            detected = found & hit(lags, strong, energy, 124) & angle_ok
-            first_tap = first_lags - timing
-            inside = (first_tap >= -1) & (first_lags + last_delay - timing <= 2)
-            # Total CFO of the hit, hypothesis plus the cross term's angle over D
-            measured = (np.array(hypotheses)[index] * SAMPLE_RATE / FFT_LEN +
-                        np.angle(peak_cross) / (2 * np.pi * 13.9849) * SAMPLE_RATE)
-            wrong = detected & (abs(measured - cfo) > SAMPLE_RATE / FFT_LEN / 2)
-            missed = ~detected | ~inside
-            line.append(f"{choice} missed {(missed & ~wrong).sum()} wrong {wrong.sum()}")
-        print(f"{name}, round {round_index}: " + ", ".join(line))
+            hits[estimator.name] += (estimator.hit(lags, strong, passes[0][2])
+                                     & angle_ok).sum()
+    print(f"cold noise windows {windows}, round 0, hits:", hits)
 
 
-def hit(lags, strong, energy, threshold, pair_factor=19):
-    """Largest lag over the lag limit, or the strong lags that reach half the pair limit over it.
-
-    The pair limit is pair_factor / 16 of the lag limit.
-    """
-    limit = energy * REF_ENERGY * threshold / 2**18
-    pair_limit = limit * pair_factor / 16
-    counted = strong & (2 * lags >= pair_limit[:, None])
-    return ((lags * strong).max(1) > limit) | ((lags * counted).sum(1) > pair_limit)
+def echo_draw(rng, count, snr_db, low=0.0, high=0.5, delays=(1, 2)):
+    lags = rng.integers(-MAX_OFFSET, MAX_OFFSET + 1 - max(delays), count)
+    echo = rng.uniform(low, high, count) * np.exp(2j * np.pi * rng.uniform(0, 1, count))
+    delay = rng.choice(np.array(delays), count)
+    scale = 1 / np.sqrt(1 + abs(echo) ** 2)
+    zeros = np.zeros(count, int)
+    return Draw(rng, count, lags, [scale, echo * scale], [zeros, delay], snr_db, delay)
 
 
-def normalized(value, energy):
-    return value * 256 / (energy * REF_ENERGY)
+def paths_draw(rng, count, distance, phase, snr_db):
+    lags = rng.integers(-MAX_OFFSET, MAX_OFFSET + 1 - distance, count)
+    ones = np.ones(count)
+    turn = np.exp(2j * np.pi * rng.uniform(0, 1, count)) if phase == "random" else ones
+    zeros = np.zeros(count, int)
+    return Draw(rng, count, lags, [ones / np.sqrt(2), turn / np.sqrt(2)],
+                [zeros, zeros + distance], snr_db, distance)
 
 
-def burst(rng, count):
-    """Two random QPSK data symbols, the sync symbol and two more data symbols, with prefixes."""
-    bins = np.zeros((count, 4, FFT_LEN), complex)
-    columns = [k % FFT_LEN for k in DATA_BINS]
-    values = rng.choice([-1, 1], (count, 4, len(DATA_BINS))) + 1j * rng.choice(
-        [-1, 1], (count, 4, len(DATA_BINS)))
-    bins[:, :, columns] = values / np.sqrt(2)
-    body = np.fft.ifft(bins, axis=2) * FFT_LEN
-    data = np.concatenate([body[:, :, -CP_LEN:], body], 2).reshape(count, -1)
-    sync_body = gen_sync_table.sync_body()
-    sync = np.concatenate([sync_body[-CP_LEN:], sync_body])
-    half = 2 * (FFT_LEN + CP_LEN)
-    return np.concatenate([data[:, :half], np.tile(sync, (count, 1)), data[:, half:]], 1)
+def flat_draw(rng, count, snr_db):
+    lags = rng.integers(-MAX_OFFSET, MAX_OFFSET + 1, count)
+    zeros = np.zeros(count, int)
+    return Draw(rng, count, lags, [np.ones(count)], [zeros], snr_db, 0)
 
 
-def window_at(signal, lag):
-    start = BODY_START - HALF_LEN - lag
-    return signal[start:start + WINDOW_LEN]
+def warm_cases(rng, estimators, args):
+    count = args.count
+    for snr_db in [8, 30]:
+        warm_report(f"flat {snr_db} dB", flat_draw(rng, count, snr_db), estimators, args)
+        warm_report(f"{snr_db} dB, echo 0 to 0.5 at 1 or 2", echo_draw(rng, count, snr_db),
+                    estimators, args)
+        warm_report(f"two equal paths 1 apart, random phase, {snr_db} dB",
+                    paths_draw(rng, count, 1, "random", snr_db), estimators, args)
+
+    for distance in [1, 2, 3]:
+        for phase in ["equal", "random"]:
+            warm_report(f"two equal paths {distance} apart, {phase} phase, 30 dB",
+                        paths_draw(rng, count, distance, phase, 30), estimators, args)
+
+    for distance in [1, 2, 3]:
+        warm_report(f"echo 0.33 to 0.5 at {distance}, 20 dB",
+                    echo_draw(rng, count, 20, 0.33, 0.5, (distance,)), estimators, args)
+
+    # Paths at +16 and +17, the second past the span, and with a pilot in the null
+    edge = count // 10
+    zeros = np.zeros(edge, int)
+    ones = np.ones(edge)
+    warm_report("equal paths at +16 and +17, 30 dB",
+                Draw(rng, edge, zeros + MAX_OFFSET, [ones / np.sqrt(2), 0.99 * ones / np.sqrt(2)],
+                     [zeros, zeros + 1], 30, 1), estimators, args)
+    for pilot in PILOT_BINS:
+        turn = np.exp(1j * (np.pi + 2 * np.pi * pilot / FFT_LEN)) * ones
+        warm_report(f"paths at +16 and +17, null on pilot {pilot}, 30 dB",
+                    Draw(rng, edge, zeros + MAX_OFFSET,
+                         [ones / np.sqrt(2), 0.99 * turn / np.sqrt(2)], [zeros, zeros + 1], 30, 1),
+                    estimators, args)
 
 
-def add_noise(rng, signal, snr_db):
-    power = np.mean(abs(gen_sync_table.sync_body()) ** 2)
-    sigma = np.sqrt(power / 10 ** (snr_db / 10) / 2)
-    return signal + sigma * (rng.standard_normal(signal.shape) +
-                             1j * rng.standard_normal(signal.shape))
-
-
-def rotate(rng, signal, cfo_max):
-    cfo = rng.uniform(-cfo_max, cfo_max, signal.shape[0])
-    n = np.arange(WINDOW_LEN)
-    return signal * np.exp(2j * np.pi * cfo[:, None] / SAMPLE_RATE * n), cfo
-
-
-def channel(rng, count, first_lags, gains, delays):
-    """Paths at first_lags + delay with complex gains, one row per search."""
-    signal = burst(rng, count)
-    samples = np.zeros((count, WINDOW_LEN), complex)
-    for gain, delay in zip(gains, delays):
-        samples += gain[:, None] * np.stack(
-            [window_at(signal[i], first_lags[i] + delay[i]) for i in range(count)])
-    return samples
-
-
-def report(name, rng, ref, count, first_lags, gains, delays, snr_db, last_delay, pair_factor,
-           choice):
-    samples = channel(rng, count, first_lags, gains, delays)
-    samples, cfo = rotate(rng, samples, 20000)
-    samples = add_noise(rng, samples, snr_db)
-    metric, cross, energy = lag_metrics(samples, ref)
-    lags, strong, timing, peak_cross = search(metric, cross, choice)
-    value = normalized((lags * strong).sum(1), energy)
-    first_tap = first_lags - timing
-    last_tap = first_lags + last_delay - timing
-    inside = (first_tap >= -1) & (last_tap <= 2)
-    # CFO left by the cross term over D = 13.98 samples
-    residual = np.angle(peak_cross) / (2 * np.pi * 13.9849) * SAMPLE_RATE - cfo
-    print(f"{name}: {count} searches, first tap at", dict(zip(*np.unique(first_tap,
-                                                                        return_counts=True))),
-          f"timing outside {(~inside).sum()}, normalized S mean {value.mean():.4f},",
-          f"1st percentile {np.percentile(value, 1):.4f},",
-          f"CFO error 99th percentile {np.percentile(abs(residual), 99):.0f} Hz")
-    print("  missed (no hit, or timing outside):", " ".join(
-        f"{t}:{(~hit(lags, strong, energy, t, pair_factor) | ~inside).sum()}" for t in THRESHOLDS))
+def cold_cases(rng, estimators, args):
+    for snr_db in [30, 8]:
+        cold_report(f"cold, {snr_db} dB, flat", flat_draw(rng, args.count, snr_db),
+                    estimators, args)
+        cold_report(f"cold, {snr_db} dB, echo 0 to 0.5 at 1 or 2",
+                    echo_draw(rng, args.count, snr_db), estimators, args)
+        cold_report(f"cold, {snr_db} dB, two equal paths 1 apart, random phase",
+                    paths_draw(rng, args.count, 1, "random", snr_db), estimators, args)
+    cold_noise_alone(rng, estimators, args)
 
 
 def main():
@@ -222,105 +427,31 @@ def main():
     parser.add_argument("--peak", choices=["strong", "window"], default="strong",
                         help="take the peak window of a single pass by S or by M")
     parser.add_argument("--cold", action="store_true", help="only the cold-search cases")
+    parser.add_argument("--noise-only", action="store_true", help="only the noise-alone windows")
+    parser.add_argument("--noise-free", action="store_true",
+                        help="also run every channel without noise")
+    parser.add_argument("--threshold", type=int, default=100, help="threshold of the new search")
+    parser.add_argument("--thresholds", type=int, nargs="+",
+                        default=[116, 118, 120, 122, 124, 126, 128, 130])
+    parser.add_argument("--lag-metric", choices=["sum", "min"], default="min",
+                        help="new search's lag metric, |C1|^2 + |C2|^2 or 2 min(|C1|^2, |C2|^2)")
+    parser.add_argument("--edge-lags", type=int, choices=[0, 2], default=2,
+                        help="count the lags +17 and +18 in the window sums instead of zeros")
+    parser.add_argument("--guard", choices=["data", "silent"], default="silent",
+                        help="the symbol before the sync symbol carries data or nothing")
     parser.add_argument("--pair-factor", type=int, default=19, help="pair limit in lag limit / 16")
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
-    ref_re, ref_im = gen_sync_table.quantized_reference()
-    ref = ref_re + 1j * ref_im
+    Draw.guard = args.guard
+    estimators = [new_estimator(args.threshold, args.pair_factor, args.lag_metric,
+                                args.edge_lags), release_estimator()]
 
     if args.cold:
-        cold_cases(rng, ref, args.count, args.noise_blocks)
+        cold_cases(rng, estimators, args)
         return
-
-    # Noise alone
-    windows = 0
-    single_over = 0
-    strong_over = {t: 0 for t in THRESHOLDS}
-    for _ in range(args.noise_blocks):
-        noise = rng.standard_normal((BLOCK, WINDOW_LEN)) + 1j * rng.standard_normal(
-            (BLOCK, WINDOW_LEN))
-        metric, cross, energy = lag_metrics(noise, ref)
-        lags, strong, _, _ = search(metric, cross, args.peak)
-        single = normalized(metric.max(1), energy)
-        windows += BLOCK
-        single_over += (single > RELEASE_THRESHOLD / 1024).sum()
-        for t in THRESHOLDS:
-            strong_over[t] += hit(lags, strong, energy, t, args.pair_factor).sum()
-    print(f"noise windows {windows}: single lag over {RELEASE_THRESHOLD}/1024 {single_over}")
-    print("  hits at threshold t:", " ".join(f"{t}:{strong_over[t]}" for t in THRESHOLDS))
-
-    count = args.count
-    ones = np.ones(count)
-    zeros = np.zeros(count, int)
-    full_span = rng.integers(-MAX_OFFSET, MAX_OFFSET + 1, count)
-    report("flat 8 dB", rng, ref, count, full_span, [ones], [zeros], 8, 0, args.pair_factor,
-           args.peak)
-
-    # Testbench default echo: up to 0.5, one or two samples late
-    lags = rng.integers(-MAX_OFFSET, MAX_OFFSET - 1, count)
-    echo = rng.uniform(0, 0.5, count) * np.exp(2j * np.pi * rng.uniform(0, 1, count))
-    delay = rng.integers(1, 3, count)
-    scale = 1 / np.sqrt(1 + abs(echo) ** 2)
-    report("8 dB, echo 0 to 0.5 at 1 or 2", rng, ref, count, lags, [scale, echo * scale],
-           [zeros, delay], 8, delay, args.pair_factor, args.peak)
-
-    for distance in [1, 2, 3]:
-        for phase in ["equal", "random"]:
-            lags = rng.integers(-MAX_OFFSET, MAX_OFFSET + 1 - distance, count)
-            turn = (np.exp(2j * np.pi * rng.uniform(0, 1, count))
-                    if phase == "random" else ones)
-            report(f"two paths {distance} apart, {phase} phase, 30 dB", rng, ref, count, lags,
-                   [ones / np.sqrt(2), turn / np.sqrt(2)], [zeros, zeros + distance], 30,
-                   distance, args.pair_factor, args.peak)
-
-    for distance in [1, 2, 3]:
-        lags = rng.integers(-MAX_OFFSET, MAX_OFFSET + 1 - distance, count)
-        echo = rng.uniform(0.33, 0.5, count) * np.exp(2j * np.pi * rng.uniform(0, 1, count))
-        scale = 1 / np.sqrt(1 + abs(echo) ** 2)
-        report(f"echo 0.33 to 0.5 at {distance}, 20 dB", rng, ref, count, lags,
-               [scale, echo * scale], [zeros, zeros + distance], 20, distance, args.pair_factor,
-               args.peak)
-
-    # Paths at +16 and +17, the second past the span
-    lags = zeros + MAX_OFFSET
-    report("equal paths at +16 and +17, 30 dB", rng, ref, count // 10, lags[:count // 10],
-           [ones[:count // 10] / np.sqrt(2), ones[:count // 10] * 0.99 / np.sqrt(2)],
-           [zeros[:count // 10], zeros[:count // 10] + 1], 30, 1, args.pair_factor, args.peak)
-
-    # The same with the second path turned to put a null on one pilot (-11, -4, 4 or 11)
-    edge = count // 10
-    for pilot in PILOT_BINS:
-        turn = np.exp(1j * (np.pi + 2 * np.pi * pilot / FFT_LEN)) * np.ones(edge)
-        report(f"paths at +16 and +17, null on pilot {pilot}, 30 dB", rng, ref, edge,
-               zeros[:edge] + MAX_OFFSET, [ones[:edge] / np.sqrt(2), 0.99 * turn / np.sqrt(2)],
-               [zeros[:edge], zeros[:edge] + 1], 30, 1, args.pair_factor, args.peak)
-
-
-def cold_cases(rng, ref, count, noise_blocks):
-    """Cold searches over an echo, and noise alone through the three passes of round 0."""
-    zeros = np.zeros(count, int)
-    for snr_db in [30, 8]:
-        lags = rng.integers(-MAX_OFFSET, MAX_OFFSET - 1, count)
-        echo = rng.uniform(0, 0.5, count) * np.exp(2j * np.pi * rng.uniform(0, 1, count))
-        delay = rng.integers(1, 3, count)
-        scale = 1 / np.sqrt(1 + abs(echo) ** 2)
-        cold_report(f"cold, {snr_db} dB, echo 0 to 0.5 at 1 or 2", rng, ref, count, lags,
-                    [scale, echo * scale], [zeros, delay], snr_db, delay)
-    windows = 0
-    hits = {choice: 0 for choice in ["strong", "window", "gate"]}
-    n = np.arange(WINDOW_LEN)
-    for _ in range(noise_blocks):
-        noise = rng.standard_normal((BLOCK, WINDOW_LEN)) + 1j * rng.standard_normal(
-            (BLOCK, WINDOW_LEN))
-        passes = [lag_metrics(noise * np.exp(-2j * np.pi * m * n / FFT_LEN), ref)
-                  for m in COLD_ROUNDS[0]]
-        windows += BLOCK
-        for choice in hits:
-            lags, strong, _, peak_cross, _, found = cold_search(
-                [p[0] for p in passes], [p[1] for p in passes], choice)
-            angle_ok = abs(np.angle(peak_cross)) <= 0.75 * np.pi
-            hits[choice] += (found & hit(lags, strong, passes[0][2], 124) & angle_ok).sum()
-    print(f"cold noise windows {windows}, hits:", hits)
+    noise_alone(rng, estimators, args)
+    if not args.noise_only:
+        warm_cases(rng, estimators, args)
 
 
 if __name__ == "__main__":
