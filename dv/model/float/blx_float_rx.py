@@ -37,8 +37,12 @@ DATA_BINS = np.array([-12, -10, -9, -8, -7, -6, -5, -3, -2, -1, 1, 2, 3, 5, 6, 7
 PILOT_BINS = np.array([-11, -4, 4, 11])
 PILOT_VALUES = np.array([1.0, 1.0, 1.0, -1.0])
 NULL_BINS = np.array([-16, -15, -14, -13, 0, 13, 14, 15])
-SYNC_VALUES = [1, 1, 1, -1, -1, 1, 1, -1, 1, -1, 1, -1,
-               1, -1, -1, 1, 1, -1, 1, 1, 1, -1, -1, 1]
+SYNC_BINS = [-12, -10, -8, -6, -4, -2, 2, 4, 6, 8, 10, 12]
+SYNC_VALUES = [1 + 1j, 1 - 1j, -1 + 1j, 1 - 1j, -1 + 1j, -1 + 1j,
+               1 + 1j, -1 + 1j, 1 + 1j, 1 + 1j, 1 - 1j, 1 + 1j]
+HALF_LEN = 16
+CORR_LEN = 13
+EDGE_LAGS = 2
 COLD_ORDER = [0, -1, 1, -2, 2]
 
 
@@ -51,32 +55,30 @@ def wrap_turn(value):
 
 
 def sync_body():
-    bins = [b for b in range(-12, 13) if b != 0]
     n = np.arange(FFT_LEN)
     body = np.zeros(FFT_LEN, dtype=complex)
-    for value, k in zip(SYNC_VALUES, bins):
+    for value, k in zip(SYNC_VALUES, SYNC_BINS):
         body += value * np.exp(2j * np.pi * k * n / FFT_LEN)
     peak = max(np.abs(body.real).max(), np.abs(body.imag).max())
     return body * 7.0 / peak
 
 
-def round_away(value):
-    return np.sign(value) * np.floor(np.abs(value) + 0.5)
+def round_half_up(value):
+    return np.floor(value + 0.5)
 
 
 def half_distance(body, reference):
-    """Distance between the weight centroids of the two sync halves."""
-    weight = np.real(body * np.conj(reference))
-    n = np.arange(16)
-    first = np.sum(n * weight[:16]) / np.sum(weight[:16])
-    second = np.sum(n * weight[16:]) / np.sum(weight[16:])
-    return 16.0 + second - first
+    """Distance between the weight centroids of the two half correlations."""
+    index = np.arange(CORR_LEN)
+    first = np.real(body[:CORR_LEN] * np.conj(reference[:CORR_LEN]))
+    second = np.real(body[HALF_LEN:HALF_LEN + CORR_LEN] * np.conj(reference[:CORR_LEN]))
+    return HALF_LEN + np.sum(index * second) / np.sum(second) - np.sum(index * first) / np.sum(first)
 
 
 def reference_angle(body, reference):
     """Angle of the second half correlation against the first at zero CFO, in turns."""
-    first = np.sum(body[:16] * np.conj(reference[:16]))
-    second = np.sum(body[16:] * np.conj(reference[16:]))
+    first = np.sum(body[:CORR_LEN] * np.conj(reference[:CORR_LEN]))
+    second = np.sum(body[HALF_LEN:HALF_LEN + CORR_LEN] * np.conj(reference[:CORR_LEN]))
     return np.angle(second * np.conj(first)) / (2 * np.pi)
 
 
@@ -87,11 +89,10 @@ def interpolation_matrix():
     return data_matrix @ np.linalg.inv(pilot_matrix)
 
 
-# The engines correlate with the 4-bit table, so we do too. With the exact body instead, the
-# table's own phase error shows up as a CFO difference of a few hundred hertz per hop.
+# The engines correlate with the 4-bit table, so we do too
 BODY = sync_body()
-REFERENCE = round_away(BODY.real) + 1j * round_away(BODY.imag)
-REFERENCE_ENERGY = float(np.sum(np.abs(REFERENCE) ** 2))
+REFERENCE = (round_half_up(BODY.real) + 1j * round_half_up(BODY.imag))[:CORR_LEN]
+REFERENCE_ENERGY = 2.0 * float(np.sum(np.abs(REFERENCE) ** 2))
 HALF_DISTANCE = half_distance(BODY, REFERENCE)
 REFERENCE_ANGLE = reference_angle(BODY, REFERENCE)
 INTERP = interpolation_matrix()
@@ -148,18 +149,21 @@ class Hop:
 
 
 def search(windows, hop, carried_cfo):
-    """Split-body correlation at the 33 lags of one or three passes, summed over antennas. In
-    every window of the four lags T - 1 to T + 2 the lags that hold a quarter of the window's
-    metric are strong. A warm search takes the window with the largest sum of strong lags, and a
-    cold one the window with the largest sum of all four lags over every pass. The timing puts
-    the first strong lag at -1 (at most +16), and the cross term takes the strong lags. It hits
-    when a strong lag passes the single-lag limit or the strong lags over half the pair limit
+    """Both sync halves correlated with the same 13 taps at the 33 lags of one or three passes.
+    The lag metric is twice the smaller of the two halves' powers summed over antennas. In every
+    window of the four lags T - 1 to T + 2 the lags that hold a quarter of the window's metric
+    are strong. A warm search takes the window with the largest sum of strong lags, and a cold
+    one the window with the largest sum of all four lags over every pass. The lags +17 and +18
+    count in the last windows. The timing puts the first strong lag at -1 (at most +16), and the
+    cross term takes the strong lags. It hits when
+    a strong lag passes the single-lag limit or the strong lags over half the pair limit
     together pass the pair limit."""
     gain = hop.settings.gain / 256.0
     index = np.arange(windows.shape[1])
     passes = [COLD_ORDER[(3 * (hop.cold_round if hop.cold_round <= 2 else 0) + p) % 5]
               for p in range(3)] if hop.cold else [0]
     lags = np.arange(-MAX_OFFSET, MAX_OFFSET + 1)
+    computed = np.arange(-MAX_OFFSET, MAX_OFFSET + EDGE_LAGS + 1)
     peak = (-1.0, 0, 0, 0.0, None)
     peak_rank = -1.0
     energy = None
@@ -170,12 +174,13 @@ def search(windows, hop, carried_cfo):
             energy = float(np.sum(np.abs(samples) ** 2))
         lag_metric = np.zeros(len(lags) + WINDOW_LAGS)
         lag_cross = np.zeros(len(lags) + WINDOW_LAGS, dtype=complex)
-        for i, lag in enumerate(lags):
-            first = samples[:, 16 + lag:32 + lag] @ np.conj(REFERENCE[:16])
-            second = samples[:, 32 + lag:48 + lag] @ np.conj(REFERENCE[16:])
-            lag_metric[i + WINDOW_BEFORE] = float(np.sum(np.abs(first) ** 2 + np.abs(second) ** 2))
+        for i, lag in enumerate(computed):
+            first = samples[:, 16 + lag:16 + CORR_LEN + lag] @ np.conj(REFERENCE)
+            second = samples[:, 32 + lag:32 + CORR_LEN + lag] @ np.conj(REFERENCE)
+            lag_metric[i + WINDOW_BEFORE] = 2.0 * min(float(np.sum(np.abs(first) ** 2)),
+                                                      float(np.sum(np.abs(second) ** 2)))
             lag_cross[i + WINDOW_BEFORE] = np.sum(second * np.conj(first))
-        # Lags outside -16 to +16 stay zero
+        # Lag -17 and lags past +18 stay zero
         for i, start in enumerate(lags):
             window = lag_metric[i:i + WINDOW_LAGS]
             strong = 4.0 * window >= np.sum(window)
