@@ -430,7 +430,7 @@ def main():
     parser.add_argument("--noise-only", action="store_true", help="only the noise-alone windows")
     parser.add_argument("--noise-free", action="store_true",
                         help="also run every channel without noise")
-    parser.add_argument("--threshold", type=int, default=100, help="threshold of the new search")
+    parser.add_argument("--threshold", type=int, default=102, help="threshold of the new search")
     parser.add_argument("--thresholds", type=int, nargs="+",
                         default=[116, 118, 120, 122, 124, 126, 128, 130])
     parser.add_argument("--lag-metric", choices=["sum", "min"], default="min",
