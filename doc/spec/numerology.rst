@@ -62,15 +62,34 @@ in QPSK and 80 in 16-QAM. The LLR of a bit is positive when 0 is the more likely
 Sync symbol
 -----------
 
-The sync symbol is a fixed 40-sample symbol with the usual cyclic prefix. Its body carries +1 or
--1 on each used bin and nothing on the null bins. The values, from bin -12 up to bin 12 without
-DC, are:
+The sync symbol is a fixed 40-sample symbol with the usual cyclic prefix. Its body carries a QPSK
+value on each even used bin and nothing on the odd used bins or the null bins:
 
-   -12..-1:  +1 +1 +1 -1 -1 +1 +1 -1 +1 -1 +1 -1
-   1..12:    +1 -1 -1 +1 +1 -1 +1 +1 +1 -1 -1 +1
+=========== ==== ==== ==== ==== ==== ==== ==== ==== ==== ==== ==== ====
+bin          -12  -10   -8   -6   -4   -2    2    4    6    8   10   12
+=========== ==== ==== ==== ==== ==== ==== ==== ==== ==== ==== ==== ====
+real part     +1   +1   -1   +1   -1   -1   +1   -1   +1   +1   +1   +1
+imag. part    +1   -1   +1   -1   +1   +1   +1   +1   +1   +1   -1   +1
+=========== ==== ==== ==== ==== ==== ==== ==== ==== ==== ==== ==== ====
 
-The engines correlate against the time-domain body in two halves of 16 samples. The quantized
-reference they use is a constant table, given with the acquisition section.
+Each value has a squared magnitude of 2, so the 12 bins carry the same power as the 24 unit
+bins of a data symbol and the sync symbol keeps the signal level of the slot. Because every
+occupied bin is even, the body repeats after 16 samples, and the cyclic prefix continues the
+repetition. The whole 40-sample symbol is therefore two and a half periods of one 16-sample
+sequence, which is what lets the search measure the CFO without a bias from the channel
+(acquisition section). The body's peak-to-average power ratio is 3.75 dB.
+
+The values were taken from all QPSK sequences on these bins (``scripts/sync_body_search.py``).
+Among those whose 16-sample body keeps its largest part within 1.3 times its rms, and whose
+complex conjugate correlates with it by less than half at every shift (a real sequence turned by
+a fixed phase would correlate fully, and an image would then add to the sync), they give the
+smallest correlation with the body moved by two subcarriers, which is what a cold search's
+hypotheses of -2 and +2 see. Three other sequences tie with the same figures.
+
+The engines correlate with the first 13 samples of one 16-sample period. The quantized reference
+they use is a constant table, given with the acquisition section. What the guard symbol carries
+sets how often the search's sidelobe 16 samples early can win, which the acquisition section
+gives for a silent guard and for one at the signal's level.
 
 Slot layout
 -----------
