@@ -3,8 +3,8 @@ Acquisition engine pool
 
 The pool (``blx_acq_pool``) holds four identical engines that find each hop's sync symbol. An
 engine reads the link's 64-sample sync window from the sample buffer, applies the stream gain,
-derotates by the link's carried CFO and correlates with the known sync body at the 33 lags from
--16 to +16. Within every window of four neighbouring lags, the lags that hold at least a quarter
+derotates by the link's carried CFO and correlates both halves of the sync body with one
+13-sample reference at the 33 lags from -16 to +16. Within every window of four neighbouring lags, the lags that hold at least a quarter
 of the window's metric are summed, so that a channel whose paths are a few samples apart still
 gathers its energy into one value. The strongest window gives the hop's timing from its first
 such lag, and the phase between the two halves of those lags' correlations gives the residual
@@ -40,8 +40,8 @@ search takes a fixed time.
 ============ ============ ============ ================
 search       passes       cycles       bound
 ============ ============ ============ ================
-warm         1            112 to 115   160
-cold         3            240 to 243   300
+warm         1            110 to 113   160
+cold         3            238 to 241   300
 ============ ============ ============ ================
 
 The upper figure applies when all four engines finish together.
@@ -80,34 +80,74 @@ Correlation
 -----------
 
 The sync body x[n] (n = 0 to 31) is the time-domain sum of the bin values of the numerology
-section, x[n] = sum_k X[k] exp(j 2 pi k n / 32). ``scripts/gen_sync_table.py`` scales it so that
-the largest real or imaginary part is 7, rounds each part to the nearest integer and writes the
-reference q[n] with 4-bit parts into ``rtl/acq/blx_sync_table_pkg.sv``. The reference energy
-(the sum of ``|q[n]|^2``) is 572. For lag L the body starts at window sample 16 + L, and with y the derotated
-samples
+section, x[n] = sum_k X[k] exp(j 2 pi k n / 32). Only even bins are occupied, so
+x[n + 16] = x[n], and the cyclic prefix continues the same sequence. ``scripts/gen_sync_table.py``
+scales one period so that the largest real or imaginary part is 7, rounds each part to the
+nearest integer (halves up) and writes the reference q[n] (n = 0 to 15) with 4-bit parts into
+``rtl/acq/blx_sync_table_pkg.sv``:
+
+======== === === === === === === === === === === === === === === === ===
+n          0   1   2   3   4   5   6   7   8   9  10  11  12  13  14  15
+======== === === === === === === === === === === === === === === === ===
+Re q[n]    4  -5  -5   4   2   4   2  -5  -4  -1   5   2  -2   2  -2  -1
+Im q[n]    7   6   3  -1   0   6  -4  -4   7  -2  -7  -3  -4  -1  -1   0
+======== === === === === === === === === === === === === === === === ===
+
+Only q[0] to q[12] are used. For lag L the body starts at window sample 16 + L, and with y the
+derotated samples one 13-tap correlation serves both halves:
 
 .. code-block:: text
 
-   C1(L) = sum_{n=0..15} y[16 + L + n] * conj(q[n])
-   C2(L) = sum_{n=0..15} y[32 + L + n] * conj(q[16 + n])
+   r(s)  = sum_{n=0..12} y[s + n] * conj(q[n])
+   C1(L) = r(16 + L)
+   C2(L) = r(32 + L)
 
-Both sums are exact (20 bits). Each half is a transposed FIR on the sample stream, and C1 is
-delayed by 16 samples to meet C2 of the same lag, so one lag completes per cycle from window
-sample 31 on. Splitting the body keeps a CFO of 20 kHz, which turns the phase by 75 degrees over a
-half, from costing more than 0.6 dB.
+The sums are exact. Their widths follow from the table, since a part of r is at most
+``2048 * sum_{n=0..12} (|Re q[n]| + |Im q[n]|)`` = 202,752 in magnitude, since the derotated
+samples are saturated to 12 bits (FFT section). The hardware runs one transposed FIR per antenna and delays its output by 16 samples to
+form C1 of the lag whose C2 leaves the FIR, so one lag completes per cycle.
+
+Both halves see the same 13 samples of the same sequence 16 samples apart. For any set of paths
+h_p at lags L_p and a residual CFO of w radians per sample, every sample that C2(L) reads is the
+sample that C1(L) reads 16 samples earlier, turned by 16 w, as long as both lie inside the sync
+symbol of every path. Then
+
+.. code-block:: text
+
+   C2(L) = exp(j 16 w) * C1(L)
+
+holds exactly, noise aside. C1(L) reads samples 16 + L to 28 + L and C2(L) samples 32 + L to
+44 + L, while the sync symbol of a path at lag L_p covers 8 + L_p to 47 + L_p. The identity
+therefore holds at every lag from L_p - 8 to L_p + 3 of every path. This is why 13 samples are
+used and not 16. The three samples left out keep C2 clear of data symbol 0's prefix up to three
+lags after the first path, so over a channel of the equalizer's delay range every lag of the
+window that starts at the first path (or one lag before it) keeps the identity. The cost is
+13/16 of the correlation energy (0.9 dB), which the lag metric below wins back.
 
 Lag metric
 ----------
 
-With each correlation truncated to 16 bits, C' = C >>> 4, lag L of pass p has
+With each correlation shifted right by four bits, C' = C >>> 4, lag L of pass p has
 
 .. code-block:: text
 
-   m(L) = sum over antennas of |C1'|^2 + |C2'|^2       (33 bits)
-   x(L) = sum over antennas of C2' * conj(C1')         (33 bits per part)
+   P1(L) = sum over antennas of |C1'|^2
+   P2(L) = sum over antennas of |C2'|^2
+   m(L)  = 2 * min(P1(L), P2(L))
+   x(L)  = sum over antennas of C2' * conj(C1')
 
-for L = -16 to +16. Lags outside that range are not searched, and a window sum that reaches past
-them counts them as zero (m = 0 and x = 0).
+for L = -16 to +18. The lags +17 and +18 lie past the search span, but the 64-sample window
+holds their samples (C2(+18) reads window samples 50 to 62), so they are formed like the others
+and count in the windows of T = +15 and +16. A path at +17 then adds to the window of a path at
++16 instead of being lost. Lag -17 would need a sample before the window and counts as zero
+(m = 0 and x = 0).
+
+Where the identity above holds, ``|C1| = |C2|``, so m is the value that P1 + P2 would give. Twice
+the smaller of the two differs from the sum in two places. On noise alone, twice the smaller of two
+independent exponential values has the tail exp(-t) where the sum has (1 + t) exp(-t), so the
+same rate of false hits allows a threshold about a fifth lower. At the sidelobes 16 lags either
+side of a path (Sidelobes below), one half is the true correlation and the other is a partial
+one, and the minimum takes the partial one.
 
 Window sum and timing
 ---------------------
@@ -121,22 +161,22 @@ position of lag T - 1 + k in the window, the search forms:
 
 .. code-block:: text
 
-   M(T)         = m(T - 1) + m(T) + m(T + 1) + m(T + 2)              (35 bits, exact)
+   M(T)         = m(T - 1) + m(T) + m(T + 1) + m(T + 2)              (exact)
    strong(T, k) = 4 * m(T - 1 + k) >= M(T)
-   S(T)         = sum over strong k of m(T - 1 + k)                 (35 bits, exact)
-   X(T)         = sum over strong k of x(T - 1 + k)                 (35 bits per part, exact)
+   S(T)         = sum over strong k of m(T - 1 + k)                 (exact)
+   X(T)         = sum over strong k of x(T - 1 + k)                 (exact)
    k0(T)        = the smallest strong k
    F(T)         = T - 1 + k0(T)                                     (the first strong lag)
    timing(T)    = min(F(T) + 1, +16) = min(T + k0(T), +16)
 
 A lag is strong when it holds at least a quarter of its window's metric, and the largest lag of
-a window always is, so every window has a strong lag. A lag outside -16 to +16 has m = 0 and
-x = 0. It can only be strong in a window whose four lags are all zero, where it adds nothing to S
-or X and gives a timing inside -16 to +16 all the same.
+a window always is, so every window has a strong lag. Lag -17 has m = 0 and x = 0. It can only be
+strong in a window whose four lags are all zero, where it adds nothing to S or X and gives a
+timing inside -16 to +16 all the same.
 
 S is the detection metric. Over a flat channel the path's lag is the only strong one, and the
-sidelobes of its neighbours, each about a sixteenth of the path, stay out. S is then the
-single-lag metric of the release, with its margin at low SNR. Two equal paths each hold about
+sidelobes of its neighbours, each about a thirtieth of the path, stay out. S is then a
+single-lag metric, with its margin at low SNR. Two equal paths each hold about
 half of M, so both are strong and S gathers their energy. The cross term takes the same lags,
 which keeps the fixed-phase sidelobes of the sync body out of the CFO estimate while two paths
 both stay in.
@@ -145,15 +185,16 @@ The timing puts the first strong lag at -1. Every strong lag of the window then 
 from the timing, which is exactly where the equalizer's interpolation expects its taps, whatever
 the sidelobes do. A weaker echo that is not strong does not move the timing, so an echo up to
 three samples after the first path also lies inside that range. The limit at +16 applies only
-when the first strong lag is +16, and then puts it at 0 and a second path at +17 at +1.
+when the first strong lag is +16 or later. A first strong lag at +16 then sits at 0 and a second
+path at +17 at +1, and a path found at +17 or +18 alone sits at +1 or +2.
 
 For example, a flat channel at lag L0 gives S(T) = m(L0) for the four windows T = L0 - 2 to
 L0 + 1. The earliest of them wins the tie, F = L0 and the timing is L0 + 1, so the path sits at -1
 unless noise raises the lag before it to a quarter of the window. Two equal paths at +3 and +5 are both strong in T = 3 and T = 4, and either window gives
 F = +3 and timing +4, which puts them at -1 and +1. Two paths at +16 and +17 give F = +16 and
 timing +16. A main path at L0 with a 0.5 echo at L0 + 2 usually has only the main lag strong,
-because the body's correlation two samples off is about -0.25 of its peak and cancels most of the
-echo's lag, so the timing is L0 + 1 and the echo sits at +1.
+because the body's correlation two samples off is about -0.27 to -0.30 of its peak and cancels
+most of the echo's lag, so the timing is L0 + 1 and the echo sits at +1.
 
 The peak of a warm search is the window with the largest S(T). A cold search ranks the windows
 of all its passes by M(T) instead and takes the largest. A later window or pass replaces the peak
@@ -164,19 +205,22 @@ value ranked it.
 
 We rank a cold search by M because a wrong hypothesis leaves a CFO of a subcarrier or more, which
 smears the correlation over the neighbouring lags. An echo's lag can then reach a quarter of its
-window and add to S, while the right hypothesis has its main lag alone strong. For example, a path
-with a 0.49 echo two samples late, 30 dB and a CFO of -11.3 kHz gave S = 3,278,404 under
-hypothesis 0 and 3,571,649 under hypothesis -1, whose 36.7 kHz left its lags at 2,590,223,
-169,597, 981,426 and 143,370. The angle of hypothesis -1 then fails the angle test and the search
+window and add to S, while the right hypothesis has its main lag alone strong. For example, with
+the release's sync body a path with a 0.49 echo two samples late, 30 dB and a CFO of -11.3 kHz
+gave S = 3,278,404 under hypothesis 0 and 3,571,649 under hypothesis -1, whose 36.7 kHz left its
+lags at 2,590,223, 169,597, 981,426 and 143,370. The angle of hypothesis -1 then fails the angle test and the search
 misses. M sums the same lags whether or not they are strong, so the smearing moves energy inside
-the window without adding to it, and the right hypothesis usually keeps the larger M. In the float
-model of the Threshold subsection this channel, run at all 360 whole-degree echo phases, took
-hypothesis 0 every time when ranked by M, and hypothesis -1 in 9 searches when ranked by S. A warm
-search keeps S because there M loses searches with paths at the edge of the span (see Threshold).
+the window without adding to it, and the right hypothesis usually keeps the larger M. In the
+release's float model this channel, run at all 360 whole-degree echo phases, took hypothesis 0
+every time when ranked by M, and hypothesis -1 in 9 searches when ranked by S. The cold rounds of
+the Threshold subsection show the same choice with the equal-halves body. A warm search keeps S
+because there M loses searches with paths at the edge of the span (see Threshold).
 
-In the hardware the lags of a pass leave the correlator one per cycle, from -16 to +16, followed
-by two lags of value zero for +17 and +18. A pair sum m(L) + m(L - 1), with m(-17) = 0, is formed
-in one stage and the window M(L - 2) = pair(L) + pair(L - 2) in the next. The strong test takes
+In the hardware the lags of a pass leave the correlator one per cycle, from -16 to +18, at window
+samples 28 to 62. The lag metric takes four stages: the squares and cross products, each
+antenna's half powers, their sums P1 and P2 over the antennas, and m = 2 * min(P1, P2). A pair
+sum m(L) + m(L - 1), with m(-17) = 0, is formed in one stage and the window
+M(L - 2) = pair(L) + pair(L - 2) in the next. The strong test takes
 one stage. The next forms the pair sums of the strong lags' metrics and cross terms and k0, and
 the last one S, X and the timing with its limit. M is carried alongside these three stages, and
 the peak compares M or S according to the grant's cold bit. The windows that this stream forms for
@@ -190,17 +234,21 @@ The window energy is E = sum over antennas and the 64 samples of the first pass 
 
 .. code-block:: text
 
-   lag_limit  = (E * threshold * 572) >> 18
+   lag_limit  = (E * threshold * SYNC_REF_ENERGY) >> 18           (SYNC_REF_ENERGY = 942)
    pair_limit = lag_limit + (lag_limit >> 3) + (lag_limit >> 4)
-   P          = sum over the peak's strong lags with 2 * m >= pair_limit of m    (35 bits)
+   P          = sum over the peak's strong lags with 2 * m >= pair_limit of m
 
    hit when some strong lag of the peak has m > lag_limit, or P > pair_limit
 
-The first part is the release's single-lag test, since m > lag_limit says that the normalized
-lag metric m * 256 / (E * 572) exceeds threshold / 1024. The largest lag of the peak is always
-strong, so it is the one that decides. The second part catches two paths that split the energy.
-Their strong lags each reach about 0.59 of the lag limit and together exceed 19/16 of it. The
-threshold is 124 (0.121), which is the register's reset value and the value of the tests.
+SYNC_REF_ENERGY is the reference energy of both halves, 2 * sum_{n=0..12} ``|q[n]|^2`` = 2 * 471,
+which takes the place of the release's 572 (the 32 samples of its two halves). The first part is
+a single-lag test, since m > lag_limit says that the normalized lag metric m * 256 / (E * 942)
+exceeds threshold / 1024. A flat path at 30 dB with a signal in every sample of the window reads
+0.24 there on average, because the 13 samples that the correlation reads hold 375 of the 384
+units of energy of one period. The largest lag of the peak is always strong, so it is the one that
+decides. The second part catches two paths that split the energy. Their strong lags each reach
+about 0.59 of the lag limit and together exceed 19/16 of it. The threshold is 102 (0.0996),
+which is the register's reset value and the value of the tests.
 
 In the hardware the lag limit takes five stages after the last window and the pair limit, the
 half-limit test, the pair sums of the counted lags, P and the test one stage each. All of them end
@@ -208,165 +256,280 @@ inside the CORDIC's latency, so the hit test adds nothing to the search times of
 Grants and results.
 
 We do not test S itself against one limit. Noise alone spreads its energy evenly over the four
-lags of a window, so all of them are usually strong and S of noise is close to M. To keep the
-release's rate of false hits, a limit on S would have to sit at about 179 / 1024 (an earlier run
-of the same model over 400,000 noise windows), while a flat
-channel at 8 dB has its 1st percentile of S at 0.169 and the 8 dB channel with an echo at 0.142.
-Counting only lags that reach half the pair limit keeps the small lags of noise out of P, and the
-pair limit above the lag limit pays for the second lag that noise can bring in.
+lags of a window, so all of them are usually strong and S of noise is close to M. In the
+release's model a limit on S that kept the release's rate of false hits had to sit above the 1st
+percentile of S on the 8 dB channels. Counting only lags that reach half the pair limit keeps the
+small lags of noise out of P, and the pair limit above the lag limit pays for the second lag that
+noise can bring in.
 
 The threshold and the pair factor were set with a float model of the search
-(``scripts/acq_threshold_stats.py``, the same lag metric, windows, strong test, timing and hit
-test without the truncations, seed 2026). It runs 1,600,000 noise-only windows, and 20,000
-searches per channel with random lags and CFOs of +-20 kHz. A search counts as missed when it does
-not hit or when its timing leaves a path outside -1 to +2. An echo is drawn with a random phase
-and the channel is scaled to unit power.
+(``scripts/acq_threshold_stats.py``, seed 2026). It follows this section without the
+truncations, the lag metric, the edge lags, the windows, the strong test, the timing, the hit
+test and the residual CFO included, and runs the release's search with the release's sync body
+beside it on the same draws of data, channel, CFO and noise. It runs 1,600,000 noise-only
+windows, and 20,000 searches per channel with random lags and CFOs of +-20 kHz. Each window holds
+the guard symbol, the sync symbol and data symbols around them. A search counts as missed when it
+does not hit or when its timing leaves a path outside -1 to +2. An echo is drawn with a random
+phase, and the channel is scaled to unit power. What the guard symbol carries matters (Sidelobes
+below), so every channel was run with a silent guard (``--guard silent``) and with random QPSK
+data at the signal's level in it (``--guard data``), which is what the release's model assumed
+and what the pool bench sends.
 
-================================================== ============ ============ ============
-case                                               threshold    threshold    threshold
-                                                   122          124          126
-================================================== ============ ============ ============
-noise alone, hits (release, single lag over        153          112          87
-113 / 1024: 147)
-flat, 8 dB                                         0            0            0
-8 dB, echo of 0 to 0.5 one or two samples late     23           25           28
-two equal paths 1 apart, equal phase, 30 dB        0            0            0
-two equal paths 1 apart, random phase, 30 dB       14           27           60
-two equal paths 2 apart, equal phase, 30 dB        40           58 (0.29 %)  95
-two equal paths 2 apart, random phase, 30 dB       5            7            11
-two equal paths 3 apart, equal or random phase     0            0            0
-echo of 0.33 to 0.5 one or two samples late, 20 dB 0            0            0
-echo of 0.33 to 0.5 three samples late, 20 dB      4            4            4
-equal paths at +16 and +17, 30 dB (2,000)          4            4            4
-================================================== ============ ============ ============
+Noise alone hit as follows, against the release's 112 at its threshold of 124 on the same
+windows (and 147 for the single-lag test of release 1.0 at 113):
 
-124 is the lowest threshold at which noise alone hits less often than the release. The same runs
-with the pair limit at 18/16 and 20/16 of the lag limit (``--pair-factor``) place the balance:
+============================ ===== ===== ===== ===== ===== =====
+threshold                       96    98   100   102   104   106
+============================ ===== ===== ===== ===== ===== =====
+noise alone, hits              213   159   118    93    66    44
+============================ ===== ===== ===== ===== ===== =====
+
+102 is the lowest threshold at which noise alone hits less often than the release, which is how
+the release chose 124. Without the edge lags, 100 gave 109 hits. The searches missed:
+
+=============================================== ========= ========= ========= ========= ========= =========
+case (20,000 searches)                          guard at  guard at  guard at  guard at  silent    silent
+                                                signal,   signal,   signal,   signal,   guard,    guard,
+                                                100       102       104       release   102       release
+=============================================== ========= ========= ========= ========= ========= =========
+flat, 8 dB                                      8         8         8         0         0         0
+8 dB, echo of 0 to 0.5 one or two samples late  45        51        60        15        21        9
+two equal paths 1 apart, random phase, 8 dB     991       1,194     1,395     2,706     511       1,256
+flat, 30 dB                                     0         0         0         0         0         0
+30 dB, echo of 0 to 0.5 one or two samples late 4         4         4         0         0         0
+two equal paths 1 apart, equal phase, 30 dB     1         1         1         0         0         0
+two equal paths 1 apart, random phase, 30 dB    2         2         2         24        0         0
+two equal paths 2 apart, equal phase, 30 dB     216       356       557       47        9         0
+two equal paths 2 apart, random phase, 30 dB    30        49        79        3         5         0
+two equal paths 3 apart, equal phase, 30 dB     7         7         7         0         0         0
+two equal paths 3 apart, random phase, 30 dB    5         5         5         0         0         0
+echo of 0.33 to 0.5 one sample late, 20 dB      5         5         5         1         0         0
+echo of 0.33 to 0.5 two samples late, 20 dB     6         6         6         0         0         0
+echo of 0.33 to 0.5 three samples late, 20 dB   1         1         1         1         0         1
+equal paths at +16 and +17, 30 dB (2,000)       1         1         1         3         0         0
+the same, null on pilot -11 (2,000)             1         1         1         23        0         0
+the same, null on pilot -4 (2,000)              0         0         0         1,992     0         0
+the same, null on pilot +4 (2,000)              2         2         2         1,957     0         0
+the same, null on pilot +11 (2,000)             0         0         0         15        0         0
+=============================================== ========= ========= ========= ========= ========= =========
+
+The release's column is its own search at its threshold of 124 on the same draws. The 8 dB
+echo, the tightest case at the top level, misses 0.26 % of its searches with the guard at the
+signal's level (release 0.08 %) and 0.11 % with it silent (release 0.05 %), inside the 1 % of the
+target. The misses at 30 dB and 20 dB with the guard at the signal's level are, apart from the two
+equal paths two apart, searches whose peak lay on a sidelobe, all but one of them the one 16
+lags early (Sidelobes). Two
+equal paths two apart in equal phase are the weak case of this search. The body's correlation
+two samples off is -0.27 to -0.30, so each path's lag holds only about a quarter of a single
+path's metric, and with the energy of a guard at the signal's level in E the two lags fall under
+the limits in 1.8 % of such searches (release 0.24 %). In random phase, as the channels of the
+benches draw them, it is 0.25 % (release 0.02 %). The paths at +16 and +17, which the release
+missed whenever the null fell on pilot -4 or +4, are found through the edge lags.
+
+The same noise and channels with the pair limit at 18/16 and 20/16 of the lag limit
+(``--pair-factor``, silent guard, without the edge lags) place the balance:
 
 =================================== ================ ================ ================
 pair limit, threshold               noise alone,     8 dB, echo,      two paths 2
                                     hits             missed           apart, equal
                                                                       phase, missed
 =================================== ================ ================ ================
-18/16, 128                          143              32               32
-19/16, 124                          112              25               58
-20/16, 120                          104              19               101
+18/16, 104                          88               22               0
+19/16, 100                          109              17               3
+20/16, 100                          90               17               56
 =================================== ================ ================ ================
 
-At 18/16 the lowest threshold that keeps under the release's noise figure is 128, and only by the
-statistical spread of the run. It also loses more of the 8 dB searches with an echo, which is
-the tightest case at the top level. 20/16 loses two-path searches. We keep 19/16 at 124.
+18/16 needs a threshold of 104 to stay under the release's noise figure and then loses more of the
+8 dB searches with an echo, while 20/16 loses two-path searches. We keep 19/16.
 
-Where the peak lay on the path, the first path sat at -1 from the timing in every two-path search
-and every echo search at 20 dB, and in all but one of the searches at 8 dB with an echo. Over the flat channel at 8 dB it sat at -1 in 19,438 searches and at 0 in 562, where
-noise and a sidelobe raised the lag before the path to a quarter of the window. The misses of the
-echo at three samples, of the paths at +16 and +17 and 6 of the 25 at 8 dB with an echo are
-searches whose peak lay on a window far from the path. There the lags of the data symbols around
-the sync symbol, all four of about equal size, gave an S above that of the path.
+Where the peak lay on the path, the first path sat at -1 from the timing in every acquired search
+at 30 dB and 20 dB with the guard silent. Over the flat channel at 8 dB it sat at -1 in 19,438
+searches and at 0 in 562, where noise and a sidelobe raised the lag before the path to a quarter of
+the window, the same 562 as the release's search on the same draws.
 
-Two paths at +16 and +17 hit only when the sidelobe of the second path adds to lag +16, which
-holds about half of the energy. With the channel of the pilot-null test (1 and 0.99 one sample
-apart, the second turned to put a null on one pilot, 30 dB), the model finds 1,978 and 1,985 of
-2,000 such searches with the null on pilot -11 and +11, but only 11 and 48 with the null on -4 and
-+4. The second path lies past the search span, and a lag limit low enough to catch them would let
-noise through far more often than the release.
+A cold search was run through the same model (``--cold``) over 20,000 channels per case, each
+with a CFO uniform over +-20 kHz, and each channel through the hypotheses of every round. A search
+counts as missed when it does not pass the hit test and the angle test, or when its timing leaves
+a path outside -1 to +2. Its CFO is wrong when the hypothesis plus the angle of X over 16 samples
+is more than 24 kHz from the channel's. Round 2 does not hold hypothesis 0, so it is expected to
+miss most of these channels. Silent guard, peak ranked by M, missed and wrong:
 
-A cold search was run through the same model (``--cold``) over 20,000 channels per SNR, each with
-an echo of 0 to 0.5 one or two samples late, a random echo phase and a CFO uniform over
-+-20 kHz, and each channel through the hypotheses of every round. A search counts as missed when
-it does not pass the hit test and the angle test, or when its timing leaves a path outside -1 to
-+2. Its CFO is wrong when the hypothesis plus the angle of X over D is more than 24 kHz from the
-channel's. Round 2 does not hold hypothesis 0, so it is expected to miss about a third of these
-channels.
+========================================== ============= ============= =============
+channel                                    round 0       round 1       round 2
+========================================== ============= ============= =============
+flat, 30 dB                                0, 0          0, 0          11,824, 0
+echo of 0 to 0.5 one or two samples late,  0, 0          0, 0          11,987, 1
+30 dB
+two equal paths 1 apart, random phase,     0, 0          0, 0          12,118, 2
+30 dB
+flat, 8 dB                                 31, 1         0, 1          12,047, 22
+echo, 8 dB                                 52, 1         10, 0         12,153, 36
+two equal paths 1 apart, random phase,     687, 3        544, 3        13,824, 78
+8 dB
+========================================== ============= ============= =============
 
-========================= ============== ============== ============== ==============
-channel, round            missed, by S   missed, by M   wrong CFO,     wrong CFO,
-                                                        by S           by M
-========================= ============== ============== ============== ==============
-30 dB, round 0            85             0              0              0
-30 dB, round 1            0              0              0              0
-30 dB, round 2            6,966          6,729          4              1
-8 dB, round 0             189            16             0              0
-8 dB, round 1             22             13             0              0
-8 dB, round 2             7,794          7,503          3              0
-========================= ============== ============== ============== ==============
+The release's search on the same channels missed none in rounds 0 and 1 at 30 dB, 0 and 1, 10
+and 6, and 1,254 and 1,255 at 8 dB, with no wrong CFO in rounds 0 and 1 and 0 to 10 wrong in
+round 2. Ranked by S instead of M, the new search missed 147 of the 30 dB echo searches in round
+0, as the release's did (76), so cold searches keep M. The wrong integer CFOs are the aliasing of
+the Cold schedule. The misses of round 0 at 8 dB that the release does not have are searches in
+which hypothesis -1 or +1 had the larger M and then failed the angle test. Its energy lies on the
+odd bins, which the reference does not hold, but 13 samples do not reject them the way a whole
+16-sample period would.
 
-Noise alone, run through the three passes of round 0 in 1,600,000 windows, hit 270 times when
-ranked by S and 279 times when ranked by M, which is within the spread of the run.
-
-Gating every candidate window by its cross term instead (admitting it only when
-Re X + |Im X| >= 0, which is the angle test without the CORDIC) and keeping S missed 0 and 58 in
-round 0 at 30 dB and 8 dB, and it needs a stage more in front of the peak. Ranking warm searches by
-M as well was run with ``--peak window``. It kept noise alone at 114 hits, the flat channel at 0
-and the two-path cases as in the first table, and lowered the 8 dB echo misses from 25 to 20 and
-those of the echo three samples late from 4 to 0. It raised the misses of the paths at +16 and +17
-from 4 to 29, and with the pilot null on -11 and +11 from 22 to 77 and from 15 to 45 of 2,000, so
-warm searches keep S.
+Noise alone, run through the three passes of round 0 in 1,600,000 windows and ranked by M, hit
+161 times, against 248 for the release's search on the same windows.
 
 The pool bench measures the same rule bit-exact at rates it can resolve, as the Verification
 subsection says.
 
+Sidelobes
+---------
+
+Because the sync symbol repeats its 16-sample period, every path has a sidelobe 16 lags on either
+side. At lag L0 - 16 the second half of the lag is the path's own C1(L0) and the first half reads
+the last 8 samples of the guard symbol and the first 5 of the sync prefix. At lag L0 + 16 the
+first half is the path's C2(L0) and the second reads the start of data symbol 0. With the sum of
+both halves as the lag metric each sidelobe holds about half of the path's metric. Taking twice
+the weaker half keeps each sidelobe at its partial correlation. With a silent guard the lag 16
+early holds 0.14 of the path's metric noise-free, from the 5 prefix samples, and the lag 16 late
+a random share of mean about 0.08. A sidelobe can still win when that share happens to be large
+and noise lowers the path's own lags, and a guard at the signal's level adds a random share to
+the early sidelobe as well. A sidelobe peak that hits gives a timing 16 samples off, and the
+search counts as missed.
+
+Peaks on a sidelobe in the float model at threshold 102, 20,000 searches each (those that hit in
+parentheses):
+
+=============================================== ========== ========== ========== ==========
+case                                            16 early,  16 late,   16 early,  16 late,
+                                                guard at   guard at   silent     silent
+                                                signal     signal     guard      guard
+=============================================== ========== ========== ========== ==========
+flat, 8 dB                                      7 (7)      1 (1)      0          0
+8 dB, echo of 0 to 0.5 one or two samples late  24 (22)    5 (4)      0          5 (3)
+two equal paths 1 apart, random phase, 8 dB     44 (36)    10 (9)     1 (0)      13 (8)
+30 dB, echo of 0 to 0.5 one or two samples late 3 (3)      1 (1)      0          0
+every other case at 30 dB or 20 dB              at most 7  at most 1  0          0
+=============================================== ========== ========== ========== ==========
+
+The release's search, whose two halves differ, has no such sidelobes. It peaked near 16 lags
+off in at most 10 of the same searches and hit on one of them. Sidelobe peaks therefore do win
+at 8 dB, over multipath even with a silent guard, in up to 0.07 % of searches, and in up to
+0.27 % with the guard at the signal's level. They are inside the misses of the first table, and the 8 dB target of 99 % holds with
+them. The top-level testbench puts noise at the signal's level into the guard of half its hops
+and leaves the others silent.
+
+The same model with the sum P1 + P2 as the lag metric (``--lag-metric sum``, without the edge
+lags, at 126, its own lowest threshold under the release's noise figure) shows what the minimum
+buys. Searches missed of 20,000 (2,000 for the paths at +16 and +17), with the guard silent and
+at the signal's level:
+
+=============================================== ============= =============
+case                                            sum           2 * min, with
+                                                              the edge lags
+=============================================== ============= =============
+flat, 8 dB                                      17 and 42     0 and 8
+8 dB, echo of 0 to 0.5 one or two samples late  73 and 174    21 and 51
+30 dB, the same echo                            12 and 37     0 and 4
+two equal paths 2 apart, equal phase, 30 dB     2,771 and     9 and 356
+                                                7,672
+echo of 0.33 to 0.5 one sample late, 20 dB      41 and 122    0 and 5
+equal paths at +16 and +17, 30 dB               2,000 and     0 and 1
+                                                1,936
+=============================================== ============= =============
+
+With the sum, most of these misses are peaks on a sidelobe, and every search over the paths at
++16 and +17 with a silent guard hit on the sidelobe 16 early. With the minimum but without the
+edge lags, those paths missed 0 and 145 at threshold 100.
+
 Residual CFO
 ------------
 
-The phase of the peak's cross term X is the CFO left after derotation, accumulated over the
-distance between the two halves. Every path of the window turns its own cross term by the same
-angle, so the sum adds them in phase, weighted by their power. That distance is not 16 samples. The reference puts its energy unevenly
-over each half, so a CFO turns C1 and C2 by its phase step times the weight centroid of their own
-half, and the cross term turns by the step times
+The phase of the peak's cross term X is the CFO left after derotation, accumulated over the 16
+samples between the two halves. At every lag where C2(L) = exp(j 16 w) C1(L) holds,
 
 .. code-block:: text
 
-   D    = 16 + c2 - c1 = 13.98490 samples
-   c1   = sum_{n=0..15} n * w[n] / sum_{n=0..15} w[n]
-   c2   = sum_{n=0..15} n * w[16 + n] / sum_{n=0..15} w[16 + n]
-   w[n] = Re(x[n] * conj(q[n]))
+   x(L) = C2(L) * conj(C1(L)) = exp(j 16 w) * |C1(L)|^2
 
-With 16 in place of D every CFO reads about 13 % low, so that 20 kHz reads 17.3 kHz.
+so every strong lag, every path and every antenna adds to X at exactly the angle 16 w, weighted
+by its own power. Nothing in the channel can turn X. The release's body had two different halves,
+and a second path leaked into each half through that half's own partial correlation, which turned
+X by an angle that depended on the paths' relative phase (about 1 kHz either way over two equal
+paths). The same quantized q serves both halves, so the 4-bit reference adds no angle of its own
+either, and the distance is exactly 16 samples at every CFO. The release's angle bias
+(SYNC_ANGLE_BIAS, -115) and centroid distance (D = 13.98 samples) become 0 and 16.
 
 Both parts of X are shifted right arithmetically by the smallest n (0 to 17) that brings both
-into 18 bits, and the shared CORDIC (IN_W = 18) gives the angle a in units of 2 pi / 2^16.
-
-The 4-bit reference also turns the cross term by a fixed angle of its own. At zero CFO the two
-half correlations of the unquantized body with q are 0.010992 rad apart, with C2 behind C1, which
-would read as a CFO about 192 Hz low at every offset. We take this angle off before scaling:
+into 18 bits, and the shared CORDIC (IN_W = 18) gives the angle a in units of 2 pi / 2^16. The
+scaling keeps the release's form, with the constants of the table:
 
 .. code-block:: text
 
-   residual_inc = ((a - SYNC_ANGLE_BIAS) * 18745 + 2^9) >>> 10     (24 bits, 2 pi / 2^24 per sample)
+   residual_inc = ((a - SYNC_ANGLE_BIAS) * SYNC_CFO_SCALE + 2^9) >>> 10     (24 bits, 2 pi / 2^24 per sample)
 
 =================== ======================= ===============================================
 constant            value                   meaning
 =================== ======================= ===============================================
-``SYNC_ANGLE_BIAS`` -115, signed 16 bits    angle of C2 * conj(C1) for the unquantized body
+``SYNC_ANGLE_BIAS`` 0, signed 16 bits       angle of C2 * conj(C1) for the unquantized body
                                             x at zero CFO, in units of 2 pi / 2^16, rounded
                                             to the nearest integer
-``SYNC_CFO_SCALE``  18745, signed 16 bits   2^18 / D rounded to the nearest integer
+``SYNC_CFO_SCALE``  16384, signed 16 bits   2^18 / 16, the distance between the halves
 =================== ======================= ===============================================
 
-``scripts/gen_sync_table.py`` computes both constants and writes them into the table. Every step
-is exact, with no wrap:
+``scripts/gen_sync_table.py`` computes both constants from the body, as it did for the release,
+and finds an angle of 0 and a weight-centroid distance of 16.00000 samples. With these values
+the formula is residual_inc = 16 a exactly. The product a * 16384 lies in -536,870,912 to
++536,854,528, and the result in -524,288 to +524,272 (about -48.0 to +48.0 kHz), so its low 24
+bits hold it as a signed value. One step of a is 1.46 Hz.
 
-* a - SYNC_ANGLE_BIAS = a + 115 lies in -32653 to +32882 and is held in 17 bits. An angle close to
-  a positive half turn is not wrapped to a negative one.
-* The product lies in -612,080,485 to +616,373,090 and is exact in 32 bits.
-* Adding 2^9 before the arithmetic shift rounds to the nearest step, with halves rounded up.
-* The result lies in -597,735 to +601,927 (about -54.7 to +55.1 kHz), so its low 24 bits hold it
-  as a signed value.
+In the float model of the Threshold subsection a noise-free search leaves no error at all, on a
+flat channel, on the testbench's ordinary echo and on two equal paths, for every CFO of
++-20 kHz, warm and cold. The release's estimator on the same channels left up to 30 Hz on a flat
+channel from the curvature of its angle, and several hundred hertz over multipath (table below).
+In the hardware only the CORDIC and the truncations of C and X remain, which the pool bench
+measures (Verification).
 
-The hardware folds the bias into the rounding constant, forming a * 18745 + 2,156,187
-(2^9 + 115 * 18745), which is the same number, so the correction costs no stage. The multiply has
-its own pipeline stage after the CORDIC, and the rounding add feeds the result register.
+The residual CFO of the acquired searches in the float model of the Threshold subsection (silent
+guard, 20,000 searches per channel, CFO uniform over +-20 kHz, cold searches in round 0, rms,
+mean and worst in Hz), beside the release's estimator on the same draws:
 
-Some error remains with a noise-free flat channel. The curvature of the angle makes a CFO of
--20 kHz read about 30 Hz high and one of +20 kHz about 10 Hz low, and the CORDIC, the constants
-and the rounding add less than 5 Hz.
+================================ ======================== ==========================
+channel                          this search              release
+================================ ======================== ==========================
+warm, flat, 30 dB                124.8, -1.1, -521        140.4, +2.6, +534
+warm, echo of 0 to 0.5 one or    129.2, +0.4, +516        725.4, -5.0, -4,113
+two samples late, 30 dB
+warm, two equal paths 1 apart,   128.1, -1.3, -506        1,464.0, +10.0, -4,794
+random phase, 30 dB
+cold, flat, 30 dB                125.1, -0.0, +581        141.1, +5.0, +619
+cold, echo, 30 dB                129.4, +0.7, +541        712.0, +1.2, -3,925
+cold, two equal paths, 30 dB     126.8, +1.1, +557        1,479.6, -37.4, -6,109
+warm, flat, 8 dB                 1,573.9, +16.8, +6,290   1,757.9, +11.5, -6,901
+warm, echo, 8 dB                 1,641.0, +6.4, -7,273    1,986.3, -3.1, +8,690
+warm, two equal paths, 8 dB      1,584.4, -1.6, +7,235    2,286.3, +15.1, -10,203
+cold, flat, 8 dB                 1,568.1, -3.4, -6,381    1,780.5, +9.6, -6,977
+cold, echo, 8 dB                 1,646.7, -4.2, -8,029    1,984.0, +3.1, -8,790
+cold, two equal paths, 8 dB      1,588.6, +8.9, -7,578    2,336.3, -15.3, -12,071
+noise-free, every channel above  0.0 in every search, to    flat 8.5, +3.4, +29;
+and every case of the Threshold  the 0.1 Hz printed         echo 710.9, +0.9, -4,047;
+subsection, warm and cold                                 two paths 1,457.3, +16.9,
+                                                          -4,659
+================================ ======================== ==========================
+
+At 30 dB the noise alone leaves about 125 Hz rms. At 8 dB the estimate adds about 1.57 kHz rms
+of noise on a flat channel, 10 % less than the release's 1.76 kHz. The halves are shorter (13
+samples instead of 16), which raises the angle's noise by about sqrt(16/13), but the angle is
+divided by 16 samples instead of 13.98.
 
 A cold hit also needs ``|a| <= 24576``, three quarters of a half turn, tested on the CORDIC angle
-a of the peak's X before the bias is taken off. Every hypothesis is searched with the same windows,
-strong lags and M, and the peak is taken over all of them before the hit test and the angle test. When the true offset lies a whole subcarrier or more from every
-hypothesis of the round, the angle is near a half turn and ambiguous, so the search reports a miss
-instead of a wrong integer CFO.
+a of the peak's X before the bias is taken off. Every hypothesis is searched with the same
+windows, strong lags and M, and the peak is taken over all of them before the hit test and the
+angle test. A hypothesis one subcarrier from the true offset turns X by exactly a half turn, so
+it fails the angle test, and the search reports a miss instead of a wrong integer CFO. A
+hypothesis two subcarriers off turns X by a whole turn, which the angle cannot see (Cold
+schedule).
 
 Cold schedule
 -------------
@@ -384,6 +547,23 @@ cold_round  hypotheses, in order   note
 =========== ====================== =====================
 
 Rounds 0 and 1 together test all five, so any three consecutive cold hops do.
+
+The equal-halves body has one cost in the choice of the integer CFO. A hypothesis two
+subcarriers from the true offset maps the even bins onto even bins, and it turns X by
+16 * 2 * 2 pi / 32, a whole turn, so its angle is that of the fractional CFO alone and the angle
+test cannot reject it. Only the correlation tells it apart. The sync values were chosen for this
+(numerology section): moved by two subcarriers, the body's 13-sample correlation with q stays at
+or under 0.41 of the peak in amplitude at every lag and for any fractional CFO up to 0.42 of a
+subcarrier, which is 0.17 of the peak's metric. A hypothesis one subcarrier off puts the energy
+on the odd bins and turns X by a half turn, which the angle test rejects as in the release.
+
+Rounds 0 and 1 hold hypothesis 0, the nearest for every CFO within +-20 kHz, and in the float
+model of the Threshold subsection they took a wrong integer CFO in none of the 60,000 searches of
+each round at 30 dB and in 0 to 3 of 20,000 per channel at 8 dB. Round 2 holds -1, +1 and -2
+only, so a channel near 0 Hz can hit on -2 and report a CFO two subcarriers low. That happened in
+0 to 2 of 20,000 searches per channel at 30 dB and in 22 to 78 at 8 dB, where the release's
+search took 0 to 10, since its bin values correlate poorly with themselves moved by two
+subcarriers.
 
 Result
 ------
