@@ -172,6 +172,7 @@ def main():
     signal_power = 0.0
     errors = []
     first_worse = []
+    groups = {}
     for link in range(args.links):
         name = os.path.join(args.folder, f"{args.body}_{args.antennas}_link{link}")
         ppm, freqs, offsets = draw_link(rng, args, name, link)
@@ -198,9 +199,12 @@ def main():
                 continue
             error = cfo - ppm * (2402.0e6 + 2.0e6 * freqs[h])
             link_errors.append(error)
-            first = 10 * np.log10(link_error[h, :3].sum() / link_signal[h, :3].sum())
-            later = 10 * np.log10(link_error[h, 3:].sum() / link_signal[h, 3:].sum())
-            first_worse.append((first - later, error, link, h, first_path))
+            first_worse.append((group_difference(link_error[h], link_signal[h], range(3),
+                                                 range(3, NUM_DATA_SYMBOLS)),
+                                error, link, h, first_path))
+            for name, group, rest in GROUPS:
+                groups.setdefault(name, []).append(
+                    group_difference(link_error[h], link_signal[h], group, rest))
         errors += link_errors
         link_db = 10 * np.log10(link_error.sum() / link_signal.sum())
         print(f"link {link}: EVM {link_db:.2f} dB, acquired {len(link_errors)} of {len(hops)},"
@@ -213,9 +217,28 @@ def main():
     print(f"L1: symbols 0 to 2 against 3 to 13 over {len(differences)} acquired hops,"
           f" mean {differences.mean():+.2f} dB, within 2 dB {(differences <= 2).sum()},"
           f" over 1 dB {(differences > 1).sum()}, worst {differences.max():+.2f} dB")
+    # The same spread between later groups of three symbols says whether the first ones are special
+    for name, _, _ in GROUPS:
+        values = np.array(groups[name])
+        print(f"  {name}: mean {values.mean():+.2f} dB, standard deviation {values.std():.2f} dB,"
+              f" within 2 dB {(values <= 2).sum()} of {len(values)}, worst {values.max():+.2f} dB")
     for difference, error, link, hop, offset in sorted(first_worse, reverse=True)[:args.show]:
         print(f"  link {link} hop {hop} offset {offset}: {difference:+.2f} dB,"
               f" CFO left {error:+.0f} Hz")
+
+
+GROUPS = [("symbols 0 to 2 against 3 to 13", range(0, 3), range(3, 14)),
+          ("symbols 3 to 5 against 6 to 13", range(3, 6), range(6, 14)),
+          ("symbols 6 to 8 against 3 to 5 and 9 to 13", range(6, 9),
+           list(range(3, 6)) + list(range(9, 14)))]
+
+
+def group_difference(error, signal, group, rest):
+    """EVM of a group of a hop's symbols over that of other symbols, in dB."""
+    group = list(group)
+    rest = list(rest)
+    return 10 * np.log10((error[group].sum() / signal[group].sum()) /
+                         (error[rest].sum() / signal[rest].sum()))
 
 
 def run_model(model, name):
