@@ -173,6 +173,7 @@ def main():
     errors = []
     first_worse = []
     groups = {}
+    symbol_ratios = []
     for link in range(args.links):
         name = os.path.join(args.folder, f"{args.body}_{args.antennas}_link{link}")
         ppm, freqs, offsets = draw_link(rng, args, name, link)
@@ -202,6 +203,7 @@ def main():
             first_worse.append((group_difference(link_error[h], link_signal[h], range(3),
                                                  range(3, NUM_DATA_SYMBOLS)),
                                 error, link, h, first_path))
+            symbol_ratios.append(link_error[h] / link_signal[h])
             for name, group, rest in GROUPS:
                 groups.setdefault(name, []).append(
                     group_difference(link_error[h], link_signal[h], group, rest))
@@ -217,6 +219,9 @@ def main():
     print(f"L1: symbols 0 to 2 against 3 to 13 over {len(differences)} acquired hops,"
           f" mean {differences.mean():+.2f} dB, within 2 dB {(differences <= 2).sum()},"
           f" over 1 dB {(differences > 1).sum()}, worst {differences.max():+.2f} dB")
+    per_symbol = 10 * np.log10(np.mean(symbol_ratios, 0))
+    print("  mean EVM of each data symbol over the acquired hops:",
+          " ".join(f"{value:.2f}" for value in per_symbol), "dB")
     # The same spread between later groups of three symbols says whether the first ones are special
     for name, _, _ in GROUPS:
         values = np.array(groups[name])
