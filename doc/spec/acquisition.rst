@@ -749,8 +749,27 @@ under 300 Hz                 23 of 103          32 of 108
 Above 700 Hz almost every hop fails, and the largest differences (up to 7.8 dB single and 9.1 dB
 diversity) are hops with 1.5 to 2.8 kHz left. In this channel the two paths pull the estimate by
 about 1 kHz in either direction in close to half of the hits. The hops that fail with less than
-300 Hz left are up to 5.1 dB worse and have a different cause, which we have not traced. The 1 dB limit
-was kept.
+300 Hz left, up to 5.1 dB worse, are the channel's and not a start-up effect of the design. In the
+float receiver model (``scripts/float_evm_check.py --channel pilot-null --links 16 --mod mixed
+--seed 7 --threshold 102``, 16 links of 8 hops, with the equal-halves search, which leaves 93 Hz
+rms) the mean EVM of the 14 data symbols over all hops spans -22.43 to -21.55 dB with no trend,
+symbols 0 to 2 included, and any group of three symbols spreads against the rest of the hop as
+much as symbols 0 to 2 do:
+
+========================================== ======== =========== ============ =========
+symbols compared, single build             mean     standard    within 2 dB  worst
+                                                    deviation
+========================================== ======== =========== ============ =========
+0 to 2 against 3 to 13 (the L1 check)      -0.24 dB 1.94 dB     116 of 128   +5.17 dB
+3 to 5 against 6 to 13                     -0.09 dB 2.00 dB     110 of 128   +5.97 dB
+6 to 8 against 3 to 5 and 9 to 13          -0.14 dB 1.92 dB     112 of 128   +4.90 dB
+========================================== ======== =========== ============ =========
+
+The diversity build gives the same picture (``--antennas 2 --seed 8``: 0 to 2 against 3 to 13
++0.11 dB, standard deviation 1.96 dB, 105 of 128 within 2 dB). With a pilot in a deep null, every symbol's own channel
+estimate carries that pilot's noise into every bin, and the EVM of three symbols varies by about
+2 dB wherever they are taken. Over the testbench's ordinary echo (``--channel echo``) the same spread is 1.1 to 1.3 dB.
+The 1 dB limit was kept for this release.
 
 The 8 dB target is measured at the top level by ``top_acq_8db`` (every link for 63 hops, offsets
 +-16, CFO +-20 kHz, the testbench's echo of up to 0.5 one or two samples late), which runs with
