@@ -1142,9 +1142,19 @@ top_smooth_cold        pass    with a tone on the sync symbol alone, which pulls
                                search 1.7 to 2.5 kHz off (1,919 Hz picked)
 top_reset              fail    CFG_ACTIVE reads the release's threshold 0x7C after reset,
                                where the model holds 0x64
-top_latency_middle,    pass    152 and 187 cycles
-top_latency_div
+top_latency,           pass    152 cycles for every link of the single build and 187 for
+top_latency_middle,            every link of the diversity build, as on the release
+top_latency_upper,
+top_latency_div,
+top_latency_div_upper
 ====================== ======= ============================================================
+
+top_erase_clean_30db run by hand at 40 dB on its seed 82 judged none of its 1,064 clean symbols
+bursts, where the release judged 14.
+
+These runs took the reference model before the lags +17 and +18 were counted and at the
+threshold 100. The RTL that they ran had neither change, and the lines have not been run with
+both yet.
 
 Run time of CI
 --------------
