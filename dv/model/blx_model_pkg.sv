@@ -37,31 +37,58 @@ package blx_model_pkg;
   localparam int PILOT_BIN[NUM_PILOTS] = '{-11, -4, 4, 11};
   localparam int PILOT_VALUE[NUM_PILOTS] = '{1, 1, 1, -1};
 
-  // Sync body, bins -12 to -1 and then 1 to 12
-  localparam int SYNC_VALUE[NUM_USED] = '{
+  // Sync body, bins -12 to -1 and then 1 to 12. Only the even bins carry energy, so the body
+  // repeats after 16 samples.
+  localparam int SYNC_RE[NUM_USED] = '{
       1,
+      0,
       1,
-      1,
+      0,
       -1,
+      0,
+      1,
+      0,
       -1,
-      1,
-      1,
+      0,
       -1,
+      0,
+      0,
       1,
+      0,
       -1,
+      0,
       1,
+      0,
+      1,
+      0,
+      1,
+      0,
+      1
+  };
+  localparam int SYNC_IM[NUM_USED] = '{
+      1,
+      0,
       -1,
+      0,
       1,
+      0,
       -1,
+      0,
+      1,
+      0,
+      1,
+      0,
+      0,
+      1,
+      0,
+      1,
+      0,
+      1,
+      0,
+      1,
+      0,
       -1,
-      1,
-      1,
-      -1,
-      1,
-      1,
-      1,
-      -1,
-      -1,
+      0,
       1
   };
 
@@ -107,7 +134,7 @@ package blx_model_pkg;
     settings = '0;
     settings.smooth_shift = 3'd2;
     settings.miss_limit = 4'd4;
-    settings.acq_threshold = 8'd124;
+    settings.acq_threshold = 8'd100;
     settings.gain_a = GAIN_W'(12'h100);
     settings.gain_b = GAIN_W'(12'h100);
     settings.erase_bin_shift = ERASE_SHIFT_W'(4);

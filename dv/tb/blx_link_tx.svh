@@ -428,7 +428,10 @@ class blx_link_tx;
         bin_im[k] = 0.0;
       end
       if (symbol == 0) begin
-        for (int i = 0; i < NUM_USED; i++) bin_re[fft_index(used_bin(i))] = SYNC_VALUE[i];
+        for (int i = 0; i < NUM_USED; i++) begin
+          bin_re[fft_index(used_bin(i))] = SYNC_RE[i];
+          bin_im[fft_index(used_bin(i))] = SYNC_IM[i];
+        end
       end else begin
         bit symbol_bits[];
         symbol_bits = new[num_bits];

@@ -38,10 +38,10 @@ class blx_tb_cfg;
   bit toggle_smoothing = 1;
 
   // Search threshold, the value the acquisition section gives for tests and as the reset value.
-  // It was the release's 113 until the search moved to the strong lags of four-lag windows, whose
-  // hit test compares single lags against threshold / 1024 again and needs 124 to keep the
+  // It was 124 until the sync body became two equal halves. The lag metric is now twice the
+  // weaker half's power over 13 samples, against a reference energy of 942, and 100 keeps the
   // release's rate of false hits on noise.
-  int acq_threshold = 124;
+  int acq_threshold = 100;
 
   // Erasure switched on in every settings write of the test
   bit erase_on = 0;

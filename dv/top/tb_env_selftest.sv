@@ -155,7 +155,11 @@ module tb_env_selftest;
           want_re = 0.0;
           want_im = 0.0;
           if (symbol < 0) begin
-            for (int i = 0; i < NUM_USED; i++) if (used_bin(i) == k) want_re = SYNC_VALUE[i];
+            for (int i = 0; i < NUM_USED; i++)
+            if (used_bin(i) == k) begin
+              want_re = SYNC_RE[i];
+              want_im = SYNC_IM[i];
+            end
           end else begin
             bit bits[];
             bits = new[bits_per_symbol(mod16[0])];

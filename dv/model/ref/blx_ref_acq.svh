@@ -1,8 +1,9 @@
-// Acquisition search: split-body correlation over 33 lags, strong lags of four-lag windows,
-// peak (by S warm, by M cold), hit test and residual CFO
+// Acquisition search: both halves of the sync body against one 13-sample reference over 33
+// lags, strong lags of four-lag windows, peak (by S warm, by M cold), hit test and residual CFO
 
 class blx_ref_acq;
   localparam int HALF_LEN = 16;
+  localparam int REF_TAPS = 13;
   localparam int CORR_SHIFT = 4;
   localparam int ANGLE_LIMIT = 24576;
   localparam int COLD_PASSES = 3;
@@ -20,14 +21,23 @@ class blx_ref_acq;
   static longint angle_bias;
   static bit built;
 
-  // Sync bin values, bins -12 to -1 and then 1 to 12
-  static function int sync_value(int bin);
-    int values[NUM_USED];
-    values = '{1, 1, 1, -1, -1, 1, 1, -1, 1, -1, 1, -1, 1, -1, -1, 1, 1, -1, 1, 1, 1, -1, -1, 1};
-    return (bin < 0) ? values[bin+12] : values[bin+11];
+  // Sync bin values on the even bins -12 to 12 without DC, real and imaginary parts
+  static function void sync_value(int bin, output int re, output int im);
+    int values_re[12];
+    int values_im[12];
+    int index;
+    values_re = '{1, 1, -1, 1, -1, -1, 1, -1, 1, 1, 1, 1};
+    values_im = '{1, -1, 1, -1, 1, 1, 1, 1, 1, 1, -1, 1};
+    re = 0;
+    im = 0;
+    if (bin == 0 || bin % 2 != 0 || bin < -12 || bin > 12) return;
+    index = (bin < 0) ? (bin + 12) / 2 : (bin + 10) / 2;
+    re = values_re[index];
+    im = values_im[index];
   endfunction
 
-  // Quantized time-domain body, largest part scaled to 7
+  // Quantized time-domain body, largest part scaled to 7. The body repeats after HALF_LEN
+  // samples, so q[n] of the first half is the reference of both.
   static function void build();
     real re[FFT_LEN];
     real im[FFT_LEN];
@@ -37,38 +47,45 @@ class blx_ref_acq;
       re[n] = 0.0;
       im[n] = 0.0;
       for (int k = -12; k <= 12; k++) begin
-        if (k == 0) continue;
-        re[n] += sync_value(k) * $cos(2.0 * REF_PI * k * n / FFT_LEN);
-        im[n] += sync_value(k) * $sin(2.0 * REF_PI * k * n / FFT_LEN);
+        int bin_re;
+        int bin_im;
+        sync_value(k, bin_re, bin_im);
+        re[n] += bin_re * $cos(2.0 * REF_PI * k * n / FFT_LEN) -
+            bin_im * $sin(2.0 * REF_PI * k * n / FFT_LEN);
+        im[n] += bin_re * $sin(2.0 * REF_PI * k * n / FFT_LEN) +
+            bin_im * $cos(2.0 * REF_PI * k * n / FFT_LEN);
       end
       if (re[n] > peak) peak = re[n];
       if (-re[n] > peak) peak = -re[n];
       if (im[n] > peak) peak = im[n];
       if (-im[n] > peak) peak = -im[n];
     end
+    // The lag limit takes the energy of both correlated spans
     body_energy = 0;
     for (int n = 0; n < FFT_LEN; n++) begin
       body[n] = ref_cint(ref_round_away(7.0 * re[n] / peak), ref_round_away(7.0 * im[n] / peak));
-      body_energy += body[n].re * body[n].re + body[n].im * body[n].im;
+      if (n < REF_TAPS) body_energy += 2 * (body[n].re * body[n].re + body[n].im * body[n].im);
     end
 
-    // Distance between the weight centroids of the two halves, which scales the residual CFO
+    // Distance between the weight centroids of the two correlated spans, which scales the
+    // residual CFO
     begin
       real moment[2];
       real weight[2];
       moment = '{0.0, 0.0};
       weight = '{0.0, 0.0};
-      for (int n = 0; n < FFT_LEN; n++) begin
-        real w;
-        w = re[n] * body[n].re + im[n] * body[n].im;
-        moment[n/HALF_LEN] += (n % HALF_LEN) * w;
-        weight[n/HALF_LEN] += w;
-      end
+      for (int half = 0; half < 2; half++)
+        for (int n = 0; n < REF_TAPS; n++) begin
+          real w;
+          w = re[half*HALF_LEN+n] * body[n].re + im[half*HALF_LEN+n] * body[n].im;
+          moment[half] += n * w;
+          weight[half] += w;
+        end
       half_distance = HALF_LEN + moment[1] / weight[1] - moment[0] / weight[0];
       cfo_scale = ref_round_away((2.0 ** 18) / half_distance);
     end
 
-    // Angle between the half correlations of the exact body with the reference at zero CFO
+    // Angle between the two spans' correlations of the exact body with the reference at zero CFO
     begin
       real first_re;
       real first_im;
@@ -78,11 +95,11 @@ class blx_ref_acq;
       first_im = 0.0;
       second_re = 0.0;
       second_im = 0.0;
-      for (int n = 0; n < HALF_LEN; n++) begin
+      for (int n = 0; n < REF_TAPS; n++) begin
         first_re += re[n] * body[n].re + im[n] * body[n].im;
         first_im += im[n] * body[n].re - re[n] * body[n].im;
-        second_re += re[HALF_LEN+n] * body[HALF_LEN+n].re + im[HALF_LEN+n] * body[HALF_LEN+n].im;
-        second_im += im[HALF_LEN+n] * body[HALF_LEN+n].re - re[HALF_LEN+n] * body[HALF_LEN+n].im;
+        second_re += re[HALF_LEN+n] * body[n].re + im[HALF_LEN+n] * body[n].im;
+        second_im += im[HALF_LEN+n] * body[n].re - re[HALF_LEN+n] * body[n].im;
       end
       angle_bias = ref_round_away(
           $atan2(second_im * first_re - second_re * first_im,
@@ -154,32 +171,37 @@ class blx_ref_acq;
         end
       end
 
-      // Lag metrics and cross terms, zero outside -16 to +16
+      // Lag metrics and cross terms, zero outside -16 to +16. The metric is twice the weaker
+      // half's power, which keeps the half-height peaks 16 lags from a path low.
       for (int lag = -MAX_OFFSET; lag <= MAX_OFFSET; lag++) begin
-        lag_metric[lag+MAX_OFFSET] = 0;
-        lag_cross[lag+MAX_OFFSET]  = ref_cint(0, 0);
+        longint first_power;
+        longint second_power;
+        first_power = 0;
+        second_power = 0;
+        lag_cross[lag+MAX_OFFSET] = ref_cint(0, 0);
         for (int a = 0; a < num_antennas; a++) begin
           blx_ref_cint_t first;
           blx_ref_cint_t second;
           blx_ref_cint_t product;
           first  = ref_cint(0, 0);
           second = ref_cint(0, 0);
-          for (int n = 0; n < HALF_LEN; n++) begin
+          for (int n = 0; n < REF_TAPS; n++) begin
             product = ref_cmul_conj(y[a][16+lag+n], body[n]);
             first.re += product.re;
             first.im += product.im;
-            product = ref_cmul_conj(y[a][32+lag+n], body[HALF_LEN+n]);
+            product = ref_cmul_conj(y[a][32+lag+n], body[n]);
             second.re += product.re;
             second.im += product.im;
           end
           first = ref_cint(first.re >>> CORR_SHIFT, first.im >>> CORR_SHIFT);
           second = ref_cint(second.re >>> CORR_SHIFT, second.im >>> CORR_SHIFT);
-          lag_metric[lag+MAX_OFFSET] += first.re * first.re + first.im * first.im +
-              second.re * second.re + second.im * second.im;
+          first_power += first.re * first.re + first.im * first.im;
+          second_power += second.re * second.re + second.im * second.im;
           product = ref_cmul_conj(second, first);
           lag_cross[lag+MAX_OFFSET].re += product.re;
           lag_cross[lag+MAX_OFFSET].im += product.im;
         end
+        lag_metric[lag+MAX_OFFSET] = 2 * ((first_power < second_power) ? first_power : second_power);
       end
 
       // Windows of lags T - 1 to T + 2, earliest first. A lag is strong when it holds a quarter
@@ -255,7 +277,8 @@ class blx_ref_acq;
       blx_ref_cordic::vector(peak_cross.re >>> shift, peak_cross.im >>> shift, magnitude, angle);
     end
 
-    // The reference's own angle comes off before scaling, the cold limit applies before that
+    // The body's own angle comes off before scaling (zero for equal halves), and the cold
+    // limit applies before that
     residual = ((angle - angle_bias) * cfo_scale + (longint'(1) <<< (CFO_SCALE_SHIFT - 1))) >>>
         CFO_SCALE_SHIFT;
     // A strong lag over the single-lag limit, or the strong lags over half the pair limit

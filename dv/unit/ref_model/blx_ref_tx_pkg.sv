@@ -74,30 +74,56 @@ package blx_ref_tx_pkg;
     };
     localparam int PILOT_BIN[NUM_PILOTS] = '{-11, -4, 4, 11};
     localparam int PILOT_VALUE[NUM_PILOTS] = '{1, 1, 1, -1};
-    localparam int SYNC_VALUE[NUM_USED] = '{
+    localparam int SYNC_RE[NUM_USED] = '{
         1,
+        0,
         1,
-        1,
+        0,
         -1,
+        0,
+        1,
+        0,
         -1,
-        1,
-        1,
+        0,
         -1,
+        0,
+        0,
         1,
+        0,
         -1,
+        0,
         1,
+        0,
+        1,
+        0,
+        1,
+        0,
+        1
+    };
+    localparam int SYNC_IM[NUM_USED] = '{
+        1,
+        0,
         -1,
+        0,
         1,
+        0,
         -1,
+        0,
+        1,
+        0,
+        1,
+        0,
+        0,
+        1,
+        0,
+        1,
+        0,
+        1,
+        0,
+        1,
+        0,
         -1,
-        1,
-        1,
-        -1,
-        1,
-        1,
-        1,
-        -1,
-        -1,
+        0,
         1
     };
 
@@ -205,7 +231,8 @@ package blx_ref_tx_pkg;
         for (int u = 0; u < NUM_USED; u++) begin
           int bin;
           bin = (u < 12) ? u - 12 : u - 11;
-          spectrum[(bin+FFT_LEN)%FFT_LEN].re = SYNC_VALUE[u];
+          spectrum[(bin+FFT_LEN)%FFT_LEN].re = SYNC_RE[u];
+          spectrum[(bin+FFT_LEN)%FFT_LEN].im = SYNC_IM[u];
         end
         add_symbol(base + 40 + hop.offset, spectrum, hop);
 

@@ -127,6 +127,10 @@ module tb_ref_model;
     if (mismatches > 10) fail($sformatf("%0d LLRs differ from the max-log search", mismatches));
   endfunction
 
+  // Reference q[0] to q[15] as the acquisition section tabulates it
+  localparam int SYNC_REFERENCE_RE[16] = '{4, -5, -5, 4, 2, 4, 2, -5, -4, -1, 5, 2, -2, 2, -2, -1};
+  localparam int SYNC_REFERENCE_IM[16] = '{7, 6, 3, -1, 0, 6, -4, -4, 7, -2, -7, -3, -4, -1, -1, 0};
+
   // Blocks whose outputs the specification gives as examples or bounds
   function automatic void check_blocks();
     longint magnitude;
@@ -147,15 +151,25 @@ module tb_ref_model;
       fail($sformatf("CORDIC of the negative corner: %0d %0d", magnitude, angle));
 
     blx_ref_acq::build();
-    if (blx_ref_acq::body_energy != 572)
-      fail($sformatf("sync reference energy %0d", blx_ref_acq::body_energy));
-    if (blx_ref_acq::cfo_scale != 18745 || blx_ref_acq::half_distance < 13.9848 ||
-        blx_ref_acq::half_distance > 13.9850)
+    if (blx_ref_acq::body_energy != 942)
+      fail($sformatf("sync reference energy %0d, not 942", blx_ref_acq::body_energy));
+    if (blx_ref_acq::cfo_scale != 16384 || blx_ref_acq::half_distance < 15.99999 ||
+        blx_ref_acq::half_distance > 16.00001)
       fail($sformatf(
            "half distance %.5f, CFO scale %0d", blx_ref_acq::half_distance, blx_ref_acq::cfo_scale
            ));
-    if (blx_ref_acq::angle_bias != -115)
-      fail($sformatf("sync reference angle %0d, not -115", blx_ref_acq::angle_bias));
+    if (blx_ref_acq::angle_bias != 0)
+      fail($sformatf("sync reference angle %0d, not 0", blx_ref_acq::angle_bias));
+    foreach (SYNC_REFERENCE_RE[n])
+    if (blx_ref_acq::body[n].re != SYNC_REFERENCE_RE[n] ||
+        blx_ref_acq::body[n].im != SYNC_REFERENCE_IM[n])
+      fail($sformatf("sync reference q[%0d] is (%0d, %0d), the acquisition section gives (%0d, %0d)",
+                     n, blx_ref_acq::body[n].re, blx_ref_acq::body[n].im, SYNC_REFERENCE_RE[n],
+                     SYNC_REFERENCE_IM[n]));
+    for (int n = 0; n < FFT_LEN / 2; n++)
+    if (blx_ref_acq::body[n].re != blx_ref_acq::body[n+FFT_LEN/2].re ||
+        blx_ref_acq::body[n].im != blx_ref_acq::body[n+FFT_LEN/2].im)
+      fail($sformatf("sync body does not repeat at sample %0d", n));
 
     // FFT core against a double-precision DFT
     for (int trial = 0; trial < 50; trial++) begin
@@ -388,7 +402,7 @@ module tb_ref_model;
     cfg = '0;
     cfg.smooth_shift = 3'd2;
     cfg.miss_limit = 4'd4;
-    cfg.acq_threshold = 8'd124;
+    cfg.acq_threshold = 8'd100;
     cfg.gain_a = GAIN_W'(12'h100);
     cfg.gain_b = GAIN_W'(12'h100);
     model = new(num_antennas);
@@ -420,20 +434,20 @@ module tb_ref_model;
     $fdisplay(run_file, "link %0d", link);
     $fdisplay(run_file, "antennas %0d", num_antennas);
     $fdisplay(run_file, "start %0d %0d %0d", tx.boundary, tx.first_hop, tx.seed);
-    $fdisplay(run_file, "config 0 0 0 2 124 4 256");
+    $fdisplay(run_file, "config 0 0 0 2 100 4 256");
     sample_file = $fopen(build_path(name, "samples"), "w");
     for (int n = 0; n < total; n++) begin
       if (n == smooth_at) begin
         cfg.smooth_en = 1'b1;
         model.set_config(link, cfg);
         lazy.set_config(link, cfg);
-        $fdisplay(run_file, "config %0d %0d 1 2 124 4 256", n, cfg.mod16);
+        $fdisplay(run_file, "config %0d %0d 1 2 100 4 256", n, cfg.mod16);
       end
       if (n == mod_switch_at) begin
         cfg.mod16 = 1'b1;
         model.set_config(link, cfg);
         lazy.set_config(link, cfg);
-        $fdisplay(run_file, "config %0d 1 %0d 2 124 4 256", n, cfg.smooth_en);
+        $fdisplay(run_file, "config %0d 1 %0d 2 100 4 256", n, cfg.smooth_en);
       end
       for (int antenna = 0; antenna < num_antennas; antenna++) begin
         model.push_sample(link * num_antennas + antenna, IQ_W'(tx.samples[antenna][n]));
