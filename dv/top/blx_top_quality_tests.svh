@@ -68,7 +68,7 @@ class blx_quality_test extends blx_load_test;
   endtask
 
   // Channel of a new hop: a fixed second-path gain, or a null on one pilot
-  function void shape_hop(int link, blx_tx_hop hop);
+  virtual function void shape_hop(int link, blx_tx_hop hop);
     if (null_on_pilot) begin
       int pilot;
       pilot = PILOT_BIN[(hop.index + link) % NUM_PILOTS];

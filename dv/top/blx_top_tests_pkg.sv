@@ -36,8 +36,8 @@ package blx_top_tests_pkg;
       "shadow": cfg.hops = 5;
       "multi": cfg.num_run_links = 4;
       "smooth": cfg.hops = 4;
-      "load", "full_load", "overflow", "stall", "stop", "cold", "acq", "acq_multipath", "random",
-          "erase_load": begin
+      "load", "full_load", "overflow", "stall", "stop", "cold", "acq", "acq_multipath", "acq_cfo",
+          "random", "erase_load": begin
         cfg.num_run_links = cfg.num_links;
         cfg.hops = 3;
         cfg.period_min = MIN_CYCLES_PER_SAMPLE;
@@ -69,6 +69,11 @@ package blx_top_tests_pkg;
             cfg.gap_pct = 10;
           end
           "acq_multipath": cfg.common_offsets = 0;
+          "acq_cfo": begin
+            cfg.common_offsets = 0;
+            cfg.hops = 32;
+            cfg.cfo_step_hz = 10_000;
+          end
           "acq": begin
             cfg.common_offsets = 0;
             cfg.snr_db = 8.0;
@@ -314,7 +319,7 @@ package blx_top_tests_pkg;
         "blend": blx_blend_test::run_in(env, errors);
         "erase_clean", "erase_tone", "erase_burst", "erase_enable", "erase_load":
         blx_erasure_test::run_in(env, errors);
-        "acq_multipath": blx_acq_test::run_in(env, errors);
+        "acq_multipath", "acq_cfo": blx_acq_test::run_in(env, errors);
         default: $fatal(1, "unknown test %s", cfg.test_name);
       endcase
       finish();
