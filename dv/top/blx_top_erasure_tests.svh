@@ -279,6 +279,9 @@ class blx_erasure_test extends blx_quality_test;
     longint symbols[2];
     longint bursts[2];
     longint zero_bins;
+    longint start_symbols;
+    longint start_bursts;
+    int start_hops;
     longint total_bins;
     longint total_erased;
     longint total_symbols;
@@ -306,9 +309,14 @@ class blx_erasure_test extends blx_quality_test;
     corner_bins = 0;
     corner_erased = 0;
     zero_bins = 0;
+    start_symbols = 0;
+    start_bursts = 0;
+    start_hops = 0;
     foreach (cfg.run_links[i]) begin
       int link;
+      bit start_seen;
       link = cfg.run_links[i];
+      start_seen = 0;
       for (int r = 0; r < env.scoreboard.erase_log[link].size(); r++) begin
         blx_erase_record record;
         int later;
@@ -316,6 +324,12 @@ class blx_erasure_test extends blx_quality_test;
         later = !record.first;
         symbols[later]++;
         if (record.count_erased() == NUM_DATA_BINS) bursts[later]++;
+        // The session's first hop follows the start's cold search and has no carried estimate
+        if (record.hop_index == 0) begin
+          start_seen = 1;
+          start_symbols++;
+          if (record.count_erased() == NUM_DATA_BINS) start_bursts++;
+        end
         if (record.model_burst) report_burst(link, record);
         for (int j = 0; j < NUM_DATA_BINS; j++) begin
           bin_count[record.mod16][later]++;
@@ -327,6 +341,7 @@ class blx_erasure_test extends blx_quality_test;
           end
         end
       end
+      start_hops += start_seen;
     end
 
     $display("[test] erasure shifts t = %0d and b = %0d",
@@ -343,6 +358,8 @@ class blx_erasure_test extends blx_quality_test;
              cfg.snr_db, per_mille(bursts[0], symbols[0]), per_mille(bursts[1], symbols[1]));
     $display("[test] clean at %0.0f dB: %0d bins with every LLR zero at the output", cfg.snr_db,
              zero_bins);
+    $display("[test] clean at %0.0f dB, first hops after a start on %0d links: %s symbols judged bursts",
+             cfg.snr_db, start_hops, per_mille(start_bursts, start_symbols));
 
     // Targets, each on enough bins or symbols to resolve it
     total_symbols = symbols[0] + symbols[1];
@@ -363,6 +380,9 @@ class blx_erasure_test extends blx_quality_test;
     if (total_symbols < CLEAN_SYMBOLS_MIN)
       fail($sformatf("only %0d symbols measured, the figure needs %0d", total_symbols,
                      CLEAN_SYMBOLS_MIN));
+    if (start_hops < cfg.run_links.size())
+      fail($sformatf("only %0d of %0d links had symbols of their first hop measured", start_hops,
+                     cfg.run_links.size()));
     if (total_bursts * 1_000_000 > total_symbols * FALSE_PER_MILLION)
       fail($sformatf("%s clean symbols judged bursts, over 0.1%%",
                      per_mille(total_bursts, total_symbols)));
