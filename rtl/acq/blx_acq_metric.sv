@@ -1,8 +1,8 @@
 // Correlators and strong-lag window metric of one sync search engine.
 // Each antenna's derotated samples run through its own correlator, and every lag from -16 to +16
 // of every pass gives one metric, twice the weaker of its two halves' powers, and one cross term
-// per cycle, both summed over the antennas. The lags leave from window sample 28 to 60, and the
-// last three samples of a pass only add to the energy. A sliding
+// per cycle, both summed over the antennas. The lags -16 to +18 leave from window sample 28 to
+// 62, and the last sample of a pass only adds to the energy. A sliding
 // sum over four lags gives one window per cycle, and the lags that hold a quarter of it or more
 // give the window's metric S, its cross term and its timing, one past the first of them. The
 // four-lag metric M travels alongside for the peak of a cold search.
@@ -44,9 +44,10 @@ module blx_acq_metric
   localparam int TRUNC_W = ACC_W - CORR_SHIFT;
   localparam int SQUARE_W = 2 * TRUNC_W - 2;
   localparam int LAST_INDEX = SYNC_WIN_LEN - 1;
-  // Window samples that complete the second-half correlations of lags -16 and +16
+  // Window samples that complete the second-half correlations of lags -16 and +18. The lags +17
+  // and +18 past the search span count only in the windows of +15 and +16.
   localparam int FIRST_LAG_INDEX = FFT_LEN - MAX_OFFSET + CORR_LEN - 1;
-  localparam int LAST_LAG_INDEX = FIRST_LAG_INDEX + 2 * MAX_OFFSET;
+  localparam int LAST_LAG_INDEX = FIRST_LAG_INDEX + 2 * MAX_OFFSET + ACQ_WINDOW_LAGS - 2;
   localparam int PAIR_W = METRIC_FULL_W + 1;
   localparam int PAIR_CROSS_W = CROSS_W + 1;
   localparam int WINDOW_LAGS = ACQ_WINDOW_LAGS;
@@ -54,8 +55,6 @@ module blx_acq_metric
   localparam int STRONG_W = $clog2(WINDOW_LAGS);
   // Lag index of the first window that is a candidate, timing -16 with lags -17 to -14
   localparam int FIRST_WINDOW_INDEX = FIRST_LAG_INDEX + 2;
-  // Timings of the two windows that end on the zero lags +17 and +18
-  localparam int FLUSH_TIMING = 2 * MAX_OFFSET - 1;
   localparam int CORR_LOW_W = TRUNC_W / 2;
   localparam int CORR_HIGH_W = TRUNC_W - CORR_LOW_W;
   // Each half's power sums the squares' low and high bits apart, and joins them with the antenna
@@ -299,7 +298,7 @@ module blx_acq_metric
 
   // Stage 4: lag metric, twice the weaker half. At a sidelobe 16 lags from a path only one half
   // correlates, so the weaker half keeps it low. The metric and cross term are cleared after the
-  // last lag of a pass, so that the zero lags that follow need no gating in front of the window
+  // last lag of a pass, so that the zero lag that follows needs no gating in front of the window
   // adders.
   logic lag_valid_p4;
   logic lag_start_p4;
@@ -342,31 +341,26 @@ module blx_acq_metric
     end
   end
 
-  // Zero lags +17 and +18 in the two cycles after the last lag of a pass
-  logic [1:0] flush;
-  logic [1:0] flush_last;
+  // One zero lag in the cycle after the last lag of a pass, which leaves no window
+  logic flush;
   logic entry_valid;
   logic pass_start;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      flush <= '0;
+      flush <= 1'b0;
     end else begin
-      flush <= {flush[0], lag_valid_p4 && lag_index_p4 == INDEX_W'(LAST_LAG_INDEX)};
+      flush <= lag_valid_p4 && lag_index_p4 == INDEX_W'(LAST_LAG_INDEX);
     end
   end
 
-  always_ff @(posedge clk) begin
-    flush_last <= {flush_last[0], lag_last_p4};
-  end
-
-  assign entry_valid = lag_valid_p4 || (|flush);
-  // The last lag of a pass leaves lag_start_p4 low through the zero lags
+  assign entry_valid = lag_valid_p4 || flush;
+  // The last lag of a pass leaves lag_start_p4 low through the zero lag
   assign pass_start  = lag_start_p4;
 
   // Stage 5: the last four lags and the pair sum m(L) + m(L - 1). A pass starts from zero lags.
-  // The pair adder takes the newest lag ungated, which stays exact because a pass ends on the zero
-  // lags and the newest lag is cleared while the engine is idle. A gate there missed timing.
+  // The pair adder takes the newest lag ungated, which stays exact because every pass ends on a
+  // zero lag and the newest lag is cleared while the engine is idle. A gate there missed timing.
   logic window_valid_p5;
   logic candidate_p5;
   logic window_first_p5;
@@ -398,17 +392,10 @@ module blx_acq_metric
       end
       pair_metric_p5 <= PAIR_W'(metric_p4) + PAIR_W'(lag_metric_p5[0]);
       window_pass_p5 <= lag_pass_p4;
-      if (lag_valid_p4) begin
-        candidate_p5 <= lag_index_p4 >= INDEX_W'(FIRST_WINDOW_INDEX);
-        timing_index_p5 <= lag_index_p4 - INDEX_W'(FIRST_WINDOW_INDEX);
-        window_first_p5 <= lag_pass_p4 == '0 && lag_index_p4 == INDEX_W'(FIRST_WINDOW_INDEX);
-        window_last_p5 <= 1'b0;
-      end else begin
-        candidate_p5 <= 1'b1;
-        timing_index_p5 <= flush[1] ? INDEX_W'(FLUSH_TIMING + 1) : INDEX_W'(FLUSH_TIMING);
-        window_first_p5 <= 1'b0;
-        window_last_p5 <= flush[1] && flush_last[1];
-      end
+      candidate_p5 <= lag_valid_p4 && lag_index_p4 >= INDEX_W'(FIRST_WINDOW_INDEX);
+      timing_index_p5 <= lag_index_p4 - INDEX_W'(FIRST_WINDOW_INDEX);
+      window_first_p5 <= lag_pass_p4 == '0 && lag_index_p4 == INDEX_W'(FIRST_WINDOW_INDEX);
+      window_last_p5 <= lag_valid_p4 && lag_last_p4;
     end else if (in_clear) begin
       lag_metric_p5[0] <= '0;
     end

@@ -13,7 +13,7 @@ module blx_acq_metric_checker
     input logic                    in_clear,
     input logic [NUM_ANTENNAS-1:0] corr_valid,
     input logic                    lag_valid_p4,
-    input logic [             1:0] flush,
+    input logic                    flush,
     input logic                    window_valid_p7,
     input logic [             3:0] lag_strong_p7,
     input logic                    out_valid,
@@ -46,9 +46,9 @@ module blx_acq_metric_checker
       counters_cleared || in_clear)
   else $error("correlator output before the index and pass counters were cleared");
 
-  // The zero lags +17 and +18 fall in the gap before the next pass
+  // The zero lag after a pass falls in the gap before the next pass
   a_flush_gap :
-  assert property (@(posedge clk) disable iff (!rst_n) (|flush) |-> !lag_valid_p4)
+  assert property (@(posedge clk) disable iff (!rst_n) flush |-> !lag_valid_p4)
   else $error("zero lag meets a correlator lag");
 
   // Timings of a pass leave in order, one per cycle
