@@ -57,7 +57,7 @@ package blx_regs_pkg;
   // Configuration reset values
   localparam logic [2:0] SMOOTH_SHIFT_RESET = 3'd2;
   localparam logic [3:0] MISS_LIMIT_RESET = 4'd4;
-  localparam logic [7:0] ACQ_THRESHOLD_RESET = 8'h64;
+  localparam logic [7:0] ACQ_THRESHOLD_RESET = 8'h66;
   localparam logic [GAIN_W-1:0] GAIN_RESET = GAIN_W'(1 << GAIN_FRAC);
   localparam logic [ERASE_SHIFT_W-1:0] ERASE_BIN_SHIFT_RESET = ERASE_SHIFT_W'(4);
   localparam logic [ERASE_SHIFT_W-1:0] ERASE_BURST_SHIFT_RESET = ERASE_SHIFT_W'(3);
