@@ -1000,14 +1000,14 @@ set, line           release 1.1                      equal halves
 =================== ================================ ================================
 flat, single        139.0, -12.1, -446               119.6, +8.9, +330
 echo, single        644.8, -35.4, +2,376             106.5, -6.4, -344
-two equal paths,    1,705.5, -88.0, -4,468           86.2, +5.2, +349
+two equal paths,    1,705.5, -88.0, -4,468           84.8, +5.3, +259
 single
-cold, single        863.0, -30.4, -3,506             116.0, -2.7, -387
+cold, single        863.0, -30.4, -3,506             114.3, -1.8, -387
 flat, diversity     102.3, -3.1, -356                82.4, -3.4, -250
 echo, diversity     524.4, +3.8, -2,758              89.8, -1.1, -300
-two equal paths,    1,285.8, -24.5, +5,166           72.3, +5.2, -250
+two equal paths,    1,285.8, -24.5, +5,166           67.1, +3.0, -250
 diversity
-cold, diversity     656.8, -59.8, -3,198             79.0, +4.6, +258
+cold, diversity     656.8, -59.8, -3,198             77.9, +5.2, +258
 =================== ================================ ================================
 
 Each set holds 222 to 270 hits (top_acq_cfo, top_acq_cfo_div). At 8 dB each set may exceed the
@@ -1019,17 +1019,17 @@ release in every set (top_acq_cfo_8db, top_acq_cfo_div_8db).
                                               paths
 =================== ============ ============ ============ ============
 release, single     1,743.2      1,618.8      2,090.3      1,854.8
-equal halves,       1,647.0      1,523.6      1,207.6      1,649.1
+equal halves,       1,647.0      1,530.7      1,092.8      1,392.7
 single
 release, diversity  1,264.0      1,297.7      1,533.3      1,390.4
-equal halves,       1,093.1      1,105.4      819.5        988.0
+equal halves,       1,093.1      1,105.4      826.7        989.5
 diversity
 =================== ============ ============ ============ ============
 
-One cold hit of top_acq_cfo_8db (link 18, two equal paths at +14 and +17, so the second one
-past the search span) left 13,452 Hz, inside the half subcarrier that the line allows but
-beyond the 10 kHz that the pool bench calls a wrong CFO. The release's worst cold hit on that
-line was 4,847 Hz off.
+Before the lags +17 and +18 counted in the last windows, one cold hit of top_acq_cfo_8db (link
+18, two equal paths at +14 and +17) left 13,452 Hz, beyond the 10 kHz that the pool bench calls a
+wrong CFO. With those lags the same search finds the second path, and the line's worst cold hit
+is 3,687 Hz off (the release's 4,847 Hz).
 
 The pool bench adds noise-free searches over 41 CFOs from -20 to +20 kHz on the same three
 channels, warm and cold, where the mean error must stay within 10 Hz and every error within
@@ -1053,13 +1053,13 @@ apart, to show how far three symbols stray by chance in this channel.
 measure                         single, release    single, equal      diversity,         diversity, equal
                                                    halves             release            halves
 =============================== ================== ================== ================== ==================
-hops acquired                   254 of 256         255 of 256         238 of 240         240 of 240
+hops acquired                   254 of 256         256 of 256         238 of 240         240 of 240
 worst CFO left by a hit         -4,272 Hz          -338 Hz            -2,420 Hz          +198 Hz
-mean difference, symbols 0 to 2 +1.43 dB           -0.27 dB           +2.18 dB           0.00 dB
-hops within 2 dB                158 of 254         227 of 255         115 of 238         210 of 240
-                                (62.20 %)          (89.02 %)          (48.32 %)          (87.50 %)
-symbols 8 to 10 within 2 dB of  \-                 203 of 223         \-                 203 of 224
-the other later ones                               (91.03 %)                             (90.62 %)
+mean difference, symbols 0 to 2 +1.43 dB           -0.27 dB           +2.18 dB           +0.02 dB
+hops within 2 dB                158 of 254         227 of 256         115 of 238         210 of 240
+                                (62.20 %)          (88.67 %)          (48.32 %)          (87.50 %)
+symbols 8 to 10 within 2 dB of  \-                 203 of 224         \-                 203 of 224
+the other later ones                               (90.62 %)                             (90.62 %)
 =============================== ================== ================== ================== ==================
 
 Both lines fail on the 99 % part alone, and stay in dv/known_failures.txt. The mean meets its
@@ -1072,8 +1072,8 @@ hops (single and diversity). Their first symbols were more than 1 dB worse than 
 24 and 34 of them, but also more than 1 dB better in 33 and 23, and symbols 8 to 10 were more
 than 1 dB worse than the other later symbols in 22 and 28 of the same hops. With the equal-halves
 search all but one of the acquired hops leave under 300 Hz. Their first symbols are more than
-1 dB worse in 56 and 68 hops, by up to 4.27 and 4.58 dB, and more than 1 dB better in 87 and 63,
-while symbols 8 to 10 are more than 1 dB worse in 53 and 58 hops, by up to 4.41 and 5.41 dB. The
+1 dB worse in 55 and 72 hops, by up to 4.27 and 4.48 dB, and more than 1 dB better in 86 and 63,
+while symbols 8 to 10 are more than 1 dB worse in 49 and 59 hops, by up to 4.41 and 5.59 dB. The
 first symbols of these hops are therefore no worse than any three later ones, and the spread is
 the channel's. With a pilot in a null about 43 dB deep, the few data bins beside it carry little
 SNR and set most of a symbol's EVM, so three symbols differ from eleven by several dB by chance.
@@ -1104,26 +1104,31 @@ The 224 to 448 symbols of the first hops after a start cannot resolve the rate o
 Other lines on the equal-halves RTL
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-These lines were run with ``make test TEST=<line>`` on the equal-halves RTL at the test threshold
-of 100, three at a time. Every packet and every equalized bin was equal to the model's.
+These lines were run with ``make test TEST=<line>`` on the equal-halves RTL with the lags +17 and
++18 counted and the test threshold of 102, three at a time. Every packet and every equalized bin
+was equal to the model's, and every result of the pool bench equal to the model's (8,531 a seed).
+The figures of the tables above are from the same runs.
 
 ====================== ======= ============================================================
 line                   result  outcome
 ====================== ======= ============================================================
-acq_pool (unit)        fail    seeds 1, 3 and init1 pass, seed 2 fails one noise-free cold
-                               search at +20 kHz that hits on hypothesis +1 with the total
-                               CFO 8 Hz off, where the bench expects hypothesis 0. Every
-                               result equals the model's (8,531 a seed), searches take 110
-                               to 111 cycles warm and 238 cold, and noise alone hits none
-                               of 6,000 warm, 1 of 3,000 cold and none of 1,500 diversity
-                               windows over seeds 1 to 3
-ref_model (unit)       pass    three seeds, with the float model of the equal-halves body
+acq_pool (unit)        fail    seed 3 passes. Seeds 1 and init1 fail with one false hit in
+                               2,000 warm noise windows (timing +16), where the release saw
+                               none in 6,000. Seed 2 fails one noise-free cold search at
+                               +20 kHz that hits on hypothesis +1 with the total CFO 8 Hz
+                               off, where the bench expects hypothesis 0. Over seeds 1 to 3
+                               noise alone hit 1 of 6,000 warm, 1 of 3,000 cold and none of
+                               1,500 diversity windows. Searches took 110 to 111 cycles warm
+                               and 238 cold, and the paths at +16 and +17 were acquired in
+                               50 of 50 searches of every seed. The three failing runs are
+                               listed in dv/known_failures.txt
+ref_model (unit)       pass    three seeds
 top_acq_8db            pass    2,015 of 2,016 hops acquired at 8 dB (99.95 %), the miss a
                                link's first cold hop at offset 10 and 12.4 kHz
-top_acq_cfo, _div      pass    the tables above
-top_acq_cfo_8db, _div  pass    the tables above
-top_acq_multipath,     fail    L1 within 2 dB on 89.02 % and 87.50 % of the hops, as above
-_div
+top_acq_cfo, _div,     pass    the tables above
+_8db, _div_8db
+top_acq_multipath,     fail    L1 within 2 dB on 88.67 % and 87.50 % of the hops, as above,
+_div                           listed in dv/known_failures.txt
 top_erase_clean_40db,  pass    as above
 _div_40db
 top_erase_clean_30db   pass    0 bins erased, 0 of 1,064 symbols judged bursts
@@ -1136,25 +1141,21 @@ top_full_load, _div    pass    96 and 48 first data symbols equalized, worst lat
                                and 1,117 cycles
 top_load, top_load_div pass    49 of 49 packets identical alone and under load
 top_pilot_null, _div   pass    0 of 16 hops missed in each build
-top_cold, top_random_1 pass    every check of the lines passed
-top_random_div_1
+top_cold, top_reset    pass    every check of the lines passed
 top_smooth_cold        pass    with a tone on the sync symbol alone, which pulls the cold
                                search 1.7 to 2.5 kHz off (1,919 Hz picked)
-top_reset              fail    CFG_ACTIVE reads the release's threshold 0x7C after reset,
-                               where the model holds 0x64
-top_latency,           pass    152 cycles for every link of the single build and 187 for
-top_latency_middle,            every link of the diversity build, as on the release
-top_latency_upper,
-top_latency_div,
-top_latency_div_upper
 ====================== ======= ============================================================
 
-top_erase_clean_30db run by hand at 40 dB on its seed 82 judged none of its 1,064 clean symbols
-bursts, where the release judged 14.
+An earlier run of the same lines, before the lags +17 and +18 counted and at the threshold 100,
+gave the same figures within a few hertz, with 255 of 256 hops acquired in top_acq_multipath
+and no warm false hit in the pool bench. In that run top_latency, top_latency_middle and
+top_latency_upper gave 152 cycles and top_latency_div and top_latency_div_upper 187 cycles, as on
+the release, and top_random_1 and top_random_div_1 passed. top_erase_clean_30db run by hand at
+40 dB on its seed 82 judged none of its 1,064 clean symbols bursts, where the known issues give
+14 for the release.
 
-These runs took the reference model before the lags +17 and +18 were counted and at the
-threshold 100. The RTL that they ran had neither change, and the lines have not been run with
-both yet.
+None of these lines has been run under Verilator (``make coverage``), and the other lines of
+``make test`` were not run on the equal-halves RTL.
 
 Run time of CI
 --------------
