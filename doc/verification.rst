@@ -1141,18 +1141,25 @@ top_full_load, _div    pass    96 and 48 first data symbols equalized, worst lat
                                and 1,117 cycles
 top_load, top_load_div pass    49 of 49 packets identical alone and under load
 top_pilot_null, _div   pass    0 of 16 hops missed in each build
-top_cold, top_reset    pass    every check of the lines passed
+top_cold, top_reset,   pass    every check of the lines passed
+top_random_1,
+top_random_div_1
+top_erase_clean_8db,   pass    0 bins erased, 0 of 1,064 symbols judged bursts in each
+_div_30db
 top_smooth_cold        pass    with a tone on the sync symbol alone, which pulls the cold
                                search 1.7 to 2.5 kHz off (1,919 Hz picked)
+top_latency,           pass    152 cycles for every link of the single build and 187 for
+top_latency_middle,            every link of the diversity build, as on the release
+top_latency_upper,
+top_latency_div,
+top_latency_div_upper
 ====================== ======= ============================================================
 
 An earlier run of the same lines, before the lags +17 and +18 counted and at the threshold 100,
 gave the same figures within a few hertz, with 255 of 256 hops acquired in top_acq_multipath
-and no warm false hit in the pool bench. In that run top_latency, top_latency_middle and
-top_latency_upper gave 152 cycles and top_latency_div and top_latency_div_upper 187 cycles, as on
-the release, and top_random_1 and top_random_div_1 passed. top_erase_clean_30db run by hand at
-40 dB on its seed 82 judged none of its 1,064 clean symbols bursts, where the known issues give
-14 for the release.
+and no warm false hit in the pool bench. In that run top_erase_clean_30db, run by hand at 40 dB
+on its seed 82, judged none of its 1,064 clean symbols bursts, where the known issues give 14 for
+the release.
 
 None of these lines has been run under Verilator (``make coverage``), and the other lines of
 ``make test`` were not run on the equal-halves RTL.
