@@ -84,10 +84,15 @@ module tb_acq_pool;
 
   always #1 clk = ~clk;
 
+  // Raised with +WATCHDOG=<cycles> for long noise runs
+  longint watchdog_cycles = WATCHDOG_CYCLES;
+
+  initial void'($value$plusargs("WATCHDOG=%d", watchdog_cycles));
+
   always_ff @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle > WATCHDOG_CYCLES) begin
-      $fatal(1, "watchdog: no finish after %0d cycles", WATCHDOG_CYCLES);
+    if (cycle > watchdog_cycles) begin
+      $fatal(1, "watchdog: no finish after %0d cycles", watchdog_cycles);
     end
   end
 
@@ -499,9 +504,20 @@ module tb_acq_pool;
         real'(DEFAULT_THRESHOLD) / THRESHOLD_SCALE);
   endtask
 
-  // Hits on windows of noise alone, warm or cold
+  // Hits on windows of noise alone, warm or cold. With +NOISE_SEED=<n> each group reseeds the
+  // bench's thread first and prints a checksum of its windows, so that two benches whose earlier
+  // rows differ still draw the same noise and can be shown to.
   task automatic measure_false_hits(string name, int build, int searches, bit cold, int limit);
     acq_case c;
+    int noise_seed;
+    bit paired;
+    logic [31:0] checksum;
+    paired = $value$plusargs("NOISE_SEED=%d", noise_seed);
+    if (paired) begin
+      process::self().srandom(noise_seed + 2 * build + int'(cold));
+      tx.srandom(noise_seed + 2 * build + int'(cold));
+    end
+    checksum = '0;
     start_group();
     expect_acquired = 1'b0;
     for (int i = 0; i < searches; i++) begin
@@ -510,10 +526,16 @@ module tb_acq_pool;
       c.cold = cold;
       c.cold_round = i % 3;
       run_search(c);
+      for (int a = 0; a < c.num_antennas; a++) begin
+        for (int n = 0; n < WINDOW; n++) begin
+          checksum = {checksum[30:0], checksum[31]} ^ 32'(c.window[a][n]) ^ 32'(c.win_start);
+        end
+      end
     end
     drain();
     $display("%s: %0d false hits in %0d windows (%0.3f%%)", name, group_hits, group_checked,
              100.0 * real'(group_hits) / real'(group_checked));
+    if (paired) $display("%s: window checksum %08h, seed %0d", name, checksum, noise_seed);
     show_metric_spread(name);
     if (group_hits > limit) begin
       $error("%s: %0d false hits, the release saw at most %0d", name, group_hits, limit);
@@ -544,6 +566,9 @@ module tb_acq_pool;
 
   initial begin
     acq_case c;
+    int noise_warm_searches;
+    int noise_cold_searches;
+    int noise_diversity_searches;
     tx = new();
     next_id = 1;
     failures = 0;
@@ -807,11 +832,17 @@ module tb_acq_pool;
     show_metric_spread("8 dB, diversity build");
 
     // False hits on noise alone
-    measure_false_hits("noise only, warm, single build", 0, NOISE_SEARCHES, 1'b0,
+    noise_warm_searches = NOISE_SEARCHES;
+    noise_cold_searches = NOISE_COLD_SEARCHES;
+    noise_diversity_searches = NOISE_DIVERSITY_SEARCHES;
+    void'($value$plusargs("NOISE_WARM_SEARCHES=%d", noise_warm_searches));
+    void'($value$plusargs("NOISE_COLD_SEARCHES=%d", noise_cold_searches));
+    void'($value$plusargs("NOISE_DIVERSITY_SEARCHES=%d", noise_diversity_searches));
+    measure_false_hits("noise only, warm, single build", 0, noise_warm_searches, 1'b0,
                        FALSE_HITS_WARM_MAX);
-    measure_false_hits("noise only, cold, single build", 0, NOISE_COLD_SEARCHES, 1'b1,
+    measure_false_hits("noise only, cold, single build", 0, noise_cold_searches, 1'b1,
                        FALSE_HITS_COLD_MAX);
-    measure_false_hits("noise only, warm, diversity build", 1, NOISE_DIVERSITY_SEARCHES, 1'b0,
+    measure_false_hits("noise only, warm, diversity build", 1, noise_diversity_searches, 1'b0,
                        FALSE_HITS_DIVERSITY_MAX);
 
     // Two equal paths, both inside the search span
