@@ -531,6 +531,13 @@ it fails the angle test, and the search reports a miss instead of a wrong intege
 hypothesis two subcarriers off turns X by a whole turn, which the angle cannot see (Cold
 schedule).
 
+The angle test passes a residual of up to 36 kHz (24576 of 2^16 of a turn over 16 samples), so
+for a CFO more than 12 kHz from the nearest hypothesis the neighbouring one passes it as well.
+A cold hit may take either of them. At +20 kHz their M differ by only about 6 %, so the data
+symbol after the sync can decide, and a noise-free search there can hit on hypothesis +1 with a
+residual of -28 kHz. Only the total CFO, the hypothesis plus the residual, is the meaning of a
+cold result, and both choices give the same total CFO.
+
 Cold schedule
 -------------
 

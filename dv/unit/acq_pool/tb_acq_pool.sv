@@ -607,10 +607,13 @@ module tb_acq_pool;
         start_group();
         run_search(c);
         drain();
-        $display("noiseless %s %0.0f Hz: cfo error %0.0f Hz", cold ? "cold" : "warm",
-                 DIRECTED_CFO_HZ[i], last_cfo_error);
-        if (group_acquired != 1 || last_int_cfo != 0 || last_cfo_error > CFO_ACCURACY_HZ ||
-            last_cfo_error < -CFO_ACCURACY_HZ) begin
+        $display("noiseless %s %0.0f Hz: int %0d cfo error %0.0f Hz", cold ? "cold" : "warm",
+                 DIRECTED_CFO_HZ[i], last_int_cfo, last_cfo_error);
+        // A cold hit may take the hypothesis next to the nearest, because the angle test passes
+        // residuals up to 36 kHz, so only the total CFO is held to the accuracy limit
+        if (group_acquired != 1 || last_int_cfo > nearest_hypothesis(c) + 1 ||
+            last_int_cfo < nearest_hypothesis(c) - 1 || (!c.cold && last_int_cfo != 0) ||
+            last_cfo_error > CFO_ACCURACY_HZ || last_cfo_error < -CFO_ACCURACY_HZ) begin
           $error("noiseless %s %0.0f Hz: hit %0d int %0d cfo error %0.0f Hz, %0.0f Hz allowed",
                  cold ? "cold" : "warm", DIRECTED_CFO_HZ[i], last_hit, last_int_cfo,
                  last_cfo_error, CFO_ACCURACY_HZ);
