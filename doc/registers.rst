@@ -94,9 +94,9 @@ The page of link k starts at 0x100 + 0x40 k. Offsets are within the page.
 ====== ============== ====== ============ ===================================================
 offset name           access reset        content
 ====== ============== ====== ============ ===================================================
-0x00   CFG            RW     0x007C0420   shadow configuration, fields below
+0x00   CFG            RW     0x00660420   shadow configuration, fields below
 0x04   GAIN           RW     0x01000100   shadow digital gains
-0x08   CFG_ACTIVE     RO     0x007C0420   active configuration, same fields as CFG
+0x08   CFG_ACTIVE     RO     0x00660420   active configuration, same fields as CFG
 0x0C   GAIN_ACTIVE    RO     0x01000100   active gains, same fields as GAIN
 0x10   BOUNDARY_A     RW     0x00000000   start argument, first slot base of antenna A
 0x14   BOUNDARY_B     RW     0x00000000   start argument, first slot base of antenna B
@@ -124,7 +124,7 @@ bits   field           reset   meaning
 1      smooth_en       0       one-pole smoothing of the pilot estimates
 6:4    smooth_shift    2       smoothing pole as a shift, see the estimator section
 11:8   miss_limit      4       searches missed in a row before the link goes cold, 0 never
-23:16  acq_threshold   0x7C    search threshold, see the acquisition section
+23:16  acq_threshold   0x66    search threshold, see the acquisition section
 ====== =============== ======= ==============================================================
 
 GAIN and GAIN_ACTIVE hold unsigned Q4.8 gains, so 0x100 is a gain of 1.0:

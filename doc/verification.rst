@@ -87,7 +87,7 @@ restart landed near an apply point.
 
 A settings draw starts from the link's present settings, and a test frees the groups it varies.
 A freed smoothing shift lies between 1 and 4, gains between 0.75 and 1.5, the threshold between
-104 and 124 and the miss limit between 0 and 8. Shifts up to 7 are valid, but a heavier pole
+86 and 102 and the miss limit between 0 and 8. Shifts up to 7 are valid, but a heavier pole
 lags the phase loop after a cold search for long enough that the sign check no longer holds.
 
 A timing offset lies within -16 to +16 samples. The second path has up to half the first path's
@@ -123,8 +123,8 @@ and the earliest close of symbol 7 at any offset, so the set of closed symbols i
 offset the search found. Streams of links that are not running carry noise.
 
 Every start first writes CFG with the search threshold, because a start copies the shadow
-settings into the first hop. The testbench's default is 124, the value that the acquisition
-section gives for tests and as the reset value. The release used 113.
+settings into the first hop. The testbench's default is 102, the value that the acquisition
+section gives for tests and as the reset value. Release 1.1 used 124 and release 1.0 used 113.
 
 Settings writes and commands
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

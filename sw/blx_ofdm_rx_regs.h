@@ -73,7 +73,7 @@
 #define BLX_CFG_MISS_LIMIT_SHIFT        8
 #define BLX_CFG_ACQ_THRESHOLD_MASK      0x00FF0000u
 #define BLX_CFG_ACQ_THRESHOLD_SHIFT     16
-#define BLX_CFG_RESET                   0x007C0420u
+#define BLX_CFG_RESET                   0x00660420u
 
 /* GAIN and GAIN_ACTIVE, unsigned Q4.8 */
 #define BLX_GAIN_A_MASK                 0x00000FFFu
