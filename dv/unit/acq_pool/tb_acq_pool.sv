@@ -84,10 +84,9 @@ module tb_acq_pool;
 
   always #1 clk = ~clk;
 
-  // Raised with +WATCHDOG=<cycles> for long noise runs
+  // Raised with +WATCHDOG=<cycles> for long noise runs. The plusarg is read in the main initial
+  // block, because another initial block would change the seed of its thread and so every draw.
   longint watchdog_cycles = WATCHDOG_CYCLES;
-
-  initial void'($value$plusargs("WATCHDOG=%d", watchdog_cycles));
 
   always_ff @(posedge clk) begin
     cycle <= cycle + 1;
@@ -569,6 +568,7 @@ module tb_acq_pool;
     int noise_warm_searches;
     int noise_cold_searches;
     int noise_diversity_searches;
+    void'($value$plusargs("WATCHDOG=%d", watchdog_cycles));
     tx = new();
     next_id = 1;
     failures = 0;
