@@ -599,7 +599,7 @@ by field with the reference model on the same window and grant, and every search
 table of Grants and results. A search counts as acquired when it is a hit with a total CFO within
 10 kHz of the truth and a timing that holds every path of every antenna at -1 to +2 samples from
 it. The bench also counts the hits that leave a path outside that range and the acquired searches
-whose first path is not at -1. Every miss is printed, and the bench runs at threshold 124.
+whose first path is not at -1. Every miss is printed, and the bench runs at threshold 102.
 
 Noise-only windows hold noise at the signal's own level (700 rms per sample) and nothing else,
 which lets the 16-bit metric field resolve the peak. A false hit is any hit on such a window. The
@@ -625,24 +625,37 @@ late, 20 dB, 50 searches each                   path at -1 to                 pa
                                                 +2
 cold, echo of 0.3 to 0.5 two samples late,      99 % in rounds \-             300 of 300 in
 30 dB, CFO +-20 kHz, 300 searches in each of    0 and 1, no                   rounds 0 and 1,
-rounds 0, 1 and 2                               hit with the                  190 to 206 of 300
+rounds 0, 1 and 2                               hit with the                  115 to 127 of 300
                                                 CFO more than                 in round 2, no
                                                 10 kHz off                    wrong CFO
 two equal paths at -16 and -15, 30 dB, 50       99 %           \-             50 of 50
 searches
-two equal paths at +16 and +17, 30 dB, 50       no hit with a  \-             29, 28 and 30 of
-searches                                        path outside                  50, the rest
-                                                -1 to +2                      missed
-noise alone, 2,000 warm searches                no false hit   none           none
-noise alone, 1,000 cold searches                at most one    one            none, one in seed
-                                                                              2, none
+two equal paths at +16 and +17, 30 dB, 50       no hit with a  \-             50 of 50 in every
+searches                                        path outside                  seed
+                                                -1 to +2
+noise alone, 2,000 warm searches                no false hit   none           one in seed 1,
+                                                                              none in 2 and 3
+noise alone, 1,000 cold searches                at most one    one            one in seed 2,
+                                                                              none in 1 and 3
 noise alone, 500 warm searches, diversity       no false hit   none           none
 lags -16, 0, +16 and CFO +-20 kHz at 20 dB      all            all            all
-noise-free, CFO -20, -7, 0, +7 and +20 kHz,     total CFO      -16 to +26 Hz  -16 to +31 Hz
-warm and cold (round 0)                         within 500 Hz
-noise-free, 41 CFOs evenly from -20 to +20 kHz, mean total CFO +3.0 Hz warm,  +2.4 to +3.0 Hz
-warm and cold (round 0)                         error within   +3.2 Hz cold   warm, +2.5 to
-                                                30 Hz                         +3.4 Hz cold
+noise-free, CFO -20, -7, 0, +7 and +20 kHz,     total CFO      -16 to +26 Hz  -5 to +8 Hz
+warm and cold (round 0)                         within 500 Hz,
+                                                cold
+                                                hypothesis
+                                                within one of
+                                                the nearest
+noise-free, 41 CFOs evenly from -20 to +20 kHz, mean total CFO +3.0 Hz warm,  -1.1 to +1.1 Hz
+warm and cold (round 0)                         error within   +3.2 Hz cold   warm, -0.3 to
+                                                30 Hz                         +0.9 Hz cold
+noise-free, 41 CFOs on each of the flat, echo   mean within    \-             mean -1.0 to
+and two-equal-path channels, warm and cold      10 Hz, every                  +0.9 Hz, worst
+                                                error within                  11.7 Hz
+                                                50 Hz
+the same channels at 30 dB, 200 searches each   rms within     \-             flat 122 to 133,
+                                                300 Hz                        echo 118 to 127,
+                                                                              two paths 93 to
+                                                                              97 Hz
 carried CFO of 61 and -83 kHz, warm             all            all            all
 gain of 4.0 on a quiet stream                   all            all            all
 two-path channel, second path 0.5 at 1 or 2     all            all            all
@@ -655,52 +668,70 @@ noise alone at the 8 dB level, 20 searches      no hit         none           no
 diversity, peaks one sample apart               one timing,    10 of 10       10 of 10
                                                 one CFO
 cold and warm results in the same cycle         both delivered both           both
-search time, warm and cold                      112 to 115,    106, 233       112 to 113, 240
-                                                240 to 243
-results against the reference model             all equal      \-             all 7,685 in
+search time, warm and cold                      110 to 113,    106, 233       110 to 111, 238
+                                                238 to 241
+results against the reference model             all equal      \-             all 8,531 in
                                                                               every seed
 grant in the first ready cycle after a reset    acquired       acquired       acquired
 =============================================== ============== ============== =================
 
-acq_pool passes on all four runs. The cold searches with an echo are counted per round, as
-misses, as hits on an integer CFO other than the nearest and as hits whose CFO is more than
+acq_pool passes on seeds 2 and 3 and fails on seed 1 and its random-initial-state run, on the
+warm noise row alone. That window hits at timing +16, where the lags +17 and +18 now count. In
+seed 2 the noise-free cold search at +20 kHz hits on hypothesis +1 with the total CFO 8 Hz off,
+which the angle test allows (Residual CFO). The cold searches with an echo are counted per round,
+as misses, as hits on an integer CFO other than the nearest and as hits whose CFO is more than
 10 kHz off. Rounds 0 and 1 hold hypothesis 0, which is the nearest for every CFO of the case, and
-neither missed in any seed. Round 2 does not hold it, so about a third of its searches miss as the
-Threshold subsection expects, and every hit of round 2 came from hypothesis -1 or +1 with the
-total CFO right. In round 0, two searches of seed 2 and two of seed 3 hit on hypothesis -1 or +1
-with the total CFO right. With the peak ranked by S in cold searches as well, round 0 missed 8, 6
-and 3 of 300 in seeds 1 to 3 and the case failed in seeds 1 and 2.
+neither missed in any seed. Round 2 does not hold it, so more than half of its searches miss as
+the Threshold subsection expects, and every hit of round 2 came from another hypothesis with the
+total CFO right. In round 0, 9, 6 and 5 searches of seeds 1 to 3 hit on hypothesis -1 or +1 with
+the total CFO right.
 
 In every acquired search of the bench the first path sat at -1 from the timing, the flat channel
 at 8 dB included. The Threshold subsection expects the lag before the path to become strong in
 about 3 % of those searches, so the bench's noise may raise that lag less often than the float
-model's. The release's search times are those of its own table
-(106 to 109 and 233 to 236).
+model's. The release's search times are those of its own table (106 to 109 and 233 to 236).
 
-The bench also prints the normalized strong-lag metric S * 256 / (E * 572) at the peak, taken
-from the 16-bit metric field and the bench's own window energy, against threshold / 1024 = 0.121.
+A few thousand noise windows cannot resolve false-hit rates near 1e-4, so the bench's noise rows
+were also run at large counts on the same draws beside release 1.1's RTL, model and bench, with
+only the bench's noise plusargs added to the release (``make -j 2 -f
+dv/unit/acq_pool/noise_rates.mk RELEASE_TREE=<release checkout>``, seed 1, noise seed 1000). The
+window checksums of both runs were equal in every group, and every result equaled its own model's.
+
+=================================== ============ ============================
+noise-only windows                  this search  release 1.1 (threshold 124)
+=================================== ============ ============================
+100,000 warm, single build          2            5
+50,000 cold, single build           6            4
+25,000 warm, diversity build        0            0
+=================================== ============ ============================
+
+The cold count is above the release's in this run, so the target that noise hits no more often
+than in the release is not shown for cold searches, and the bench's per-seed noise limits are
+kept as they are. A later run of 50,000 more cold windows (noise seed 2000) gave 2 against the
+release's 12.
+
+The bench also prints the normalized strong-lag metric S * 256 / (E * 942) at the peak, taken
+from the 16-bit metric field and the bench's own window energy, against threshold / 1024 = 0.0996.
 It is given here for comparison with the release, whose single-lag metric at the peak had a mean
-of 0.213 at 8 dB and 0.046 on warm noise. Noise alone often passes 0.121 in S, because it makes
-two or more lags strong, and it is the lag and pair limits that keep it out.
+of 0.213 at 8 dB and 0.046 on warm noise. Noise alone passes 0.0996 in S in a few windows (4 of
+2,000 warm and 5 of 1,000 cold in seed 1), and it is the lag and pair limits that keep most of
+them out.
 
 =========================================== ========== ======= =========================
 seed 1                                      searches   mean    spread
 =========================================== ========== ======= =========================
-8 dB, flat, single build                    2,000      0.213   min 0.154, 1st
-                                                               percentile 0.170
-8 dB, flat, diversity build                 200        0.214   min 0.173
-noise alone, warm, single build             2,000      0.080   99th percentile 0.125,
-                                                               max 0.164
-noise alone, cold, single build             1,000      0.079   max 0.172
+8 dB, flat, single build                    2,000      0.225   min 0.134, 1st
+                                                               percentile 0.151
+8 dB, flat, diversity build                 200        0.228   min 0.172
+noise alone, warm, single build             2,000      0.049   99th percentile 0.087,
+                                                               max 0.106
+noise alone, cold, single build             1,000      0.053   max 0.129
 =========================================== ========== ======= =========================
-
-A cold peak is ranked by M, so on noise its S is often below the largest S of the search. Ranked
-by S, the same cold windows gave a mean of 0.091.
 
 ``top_acq_multipath`` (single build, every link for 8 hops) and ``top_acq_multipath_div``
 (diversity build, every link for 15 hops) give every hop the channel of the pilot-null test, two
 paths of amplitude 1 and 0.99 one sample apart with a pilot in the null, at 30 dB and threshold
-124. Offsets are drawn per hop from -16 to +16 and CFOs per link within +-20 kHz. Every packet
+102. Offsets are drawn per hop from -16 to +16 and CFOs per link within +-20 kHz. Every packet
 and every equalized bin is compared with the reference model. The runs print every miss and fail
 when more than 1 % of the hops received whole miss. They print the CFO that each hit leaves
 against the CFO sent (the model's folded estimate, which the bit-exact packets tie to the design)
@@ -713,50 +744,31 @@ check).
 ================================================ ======== ================= =================
 measure                                          required release           this design
 ================================================ ======== ================= =================
-hops acquired, single build (top_acq_multipath)  99 %     197 of 256        254 of 256
-                                                          (77.0 %)          (99.22 %)
+hops acquired, single build (top_acq_multipath)  99 %     197 of 256        256 of 256
+                                                          (77.0 %)          (100 %)
 the same, both paths inside the search span      \-       186 of 244        244 of 244
-hops acquired, diversity build                   99 %     190 of 240        238 of 240
-(top_acq_multipath_div)                                   (79.2 %)          (99.17 %)
+hops acquired, diversity build                   99 %     190 of 240        240 of 240
+(top_acq_multipath_div)                                   (79.2 %)          (100 %)
 the same, both paths inside the search span      \-       180 of 228        228 of 228
 cold hits on a wrong subcarrier                  none     none              none
-worst CFO left by a hit, single and diversity    \-       -4,312 and        -4,272 and
-                                                          -2,525 Hz         -2,420 Hz
-acquired hops whose data symbols 0 to 2 are more none     125 of 197 and    136 of 254 and
-than 1 dB worse than 3 to 13, single and                  122 of 190        153 of 238
+worst CFO left by a hit, single and diversity    \-       -4,312 and        -338 and
+                                                          -2,525 Hz         +198 Hz
+acquired hops whose data symbols 0 to 2 are more none     125 of 197 and    55 of 256 and
+than 1 dB worse than 3 to 13, single and                  122 of 190        72 of 240
 diversity (L1)
 ================================================ ======== ================= =================
 
-Both lines fail, on the L1 check alone. Every miss is a warm search of a hop at offset +16 whose
-second path at +17 lies past the span, with the null on pilot -4 or +4, as the Threshold
-subsection predicts. Each build misses two such hops, which is 0.78 % of 256 and 0.83 % of 240.
-With cold searches ranked by S the single build also missed the cold search of one such hop and
-failed the 1 % limit with 253 of 256 (98.83 %).
+Both lines fail, on the L1 check alone, with 227 of 256 (88.67 %) and 210 of 240 (87.50 %) of the
+acquired hops within 2 dB, where 99 % is required. The hops at +16 whose second path at +17 lies
+past the span, which the release missed with the null on pilot -4 or +4, are all found through the
+edge lags. The worst cold hits leave -176 and -118 Hz.
 
-Ranking by M changed the outcome of two cold searches in the single build, both at offset +16. One
-that missed now hits with 2,250 Hz left. The other hit on hypothesis 0 with 1,431 Hz left and now
-hits on hypothesis -1 with -4,272 Hz left, which is the worst CFO of either run and leaves its
-first data symbols 6.6 dB worse than the later ones. The diversity build's cold searches gave the
-same results as before.
-
-The L1 check fails on more than half of the acquired hops, as it did on the release, and the
-failures follow the CFO that the search leaves. Tracking removes that CFO only over the first
-symbols. Sorted by the CFO left by each hit, the hops more than 1 dB worse were:
-
-============================ ================== =====================
-CFO left by the search       top_acq_multipath  top_acq_multipath_div
-============================ ================== =====================
-under 300 Hz                 23 of 103          32 of 108
-300 to 700 Hz                7 of 20            2 of 8
-700 to 1,000 Hz              25 of 40           39 of 41
-1,000 to 1,500 Hz            61 of 71           70 of 71
-1,500 Hz or more             20 of 20           10 of 10
-============================ ================== =====================
-
-Above 700 Hz almost every hop fails, and the largest differences (up to 7.8 dB single and 9.1 dB
-diversity) are hops with 1.5 to 2.8 kHz left. In this channel the two paths pull the estimate by
-about 1 kHz in either direction in close to half of the hits. The hops that fail with less than
-300 Hz left, up to 5.1 dB worse, are the channel's and not a start-up effect of the design. In the
+On the release the L1 failures followed the CFO that the search left, because tracking removes it
+only over the first symbols. The equal-halves search leaves under 300 Hz on every hop but one of
+the single build, so the CFO no longer explains them. Of those hops 55 of 255 and 72 of 240 are
+more than 1 dB worse, and symbols 8 to 10 of the same hops, against the other later symbols, are
+more than 1 dB worse on 49 and 59. The spread is the channel's and not a start-up effect of the
+design. In the
 float receiver model (``scripts/float_evm_check.py --channel pilot-null --links 16 --mod mixed
 --seed 7 --threshold 102``, 16 links of 8 hops, with the equal-halves search, which leaves 93 Hz
 rms) the mean EVM of the 14 data symbols over all hops spans -22.43 to -21.55 dB with no trend,
@@ -780,6 +792,7 @@ The 1 dB limit was kept for this release.
 
 The 8 dB target is measured at the top level by ``top_acq_8db`` (every link for 63 hops, offsets
 +-16, CFO +-20 kHz, the testbench's echo of up to 0.5 one or two samples late), which runs with
-the model so that the testbench can follow the timing the search reports. It acquired 2,016 of
-2,016 hops (100 %) at threshold 124. The window-sum search that this one replaced gave 1,987
-(98.56 %) at its threshold of 107, and the release 2,016 at 113.
+the model so that the testbench can follow the timing the search reports. It acquired 2,015 of
+2,016 hops (99.95 %) at threshold 102, and release 1.1's search 2,016 at 124. The window-sum
+search that release 1.1 replaced gave 1,987 (98.56 %) at its threshold of 107, and release 1.0
+2,016 at 113.
