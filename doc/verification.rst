@@ -1112,10 +1112,10 @@ The figures of the tables above are from the same runs.
 ====================== ======= ============================================================
 line                   result  outcome
 ====================== ======= ============================================================
-acq_pool (unit)        fail    seeds 2 and 3 pass. Seeds 1 and init1 fail with one false
-                               hit in 2,000 warm noise windows (timing +16), where the
-                               release saw none in 6,000, and are listed in
-                               dv/known_failures.txt. In seed 2 a noise-free cold search at
+acq_pool (unit)        pass    all four runs pass. Seeds 1 and init1 have one false hit in
+                               2,000 warm noise windows (timing +16), where the release saw
+                               none in 6,000, which the bench's limit of one warm hit a run
+                               allows (acquisition section, Verification). In seed 2 a noise-free cold search at
                                +20 kHz hits on hypothesis +1 with the total CFO 8 Hz off,
                                which the acquisition section now allows. Over seeds 1 to 3
                                noise alone hit 1 of 6,000 warm, 1 of 3,000 cold and none of

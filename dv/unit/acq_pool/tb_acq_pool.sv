@@ -71,8 +71,11 @@ module tb_acq_pool;
   localparam real NOISE_SNR_DB = 0.0;
 
   // False hits of the release on the same windows over seeds 1 to 3: none of 6,000 warm, one of
-  // 3,000 cold and none of 1,500 in the diversity build. A run may not see more than that.
-  localparam int FALSE_HITS_WARM_MAX = 0;
+  // 3,000 cold and none of 1,500 in the diversity build. A run may not see more than that, except
+  // one warm hit in its 2,000 windows. At the release's own warm rate, 5 in 100,000 paired windows
+  // (noise_rates.mk), a limit of none fails about one run in ten by chance, and one fails one in
+  // 200. The paired run gave the equal-halves search 2 warm hits in the same 100,000.
+  localparam int FALSE_HITS_WARM_MAX = 1;
   localparam int FALSE_HITS_COLD_MAX = 1;
   localparam int FALSE_HITS_DIVERSITY_MAX = 0;
   localparam int WATCHDOG_CYCLES = 2_000_000;
@@ -537,7 +540,7 @@ module tb_acq_pool;
     if (paired) $display("%s: window checksum %08h, seed %0d", name, checksum, noise_seed);
     show_metric_spread(name);
     if (group_hits > limit) begin
-      $error("%s: %0d false hits, the release saw at most %0d", name, group_hits, limit);
+      $error("%s: %0d false hits, more than the limit of %0d", name, group_hits, limit);
       failures++;
     end
     expect_acquired = 1'b1;
