@@ -15,9 +15,9 @@ module tb_acq_pool;
   localparam int SWEEP_STEPS = 41;
   localparam real SWEEP_SPAN_HZ = 40.0e3;
   localparam real DIRECTED_CFO_HZ[5] = '{-20.0e3, -7.0e3, 0.0, 7.0e3, 20.0e3};
-  localparam int DEFAULT_THRESHOLD = 124;
+  localparam int DEFAULT_THRESHOLD = 102;
   localparam real THRESHOLD_SCALE = 1024.0;
-  localparam int BODY_ENERGY = 572;
+  localparam int BODY_ENERGY = 942;
   localparam int METRIC_FIELD_SHIFT = 19;
 
   // A timing is right when every path of the window lies at -1 to +2 samples from it
@@ -25,10 +25,26 @@ module tb_acq_pool;
   localparam int PATH_LATE_MAX = 2;
 
   // Search times of the acquisition section, from the grant to the valid result
-  localparam int WARM_CYCLES_MIN = 112;
-  localparam int WARM_CYCLES_MAX = 115;
-  localparam int COLD_CYCLES_MIN = 240;
-  localparam int COLD_CYCLES_MAX = 243;
+  localparam int WARM_CYCLES_MIN = 110;
+  localparam int WARM_CYCLES_MAX = 113;
+  localparam int COLD_CYCLES_MIN = 238;
+  localparam int COLD_CYCLES_MAX = 241;
+
+  // Residual CFO on the channels of the top-level CFO lines: flat, an echo of up to 0.5 one or
+  // two samples late, and two equal paths 1 to 3 samples apart, each at a random phase. Without
+  // noise the estimate must carry no bias, so only the CORDIC and the rounding remain.
+  localparam int CHANNELS = 3;
+  localparam int BIAS_SEARCHES = 41;
+  localparam real BIAS_MEAN_LIMIT_HZ = 10.0;
+  localparam real BIAS_WORST_LIMIT_HZ = 50.0;
+  localparam int RESIDUAL_SEARCHES = 200;
+  localparam real RESIDUAL_SNR_DB = 30.0;
+  localparam real RESIDUAL_RMS_LIMIT_HZ = 300.0;
+  localparam real ECHO_GAIN_MAX = 0.5;
+
+  // Two equal paths miss at some phases even at 30 dB (the Threshold subsection's table), so one
+  // miss in a group is allowed
+  localparam int CHANNEL_MISSES_MAX = 1;
 
   // Two equal paths at 30 dB, paths 1, 2 and 3 samples apart
   localparam int EQUAL_PATH_SEARCHES = 200;
@@ -55,8 +71,11 @@ module tb_acq_pool;
   localparam real NOISE_SNR_DB = 0.0;
 
   // False hits of the release on the same windows over seeds 1 to 3: none of 6,000 warm, one of
-  // 3,000 cold and none of 1,500 in the diversity build. A run may not see more than that.
-  localparam int FALSE_HITS_WARM_MAX = 0;
+  // 3,000 cold and none of 1,500 in the diversity build. A run may not see more than that, except
+  // one warm hit in its 2,000 windows. At the release's own warm rate, 5 in 100,000 paired windows
+  // (noise_rates.mk), a limit of none fails about one run in ten by chance, and one fails one in
+  // 200. The paired run gave the equal-halves search 2 warm hits in the same 100,000.
+  localparam int FALSE_HITS_WARM_MAX = 1;
   localparam int FALSE_HITS_COLD_MAX = 1;
   localparam int FALSE_HITS_DIVERSITY_MAX = 0;
   localparam int WATCHDOG_CYCLES = 2_000_000;
@@ -68,10 +87,14 @@ module tb_acq_pool;
 
   always #1 clk = ~clk;
 
+  // Raised with +WATCHDOG=<cycles> for long noise runs. The plusarg is read in the main initial
+  // block, because another initial block would change the seed of its thread and so every draw.
+  longint watchdog_cycles = WATCHDOG_CYCLES;
+
   always_ff @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle > WATCHDOG_CYCLES) begin
-      $fatal(1, "watchdog: no finish after %0d cycles", WATCHDOG_CYCLES);
+    if (cycle > watchdog_cycles) begin
+      $fatal(1, "watchdog: no finish after %0d cycles", watchdog_cycles);
     end
   end
 
@@ -417,6 +440,32 @@ module tb_acq_pool;
     return c;
   endfunction
 
+  function automatic string channel_name(int channel);
+    string names[CHANNELS];
+    names = '{"flat", "echo", "two equal paths"};
+    return names[channel];
+  endfunction
+
+  // Lags that keep the second path inside the search span
+  function automatic acq_case channel_case(int channel, real snr_db, real cfo_hz);
+    acq_case c;
+    c = new_case(0, snr_db, $urandom_range(29) - 16, cfo_hz);
+    case (channel)
+      1: begin
+        c.two_path = 1'b1;
+        c.path_delay = $urandom_range(2, 1);
+        c.path_gain = uniform(0.0, ECHO_GAIN_MAX);
+      end
+      2: begin
+        c.two_path = 1'b1;
+        c.path_delay = $urandom_range(3, 1);
+        c.path_gain = 1.0;
+      end
+      default: ;
+    endcase
+    return c;
+  endfunction
+
   task automatic drain();
     while (pending.size() != 0) @(negedge clk);
     repeat (4) @(negedge clk);
@@ -457,9 +506,20 @@ module tb_acq_pool;
         real'(DEFAULT_THRESHOLD) / THRESHOLD_SCALE);
   endtask
 
-  // Hits on windows of noise alone, warm or cold
+  // Hits on windows of noise alone, warm or cold. With +NOISE_SEED=<n> each group reseeds the
+  // bench's thread first and prints a checksum of its windows, so that two benches whose earlier
+  // rows differ still draw the same noise and can be shown to.
   task automatic measure_false_hits(string name, int build, int searches, bit cold, int limit);
     acq_case c;
+    int noise_seed;
+    bit paired;
+    logic [31:0] checksum;
+    paired = $value$plusargs("NOISE_SEED=%d", noise_seed);
+    if (paired) begin
+      process::self().srandom(noise_seed + 2 * build + int'(cold));
+      tx.srandom(noise_seed + 2 * build + int'(cold));
+    end
+    checksum = '0;
     start_group();
     expect_acquired = 1'b0;
     for (int i = 0; i < searches; i++) begin
@@ -468,13 +528,19 @@ module tb_acq_pool;
       c.cold = cold;
       c.cold_round = i % 3;
       run_search(c);
+      for (int a = 0; a < c.num_antennas; a++) begin
+        for (int n = 0; n < WINDOW; n++) begin
+          checksum = {checksum[30:0], checksum[31]} ^ 32'(c.window[a][n]) ^ 32'(c.win_start);
+        end
+      end
     end
     drain();
     $display("%s: %0d false hits in %0d windows (%0.3f%%)", name, group_hits, group_checked,
              100.0 * real'(group_hits) / real'(group_checked));
+    if (paired) $display("%s: window checksum %08h, seed %0d", name, checksum, noise_seed);
     show_metric_spread(name);
     if (group_hits > limit) begin
-      $error("%s: %0d false hits, the release saw at most %0d", name, group_hits, limit);
+      $error("%s: %0d false hits, more than the limit of %0d", name, group_hits, limit);
       failures++;
     end
     expect_acquired = 1'b1;
@@ -502,6 +568,10 @@ module tb_acq_pool;
 
   initial begin
     acq_case c;
+    int noise_warm_searches;
+    int noise_cold_searches;
+    int noise_diversity_searches;
+    void'($value$plusargs("WATCHDOG=%d", watchdog_cycles));
     tx = new();
     next_id = 1;
     failures = 0;
@@ -540,10 +610,13 @@ module tb_acq_pool;
         start_group();
         run_search(c);
         drain();
-        $display("noiseless %s %0.0f Hz: cfo error %0.0f Hz", cold ? "cold" : "warm",
-                 DIRECTED_CFO_HZ[i], last_cfo_error);
-        if (group_acquired != 1 || last_int_cfo != 0 || last_cfo_error > CFO_ACCURACY_HZ ||
-            last_cfo_error < -CFO_ACCURACY_HZ) begin
+        $display("noiseless %s %0.0f Hz: int %0d cfo error %0.0f Hz", cold ? "cold" : "warm",
+                 DIRECTED_CFO_HZ[i], last_int_cfo, last_cfo_error);
+        // A cold hit may take the hypothesis next to the nearest, because the angle test passes
+        // residuals up to 36 kHz, so only the total CFO is held to the accuracy limit
+        if (group_acquired != 1 || last_int_cfo > nearest_hypothesis(c) + 1 ||
+            last_int_cfo < nearest_hypothesis(c) - 1 || (!c.cold && last_int_cfo != 0) ||
+            last_cfo_error > CFO_ACCURACY_HZ || last_cfo_error < -CFO_ACCURACY_HZ) begin
           $error("noiseless %s %0.0f Hz: hit %0d int %0d cfo error %0.0f Hz, %0.0f Hz allowed",
                  cold ? "cold" : "warm", DIRECTED_CFO_HZ[i], last_hit, last_int_cfo,
                  last_cfo_error, CFO_ACCURACY_HZ);
@@ -571,6 +644,50 @@ module tb_acq_pool;
       if (mean > CFO_MEAN_LIMIT_HZ || mean < -CFO_MEAN_LIMIT_HZ) begin
         $error("noiseless sweep %s: mean CFO error %0.1f Hz, %0.0f Hz allowed",
                cold ? "cold" : "warm", mean, CFO_MEAN_LIMIT_HZ);
+        failures++;
+      end
+    end
+
+    // Noise-free CFO error on the three channels over +-20 kHz, warm and cold in round 0
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      for (int cold = 0; cold <= 1; cold++) begin
+        string name;
+        real mean;
+        name = $sformatf("noiseless %s, %s", channel_name(channel), cold ? "cold" : "warm");
+        start_group();
+        for (int i = 0; i < BIAS_SEARCHES; i++) begin
+          c = channel_case(channel, 30.0, -SWEEP_SPAN_HZ / 2.0 +
+                                          SWEEP_SPAN_HZ * real'(i) / real'(BIAS_SEARCHES - 1));
+          c.noiseless = 1'b1;
+          c.cold = cold[0];
+          run_search(c);
+        end
+        expect_group(name, BIAS_SEARCHES - CHANNEL_MISSES_MAX);
+        mean = group_acquired != 0 ? group_error_sum / real'(group_acquired) : 0.0;
+        $display("%s: mean CFO error %0.1f Hz, largest %0.1f Hz", name, mean, group_error_max);
+        if (mean > BIAS_MEAN_LIMIT_HZ || mean < -BIAS_MEAN_LIMIT_HZ ||
+            group_error_max > BIAS_WORST_LIMIT_HZ) begin
+          $error("%s: mean CFO error %0.1f Hz and largest %0.1f Hz, %0.0f and %0.0f Hz allowed",
+                 name, mean, group_error_max, BIAS_MEAN_LIMIT_HZ, BIAS_WORST_LIMIT_HZ);
+          failures++;
+        end
+      end
+    end
+
+    // Residual CFO of warm searches at 30 dB on the three channels
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      string name;
+      real rms;
+      name = $sformatf("residual CFO at 30 dB, %s", channel_name(channel));
+      start_group();
+      for (int i = 0; i < RESIDUAL_SEARCHES; i++) begin
+        c = channel_case(channel, RESIDUAL_SNR_DB, uniform(-20.0e3, 20.0e3));
+        run_search(c);
+      end
+      expect_group(name, RESIDUAL_SEARCHES - CHANNEL_MISSES_MAX);
+      rms = group_acquired != 0 ? $sqrt(group_error_square_sum / real'(group_acquired)) : 0.0;
+      if (rms > RESIDUAL_RMS_LIMIT_HZ) begin
+        $error("%s: %0.0f Hz rms, %0.0f Hz allowed", name, rms, RESIDUAL_RMS_LIMIT_HZ);
         failures++;
       end
     end
@@ -721,11 +838,17 @@ module tb_acq_pool;
     show_metric_spread("8 dB, diversity build");
 
     // False hits on noise alone
-    measure_false_hits("noise only, warm, single build", 0, NOISE_SEARCHES, 1'b0,
+    noise_warm_searches = NOISE_SEARCHES;
+    noise_cold_searches = NOISE_COLD_SEARCHES;
+    noise_diversity_searches = NOISE_DIVERSITY_SEARCHES;
+    void'($value$plusargs("NOISE_WARM_SEARCHES=%d", noise_warm_searches));
+    void'($value$plusargs("NOISE_COLD_SEARCHES=%d", noise_cold_searches));
+    void'($value$plusargs("NOISE_DIVERSITY_SEARCHES=%d", noise_diversity_searches));
+    measure_false_hits("noise only, warm, single build", 0, noise_warm_searches, 1'b0,
                        FALSE_HITS_WARM_MAX);
-    measure_false_hits("noise only, cold, single build", 0, NOISE_COLD_SEARCHES, 1'b1,
+    measure_false_hits("noise only, cold, single build", 0, noise_cold_searches, 1'b1,
                        FALSE_HITS_COLD_MAX);
-    measure_false_hits("noise only, warm, diversity build", 1, NOISE_DIVERSITY_SEARCHES, 1'b0,
+    measure_false_hits("noise only, warm, diversity build", 1, noise_diversity_searches, 1'b0,
                        FALSE_HITS_DIVERSITY_MAX);
 
     // Two equal paths, both inside the search span
