@@ -134,7 +134,7 @@ package blx_model_pkg;
     settings = '0;
     settings.smooth_shift = 3'd2;
     settings.miss_limit = 4'd4;
-    settings.acq_threshold = 8'd100;
+    settings.acq_threshold = 8'd102;
     settings.gain_a = GAIN_W'(12'h100);
     settings.gain_b = GAIN_W'(12'h100);
     settings.erase_bin_shift = ERASE_SHIFT_W'(4);

@@ -38,7 +38,7 @@ class blx_link_settings;
   constraint c_acq {
     keep_acq -> miss_limit == now_miss_limit && acq_threshold == now_acq_threshold;
     // Thresholds up to the reset value, the range scaled with it from 104 to 124
-    !keep_acq -> miss_limit inside {[0 : 8]} && acq_threshold inside {[84 : 100]};
+    !keep_acq -> miss_limit inside {[0 : 8]} && acq_threshold inside {[86 : 102]};
   }
   constraint c_gains {
     keep_gains -> gain_a == now_gain_a && gain_b == now_gain_b;

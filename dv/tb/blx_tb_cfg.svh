@@ -39,9 +39,9 @@ class blx_tb_cfg;
 
   // Search threshold, the value the acquisition section gives for tests and as the reset value.
   // It was 124 until the sync body became two equal halves. The lag metric is now twice the
-  // weaker half's power over 13 samples, against a reference energy of 942, and 100 keeps the
-  // release's rate of false hits on noise.
-  int acq_threshold = 100;
+  // weaker half's power over 13 samples, against a reference energy of 942, and with the lags
+  // +17 and +18 in the last windows 102 keeps the release's rate of false hits on noise.
+  int acq_threshold = 102;
 
   // Erasure switched on in every settings write of the test
   bit erase_on = 0;

@@ -14,6 +14,10 @@ class blx_ref_acq;
   localparam int THRESHOLD_SHIFT = 18;
   localparam int METRIC_SHIFT = 19;
 
+  // Lags +17 and +18 lie past the span but inside the window, and count in the last windows
+  localparam int LAST_LAG = MAX_OFFSET + 2;
+  localparam int NUM_LAGS = MAX_OFFSET + LAST_LAG + 1;
+
   static blx_ref_cint_t body[FFT_LEN];
   static longint body_energy;
   static real half_distance;
@@ -153,8 +157,8 @@ class blx_ref_acq;
       longint pass_rank;
       int pass_timing;
       blx_ref_cint_t y[MAX_ANTENNAS][SYNC_WIN_LEN];
-      longint lag_metric[2*MAX_OFFSET+1];
-      blx_ref_cint_t lag_cross[2*MAX_OFFSET+1];
+      longint lag_metric[NUM_LAGS];
+      blx_ref_cint_t lag_cross[NUM_LAGS];
       longint inc;
       int hypothesis;
       hypothesis = grant.cold ? cold_hypothesis(int'(grant.cold_round), pass) : 0;
@@ -171,9 +175,9 @@ class blx_ref_acq;
         end
       end
 
-      // Lag metrics and cross terms, zero outside -16 to +16. The metric is twice the weaker
-      // half's power, which keeps the half-height peaks 16 lags from a path low.
-      for (int lag = -MAX_OFFSET; lag <= MAX_OFFSET; lag++) begin
+      // Lag metrics and cross terms of -16 to +18, lag -17 zero. The metric is twice the
+      // weaker half's power, which keeps the half-height peaks 16 lags from a path low.
+      for (int lag = -MAX_OFFSET; lag <= LAST_LAG; lag++) begin
         longint first_power;
         longint second_power;
         first_power = 0;
@@ -222,7 +226,7 @@ class blx_ref_acq;
           lag = window_start - WINDOW_BEFORE + k;
           lags[k] = 0;
           crosses[k] = ref_cint(0, 0);
-          if (lag >= -MAX_OFFSET && lag <= MAX_OFFSET) begin
+          if (lag >= -MAX_OFFSET && lag <= LAST_LAG) begin
             lags[k] = lag_metric[lag+MAX_OFFSET];
             crosses[k] = lag_cross[lag+MAX_OFFSET];
           end

@@ -148,7 +148,7 @@ class blx_ref_rx extends blx_ref_searcher;
     reset_cfg = '0;
     reset_cfg.smooth_shift = 3'd2;
     reset_cfg.miss_limit = 4'd4;
-    reset_cfg.acq_threshold = 8'd100;
+    reset_cfg.acq_threshold = 8'd102;
     reset_cfg.gain_a = GAIN_W'(12'h100);
     reset_cfg.gain_b = GAIN_W'(12'h100);
     reset_cfg.erase_bin_shift = ERASE_SHIFT_W'(4);

@@ -402,7 +402,7 @@ module tb_ref_model;
     cfg = '0;
     cfg.smooth_shift = 3'd2;
     cfg.miss_limit = 4'd4;
-    cfg.acq_threshold = 8'd100;
+    cfg.acq_threshold = 8'd102;
     cfg.gain_a = GAIN_W'(12'h100);
     cfg.gain_b = GAIN_W'(12'h100);
     model = new(num_antennas);
@@ -434,20 +434,20 @@ module tb_ref_model;
     $fdisplay(run_file, "link %0d", link);
     $fdisplay(run_file, "antennas %0d", num_antennas);
     $fdisplay(run_file, "start %0d %0d %0d", tx.boundary, tx.first_hop, tx.seed);
-    $fdisplay(run_file, "config 0 0 0 2 100 4 256");
+    $fdisplay(run_file, "config 0 0 0 2 102 4 256");
     sample_file = $fopen(build_path(name, "samples"), "w");
     for (int n = 0; n < total; n++) begin
       if (n == smooth_at) begin
         cfg.smooth_en = 1'b1;
         model.set_config(link, cfg);
         lazy.set_config(link, cfg);
-        $fdisplay(run_file, "config %0d %0d 1 2 100 4 256", n, cfg.mod16);
+        $fdisplay(run_file, "config %0d %0d 1 2 102 4 256", n, cfg.mod16);
       end
       if (n == mod_switch_at) begin
         cfg.mod16 = 1'b1;
         model.set_config(link, cfg);
         lazy.set_config(link, cfg);
-        $fdisplay(run_file, "config %0d 1 %0d 2 100 4 256", n, cfg.smooth_en);
+        $fdisplay(run_file, "config %0d 1 %0d 2 102 4 256", n, cfg.smooth_en);
       end
       for (int antenna = 0; antenna < num_antennas; antenna++) begin
         model.push_sample(link * num_antennas + antenna, IQ_W'(tx.samples[antenna][n]));
