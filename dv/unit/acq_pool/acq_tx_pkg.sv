@@ -6,31 +6,57 @@ package acq_tx_pkg;
   localparam int WINDOW = 64;
   localparam int TX_LEN = 200;
 
-  // Sync body bins -12..-1 and 1..12
-  localparam int SYNC_BINS[24] = '{
+  // Sync body bins -12..-1 and 1..12, energy on the even bins only
+  localparam int SYNC_RE[24] = '{
       1,
+      0,
       1,
-      1,
+      0,
       -1,
+      0,
+      1,
+      0,
       -1,
-      1,
-      1,
+      0,
       -1,
+      0,
+      0,
       1,
+      0,
       -1,
+      0,
       1,
+      0,
+      1,
+      0,
+      1,
+      0,
+      1
+  };
+  localparam int SYNC_IM[24] = '{
+      1,
+      0,
       -1,
+      0,
       1,
+      0,
       -1,
+      0,
+      1,
+      0,
+      1,
+      0,
+      0,
+      1,
+      0,
+      1,
+      0,
+      1,
+      0,
+      1,
+      0,
       -1,
-      1,
-      1,
-      -1,
-      1,
-      1,
-      1,
-      -1,
-      -1,
+      0,
       1
   };
 
@@ -100,8 +126,8 @@ package acq_tx_pkg;
       real body_im[32];
       for (int b = 0; b < 24; b++) begin
         if (sync) begin
-          bin_re[b] = SYNC_BINS[b];
-          bin_im[b] = 0.0;
+          bin_re[b] = SYNC_RE[b];
+          bin_im[b] = SYNC_IM[b];
         end else begin
           bin_re[b] = ($urandom_range(1) == 1 ? 1.0 : -1.0) / $sqrt(2.0);
           bin_im[b] = ($urandom_range(1) == 1 ? 1.0 : -1.0) / $sqrt(2.0);
@@ -142,11 +168,13 @@ package acq_tx_pkg;
         real phase;
         real second_phase;
         int  delay;
+        // Nothing is sent in the guard symbol (s = 1), as at the top level, because the lags
+        // 16 samples before a path read it
         for (int s = 0; s < 5; s++) begin
           make_symbol(s == 2 && !c.noise_only, sym_re, sym_im);
           for (int n = 0; n < 40; n++) begin
-            tx_re[40*s+n] = c.noise_only ? 0.0 : sym_re[n] * scale;
-            tx_im[40*s+n] = c.noise_only ? 0.0 : sym_im[n] * scale;
+            tx_re[40*s+n] = (c.noise_only || s == 1) ? 0.0 : sym_re[n] * scale;
+            tx_im[40*s+n] = (c.noise_only || s == 1) ? 0.0 : sym_im[n] * scale;
           end
         end
         phase = uniform(0.0, 2.0 * PI);

@@ -15,9 +15,9 @@ module tb_acq_pool;
   localparam int SWEEP_STEPS = 41;
   localparam real SWEEP_SPAN_HZ = 40.0e3;
   localparam real DIRECTED_CFO_HZ[5] = '{-20.0e3, -7.0e3, 0.0, 7.0e3, 20.0e3};
-  localparam int DEFAULT_THRESHOLD = 124;
+  localparam int DEFAULT_THRESHOLD = 100;
   localparam real THRESHOLD_SCALE = 1024.0;
-  localparam int BODY_ENERGY = 572;
+  localparam int BODY_ENERGY = 942;
   localparam int METRIC_FIELD_SHIFT = 19;
 
   // A timing is right when every path of the window lies at -1 to +2 samples from it
@@ -25,10 +25,26 @@ module tb_acq_pool;
   localparam int PATH_LATE_MAX = 2;
 
   // Search times of the acquisition section, from the grant to the valid result
-  localparam int WARM_CYCLES_MIN = 112;
-  localparam int WARM_CYCLES_MAX = 115;
-  localparam int COLD_CYCLES_MIN = 240;
-  localparam int COLD_CYCLES_MAX = 243;
+  localparam int WARM_CYCLES_MIN = 109;
+  localparam int WARM_CYCLES_MAX = 112;
+  localparam int COLD_CYCLES_MIN = 237;
+  localparam int COLD_CYCLES_MAX = 240;
+
+  // Residual CFO on the channels of the top-level CFO lines: flat, an echo of up to 0.5 one or
+  // two samples late, and two equal paths 1 to 3 samples apart, each at a random phase. Without
+  // noise the estimate must carry no bias, so only the CORDIC and the rounding remain.
+  localparam int CHANNELS = 3;
+  localparam int BIAS_SEARCHES = 41;
+  localparam real BIAS_MEAN_LIMIT_HZ = 10.0;
+  localparam real BIAS_WORST_LIMIT_HZ = 50.0;
+  localparam int RESIDUAL_SEARCHES = 200;
+  localparam real RESIDUAL_SNR_DB = 30.0;
+  localparam real RESIDUAL_RMS_LIMIT_HZ = 300.0;
+  localparam real ECHO_GAIN_MAX = 0.5;
+
+  // Two equal paths miss at some phases even at 30 dB (the Threshold subsection's table), so one
+  // miss in a group is allowed
+  localparam int CHANNEL_MISSES_MAX = 1;
 
   // Two equal paths at 30 dB, paths 1, 2 and 3 samples apart
   localparam int EQUAL_PATH_SEARCHES = 200;
@@ -417,6 +433,32 @@ module tb_acq_pool;
     return c;
   endfunction
 
+  function automatic string channel_name(int channel);
+    string names[CHANNELS];
+    names = '{"flat", "echo", "two equal paths"};
+    return names[channel];
+  endfunction
+
+  // Lags that keep the second path inside the search span
+  function automatic acq_case channel_case(int channel, real snr_db, real cfo_hz);
+    acq_case c;
+    c = new_case(0, snr_db, $urandom_range(29) - 16, cfo_hz);
+    case (channel)
+      1: begin
+        c.two_path = 1'b1;
+        c.path_delay = $urandom_range(2, 1);
+        c.path_gain = uniform(0.0, ECHO_GAIN_MAX);
+      end
+      2: begin
+        c.two_path = 1'b1;
+        c.path_delay = $urandom_range(3, 1);
+        c.path_gain = 1.0;
+      end
+      default: ;
+    endcase
+    return c;
+  endfunction
+
   task automatic drain();
     while (pending.size() != 0) @(negedge clk);
     repeat (4) @(negedge clk);
@@ -571,6 +613,50 @@ module tb_acq_pool;
       if (mean > CFO_MEAN_LIMIT_HZ || mean < -CFO_MEAN_LIMIT_HZ) begin
         $error("noiseless sweep %s: mean CFO error %0.1f Hz, %0.0f Hz allowed",
                cold ? "cold" : "warm", mean, CFO_MEAN_LIMIT_HZ);
+        failures++;
+      end
+    end
+
+    // Noise-free CFO error on the three channels over +-20 kHz, warm and cold in round 0
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      for (int cold = 0; cold <= 1; cold++) begin
+        string name;
+        real mean;
+        name = $sformatf("noiseless %s, %s", channel_name(channel), cold ? "cold" : "warm");
+        start_group();
+        for (int i = 0; i < BIAS_SEARCHES; i++) begin
+          c = channel_case(channel, 30.0, -SWEEP_SPAN_HZ / 2.0 +
+                                          SWEEP_SPAN_HZ * real'(i) / real'(BIAS_SEARCHES - 1));
+          c.noiseless = 1'b1;
+          c.cold = cold[0];
+          run_search(c);
+        end
+        expect_group(name, BIAS_SEARCHES - CHANNEL_MISSES_MAX);
+        mean = group_acquired != 0 ? group_error_sum / real'(group_acquired) : 0.0;
+        $display("%s: mean CFO error %0.1f Hz, largest %0.1f Hz", name, mean, group_error_max);
+        if (mean > BIAS_MEAN_LIMIT_HZ || mean < -BIAS_MEAN_LIMIT_HZ ||
+            group_error_max > BIAS_WORST_LIMIT_HZ) begin
+          $error("%s: mean CFO error %0.1f Hz and largest %0.1f Hz, %0.0f and %0.0f Hz allowed",
+                 name, mean, group_error_max, BIAS_MEAN_LIMIT_HZ, BIAS_WORST_LIMIT_HZ);
+          failures++;
+        end
+      end
+    end
+
+    // Residual CFO of warm searches at 30 dB on the three channels
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      string name;
+      real rms;
+      name = $sformatf("residual CFO at 30 dB, %s", channel_name(channel));
+      start_group();
+      for (int i = 0; i < RESIDUAL_SEARCHES; i++) begin
+        c = channel_case(channel, RESIDUAL_SNR_DB, uniform(-20.0e3, 20.0e3));
+        run_search(c);
+      end
+      expect_group(name, RESIDUAL_SEARCHES - CHANNEL_MISSES_MAX);
+      rms = group_acquired != 0 ? $sqrt(group_error_square_sum / real'(group_acquired)) : 0.0;
+      if (rms > RESIDUAL_RMS_LIMIT_HZ) begin
+        $error("%s: %0.0f Hz rms, %0.0f Hz allowed", name, rms, RESIDUAL_RMS_LIMIT_HZ);
         failures++;
       end
     end
