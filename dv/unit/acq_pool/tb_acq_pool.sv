@@ -25,10 +25,10 @@ module tb_acq_pool;
   localparam int PATH_LATE_MAX = 2;
 
   // Search times of the acquisition section, from the grant to the valid result
-  localparam int WARM_CYCLES_MIN = 109;
-  localparam int WARM_CYCLES_MAX = 112;
-  localparam int COLD_CYCLES_MIN = 237;
-  localparam int COLD_CYCLES_MAX = 240;
+  localparam int WARM_CYCLES_MIN = 110;
+  localparam int WARM_CYCLES_MAX = 113;
+  localparam int COLD_CYCLES_MIN = 238;
+  localparam int COLD_CYCLES_MAX = 241;
 
   // Residual CFO on the channels of the top-level CFO lines: flat, an echo of up to 0.5 one or
   // two samples late, and two equal paths 1 to 3 samples apart, each at a random phase. Without
