@@ -15,7 +15,7 @@ module tb_acq_pool;
   localparam int SWEEP_STEPS = 41;
   localparam real SWEEP_SPAN_HZ = 40.0e3;
   localparam real DIRECTED_CFO_HZ[5] = '{-20.0e3, -7.0e3, 0.0, 7.0e3, 20.0e3};
-  localparam int DEFAULT_THRESHOLD = 100;
+  localparam int DEFAULT_THRESHOLD = 102;
   localparam real THRESHOLD_SCALE = 1024.0;
   localparam int BODY_ENERGY = 942;
   localparam int METRIC_FIELD_SHIFT = 19;
