@@ -39,10 +39,10 @@ output register within the cycle, so no latency was added. Neither the tile sele
 buffer's rounding after its macro is among the slowest paths.
 
 The commands, the file layout and the flow settings are described in ``syn/README.rst``. Every
-figure below names the make target that measured it. The whole-design figures come from the RTL
-of this release with the two register stages described below, and the unit, layout, equivalence
-and netlist simulation figures from the RTL of the release itself, except where a table says
-otherwise.
+figure below names the make target that measured it. The whole-design figures and the acquisition
+pool's unit, layout and equivalence figures come from the RTL with the equal-halves correlation,
+and the other unit, layout, equivalence and netlist simulation figures from the RTL of the release
+itself, except where a table says otherwise.
 
 Reading the slack
 -----------------
@@ -61,8 +61,9 @@ uses up margin that layout needs elsewhere.
 Whole design
 ------------
 
-Measured by ``make synth`` in a work tree, on the RTL of release 1.1 (LLR erasure with the burst
-test's carried length, the multipath search and the two register stages below).
+Measured by ``make synth JOBS=3`` in a work tree, on the RTL with the equal-halves correlation
+(release 1.1 with the acquisition engines' 13-tap correlator, the lag metric of twice the weaker
+half, the lags +17 and +18 in the last windows and the search threshold's reset value of 102).
 
 .. list-table::
    :header-rows: 1
@@ -75,25 +76,42 @@ test's carried length, the multipath search and the two register stages below).
      - Estimate slack (ps)
      - Failing endpoints
    * - single
-     - 493,827
-     - 99,786
-     - 85,467
-     - +24.9
-     - +10
+     - 475,114
+     - 95,221
+     - 82,300
+     - -61.3
      - 0
+     - 3
    * - diversity
-     - 496,336
-     - 100,661
-     - 85,443
-     - +28.7
-     - +19
+     - 459,963
+     - 91,988
+     - 79,365
+     - +17.6
+     - +4
      - 0
 
-Both builds meet in the netlist. The worst endpoints of the single build are tracking's anchor
-registers (``u_tracking.anchor_base`` from ``apply_link``, +24.9 ps), and that of the diversity
-build is the common phase correlation (``u_equalizer.u_chan_est.u_cpe.corr_rr_m1`` from
-``ref_straight_k1``, +28.7 ps), then tracking's phase advance (+62.6 ps). No path from a sample
-tile or the FFT buffer is among the worst.
+The single build misses in the netlist by 61.3 ps on three endpoints, all in the top part of the
+equalizer's common phase products (``u_equalizer.u_chan_est.u_cpe.corr_ri_m1[1]`` from
+``ref_cross_k1``, -61.3 ps, and ``corr_rr_m1[1]`` from ``ref_straight_k1``, -32.0 ps), whose
+RTL did not change. A second run of ``make synth-single`` on the same RTL gave the same netlist
+figures to the picosecond, so the miss is not noise between runs. The diversity build meets,
+with its worst endpoint again in the common phase correlation (``corr_im_m2`` from
+``restart_corr_im_j1``, +17.6 ps). No path from a sample tile or the FFT buffer is among the
+worst.
+
+On the RTL before the lags +17 and +18 counted (threshold reset value 100), which differs from
+this one only in the acquisition pool's window stage and that constant, the same command met in
+both builds: 473,938 and 460,593 cells, +97.3 and +32.7 ps in the netlist and +5 and +9 ps with
+the layout estimate, with no common phase product under +115.7 ps in the single build. The
+synthesis tool's area recovery moved that product by far more than the change of the pool would
+suggest, so it has too little margin of its own, and only a change of the equalizer's RTL can
+give it more.
+
+On the RTL of release 1.1 itself the same command gave 493,827 and 496,336 cells, 85,467 and
+85,443 um2, +24.9 and +28.7 ps in the netlist and +10 and +19 ps with the layout estimate. Its
+worst endpoints were tracking's anchor registers (``u_tracking.anchor_base`` from
+``apply_link``) in the single build and the common phase correlation
+(``u_equalizer.u_chan_est.u_cpe.corr_rr_m1`` from ``ref_straight_k1``) in the diversity build.
 
 The RTL of the release's burst test with its carried length took three runs. The first missed in
 the diversity build by 149.4 ps on 3 endpoints, all in the decision unit's limit product
@@ -164,9 +182,11 @@ unit is therefore timed more harshly than it is in the whole design, where most 
 straight from a register. ``blx_tracking`` builds the same netlist for both values of
 ``NUM_ANTENNAS``, and the units without that parameter have one row.
 
-The scheduler, FFT, acquisition pool and hop sequencer rows come from ``make synth-units`` with
-``SYN_UNIT_FILTER`` set to ``sched``, ``fft``, ``acq`` and ``hop`` in turn, in one work tree on the
-RTL of release 1.1. That RTL has the job descriptor and hop records with the erasure settings, the
+The acquisition pool rows come from ``make synth-units SYN_UNIT_FILTER=acq JOBS=3`` on the RTL
+with the equal-halves correlation (one 13-tap correlator per antenna, the lag metric of twice
+the weaker half and the lags +17 and +18 counted in the last windows). The scheduler, FFT and
+hop sequencer rows come from ``make synth-units`` with ``SYN_UNIT_FILTER`` set to ``sched``,
+``fft`` and ``hop`` in turn, in one work tree on the RTL of release 1.1. That RTL has the job descriptor and hop records with the erasure settings, the
 hop sequencer's link index as a constant input, and the strong-lag search with its cold searches
 ranked by M. These units gave exactly the figures of their earlier runs, and their layouts below
 are from these netlists. The equalizer rows come from ``make synth-units SYN_UNIT_FILTER=eq JOBS=2`` on the final
@@ -248,18 +268,18 @@ the estimator and the noise weight in the bin path, by up to 28 ps), and both we
      - +9
      - 0
    * - ``blx_acq_pool`` (single)
-     - 142,154
-     - 31,875
-     - 21,810
-     - +190
-     - +118
+     - 121,218
+     - 27,343
+     - 18,525
+     - +211
+     - +302
      - 0
    * - ``blx_acq_pool`` (diversity)
-     - 214,473
-     - 46,411
-     - 32,674
-     - +227
-     - +27
+     - 175,334
+     - 37,755
+     - 26,584
+     - +234
+     - +231
      - 0
    * - ``blx_tracking``
      - 56,549
@@ -332,7 +352,20 @@ start missed by 5 ps in the diversity build. Clearing that lag while the engine 
 gate off the path, and the netlist slack went to +249 ps. The diversity pool's layout estimate
 was only +1 ps, but its layout met with +339 ps at the slow corner. Ranking cold searches by M
 carries M from the window stage to the peak and keeps it there, about 120 registers per engine,
-and leaves both builds meeting with +190 ps and +227 ps.
+and left both builds meeting with +190 ps and +227 ps on 142,154 and 214,473 cells.
+
+The equal-halves correlation replaced each antenna's two 16-tap correlators by one of 13 taps,
+and the shorter sums narrowed the correlation from 20 to 19 bits and every lag metric, cross term
+and window sum by two bits. That took about 1,100 registers out of each engine in the single
+build and 2,200 in the diversity build, which has two correlators per engine, although the lag
+metric gained a stage for the comparison of the two halves' powers. The pool is now 15 percent
+smaller than before in the single build and 19 percent smaller in the diversity build. The worst
+path of both builds is a partial product of the carried CFO's scale (``scale_partial_q`` from
+``scale_q``), which did not change. A run on the same RTL before the edge lags, which differs
+only in the window stage's last two entries, gave 121,731 and 175,866 cells, +213 ps and +65 ps.
+Its diversity figure was the strong-lag pair sum (``u_metric.pair_metric_p8`` from
+``lag_strong_p7``), which the synthesis tool had built as a ripple of full adders behind a strong
+flag with a fan-out of 57, and which did not recur.
 
 Layout
 ------
@@ -413,16 +446,16 @@ or fast (BC) corner. Slacks are in ps after extraction, over all paths, ports in
      - 25.1
    * - ``blx_acq_pool`` (single)
      - pass
-     - 191.1
-     - 95.6
-     - 378.6
-     - 21.3
+     - 341.9
+     - 77.5
+     - 422.5
+     - 24.0
    * - ``blx_acq_pool`` (diversity)
      - pass
-     - 308.5
-     - 78.9
-     - 420.3
-     - 20.4
+     - 370.8
+     - 75.0
+     - 422.0
+     - 15.8
    * - ``blx_tracking``
      - pass
      - 94.7
@@ -480,7 +513,11 @@ Every unit passes. The rows come from these runs:
    * - Rows
      - RTL and netlist
      - Command
-   * - scheduler, FFT, acquisition pool and hop sequencer, both builds
+   * - acquisition pool, both builds
+     - RTL with the equal-halves correlation, netlists of the units table
+     - ``make pnr JOBS=3 PNR_RUNS=<run>``, the two runs side by side in the work tree of the units
+       table
+   * - scheduler, FFT and hop sequencer, both builds
      - RTL of release 1.1, netlists of the units table
      - ``make pnr JOBS=3 PNR_RUNS=<run>``, one run at a time in the work tree of the units table
    * - equalizer, both builds
@@ -498,10 +535,13 @@ Every unit passes. The rows come from these runs:
      - ``make pnr``
 
 So every row is from the RTL of release 1.1, from RTL that has not changed since, or, for the
-equalizer, from its final RTL of the units table. On the RTL with the carried estimate but before
+equalizer and the acquisition pool, from their final RTL of the units table. On the RTL of release
+1.1 the acquisition pool gave +191.1 / +95.6 / +378.6 / +21.3 ps (single) and +308.5 / +78.9 /
++420.3 / +20.4 ps (diversity). On the RTL with the carried estimate but before
 the decision's product split and the bin path's copies, the equalizer gave +239.7 / +51.7 /
 +938.5 / +24.2 ps (single) and +322.0 / +54.6 / +993.0 / +23.2 ps (diversity). On that later RTL the scheduler, FFT,
-acquisition pool and hop sequencer were synthesized again, and their netlists came out byte for
+the acquisition pool of release 1.1 and the hop sequencer were synthesized again, and their
+netlists came out byte for
 byte the same, so their rows hold for it as well. The diversity run of tracking gave the same
 figures as the single one, and the single-build acquisition pool and the hop sequencer gave the
 figures of their earlier layouts on the same RTL.
@@ -516,7 +556,13 @@ pool gave +339.3 / +78.8 / +421.6 / +19.4 ps on its netlist before cold searches
 With a load of 12 to 25 on the eight cores, the scheduler runs took 20 and 14 minutes, the FFT runs
 3 and 2 minutes, the acquisition pool 9 minutes (single) and 10 minutes (diversity, 331,814 signal
 nets), the hop sequencer 7 and 3 minutes, and the equalizer 6 minutes each. The diversity pool's
-run needed 5.4 GB of disk before its intermediate files were deleted.
+run needed 5.4 GB of disk before its intermediate files were deleted. On the RTL with the
+equal-halves correlation the pool's layouts took 27 minutes (single, 185,913 signal nets) and 33
+minutes (diversity, 269,654 signal nets), side by side under a load of about 40 on the eight
+cores. Both have their worst setup path at a port (+341.9 ps and +370.8 ps under the 40 percent
+budget), and their worst register-to-register paths have +461.1 ps and +474.6 ps at the slow
+corner. On the same RTL before the lags +17 and +18 counted, the two layouts gave +363.6 / +87.8 /
++419.1 / +23.1 ps (single) and +363.6 / +73.5 / +423.4 / +20.2 ps (diversity).
 
 On the RTL with LLR erasure before its two kept register copies, the equalizer
 gave +200.2 / +47.9 / +873.4 / +23.5 ps (single) and +243.3 / +55.1 / +932.7 / +21.4 ps
@@ -599,11 +645,11 @@ column says so (``dont_care``). Only a proof passes: a difference or an open res
      - free
    * - ``blx_acq_pool`` (single)
      - pass
-     - 276
+     - 365
      - dont_care
    * - ``blx_acq_pool`` (diversity)
      - pass
-     - 400
+     - 261
      - dont_care
    * - ``blx_tracking``
      - pass
@@ -638,8 +684,12 @@ column says so (``dont_care``). Only a proof passes: a difference or an open res
      - 19
      - free
 
-Every routed netlist is equal to its RTL. The scheduler, FFT, acquisition pool, hop sequencer and
-equalizer rows come from ``make equiv JOBS=2 EQ_RUNS=<run>`` on each of their ten layouts, on the
+Every routed netlist is equal to its RTL. The acquisition pool rows come from ``make equiv JOBS=3
+EQ_RUNS=<run>`` on the two layouts of the RTL with the equal-halves correlation, each started as
+its layout finished, under a load of about 40 on the eight cores. On the RTL of release 1.1 they
+took 276 s and 400 s, and on the RTL before the lags +17 and +18 counted 513 s and 289 s. The
+scheduler, FFT, hop sequencer and
+equalizer rows come from ``make equiv JOBS=2 EQ_RUNS=<run>`` on each of their eight layouts, on the
 RTL of the layout table, started as each layout finished while the next one ran (the equalizer's
 pair after both of its layouts, while the CI script ran beside them). On the RTL before
 the job descriptor grew the scheduler took 140 s and 68 s and the FFT 7 s and 10 s, and with the
