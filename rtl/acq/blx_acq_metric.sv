@@ -1,11 +1,10 @@
 // Correlators and strong-lag window metric of one sync search engine.
-// Each antenna's derotated samples run through its own correlator, and every lag from -16 to +16
-// of every pass gives one metric, twice the weaker of its two halves' powers, and one cross term
-// per cycle, both summed over the antennas. The lags -16 to +18 leave from window sample 28 to
-// 62, and the last sample of a pass only adds to the energy. A sliding
-// sum over four lags gives one window per cycle, and the lags that hold a quarter of it or more
-// give the window's metric S, its cross term and its timing, one past the first of them. The
-// four-lag metric M travels alongside for the peak of a cold search.
+// Each antenna's derotated samples run through its own correlator, and the lags -16 to +18 of
+// every pass leave one per cycle from window sample 28 to 62, each as one metric (twice the weaker
+// of its two halves' powers) and one cross term summed over the antennas. A sliding sum over four
+// lags gives one window per cycle, and the lags that hold a quarter of it or more give the
+// window's metric S, its cross term and its timing, one past the first of them. The four-lag
+// metric M travels alongside for the peak of a cold search.
 module blx_acq_metric
   import blx_pkg::*;
 #(
