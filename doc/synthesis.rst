@@ -169,17 +169,22 @@ The scheduler, FFT, acquisition pool and hop sequencer rows come from ``make syn
 RTL of release 1.1. That RTL has the job descriptor and hop records with the erasure settings, the
 hop sequencer's link index as a constant input, and the strong-lag search with its cold searches
 ranked by M. These units gave exactly the figures of their earlier runs, and their layouts below
-are from these netlists. The equalizer rows come from ``make synth-units SYN_UNIT_FILTER=eq JOBS=2`` on the final
-equalizer RTL: release 1.1 with the burst test's carried estimate (equalizer section of the
-specification), the decision's bin count out of reset, the MMSE reciprocal's lead output left
+are from these netlists. The equalizer rows come from ``make synth-units SYN_UNIT_FILTER=eq JOBS=3`` on the RTL
+with the split prep stage. That is the final equalizer RTL of release 1.1 (the burst test's
+carried estimate, the decision's bin count out of reset, the MMSE reciprocal's lead output left
 open, the decision's limit product in two parts and a copy of G per part of the bin path's CSI
-products. The single build's worst path is the bin path's noise weight
-(``u_chan_est.u_bin_path.weight_im_lo_g1``, +40.2 ps), and the diversity build's the step's
-correlation sum (``u_chan_est.u_step.im_sum_q2`` from ``lead_q1``, +6.5 ps). Before the last two
-changes the same command gave +12.9 / +151 ps and +31.6 / +172 ps, with a low-half product of the
-bin path and the decision's limit product as worst paths, and on release 1.1 itself, with its two
-kept register copies, 108,928 and 116,167 cells and +41 / +153 ps and +32 / +134 ps (single and
-diversity). The tracking and
+products) with the prep stage cut into the modules ``blx_eq_prep``, ``blx_eq_turn``,
+``blx_eq_noise`` and ``blx_eq_smooth``, and with the decision's factor table read through
+saturated indices. The register counts are those of the unsplit RTL. The single build's worst
+path is a low-half product of the bin path (``u_chan_est.u_bin_path.prod_rr_lo_i1`` from
+``coef_re_for_re``, +12.2 ps), and the diversity build's the bin path's noise weight
+(``u_chan_est.u_bin_path.weight_im_lo_g1`` from ``u_chan_est.u_prep.recip_im_copy``, +26.0 ps).
+On the unsplit final RTL the same command gave 108,974 and 116,759 cells and +40 / +159 ps and
++7 / +170 ps, with the bin path's noise weight and the step's correlation sum as worst paths.
+Before the last two changes of that RTL it gave +12.9 / +151 ps and +31.6 / +172 ps, with a
+low-half product of the bin path and the decision's limit product as worst paths, and on release
+1.1 itself, with its two kept register copies, 108,928 and 116,167 cells and +41 / +153 ps and
++32 / +134 ps (single and diversity). The tracking and
 register file rows come from ``make synth-units SYN_UNIT_FILTER="track regs"`` on the RTL with LLR
 erasure and the two register stages above together, and the demapper row from ``make synth-units
 SYN_UNIT_FILTER=out`` on the RTL with LLR erasure. The release 1.0 figures of those units
@@ -283,18 +288,18 @@ the estimator and the noise weight in the bin path, by up to 28 ps), and both we
      - +156
      - 0
    * - ``blx_equalizer`` (single)
-     - 108,974
+     - 109,062
      - 16,982
-     - 15,762
-     - +40
-     - +159
+     - 15,771
+     - +12
+     - +187
      - 0
    * - ``blx_equalizer`` (diversity)
-     - 116,759
+     - 117,007
      - 19,430
-     - 16,991
-     - +7
-     - +170
+     - 17,007
+     - +26
+     - +169
      - 0
    * - ``blx_demapper``
      - 9,626
@@ -443,16 +448,16 @@ or fast (BC) corner. Slacks are in ps after extraction, over all paths, ports in
      - 24.3
    * - ``blx_equalizer`` (single)
      - pass
-     - 340.1
-     - 47.4
-     - 981.3
-     - 22.8
+     - 337.9
+     - 48.1
+     - 974.0
+     - 24.0
    * - ``blx_equalizer`` (diversity)
      - pass
-     - 168.2
-     - 48.6
-     - 924.4
-     - 22.1
+     - 257.1
+     - 45.1
+     - 945.0
+     - 24.2
    * - ``blx_demapper``
      - pass
      - 363.0
@@ -484,8 +489,8 @@ Every unit passes. The rows come from these runs:
      - RTL of release 1.1, netlists of the units table
      - ``make pnr JOBS=3 PNR_RUNS=<run>``, one run at a time in the work tree of the units table
    * - equalizer, both builds
-     - final equalizer RTL of the units table, its netlists
-     - ``make pnr JOBS=2 PNR_RUNS="unit-eq-single unit-eq-diversity"``
+     - RTL with the split prep stage, netlists of the units table
+     - ``make pnr JOBS=3 PNR_RUNS=<run>``, the single build and then the diversity build
    * - tracking and register file, both builds
      - RTL with LLR erasure and the two register stages, netlists of the units table
      - ``make pnr JOBS=4 PNR_RUNS="unit-track-single unit-regs-single unit-regs-diversity
@@ -498,7 +503,10 @@ Every unit passes. The rows come from these runs:
      - ``make pnr``
 
 So every row is from the RTL of release 1.1, from RTL that has not changed since, or, for the
-equalizer, from its final RTL of the units table. On the RTL with the carried estimate but before
+equalizer, from the RTL with the split prep stage. Both equalizer runs routed every net with no
+violation left by the router. On the unsplit final RTL the equalizer gave +340.1 /
++47.4 / +981.3 / +22.8 ps (single) and +168.2 / +48.6 / +924.4 / +22.1 ps (diversity). On the RTL
+with the carried estimate but before
 the decision's product split and the bin path's copies, the equalizer gave +239.7 / +51.7 /
 +938.5 / +24.2 ps (single) and +322.0 / +54.6 / +993.0 / +23.2 ps (diversity). On that later RTL the scheduler, FFT,
 acquisition pool and hop sequencer were synthesized again, and their netlists came out byte for
@@ -515,7 +523,8 @@ input budget, while its worst register-to-register path has +327.4 ps. The diver
 pool gave +339.3 / +78.8 / +421.6 / +19.4 ps on its netlist before cold searches were ranked by M.
 With a load of 12 to 25 on the eight cores, the scheduler runs took 20 and 14 minutes, the FFT runs
 3 and 2 minutes, the acquisition pool 9 minutes (single) and 10 minutes (diversity, 331,814 signal
-nets), the hop sequencer 7 and 3 minutes, and the equalizer 6 minutes each. The diversity pool's
+nets), the hop sequencer 7 and 3 minutes, and the equalizer 6 minutes each. With a load of 40 to
+55, the equalizer runs on the split RTL took 20 minutes (single) and 12 minutes (diversity). The diversity pool's
 run needed 5.4 GB of disk before its intermediate files were deleted.
 
 On the RTL with LLR erasure before its two kept register copies, the equalizer
@@ -619,11 +628,11 @@ column says so (``dont_care``). Only a proof passes: a difference or an open res
      - dont_care
    * - ``blx_equalizer`` (single)
      - pass
-     - 141
+     - 205
      - dont_care
    * - ``blx_equalizer`` (diversity)
      - pass
-     - 140
+     - 251
      - dont_care
    * - ``blx_demapper``
      - pass
@@ -638,10 +647,13 @@ column says so (``dont_care``). Only a proof passes: a difference or an open res
      - 19
      - free
 
-Every routed netlist is equal to its RTL. The scheduler, FFT, acquisition pool, hop sequencer and
-equalizer rows come from ``make equiv JOBS=2 EQ_RUNS=<run>`` on each of their ten layouts, on the
-RTL of the layout table, started as each layout finished while the next one ran (the equalizer's
-pair after both of its layouts, while the CI script ran beside them). On the RTL before
+Every routed netlist is equal to its RTL. The scheduler, FFT, acquisition pool and hop sequencer
+rows come from ``make equiv JOBS=2 EQ_RUNS=<run>`` on each of their eight layouts, on the
+RTL of the layout table, started as each layout finished while the next one ran. The equalizer's
+rows come from ``make equiv JOBS=3 EQ_RUNS=<run>`` on its layouts of the RTL with the split prep
+stage, each started when its layout finished, with a load of 40 to 55 on the eight cores. On the
+unsplit final equalizer RTL the pair took 141 s and 140 s, after both of its layouts and while the
+CI script ran beside them. On the RTL before
 the job descriptor grew the scheduler took 140 s and 68 s and the FFT 7 s and 10 s, and with the
 strong-lag search before cold searches were ranked by M the acquisition pool took 365 s and 433 s.
 The tracking and register file rows come from ``make equiv`` with ``EQ_RUNS`` set to the four
@@ -651,7 +663,10 @@ constant input, the hop sequencer took 61 s and 39 s, and the equalizer took 310
 RTL with LLR erasure before its two kept copies, and 110 s each at release 1.0. The diversity
 acquisition pool, the largest unit at 213,000 cells, needs the longest. The acquisition pool, hop
 sequencer, FFT and equalizer hold ``'x`` constants or reads past the end of an array, so they are
-checked with ``dont_care``. The scheduler's granted link selects its counts from the build's own
+checked with ``dont_care``. The equalizer now reads its factor and coefficient tables and the
+combiner's buffer through bounded indices, but the reference that synthesis writes for it still
+names an x index in both builds and an x memory read in the diversity build, so it stays on
+``dont_care``. The scheduler's granted link selects its counts from the build's own
 links, so its reference has no x and it is checked with ``free``. The sample buffer's 32 macros are
 compared at their pins. As a probe, we turned the output buffer of ``sched_trk_job[0]`` in a copy
 of the routed diversity scheduler into an inverter, and the check reported it not equivalent after
