@@ -227,3 +227,83 @@ and the released specification.
      - The equalizer unit test has bursts on a hop's first symbol. top_erase_burst and
        top_erase_burst_div put a three-symbol burst on a hop's first data symbol and check the
        CSI of the symbols after it against the run without the burst.
+
+Review of the unbiased CFO and of hop-set blacklisting
+------------------------------------------------------
+
+The sections on an unbiased fractional CFO and on hop-set blacklisting were reviewed the same
+way, against the requirements and a small float model of the search written from the
+specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - F1
+     - Correcting the cross term with the partial-correlation matrices of the winning window
+       misses the ordinary echo, whose lag is not strong, in most searches and leaves about as
+       much CFO as the release. Taking the timing's lags instead lets C2 read the prefix of data
+       symbol 0.
+     - high
+     - The sync body is two equal 16-sample halves on the even bins, and both halves are
+       correlated with the first 13 samples of one reference, so C2 = exp(j 16 w) C1 holds
+       exactly for every set of paths up to three samples apart (acquisition section).
+     - The float model's noise-free runs (scripts/acq_threshold_stats.py) give no CFO error on
+       the flat, echo and two-equal-path channels. acq_pool checks the noise-free mean and worst
+       error on all three channels and the rms at 30 dB. top_acq_cfo and top_acq_cfo_div hold
+       the CFO left at 30 dB to 300 Hz rms on each channel and on cold hits, and top_acq_cfo_8db
+       and top_acq_cfo_div_8db hold the 8 dB figures to the release's plus 10 percent.
+   * - F2
+     - The matrices depend on the residual CFO itself, so a cold search with up to 20 kHz left
+       reads several hundred Hz off, and more on two paths.
+     - high
+     - With two equal halves the relation is exact at every CFO, so no matrix or refinement is
+       needed and cold searches keep their 300-cycle bound.
+     - The cold rows of acq_pool (noise-free at -20 to +20 kHz, and the total CFO of every
+       hypothesis), and the cold sets of top_acq_cfo and top_acq_cfo_div.
+   * - B1
+     - With the measurement at the hop's last packet and the aging at the apply point, a link
+       alone and the same link beside 31 neighbours update their scores in a different order,
+       and end with different proposals.
+     - high
+     - Every table update of a hop, measurement and return alike, runs once after the hop's last
+       packet, with the hop's own set and settings. Nothing moves at the apply point (hop-set
+       section).
+     - hop_quality checks every table write against the model in the order of the hop ends.
+       The top-level load-independence test waits for the feature to be connected to the block.
+   * - B2
+     - A start loaded the set register that holds the armed set, so a link restarted long
+       before an agreed instant hops on the new set while the body pack stays on the old one.
+     - high
+     - A start loads the active set from a separate start-set register and keeps an armed change
+       whose instant lies 1 to 2^15 - 1 hops past the start's hop counter.
+     - None yet. The start-set and arm registers are specified and not built.
+   * - B3
+     - Aging by s - (s >>> k) stalls below a level and never returns a frequency for large k,
+       and one frequency aged per hop makes the return time depend on the set's size.
+     - medium
+     - A per-frequency hold count in units of 40 hops, stepped by a pointer that visits every
+       frequency once in 40 hops, sets the score to a return value below T_good when it reaches
+       zero. A hold time of zero turns the return off.
+     - hop_quality checks that a proposed-out frequency returns within its hold time of 40-hop
+       rounds, goes out again while it stays bad, and never returns with a hold time of zero.
+   * - B4
+     - A link that is bad everywhere pushes every score past T_bad, and the first 20
+       frequencies to cross are proposed out at random.
+     - medium
+     - A frequency goes out only above T_bad and above the link's mean in-set score by a margin,
+       and a miss whose window energy is at the noise floor is not booked.
+     - hop_quality runs a link with its body pack off and a link with a uniform error for 3,000
+       hops each and requires no proposal change. It also checks that a quiet miss books nothing.
+   * - B5
+     - The 40-bit proposal is read in two words, so a change between the reads can show a set
+       of 19.
+     - medium
+     - The snapshot holds both words of one proposal until both are read.
+     - hop_quality reads snapshots across proposal changes and checks that every pair holds as
+       many frequencies as its size field says, and never fewer than 20.
