@@ -290,8 +290,9 @@ specification.
      - A per-frequency hold count in units of 40 hops, stepped by a pointer that visits every
        frequency once in 40 hops, sets the score to a return value below T_good when it reaches
        zero. A hold time of zero turns the return off.
-     - hop_quality checks that a proposed-out frequency returns within its hold time of 40-hop
-       rounds, goes out again while it stays bad, and never returns with a hold time of zero.
+     - hop_quality checks that a frequency proposed out with a hold time of H returns between
+       40(H - 1) + 1 and 40H hop ends later, as the pointer's position decides, goes out again
+       while it stays bad, and never returns with a hold time of zero.
    * - B4
      - A link that is bad everywhere pushes every score past T_bad, and the first 20
        frequencies to cross are proposed out at random.
