@@ -110,6 +110,11 @@ With erasure on (ERASE_CFG), every LLR of an erased data bin is zero, and every 
 symbol is zero. Such a packet keeps its length and its TUSER, so an erased bin looks like a bin
 that carries no information. How bins and bursts are judged is given in the equalizer section.
 
+With channel tracking on (CFG track_en), each symbol is equalized with a blend of its pilot
+estimate and a per-bin channel tracked from the decisions of the earlier symbols of its hop
+(channel tracking section). The packets are unchanged in form, and a lone link's latency grows
+by two cycles.
+
 Packets of one link leave in symbol order. Packets of different links leave in the order they
 are admitted to the datapath, which depends on load, so the order between links is free and a
 testbench must compare per link.

@@ -94,9 +94,9 @@ The page of link k starts at 0x100 + 0x40 k. Offsets are within the page.
 ====== ============== ====== ============ ===================================================
 offset name           access reset        content
 ====== ============== ====== ============ ===================================================
-0x00   CFG            RW     0x007C0420   shadow configuration, fields below
+0x00   CFG            RW     0x307C0420   shadow configuration, fields below
 0x04   GAIN           RW     0x01000100   shadow digital gains
-0x08   CFG_ACTIVE     RO     0x007C0420   active configuration, same fields as CFG
+0x08   CFG_ACTIVE     RO     0x307C0420   active configuration, same fields as CFG
 0x0C   GAIN_ACTIVE    RO     0x01000100   active gains, same fields as GAIN
 0x10   BOUNDARY_A     RW     0x00000000   start argument, first slot base of antenna A
 0x14   BOUNDARY_B     RW     0x00000000   start argument, first slot base of antenna B
@@ -125,7 +125,15 @@ bits   field           reset   meaning
 6:4    smooth_shift    2       smoothing pole as a shift, see the estimator section
 11:8   miss_limit      4       searches missed in a row before the link goes cold, 0 never
 23:16  acq_threshold   0x7C    search threshold, see the acquisition section
+24     track_en        0       decision-directed channel tracking, see the channel tracking
+                               section
+30:28  track_shift     3       s, the averaging shift of the tracked channel, 1 to 7
 ====== =============== ======= ==============================================================
+
+The two tracking fields take byte 3 of CFG and are laid out as byte 0 of ERASE_CFG, an enable in
+the low bit and a shift from bit 4. A track_shift of 0 must not be written, because the tracked
+channel would then be replaced by each symbol's own decisions. With track_en clear the shift has
+no effect, and the link behaves as without the feature.
 
 GAIN and GAIN_ACTIVE hold unsigned Q4.8 gains, so 0x100 is a gain of 1.0:
 

@@ -105,6 +105,7 @@ package blx_pkg;
   localparam int MISS_LIMIT_W = 4;
   localparam int ERASE_SHIFT_W = 3;
   localparam int ERASE_BINS_W = 5;
+  localparam int TRACK_SHIFT_W = 3;
   localparam int STATS_W = 16;
 
   // Register interface
@@ -126,6 +127,8 @@ package blx_pkg;
     logic                       erase_en;
     logic [ERASE_SHIFT_W-1:0]   erase_bin_shift;
     logic [ERASE_SHIFT_W-1:0]   erase_burst_shift;
+    logic                       track_en;
+    logic [TRACK_SHIFT_W-1:0]   track_shift;
   } blx_link_cfg_t;
 
   // Command to one link, written through the register file

@@ -73,7 +73,11 @@
 #define BLX_CFG_MISS_LIMIT_SHIFT        8
 #define BLX_CFG_ACQ_THRESHOLD_MASK      0x00FF0000u
 #define BLX_CFG_ACQ_THRESHOLD_SHIFT     16
-#define BLX_CFG_RESET                   0x007C0420u
+#define BLX_CFG_TRACK_EN_MASK           0x01000000u
+#define BLX_CFG_TRACK_EN_SHIFT          24
+#define BLX_CFG_TRACK_SHIFT_MASK        0x70000000u
+#define BLX_CFG_TRACK_SHIFT_SHIFT       28
+#define BLX_CFG_RESET                   0x307C0420u
 
 /* GAIN and GAIN_ACTIVE, unsigned Q4.8 */
 #define BLX_GAIN_A_MASK                 0x00000FFFu

@@ -112,6 +112,7 @@ package blx_model_pkg;
     settings.gain_b = GAIN_W'(12'h100);
     settings.erase_bin_shift = ERASE_SHIFT_W'(4);
     settings.erase_burst_shift = ERASE_SHIFT_W'(3);
+    settings.track_shift = TRACK_SHIFT_W'(3);
     return settings;
   endfunction
 

@@ -341,6 +341,8 @@ class blx_settings_hook extends blx_write_hook;
       into.smooth_shift = settings.smooth_shift;
       into.miss_limit = settings.miss_limit;
       into.acq_threshold = settings.acq_threshold;
+      into.track_en = settings.track_en;
+      into.track_shift = settings.track_shift;
     end
     return into;
   endfunction

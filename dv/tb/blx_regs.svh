@@ -12,6 +12,10 @@ class blx_link_settings;
   rand bit [ERASE_SHIFT_W-1:0] erase_bin_shift;
   rand bit [ERASE_SHIFT_W-1:0] erase_burst_shift;
 
+  // Channel tracking is set per run, never drawn
+  bit track_en;
+  bit [TRACK_SHIFT_W-1:0] track_shift = TRACK_SHIFT_W'(3);
+
   bit keep_mod;
   bit keep_smoothing;
   bit keep_acq;
@@ -59,6 +63,8 @@ class blx_link_settings;
     now_erase_en = settings.erase_en;
     now_erase_bin_shift = settings.erase_bin_shift;
     now_erase_burst_shift = settings.erase_burst_shift;
+    track_en = settings.track_en;
+    track_shift = settings.track_shift;
     keep_mod = 1;
     keep_smoothing = 1;
     keep_acq = 1;
@@ -79,6 +85,8 @@ class blx_link_settings;
     settings.erase_en = erase_en;
     settings.erase_bin_shift = erase_bin_shift;
     settings.erase_burst_shift = erase_burst_shift;
+    settings.track_en = track_en;
+    settings.track_shift = track_shift;
     return settings;
   endfunction
 endclass
@@ -193,6 +201,8 @@ class blx_regs;
     word[6:4] = settings.smooth_shift;
     word[11:8] = settings.miss_limit;
     word[23:16] = settings.acq_threshold;
+    word[24] = settings.track_en;
+    word[30:28] = settings.track_shift;
     return word;
   endfunction
 

@@ -46,6 +46,11 @@ class blx_tb_cfg;
   // Erasure switched on in every settings write of the test
   bit erase_on = 0;
 
+  // Channel tracking switched on in every settings write of the links whose bit is set, with its
+  // averaging shift. +TRACK=1 sets every link's bit, +TRACK_LINKS=<hex> picks links.
+  bit [MAX_LINKS-1:0] track_links = '0;
+  int track_shift = 3;
+
   // Far ends
   int rf_ready_pct = 60;
   int llr_ready_pct = 75;
@@ -108,6 +113,9 @@ class blx_tb_cfg;
     if ($value$plusargs("END_POS=%d", value)) end_pos = value;
     if ($value$plusargs("LINKS=%d", value)) num_run_links = value;
     if ($value$plusargs("ERASE=%d", value)) erase_on = value != 0;
+    if ($value$plusargs("TRACK=%d", value)) track_links = (value != 0) ? '1 : '0;
+    void'($value$plusargs("TRACK_LINKS=%h", track_links));
+    if ($value$plusargs("TRACK_SHIFT=%d", value)) track_shift = value;
     if (snr_db_min < 0.0 || snr_db_min > snr_db) snr_db_min = snr_db;
     if ($value$plusargs("LINK=%d", value)) begin
       run_links.delete();

@@ -218,6 +218,19 @@ package blx_top_tests_pkg;
                seed);
     endtask
 
+    // The reference model takes tracking from its own per-stream settings at a link's first job
+    // of a hop, so they are given to it with the register write. Tests switch tracking only
+    // before a link's start, where both take it from the link's first hop on.
+    function void follow_tracking(int link, blx_link_cfg_t settings);
+      if (env.reference == null) return;
+      for (int antenna = 0; antenna < cfg.num_antennas; antenna++) begin
+        blx_ref_ddt_stream stream;
+        stream = env.reference.eq_state[link*cfg.num_antennas+antenna].track;
+        stream.shadow_enable = settings.track_en;
+        stream.shadow_shift = int'(settings.track_shift);
+      end
+    endfunction
+
     // The hooks hand each word to the transmitter and the model in the write's own cycle.
     // ERASE_CFG is written only when its fields change, so a test that leaves erasure alone
     // makes the same accesses as before the feature.
@@ -227,6 +240,11 @@ package blx_top_tests_pkg;
       blx_settings_hook gain_hook;
       blx_settings_hook erase_hook;
       if (cfg.erase_on) settings.erase_en = 1'b1;
+      if (cfg.track_links[link]) begin
+        settings.track_en = 1'b1;
+        settings.track_shift = TRACK_SHIFT_W'(cfg.track_shift);
+        follow_tracking(link, settings);
+      end
       if (regs.erase_word(settings) != regs.erase_word(env.links[link].cfg_shadow)) begin
         erase_hook = new(env, link, blx_settings_hook::ERASE_PART, settings);
         regs.write_erase_cfg(link, settings, resp, erase_hook);

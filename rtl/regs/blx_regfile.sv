@@ -256,6 +256,8 @@ module blx_regfile
           shadow_q.smooth_shift  <= cfg_merged.smooth_shift;
           shadow_q.miss_limit    <= cfg_merged.miss_limit;
           shadow_q.acq_threshold <= cfg_merged.acq_threshold;
+          shadow_q.track_en      <= cfg_merged.track_en;
+          shadow_q.track_shift   <= cfg_merged.track_shift;
         end else if (page_write && (wr_reg == LREG_GAIN)) begin
           shadow_q.gain_a <= gain_merged.gain_a;
           shadow_q.gain_b <= gain_merged.gain_b;

@@ -61,6 +61,7 @@ package blx_regs_pkg;
   localparam logic [GAIN_W-1:0] GAIN_RESET = GAIN_W'(1 << GAIN_FRAC);
   localparam logic [ERASE_SHIFT_W-1:0] ERASE_BIN_SHIFT_RESET = ERASE_SHIFT_W'(4);
   localparam logic [ERASE_SHIFT_W-1:0] ERASE_BURST_SHIFT_RESET = ERASE_SHIFT_W'(3);
+  localparam logic [TRACK_SHIFT_W-1:0] TRACK_SHIFT_RESET = TRACK_SHIFT_W'(3);
 
   localparam blx_link_cfg_t CFG_RESET = '{
       mod16: 1'b0,
@@ -72,7 +73,9 @@ package blx_regs_pkg;
       miss_limit: MISS_LIMIT_RESET,
       erase_en: 1'b0,
       erase_bin_shift: ERASE_BIN_SHIFT_RESET,
-      erase_burst_shift: ERASE_BURST_SHIFT_RESET
+      erase_burst_shift: ERASE_BURST_SHIFT_RESET,
+      track_en: 1'b0,
+      track_shift: TRACK_SHIFT_RESET
   };
 
   // Interrupt causes, bit order of IRQ_STATUS and IRQ_ENABLE
@@ -106,8 +109,11 @@ package blx_regs_pkg;
 
   // Register words with their fields
   typedef struct packed {
-    logic [7:0] reserved_high;
-    logic [7:0] acq_threshold;
+    logic                     reserved_track;
+    logic [TRACK_SHIFT_W-1:0] track_shift;
+    logic [2:0]               reserved_enable;
+    logic                     track_en;
+    logic [7:0]               acq_threshold;
     logic [3:0] reserved_miss;
     logic [3:0] miss_limit;
     logic       reserved_shift;
@@ -163,6 +169,8 @@ package blx_regs_pkg;
     word.smooth_shift = cfg.smooth_shift;
     word.miss_limit = cfg.miss_limit;
     word.acq_threshold = cfg.acq_threshold;
+    word.track_en = cfg.track_en;
+    word.track_shift = cfg.track_shift;
     return word;
   endfunction
 

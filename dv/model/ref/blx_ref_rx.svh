@@ -153,6 +153,7 @@ class blx_ref_rx extends blx_ref_searcher;
     reset_cfg.gain_b = GAIN_W'(12'h100);
     reset_cfg.erase_bin_shift = ERASE_SHIFT_W'(4);
     reset_cfg.erase_burst_shift = ERASE_SHIFT_W'(3);
+    reset_cfg.track_shift = TRACK_SHIFT_W'(3);
     for (int k = 0; k < MAX_LINKS; k++) begin
       timebase[k] = new(k, num_antennas, reset_cfg);
       timebase[k].searcher = this;
