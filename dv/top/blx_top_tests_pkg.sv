@@ -9,6 +9,7 @@ package blx_top_tests_pkg;
   typedef class blx_blend_test;
   typedef class blx_erasure_test;
   typedef class blx_acq_test;
+  typedef class blx_tracking_test;
 
   // Knobs each test starts from, before plusargs override them
   function automatic void apply_test_defaults(blx_tb_cfg cfg);
@@ -77,6 +78,21 @@ package blx_top_tests_pkg;
           end
           default: ;
         endcase
+      end
+      "track_evm", "track_breaks": begin
+        cfg.num_run_links = cfg.num_links;
+        cfg.hops = 3;
+        cfg.period_min = MIN_CYCLES_PER_SAMPLE;
+        cfg.period_max = MIN_CYCLES_PER_SAMPLE;
+        cfg.gap_pct = 0;
+        cfg.align_streams = 1;
+        cfg.check_leftover = 1;
+        cfg.snr_db = 15.0;
+        if (cfg.test_name == "track_breaks") begin
+          cfg.hops = 4;
+          cfg.common_offsets = 1;
+          cfg.follow_drops = 1;
+        end
       end
       "skew": begin
         cfg.num_run_links = 4;
@@ -333,6 +349,7 @@ package blx_top_tests_pkg;
         "erase_clean", "erase_tone", "erase_burst", "erase_enable", "erase_load":
         blx_erasure_test::run_in(env, errors);
         "acq_multipath": blx_acq_test::run_in(env, errors);
+        "track_evm", "track_breaks": blx_tracking_test::run_in(env, errors);
         default: $fatal(1, "unknown test %s", cfg.test_name);
       endcase
       finish();
@@ -864,6 +881,7 @@ package blx_top_tests_pkg;
   `include "blx_top_quality_tests.svh"
   `include "blx_top_blend_tests.svh"
   `include "blx_top_erasure_tests.svh"
+  `include "blx_top_tracking_tests.svh"
   `include "blx_top_acq_tests.svh"
   `include "blx_top_corner_tests.svh"
   `include "blx_top_random_tests.svh"
