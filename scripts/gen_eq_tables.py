@@ -18,6 +18,7 @@ SEED_FRAC = 15
 FACTOR_FRAC = 12
 # |X|^2 of a decided point with 0, 1 or 2 outer components (16-QAM), QPSK taking class 1
 POINT_POWERS = [Fraction(1, 5), Fraction(1), Fraction(9, 5)]
+TURN_STEPS = 1024
 
 
 def round_half_up(value):
@@ -79,6 +80,12 @@ def main():
     angles = [2 * np.pi * k / FFT_LEN for k in PILOT_BINS]
     rot_cos = [round_half_up(np.cos(a) * scale) for a in angles]
     rot_sin = [round_half_up(np.sin(a) * scale) for a in angles]
+    data_angles = [2 * np.pi * k / FFT_LEN for k in DATA_BINS]
+    data_cos = [round_half_up(np.cos(a) * scale) for a in data_angles]
+    data_sin = [round_half_up(np.sin(a) * scale) for a in data_angles]
+    turn_angles = [2 * np.pi * i / TURN_STEPS for i in range(TURN_STEPS)]
+    turn_cos = [round_half_up(np.cos(a) * scale) for a in turn_angles]
+    turn_sin = [round_half_up(np.sin(a) * scale) for a in turn_angles]
     seeds = seed_table()
     factors = erase_factors(interp_re, interp_im)
 
@@ -103,6 +110,14 @@ package blx_eq_tables_pkg;
   // Pilot turn for a one-sample later window, exp(+j 2 pi k / 32), Q1.{COEF_FRAC}
 {array_declaration("localparam logic signed [15:0] EQ_ROT_COS[4]", [signed_literal(v) for v in rot_cos])}
 {array_declaration("localparam logic signed [15:0] EQ_ROT_SIN[4]", [signed_literal(v) for v in rot_sin])}
+
+  // Data bin turn for a one-sample later window, exp(+j 2 pi k / 32), Q1.{COEF_FRAC}
+{array_declaration("localparam logic signed [15:0] EQ_DATA_ROT_COS[20]", [signed_literal(v) for v in data_cos])}
+{array_declaration("localparam logic signed [15:0] EQ_DATA_ROT_SIN[20]", [signed_literal(v) for v in data_sin])}
+
+  // Predicted turn of the tracked channel, exp(j 2 pi i / {TURN_STEPS}), Q1.{COEF_FRAC}
+{array_declaration(f"localparam logic signed [15:0] EQ_TRACK_TURN_COS[{TURN_STEPS}]", [signed_literal(v) for v in turn_cos])}
+{array_declaration(f"localparam logic signed [15:0] EQ_TRACK_TURN_SIN[{TURN_STEPS}]", [signed_literal(v) for v in turn_sin])}
 
   // Erasure limit factors 1 + g[j] |X|^2 per data bin j and outer component count, Q2.{FACTOR_FRAC}
   localparam logic [13:0] EQ_ERASE_FACTOR[20][3] = '{{

@@ -32,7 +32,13 @@ module blx_chan_est
     output logic          est_comb_antenna,
     output blx_sym_hdr_t  est_comb_hdr,
     output blx_eq_erase_t est_comb_erase,
-    output blx_eq_term_t  est_comb_term
+    output blx_eq_term_t  est_comb_term,
+
+    output blx_eq_step_t                 est_track_step,
+    output logic         [EQ_PEXP_W-1:0] est_track_exp,
+    output blx_eq_track_t                est_track_channel,
+    input  blx_eq_track_t                track_est_turned,
+    input  logic                         track_est_blend
 );
 
   logic                             cap_prep_valid;
@@ -54,6 +60,8 @@ module blx_chan_est
   blx_eq_job_id_t                   prep_cpe_job;
   logic            [    LINK_W-1:0] prep_step_link;
   blx_eq_step_t                     step_prep_state;
+
+  assign est_track_step = step_prep_state;
 
   blx_eq_capture u_capture (
       .clk            (clk),
@@ -87,6 +95,7 @@ module blx_chan_est
       .prep_bin_pilot_im   (prep_bin_pilot_im),
       .prep_bin_symbol     (prep_bin_symbol),
       .prep_bin_recip_im   (prep_bin_recip_im),
+      .prep_track_exp      (est_track_exp),
       .prep_cpe_valid      (prep_cpe_valid),
       .prep_cpe_ls         (prep_cpe_ls),
       .prep_cpe_ref        (prep_cpe_ref),
@@ -138,6 +147,9 @@ module blx_chan_est
       .prep_bin_pilot_im(prep_bin_pilot_im),
       .prep_bin_symbol  (prep_bin_symbol),
       .prep_bin_recip_im(prep_bin_recip_im),
+      .track_bin_turned (track_est_turned),
+      .track_bin_blend  (track_est_blend),
+      .bin_track_channel(est_track_channel),
       .bin_term_valid   (est_comb_valid),
       .bin_term_first   (est_comb_first),
       .bin_term_last    (est_comb_last),

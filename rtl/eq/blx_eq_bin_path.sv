@@ -1,7 +1,8 @@
-// Per-bin path of one antenna: interpolates the channel from the four pilot mantissas, weights it by the
-// noise reciprocal, and forms csi = |H|^2/s2 and signal = conj(H) Y / s2 in 12 fraction bits.
+// Per-bin path of one antenna: interpolates the channel from the four pilot mantissas, blends it with
+// the tracked channel when tracking allows, weights it by the noise reciprocal, and forms
+// csi = |H|^2/s2 and signal = conj(H) Y / s2 in 12 fraction bits.
 // Data bins wait in a fixed delay until their symbol's pilots are ready, and meet the reciprocal and the
-// rest of the symbol's context four stages later. A bin whose csi would reach 2^16 has both terms scaled
+// rest of the symbol's context six stages later. A bin whose csi would reach 2^16 has both terms scaled
 // down together by 2^scale, which keeps their ratio.
 module blx_eq_bin_path
   import blx_pkg::*;
@@ -20,6 +21,10 @@ module blx_eq_bin_path
     input blx_eq_sym_t                  prep_bin_symbol,
     input logic        [EQ_RECIP_W-1:0] prep_bin_recip_im,
 
+    input  blx_eq_track_t track_bin_turned,
+    input  logic          track_bin_blend,
+    output blx_eq_track_t bin_track_channel,
+
     output logic          bin_term_valid,
     output logic          bin_term_first,
     output logic          bin_term_last,
@@ -31,9 +36,9 @@ module blx_eq_bin_path
 
   localparam int INDEX_W = $clog2(NUM_DATA_BINS);
   localparam int DELAY = EQ_DATA_DELAY;
-  localparam int STAGES = 10;
-  localparam int BIN_STAGES = 5;
-  localparam int CONTEXT_STAGE = 4;
+  localparam int STAGES = 12;
+  localparam int BIN_STAGES = 7;
+  localparam int CONTEXT_STAGE = 6;
   localparam int SHIFT_WIDE_W = 64;
   localparam int C_PRE_W = EQ_TERM_C_W + 1;
   localparam int U_PRE_W = EQ_TERM_U_W + 1;
@@ -331,6 +336,36 @@ module blx_eq_bin_path
     end
   end
 
+  assign bin_track_channel = '{re: h_re_i4, im: h_im_i4};
+
+  // Blend 1: difference to the tracked channel
+  logic signed [EQ_H_W:0] blend_diff_re_b1;
+  logic signed [EQ_H_W:0] blend_diff_im_b1;
+  blx_eq_track_t          turned_b1;
+  blx_eq_track_t          pilot_b1;
+  logic                   blend_b1;
+
+  always_ff @(posedge clk) begin
+    if (stage_valid[3]) begin
+      blend_diff_re_b1 <= (EQ_H_W + 1)'(h_re_i4) - (EQ_H_W + 1)'(track_bin_turned.re);
+      blend_diff_im_b1 <= (EQ_H_W + 1)'(h_im_i4) - (EQ_H_W + 1)'(track_bin_turned.im);
+      turned_b1        <= track_bin_turned;
+      pilot_b1         <= '{re: h_re_i4, im: h_im_i4};
+      blend_b1         <= track_bin_blend;
+    end
+  end
+
+  // Blend 2: H_b = G_t + (H - G_t) / 2, which lies between the two and needs no saturation
+  logic signed [EQ_H_W-1:0] h_re_b2;
+  logic signed [EQ_H_W-1:0] h_im_b2;
+
+  always_ff @(posedge clk) begin
+    if (stage_valid[4]) begin
+      h_re_b2 <= blend_b1 ? turned_b1.re + EQ_H_W'(blend_diff_re_b1 >>> 1) : pilot_b1.re;
+      h_im_b2 <= blend_b1 ? turned_b1.im + EQ_H_W'(blend_diff_im_b1 >>> 1) : pilot_b1.im;
+    end
+  end
+
   // Weight 1: H times the noise reciprocal, in two parts of the reciprocal
   // The reciprocal is taken straight from the estimator's register, which holds it from this stage of
   // the symbol's first bin until this stage of its last.
@@ -347,13 +382,13 @@ module blx_eq_bin_path
   assign recip_im_high = $signed({1'b0, prep_bin_recip_im[EQ_RECIP_W-1:RECIP_LOW_W]});
 
   always_ff @(posedge clk) begin
-    if (stage_valid[3]) begin
-      weight_re_hi_g1 <= h_re_i4 * recip_re_high;
-      weight_im_hi_g1 <= h_im_i4 * recip_im_high;
-      weight_re_lo_g1 <= weight_low(h_re_i4, prep_bin_symbol.recip[RECIP_LOW_W-1:0]);
-      weight_im_lo_g1 <= weight_low(h_im_i4, prep_bin_recip_im[RECIP_LOW_W-1:0]);
-      h_re_g1         <= h_re_i4;
-      h_im_g1         <= h_im_i4;
+    if (stage_valid[5]) begin
+      weight_re_hi_g1 <= h_re_b2 * recip_re_high;
+      weight_im_hi_g1 <= h_im_b2 * recip_im_high;
+      weight_re_lo_g1 <= weight_low(h_re_b2, prep_bin_symbol.recip[RECIP_LOW_W-1:0]);
+      weight_im_lo_g1 <= weight_low(h_im_b2, prep_bin_recip_im[RECIP_LOW_W-1:0]);
+      h_re_g1         <= h_re_b2;
+      h_im_g1         <= h_im_b2;
     end
   end
 
@@ -382,7 +417,7 @@ module blx_eq_bin_path
   assign g_im = EQ_H_W'(weight_im_round >>> EQ_RECIP_FRAC);
 
   always_ff @(posedge clk) begin
-    if (stage_valid[4]) begin
+    if (stage_valid[6]) begin
       g_re_csi_g2 <= {PARTS{g_re}};
       g_im_csi_g2 <= {PARTS{g_im}};
       g_re_sig_g2 <= {PARTS{g_re}};
@@ -407,7 +442,7 @@ module blx_eq_bin_path
   logic signed [SIG_PART_W-1:0] sig_ir_lo_p1;
 
   always_ff @(posedge clk) begin
-    if (stage_valid[5]) begin
+    if (stage_valid[7]) begin
       csi_re_hi_p1 <= $signed(g_re_csi_g2[1]) * H_HIGH_W'(h_re_g2 >>> LOW_W);
       csi_im_hi_p1 <= $signed(g_im_csi_g2[1]) * H_HIGH_W'(h_im_g2 >>> LOW_W);
       csi_re_lo_p1 <= CSI_PART_W'(h_low(g_re_csi_g2[0], h_re_g2[LOW_W-1:0]));
@@ -440,7 +475,7 @@ module blx_eq_bin_path
 
   // G has the sign of H or is zero in each component, so both products are never negative.
   always_ff @(posedge clk) begin
-    if (stage_valid[6]) begin
+    if (stage_valid[8]) begin
       c_int_p2 <= EQ_CINT_W'(join_csi(
           csi_re_hi_p1, csi_re_lo_p1
       ) + join_csi(
@@ -477,19 +512,19 @@ module blx_eq_bin_path
 
   assign excess = (EQ_SHIFT_W + 1)'($signed(
       {1'b0, eq_bitlen(64'(c_int_p2))}
-  )) + (EQ_SHIFT_W + 1)'(side[7].c_shift) - (EQ_SHIFT_W + 1)'(EQ_TERM_C_LIMIT_BITS);
+  )) + (EQ_SHIFT_W + 1)'(side[9].c_shift) - (EQ_SHIFT_W + 1)'(EQ_TERM_C_LIMIT_BITS);
   assign scale = (excess > 0) ? EQ_SCALE_W'(excess) : '0;
-  assign u_move = side[7].u_shift - EQ_SHIFT_W'(scale) + EQ_SHIFT_W'(1);
-  assign u_back = EQ_SHIFT_W'(scale) - side[7].u_shift - EQ_SHIFT_W'(1);
+  assign u_move = side[9].u_shift - EQ_SHIFT_W'(scale) + EQ_SHIFT_W'(1);
+  assign u_back = EQ_SHIFT_W'(scale) - side[9].u_shift - EQ_SHIFT_W'(1);
 
   always_ff @(posedge clk) begin
-    if (stage_valid[7]) begin
+    if (stage_valid[9]) begin
       c_int_f1  <= c_int_p2;
       u_re_f1   <= u_re_p2;
       u_im_f1   <= u_im_p2;
       scale_f1  <= scale;
-      c_move_f1 <= side[7].c_shift - EQ_SHIFT_W'(scale) + EQ_SHIFT_W'(1);
-      c_back_f1 <= EQ_SHIFT_W'(scale) - side[7].c_shift - EQ_SHIFT_W'(1);
+      c_move_f1 <= side[9].c_shift - EQ_SHIFT_W'(scale) + EQ_SHIFT_W'(1);
+      c_back_f1 <= EQ_SHIFT_W'(scale) - side[9].c_shift - EQ_SHIFT_W'(1);
       u_move_f1 <= {PARTS{u_move}};
       u_back_f1 <= {PARTS{u_back}};
     end
@@ -520,7 +555,7 @@ module blx_eq_bin_path
 
   // The left move is bounded by the scale-down, so c never overflows here.
   always_ff @(posedge clk) begin
-    if (stage_valid[8]) begin
+    if (stage_valid[10]) begin
       c_pre_f2    <= C_PRE_W'(shift_by(SHIFT_WIDE_W'(c_int_f1), c_move_f1, c_back_f1));
       u_re_pre_f2 <= clamp_u(shift_by(64'(u_re_f1), u_move_f1[0], u_back_f1[0]));
       u_im_pre_f2 <= clamp_u(shift_by(64'(u_im_f1), u_move_f1[1], u_back_f1[1]));
@@ -531,20 +566,20 @@ module blx_eq_bin_path
   // Scale 3: round half up and drop the extra bit
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) bin_term_valid <= 1'b0;
-    else bin_term_valid <= stage_valid[9];
+    else bin_term_valid <= stage_valid[11];
   end
 
   always_ff @(posedge clk) begin
-    if (stage_valid[9]) begin
+    if (stage_valid[11]) begin
       bin_term.csi     <= EQ_TERM_C_W'((c_pre_f2 + 1'b1) >> 1);
       bin_term.re      <= EQ_TERM_U_W'((u_re_pre_f2 + U_PRE_W'(1)) >>> 1);
       bin_term.im      <= EQ_TERM_U_W'((u_im_pre_f2 + U_PRE_W'(1)) >>> 1);
       bin_term.scale   <= scale_f2;
-      bin_term_first   <= stage_first[9];
-      bin_term_last    <= stage_last[9];
-      bin_term_antenna <= side[9].antenna;
-      bin_term_hdr     <= side[9].hdr;
-      bin_term_erase   <= side[9].erase;
+      bin_term_first   <= stage_first[STAGES-1];
+      bin_term_last    <= stage_last[STAGES-1];
+      bin_term_antenna <= side[11].antenna;
+      bin_term_hdr     <= side[11].hdr;
+      bin_term_erase   <= side[11].erase;
     end
   end
 

@@ -19,8 +19,8 @@ bind blx_equalizer blx_eq_checker #(
     .capture_marker      (u_chan_est.u_capture.marker_r3),
     .capture_closing     (u_chan_est.u_capture.close_now),
     .symbol_loading      (u_chan_est.u_prep.prep_bin_pilot_valid),
-    .context_loading     (u_chan_est.u_prep.recip_valid),
-    .bin_context_valid   (u_chan_est.u_bin_path.stage_valid[3]),
+    .context_loading     (u_chan_est.u_prep.bin_context_pipe[1]),
+    .bin_context_valid   (u_chan_est.u_bin_path.stage_valid[5]),
     .bin_coef_valid      (u_chan_est.u_bin_path.coef_valid),
     .noise_recip_valid   (u_chan_est.u_prep.valid_pipe[7]),
     .noise_recip_zero    (u_chan_est.u_prep.u_noise.noise_floored_e8 == '0),
@@ -54,6 +54,16 @@ bind blx_equalizer blx_eq_checker #(
     .mmse_demap_erased   (mmse_demap_bin.erased),
     .eq_stats_erase_valid(eq_stats_erase_valid),
     .eq_stats_erase_bins (eq_stats_erase_bins),
-    .eq_stats_erase_burst(eq_stats_erase_burst)
+    .eq_stats_erase_burst(eq_stats_erase_burst),
+    .track_read_stream   (u_track.read_stream),
+    .track_record_valid  (u_track.record_out_valid),
+    .track_record_first  (u_track.record_out_first),
+    .track_flag_first    (u_track.flag_first[7]),
+    .track_pass_a        (u_track.u_update.pass_a),
+    .track_pass_b        (u_track.u_update.pass_b),
+    .track_pass_first    (u_track.u_update.pass_first),
+    .track_turn_ready    (u_track.u_update.turn_ready),
+    .track_stream_write  (u_track.stream_write_valid),
+    .track_stream_write_index(u_track.stream_write_index)
 );
 `endif

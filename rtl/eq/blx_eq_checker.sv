@@ -56,14 +56,26 @@ module blx_eq_checker
     input logic                      mmse_demap_erased,
     input logic                      eq_stats_erase_valid,
     input logic         [       4:0] eq_stats_erase_bins,
-    input logic                      eq_stats_erase_burst
+    input logic                      eq_stats_erase_burst,
+    input logic         [STREAM_W-1:0] track_read_stream,
+    input logic                      track_record_valid,
+    input logic                      track_record_first,
+    input logic                      track_flag_first,
+    input logic                      track_pass_a,
+    input logic                      track_pass_b,
+    input logic                      track_pass_first,
+    input logic                      track_turn_ready,
+    input logic                      track_stream_write,
+    input logic         [STREAM_W-1:0] track_stream_write_index
 );
 
   localparam int MAX_DATA_GAP = 13;
   localparam int BIN_DELAY = blx_eq_pkg::EQ_DATA_DELAY + 1;
-  localparam int CONTEXT_DELAY = BIN_DELAY + 4;
+  localparam int CONTEXT_DELAY = BIN_DELAY + 6;
   localparam int MIN_EXP_SPACING = 32;
-  localparam int MIN_LINK_SPACING = 60;
+  // Channel tracking writes a link's channel up to about 122 cycles after the link's last exponent
+  // beat, and the next job of the link reads it, so the rule of 60 cycles rose to 128
+  localparam int MIN_LINK_SPACING = 128;
 
   // Cycles since the last exponent beat, and data beats since then
   logic [7:0] since_exp;
@@ -188,7 +200,7 @@ module blx_eq_checker
   a_capture_in_time :
   assert property (@(posedge clk) disable iff (!rst_n) capture_valid == capture_due);
 
-  // Each bin meets its own symbol's pilots, and four stages later its own symbol's reciprocal and
+  // Each bin meets its own symbol's pilots, and six stages later its own symbol's reciprocal and
   // context: count symbols in at the exponent beat, pilot sets and contexts out of the estimator, and
   // follow each bin's symbol number through the bin delay
   logic [              7:0] symbols_in;
@@ -352,6 +364,40 @@ module blx_eq_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       eq_stats_erase_valid |-> eq_stats_erase_bins <= 5'(NUM_DATA_BINS) &&
       !(eq_stats_erase_burst && eq_stats_erase_bins != '0));
+
+  // Channel tracking: each bin's record meets its own decision, the turn R of the decisions is known
+  // when the write pass starts, antenna A's and B's passes never meet, and an enabled stream's channel
+  // is written before the stream's next symbol reads it
+  a_track_record_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) decision_valid == track_record_valid);
+
+  a_track_record_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decision_valid |-> track_record_first == track_flag_first);
+
+  a_track_turn_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) track_pass_first |-> track_turn_ready);
+
+  a_track_passes_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !(track_pass_a && track_pass_b));
+
+  logic [NUM_STREAMS-1:0] track_pending;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      track_pending <= '0;
+    end else begin
+      if (track_stream_write) track_pending[track_stream_write_index] <= 1'b0;
+      if (fft_exp_valid && fft_exp_job.job.cfg.track_en) track_pending[track_read_stream] <= 1'b1;
+    end
+  end
+
+  a_track_written_before_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fft_exp_valid |-> !track_pending[track_read_stream]);
+
+  c_track_pass :
+  cover property (@(posedge clk) disable iff (!rst_n) track_stream_write);
 
 endmodule
 `endif

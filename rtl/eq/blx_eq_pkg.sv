@@ -52,6 +52,19 @@ package blx_eq_pkg;
   localparam int EQ_ANGLE_W = 16;
   localparam int EQ_STEADY_MIN = 16362;
 
+  // Decision-directed channel tracking: the per-bin state, its RAM, the predicted turn and the
+  // components of 1/X in 14 fraction bits
+  localparam int EQ_TRACK_W = 18;
+  localparam int EQ_TRACK_WORDS = NUM_STREAMS * NUM_DATA_BINS;
+  localparam int EQ_TRACK_ADDR_W = $clog2(EQ_TRACK_WORDS);
+  localparam int EQ_TURN_INDEX_W = 10;
+  localparam int EQ_INVERSE_W = 16;
+  localparam logic [EQ_INVERSE_W-1:0] EQ_INVERSE_QPSK = 16'd11585;
+  localparam logic [EQ_INVERSE_W-1:0] EQ_INVERSE_INNER = 16'd25905;
+  localparam logic [EQ_INVERSE_W-1:0] EQ_INVERSE_NEAR = 16'd5181;
+  localparam logic [EQ_INVERSE_W-1:0] EQ_INVERSE_FAR = 16'd15543;
+  localparam logic [EQ_INVERSE_W-1:0] EQ_INVERSE_OUTER = 16'd8635;
+
   // CPE and pilot SNR
   localparam int EQ_CORR_W = 42;
   localparam int EQ_PPOW_W = 38;
@@ -162,7 +175,8 @@ package blx_eq_pkg;
     logic                blind;
   } blx_eq_job_id_t;
 
-  // Common phase step of a link as measured on its last job
+  // Common phase step of a link as measured on its last job, with the angle that channel tracking
+  // predicts its turn from
   typedef struct packed {
     logic signed [EQ_STEP_W-1:0] re;
     logic signed [EQ_STEP_W-1:0] im;
@@ -170,7 +184,37 @@ package blx_eq_pkg;
     logic                        steady;
     logic [SYMBOL_W-1:0]         symbol;
     logic                        burst;
+    logic [EQ_ANGLE_W-1:0]       angle;
   } blx_eq_step_t;
+
+  // Tracked channel of one data bin, in units of 2^e_G of the raw FFT units
+  typedef struct packed {
+    logic signed [EQ_TRACK_W-1:0] re;
+    logic signed [EQ_TRACK_W-1:0] im;
+  } blx_eq_track_t;
+
+  // Right shift that takes m / X of a data bin to the units of its symbol's pilot channel,
+  // 14 + e_P - E, from 7 to 19
+  localparam int EQ_TRACK_DROP_W = 5;
+
+  // What the tracking update takes of one antenna symbol's data bin
+  typedef struct packed {
+    logic signed [BIN_W-1:0]      mant_re;
+    logic signed [BIN_W-1:0]      mant_im;
+    blx_eq_track_t                base;
+    logic [EQ_PEXP_W-1:0]         pilot_exp;
+    logic [EQ_TRACK_DROP_W-1:0]   drop;
+  } blx_eq_track_bin_t;
+
+  // What the tracking update takes of the job, the same for both antennas
+  typedef struct packed {
+    logic [LINK_W-1:0]            link;
+    logic [4:0]                   index;
+    logic                         enable;
+    logic [TRACK_SHIFT_W-1:0]     shift;
+    logic                         mod16;
+    logic                         state_valid;
+  } blx_eq_track_job_t;
 
   // Per-antenna bin terms: csi = |H|^2/s2, signal = conj(H) Y / s2, both scaled down by 2^scale
   typedef struct packed {

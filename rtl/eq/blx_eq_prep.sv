@@ -34,6 +34,7 @@ module blx_eq_prep
     output blx_eq_pm_t  [NUM_PILOTS-1:0] prep_bin_pilot_im,
     output blx_eq_sym_t                  prep_bin_symbol,
     output logic        [EQ_RECIP_W-1:0] prep_bin_recip_im,
+    output logic        [ EQ_PEXP_W-1:0] prep_track_exp,
 
     output logic                            prep_cpe_valid,
     output blx_eq_ls_t     [NUM_PILOTS-1:0] prep_cpe_ls,
@@ -257,6 +258,7 @@ module blx_eq_prep
   );
 
   assign prep_bin_pilot_valid = valid_pipe[8];
+  assign prep_track_exp       = pilot_exp_e10;
 
   // The turned LS values fit 19 bits, as the specification shows, so the top bit is dropped
   blx_eq_ls_t [NUM_PILOTS-1:0] previous_kept;
@@ -288,7 +290,8 @@ module blx_eq_prep
     end
   end
 
-  // Symbol context for the bin path, once the reciprocal is out
+  // Symbol context for the bin path, two cycles after the reciprocal is out, which is when the
+  // bins meet it behind the blend of the tracked channel
   // c = c_int 2^(2 eP + 3 - lead), u = u_int 2^(eP + E + 3 - lead), both taken to 12 fraction bits.
   logic signed [EQ_SHIFT_W-1:0] c_shift;
   logic signed [EQ_SHIFT_W-1:0] u_shift;
@@ -301,6 +304,9 @@ module blx_eq_prep
   // The products of Im H and the CPE read their own copies of the reciprocal
   (* keep *)logic [EQ_RECIP_W-1:0] recip_im_copy;
   (* keep *)logic [EQ_RECIP_W-1:0] recip_cpe_copy;
+  blx_eq_sym_t                     bin_symbol_next;
+  logic        [EQ_RECIP_W-1:0]    recip_im_next;
+  logic        [             1:0]  bin_context_pipe;
 
   assign prep_bin_recip_im = recip_im_copy;
   assign prep_cpe_recip    = recip_cpe_copy;
@@ -317,15 +323,27 @@ module blx_eq_prep
           burst: burst_job_e6
       };
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) bin_context_pipe <= '0;
+    else bin_context_pipe <= {bin_context_pipe[0], recip_valid};
+  end
+
+  always_ff @(posedge clk) begin
+    if (bin_context_pipe[1]) begin
+      prep_bin_symbol <= bin_symbol_next;
+      recip_im_copy   <= recip_im_next;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (recip_valid) begin
-      prep_bin_symbol.erase <= symbol_erase;
-      prep_bin_symbol.recip <= recip_value;
-      recip_im_copy <= recip_value;
-      prep_bin_symbol.c_shift <= c_shift;
-      prep_bin_symbol.u_shift <= u_shift;
-      prep_bin_symbol.antenna <= antenna_e1;
-      prep_bin_symbol.hdr <= '{
+      bin_symbol_next.erase <= symbol_erase;
+      bin_symbol_next.recip <= recip_value;
+      recip_im_next <= recip_value;
+      bin_symbol_next.c_shift <= c_shift;
+      bin_symbol_next.u_shift <= u_shift;
+      bin_symbol_next.antenna <= antenna_e1;
+      bin_symbol_next.hdr <= '{
           link: job_e1.job.link,
           epoch: job_e1.job.epoch,
           hop: job_e1.job.hop,

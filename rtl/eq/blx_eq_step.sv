@@ -3,7 +3,8 @@
 // CORDIC gives its magnitude, the Newton-Raphson unit the reciprocal of that, and one multiply scales
 // the correlation to 14 fraction bits. The new step is then compared with the link's stored one, and
 // it is steady when the two agree in angle. The result is written per link about 54 cycles after the
-// job's last exponent beat, and read at the next job's exponent beat.
+// job's last exponent beat, and read at the next job's exponent beat. The CORDIC's angle of the
+// correlation is stored with the step for channel tracking's predicted turn.
 module blx_eq_step
   import blx_pkg::*;
   import blx_eq_pkg::*;
@@ -68,12 +69,11 @@ module blx_eq_step
     end
   end
 
-  // Magnitude of the correlation
+  // Magnitude and angle of the correlation
   logic                         mag_valid;
   logic        [     MAG_W-1:0] mag;
-  /* verilator lint_off UNUSEDSIGNAL */
   logic signed [EQ_ANGLE_W-1:0] angle;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [EQ_ANGLE_W-1:0] angle_h;
 
   blx_cordic_vec #(
       .IN_W   (BIN_W),
@@ -101,7 +101,10 @@ module blx_eq_step
   assign mag_zeros = eq_leading_zeros(64'(mag));
 
   always_ff @(posedge clk) begin
-    if (mag_valid) mag_large <= (mag >= MAG_W'(MAG_MIN));
+    if (mag_valid) begin
+      mag_large <= (mag >= MAG_W'(MAG_MIN));
+      angle_h   <= angle;
+    end
   end
 
   blx_nr_recip #(
@@ -231,6 +234,7 @@ module blx_eq_step
       step_q3.steady  <= 1'b0;
       step_q3.symbol  <= symbol_h;
       step_q3.burst   <= burst_h;
+      step_q3.angle   <= angle_h;
       stored_re_q3    <= step_store[link_h[LINK_INDEX_W-1:0]].re;
       stored_im_q3    <= step_store[link_h[LINK_INDEX_W-1:0]].im;
       stored_valid_q3 <= step_store[link_h[LINK_INDEX_W-1:0]].valid;
@@ -338,7 +342,8 @@ module blx_eq_step
             valid: 1'b0,
             steady: 1'b0,
             symbol: '0,
-            burst: 1'b0
+            burst: 1'b0,
+            angle: '0
         };
       end
     end else if (step_valid_q6) begin

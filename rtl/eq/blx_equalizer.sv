@@ -1,6 +1,7 @@
 // Pilot estimation and equalization unit: channel estimation per antenna symbol, maximal-ratio
 // combining in the diversity build, and the one-tap MMSE that feeds the demapper. Beside the MMSE the
-// decision unit tests each bin's decision error for the erasure.
+// decision unit tests each bin's decision error for the erasure, and its decisions update the
+// channel that decision-directed tracking blends into the next symbols.
 module blx_equalizer
   import blx_pkg::*;
   import blx_eq_pkg::*;
@@ -68,10 +69,13 @@ module blx_equalizer
 
   logic          dec_mmse_valid;
   logic          dec_mmse_over;
-  // The decided point is for the decision-directed features, which this build does not have
-  /* verilator lint_off UNUSEDSIGNAL */
   blx_eq_point_t dec_mmse_point;
-  /* verilator lint_on UNUSEDSIGNAL */
+
+  blx_eq_step_t                  est_track_step;
+  logic          [EQ_PEXP_W-1:0] est_track_exp;
+  blx_eq_track_t                 est_track_channel;
+  blx_eq_track_t                 track_est_turned;
+  logic                          track_est_blend;
 
   blx_chan_est #(
       .NUM_ANTENNAS(NUM_ANTENNAS)
@@ -99,7 +103,12 @@ module blx_equalizer
       .est_comb_antenna (est_comb_antenna),
       .est_comb_hdr     (est_comb_hdr),
       .est_comb_erase   (est_comb_erase),
-      .est_comb_term    (est_comb_term)
+      .est_comb_term    (est_comb_term),
+      .est_track_step   (est_track_step),
+      .est_track_exp    (est_track_exp),
+      .est_track_channel(est_track_channel),
+      .track_est_turned (track_est_turned),
+      .track_est_blend  (track_est_blend)
   );
 
   if (NUM_ANTENNAS == 2) begin : g_diversity
@@ -142,6 +151,31 @@ module blx_equalizer
       .dec_mmse_valid(dec_mmse_valid),
       .dec_mmse_over (dec_mmse_over),
       .dec_mmse_point(dec_mmse_point)
+  );
+
+  blx_eq_track #(
+      .NUM_ANTENNAS(NUM_ANTENNAS)
+  ) u_track (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .fft_exp_valid    (fft_exp_valid),
+      .fft_exp_antenna  (fft_exp_antenna),
+      .fft_exp          (fft_exp),
+      .fft_exp_job      (fft_exp_job),
+      .fft_data_valid   (fft_data_valid),
+      .fft_data_bin     (fft_data_bin),
+      .est_track_step   (est_track_step),
+      .est_track_exp    (est_track_exp),
+      .bin_track_channel(est_track_channel),
+      .track_bin_turned (track_est_turned),
+      .track_bin_blend  (track_est_blend),
+      .comb_track_valid (comb_mmse_valid),
+      .comb_track_first (comb_mmse_first),
+      .comb_track_last  (comb_mmse_last),
+      .comb_track_burst (comb_mmse_erase.burst),
+      .dec_track_valid  (dec_mmse_valid),
+      .dec_track_over   (dec_mmse_over),
+      .dec_track_point  (dec_mmse_point)
   );
 
   blx_mmse u_mmse (

@@ -10,6 +10,9 @@ blx_eq_prep.sv
 blx_eq_cpe.sv
 blx_eq_step.sv
 blx_eq_bin_path.sv
+blx_eq_track_read.sv
+blx_eq_track_update.sv
+blx_eq_track.sv
 blx_chan_est.sv
 blx_combiner.sv
 blx_eq_decision.sv

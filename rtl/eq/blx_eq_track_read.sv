@@ -1,0 +1,495 @@
+// Read side of decision-directed channel tracking. At the exponent beat the link's turn registers and
+// its last common phase step predict the turn from the last symbol to this one, which a table makes a
+// unit phasor. Each data bin then reads its stream's tracked channel from the RAM, brings it to the
+// symbol's pilot exponent and turns it by the predicted turn and any window move, so that the bin path
+// can blend it 13 cycles after the data beat. In the diversity build antenna A predicts the turn and
+// antenna B reuses it.
+module blx_eq_track_read
+  import blx_pkg::*;
+  import blx_eq_pkg::*;
+  import blx_eq_tables_pkg::*;
+#(
+    parameter int NUM_ANTENNAS = 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                     fft_exp_valid,
+    input logic                     fft_exp_antenna,
+    input logic         [EXP_W-1:0] fft_exp,
+    // The window start and the frequency are not needed here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input blx_fft_job_t             fft_exp_job,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                     fft_data_valid,
+
+    // Only the step's valid bit, angle, symbol index and burst verdict are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input blx_eq_step_t                 est_track_step,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic         [EQ_PEXP_W-1:0] est_track_exp,
+
+    output logic [ STREAM_W-1:0] read_stream,
+    input  logic                 stream_read_seeded,
+    input  logic [EQ_PEXP_W-1:0] stream_read_exp,
+
+    output logic                       ram_read_valid,
+    output logic [EQ_TRACK_ADDR_W-1:0] ram_read_addr,
+    input  blx_eq_track_t              ram_read_data,
+
+    output blx_eq_track_t track_bin_turned,
+    output logic          track_bin_blend,
+
+    output logic                                 read_bin_valid,
+    output logic                                 read_bin_antenna,
+    output blx_eq_track_job_t                    read_bin_job,
+    output logic              [     EQ_PEXP_W-1:0] read_bin_pilot_exp,
+    output logic              [EQ_TRACK_DROP_W-1:0] read_bin_drop
+);
+
+  localparam int LINKS = NUM_STREAMS / NUM_ANTENNAS;
+  localparam int LINK_INDEX_W = $clog2(LINKS);
+  localparam int INDEX_W = $clog2(NUM_DATA_BINS);
+  localparam int BEATS = 13;
+  localparam int LAGS = 13;
+  localparam int TURN_W = EQ_STEP_W + 1;
+  localparam int DROP_BASE = EQ_COEF_FRAC;
+  // Rounding of the step's angle to the table, 2^7 for the angle and 2^13 for the table index
+  localparam logic [PHASE_W-1:0] INDEX_ROUND = PHASE_W'(128 + 8192);
+  localparam logic signed [EQ_STEP_W-1:0] UNIT = EQ_STEP_W'(1 <<< EQ_STEP_FRAC);
+
+  function automatic logic [STREAM_W-1:0] stream_of(input logic [LINK_W-1:0] link,
+                                                    input logic antenna);
+    if (NUM_ANTENNAS == 2) return {link[LINK_W-2:0], antenna};
+    return link;
+  endfunction
+
+  // Cycles since the exponent beat: beat[k] is high k + 1 cycles after it. A register named _cN is
+  // loaded at the end of cycle N and holds the symbol's value until the next symbol loads it.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [BEATS-1:0] beat;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) beat <= '0;
+    else beat <= {beat[BEATS-2:0], fft_exp_valid};
+  end
+
+  // Turn registers of each link, written by the link's first antenna
+  logic [PHASE_W-1:0] last_phase  [LINKS];
+  logic [PHASE_W-1:0] last_inc    [LINKS];
+  logic [PHASE_W-1:0] last_advance[LINKS];
+
+  // Job of the symbol
+  logic [LINK_INDEX_W-1:0] link_index;
+  logic [      LINK_W-1:0] link_c0;
+  logic [LINK_INDEX_W-1:0] link_index_c0;
+  logic [    SYMBOL_W-1:0] symbol_c0;
+  logic                    first_c0;
+  logic                    antenna_c0;
+  logic                    lead_c0;
+  logic                    enable_c0;
+  logic [TRACK_SHIFT_W-1:0] shift_c0;
+  logic                    mod16_c0;
+  logic                    later_c0;
+  logic                    earlier_c0;
+  logic [     PHASE_W-1:0] phase_c0;
+  logic [     PHASE_W-1:0] inc_c0;
+  logic [       EXP_W-1:0] bin_exp_c0;
+  logic [ STREAM_W-1:0]    stream_c0;
+  logic                    seeded_c0;
+  logic [EQ_PEXP_W-1:0]    state_exp_c0;
+  // Only the step's valid bit, angle, symbol index and burst verdict are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  blx_eq_step_t            step_c0;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [     PHASE_W-1:0] phase_last_c0;
+  logic [     PHASE_W-1:0] inc_last_c0;
+  logic [     PHASE_W-1:0] advance_last_c0;
+
+  assign link_index  = fft_exp_job.job.link[LINK_INDEX_W-1:0];
+  assign read_stream = stream_of(fft_exp_job.job.link, fft_exp_antenna);
+
+  always_ff @(posedge clk) begin
+    if (fft_exp_valid) begin
+      link_c0         <= fft_exp_job.job.link;
+      link_index_c0   <= link_index;
+      symbol_c0       <= fft_exp_job.job.symbol;
+      first_c0        <= fft_exp_job.job.first_of_hop;
+      antenna_c0      <= fft_exp_antenna;
+      lead_c0         <= (NUM_ANTENNAS == 1) || !fft_exp_antenna;
+      enable_c0       <= fft_exp_job.job.cfg.track_en;
+      shift_c0        <= fft_exp_job.job.cfg.track_shift;
+      mod16_c0        <= fft_exp_job.job.cfg.mod16;
+      later_c0        <= fft_exp_job.shift_step == 2'b01;
+      earlier_c0      <= fft_exp_job.shift_step == 2'b11;
+      phase_c0        <= fft_exp_job.nco_phase;
+      inc_c0          <= fft_exp_job.nco_inc;
+      bin_exp_c0      <= fft_exp;
+      stream_c0       <= read_stream;
+      seeded_c0       <= stream_read_seeded;
+      state_exp_c0    <= stream_read_exp;
+      step_c0         <= est_track_step;
+      phase_last_c0   <= last_phase[link_index];
+      inc_last_c0     <= last_inc[link_index];
+      advance_last_c0 <= last_advance[link_index];
+    end
+  end
+
+  // Predicted turn 1: the job's place in its chain, the NCO's advance since the last job and 40
+  // times both increments
+  logic               follows;
+  logic               state_valid_c1;
+  logic               usable_c1;
+  logic [PHASE_W-1:0] advance_c1;
+  logic [PHASE_W-1:0] span_last_c1;
+  logic [PHASE_W-1:0] span_c1;
+
+  assign follows = !first_c0 && !step_c0.burst && (symbol_c0 == step_c0.symbol + 1'b1);
+
+  always_ff @(posedge clk) begin
+    if (beat[0]) begin
+      state_valid_c1 <= enable_c0 && seeded_c0 && follows;
+      usable_c1      <= follows && step_c0.valid;
+      advance_c1     <= phase_c0 - phase_last_c0;
+      span_last_c1   <= (inc_last_c0 << 5) + (inc_last_c0 << 3);
+      span_c1        <= (inc_c0 << 5) + (inc_c0 << 3);
+    end
+  end
+
+  // Predicted turn 2: the distance of 39, 40 or 41 samples times both increments
+  logic [PHASE_W-1:0] distance_last_c2;
+  logic [PHASE_W-1:0] distance_c2;
+
+  always_ff @(posedge clk) begin
+    if (beat[1]) begin
+      distance_last_c2 <= later_c0 ? span_last_c1 + inc_last_c0 :
+          earlier_c0 ? span_last_c1 - inc_last_c0 : span_last_c1;
+      distance_c2 <= later_c0 ? span_c1 + inc_c0 : earlier_c0 ? span_c1 - inc_c0 : span_c1;
+    end
+  end
+
+  // Predicted turn 3: the advance corrected by the old increment, and the link's new turn registers
+  logic [PHASE_W-1:0] corrected_c3;
+  logic [PHASE_W-1:0] advance_next;
+
+  assign advance_next = advance_c1 - distance_c2;
+
+  always_ff @(posedge clk) begin
+    if (beat[2]) corrected_c3 <= advance_c1 - distance_last_c2;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int l = 0; l < LINKS; l++) begin
+        last_phase[l]   <= '0;
+        last_inc[l]     <= '0;
+        last_advance[l] <= '0;
+      end
+    end else if (beat[2] && lead_c0) begin
+      last_phase[link_index_c0]   <= phase_c0;
+      last_inc[link_index_c0]     <= inc_c0;
+      last_advance[link_index_c0] <= advance_next;
+    end
+  end
+
+  // Predicted turn 4: what the phase loop changed since the last step, in 2^-24 turns
+  logic [PHASE_W-1:0] correction_c4;
+
+  always_ff @(posedge clk) begin
+    if (beat[3]) correction_c4 <= advance_last_c0 - corrected_c3;
+  end
+
+  // Predicted turn 5: table index of the step's angle plus the correction, both rounded
+  logic [EQ_TURN_INDEX_W-1:0] turn_index_c5;
+  // Only the table index is kept of the sum
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [        PHASE_W-1:0] angle_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign angle_sum = {step_c0.angle, 8'd0} + correction_c4 + INDEX_ROUND;
+
+  always_ff @(posedge clk) begin
+    if (beat[4]) turn_index_c5 <= angle_sum[PHASE_W-1-:EQ_TURN_INDEX_W];
+  end
+
+  // Predicted turn 6: the unit phasor, or no turn when the job does not follow a measured step. It is
+  // held until the symbol's last bin has formed its turn.
+  logic signed [EQ_STEP_W-1:0] turn_re_c6;
+  logic signed [EQ_STEP_W-1:0] turn_im_c6;
+  logic                        moved_c6;
+  logic                        down_c6;
+  logic                        read_c6;
+  logic [EQ_TRACK_ADDR_W-1:0]  base_c6;
+
+  always_ff @(posedge clk) begin
+    if (beat[5] && lead_c0) begin
+      turn_re_c6 <= usable_c1 ? EQ_TRACK_TURN_COS[turn_index_c5] : UNIT;
+      turn_im_c6 <= usable_c1 ? EQ_TRACK_TURN_SIN[turn_index_c5] : '0;
+    end
+    if (beat[5]) begin
+      moved_c6 <= later_c0 || earlier_c0;
+      down_c6  <= earlier_c0;
+      read_c6  <= state_valid_c1;
+      base_c6  <= (EQ_TRACK_ADDR_W'(stream_c0) << 4) + (EQ_TRACK_ADDR_W'(stream_c0) << 2);
+    end
+  end
+
+  // Exponent of the stored channel, for the realignment
+  logic [EQ_PEXP_W-1:0] state_exp_c9;
+
+  always_ff @(posedge clk) begin
+    if (beat[8]) state_exp_c9 <= state_exp_c0;
+  end
+
+  // Blend and update context, once the pilot exponent is known
+  logic                       blend_c13;
+  logic                       antenna_c13;
+  blx_eq_track_job_t          job_c13;
+  logic [      EQ_PEXP_W-1:0] pilot_exp_c13;
+  logic [EQ_TRACK_DROP_W-1:0] drop_c13;
+
+  always_ff @(posedge clk) begin
+    if (beat[12]) begin
+      blend_c13 <= state_valid_c1 && usable_c1;
+      antenna_c13 <= antenna_c0;
+      job_c13 <= '{
+          link: link_c0,
+          index: '0,
+          enable: enable_c0,
+          shift: shift_c0,
+          mod16: mod16_c0,
+          state_valid: state_valid_c1
+      };
+      pilot_exp_c13 <= est_track_exp;
+      drop_c13 <= EQ_TRACK_DROP_W'(DROP_BASE) + EQ_TRACK_DROP_W'(est_track_exp) -
+          EQ_TRACK_DROP_W'(bin_exp_c0);
+    end
+  end
+
+  // Data index and the bins' lag: lag[k] is high k + 1 cycles after a data beat. A register named _sN
+  // holds the bin's value N cycles after its data beat.
+  logic [INDEX_W-1:0] index;
+  logic [   LAGS-1:0] lag;
+  logic [INDEX_W-1:0] index_lag[LAGS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      index <= '0;
+      lag   <= '0;
+    end else begin
+      lag <= {lag[LAGS-2:0], fft_data_valid};
+      if (fft_exp_valid) index <= '0;
+      else if (fft_data_valid) index <= index + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fft_data_valid) index_lag[0] <= index;
+    for (int k = 1; k < LAGS; k++) begin
+      if (lag[k-1]) index_lag[k] <= index_lag[k-1];
+    end
+  end
+
+  // The index never passes 19. The guard only bounds the table read for synthesis.
+  function automatic logic [INDEX_W-1:0] in_table(input logic [INDEX_W-1:0] value);
+    return (value < INDEX_W'(NUM_DATA_BINS)) ? value : '0;
+  endfunction
+
+  // Bin turn 1: the predicted turn times the bin's window move constant, and the RAM address
+  localparam int MOVE_PRODUCT_W = EQ_STEP_W + EQ_COEF_W;
+  localparam int MOVE_SUM_W = MOVE_PRODUCT_W + 1;
+
+  function automatic logic signed [MOVE_PRODUCT_W-1:0] times_constant(
+      input logic signed [EQ_STEP_W-1:0] value, input logic signed [EQ_COEF_W-1:0] constant);
+    return value * constant;
+  endfunction
+
+  logic signed [MOVE_PRODUCT_W-1:0] move_re_cos_s7;
+  logic signed [MOVE_PRODUCT_W-1:0] move_im_sin_s7;
+  logic signed [MOVE_PRODUCT_W-1:0] move_im_cos_s7;
+  logic signed [MOVE_PRODUCT_W-1:0] move_re_sin_s7;
+  logic signed [     EQ_STEP_W-1:0] turn_re_s7;
+  logic signed [     EQ_STEP_W-1:0] turn_im_s7;
+  logic                             moved_s7;
+
+  // An earlier window turns bin k by the conjugate of the constant, so the sine products change sign
+  always_ff @(posedge clk) begin
+    if (lag[5]) begin
+      move_re_cos_s7 <= times_constant(turn_re_c6, EQ_DATA_ROT_COS[in_table(index_lag[5])]);
+      move_im_cos_s7 <= times_constant(turn_im_c6, EQ_DATA_ROT_COS[in_table(index_lag[5])]);
+      move_im_sin_s7 <= times_constant(turn_im_c6, down_c6 ?
+          -EQ_DATA_ROT_SIN[in_table(index_lag[5])] : EQ_DATA_ROT_SIN[in_table(index_lag[5])]);
+      move_re_sin_s7 <= times_constant(turn_re_c6, down_c6 ?
+          -EQ_DATA_ROT_SIN[in_table(index_lag[5])] : EQ_DATA_ROT_SIN[in_table(index_lag[5])]);
+      turn_re_s7 <= turn_re_c6;
+      turn_im_s7 <= turn_im_c6;
+      moved_s7 <= moved_c6;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ram_read_valid <= 1'b0;
+    else ram_read_valid <= lag[5] && read_c6;
+  end
+
+  always_ff @(posedge clk) begin
+    if (lag[5]) ram_read_addr <= base_c6 + EQ_TRACK_ADDR_W'(index_lag[5]);
+  end
+
+  // Bin turn 2: V, rounded half up, or the predicted turn alone without a move
+  localparam logic signed [MOVE_SUM_W-1:0] MOVE_HALF = MOVE_SUM_W'(1 <<< (EQ_COEF_FRAC - 1));
+
+  logic signed [MOVE_SUM_W-1:0] move_sum_re;
+  logic signed [MOVE_SUM_W-1:0] move_sum_im;
+  logic signed [    TURN_W-1:0] bin_turn_re_s8;
+  logic signed [    TURN_W-1:0] bin_turn_im_s8;
+
+  assign move_sum_re = MOVE_SUM_W'(move_re_cos_s7) - MOVE_SUM_W'(move_im_sin_s7) + MOVE_HALF;
+  assign move_sum_im = MOVE_SUM_W'(move_im_cos_s7) + MOVE_SUM_W'(move_re_sin_s7) + MOVE_HALF;
+
+  always_ff @(posedge clk) begin
+    if (lag[6]) begin
+      bin_turn_re_s8 <= moved_s7 ? TURN_W'(move_sum_re >>> EQ_COEF_FRAC) : TURN_W'(turn_re_s7);
+      bin_turn_im_s8 <= moved_s7 ? TURN_W'(move_sum_im >>> EQ_COEF_FRAC) : TURN_W'(turn_im_s7);
+    end
+  end
+
+  // Stored channel, registered as it leaves the RAM
+  blx_eq_track_t               stored_s9;
+  logic signed   [TURN_W-1:0] bin_turn_re_s9;
+  logic signed   [TURN_W-1:0] bin_turn_im_s9;
+
+  always_ff @(posedge clk) begin
+    if (lag[7]) begin
+      stored_s9      <= ram_read_data;
+      bin_turn_re_s9 <= bin_turn_re_s8;
+      bin_turn_im_s9 <= bin_turn_im_s8;
+    end
+  end
+
+  // Realignment to the symbol's pilot exponent: saturated up, rounded half up down
+  localparam int ALIGN_W = EQ_TRACK_W + (1 << EQ_PEXP_W);
+
+  function automatic logic signed [EQ_TRACK_W-1:0] saturate_track(
+      input logic signed [ALIGN_W-1:0] value);
+    localparam logic signed [ALIGN_W-1:0] Max = (1 <<< (EQ_TRACK_W - 1)) - 1;
+    localparam logic signed [ALIGN_W-1:0] Min = -(1 <<< (EQ_TRACK_W - 1));
+    if (value > Max) return EQ_TRACK_W'(Max);
+    if (value < Min) return EQ_TRACK_W'(Min);
+    return EQ_TRACK_W'(value);
+  endfunction
+
+  function automatic logic signed [EQ_TRACK_W-1:0] realign(
+      input logic signed [EQ_TRACK_W-1:0] value, input logic [EQ_PEXP_W-1:0] from,
+      input logic [EQ_PEXP_W-1:0] to);
+    logic signed [ALIGN_W-1:0] wide;
+    wide = ALIGN_W'(value);
+    if (from >= to) return saturate_track(wide <<< (from - to));
+    return EQ_TRACK_W'((wide + (ALIGN_W'(1) <<< (to - from - 1'b1))) >>> (to - from));
+  endfunction
+
+  blx_eq_track_t               aligned_s10;
+  logic signed   [TURN_W-1:0] bin_turn_re_s10;
+  logic signed   [TURN_W-1:0] bin_turn_im_s10;
+
+  always_ff @(posedge clk) begin
+    if (lag[8]) begin
+      aligned_s10.re  <= realign(stored_s9.re, state_exp_c9, est_track_exp);
+      aligned_s10.im  <= realign(stored_s9.im, state_exp_c9, est_track_exp);
+      bin_turn_re_s10 <= bin_turn_re_s9;
+      bin_turn_im_s10 <= bin_turn_im_s9;
+    end
+  end
+
+  // State turn 1: products in two parts of V, its signed high bits and its low LOW_W bits
+  localparam int LOW_W = 8;
+  localparam int HIGH_W = TURN_W - LOW_W;
+  localparam int PART_W = EQ_TRACK_W + LOW_W + 1;
+  localparam int JOIN_W = EQ_TRACK_W + TURN_W;
+  localparam int SUM_W = JOIN_W + 1;
+
+  function automatic logic signed [PART_W-1:0] times_high(input logic signed [EQ_TRACK_W-1:0] value,
+                                                          input logic signed [TURN_W-1:0] factor);
+    return value * HIGH_W'(factor >>> LOW_W);
+  endfunction
+
+  function automatic logic signed [PART_W-1:0] times_low(input logic signed [EQ_TRACK_W-1:0] value,
+                                                         input logic [LOW_W-1:0] part);
+    return value * $signed({1'b0, part});
+  endfunction
+
+  typedef struct packed {
+    logic signed [PART_W-1:0] high;
+    logic signed [PART_W-1:0] low;
+  } split_t;
+
+  function automatic split_t times(input logic signed [EQ_TRACK_W-1:0] value,
+                                   input logic signed [TURN_W-1:0] factor);
+    return '{high: times_high(value, factor), low: times_low(value, factor[LOW_W-1:0])};
+  endfunction
+
+  function automatic logic signed [SUM_W-1:0] joined(input split_t product);
+    return (SUM_W'(product.high) <<< LOW_W) + SUM_W'(product.low);
+  endfunction
+
+  split_t rr_s11;
+  split_t ii_s11;
+  split_t ri_s11;
+  split_t ir_s11;
+
+  always_ff @(posedge clk) begin
+    if (lag[9]) begin
+      rr_s11 <= times(aligned_s10.re, bin_turn_re_s10);
+      ii_s11 <= times(aligned_s10.im, bin_turn_im_s10);
+      ri_s11 <= times(aligned_s10.re, bin_turn_im_s10);
+      ir_s11 <= times(aligned_s10.im, bin_turn_re_s10);
+    end
+  end
+
+  // State turn 2: complex sums, rounded half up at the bit that the shift will drop
+  localparam logic signed [SUM_W-1:0] STATE_HALF = SUM_W'(1 <<< (EQ_COEF_FRAC - 1));
+
+  logic signed [SUM_W-1:0] turned_sum_re_s12;
+  logic signed [SUM_W-1:0] turned_sum_im_s12;
+
+  always_ff @(posedge clk) begin
+    if (lag[10]) begin
+      turned_sum_re_s12 <= joined(rr_s11) - joined(ii_s11) + STATE_HALF;
+      turned_sum_im_s12 <= joined(ri_s11) + joined(ir_s11) + STATE_HALF;
+    end
+  end
+
+  // State turn 3: G_t, saturated to the state's width
+  function automatic logic signed [EQ_TRACK_W-1:0] saturate_turned(
+      input logic signed [SUM_W-1:0] value);
+    localparam logic signed [SUM_W-1:0] Max = (1 <<< (EQ_TRACK_W - 1)) - 1;
+    localparam logic signed [SUM_W-1:0] Min = -(1 <<< (EQ_TRACK_W - 1));
+    logic signed [SUM_W-1:0] moved;
+    moved = value >>> EQ_COEF_FRAC;
+    if (moved > Max) return EQ_TRACK_W'(Max);
+    if (moved < Min) return EQ_TRACK_W'(Min);
+    return EQ_TRACK_W'(moved);
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (lag[11]) begin
+      track_bin_turned.re <= saturate_turned(turned_sum_re_s12);
+      track_bin_turned.im <= saturate_turned(turned_sum_im_s12);
+    end
+  end
+
+  assign track_bin_blend = blend_c13;
+
+  // What the update takes of each bin, beside the turned channel
+  assign read_bin_valid     = lag[12];
+  assign read_bin_antenna   = antenna_c13;
+  assign read_bin_pilot_exp = pilot_exp_c13;
+  assign read_bin_drop      = drop_c13;
+
+  always_comb begin
+    read_bin_job       = job_c13;
+    read_bin_job.index = index_lag[12];
+  end
+
+endmodule

@@ -1,0 +1,792 @@
+// Update side of decision-directed channel tracking. Each combined decision gives 1/X from a constant
+// table, and each antenna's mantissa times 1/X gives D, the channel that the decision implies. The
+// products of D with the conjugate turned channel, over the job's bins that are not erased, give the
+// angle that the decisions show, which the step's CORDIC, reciprocal and scaling make a unit phasor R.
+// The bins wait in a fixed delay until R is known, and a write pass then stores
+// G' = B + ((D - B) >>> s) per bin, with B the turned channel times R, antenna A's bins before B's.
+module blx_eq_track_update
+  import blx_pkg::*;
+  import blx_eq_pkg::*;
+#(
+    parameter int NUM_ANTENNAS = 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                                  dec_track_valid,
+    input logic                                  dec_track_first,
+    input logic                                  dec_track_last,
+    input logic                                  dec_track_burst,
+    input logic                                  dec_track_over,
+    input blx_eq_point_t                         dec_track_point,
+    input blx_eq_track_job_t                     record_track_job,
+    input blx_eq_track_bin_t [NUM_ANTENNAS-1:0] record_track_bin,
+
+    output logic                       ram_write_valid,
+    output logic [EQ_TRACK_ADDR_W-1:0] ram_write_addr,
+    output blx_eq_track_t              ram_write_data,
+
+    output logic                 stream_write_valid,
+    output logic [ STREAM_W-1:0] stream_write_index,
+    output logic                 stream_write_seeded,
+    output logic [EQ_PEXP_W-1:0] stream_write_exp
+);
+
+  localparam int INVERSE_W = EQ_INVERSE_W;
+  localparam int IMPLIED_W = BIN_W + INVERSE_W;
+  localparam int IMPLIED_SUM_W = IMPLIED_W + 2;
+  localparam int CORR_LOW_W = 9;
+  localparam int CORR_PART_W = EQ_TRACK_W + CORR_LOW_W + 1;
+  localparam int CORR_TERM_W = 2 * EQ_TRACK_W + 1;
+  localparam int ACC_W = EQ_CORR_W;
+  localparam int CORDIC_STAGES = 14;
+  localparam int MAG_W = BIN_W + 1;
+  localparam int MAG_MIN = 4096;
+  // Cycles from a bin's D to its write pass: the rest of the job's decisions, the correlation,
+  // normalization, CORDIC, reciprocal and scaling of R
+  localparam int CORDIC_LATENCY = CORDIC_STAGES + 3;
+  localparam int WAIT = (NUM_DATA_BINS - 1) + 3 + 2 + CORDIC_LATENCY + EQ_RECIP_LATENCY + 4;
+  localparam int WAIT_B = WAIT + NUM_DATA_BINS;
+  localparam int WAIT_LAST = (NUM_ANTENNAS == 2) ? WAIT_B : WAIT;
+  localparam logic signed [EQ_STEP_W-1:0] UNIT = EQ_STEP_W'(1 <<< EQ_STEP_FRAC);
+
+  typedef struct packed {
+    logic signed [INVERSE_W-1:0] re;
+    logic signed [INVERSE_W-1:0] im;
+  } inverse_t;
+
+  // 1/X = conj(X) / |X|^2 of a decided point in 14 fraction bits
+  function automatic inverse_t inverse_of(input logic mod16, input blx_eq_point_t point);
+    logic [INVERSE_W-1:0] size_re;
+    logic [INVERSE_W-1:0] size_im;
+    if (!mod16) begin
+      size_re = EQ_INVERSE_QPSK;
+      size_im = EQ_INVERSE_QPSK;
+    end else if (point.re_outer && point.im_outer) begin
+      size_re = EQ_INVERSE_OUTER;
+      size_im = EQ_INVERSE_OUTER;
+    end else if (point.re_outer || point.im_outer) begin
+      size_re = point.re_outer ? EQ_INVERSE_FAR : EQ_INVERSE_NEAR;
+      size_im = point.im_outer ? EQ_INVERSE_FAR : EQ_INVERSE_NEAR;
+    end else begin
+      size_re = EQ_INVERSE_INNER;
+      size_im = EQ_INVERSE_INNER;
+    end
+    return '{
+        re: point.re_negative ? -$signed(size_re) : $signed(size_re),
+        im: point.im_negative ? $signed(size_im) : -$signed(size_im)
+    };
+  endfunction
+
+  // Implied channel 1: 1/X and the erasure verdict of the bin
+  logic                                        valid_u1;
+  logic                                        first_u1;
+  logic                                        last_u1;
+  logic                                        burst_u1;
+  logic                                        erased_u1;
+  inverse_t                                    inverse_u1;
+  blx_eq_track_job_t                           job_u1;
+  blx_eq_track_bin_t [NUM_ANTENNAS-1:0]        bin_u1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) valid_u1 <= 1'b0;
+    else valid_u1 <= dec_track_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (dec_track_valid) begin
+      first_u1   <= dec_track_first;
+      last_u1    <= dec_track_last;
+      burst_u1   <= dec_track_burst;
+      erased_u1  <= dec_track_burst || dec_track_over;
+      inverse_u1 <= inverse_of(record_track_job.mod16, dec_track_point);
+      job_u1     <= record_track_job;
+      bin_u1     <= record_track_bin;
+    end
+  end
+
+  // Implied channel 2: mantissa times 1/X, per antenna
+  function automatic logic signed [IMPLIED_W-1:0] times_inverse(
+      input logic signed [BIN_W-1:0] value, input logic signed [INVERSE_W-1:0] factor);
+    return value * factor;
+  endfunction
+
+  logic                                           valid_u2;
+  logic                                           first_u2;
+  logic                                           last_u2;
+  logic                                           burst_u2;
+  logic                                           erased_u2;
+  blx_eq_track_job_t                              job_u2;
+  blx_eq_track_bin_t [NUM_ANTENNAS-1:0]           bin_u2;
+  logic signed       [   IMPLIED_W-1:0]           rr_u2       [NUM_ANTENNAS];
+  logic signed       [   IMPLIED_W-1:0]           ii_u2       [NUM_ANTENNAS];
+  logic signed       [   IMPLIED_W-1:0]           ri_u2       [NUM_ANTENNAS];
+  logic signed       [   IMPLIED_W-1:0]           ir_u2       [NUM_ANTENNAS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) valid_u2 <= 1'b0;
+    else valid_u2 <= valid_u1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_u1) begin
+      first_u2  <= first_u1;
+      last_u2   <= last_u1;
+      burst_u2  <= burst_u1;
+      erased_u2 <= erased_u1;
+      job_u2    <= job_u1;
+      bin_u2    <= bin_u1;
+      for (int a = 0; a < NUM_ANTENNAS; a++) begin
+        rr_u2[a] <= times_inverse(bin_u1[a].mant_re, inverse_u1.re);
+        ii_u2[a] <= times_inverse(bin_u1[a].mant_im, inverse_u1.im);
+        ri_u2[a] <= times_inverse(bin_u1[a].mant_re, inverse_u1.im);
+        ir_u2[a] <= times_inverse(bin_u1[a].mant_im, inverse_u1.re);
+      end
+    end
+  end
+
+  // Implied channel 3: complex sums
+  logic                                     valid_u3;
+  logic                                     first_u3;
+  logic                                     last_u3;
+  logic                                     burst_u3;
+  logic                                     erased_u3;
+  blx_eq_track_job_t                        job_u3;
+  blx_eq_track_bin_t [NUM_ANTENNAS-1:0]     bin_u3;
+  logic signed       [IMPLIED_SUM_W-1:0]    implied_re_u3[NUM_ANTENNAS];
+  logic signed       [IMPLIED_SUM_W-1:0]    implied_im_u3[NUM_ANTENNAS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) valid_u3 <= 1'b0;
+    else valid_u3 <= valid_u2;
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_u2) begin
+      first_u3  <= first_u2;
+      last_u3   <= last_u2;
+      burst_u3  <= burst_u2;
+      erased_u3 <= erased_u2;
+      job_u3    <= job_u2;
+      bin_u3    <= bin_u2;
+      for (int a = 0; a < NUM_ANTENNAS; a++) begin
+        implied_re_u3[a] <= IMPLIED_SUM_W'(rr_u2[a]) - IMPLIED_SUM_W'(ii_u2[a]);
+        implied_im_u3[a] <= IMPLIED_SUM_W'(ri_u2[a]) + IMPLIED_SUM_W'(ir_u2[a]);
+      end
+    end
+  end
+
+  // Implied channel 4: half of the last bit that the shift drops
+  logic                                     valid_u4;
+  logic                                     first_u4;
+  logic                                     last_u4;
+  logic                                     burst_u4;
+  logic                                     erased_u4;
+  blx_eq_track_job_t                        job_u4;
+  blx_eq_track_bin_t [NUM_ANTENNAS-1:0]     bin_u4;
+  logic signed       [IMPLIED_SUM_W-1:0]    rounded_re_u4[NUM_ANTENNAS];
+  logic signed       [IMPLIED_SUM_W-1:0]    rounded_im_u4[NUM_ANTENNAS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) valid_u4 <= 1'b0;
+    else valid_u4 <= valid_u3;
+  end
+
+  // The drop is at least 7, so the half is never 2^-1
+  always_ff @(posedge clk) begin
+    if (valid_u3) begin
+      first_u4  <= first_u3;
+      last_u4   <= last_u3;
+      burst_u4  <= burst_u3;
+      erased_u4 <= erased_u3;
+      job_u4    <= job_u3;
+      bin_u4    <= bin_u3;
+      for (int a = 0; a < NUM_ANTENNAS; a++) begin
+        rounded_re_u4[a] <= implied_re_u3[a] +
+            (IMPLIED_SUM_W'(1) <<< (bin_u3[a].drop - 1'b1));
+        rounded_im_u4[a] <= implied_im_u3[a] +
+            (IMPLIED_SUM_W'(1) <<< (bin_u3[a].drop - 1'b1));
+      end
+    end
+  end
+
+  // Implied channel 5: D, shifted to the units of the pilot channel and saturated. From here the
+  // bins also enter the wait for R.
+  function automatic logic signed [EQ_TRACK_W-1:0] saturate_implied(
+      input logic signed [IMPLIED_SUM_W-1:0] value, input logic [EQ_TRACK_DROP_W-1:0] drop);
+    localparam logic signed [IMPLIED_SUM_W-1:0] Max = (1 <<< (EQ_TRACK_W - 1)) - 1;
+    localparam logic signed [IMPLIED_SUM_W-1:0] Min = -(1 <<< (EQ_TRACK_W - 1));
+    logic signed [IMPLIED_SUM_W-1:0] moved;
+    moved = value >>> drop;
+    if (moved > Max) return EQ_TRACK_W'(Max);
+    if (moved < Min) return EQ_TRACK_W'(Min);
+    return EQ_TRACK_W'(moved);
+  endfunction
+
+  // One waiting bin: per antenna its D, the base of its update and its pilot exponent
+  typedef struct packed {
+    blx_eq_track_t        implied;
+    blx_eq_track_t        base;
+    logic [EQ_PEXP_W-1:0] pilot_exp;
+  } waiting_t;
+
+  typedef struct packed {
+    blx_eq_track_job_t job;
+    logic              burst;
+    logic              erased;
+  } waiting_job_t;
+
+  logic                                valid_u5;
+  logic                                first_u5;
+  logic                                last_u5;
+  waiting_job_t                        job_u5;
+  waiting_t     [NUM_ANTENNAS-1:0]     bin_u5;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) valid_u5 <= 1'b0;
+    else valid_u5 <= valid_u4;
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_u4) begin
+      first_u5 <= first_u4;
+      last_u5  <= last_u4;
+      job_u5   <= '{job: job_u4, burst: burst_u4, erased: erased_u4};
+      for (int a = 0; a < NUM_ANTENNAS; a++) begin
+        bin_u5[a].implied.re <= saturate_implied(rounded_re_u4[a], bin_u4[a].drop);
+        bin_u5[a].implied.im <= saturate_implied(rounded_im_u4[a], bin_u4[a].drop);
+        bin_u5[a].base       <= bin_u4[a].base;
+        bin_u5[a].pilot_exp  <= bin_u4[a].pilot_exp;
+      end
+    end
+  end
+
+  // Decision angle 1: D times the conjugate turned channel, in two parts of the channel
+  typedef struct packed {
+    logic signed [CORR_PART_W-1:0] high;
+    logic signed [CORR_PART_W-1:0] low;
+  } split_t;
+
+  function automatic split_t times_split(input logic signed [EQ_TRACK_W-1:0] value,
+                                         input logic signed [EQ_TRACK_W-1:0] factor);
+    logic signed [EQ_TRACK_W-CORR_LOW_W-1:0] high;
+    high = (EQ_TRACK_W - CORR_LOW_W)'(factor >>> CORR_LOW_W);
+    return '{
+        high: CORR_PART_W'(value * high),
+        low: CORR_PART_W'(value * $signed({1'b0, factor[CORR_LOW_W-1:0]}))
+    };
+  endfunction
+
+  function automatic logic signed [CORR_TERM_W-1:0] joined(input split_t product);
+    return (CORR_TERM_W'(product.high) <<< CORR_LOW_W) + CORR_TERM_W'(product.low);
+  endfunction
+
+  logic                       valid_u6;
+  logic                       first_u6;
+  logic                       last_u6;
+  logic                       counted_u6;
+  split_t                     corr_rr_u6[NUM_ANTENNAS];
+  split_t                     corr_ii_u6[NUM_ANTENNAS];
+  split_t                     corr_ir_u6[NUM_ANTENNAS];
+  split_t                     corr_ri_u6[NUM_ANTENNAS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) valid_u6 <= 1'b0;
+    else valid_u6 <= valid_u5;
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_u5) begin
+      first_u6   <= first_u5;
+      last_u6    <= last_u5;
+      counted_u6 <= job_u5.job.state_valid && !job_u5.erased;
+      for (int a = 0; a < NUM_ANTENNAS; a++) begin
+        corr_rr_u6[a] <= times_split(bin_u5[a].implied.re, bin_u5[a].base.re);
+        corr_ii_u6[a] <= times_split(bin_u5[a].implied.im, bin_u5[a].base.im);
+        corr_ir_u6[a] <= times_split(bin_u5[a].implied.im, bin_u5[a].base.re);
+        corr_ri_u6[a] <= times_split(bin_u5[a].implied.re, bin_u5[a].base.im);
+      end
+    end
+  end
+
+  // Decision angle 2: the bin's term over its antennas, or zero when it does not count
+  logic                      valid_u7;
+  logic                      first_u7;
+  logic                      last_u7;
+  logic signed [ACC_W-1:0]   term_re_u7;
+  logic signed [ACC_W-1:0]   term_im_u7;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) valid_u7 <= 1'b0;
+    else valid_u7 <= valid_u6;
+  end
+
+  logic signed [ACC_W-1:0] sum_re;
+  logic signed [ACC_W-1:0] sum_im;
+
+  always_comb begin
+    sum_re = '0;
+    sum_im = '0;
+    for (int a = 0; a < NUM_ANTENNAS; a++) begin
+      sum_re = sum_re + ACC_W'(joined(corr_rr_u6[a])) + ACC_W'(joined(corr_ii_u6[a]));
+      sum_im = sum_im + ACC_W'(joined(corr_ir_u6[a])) - ACC_W'(joined(corr_ri_u6[a]));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_u6) begin
+      first_u7   <= first_u6;
+      last_u7    <= last_u6;
+      term_re_u7 <= counted_u6 ? sum_re : '0;
+      term_im_u7 <= counted_u6 ? sum_im : '0;
+    end
+  end
+
+  // Decision angle 3: the sum over the job's bins, complete one cycle after its last bin
+  logic                    rho_valid_u8;
+  logic signed [ACC_W-1:0] rho_re;
+  logic signed [ACC_W-1:0] rho_im;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rho_valid_u8 <= 1'b0;
+    else rho_valid_u8 <= valid_u7 && last_u7;
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_u7) begin
+      rho_re <= (first_u7 ? '0 : rho_re) + term_re_u7;
+      rho_im <= (first_u7 ? '0 : rho_im) + term_im_u7;
+    end
+  end
+
+  // Normalization 1: the shift that brings both components to 16 bits, as the CPE's
+  localparam int NORM_DROP_W = $clog2(ACC_W);
+
+  logic                          norm_valid_n1;
+  logic signed [      ACC_W-1:0] rho_re_n1;
+  logic signed [      ACC_W-1:0] rho_im_n1;
+  logic        [NORM_DROP_W-1:0] norm_drop_n1;
+  logic        [EQ_LENGTH_W-1:0] rho_length;
+
+  assign rho_length = eq_bitlen(eq_fit_magnitude(64'(rho_re)) | eq_fit_magnitude(64'(rho_im)));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) norm_valid_n1 <= 1'b0;
+    else norm_valid_n1 <= rho_valid_u8;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rho_valid_u8) begin
+      rho_re_n1 <= rho_re;
+      rho_im_n1 <= rho_im;
+      norm_drop_n1 <= (rho_length > EQ_LENGTH_W'(BIN_W - 1)) ?
+          NORM_DROP_W'(rho_length - EQ_LENGTH_W'(BIN_W - 1)) : '0;
+    end
+  end
+
+  // Normalization 2: the correlation in 16 bits, held until the next job's
+  logic                        norm_valid_n2;
+  logic signed [    BIN_W-1:0] corr_re_n2;
+  logic signed [    BIN_W-1:0] corr_im_n2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) norm_valid_n2 <= 1'b0;
+    else norm_valid_n2 <= norm_valid_n1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (norm_valid_n1) begin
+      corr_re_n2 <= BIN_W'(rho_re_n1 >>> norm_drop_n1);
+      corr_im_n2 <= BIN_W'(rho_im_n1 >>> norm_drop_n1);
+    end
+  end
+
+  // Magnitude of the correlation
+  logic                         mag_valid;
+  logic        [     MAG_W-1:0] mag;
+  // The angle of the decisions is applied through R, not as an angle
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic signed [EQ_ANGLE_W-1:0] mag_angle;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  blx_cordic_vec #(
+      .IN_W   (BIN_W),
+      .ANGLE_W(EQ_ANGLE_W),
+      .STAGES (CORDIC_STAGES)
+  ) u_cordic (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (norm_valid_n2),
+      .in_x     (corr_re_n2),
+      .in_y     (corr_im_n2),
+      .out_valid(mag_valid),
+      .out_mag  (mag),
+      .out_angle(mag_angle)
+  );
+
+  // Its reciprocal. A magnitude below MAG_MIN gives no turn, so a zero magnitude only yields an
+  // unused reciprocal.
+  logic                   mag_large;
+  logic                   recip_valid;
+  logic [ EQ_RECIP_W-1:0] recip_value;
+  logic [  EQ_LEAD_W-1:0] recip_lead;
+
+  always_ff @(posedge clk) begin
+    if (mag_valid) mag_large <= (mag >= MAG_W'(MAG_MIN));
+  end
+
+  blx_nr_recip #(
+      .IN_W(MAG_W)
+  ) u_mag_recip (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (mag_valid),
+      .in_value (mag),
+      .in_zeros (eq_leading_zeros(64'(mag))),
+      .out_valid(recip_valid),
+      .out_recip(recip_value),
+      .out_lead (recip_lead)
+  );
+
+  // R 1: the reciprocal in two parts for the products
+  localparam int RECIP_LOW_W = 9;
+  localparam int RECIP_HIGH_W = EQ_RECIP_W - RECIP_LOW_W;
+  localparam int SCALE_PART_W = BIN_W + RECIP_LOW_W + 1;
+  localparam int SCALE_SUM_W = BIN_W + EQ_RECIP_W + 2;
+
+  logic                      scale_valid_r1;
+  logic [RECIP_HIGH_W-1:0]   recip_high_r1;
+  logic [ RECIP_LOW_W-1:0]   recip_low_r1;
+  logic [   EQ_LEAD_W-1:0]   lead_r1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) scale_valid_r1 <= 1'b0;
+    else scale_valid_r1 <= recip_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (recip_valid) begin
+      recip_high_r1 <= recip_value[EQ_RECIP_W-1:RECIP_LOW_W];
+      recip_low_r1  <= recip_value[RECIP_LOW_W-1:0];
+      lead_r1       <= recip_lead;
+    end
+  end
+
+  // R 2: correlation times the reciprocal, in two parts of the reciprocal
+  function automatic logic signed [SCALE_PART_W-1:0] times_high(
+      input logic signed [BIN_W-1:0] value, input logic [RECIP_HIGH_W-1:0] part);
+    return value * $signed({1'b0, part});
+  endfunction
+
+  function automatic logic signed [SCALE_PART_W-1:0] times_low(
+      input logic signed [BIN_W-1:0] value, input logic [RECIP_LOW_W-1:0] part);
+    return value * $signed({1'b0, part});
+  endfunction
+
+  logic                              scale_valid_r2;
+  logic signed [SCALE_PART_W-1:0]    re_high_r2;
+  logic signed [SCALE_PART_W-1:0]    im_high_r2;
+  logic signed [SCALE_PART_W-1:0]    re_low_r2;
+  logic signed [SCALE_PART_W-1:0]    im_low_r2;
+  logic        [   EQ_LEAD_W-1:0]    lead_r2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) scale_valid_r2 <= 1'b0;
+    else scale_valid_r2 <= scale_valid_r1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (scale_valid_r1) begin
+      re_high_r2 <= times_high(corr_re_n2, recip_high_r1);
+      im_high_r2 <= times_high(corr_im_n2, recip_high_r1);
+      re_low_r2  <= times_low(corr_re_n2, recip_low_r1);
+      im_low_r2  <= times_low(corr_im_n2, recip_low_r1);
+      lead_r2    <= lead_r1;
+    end
+  end
+
+  // R 3: sums, rounded half up at the bit that the shift will drop
+  logic                          scale_valid_r3;
+  logic signed [SCALE_SUM_W-1:0] re_sum_r3;
+  logic signed [SCALE_SUM_W-1:0] im_sum_r3;
+  logic        [  EQ_LEAD_W-1:0] lead_r3;
+  logic signed [SCALE_SUM_W-1:0] half;
+
+  assign half = SCALE_SUM_W'(1) <<< lead_r2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) scale_valid_r3 <= 1'b0;
+    else scale_valid_r3 <= scale_valid_r2;
+  end
+
+  always_ff @(posedge clk) begin
+    if (scale_valid_r2) begin
+      re_sum_r3 <= (SCALE_SUM_W'(re_high_r2) <<< RECIP_LOW_W) + SCALE_SUM_W'(re_low_r2) + half;
+      im_sum_r3 <= (SCALE_SUM_W'(im_high_r2) <<< RECIP_LOW_W) + SCALE_SUM_W'(im_low_r2) + half;
+      lead_r3   <= lead_r2;
+    end
+  end
+
+  // R 4: the unit phasor in 14 fraction bits, or no turn, held for the job's write pass
+  // The ready strobe is only watched by the checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                        turn_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic signed [EQ_STEP_W-1:0] turn_re;
+  logic signed [EQ_STEP_W-1:0] turn_im;
+  logic        [  EQ_LEAD_W:0] turn_drop;
+
+  assign turn_drop = (EQ_LEAD_W + 1)'(lead_r3) + 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) turn_ready <= 1'b0;
+    else turn_ready <= scale_valid_r3;
+  end
+
+  always_ff @(posedge clk) begin
+    if (scale_valid_r3) begin
+      turn_re <= mag_large ? EQ_STEP_W'(re_sum_r3 >>> turn_drop) : UNIT;
+      turn_im <= mag_large ? EQ_STEP_W'(im_sum_r3 >>> turn_drop) : '0;
+    end
+  end
+
+  // Wait for R. Antenna B's bins wait a pass longer, so that the pass writes A's bins, then B's.
+  // Stage k holds a bin k cycles after its D.
+  logic         wait_valid[1:WAIT_LAST];
+  waiting_job_t wait_job  [1:WAIT_LAST];
+  waiting_t     wait_a    [1:WAIT];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int k = 1; k <= WAIT_LAST; k++) wait_valid[k] <= 1'b0;
+    end else begin
+      wait_valid[1] <= valid_u5;
+      for (int k = 2; k <= WAIT_LAST; k++) wait_valid[k] <= wait_valid[k-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_u5) begin
+      wait_job[1] <= job_u5;
+      wait_a[1]   <= bin_u5[0];
+    end
+    for (int k = 2; k <= WAIT_LAST; k++) begin
+      if (wait_valid[k-1]) wait_job[k] <= wait_job[k-1];
+    end
+    for (int k = 2; k <= WAIT; k++) begin
+      if (wait_valid[k-1]) wait_a[k] <= wait_a[k-1];
+    end
+  end
+
+  // The single build has no antenna B
+  logic     pass_b;
+  waiting_t pass_b_bin;
+
+  if (NUM_ANTENNAS == 2) begin : g_wait_b
+    waiting_t wait_b[1:WAIT_B];
+
+    always_ff @(posedge clk) begin
+      if (valid_u5) wait_b[1] <= bin_u5[NUM_ANTENNAS-1];
+      for (int k = 2; k <= WAIT_B; k++) begin
+        if (wait_valid[k-1]) wait_b[k] <= wait_b[k-1];
+      end
+    end
+
+    assign pass_b     = wait_valid[WAIT_LAST];
+    assign pass_b_bin = wait_b[WAIT_B];
+  end else begin : g_wait_single
+    assign pass_b     = 1'b0;
+    assign pass_b_bin = '0;
+  end
+
+  // Pass 1: B = G_t R, in two parts of R
+  localparam int TURN_LOW_W = 8;
+  localparam int TURN_HIGH_W = EQ_STEP_W - TURN_LOW_W;
+  localparam int TURN_PART_W = EQ_TRACK_W + TURN_LOW_W + 1;
+  localparam int TURN_SUM_W = EQ_TRACK_W + EQ_STEP_W + 1;
+  localparam logic signed [TURN_SUM_W-1:0] TURN_HALF = TURN_SUM_W'(1 <<< (EQ_STEP_FRAC - 1));
+
+  typedef struct packed {
+    logic signed [TURN_PART_W-1:0] high;
+    logic signed [TURN_PART_W-1:0] low;
+  } turn_split_t;
+
+  function automatic turn_split_t times_turn(input logic signed [EQ_TRACK_W-1:0] value,
+                                             input logic signed [EQ_STEP_W-1:0] factor);
+    logic signed [TURN_HIGH_W-1:0] high;
+    high = TURN_HIGH_W'(factor >>> TURN_LOW_W);
+    return '{
+        high: TURN_PART_W'(value * high),
+        low: TURN_PART_W'(value * $signed({1'b0, factor[TURN_LOW_W-1:0]}))
+    };
+  endfunction
+
+  function automatic logic signed [TURN_SUM_W-1:0] turn_joined(input turn_split_t product);
+    return (TURN_SUM_W'(product.high) <<< TURN_LOW_W) + TURN_SUM_W'(product.low);
+  endfunction
+
+  logic                       pass_valid_w1;
+  logic                       pass_antenna_w1;
+  waiting_t                   pass_bin_w1;
+  waiting_job_t               pass_job_w1;
+  turn_split_t                rr_w1;
+  turn_split_t                ii_w1;
+  turn_split_t                ri_w1;
+  turn_split_t                ir_w1;
+  logic                       pass_a;
+  waiting_t                   pass_bin;
+
+  assign pass_a   = wait_valid[WAIT];
+  assign pass_bin = pass_b ? pass_b_bin : wait_a[WAIT];
+
+  // Only watched by the checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic pass_first;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign pass_first = pass_a && (wait_job[WAIT].job.index == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pass_valid_w1 <= 1'b0;
+    else pass_valid_w1 <= pass_a || pass_b;
+  end
+
+  always_ff @(posedge clk) begin
+    if (pass_a || pass_b) begin
+      pass_antenna_w1 <= pass_b;
+      pass_bin_w1     <= pass_bin;
+      pass_job_w1     <= pass_b ? wait_job[WAIT_LAST] : wait_job[WAIT];
+      rr_w1           <= times_turn(pass_bin.base.re, turn_re);
+      ii_w1           <= times_turn(pass_bin.base.im, turn_im);
+      ri_w1           <= times_turn(pass_bin.base.re, turn_im);
+      ir_w1           <= times_turn(pass_bin.base.im, turn_re);
+    end
+  end
+
+  // Pass 2: complex sums, rounded half up
+  logic                         pass_valid_w2;
+  logic                         pass_antenna_w2;
+  waiting_t                     pass_bin_w2;
+  waiting_job_t                 pass_job_w2;
+  logic signed [TURN_SUM_W-1:0] turned_re_w2;
+  logic signed [TURN_SUM_W-1:0] turned_im_w2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pass_valid_w2 <= 1'b0;
+    else pass_valid_w2 <= pass_valid_w1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (pass_valid_w1) begin
+      pass_antenna_w2 <= pass_antenna_w1;
+      pass_bin_w2     <= pass_bin_w1;
+      pass_job_w2     <= pass_job_w1;
+      turned_re_w2    <= turn_joined(rr_w1) - turn_joined(ii_w1) + TURN_HALF;
+      turned_im_w2    <= turn_joined(ri_w1) + turn_joined(ir_w1) + TURN_HALF;
+    end
+  end
+
+  // Pass 3: B, saturated, or the pilot channel itself when the state was not valid for the job
+  function automatic logic signed [EQ_TRACK_W-1:0] saturate_turned(
+      input logic signed [TURN_SUM_W-1:0] value);
+    localparam logic signed [TURN_SUM_W-1:0] Max = (1 <<< (EQ_TRACK_W - 1)) - 1;
+    localparam logic signed [TURN_SUM_W-1:0] Min = -(1 <<< (EQ_TRACK_W - 1));
+    logic signed [TURN_SUM_W-1:0] moved;
+    moved = value >>> EQ_STEP_FRAC;
+    if (moved > Max) return EQ_TRACK_W'(Max);
+    if (moved < Min) return EQ_TRACK_W'(Min);
+    return EQ_TRACK_W'(moved);
+  endfunction
+
+  logic                 pass_valid_w3;
+  logic                 pass_antenna_w3;
+  blx_eq_track_t        implied_w3;
+  logic [EQ_PEXP_W-1:0] pilot_exp_w3;
+  waiting_job_t  pass_job_w3;
+  blx_eq_track_t start_w3;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pass_valid_w3 <= 1'b0;
+    else pass_valid_w3 <= pass_valid_w2;
+  end
+
+  always_ff @(posedge clk) begin
+    if (pass_valid_w2) begin
+      pass_antenna_w3 <= pass_antenna_w2;
+      implied_w3      <= pass_bin_w2.implied;
+      pilot_exp_w3    <= pass_bin_w2.pilot_exp;
+      pass_job_w3     <= pass_job_w2;
+      if (pass_job_w2.job.state_valid) begin
+        start_w3.re <= saturate_turned(turned_re_w2);
+        start_w3.im <= saturate_turned(turned_im_w2);
+      end else begin
+        start_w3 <= pass_bin_w2.base;
+      end
+    end
+  end
+
+  // Pass 4: the step from B towards D
+  logic                         pass_valid_w4;
+  logic                         pass_antenna_w4;
+  logic        [EQ_PEXP_W-1:0]  pilot_exp_w4;
+  waiting_job_t                 pass_job_w4;
+  blx_eq_track_t                start_w4;
+  logic signed [ EQ_TRACK_W:0]  step_re_w4;
+  logic signed [ EQ_TRACK_W:0]  step_im_w4;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pass_valid_w4 <= 1'b0;
+    else pass_valid_w4 <= pass_valid_w3;
+  end
+
+  always_ff @(posedge clk) begin
+    if (pass_valid_w3) begin
+      pass_antenna_w4 <= pass_antenna_w3;
+      pilot_exp_w4    <= pilot_exp_w3;
+      pass_job_w4     <= pass_job_w3;
+      start_w4        <= start_w3;
+      step_re_w4      <= (EQ_TRACK_W + 1)'(implied_w3.re) - (EQ_TRACK_W + 1)'(start_w3.re);
+      step_im_w4      <= (EQ_TRACK_W + 1)'(implied_w3.im) - (EQ_TRACK_W + 1)'(start_w3.im);
+    end
+  end
+
+  // Pass 5: G' and its write. The new value lies between B and D, so it needs no saturation. The
+  // stream's exponent and seeded bit are written with its last bin.
+  function automatic logic [STREAM_W-1:0] stream_of(input logic [LINK_W-1:0] link,
+                                                    input logic antenna);
+    if (NUM_ANTENNAS == 2) return {link[LINK_W-2:0], antenna};
+    return link;
+  endfunction
+
+  logic [STREAM_W-1:0] pass_stream;
+
+  assign pass_stream = stream_of(pass_job_w4.job.link, pass_antenna_w4);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ram_write_valid    <= 1'b0;
+      stream_write_valid <= 1'b0;
+    end else begin
+      ram_write_valid    <= pass_valid_w4 && pass_job_w4.job.enable;
+      stream_write_valid <= pass_valid_w4 && pass_job_w4.job.enable &&
+          (pass_job_w4.job.index == 5'(NUM_DATA_BINS - 1));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pass_valid_w4) begin
+      ram_write_addr <= (EQ_TRACK_ADDR_W'(pass_stream) << 4) +
+          (EQ_TRACK_ADDR_W'(pass_stream) << 2) + EQ_TRACK_ADDR_W'(pass_job_w4.job.index);
+      if (pass_job_w4.erased) begin
+        ram_write_data <= start_w4;
+      end else begin
+        ram_write_data.re <= start_w4.re + EQ_TRACK_W'(step_re_w4 >>> pass_job_w4.job.shift);
+        ram_write_data.im <= start_w4.im + EQ_TRACK_W'(step_im_w4 >>> pass_job_w4.job.shift);
+      end
+      stream_write_index  <= pass_stream;
+      stream_write_seeded <= !pass_job_w4.burst;
+      stream_write_exp    <= pilot_exp_w4;
+    end
+  end
+
+endmodule
