@@ -60,6 +60,9 @@ package eq_env_pkg;
     real rise_db;  // that rise's power over the signal's, per bin
     real tone_erased_min;  // share of tested symbols whose tone bin must be erased, 0 for no check
     real clean_erased_max;  // share of the other tested bins that may be erased, 0 for no check
+    int track;  // channel tracking 0 off, 1 on, 2 random per hop
+    int track_shift;  // its averaging shift, -1 random per hop from 1 to 7
+    bit nco_kicks;  // the NCO's phase and increment change between symbols, as tracking's loop does
   } scenario_s;
 
   typedef struct {
@@ -103,6 +106,9 @@ package eq_env_pkg;
     return result;
   endfunction
 
+  // A link's jobs come at least this many cycles apart, which leaves time for the tracking update
+  localparam int MIN_LINK_SPACING = 128;
+
   // Per-link state of the stimulus
   class eq_link_state;
     int hop;
@@ -114,6 +120,11 @@ package eq_env_pkg;
     real tap_re[2][8];
     real tap_im[2][8];
     real noise_sigma[2];
+    longint nco_phase;
+    longint nco_inc;
+    bit track_en;
+    int track_shift;
+    longint last_exp;
   endclass
 
   class eq_env;
@@ -168,6 +179,10 @@ package eq_env_pkg;
     int           bursts_seen;
     int           blind_seen;
     int           erased_seen;
+
+    // Channel tracking: jobs with tracking on, and those blended with the tracked channel
+    int           tracked_jobs;
+    int           blended_jobs;
 
     function new(virtual eq_if vif, string label, int num_antennas);
       this.vif          = vif;
@@ -364,6 +379,10 @@ package eq_env_pkg;
 
       if (first) begin
         new_channel(state, scen);
+        state.track_en = (scen.track == 2) ? $urandom % 2 : scen.track;
+        state.track_shift = (scen.track_shift < 0) ? 1 + $urandom % 7 : scen.track_shift;
+        state.nco_inc = longint'($urandom % 65536) - 32768;
+        state.nco_phase = longint'($urandom % (1 << 24));
       end else if (scen.phase_step != 0.0) begin
         for (int a = 0; a < 2; a++) begin
           for (int d = 0; d < 8; d++) begin
@@ -404,6 +423,20 @@ package eq_env_pkg;
         job.shift_step = step;
         if (!first) state.window_shift += step;
       end
+      // The NCO moves on by the distance to this window at the last increment, plus the loop's kick
+      // and change of increment when the scenario has them
+      if (!first) begin
+        state.nco_phase += (40 + job.shift_step) * state.nco_inc;
+        if (scen.nco_kicks && ($urandom % 2) == 0) begin
+          state.nco_phase += longint'($urandom % 4097) - 2048;
+          state.nco_inc += longint'($urandom % 33) - 16;
+        end
+        state.nco_phase &= (longint'(1) << 24) - 1;
+      end
+      job.track_en    = state.track_en;
+      job.track_shift = state.track_shift;
+      job.nco_phase   = state.nco_phase;
+      job.nco_inc     = state.nco_inc & ((longint'(1) << 24) - 1);
       for (int a = 0; a < num_antennas; a++) begin
         job.antenna[a] = make_symbol(state, a, job.mod16, scen,
                                      (job.hit_burst || rise) &&
@@ -442,15 +475,22 @@ package eq_env_pkg;
       jobs_by_index[index] = job;
       for (int a = 0; a < num_antennas; a++) begin
         eq_antenna_symbol sym = job.antenna[a];
-        longint base = slot_base;
-        longint exp_cycle = base + 32 + $urandom % 3;
+        longint base;
+        longint exp_cycle;
         longint data_cycle;
         exp_beat_s exp_beat;
         int est_index = 0;
 
+        // The link's previous job must be out of the tracking update
+        if (a == 0 && slot_base + 32 < links[job.link].last_exp + MIN_LINK_SPACING)
+          slot_base = links[job.link].last_exp + MIN_LINK_SPACING - 32;
+        base = slot_base;
+        exp_cycle = base + 32 + $urandom % 3;
+
         // The exponent beat may trail the next symbol's first estimation beats, never the next exponent
         if (exp_cycle < last_exp_cycle + 32) exp_cycle = last_exp_cycle + 32;
         last_exp_cycle = exp_cycle;
+        links[job.link].last_exp = exp_cycle;
         data_cycle = exp_cycle + 1 + $urandom % 4;
         for (int c = 0; c < 32; c++) begin
           int bin_index = bit_reverse5(c);
@@ -481,6 +521,10 @@ package eq_env_pkg;
         exp_beat.job.job.cfg.erase_en     = job.erase_en;
         exp_beat.job.job.cfg.erase_bin_shift = ERASE_SHIFT_W'(job.erase_bin_shift);
         exp_beat.job.job.cfg.erase_burst_shift = ERASE_SHIFT_W'(job.erase_burst_shift);
+        exp_beat.job.job.cfg.track_en     = job.track_en;
+        exp_beat.job.job.cfg.track_shift  = TRACK_SHIFT_W'(job.track_shift);
+        exp_beat.job.nco_phase            = PHASE_W'(job.nco_phase);
+        exp_beat.job.nco_inc              = PHASE_W'(job.nco_inc);
         exp_beat.job.job.freq             = FREQ_W'($urandom % 40);
         exp_beat.job.shift_step           = 2'(job.shift_step);
         exp_beat.job.shift                = 3'($urandom % 5 - 2);
@@ -515,14 +559,26 @@ package eq_env_pkg;
     endfunction
 
     // Bin test of every bin on the combined terms, and the marks that follow from it
+    // The same decisions update the tracked channel
     function void erasure_of(eq_job job);
+      bit re_negative[NUM_DATA];
+      bit re_outer[NUM_DATA];
+      bit im_negative[NUM_DATA];
+      bit im_outer[NUM_DATA];
       job.erase_bins = 0;
       for (int j = 0; j < NUM_DATA; j++) begin
         dec_result_s r = decide(erase_factor, job.comb_csi[j], job.comb_re[j], job.comb_im[j],
                                 job.mod16, j, job.test_on, job.erase_bin_shift);
         job.erased[j] = job.burst || r.over;
         if (r.over && !job.burst) job.erase_bins++;
+        re_negative[j] = r.re_negative;
+        re_outer[j] = r.re_outer;
+        im_negative[j] = r.im_negative;
+        im_outer[j] = r.im_outer;
       end
+      model.track_update(job, re_negative, re_outer, im_negative, im_outer);
+      if (job.blended) blended_jobs++;
+      if (job.track_en) tracked_jobs++;
     endfunction
 
     function void check(bit condition, string what);
@@ -615,7 +671,7 @@ package eq_env_pkg;
             real csi_error = (real'(vif.mmse_demap_bin.csi) / 64.0 - csif);
             if (csi_error < 0) csi_error = -csi_error;
             csi_error = csi_error / (csif + 1.0);
-            if (csi_error > csi_worst) csi_worst = csi_error;
+            if (csi_error > csi_worst && !job.track_en) csi_worst = csi_error;
             check(vif.mmse_demap_first == (bin_index == 0), $sformatf(
                   "first flag on bin %0d", bin_index));
             check(vif.mmse_demap_last == (bin_index == NUM_DATA - 1), $sformatf(
@@ -666,8 +722,12 @@ package eq_env_pkg;
                   job.z_im[bin_index],
                   job.csi[bin_index]
                   ));
-            deviation_power += (z_re - zf_re) ** 2 + (z_im - zf_im) ** 2;
-            reference_power += zf_re ** 2 + zf_im ** 2;
+            // The float model has no channel tracking, so a hop with tracking on is left out of the
+            // float comparison. Its bins are checked bit for bit above.
+            if (!job.track_en) begin
+              deviation_power += (z_re - zf_re) ** 2 + (z_im - zf_im) ** 2;
+              reference_power += zf_re ** 2 + zf_im ** 2;
+            end
             if (job.symbol >= 2 && !job.burst) begin
               real sent_re = job.antenna[0].tx_re[bin_index];
               real sent_im = job.antenna[0].tx_im[bin_index];
@@ -811,6 +871,8 @@ package eq_env_pkg;
       bursts_seen     = 0;
       blind_seen      = 0;
       erased_seen     = 0;
+      tracked_jobs    = 0;
+      blended_jobs    = 0;
       csi_worst       = 0.0;
       evm_error_power = 0.0;
       evm_sent_power  = 0.0;
@@ -857,7 +919,8 @@ package eq_env_pkg;
                         clean_tested));
       end
       deviation_db = 10.0 * $log10((deviation_power + 1e-30) / (reference_power + 1e-30));
-      check(deviation_db <= scen.tolerance_db, $sformatf(
+      // A scenario with tracking on for every hop has no bin to compare with the float model
+      if (scen.track != 1) check(deviation_db <= scen.tolerance_db, $sformatf(
             "%s: float model deviation %.1f dB above %.1f dB",
             scen.name,
             deviation_db,
@@ -873,6 +936,18 @@ package eq_env_pkg;
           "%s %s jobs %0d, errors %0d, float deviation %.1f dB, worst csi error %.4f, latency %0d..%0d",
           label, scen.name, jobs_checked - jobs_before, errors - errors_before, deviation_db,
           csi_worst, latency_min, latency_max);
+      if (scen.track != 0) begin
+        // Inputs this small give no valid step, so nothing may blend there
+        if (scen.amplitude < 10.0) begin
+          check(tracked_jobs > 0 && blended_jobs == 0, $sformatf(
+                "%s: %0d jobs tracked, %0d blended", scen.name, tracked_jobs, blended_jobs));
+        end else begin
+          check(tracked_jobs > 0 && blended_jobs > 0, $sformatf(
+                "%s: %0d jobs tracked, %0d blended", scen.name, tracked_jobs, blended_jobs));
+        end
+        $display("%s %s tracked jobs %0d, blended %0d", label, scen.name, tracked_jobs,
+                 blended_jobs);
+      end
       if (scen.erase != 0) begin
         $display(
             "%s %s erased bins %0d, bursts %0d, blind %0d, tone bin erased on %0d of %0d, clean bins %0d of %0d",

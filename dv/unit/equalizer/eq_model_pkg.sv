@@ -123,12 +123,57 @@ package eq_model_pkg;
     return (x * gain_inverse + (longint'(1) << 21)) >>> 22;
   endfunction
 
+  // Angle of the same block in units of 2 pi / 2^16, as an unsigned 16-bit value
+  localparam int CordicAngleW = 16;
+  localparam int CordicZW = CordicAngleW + 4;
+
+  function automatic longint cordic_angle(longint in_x, longint in_y);
+    longint x;
+    longint y;
+    longint z;
+    longint next_x;
+    if (in_x >= 0) begin
+      x = in_x;
+      y = in_y;
+      z = 0;
+    end else if (in_y >= 0) begin
+      x = in_y;
+      y = -in_x;
+      z = longint'(1) << (CordicZW - 2);
+    end else begin
+      x = -in_y;
+      y = in_x;
+      z = -(longint'(1) << (CordicZW - 2));
+    end
+    x = x * (1 << CordicGuard);
+    y = y * (1 << CordicGuard);
+    for (int i = 0; i < CordicStages; i++) begin
+      // atan(2^-i) in 2^-32 turns, rounded, then rounded to the accumulator's bits
+      longint atan_turns = round_real($atan(2.0 ** (-i)) / (2.0 * PI) * (2.0 ** 32));
+      longint step = (atan_turns + (longint'(1) << (32 - CordicZW - 1))) >> (32 - CordicZW);
+      if (y < 0) begin
+        next_x = x - (y >>> i);
+        y = y + (x >>> i);
+        z = z - step;
+      end else begin
+        next_x = x + (y >>> i);
+        y = y - (x >>> i);
+        z = z + step;
+      end
+      x = next_x;
+    end
+    z = z & ((longint'(1) << CordicZW) - 1);
+    return ((z + 8) & ((longint'(1) << CordicZW) - 1)) >> 4;
+  endfunction
+
   // Interpolation matrix from the delay-domain model, solved by Gauss-Jordan elimination
   class eq_coefs;
     longint interp_re[NUM_DATA][NUM_PILOTS];
     longint interp_im[NUM_DATA][NUM_PILOTS];
     longint rot_cos[NUM_PILOTS];
     longint rot_sin[NUM_PILOTS];
+    longint data_cos[NUM_DATA];
+    longint data_sin[NUM_DATA];
     real    float_re[NUM_DATA][NUM_PILOTS];
     real    float_im[NUM_DATA][NUM_PILOTS];
 
@@ -188,6 +233,10 @@ package eq_model_pkg;
         rot_cos[p] = round_real($cos(2.0 * PI * PilotBins[p] / 32.0) * 16384.0);
         rot_sin[p] = round_real($sin(2.0 * PI * PilotBins[p] / 32.0) * 16384.0);
       end
+      for (int j = 0; j < NUM_DATA; j++) begin
+        data_cos[j] = round_real($cos(2.0 * PI * DataBins[j] / 32.0) * 16384.0);
+        data_sin[j] = round_real($sin(2.0 * PI * DataBins[j] / 32.0) * 16384.0);
+      end
     endfunction
   endclass
 
@@ -224,6 +273,12 @@ package eq_model_pkg;
     bit burst_known;  // the scenario says whether this job is a burst
     bit burst_expected;
     int hit_tone;  // data bin the stimulus put a tone on, -1 for none
+    bit track_en;
+    int track_shift;
+    longint nco_phase;
+    longint nco_inc;
+    bit blended;  // the bins equalized with the tracked channel
+    bit track_state_valid;
     eq_antenna_symbol antenna[2];
     // Expected outputs
     int z_re[NUM_DATA];
@@ -284,6 +339,28 @@ package eq_model_pkg;
     int      step_symbol  [NUM_STREAMS];
     bit      step_burst   [NUM_STREAMS];
 
+    // Channel tracking: per stream the tracked channel of each data bin, its exponent and seeded
+    // bit, per link the NCO fields and corrected advance of its last job and the angle of its step
+    longint  track_re     [NUM_STREAMS] [NUM_DATA];
+    longint  track_im     [NUM_STREAMS] [NUM_DATA];
+    int      track_exp    [NUM_STREAMS];
+    bit      track_seeded [NUM_STREAMS];
+    longint  last_phase   [NUM_STREAMS];
+    longint  last_inc     [NUM_STREAMS];
+    longint  last_advance [NUM_STREAMS];
+    longint  step_angle   [NUM_STREAMS];
+
+    // Tracking of the job in flight, per antenna: the turned and the pilot channel of each bin, and
+    // the pilot exponent
+    longint  turn_re;
+    longint  turn_im;
+    bit      turn_usable;
+    longint  turned_re    [2] [NUM_DATA];
+    longint  turned_im    [2] [NUM_DATA];
+    longint  pilot_h_re   [2] [NUM_DATA];
+    longint  pilot_h_im   [2] [NUM_DATA];
+    int      pilot_exp_of [2];
+
     // The current job: whether it follows its predecessor, and whether its step is usable
     bit      follows;
     bit      usable;
@@ -317,9 +394,16 @@ package eq_model_pkg;
       reset_steps();
     endfunction
 
-    // Common phase steps as reset leaves them
+    // Common phase steps and the tracking registers as reset leaves them. The tracked channels stay
+    // in their RAM, but no stream is seeded.
     function void reset_steps();
       for (int s = 0; s < NUM_STREAMS; s++) begin
+        track_exp[s]    = 0;
+        track_seeded[s] = 0;
+        last_phase[s]   = 0;
+        last_inc[s]     = 0;
+        last_advance[s] = 0;
+        step_angle[s]   = 0;
         step_re[s]     = 16384;
         step_im[s]     = 0;
         step_valid[s]  = 0;
@@ -360,6 +444,159 @@ package eq_model_pkg;
       end
       out_re = clamp((in_re * v_re - in_im * v_im + 8192) >>> 14, -(1 << 19), (1 << 19) - 1);
       out_im = clamp((in_re * v_im + in_im * v_re + 8192) >>> 14, -(1 << 19), (1 << 19) - 1);
+    endfunction
+
+    // Tracking helpers: rounding product in 14 fraction bits, saturation to the state's 18 bits,
+    // arithmetic on 24-bit NCO words
+    function automatic longint sat18(longint value);
+      return clamp(value, -(longint'(1) << 17), (longint'(1) << 17) - 1);
+    endfunction
+
+    function automatic longint mod24(longint value);
+      return value & ((longint'(1) << 24) - 1);
+    endfunction
+
+    // The predicted turn of the job, taken once per job from its first antenna
+    function void track_turn(eq_job job);
+      int     distance = 40 + job.shift_step;
+      longint advance = mod24(job.nco_phase - last_phase[job.link]);
+      longint corrected = mod24(advance - distance * last_inc[job.link]);
+      longint correction = mod24(last_advance[job.link] - corrected);
+      longint angle;
+      int     index;
+      if (correction >= (longint'(1) << 23)) correction -= longint'(1) << 24;
+      angle = (step_angle[job.link] + ((correction + 128) >>> 8)) & 16'hffff;
+      index = int'(((angle + 32) >> 6) % 1024);
+      turn_usable = follows && step_valid[job.link];
+      if (turn_usable) begin
+        turn_re = round_real(16384.0 * $cos(2.0 * PI * index / 1024.0));
+        turn_im = round_real(16384.0 * $sin(2.0 * PI * index / 1024.0));
+      end else begin
+        turn_re = 16384;
+        turn_im = 0;
+      end
+      last_advance[job.link] = mod24(advance - distance * job.nco_inc);
+      last_phase[job.link] = job.nco_phase;
+      last_inc[job.link] = job.nco_inc;
+    endfunction
+
+    // The stream's tracked channel, realigned to the symbol's pilot exponent and turned by the
+    // predicted turn and the window move of each bin
+    function void track_prepare(eq_job job, int antenna, int stream, int pilot_exp);
+      pilot_exp_of[antenna] = pilot_exp;
+      for (int j = 0; j < NUM_DATA; j++) begin
+        longint v_re = turn_re;
+        longint v_im = turn_im;
+        longint a_re;
+        longint a_im;
+        int     d = track_exp[stream] - pilot_exp;
+        if (job.shift_step != 0) begin
+          longint c = coefs.data_cos[j];
+          longint sn = job.shift_step * coefs.data_sin[j];
+          v_re = (turn_re * c - turn_im * sn + 8192) >>> 14;
+          v_im = (turn_re * sn + turn_im * c + 8192) >>> 14;
+        end
+        if (d >= 0) begin
+          a_re = sat18(track_re[stream][j] <<< d);
+          a_im = sat18(track_im[stream][j] <<< d);
+        end else begin
+          a_re = round_move(track_re[stream][j], d);
+          a_im = round_move(track_im[stream][j], d);
+        end
+        turned_re[antenna][j] = sat18((a_re * v_re - a_im * v_im + 8192) >>> 14);
+        turned_im[antenna][j] = sat18((a_re * v_im + a_im * v_re + 8192) >>> 14);
+      end
+    endfunction
+
+    // 1/X of a decision in 14 fraction bits
+    function automatic void inverse_of(bit mod16, bit re_negative, bit re_outer, bit im_negative,
+                                       bit im_outer, output longint x_re, output longint x_im);
+      longint size_re;
+      longint size_im;
+      if (!mod16) begin
+        size_re = round_real(16384.0 / $sqrt(2.0));
+        size_im = size_re;
+      end else if (re_outer && im_outer) begin
+        size_re = round_real(16384.0 * 3.0 * $sqrt(10.0) / 18.0);
+        size_im = size_re;
+      end else if (!re_outer && !im_outer) begin
+        size_re = round_real(16384.0 * $sqrt(10.0) / 2.0);
+        size_im = size_re;
+      end else begin
+        size_re = round_real(16384.0 * (re_outer ? 3.0 : 1.0) * $sqrt(10.0) / 10.0);
+        size_im = round_real(16384.0 * (im_outer ? 3.0 : 1.0) * $sqrt(10.0) / 10.0);
+      end
+      x_re = re_negative ? -size_re : size_re;
+      x_im = im_negative ? size_im : -size_im;
+    endfunction
+
+    // The update after the job's decisions: D per antenna and bin, the turn R that the decisions
+    // show against the turned channel, and the one-pole step of every bin that is not erased
+    function void track_update(eq_job job, bit re_negative[NUM_DATA], bit re_outer[NUM_DATA],
+                               bit im_negative[NUM_DATA], bit im_outer[NUM_DATA]);
+      longint d_re[2][NUM_DATA];
+      longint d_im[2][NUM_DATA];
+      longint rho_re = 0;
+      longint rho_im = 0;
+      longint r_re = 16384;
+      longint r_im = 0;
+      for (int a = 0; a < num_antennas; a++) begin
+        int drop = 14 + pilot_exp_of[a] - job.antenna[a].bin_exp;
+        for (int j = 0; j < NUM_DATA; j++) begin
+          longint x_re;
+          longint x_im;
+          longint m_re = job.antenna[a].data_re[j];
+          longint m_im = job.antenna[a].data_im[j];
+          inverse_of(job.mod16, re_negative[j], re_outer[j], im_negative[j], im_outer[j], x_re,
+                     x_im);
+          d_re[a][j] = sat18(round_move(m_re * x_re - m_im * x_im, -drop));
+          d_im[a][j] = sat18(round_move(m_re * x_im + m_im * x_re, -drop));
+          if (job.track_state_valid && !job.erased[j]) begin
+            rho_re += d_re[a][j] * turned_re[a][j] + d_im[a][j] * turned_im[a][j];
+            rho_im += d_im[a][j] * turned_re[a][j] - d_re[a][j] * turned_im[a][j];
+          end
+        end
+      end
+      if (job.track_state_valid) begin
+        int     drop16 = bitlen(fitmag(rho_re) | fitmag(rho_im)) - 15;
+        longint c_re;
+        longint c_im;
+        longint magnitude;
+        if (drop16 < 0) drop16 = 0;
+        c_re = rho_re >>> drop16;
+        c_im = rho_im >>> drop16;
+        magnitude = cordic_magnitude(c_re, c_im);
+        if (magnitude >= 4096) begin
+          longint recip_mag;
+          int lead_mag;
+          recip(magnitude, recip_mag, lead_mag);
+          r_re = (c_re * recip_mag + (longint'(1) << lead_mag)) >>> (lead_mag + 1);
+          r_im = (c_im * recip_mag + (longint'(1) << lead_mag)) >>> (lead_mag + 1);
+        end
+      end
+      if (!job.track_en) return;
+      for (int a = 0; a < num_antennas; a++) begin
+        int stream = stream_of(job.link, a);
+        for (int j = 0; j < NUM_DATA; j++) begin
+          longint b_re;
+          longint b_im;
+          if (job.track_state_valid) begin
+            b_re = sat18((turned_re[a][j] * r_re - turned_im[a][j] * r_im + 8192) >>> 14);
+            b_im = sat18((turned_re[a][j] * r_im + turned_im[a][j] * r_re + 8192) >>> 14);
+          end else begin
+            b_re = pilot_h_re[a][j];
+            b_im = pilot_h_im[a][j];
+          end
+          if (!job.erased[j]) begin
+            b_re = b_re + ((d_re[a][j] - b_re) >>> job.track_shift);
+            b_im = b_im + ((d_im[a][j] - b_im) >>> job.track_shift);
+          end
+          track_re[stream][j] = b_re;
+          track_im[stream][j] = b_im;
+        end
+        track_exp[stream] = pilot_exp_of[a];
+        track_seeded[stream] = !job.burst;
+      end
     endfunction
 
     // Bit-exact antenna symbol: per-bin terms, correlation and SNR
@@ -504,6 +741,12 @@ package eq_model_pkg;
         pm_im[p] = round_move(pn_im[p], -pilot_exp);
       end
 
+      // Channel tracking: the turn once per job, the tracked channel of this stream
+      if (antenna == 0) track_turn(job);
+      job.track_state_valid = job.track_en && track_seeded[stream] && follows;
+      job.blended = job.track_state_valid && turn_usable;
+      track_prepare(job, antenna, stream, pilot_exp);
+
       // Bins
       for (int j = 0; j < NUM_DATA; j++) begin
         longint acc_re = 0;
@@ -516,6 +759,12 @@ package eq_model_pkg;
         end
         h_re = (acc_re + 8192) >>> 14;
         h_im = (acc_im + 8192) >>> 14;
+        pilot_h_re[antenna][j] = h_re;
+        pilot_h_im[antenna][j] = h_im;
+        if (job.blended) begin
+          h_re = sat18(turned_re[antenna][j] + ((h_re - turned_re[antenna][j]) >>> 1));
+          h_im = sat18(turned_im[antenna][j] + ((h_im - turned_im[antenna][j]) >>> 1));
+        end
         g_re = (h_re * recip_noise + 16384) >>> 15;
         g_im = (h_im * recip_noise + 16384) >>> 15;
         c_int = g_re * h_re + g_im * h_im;
@@ -598,6 +847,7 @@ package eq_model_pkg;
       step_im[job.link] = new_im;
       step_symbol[job.link] = job.symbol;
       step_burst[job.link] = job.burst;
+      step_angle[job.link] = cordic_angle(job.cpe_re, job.cpe_im);
 
       for (int j = 0; j < NUM_DATA; j++) begin
         longint c, u_re, u_im, den, recip_den, num_re, num_im, csi;

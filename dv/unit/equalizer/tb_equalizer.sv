@@ -156,6 +156,9 @@ module tb_equalizer;
     scen.rise_db = 0.0;
     scen.tone_erased_min = 0.0;
     scen.clean_erased_max = 0.0;
+    scen.track = 0;
+    scen.track_shift = 3;
+    scen.nco_kicks = 0;
     return scen;
   endfunction
 
@@ -514,6 +517,113 @@ module tb_equalizer;
       scen.burst_antennas = 1 + $urandom_range(1);
       scen.tone_bin = $urandom_range(NUM_DATA - 1);
       scen.tone_db = -3.0 - real'($urandom_range(0, 10));
+      scen.smooth = 2;
+      scen.smooth_shift = -1;
+      scen.moves = 1;
+      scen.drops = 1;
+      scen.exp_random = 1;
+      scen.idle_max = 40;
+      run_both(scen);
+    end
+
+    // Channel tracking, from cleared streams. Each case is bit for bit against the model, which
+    // also says which jobs blend. Where the channel turns, the EVM limit shows that the tracked
+    // channel is turned to each symbol, since a state left one step behind would blend in an
+    // error of about 0.17 rad at 0.34 rad a step, near -15 dB.
+    fork
+      fresh_streams(env_single, single_if);
+      fresh_streams(env_diversity, diversity_if);
+    join
+
+    // Two paths, both modulations, hops of 14 symbols
+    scen = scenario("tracking, two paths", 56, 2, 14, CH_TWO_PATH, 2000.0, 25.0, -30.0);
+    scen.track = 1;
+    run_both(scen);
+
+    // Hop starts: every third job starts a hop, so the state restarts and blends from a hop's
+    // third symbol only
+    scen = scenario("tracking, short hops", 45, 3, 3, CH_RANDOM, 2000.0, 25.0, -30.0);
+    scen.track = 1;
+    scen.track_shift = -1;
+    run_both(scen);
+
+    // A steady turn with window moves: both turns carry the move, bin by bin
+    scen = scenario("tracking, steady turn and window moves", 56, 2, 14, CH_SINGLE, 2000.0, 30.0,
+                    -30.0);
+    scen.track = 1;
+    scen.moves = 1;
+    scen.phase_step = 0.34;
+    scen.evm_limit_db = -20.0;
+    run_both(scen);
+
+    // Dropped symbols: the chain breaks, and the state restarts from the next symbol
+    scen = scenario("tracking, dropped symbols", 56, 2, 14, CH_SINGLE, 2000.0, 30.0, -30.0);
+    scen.track = 1;
+    scen.track_shift = -1;
+    scen.moves = 1;
+    scen.drops = 1;
+    scen.phase_step = 0.34;
+    scen.evm_limit_db = -20.0;
+    run_both(scen);
+
+    // Bursts on symbols 5, 9 and 10: their bins are erased, the state restarts after each, and
+    // smoothing runs beside tracking
+    scen = scenario("tracking, bursts", 56, 2, 14, CH_SINGLE, 2000.0, 30.0, -30.0);
+    scen.track = 1;
+    scen.erase = 1;
+    scen.erase_bin_shift = 4;
+    scen.erase_burst_shift = 3;
+    scen.burst_symbols = 16'h0620;
+    scen.burst_db = 10.0;
+    scen.check_bursts = 1;
+    scen.expect_bursts = 16'h0620;
+    scen.smooth = 1;
+    scen.smooth_shift = 2;
+    run_both(scen);
+
+    // Kicks and increment changes of the phase loop, which the predicted turn must take out
+    scen = scenario("tracking, phase loop kicks", 56, 2, 14, CH_TWO_PATH, 2000.0, 25.0, -30.0);
+    scen.track = 1;
+    scen.nco_kicks = 1;
+    scen.moves = 1;
+    run_both(scen);
+
+    // Unusable steps and turns: inputs so small that the common phase step and the decisions'
+    // correlation stay under the magnitude limit, so no job blends and R is no turn
+    scen = scenario("tracking, unusable steps", 28, 2, 14, CH_RANDOM, 2.0, 10.0, -10.0);
+    scen.track = 1;
+    run_both(scen);
+
+    // A tone erased on one bin, which the update leaves out
+    scen = scenario("tracking, erased tone", 56, 2, 14, CH_SINGLE, 2000.0, 30.0, -30.0);
+    scen.track = 1;
+    scen.erase = 1;
+    scen.erase_bin_shift = 4;
+    scen.erase_burst_shift = 3;
+    scen.mod16_random = 0;
+    scen.tone_bin = 7;
+    scen.tone_db = -6.0;
+    run_both(scen);
+
+    // Many links back to back
+    scen = scenario("tracking, many links", 64, 16, 14, CH_RANDOM, 1500.0, 25.0, -30.0);
+    scen.track = 2;
+    scen.track_shift = -1;
+    scen.moves = 1;
+    run_both(scen);
+
+    // Everything random, tracking switched per hop
+    for (int round = 0; round < 2; round++) begin
+      scen = scenario($sformatf("tracking, random %0d", round), 60, 6, 9, CH_RANDOM, 3000.0, 15.0,
+                      -30.0);
+      scen.track = 2;
+      scen.track_shift = -1;
+      scen.nco_kicks = 1;
+      scen.erase = 2;
+      scen.erase_bin_shift = -1;
+      scen.erase_burst_shift = -1;
+      scen.burst_symbols = 16'($urandom);
+      scen.burst_db = real'($urandom_range(0, 20)) - 10.0;
       scen.smooth = 2;
       scen.smooth_shift = -1;
       scen.moves = 1;
