@@ -10,8 +10,8 @@ turned to that symbol before its first data bin, and its decisions then update G
 
 A symbol's weights come from its own pilots and from the decisions of earlier symbols, never from
 its own. The feature is off after reset, and with it off every LLR, equalized bin, CPE and
-register reads as in the release. This section is a specification and a pair of models. No RTL
-or register is built yet, and the register fields below are a proposal.
+register reads as in the release. The equalizer builds it in blx_eq_track (hardware placement
+below), and the section comes with a float model and a bit-exact reference model.
 
 Operation
 ---------
@@ -41,15 +41,16 @@ as not seeded and the next update starts it again from that symbol's pilot inter
 Settings
 --------
 
-Two per-link settings are proposed, applied at the hop boundary like every other shadow setting
-and carried with the job. They would take the free bits 15:12 of CFG and CFG_ACTIVE (interface
-specification, "Control and interrupt", link page).
+Two per-link settings are applied at the hop boundary like every other shadow setting and carried
+with the job. They take byte 3 of CFG and CFG_ACTIVE (interface specification, "Control and
+interrupt", link page), laid out as byte 0 of ERASE_CFG, because a field of CFG starts on a
+nibble and the free bits 15:12 cannot hold a one-bit enable and a three-bit shift that way.
 
 ====== =============== ======= ============================================================
 bits   field           reset   meaning
 ====== =============== ======= ============================================================
-12     track_en        0       decision-directed channel tracking on (not yet built)
-15:13  track_shift     3       s, the averaging shift of the state, 1 to 7 (not yet built)
+24     track_en        0       decision-directed channel tracking on
+30:28  track_shift     3       s, the averaging shift of the state, 1 to 7
 ====== =============== ======= ============================================================
 
 A shift of 0 would replace the state by the last symbol's decisions and is not allowed. The
@@ -260,48 +261,61 @@ before antenna B's arrive, so A's turned state and mantissas must be held until 
 decisions come, beside the terms the combiner already holds.
 
 Hardware placement and latency
--------------------------------
+------------------------------
 
 The state is 32 streams of 20 bins of 36 bits (23,040 bits), a one-read one-write RAM of 640
-words behind the RAM wrapper, which builds it from five 128 x 64 register-file macros. Each
-antenna symbol reads its stream's 20 words while its data bins stream in and writes them once
-after its decisions, so each port is busy at most 20 of every 32 cycles and no arbitration is
-needed. The per-stream exponent and seeded bit (128 bits) and the link's turn registers
-(88 bits per link, 2,816 in all) are flops.
+words behind the RAM wrapper, which builds it from five 128 x 64 register-file macros. Word
+20 s + j holds bin j of stream s. Each antenna symbol whose state is valid reads its stream's 20
+words while its data bins stream in, and a job with tracking on writes them once after its
+decisions, so each port is busy at most 20 of every 32 cycles and no arbitration is needed. The
+per-stream exponent and seeded bit (128 bits) and the link's NCO fields and corrected advance
+(72 bits per link) are flops, and the step's angle (16 bits) is stored with the common phase step
+of the equalizer section.
 
-The steps sit as follows, counted from the exponent beat of the job's last antenna as in the
-output timing table of the equalizer section.
+blx_eq_track_read predicts the turn at the exponent beat, in six stages (the link's registers and
+step, the advance and 40 inc, the distance, B and the new A, c, the table index, the table). The
+turn is held from cycle 7 after the exponent beat until the symbol's last bin has used it, and in
+the diversity build antenna B reuses antenna A's. Counted from a bin's data beat, the bin then
+takes
 
-============================================ ==================================== ==============
-step                                         where                                cycles added
-============================================ ==================================== ==============
-predicted turn: wrap, add, table read        at the exponent beat, beside the     0
-                                             pilot exponent
-per-bin turn V_j, RAM read, realignment,     a side pipeline beside the data      0
-turned state G_t                             bins' wait and interpolation 1 to 4
-blend H_b                                    between interpolation 4 and weight 1 2
-1/X, D, rho_d, R, B and the write of G'      after the decisions, off the LLR     0
-                                             path
-============================================ ==================================== ==============
+=========== ==========================================================================
+cycles      step
+=========== ==========================================================================
++6, +7      V_j, the products and the rounded sum, and the RAM read address
++7, +8      RAM read, and its data registered
++9          realignment to the symbol's pilot exponent, which is known from cycle 10
++10 to +12  G_t, the products in two parts of V_j, the rounded sums and the saturation
++13, +14    the blend in the bin path, between interpolation 4 and weight 1
+=========== ==========================================================================
 
-The blend is a subtraction, then a halved addition with saturation, one stage each. The turned
-state needs about seven stages after the bin's read (two for V_j, one for the realignment, two for
-the product and its rounding, two of margin), which the data bins' wait until their symbol's
-pilots are ready and the four interpolation stages cover. If synthesis shows that they do not,
-the bins wait two cycles longer. The lone-link latency would then be 154 cycles in the single
-build and 189 in the diversity build (release 152 and 187), or 156 and 191 with the longer wait,
-against 200.
+so the turned state meets the bin's pilot interpolation with no wait, and the bin path is two
+cycles longer. The bin's context and reciprocal are taken two cycles later than in the release
+to match.
 
-The update is off the latency path, but it takes time. The last decision comes at about +50,
-rho_d is complete a cycle later, R needs the normalization (1), the CORDIC (14), the reciprocal
-(5) and the product (2), and the write pass then takes 20 cycles per antenna with two stages of
-turn and one of update. The last word is written at about +95 in the single build and +120 in the
-diversity build. Each bin's D, G_t and erased bit wait in a delay of about 45 entries until R is
-known. The equalizer's input rule on a link's jobs (at least 60 cycles between their exponent
-beats) must therefore rise to 128 cycles. At the top level a link's next job enters the FFT only
-after its previous job has left the demapper, so its exponent beat comes about 145 cycles or more
-after the previous one (the 59 or 62 cycles from the core's last bin to the last LLR beat, then
-about 6 for the scheduler, 38 for the feed and 45 for the core), and the rule holds.
+blx_eq_track_update takes each combined decision beside the MMSE division. Counted from the
+decision of a bin, 1/X is selected (+1), the products with the mantissas (+2), their sums (+3) and
+the rounding (+4) give D (+5), and the products with the conjugate turned state (+6) and their
+sum (+7) are accumulated, so rho_d is complete 8 cycles after the job's last decision. Its
+normalization takes 2 cycles, the CORDIC 17, the reciprocal 5 and the scaling 4, so R is known 36
+cycles after the last decision. Each bin's D, base and erased bit wait 50 cycles for it (70 for
+antenna B's), and the write pass then takes each bin through the product with R, its rounding, the
+saturation, the difference to D and the update, and writes it 5 cycles after it entered the pass.
+Antenna A's 20 bins pass first, then antenna B's. Antenna A's mantissas and bases are held in a
+20-entry buffer until antenna B's bins arrive, beside the combiner's terms, and every bin's record
+waits in a fixed delay for its decision (17 cycles after its hand-over in the single build, 20
+after antenna B's in the diversity build).
+
+At the top level (first data beat 2 cycles after the exponent beat) the last word of a job is
+written 111 cycles after the exponent beat in the single build, and 134 cycles after antenna B's
+in the diversity build (114 for antenna A's stream). The equalizer's input rule on a link's jobs
+therefore rises from 60 to 128 cycles between their exponent beats, which leaves room for first
+data beats up to 13 cycles after the exponent beat, and the equalizer checker asserts that every
+stream's write comes before its next symbol's exponent beat. At the top level a link's next job
+enters the FFT only after its previous job has left the demapper, so its exponent beat comes
+about 145 cycles or more after the previous one, and the rule holds.
+
+The output timing of the equalizer section grows by the two cycles of the blend in both builds,
+with tracking on or off, and the lone-link latency with it (results below).
 
 Results
 -------
@@ -375,8 +389,8 @@ the two gains within 0.3 dB of each other. It requires only 0.5 dB of gain, beca
 Limits and open points
 ----------------------
 
-- No RTL is built, so the lone-link latency, the netlist timing of the blend and the side
-  pipeline, and the RAM's area are estimates.
+- The blend adds two cycles to every symbol's path, also with tracking off, because the bin path
+  has one timing for both.
 - The second symbol of every hop and of every restarted chain never blends. About a seventh of
   the symbols of a hop are therefore equalized as in the release.
 - A path outside the interpolation model's delay range biases H. Tracking halves that bias on
@@ -385,5 +399,7 @@ Limits and open points
 - The state's components saturate at 18 bits. The one-pole update truncates, so the state can
   stay up to 2^s LSB from the mean of D, which matters only for inputs so small that H has few
   significant bits.
-- The settings are model settings. The reference model takes them per stream and latches them
-  at the link's first job of a hop, and a top-level test would need the register fields first.
+- The reference model takes the settings from its own per-stream copy at a link's first job of a
+  hop, while the hardware carries them with the job from CFG. The top-level testbench gives the
+  model the settings with each register write, and its tests switch tracking only before a
+  link's start, where both agree from the first hop.

@@ -19,7 +19,9 @@ demapper sends their LLRs as zero (see the erasure below).
 The unit top is blx_equalizer. Inside it, blx_chan_est handles one antenna symbol at a time
 (capture, per-stream state, per-bin terms, CPE and SNR), blx_combiner adds antennas A and B in
 the diversity build, blx_mmse divides and formats the result, and blx_eq_decision takes the hard
-decision and the bin test beside the division. The path never stalls, and a
+decision and the bin test beside the division. blx_eq_track keeps the decision-directed channel
+of each stream, which the bin path blends with the pilot interpolation (channel tracking
+section). The path never stalls, and a
 new antenna symbol can start every 32 cycles.
 
 Ports
@@ -75,8 +77,8 @@ on the following, and its checker asserts each rule:
 - the first data beat comes 1 to 13 cycles after the exponent beat, and no data beat shares a
   cycle with an exponent beat,
 - in the diversity build, antenna A and then antenna B of the same job arrive,
-- the first exponent beat of a link's next job comes at least 60 cycles after the last exponent
-  beat of its previous job,
+- the first exponent beat of a link's next job comes at least 128 cycles after the last exponent
+  beat of its previous job, so that channel tracking has written the link's state,
 - nothing arrives while init_busy is high.
 
 At the top level a link's next job starts only after its previous job has left the demapper, so
@@ -91,13 +93,15 @@ output                          single build       diversity build
 =============================== ================== ==================
 est_trk_cpe_valid               +24                +24
 est_stats_valid                 +26                +26
-last equalized bin              +50                +53
-eq_stats_erase_valid            +51                +54
-last data beat to last bin      29 cycles          32 cycles
+last equalized bin              +52                +55
+eq_stats_erase_valid            +53                +56
+last data beat to last bin      31 cycles          34 cycles
 =============================== ================== ==================
 
 The equalized bins of a symbol leave on 20 consecutive cycles, and a job's four outputs leave
-in job order. The erasure adds no cycle, because the decision runs beside the division.
+in job order. The erasure adds no cycle, because the decision runs beside the division. The blend
+of channel tracking adds two cycles between the interpolation and the weight, with tracking on or
+off.
 
 Number formats
 --------------
@@ -234,8 +238,9 @@ pulls in, when the step changes from symbol to symbol and the last one no longer
 next (for example after a cold search that leaves a residual frequency error). Smoothing then
 starts again once the step has settled, and a steady turn of any size is still followed.
 
-Each link stores U, its valid bit, its steady bit, the job's symbol index and whether the job
-was a burst, 39 bits in flops.
+Each link stores U, its valid bit, its steady bit, the job's symbol index, whether the job
+was a burst and the CORDIC's angle of the correlation, which channel tracking predicts its turn
+from, 55 bits in flops.
 In the diversity build both antennas of a job read the step of the link's previous job and the
 new step is stored once, after antenna B. The step is written 54 cycles after the exponent beat
 of the job's last antenna, which is before the link's next job can arrive. Reset
@@ -642,6 +647,11 @@ turns 0.34 rad per symbol under smooth_shift 4, and the same with window moves, 
 and random shifts (where the EVM against the sent symbols from the third symbol of each hop must
 stay below -20 dB, which a lag of 0.1 rad alone would reach), window moves with smoothing on,
 short hops, back-to-back jobs of 16 links, random settings with idle gaps and larger exponents,
-and a reset in mid-traffic. In the cases with an EVM check both antennas send the same symbols. The float deviation stays below -40 dB in all but
+and a reset in mid-traffic. With channel tracking on it covers a two-path channel, short hops,
+a turning channel with window moves and with dropped symbols (EVM from the third symbol of each
+hop below -20 dB), bursts with smoothing, kicks of the phase loop in the NCO fields, inputs too
+small for a valid step, an erased tone, 16 links and random settings with tracking switched per
+hop, every equalized bin against the bench's model and the share of blended jobs printed. The
+float model has no tracking, so hops with tracking on are left out of its comparison. In the cases with an EVM check both antennas send the same symbols. The float deviation stays below -40 dB in all but
 the smallest inputs, where the integer pilots limit it. blx_nr_recip has its own test over every
 mantissa, all powers of two and random inputs of both widths used.
