@@ -196,7 +196,13 @@ and the released specification.
      - high
      - The state is cleared only at the hop start and on a dropped or burst symbol, and an
        unusable step skips the blend but keeps the state.
-     - None yet. Decision-directed tracking is not built.
+     - top_track_breaks and top_track_breaks_div hold the model's state after every job to the
+       rule of the channel tracking section, with every equalized bin bit-exact against the
+       model, over hops sent through a digital gain of 2/256 where no step of the hop is valid
+       (every such hop keeps the state over its 13 later jobs without blending), and over hop
+       starts, drops, bursts and window moves. In top_track_gain and top_track_gain_div the
+       model blends 928 of 1,120 and 1,040 of 1,232 jobs at 15 dB, nearly every job from a hop's
+       third on, although the steady test fails on most of them.
    * - L3
      - A burst symbol still sends its common phase and timing vote to tracking. Its angle is
        random, so the loop frequency moves by up to about 2 kHz for the rest of the hop.

@@ -587,6 +587,64 @@ The latency and full-load tests are also run with erasure on every link (+ERASE=
 top_latency_erase, top_latency_div_erase, top_full_load_erase and top_full_load_div_erase, with
 the targets of 200 and 1,500 cycles.
 
+Tracking tests
+~~~~~~~~~~~~~~
+
+The tracking tests (dv/top/blx_top_tracking_tests.svh) switch decision-directed channel tracking
+on through CFG with +TRACK=1 or, in the EVM and chain-break tests, per run. The testbench hands
+the same settings to the model's per-stream copy with each register write, and switches tracking
+only before a link's start, because the model takes it at a link's first job of a hop while the
+design carries it with the job. Every LLR packet and every equalized bin is compared with the
+model as in every other line.
+
+The EVM test runs every link at once, hop-aligned at one sample per 64 cycles, over the two-path
+channel of top_evm (second path 0.5 at 1 or 2 samples with a drawn phase). It runs once with
+tracking off and then, after a reset and with the same starts, on the same samples with tracking
+on, and takes the EVM of the design's own equalized bins against the sent points on every
+acquired hop received whole. A second path at 4 samples lies outside the interpolation model's
+range of -1 to +2, which the outside lines use. The float-model lines run each link's samples
+through the float model of tracking (dv/model/float/blx_float_ddt.py, the ``--run`` form), which
+gives the EVM with tracking off and on over the design's own points.
+
+The chain-break test watches the model's tracking state of every link after each job, and holds
+it to the state rule of the channel tracking section. A job that follows its predecessor in its
+hop, with no drop or burst between them, must keep the state when the stream is seeded, and must
+blend exactly when it keeps the state and the stored step is valid. Any other job must clear the
+state (not valid, no blend) and leave no valid step, so the next job keeps the state without
+blending. After every job the stream is seeded unless the job was a burst. The test counts each
+kind of break and what the two jobs after it did, and fails if a planned break never happens.
+
+=============== ================================================================== ===============
+test            what it checks                                                     covers
+=============== ================================================================== ===============
+track_evm       every link, tracking off and then on over the same samples.        tracking EVM
+                +TRACK_CHECK=gain runs half the links without smoothing, where
+                tracking must gain at least 1 dB of EVM at 15 dB in 16-QAM, and
+                half with smoothing at shift 2, which is reported. +TRACK_CHECK=loss
+                allows tracking at most 0.2 dB of loss (8 dB, QPSK), and report
+                only prints both (second path 0.25 at 4 samples). +TRACK_CHECK=float
+                runs tracking on alone at 30 dB, where the design must be within
+                0.5 dB of the float model. Each figure needs 10,000 bins. Both
+                builds.
+track_breaks    every link with tracking on at the fastest rate, hop-aligned, 15   L2, chain
+                dB, 16-QAM. Two links are fed at three cycles a sample over        breaks
+                positions 150 to 600 of hops 1 and 2 and drop symbols. The others
+                in turn carry a burst 20 dB over the floor on data symbol 6 of
+                hops 1 and 2 with erasure on, move their signal one sample earlier
+                at position 250 of hop 1 so that fine timing moves the window,
+                send hop 1 through a digital gain of 2/256 so that no common phase
+                step of the hop is valid, or stay plain. Every job is held to the
+                state rule, and every hop start, drop and burst must be followed by
+                a job that keeps without blending and, somewhere, by a third that
+                blends. Every window move must keep the state, and every faint hop
+                must keep it over a run of at least 8 jobs. Both builds.
+=============== ================================================================== ===============
+
+The load, latency and full-load tests are also run with tracking on every link (+TRACK=1), as
+top_load_track, top_load_div_track, top_latency_erase_track, top_latency_div_erase_track (with
+erasure on as well), top_full_load_track and top_full_load_div_track, with the bit-identical
+target and the targets of 200 and 1,500 cycles.
+
 Cover points
 ------------
 
