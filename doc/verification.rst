@@ -620,12 +620,12 @@ test            what it checks                                                  
 track_evm       every link, tracking off and then on over the same samples.        tracking EVM
                 +TRACK_CHECK=gain runs half the links without smoothing, where
                 tracking must gain at least 1 dB of EVM at 15 dB in 16-QAM, and
-                half with smoothing at shift 2, which is reported. +TRACK_CHECK=loss
-                allows tracking at most 0.2 dB of loss (8 dB, QPSK), and report
-                only prints both (second path 0.25 at 4 samples). +TRACK_CHECK=float
-                runs tracking on alone at 30 dB, where the design must be within
-                0.5 dB of the float model. Each figure needs 10,000 bins. Both
-                builds.
+                half with smoothing at shift 2, which is reported.
+                +TRACK_CHECK=loss allows tracking at most 0.2 dB of loss (8 dB,
+                QPSK), and report only prints both (second path 0.25 at 4
+                samples). +TRACK_CHECK=float runs tracking on alone at 30 dB,
+                where the design must be within 0.5 dB of the float model. Each
+                figure needs 10,000 bins. Both builds.
 track_breaks    every link with tracking on at the fastest rate, hop-aligned, 15   L2, chain
                 dB, 16-QAM. Two links are fed at three cycles a sample over        breaks
                 positions 150 to 600 of hops 1 and 2 and drop symbols. The others
@@ -634,10 +634,10 @@ track_breaks    every link with tracking on at the fastest rate, hop-aligned, 15
                 at position 250 of hop 1 so that fine timing moves the window,
                 send hop 1 through a digital gain of 2/256 so that no common phase
                 step of the hop is valid, or stay plain. Every job is held to the
-                state rule, and every hop start, drop and burst must be followed by
-                a job that keeps without blending and, somewhere, by a third that
-                blends. Every window move must keep the state, and every faint hop
-                must keep it over a run of at least 8 jobs. Both builds.
+                state rule, and every hop start, drop and burst must be followed
+                by a job that keeps without blending and, somewhere, by a third
+                that blends. Every window move must keep the state, and every
+                faint hop must keep it over a run of at least 8 jobs. Both builds.
 =============== ================================================================== ===============
 
 The load, latency and full-load tests are also run with tracking on every link (+TRACK=1), as
@@ -864,6 +864,69 @@ In the two-path tone run, the 7 symbols that escaped lie on hops 4 and 5, where 
 fades the tone's bin, so the tone moves the point near another QPSK point. The float model
 misses the same ones, so the design follows the equalizer section there, and the line fails on
 the limit of the bin test that the section describes.
+
+Tracking results
+~~~~~~~~~~~~~~~~
+
+The tracking figures below come from ``make test TEST=<line>`` on the tracking RTL, one line at a
+time. Every packet and every equalized bin was identical to the model's in every line, and each
+line passed. EVM is that of the design's own equalized bins against the sent points, over the
+bins of acquired hops received whole. Tracking off and on run over the same samples.
+
+================================================ ============================== ==============================
+measure (line)                                   single build                   diversity build
+================================================ ============================== ==============================
+EVM at 15 dB, 16-QAM, smoothing off, tracking    -12.27 and -13.51 dB, gain     -16.24 and -17.42 dB, gain
+off and on, target 1 dB of gain (top_track_gain, 1.24 dB over 11,200 bins,      1.18 dB over 12,320 bins,
+_div)                                            passes                         passes
+the same, data symbols 2 to 13 only              -12.32 and -13.90 dB           -16.31 and -17.78 dB
+the same with smoothing at shift 2, reported     -12.23 and -13.33 dB, gain     -16.39 and -17.42 dB, gain
+                                                 1.10 dB                        1.03 dB
+jobs blended by the model with tracking on       928 of 1,120                   1,040 of 1,232
+EVM at 30 dB, 16-QAM, tracking on, design        -25.58 and -25.61 dB over      -30.28 and -30.32 dB over
+against the float model, target within 0.5 dB    22,400 bins (float model       11,200 bins (float model
+(top_track_float, _div)                          without tracking -24.89 dB),   without tracking -29.45 dB),
+                                                 passes                         passes
+EVM at 15 dB, 16-QAM, second path 0.25 at 4      -8.36 and -9.78 dB, gain       -11.36 and -13.15 dB, gain
+samples, tracking off and on, reported           1.42 dB over 22,400 bins       1.79 dB over 11,200 bins
+(top_track_outside, _div)
+EVM at 8 dB, QPSK, tracking off and on, target   -6.51 and -7.46 dB, 0.94 dB    -10.02 and -11.08 dB, 1.07 dB
+at most 0.2 dB of loss (top_track_8db, _div)     better over 22,120 bins,       better over 11,200 bins,
+                                                 passes                         passes
+target link alone and under load with tracking   49 of 49 identical             49 of 49 identical
+(top_load_track, _div)
+the same with erasure on, a tone and bursts      49 of 49 identical             49 of 49 identical
+(top_track_erase_load, _div)
+lone-link latency with erasure and tracking,     154                            189
+target 200 cycles (top_latency_erase_track on
+links 0 to 10, top_latency_div_erase_track on
+links 0 to 7)
+FFT core's last bin to the last LLR beat, same   61                             64
+lines
+worst latency under full load with tracking,     1,115                          1,119
+target 1,500 cycles (top_full_load_track, _div)
+================================================ ============================== ==============================
+
+In the chain-break lines every job of every link kept or cleared its state as the rule says.
+The table counts the breaks and what the two jobs after each did. A restart counts as followed
+when the next two jobs are the next two symbols of its hop, which a drop right after it prevents.
+
+================================================ ============================== ==============================
+break (top_track_breaks, _div)                   single build                   diversity build
+================================================ ============================== ==============================
+hop starts, followed by two jobs, next one keeps 128, 126, 126, 119             64, 60, 60, 57
+without blending, third blends
+runs of dropped symbols, the same counts         2, 2, 2, 2 (10 symbols         6, 6, 6, 6 (7 symbols
+                                                 dropped)                       dropped)
+bursts, the same counts                          16, 16, 16, 16                 8, 8, 8, 8
+window moves within a hop, state kept, blended   42, 42, 38                     25, 25, 24
+faint hops, jobs after an unusable step that     7 hops, 112 jobs               3 hops, 48 jobs
+kept the state without blending
+================================================ ============================== ==============================
+
+A third job that does not blend after a hop start follows a job whose step was not valid, which
+the rule allows. The window moves come from the links whose signal moves one sample earlier and
+from fine timing on the other links.
 
 Erasure unit tests
 ------------------
