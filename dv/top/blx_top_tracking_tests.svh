@@ -17,8 +17,18 @@ class blx_track_step;
   bit antennas_agree;
 
   function string describe();
-    return $sformatf("hop %0d symbol %0d (first %0b, move %0d, follows %0b, valid %0b, blended %0b, step %0b, burst %0b)",
-                     hop, symbol, first, move, follows, state_valid, blended, step_valid, burst);
+    return $sformatf(
+        "hop %0d symbol %0d (first %0b, move %0d, follows %0b, valid %0b, blended %0b, step %0b, burst %0b)",
+        hop,
+        symbol,
+        first,
+        move,
+        follows,
+        state_valid,
+        blended,
+        step_valid,
+        burst
+    );
   endfunction
 endclass
 
@@ -28,12 +38,11 @@ class blx_evm_sum;
   real signal;
   real later_error;
   real later_signal;
-  int points;
-  int symbols;
+  int  points;
   real float_error;
   real float_signal;
   real float_off_error;
-  int float_points;
+  int  float_points;
 
   function real db();
     return blx_tracking_test::ratio_db(error, signal);
@@ -206,7 +215,7 @@ class blx_tracking_test extends blx_erasure_test;
   function int blended_count(int link, output int jobs);
     int total;
     total = 0;
-    jobs = trace[link].size();
+    jobs  = trace[link].size();
     foreach (trace[link][s]) total += trace[link][s].blended;
     return total;
   endfunction
@@ -218,7 +227,6 @@ class blx_tracking_test extends blx_erasure_test;
       blx_tx_hop hop;
       symbol = env.scoreboard.equalized_log[link][s];
       if (!usable(tx(link), symbol, hop)) continue;
-      sum.symbols++;
       for (int j = 0; j < NUM_DATA_BINS; j++) begin
         blx_cplx_t point;
         real re;
@@ -257,8 +265,14 @@ class blx_tracking_test extends blx_erasure_test;
     name = $sformatf("%s/track_link%0d", build_folder(), link);
     write_float_run(name, link, COUNT_W'(start_ahead), first_hops[link], seeds[link], error_power,
                     signal_power, points);
-    status = $system($sformatf("python3 dv/model/float/blx_float_ddt.py --run %s_run.txt %s_float.txt --shift %0d",
-                               name, name, cfg.track_shift));
+    status = $system(
+        $sformatf(
+            "python3 dv/model/float/blx_float_ddt.py --run %s_run.txt %s_float.txt --shift %0d",
+            name,
+            name,
+            cfg.track_shift
+        )
+    );
     if (status != 0) begin
       fail($sformatf("the float model of tracking exited with %0d on %s", status, name));
       return;
@@ -271,19 +285,28 @@ class blx_tracking_test extends blx_erasure_test;
     off_db = 100.0;
     on_db = 100.0;
     float_points = -1;
-    while ($fscanf(handle, "%s %f", key, value) == 2) begin
+    while ($fscanf(
+        handle, "%s %f", key, value
+    ) == 2) begin
       if (key == "evm_off_db") off_db = value;
       if (key == "evm_on_db") on_db = value;
       if (key == "points") float_points = int'(value);
     end
     $fclose(handle);
     if (float_points != points || on_db >= 100.0 || off_db >= 100.0) begin
-      fail($sformatf("link %0d: the float model equalized %0d of the design's %0d bins (off %0.2f, on %0.2f dB)",
-                     link, float_points, points, off_db, on_db));
+      fail($sformatf(
+           "link %0d: the float model equalized %0d of the design's %0d bins (off %0.2f, on %0.2f dB)",
+           link,
+           float_points,
+           points,
+           off_db,
+           on_db
+           ));
       return;
     end
-    $display("[test] link %0d: design %0.2f dB, float model %0.2f dB with tracking, %0.2f dB without, %0d bins",
-             link, ratio_db(error_power, signal_power), on_db, off_db, points);
+    $display(
+        "[test] link %0d: design %0.2f dB, float model %0.2f dB with tracking, %0.2f dB without, %0d bins",
+        link, ratio_db(error_power, signal_power), on_db, off_db, points);
     sum.float_error += signal_power * (10.0 ** (on_db / 10.0));
     sum.float_off_error += signal_power * (10.0 ** (off_db / 10.0));
     sum.float_signal += signal_power;
@@ -292,7 +315,8 @@ class blx_tracking_test extends blx_erasure_test;
 
   // One run of every link, tracking off or on. Links of class 1 run with smoothing when
   // with_smoothing is set.
-  task evm_run(bit track, bit with_smoothing, bit mod16, bit with_float, output blx_evm_sum sums[2]);
+  task evm_run(bit track, bit with_smoothing, bit mod16, bit with_float,
+               output blx_evm_sum sums[2]);
     cfg.track_links = track ? '1 : '0;
     foreach (sums[c]) sums[c] = new();
     foreach (cfg.run_links[i]) begin
@@ -312,7 +336,7 @@ class blx_tracking_test extends blx_erasure_test;
       int jobs;
       int blended;
       int group;
-      link = cfg.run_links[i];
+      link  = cfg.run_links[i];
       group = (with_smoothing && (i % 2 == 1)) ? 1 : 0;
       measure(link, sums[group]);
       if (with_float) float_tracking(link, sums[group]);
@@ -321,8 +345,13 @@ class blx_tracking_test extends blx_erasure_test;
         fail($sformatf("link %0d: the model blended %0d jobs with tracking off", link, blended));
       foreach (trace[link][s])
       if (trace[link][s].enable != track)
-        rule_fail($sformatf("link %0d %s: the model's tracking is %0b in a run with tracking %0b",
-                       link, trace[link][s].describe(), trace[link][s].enable, track));
+        rule_fail($sformatf(
+                  "link %0d %s: the model's tracking is %0b in a run with tracking %0b",
+                  link,
+                  trace[link][s].describe(),
+                  trace[link][s].enable,
+                  track
+                  ));
       if (track) blended_total += blended;
       jobs_total += jobs;
     end
@@ -366,33 +395,56 @@ class blx_tracking_test extends blx_erasure_test;
 
     for (int c = 0; c < (with_smoothing ? 2 : 1); c++) begin
       if (mode == "float") begin
-        $display("[test] EVM at %0.0f dB, %s, second path %0.2f at %0d to %0d, %s, tracking on: design %0.2f dB, float model %0.2f dB (%0.2f dB without tracking), %0d bins",
-                 cfg.snr_db, modulation_name(mod16), second_gain, cfg.delay_min, cfg.delay_max,
-                 names[c], on[c].db(), on[c].float_db(), on[c].float_off_db(), on[c].points);
+        $display(
+            "[test] EVM at %0.0f dB, %s, second path %0.2f at %0d to %0d, %s, tracking on: design %0.2f dB, float model %0.2f dB (%0.2f dB without tracking), %0d bins",
+            cfg.snr_db, modulation_name(mod16), second_gain, cfg.delay_min, cfg.delay_max,
+            names[c], on[c].db(), on[c].float_db(), on[c].float_off_db(), on[c].points);
         if (on[c].float_points != on[c].points)
-          fail($sformatf("the float model measured %0d of the design's %0d bins",
-                         on[c].float_points, on[c].points));
+          fail($sformatf(
+               "the float model measured %0d of the design's %0d bins",
+               on[c].float_points,
+               on[c].points
+               ));
         if (on[c].db() - on[c].float_db() > FLOAT_MARGIN_DB)
-          fail($sformatf("design EVM %0.2f dB with tracking is more than %0.1f dB worse than the float model's %0.2f dB",
-                         on[c].db(), FLOAT_MARGIN_DB, on[c].float_db()));
+          fail($sformatf(
+               "design EVM %0.2f dB with tracking is more than %0.1f dB worse than the float model's %0.2f dB",
+               on[c].db(),
+               FLOAT_MARGIN_DB,
+               on[c].float_db()
+               ));
       end else begin
-        $display("[test] EVM at %0.0f dB, %s, second path %0.2f at %0d to %0d, %s: tracking off %0.2f dB, on %0.2f dB, gain %0.2f dB; symbols 2 to 13: %0.2f and %0.2f dB; %0d and %0d bins",
-                 cfg.snr_db, modulation_name(mod16), second_gain, cfg.delay_min, cfg.delay_max,
-                 names[c], off[c].db(), on[c].db(), off[c].db() - on[c].db(), off[c].later_db(),
-                 on[c].later_db(), off[c].points, on[c].points);
+        $display(
+            "[test] EVM at %0.0f dB, %s, second path %0.2f at %0d to %0d, %s: tracking off %0.2f dB, on %0.2f dB, gain %0.2f dB; symbols 2 to 13: %0.2f and %0.2f dB; %0d and %0d bins",
+            cfg.snr_db, modulation_name(mod16), second_gain, cfg.delay_min, cfg.delay_max,
+            names[c], off[c].db(), on[c].db(), off[c].db() - on[c].db(), off[c].later_db(),
+            on[c].later_db(), off[c].points, on[c].points);
         if (off[c].points != on[c].points)
-          fail($sformatf("%s: %0d bins measured with tracking off, %0d with it on", names[c],
-                         off[c].points, on[c].points));
+          fail($sformatf(
+               "%s: %0d bins measured with tracking off, %0d with it on",
+               names[c],
+               off[c].points,
+               on[c].points
+               ));
         if (mode == "gain" && c == 0 && off[c].db() - on[c].db() < GAIN_MIN_DB)
-          fail($sformatf("tracking gains %0.2f dB of EVM with smoothing off, less than %0.1f dB",
-                         off[c].db() - on[c].db(), GAIN_MIN_DB));
+          fail($sformatf(
+               "tracking gains %0.2f dB of EVM with smoothing off, less than %0.1f dB",
+               off[c].db() - on[c].db(),
+               GAIN_MIN_DB
+               ));
         if (mode == "loss" && on[c].db() - off[c].db() > LOSS_MAX_DB)
-          fail($sformatf("tracking costs %0.2f dB of EVM, more than %0.1f dB",
-                         on[c].db() - off[c].db(), LOSS_MAX_DB));
+          fail($sformatf(
+               "tracking costs %0.2f dB of EVM, more than %0.1f dB",
+               on[c].db() - off[c].db(),
+               LOSS_MAX_DB
+               ));
       end
       if (on[c].points < EVM_POINTS_MIN)
-        fail($sformatf("%s: only %0d equalized bins measured, the figure needs %0d", names[c],
-                       on[c].points, EVM_POINTS_MIN));
+        fail($sformatf(
+             "%s: only %0d equalized bins measured, the figure needs %0d",
+             names[c],
+             on[c].points,
+             EVM_POINTS_MIN
+             ));
     end
     $display("[test] the model blended %0d of %0d jobs with tracking on", blended_total,
              jobs_total);
@@ -414,11 +466,11 @@ class blx_tracking_test extends blx_erasure_test;
   endfunction
 
   // Every link with tracking on at the fastest rate, hop-aligned, 16-QAM. The first two links are
-  // fed at three cycles a sample for part of hops 1 and 2 and drop symbols. The others in turn carry a
-  // burst on symbol 6 of hops 1 and 2 with erasure on, move their signal one sample earlier in
-  // hop 1 so that fine timing moves the window, send hop 1 through a digital gain of 2/256 so that
-  // no common phase step of the hop is valid, or stay plain. Every job's flags in the model are
-  // held to the state rule of the specification, and the design's bins to the model's.
+  // fed at three cycles a sample for part of hops 1 and 2 and drop symbols. The others in turn
+  // stay plain, carry a burst on symbol 6 of hops 1 and 2 with erasure on, move their signal one
+  // sample earlier in hop 1 so that fine timing moves the window, or send hop 1 through a digital
+  // gain of 2/256 so that no common phase step of the hop is valid. Every job's flags in the model
+  // are held to the state rule of the specification, and the design's bins to the model's.
   task test_track_breaks();
     int role_count[4];
     int counts[string];
@@ -461,6 +513,9 @@ class blx_tracking_test extends blx_erasure_test;
     end
     for (int i = 0; i < OVERFED_LINKS; i++)
       env.links[cfg.run_links[i]].drops_allowed = NUM_DATA_SYMBOLS * cfg.hops;
+    $display("[test] links: %0d overfed, %0d plain, %0d with bursts, %0d moved, %0d faint",
+             OVERFED_LINKS, role_count[ROLE_PLAIN], role_count[ROLE_BURST], role_count[ROLE_MOVE],
+             role_count[ROLE_FAINT]);
     start_aligned(cfg.hops);
 
     foreach (cfg.run_links[i]) begin
@@ -497,8 +552,9 @@ class blx_tracking_test extends blx_erasure_test;
       overfeed(3);
       env.wait_position(cfg.run_links[0], h, OVERFEED_LAST);
       overfeed(MIN_CYCLES_PER_SAMPLE);
-      $display("[test] links %0d and %0d fed at 3 cycles a sample from position %0d to %0d of hop %0d",
-               cfg.run_links[0], cfg.run_links[1], OVERFEED_FIRST, OVERFEED_LAST, h);
+      $display(
+          "[test] links %0d and %0d fed at 3 cycles a sample from position %0d to %0d of hop %0d",
+          cfg.run_links[0], cfg.run_links[1], OVERFEED_FIRST, OVERFEED_LAST, h);
     end
     env.drain(6000);
 
@@ -508,8 +564,8 @@ class blx_tracking_test extends blx_erasure_test;
 
   function void overfeed(int period);
     for (int i = 0; i < OVERFED_LINKS; i++)
-      for (int antenna = 0; antenna < cfg.num_antennas; antenna++)
-      env.samples.set_period(tx(cfg.run_links[i]).stream(antenna), period);
+    for (int antenna = 0; antenna < cfg.num_antennas; antenna++)
+    env.samples.set_period(tx(cfg.run_links[i]).stream(antenna), period);
   endfunction
 
   // The state rule of the specification on every job of a link, and a tally of each break
@@ -535,7 +591,8 @@ class blx_tracking_test extends blx_erasure_test;
       bit kept;
       string event_name;
       step = trace[link][s];
-      if (!step.enable) rule_fail($sformatf("link %0d %s: tracking off in the model", link, step.describe()));
+      if (!step.enable)
+        rule_fail($sformatf("link %0d %s: tracking off in the model", link, step.describe()));
       if (!step.antennas_agree)
         rule_fail($sformatf("link %0d %s: the antennas' flags differ", link, step.describe()));
 
@@ -552,19 +609,40 @@ class blx_tracking_test extends blx_erasure_test;
 
       kept = !restart && previous.seeded;
       if (step.follows != !restart)
-        rule_fail($sformatf("link %0d %s: follows %0b after %s", link, step.describe(), step.follows,
-                       (event_name == "") ? "its predecessor" : event_name));
+        rule_fail($sformatf(
+                  "link %0d %s: follows %0b after %s",
+                  link,
+                  step.describe(),
+                  step.follows,
+                  (event_name == "") ? "its predecessor" : event_name
+                  ));
       if (step.state_valid != kept)
-        rule_fail($sformatf("link %0d %s: state %s where the rule keeps %0b", link, step.describe(),
-                       step.state_valid ? "kept" : "cleared", kept));
+        rule_fail($sformatf(
+                  "link %0d %s: state %s where the rule keeps %0b",
+                  link,
+                  step.describe(),
+                  step.state_valid ? "kept" : "cleared",
+                  kept
+                  ));
       if (step.blended != (kept && previous.step_valid))
-        rule_fail($sformatf("link %0d %s: blended %0b where the rule gives %0b", link, step.describe(),
-                       step.blended, kept && previous.step_valid));
+        rule_fail($sformatf(
+                  "link %0d %s: blended %0b where the rule gives %0b",
+                  link,
+                  step.describe(),
+                  step.blended,
+                  kept && previous.step_valid
+                  ));
       if (step.seeded != !step.burst)
-        rule_fail($sformatf("link %0d %s: seeded %0b after a job with burst %0b", link, step.describe(),
-                       step.seeded, step.burst));
+        rule_fail($sformatf(
+                  "link %0d %s: seeded %0b after a job with burst %0b",
+                  link,
+                  step.describe(),
+                  step.seeded,
+                  step.burst
+                  ));
       if (restart && step.step_valid)
-        rule_fail($sformatf("link %0d %s: a restarted job left a valid step", link, step.describe()));
+        rule_fail($sformatf("link %0d %s: a restarted job left a valid step", link, step.describe()
+                  ));
 
       // The two jobs after a restart: the next one keeps without blending, the one after blends
       if (restart && event_name != "first traced") begin
@@ -598,11 +676,19 @@ class blx_tracking_test extends blx_erasure_test;
                longest_faint);
     end
     if (after_drop > 0 || dropped > 0)
-      $display("[test] link %0d: %0d symbols dropped, %0d jobs restarted after a drop", link,
-               dropped, after_drop);
+      $display(
+          "[test] link %0d: %0d symbols dropped, %0d jobs restarted after a drop",
+          link,
+          dropped,
+          after_drop
+      );
     if ((dropped > 0) != (after_drop > 0))
-      rule_fail($sformatf("link %0d: %0d dropped packets but %0d restarts after a drop in the model",
-                     link, dropped, after_drop));
+      rule_fail($sformatf(
+                "link %0d: %0d dropped packets but %0d restarts after a drop in the model",
+                link,
+                dropped,
+                after_drop
+                ));
   endfunction
 
   // Every planned break must have happened, and the state must have done what the rule says
@@ -618,22 +704,25 @@ class blx_tracking_test extends blx_erasure_test;
       followed = counts.exists({prefix, ": followed by two jobs"}) ?
           counts[{prefix, ": followed by two jobs"}] : 0;
       if (followed == 0) fail($sformatf("no %s was followed by two jobs of its hop", prefix));
-      if (!counts.exists({prefix, ": next keeps without blending"}) ||
-          counts[{prefix, ": next keeps without blending"}] != followed)
-        fail($sformatf("after a %s the next job did not keep the state without blending every time",
-                       prefix));
+      if (!counts.exists(
+              {prefix, ": next keeps without blending"}
+          ) || counts[{prefix, ": next keeps without blending"}] != followed)
+        fail($sformatf(
+             "after a %s the next job did not keep the state without blending every time", prefix));
       if (!counts.exists({prefix, ": the one after blends"}))
         fail($sformatf("after a %s no third job blended", prefix));
     end
     if (!counts.exists("burst symbol: restarts") || counts["burst symbol: restarts"] < BREAKS_MIN)
       fail("too few bursts were followed by a job");
     if (!counts.exists("window move: moves")) fail("no window moved within a hop");
-    else if (!counts.exists("window move: blended") ||
-             counts["window move: state kept"] != counts["window move: moves"])
+    else if (!counts.exists(
+            "window move: blended"
+        ) || counts["window move: state kept"] != counts["window move: moves"])
       fail("a window move did not keep the state, or none blended");
-    if (!counts.exists("unusable step: runs") ||
-        counts["unusable step: runs"] != counts["unusable step: links"])
-      fail($sformatf("not every faint hop gave a run of %0d jobs after unusable steps",
-                     FAINT_RUN_MIN));
+    if (!counts.exists(
+            "unusable step: runs"
+        ) || counts["unusable step: runs"] != counts["unusable step: links"])
+      fail($sformatf(
+           "not every faint hop gave a run of %0d jobs after unusable steps", FAINT_RUN_MIN));
   endfunction
 endclass
