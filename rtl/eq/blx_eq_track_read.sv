@@ -296,19 +296,37 @@ module blx_eq_track_read
     return (value < INDEX_W'(NUM_DATA_BINS)) ? value : '0;
   endfunction
 
-  // Bin turn 1: the predicted turn times the bin's window move constant, and the RAM address
+  // Bin turn 1: the predicted turn times the bin's window move constant, in two parts of the turn,
+  // its signed high bits and its low MOVE_LOW_W bits, and the RAM address
+  localparam int MOVE_LOW_W = 8;
+  localparam int MOVE_HIGH_W = EQ_STEP_W - MOVE_LOW_W;
+  localparam int MOVE_PART_W = EQ_COEF_W + MOVE_LOW_W + 1;
   localparam int MOVE_PRODUCT_W = EQ_STEP_W + EQ_COEF_W;
   localparam int MOVE_SUM_W = MOVE_PRODUCT_W + 1;
 
-  function automatic logic signed [MOVE_PRODUCT_W-1:0] times_constant(
-      input logic signed [EQ_STEP_W-1:0] value, input logic signed [EQ_COEF_W-1:0] constant);
-    return value * constant;
+  typedef struct packed {
+    logic signed [MOVE_PART_W-1:0] high;
+    logic signed [MOVE_PART_W-1:0] low;
+  } move_split_t;
+
+  function automatic move_split_t times_constant(input logic signed [EQ_STEP_W-1:0] value,
+                                                 input logic signed [EQ_COEF_W-1:0] constant);
+    logic signed [MOVE_HIGH_W-1:0] high;
+    high = MOVE_HIGH_W'(value >>> MOVE_LOW_W);
+    return '{
+        high: MOVE_PART_W'(constant * high),
+        low: MOVE_PART_W'(constant * $signed({1'b0, value[MOVE_LOW_W-1:0]}))
+    };
   endfunction
 
-  logic signed [MOVE_PRODUCT_W-1:0] move_re_cos_s7;
-  logic signed [MOVE_PRODUCT_W-1:0] move_im_sin_s7;
-  logic signed [MOVE_PRODUCT_W-1:0] move_im_cos_s7;
-  logic signed [MOVE_PRODUCT_W-1:0] move_re_sin_s7;
+  function automatic logic signed [MOVE_SUM_W-1:0] move_joined(input move_split_t product);
+    return (MOVE_SUM_W'(product.high) <<< MOVE_LOW_W) + MOVE_SUM_W'(product.low);
+  endfunction
+
+  move_split_t                      move_re_cos_s7;
+  move_split_t                      move_im_sin_s7;
+  move_split_t                      move_im_cos_s7;
+  move_split_t                      move_re_sin_s7;
   logic signed [     EQ_STEP_W-1:0] turn_re_s7;
   logic signed [     EQ_STEP_W-1:0] turn_im_s7;
   logic                             moved_s7;
@@ -345,8 +363,8 @@ module blx_eq_track_read
   logic signed [    TURN_W-1:0] bin_turn_re_s8;
   logic signed [    TURN_W-1:0] bin_turn_im_s8;
 
-  assign move_sum_re = MOVE_SUM_W'(move_re_cos_s7) - MOVE_SUM_W'(move_im_sin_s7) + MOVE_HALF;
-  assign move_sum_im = MOVE_SUM_W'(move_im_cos_s7) + MOVE_SUM_W'(move_re_sin_s7) + MOVE_HALF;
+  assign move_sum_re = move_joined(move_re_cos_s7) - move_joined(move_im_sin_s7) + MOVE_HALF;
+  assign move_sum_im = move_joined(move_im_cos_s7) + move_joined(move_re_sin_s7) + MOVE_HALF;
 
   always_ff @(posedge clk) begin
     if (lag[6]) begin

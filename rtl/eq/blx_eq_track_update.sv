@@ -105,10 +105,29 @@ module blx_eq_track_update
     end
   end
 
-  // Implied channel 2: mantissa times 1/X, per antenna
-  function automatic logic signed [IMPLIED_W-1:0] times_inverse(
-      input logic signed [BIN_W-1:0] value, input logic signed [INVERSE_W-1:0] factor);
-    return value * factor;
+  // Implied channel 2: mantissa times 1/X, per antenna, in two parts of the mantissa, its signed
+  // high bits and its low MANT_LOW_W bits
+  localparam int MANT_LOW_W = 8;
+  localparam int MANT_HIGH_W = BIN_W - MANT_LOW_W;
+  localparam int MANT_PART_W = INVERSE_W + MANT_LOW_W + 1;
+
+  typedef struct packed {
+    logic signed [MANT_PART_W-1:0] high;
+    logic signed [MANT_PART_W-1:0] low;
+  } mant_split_t;
+
+  function automatic mant_split_t times_inverse(input logic signed [BIN_W-1:0] value,
+                                                input logic signed [INVERSE_W-1:0] factor);
+    logic signed [MANT_HIGH_W-1:0] high;
+    high = MANT_HIGH_W'(value >>> MANT_LOW_W);
+    return '{
+        high: MANT_PART_W'(factor * high),
+        low: MANT_PART_W'(factor * $signed({1'b0, value[MANT_LOW_W-1:0]}))
+    };
+  endfunction
+
+  function automatic logic signed [IMPLIED_SUM_W-1:0] mant_joined(input mant_split_t product);
+    return (IMPLIED_SUM_W'(product.high) <<< MANT_LOW_W) + IMPLIED_SUM_W'(product.low);
   endfunction
 
   logic                                           valid_u2;
@@ -118,10 +137,10 @@ module blx_eq_track_update
   logic                                           erased_u2;
   blx_eq_track_job_t                              job_u2;
   blx_eq_track_bin_t [NUM_ANTENNAS-1:0]           bin_u2;
-  logic signed       [   IMPLIED_W-1:0]           rr_u2       [NUM_ANTENNAS];
-  logic signed       [   IMPLIED_W-1:0]           ii_u2       [NUM_ANTENNAS];
-  logic signed       [   IMPLIED_W-1:0]           ri_u2       [NUM_ANTENNAS];
-  logic signed       [   IMPLIED_W-1:0]           ir_u2       [NUM_ANTENNAS];
+  mant_split_t                                    rr_u2       [NUM_ANTENNAS];
+  mant_split_t                                    ii_u2       [NUM_ANTENNAS];
+  mant_split_t                                    ri_u2       [NUM_ANTENNAS];
+  mant_split_t                                    ir_u2       [NUM_ANTENNAS];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) valid_u2 <= 1'b0;
@@ -170,8 +189,8 @@ module blx_eq_track_update
       job_u3    <= job_u2;
       bin_u3    <= bin_u2;
       for (int a = 0; a < NUM_ANTENNAS; a++) begin
-        implied_re_u3[a] <= IMPLIED_SUM_W'(rr_u2[a]) - IMPLIED_SUM_W'(ii_u2[a]);
-        implied_im_u3[a] <= IMPLIED_SUM_W'(ri_u2[a]) + IMPLIED_SUM_W'(ir_u2[a]);
+        implied_re_u3[a] <= mant_joined(rr_u2[a]) - mant_joined(ii_u2[a]);
+        implied_im_u3[a] <= mant_joined(ri_u2[a]) + mant_joined(ir_u2[a]);
       end
     end
   end
