@@ -214,22 +214,37 @@ module blx_eq_track_read
   end
 
   // Predicted turn 6: the unit phasor, or no turn when the job does not follow a measured step. It is
-  // held until the symbol's last bin has formed its turn.
-  logic signed [EQ_STEP_W-1:0] turn_re_c6;
-  logic signed [EQ_STEP_W-1:0] turn_im_c6;
-  logic                        moved_c6;
-  logic                        down_c6;
-  logic                        read_c6;
-  logic [EQ_TRACK_ADDR_W-1:0]  base_c6;
+  // held until the symbol's last bin has formed its turn. Each product of the window move reads its
+  // own copy, and the sine products take the turn with the sign of the move's direction, because an
+  // earlier window turns bin k by the conjugate of the constant.
+  localparam int PARTS = 2;
+
+  logic signed [EQ_STEP_W-1:0]                           turn_re_c6;
+  logic signed [EQ_STEP_W-1:0]                           turn_im_c6;
+  logic signed [EQ_STEP_W-1:0]                           turn_table_re;
+  logic signed [EQ_STEP_W-1:0]                           turn_table_im;
+  (* keep *)logic        [    PARTS-1:0][EQ_STEP_W-1:0]  turn_re_cos_c6;
+  (* keep *)logic        [    PARTS-1:0][EQ_STEP_W-1:0]  turn_im_cos_c6;
+  (* keep *)logic        [    PARTS-1:0][EQ_STEP_W-1:0]  sine_im_c6;
+  (* keep *)logic        [    PARTS-1:0][EQ_STEP_W-1:0]  sine_re_c6;
+  logic                                                  moved_c6;
+  logic                                                  read_c6;
+  logic        [EQ_TRACK_ADDR_W-1:0]                     base_c6;
+
+  assign turn_table_re = usable_c1 ? EQ_TRACK_TURN_COS[turn_index_c5] : UNIT;
+  assign turn_table_im = usable_c1 ? EQ_TRACK_TURN_SIN[turn_index_c5] : '0;
 
   always_ff @(posedge clk) begin
     if (beat[5] && lead_c0) begin
-      turn_re_c6 <= usable_c1 ? EQ_TRACK_TURN_COS[turn_index_c5] : UNIT;
-      turn_im_c6 <= usable_c1 ? EQ_TRACK_TURN_SIN[turn_index_c5] : '0;
+      turn_re_c6     <= turn_table_re;
+      turn_im_c6     <= turn_table_im;
+      turn_re_cos_c6 <= {PARTS{turn_table_re}};
+      turn_im_cos_c6 <= {PARTS{turn_table_im}};
+      sine_im_c6     <= {PARTS{earlier_c0 ? -turn_table_im : turn_table_im}};
+      sine_re_c6     <= {PARTS{earlier_c0 ? -turn_table_re : turn_table_re}};
     end
     if (beat[5]) begin
       moved_c6 <= later_c0 || earlier_c0;
-      down_c6  <= earlier_c0;
       read_c6  <= state_valid_c1;
       base_c6  <= (EQ_TRACK_ADDR_W'(stream_c0) << 4) + (EQ_TRACK_ADDR_W'(stream_c0) << 2);
     end
@@ -296,8 +311,23 @@ module blx_eq_track_read
     return (value < INDEX_W'(NUM_DATA_BINS)) ? value : '0;
   endfunction
 
-  // Bin turn 1: the predicted turn times the bin's window move constant, in two parts of the turn,
-  // its signed high bits and its low MOVE_LOW_W bits, and the RAM address
+  // Bin turn 1: the bin's window move constants, one copy for each product
+  (* keep *)logic [PARTS-1:0][EQ_COEF_W-1:0] cos_re_s6;
+  (* keep *)logic [PARTS-1:0][EQ_COEF_W-1:0] cos_im_s6;
+  (* keep *)logic [PARTS-1:0][EQ_COEF_W-1:0] sin_re_s6;
+  (* keep *)logic [PARTS-1:0][EQ_COEF_W-1:0] sin_im_s6;
+
+  always_ff @(posedge clk) begin
+    if (lag[4]) begin
+      cos_re_s6 <= {PARTS{EQ_DATA_ROT_COS[in_table(index_lag[4])]}};
+      cos_im_s6 <= {PARTS{EQ_DATA_ROT_COS[in_table(index_lag[4])]}};
+      sin_re_s6 <= {PARTS{EQ_DATA_ROT_SIN[in_table(index_lag[4])]}};
+      sin_im_s6 <= {PARTS{EQ_DATA_ROT_SIN[in_table(index_lag[4])]}};
+    end
+  end
+
+  // Bin turn 2: the predicted turn times the constants, in two parts of the turn, its signed high
+  // bits and its low MOVE_LOW_W bits, and the RAM address
   localparam int MOVE_LOW_W = 8;
   localparam int MOVE_HIGH_W = EQ_STEP_W - MOVE_LOW_W;
   localparam int MOVE_PART_W = EQ_COEF_W + MOVE_LOW_W + 1;
@@ -309,13 +339,15 @@ module blx_eq_track_read
     logic signed [MOVE_PART_W-1:0] low;
   } move_split_t;
 
-  function automatic move_split_t times_constant(input logic signed [EQ_STEP_W-1:0] value,
-                                                 input logic signed [EQ_COEF_W-1:0] constant);
+  function automatic move_split_t times_constant(
+      input logic signed [EQ_STEP_W-1:0] high_value, input logic [MOVE_LOW_W-1:0] low_value,
+      input logic signed [EQ_COEF_W-1:0] high_constant,
+      input logic signed [EQ_COEF_W-1:0] low_constant);
     logic signed [MOVE_HIGH_W-1:0] high;
-    high = MOVE_HIGH_W'(value >>> MOVE_LOW_W);
+    high = MOVE_HIGH_W'(high_value >>> MOVE_LOW_W);
     return '{
-        high: MOVE_PART_W'(constant * high),
-        low: MOVE_PART_W'(constant * $signed({1'b0, value[MOVE_LOW_W-1:0]}))
+        high: MOVE_PART_W'(high_constant * high),
+        low: MOVE_PART_W'(low_constant * $signed({1'b0, low_value}))
     };
   endfunction
 
@@ -331,15 +363,16 @@ module blx_eq_track_read
   logic signed [     EQ_STEP_W-1:0] turn_im_s7;
   logic                             moved_s7;
 
-  // An earlier window turns bin k by the conjugate of the constant, so the sine products change sign
   always_ff @(posedge clk) begin
     if (lag[5]) begin
-      move_re_cos_s7 <= times_constant(turn_re_c6, EQ_DATA_ROT_COS[in_table(index_lag[5])]);
-      move_im_cos_s7 <= times_constant(turn_im_c6, EQ_DATA_ROT_COS[in_table(index_lag[5])]);
-      move_im_sin_s7 <= times_constant(turn_im_c6, down_c6 ?
-          -EQ_DATA_ROT_SIN[in_table(index_lag[5])] : EQ_DATA_ROT_SIN[in_table(index_lag[5])]);
-      move_re_sin_s7 <= times_constant(turn_re_c6, down_c6 ?
-          -EQ_DATA_ROT_SIN[in_table(index_lag[5])] : EQ_DATA_ROT_SIN[in_table(index_lag[5])]);
+      move_re_cos_s7 <= times_constant(turn_re_cos_c6[1], turn_re_cos_c6[0][MOVE_LOW_W-1:0],
+                                       cos_re_s6[1], cos_re_s6[0]);
+      move_im_cos_s7 <= times_constant(turn_im_cos_c6[1], turn_im_cos_c6[0][MOVE_LOW_W-1:0],
+                                       cos_im_s6[1], cos_im_s6[0]);
+      move_im_sin_s7 <= times_constant(sine_im_c6[1], sine_im_c6[0][MOVE_LOW_W-1:0],
+                                       sin_re_s6[1], sin_re_s6[0]);
+      move_re_sin_s7 <= times_constant(sine_re_c6[1], sine_re_c6[0][MOVE_LOW_W-1:0],
+                                       sin_im_s6[1], sin_im_s6[0]);
       turn_re_s7 <= turn_re_c6;
       turn_im_s7 <= turn_im_c6;
       moved_s7 <= moved_c6;
@@ -355,7 +388,7 @@ module blx_eq_track_read
     if (lag[5]) ram_read_addr <= base_c6 + EQ_TRACK_ADDR_W'(index_lag[5]);
   end
 
-  // Bin turn 2: V, rounded half up, or the predicted turn alone without a move
+  // Bin turn 3: V, rounded half up, or the predicted turn alone without a move
   localparam logic signed [MOVE_SUM_W-1:0] MOVE_HALF = MOVE_SUM_W'(1 <<< (EQ_COEF_FRAC - 1));
 
   logic signed [MOVE_SUM_W-1:0] move_sum_re;
@@ -407,16 +440,21 @@ module blx_eq_track_read
     return EQ_TRACK_W'((wide + (ALIGN_W'(1) <<< (to - from - 1'b1))) >>> (to - from));
   endfunction
 
-  blx_eq_track_t               aligned_s10;
-  logic signed   [TURN_W-1:0] bin_turn_re_s10;
-  logic signed   [TURN_W-1:0] bin_turn_im_s10;
+  // Each product of the state turn reads its own copy of both operands
+  localparam int PRODUCTS = 4;
+
+  (* keep *)logic [PRODUCTS-1:0][EQ_TRACK_W-1:0] aligned_s10;
+  (* keep *)logic [PRODUCTS-1:0][    TURN_W-1:0] bin_turn_s10;
+  logic signed [EQ_TRACK_W-1:0] aligned_re;
+  logic signed [EQ_TRACK_W-1:0] aligned_im;
+
+  assign aligned_re = realign(stored_s9.re, state_exp_c9, est_track_exp);
+  assign aligned_im = realign(stored_s9.im, state_exp_c9, est_track_exp);
 
   always_ff @(posedge clk) begin
     if (lag[8]) begin
-      aligned_s10.re  <= realign(stored_s9.re, state_exp_c9, est_track_exp);
-      aligned_s10.im  <= realign(stored_s9.im, state_exp_c9, est_track_exp);
-      bin_turn_re_s10 <= bin_turn_re_s9;
-      bin_turn_im_s10 <= bin_turn_im_s9;
+      aligned_s10  <= {aligned_im, aligned_re, aligned_im, aligned_re};
+      bin_turn_s10 <= {bin_turn_re_s9, bin_turn_im_s9, bin_turn_im_s9, bin_turn_re_s9};
     end
   end
 
@@ -458,10 +496,10 @@ module blx_eq_track_read
 
   always_ff @(posedge clk) begin
     if (lag[9]) begin
-      rr_s11 <= times(aligned_s10.re, bin_turn_re_s10);
-      ii_s11 <= times(aligned_s10.im, bin_turn_im_s10);
-      ri_s11 <= times(aligned_s10.re, bin_turn_im_s10);
-      ir_s11 <= times(aligned_s10.im, bin_turn_re_s10);
+      rr_s11 <= times(aligned_s10[0], bin_turn_s10[0]);
+      ii_s11 <= times(aligned_s10[1], bin_turn_s10[1]);
+      ri_s11 <= times(aligned_s10[2], bin_turn_s10[2]);
+      ir_s11 <= times(aligned_s10[3], bin_turn_s10[3]);
     end
   end
 

@@ -84,9 +84,17 @@ module blx_eq_track_update
   logic                                        last_u1;
   logic                                        burst_u1;
   logic                                        erased_u1;
-  inverse_t                                    inverse_u1;
   blx_eq_track_job_t                           job_u1;
   blx_eq_track_bin_t [NUM_ANTENNAS-1:0]        bin_u1;
+  inverse_t                                    inverse;
+
+  // Each product reads its own copy of both operands: rr, ii, ri and ir
+  localparam int PRODUCTS = 4;
+
+  (* keep *)logic [NUM_ANTENNAS-1:0][PRODUCTS-1:0][    BIN_W-1:0] mant_u1;
+  (* keep *)logic [NUM_ANTENNAS-1:0][PRODUCTS-1:0][INVERSE_W-1:0] factor_u1;
+
+  assign inverse = inverse_of(record_track_job.mod16, dec_track_point);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) valid_u1 <= 1'b0;
@@ -99,9 +107,13 @@ module blx_eq_track_update
       last_u1    <= dec_track_last;
       burst_u1   <= dec_track_burst;
       erased_u1  <= dec_track_burst || dec_track_over;
-      inverse_u1 <= inverse_of(record_track_job.mod16, dec_track_point);
       job_u1     <= record_track_job;
       bin_u1     <= record_track_bin;
+      for (int a = 0; a < NUM_ANTENNAS; a++) begin
+        mant_u1[a] <= {record_track_bin[a].mant_im, record_track_bin[a].mant_re,
+                       record_track_bin[a].mant_im, record_track_bin[a].mant_re};
+        factor_u1[a] <= {inverse.re, inverse.im, inverse.im, inverse.re};
+      end
     end
   end
 
@@ -156,10 +168,10 @@ module blx_eq_track_update
       job_u2    <= job_u1;
       bin_u2    <= bin_u1;
       for (int a = 0; a < NUM_ANTENNAS; a++) begin
-        rr_u2[a] <= times_inverse(bin_u1[a].mant_re, inverse_u1.re);
-        ii_u2[a] <= times_inverse(bin_u1[a].mant_im, inverse_u1.im);
-        ri_u2[a] <= times_inverse(bin_u1[a].mant_re, inverse_u1.im);
-        ir_u2[a] <= times_inverse(bin_u1[a].mant_im, inverse_u1.re);
+        rr_u2[a] <= times_inverse(mant_u1[a][0], factor_u1[a][0]);
+        ii_u2[a] <= times_inverse(mant_u1[a][1], factor_u1[a][1]);
+        ri_u2[a] <= times_inverse(mant_u1[a][2], factor_u1[a][2]);
+        ir_u2[a] <= times_inverse(mant_u1[a][3], factor_u1[a][3]);
       end
     end
   end
@@ -260,6 +272,19 @@ module blx_eq_track_update
   logic                                last_u5;
   waiting_job_t                        job_u5;
   waiting_t     [NUM_ANTENNAS-1:0]     bin_u5;
+  blx_eq_track_t [NUM_ANTENNAS-1:0]    implied;
+
+  // The correlation's products read their own copies of D and of the turned channel: rr, ii, ir
+  // and ri
+  (* keep *)logic [NUM_ANTENNAS-1:0][PRODUCTS-1:0][EQ_TRACK_W-1:0] corr_implied_u5;
+  (* keep *)logic [NUM_ANTENNAS-1:0][PRODUCTS-1:0][EQ_TRACK_W-1:0] corr_base_u5;
+
+  always_comb begin
+    for (int a = 0; a < NUM_ANTENNAS; a++) begin
+      implied[a].re = saturate_implied(rounded_re_u4[a], bin_u4[a].drop);
+      implied[a].im = saturate_implied(rounded_im_u4[a], bin_u4[a].drop);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) valid_u5 <= 1'b0;
@@ -272,10 +297,12 @@ module blx_eq_track_update
       last_u5  <= last_u4;
       job_u5   <= '{job: job_u4, burst: burst_u4, erased: erased_u4};
       for (int a = 0; a < NUM_ANTENNAS; a++) begin
-        bin_u5[a].implied.re <= saturate_implied(rounded_re_u4[a], bin_u4[a].drop);
-        bin_u5[a].implied.im <= saturate_implied(rounded_im_u4[a], bin_u4[a].drop);
-        bin_u5[a].base       <= bin_u4[a].base;
-        bin_u5[a].pilot_exp  <= bin_u4[a].pilot_exp;
+        bin_u5[a].implied   <= implied[a];
+        bin_u5[a].base      <= bin_u4[a].base;
+        bin_u5[a].pilot_exp <= bin_u4[a].pilot_exp;
+        corr_implied_u5[a]  <= {implied[a].re, implied[a].im, implied[a].im, implied[a].re};
+        corr_base_u5[a]     <= {bin_u4[a].base.im, bin_u4[a].base.re, bin_u4[a].base.im,
+                                bin_u4[a].base.re};
       end
     end
   end
@@ -320,17 +347,18 @@ module blx_eq_track_update
       last_u6    <= last_u5;
       counted_u6 <= job_u5.job.state_valid && !job_u5.erased;
       for (int a = 0; a < NUM_ANTENNAS; a++) begin
-        corr_rr_u6[a] <= times_split(bin_u5[a].implied.re, bin_u5[a].base.re);
-        corr_ii_u6[a] <= times_split(bin_u5[a].implied.im, bin_u5[a].base.im);
-        corr_ir_u6[a] <= times_split(bin_u5[a].implied.im, bin_u5[a].base.re);
-        corr_ri_u6[a] <= times_split(bin_u5[a].implied.re, bin_u5[a].base.im);
+        corr_rr_u6[a] <= times_split(corr_implied_u5[a][0], corr_base_u5[a][0]);
+        corr_ii_u6[a] <= times_split(corr_implied_u5[a][1], corr_base_u5[a][1]);
+        corr_ir_u6[a] <= times_split(corr_implied_u5[a][2], corr_base_u5[a][2]);
+        corr_ri_u6[a] <= times_split(corr_implied_u5[a][3], corr_base_u5[a][3]);
       end
     end
   end
 
   // Decision angle 2: the bin's term over its antennas, or zero when it does not count
   logic                      valid_u7;
-  logic                      first_u7;
+  // One copy of the restart for each component's accumulator
+  (* keep *)logic [1:0]      first_u7;
   logic                      last_u7;
   logic signed [ACC_W-1:0]   term_re_u7;
   logic signed [ACC_W-1:0]   term_im_u7;
@@ -354,7 +382,7 @@ module blx_eq_track_update
 
   always_ff @(posedge clk) begin
     if (valid_u6) begin
-      first_u7   <= first_u6;
+      first_u7   <= {2{first_u6}};
       last_u7    <= last_u6;
       term_re_u7 <= counted_u6 ? sum_re : '0;
       term_im_u7 <= counted_u6 ? sum_im : '0;
@@ -373,8 +401,8 @@ module blx_eq_track_update
 
   always_ff @(posedge clk) begin
     if (valid_u7) begin
-      rho_re <= (first_u7 ? '0 : rho_re) + term_re_u7;
-      rho_im <= (first_u7 ? '0 : rho_im) + term_im_u7;
+      rho_re <= (first_u7[0] ? '0 : rho_re) + term_re_u7;
+      rho_im <= (first_u7[1] ? '0 : rho_im) + term_im_u7;
     end
   end
 
@@ -473,10 +501,13 @@ module blx_eq_track_update
   localparam int SCALE_PART_W = BIN_W + RECIP_LOW_W + 1;
   localparam int SCALE_SUM_W = BIN_W + EQ_RECIP_W + 2;
 
-  logic                      scale_valid_r1;
-  logic [RECIP_HIGH_W-1:0]   recip_high_r1;
-  logic [ RECIP_LOW_W-1:0]   recip_low_r1;
-  logic [   EQ_LEAD_W-1:0]   lead_r1;
+  logic                                      scale_valid_r1;
+  // One copy of the reciprocal for each of the four products, and of the correlation for each part
+  (* keep *)logic [        1:0][RECIP_HIGH_W-1:0]  recip_high_r1;
+  (* keep *)logic [        1:0][ RECIP_LOW_W-1:0]  recip_low_r1;
+  (* keep *)logic [        1:0][       BIN_W-1:0]  corr_re_r1;
+  (* keep *)logic [        1:0][       BIN_W-1:0]  corr_im_r1;
+  logic [   EQ_LEAD_W-1:0]                       lead_r1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) scale_valid_r1 <= 1'b0;
@@ -485,8 +516,10 @@ module blx_eq_track_update
 
   always_ff @(posedge clk) begin
     if (recip_valid) begin
-      recip_high_r1 <= recip_value[EQ_RECIP_W-1:RECIP_LOW_W];
-      recip_low_r1  <= recip_value[RECIP_LOW_W-1:0];
+      recip_high_r1 <= {2{recip_value[EQ_RECIP_W-1:RECIP_LOW_W]}};
+      recip_low_r1  <= {2{recip_value[RECIP_LOW_W-1:0]}};
+      corr_re_r1    <= {2{corr_re_n2}};
+      corr_im_r1    <= {2{corr_im_n2}};
       lead_r1       <= recip_lead;
     end
   end
@@ -516,10 +549,10 @@ module blx_eq_track_update
 
   always_ff @(posedge clk) begin
     if (scale_valid_r1) begin
-      re_high_r2 <= times_high(corr_re_n2, recip_high_r1);
-      im_high_r2 <= times_high(corr_im_n2, recip_high_r1);
-      re_low_r2  <= times_low(corr_re_n2, recip_low_r1);
-      im_low_r2  <= times_low(corr_im_n2, recip_low_r1);
+      re_high_r2 <= times_high(corr_re_r1[1], recip_high_r1[0]);
+      im_high_r2 <= times_high(corr_im_r1[1], recip_high_r1[1]);
+      re_low_r2  <= times_low(corr_re_r1[0], recip_low_r1[0]);
+      im_low_r2  <= times_low(corr_im_r1[0], recip_low_r1[1]);
       lead_r2    <= lead_r1;
     end
   end
@@ -551,6 +584,8 @@ module blx_eq_track_update
   /* verilator lint_off UNUSEDSIGNAL */
   logic                        turn_ready;
   /* verilator lint_on UNUSEDSIGNAL */
+  // One copy of R for each product of the pass: rr, ii, ri and ir
+  (* keep *)logic [PRODUCTS-1:0][EQ_STEP_W-1:0] turn;
   logic signed [EQ_STEP_W-1:0] turn_re;
   logic signed [EQ_STEP_W-1:0] turn_im;
   logic        [  EQ_LEAD_W:0] turn_drop;
@@ -562,11 +597,11 @@ module blx_eq_track_update
     else turn_ready <= scale_valid_r3;
   end
 
+  assign turn_re = mag_large ? EQ_STEP_W'(re_sum_r3 >>> turn_drop) : UNIT;
+  assign turn_im = mag_large ? EQ_STEP_W'(im_sum_r3 >>> turn_drop) : '0;
+
   always_ff @(posedge clk) begin
-    if (scale_valid_r3) begin
-      turn_re <= mag_large ? EQ_STEP_W'(re_sum_r3 >>> turn_drop) : UNIT;
-      turn_im <= mag_large ? EQ_STEP_W'(im_sum_r3 >>> turn_drop) : '0;
-    end
+    if (scale_valid_r3) turn <= {turn_re, turn_im, turn_im, turn_re};
   end
 
   // Wait for R. Antenna B's bins wait a pass longer, so that the pass writes A's bins, then B's.
@@ -675,10 +710,10 @@ module blx_eq_track_update
       pass_antenna_w1 <= pass_b;
       pass_bin_w1     <= pass_bin;
       pass_job_w1     <= pass_b ? wait_job[WAIT_LAST] : wait_job[WAIT];
-      rr_w1           <= times_turn(pass_bin.base.re, turn_re);
-      ii_w1           <= times_turn(pass_bin.base.im, turn_im);
-      ri_w1           <= times_turn(pass_bin.base.re, turn_im);
-      ir_w1           <= times_turn(pass_bin.base.im, turn_re);
+      rr_w1           <= times_turn(pass_bin.base.re, turn[0]);
+      ii_w1           <= times_turn(pass_bin.base.im, turn[1]);
+      ri_w1           <= times_turn(pass_bin.base.re, turn[2]);
+      ir_w1           <= times_turn(pass_bin.base.im, turn[3]);
     end
   end
 
