@@ -66,7 +66,12 @@ module blx_eq_checker
     input logic                      track_pass_first,
     input logic                      track_turn_ready,
     input logic                      track_stream_write,
-    input logic         [STREAM_W-1:0] track_stream_write_index
+    input logic         [STREAM_W-1:0] track_stream_write_index,
+    input logic                      track_ram_read,
+    input logic         [STREAM_W-1:0] track_ram_read_stream,
+    input logic                      track_ram_write,
+    input logic                      track_ram_write_last,
+    input logic         [STREAM_W-1:0] track_ram_write_stream
 );
 
   localparam int MAX_DATA_GAP = 13;
@@ -395,6 +400,25 @@ module blx_eq_checker
   a_track_written_before_read :
   assert property (@(posedge clk) disable iff (!rst_n)
       fft_exp_valid |-> !track_pending[track_read_stream]);
+
+  // A stream's words are written from its exponent and seeded bit on, and all of them before the
+  // stream's next symbol reads the first
+  logic [NUM_STREAMS-1:0] track_words_pending;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      track_words_pending <= '0;
+    end else begin
+      if (track_stream_write) track_words_pending[track_stream_write_index] <= 1'b1;
+      if (track_ram_write && track_ram_write_last) begin
+        track_words_pending[track_ram_write_stream] <= 1'b0;
+      end
+    end
+  end
+
+  a_track_words_before_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      track_ram_read |-> !track_words_pending[track_ram_read_stream]);
 
   c_track_pass :
   cover property (@(posedge clk) disable iff (!rst_n) track_stream_write);

@@ -229,6 +229,11 @@ module blx_eq_track_read
   (* keep *)logic        [    PARTS-1:0][EQ_STEP_W-1:0]  sine_re_c6;
   logic                                                  moved_c6;
   logic                                                  read_c6;
+  // The stream of each read is only watched by the checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [STREAM_W-1:0]                            read_stream_c6;
+  logic        [STREAM_W-1:0]                            ram_read_stream;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic        [EQ_TRACK_ADDR_W-1:0]                     base_c6;
 
   assign turn_table_re = usable_c1 ? EQ_TRACK_TURN_COS[turn_index_c5] : UNIT;
@@ -246,6 +251,7 @@ module blx_eq_track_read
     if (beat[5]) begin
       moved_c6 <= later_c0 || earlier_c0;
       read_c6  <= state_valid_c1;
+      read_stream_c6 <= stream_c0;
       base_c6  <= (EQ_TRACK_ADDR_W'(stream_c0) << 4) + (EQ_TRACK_ADDR_W'(stream_c0) << 2);
     end
   end
@@ -385,7 +391,10 @@ module blx_eq_track_read
   end
 
   always_ff @(posedge clk) begin
-    if (lag[5]) ram_read_addr <= base_c6 + EQ_TRACK_ADDR_W'(index_lag[5]);
+    if (lag[5]) begin
+      ram_read_addr   <= base_c6 + EQ_TRACK_ADDR_W'(index_lag[5]);
+      ram_read_stream <= read_stream_c6;
+    end
   end
 
   // Bin turn 3: V, rounded half up, or the predicted turn alone without a move
@@ -440,11 +449,11 @@ module blx_eq_track_read
     return EQ_TRACK_W'((wide + (ALIGN_W'(1) <<< (to - from - 1'b1))) >>> (to - from));
   endfunction
 
-  // Each product of the state turn reads its own copy of both operands
+  // Each part of each product of the state turn reads its own copy of both operands
   localparam int PRODUCTS = 4;
 
-  (* keep *)logic [PRODUCTS-1:0][EQ_TRACK_W-1:0] aligned_s10;
-  (* keep *)logic [PRODUCTS-1:0][    TURN_W-1:0] bin_turn_s10;
+  (* keep *)logic [PRODUCTS-1:0][PARTS-1:0][EQ_TRACK_W-1:0] aligned_s10;
+  (* keep *)logic [PRODUCTS-1:0][PARTS-1:0][    TURN_W-1:0] bin_turn_s10;
   logic signed [EQ_TRACK_W-1:0] aligned_re;
   logic signed [EQ_TRACK_W-1:0] aligned_im;
 
@@ -453,8 +462,10 @@ module blx_eq_track_read
 
   always_ff @(posedge clk) begin
     if (lag[8]) begin
-      aligned_s10  <= {aligned_im, aligned_re, aligned_im, aligned_re};
-      bin_turn_s10 <= {bin_turn_re_s9, bin_turn_im_s9, bin_turn_im_s9, bin_turn_re_s9};
+      aligned_s10  <= {{PARTS{aligned_im}}, {PARTS{aligned_re}}, {PARTS{aligned_im}},
+                       {PARTS{aligned_re}}};
+      bin_turn_s10 <= {{PARTS{bin_turn_re_s9}}, {PARTS{bin_turn_im_s9}}, {PARTS{bin_turn_im_s9}},
+                       {PARTS{bin_turn_re_s9}}};
     end
   end
 
@@ -480,9 +491,9 @@ module blx_eq_track_read
     logic signed [PART_W-1:0] low;
   } split_t;
 
-  function automatic split_t times(input logic signed [EQ_TRACK_W-1:0] value,
-                                   input logic signed [TURN_W-1:0] factor);
-    return '{high: times_high(value, factor), low: times_low(value, factor[LOW_W-1:0])};
+  function automatic split_t times(input logic [PARTS-1:0][EQ_TRACK_W-1:0] value,
+                                   input logic [PARTS-1:0][TURN_W-1:0] factor);
+    return '{high: times_high(value[1], factor[1]), low: times_low(value[0], factor[0][LOW_W-1:0])};
   endfunction
 
   function automatic logic signed [SUM_W-1:0] joined(input split_t product);

@@ -45,7 +45,7 @@ module blx_eq_track_update
   // Cycles from a bin's D to its write pass: the rest of the job's decisions, the correlation,
   // normalization, CORDIC, reciprocal and scaling of R
   localparam int CORDIC_LATENCY = CORDIC_STAGES + 3;
-  localparam int WAIT = (NUM_DATA_BINS - 1) + 3 + 2 + CORDIC_LATENCY + EQ_RECIP_LATENCY + 4;
+  localparam int WAIT = (NUM_DATA_BINS - 1) + 5 + 2 + CORDIC_LATENCY + EQ_RECIP_LATENCY + 4;
   localparam int WAIT_B = WAIT + NUM_DATA_BINS;
   localparam int WAIT_LAST = (NUM_ANTENNAS == 2) ? WAIT_B : WAIT;
   localparam logic signed [EQ_STEP_W-1:0] UNIT = EQ_STEP_W'(1 <<< EQ_STEP_FRAC);
@@ -274,10 +274,12 @@ module blx_eq_track_update
   waiting_t     [NUM_ANTENNAS-1:0]     bin_u5;
   blx_eq_track_t [NUM_ANTENNAS-1:0]    implied;
 
-  // The correlation's products read their own copies of D and of the turned channel: rr, ii, ir
-  // and ri
-  (* keep *)logic [NUM_ANTENNAS-1:0][PRODUCTS-1:0][EQ_TRACK_W-1:0] corr_implied_u5;
-  (* keep *)logic [NUM_ANTENNAS-1:0][PRODUCTS-1:0][EQ_TRACK_W-1:0] corr_base_u5;
+  // Each part of the correlation's products reads its own copies of D and of the turned channel,
+  // for the products rr, ii, ir and ri
+  localparam int PARTS = 2;
+
+  (* keep *)logic [NUM_ANTENNAS-1:0][PRODUCTS-1:0][PARTS-1:0][EQ_TRACK_W-1:0] corr_implied_u5;
+  (* keep *)logic [NUM_ANTENNAS-1:0][PRODUCTS-1:0][PARTS-1:0][EQ_TRACK_W-1:0] corr_base_u5;
 
   always_comb begin
     for (int a = 0; a < NUM_ANTENNAS; a++) begin
@@ -300,9 +302,10 @@ module blx_eq_track_update
         bin_u5[a].implied   <= implied[a];
         bin_u5[a].base      <= bin_u4[a].base;
         bin_u5[a].pilot_exp <= bin_u4[a].pilot_exp;
-        corr_implied_u5[a]  <= {implied[a].re, implied[a].im, implied[a].im, implied[a].re};
-        corr_base_u5[a]     <= {bin_u4[a].base.im, bin_u4[a].base.re, bin_u4[a].base.im,
-                                bin_u4[a].base.re};
+        corr_implied_u5[a]  <= {{PARTS{implied[a].re}}, {PARTS{implied[a].im}},
+                                {PARTS{implied[a].im}}, {PARTS{implied[a].re}}};
+        corr_base_u5[a]     <= {{PARTS{bin_u4[a].base.im}}, {PARTS{bin_u4[a].base.re}},
+                                {PARTS{bin_u4[a].base.im}}, {PARTS{bin_u4[a].base.re}}};
       end
     end
   end
@@ -313,13 +316,17 @@ module blx_eq_track_update
     logic signed [CORR_PART_W-1:0] low;
   } split_t;
 
-  function automatic split_t times_split(input logic signed [EQ_TRACK_W-1:0] value,
-                                         input logic signed [EQ_TRACK_W-1:0] factor);
+  function automatic split_t times_split(input logic [PARTS-1:0][EQ_TRACK_W-1:0] value,
+                                         input logic [PARTS-1:0][EQ_TRACK_W-1:0] factor);
     logic signed [EQ_TRACK_W-CORR_LOW_W-1:0] high;
-    high = (EQ_TRACK_W - CORR_LOW_W)'(factor >>> CORR_LOW_W);
+    logic signed [EQ_TRACK_W-1:0] value_high;
+    logic signed [EQ_TRACK_W-1:0] value_low;
+    high = (EQ_TRACK_W - CORR_LOW_W)'($signed(factor[1]) >>> CORR_LOW_W);
+    value_high = value[1];
+    value_low = value[0];
     return '{
-        high: CORR_PART_W'(value * high),
-        low: CORR_PART_W'(value * $signed({1'b0, factor[CORR_LOW_W-1:0]}))
+        high: CORR_PART_W'(value_high * high),
+        low: CORR_PART_W'(value_low * $signed({1'b0, factor[0][CORR_LOW_W-1:0]}))
     };
   endfunction
 
@@ -355,54 +362,114 @@ module blx_eq_track_update
     end
   end
 
-  // Decision angle 2: the bin's term over its antennas, or zero when it does not count
-  logic                      valid_u7;
-  // One copy of the restart for each component's accumulator
-  (* keep *)logic [1:0]      first_u7;
-  logic                      last_u7;
-  logic signed [ACC_W-1:0]   term_re_u7;
-  logic signed [ACC_W-1:0]   term_im_u7;
+  // Decision angle 2: the bin's term of each antenna, or zero when it does not count
+  localparam int TERM_W = CORR_TERM_W + 1;
+
+  logic                           valid_u7;
+  logic                           first_u7;
+  logic                           last_u7;
+  logic signed [TERM_W-1:0]       term_re_u7[NUM_ANTENNAS];
+  logic signed [TERM_W-1:0]       term_im_u7[NUM_ANTENNAS];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) valid_u7 <= 1'b0;
     else valid_u7 <= valid_u6;
   end
 
-  logic signed [ACC_W-1:0] sum_re;
-  logic signed [ACC_W-1:0] sum_im;
-
-  always_comb begin
-    sum_re = '0;
-    sum_im = '0;
-    for (int a = 0; a < NUM_ANTENNAS; a++) begin
-      sum_re = sum_re + ACC_W'(joined(corr_rr_u6[a])) + ACC_W'(joined(corr_ii_u6[a]));
-      sum_im = sum_im + ACC_W'(joined(corr_ir_u6[a])) - ACC_W'(joined(corr_ri_u6[a]));
-    end
-  end
-
   always_ff @(posedge clk) begin
     if (valid_u6) begin
-      first_u7   <= {2{first_u6}};
-      last_u7    <= last_u6;
-      term_re_u7 <= counted_u6 ? sum_re : '0;
-      term_im_u7 <= counted_u6 ? sum_im : '0;
+      first_u7 <= first_u6;
+      last_u7  <= last_u6;
+      for (int a = 0; a < NUM_ANTENNAS; a++) begin
+        term_re_u7[a] <= counted_u6 ?
+            TERM_W'(joined(corr_rr_u6[a])) + TERM_W'(joined(corr_ii_u6[a])) : '0;
+        term_im_u7[a] <= counted_u6 ?
+            TERM_W'(joined(corr_ir_u6[a])) - TERM_W'(joined(corr_ri_u6[a])) : '0;
+      end
     end
   end
 
-  // Decision angle 3: the sum over the job's bins, complete one cycle after its last bin
-  logic                    rho_valid_u8;
-  logic signed [ACC_W-1:0] rho_re;
-  logic signed [ACC_W-1:0] rho_im;
+  // Decision angle 3: the bin's term over both antennas, split at ACC_LOW_W bits for the
+  // accumulation
+  localparam int ACC_LOW_W = ACC_W / 2;
+  localparam int ACC_HIGH_W = ACC_W - ACC_LOW_W;
+
+  logic                          valid_u8;
+  // One copy of the restart for each half of each component's accumulator
+  (* keep *)logic [3:0]          first_u8;
+  logic                          last_u8;
+  logic        [ ACC_LOW_W-1:0]  term_re_low_u8;
+  logic        [ ACC_LOW_W-1:0]  term_im_low_u8;
+  logic signed [ACC_HIGH_W-1:0]  term_re_high_u8;
+  logic signed [ACC_HIGH_W-1:0]  term_im_high_u8;
+  logic signed [     ACC_W-1:0]  term_re;
+  logic signed [     ACC_W-1:0]  term_im;
+
+  always_comb begin
+    term_re = '0;
+    term_im = '0;
+    for (int a = 0; a < NUM_ANTENNAS; a++) begin
+      term_re = term_re + ACC_W'(term_re_u7[a]);
+      term_im = term_im + ACC_W'(term_im_u7[a]);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) rho_valid_u8 <= 1'b0;
-    else rho_valid_u8 <= valid_u7 && last_u7;
+    if (!rst_n) valid_u8 <= 1'b0;
+    else valid_u8 <= valid_u7;
   end
 
   always_ff @(posedge clk) begin
     if (valid_u7) begin
-      rho_re <= (first_u7[0] ? '0 : rho_re) + term_re_u7;
-      rho_im <= (first_u7[1] ? '0 : rho_im) + term_im_u7;
+      first_u8        <= {4{first_u7}};
+      last_u8         <= last_u7;
+      term_re_low_u8  <= term_re[ACC_LOW_W-1:0];
+      term_im_low_u8  <= term_im[ACC_LOW_W-1:0];
+      term_re_high_u8 <= term_re[ACC_W-1:ACC_LOW_W];
+      term_im_high_u8 <= term_im[ACC_W-1:ACC_LOW_W];
+    end
+  end
+
+  // Decision angle 4: the sum over the job's bins, in two halves. The carry of the low half is
+  // added to the high half with the next bin, and after the last bin in the final join.
+  logic                           rho_valid;
+  logic        [ ACC_LOW_W-1:0]   rho_re_low;
+  logic        [ ACC_LOW_W-1:0]   rho_im_low;
+  logic signed [ACC_HIGH_W-1:0]   rho_re_high;
+  logic signed [ACC_HIGH_W-1:0]   rho_im_high;
+  logic                           carry_re;
+  logic                           carry_im;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rho_valid <= 1'b0;
+    else rho_valid <= valid_u8 && last_u8;
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_u8) begin
+      {carry_re, rho_re_low} <= (ACC_LOW_W + 1)'(first_u8[0] ? '0 : rho_re_low) +
+          (ACC_LOW_W + 1)'(term_re_low_u8);
+      {carry_im, rho_im_low} <= (ACC_LOW_W + 1)'(first_u8[1] ? '0 : rho_im_low) +
+          (ACC_LOW_W + 1)'(term_im_low_u8);
+      rho_re_high <= (first_u8[2] ? '0 : rho_re_high + ACC_HIGH_W'(carry_re)) + term_re_high_u8;
+      rho_im_high <= (first_u8[3] ? '0 : rho_im_high + ACC_HIGH_W'(carry_im)) + term_im_high_u8;
+    end
+  end
+
+  // Decision angle 5: the last carry, which completes the correlation
+  logic                    rho_valid_u9;
+  logic signed [ACC_W-1:0] rho_re;
+  logic signed [ACC_W-1:0] rho_im;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rho_valid_u9 <= 1'b0;
+    else rho_valid_u9 <= rho_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rho_valid) begin
+      rho_re <= {rho_re_high + ACC_HIGH_W'(carry_re), rho_re_low};
+      rho_im <= {rho_im_high + ACC_HIGH_W'(carry_im), rho_im_low};
     end
   end
 
@@ -419,11 +486,11 @@ module blx_eq_track_update
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) norm_valid_n1 <= 1'b0;
-    else norm_valid_n1 <= rho_valid_u8;
+    else norm_valid_n1 <= rho_valid_u9;
   end
 
   always_ff @(posedge clk) begin
-    if (rho_valid_u8) begin
+    if (rho_valid_u9) begin
       rho_re_n1 <= rho_re;
       rho_im_n1 <= rho_im;
       norm_drop_n1 <= (rho_length > EQ_LENGTH_W'(BIN_W - 1)) ?
@@ -584,8 +651,8 @@ module blx_eq_track_update
   /* verilator lint_off UNUSEDSIGNAL */
   logic                        turn_ready;
   /* verilator lint_on UNUSEDSIGNAL */
-  // One copy of R for each product of the pass: rr, ii, ri and ir
-  (* keep *)logic [PRODUCTS-1:0][EQ_STEP_W-1:0] turn;
+  // One copy of R for each part of each product of the pass: rr, ii, ri and ir
+  (* keep *)logic [PRODUCTS-1:0][PARTS-1:0][EQ_STEP_W-1:0] turn;
   logic signed [EQ_STEP_W-1:0] turn_re;
   logic signed [EQ_STEP_W-1:0] turn_im;
   logic        [  EQ_LEAD_W:0] turn_drop;
@@ -601,7 +668,9 @@ module blx_eq_track_update
   assign turn_im = mag_large ? EQ_STEP_W'(im_sum_r3 >>> turn_drop) : '0;
 
   always_ff @(posedge clk) begin
-    if (scale_valid_r3) turn <= {turn_re, turn_im, turn_im, turn_re};
+    if (scale_valid_r3) begin
+      turn <= {{PARTS{turn_re}}, {PARTS{turn_im}}, {PARTS{turn_im}}, {PARTS{turn_re}}};
+    end
   end
 
   // Wait for R. Antenna B's bins wait a pass longer, so that the pass writes A's bins, then B's.
@@ -665,13 +734,17 @@ module blx_eq_track_update
     logic signed [TURN_PART_W-1:0] low;
   } turn_split_t;
 
-  function automatic turn_split_t times_turn(input logic signed [EQ_TRACK_W-1:0] value,
-                                             input logic signed [EQ_STEP_W-1:0] factor);
+  function automatic turn_split_t times_turn(input logic [PARTS-1:0][EQ_TRACK_W-1:0] value,
+                                             input logic [PARTS-1:0][EQ_STEP_W-1:0] factor);
     logic signed [TURN_HIGH_W-1:0] high;
-    high = TURN_HIGH_W'(factor >>> TURN_LOW_W);
+    logic signed [EQ_TRACK_W-1:0] value_high;
+    logic signed [EQ_TRACK_W-1:0] value_low;
+    high = TURN_HIGH_W'($signed(factor[1]) >>> TURN_LOW_W);
+    value_high = value[1];
+    value_low = value[0];
     return '{
-        high: TURN_PART_W'(value * high),
-        low: TURN_PART_W'(value * $signed({1'b0, factor[TURN_LOW_W-1:0]}))
+        high: TURN_PART_W'(value_high * high),
+        low: TURN_PART_W'(value_low * $signed({1'b0, factor[0][TURN_LOW_W-1:0]}))
     };
   endfunction
 
@@ -679,19 +752,13 @@ module blx_eq_track_update
     return (TURN_SUM_W'(product.high) <<< TURN_LOW_W) + TURN_SUM_W'(product.low);
   endfunction
 
-  logic                       pass_valid_w1;
-  logic                       pass_antenna_w1;
-  waiting_t                   pass_bin_w1;
-  waiting_job_t               pass_job_w1;
-  turn_split_t                rr_w1;
-  turn_split_t                ii_w1;
-  turn_split_t                ri_w1;
-  turn_split_t                ir_w1;
   logic                       pass_a;
   waiting_t                   pass_bin;
+  waiting_job_t               pass_job;
 
   assign pass_a   = wait_valid[WAIT];
   assign pass_bin = pass_b ? pass_b_bin : wait_a[WAIT];
+  assign pass_job = pass_b ? wait_job[WAIT_LAST] : wait_job[WAIT];
 
   // Only watched by the checker
   /* verilator lint_off UNUSEDSIGNAL */
@@ -700,27 +767,79 @@ module blx_eq_track_update
 
   assign pass_first = pass_a && (wait_job[WAIT].job.index == '0);
 
+  // Pass 0: the bin out of its wait, with a copy of its base for each part of each product. The
+  // stream's exponent and seeded bit are written with its first bin, since the stream's next
+  // symbol reads them at its exponent beat, and its words only from its first data beat on.
+  function automatic logic [STREAM_W-1:0] stream_of(input logic [LINK_W-1:0] link,
+                                                    input logic antenna);
+    if (NUM_ANTENNAS == 2) return {link[LINK_W-2:0], antenna};
+    return link;
+  endfunction
+
+  logic                                          pass_valid_w0;
+  logic                                          pass_antenna_w0;
+  waiting_t                                      pass_bin_w0;
+  waiting_job_t                                  pass_job_w0;
+  (* keep *)logic [PRODUCTS-1:0][PARTS-1:0][EQ_TRACK_W-1:0] pass_base_w0;
+
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) pass_valid_w1 <= 1'b0;
-    else pass_valid_w1 <= pass_a || pass_b;
+    if (!rst_n) begin
+      pass_valid_w0      <= 1'b0;
+      stream_write_valid <= 1'b0;
+    end else begin
+      pass_valid_w0      <= pass_a || pass_b;
+      stream_write_valid <= (pass_a || pass_b) && pass_job.job.enable &&
+          (pass_job.job.index == '0);
+    end
   end
 
   always_ff @(posedge clk) begin
     if (pass_a || pass_b) begin
-      pass_antenna_w1 <= pass_b;
-      pass_bin_w1     <= pass_bin;
-      pass_job_w1     <= pass_b ? wait_job[WAIT_LAST] : wait_job[WAIT];
-      rr_w1           <= times_turn(pass_bin.base.re, turn[0]);
-      ii_w1           <= times_turn(pass_bin.base.im, turn[1]);
-      ri_w1           <= times_turn(pass_bin.base.re, turn[2]);
-      ir_w1           <= times_turn(pass_bin.base.im, turn[3]);
+      pass_antenna_w0     <= pass_b;
+      pass_bin_w0         <= pass_bin;
+      pass_job_w0         <= pass_job;
+      pass_base_w0        <= {{PARTS{pass_bin.base.im}}, {PARTS{pass_bin.base.re}},
+                              {PARTS{pass_bin.base.im}}, {PARTS{pass_bin.base.re}}};
+      stream_write_index  <= stream_of(pass_job.job.link, pass_b);
+      stream_write_seeded <= !pass_job.burst;
+      stream_write_exp    <= pass_bin.pilot_exp;
+    end
+  end
+
+  // Pass 1: the products
+  logic                       pass_valid_w1;
+  logic                       pass_antenna_w1;
+  waiting_t                   pass_bin_w1;
+  waiting_job_t               pass_job_w1;
+  turn_split_t                rr_w1;
+  turn_split_t                ii_w1;
+  turn_split_t                ri_w1;
+  turn_split_t                ir_w1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pass_valid_w1 <= 1'b0;
+    else pass_valid_w1 <= pass_valid_w0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (pass_valid_w0) begin
+      pass_antenna_w1 <= pass_antenna_w0;
+      pass_bin_w1     <= pass_bin_w0;
+      pass_job_w1     <= pass_job_w0;
+      rr_w1           <= times_turn(pass_base_w0[0], turn[0]);
+      ii_w1           <= times_turn(pass_base_w0[1], turn[1]);
+      ri_w1           <= times_turn(pass_base_w0[2], turn[2]);
+      ir_w1           <= times_turn(pass_base_w0[3], turn[3]);
     end
   end
 
   // Pass 2: complex sums, rounded half up
   logic                         pass_valid_w2;
   logic                         pass_antenna_w2;
+  // The pass carries the bin and its job whole, and its later stages use parts of them
+  /* verilator lint_off UNUSEDSIGNAL */
   waiting_t                     pass_bin_w2;
+  /* verilator lint_on UNUSEDSIGNAL */
   waiting_job_t                 pass_job_w2;
   logic signed [TURN_SUM_W-1:0] turned_re_w2;
   logic signed [TURN_SUM_W-1:0] turned_im_w2;
@@ -755,8 +874,10 @@ module blx_eq_track_update
   logic                 pass_valid_w3;
   logic                 pass_antenna_w3;
   blx_eq_track_t        implied_w3;
-  logic [EQ_PEXP_W-1:0] pilot_exp_w3;
+  // The pass carries the bin and its job whole, and its later stages use parts of them
+  /* verilator lint_off UNUSEDSIGNAL */
   waiting_job_t  pass_job_w3;
+  /* verilator lint_on UNUSEDSIGNAL */
   blx_eq_track_t start_w3;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -768,7 +889,6 @@ module blx_eq_track_update
     if (pass_valid_w2) begin
       pass_antenna_w3 <= pass_antenna_w2;
       implied_w3      <= pass_bin_w2.implied;
-      pilot_exp_w3    <= pass_bin_w2.pilot_exp;
       pass_job_w3     <= pass_job_w2;
       if (pass_job_w2.job.state_valid) begin
         start_w3.re <= saturate_turned(turned_re_w2);
@@ -782,8 +902,11 @@ module blx_eq_track_update
   // Pass 4: the step from B towards D
   logic                         pass_valid_w4;
   logic                         pass_antenna_w4;
-  logic        [EQ_PEXP_W-1:0]  pilot_exp_w4;
-  waiting_job_t                 pass_job_w4;
+  // The pass carries the bin and its job whole, and its later stages use parts of them
+  /* verilator lint_off UNUSEDSIGNAL */
+  blx_eq_track_job_t            job_w4;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                         erased_w4;
   blx_eq_track_t                start_w4;
   logic signed [ EQ_TRACK_W:0]  step_re_w4;
   logic signed [ EQ_TRACK_W:0]  step_im_w4;
@@ -796,50 +919,43 @@ module blx_eq_track_update
   always_ff @(posedge clk) begin
     if (pass_valid_w3) begin
       pass_antenna_w4 <= pass_antenna_w3;
-      pilot_exp_w4    <= pilot_exp_w3;
-      pass_job_w4     <= pass_job_w3;
+      job_w4          <= pass_job_w3.job;
+      erased_w4       <= pass_job_w3.erased;
       start_w4        <= start_w3;
       step_re_w4      <= (EQ_TRACK_W + 1)'(implied_w3.re) - (EQ_TRACK_W + 1)'(start_w3.re);
       step_im_w4      <= (EQ_TRACK_W + 1)'(implied_w3.im) - (EQ_TRACK_W + 1)'(start_w3.im);
     end
   end
 
-  // Pass 5: G' and its write. The new value lies between B and D, so it needs no saturation. The
-  // stream's exponent and seeded bit are written with its last bin.
-  function automatic logic [STREAM_W-1:0] stream_of(input logic [LINK_W-1:0] link,
-                                                    input logic antenna);
-    if (NUM_ANTENNAS == 2) return {link[LINK_W-2:0], antenna};
-    return link;
-  endfunction
+  // Pass 5: G' and its write. The new value lies between B and D, so it needs no saturation.
 
   logic [STREAM_W-1:0] pass_stream;
 
-  assign pass_stream = stream_of(pass_job_w4.job.link, pass_antenna_w4);
+  assign pass_stream = stream_of(job_w4.link, pass_antenna_w4);
+
+  // The stream and the last word of each pass are only watched by the checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [STREAM_W-1:0] ram_write_stream;
+  logic                ram_write_last;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ram_write_valid    <= 1'b0;
-      stream_write_valid <= 1'b0;
-    end else begin
-      ram_write_valid    <= pass_valid_w4 && pass_job_w4.job.enable;
-      stream_write_valid <= pass_valid_w4 && pass_job_w4.job.enable &&
-          (pass_job_w4.job.index == 5'(NUM_DATA_BINS - 1));
-    end
+    if (!rst_n) ram_write_valid <= 1'b0;
+    else ram_write_valid <= pass_valid_w4 && job_w4.enable;
   end
 
   always_ff @(posedge clk) begin
     if (pass_valid_w4) begin
       ram_write_addr <= (EQ_TRACK_ADDR_W'(pass_stream) << 4) +
-          (EQ_TRACK_ADDR_W'(pass_stream) << 2) + EQ_TRACK_ADDR_W'(pass_job_w4.job.index);
-      if (pass_job_w4.erased) begin
+          (EQ_TRACK_ADDR_W'(pass_stream) << 2) + EQ_TRACK_ADDR_W'(job_w4.index);
+      if (erased_w4) begin
         ram_write_data <= start_w4;
       end else begin
-        ram_write_data.re <= start_w4.re + EQ_TRACK_W'(step_re_w4 >>> pass_job_w4.job.shift);
-        ram_write_data.im <= start_w4.im + EQ_TRACK_W'(step_im_w4 >>> pass_job_w4.job.shift);
+        ram_write_data.re <= start_w4.re + EQ_TRACK_W'(step_re_w4 >>> job_w4.shift);
+        ram_write_data.im <= start_w4.im + EQ_TRACK_W'(step_im_w4 >>> job_w4.shift);
       end
-      stream_write_index  <= pass_stream;
-      stream_write_seeded <= !pass_job_w4.burst;
-      stream_write_exp    <= pilot_exp_w4;
+      ram_write_stream <= pass_stream;
+      ram_write_last   <= job_w4.index == 5'(NUM_DATA_BINS - 1);
     end
   end
 
