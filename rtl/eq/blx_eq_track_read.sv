@@ -451,9 +451,10 @@ module blx_eq_track_read
 
   // Each part of each product of the state turn reads its own copy of both operands
   localparam int PRODUCTS = 4;
+  localparam int SPLIT = 3;
 
-  (* keep *)logic [PRODUCTS-1:0][PARTS-1:0][EQ_TRACK_W-1:0] aligned_s10;
-  (* keep *)logic [PRODUCTS-1:0][PARTS-1:0][    TURN_W-1:0] bin_turn_s10;
+  (* keep *)logic [PRODUCTS-1:0][SPLIT-1:0][EQ_TRACK_W-1:0] aligned_s10;
+  (* keep *)logic [PRODUCTS-1:0][SPLIT-1:0][    TURN_W-1:0] bin_turn_s10;
   logic signed [EQ_TRACK_W-1:0] aligned_re;
   logic signed [EQ_TRACK_W-1:0] aligned_im;
 
@@ -462,42 +463,47 @@ module blx_eq_track_read
 
   always_ff @(posedge clk) begin
     if (lag[8]) begin
-      aligned_s10  <= {{PARTS{aligned_im}}, {PARTS{aligned_re}}, {PARTS{aligned_im}},
-                       {PARTS{aligned_re}}};
-      bin_turn_s10 <= {{PARTS{bin_turn_re_s9}}, {PARTS{bin_turn_im_s9}}, {PARTS{bin_turn_im_s9}},
-                       {PARTS{bin_turn_re_s9}}};
+      aligned_s10  <= {{SPLIT{aligned_im}}, {SPLIT{aligned_re}}, {SPLIT{aligned_im}},
+                       {SPLIT{aligned_re}}};
+      bin_turn_s10 <= {{SPLIT{bin_turn_re_s9}}, {SPLIT{bin_turn_im_s9}}, {SPLIT{bin_turn_im_s9}},
+                       {SPLIT{bin_turn_re_s9}}};
     end
   end
 
-  // State turn 1: products in two parts of V, its signed high bits and its low LOW_W bits
-  localparam int LOW_W = 8;
-  localparam int HIGH_W = TURN_W - LOW_W;
+  // State turn 1: products in three parts of V, its signed high bits and two unsigned parts of
+  // LOW_W bits, because a product on half of V misses the clock
+  localparam int LOW_W = 6;
+  localparam int HIGH_W = TURN_W - 2 * LOW_W;
   localparam int PART_W = EQ_TRACK_W + LOW_W + 1;
   localparam int JOIN_W = EQ_TRACK_W + TURN_W;
   localparam int SUM_W = JOIN_W + 1;
 
-  function automatic logic signed [PART_W-1:0] times_high(input logic signed [EQ_TRACK_W-1:0] value,
-                                                          input logic signed [TURN_W-1:0] factor);
-    return value * HIGH_W'(factor >>> LOW_W);
-  endfunction
-
-  function automatic logic signed [PART_W-1:0] times_low(input logic signed [EQ_TRACK_W-1:0] value,
-                                                         input logic [LOW_W-1:0] part);
-    return value * $signed({1'b0, part});
-  endfunction
-
   typedef struct packed {
     logic signed [PART_W-1:0] high;
+    logic signed [PART_W-1:0] middle;
     logic signed [PART_W-1:0] low;
   } split_t;
 
-  function automatic split_t times(input logic [PARTS-1:0][EQ_TRACK_W-1:0] value,
-                                   input logic [PARTS-1:0][TURN_W-1:0] factor);
-    return '{high: times_high(value[1], factor[1]), low: times_low(value[0], factor[0][LOW_W-1:0])};
+  function automatic split_t times(input logic [SPLIT-1:0][EQ_TRACK_W-1:0] value,
+                                   input logic [SPLIT-1:0][TURN_W-1:0] factor);
+    logic signed [EQ_TRACK_W-1:0] value_high;
+    logic signed [EQ_TRACK_W-1:0] value_middle;
+    logic signed [EQ_TRACK_W-1:0] value_low;
+    logic signed [    HIGH_W-1:0] high;
+    value_high   = value[2];
+    value_middle = value[1];
+    value_low    = value[0];
+    high         = HIGH_W'($signed(factor[2]) >>> (2 * LOW_W));
+    return '{
+        high: PART_W'(value_high * high),
+        middle: PART_W'(value_middle * $signed({1'b0, factor[1][2*LOW_W-1:LOW_W]})),
+        low: PART_W'(value_low * $signed({1'b0, factor[0][LOW_W-1:0]}))
+    };
   endfunction
 
   function automatic logic signed [SUM_W-1:0] joined(input split_t product);
-    return (SUM_W'(product.high) <<< LOW_W) + SUM_W'(product.low);
+    return (SUM_W'(product.high) <<< (2 * LOW_W)) + (SUM_W'(product.middle) <<< LOW_W) +
+        SUM_W'(product.low);
   endfunction
 
   split_t rr_s11;

@@ -652,7 +652,9 @@ module blx_eq_track_update
   logic                        turn_ready;
   /* verilator lint_on UNUSEDSIGNAL */
   // One copy of R for each part of each product of the pass: rr, ii, ri and ir
-  (* keep *)logic [PRODUCTS-1:0][PARTS-1:0][EQ_STEP_W-1:0] turn;
+  localparam int TURN_COPIES = 3;
+
+  (* keep *)logic [PRODUCTS-1:0][TURN_COPIES-1:0][EQ_STEP_W-1:0] turn;
   logic signed [EQ_STEP_W-1:0] turn_re;
   logic signed [EQ_STEP_W-1:0] turn_im;
   logic        [  EQ_LEAD_W:0] turn_drop;
@@ -669,7 +671,8 @@ module blx_eq_track_update
 
   always_ff @(posedge clk) begin
     if (scale_valid_r3) begin
-      turn <= {{PARTS{turn_re}}, {PARTS{turn_im}}, {PARTS{turn_im}}, {PARTS{turn_re}}};
+      turn <= {{TURN_COPIES{turn_re}}, {TURN_COPIES{turn_im}}, {TURN_COPIES{turn_im}},
+               {TURN_COPIES{turn_re}}};
     end
   end
 
@@ -722,34 +725,41 @@ module blx_eq_track_update
     assign pass_b_bin = '0;
   end
 
-  // Pass 1: B = G_t R, in two parts of R
-  localparam int TURN_LOW_W = 8;
-  localparam int TURN_HIGH_W = EQ_STEP_W - TURN_LOW_W;
+  // Pass 1: B = G_t R, in three parts of R, its signed high bits and two unsigned parts of
+  // TURN_LOW_W bits, because a product on half of R misses the clock
+  localparam int TURN_LOW_W = 6;
+  localparam int TURN_SPLIT = 3;
+  localparam int TURN_HIGH_W = EQ_STEP_W - 2 * TURN_LOW_W;
   localparam int TURN_PART_W = EQ_TRACK_W + TURN_LOW_W + 1;
   localparam int TURN_SUM_W = EQ_TRACK_W + EQ_STEP_W + 1;
   localparam logic signed [TURN_SUM_W-1:0] TURN_HALF = TURN_SUM_W'(1 <<< (EQ_STEP_FRAC - 1));
 
   typedef struct packed {
     logic signed [TURN_PART_W-1:0] high;
+    logic signed [TURN_PART_W-1:0] middle;
     logic signed [TURN_PART_W-1:0] low;
   } turn_split_t;
 
-  function automatic turn_split_t times_turn(input logic [PARTS-1:0][EQ_TRACK_W-1:0] value,
-                                             input logic [PARTS-1:0][EQ_STEP_W-1:0] factor);
+  function automatic turn_split_t times_turn(input logic [TURN_SPLIT-1:0][EQ_TRACK_W-1:0] value,
+                                             input logic [TURN_SPLIT-1:0][EQ_STEP_W-1:0] factor);
     logic signed [TURN_HIGH_W-1:0] high;
     logic signed [EQ_TRACK_W-1:0] value_high;
+    logic signed [EQ_TRACK_W-1:0] value_middle;
     logic signed [EQ_TRACK_W-1:0] value_low;
-    high = TURN_HIGH_W'($signed(factor[1]) >>> TURN_LOW_W);
-    value_high = value[1];
+    high = TURN_HIGH_W'($signed(factor[2]) >>> (2 * TURN_LOW_W));
+    value_high = value[2];
+    value_middle = value[1];
     value_low = value[0];
     return '{
         high: TURN_PART_W'(value_high * high),
+        middle: TURN_PART_W'(value_middle * $signed({1'b0, factor[1][2*TURN_LOW_W-1:TURN_LOW_W]})),
         low: TURN_PART_W'(value_low * $signed({1'b0, factor[0][TURN_LOW_W-1:0]}))
     };
   endfunction
 
   function automatic logic signed [TURN_SUM_W-1:0] turn_joined(input turn_split_t product);
-    return (TURN_SUM_W'(product.high) <<< TURN_LOW_W) + TURN_SUM_W'(product.low);
+    return (TURN_SUM_W'(product.high) <<< (2 * TURN_LOW_W)) +
+        (TURN_SUM_W'(product.middle) <<< TURN_LOW_W) + TURN_SUM_W'(product.low);
   endfunction
 
   logic                       pass_a;
@@ -780,7 +790,7 @@ module blx_eq_track_update
   logic                                          pass_antenna_w0;
   waiting_t                                      pass_bin_w0;
   waiting_job_t                                  pass_job_w0;
-  (* keep *)logic [PRODUCTS-1:0][PARTS-1:0][EQ_TRACK_W-1:0] pass_base_w0;
+  (* keep *)logic [PRODUCTS-1:0][TURN_SPLIT-1:0][EQ_TRACK_W-1:0] pass_base_w0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -798,8 +808,8 @@ module blx_eq_track_update
       pass_antenna_w0     <= pass_b;
       pass_bin_w0         <= pass_bin;
       pass_job_w0         <= pass_job;
-      pass_base_w0        <= {{PARTS{pass_bin.base.im}}, {PARTS{pass_bin.base.re}},
-                              {PARTS{pass_bin.base.im}}, {PARTS{pass_bin.base.re}}};
+      pass_base_w0        <= {{TURN_SPLIT{pass_bin.base.im}}, {TURN_SPLIT{pass_bin.base.re}},
+                              {TURN_SPLIT{pass_bin.base.im}}, {TURN_SPLIT{pass_bin.base.re}}};
       stream_write_index  <= stream_of(pass_job.job.link, pass_b);
       stream_write_seeded <= !pass_job.burst;
       stream_write_exp    <= pass_bin.pilot_exp;
