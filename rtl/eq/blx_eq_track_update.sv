@@ -45,7 +45,7 @@ module blx_eq_track_update
   // Cycles from a bin's D to its write pass: the rest of the job's decisions, the correlation,
   // normalization, CORDIC, reciprocal and scaling of R
   localparam int CORDIC_LATENCY = CORDIC_STAGES + 3;
-  localparam int WAIT = (NUM_DATA_BINS - 1) + 3 + 2 + CORDIC_LATENCY + EQ_RECIP_LATENCY + 4;
+  localparam int WAIT = (NUM_DATA_BINS - 1) + 5 + 2 + CORDIC_LATENCY + EQ_RECIP_LATENCY + 4;
   localparam int WAIT_B = WAIT + NUM_DATA_BINS;
   localparam int WAIT_LAST = (NUM_ANTENNAS == 2) ? WAIT_B : WAIT;
   localparam logic signed [EQ_STEP_W-1:0] UNIT = EQ_STEP_W'(1 <<< EQ_STEP_FRAC);
@@ -84,9 +84,17 @@ module blx_eq_track_update
   logic                                        last_u1;
   logic                                        burst_u1;
   logic                                        erased_u1;
-  inverse_t                                    inverse_u1;
   blx_eq_track_job_t                           job_u1;
   blx_eq_track_bin_t [NUM_ANTENNAS-1:0]        bin_u1;
+  inverse_t                                    inverse;
+
+  // Each product reads its own copy of both operands: rr, ii, ri and ir
+  localparam int PRODUCTS = 4;
+
+  (* keep *)logic [NUM_ANTENNAS-1:0][PRODUCTS-1:0][    BIN_W-1:0] mant_u1;
+  (* keep *)logic [NUM_ANTENNAS-1:0][PRODUCTS-1:0][INVERSE_W-1:0] factor_u1;
+
+  assign inverse = inverse_of(record_track_job.mod16, dec_track_point);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) valid_u1 <= 1'b0;
@@ -99,16 +107,39 @@ module blx_eq_track_update
       last_u1    <= dec_track_last;
       burst_u1   <= dec_track_burst;
       erased_u1  <= dec_track_burst || dec_track_over;
-      inverse_u1 <= inverse_of(record_track_job.mod16, dec_track_point);
       job_u1     <= record_track_job;
       bin_u1     <= record_track_bin;
+      for (int a = 0; a < NUM_ANTENNAS; a++) begin
+        mant_u1[a] <= {record_track_bin[a].mant_im, record_track_bin[a].mant_re,
+                       record_track_bin[a].mant_im, record_track_bin[a].mant_re};
+        factor_u1[a] <= {inverse.re, inverse.im, inverse.im, inverse.re};
+      end
     end
   end
 
-  // Implied channel 2: mantissa times 1/X, per antenna
-  function automatic logic signed [IMPLIED_W-1:0] times_inverse(
-      input logic signed [BIN_W-1:0] value, input logic signed [INVERSE_W-1:0] factor);
-    return value * factor;
+  // Implied channel 2: mantissa times 1/X, per antenna, in two parts of the mantissa, its signed
+  // high bits and its low MANT_LOW_W bits
+  localparam int MANT_LOW_W = 8;
+  localparam int MANT_HIGH_W = BIN_W - MANT_LOW_W;
+  localparam int MANT_PART_W = INVERSE_W + MANT_LOW_W + 1;
+
+  typedef struct packed {
+    logic signed [MANT_PART_W-1:0] high;
+    logic signed [MANT_PART_W-1:0] low;
+  } mant_split_t;
+
+  function automatic mant_split_t times_inverse(input logic signed [BIN_W-1:0] value,
+                                                input logic signed [INVERSE_W-1:0] factor);
+    logic signed [MANT_HIGH_W-1:0] high;
+    high = MANT_HIGH_W'(value >>> MANT_LOW_W);
+    return '{
+        high: MANT_PART_W'(factor * high),
+        low: MANT_PART_W'(factor * $signed({1'b0, value[MANT_LOW_W-1:0]}))
+    };
+  endfunction
+
+  function automatic logic signed [IMPLIED_SUM_W-1:0] mant_joined(input mant_split_t product);
+    return (IMPLIED_SUM_W'(product.high) <<< MANT_LOW_W) + IMPLIED_SUM_W'(product.low);
   endfunction
 
   logic                                           valid_u2;
@@ -118,10 +149,10 @@ module blx_eq_track_update
   logic                                           erased_u2;
   blx_eq_track_job_t                              job_u2;
   blx_eq_track_bin_t [NUM_ANTENNAS-1:0]           bin_u2;
-  logic signed       [   IMPLIED_W-1:0]           rr_u2       [NUM_ANTENNAS];
-  logic signed       [   IMPLIED_W-1:0]           ii_u2       [NUM_ANTENNAS];
-  logic signed       [   IMPLIED_W-1:0]           ri_u2       [NUM_ANTENNAS];
-  logic signed       [   IMPLIED_W-1:0]           ir_u2       [NUM_ANTENNAS];
+  mant_split_t                                    rr_u2       [NUM_ANTENNAS];
+  mant_split_t                                    ii_u2       [NUM_ANTENNAS];
+  mant_split_t                                    ri_u2       [NUM_ANTENNAS];
+  mant_split_t                                    ir_u2       [NUM_ANTENNAS];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) valid_u2 <= 1'b0;
@@ -137,10 +168,10 @@ module blx_eq_track_update
       job_u2    <= job_u1;
       bin_u2    <= bin_u1;
       for (int a = 0; a < NUM_ANTENNAS; a++) begin
-        rr_u2[a] <= times_inverse(bin_u1[a].mant_re, inverse_u1.re);
-        ii_u2[a] <= times_inverse(bin_u1[a].mant_im, inverse_u1.im);
-        ri_u2[a] <= times_inverse(bin_u1[a].mant_re, inverse_u1.im);
-        ir_u2[a] <= times_inverse(bin_u1[a].mant_im, inverse_u1.re);
+        rr_u2[a] <= times_inverse(mant_u1[a][0], factor_u1[a][0]);
+        ii_u2[a] <= times_inverse(mant_u1[a][1], factor_u1[a][1]);
+        ri_u2[a] <= times_inverse(mant_u1[a][2], factor_u1[a][2]);
+        ir_u2[a] <= times_inverse(mant_u1[a][3], factor_u1[a][3]);
       end
     end
   end
@@ -170,8 +201,8 @@ module blx_eq_track_update
       job_u3    <= job_u2;
       bin_u3    <= bin_u2;
       for (int a = 0; a < NUM_ANTENNAS; a++) begin
-        implied_re_u3[a] <= IMPLIED_SUM_W'(rr_u2[a]) - IMPLIED_SUM_W'(ii_u2[a]);
-        implied_im_u3[a] <= IMPLIED_SUM_W'(ri_u2[a]) + IMPLIED_SUM_W'(ir_u2[a]);
+        implied_re_u3[a] <= mant_joined(rr_u2[a]) - mant_joined(ii_u2[a]);
+        implied_im_u3[a] <= mant_joined(ri_u2[a]) + mant_joined(ir_u2[a]);
       end
     end
   end
@@ -241,6 +272,21 @@ module blx_eq_track_update
   logic                                last_u5;
   waiting_job_t                        job_u5;
   waiting_t     [NUM_ANTENNAS-1:0]     bin_u5;
+  blx_eq_track_t [NUM_ANTENNAS-1:0]    implied;
+
+  // Each part of the correlation's products reads its own copies of D and of the turned channel,
+  // for the products rr, ii, ir and ri
+  localparam int PARTS = 2;
+
+  (* keep *)logic [NUM_ANTENNAS-1:0][PRODUCTS-1:0][PARTS-1:0][EQ_TRACK_W-1:0] corr_implied_u5;
+  (* keep *)logic [NUM_ANTENNAS-1:0][PRODUCTS-1:0][PARTS-1:0][EQ_TRACK_W-1:0] corr_base_u5;
+
+  always_comb begin
+    for (int a = 0; a < NUM_ANTENNAS; a++) begin
+      implied[a].re = saturate_implied(rounded_re_u4[a], bin_u4[a].drop);
+      implied[a].im = saturate_implied(rounded_im_u4[a], bin_u4[a].drop);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) valid_u5 <= 1'b0;
@@ -253,10 +299,13 @@ module blx_eq_track_update
       last_u5  <= last_u4;
       job_u5   <= '{job: job_u4, burst: burst_u4, erased: erased_u4};
       for (int a = 0; a < NUM_ANTENNAS; a++) begin
-        bin_u5[a].implied.re <= saturate_implied(rounded_re_u4[a], bin_u4[a].drop);
-        bin_u5[a].implied.im <= saturate_implied(rounded_im_u4[a], bin_u4[a].drop);
-        bin_u5[a].base       <= bin_u4[a].base;
-        bin_u5[a].pilot_exp  <= bin_u4[a].pilot_exp;
+        bin_u5[a].implied   <= implied[a];
+        bin_u5[a].base      <= bin_u4[a].base;
+        bin_u5[a].pilot_exp <= bin_u4[a].pilot_exp;
+        corr_implied_u5[a]  <= {{PARTS{implied[a].re}}, {PARTS{implied[a].im}},
+                                {PARTS{implied[a].im}}, {PARTS{implied[a].re}}};
+        corr_base_u5[a]     <= {{PARTS{bin_u4[a].base.im}}, {PARTS{bin_u4[a].base.re}},
+                                {PARTS{bin_u4[a].base.im}}, {PARTS{bin_u4[a].base.re}}};
       end
     end
   end
@@ -267,13 +316,17 @@ module blx_eq_track_update
     logic signed [CORR_PART_W-1:0] low;
   } split_t;
 
-  function automatic split_t times_split(input logic signed [EQ_TRACK_W-1:0] value,
-                                         input logic signed [EQ_TRACK_W-1:0] factor);
+  function automatic split_t times_split(input logic [PARTS-1:0][EQ_TRACK_W-1:0] value,
+                                         input logic [PARTS-1:0][EQ_TRACK_W-1:0] factor);
     logic signed [EQ_TRACK_W-CORR_LOW_W-1:0] high;
-    high = (EQ_TRACK_W - CORR_LOW_W)'(factor >>> CORR_LOW_W);
+    logic signed [EQ_TRACK_W-1:0] value_high;
+    logic signed [EQ_TRACK_W-1:0] value_low;
+    high = (EQ_TRACK_W - CORR_LOW_W)'($signed(factor[1]) >>> CORR_LOW_W);
+    value_high = value[1];
+    value_low = value[0];
     return '{
-        high: CORR_PART_W'(value * high),
-        low: CORR_PART_W'(value * $signed({1'b0, factor[CORR_LOW_W-1:0]}))
+        high: CORR_PART_W'(value_high * high),
+        low: CORR_PART_W'(value_low * $signed({1'b0, factor[0][CORR_LOW_W-1:0]}))
     };
   endfunction
 
@@ -301,61 +354,122 @@ module blx_eq_track_update
       last_u6    <= last_u5;
       counted_u6 <= job_u5.job.state_valid && !job_u5.erased;
       for (int a = 0; a < NUM_ANTENNAS; a++) begin
-        corr_rr_u6[a] <= times_split(bin_u5[a].implied.re, bin_u5[a].base.re);
-        corr_ii_u6[a] <= times_split(bin_u5[a].implied.im, bin_u5[a].base.im);
-        corr_ir_u6[a] <= times_split(bin_u5[a].implied.im, bin_u5[a].base.re);
-        corr_ri_u6[a] <= times_split(bin_u5[a].implied.re, bin_u5[a].base.im);
+        corr_rr_u6[a] <= times_split(corr_implied_u5[a][0], corr_base_u5[a][0]);
+        corr_ii_u6[a] <= times_split(corr_implied_u5[a][1], corr_base_u5[a][1]);
+        corr_ir_u6[a] <= times_split(corr_implied_u5[a][2], corr_base_u5[a][2]);
+        corr_ri_u6[a] <= times_split(corr_implied_u5[a][3], corr_base_u5[a][3]);
       end
     end
   end
 
-  // Decision angle 2: the bin's term over its antennas, or zero when it does not count
-  logic                      valid_u7;
-  logic                      first_u7;
-  logic                      last_u7;
-  logic signed [ACC_W-1:0]   term_re_u7;
-  logic signed [ACC_W-1:0]   term_im_u7;
+  // Decision angle 2: the bin's term of each antenna, or zero when it does not count
+  localparam int TERM_W = CORR_TERM_W + 1;
+
+  logic                           valid_u7;
+  logic                           first_u7;
+  logic                           last_u7;
+  logic signed [TERM_W-1:0]       term_re_u7[NUM_ANTENNAS];
+  logic signed [TERM_W-1:0]       term_im_u7[NUM_ANTENNAS];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) valid_u7 <= 1'b0;
     else valid_u7 <= valid_u6;
   end
 
-  logic signed [ACC_W-1:0] sum_re;
-  logic signed [ACC_W-1:0] sum_im;
-
-  always_comb begin
-    sum_re = '0;
-    sum_im = '0;
-    for (int a = 0; a < NUM_ANTENNAS; a++) begin
-      sum_re = sum_re + ACC_W'(joined(corr_rr_u6[a])) + ACC_W'(joined(corr_ii_u6[a]));
-      sum_im = sum_im + ACC_W'(joined(corr_ir_u6[a])) - ACC_W'(joined(corr_ri_u6[a]));
-    end
-  end
-
   always_ff @(posedge clk) begin
     if (valid_u6) begin
-      first_u7   <= first_u6;
-      last_u7    <= last_u6;
-      term_re_u7 <= counted_u6 ? sum_re : '0;
-      term_im_u7 <= counted_u6 ? sum_im : '0;
+      first_u7 <= first_u6;
+      last_u7  <= last_u6;
+      for (int a = 0; a < NUM_ANTENNAS; a++) begin
+        term_re_u7[a] <= counted_u6 ?
+            TERM_W'(joined(corr_rr_u6[a])) + TERM_W'(joined(corr_ii_u6[a])) : '0;
+        term_im_u7[a] <= counted_u6 ?
+            TERM_W'(joined(corr_ir_u6[a])) - TERM_W'(joined(corr_ri_u6[a])) : '0;
+      end
     end
   end
 
-  // Decision angle 3: the sum over the job's bins, complete one cycle after its last bin
-  logic                    rho_valid_u8;
-  logic signed [ACC_W-1:0] rho_re;
-  logic signed [ACC_W-1:0] rho_im;
+  // Decision angle 3: the bin's term over both antennas, split at ACC_LOW_W bits for the
+  // accumulation
+  localparam int ACC_LOW_W = ACC_W / 2;
+  localparam int ACC_HIGH_W = ACC_W - ACC_LOW_W;
+
+  logic                          valid_u8;
+  // One copy of the restart for each half of each component's accumulator
+  (* keep *)logic [3:0]          first_u8;
+  logic                          last_u8;
+  logic        [ ACC_LOW_W-1:0]  term_re_low_u8;
+  logic        [ ACC_LOW_W-1:0]  term_im_low_u8;
+  logic signed [ACC_HIGH_W-1:0]  term_re_high_u8;
+  logic signed [ACC_HIGH_W-1:0]  term_im_high_u8;
+  logic signed [     ACC_W-1:0]  term_re;
+  logic signed [     ACC_W-1:0]  term_im;
+
+  always_comb begin
+    term_re = '0;
+    term_im = '0;
+    for (int a = 0; a < NUM_ANTENNAS; a++) begin
+      term_re = term_re + ACC_W'(term_re_u7[a]);
+      term_im = term_im + ACC_W'(term_im_u7[a]);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) rho_valid_u8 <= 1'b0;
-    else rho_valid_u8 <= valid_u7 && last_u7;
+    if (!rst_n) valid_u8 <= 1'b0;
+    else valid_u8 <= valid_u7;
   end
 
   always_ff @(posedge clk) begin
     if (valid_u7) begin
-      rho_re <= (first_u7 ? '0 : rho_re) + term_re_u7;
-      rho_im <= (first_u7 ? '0 : rho_im) + term_im_u7;
+      first_u8        <= {4{first_u7}};
+      last_u8         <= last_u7;
+      term_re_low_u8  <= term_re[ACC_LOW_W-1:0];
+      term_im_low_u8  <= term_im[ACC_LOW_W-1:0];
+      term_re_high_u8 <= term_re[ACC_W-1:ACC_LOW_W];
+      term_im_high_u8 <= term_im[ACC_W-1:ACC_LOW_W];
+    end
+  end
+
+  // Decision angle 4: the sum over the job's bins, in two halves. The carry of the low half is
+  // added to the high half with the next bin, and after the last bin in the final join.
+  logic                           rho_valid;
+  logic        [ ACC_LOW_W-1:0]   rho_re_low;
+  logic        [ ACC_LOW_W-1:0]   rho_im_low;
+  logic signed [ACC_HIGH_W-1:0]   rho_re_high;
+  logic signed [ACC_HIGH_W-1:0]   rho_im_high;
+  logic                           carry_re;
+  logic                           carry_im;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rho_valid <= 1'b0;
+    else rho_valid <= valid_u8 && last_u8;
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_u8) begin
+      {carry_re, rho_re_low} <= (ACC_LOW_W + 1)'(first_u8[0] ? '0 : rho_re_low) +
+          (ACC_LOW_W + 1)'(term_re_low_u8);
+      {carry_im, rho_im_low} <= (ACC_LOW_W + 1)'(first_u8[1] ? '0 : rho_im_low) +
+          (ACC_LOW_W + 1)'(term_im_low_u8);
+      rho_re_high <= (first_u8[2] ? '0 : rho_re_high + ACC_HIGH_W'(carry_re)) + term_re_high_u8;
+      rho_im_high <= (first_u8[3] ? '0 : rho_im_high + ACC_HIGH_W'(carry_im)) + term_im_high_u8;
+    end
+  end
+
+  // Decision angle 5: the last carry, which completes the correlation
+  logic                    rho_valid_u9;
+  logic signed [ACC_W-1:0] rho_re;
+  logic signed [ACC_W-1:0] rho_im;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rho_valid_u9 <= 1'b0;
+    else rho_valid_u9 <= rho_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rho_valid) begin
+      rho_re <= {rho_re_high + ACC_HIGH_W'(carry_re), rho_re_low};
+      rho_im <= {rho_im_high + ACC_HIGH_W'(carry_im), rho_im_low};
     end
   end
 
@@ -372,11 +486,11 @@ module blx_eq_track_update
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) norm_valid_n1 <= 1'b0;
-    else norm_valid_n1 <= rho_valid_u8;
+    else norm_valid_n1 <= rho_valid_u9;
   end
 
   always_ff @(posedge clk) begin
-    if (rho_valid_u8) begin
+    if (rho_valid_u9) begin
       rho_re_n1 <= rho_re;
       rho_im_n1 <= rho_im;
       norm_drop_n1 <= (rho_length > EQ_LENGTH_W'(BIN_W - 1)) ?
@@ -454,10 +568,13 @@ module blx_eq_track_update
   localparam int SCALE_PART_W = BIN_W + RECIP_LOW_W + 1;
   localparam int SCALE_SUM_W = BIN_W + EQ_RECIP_W + 2;
 
-  logic                      scale_valid_r1;
-  logic [RECIP_HIGH_W-1:0]   recip_high_r1;
-  logic [ RECIP_LOW_W-1:0]   recip_low_r1;
-  logic [   EQ_LEAD_W-1:0]   lead_r1;
+  logic                                      scale_valid_r1;
+  // One copy of the reciprocal for each of the four products, and of the correlation for each part
+  (* keep *)logic [        1:0][RECIP_HIGH_W-1:0]  recip_high_r1;
+  (* keep *)logic [        1:0][ RECIP_LOW_W-1:0]  recip_low_r1;
+  (* keep *)logic [        1:0][       BIN_W-1:0]  corr_re_r1;
+  (* keep *)logic [        1:0][       BIN_W-1:0]  corr_im_r1;
+  logic [   EQ_LEAD_W-1:0]                       lead_r1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) scale_valid_r1 <= 1'b0;
@@ -466,8 +583,10 @@ module blx_eq_track_update
 
   always_ff @(posedge clk) begin
     if (recip_valid) begin
-      recip_high_r1 <= recip_value[EQ_RECIP_W-1:RECIP_LOW_W];
-      recip_low_r1  <= recip_value[RECIP_LOW_W-1:0];
+      recip_high_r1 <= {2{recip_value[EQ_RECIP_W-1:RECIP_LOW_W]}};
+      recip_low_r1  <= {2{recip_value[RECIP_LOW_W-1:0]}};
+      corr_re_r1    <= {2{corr_re_n2}};
+      corr_im_r1    <= {2{corr_im_n2}};
       lead_r1       <= recip_lead;
     end
   end
@@ -497,10 +616,10 @@ module blx_eq_track_update
 
   always_ff @(posedge clk) begin
     if (scale_valid_r1) begin
-      re_high_r2 <= times_high(corr_re_n2, recip_high_r1);
-      im_high_r2 <= times_high(corr_im_n2, recip_high_r1);
-      re_low_r2  <= times_low(corr_re_n2, recip_low_r1);
-      im_low_r2  <= times_low(corr_im_n2, recip_low_r1);
+      re_high_r2 <= times_high(corr_re_r1[1], recip_high_r1[0]);
+      im_high_r2 <= times_high(corr_im_r1[1], recip_high_r1[1]);
+      re_low_r2  <= times_low(corr_re_r1[0], recip_low_r1[0]);
+      im_low_r2  <= times_low(corr_im_r1[0], recip_low_r1[1]);
       lead_r2    <= lead_r1;
     end
   end
@@ -532,6 +651,10 @@ module blx_eq_track_update
   /* verilator lint_off UNUSEDSIGNAL */
   logic                        turn_ready;
   /* verilator lint_on UNUSEDSIGNAL */
+  // One copy of R for each part of each product of the pass: rr, ii, ri and ir
+  localparam int TURN_COPIES = 3;
+
+  (* keep *)logic [PRODUCTS-1:0][TURN_COPIES-1:0][EQ_STEP_W-1:0] turn;
   logic signed [EQ_STEP_W-1:0] turn_re;
   logic signed [EQ_STEP_W-1:0] turn_im;
   logic        [  EQ_LEAD_W:0] turn_drop;
@@ -543,10 +666,13 @@ module blx_eq_track_update
     else turn_ready <= scale_valid_r3;
   end
 
+  assign turn_re = mag_large ? EQ_STEP_W'(re_sum_r3 >>> turn_drop) : UNIT;
+  assign turn_im = mag_large ? EQ_STEP_W'(im_sum_r3 >>> turn_drop) : '0;
+
   always_ff @(posedge clk) begin
     if (scale_valid_r3) begin
-      turn_re <= mag_large ? EQ_STEP_W'(re_sum_r3 >>> turn_drop) : UNIT;
-      turn_im <= mag_large ? EQ_STEP_W'(im_sum_r3 >>> turn_drop) : '0;
+      turn <= {{TURN_COPIES{turn_re}}, {TURN_COPIES{turn_im}}, {TURN_COPIES{turn_im}},
+               {TURN_COPIES{turn_re}}};
     end
   end
 
@@ -599,45 +725,50 @@ module blx_eq_track_update
     assign pass_b_bin = '0;
   end
 
-  // Pass 1: B = G_t R, in two parts of R
-  localparam int TURN_LOW_W = 8;
-  localparam int TURN_HIGH_W = EQ_STEP_W - TURN_LOW_W;
+  // Pass 1: B = G_t R, in three parts of R, its signed high bits and two unsigned parts of
+  // TURN_LOW_W bits, because a product on half of R misses the clock
+  localparam int TURN_LOW_W = 6;
+  localparam int TURN_SPLIT = 3;
+  localparam int TURN_HIGH_W = EQ_STEP_W - 2 * TURN_LOW_W;
   localparam int TURN_PART_W = EQ_TRACK_W + TURN_LOW_W + 1;
   localparam int TURN_SUM_W = EQ_TRACK_W + EQ_STEP_W + 1;
   localparam logic signed [TURN_SUM_W-1:0] TURN_HALF = TURN_SUM_W'(1 <<< (EQ_STEP_FRAC - 1));
 
   typedef struct packed {
     logic signed [TURN_PART_W-1:0] high;
+    logic signed [TURN_PART_W-1:0] middle;
     logic signed [TURN_PART_W-1:0] low;
   } turn_split_t;
 
-  function automatic turn_split_t times_turn(input logic signed [EQ_TRACK_W-1:0] value,
-                                             input logic signed [EQ_STEP_W-1:0] factor);
+  function automatic turn_split_t times_turn(input logic [TURN_SPLIT-1:0][EQ_TRACK_W-1:0] value,
+                                             input logic [TURN_SPLIT-1:0][EQ_STEP_W-1:0] factor);
     logic signed [TURN_HIGH_W-1:0] high;
-    high = TURN_HIGH_W'(factor >>> TURN_LOW_W);
+    logic signed [EQ_TRACK_W-1:0] value_high;
+    logic signed [EQ_TRACK_W-1:0] value_middle;
+    logic signed [EQ_TRACK_W-1:0] value_low;
+    high = TURN_HIGH_W'($signed(factor[2]) >>> (2 * TURN_LOW_W));
+    value_high = value[2];
+    value_middle = value[1];
+    value_low = value[0];
     return '{
-        high: TURN_PART_W'(value * high),
-        low: TURN_PART_W'(value * $signed({1'b0, factor[TURN_LOW_W-1:0]}))
+        high: TURN_PART_W'(value_high * high),
+        middle: TURN_PART_W'(value_middle * $signed({1'b0, factor[1][2*TURN_LOW_W-1:TURN_LOW_W]})),
+        low: TURN_PART_W'(value_low * $signed({1'b0, factor[0][TURN_LOW_W-1:0]}))
     };
   endfunction
 
   function automatic logic signed [TURN_SUM_W-1:0] turn_joined(input turn_split_t product);
-    return (TURN_SUM_W'(product.high) <<< TURN_LOW_W) + TURN_SUM_W'(product.low);
+    return (TURN_SUM_W'(product.high) <<< (2 * TURN_LOW_W)) +
+        (TURN_SUM_W'(product.middle) <<< TURN_LOW_W) + TURN_SUM_W'(product.low);
   endfunction
 
-  logic                       pass_valid_w1;
-  logic                       pass_antenna_w1;
-  waiting_t                   pass_bin_w1;
-  waiting_job_t               pass_job_w1;
-  turn_split_t                rr_w1;
-  turn_split_t                ii_w1;
-  turn_split_t                ri_w1;
-  turn_split_t                ir_w1;
   logic                       pass_a;
   waiting_t                   pass_bin;
+  waiting_job_t               pass_job;
 
   assign pass_a   = wait_valid[WAIT];
   assign pass_bin = pass_b ? pass_b_bin : wait_a[WAIT];
+  assign pass_job = pass_b ? wait_job[WAIT_LAST] : wait_job[WAIT];
 
   // Only watched by the checker
   /* verilator lint_off UNUSEDSIGNAL */
@@ -646,27 +777,79 @@ module blx_eq_track_update
 
   assign pass_first = pass_a && (wait_job[WAIT].job.index == '0);
 
+  // Pass 0: the bin out of its wait, with a copy of its base for each part of each product. The
+  // stream's exponent and seeded bit are written with its first bin, since the stream's next
+  // symbol reads them at its exponent beat, and its words only from its first data beat on.
+  function automatic logic [STREAM_W-1:0] stream_of(input logic [LINK_W-1:0] link,
+                                                    input logic antenna);
+    if (NUM_ANTENNAS == 2) return {link[LINK_W-2:0], antenna};
+    return link;
+  endfunction
+
+  logic                                          pass_valid_w0;
+  logic                                          pass_antenna_w0;
+  waiting_t                                      pass_bin_w0;
+  waiting_job_t                                  pass_job_w0;
+  (* keep *)logic [PRODUCTS-1:0][TURN_SPLIT-1:0][EQ_TRACK_W-1:0] pass_base_w0;
+
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) pass_valid_w1 <= 1'b0;
-    else pass_valid_w1 <= pass_a || pass_b;
+    if (!rst_n) begin
+      pass_valid_w0      <= 1'b0;
+      stream_write_valid <= 1'b0;
+    end else begin
+      pass_valid_w0      <= pass_a || pass_b;
+      stream_write_valid <= (pass_a || pass_b) && pass_job.job.enable &&
+          (pass_job.job.index == '0);
+    end
   end
 
   always_ff @(posedge clk) begin
     if (pass_a || pass_b) begin
-      pass_antenna_w1 <= pass_b;
-      pass_bin_w1     <= pass_bin;
-      pass_job_w1     <= pass_b ? wait_job[WAIT_LAST] : wait_job[WAIT];
-      rr_w1           <= times_turn(pass_bin.base.re, turn_re);
-      ii_w1           <= times_turn(pass_bin.base.im, turn_im);
-      ri_w1           <= times_turn(pass_bin.base.re, turn_im);
-      ir_w1           <= times_turn(pass_bin.base.im, turn_re);
+      pass_antenna_w0     <= pass_b;
+      pass_bin_w0         <= pass_bin;
+      pass_job_w0         <= pass_job;
+      pass_base_w0        <= {{TURN_SPLIT{pass_bin.base.im}}, {TURN_SPLIT{pass_bin.base.re}},
+                              {TURN_SPLIT{pass_bin.base.im}}, {TURN_SPLIT{pass_bin.base.re}}};
+      stream_write_index  <= stream_of(pass_job.job.link, pass_b);
+      stream_write_seeded <= !pass_job.burst;
+      stream_write_exp    <= pass_bin.pilot_exp;
+    end
+  end
+
+  // Pass 1: the products
+  logic                       pass_valid_w1;
+  logic                       pass_antenna_w1;
+  waiting_t                   pass_bin_w1;
+  waiting_job_t               pass_job_w1;
+  turn_split_t                rr_w1;
+  turn_split_t                ii_w1;
+  turn_split_t                ri_w1;
+  turn_split_t                ir_w1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pass_valid_w1 <= 1'b0;
+    else pass_valid_w1 <= pass_valid_w0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (pass_valid_w0) begin
+      pass_antenna_w1 <= pass_antenna_w0;
+      pass_bin_w1     <= pass_bin_w0;
+      pass_job_w1     <= pass_job_w0;
+      rr_w1           <= times_turn(pass_base_w0[0], turn[0]);
+      ii_w1           <= times_turn(pass_base_w0[1], turn[1]);
+      ri_w1           <= times_turn(pass_base_w0[2], turn[2]);
+      ir_w1           <= times_turn(pass_base_w0[3], turn[3]);
     end
   end
 
   // Pass 2: complex sums, rounded half up
   logic                         pass_valid_w2;
   logic                         pass_antenna_w2;
+  // The pass carries the bin and its job whole, and its later stages use parts of them
+  /* verilator lint_off UNUSEDSIGNAL */
   waiting_t                     pass_bin_w2;
+  /* verilator lint_on UNUSEDSIGNAL */
   waiting_job_t                 pass_job_w2;
   logic signed [TURN_SUM_W-1:0] turned_re_w2;
   logic signed [TURN_SUM_W-1:0] turned_im_w2;
@@ -701,8 +884,10 @@ module blx_eq_track_update
   logic                 pass_valid_w3;
   logic                 pass_antenna_w3;
   blx_eq_track_t        implied_w3;
-  logic [EQ_PEXP_W-1:0] pilot_exp_w3;
+  // The pass carries the bin and its job whole, and its later stages use parts of them
+  /* verilator lint_off UNUSEDSIGNAL */
   waiting_job_t  pass_job_w3;
+  /* verilator lint_on UNUSEDSIGNAL */
   blx_eq_track_t start_w3;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -714,7 +899,6 @@ module blx_eq_track_update
     if (pass_valid_w2) begin
       pass_antenna_w3 <= pass_antenna_w2;
       implied_w3      <= pass_bin_w2.implied;
-      pilot_exp_w3    <= pass_bin_w2.pilot_exp;
       pass_job_w3     <= pass_job_w2;
       if (pass_job_w2.job.state_valid) begin
         start_w3.re <= saturate_turned(turned_re_w2);
@@ -728,8 +912,11 @@ module blx_eq_track_update
   // Pass 4: the step from B towards D
   logic                         pass_valid_w4;
   logic                         pass_antenna_w4;
-  logic        [EQ_PEXP_W-1:0]  pilot_exp_w4;
-  waiting_job_t                 pass_job_w4;
+  // The pass carries the bin and its job whole, and its later stages use parts of them
+  /* verilator lint_off UNUSEDSIGNAL */
+  blx_eq_track_job_t            job_w4;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                         erased_w4;
   blx_eq_track_t                start_w4;
   logic signed [ EQ_TRACK_W:0]  step_re_w4;
   logic signed [ EQ_TRACK_W:0]  step_im_w4;
@@ -742,50 +929,43 @@ module blx_eq_track_update
   always_ff @(posedge clk) begin
     if (pass_valid_w3) begin
       pass_antenna_w4 <= pass_antenna_w3;
-      pilot_exp_w4    <= pilot_exp_w3;
-      pass_job_w4     <= pass_job_w3;
+      job_w4          <= pass_job_w3.job;
+      erased_w4       <= pass_job_w3.erased;
       start_w4        <= start_w3;
       step_re_w4      <= (EQ_TRACK_W + 1)'(implied_w3.re) - (EQ_TRACK_W + 1)'(start_w3.re);
       step_im_w4      <= (EQ_TRACK_W + 1)'(implied_w3.im) - (EQ_TRACK_W + 1)'(start_w3.im);
     end
   end
 
-  // Pass 5: G' and its write. The new value lies between B and D, so it needs no saturation. The
-  // stream's exponent and seeded bit are written with its last bin.
-  function automatic logic [STREAM_W-1:0] stream_of(input logic [LINK_W-1:0] link,
-                                                    input logic antenna);
-    if (NUM_ANTENNAS == 2) return {link[LINK_W-2:0], antenna};
-    return link;
-  endfunction
+  // Pass 5: G' and its write. The new value lies between B and D, so it needs no saturation.
 
   logic [STREAM_W-1:0] pass_stream;
 
-  assign pass_stream = stream_of(pass_job_w4.job.link, pass_antenna_w4);
+  assign pass_stream = stream_of(job_w4.link, pass_antenna_w4);
+
+  // The stream and the last word of each pass are only watched by the checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [STREAM_W-1:0] ram_write_stream;
+  logic                ram_write_last;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ram_write_valid    <= 1'b0;
-      stream_write_valid <= 1'b0;
-    end else begin
-      ram_write_valid    <= pass_valid_w4 && pass_job_w4.job.enable;
-      stream_write_valid <= pass_valid_w4 && pass_job_w4.job.enable &&
-          (pass_job_w4.job.index == 5'(NUM_DATA_BINS - 1));
-    end
+    if (!rst_n) ram_write_valid <= 1'b0;
+    else ram_write_valid <= pass_valid_w4 && job_w4.enable;
   end
 
   always_ff @(posedge clk) begin
     if (pass_valid_w4) begin
       ram_write_addr <= (EQ_TRACK_ADDR_W'(pass_stream) << 4) +
-          (EQ_TRACK_ADDR_W'(pass_stream) << 2) + EQ_TRACK_ADDR_W'(pass_job_w4.job.index);
-      if (pass_job_w4.erased) begin
+          (EQ_TRACK_ADDR_W'(pass_stream) << 2) + EQ_TRACK_ADDR_W'(job_w4.index);
+      if (erased_w4) begin
         ram_write_data <= start_w4;
       end else begin
-        ram_write_data.re <= start_w4.re + EQ_TRACK_W'(step_re_w4 >>> pass_job_w4.job.shift);
-        ram_write_data.im <= start_w4.im + EQ_TRACK_W'(step_im_w4 >>> pass_job_w4.job.shift);
+        ram_write_data.re <= start_w4.re + EQ_TRACK_W'(step_re_w4 >>> job_w4.shift);
+        ram_write_data.im <= start_w4.im + EQ_TRACK_W'(step_im_w4 >>> job_w4.shift);
       end
-      stream_write_index  <= pass_stream;
-      stream_write_seeded <= !pass_job_w4.burst;
-      stream_write_exp    <= pilot_exp_w4;
+      ram_write_stream <= pass_stream;
+      ram_write_last   <= job_w4.index == 5'(NUM_DATA_BINS - 1);
     end
   end
 
