@@ -869,8 +869,11 @@ Tracking results
 ~~~~~~~~~~~~~~~~
 
 The tracking figures below come from ``make test TEST=<line>`` on the tracking RTL, one line at a
-time. Every packet and every equalized bin was identical to the model's in every line, and each
-line passed. EVM is that of the design's own equalized bins against the sent points, over the
+time, and a second pass after the RTL's products were split for timing gave the same figures.
+Every packet and every equalized bin was identical to the model's in every line, and each line
+passed. Under Verilator's own draws (``make coverage COV_TESTS=...``) top_track_gain gained
+1.13 dB with smoothing off and 1.12 dB with it on, and top_track_breaks passed, while the other
+tracking lines have not been run under Verilator. EVM is that of the design's own equalized bins against the sent points, over the
 bins of acquired hops received whole. Tracking off and on run over the same samples.
 
 ================================================ ============================== ==============================
