@@ -643,7 +643,11 @@ track_breaks    every link with tracking on at the fastest rate, hop-aligned, 15
 The load, latency and full-load tests are also run with tracking on every link (+TRACK=1), as
 top_load_track, top_load_div_track, top_latency_erase_track, top_latency_div_erase_track (with
 erasure on as well), top_full_load_track and top_full_load_div_track, with the bit-identical
-target and the targets of 200 and 1,500 cycles.
+target and the targets of 200 and 1,500 cycles. top_track_erase_load and _div run the erasure
+load test with tracking, where the target's bursts restart its tracked channel. top_e2e_track and
+top_evm_track (and their diversity lines) run those tests with tracking on. Note that
+top_evm_track holds the design to the release's float model, which does not track, so its 0.5 dB
+margin is met by tracking's own gain. The 30 dB target is checked by top_track_float.
 
 Cover points
 ------------
