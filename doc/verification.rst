@@ -875,9 +875,22 @@ Tracking results
 The tracking figures below come from ``make test TEST=<line>`` on the tracking RTL, one line at a
 time, and a second pass after the RTL's products were split for timing gave the same figures.
 Every packet and every equalized bin was identical to the model's in every line, and each line
-passed. Under Verilator's own draws (``make coverage COV_TESTS=...``) top_track_gain gained
-1.13 dB with smoothing off and 1.12 dB with it on, and top_track_breaks passed, while the other
-tracking lines have not been run under Verilator. EVM is that of the design's own equalized bins against the sent points, over the
+passed. Under Verilator's own draws (``make coverage COV_TESTS=...``) seven lines were run, and
+each passed:
+
+========================== ============================================================
+line                       Verilator's draws
+========================== ============================================================
+top_track_gain             1.13 dB gain with smoothing off, 1.12 dB with it on
+top_track_gain_div         1.21 dB gain with smoothing off, 1.03 dB with it on
+top_track_float            -25.68 dB against the float model's -25.72 dB
+top_track_float_div        -30.06 dB against the float model's -30.09 dB
+top_track_8db              1.01 dB better with tracking
+top_track_breaks, _div     every job held to the rule, every planned break seen
+========================== ============================================================
+
+top_track_gain and top_track_breaks ran there on the RTL before its products were split, and
+the outside, diversity 8 dB and load lines have not been run under Verilator. EVM is that of the design's own equalized bins against the sent points, over the
 bins of acquired hops received whole. Tracking off and on run over the same samples.
 
 ================================================ ============================== ==============================
