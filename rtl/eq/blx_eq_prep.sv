@@ -240,6 +240,7 @@ module blx_eq_prep
   logic        [           2:0] smooth_shift;
   blx_eq_ref_t [NUM_PILOTS-1:0] pilot_e8;
   logic        [ EQ_PEXP_W-1:0] pilot_exp_e10;
+  logic        [ EQ_PEXP_W-1:0] pilot_exp_e9;
 
   assign smooth_on    = !first_e2 && usable_e2 && job_e1.job.cfg.smooth_en;
   assign smooth_shift = job_e1.job.cfg.smooth_shift;
@@ -253,12 +254,13 @@ module blx_eq_prep
       .cap_smooth_ls           (cap_prep_symbol.ls),
       .smooth_prep_pilot_e8    (pilot_e8),
       .smooth_prep_exp_e10     (pilot_exp_e10),
+      .smooth_track_exp_e9     (pilot_exp_e9),
       .smooth_bin_pilot        (prep_bin_pilot),
       .smooth_bin_pilot_im     (prep_bin_pilot_im)
   );
 
   assign prep_bin_pilot_valid = valid_pipe[8];
-  assign prep_track_exp       = pilot_exp_e10;
+  assign prep_track_exp       = pilot_exp_e9;
 
   // The turned LS values fit 19 bits, as the specification shows, so the top bit is dropped
   blx_eq_ls_t [NUM_PILOTS-1:0] previous_kept;

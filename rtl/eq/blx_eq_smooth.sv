@@ -16,6 +16,7 @@ module blx_eq_smooth
 
     output blx_eq_ref_t [NUM_PILOTS-1:0] smooth_prep_pilot_e8,
     output logic        [ EQ_PEXP_W-1:0] smooth_prep_exp_e10,
+    output logic        [ EQ_PEXP_W-1:0] smooth_track_exp_e9,
     output blx_eq_pm_t  [NUM_PILOTS-1:0] smooth_bin_pilot,
     output blx_eq_pm_t  [NUM_PILOTS-1:0] smooth_bin_pilot_im
 );
@@ -117,5 +118,6 @@ module blx_eq_smooth
   end
 
   assign smooth_prep_exp_e10 = pilot_exp_e10;
+  assign smooth_track_exp_e9 = pilot_exp_e9;
 
 endmodule

@@ -1,8 +1,8 @@
 // Read side of decision-directed channel tracking. At the exponent beat the link's turn registers and
 // its last common phase step predict the turn from the last symbol to this one, which a table makes a
 // unit phasor. Each data bin then reads its stream's tracked channel from the RAM, brings it to the
-// symbol's pilot exponent and turns it by the predicted turn and any window move, so that the bin path
-// can blend it 13 cycles after the data beat. In the diversity build antenna A predicts the turn and
+// symbol's pilot exponent, known from cycle 9, and turns it by the predicted turn and any window
+// move, so that the bin path can blend it 13 cycles after the data beat. In the diversity build antenna A predicts the turn and
 // antenna B reuses it.
 module blx_eq_track_read
   import blx_pkg::*;
@@ -228,13 +228,13 @@ module blx_eq_track_read
   (* keep *)logic        [    PARTS-1:0][EQ_STEP_W-1:0]  sine_im_c6;
   (* keep *)logic        [    PARTS-1:0][EQ_STEP_W-1:0]  sine_re_c6;
   logic                                                  moved_c6;
-  logic                                                  read_c6;
+  logic                                                  read_c5;
   // The stream of each read is only watched by the checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic        [STREAM_W-1:0]                            read_stream_c6;
+  logic        [STREAM_W-1:0]                            read_stream_c5;
   logic        [STREAM_W-1:0]                            ram_read_stream;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        [EQ_TRACK_ADDR_W-1:0]                     base_c6;
+  logic        [EQ_TRACK_ADDR_W-1:0]                     base_c5;
 
   assign turn_table_re = usable_c1 ? EQ_TRACK_TURN_COS[turn_index_c5] : UNIT;
   assign turn_table_im = usable_c1 ? EQ_TRACK_TURN_SIN[turn_index_c5] : '0;
@@ -248,19 +248,19 @@ module blx_eq_track_read
       sine_im_c6     <= {PARTS{earlier_c0 ? -turn_table_im : turn_table_im}};
       sine_re_c6     <= {PARTS{earlier_c0 ? -turn_table_re : turn_table_re}};
     end
-    if (beat[5]) begin
-      moved_c6 <= later_c0 || earlier_c0;
-      read_c6  <= state_valid_c1;
-      read_stream_c6 <= stream_c0;
-      base_c6  <= (EQ_TRACK_ADDR_W'(stream_c0) << 4) + (EQ_TRACK_ADDR_W'(stream_c0) << 2);
+    if (beat[4]) begin
+      read_c5        <= state_valid_c1;
+      read_stream_c5 <= stream_c0;
+      base_c5        <= (EQ_TRACK_ADDR_W'(stream_c0) << 4) + (EQ_TRACK_ADDR_W'(stream_c0) << 2);
     end
+    if (beat[5]) moved_c6 <= later_c0 || earlier_c0;
   end
 
   // Exponent of the stored channel, for the realignment
-  logic [EQ_PEXP_W-1:0] state_exp_c9;
+  logic [EQ_PEXP_W-1:0] state_exp_c8;
 
   always_ff @(posedge clk) begin
-    if (beat[8]) state_exp_c9 <= state_exp_c0;
+    if (beat[7]) state_exp_c8 <= state_exp_c0;
   end
 
   // Blend and update context, once the pilot exponent is known
@@ -387,13 +387,13 @@ module blx_eq_track_read
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) ram_read_valid <= 1'b0;
-    else ram_read_valid <= lag[5] && read_c6;
+    else ram_read_valid <= lag[4] && read_c5;
   end
 
   always_ff @(posedge clk) begin
-    if (lag[5]) begin
-      ram_read_addr   <= base_c6 + EQ_TRACK_ADDR_W'(index_lag[5]);
-      ram_read_stream <= read_stream_c6;
+    if (lag[4]) begin
+      ram_read_addr   <= base_c5 + EQ_TRACK_ADDR_W'(index_lag[4]);
+      ram_read_stream <= read_stream_c5;
     end
   end
 
@@ -416,16 +416,10 @@ module blx_eq_track_read
   end
 
   // Stored channel, registered as it leaves the RAM
-  blx_eq_track_t               stored_s9;
-  logic signed   [TURN_W-1:0] bin_turn_re_s9;
-  logic signed   [TURN_W-1:0] bin_turn_im_s9;
+  blx_eq_track_t stored_s8;
 
   always_ff @(posedge clk) begin
-    if (lag[7]) begin
-      stored_s9      <= ram_read_data;
-      bin_turn_re_s9 <= bin_turn_re_s8;
-      bin_turn_im_s9 <= bin_turn_im_s8;
-    end
+    if (lag[6]) stored_s8 <= ram_read_data;
   end
 
   // Realignment to the symbol's pilot exponent: saturated up, rounded half up down
@@ -449,78 +443,83 @@ module blx_eq_track_read
     return EQ_TRACK_W'((wide + (ALIGN_W'(1) <<< (to - from - 1'b1))) >>> (to - from));
   endfunction
 
-  // Each part of each product of the state turn reads its own copy of both operands
+  // Each partial product of the state turn reads its own copy of both operand parts. G_a is split
+  // into a signed high and an unsigned low half, and V into a signed high part and two unsigned
+  // parts of V_LOW_W bits, because a product on half of V missed the clock.
   localparam int PRODUCTS = 4;
-  localparam int SPLIT = 3;
-
-  (* keep *)logic [PRODUCTS-1:0][SPLIT-1:0][EQ_TRACK_W-1:0] aligned_s10;
-  (* keep *)logic [PRODUCTS-1:0][SPLIT-1:0][    TURN_W-1:0] bin_turn_s10;
-  logic signed [EQ_TRACK_W-1:0] aligned_re;
-  logic signed [EQ_TRACK_W-1:0] aligned_im;
-
-  assign aligned_re = realign(stored_s9.re, state_exp_c9, est_track_exp);
-  assign aligned_im = realign(stored_s9.im, state_exp_c9, est_track_exp);
-
-  always_ff @(posedge clk) begin
-    if (lag[8]) begin
-      aligned_s10  <= {{SPLIT{aligned_im}}, {SPLIT{aligned_re}}, {SPLIT{aligned_im}},
-                       {SPLIT{aligned_re}}};
-      bin_turn_s10 <= {{SPLIT{bin_turn_re_s9}}, {SPLIT{bin_turn_im_s9}}, {SPLIT{bin_turn_im_s9}},
-                       {SPLIT{bin_turn_re_s9}}};
-    end
-  end
-
-  // State turn 1: products in three parts of V, its signed high bits and two unsigned parts of
-  // LOW_W bits, because a product on half of V misses the clock
-  localparam int LOW_W = 6;
-  localparam int HIGH_W = TURN_W - 2 * LOW_W;
-  localparam int PART_W = EQ_TRACK_W + LOW_W + 1;
+  localparam int G_LOW_W = EQ_TRACK_W / 2;
+  localparam int G_HIGH_W = EQ_TRACK_W - G_LOW_W;
+  localparam int V_LOW_W = 6;
+  localparam int PIECES = 6;
+  localparam int PIECE_W = G_HIGH_W + V_LOW_W + 2;
   localparam int JOIN_W = EQ_TRACK_W + TURN_W;
   localparam int SUM_W = JOIN_W + 1;
 
-  typedef struct packed {
-    logic signed [PART_W-1:0] high;
-    logic signed [PART_W-1:0] middle;
-    logic signed [PART_W-1:0] low;
-  } split_t;
+  logic signed [EQ_TRACK_W-1:0] aligned_re;
+  logic signed [EQ_TRACK_W-1:0] aligned_im;
+  (* keep *)logic [PRODUCTS-1:0][PIECES-1:0][EQ_TRACK_W-1:0] aligned_s9;
+  (* keep *)logic [PRODUCTS-1:0][PIECES-1:0][    TURN_W-1:0] bin_turn_s9;
 
-  function automatic split_t times(input logic [SPLIT-1:0][EQ_TRACK_W-1:0] value,
-                                   input logic [SPLIT-1:0][TURN_W-1:0] factor);
-    logic signed [EQ_TRACK_W-1:0] value_high;
-    logic signed [EQ_TRACK_W-1:0] value_middle;
-    logic signed [EQ_TRACK_W-1:0] value_low;
-    logic signed [    HIGH_W-1:0] high;
-    value_high   = value[2];
-    value_middle = value[1];
-    value_low    = value[0];
-    high         = HIGH_W'($signed(factor[2]) >>> (2 * LOW_W));
-    return '{
-        high: PART_W'(value_high * high),
-        middle: PART_W'(value_middle * $signed({1'b0, factor[1][2*LOW_W-1:LOW_W]})),
-        low: PART_W'(value_low * $signed({1'b0, factor[0][LOW_W-1:0]}))
-    };
-  endfunction
-
-  function automatic logic signed [SUM_W-1:0] joined(input split_t product);
-    return (SUM_W'(product.high) <<< (2 * LOW_W)) + (SUM_W'(product.middle) <<< LOW_W) +
-        SUM_W'(product.low);
-  endfunction
-
-  split_t rr_s11;
-  split_t ii_s11;
-  split_t ri_s11;
-  split_t ir_s11;
+  assign aligned_re = realign(stored_s8.re, state_exp_c8, est_track_exp);
+  assign aligned_im = realign(stored_s8.im, state_exp_c8, est_track_exp);
 
   always_ff @(posedge clk) begin
-    if (lag[9]) begin
-      rr_s11 <= times(aligned_s10[0], bin_turn_s10[0]);
-      ii_s11 <= times(aligned_s10[1], bin_turn_s10[1]);
-      ri_s11 <= times(aligned_s10[2], bin_turn_s10[2]);
-      ir_s11 <= times(aligned_s10[3], bin_turn_s10[3]);
+    if (lag[7]) begin
+      aligned_s9  <= {{PIECES{aligned_im}}, {PIECES{aligned_re}}, {PIECES{aligned_im}},
+                      {PIECES{aligned_re}}};
+      bin_turn_s9 <= {{PIECES{bin_turn_re_s8}}, {PIECES{bin_turn_im_s8}},
+                      {PIECES{bin_turn_im_s8}}, {PIECES{bin_turn_re_s8}}};
     end
   end
 
-  // State turn 2: complex sums, rounded half up at the bit that the shift will drop
+  // State turn 1: the six partial products of each product, on the parts of G_a and V
+  function automatic logic signed [PIECE_W-1:0] piece(input logic [EQ_TRACK_W-1:0] value,
+                                                      input logic [TURN_W-1:0] factor,
+                                                      input int value_part, input int factor_part);
+    logic signed [G_HIGH_W:0] value_piece;
+    logic signed [V_LOW_W:0]  factor_piece;
+    value_piece = (value_part == 1) ? (G_HIGH_W + 1)'($signed(value[EQ_TRACK_W-1:G_LOW_W])) :
+        $signed({1'b0, value[G_LOW_W-1:0]});
+    factor_piece = (factor_part == 2) ? (V_LOW_W + 1)'($signed(factor[TURN_W-1:2*V_LOW_W])) :
+        $signed({1'b0, factor[V_LOW_W*factor_part+:V_LOW_W]});
+    return PIECE_W'(value_piece * factor_piece);
+  endfunction
+
+  function automatic logic signed [SUM_W-1:0] joined(input logic signed [PIECE_W-1:0] pieces[PIECES]);
+    logic signed [SUM_W-1:0] sum;
+    sum = '0;
+    for (int v = 0; v < 2; v++) begin
+      for (int f = 0; f < 3; f++) begin
+        sum = sum + (SUM_W'(pieces[3*v+f]) <<< (G_LOW_W * v + V_LOW_W * f));
+      end
+    end
+    return sum;
+  endfunction
+
+  logic signed [PIECE_W-1:0] pieces_s10[PRODUCTS][PIECES];
+
+  always_ff @(posedge clk) begin
+    if (lag[8]) begin
+      for (int p = 0; p < PRODUCTS; p++) begin
+        for (int v = 0; v < 2; v++) begin
+          for (int f = 0; f < 3; f++) begin
+            pieces_s10[p][3*v+f] <= piece(aligned_s9[p][3*v+f], bin_turn_s9[p][3*v+f], v, f);
+          end
+        end
+      end
+    end
+  end
+
+  // State turn 2: each product joined from its pieces
+  logic signed [SUM_W-1:0] product_s11[PRODUCTS];
+
+  always_ff @(posedge clk) begin
+    if (lag[9]) begin
+      for (int p = 0; p < PRODUCTS; p++) product_s11[p] <= joined(pieces_s10[p]);
+    end
+  end
+
+  // State turn 3: complex sums, rounded half up at the bit that the shift will drop
   localparam logic signed [SUM_W-1:0] STATE_HALF = SUM_W'(1 <<< (EQ_COEF_FRAC - 1));
 
   logic signed [SUM_W-1:0] turned_sum_re_s12;
@@ -528,12 +527,12 @@ module blx_eq_track_read
 
   always_ff @(posedge clk) begin
     if (lag[10]) begin
-      turned_sum_re_s12 <= joined(rr_s11) - joined(ii_s11) + STATE_HALF;
-      turned_sum_im_s12 <= joined(ri_s11) + joined(ir_s11) + STATE_HALF;
+      turned_sum_re_s12 <= product_s11[0] - product_s11[1] + STATE_HALF;
+      turned_sum_im_s12 <= product_s11[2] + product_s11[3] + STATE_HALF;
     end
   end
 
-  // State turn 3: G_t, saturated to the state's width
+  // State turn 4: G_t, saturated to the state's width
   function automatic logic signed [EQ_TRACK_W-1:0] saturate_turned(
       input logic signed [SUM_W-1:0] value);
     localparam logic signed [SUM_W-1:0] Max = (1 <<< (EQ_TRACK_W - 1)) - 1;

@@ -652,7 +652,7 @@ module blx_eq_track_update
   logic                        turn_ready;
   /* verilator lint_on UNUSEDSIGNAL */
   // One copy of R for each part of each product of the pass: rr, ii, ri and ir
-  localparam int TURN_COPIES = 3;
+  localparam int TURN_COPIES = 6;
 
   (* keep *)logic [PRODUCTS-1:0][TURN_COPIES-1:0][EQ_STEP_W-1:0] turn;
   logic signed [EQ_STEP_W-1:0] turn_re;
@@ -725,41 +725,42 @@ module blx_eq_track_update
     assign pass_b_bin = '0;
   end
 
-  // Pass 1: B = G_t R, in three parts of R, its signed high bits and two unsigned parts of
-  // TURN_LOW_W bits, because a product on half of R misses the clock
+  // Pass: B = G_t R in six partial products each, on a signed high and an unsigned low half of
+  // G_t and on a signed high part and two unsigned parts of TURN_LOW_W bits of R, because a
+  // product on half of R missed the clock
   localparam int TURN_LOW_W = 6;
-  localparam int TURN_SPLIT = 3;
-  localparam int TURN_HIGH_W = EQ_STEP_W - 2 * TURN_LOW_W;
-  localparam int TURN_PART_W = EQ_TRACK_W + TURN_LOW_W + 1;
+  localparam int BASE_LOW_W = EQ_TRACK_W / 2;
+  localparam int BASE_HIGH_W = EQ_TRACK_W - BASE_LOW_W;
+  localparam int PIECES = 6;
+  localparam int TURN_PIECE_W = BASE_HIGH_W + TURN_LOW_W + 2;
   localparam int TURN_SUM_W = EQ_TRACK_W + EQ_STEP_W + 1;
   localparam logic signed [TURN_SUM_W-1:0] TURN_HALF = TURN_SUM_W'(1 <<< (EQ_STEP_FRAC - 1));
 
-  typedef struct packed {
-    logic signed [TURN_PART_W-1:0] high;
-    logic signed [TURN_PART_W-1:0] middle;
-    logic signed [TURN_PART_W-1:0] low;
-  } turn_split_t;
-
-  function automatic turn_split_t times_turn(input logic [TURN_SPLIT-1:0][EQ_TRACK_W-1:0] value,
-                                             input logic [TURN_SPLIT-1:0][EQ_STEP_W-1:0] factor);
-    logic signed [TURN_HIGH_W-1:0] high;
-    logic signed [EQ_TRACK_W-1:0] value_high;
-    logic signed [EQ_TRACK_W-1:0] value_middle;
-    logic signed [EQ_TRACK_W-1:0] value_low;
-    high = TURN_HIGH_W'($signed(factor[2]) >>> (2 * TURN_LOW_W));
-    value_high = value[2];
-    value_middle = value[1];
-    value_low = value[0];
-    return '{
-        high: TURN_PART_W'(value_high * high),
-        middle: TURN_PART_W'(value_middle * $signed({1'b0, factor[1][2*TURN_LOW_W-1:TURN_LOW_W]})),
-        low: TURN_PART_W'(value_low * $signed({1'b0, factor[0][TURN_LOW_W-1:0]}))
-    };
+  function automatic logic signed [TURN_PIECE_W-1:0] turn_piece(input logic [EQ_TRACK_W-1:0] value,
+                                                                input logic [EQ_STEP_W-1:0] factor,
+                                                                input int value_part,
+                                                                input int factor_part);
+    logic signed [BASE_HIGH_W:0] value_piece;
+    logic signed [ TURN_LOW_W:0] factor_piece;
+    value_piece = (value_part == 1) ?
+        (BASE_HIGH_W + 1)'($signed(value[EQ_TRACK_W-1:BASE_LOW_W])) :
+        $signed({1'b0, value[BASE_LOW_W-1:0]});
+    factor_piece = (factor_part == 2) ?
+        (TURN_LOW_W + 1)'($signed(factor[EQ_STEP_W-1:2*TURN_LOW_W])) :
+        $signed({1'b0, factor[TURN_LOW_W*factor_part+:TURN_LOW_W]});
+    return TURN_PIECE_W'(value_piece * factor_piece);
   endfunction
 
-  function automatic logic signed [TURN_SUM_W-1:0] turn_joined(input turn_split_t product);
-    return (TURN_SUM_W'(product.high) <<< (2 * TURN_LOW_W)) +
-        (TURN_SUM_W'(product.middle) <<< TURN_LOW_W) + TURN_SUM_W'(product.low);
+  function automatic logic signed [TURN_SUM_W-1:0] turn_joined(
+      input logic signed [TURN_PIECE_W-1:0] pieces[PIECES]);
+    logic signed [TURN_SUM_W-1:0] sum;
+    sum = '0;
+    for (int v = 0; v < 2; v++) begin
+      for (int f = 0; f < 3; f++) begin
+        sum = sum + (TURN_SUM_W'(pieces[3*v+f]) <<< (BASE_LOW_W * v + TURN_LOW_W * f));
+      end
+    end
+    return sum;
   endfunction
 
   logic                       pass_a;
@@ -790,7 +791,7 @@ module blx_eq_track_update
   logic                                          pass_antenna_w0;
   waiting_t                                      pass_bin_w0;
   waiting_job_t                                  pass_job_w0;
-  (* keep *)logic [PRODUCTS-1:0][TURN_SPLIT-1:0][EQ_TRACK_W-1:0] pass_base_w0;
+  (* keep *)logic [PRODUCTS-1:0][PIECES-1:0][EQ_TRACK_W-1:0] pass_base_w0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -808,42 +809,63 @@ module blx_eq_track_update
       pass_antenna_w0     <= pass_b;
       pass_bin_w0         <= pass_bin;
       pass_job_w0         <= pass_job;
-      pass_base_w0        <= {{TURN_SPLIT{pass_bin.base.im}}, {TURN_SPLIT{pass_bin.base.re}},
-                              {TURN_SPLIT{pass_bin.base.im}}, {TURN_SPLIT{pass_bin.base.re}}};
+      pass_base_w0        <= {{PIECES{pass_bin.base.im}}, {PIECES{pass_bin.base.re}},
+                              {PIECES{pass_bin.base.im}}, {PIECES{pass_bin.base.re}}};
       stream_write_index  <= stream_of(pass_job.job.link, pass_b);
       stream_write_seeded <= !pass_job.burst;
       stream_write_exp    <= pass_bin.pilot_exp;
     end
   end
 
-  // Pass 1: the products
-  logic                       pass_valid_w1;
-  logic                       pass_antenna_w1;
-  waiting_t                   pass_bin_w1;
-  waiting_job_t               pass_job_w1;
-  turn_split_t                rr_w1;
-  turn_split_t                ii_w1;
-  turn_split_t                ri_w1;
-  turn_split_t                ir_w1;
+  // Pass 1: the pieces of the products rr, ii, ri and ir
+  logic                           pass_valid_wp;
+  logic                           pass_antenna_wp;
+  waiting_t                       pass_bin_wp;
+  waiting_job_t                   pass_job_wp;
+  logic signed [TURN_PIECE_W-1:0] pieces_wp[PRODUCTS][PIECES];
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) pass_valid_w1 <= 1'b0;
-    else pass_valid_w1 <= pass_valid_w0;
+    if (!rst_n) pass_valid_wp <= 1'b0;
+    else pass_valid_wp <= pass_valid_w0;
   end
 
   always_ff @(posedge clk) begin
     if (pass_valid_w0) begin
-      pass_antenna_w1 <= pass_antenna_w0;
-      pass_bin_w1     <= pass_bin_w0;
-      pass_job_w1     <= pass_job_w0;
-      rr_w1           <= times_turn(pass_base_w0[0], turn[0]);
-      ii_w1           <= times_turn(pass_base_w0[1], turn[1]);
-      ri_w1           <= times_turn(pass_base_w0[2], turn[2]);
-      ir_w1           <= times_turn(pass_base_w0[3], turn[3]);
+      pass_antenna_wp <= pass_antenna_w0;
+      pass_bin_wp     <= pass_bin_w0;
+      pass_job_wp     <= pass_job_w0;
+      for (int p = 0; p < PRODUCTS; p++) begin
+        for (int v = 0; v < 2; v++) begin
+          for (int f = 0; f < 3; f++) begin
+            pieces_wp[p][3*v+f] <= turn_piece(pass_base_w0[p][3*v+f], turn[p][3*v+f], v, f);
+          end
+        end
+      end
     end
   end
 
-  // Pass 2: complex sums, rounded half up
+  // Pass 2: the products joined from their pieces
+  logic                         pass_valid_w1;
+  logic                         pass_antenna_w1;
+  waiting_t                     pass_bin_w1;
+  waiting_job_t                 pass_job_w1;
+  logic signed [TURN_SUM_W-1:0] product_w1[PRODUCTS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pass_valid_w1 <= 1'b0;
+    else pass_valid_w1 <= pass_valid_wp;
+  end
+
+  always_ff @(posedge clk) begin
+    if (pass_valid_wp) begin
+      pass_antenna_w1 <= pass_antenna_wp;
+      pass_bin_w1     <= pass_bin_wp;
+      pass_job_w1     <= pass_job_wp;
+      for (int p = 0; p < PRODUCTS; p++) product_w1[p] <= turn_joined(pieces_wp[p]);
+    end
+  end
+
+  // Pass 3: complex sums, rounded half up
   logic                         pass_valid_w2;
   logic                         pass_antenna_w2;
   // The pass carries the bin and its job whole, and its later stages use parts of them
@@ -864,12 +886,12 @@ module blx_eq_track_update
       pass_antenna_w2 <= pass_antenna_w1;
       pass_bin_w2     <= pass_bin_w1;
       pass_job_w2     <= pass_job_w1;
-      turned_re_w2    <= turn_joined(rr_w1) - turn_joined(ii_w1) + TURN_HALF;
-      turned_im_w2    <= turn_joined(ri_w1) + turn_joined(ir_w1) + TURN_HALF;
+      turned_re_w2    <= product_w1[0] - product_w1[1] + TURN_HALF;
+      turned_im_w2    <= product_w1[2] + product_w1[3] + TURN_HALF;
     end
   end
 
-  // Pass 3: B, saturated, or the pilot channel itself when the state was not valid for the job
+  // Pass 4: B, saturated, or the pilot channel itself when the state was not valid for the job
   function automatic logic signed [EQ_TRACK_W-1:0] saturate_turned(
       input logic signed [TURN_SUM_W-1:0] value);
     localparam logic signed [TURN_SUM_W-1:0] Max = (1 <<< (EQ_TRACK_W - 1)) - 1;
@@ -909,7 +931,7 @@ module blx_eq_track_update
     end
   end
 
-  // Pass 4: the step from B towards D
+  // Pass 5: the step from B towards D
   logic                         pass_valid_w4;
   logic                         pass_antenna_w4;
   // The pass carries the bin and its job whole, and its later stages use parts of them
@@ -937,7 +959,7 @@ module blx_eq_track_update
     end
   end
 
-  // Pass 5: G' and its write. The new value lies between B and D, so it needs no saturation.
+  // Pass 6: G' and its write. The new value lies between B and D, so it needs no saturation.
 
   logic [STREAM_W-1:0] pass_stream;
 
