@@ -35,8 +35,6 @@ module blx_eq_track_update
   localparam int INVERSE_W = EQ_INVERSE_W;
   localparam int IMPLIED_W = BIN_W + INVERSE_W;
   localparam int IMPLIED_SUM_W = IMPLIED_W + 2;
-  localparam int CORR_LOW_W = 9;
-  localparam int CORR_PART_W = EQ_TRACK_W + CORR_LOW_W + 1;
   localparam int CORR_TERM_W = 2 * EQ_TRACK_W + 1;
   localparam int ACC_W = EQ_CORR_W;
   localparam int CORDIC_STAGES = 14;
@@ -45,7 +43,7 @@ module blx_eq_track_update
   // Cycles from a bin's D to its write pass: the rest of the job's decisions, the correlation,
   // normalization, CORDIC, reciprocal and scaling of R
   localparam int CORDIC_LATENCY = CORDIC_STAGES + 3;
-  localparam int WAIT = (NUM_DATA_BINS - 1) + 5 + 2 + CORDIC_LATENCY + EQ_RECIP_LATENCY + 4;
+  localparam int WAIT = (NUM_DATA_BINS - 1) + 6 + 2 + CORDIC_LATENCY + EQ_RECIP_LATENCY + 4;
   localparam int WAIT_B = WAIT + NUM_DATA_BINS;
   localparam int WAIT_LAST = (NUM_ANTENNAS == 2) ? WAIT_B : WAIT;
   localparam logic signed [EQ_STEP_W-1:0] UNIT = EQ_STEP_W'(1 <<< EQ_STEP_FRAC);
@@ -274,12 +272,12 @@ module blx_eq_track_update
   waiting_t     [NUM_ANTENNAS-1:0]     bin_u5;
   blx_eq_track_t [NUM_ANTENNAS-1:0]    implied;
 
-  // Each part of the correlation's products reads its own copies of D and of the turned channel,
+  // Each piece of the correlation's products reads its own copies of D and of the turned channel,
   // for the products rr, ii, ir and ri
-  localparam int PARTS = 2;
+  localparam int CORR_PIECES = 4;
 
-  (* keep *)logic [NUM_ANTENNAS-1:0][PRODUCTS-1:0][PARTS-1:0][EQ_TRACK_W-1:0] corr_implied_u5;
-  (* keep *)logic [NUM_ANTENNAS-1:0][PRODUCTS-1:0][PARTS-1:0][EQ_TRACK_W-1:0] corr_base_u5;
+  (* keep *)logic [NUM_ANTENNAS-1:0][PRODUCTS-1:0][CORR_PIECES-1:0][EQ_TRACK_W-1:0] corr_implied_u5;
+  (* keep *)logic [NUM_ANTENNAS-1:0][PRODUCTS-1:0][CORR_PIECES-1:0][EQ_TRACK_W-1:0] corr_base_u5;
 
   always_comb begin
     for (int a = 0; a < NUM_ANTENNAS; a++) begin
@@ -302,46 +300,42 @@ module blx_eq_track_update
         bin_u5[a].implied   <= implied[a];
         bin_u5[a].base      <= bin_u4[a].base;
         bin_u5[a].pilot_exp <= bin_u4[a].pilot_exp;
-        corr_implied_u5[a]  <= {{PARTS{implied[a].re}}, {PARTS{implied[a].im}},
-                                {PARTS{implied[a].im}}, {PARTS{implied[a].re}}};
-        corr_base_u5[a]     <= {{PARTS{bin_u4[a].base.im}}, {PARTS{bin_u4[a].base.re}},
-                                {PARTS{bin_u4[a].base.im}}, {PARTS{bin_u4[a].base.re}}};
+        corr_implied_u5[a]  <= {{CORR_PIECES{implied[a].re}}, {CORR_PIECES{implied[a].im}},
+                                {CORR_PIECES{implied[a].im}}, {CORR_PIECES{implied[a].re}}};
+        corr_base_u5[a]     <= {{CORR_PIECES{bin_u4[a].base.im}},
+                                {CORR_PIECES{bin_u4[a].base.re}},
+                                {CORR_PIECES{bin_u4[a].base.im}},
+                                {CORR_PIECES{bin_u4[a].base.re}}};
       end
     end
   end
 
-  // Decision angle 1: D times the conjugate turned channel, in two parts of the channel
-  typedef struct packed {
-    logic signed [CORR_PART_W-1:0] high;
-    logic signed [CORR_PART_W-1:0] low;
-  } split_t;
+  // Decision angle 1: D times the conjugate turned channel, in four pieces on a signed high and
+  // an unsigned low half of each, because a product on half of one missed the clock
+  localparam int CORR_LOW_HALF = EQ_TRACK_W / 2;
+  localparam int CORR_HIGH_HALF = EQ_TRACK_W - CORR_LOW_HALF;
+  localparam int CORR_PIECE_W = 2 * (CORR_HIGH_HALF + 1);
 
-  function automatic split_t times_split(input logic [PARTS-1:0][EQ_TRACK_W-1:0] value,
-                                         input logic [PARTS-1:0][EQ_TRACK_W-1:0] factor);
-    logic signed [EQ_TRACK_W-CORR_LOW_W-1:0] high;
-    logic signed [EQ_TRACK_W-1:0] value_high;
-    logic signed [EQ_TRACK_W-1:0] value_low;
-    high = (EQ_TRACK_W - CORR_LOW_W)'($signed(factor[1]) >>> CORR_LOW_W);
-    value_high = value[1];
-    value_low = value[0];
-    return '{
-        high: CORR_PART_W'(value_high * high),
-        low: CORR_PART_W'(value_low * $signed({1'b0, factor[0][CORR_LOW_W-1:0]}))
-    };
+  function automatic logic signed [CORR_PIECE_W-1:0] corr_piece(input logic [EQ_TRACK_W-1:0] value,
+                                                                input logic [EQ_TRACK_W-1:0] factor,
+                                                                input int value_part,
+                                                                input int factor_part);
+    logic signed [CORR_HIGH_HALF:0] value_piece;
+    logic signed [CORR_HIGH_HALF:0] factor_piece;
+    value_piece = (value_part == 1) ?
+        (CORR_HIGH_HALF + 1)'($signed(value[EQ_TRACK_W-1:CORR_LOW_HALF])) :
+        $signed({1'b0, value[CORR_LOW_HALF-1:0]});
+    factor_piece = (factor_part == 1) ?
+        (CORR_HIGH_HALF + 1)'($signed(factor[EQ_TRACK_W-1:CORR_LOW_HALF])) :
+        $signed({1'b0, factor[CORR_LOW_HALF-1:0]});
+    return CORR_PIECE_W'(value_piece * factor_piece);
   endfunction
 
-  function automatic logic signed [CORR_TERM_W-1:0] joined(input split_t product);
-    return (CORR_TERM_W'(product.high) <<< CORR_LOW_W) + CORR_TERM_W'(product.low);
-  endfunction
-
-  logic                       valid_u6;
-  logic                       first_u6;
-  logic                       last_u6;
-  logic                       counted_u6;
-  split_t                     corr_rr_u6[NUM_ANTENNAS];
-  split_t                     corr_ii_u6[NUM_ANTENNAS];
-  split_t                     corr_ir_u6[NUM_ANTENNAS];
-  split_t                     corr_ri_u6[NUM_ANTENNAS];
+  logic                             valid_u6;
+  logic                             first_u6;
+  logic                             last_u6;
+  logic                             counted_u6;
+  logic signed [CORR_PIECE_W-1:0]   corr_pieces_u6[NUM_ANTENNAS][PRODUCTS][CORR_PIECES];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) valid_u6 <= 1'b0;
@@ -354,15 +348,47 @@ module blx_eq_track_update
       last_u6    <= last_u5;
       counted_u6 <= job_u5.job.state_valid && !job_u5.erased;
       for (int a = 0; a < NUM_ANTENNAS; a++) begin
-        corr_rr_u6[a] <= times_split(corr_implied_u5[a][0], corr_base_u5[a][0]);
-        corr_ii_u6[a] <= times_split(corr_implied_u5[a][1], corr_base_u5[a][1]);
-        corr_ir_u6[a] <= times_split(corr_implied_u5[a][2], corr_base_u5[a][2]);
-        corr_ri_u6[a] <= times_split(corr_implied_u5[a][3], corr_base_u5[a][3]);
+        for (int p = 0; p < PRODUCTS; p++) begin
+          for (int v = 0; v < 2; v++) begin
+            for (int f = 0; f < 2; f++) begin
+              corr_pieces_u6[a][p][2*v+f] <= corr_piece(corr_implied_u5[a][p][2*v+f],
+                                                        corr_base_u5[a][p][2*v+f], v, f);
+            end
+          end
+        end
       end
     end
   end
 
-  // Decision angle 2: the bin's term of each antenna, or zero when it does not count
+  // Decision angle 2: each product joined from its pieces
+  logic                            valid_j6;
+  logic                            first_j6;
+  logic                            last_j6;
+  logic                            counted_j6;
+  logic signed [CORR_TERM_W-1:0]   corr_product_j6[NUM_ANTENNAS][PRODUCTS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) valid_j6 <= 1'b0;
+    else valid_j6 <= valid_u6;
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_u6) begin
+      first_j6   <= first_u6;
+      last_j6    <= last_u6;
+      counted_j6 <= counted_u6;
+      for (int a = 0; a < NUM_ANTENNAS; a++) begin
+        for (int p = 0; p < PRODUCTS; p++) begin
+          corr_product_j6[a][p] <= (CORR_TERM_W'(corr_pieces_u6[a][p][3]) <<< (2 * CORR_LOW_HALF)) +
+              (CORR_TERM_W'(corr_pieces_u6[a][p][2]) <<< CORR_LOW_HALF) +
+              (CORR_TERM_W'(corr_pieces_u6[a][p][1]) <<< CORR_LOW_HALF) +
+              CORR_TERM_W'(corr_pieces_u6[a][p][0]);
+        end
+      end
+    end
+  end
+
+  // Decision angle 3: the bin's term of each antenna, or zero when it does not count
   localparam int TERM_W = CORR_TERM_W + 1;
 
   logic                           valid_u7;
@@ -373,23 +399,23 @@ module blx_eq_track_update
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) valid_u7 <= 1'b0;
-    else valid_u7 <= valid_u6;
+    else valid_u7 <= valid_j6;
   end
 
   always_ff @(posedge clk) begin
-    if (valid_u6) begin
-      first_u7 <= first_u6;
-      last_u7  <= last_u6;
+    if (valid_j6) begin
+      first_u7 <= first_j6;
+      last_u7  <= last_j6;
       for (int a = 0; a < NUM_ANTENNAS; a++) begin
-        term_re_u7[a] <= counted_u6 ?
-            TERM_W'(joined(corr_rr_u6[a])) + TERM_W'(joined(corr_ii_u6[a])) : '0;
-        term_im_u7[a] <= counted_u6 ?
-            TERM_W'(joined(corr_ir_u6[a])) - TERM_W'(joined(corr_ri_u6[a])) : '0;
+        term_re_u7[a] <= counted_j6 ?
+            TERM_W'(corr_product_j6[a][0]) + TERM_W'(corr_product_j6[a][1]) : '0;
+        term_im_u7[a] <= counted_j6 ?
+            TERM_W'(corr_product_j6[a][2]) - TERM_W'(corr_product_j6[a][3]) : '0;
       end
     end
   end
 
-  // Decision angle 3: the bin's term over both antennas, split at ACC_LOW_W bits for the
+  // Decision angle 4: the bin's term over both antennas, split at ACC_LOW_W bits for the
   // accumulation
   localparam int ACC_LOW_W = ACC_W / 2;
   localparam int ACC_HIGH_W = ACC_W - ACC_LOW_W;
@@ -430,7 +456,7 @@ module blx_eq_track_update
     end
   end
 
-  // Decision angle 4: the sum over the job's bins, in two halves. The carry of the low half is
+  // Decision angle 5: the sum over the job's bins, in two halves. The carry of the low half is
   // added to the high half with the next bin, and after the last bin in the final join.
   logic                           rho_valid;
   logic        [ ACC_LOW_W-1:0]   rho_re_low;
@@ -456,7 +482,7 @@ module blx_eq_track_update
     end
   end
 
-  // Decision angle 5: the last carry, which completes the correlation
+  // Decision angle 6: the last carry, which completes the correlation
   logic                    rho_valid_u9;
   logic signed [ACC_W-1:0] rho_re;
   logic signed [ACC_W-1:0] rho_im;
