@@ -873,7 +873,8 @@ Tracking results
 ~~~~~~~~~~~~~~~~
 
 The tracking figures below come from ``make test TEST=<line>`` on the tracking RTL, one line at a
-time, and a second pass after the RTL's products were split for timing gave the same figures.
+time, and a pass after each of the RTL's two later timing changes (its products split, and the
+pilot exponent of the realignment taken earlier) gave the same figures.
 Every packet and every equalized bin was identical to the model's in every line, and each line
 passed. Under Verilator's own draws (``make coverage COV_TESTS=...``) seven lines were run, and
 each passed:
