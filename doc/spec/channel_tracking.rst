@@ -281,10 +281,12 @@ takes
 =========== ==========================================================================
 cycles      step
 =========== ==========================================================================
-+6, +7      V_j, the products and the rounded sum, and the RAM read address
-+7, +8      RAM read, and its data registered
-+9          realignment to the symbol's pilot exponent, which is known from cycle 10
-+10 to +12  G_t, the products in two parts of V_j, the rounded sums and the saturation
++5          the window-move constants of the bin, and the RAM read address
++6, +7      V_j, the products and the rounded sum, and the RAM read with its data
+            registered
++8          realignment to the symbol's pilot exponent, which is known from cycle 9
++9 to +12   G_t, six partial products each, their join, the rounded sums and the
+            saturation
 +13, +14    the blend in the bin path, between interpolation 4 and weight 1
 =========== ==========================================================================
 
@@ -294,23 +296,29 @@ to match.
 
 blx_eq_track_update takes each combined decision beside the MMSE division. Counted from the
 decision of a bin, 1/X is selected (+1), the products with the mantissas (+2), their sums (+3) and
-the rounding (+4) give D (+5), and the products with the conjugate turned state (+6) and their
-sum (+7) are accumulated, so rho_d is complete 8 cycles after the job's last decision. Its
-normalization takes 2 cycles, the CORDIC 17, the reciprocal 5 and the scaling 4, so R is known 36
-cycles after the last decision. Each bin's D, base and erased bit wait 50 cycles for it (70 for
-antenna B's), and the write pass then takes each bin through the product with R, its rounding, the
-saturation, the difference to D and the update, and writes it 5 cycles after it entered the pass.
+the rounding (+4) give D (+5). The products with the conjugate turned state are formed in four
+pieces (+6) and joined (+7), each antenna's term (+8) and the sum over the antennas (+9) follow,
+and the sum over the job's bins is accumulated in two halves with a registered carry, so rho_d is
+complete 11 cycles after the job's last decision. Its normalization takes 2 cycles, the CORDIC 17,
+the reciprocal 5 and the scaling 4, so R is known 39 cycles after the last decision. Each bin's D,
+base and erased bit wait 53 cycles for it (73 for antenna B's), and the write pass then takes each
+bin through the copies of its operands, the six pieces of the product with R, their join, the
+rounded sums, the saturation, the difference to D and the update, and writes it 6 cycles after it
+entered the pass. The stream's exponent and seeded bit are written as its first bin enters the
+pass.
 Antenna A's 20 bins pass first, then antenna B's. Antenna A's mantissas and bases are held in a
 20-entry buffer until antenna B's bins arrive, beside the combiner's terms, and every bin's record
 waits in a fixed delay for its decision (17 cycles after its hand-over in the single build, 20
 after antenna B's in the diversity build).
 
 At the top level (first data beat 2 cycles after the exponent beat) the last word of a job is
-written 111 cycles after the exponent beat in the single build, and 134 cycles after antenna B's
-in the diversity build (114 for antenna A's stream). The equalizer's input rule on a link's jobs
-therefore rises from 60 to 128 cycles between their exponent beats, which leaves room for first
-data beats up to 13 cycles after the exponent beat, and the equalizer checker asserts that every
-stream's write comes before its next symbol's exponent beat. At the top level a link's next job
+written 115 cycles after the exponent beat in the single build, and 138 cycles after antenna B's
+in the diversity build (118 for antenna A's stream). The next symbol of a stream reads its
+exponent and seeded bit at its exponent beat and its first word 6 cycles after its first data
+beat. The equalizer's input rule on a link's jobs therefore rises from 60 to 128 cycles between
+their exponent beats, which leaves room for first data beats up to 13 cycles after the exponent
+beat, and the equalizer checker asserts both orders: every stream's exponent and seeded bit are
+written before its next exponent beat, and its last word before its next read. At the top level a link's next job
 enters the FFT only after its previous job has left the demapper, so its exponent beat comes
 about 145 cycles or more after the previous one, and the rule holds.
 
