@@ -125,7 +125,17 @@ bits   field           reset   meaning
 6:4    smooth_shift    2       smoothing pole as a shift, see the estimator section
 11:8   miss_limit      4       searches missed in a row before the link goes cold, 0 never
 23:16  acq_threshold   0x66    search threshold, see the acquisition section
+24     track_en        0       decision-directed channel tracking, see the channel tracking
+                               section
+30:28  track_shift     0       s, the averaging shift of the tracked channel, 1 to 7
 ====== =============== ======= ==============================================================
+
+The two tracking fields take byte 3 of CFG and are laid out as byte 0 of ERASE_CFG, an enable in
+the low bit and a shift from bit 4. The shift resets to 0, so that CFG reads after reset as it
+did before the feature, and software writes a shift of 1 to 7 (3 is the usual one) in the same
+write that sets track_en. A track_shift of 0 must not be used with track_en set, because the
+tracked channel would then be replaced by each symbol's own decisions. With track_en clear the
+shift has no effect, and the link behaves as without the feature.
 
 GAIN and GAIN_ACTIVE hold unsigned Q4.8 gains, so 0x100 is a gain of 1.0:
 

@@ -9,6 +9,7 @@ package blx_top_tests_pkg;
   typedef class blx_blend_test;
   typedef class blx_erasure_test;
   typedef class blx_acq_test;
+  typedef class blx_tracking_test;
 
   // Knobs each test starts from, before plusargs override them
   function automatic void apply_test_defaults(blx_tb_cfg cfg);
@@ -82,6 +83,21 @@ package blx_top_tests_pkg;
           end
           default: ;
         endcase
+      end
+      "track_evm", "track_breaks": begin
+        cfg.num_run_links = cfg.num_links;
+        cfg.hops = 3;
+        cfg.period_min = MIN_CYCLES_PER_SAMPLE;
+        cfg.period_max = MIN_CYCLES_PER_SAMPLE;
+        cfg.gap_pct = 0;
+        cfg.align_streams = 1;
+        cfg.check_leftover = 1;
+        cfg.snr_db = 15.0;
+        if (cfg.test_name == "track_breaks") begin
+          cfg.hops = 4;
+          cfg.common_offsets = 1;
+          cfg.follow_drops = 1;
+        end
       end
       "skew": begin
         cfg.num_run_links = 4;
@@ -223,6 +239,19 @@ package blx_top_tests_pkg;
                seed);
     endtask
 
+    // The reference model takes tracking from its own per-stream settings at a link's first job
+    // of a hop, so they are given to it with the register write. Tests switch tracking only
+    // before a link's start, where both take it from the link's first hop on.
+    function void follow_tracking(int link, blx_link_cfg_t settings);
+      if (env.reference == null) return;
+      for (int antenna = 0; antenna < cfg.num_antennas; antenna++) begin
+        blx_ref_ddt_stream stream;
+        stream = env.reference.eq_state[link*cfg.num_antennas+antenna].track;
+        stream.shadow_enable = settings.track_en;
+        stream.shadow_shift = int'(settings.track_shift);
+      end
+    endfunction
+
     // The hooks hand each word to the transmitter and the model in the write's own cycle.
     // ERASE_CFG is written only when its fields change, so a test that leaves erasure alone
     // makes the same accesses as before the feature.
@@ -232,6 +261,11 @@ package blx_top_tests_pkg;
       blx_settings_hook gain_hook;
       blx_settings_hook erase_hook;
       if (cfg.erase_on) settings.erase_en = 1'b1;
+      if (cfg.track_links[link]) begin
+        settings.track_en = 1'b1;
+        settings.track_shift = TRACK_SHIFT_W'(cfg.track_shift);
+        follow_tracking(link, settings);
+      end
       if (regs.erase_word(settings) != regs.erase_word(env.links[link].cfg_shadow)) begin
         erase_hook = new(env, link, blx_settings_hook::ERASE_PART, settings);
         regs.write_erase_cfg(link, settings, resp, erase_hook);
@@ -347,6 +381,7 @@ package blx_top_tests_pkg;
         "erase_clean", "erase_tone", "erase_burst", "erase_enable", "erase_load":
         blx_erasure_test::run_in(env, errors);
         "acq_multipath", "acq_cfo": blx_acq_test::run_in(env, errors);
+        "track_evm", "track_breaks": blx_tracking_test::run_in(env, errors);
         default: $fatal(1, "unknown test %s", cfg.test_name);
       endcase
       finish();
@@ -878,6 +913,7 @@ package blx_top_tests_pkg;
   `include "blx_top_quality_tests.svh"
   `include "blx_top_blend_tests.svh"
   `include "blx_top_erasure_tests.svh"
+  `include "blx_top_tracking_tests.svh"
   `include "blx_top_acq_tests.svh"
   `include "blx_top_corner_tests.svh"
   `include "blx_top_random_tests.svh"
