@@ -17,7 +17,7 @@ package tb_regfile_pkg;
 
   localparam bit [31:0] ID_VALUE = 32'h424C_5852;
   localparam bit [31:0] VERSION_VALUE = 32'h0001_0000;
-  localparam bit [31:0] CFG_RESET_WORD = 32'h307C_0420;
+  localparam bit [31:0] CFG_RESET_WORD = 32'h0066_0420;
   localparam bit [31:0] GAIN_RESET_WORD = 32'h0100_0100;
   localparam bit [31:0] CFG_FIELDS = 32'h71FF_0F73;
   localparam bit [31:0] GAIN_FIELDS = 32'h0FFF_0FFF;
