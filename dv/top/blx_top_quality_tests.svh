@@ -2,6 +2,9 @@
 // smoothing after a cold search
 class blx_quality_test extends blx_load_test;
   localparam real EVM_MARGIN_DB = 0.5;
+  // A float model that has lost the signal reads near 0 dB, and the margin would then pass any
+  // design, so its own figure must be below this
+  localparam real FLOAT_EVM_MAX_DB = -10.0;
   localparam int EVM_BINS_MIN = 10_000;
 
   // Pilot null: second path of nearly the first one's amplitude, one sample later
@@ -223,6 +226,9 @@ class blx_quality_test extends blx_load_test;
         cfg.snr_db, second_gain, design_db, float_db, points);
     if (points < EVM_BINS_MIN)
       fail($sformatf("only %0d equalized bins measured, the figure needs %0d", points, EVM_BINS_MIN));
+    if (float_db > FLOAT_EVM_MAX_DB)
+      fail($sformatf("float model EVM %0.2f dB is above %0.1f dB, so it did not follow the link",
+                     float_db, FLOAT_EVM_MAX_DB));
     if (design_db - float_db > EVM_MARGIN_DB)
       fail($sformatf(
            "design EVM %0.2f dB is more than %0.1f dB worse than the float model's %0.2f dB",

@@ -65,6 +65,8 @@ class blx_tracking_test extends blx_erasure_test;
   localparam real GAIN_MIN_DB = 1.0;
   localparam real LOSS_MAX_DB = 0.2;
   localparam real FLOAT_MARGIN_DB = 0.5;
+  // A float model that has lost the signal reads near 0 dB and would pass any design
+  localparam real FLOAT_EVM_MAX_DB = -10.0;
   localparam int EVM_POINTS_MIN = 10_000;
   localparam int SMOOTH_SHIFT = 2;
 
@@ -405,6 +407,9 @@ class blx_tracking_test extends blx_erasure_test;
                on[c].float_points,
                on[c].points
                ));
+        if (on[c].float_db() > FLOAT_EVM_MAX_DB)
+          fail($sformatf("float model EVM %0.2f dB is above %0.1f dB, so it did not follow the link",
+                         on[c].float_db(), FLOAT_EVM_MAX_DB));
         if (on[c].db() - on[c].float_db() > FLOAT_MARGIN_DB)
           fail($sformatf(
                "design EVM %0.2f dB with tracking is more than %0.1f dB worse than the float model's %0.2f dB",
