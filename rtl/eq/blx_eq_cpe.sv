@@ -56,6 +56,9 @@ module blx_eq_cpe
   // Picked pilot, in one copy for each group of products that reads it, which keeps the load on each
   // register low
   localparam int PARTS = 3;
+  localparam int HALVES = 2;
+  localparam int LOW_HALF = 0;
+  localparam int HIGH_HALF = 1;
 
   logic valid_k1;
   logic start_k1;
@@ -63,8 +66,8 @@ module blx_eq_cpe
   (* keep *) blx_eq_ls_t [PARTS-1:0] ls_cross_k1;
   (* keep *) blx_eq_ls_t [PARTS-1:0] ls_power_k1;
   (* keep *) blx_eq_ls_t ls_power_split_k1;
-  (* keep *) blx_eq_ref_t ref_straight_k1;
-  (* keep *) blx_eq_ref_t ref_cross_k1;
+  (* keep *) blx_eq_ref_t [HALVES-1:0] ref_straight_k1;
+  (* keep *) blx_eq_ref_t [HALVES-1:0] ref_cross_k1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -84,8 +87,8 @@ module blx_eq_cpe
         ls_power_k1[part]    <= prep_cpe_ls[walk_index];
       end
       ls_power_split_k1 <= prep_cpe_ls[walk_index];
-      ref_straight_k1   <= prep_cpe_ref[walk_index];
-      ref_cross_k1      <= prep_cpe_ref[walk_index];
+      ref_straight_k1   <= {HALVES{prep_cpe_ref[walk_index]}};
+      ref_cross_k1      <= {HALVES{prep_cpe_ref[walk_index]}};
     end
   end
 
@@ -99,55 +102,71 @@ module blx_eq_cpe
   localparam int REF_TOP_W = EQ_REF_W - TOP_SHIFT;
   localparam int LS_TOP_W = EQ_LS_W - TOP_SHIFT;
 
-  // Each part is formed at the width it can reach, which keeps its carry chain short. The signed rest
-  // keeps its own width too, so its sign bit drives one row of the multiplier and not several.
-  function automatic logic signed [PROD_W-1:0] times_part(
-      input logic signed [EQ_LS_W-1:0] value, input logic [EQ_REF_W-1:0] operand, input int part);
-    return value * $signed({1'b0, operand[PART_BITS*part+:PART_BITS]});
-  endfunction
+  // Every product is also split by the low and high bits of its LS value and joined by the part
+  // sums. A full-width part has the longest carry chain of the stage. Each part is formed at the
+  // width it can reach, and the signed rest keeps its own width too, so its sign bit drives one row
+  // of the multiplier and not several.
+  localparam int LOW_W = 10;
+  localparam int HIGH_W = EQ_LS_W - LOW_W;
+  localparam int LOW_PROD_W = LOW_W + PART_BITS + 1;
+  localparam int HIGH_PROD_W = HIGH_W + PART_BITS;
 
-  function automatic logic signed [EQ_LS_W+REF_TOP_W-1:0] times_ref_top(
-      input logic signed [EQ_LS_W-1:0] value, input logic signed [EQ_REF_W-1:0] operand);
-    return value * REF_TOP_W'(operand >>> TOP_SHIFT);
-  endfunction
-
-  // The power products are also split by the low and high bits of the value and joined by the part
-  // sums. A full-width power part has the longest carry chain of the stage.
-  localparam int POW_LOW_W = 10;
-  localparam int POW_HIGH_W = EQ_LS_W - POW_LOW_W;
-  localparam int POW_LOW_PROD_W = POW_LOW_W + PART_BITS + 1;
-  localparam int POW_HIGH_PROD_W = POW_HIGH_W + PART_BITS;
-
-  function automatic logic signed [POW_LOW_PROD_W-1:0] times_low_part(
-      input logic [POW_LOW_W-1:0] low, input logic [EQ_LS_W-1:0] operand, input int part);
+  // Correlation products
+  function automatic logic signed [LOW_PROD_W-1:0] corr_low_part(
+      input logic [LOW_W-1:0] low, input logic [EQ_REF_W-1:0] operand, input int part);
     return $signed({1'b0, low}) * $signed({1'b0, operand[PART_BITS*part+:PART_BITS]});
   endfunction
 
-  function automatic logic signed [POW_HIGH_PROD_W-1:0] times_high_part(
-      input logic signed [POW_HIGH_W-1:0] high, input logic [EQ_LS_W-1:0] operand, input int part);
+  function automatic logic signed [HIGH_PROD_W-1:0] corr_high_part(
+      input logic signed [HIGH_W-1:0] high, input logic [EQ_REF_W-1:0] operand, input int part);
     return high * $signed({1'b0, operand[PART_BITS*part+:PART_BITS]});
   endfunction
 
-  function automatic logic signed [POW_LOW_PROD_W-1:0] times_low_top(
-      input logic [POW_LOW_W-1:0] low, input logic signed [EQ_LS_W-1:0] operand);
+  function automatic logic signed [LOW_PROD_W-1:0] corr_low_top(
+      input logic [LOW_W-1:0] low, input logic signed [EQ_REF_W-1:0] operand);
+    return $signed({1'b0, low}) * REF_TOP_W'(operand >>> TOP_SHIFT);
+  endfunction
+
+  function automatic logic signed [HIGH_PROD_W-1:0] corr_high_top(
+      input logic signed [HIGH_W-1:0] high, input logic signed [EQ_REF_W-1:0] operand);
+    return high * REF_TOP_W'(operand >>> TOP_SHIFT);
+  endfunction
+
+  // Power products
+  function automatic logic signed [LOW_PROD_W-1:0] times_low_part(
+      input logic [LOW_W-1:0] low, input logic [EQ_LS_W-1:0] operand, input int part);
+    return $signed({1'b0, low}) * $signed({1'b0, operand[PART_BITS*part+:PART_BITS]});
+  endfunction
+
+  function automatic logic signed [HIGH_PROD_W-1:0] times_high_part(
+      input logic signed [HIGH_W-1:0] high, input logic [EQ_LS_W-1:0] operand, input int part);
+    return high * $signed({1'b0, operand[PART_BITS*part+:PART_BITS]});
+  endfunction
+
+  function automatic logic signed [LOW_PROD_W-1:0] times_low_top(
+      input logic [LOW_W-1:0] low, input logic signed [EQ_LS_W-1:0] operand);
     return $signed({1'b0, low}) * LS_TOP_W'(operand >>> TOP_SHIFT);
   endfunction
 
-  function automatic logic signed [POW_HIGH_PROD_W-1:0] times_high_top(
-      input logic signed [POW_HIGH_W-1:0] high, input logic signed [EQ_LS_W-1:0] operand);
+  function automatic logic signed [HIGH_PROD_W-1:0] times_high_top(
+      input logic signed [HIGH_W-1:0] high, input logic signed [EQ_LS_W-1:0] operand);
     return high * LS_TOP_W'(operand >>> TOP_SHIFT);
   endfunction
 
-  logic                              valid_m1;
-  logic                              start_m1;
-  logic signed [         PROD_W-1:0] corr_rr_m1    [PARTS];
-  logic signed [         PROD_W-1:0] corr_ii_m1    [PARTS];
-  logic signed [         PROD_W-1:0] corr_ir_m1    [PARTS];
-  logic signed [         PROD_W-1:0] corr_ri_m1    [PARTS];
-  logic signed [ POW_LOW_PROD_W-1:0] pow_re_low_m1 [PARTS];
-  logic signed [POW_HIGH_PROD_W-1:0] pow_re_high_m1[PARTS];
-  logic signed [ POW_LOW_PROD_W-1:0] pow_im_low_m1 [PARTS];
-  logic signed [POW_HIGH_PROD_W-1:0] pow_im_high_m1[PARTS];
+  logic                          valid_m1;
+  logic                          start_m1;
+  logic signed [ LOW_PROD_W-1:0] corr_rr_low_m1 [PARTS];
+  logic signed [HIGH_PROD_W-1:0] corr_rr_high_m1[PARTS];
+  logic signed [ LOW_PROD_W-1:0] corr_ii_low_m1 [PARTS];
+  logic signed [HIGH_PROD_W-1:0] corr_ii_high_m1[PARTS];
+  logic signed [ LOW_PROD_W-1:0] corr_ir_low_m1 [PARTS];
+  logic signed [HIGH_PROD_W-1:0] corr_ir_high_m1[PARTS];
+  logic signed [ LOW_PROD_W-1:0] corr_ri_low_m1 [PARTS];
+  logic signed [HIGH_PROD_W-1:0] corr_ri_high_m1[PARTS];
+  logic signed [ LOW_PROD_W-1:0] pow_re_low_m1  [PARTS];
+  logic signed [HIGH_PROD_W-1:0] pow_re_high_m1 [PARTS];
+  logic signed [ LOW_PROD_W-1:0] pow_im_low_m1  [PARTS];
+  logic signed [HIGH_PROD_W-1:0] pow_im_high_m1 [PARTS];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -162,38 +181,78 @@ module blx_eq_cpe
   always_ff @(posedge clk) begin
     if (valid_k1) begin
       for (int part = 0; part < PARTS - 1; part++) begin
-        corr_rr_m1[part] <= times_part(ls_straight_k1[part].re, ref_straight_k1.re, part);
-        corr_ii_m1[part] <= times_part(ls_straight_k1[part].im, ref_straight_k1.im, part);
-        corr_ir_m1[part] <= times_part(ls_cross_k1[part].im, ref_cross_k1.re, part);
-        corr_ri_m1[part] <= times_part(ls_cross_k1[part].re, ref_cross_k1.im, part);
+        corr_rr_low_m1[part] <= corr_low_part(
+            ls_straight_k1[part].re[LOW_W-1:0], ref_straight_k1[LOW_HALF].re, part
+        );
+        corr_rr_high_m1[part] <= corr_high_part(
+            ls_straight_k1[part].re[EQ_LS_W-1:LOW_W], ref_straight_k1[HIGH_HALF].re, part
+        );
+        corr_ii_low_m1[part] <= corr_low_part(
+            ls_straight_k1[part].im[LOW_W-1:0], ref_straight_k1[LOW_HALF].im, part
+        );
+        corr_ii_high_m1[part] <= corr_high_part(
+            ls_straight_k1[part].im[EQ_LS_W-1:LOW_W], ref_straight_k1[HIGH_HALF].im, part
+        );
+        corr_ir_low_m1[part] <= corr_low_part(
+            ls_cross_k1[part].im[LOW_W-1:0], ref_cross_k1[LOW_HALF].re, part
+        );
+        corr_ir_high_m1[part] <= corr_high_part(
+            ls_cross_k1[part].im[EQ_LS_W-1:LOW_W], ref_cross_k1[HIGH_HALF].re, part
+        );
+        corr_ri_low_m1[part] <= corr_low_part(
+            ls_cross_k1[part].re[LOW_W-1:0], ref_cross_k1[LOW_HALF].im, part
+        );
+        corr_ri_high_m1[part] <= corr_high_part(
+            ls_cross_k1[part].re[EQ_LS_W-1:LOW_W], ref_cross_k1[HIGH_HALF].im, part
+        );
         pow_re_low_m1[part] <= times_low_part(
-            ls_power_k1[part].re[POW_LOW_W-1:0], ls_power_split_k1.re, part
+            ls_power_k1[part].re[LOW_W-1:0], ls_power_split_k1.re, part
         );
         pow_re_high_m1[part] <= times_high_part(
-            ls_power_k1[part].re[EQ_LS_W-1:POW_LOW_W], ls_power_split_k1.re, part
+            ls_power_k1[part].re[EQ_LS_W-1:LOW_W], ls_power_split_k1.re, part
         );
         pow_im_low_m1[part] <= times_low_part(
-            ls_power_k1[part].im[POW_LOW_W-1:0], ls_power_split_k1.im, part
+            ls_power_k1[part].im[LOW_W-1:0], ls_power_split_k1.im, part
         );
         pow_im_high_m1[part] <= times_high_part(
-            ls_power_k1[part].im[EQ_LS_W-1:POW_LOW_W], ls_power_split_k1.im, part
+            ls_power_k1[part].im[EQ_LS_W-1:LOW_W], ls_power_split_k1.im, part
         );
       end
-      corr_rr_m1[PARTS-1] <= PROD_W'(times_ref_top(ls_straight_k1[PARTS-1].re, ref_straight_k1.re));
-      corr_ii_m1[PARTS-1] <= PROD_W'(times_ref_top(ls_straight_k1[PARTS-1].im, ref_straight_k1.im));
-      corr_ir_m1[PARTS-1] <= PROD_W'(times_ref_top(ls_cross_k1[PARTS-1].im, ref_cross_k1.re));
-      corr_ri_m1[PARTS-1] <= PROD_W'(times_ref_top(ls_cross_k1[PARTS-1].re, ref_cross_k1.im));
+      corr_rr_low_m1[PARTS-1] <= corr_low_top(
+          ls_straight_k1[PARTS-1].re[LOW_W-1:0], ref_straight_k1[LOW_HALF].re
+      );
+      corr_rr_high_m1[PARTS-1] <= corr_high_top(
+          ls_straight_k1[PARTS-1].re[EQ_LS_W-1:LOW_W], ref_straight_k1[HIGH_HALF].re
+      );
+      corr_ii_low_m1[PARTS-1] <= corr_low_top(
+          ls_straight_k1[PARTS-1].im[LOW_W-1:0], ref_straight_k1[LOW_HALF].im
+      );
+      corr_ii_high_m1[PARTS-1] <= corr_high_top(
+          ls_straight_k1[PARTS-1].im[EQ_LS_W-1:LOW_W], ref_straight_k1[HIGH_HALF].im
+      );
+      corr_ir_low_m1[PARTS-1] <= corr_low_top(
+          ls_cross_k1[PARTS-1].im[LOW_W-1:0], ref_cross_k1[LOW_HALF].re
+      );
+      corr_ir_high_m1[PARTS-1] <= corr_high_top(
+          ls_cross_k1[PARTS-1].im[EQ_LS_W-1:LOW_W], ref_cross_k1[HIGH_HALF].re
+      );
+      corr_ri_low_m1[PARTS-1] <= corr_low_top(
+          ls_cross_k1[PARTS-1].re[LOW_W-1:0], ref_cross_k1[LOW_HALF].im
+      );
+      corr_ri_high_m1[PARTS-1] <= corr_high_top(
+          ls_cross_k1[PARTS-1].re[EQ_LS_W-1:LOW_W], ref_cross_k1[HIGH_HALF].im
+      );
       pow_re_low_m1[PARTS-1] <= times_low_top(
-          ls_power_k1[PARTS-1].re[POW_LOW_W-1:0], ls_power_split_k1.re
+          ls_power_k1[PARTS-1].re[LOW_W-1:0], ls_power_split_k1.re
       );
       pow_re_high_m1[PARTS-1] <= times_high_top(
-          ls_power_k1[PARTS-1].re[EQ_LS_W-1:POW_LOW_W], ls_power_split_k1.re
+          ls_power_k1[PARTS-1].re[EQ_LS_W-1:LOW_W], ls_power_split_k1.re
       );
       pow_im_low_m1[PARTS-1] <= times_low_top(
-          ls_power_k1[PARTS-1].im[POW_LOW_W-1:0], ls_power_split_k1.im
+          ls_power_k1[PARTS-1].im[LOW_W-1:0], ls_power_split_k1.im
       );
       pow_im_high_m1[PARTS-1] <= times_high_top(
-          ls_power_k1[PARTS-1].im[EQ_LS_W-1:POW_LOW_W], ls_power_split_k1.im
+          ls_power_k1[PARTS-1].im[EQ_LS_W-1:LOW_W], ls_power_split_k1.im
       );
     end
   end
@@ -218,10 +277,14 @@ module blx_eq_cpe
   always_ff @(posedge clk) begin
     if (valid_m1) begin
       for (int part = 0; part < PARTS; part++) begin
-        corr_re_j1[part] <= PART_SUM_W'(corr_rr_m1[part]) + PART_SUM_W'(corr_ii_m1[part]);
-        corr_im_j1[part] <= PART_SUM_W'(corr_ir_m1[part]) - PART_SUM_W'(corr_ri_m1[part]);
+        corr_re_j1[part] <= ((PART_SUM_W'(corr_rr_high_m1[part]) +
+            PART_SUM_W'(corr_ii_high_m1[part])) <<< LOW_W) +
+            PART_SUM_W'(corr_rr_low_m1[part]) + PART_SUM_W'(corr_ii_low_m1[part]);
+        corr_im_j1[part] <= ((PART_SUM_W'(corr_ir_high_m1[part]) -
+            PART_SUM_W'(corr_ri_high_m1[part])) <<< LOW_W) +
+            PART_SUM_W'(corr_ir_low_m1[part]) - PART_SUM_W'(corr_ri_low_m1[part]);
         pow_j1[part] <= ((PART_SUM_W'(pow_re_high_m1[part]) + PART_SUM_W'(pow_im_high_m1[part]))
-            <<< POW_LOW_W) + PART_SUM_W'(pow_re_low_m1[part]) + PART_SUM_W'(pow_im_low_m1[part]);
+            <<< LOW_W) + PART_SUM_W'(pow_re_low_m1[part]) + PART_SUM_W'(pow_im_low_m1[part]);
       end
     end
   end
