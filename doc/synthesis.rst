@@ -39,10 +39,12 @@ output register within the cycle, so no latency was added. Neither the tile sele
 buffer's rounding after its macro is among the slowest paths.
 
 The commands, the file layout and the flow settings are described in ``syn/README.rst``. Every
-figure below names the make target that measured it. The whole-design figures and the acquisition
-pool's unit, layout and equivalence figures come from the RTL with the equal-halves correlation,
-and the other unit, layout, equivalence and netlist simulation figures from the RTL of the release
-itself, except where a table says otherwise.
+figure below names the make target that measured it. The whole-design figures come from the RTL
+with the equal-halves correlation and the split common phase products (whole design, below), the
+acquisition pool's unit, layout and equivalence figures from the RTL with the equal-halves
+correlation, and the other unit, layout, equivalence and netlist simulation figures from the RTL
+of the release itself, except where a table says otherwise. The equalizer's unit figures
+therefore come from RTL before the common phase products were split.
 
 Reading the slack
 -----------------
@@ -63,7 +65,9 @@ Whole design
 
 Measured by ``make synth JOBS=3`` in a work tree, on the RTL with the equal-halves correlation
 (release 1.1 with the acquisition engines' 13-tap correlator, the lag metric of twice the weaker
-half, the lags +17 and +18 in the last windows and the search threshold's reset value of 102).
+half, the lags +17 and +18 in the last windows and the search threshold's reset value of 102),
+merged with the prep stage's split into its turn, noise and smoothing modules and the decision
+unit's saturated factor indices, and with the common phase products split as described below.
 
 .. list-table::
    :header-rows: 1
@@ -76,36 +80,55 @@ half, the lags +17 and +18 in the last windows and the search threshold's reset 
      - Estimate slack (ps)
      - Failing endpoints
    * - single
-     - 475,114
-     - 95,221
-     - 82,300
-     - -61.3
+     - 475,480
+     - 95,383
+     - 82,393
+     - +81.5
+     - +7
      - 0
-     - 3
    * - diversity
-     - 459,963
-     - 91,988
-     - 79,365
-     - +17.6
-     - +4
+     - 461,675
+     - 92,150
+     - 79,489
+     - +41.0
+     - +21
      - 0
 
-The single build misses in the netlist by 61.3 ps on three endpoints, all in the top part of the
-equalizer's common phase products (``u_equalizer.u_chan_est.u_cpe.corr_ri_m1[1]`` from
-``ref_cross_k1``, -61.3 ps, and ``corr_rr_m1[1]`` from ``ref_straight_k1``, -32.0 ps), whose
-RTL did not change. A second run of ``make synth-single`` on the same RTL gave the same netlist
-figures to the picosecond, so the miss is not noise between runs. The diversity build meets,
-with its worst endpoint again in the common phase correlation (``corr_im_m2`` from
-``restart_corr_im_j1``, +17.6 ps). No path from a sample tile or the FFT buffer is among the
-worst.
+Both builds meet. The single build's worst endpoint is the noise estimate
+(``u_equalizer.u_chan_est.u_prep.u_noise.noise_e7`` from ``noise_step_e6``, +81.5 ps), followed by
+tracking's CP correlation sums (``u_tracking.u_cp_corr.sum_re`` from ``restart``, +106.7 ps). The
+diversity build's worst endpoints are the bin path's CSI product
+(``u_equalizer.u_chan_est.u_bin_path.csi_im_lo_p1`` from ``h_im_g2``, +41.0 ps) and tracking's
+advance (``u_tracking.advance_s2`` from ``delta_s1``, +45.7 ps). No common phase product is among
+the 20 worst endpoints of either build, so each has more than +160.2 ps (single) and +131.8 ps
+(diversity). The tightest path left in the common phase unit is the diversity build's accumulator
+(``corr_im_m2`` from ``restart_corr_im_j1``, +84.4 ps). No path from a sample tile or the FFT
+buffer is among the worst.
+
+The common phase products had too little margin of their own. On the acquisition RTL before the
+merge, the single build missed by 61.3 ps on three endpoints in the middle part of the
+correlation products (``u_equalizer.u_chan_est.u_cpe.corr_ri_m1[1]`` from ``ref_cross_k1``,
+-61.3 ps, and ``corr_rr_m1[1]`` from ``ref_straight_k1``, -32.0 ps) with 475,114 cells, in two
+runs that agreed to the picosecond, while the diversity build met at +17.6 ps with 459,963 cells.
+On the merged RTL before the split, one run met in the single build at +36.3 ps (474,860 cells,
+95,221 registers, 82,254 um2, worst endpoint the hop sequencer's ``pos_q`` from ``cur_q``), with
+``corr_ri_m1[1]`` at +51.4 ps and five more correlation products under +115 ps. The diversity
+build met at +6.0 ps (460,906 cells, 91,988 registers, 79,361 um2, worst endpoint the acquisition
+metric's ``pair_metric_p8`` from ``lag_strong_p7``), with ``corr_ri_m1[1]`` at +61.7 ps. The
+products' RTL did not change in either step, so the synthesis tool's area recovery moved them by
+over 100 ps.
+
+Each correlation product is now formed as the power products already were: a low product on the
+10 low bits of the LS value and a high product on its 9 high bits, each reading its own kept
+copy of the reference, which the part sums join with the same three-way add as the power sums.
+The change is bit-exact and adds no cycle. Each build grew by 162 registers, and by 139 um2
+(single) and 128 um2 (diversity), between the runs before and after it.
 
 On the RTL before the lags +17 and +18 counted (threshold reset value 100), which differs from
-this one only in the acquisition pool's window stage and that constant, the same command met in
-both builds: 473,938 and 460,593 cells, +97.3 and +32.7 ps in the netlist and +5 and +9 ps with
-the layout estimate, with no common phase product under +115.7 ps in the single build. The
-synthesis tool's area recovery moved that product by far more than the change of the pool would
-suggest, so it has too little margin of its own, and only a change of the equalizer's RTL can
-give it more.
+the acquisition RTL above only in the acquisition pool's window stage and that constant, the same
+command met in both builds: 473,938 and 460,593 cells, +97.3 and +32.7 ps in the netlist and +5
+and +9 ps with the layout estimate, with no common phase product under +115.7 ps in the single
+build.
 
 On the RTL of release 1.1 itself the same command gave 493,827 and 496,336 cells, 85,467 and
 85,443 um2, +24.9 and +28.7 ps in the netlist and +10 and +19 ps with the layout estimate. Its
