@@ -334,6 +334,107 @@ was only +1 ps, but its layout met with +339 ps at the slow corner. Ranking cold
 carries M from the window stage to the peak and keeps it there, about 120 registers per engine,
 and leaves both builds meeting with +190 ps and +227 ps.
 
+Channel tracking
+----------------
+
+Decision-directed channel tracking (channel tracking section of the specification) adds to the
+equalizer a RAM of 640 words of 36 bits, which synthesis builds from five ``fakeregfile_128x64``
+macros, and the per-bin delays that hold each bin's mantissa and base until its decision and its
+implied channel until the decisions' turn R is known. The figures below come from the tracking
+RTL, the register file's from the RTL with the two CFG fields, on the same settings as above.
+
+.. list-table:: Whole design (``make synth JOBS=2``)
+   :header-rows: 1
+
+   * - Build
+     - Cells
+     - Registers
+     - Area (um2)
+     - Netlist slack (ps)
+     - Estimate slack (ps)
+     - Failing endpoints
+   * - single
+     - 564,022
+     - 118,287
+     - 98,258
+     - +9.6
+     - +26
+     - 0
+   * - diversity
+     - 597,817
+     - 128,442
+     - 103,157
+     - +27.5
+     - +5
+     - 0
+
+The single build's worst endpoint is in the hop sequencer (``u_hop_seq`` link 20,
+``pend_data_count_q`` from ``cur_q``, +9.6 ps), and no tracking path is among the failing or the
+worst ones. The diversity build's worst endpoint is the bin path's CSI product (``u_equalizer.u_chan_est.u_bin_path.csi_re_lo_p1`` from ``h_re_g2``, +27.5 ps), a release path. Both builds meet in the netlist. The macros grow from 43 to 48 in each build, and the area by 15 percent (single) and 21 percent (diversity) against the release.
+
+.. list-table:: Units (``make synth-units SYN_UNIT_FILTER=eq JOBS=3``, register file from ``SYN_UNIT_FILTER="eq regs" JOBS=1``)
+   :header-rows: 1
+
+   * - Unit (build)
+     - Cells
+     - Registers
+     - Area (um2)
+     - Netlist slack (ps)
+     - Estimate slack (ps)
+     - Failing endpoints
+   * - ``blx_equalizer`` (single)
+     - 185,925
+     - 34,637
+     - 28,280
+     - -91.9
+     - +108
+     - 2
+   * - ``blx_equalizer`` (diversity)
+     - 212,232
+     - 46,646
+     - 34,270
+     - +83.9
+     - +142
+     - 0
+   * - ``blx_regfile`` (single)
+     - 53,793
+     - 11,878
+     - 8,530
+     - +182.7
+     - +132
+     - 0
+   * - ``blx_regfile`` (diversity)
+     - 28,661
+     - 6,086
+     - 4,466
+     - -33.0
+     - +13
+     - 24
+
+The equalizer grew from 108,974 to 185,925 cells in the single build and from 116,759 to 212,232
+in the diversity build, and its registers from 16,982 to 34,637 and from 19,430 to 46,646. Most of
+the registers are the fixed delays, 17 or 20 stages of each bin's record before its decision and
+53 or 73 stages of its implied channel, base and erasure bit before the write pass, which a RAM
+would hold in far less area.
+
+The single equalizer's two failing endpoints are not tracking's but the release's interpolation
+product (``u_chan_est.u_bin_path.prod_ri_lo_i1`` from ``coef_re_for_im``, -91.9 ps), which met at
+the release and in the whole design here, and missed by 7.0 ps in one earlier diversity run. The
+run before the last change gave -44.6 ps on the pilot turn of the estimator
+(``u_chan_est.u_prep.u_turn.ref_im_sin_e4``), another release path. Neither has been mended yet.
+Tracking's own products took four rounds. A 16 by 16 bit product behind a table read missed by
+334 ps, a product on half of a phasor still missed by up to 65 ps in the whole design, and a
+42-bit accumulation built as a ripple of full adders missed by 154 ps. The phasor products are
+now formed in six pieces and the correlation products in four, each piece on its own copies of
+both operand parts and joined a stage later, the correlation is accumulated in two halves with a
+registered carry, and the realignment takes the pilot exponent from cycle 9, which left the stage
+for the join without moving the blend.
+
+The diversity register file misses on 24 endpoints of the shadow configuration, on the path from
+the input ``init_busy`` through the write handshake into ``shadow_q`` under the unit constraints'
+input budget (the release had +63 ps there). The two tracking fields add four bits to every link's
+CFG write. In the whole design ``init_busy`` comes from a register and the path meets.
+
 Layout
 ------
 
