@@ -75,15 +75,25 @@ module blx_eq_track
   logic [EQ_TRACK_ADDR_W-1:0] ram_write_addr;
   blx_eq_track_t              ram_write_data;
 
+  // The addresses never pass the last word once reset has run. The enables also check them, so the
+  // flops' power-up values cannot reach the wrapper with an address past the RAM before reset, which
+  // the RAM checker asserts from time zero.
+  logic ram_write_enable;
+  logic ram_read_enable;
+
+  assign ram_write_enable = ram_write_valid &&
+      (ram_write_addr < EQ_TRACK_ADDR_W'(EQ_TRACK_WORDS));
+  assign ram_read_enable = ram_read_valid && (ram_read_addr < EQ_TRACK_ADDR_W'(EQ_TRACK_WORDS));
+
   blx_ram_1r1w #(
       .DEPTH(EQ_TRACK_WORDS),
       .WIDTH($bits(blx_eq_track_t))
   ) u_state_ram (
       .clk    (clk),
-      .wr_en  (ram_write_valid),
+      .wr_en  (ram_write_enable),
       .wr_addr(ram_write_addr),
       .wr_data(ram_write_data),
-      .rd_en  (ram_read_valid),
+      .rd_en  (ram_read_enable),
       .rd_addr(ram_read_addr),
       .rd_data(ram_read_data)
   );
