@@ -184,6 +184,7 @@ module blx_eq_track_update
   blx_eq_track_bin_t [NUM_ANTENNAS-1:0]     bin_u3;
   logic signed       [IMPLIED_SUM_W-1:0]    implied_re_u3[NUM_ANTENNAS];
   logic signed       [IMPLIED_SUM_W-1:0]    implied_im_u3[NUM_ANTENNAS];
+  logic signed       [IMPLIED_SUM_W-1:0]    half_u3      [NUM_ANTENNAS];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) valid_u3 <= 1'b0;
@@ -201,6 +202,7 @@ module blx_eq_track_update
       for (int a = 0; a < NUM_ANTENNAS; a++) begin
         implied_re_u3[a] <= mant_joined(rr_u2[a]) - mant_joined(ii_u2[a]);
         implied_im_u3[a] <= mant_joined(ri_u2[a]) + mant_joined(ir_u2[a]);
+        half_u3[a]       <= IMPLIED_SUM_W'(1) <<< (bin_u2[a].drop - 1'b1);
       end
     end
   end
@@ -221,7 +223,7 @@ module blx_eq_track_update
     else valid_u4 <= valid_u3;
   end
 
-  // The drop is at least 7, so the half is never 2^-1
+  // The drop is at least 7, so the half is never 2^-1. It is decoded a stage early, for the clock.
   always_ff @(posedge clk) begin
     if (valid_u3) begin
       first_u4  <= first_u3;
@@ -231,10 +233,8 @@ module blx_eq_track_update
       job_u4    <= job_u3;
       bin_u4    <= bin_u3;
       for (int a = 0; a < NUM_ANTENNAS; a++) begin
-        rounded_re_u4[a] <= implied_re_u3[a] +
-            (IMPLIED_SUM_W'(1) <<< (bin_u3[a].drop - 1'b1));
-        rounded_im_u4[a] <= implied_im_u3[a] +
-            (IMPLIED_SUM_W'(1) <<< (bin_u3[a].drop - 1'b1));
+        rounded_re_u4[a] <= implied_re_u3[a] + half_u3[a];
+        rounded_im_u4[a] <= implied_im_u3[a] + half_u3[a];
       end
     end
   end
