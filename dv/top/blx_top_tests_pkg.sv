@@ -9,6 +9,7 @@ package blx_top_tests_pkg;
   typedef class blx_blend_test;
   typedef class blx_erasure_test;
   typedef class blx_acq_test;
+  typedef class blx_acq_cfo_test;
   typedef class blx_tracking_test;
 
   // Knobs each test starts from, before plusargs override them
