@@ -156,6 +156,8 @@ module tb_scheduler;
     cfg.erase_en = 1'($urandom_range(0, 1));
     cfg.erase_bin_shift = ERASE_SHIFT_W'($urandom_range(0, 7));
     cfg.erase_burst_shift = ERASE_SHIFT_W'($urandom_range(0, 7));
+    cfg.track_en = 1'($urandom_range(0, 1));
+    cfg.track_shift = TRACK_SHIFT_W'($urandom_range(0, 7));
     return cfg;
   endfunction
 
