@@ -341,7 +341,9 @@ Decision-directed channel tracking (channel tracking section of the specificatio
 equalizer a RAM of 640 words of 36 bits, which synthesis builds from five ``fakeregfile_128x64``
 macros, and the per-bin delays that hold each bin's mantissa and base until its decision and its
 implied channel until the decisions' turn R is known. The figures below come from the tracking
-RTL, the register file's from the RTL with the two CFG fields, on the same settings as above.
+RTL before its RAM enables checked their addresses (two comparators added after these runs, which
+have not been synthesized), the register file's from the RTL with the two CFG fields, on the same
+settings as above.
 
 .. list-table:: Whole design (``make synth JOBS=2``)
    :header-rows: 1
@@ -429,6 +431,58 @@ now formed in six pieces and the correlation products in four, each piece on its
 both operand parts and joined a stage later, the correlation is accumulated in two halves with a
 registered carry, and the realignment takes the pilot exponent from cycle 9, which left the stage
 for the join without moving the blend.
+
+Layouts and equivalence checks of the same netlists (``make pnr JOBS=2`` and ``make equiv JOBS=2``,
+``JOBS=3`` for the diversity equalizer's check, one ``PNR_RUNS`` or ``EQ_RUNS`` each), slacks in ps
+after extraction:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit (build)
+     - Layout
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - Equivalence
+   * - ``blx_equalizer`` (single)
+     - pass
+     - 197.9
+     - 41.0
+     - 921.5
+     - 16.7
+     - pass, 458 s, dont_care
+   * - ``blx_equalizer`` (diversity)
+     - pass
+     - 55.5
+     - 52.6
+     - 860.4
+     - 15.5
+     - pass, 193 s, dont_care
+   * - ``blx_regfile`` (single)
+     - pass
+     - 239.4
+     - 74.8
+     - 416.7
+     - 25.6
+     - pass, 163 s, free
+   * - ``blx_regfile`` (diversity)
+     - pass
+     - 316.4
+     - 79.1
+     - 403.9
+     - 26.3
+     - pass, 64 s, free
+
+Every run reached GDS with every signal net routed and no DRC violation left by the router.
+The diversity equalizer's worst setup path at the slow corner enters at a port under the unit
+constraints' input budget, and its worst register-to-register path has +259.8 ps (+307.0 ps in the
+single build). With a load of 30 to 50 on the eight cores the equalizer runs took about 34 minutes
+each. The equalizer is checked with ``dont_care``, because its reference holds the release's x
+constants and the tracking RAM's five banks let the wrapper's read select index past its last bank.
+An earlier layout of the single equalizer, on the RTL before the last three timing changes
+(178,304 cells, netlist slack +2.3 ps), passed with +251.9 / +50.5 / +932.3 / +19.7 ps.
 
 The diversity register file misses on 24 endpoints of the shadow configuration, on the path from
 the input ``init_busy`` through the write handshake into ``shadow_q`` under the unit constraints'
