@@ -550,6 +550,38 @@ the input ``init_busy`` through the write handshake into ``shadow_q`` under the 
 input budget (the release had +63 ps there). The two tracking fields add four bits to every link's
 CFG write. In the whole design ``init_busy`` comes from a register and the path meets.
 
+On the final RTL, which adds to the tracking RTL above the common phase products split by halves,
+the tracking RAM's checked enables and the implied channel's rounding half decoded a stage early,
+``make synth`` gave the figures below. Before the rounding change the single build missed by
+113.2 ps on 29 endpoints, all but one of them the implied channel's rounding
+(``u_equalizer.u_track.u_update.rounded_im_u4`` from ``bin_u3``), where a shift of one by the
+bin's drop fed a 34-bit add in one stage.
+
+.. list-table:: Whole design, final RTL (``make synth``)
+   :header-rows: 1
+
+   * - Build
+     - Cells
+     - Registers
+     - Area (um2)
+     - Netlist slack (ps)
+     - Failing endpoints
+   * - single
+     - 548,732
+     - 113,851
+     - 95,391
+     - +25.8
+     - 0
+   * - diversity
+     - 561,514
+     - 119,962
+     - 97,153
+     - +45.7
+     - 0
+
+The unit runs, layouts and equivalence checks of the equalizer and the register file above were
+not run again on the final RTL.
+
 Layout
 ------
 
