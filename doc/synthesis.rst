@@ -553,9 +553,10 @@ CFG write. In the whole design ``init_busy`` comes from a register and the path 
 On the final RTL, which adds to the tracking RTL above the common phase products split by halves,
 the tracking RAM's checked enables and the implied channel's rounding half decoded a stage early,
 ``make synth`` gave the figures below. Before the rounding change the single build missed by
-113.2 ps on 29 endpoints, all but one of them the implied channel's rounding
-(``u_equalizer.u_track.u_update.rounded_im_u4`` from ``bin_u3``), where a shift of one by the
-bin's drop fed a 34-bit add in one stage.
+113.2 ps on 29 endpoints. Six of the seven that the report lists were the implied channel's
+rounding (``u_equalizer.u_track.u_update.rounded_im_u4`` from ``bin_u3``), where a shift of one
+by the bin's drop fed a 34-bit add in one stage, and the seventh the hop sequencer's slot
+position (-4.2 ps), which met in the next run.
 
 .. list-table:: Whole design, final RTL (``make synth``)
    :header-rows: 1
