@@ -1275,9 +1275,18 @@ the 78 unit runs together            135 s        not sampled
 Lint, elaboration and the proofs were timed at a load average of 13 to 18, and the proofs' CPU
 time is the sum of their own times. With about 4,850 CPU seconds in all, the script should end in
 about 40 minutes on two idle cores, against the 90 aimed at, and in 10 to 12 minutes on eight,
-against 15, since the longest run needs only 3 minutes of a core. Neither figure has been
-measured, and no line had to be made cheaper.
-=======
+against 15, since the longest run needs only 3 minutes of a core. No line had to be made
+cheaper.
+
+The script was then run whole on a clean clone of the RTL with the equal-halves search and
+channel tracking, on the eight cores, while a ``make mutants`` run and layout runs shared the
+machine (load average about 40). It took 959 s of wall time (test 824 s with 197 runs, lint 848 s
+at the lower priority, elaboration 6 s, proofs 105 s), against the 15 minutes aimed at on eight
+idle cores. It has not been run on two cores. The runs' own wall seconds in that run add to
+6,514 s, more than their CPU time at that load, so two idle cores should need at most about 54
+minutes for the tests and 60 for the script, against the 90 aimed at. That figure is an upper
+estimate, not a measurement.
+
 Residual CFO of the equal-halves search
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
