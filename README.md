@@ -70,7 +70,8 @@ It runs `make lint` (Verilator -Wall and slang on both builds), `make test` (uni
 tests in the simulator), `make elab` (the synthesis tool's check for latches, loops and bad
 drivers on both builds) and `make formal` (SymbiYosys), and ends with a line `N passed, N failed`.
 The tests take every core, and lint, elaboration and the proofs run beside them at a lower
-priority. The script prints each step's time.
+priority. The script prints each step's time. `make lint` and `make elab` also check the two
+hop-set sub-units alone (`lint-hopset`, `elab-hopset`), since no build instances them yet.
 
 `make coverage` (Verilator line and branch coverage over the same tests) and `make mutants` are
 not part of CI, because a CI run must finish within 120 minutes on a machine that may have only
