@@ -1279,13 +1279,15 @@ against 15, since the longest run needs only 3 minutes of a core. No line had to
 cheaper.
 
 The script was then run whole on a clean clone of the RTL with the equal-halves search and
-channel tracking, on the eight cores, while a ``make mutants`` run and layout runs shared the
-machine (load average about 40). It took 959 s of wall time (test 824 s with 197 runs, lint 848 s
-at the lower priority, elaboration 6 s, proofs 105 s), against the 15 minutes aimed at on eight
-idle cores. It has not been run on two cores. The runs' own wall seconds in that run add to
-6,514 s, more than their CPU time at that load, so two idle cores should need at most about 54
-minutes for the tests and 60 for the script, against the 90 aimed at. That figure is an upper
-estimate, not a measurement.
+channel tracking, with nothing else running on the eight cores. It passed (206 passed, 0 failed,
+4 known failures not counted) in 1,094 s of wall time: test 1,001 s for 197 runs, lint 884 s at
+the lower priority beside it, elaboration 71 s and proofs 139 s. That misses the 15 minutes aimed
+at on eight cores by about 3 minutes. The longest run took only 208 s (top_latency_erase_track),
+so the tests are bound by their total, 7,942 s of run time for the 197 runs, and not by a long
+line. An earlier run of the same RTL less two later testbench lines took 959 s while other work
+shared the machine, so the figure moves by a few minutes from run to run. The script has not been
+run on two cores. With the tests' 7,942 s shared by two cores instead of eight, it should need
+about 70 minutes there, against the 90 aimed at, which is an estimate, not a measurement.
 
 Residual CFO of the equal-halves search
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -248,9 +248,10 @@ doc/synthesis.rst names row by row.
 | the same tone over the two-path channel, where it can fade | 99% | 192 of 201 (fails) | | `make test` (top_erase_tone_fade) |
 | mean CSI of the clean symbols after the bursts against the run without them | within 1 dB | 0.50 dB | | `make test` (top_erase_burst) |
 | symbols blended by smoothing, QPSK, shift 2, at 8, 15 and 30 dB | | 9.9%, 14.3%, 68.9% of symbols (at most 79%) | | `make test` (top_blend) |
-| tests passing | all | see the CI run below | | `make test` |
+| tests passing | all | 193 of 197 runs pass, and the other four are the lines listed in dv/known_failures.txt | | `make test` |
 | RTL line and branch coverage, unit and top-level tests together, as verilator_coverage counts them | 90% | not run on this RTL (release 1.1: lines 93.9%, branches 94.6%) | | `make coverage` |
-| formal proofs (FIFO, ingest, scheduler at 2 links) | all pass | see the CI run below | | `make formal` |
+| formal proofs (FIFO, ingest, scheduler at 2 links) | all pass | 8 of 8 | | `make formal` |
+| CI (`bash .ci/run`) on a clean clone, eight idle cores | 15 minutes | 1,094 s, 206 passed, 0 failed (fails the time) | | `bash .ci/run` |
 | mutants killed or waived | all rows | not run whole on this RTL (release 1.1: 43 of 48 killed, 2 waived, 3 known survivors) | | `make mutants` |
 | setup slack in the netlist, slow corner, 2,604 ps | 0 ps | +25.8 ps (548,732 cells, 0 failing) | +45.7 ps (561,514 cells, 0 failing) | `make synth` |
 | unit layouts at sign-off, both corners, and routed netlists proved equal to their RTL | 16 of 16 | 16 of 16, the equalizer's and the register file's on RTL before their last changes (known issues) | | `make pnr`, `make equiv` |
@@ -319,7 +320,12 @@ reason.
   checked enables and the implied channel's rounding decoded a stage early), and the register
   file's on the RTL before the tracking shift's reset value became 0, so neither is on the final
   RTL (doc/synthesis.rst). The whole design has not been laid out.
+- CI on a clean clone took 1,094 s on eight idle cores, against the 15 minutes aimed at. The
+  tests are bound by their total run time (7,942 s for 197 runs, the longest 208 s), not by one
+  line, so they need cheaper lines or fewer top-level runs to meet it. It has not been run on two
+  cores, where it should take about 70 minutes (doc/verification.rst, Continuous integration).
 - `make coverage` and `make mutants` have not been run whole on this RTL, so it is not a release.
+  A whole mutant run was started and stopped when the shared disk filled.
   The new mutant rows (M056 to M069) were run against their unit tests on the RTL of their own
   feature (the acquisition rows against acq_pool seed 3 alone), and M064 and M066 are listed as
   known survivors with their reasons.
