@@ -65,8 +65,6 @@ class blx_tracking_test extends blx_erasure_test;
   localparam real GAIN_MIN_DB = 1.0;
   localparam real LOSS_MAX_DB = 0.2;
   localparam real FLOAT_MARGIN_DB = 0.5;
-  // A float model that has lost the signal reads near 0 dB and would pass any design
-  localparam real FLOAT_EVM_MAX_DB = -10.0;
   localparam int EVM_POINTS_MIN = 10_000;
   localparam int SMOOTH_SHIFT = 2;
 
