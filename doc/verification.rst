@@ -311,7 +311,9 @@ landings near the apply point    32.1, 31.1 %   28.9, 30.4 %   30.6, 31.8 %   28
 
 Under Verilator the earlier form stalled nine spans in ten, so the coverage runs saw far more
 backpressure on the output and retune ports than the simulator's runs. The self-test fails there
-on that share, and on seed 1 also on the guard noise.
+on that share, and on seed 1 also on the guard noise. ``make coverage COV_TESTS=env_selftest``
+built the self-test with the coverage options and ran it under Verilator in 49 s, where it
+passed with the shares of seed 1 above. A full coverage run with it has not been made.
 
 Under Verilator on seed 2 the derotator check fails on one of its 2,000 random inputs, both with
 the present and the earlier testbench: when one output rail saturates, the other one is 9.0 to
