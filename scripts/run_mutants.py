@@ -14,14 +14,21 @@ WAIVERS = TABLE.parent / "waivers.tsv"
 KNOWN = TABLE.parent / "known_survivors.tsv"
 UNITS = ROOT / "dv" / "mutants" / "units.txt"
 WORK = ROOT / "build" / "mutants"
-HEADER = ["id", "unit", "file", "line", "old", "new", "test"]
+HEADER = ["id", "unit", "file", "line", "old", "new", "test", "origin"]
 
 
 def read_rows():
+    # A drawn row has no origin, so its last column may be left out
     rows = []
     for line in TABLE.read_text().splitlines()[1:]:
-        if line.strip():
-            rows.append(dict(zip(HEADER, line.split("\t"))))
+        if not line.strip():
+            continue
+        fields = line.split("\t")
+        if len(fields) not in (len(HEADER) - 1, len(HEADER)):
+            raise SystemExit(f"mutants.tsv: row {fields[0]} has {len(fields)} columns")
+        row = dict(zip(HEADER, fields))
+        row.setdefault("origin", "")
+        rows.append(row)
     return rows
 
 
@@ -116,7 +123,8 @@ def main():
             elif outcome == "SURVIVED" and row["id"] in known:
                 outcome = "KNOWN"
             counts[outcome] = counts.get(outcome, 0) + 1
-            print(f"{outcome:<12} {row['id']} {row['file']}:{row['line']} ({row['test']}) {row['new']}")
+            origin = f" [from {row['origin']}]" if row["origin"] else ""
+            print(f"{outcome:<12} {row['id']}{origin} {row['file']}:{row['line']} ({row['test']}) {row['new']}")
             sys.stdout.flush()
 
     killed = counts.get("KILLED", 0)
