@@ -1476,6 +1476,54 @@ the release.
 None of these lines has been run under Verilator (``make coverage``), and the other lines of
 ``make test`` were not run on the equal-halves RTL.
 
+Mutant rows placed again
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Seven rows left the mutant table while their RTL was reworked. Four of them had been killed, two
+were known survivors and one never built. We placed each fault again on the line that now does
+the same job, as rows M070 to M075 with the earlier row in their ``origin`` column, and ran them
+with ``make mutants MUTANT_IDS=M070,M071,M072,M073,M074,M075 JOBS=2`` on this RTL. A killed row
+failed every run of its unit test, and the table names the checks that failed. The earlier
+outcomes are those of the last whole runs that held each row (27 of 30 rows killed, then 28 of 30,
+then 40 of 45 at release 1.1).
+
+=========== =============== ============================= ========= ======================================
+earlier row earlier outcome new row and line              outcome   checks that failed
+=========== =============== ============================= ========= ======================================
+M012        does not build  none                          \-        the fault on line 237 of
+                                                                    blx_fft_feed.sv still does not build,
+                                                                    since the second read request would
+                                                                    have two writers
+M020        killed          M070, blx_eq_smooth.sv:85     killed    the equalizer bench's bin comparison
+                                                                    with its model (561 errors a line)
+M028        killed          M071, blx_scheduler.sv:256    killed    the scheduler bench's model of the
+                                                                    dropped symbols
+M030        known survivor  M072, blx_demap_llr.sv:276    survived  none, the row is equivalent
+M031        killed          M073, blx_demap_llr.sv:100    killed    the demapper bench's error statistic
+                                                                    and LLRs against its max-log model
+M033        killed          M074, blx_demap_llr.sv:347    killed    the demapper bench's error statistic
+M046        known survivor  M075, blx_eq_decision.sv:108  killed    a_factor_bin_in_table, and the
+                                                                    erasure results against the model
+=========== =============== ============================= ========= ======================================
+
+M072 changes the select of the 16-QAM sign metric only where the level metric (thr - \|u\|) is
+below -2^30. There \|u\| is above 2^30, far past the clamp at 2^23, and the sign metric 2\|u\| -
+thr has the sign of u and a larger magnitude, so both candidates clamp to the same rail and give
+the same LLR. A probe added to a copy of the demapper bench counted about 1,400 such bins on each
+of seeds 1 and 2, all with equal clamped metrics. A C model of the stage's arithmetic, run over all
+2^32 pairs of one axis value and CSI, found 498,202,882 pairs where the select differs and none
+where the clamped metric does. The row is not waived, and it stays a survivor until a proof of
+equivalence is written.
+
+M075 is a stronger fault than M046 was. M046 changed the reset value of the decision's bin count,
+which the first bin of every symbol overwrites before the count is read. That reset has since
+been taken out of the RTL, so no line gives the count a value before its first bin, and M075
+places the fault on the load of zero at the first bin instead. The count's power-up value is
+covered by the decision bench's random initial state run (init1), which passes.
+
+The demapper, scheduler, equalizer and eq_decision unit tests pass unmutated on all their seeds
+and random initial state runs (3, 4, 4 and 4 runs).
+
 Run time of CI
 --------------
 
