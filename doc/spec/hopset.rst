@@ -9,10 +9,11 @@ hop on the link draws its frequencies from the set instead of from all 40.
 
 Two sub-units do the work. blx_hop_quality keeps the table of scores, hold counts and proposed
 bits for every link and frequency, and updates it once per hop after the hop's last packet.
-blx_hop_set_select turns a draw of the hop generator and a set into a frequency index. Both are
-built and tested alone for now and are not yet connected to the block, so the block's
-ports, registers, LLRs and retune requests are those of the release, and none of the registers
-proposed at the end of this section exists yet.
+blx_hop_set_select turns a draw of the hop generator and a set into a frequency index. The
+quality table is connected to the block with its registers (Connection to the block). The set
+select is built and tested alone, and the registers of the active set proposed below do not
+exist yet. With every register at its reset value the block's LLRs, retune requests and register
+reads are those of the release.
 
 Frequency from a set
 --------------------
@@ -369,20 +370,73 @@ only the quiet bit reaches the table.
 Connection to the block
 -----------------------
 
-This part is a proposal for the next step, and none of it is built yet.
+The quality side is connected. The timebase still draws every hop from all 40 frequencies, and
+the set that a hop end carries is the set the timebase reports for the hop, which is all ones
+until the active set of the next subsection is built.
 
-The link statistics will gather err_sum and the two counts per link from demap_stats_err and the
-equalizer's burst report, and the scheduler will raise the hop end once the hop's last window has
-left it (the last processed symbol written, or the last dropped one taken). The search will set
-the quiet bit in its result. The hop's settings, its set and its warm bit will travel in the hop
-record and the job descriptor, so every table update of a hop runs with the hop's own values and
-nothing in the table moves at the apply point. The order of a link's updates is then its own
-symbol order, and the scores, the proposal and its count are the same for a link alone and
-beside 31 loaded neighbours.
+Hop settings
+~~~~~~~~~~~~
 
-The timebase will ask the set select for the next hop's frequency during the current hop, from
-the generator state after its next step and the set that will be in force for that hop. Because
-an arm needs its instant at least two hops ahead, that set is known a whole hop early.
+HOPSET_CFG, HOPSET_LEVEL and HOPSET_RETURN are shadow settings. In the cycle in which
+hop_regs_apply[k] is high the register file copies them, with the set the timebase reports for
+link k, into one of two hop slots of the link, chosen by the parity of the new hop counter. The
+slot then holds the settings, the set, the hop's search outcome and its badness inputs until the
+same parity comes round again two apply points later. A hop end reads the slot of its own hop,
+so it sees the settings in force for that hop even when the next hop's apply point came first,
+which is the normal case under load. Nothing in the table moves at an apply point.
+
+Badness inputs
+~~~~~~~~~~~~~~
+
+The slot of a hop is cleared at its apply point and then filled as follows:
+
+* The search result of the hop (pool_result with the hop's parity) gives freq, warm (the grant's
+  cold bit clear), acq_miss (no hit) and quiet. A hop with no search result, which only a forced
+  miss of the timebase leaves, is handed on as cold and is never booked.
+* Each equalized data symbol of the hop adds its demap_stats_err to err_sum and steps clean_count,
+  or steps burst_count instead when the equalizer judged the symbol a burst. The demapper reports
+  the hop parity with each error, and the equalizer's burst verdicts are matched to the errors in
+  job order, since both leave the datapath in the order in which the jobs were admitted.
+* Dropped symbols add nothing.
+
+The quiet bit is formed by the search engine when it assembles its result. The pool takes the
+floor_level of the granted link and hop parity with the grant, and the engine sets quiet when the
+window energy E of the Threshold subsection of the acquisition section is below
+floor_level x 2^12. With floor_level 0 quiet is never set, so a search result is that of the
+release.
+
+Hop end
+~~~~~~~
+
+A link's packets leave the demapper in symbol order, so the packet of data symbol 13 is the last
+of its hop. When the demapper writes the last beat of that packet into the output FIFO, or writes
+it as a dropped symbol, it raises the hop end for the link and the hop's parity. The hop end is
+held for two cycles, so that the decision error of symbol 13 has been added, and then waits per
+link until blx_hop_quality takes it. Pending hop ends of different links are served in rotating
+order. A hop end takes at most 66 cycles from the FIFO write to the table when all 32 links end
+their hops together and no score read is waiting.
+
+A hop whose symbol 13 never reaches the FIFO (the link was stopped or halted by a skew error
+during the hop) has no hop end, and its slot is cleared at the link's next apply point or start.
+The order of a link's updates is its own symbol order, so the scores, the proposal and its count
+are the same for a link alone and beside 31 loaded neighbours.
+
+In the diversity build links 16 to 31 have no slots and raise no hop end, and their table rows
+stay at their reset values.
+
+Register reads
+~~~~~~~~~~~~~~
+
+A read of SCORE_DATA makes a score read of the entry that SCORE_SELECT names in the cycle after
+the read address is taken, and its RVALID comes four cycles later than that of other registers. A
+read of PROPOSAL_LO or PROPOSAL_HI makes a snapshot read in that same cycle, and its RVALID comes
+two cycles later than that of other registers. What a score read returns when it meets an update,
+and how the two proposal words form one snapshot, is stated in Score reads and Proposal snapshot
+above. A read of SCORE_DATA while SCORE_SELECT names a frequency above 39 or a link the build
+does not have is answered with SLVERR and makes no score read.
+
+Each hop end whose update changes the link's proposal sets IRQ_STATUS bit 7 (proposal_change) of
+the link.
 
 Active set, arming and start
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
