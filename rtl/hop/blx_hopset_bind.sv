@@ -43,4 +43,24 @@ bind blx_hop_quality blx_hop_quality_checker u_hop_quality_checker (
     .score_sum           (score_sum_q),
     .pointer             (pointer_q)
 );
+
+bind blx_hop_gather blx_hop_gather_checker #(
+    .NUM_LINKS(NUM_LINKS)
+) u_hop_gather_checker (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .eq_stats_erase_valid(eq_stats_erase_valid),
+    .burst_pop           (burst_pop),
+    .burst_fill          (burst_fill_q),
+    .burst_head_link     (burst_head.link),
+    .stats_link          (stats_link_q),
+    .stats_parity        (stats_parity_q),
+    .end_valid           (end_valid_d2),
+    .end_link            (end_link_d2),
+    .end_pending         (end_pending),
+    .end_parity          (end_parity),
+    .hop_end_valid       (hop_end_valid),
+    .hop_end_ready       (hop_end_ready),
+    .hop_end             (hop_end)
+);
 `endif

@@ -19,6 +19,9 @@ package blx_hopset_pkg;
   localparam logic [SCORE_W-1:0] BADNESS_CEILING = 16'hFFFF;
   localparam int RECIP_W = 21;
   localparam int RECIP_FRAC = 20;
+  localparam int FLOOR_LEVEL_W = 8;
+  localparam int FLOOR_SHIFT = 12;
+  localparam int HOP_SLOTS = 2;
 
   // Per-link state
   localparam int SCORE_SUM_W = 22;
@@ -37,6 +40,17 @@ package blx_hopset_pkg;
     logic [HOLD_W-1:0]        hold_time;
     logic [SCORE_W-1:0]       return_score;
   } blx_hop_quality_cfg_t;
+
+  // Reset settings of the HOPSET registers
+  localparam blx_hop_quality_cfg_t QUALITY_CFG_RESET = '{
+      quality_en: 1'b0,
+      score_shift: SCORE_SHIFT_W'(5),
+      bad_level: 16'h8000,
+      good_level: 16'h4000,
+      margin: 16'h5000,
+      hold_time: HOLD_W'(16'h0E10),
+      return_score: 16'h2000
+  };
 
   typedef struct packed {
     logic [LINK_W-1:0]         link;
