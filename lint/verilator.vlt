@@ -10,3 +10,6 @@ lint_off -rule PINCONNECTEMPTY -file "*rtl/blx_ofdm_rx.sv" -match "*regs_cfg_act
 // The MMSE forms its signal shift from the divisor's leading zeros, so it leaves the reciprocal's
 // lead output open
 lint_off -rule PINCONNECTEMPTY -file "*rtl/eq/blx_mmse.sv" -match "*out_lead*"
+
+// The hop-set package also carries the formats of the set select, which no build instances yet
+lint_off -rule UNUSEDPARAM -file "*rtl/hop/blx_hopset_pkg.sv"

@@ -5,6 +5,7 @@
 // stalls. Every closed data window leaves as one LLR packet, processed or dropped.
 module blx_ofdm_rx
   import blx_pkg::*;
+  import blx_hopset_pkg::*;
 #(
     parameter int NUM_ANTENNAS = 1
 ) (
@@ -92,89 +93,98 @@ module blx_ofdm_rx
   localparam int ACQ_CLIENTS = NUM_ENGINES * MAX_ANTENNAS;
   localparam int BUF_CLIENTS = FFT_LANES + ACQ_CLIENTS;
 
-  logic               [  FFT_LANES-1:0]            fft_buf_rd_valid;
-  blx_tile_req_t      [  FFT_LANES-1:0]            fft_buf_rd_req;
-  logic               [  FFT_LANES-1:0][ IQ_W-1:0] buf_fft_rd_data;
-  logic               [ACQ_CLIENTS-1:0]            acq_buf_rd_valid;
-  blx_tile_req_t      [ACQ_CLIENTS-1:0]            acq_buf_rd_req;
-  logic               [ACQ_CLIENTS-1:0][ IQ_W-1:0] buf_acq_rd_data;
+  logic               [  FFT_LANES-1:0]                                   fft_buf_rd_valid;
+  blx_tile_req_t      [  FFT_LANES-1:0]                                   fft_buf_rd_req;
+  logic               [  FFT_LANES-1:0][     IQ_W-1:0]                    buf_fft_rd_data;
+  logic               [ACQ_CLIENTS-1:0]                                   acq_buf_rd_valid;
+  blx_tile_req_t      [ACQ_CLIENTS-1:0]                                   acq_buf_rd_req;
+  logic               [ACQ_CLIENTS-1:0][     IQ_W-1:0]                    buf_acq_rd_data;
 
   // Timebase
-  logic                                            hop_sched_event_valid;
-  blx_event_t                                      hop_sched_event;
-  logic               [   SYMBOL_W-1:0]            hop_sched_event_num;
-  blx_hop_info_t      [  MAX_LINKS-1:0]            hop_info_cur;
-  blx_hop_info_t      [  MAX_LINKS-1:0]            hop_info_prev;
-  logic               [  MAX_LINKS-1:0]            hop_regs_apply;
-  blx_link_status_t   [  MAX_LINKS-1:0]            hop_regs_status;
-  blx_link_events_t   [  MAX_LINKS-1:0]            hop_stats_events;
+  logic                                                                   hop_sched_event_valid;
+  blx_event_t                                                             hop_sched_event;
+  logic               [   SYMBOL_W-1:0]                                   hop_sched_event_num;
+  blx_hop_info_t      [  MAX_LINKS-1:0]                                   hop_info_cur;
+  blx_hop_info_t      [  MAX_LINKS-1:0]                                   hop_info_prev;
+  logic               [  MAX_LINKS-1:0]                                   hop_regs_apply;
+  blx_link_status_t   [  MAX_LINKS-1:0]                                   hop_regs_status;
+  blx_link_events_t   [  MAX_LINKS-1:0]                                   hop_stats_events;
 
   // Scheduler
-  logic                                            sched_pool_grant_valid;
-  blx_search_t                                     sched_pool_grant;
-  logic                                            pool_sched_ready;
-  logic                                            sched_trk_job_valid;
-  blx_job_t                                        sched_trk_job;
-  logic                                            fft_sched_ready;
-  logic                                            sched_demap_drop_valid;
-  logic                                            sched_demap_drop_ready;
-  blx_drop_t                                       sched_demap_drop;
-  logic               [  MAX_LINKS-1:0]            sched_link_busy;
-  logic               [  MAX_LINKS-1:0]            sched_stats_dropped;
+  logic                                                                   sched_pool_grant_valid;
+  blx_search_t                                                            sched_pool_grant;
+  logic                                                                   pool_sched_ready;
+  logic                                                                   sched_trk_job_valid;
+  blx_job_t                                                               sched_trk_job;
+  logic                                                                   fft_sched_ready;
+  logic                                                                   sched_demap_drop_valid;
+  logic                                                                   sched_demap_drop_ready;
+  blx_drop_t                                                              sched_demap_drop;
+  logic               [  MAX_LINKS-1:0]                                   sched_link_busy;
+  logic               [  MAX_LINKS-1:0]                                   sched_stats_dropped;
 
   // Acquisition pool
-  logic                                            pool_result_valid;
-  blx_search_result_t                              pool_result;
+  logic                                                                   pool_result_valid;
+  blx_search_result_t                                                     pool_result;
 
   // Tracking
-  logic                                            trk_fft_job_valid;
-  blx_fft_job_t                                    trk_fft_job;
-  logic               [  MAX_LINKS-1:0][CFO_W-1:0] trk_cfo_norm;
-  logic               [  MAX_LINKS-1:0]            trk_regs_locked;
+  logic                                                                   trk_fft_job_valid;
+  blx_fft_job_t                                                           trk_fft_job;
+  logic               [  MAX_LINKS-1:0][    CFO_W-1:0]                    trk_cfo_norm;
+  logic               [  MAX_LINKS-1:0]                                   trk_regs_locked;
 
   // FFT
-  logic                                            fft_trk_cp_valid;
-  blx_cp_beat_t                                    fft_trk_cp;
-  logic                                            fft_est_valid;
-  logic                                            fft_est_antenna;
-  blx_raw_bin_t                                    fft_est_bin;
-  logic                                            fft_exp_valid;
-  logic                                            fft_exp_antenna;
-  logic               [      EXP_W-1:0]            fft_exp;
-  blx_fft_job_t                                    fft_exp_job;
-  logic                                            fft_data_valid;
-  logic                                            fft_data_antenna;
-  blx_bin_t                                        fft_data_bin;
+  logic                                                                   fft_trk_cp_valid;
+  blx_cp_beat_t                                                           fft_trk_cp;
+  logic                                                                   fft_est_valid;
+  logic                                                                   fft_est_antenna;
+  blx_raw_bin_t                                                           fft_est_bin;
+  logic                                                                   fft_exp_valid;
+  logic                                                                   fft_exp_antenna;
+  logic               [      EXP_W-1:0]                                   fft_exp;
+  blx_fft_job_t                                                           fft_exp_job;
+  logic                                                                   fft_data_valid;
+  logic                                                                   fft_data_antenna;
+  blx_bin_t                                                               fft_data_bin;
 
   // Estimation, combining, equalization
-  logic                                            est_trk_cpe_valid;
-  blx_cpe_t                                        est_trk_cpe;
-  logic                                            est_stats_valid;
-  logic               [     LINK_W-1:0]            est_stats_link;
-  logic               [    STATS_W-1:0]            est_stats_snr;
-  logic                                            mmse_demap_valid;
-  logic                                            mmse_demap_first;
-  logic                                            mmse_demap_last;
-  blx_sym_hdr_t                                    mmse_demap_hdr;
-  blx_eq_bin_t                                     mmse_demap_bin;
+  logic                                                                   est_trk_cpe_valid;
+  blx_cpe_t                                                               est_trk_cpe;
+  logic                                                                   est_stats_valid;
+  logic               [     LINK_W-1:0]                                   est_stats_link;
+  logic               [    STATS_W-1:0]                                   est_stats_snr;
+  logic                                                                   mmse_demap_valid;
+  logic                                                                   mmse_demap_first;
+  logic                                                                   mmse_demap_last;
+  blx_sym_hdr_t                                                           mmse_demap_hdr;
+  blx_eq_bin_t                                                            mmse_demap_bin;
 
   // Demapper and output
-  logic                                            demap_sched_credit;
-  logic                                            demap_sched_done_valid;
-  logic               [     LINK_W-1:0]            demap_sched_done_link;
-  logic                                            demap_stats_valid;
-  logic               [     LINK_W-1:0]            demap_stats_link;
-  logic               [    STATS_W-1:0]            demap_stats_err;
+  logic                                                                   demap_sched_credit;
+  logic                                                                   demap_sched_done_valid;
+  logic               [     LINK_W-1:0]                                   demap_sched_done_link;
+  logic                                                                   demap_stats_valid;
+  logic               [     LINK_W-1:0]                                   demap_stats_link;
+  logic               [    STATS_W-1:0]                                   demap_stats_err;
+  logic                                                                   demap_stats_hop_parity;
+  logic                                                                   demap_hop_end_valid;
+  logic               [     LINK_W-1:0]                                   demap_hop_end_link;
+  logic                                                                   demap_hop_end_parity;
+  logic               [  MAX_LINKS-1:0][HOP_SLOTS-1:0][FLOOR_LEVEL_W-1:0] regs_pool_floor_level;
+  blx_freq_set_t      [  MAX_LINKS-1:0]                                   hop_regs_set;
+
+  // Every hop is drawn from all 40 frequencies until the timebase keeps an active set
+  assign hop_regs_set = '1;
 
   // Port handshakes before the reset gate
-  logic                                            demap_port_llr_tvalid;
-  logic                                            hop_port_retune_tvalid;
-  logic                                            regs_port_awready;
-  logic                                            regs_port_wready;
-  logic                                            regs_port_bvalid;
-  logic                                            regs_port_arready;
-  logic                                            regs_port_rvalid;
-  logic                                            regs_port_irq;
+  logic demap_port_llr_tvalid;
+  logic hop_port_retune_tvalid;
+  logic regs_port_awready;
+  logic regs_port_wready;
+  logic regs_port_bvalid;
+  logic regs_port_arready;
+  logic regs_port_rvalid;
+  logic regs_port_irq;
 
   // Every handshake output is low while the reset is, whatever state the flops start in
   assign m_axis_llr_tvalid    = rst_sync_n && demap_port_llr_tvalid;
@@ -195,52 +205,58 @@ module blx_ofdm_rx
   blx_regfile #(
       .NUM_ANTENNAS(NUM_ANTENNAS)
   ) u_regfile (
-      .clk                 (clk),
-      .rst_n               (rst_sync_n),
-      .init_busy           (init_busy),
-      .s_axil_awvalid      (s_axil_awvalid),
-      .s_axil_awready      (regs_port_awready),
-      .s_axil_awaddr       (s_axil_awaddr),
-      .s_axil_awprot       (s_axil_awprot),
-      .s_axil_wvalid       (s_axil_wvalid),
-      .s_axil_wready       (regs_port_wready),
-      .s_axil_wdata        (s_axil_wdata),
-      .s_axil_wstrb        (s_axil_wstrb),
-      .s_axil_bvalid       (regs_port_bvalid),
-      .s_axil_bready       (s_axil_bready),
-      .s_axil_bresp        (s_axil_bresp),
-      .s_axil_arvalid      (s_axil_arvalid),
-      .s_axil_arready      (regs_port_arready),
-      .s_axil_araddr       (s_axil_araddr),
-      .s_axil_arprot       (s_axil_arprot),
-      .s_axil_rvalid       (regs_port_rvalid),
-      .s_axil_rready       (s_axil_rready),
-      .s_axil_rdata        (s_axil_rdata),
-      .s_axil_rresp        (s_axil_rresp),
-      .regs_cfg_shadow     (regs_cfg_shadow),
-      .regs_cfg_active     (),
-      .regs_hop_cmd_valid  (regs_hop_cmd_valid),
-      .regs_hop_cmd        (regs_hop_cmd),
-      .hop_regs_apply      (hop_regs_apply),
-      .hop_regs_status     (hop_regs_status),
-      .sched_link_busy     (sched_link_busy),
-      .trk_regs_locked     (trk_regs_locked),
-      .ingest_count        (ingest_count),
-      .hop_stats_events    (hop_stats_events),
-      .sched_stats_dropped (sched_stats_dropped),
-      .pool_result_valid   (pool_result_valid),
-      .pool_result         (pool_result),
-      .est_stats_valid     (est_stats_valid),
-      .est_stats_link      (est_stats_link),
-      .est_stats_snr       (est_stats_snr),
-      .demap_stats_valid   (demap_stats_valid),
-      .demap_stats_link    (demap_stats_link),
-      .demap_stats_err     (demap_stats_err),
-      .eq_stats_erase_valid(eq_stats_erase_valid),
-      .eq_stats_erase_link (eq_stats_erase_link),
-      .eq_stats_erase_bins (eq_stats_erase_bins),
-      .eq_stats_erase_burst(eq_stats_erase_burst),
-      .irq                 (regs_port_irq)
+      .clk                   (clk),
+      .rst_n                 (rst_sync_n),
+      .init_busy             (init_busy),
+      .s_axil_awvalid        (s_axil_awvalid),
+      .s_axil_awready        (regs_port_awready),
+      .s_axil_awaddr         (s_axil_awaddr),
+      .s_axil_awprot         (s_axil_awprot),
+      .s_axil_wvalid         (s_axil_wvalid),
+      .s_axil_wready         (regs_port_wready),
+      .s_axil_wdata          (s_axil_wdata),
+      .s_axil_wstrb          (s_axil_wstrb),
+      .s_axil_bvalid         (regs_port_bvalid),
+      .s_axil_bready         (s_axil_bready),
+      .s_axil_bresp          (s_axil_bresp),
+      .s_axil_arvalid        (s_axil_arvalid),
+      .s_axil_arready        (regs_port_arready),
+      .s_axil_araddr         (s_axil_araddr),
+      .s_axil_arprot         (s_axil_arprot),
+      .s_axil_rvalid         (regs_port_rvalid),
+      .s_axil_rready         (s_axil_rready),
+      .s_axil_rdata          (s_axil_rdata),
+      .s_axil_rresp          (s_axil_rresp),
+      .regs_cfg_shadow       (regs_cfg_shadow),
+      .regs_cfg_active       (),
+      .regs_hop_cmd_valid    (regs_hop_cmd_valid),
+      .regs_hop_cmd          (regs_hop_cmd),
+      .hop_regs_apply        (hop_regs_apply),
+      .hop_regs_status       (hop_regs_status),
+      .sched_link_busy       (sched_link_busy),
+      .trk_regs_locked       (trk_regs_locked),
+      .ingest_count          (ingest_count),
+      .hop_stats_events      (hop_stats_events),
+      .sched_stats_dropped   (sched_stats_dropped),
+      .pool_result_valid     (pool_result_valid),
+      .pool_result           (pool_result),
+      .est_stats_valid       (est_stats_valid),
+      .est_stats_link        (est_stats_link),
+      .est_stats_snr         (est_stats_snr),
+      .demap_stats_valid     (demap_stats_valid),
+      .demap_stats_link      (demap_stats_link),
+      .demap_stats_err       (demap_stats_err),
+      .demap_stats_hop_parity(demap_stats_hop_parity),
+      .demap_hop_end_valid   (demap_hop_end_valid),
+      .demap_hop_end_link    (demap_hop_end_link),
+      .demap_hop_end_parity  (demap_hop_end_parity),
+      .hop_regs_set          (hop_regs_set),
+      .regs_pool_floor_level (regs_pool_floor_level),
+      .eq_stats_erase_valid  (eq_stats_erase_valid),
+      .eq_stats_erase_link   (eq_stats_erase_link),
+      .eq_stats_erase_bins   (eq_stats_erase_bins),
+      .eq_stats_erase_burst  (eq_stats_erase_burst),
+      .irq                   (regs_port_irq)
   );
 
   blx_ingest u_ingest (
@@ -340,6 +356,7 @@ module blx_ofdm_rx
       .init_busy             (init_busy),
       .sched_pool_grant_valid(sched_pool_grant_valid),
       .sched_pool_grant      (sched_pool_grant),
+      .regs_pool_floor_level (regs_pool_floor_level),
       .pool_sched_ready      (pool_sched_ready),
       .acq_buf_rd_valid      (acq_buf_rd_valid),
       .acq_buf_rd_req        (acq_buf_rd_req),
@@ -447,6 +464,10 @@ module blx_ofdm_rx
       .demap_stats_valid     (demap_stats_valid),
       .demap_stats_link      (demap_stats_link),
       .demap_stats_err       (demap_stats_err),
+      .demap_stats_hop_parity(demap_stats_hop_parity),
+      .demap_hop_end_valid   (demap_hop_end_valid),
+      .demap_hop_end_link    (demap_hop_end_link),
+      .demap_hop_end_parity  (demap_hop_end_parity),
       .m_axis_llr_tvalid     (demap_port_llr_tvalid),
       .m_axis_llr_tready     (m_axis_llr_tready),
       .m_axis_llr_tdata      (m_axis_llr_tdata),

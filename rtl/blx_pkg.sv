@@ -213,6 +213,7 @@ package blx_pkg;
     logic signed [HYP_W-1:0]    int_cfo;
     logic signed [PHASE_W-1:0]  residual_inc;
     logic [METRIC_W-1:0]        metric;
+    logic                       quiet;
   } blx_search_result_t;
 
   // FFT job as admitted by the scheduler

@@ -8,23 +8,26 @@ module blx_acq_engine
   import blx_pkg::*;
   import blx_sync_table_pkg::*;
   import blx_track_table_pkg::*;
+  import blx_hopset_pkg::FLOOR_LEVEL_W;
+  import blx_hopset_pkg::FLOOR_SHIFT;
 #(
     parameter int NUM_ANTENNAS = 1
 ) (
-    input  logic                                            clk,
-    input  logic                                            rst_n,
-    input  logic                                            pool_engine_start,
-    input  blx_search_t                                     pool_engine_search,
-    output logic                                            engine_pool_idle,
-    output logic               [MAX_ANTENNAS-1:0]           engine_buf_rd_valid,
-    output blx_tile_req_t      [MAX_ANTENNAS-1:0]           engine_buf_rd_req,
+    input  logic                                             clk,
+    input  logic                                             rst_n,
+    input  logic                                             pool_engine_start,
+    input  blx_search_t                                      pool_engine_search,
+    input  logic               [FLOOR_LEVEL_W-1:0]           pool_engine_floor_level,
+    output logic                                             engine_pool_idle,
+    output logic               [ MAX_ANTENNAS-1:0]           engine_buf_rd_valid,
+    output blx_tile_req_t      [ MAX_ANTENNAS-1:0]           engine_buf_rd_req,
     // Antenna B's data is unused in the single build
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic               [MAX_ANTENNAS-1:0][IQ_W-1:0] buf_engine_rd_data,
+    input  logic               [ MAX_ANTENNAS-1:0][IQ_W-1:0] buf_engine_rd_data,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                                            engine_pool_result_valid,
-    input  logic                                            pool_engine_result_ready,
-    output blx_search_result_t                              engine_pool_result
+    output logic                                             engine_pool_result_valid,
+    input  logic                                             pool_engine_result_ready,
+    output blx_search_result_t                               engine_pool_result
 );
 
   // The correlation leaves out the last three samples of each half, so that the second half of
@@ -113,6 +116,7 @@ module blx_acq_engine
 
   state_e state;
   blx_search_t search_q;
+  logic [FLOOR_LEVEL_W-1:0] floor_level_q;
   logic [PASS_W-1:0] read_pass;
   logic [INDEX_W-1:0] read_index;
   logic [PASS_W-1:0] last_pass;
@@ -172,8 +176,9 @@ module blx_acq_engine
 
   always_ff @(posedge clk) begin
     if (state == ST_IDLE && pool_engine_start) begin
-      search_q <= pool_engine_search;
-      scale_q  <= FREQ_SCALE_W'(FREQ_SCALE[pool_engine_search.freq]);
+      search_q      <= pool_engine_search;
+      floor_level_q <= pool_engine_floor_level;
+      scale_q       <= FREQ_SCALE_W'(FREQ_SCALE[pool_engine_search.freq]);
     end
   end
 
@@ -405,6 +410,7 @@ module blx_acq_engine
       engine_pool_result.residual_inc <= scale_hit ?
           PHASE_W'((residual_product + RESIDUAL_OFFSET) >>> SYNC_CFO_SCALE_SHIFT) : '0;
       engine_pool_result.metric <= METRIC_W'(best_metric >> METRIC_SHIFT);
+      engine_pool_result.quiet <= (energy >> FLOOR_SHIFT) < ENERGY_W'(floor_level_q);
     end
   end
 

@@ -4,20 +4,24 @@
 // exactly one result and no result waits in a shared queue.
 module blx_acq_pool
   import blx_pkg::*;
+  import blx_hopset_pkg::HOP_SLOTS;
+  import blx_hopset_pkg::FLOOR_LEVEL_W;
 #(
     parameter int NUM_ANTENNAS = 1
 ) (
-    input  logic                                                        clk,
-    input  logic                                                        rst_n,
-    input  logic                                                        init_busy,
-    input  logic                                                        sched_pool_grant_valid,
-    input  blx_search_t                                                 sched_pool_grant,
-    output logic                                                        pool_sched_ready,
-    output logic               [NUM_ENGINES*MAX_ANTENNAS-1:0]           acq_buf_rd_valid,
-    output blx_tile_req_t      [NUM_ENGINES*MAX_ANTENNAS-1:0]           acq_buf_rd_req,
-    input  logic               [NUM_ENGINES*MAX_ANTENNAS-1:0][IQ_W-1:0] buf_acq_rd_data,
-    output logic                                                        pool_result_valid,
-    output blx_search_result_t                                          pool_result
+    input logic clk,
+    input logic rst_n,
+    input logic init_busy,
+    input logic sched_pool_grant_valid,
+    input blx_search_t sched_pool_grant,
+    // Floor level of each link's hop slot, by the parity of the hop counter
+    input logic [MAX_LINKS-1:0][HOP_SLOTS-1:0][FLOOR_LEVEL_W-1:0] regs_pool_floor_level,
+    output logic pool_sched_ready,
+    output logic [NUM_ENGINES*MAX_ANTENNAS-1:0] acq_buf_rd_valid,
+    output blx_tile_req_t [NUM_ENGINES*MAX_ANTENNAS-1:0] acq_buf_rd_req,
+    input logic [NUM_ENGINES*MAX_ANTENNAS-1:0][IQ_W-1:0] buf_acq_rd_data,
+    output logic pool_result_valid,
+    output blx_search_result_t pool_result
 );
 
   logic [NUM_ENGINES-1:0] engine_idle;
@@ -35,6 +39,11 @@ module blx_acq_pool
   assign first_idle = engine_idle & (~engine_idle + 1'b1);
   assign engine_start = grant_accept ? first_idle : '0;
 
+  // The grant's own hop slot gives the level that makes a miss quiet
+  logic [FLOOR_LEVEL_W-1:0] grant_floor_level;
+
+  assign grant_floor_level = regs_pool_floor_level[sched_pool_grant.link][sched_pool_grant.hop[0]];
+
   for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_engine
     blx_acq_engine #(
         .NUM_ANTENNAS(NUM_ANTENNAS)
@@ -43,6 +52,7 @@ module blx_acq_pool
         .rst_n                   (rst_n),
         .pool_engine_start       (engine_start[e]),
         .pool_engine_search      (sched_pool_grant),
+        .pool_engine_floor_level (grant_floor_level),
         .engine_pool_idle        (engine_idle[e]),
         .engine_buf_rd_valid     (acq_buf_rd_valid[MAX_ANTENNAS*e+:MAX_ANTENNAS]),
         .engine_buf_rd_req       (acq_buf_rd_req[MAX_ANTENNAS*e+:MAX_ANTENNAS]),

@@ -35,10 +35,10 @@ module blx_hop_gather
     input logic              eq_stats_erase_burst,
 
     // Decision error per equalized symbol
-    input logic                 demap_stats_valid,
-    input logic [   LINK_W-1:0] demap_stats_link,
-    input logic                 demap_stats_hop_parity,
-    input logic [SCORE_W-1:0]   demap_stats_err,
+    input logic               demap_stats_valid,
+    input logic [ LINK_W-1:0] demap_stats_link,
+    input logic               demap_stats_hop_parity,
+    input logic [SCORE_W-1:0] demap_stats_err,
 
     // Last packet of a hop written into the output FIFO
     input logic              demap_hop_end_valid,
@@ -75,7 +75,10 @@ module blx_hop_gather
     if (!rst_n) begin
       burst_fifo_q <= '0;
     end else if (eq_stats_erase_valid) begin
-      burst_fifo_q[burst_write_ptr_q] <= '{link: eq_stats_erase_link, burst: eq_stats_erase_burst};
+      burst_fifo_q[burst_write_ptr_q] <= '{
+          link: eq_stats_erase_link,
+          burst: eq_stats_erase_burst
+      };
     end
   end
 
@@ -226,20 +229,20 @@ module blx_hop_gather
       assign end_parity[link]  = pending_parity_q;
 
       for (genvar slot = 0; slot < HOP_SLOTS; slot++) begin : g_slot
-        logic                              apply_here;
-        logic                              result_here;
-        logic                              stats_here;
-        blx_hop_quality_cfg_t              cfg_q;
-        logic [     FLOOR_LEVEL_W-1:0]     floor_level_q;
-        blx_freq_set_t                     set_q;
-        logic                              result_seen_q;
-        logic [            FREQ_W-1:0]     freq_q;
-        logic                              warm_q;
-        logic                              miss_q;
-        logic                              quiet_q;
-        logic [         ERR_SUM_W-1:0]     err_sum_q;
-        logic [    SYMBOL_COUNT_W-1:0]     clean_count_q;
-        logic [    SYMBOL_COUNT_W-1:0]     burst_count_q;
+        logic                                      apply_here;
+        logic                                      result_here;
+        logic                                      stats_here;
+        blx_hop_quality_cfg_t                      cfg_q;
+        logic                 [ FLOOR_LEVEL_W-1:0] floor_level_q;
+        blx_freq_set_t                             set_q;
+        logic                                      result_seen_q;
+        logic                 [        FREQ_W-1:0] freq_q;
+        logic                                      warm_q;
+        logic                                      miss_q;
+        logic                                      quiet_q;
+        logic                 [     ERR_SUM_W-1:0] err_sum_q;
+        logic                 [SYMBOL_COUNT_W-1:0] clean_count_q;
+        logic                 [SYMBOL_COUNT_W-1:0] burst_count_q;
 
         assign apply_here = hop_regs_apply[link] && (apply_parity[link] == 1'(slot));
         assign result_here = pool_result_valid && (pool_result.link == LINK_W'(link)) &&

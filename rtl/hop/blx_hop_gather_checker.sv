@@ -5,21 +5,21 @@ module blx_hop_gather_checker
 #(
     parameter int NUM_LINKS = MAX_LINKS
 ) (
-    input logic                 clk,
-    input logic                 rst_n,
-    input logic                 eq_stats_erase_valid,
-    input logic                 burst_pop,
-    input logic [          2:0] burst_fill,
-    input logic [   LINK_W-1:0] burst_head_link,
-    input logic [   LINK_W-1:0] stats_link,
-    input logic                 stats_parity,
-    input logic                 end_valid,
-    input logic [   LINK_W-1:0] end_link,
-    input logic [MAX_LINKS-1:0] end_pending,
-    input logic [MAX_LINKS-1:0] end_parity,
-    input logic                 hop_end_valid,
-    input logic                 hop_end_ready,
-    input blx_hop_end_t         hop_end
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         eq_stats_erase_valid,
+    input logic                         burst_pop,
+    input logic         [          2:0] burst_fill,
+    input logic         [   LINK_W-1:0] burst_head_link,
+    input logic         [   LINK_W-1:0] stats_link,
+    input logic                         stats_parity,
+    input logic                         end_valid,
+    input logic         [   LINK_W-1:0] end_link,
+    input logic         [MAX_LINKS-1:0] end_pending,
+    input logic         [MAX_LINKS-1:0] end_parity,
+    input logic                         hop_end_valid,
+    input logic                         hop_end_ready,
+    input blx_hop_end_t                 hop_end
 );
 
   localparam int BURST_DEPTH = 4;
@@ -29,8 +29,11 @@ module blx_hop_gather_checker
   default disable iff (!rst_n);
 
   // Burst verdicts meet the errors of their own jobs
+  burst_pairing_empty :
   assert property (burst_pop |-> burst_fill != '0);
+  burst_pairing_full :
   assert property (eq_stats_erase_valid && !burst_pop |-> burst_fill < 3'(BURST_DEPTH));
+  burst_pairing_link :
   assert property (burst_pop |-> burst_head_link == stats_link);
 
   // A link's next hop end never comes before its last one has left

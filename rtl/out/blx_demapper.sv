@@ -34,6 +34,12 @@ module blx_demapper
     output logic              demap_stats_valid,
     output logic [LINK_W-1:0] demap_stats_link,
     output logic [      15:0] demap_stats_err,
+    output logic              demap_stats_hop_parity,
+
+    // Last packet of a hop written into the output FIFO
+    output logic              demap_hop_end_valid,
+    output logic [LINK_W-1:0] demap_hop_end_link,
+    output logic              demap_hop_end_parity,
 
     // LLR stream
     output logic                  m_axis_llr_tvalid,
@@ -170,9 +176,36 @@ module blx_demapper
 
   assign {m_axis_llr_tuser, m_axis_llr_tlast, m_axis_llr_tdata} = fifo_head;
 
+  // Hop end, on the FIFO write of the last beat of data symbol 13, processed or dropped
+  localparam logic [SYMBOL_W-1:0] LAST_SYMBOL = SYMBOL_W'(NUM_DATA_SYMBOLS - 1);
+
+  logic beat_ends_hop;
+  logic drop_ends_hop;
+
+  assign beat_ends_hop = beat_valid && beat_last && (beat_user.symbol == LAST_SYMBOL);
+  assign drop_ends_hop = drop_accept && (sched_demap_drop.symbol == LAST_SYMBOL);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      demap_hop_end_valid <= 1'b0;
+    end else begin
+      demap_hop_end_valid <= beat_ends_hop || drop_ends_hop;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      demap_hop_end_link   <= '0;
+      demap_hop_end_parity <= 1'b0;
+    end else if (beat_ends_hop || drop_ends_hop) begin
+      demap_hop_end_link   <= beat_valid ? beat_user.link : sched_demap_drop.link;
+      demap_hop_end_parity <= beat_valid ? beat_user.hop[0] : sched_demap_drop.hop[0];
+    end
+  end
+
   // Completions and credits
   assign demap_sched_done_valid = beat_valid && beat_last;
-  assign demap_sched_done_link = beat_user.link;
+  assign demap_sched_done_link  = beat_user.link;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -207,13 +240,15 @@ module blx_demapper
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       demap_stats_valid <= 1'b0;
-      demap_stats_link  <= '0;
-      demap_stats_err   <= '0;
+      demap_stats_link <= '0;
+      demap_stats_err <= '0;
+      demap_stats_hop_parity <= 1'b0;
     end else begin
       demap_stats_valid <= energy_valid && energy_last;
       if (energy_valid && energy_last) begin
         demap_stats_link <= energy_hdr.link;
-        demap_stats_err  <= error_total_over ? '1 : error_total[SUM_W-1:ERR_SHIFT];
+        demap_stats_hop_parity <= energy_hdr.hop[0];
+        demap_stats_err <= error_total_over ? '1 : error_total[SUM_W-1:ERR_SHIFT];
       end
     end
   end

@@ -2,7 +2,8 @@
 // Write address and write data are taken in either order and held until both are in, and the
 // write is handed to the register file in the cycle the later of the two handshakes completes.
 // A read address is registered at its handshake, and the register file is read in the cycle after
-// it, so RVALID rises two cycles after the handshake.
+// it, so RVALID rises two cycles after the handshake. A register that needs longer (a read of the
+// quality table) says so in that cycle and ends the read with regs_slave_rd_done.
 // One write and one read may be outstanding, and nothing is accepted while init_busy is high.
 module blx_axil_slave
   import blx_pkg::*;
@@ -36,9 +37,12 @@ module blx_axil_slave
     output logic [AXIL_DATA_W-1:0] slave_regs_wr_data,
     output logic [   STROBE_W-1:0] slave_regs_wr_strb,
     input  logic                   regs_slave_wr_error,
+    output logic                   slave_regs_rd_valid,
     output logic [WORD_ADDR_W-1:0] slave_regs_rd_addr,
     input  logic [AXIL_DATA_W-1:0] regs_slave_rd_data,
-    input  logic                   regs_slave_rd_error
+    input  logic                   regs_slave_rd_error,
+    input  logic                   regs_slave_rd_long,
+    input  logic                   regs_slave_rd_done
 );
 
   localparam logic [RESP_W-1:0] RESP_OKAY = 2'b00;
@@ -53,6 +57,7 @@ module blx_axil_slave
   logic                   bvalid_q;
   logic [     RESP_W-1:0] bresp_q;
   logic                   read_pending_q;
+  logic                   read_long_q;
   logic [WORD_ADDR_W-1:0] ar_addr_q;
   logic                   rvalid_q;
   logic [AXIL_DATA_W-1:0] rdata_q;
@@ -78,7 +83,7 @@ module blx_axil_slave
 
   assign s_axil_awready = accept_q & ~init_busy & ~aw_held_q & ~bvalid_q;
   assign s_axil_wready = accept_q & ~init_busy & ~w_held_q & ~bvalid_q;
-  assign s_axil_arready = accept_q & ~init_busy & ~read_pending_q & ~rvalid_q;
+  assign s_axil_arready = accept_q & ~init_busy & ~read_pending_q & ~read_long_q & ~rvalid_q;
 
   assign aw_handshake = s_axil_awvalid & s_axil_awready;
   assign w_handshake = s_axil_wvalid & s_axil_wready;
@@ -172,12 +177,23 @@ module blx_axil_slave
     end
   end
 
-  assign slave_regs_rd_addr = ar_addr_q;
+  assign slave_regs_rd_valid = read_pending_q;
+  assign slave_regs_rd_addr  = ar_addr_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_long_q <= 1'b0;
+    end else if (read_pending_q && regs_slave_rd_long) begin
+      read_long_q <= 1'b1;
+    end else if (regs_slave_rd_done) begin
+      read_long_q <= 1'b0;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rvalid_q <= 1'b0;
-    end else if (read_pending_q) begin
+    end else if ((read_pending_q && !regs_slave_rd_long) || (read_long_q && regs_slave_rd_done)) begin
       rvalid_q <= 1'b1;
     end else if (s_axil_rready) begin
       rvalid_q <= 1'b0;

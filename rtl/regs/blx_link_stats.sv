@@ -34,6 +34,9 @@ module blx_link_stats
     input logic [ERASE_BINS_W-1:0] eq_stats_erase_bins,
     input logic                    eq_stats_erase_burst,
 
+    // Proposal changes of the quality table
+    input logic [MAX_LINKS-1:0] quality_stats_change,
+
     // From the register file
     input logic            [MAX_LINKS-1:0] regs_stats_clear,
     input blx_irq_causes_t [MAX_LINKS-1:0] regs_stats_irq_ack,
@@ -267,6 +270,8 @@ module blx_link_stats
       assign cause_set.retune_late               = hop_stats_events[link].retune_late;
       assign cause_set.skew_error                = hop_stats_events[link].skew_error;
       assign cause_set.burst                     = burst_event;
+      assign cause_set.set_refused               = 1'b0;
+      assign cause_set.proposal_change           = quality_stats_change[link];
 
       // A cause that sets in the cycle of its acknowledge stays set.
       always_ff @(posedge clk or negedge rst_n) begin
@@ -282,7 +287,7 @@ module blx_link_stats
     end else begin : g_unused
       logic unused_link_inputs;
       assign unused_link_inputs = ^{hop_stats_events[link], sched_stats_dropped[link],
-          regs_stats_clear[link], regs_stats_irq_ack[link], regs_stats_irq_enable[link]};
+          quality_stats_change[link], regs_stats_clear[link], regs_stats_irq_ack[link], regs_stats_irq_enable[link]};
 
       assign evm_state[link] = '0;
       assign clear_pending[link] = 1'b0;

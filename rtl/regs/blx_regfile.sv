@@ -3,10 +3,12 @@
 // cycle the hop sequencer raises hop_regs_apply for the link, so a write never changes the hop
 // in progress. Command writes become one regs_hop_cmd_valid pulse carrying the start arguments.
 // Statistics and interrupt causes are kept by blx_link_stats below this module. The erasure page
-// above the link pages shows each link's active erasure settings and erasure counters.
+// above the link pages shows each link's active erasure settings and erasure counters. The
+// hop-set quality registers and the quality table sit in blx_regs_hopset_quality.
 module blx_regfile
   import blx_pkg::*;
   import blx_regs_pkg::*;
+  import blx_hopset_pkg::*;
 #(
     parameter int NUM_ANTENNAS = 1
 ) (
@@ -64,6 +66,14 @@ module blx_regfile
     input logic [ERASE_BINS_W-1:0] eq_stats_erase_bins,
     input logic                    eq_stats_erase_burst,
 
+    // Hop quality sources
+    input  blx_freq_set_t [MAX_LINKS-1:0]                                   hop_regs_set,
+    input  logic                                                            demap_stats_hop_parity,
+    input  logic                                                            demap_hop_end_valid,
+    input  logic          [   LINK_W-1:0]                                   demap_hop_end_link,
+    input  logic                                                            demap_hop_end_parity,
+    output logic          [MAX_LINKS-1:0][HOP_SLOTS-1:0][FLOOR_LEVEL_W-1:0] regs_pool_floor_level,
+
     output logic irq
 );
 
@@ -77,9 +87,12 @@ module blx_regfile
   logic [AXIL_DATA_W-1:0] wr_data;
   logic [   STROBE_W-1:0] wr_strb;
   logic                   wr_error;
+  logic                   rd_valid;
   logic [WORD_ADDR_W-1:0] rd_addr;
   logic [AXIL_DATA_W-1:0] rd_data;
   logic                   rd_error;
+  logic                   rd_long;
+  logic                   rd_done;
 
   blx_axil_slave u_axil_slave (
       .clk                (clk),
@@ -107,9 +120,12 @@ module blx_regfile
       .slave_regs_wr_data (wr_data),
       .slave_regs_wr_strb (wr_strb),
       .regs_slave_wr_error(wr_error),
+      .slave_regs_rd_valid(rd_valid),
       .slave_regs_rd_addr (rd_addr),
       .regs_slave_rd_data (rd_data),
-      .regs_slave_rd_error(rd_error)
+      .regs_slave_rd_error(rd_error),
+      .regs_slave_rd_long (rd_long),
+      .regs_slave_rd_done (rd_done)
   );
 
   // Protection bits carry no meaning here
@@ -123,6 +139,7 @@ module blx_regfile
   logic            [MAX_LINKS-1:0] stats_clear;
   blx_irq_causes_t [MAX_LINKS-1:0] stats_irq_ack;
   blx_irq_causes_t [MAX_LINKS-1:0] irq_enable;
+  logic            [MAX_LINKS-1:0] quality_change;
 
   blx_link_stats #(
       .NUM_LINKS(NUM_LINKS)
@@ -143,6 +160,7 @@ module blx_regfile
       .eq_stats_erase_link   (eq_stats_erase_link),
       .eq_stats_erase_bins   (eq_stats_erase_bins),
       .eq_stats_erase_burst  (eq_stats_erase_burst),
+      .quality_stats_change  (quality_change),
       .regs_stats_clear      (stats_clear),
       .regs_stats_irq_ack    (stats_irq_ack),
       .regs_stats_irq_enable (irq_enable),
@@ -150,6 +168,55 @@ module blx_regfile
       .stats_regs_irq_status (stats_irq_status),
       .stats_regs_irq_pending(stats_irq_pending),
       .irq                   (irq)
+  );
+
+  // Hop-set quality registers
+  logic                   quality_wr_hit;
+  logic                   quality_wr_error;
+  logic                   quality_rd_hit;
+  logic                   quality_rd_error;
+  logic [AXIL_DATA_W-1:0] quality_rd_data;
+  logic [  MAX_LINKS-1:0] hop_parity;
+
+  for (genvar link = 0; link < MAX_LINKS; link++) begin : g_parity
+    assign hop_parity[link] = hop_regs_status[link].hop[0];
+  end
+
+  blx_regs_hopset_quality #(
+      .NUM_LINKS(NUM_LINKS)
+  ) u_hopset_quality (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .wr_valid              (wr_valid),
+      .wr_addr               (wr_addr),
+      .wr_data               (wr_data),
+      .wr_strb               (wr_strb),
+      .quality_wr_hit        (quality_wr_hit),
+      .quality_wr_error      (quality_wr_error),
+      .rd_valid              (rd_valid),
+      .rd_addr               (rd_addr),
+      .quality_rd_hit        (quality_rd_hit),
+      .quality_rd_error      (quality_rd_error),
+      .quality_rd_data       (quality_rd_data),
+      .quality_rd_long       (rd_long),
+      .quality_rd_done       (rd_done),
+      .hop_regs_apply        (hop_regs_apply),
+      .hop_regs_parity       (hop_parity),
+      .hop_regs_set          (hop_regs_set),
+      .pool_result_valid     (pool_result_valid),
+      .pool_result           (pool_result),
+      .eq_stats_erase_valid  (eq_stats_erase_valid),
+      .eq_stats_erase_link   (eq_stats_erase_link),
+      .eq_stats_erase_burst  (eq_stats_erase_burst),
+      .demap_stats_valid     (demap_stats_valid),
+      .demap_stats_link      (demap_stats_link),
+      .demap_stats_hop_parity(demap_stats_hop_parity),
+      .demap_stats_err       (demap_stats_err),
+      .demap_hop_end_valid   (demap_hop_end_valid),
+      .demap_hop_end_link    (demap_hop_end_link),
+      .demap_hop_end_parity  (demap_hop_end_parity),
+      .regs_pool_floor_level (regs_pool_floor_level),
+      .quality_stats_change  (quality_change)
   );
 
   // Write decode
@@ -189,7 +256,9 @@ module blx_regfile
   assign wr_start_refused = wr_command && (wr_cmd_code == CMD_START) && !link_idle[wr_link];
 
   always_comb begin
-    if (wr_global) begin
+    if (quality_wr_hit) begin
+      wr_error = quality_wr_error;
+    end else if (wr_global) begin
       wr_error = (wr_addr != REG_SCRATCH[AXIL_ADDR_W-1:BYTE_OFFSET_W]);
     end else begin
       wr_error = !(wr_in_links && wr_link_writable) || wr_start_refused;
@@ -204,7 +273,7 @@ module blx_regfile
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       scratch_q <= '0;
-    end else if (wr_ok && wr_global) begin
+    end else if (wr_ok && wr_global && !quality_wr_hit) begin
       scratch_q <= (scratch_q & ~wr_mask) | (wr_data & wr_mask);
     end
   end
@@ -418,7 +487,7 @@ module blx_regfile
     if (!rst_n) begin
       regs_hop_cmd_valid <= 1'b0;
     end else begin
-      regs_hop_cmd_valid <= wr_ok && !wr_global && wr_command && (wr_cmd_code != CMD_NONE);
+      regs_hop_cmd_valid <= wr_ok && wr_in_links && wr_command && (wr_cmd_code != CMD_NONE);
     end
   end
 
@@ -488,7 +557,10 @@ module blx_regfile
   end
 
   always_comb begin
-    if (rd_global) begin
+    if (quality_rd_hit) begin
+      rd_error = quality_rd_error;
+      rd_data  = quality_rd_data;
+    end else if (rd_global) begin
       rd_error = !global_rd_mapped;
       rd_data  = global_rd_word;
     end else if (rd_erase) begin

@@ -23,11 +23,20 @@ package blx_regs_pkg;
   localparam logic [AXIL_ADDR_W-1:0] REG_SCRATCH = 12'h00C;
   localparam logic [AXIL_ADDR_W-1:0] REG_GLOBAL_STATUS = 12'h010;
   localparam logic [AXIL_ADDR_W-1:0] REG_IRQ_SUMMARY = 12'h014;
+  localparam logic [AXIL_ADDR_W-1:0] REG_SCORE_SELECT = 12'h020;
+  localparam logic [AXIL_ADDR_W-1:0] REG_SCORE_DATA = 12'h024;
   localparam logic [AXIL_ADDR_W-1:0] REG_SAMPLE_COUNT = 12'h080;
 
   // Erasure page, one word per link in each array
   localparam logic [AXIL_ADDR_W-1:0] REG_ERASE_ACTIVE = 12'h900;
   localparam logic [AXIL_ADDR_W-1:0] REG_ERASE_COUNT = 12'h980;
+
+  // Hop-set page, one word per link in each array
+  localparam logic [AXIL_ADDR_W-1:0] REG_HOPSET_CFG = 12'hA00;
+  localparam logic [AXIL_ADDR_W-1:0] REG_HOPSET_LEVEL = 12'hA80;
+  localparam logic [AXIL_ADDR_W-1:0] REG_HOPSET_RETURN = 12'hB00;
+  localparam logic [AXIL_ADDR_W-1:0] REG_PROPOSAL_LO = 12'hE80;
+  localparam logic [AXIL_ADDR_W-1:0] REG_PROPOSAL_HI = 12'hF00;
 
   // Link pages
   localparam logic [AXIL_ADDR_W-1:0] LINK_PAGE_BASE = 12'h100;
@@ -79,9 +88,11 @@ package blx_regs_pkg;
   };
 
   // Interrupt causes, bit order of IRQ_STATUS and IRQ_ENABLE
-  localparam int NUM_IRQ_CAUSES = 6;
+  localparam int NUM_IRQ_CAUSES = 8;
 
   typedef struct packed {
+    logic proposal_change;
+    logic set_refused;
     logic burst;
     logic skew_error;
     logic retune_late;
@@ -114,13 +125,13 @@ package blx_regs_pkg;
     logic [2:0]               reserved_enable;
     logic                     track_en;
     logic [7:0]               acq_threshold;
-    logic [3:0] reserved_miss;
-    logic [3:0] miss_limit;
-    logic       reserved_shift;
-    logic [2:0] smooth_shift;
-    logic [1:0] reserved_low;
-    logic       smooth_en;
-    logic       mod16;
+    logic [3:0]               reserved_miss;
+    logic [3:0]               miss_limit;
+    logic                     reserved_shift;
+    logic [2:0]               smooth_shift;
+    logic [1:0]               reserved_low;
+    logic                     smooth_en;
+    logic                     mod16;
   } blx_cfg_word_t;
 
   typedef struct packed {

@@ -122,7 +122,7 @@ class blx_ref_acq;
   // One search on the 64-sample windows of the link's antennas
   static function blx_search_result_t search(
       input blx_search_t grant, input blx_ref_cint_t window[MAX_ANTENNAS][SYNC_WIN_LEN],
-      input int num_antennas);
+      input int num_antennas, input int floor_level = 0);
     blx_search_result_t result;
     longint energy;
     longint peak_rank;
@@ -320,6 +320,7 @@ class blx_ref_acq;
     result.int_cfo = (hit && grant.cold) ? HYP_W'(peak_hypothesis) : '0;
     result.residual_inc = hit ? PHASE_W'(residual) : '0;
     result.metric = METRIC_W'(peak_metric >>> METRIC_SHIFT);
+    result.quiet = energy < (longint'(floor_level) << 12);
     return result;
   endfunction
 endclass

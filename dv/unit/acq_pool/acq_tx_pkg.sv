@@ -93,6 +93,7 @@ package acq_tx_pkg;
     real path_gain = 0.5;
     int antenna_skew;
     bit noise_only;
+    bit attenuated;
     bit not_intact;
     bit noiseless;
     bit cold;

@@ -2,6 +2,7 @@ rtl/blx_pkg.sv
 -F rtl/common/common.f
 +incdir+rtl/fft
 rtl/fft/blx_gain_derotate.sv
+rtl/hop/blx_hopset_pkg.sv
 -F rtl/acq/acq.f
 +incdir+dv/model/ref
 dv/model/ref/blx_ref_pkg.sv

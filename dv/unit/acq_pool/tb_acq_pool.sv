@@ -98,6 +98,19 @@ module tb_acq_pool;
     end
   end
 
+  // Quiet-miss levels per link and hop parity, drawn once per run
+  logic [MAX_LINKS-1:0][1:0][7:0] floor_level;
+  int quiet_results;
+
+  initial begin
+    for (int link = 0; link < MAX_LINKS; link++) begin
+      for (int parity = 0; parity < 2; parity++) begin
+        floor_level[link][parity] = ($urandom_range(0, 3) == 0) ? 8'd0 : 8'($urandom());
+      end
+    end
+    quiet_results = 0;
+  end
+
   // Two benches, single and diversity
   logic [BUILDS-1:0] grant_valid;
   blx_search_t [BUILDS-1:0] grant;
@@ -133,6 +146,7 @@ module tb_acq_pool;
         .init_busy             (init_busy),
         .sched_pool_grant_valid(grant_valid[b]),
         .sched_pool_grant      (grant[b]),
+        .regs_pool_floor_level (floor_level),
         .pool_sched_ready      (ready[b]),
         .acq_buf_rd_valid      (rd_valid),
         .acq_buf_rd_req        (rd_req),
@@ -145,6 +159,7 @@ module tb_acq_pool;
   // Scoreboard state
   acq_case pending[int];
   blx_search_t pending_grant[int];
+  int pending_floor[int];
   int model_mismatches;
   int latency_failures;
   longint grant_cycle[int];
@@ -235,7 +250,7 @@ module tb_acq_pool;
   endfunction
 
   // The result bit for bit against the reference model on the same window and grant
-  task automatic check_model(acq_case c, blx_search_t grant, blx_search_result_t r);
+  task automatic check_model(acq_case c, blx_search_t grant, int floor, blx_search_result_t r);
     blx_ref_cint_t window[MAX_ANTENNAS][SYNC_WIN_LEN];
     blx_search_result_t expected;
     for (int a = 0; a < MAX_ANTENNAS; a++) begin
@@ -243,7 +258,8 @@ module tb_acq_pool;
         window[a][i] = ref_unpack_iq(a < c.num_antennas ? c.window[a][i] : '0);
       end
     end
-    expected = blx_ref_acq::search(grant, window, c.num_antennas);
+    expected = blx_ref_acq::search(grant, window, c.num_antennas, floor);
+    if (r.quiet) quiet_results++;
     if (r != expected) begin
       model_mismatches++;
       if (model_mismatches <= 10)
@@ -280,8 +296,9 @@ module tb_acq_pool;
     c = pending[key];
     latency = int'(cycle - grant_cycle[key]);
     pending.delete(key);
-    check_model(c, pending_grant[key], r);
+    check_model(c, pending_grant[key], pending_floor[key], r);
     pending_grant.delete(key);
+    pending_floor.delete(key);
     if (c.cold) begin
       if (latency > max_cold_latency) max_cold_latency = latency;
       if (latency < min_cold_latency) min_cold_latency = latency;
@@ -378,6 +395,15 @@ module tb_acq_pool;
     int b;
     b = c.build;
     tx.build(c);
+    // An attenuated window, 18 dB down, so that its energy can lie below the quiet floor
+    if (c.attenuated) begin
+      for (int a = 0; a < c.num_antennas; a++) begin
+        for (int i = 0; i < WINDOW; i++) begin
+          c.window[a][i] = {12'($signed(c.window[a][i][23:12]) >>> 3),
+                            12'($signed(c.window[a][i][11:0]) >>> 3)};
+        end
+      end
+    end
     for (int i = 0; i < WINDOW; i++) begin
       @(negedge clk);
       for (int a = 0; a < MAX_ANTENNAS; a++) begin
@@ -417,6 +443,7 @@ module tb_acq_pool;
     grant[b].cfo_norm = CFO_W'(c.cfo_norm);
     pending[key] = c;
     pending_grant[key] = grant[b];
+    pending_floor[key] = int'(floor_level[c.link][c.id % 2]);
     grant_cycle[key] = cycle;
     @(negedge clk);
     grant_valid[b] = 1'b0;
@@ -952,11 +979,31 @@ module tb_acq_pool;
     run_search(c);
     expect_group("first grant after reset", 1);
 
+    // Attenuated noise against random quiet floors, in both builds. This group runs last, so
+    // that the random draws of the groups above stay as they were.
+    start_group();
+    expect_acquired = 1'b0;
+    for (int i = 0; i < 40; i++) begin
+      c = new_case(i % 2, 8.0, 0, 0.0);
+      c.noise_only = 1'b1;
+      c.attenuated = 1'b1;
+      floor_level[c.link][c.id % 2] = ($urandom_range(0, 3) == 0) ? 8'd0 : 8'($urandom());
+      run_search(c);
+    end
+    drain();
+    $display("attenuated noise: %0d hits in %0d searches", group_hits, group_checked);
+
     $display("latency: warm %0d to %0d cycles, cold %0d to %0d cycles, %0d searches outside",
              min_warm_latency, max_warm_latency, min_cold_latency, max_cold_latency,
              latency_failures);
     $display("reference model: %0d of %0d results differ", model_mismatches,
              checked[0] + checked[1]);
+    $display("quiet window energy: %0d results", quiet_results);
+    if (quiet_results == 0 || quiet_results == checked[0] + checked[1]) begin
+      $error("quiet set in %0d of %0d results, so the floor compare went untested", quiet_results,
+             checked[0] + checked[1]);
+      failures++;
+    end
     if (failures == 0) begin
       $display("TEST PASSED");
     end else begin

@@ -28,6 +28,7 @@ module tb_link_stats;
   logic                  [LINK_W-1:0] eq_stats_erase_link;
   logic            [ERASE_BINS_W-1:0] eq_stats_erase_bins;
   logic                               eq_stats_erase_burst;
+  logic               [MAX_LINKS-1:0] quality_stats_change;
   logic               [MAX_LINKS-1:0] regs_stats_clear;
   blx_irq_causes_t    [MAX_LINKS-1:0] regs_stats_irq_ack;
   blx_irq_causes_t    [MAX_LINKS-1:0] regs_stats_irq_enable;
@@ -55,6 +56,7 @@ module tb_link_stats;
       .eq_stats_erase_link   (eq_stats_erase_link),
       .eq_stats_erase_bins   (eq_stats_erase_bins),
       .eq_stats_erase_burst  (eq_stats_erase_burst),
+      .quality_stats_change  (quality_stats_change),
       .regs_stats_clear      (regs_stats_clear),
       .regs_stats_irq_ack    (regs_stats_irq_ack),
       .regs_stats_irq_enable (regs_stats_irq_enable),
@@ -96,6 +98,7 @@ module tb_link_stats;
     eq_stats_erase_bins = '0;
     eq_stats_erase_burst = 1'b0;
     regs_stats_clear    = '0;
+    quality_stats_change = '0;
     regs_stats_irq_ack  = '0;
   endtask
 
@@ -149,6 +152,7 @@ module tb_link_stats;
     logic [MAX_LINKS-1:0] drops;
     blx_irq_causes_t [MAX_LINKS-1:0] acks;
     logic [MAX_LINKS-1:0] clears;
+    logic [MAX_LINKS-1:0] changes;
     logic result_valid;
     blx_search_result_t result;
     logic snr_valid;
@@ -166,6 +170,7 @@ module tb_link_stats;
     drops = '0;
     acks = '0;
     clears = '0;
+    changes = '0;
     result = '0;
     result_valid = 1'b0;
     snr_valid = 1'b0;
@@ -195,6 +200,7 @@ module tb_link_stats;
         drops[link]              = ($urandom_range(99) < 2);
         if ($urandom_range(99) < 3) acks[link] = NUM_IRQ_CAUSES'($urandom());
         if ($urandom_range(999) < 2) clears[link] = 1'b1;
+        changes[link] = ($urandom_range(99) < 2);
       end
       snr_valid = ($urandom_range(99) < 20);
       snr_link  = LINK_W'($urandom_range(NUM_LINKS - 1));
@@ -244,6 +250,7 @@ module tb_link_stats;
     eq_stats_erase_burst = burst;
     regs_stats_clear     = clears;
     regs_stats_irq_ack   = acks;
+    quality_stats_change = changes;
 
     recent_demap_link[1] = recent_demap_link[0];
     recent_demap_link[0] = err_valid ? int'(err_link) : -1;
@@ -259,8 +266,8 @@ module tb_link_stats;
       burst_here = erase_valid && burst && int'(erase_link_value) == link;
       if (drops[link]) model.symbol_dropped(link);
       if (events[link].retune_late) model.retune_late(link);
-      model.irq_cycle(link, link_stats_model::causes_of(events[link], drops[link], burst_here),
-                      acks[link]);
+      model.irq_cycle(link, link_stats_model::causes_of(events[link], drops[link], burst_here,
+                                                        changes[link]), acks[link]);
       if (clears[link]) model.clear(link);
     end
 
@@ -330,6 +337,7 @@ module tb_link_stats;
     model.evm_edge();
     @(negedge clk);
     regs_stats_clear = '0;
+    quality_stats_change = '0;
     for (symbol = 1; symbol <= 150; symbol++) begin
       demap_stats_valid = 1'b1;
       demap_stats_link  = LINK_W'(LINK);

@@ -2,6 +2,8 @@
 module tb_regfile_bench
   import blx_pkg::*;
   import blx_regs_pkg::NUM_IRQ_CAUSES;
+  import blx_hopset_pkg::HOP_SLOTS;
+  import blx_hopset_pkg::FLOOR_LEVEL_W;
   import link_stats_model_pkg::*;
   import tb_regfile_pkg::*;
 #(
@@ -60,6 +62,7 @@ module tb_regfile_bench
   logic                                 [LINK_W-1:0] eq_stats_erase_link;
   logic                           [ERASE_BINS_W-1:0] eq_stats_erase_bins;
   logic                                              eq_stats_erase_burst;
+  logic [MAX_LINKS-1:0][HOP_SLOTS-1:0][FLOOR_LEVEL_W-1:0] regs_pool_floor_level;
   logic                                              irq;
 
   blx_regfile #(
@@ -110,6 +113,12 @@ module tb_regfile_bench
       .eq_stats_erase_link(eq_stats_erase_link),
       .eq_stats_erase_bins(eq_stats_erase_bins),
       .eq_stats_erase_burst(eq_stats_erase_burst),
+      .hop_regs_set       ('1),
+      .demap_stats_hop_parity(1'b0),
+      .demap_hop_end_valid(1'b0),
+      .demap_hop_end_link ('0),
+      .demap_hop_end_parity(1'b0),
+      .regs_pool_floor_level(regs_pool_floor_level),
       .irq                (irq)
   );
 
@@ -258,6 +267,80 @@ module tb_regfile_bench
         fail($sformatf("regs_cfg_active[%0d] %p, expected %p", link, regs_cfg_active[link], active
              ));
       end
+      for (int slot = 0; slot < HOP_SLOTS; slot++) begin
+        if (regs_pool_floor_level[link][slot] !== model.slot_floor[link][slot]) begin
+          fail($sformatf("floor level of link %0d slot %0d is %0d, expected %0d", link, slot,
+                         regs_pool_floor_level[link][slot], model.slot_floor[link][slot]));
+        end
+      end
+    end
+  endtask
+
+  // Cycles from the read address handshake to RVALID, and the response
+  task automatic timed_read(input int addr, output int cycles, output bit [31:0] data,
+                            output bit [1:0] resp);
+    @(negedge clk);
+    s_axil_arvalid = 1'b1;
+    s_axil_araddr  = AXIL_ADDR_W'(addr);
+    do @(posedge clk); while (s_axil_arready !== 1'b1);
+    @(negedge clk);
+    s_axil_arvalid = 1'b0;
+    s_axil_rready  = 1'b1;
+    cycles = 0;
+    do begin
+      @(posedge clk);
+      cycles++;
+    end while (s_axil_rvalid !== 1'b1);
+    data = s_axil_rdata;
+    resp = s_axil_rresp;
+    @(negedge clk);
+    s_axil_rready = 1'b0;
+  endtask
+
+  // Hop-set quality registers: settings reach the hop slot of the applied hop's parity, and
+  // table reads answer later than other reads
+  task automatic hopset_quality();
+    int link;
+    int base_cycles;
+    int cycles;
+    bit [31:0] data;
+    bit [1:0] resp;
+    bit [31:0] expected_data;
+    bit [1:0] expected_resp;
+    blx_link_status_t status;
+    link = $urandom_range(NUM_LINKS - 1);
+    for (int hop = 6; hop < 10; hop++) begin
+      write_check(ADDR_HOPSET_CFG + 4 * link, $urandom(), 4'hF);
+      write_check(ADDR_HOPSET_LEVEL + 4 * link, $urandom(), 4'($urandom()));
+      write_check(ADDR_HOPSET_RETURN + 4 * link, $urandom(), 4'($urandom()));
+      read_check(ADDR_HOPSET_CFG + 4 * link);
+      check_cfg_ports();
+      status = hop_regs_status[link];
+      status.hop = HOP_W'(hop);
+      set_status(link, status);
+      apply_pulse(link);
+      check_cfg_ports();
+    end
+
+    timed_read(ADDR_SCRATCH, base_cycles, data, resp);
+    write_check(ADDR_SCORE_SELECT, {18'h0, 6'(NUM_FREQS - 1), 3'h0, 5'(link)}, 4'hF);
+    timed_read(ADDR_SCORE_DATA, cycles, data, resp);
+    model.read(ADDR_SCORE_DATA, expected_data, expected_resp);
+    if (cycles != base_cycles + 4 || data !== expected_data || resp !== expected_resp)
+      fail($sformatf("SCORE_DATA read in %0d cycles gave 0x%08h resp %0d, expected %0d cycles",
+                     cycles, data, resp, base_cycles + 4));
+    write_check(ADDR_SCORE_SELECT, {18'h0, 6'(NUM_FREQS), 3'h0, 5'(link)}, 4'hF);
+    timed_read(ADDR_SCORE_DATA, cycles, data, resp);
+    if (cycles != base_cycles || resp !== SLVERR)
+      fail($sformatf("SCORE_DATA read of frequency 40 in %0d cycles gave resp %0d", cycles, resp));
+    for (int high = 0; high < 2; high++) begin
+      int addr;
+      addr = (high == 0 ? ADDR_PROPOSAL_LO : ADDR_PROPOSAL_HI) + 4 * link;
+      timed_read(addr, cycles, data, resp);
+      model.read(addr, expected_data, expected_resp);
+      if (cycles != base_cycles + 2 || data !== expected_data || resp !== expected_resp)
+        fail($sformatf("read 0x%03h in %0d cycles gave 0x%08h resp %0d, expected 0x%08h in %0d",
+                       addr, cycles, data, resp, expected_data, base_cycles + 2));
     end
   endtask
 
@@ -854,6 +937,12 @@ module tb_regfile_bench
     s_axil_arprot = '0;
     s_axil_rready = 1'b0;
     quiet_inputs();
+
+    // This bench drives decision errors and burst verdicts on their own, which the datapath never
+    // does, so the checks that pair them in job order are left to the gathering's own test
+    $assertoff(0, u_dut.u_hopset_quality.u_gather.u_hop_gather_checker.burst_pairing_empty);
+    $assertoff(0, u_dut.u_hopset_quality.u_gather.u_hop_gather_checker.burst_pairing_full);
+    $assertoff(0, u_dut.u_hopset_quality.u_gather.u_hop_gather_checker.burst_pairing_link);
     @(negedge clk);
     randomize_levels();
 
@@ -873,6 +962,7 @@ module tb_regfile_bench
     write_and_read_together(1'b1);
     erase_counts();
     quality();
+    hopset_quality();
     randomize_levels();
     sweep_reads();
 

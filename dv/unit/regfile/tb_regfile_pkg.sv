@@ -22,7 +22,8 @@ package tb_regfile_pkg;
   localparam bit [31:0] CFG_FIELDS = 32'h71FF_0F73;
   localparam bit [31:0] GAIN_FIELDS = 32'h0FFF_0FFF;
   localparam bit [31:0] HOP_FIELDS = 32'h0000_FFFF;
-  localparam bit [31:0] IRQ_FIELDS = 32'h0000_003F;
+  // Causes 6 (set_refused) and 7 (proposal_change) belong to hop-set blacklisting
+  localparam bit [31:0] IRQ_FIELDS = 32'h0000_00FF;
   localparam bit [31:0] ERASE_RESET_WORD = 32'h0000_0340;
   localparam bit [31:0] ERASE_FIELDS = 32'h0000_0771;
 
@@ -51,6 +52,25 @@ package tb_regfile_pkg;
   localparam int ADDR_ERASE_ACTIVE = 'h900;
   localparam int ADDR_ERASE_COUNT = 'h980;
   localparam int ADDR_ERASE_END = 'hA00;
+
+  // Hop-set quality registers
+  localparam int ADDR_SCORE_SELECT = 'h020;
+  localparam int ADDR_SCORE_DATA = 'h024;
+  localparam int ADDR_HOPSET_CFG = 'hA00;
+  localparam int ADDR_HOPSET_LEVEL = 'hA80;
+  localparam int ADDR_HOPSET_RETURN = 'hB00;
+  localparam int ADDR_PROPOSAL_LO = 'hE80;
+  localparam int ADDR_PROPOSAL_HI = 'hF00;
+  localparam bit [31:0] SCORE_SELECT_FIELDS = 32'h0000_3F1F;
+  localparam bit [31:0] HOPSET_CFG_RESET_WORD = 32'h0E10_0050;
+  localparam bit [31:0] HOPSET_CFG_FIELDS = 32'h7FFF_FFF1;
+  localparam bit [31:0] HOPSET_LEVEL_RESET_WORD = 32'h4000_8000;
+  localparam bit [31:0] HOPSET_RETURN_RESET_WORD = 32'h2000_5000;
+  // The table as reset leaves it: every entry a member with score 0, all 40 in the proposal
+  localparam bit [31:0] SCORE_RESET_WORD = 32'h8000_0000;
+  localparam bit [31:0] PROPOSAL_LO_RESET_WORD = 32'hFFFF_FFFF;
+  localparam bit [31:0] PROPOSAL_HI_RESET_WORD = 32'h0000_28FF;
+
 
   function automatic int link_addr(int link, int offset);
     return 'h100 + 'h40 * link + offset;
@@ -81,6 +101,11 @@ package tb_regfile_pkg;
     bit [31:0] start_hop[MAX_LINKS];
     bit [31:0] seed[MAX_LINKS];
     bit start_pending[MAX_LINKS];
+    bit [31:0] score_select;
+    bit [31:0] hopset_cfg[MAX_LINKS];
+    bit [31:0] hopset_level[MAX_LINKS];
+    bit [31:0] hopset_return[MAX_LINKS];
+    bit [7:0] slot_floor[MAX_LINKS][2];
 
     // Inputs as the testbench drives them
     blx_link_status_t status[MAX_LINKS];
@@ -113,7 +138,12 @@ package tb_regfile_pkg;
         start_hop[link] = 0;
         seed[link] = 0;
         start_pending[link] = 0;
+        hopset_cfg[link] = HOPSET_CFG_RESET_WORD;
+        hopset_level[link] = HOPSET_LEVEL_RESET_WORD;
+        hopset_return[link] = HOPSET_RETURN_RESET_WORD;
+        slot_floor[link] = '{0, 0};
       end
+      score_select = 0;
       stats.reset();
       cmd_expected = 0;
     endfunction
@@ -126,11 +156,19 @@ package tb_regfile_pkg;
         if (word >= 'h080) return ACCESS_RO;
         case (word)
           'h000, 'h004, 'h008, 'h010, 'h014: return ACCESS_RO;
-          'h00C: return ACCESS_RW;
+          'h00C, ADDR_SCORE_SELECT: return ACCESS_RW;
+          ADDR_SCORE_DATA: return score_select_valid() ? ACCESS_RO : ACCESS_NONE;
           default: return ACCESS_NONE;
         endcase
       end
-      if (word >= ADDR_ERASE_END) return ACCESS_NONE;
+      if (word >= ADDR_ERASE_END) begin
+        if ((word % 'h80) / 4 >= num_links) return ACCESS_NONE;
+        case (word - word % 'h80)
+          ADDR_HOPSET_CFG, ADDR_HOPSET_LEVEL, ADDR_HOPSET_RETURN: return ACCESS_RW;
+          ADDR_PROPOSAL_LO, ADDR_PROPOSAL_HI: return ACCESS_RO;
+          default: return ACCESS_NONE;
+        endcase
+      end
       if (word >= ADDR_ERASE_ACTIVE) begin
         return ((word % 'h80) / 4 < num_links) ? ACCESS_RO : ACCESS_NONE;
       end
@@ -144,6 +182,10 @@ package tb_regfile_pkg;
         OFFSET_IRQ_STATUS: return ACCESS_W1C;
         default: return ACCESS_RO;
       endcase
+    endfunction
+
+    function bit score_select_valid();
+      return score_select[4:0] < num_links && score_select[13:8] < NUM_FREQS;
     endfunction
 
     function bit link_idle(int link);
@@ -185,12 +227,26 @@ package tb_regfile_pkg;
           return;
         end
         case (word)
+          ADDR_SCORE_SELECT: data = score_select;
+          ADDR_SCORE_DATA: data = SCORE_RESET_WORD;
           'h000:   data = ID_VALUE;
           'h004:   data = VERSION_VALUE;
           'h008:   data = 32'(num_links) | (32'(num_antennas) << 8);
           'h00C:   data = scratch;
           'h010:   data = 1;
           'h014:   data = irq_summary();
+          default: data = 0;
+        endcase
+        return;
+      end
+      if (word >= ADDR_ERASE_END) begin
+        link = (word % 'h80) / 4;
+        case (word - word % 'h80)
+          ADDR_HOPSET_CFG: data = hopset_cfg[link];
+          ADDR_HOPSET_LEVEL: data = hopset_level[link];
+          ADDR_HOPSET_RETURN: data = hopset_return[link];
+          ADDR_PROPOSAL_LO: data = PROPOSAL_LO_RESET_WORD;
+          ADDR_PROPOSAL_HI: data = PROPOSAL_HI_RESET_WORD;
           default: data = 0;
         endcase
         return;
@@ -252,6 +308,21 @@ package tb_regfile_pkg;
         scratch = merge(scratch, data, strobe, '1);
         return OKAY;
       end
+      if (word == ADDR_SCORE_SELECT) begin
+        score_select = merge(score_select, data, strobe, SCORE_SELECT_FIELDS);
+        return OKAY;
+      end
+      if (word >= ADDR_ERASE_END) begin
+        link = (word % 'h80) / 4;
+        case (word - word % 'h80)
+          ADDR_HOPSET_CFG: hopset_cfg[link] = merge(hopset_cfg[link], data, strobe,
+                                                    HOPSET_CFG_FIELDS);
+          ADDR_HOPSET_LEVEL: hopset_level[link] = merge(hopset_level[link], data, strobe, '1);
+          ADDR_HOPSET_RETURN: hopset_return[link] = merge(hopset_return[link], data, strobe, '1);
+          default: ;
+        endcase
+        return OKAY;
+      end
       link = (word - 'h100) / 'h40;
       case (word % 'h40)
         OFFSET_CFG: cfg[link] = merge(cfg[link], data, strobe, CFG_FIELDS);
@@ -294,6 +365,7 @@ package tb_regfile_pkg;
       cfg_active[link]   = cfg[link];
       gain_active[link]  = gain[link];
       erase_active[link] = erase_cfg[link];
+      slot_floor[link][status[link].hop[0]] = hopset_cfg[link][15:8];
     endfunction
 
     // The register file sees the hop sequencer's idle bit at every edge
