@@ -192,8 +192,10 @@ decides. With w the write cycle of a register write:
 ====================== ====================================================================
 write                  reaches
 ====================== ====================================================================
-CFG, GAIN, ERASE_CFG   the first apply point whose apply sample is accepted in cycle w - 4 or
-                       later, and an apply point whose sample came earlier copies the old value
+CFG, GAIN, ERASE_CFG,  the first apply point whose apply sample is accepted in cycle w - 4 or
+HOPSET_CFG,            later, and an apply point whose sample came earlier copies the old value
+HOPSET_LEVEL,
+HOPSET_RETURN
 cold restart           the first apply point whose apply sample is accepted in cycle w - 3 or
                        later
 stop                   every sample accepted in cycle w - 1 or later: windows closed by samples
@@ -244,6 +246,10 @@ rst_n is high, the synchronizer releases the block at the second edge, the clear
 third to the 34th, and the ready signals rise at the 35th, so the first transfer completes at the
 36th edge. An access in that first cycle is served normally.
 
+The quality table of hop-set blacklisting is cleared in the 1,280 cycles after the release, one
+entry per cycle. A SCORE_DATA read in that time returns the reset entry, and a hop end waits for
+the clear to finish, so nothing is lost.
+
 The handshake outputs and the interrupt are gated by the reset level itself. While rst_n is low,
 s_axis_sample_tready, m_axis_llr_tvalid, m_axis_retune_tvalid, s_axil_awready, s_axil_wready,
 s_axil_bvalid, s_axil_arready, s_axil_rvalid and irq are low from the moment rst_n falls, before
@@ -280,7 +286,7 @@ The waits are counted from the cycle a request becomes a candidate to its admiss
 cycles in which the oldest data job lacks output credits. The scheduler section gives the bound
 when several windows of one link are due at once.
 
-Within these limits the three invariants hold: a link's LLRs are bit-identical whatever its
-neighbours do, no symbol of a link is lost, duplicated or reordered, and no link waits longer
-than the scheduler's bound. Beyond the input limit the block still accepts every beat, and a
+Within these limits the three invariants hold: a link's LLRs, and its rows of the quality table
+with its proposal and change count, are bit-identical whatever its neighbours do, no symbol of a
+link is lost, duplicated or reordered, and no link waits longer than the scheduler's bound. Beyond the input limit the block still accepts every beat, and a
 window that is overwritten before it can be read becomes a dropped symbol.

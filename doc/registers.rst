@@ -6,7 +6,9 @@ sample count. Link k has its own page of 16 registers at 0x100 + 0x40 k, for k b
 link count (32 in the single build, 16 in the diversity build). A link's page holds its shadow
 configuration, the active configuration, the start arguments, the command register, status,
 statistics and its interrupt registers. The erasure page at 0x900 holds each link's active
-erasure settings and erasure counters, which did not fit in the link's own page.
+erasure settings and erasure counters, which did not fit in the link's own page. The hop-set page
+from 0xA00 holds each link's hop quality settings and its proposal snapshot, and the quality table
+is read through a window in the global page.
 
 A link's settings are written into its shadow set and take effect at the link's next apply point
 (numerology section, hop boundary and apply point), so a change never lands in the middle of a
@@ -27,7 +29,10 @@ write cycle, and AWREADY and WREADY stay low from the write cycle until the B ha
 write is outstanding at a time. The read address is registered at the AR handshake, and the
 register is read in the cycle after it, which we call the read cycle. RVALID rises after the read
 cycle, two cycles after the AR handshake, and ARREADY stays low from the AR handshake until the R
-handshake, so one read is outstanding at a time. Reads have no side effects.
+handshake, so one read is outstanding at a time. Two kinds of read take longer: a read of
+SCORE_DATA raises RVALID four cycles later than other reads, and a read of PROPOSAL_LO or
+PROPOSAL_HI two cycles later. Reads have no side effects, except that a read of PROPOSAL_LO
+captures the link's proposal snapshot and a read of PROPOSAL_HI releases it.
 
 AWREADY, WREADY and ARREADY are low while rst_n is low and while init_busy is high (reset and
 the context clear). An access presented during that time is accepted in the first cycle after
@@ -52,8 +57,10 @@ start command while the link's idle bit is clear              SLVERR     none
 
 Unmapped addresses are the gaps of the global page, the pages of links beyond the build's link
 count (0x500 to 0x8FF in the diversity build), the words of the erasure page that belong to
-links beyond that count (0x940 to 0x97F and 0x9C0 to 0x9FF in the diversity build) and 0xA00 to
-0xFFF.
+links beyond that count (0x940 to 0x97F and 0x9C0 to 0x9FF in the diversity build), the words
+of the hop-set page that belong to links beyond that count, 0xB80 to 0xE7F and 0xF80 to 0xFFF.
+A read of SCORE_DATA while SCORE_SELECT names a frequency above 39 or a link beyond the build's
+link count is also answered with SLVERR.
 
 The access types are:
 
@@ -79,6 +86,9 @@ offset       name             access reset        content
 0x010        GLOBAL_STATUS    RO     0x00000001   bit 0 init_done, the context clear is over
 0x014        IRQ_SUMMARY      RO     0x00000000   bit k is set while link k has an enabled
                                                   cause pending, bits of absent links zero
+0x020        SCORE_SELECT     RW     0x00000000   link in 4:0, frequency in 13:8
+0x024        SCORE_DATA       RO     0x80000000   the selected quality table entry: score in
+                                                  15:0, hold count in 30:16, member in 31
 0x080 + 4 s  SAMPLE_COUNT[s]  RO     0x00000000   accepted samples of stream s, s = 0 to 31
 ============ ================ ====== ============ ===========================================
 
@@ -199,6 +209,8 @@ bit    cause           set by
 3      retune_late     a retune request of the link was not accepted in time
 4      skew_error      the link's antenna streams drifted apart beyond the skew limit
 5      burst           a symbol of the link was judged a burst and erased whole
+6      set_refused     an arm of a new hop set was refused
+7      proposal_change a hop end of the link changed its proposal
 ====== =============== ==============================================================
 
 The counters are 16 bits wide, stop at 0xFFFF and clear with a taken start. The counters, the
@@ -224,6 +236,50 @@ a burst symbol are not added to it, because the burst count already says that al
 erased. For example, a link with 3 bins erased in one symbol, then a burst symbol, reads
 0x00010003. Both counters behave as the link page's counters do.
 
+Hop-set page
+~~~~~~~~~~~~
+
+The hop-set page holds one word per link in each array. Entry k exists for k below the build's
+link count. The hop-set blacklisting section of the specification describes the quality table
+and the rule that these settings steer.
+
+============ ================= ====== ============ ==========================================
+offset       name              access reset        content
+============ ================= ====== ============ ==========================================
+0xA00 + 4 k  HOPSET_CFG[k]     RW     0x0E100050   shadow quality settings, fields below
+0xA80 + 4 k  HOPSET_LEVEL[k]   RW     0x40008000   shadow bad_level in 15:0, good_level in
+                                                   31:16
+0xB00 + 4 k  HOPSET_RETURN[k]  RW     0x20005000   shadow margin in 15:0, return_score in
+                                                   31:16
+0xE80 + 4 k  PROPOSAL_LO[k]    RO     0xFFFFFFFF   proposal bits 31:0, captures the high word
+0xF00 + 4 k  PROPOSAL_HI[k]    RO     0x000028FF   proposal bits 39:32 in 7:0, size in 13:8,
+                                                   change count in 31:16
+============ ================= ====== ============ ==========================================
+
+HOPSET_CFG:
+
+====== =============== ======= ==============================================================
+bits   field           reset   meaning
+====== =============== ======= ==============================================================
+0      quality_en      0       book hops and step the pointer
+7:4    score_shift     5       k, the pole of the score as a shift
+15:8   floor_level     0       a missed search is quiet below floor_level x 2^12 of energy
+30:16  hold_time       0x0E10  visits of the pointer before a frequency returns, 0 never
+====== =============== ======= ==============================================================
+
+HOPSET_CFG, HOPSET_LEVEL and HOPSET_RETURN are shadow settings like CFG. At the link's apply
+point they are copied, with the set the hop is drawn from, into the hop's own slot, and the
+search, the table update at the hop's end and nothing else use that copy. They have no active
+view. With quality_en clear the table is not written and the link's proposal stays as it is.
+
+A read of SCORE_DATA reads the quality table entry of the link and frequency in SCORE_SELECT.
+For example, software writes 0x00000C03 to SCORE_SELECT and reads SCORE_DATA to see the entry of
+link 3 and frequency 12. A read of PROPOSAL_LO[k] returns bits 31:0 of link k's proposal and
+captures the high word of the same cycle. The next read of PROPOSAL_HI[k] returns that capture
+and releases it, so the two words always form one snapshot. Without a capture PROPOSAL_HI[k]
+shows the live high word. The table is cleared in the 1,280 cycles after reset, when SCORE_DATA
+reads the reset entry, and a start, stop or cold restart leaves it alone.
+
 Writes take effect as follows:
 
 =========================== ==============================================================
@@ -231,7 +287,9 @@ register                    takes effect
 =========================== ==============================================================
 SCRATCH                     at the end of the write cycle
 IRQ_ENABLE                  at the end of the write cycle, and irq follows two cycles later
-CFG, GAIN, ERASE_CFG        at the link's next apply point, as described below
+CFG, GAIN, ERASE_CFG,       at the link's next apply point, as described below
+HOPSET_CFG, HOPSET_LEVEL,
+HOPSET_RETURN
 BOUNDARY_A/B, START_HOP,    only when a start is written, with the values they hold in that
 SEED                        start's write cycle
 COMMAND                     one command pulse in the cycle after the write cycle
@@ -287,6 +345,11 @@ case                                                            outcome
 CFG, GAIN or ERASE_CFG write cycle is the link's apply cycle    stored in the shadow set, applied
                                                                 at the following apply point
 command while a search or a job of the link is in flight        taken, the work in flight completes
+SCORE_DATA read meets a table update of the same entry          as the Score reads subsection of
+                                                                the hop-set blacklisting section
+                                                                states
+table update between the reads of PROPOSAL_LO and PROPOSAL_HI   the two words show the proposal as
+                                                                it stood at the PROPOSAL_LO read
 start while the idle bit is clear                               SLVERR, no effect
 W1C write cycle is the cycle a cause sets the same bit          the bit stays set
 read cycle is the cycle a counter increments                    the value before the increment,

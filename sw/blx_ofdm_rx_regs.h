@@ -31,6 +31,10 @@
 /* Bit k is link k */
 #define BLX_IRQ_SUMMARY         0x014u
 
+/* Quality table window: SCORE_SELECT names an entry, a read of SCORE_DATA returns it */
+#define BLX_SCORE_SELECT        0x020u
+#define BLX_SCORE_DATA          0x024u
+
 #define BLX_NUM_STREAMS         32u
 #define BLX_SAMPLE_COUNT(s)     (0x080u + 4u * (unsigned)(s))
 
@@ -61,6 +65,13 @@
 /* Erasure page, one word per link in each array */
 #define BLX_ERASE_ACTIVE(k)     (0x900u + 4u * (unsigned)(k))
 #define BLX_ERASE_COUNT(k)      (0x980u + 4u * (unsigned)(k))
+
+/* Hop-set page, one word per link in each array */
+#define BLX_HOPSET_CFG(k)       (0xA00u + 4u * (unsigned)(k))
+#define BLX_HOPSET_LEVEL(k)     (0xA80u + 4u * (unsigned)(k))
+#define BLX_HOPSET_RETURN(k)    (0xB00u + 4u * (unsigned)(k))
+#define BLX_PROPOSAL_LO(k)      (0xE80u + 4u * (unsigned)(k))
+#define BLX_PROPOSAL_HI(k)      (0xF00u + 4u * (unsigned)(k))
 
 /* CFG and CFG_ACTIVE */
 #define BLX_CFG_MOD16_MASK              0x00000001u
@@ -149,6 +160,53 @@
 #define BLX_ERASE_COUNT_BURSTS_MASK     0xFFFF0000u
 #define BLX_ERASE_COUNT_BURSTS_SHIFT    16
 
+/* SCORE_SELECT */
+#define BLX_SCORE_SELECT_LINK_MASK      0x0000001Fu
+#define BLX_SCORE_SELECT_LINK_SHIFT     0
+#define BLX_SCORE_SELECT_FREQ_MASK      0x00003F00u
+#define BLX_SCORE_SELECT_FREQ_SHIFT     8
+
+/* SCORE_DATA */
+#define BLX_SCORE_DATA_SCORE_MASK       0x0000FFFFu
+#define BLX_SCORE_DATA_SCORE_SHIFT      0
+#define BLX_SCORE_DATA_HOLD_MASK        0x7FFF0000u
+#define BLX_SCORE_DATA_HOLD_SHIFT       16
+#define BLX_SCORE_DATA_MEMBER_MASK      0x80000000u
+#define BLX_SCORE_DATA_MEMBER_SHIFT     31
+
+/* HOPSET_CFG */
+#define BLX_HOPSET_CFG_RESET            0x0E100050u
+#define BLX_HOPSET_CFG_QUALITY_EN_MASK  0x00000001u
+#define BLX_HOPSET_CFG_QUALITY_EN_SHIFT 0
+#define BLX_HOPSET_CFG_SCORE_SHIFT_MASK 0x000000F0u
+#define BLX_HOPSET_CFG_SCORE_SHIFT_SHIFT 4
+#define BLX_HOPSET_CFG_FLOOR_LEVEL_MASK 0x0000FF00u
+#define BLX_HOPSET_CFG_FLOOR_LEVEL_SHIFT 8
+#define BLX_HOPSET_CFG_HOLD_TIME_MASK   0x7FFF0000u
+#define BLX_HOPSET_CFG_HOLD_TIME_SHIFT  16
+
+/* HOPSET_LEVEL */
+#define BLX_HOPSET_LEVEL_RESET          0x40008000u
+#define BLX_HOPSET_LEVEL_BAD_MASK       0x0000FFFFu
+#define BLX_HOPSET_LEVEL_BAD_SHIFT      0
+#define BLX_HOPSET_LEVEL_GOOD_MASK      0xFFFF0000u
+#define BLX_HOPSET_LEVEL_GOOD_SHIFT     16
+
+/* HOPSET_RETURN */
+#define BLX_HOPSET_RETURN_RESET         0x20005000u
+#define BLX_HOPSET_RETURN_MARGIN_MASK   0x0000FFFFu
+#define BLX_HOPSET_RETURN_MARGIN_SHIFT  0
+#define BLX_HOPSET_RETURN_SCORE_MASK    0xFFFF0000u
+#define BLX_HOPSET_RETURN_SCORE_SHIFT   16
+
+/* PROPOSAL_HI, from the capture that a read of PROPOSAL_LO takes */
+#define BLX_PROPOSAL_HI_SET_MASK        0x000000FFu
+#define BLX_PROPOSAL_HI_SET_SHIFT       0
+#define BLX_PROPOSAL_HI_SIZE_MASK       0x00003F00u
+#define BLX_PROPOSAL_HI_SIZE_SHIFT      8
+#define BLX_PROPOSAL_HI_CHANGES_MASK    0xFFFF0000u
+#define BLX_PROPOSAL_HI_CHANGES_SHIFT   16
+
 /* QUALITY */
 #define BLX_QUALITY_SNR_MASK            0x0000FFFFu
 #define BLX_QUALITY_SNR_SHIFT           0
@@ -168,7 +226,11 @@
 #define BLX_IRQ_SKEW_ERROR_SHIFT        4
 #define BLX_IRQ_BURST_MASK              0x00000020u
 #define BLX_IRQ_BURST_SHIFT             5
-#define BLX_IRQ_ALL_MASK                0x0000003Fu
+#define BLX_IRQ_SET_REFUSED_MASK        0x00000040u
+#define BLX_IRQ_SET_REFUSED_SHIFT       6
+#define BLX_IRQ_PROPOSAL_CHANGE_MASK    0x00000080u
+#define BLX_IRQ_PROPOSAL_CHANGE_SHIFT   7
+#define BLX_IRQ_ALL_MASK                0x000000FFu
 
 /* LLR stream TUSER, the same on every beat of a packet */
 #define BLX_LLR_USER_LINK_MASK          0x0000001Fu
