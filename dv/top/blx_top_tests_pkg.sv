@@ -182,6 +182,90 @@ package blx_top_tests_pkg;
       expect_read(regs.GLOBAL_STATUS, 32'h1, "GLOBAL_STATUS");
     endtask
 
+    // Hop quality on every started link with low levels, so that even clean frequencies leave
+    // and return in a short run: bad_level 4, good_level 2, margin 0, return_score 1,
+    // hold_time 1 and k = 3. The model takes the same words.
+    localparam bit [AXIL_DATA_W-1:0] QUALITY_CFG_WORD = 32'h0001_0031;
+    localparam bit [AXIL_DATA_W-1:0] QUALITY_LEVEL_WORD = 32'h0002_0004;
+    localparam bit [AXIL_DATA_W-1:0] QUALITY_RETURN_WORD = 32'h0001_0000;
+    localparam bit [AXIL_ADDR_W-1:0] HOPSET_CFG = 12'hA00;
+    localparam bit [AXIL_ADDR_W-1:0] HOPSET_LEVEL = 12'hA80;
+    localparam bit [AXIL_ADDR_W-1:0] HOPSET_RETURN = 12'hB00;
+    localparam bit [AXIL_ADDR_W-1:0] PROPOSAL_LO = 12'hE80;
+    localparam bit [AXIL_ADDR_W-1:0] PROPOSAL_HI = 12'hF00;
+    localparam bit [AXIL_ADDR_W-1:0] SCORE_SELECT = 12'h020;
+    localparam bit [AXIL_ADDR_W-1:0] SCORE_DATA = 12'h024;
+    bit quality_on;
+
+    // Written before every start, because a reset in the middle of a test clears them
+    task enable_quality(int link);
+      bit [1:0] resp;
+      if (env.reference == null) fail("hop quality check without a reference model");
+      env.axil.write(HOPSET_CFG + AXIL_ADDR_W'(4 * link), QUALITY_CFG_WORD, resp);
+      check_resp(resp, "HOPSET_CFG write");
+      env.axil.write(HOPSET_LEVEL + AXIL_ADDR_W'(4 * link), QUALITY_LEVEL_WORD, resp);
+      check_resp(resp, "HOPSET_LEVEL write");
+      env.axil.write(HOPSET_RETURN + AXIL_ADDR_W'(4 * link), QUALITY_RETURN_WORD, resp);
+      check_resp(resp, "HOPSET_RETURN write");
+      if (env.reference != null)
+        env.reference.set_quality_config(link, QUALITY_CFG_WORD, QUALITY_LEVEL_WORD,
+                                         QUALITY_RETURN_WORD);
+      quality_on = 1;
+    endtask
+
+    // Every link's proposal snapshot and every entry of its table rows against the model, once
+    // the last hop ends have reached the table
+    task check_quality();
+      bit [AXIL_DATA_W-1:0] word;
+      bit [1:0] resp;
+      int hop_ends;
+      int booked;
+      int changes;
+      int mismatches;
+      if (env.reference == null) return;
+      env.wait_cycles(200);
+      hop_ends = 0;
+      booked = 0;
+      changes = 0;
+      mismatches = 0;
+      for (int link = 0; link < cfg.num_links; link++) begin
+        foreach (env.reference.quality_updates[link][i]) begin
+          hop_ends++;
+          if (env.reference.quality_updates[link][i].booked) booked++;
+          if (env.reference.quality_updates[link][i].changed) changes++;
+        end
+        for (int high = 0; high < 2; high++) begin
+          bit [AXIL_ADDR_W-1:0] addr;
+          bit [AXIL_DATA_W-1:0] expected;
+          addr = (high ? PROPOSAL_HI : PROPOSAL_LO) + AXIL_ADDR_W'(4 * link);
+          env.axil.read(addr, word, resp);
+          check_resp(resp, "PROPOSAL read");
+          expected = env.reference.proposal_read(link, high[0]);
+          if (word !== expected) begin
+            mismatches++;
+            fail($sformatf("link %0d: PROPOSAL_%s reads %h, the model gives %h", link,
+                           high ? "HI" : "LO", word, expected));
+          end
+        end
+        for (int freq = 0; freq < NUM_FREQS; freq++) begin
+          env.axil.write(SCORE_SELECT, {18'h0, 6'(freq), 3'h0, 5'(link)}, resp);
+          check_resp(resp, "SCORE_SELECT write");
+          env.axil.read(SCORE_DATA, word, resp);
+          check_resp(resp, "SCORE_DATA read");
+          if (word !== env.reference.score_word(link, freq)) begin
+            mismatches++;
+            if (mismatches <= 10)
+              fail($sformatf("link %0d frequency %0d: SCORE_DATA reads %h, the model gives %h",
+                             link, freq, word, env.reference.score_word(link, freq)));
+          end
+        end
+      end
+      $display("[test] hop quality: %0d hop ends in the model, %0d booked, %0d changed a proposal, %0d mismatches in %0d words",
+               hop_ends, booked, changes, mismatches, cfg.num_links * (NUM_FREQS + 2));
+      if (booked == 0) fail("hop quality: no hop was booked, so the comparison shows nothing");
+      if (mismatches > 10) fail($sformatf("hop quality: %0d mismatches in all", mismatches));
+    endtask
+
     // Start with the boundary a few samples ahead. Start copies the shadow settings into the
     // first hop, so the search threshold is written first.
     task start_link(int link, int planned);
@@ -203,6 +287,7 @@ package blx_top_tests_pkg;
       settings = tx.cfg_shadow;
       settings.acq_threshold = 8'(cfg.acq_threshold);
       write_shadow(link, settings);
+      if ($test$plusargs("QUALITY_CHECK")) enable_quality(link);
       regs.read_status(link, status, resp);
       check_resp(resp, "STATUS read");
       if (!status[regs.STATUS_IDLE]) fail($sformatf("link %0d is not idle before its start", link));
@@ -323,6 +408,7 @@ package blx_top_tests_pkg;
 
     task finish();
       int total;
+      if (quality_on) check_quality();
       env.report();
       check_reset_ports();
       check_sched_waits();

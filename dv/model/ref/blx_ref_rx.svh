@@ -135,6 +135,16 @@ class blx_ref_rx extends blx_ref_searcher;
   bit keep_samples;
   logic [IQ_W-1:0] kept[NUM_STREAMS][$];
 
+  // Hop quality: shadow settings, one slot per link and hop parity, the table and its snapshot,
+  // and each link's table updates in the order of its hop ends
+  blx_ref_hop_quality quality;
+  blx_ref_hop_snapshot snapshot;
+  blx_ref_quality_cfg_t quality_shadow[MAX_LINKS];
+  int floor_shadow[MAX_LINKS];
+  blx_ref_hop_end_t quality_slot[MAX_LINKS][2];
+  int floor_slot[MAX_LINKS][2];
+  blx_ref_quality_update_t quality_updates[MAX_LINKS][$];
+
   blx_ref_job jobs[MAX_LINKS][$];
   blx_ref_packet packets[MAX_LINKS][$];
   blx_ref_retune retunes[MAX_LINKS][$];
@@ -161,6 +171,84 @@ class blx_ref_rx extends blx_ref_searcher;
       step[k] = ref_cint(blx_ref_eq::UNIT_STEP, 0);
     end
     for (int s = 0; s < NUM_STREAMS; s++) eq_state[s] = new();
+    quality = new();
+    snapshot = new();
+    snapshot.reset();
+    for (int k = 0; k < MAX_LINKS; k++) begin
+      quality_shadow[k] = quality_reset_cfg();
+      floor_shadow[k] = 0;
+      for (int slot = 0; slot < 2; slot++) begin
+        quality_slot[k][slot] = '{link: k, set: '1, cfg: quality_reset_cfg(), default: 0};
+        floor_slot[k][slot] = 0;
+      end
+    end
+  endfunction
+
+  // HOPSET_CFG, HOPSET_LEVEL and HOPSET_RETURN as reset leaves them
+  static function blx_ref_quality_cfg_t quality_reset_cfg();
+    blx_ref_quality_cfg_t cfg;
+    cfg.quality_en = 0;
+    cfg.score_shift = 5;
+    cfg.bad_level = 'h8000;
+    cfg.good_level = 'h4000;
+    cfg.margin = 'h5000;
+    cfg.hold_time = 'h0E10;
+    cfg.return_score = 'h2000;
+    return cfg;
+  endfunction
+
+  // Shadow quality settings from the three HOPSET words of a link
+  function void set_quality_config(int link, bit [31:0] cfg_word, bit [31:0] level_word,
+                                   bit [31:0] return_word);
+    quality_shadow[link].quality_en = cfg_word[0];
+    quality_shadow[link].score_shift = int'(cfg_word[7:4]);
+    floor_shadow[link] = int'(cfg_word[15:8]);
+    quality_shadow[link].hold_time = int'(cfg_word[30:16]);
+    quality_shadow[link].bad_level = int'(level_word[15:0]);
+    quality_shadow[link].good_level = int'(level_word[31:16]);
+    quality_shadow[link].margin = int'(return_word[15:0]);
+    quality_shadow[link].return_score = int'(return_word[31:16]);
+  endfunction
+
+  // The set a hop of the link is drawn from
+  virtual function blx_ref_freq_set_t hop_set(int link);
+    return '1;
+  endfunction
+
+  // A new hop's slot, filled at its apply point or start
+  function void open_quality_slot(int link, blx_hop_info_t info);
+    int slot;
+    slot = int'(info.hop[0]);
+    quality_slot[link][slot] = '{default: 0};
+    quality_slot[link][slot].link = link;
+    quality_slot[link][slot].set = hop_set(link);
+    quality_slot[link][slot].cfg = quality_shadow[link];
+    floor_slot[link][slot] = floor_shadow[link];
+  endfunction
+
+  // A symbol's packet: its error or burst into the hop's slot, and the hop end after symbol 13
+  function void gather_quality(blx_ref_packet packet);
+    int slot;
+    slot = packet.hop % 2;
+    if (!packet.dropped) begin
+      if (packet.burst) quality_slot[packet.link][slot].burst_count++;
+      else begin
+        quality_slot[packet.link][slot].err_sum += int'(packet.error);
+        quality_slot[packet.link][slot].clean_count++;
+      end
+    end
+    if (packet.symbol == NUM_DATA_SYMBOLS - 1)
+      quality_updates[packet.link].push_back(quality.update(quality_slot[packet.link][slot]));
+  endfunction
+
+  // SCORE_DATA of an entry, and a read of PROPOSAL_LO or PROPOSAL_HI, with every hop end so far
+  function bit [31:0] score_word(int link, int freq);
+    return blx_ref_hop_quality::entry_word(quality.table_entry[link][freq]);
+  endfunction
+
+  function bit [31:0] proposal_read(int link, bit high);
+    return snapshot.read(link, high, quality.proposal(link), quality.size[link],
+                         quality.change_count[link]);
   endfunction
 
   function void set_config(int link, blx_link_cfg_t shadow);
@@ -205,6 +293,7 @@ class blx_ref_rx extends blx_ref_searcher;
       case (item.kind)
         REF_EV_RETUNE: begin
           blx_ref_retune request;
+          open_quality_slot(link, item.info);
           request = new();
           request.link = link;
           request.freq = int'(item.info.freq);
@@ -249,7 +338,12 @@ class blx_ref_rx extends blx_ref_searcher;
         );
       end
     end
-    record.result = blx_ref_acq::search(record.grant, window, num_antennas);
+    record.result = blx_ref_acq::search(record.grant, window, num_antennas,
+                                        floor_slot[link][info.hop[0]]);
+    quality_slot[link][info.hop[0]].freq = int'(info.freq);
+    quality_slot[link][info.hop[0]].warm = !info.cold;
+    quality_slot[link][info.hop[0]].acq_miss = !record.result.hit;
+    quality_slot[link][info.hop[0]].quiet = record.result.quiet;
 
     // Tracking folds the result at once and keeps it for the hop's first data job. A miss keeps
     // the carried CFO, so the hop flywheels on it.
@@ -328,6 +422,7 @@ class blx_ref_rx extends blx_ref_searcher;
       packet.dropped = 1;
       packet.llr = new[LLRS_PER_BEAT];
       foreach (packet.llr[i]) packet.llr[i] = 0;
+      gather_quality(packet);
       return packet;
     end
 
@@ -451,6 +546,7 @@ class blx_ref_rx extends blx_ref_searcher;
         for (int b = 0; b < bits_per_bin(job.cfg.mod16); b++)
           packet.llr[bits_per_bin(job.cfg.mod16)*j+b] = 0;
     end
+    gather_quality(packet);
     return packet;
   endfunction
 endclass
