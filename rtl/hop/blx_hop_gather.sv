@@ -71,10 +71,8 @@ module blx_hop_gather
   burst_entry_t burst_head;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      burst_fifo_q <= '0;
-    end else if (eq_stats_erase_valid) begin
+  always_ff @(posedge clk) begin
+    if (eq_stats_erase_valid) begin
       burst_fifo_q[burst_write_ptr_q] <= '{
           link: eq_stats_erase_link,
           burst: eq_stats_erase_burst

@@ -39,6 +39,10 @@ module tb_demapper;
   logic demap_stats_valid;
   logic [LINK_W-1:0] demap_stats_link;
   logic [15:0] demap_stats_err;
+  logic demap_stats_hop_parity;
+  logic demap_hop_end_valid;
+  logic [LINK_W-1:0] demap_hop_end_link;
+  logic demap_hop_end_parity;
   logic m_axis_llr_tvalid;
   logic m_axis_llr_tready;
   logic [LLR_DATA_W-1:0] m_axis_llr_tdata;
@@ -63,6 +67,10 @@ module tb_demapper;
       .demap_stats_valid     (demap_stats_valid),
       .demap_stats_link      (demap_stats_link),
       .demap_stats_err       (demap_stats_err),
+      .demap_stats_hop_parity(demap_stats_hop_parity),
+      .demap_hop_end_valid   (demap_hop_end_valid),
+      .demap_hop_end_link    (demap_hop_end_link),
+      .demap_hop_end_parity  (demap_hop_end_parity),
       .m_axis_llr_tvalid     (m_axis_llr_tvalid),
       .m_axis_llr_tready     (m_axis_llr_tready),
       .m_axis_llr_tdata      (m_axis_llr_tdata),
@@ -177,6 +185,11 @@ module tb_demapper;
   packet_t expected[NUM_TEST_LINKS][$];
   int expected_stats[$];
   int expected_stats_link[$];
+  bit expected_stats_parity[$];
+
+  // Hop ends owed per link, by the hop parity of each packet of symbol 13 in write order
+  bit expected_ends[NUM_TEST_LINKS][$];
+  int hop_ends_seen;
   int expected_done[$];
   int credits;
   int beats_popped;
@@ -338,6 +351,8 @@ module tb_demapper;
     expected[link].push_back(packet);
     expected_stats.push_back(packet.err);
     expected_stats_link.push_back(link);
+    expected_stats_parity.push_back(hdr.hop[0]);
+    if (hdr.symbol == SYMBOL_W'(NUM_DATA_SYMBOLS - 1)) expected_ends[link].push_back(hdr.hop[0]);
     expected_done.push_back(link);
     link_busy[link]++;
     for (int j = 0; j < NUM_DATA_BINS; j++) begin
@@ -385,6 +400,8 @@ module tb_demapper;
           packet.beats[0] = '0;
           packet.err = 0;
           expected[link].push_back(packet);
+          if (sched_demap_drop.symbol == SYMBOL_W'(NUM_DATA_SYMBOLS - 1))
+            expected_ends[link].push_back(sched_demap_drop.hop[0]);
           drops_to_send--;
           while (!sched_demap_drop_ready) begin
             @(negedge clk);
@@ -471,13 +488,35 @@ module tb_demapper;
         end else begin
           int err;
           int link;
+          bit parity;
           err  = expected_stats.pop_front();
           link = expected_stats_link.pop_front();
+          parity = expected_stats_parity.pop_front();
+          if (demap_stats_hop_parity !== parity) begin
+            $error("error statistic of link %0d with hop parity %0d, expected %0d", link,
+                   demap_stats_hop_parity, parity);
+            errors++;
+          end
           if (int'(demap_stats_err) != err || int'(demap_stats_link) != link) begin
             $error("error statistic link %0d value %0d, expected link %0d value %0d",
                    demap_stats_link, demap_stats_err, link, err);
             errors++;
           end
+        end
+      end
+
+      // Hop end after the last packet of a hop
+      if (demap_hop_end_valid) begin
+        int link;
+        link = int'(demap_hop_end_link);
+        hop_ends_seen++;
+        if (link >= NUM_TEST_LINKS || expected_ends[link].size() == 0) begin
+          $error("hop end of link %0d that no packet of symbol 13 owed", link);
+          errors++;
+        end else if (expected_ends[link].pop_front() !== demap_hop_end_parity) begin
+          $error("hop end of link %0d with hop parity %0d, the packet's is the other", link,
+                 demap_hop_end_parity);
+          errors++;
         end
       end
 
@@ -599,6 +638,17 @@ module tb_demapper;
       $error("the stimulus erased too little: %0d bins, %0d whole symbols", erased_bins_sent,
              erased_symbols_sent);
       errors++;
+    end
+    $display("hop ends: %0d", hop_ends_seen);
+    if (hop_ends_seen == 0) begin
+      $error("no packet of symbol 13, so the hop end went untested");
+      errors++;
+    end
+    for (int link = 0; link < NUM_TEST_LINKS; link++) begin
+      if (expected_ends[link].size() != 0) begin
+        $error("link %0d: %0d hop ends never raised", link, expected_ends[link].size());
+        errors++;
+      end
     end
     if (errors == 0) begin
       $display("TEST PASSED");
