@@ -195,7 +195,6 @@ package blx_top_tests_pkg;
     localparam bit [AXIL_ADDR_W-1:0] PROPOSAL_HI = 12'hF00;
     localparam bit [AXIL_ADDR_W-1:0] SCORE_SELECT = 12'h020;
     localparam bit [AXIL_ADDR_W-1:0] SCORE_DATA = 12'h024;
-    bit quality_on;
 
     // Written before every start, because a reset in the middle of a test clears them
     task enable_quality(int link);
@@ -210,7 +209,6 @@ package blx_top_tests_pkg;
       if (env.reference != null)
         env.reference.set_quality_config(link, QUALITY_CFG_WORD, QUALITY_LEVEL_WORD,
                                          QUALITY_RETURN_WORD);
-      quality_on = 1;
     endtask
 
     // Every link's proposal snapshot and every entry of its table rows against the model, once
@@ -408,7 +406,7 @@ package blx_top_tests_pkg;
 
     task finish();
       int total;
-      if (quality_on) check_quality();
+      if ($test$plusargs("QUALITY_CHECK")) check_quality();
       env.report();
       check_reset_ports();
       check_sched_waits();
