@@ -413,8 +413,8 @@ of its hop. When the demapper writes the last beat of that packet into the outpu
 it as a dropped symbol, it raises the hop end for the link and the hop's parity. The hop end is
 held for two cycles, so that the decision error of symbol 13 has been added, and then waits per
 link until blx_hop_quality takes it. Pending hop ends of different links are served in rotating
-order. A hop end takes at most 66 cycles from the FIFO write to the table when all 32 links end
-their hops together and no score read is waiting.
+order, and the table takes at most one every two cycles, so a hop end waits behind at most 31
+others.
 
 A hop whose symbol 13 never reaches the FIFO (the link was stopped or halted by a skew error
 during the hop) has no hop end, and its slot is cleared at the link's next apply point or start.
