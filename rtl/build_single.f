@@ -3,7 +3,6 @@ rtl/blx_pkg.sv
 -F rtl/common/common.f
 -F rtl/ingest/ingest.f
 -F rtl/hop/hop.f
--F rtl/hop/hopset.f
 -F rtl/sched/sched.f
 -F rtl/acq/acq.f
 -F rtl/track/track.f

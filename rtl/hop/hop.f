@@ -4,3 +4,12 @@ blx_hop_seq.sv
 blx_hop_link_checker.sv
 blx_hop_seq_checker.sv
 blx_hop_bind.sv
+blx_hopset_pkg.sv
+blx_hop_set_select.sv
+blx_hop_snapshot.sv
+blx_hop_quality.sv
+blx_hop_gather.sv
+blx_hop_set_select_checker.sv
+blx_hop_quality_checker.sv
+blx_hop_gather_checker.sv
+blx_hopset_bind.sv

@@ -304,10 +304,7 @@ module blx_regs_hopset_quality
     end
   end
 
-  for (genvar link = 0; link < MAX_LINKS; link++) begin : g_change
-    assign quality_stats_change[link] = quality_change_valid &&
-        (quality_change_link == LINK_W'(link));
-  end
+  assign quality_stats_change = quality_change_valid ? MAX_LINKS'(1) << quality_change_link : '0;
 
   // Read view
   assign quality_rd_hit = rd_select || rd_score_data || rd_cfg || rd_level || rd_return ||
