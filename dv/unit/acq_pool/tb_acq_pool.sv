@@ -420,6 +420,51 @@ module tb_acq_pool;
     end
   endtask
 
+  function automatic blx_search_t grant_of(acq_case c);
+    blx_search_t value;
+    value = '0;
+    value.link = LINK_W'(c.link);
+    value.epoch = EPOCH_W'(c.id);
+    value.hop = HOP_W'(c.id);
+    value.freq = FREQ_W'(c.freq);
+    value.cold = c.cold;
+    value.cold_round = HYP_W'(c.cold_round);
+    value.win_start_a = COUNT_W'(c.win_start);
+    value.win_start_b = COUNT_W'(c.win_start);
+    value.intact = !c.not_intact;
+    value.gain_a = GAIN_W'(c.gain);
+    value.gain_b = GAIN_W'(c.gain);
+    value.threshold = 8'(c.threshold);
+    value.cfo_norm = CFO_W'(c.cfo_norm);
+    return value;
+  endfunction
+
+  // The largest floor level at which the model calls the case's window not quiet, which is its
+  // energy in units of 2^12 when that lies below 255
+  function automatic int quiet_edge(acq_case c);
+    blx_ref_cint_t window[MAX_ANTENNAS][SYNC_WIN_LEN];
+    blx_search_t value;
+    int low;
+    int high;
+    for (int a = 0; a < MAX_ANTENNAS; a++) begin
+      for (int i = 0; i < SYNC_WIN_LEN; i++) begin
+        window[a][i] = ref_unpack_iq(a < c.num_antennas ? c.window[a][i] : '0);
+      end
+    end
+    value = grant_of(c);
+    low = 0;
+    high = 255;
+    while (low < high) begin
+      int middle;
+      blx_search_result_t expected;
+      middle = (low + high + 1) / 2;
+      expected = blx_ref_acq::search(value, window, c.num_antennas, middle);
+      if (expected.quiet) high = middle - 1;
+      else low = middle;
+    end
+    return low;
+  endfunction
+
   task automatic grant_search(acq_case c);
     int b;
     int key;
@@ -427,20 +472,7 @@ module tb_acq_pool;
     key = {b[0], 15'(c.id)};
     while (!ready[b]) @(negedge clk);
     grant_valid[b] = 1'b1;
-    grant[b] = '0;
-    grant[b].link = LINK_W'(c.link);
-    grant[b].epoch = EPOCH_W'(c.id);
-    grant[b].hop = HOP_W'(c.id);
-    grant[b].freq = FREQ_W'(c.freq);
-    grant[b].cold = c.cold;
-    grant[b].cold_round = HYP_W'(c.cold_round);
-    grant[b].win_start_a = COUNT_W'(c.win_start);
-    grant[b].win_start_b = COUNT_W'(c.win_start);
-    grant[b].intact = !c.not_intact;
-    grant[b].gain_a = GAIN_W'(c.gain);
-    grant[b].gain_b = GAIN_W'(c.gain);
-    grant[b].threshold = 8'(c.threshold);
-    grant[b].cfo_norm = CFO_W'(c.cfo_norm);
+    grant[b] = grant_of(c);
     pending[key] = c;
     pending_grant[key] = grant[b];
     pending_floor[key] = int'(floor_level[c.link][c.id % 2]);
@@ -988,7 +1020,14 @@ module tb_acq_pool;
       c.noise_only = 1'b1;
       c.attenuated = 1'b1;
       floor_level[c.link][c.id % 2] = ($urandom_range(0, 3) == 0) ? 8'd0 : 8'($urandom());
-      run_search(c);
+      run_search(c, i < 32);
+
+      // The last eight sit on the edge: a floor level equal to the energy's units of 2^12 is
+      // not quiet, and one more is
+      if (i >= 32) begin
+        floor_level[c.link][c.id % 2] = 8'(quiet_edge(c) + i % 2);
+        grant_search(c);
+      end
     end
     drain();
     $display("attenuated noise: %0d hits in %0d searches", group_hits, group_checked);
