@@ -468,7 +468,9 @@ The registers follow the register map's conventions. The shadow settings are app
 link's apply point like CFG. The sets, the start set, the instant and the arm follow the rules
 above and are not shadow settings. The link arrays sit in the hop-set page from 0xA00, one word
 per link in each, and the words of links beyond the build's link count are unmapped, as in the
-erasure page. 0xF80 to 0xFFF stays unmapped.
+erasure page. 0xF80 to 0xFFF stays unmapped. SCORE_SELECT, SCORE_DATA, the three HOPSET arrays
+and the two PROPOSAL arrays are built, and the register map describes them. The set registers
+from 0xB80 to 0xE7F are not built yet and read as unmapped.
 
 ============ ================== ====== ============ =====================================================
 offset       name               access reset        content
