@@ -6,7 +6,8 @@ halves against one reference, lag metric, four-lag window, strong lags, the stro
 timing from the first strong lag, the hit test of the lag limit and the pair limit, and the
 residual CFO from the cross term. The release's split-body search runs beside it on the same
 draws (data, channel, CFO and noise), with its own sync body. With --cold it runs the hypotheses
-of each cold round instead.
+of each cold round instead. With --warm-guard a warm search passes over every window whose cross
+term lies outside the guard's angle.
 """
 
 import argparse
@@ -37,6 +38,8 @@ RELEASE_DISTANCE = 13.98490
 RELEASE_BIAS = -115 * 2 * np.pi / 2**16
 RELEASE_THRESHOLD = 124
 RELEASE_SINGLE_THRESHOLD = 113
+# Warm guard by its half angle in degrees: Re(X) > k |Im(X)|
+GUARD_FACTORS = {"90": 0, "45": 1, "27": 2}
 
 
 class Estimator:
@@ -128,23 +131,35 @@ def windows_of(metric, cross):
     return lags, lag_cross
 
 
-def search(metric, cross, choice="strong"):
-    """Peak window by S (or by M), its strong lags, timing and cross term."""
+def in_guard(cross, guard):
+    """Windows whose cross term lies inside the warm guard, every window without one."""
+    if guard == "none":
+        return np.ones(cross.shape, bool)
+    return cross.real > GUARD_FACTORS[guard] * abs(cross.imag)
+
+
+def search(metric, cross, choice="strong", guard="none"):
+    """Peak window by S (or by M) among the windows inside the guard, its strong lags, timing,
+    cross term, and whether it lies inside the guard. A window outside ranks as zero, so the
+    first window stays the peak when no window is inside."""
     count = metric.shape[0]
     lags, lag_cross = windows_of(metric, cross)
     window = lags.sum(2)
     strong = 4 * lags >= window[:, :, None]
     strong_metric = (lags * strong).sum(2)
-    peak = (window if choice == "window" else strong_metric).argmax(1)
+    window_cross = (lag_cross * strong).sum(2)
+    inside = in_guard(window_cross, guard)
+    peak = np.where(inside, window if choice == "window" else strong_metric, 0).argmax(1)
     rows = np.arange(count)
     first = strong[rows, peak].argmax(1)
     timing = np.minimum(peak - MAX_OFFSET + first, MAX_OFFSET)
-    peak_cross = (lag_cross[rows, peak] * strong[rows, peak]).sum(1)
-    return lags[rows, peak], strong[rows, peak], timing, peak_cross
+    return (lags[rows, peak], strong[rows, peak], timing, window_cross[rows, peak],
+            inside[rows, peak])
 
 
-def cold_search(metric_passes, cross_passes, choice="window"):
-    """Peak over the passes of a cold search, with its pass index, ranked by M or by S."""
+def cold_search(metric_passes, cross_passes, choice="window", guard=False):
+    """Peak over the passes of a cold search, with its pass index, ranked by M or by S. With the
+    guard a window whose cross term fails the angle test ranks as zero."""
     count = metric_passes[0].shape[0]
     rows = np.arange(count)
     best_value = np.full(count, -1.0)
@@ -155,6 +170,9 @@ def cold_search(metric_passes, cross_passes, choice="window"):
         strong = 4 * lags >= window[:, :, None]
         strong_metric = (lags * strong).sum(2)
         value = window if choice == "window" else strong_metric
+        if guard:
+            window_cross = (lag_cross * strong).sum(2)
+            value = np.where(abs(np.angle(window_cross)) <= 0.75 * np.pi, value, 0)
         peak = value.argmax(1)
         peak_value = value[rows, peak]
         first = strong[rows, peak].argmax(1)
@@ -175,9 +193,9 @@ class Draw:
     """Data, paths, CFO and noise of a set of searches, shared by both estimators."""
 
     guard = "data"
+    cfo_max = 20000.0
 
-    def __init__(self, rng, count, first_lags, gains, delays, snr_db, last_delay,
-                 cfo_max=20000.0):
+    def __init__(self, rng, count, first_lags, gains, delays, snr_db, last_delay):
         self.count = count
         self.first_lags = first_lags
         self.gains = gains
@@ -188,7 +206,7 @@ class Draw:
                   1j * rng.choice([-1, 1], (count, 4, len(USED_BINS)))) / np.sqrt(2)
         self.data = np.zeros((count, 4, FFT_LEN), complex)
         self.data[:, :, [k % FFT_LEN for k in USED_BINS]] = values
-        self.cfo = rng.uniform(-cfo_max, cfo_max, count)
+        self.cfo = rng.uniform(-Draw.cfo_max, Draw.cfo_max, count)
         self.noise = (rng.standard_normal((count, WINDOW_LEN)) +
                       1j * rng.standard_normal((count, WINDOW_LEN)))
 
@@ -231,8 +249,9 @@ def warm_report(name, draw, estimators, args):
     """Misses per threshold, timing, sidelobe peaks and residual CFO of single-pass searches."""
     print(f"{name}: {draw.count} searches")
     for estimator in estimators:
+        guard = args.warm_guard if estimator.name == "new" else "none"
         metric, cross, energy = estimator.lag_metrics(draw.samples(estimator))
-        lags, strong, timing, peak_cross = search(metric, cross, args.peak)
+        lags, strong, timing, peak_cross, guarded = search(metric, cross, args.peak, guard)
         inside = draw.inside(timing)
         value = estimator.normalized((lags * strong).sum(1), energy)
         first_tap = draw.first_lags - timing
@@ -241,11 +260,11 @@ def warm_report(name, draw, estimators, args):
         line += f", 1st percentile {np.percentile(value, 1):.4f}"
         print(line)
         if estimator.name == "new":
-            misses = " ".join(
-                f"{t}:{(~estimator.hit(lags, strong, energy, t, args.pair_factor) | ~inside).sum()}"
-                for t in args.thresholds)
+            missed = [~(estimator.hit(lags, strong, energy, t, args.pair_factor) & guarded)
+                      | ~inside for t in args.thresholds]
+            misses = " ".join(f"{t}:{m.sum()}" for t, m in zip(args.thresholds, missed))
             print(f"    missed (no hit, or timing outside) at threshold {misses}")
-        detected = estimator.hit(lags, strong, energy)
+        detected = estimator.hit(lags, strong, energy) & guarded
         acquired = detected & inside
         # A peak within 3 lags of the path's own timing moved by 16 is one on a +-16 sidelobe
         away = timing - (draw.first_lags + 1)
@@ -260,8 +279,8 @@ def warm_report(name, draw, estimators, args):
         print(f"    residual CFO of acquired searches: {cfo_figures(error[acquired])}")
         if args.noise_free:
             metric, cross, energy = estimator.lag_metrics(draw.samples(estimator, noisy=False))
-            lags, strong, timing, peak_cross = search(metric, cross, args.peak)
-            acquired = estimator.hit(lags, strong, energy) & draw.inside(timing)
+            lags, strong, timing, peak_cross, guarded = search(metric, cross, args.peak, guard)
+            acquired = estimator.hit(lags, strong, energy) & guarded & draw.inside(timing)
             error = estimator.residual_hz(peak_cross) - draw.cfo
             print(f"    noise-free, {acquired.sum()} acquired, residual CFO:"
                   f" {cfo_figures(error[acquired])}")
@@ -281,7 +300,8 @@ def cold_report(name, draw, estimators, args):
                           for m in hypotheses]
                 energy = passes[0][2]
                 lags, strong, timing, peak_cross, index = cold_search(
-                    [p[0] for p in passes], [p[1] for p in passes], choice)
+                    [p[0] for p in passes], [p[1] for p in passes], choice,
+                    args.cold_guard and estimator.name == "new")
                 angle_ok = abs(np.angle(peak_cross)) <= 0.75 * np.pi
                 detected = estimator.hit(lags, strong, energy) & angle_ok
                 measured = (np.array(hypotheses)[index] * SUBCARRIER +
@@ -298,7 +318,8 @@ def cold_report(name, draw, estimators, args):
                 passes = [estimator.lag_metrics(clean * np.exp(-2j * np.pi * m * n / FFT_LEN))
                           for m in hypotheses]
                 lags, strong, timing, peak_cross, index = cold_search(
-                    [p[0] for p in passes], [p[1] for p in passes])
+                    [p[0] for p in passes], [p[1] for p in passes],
+                    guard=args.cold_guard and estimator.name == "new")
                 acquired = (estimator.hit(lags, strong, passes[0][2]) & draw.inside(timing) &
                             (abs(np.angle(peak_cross)) <= 0.75 * np.pi))
                 error = (np.array(hypotheses)[index] * SUBCARRIER +
@@ -319,10 +340,12 @@ def noise_alone(rng, estimators, args):
         windows += BLOCK
         for estimator in estimators:
             metric, cross, energy = estimator.lag_metrics(noise)
-            lags, strong, _, _ = search(metric, cross, args.peak)
+            guard = args.warm_guard if estimator.name == "new" else "none"
+            lags, strong, _, _, guarded = search(metric, cross, args.peak, guard)
             if estimator.name == "new":
                 for t in args.thresholds:
-                    hits[t] += estimator.hit(lags, strong, energy, t, args.pair_factor).sum()
+                    hits[t] += (estimator.hit(lags, strong, energy, t, args.pair_factor)
+                                & guarded).sum()
             else:
                 release_hits += estimator.hit(lags, strong, energy).sum()
                 single = estimator.normalized(metric.max(1), energy)
@@ -344,7 +367,8 @@ def cold_noise_alone(rng, estimators, args):
             passes = [estimator.lag_metrics(noise * np.exp(-2j * np.pi * m * n / FFT_LEN))
                       for m in COLD_ROUNDS[0]]
             lags, strong, _, peak_cross, _ = cold_search(
-                [p[0] for p in passes], [p[1] for p in passes])
+                [p[0] for p in passes], [p[1] for p in passes],
+                guard=args.cold_guard and estimator.name == "new")
             angle_ok = abs(np.angle(peak_cross)) <= 0.75 * np.pi
             hits[estimator.name] += (estimator.hit(lags, strong, passes[0][2])
                                      & angle_ok).sum()
@@ -440,6 +464,13 @@ def main():
     parser.add_argument("--guard", choices=["data", "silent"], default="silent",
                         help="the symbol before the sync symbol carries data or nothing")
     parser.add_argument("--pair-factor", type=int, default=19, help="pair limit in lag limit / 16")
+    parser.add_argument("--warm-guard", choices=["none"] + list(GUARD_FACTORS), default="none",
+                        help="half angle in degrees of the cross term that a warm window needs to"
+                        " be a candidate (90: Re X > 0, 45: Re X > |Im X|, 27: Re X > 2 |Im X|)")
+    parser.add_argument("--cold-guard", action="store_true",
+                        help="a cold window whose cross term fails the angle test ranks as zero")
+    parser.add_argument("--warm-cfo", type=float, default=20000.0,
+                        help="CFO that a warm search meets, uniform within +- this in Hz")
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
     Draw.guard = args.guard
@@ -449,6 +480,7 @@ def main():
     if args.cold:
         cold_cases(rng, estimators, args)
         return
+    Draw.cfo_max = args.warm_cfo
     noise_alone(rng, estimators, args)
     if not args.noise_only:
         warm_cases(rng, estimators, args)
