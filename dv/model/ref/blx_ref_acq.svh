@@ -1,5 +1,6 @@
 // Acquisition search: both halves of the sync body against one 13-sample reference over 33
-// lags, strong lags of four-lag windows, peak (by S warm, by M cold), hit test and residual CFO
+// lags, strong lags of four-lag windows, peak (by S warm, by M cold), hit test and residual CFO.
+// A warm search passes over windows whose cross term lies outside the guard angle.
 
 class blx_ref_acq;
   localparam int HALF_LEN = 16;
@@ -13,6 +14,8 @@ class blx_ref_acq;
   localparam int CROSS_SHIFT_MAX = 17;
   localparam int THRESHOLD_SHIFT = 18;
   localparam int METRIC_SHIFT = 19;
+  // Warm guard Re(X) > k |Im(X)|
+  localparam int GUARD_FACTOR = 0;
 
   // Lags +17 and +18 lie past the span but inside the window, and count in the last windows
   localparam int LAST_LAG = MAX_OFFSET + 2;
@@ -24,6 +27,8 @@ class blx_ref_acq;
   static longint cfo_scale;
   static longint angle_bias;
   static bit built;
+  // Set only by a bench that shows what the search would have found without the guard
+  static bit guard_off;
 
   // Sync bin values on the even bins -12 to 12 without DC, real and imaginary parts
   static function void sync_value(int bin, output int re, output int im);
@@ -132,6 +137,7 @@ class blx_ref_acq;
     blx_ref_cint_t peak_cross;
     longint peak_lags[WINDOW_LAGS];
     bit peak_strong[WINDOW_LAGS];
+    bit peak_guard_pass;
     longint lag_limit;
     longint pair_limit;
     longint pair_metric;
@@ -148,6 +154,7 @@ class blx_ref_acq;
     peak_lag = 0;
     peak_hypothesis = 0;
     peak_cross = ref_cint(0, 0);
+    peak_guard_pass = 0;
     foreach (peak_lags[k]) begin
       peak_lags[k] = 0;
       peak_strong[k] = 0;
@@ -217,6 +224,7 @@ class blx_ref_acq;
         longint window_metric;
         longint strong_metric;
         longint rank;
+        bit guard_pass;
         blx_ref_cint_t cross_term;
         int first_strong;
         int timing;
@@ -246,8 +254,11 @@ class blx_ref_acq;
         timing = window_start + first_strong;
         if (timing > MAX_OFFSET) timing = MAX_OFFSET;
 
-        // Warm searches rank windows by S, cold ones by M over every pass
-        rank = grant.cold ? window_metric : strong_metric;
+        // Warm searches rank windows by S, with zero outside the guard, and cold ones by M over
+        // every pass
+        guard_pass = grant.cold || guard_off || (cross_term.re > GUARD_FACTOR * cross_term.im &&
+                                             cross_term.re > -GUARD_FACTOR * cross_term.im);
+        rank = grant.cold ? window_metric : (guard_pass ? strong_metric : 0);
         if (window_start == -MAX_OFFSET || rank > pass_rank) begin
           pass_rank = rank;
           pass_timing = timing;
@@ -260,6 +271,7 @@ class blx_ref_acq;
           peak_cross = cross_term;
           peak_lags = lags;
           peak_strong = strong_lag;
+          peak_guard_pass = guard_pass;
         end
       end
       if ($test$plusargs("ACQ_DEBUG"))
@@ -298,6 +310,7 @@ class blx_ref_acq;
     end
     if (pair_metric > pair_limit) hit = 1;
     if (grant.cold && (angle > ANGLE_LIMIT || angle < -ANGLE_LIMIT)) hit = 0;
+    if (!peak_guard_pass) hit = 0;
     if (!grant.intact) hit = 0;
 
     // Peak and limits of every search with +ACQ_DEBUG
