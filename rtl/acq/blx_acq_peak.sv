@@ -1,6 +1,7 @@
 // Peak search, hit test and residual CFO of one sync search engine.
 // The window with the largest strong-lag metric S is kept, or in a cold search the one with the
-// largest four-lag metric M over every pass. Once the last one is in, its strong lags are tested
+// largest four-lag metric M over every pass. A warm search ranks a window whose cross term lies
+// outside the guard angle as zero, and such a peak cannot hit. Once the last one is in, its strong lags are tested
 // against the lag limit and the pair limit, both scaled from the window energy and the threshold,
 // while the CORDIC takes the angle of its cross term. The angle is scaled to a phase step per
 // sample for the result.
@@ -58,6 +59,9 @@ module blx_acq_peak
       THR_HIGH_W + REF_ENERGY_W + 1 : WINDOW_W;
   // Three quarters of a half turn, in CORDIC angle units
   localparam logic signed [ANGLE_W-1:0] COLD_ANGLE_LIMIT = 16'sd24576;
+  // Warm guard Re(X) > k |Im(X)|, tested as Re(X) - k Im(X) > 0 and Re(X) + k Im(X) > 0
+  localparam int GUARD_FACTOR = 0;
+  localparam int GUARD_W = WINDOW_W + 3;
 
   // Running peak, the earliest window and hypothesis keep a tie
   logic [WINDOW_W-1:0] rank;
@@ -68,15 +72,30 @@ module blx_acq_peak
   logic signed [WINDOW_W-1:0] best_cross_im;
   logic [INDEX_W-1:0] best_index;
   logic [PASS_W-1:0] best_pass;
+  logic best_guard_pass;
   logic peak_done;
+
+  // Warm guard on the window's cross term. A window 16 lags after a path reads data symbol 0 in
+  // one half, so its cross term has a random angle, while the path's own windows keep the small
+  // residual of a warm search.
+  logic signed [GUARD_W-1:0] guard_minus;
+  logic signed [GUARD_W-1:0] guard_plus;
+  logic guard_pass;
+
+  assign guard_minus = GUARD_W'(in_cross_re) - GUARD_W'(in_cross_im) * GUARD_FACTOR;
+  assign guard_plus = GUARD_W'(in_cross_re) + GUARD_W'(in_cross_im) * GUARD_FACTOR;
+  assign guard_pass = in_cold || (guard_minus > 0 && guard_plus > 0);
 
   // A cold search ranks by M, because a wrong hypothesis smears the correlation into an echo's lag
   // and can lift its S over that of the right hypothesis.
-  assign rank = in_cold ? in_window : in_metric;
+  assign rank = in_cold ? in_window : (guard_pass ? in_metric : '0);
 
+  // The guard gates the comparison beside it rather than the ranked value, since a zero rank never
+  // replaces the peak.
   always_ff @(posedge clk) begin
-    if (in_valid && (in_first || rank > best_rank)) begin
+    if (in_valid && (in_first || (guard_pass && (in_cold ? in_window : in_metric) > best_rank))) begin
       best_rank <= rank;
+      best_guard_pass <= guard_pass;
       best_metric <= in_metric;
       best_cross_re <= in_cross_re;
       best_cross_im <= in_cross_im;
@@ -335,7 +354,7 @@ module blx_acq_peak
 
   assign angle_ok = angle >= -COLD_ANGLE_LIMIT && angle <= COLD_ANGLE_LIMIT;
   // A window overwritten before the grant is searched all the same, but it can only miss
-  assign hit = metric_pass && (!in_cold || angle_ok) && in_intact;
+  assign hit = metric_pass && (in_cold ? angle_ok : best_guard_pass) && in_intact;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
