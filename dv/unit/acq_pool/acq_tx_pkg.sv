@@ -5,6 +5,9 @@ package acq_tx_pkg;
   localparam real SAMPLE_RATE = 1.536e6;
   localparam int WINDOW = 64;
   localparam int TX_LEN = 200;
+  // Sync body in the sent symbols: guard symbol 40 to 79, sync prefix 80 to 87
+  localparam int SYNC_BODY_START = 88;
+  localparam real SIDELOBE_FADE = 0.75;
 
   // Sync body bins -12..-1 and 1..12, energy on the even bins only
   localparam int SYNC_RE[24] = '{
@@ -95,6 +98,8 @@ package acq_tx_pkg;
     bit noise_only;
     bit not_intact;
     bit noiseless;
+    // +1 or -1 plants a sidelobe 16 lags after or before the path that outranks it (build())
+    int sidelobe;
     bit cold;
     int cold_round;
     int freq;
@@ -151,6 +156,26 @@ package acq_tx_pkg;
       end
     endfunction
 
+    // A sidelobe that outranks the path. The 13 samples that the sidelobe's other half reads take
+    // a negated copy of the samples its shared half reads, and the path's own half on that side
+    // is faded to 0.75, so the sidelobe's lag metric is 2 |C|^2 against the path's 1.125 |C|^2
+    // and its cross term lies half a turn from the path's. The late one writes data symbol 0,
+    // the early one the end of the guard symbol and the start of the sync prefix.
+    function void plant_sidelobe(int side, ref real tx_re[TX_LEN], ref real tx_im[TX_LEN]);
+      int copy_to;
+      int copy_from;
+      int faded;
+      copy_from = side > 0 ? SYNC_BODY_START + 16 : SYNC_BODY_START;
+      copy_to = side > 0 ? SYNC_BODY_START + 32 : SYNC_BODY_START - 16;
+      faded = side > 0 ? SYNC_BODY_START : SYNC_BODY_START + 16;
+      for (int n = 0; n < 13; n++) begin
+        tx_re[copy_to+n] = -tx_re[copy_from+n];
+        tx_im[copy_to+n] = -tx_im[copy_from+n];
+        tx_re[faded+n] *= SIDELOBE_FADE;
+        tx_im[faded+n] *= SIDELOBE_FADE;
+      end
+    endfunction
+
     // Fill the window of every antenna; window sample i sits at slot position 32 + i
     function void build(acq_case c);
       real tx_re[TX_LEN];
@@ -177,6 +202,7 @@ package acq_tx_pkg;
             tx_im[40*s+n] = (c.noise_only || s == 1) ? 0.0 : sym_im[n] * scale;
           end
         end
+        if (c.sidelobe != 0) plant_sidelobe(c.sidelobe, tx_re, tx_im);
         phase = uniform(0.0, 2.0 * PI);
         second_phase = uniform(0.0, 2.0 * PI);
         delay = (a == 1) ? c.antenna_skew : 0;

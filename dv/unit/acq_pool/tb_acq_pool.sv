@@ -64,6 +64,11 @@ module tb_acq_pool;
   localparam real COLD_ECHO_GAIN_MAX = 0.5;
   localparam int COLD_ROUNDS = 3;
 
+  // Warm searches at 30 dB with a sidelobe planted 16 lags after or before the path, at the
+  // small residual CFO that a warm search meets
+  localparam int SIDELOBE_SEARCHES = 20;
+  localparam real SIDELOBE_CFO_HZ = 3.0e3;
+
   // Noise-only windows at the signal's own level, so the metric field resolves the peak
   localparam int NOISE_SEARCHES = 2000;
   localparam int NOISE_COLD_SEARCHES = 1000;
@@ -170,6 +175,8 @@ module tb_acq_pool;
   int last_int_cfo;
   bit last_hit;
   real last_cfo_error;
+  bit last_unguarded_hit;
+  int last_unguarded_offset;
   acq_sync_tx tx;
   int next_id;
 
@@ -244,6 +251,14 @@ module tb_acq_pool;
       end
     end
     expected = blx_ref_acq::search(grant, window, c.num_antennas);
+    if (c.sidelobe != 0) begin
+      blx_search_result_t unguarded;
+      blx_ref_acq::guard_off = 1'b1;
+      unguarded = blx_ref_acq::search(grant, window, c.num_antennas);
+      blx_ref_acq::guard_off = 1'b0;
+      last_unguarded_hit = unguarded.hit;
+      last_unguarded_offset = int'($signed(unguarded.offset));
+    end
     if (r != expected) begin
       model_mismatches++;
       if (model_mismatches <= 10)
@@ -688,6 +703,38 @@ module tb_acq_pool;
       rms = group_acquired != 0 ? $sqrt(group_error_square_sum / real'(group_acquired)) : 0.0;
       if (rms > RESIDUAL_RMS_LIMIT_HZ) begin
         $error("%s: %0.0f Hz rms, %0.0f Hz allowed", name, rms, RESIDUAL_RMS_LIMIT_HZ);
+        failures++;
+      end
+    end
+
+    // Sidelobes 16 lags late and early that outrank the path. The model without the guard must
+    // peak on them with a hit, and the search must find the path.
+    for (int side = -1; side <= 1; side += 2) begin
+      string name;
+      int planted;
+      name = side > 0 ? "sidelobe 16 lags late" : "sidelobe 16 lags early";
+      planted = 0;
+      start_group();
+      for (int i = 0; i < SIDELOBE_SEARCHES; i++) begin
+        int path_lag;
+        int sidelobe_lag;
+        path_lag = side > 0 ? int'($urandom_range(12)) - 14 : int'($urandom_range(12)) + 2;
+        c = new_case(0, 30.0, path_lag, uniform(-SIDELOBE_CFO_HZ, SIDELOBE_CFO_HZ));
+        c.sidelobe = side;
+        sidelobe_lag = c.lag + 16 * side;
+        last_unguarded_hit = 1'b0;
+        run_search(c);
+        drain();
+        if (last_unguarded_hit && sidelobe_lag >= last_unguarded_offset - PATH_EARLY_MAX &&
+            sidelobe_lag <= last_unguarded_offset + PATH_LATE_MAX)
+          planted++;
+      end
+      expect_group(name, SIDELOBE_SEARCHES);
+      $display("%s: %0d of %0d searches hit the sidelobe without the guard", name, planted,
+               SIDELOBE_SEARCHES);
+      if (planted != SIDELOBE_SEARCHES) begin
+        $error("%s: without the guard only %0d of %0d searches hit the sidelobe", name, planted,
+               SIDELOBE_SEARCHES);
         failures++;
       end
     end
