@@ -1,6 +1,6 @@
 // Acquisition search: both halves of the sync body against one 13-sample reference over 33
 // lags, strong lags of four-lag windows, peak (by S warm, by M cold), hit test and residual CFO.
-// A warm search passes over windows whose cross term lies outside the guard angle.
+// A warm search passes over windows whose cross term has no positive real part.
 
 class blx_ref_acq;
   localparam int HALF_LEN = 16;
@@ -14,8 +14,6 @@ class blx_ref_acq;
   localparam int CROSS_SHIFT_MAX = 17;
   localparam int THRESHOLD_SHIFT = 18;
   localparam int METRIC_SHIFT = 19;
-  // Warm guard Re(X) > k |Im(X)|
-  localparam int GUARD_FACTOR = 0;
 
   // Lags +17 and +18 lie past the span but inside the window, and count in the last windows
   localparam int LAST_LAG = MAX_OFFSET + 2;
@@ -256,8 +254,7 @@ class blx_ref_acq;
 
         // Warm searches rank windows by S, with zero outside the guard, and cold ones by M over
         // every pass
-        guard_pass = grant.cold || guard_off || (cross_term.re > GUARD_FACTOR * cross_term.im &&
-                                             cross_term.re > -GUARD_FACTOR * cross_term.im);
+        guard_pass = grant.cold || guard_off || cross_term.re > 0;
         rank = grant.cold ? window_metric : (guard_pass ? strong_metric : 0);
         if (window_start == -MAX_OFFSET || rank > pass_rank) begin
           pass_rank = rank;
