@@ -1,10 +1,9 @@
 // Peak search, hit test and residual CFO of one sync search engine.
-// The window with the largest strong-lag metric S is kept, or in a cold search the one with the
-// largest four-lag metric M over every pass. A warm search ranks a window whose cross term lies
-// outside the guard angle as zero, and such a peak cannot hit. Once the last one is in, its strong lags are tested
-// against the lag limit and the pair limit, both scaled from the window energy and the threshold,
-// while the CORDIC takes the angle of its cross term. The angle is scaled to a phase step per
-// sample for the result.
+// The window with the largest strong-lag metric S among those whose cross term has a positive real
+// part is kept, or in a cold search the one with the largest four-lag metric M over every pass.
+// Once the last one is in, its strong lags are tested against the lag limit and the pair limit,
+// both scaled from the window energy and the threshold, while the CORDIC takes the angle of its
+// cross term. The angle is scaled to a phase step per sample for the result.
 module blx_acq_peak
   import blx_pkg::*;
   import blx_sync_table_pkg::*;
@@ -59,11 +58,9 @@ module blx_acq_peak
       THR_HIGH_W + REF_ENERGY_W + 1 : WINDOW_W;
   // Three quarters of a half turn, in CORDIC angle units
   localparam logic signed [ANGLE_W-1:0] COLD_ANGLE_LIMIT = 16'sd24576;
-  // Warm guard Re(X) > k |Im(X)|, tested as Re(X) - k Im(X) > 0 and Re(X) + k Im(X) > 0
-  localparam int GUARD_FACTOR = 0;
-  localparam int GUARD_W = WINDOW_W + 3;
 
   // Running peak, the earliest window and hypothesis keep a tie
+  logic [WINDOW_W-1:0] score;
   logic [WINDOW_W-1:0] rank;
   logic [WINDOW_W-1:0] best_rank;
   logic [WINDOW_W-1:0] best_metric;
@@ -75,25 +72,21 @@ module blx_acq_peak
   logic best_guard_pass;
   logic peak_done;
 
-  // Warm guard on the window's cross term. A window 16 lags after a path reads data symbol 0 in
-  // one half, so its cross term has a random angle, while the path's own windows keep the small
-  // residual of a warm search.
-  logic signed [GUARD_W-1:0] guard_minus;
-  logic signed [GUARD_W-1:0] guard_plus;
+  // Warm guard. A window 16 lags after a path reads data symbol 0 in one half, so its cross term
+  // has a random angle, while the path's own windows keep the small residual of a warm search.
   logic guard_pass;
 
-  assign guard_minus = GUARD_W'(in_cross_re) - GUARD_W'(in_cross_im) * GUARD_FACTOR;
-  assign guard_plus = GUARD_W'(in_cross_re) + GUARD_W'(in_cross_im) * GUARD_FACTOR;
-  assign guard_pass = in_cold || (guard_minus > 0 && guard_plus > 0);
+  assign guard_pass = in_cold || in_cross_re > 0;
 
   // A cold search ranks by M, because a wrong hypothesis smears the correlation into an echo's lag
   // and can lift its S over that of the right hypothesis.
-  assign rank = in_cold ? in_window : (guard_pass ? in_metric : '0);
+  assign score = in_cold ? in_window : in_metric;
+  assign rank = guard_pass ? score : '0;
 
   // The guard gates the comparison beside it rather than the ranked value, since a zero rank never
   // replaces the peak.
   always_ff @(posedge clk) begin
-    if (in_valid && (in_first || (guard_pass && (in_cold ? in_window : in_metric) > best_rank))) begin
+    if (in_valid && (in_first || (guard_pass && score > best_rank))) begin
       best_rank <= rank;
       best_guard_pass <= guard_pass;
       best_metric <= in_metric;
