@@ -1,16 +1,17 @@
 Acquisition engine pool
 =======================
 
-The pool (``blx_acq_pool``) holds four identical engines that find each hop's sync symbol. An
-engine reads the link's 64-sample sync window from the sample buffer, applies the stream gain,
-derotates by the link's carried CFO and correlates both halves of the sync body with one
-13-sample reference at the 33 lags from -16 to +16. Within every window of four neighbouring lags, the lags that hold at least a quarter
-of the window's metric are summed, so that a channel whose paths are a few samples apart still
-gathers its energy into one value. The strongest window gives the hop's timing from its first
-such lag, and the phase between the two halves of those lags' correlations gives the residual
-CFO. A cold search repeats this for up to three integer CFO hypotheses and keeps the window with
-the largest sum over all four lags. Engines keep no state between searches, so which engine runs
-a search never changes its result.
+The pool (``blx_acq_pool``) holds four identical engines that find each hop's sync symbol. An engine
+reads the link's 64-sample sync window from the sample buffer, applies the stream gain, derotates by
+the link's carried CFO and correlates both halves of the sync body with one 13-sample reference at
+the 33 lags from -16 to +16. Within every window of four neighbouring lags, the lags that hold at
+least a quarter of the window's metric are summed, so that a channel whose paths are a few samples
+apart still gathers its energy into one value. The strongest window gives the hop's timing from its
+first such lag, and the phase between the two halves of those lags' correlations gives the residual
+CFO. A warm search passes over every window whose cross term points backwards, which keeps many of
+the sync body's sidelobes 16 lags from a path from winning. A cold search repeats this for up to
+three integer CFO hypotheses and keeps the window with the largest sum over all four lags. Engines
+keep no state between searches, so which engine runs a search never changes its result.
 
 Ports
 -----
@@ -196,12 +197,15 @@ timing +16. A main path at L0 with a 0.5 echo at L0 + 2 usually has only the mai
 because the body's correlation two samples off is about -0.27 to -0.30 of its peak and cancels
 most of the echo's lag, so the timing is L0 + 1 and the echo sits at +1.
 
-The peak of a warm search is the window with the largest S(T). A cold search ranks the windows
-of all its passes by M(T) instead and takes the largest. A later window or pass replaces the peak
-only with a strictly larger value, so ties go to the earliest window of the earliest pass. The
-peak keeps its timing, pass, S, X and the four lag metrics with their strong flags, which the hit
-test reads. The strong lags, S, X and the timing of the peak window are formed as above whichever
-value ranked it.
+The peak of a warm search is the window with the largest S(T) among those with Re X(T) > 0 (the warm
+guard, see Sidelobes). A window with Re X(T) <= 0 ranks as zero. A cold search ranks the windows of
+all its passes by M(T) instead and takes the largest, with no guard. The first window (T = -16 of
+the first pass) always starts the peak, and a later window or pass replaces it only with a strictly
+larger value, so ties go to the earliest window of the earliest pass. When no window of a warm
+search passes the guard, the peak therefore stays at T = -16 and the search misses. The peak keeps
+its timing, pass, S, X and the four lag metrics with their strong flags, which the hit test reads.
+The strong lags, S, X and the timing of the peak window are formed as above whichever value ranked
+it.
 
 We rank a cold search by M because a wrong hypothesis leaves a CFO of a subcarrier or more, which
 smears the correlation over the neighbouring lags. An echo's lag can then reach a quarter of its
@@ -223,8 +227,9 @@ sum m(L) + m(L - 1), with m(-17) = 0, is formed in one stage and the window
 M(L - 2) = pair(L) + pair(L - 2) in the next. The strong test takes one stage. The next forms the
 pair sums of the strong lags' metrics and cross terms and k0, and the last one S, X and the
 timing with its limit. M is carried alongside these three stages, and the peak compares M or S
-according to the grant's cold bit. The windows that this stream forms for
-T = -18 and T = -17 at the start of each pass are not candidates.
+according to the grant's cold bit. In a warm search the sign of Re X(T) is tested in the peak's
+own stage and gates the comparison, so the guard adds no stage. The windows that this stream
+forms for T = -18 and T = -17 at the start of each pass are not candidates.
 
 Threshold
 ---------
@@ -238,7 +243,8 @@ The window energy is E = sum over antennas and the 64 samples of the first pass 
    pair_limit = lag_limit + (lag_limit >> 3) + (lag_limit >> 4)
    P          = sum over the peak's strong lags with 2 * m >= pair_limit of m
 
-   hit when some strong lag of the peak has m > lag_limit, or P > pair_limit
+   hit when some strong lag of the peak has m > lag_limit, or P > pair_limit,
+   and the peak has Re X > 0 (warm) or passes the angle test (cold)
 
 SYNC_REF_ENERGY is the reference energy of both halves, 2 * sum_{n=0..12} ``|q[n]|^2`` = 2 * 471,
 which takes the place of the release's 572 (the 32 samples of its two halves). The first part is
@@ -326,6 +332,27 @@ the limits in 1.8 % of such searches (release 0.24 %). In random phase, as the c
 benches draw them, it is 0.25 % (release 0.02 %). The paths at +16 and +17, which the release
 missed whenever the null fell on pilot -4 or +4, are found through the edge lags.
 
+With the warm guard (``--warm-guard 90``) the same draws missed as below wherever a figure
+changed, and every case at 20 dB and 30 dB missed exactly as without it. The runs with the guard
+symbol at the signal's level were made again without the guard for this table. They do not
+reproduce the guard-at-signal columns above (the flat 8 dB case missed 14 where the table has 8,
+the 8 dB echo 72 where it has 51, two equal paths two apart in equal phase 365 where it has 356),
+while the silent columns are reproduced exactly, so the figures here are those of the new runs.
+
+=============================================== ========== ========== ========== ==========
+case (20,000 searches, threshold 102)           silent,    silent,    guard at   guard at
+                                                without    with the   signal,    signal,
+                                                the guard  guard      without    with
+=============================================== ========== ========== ========== ==========
+flat, 8 dB                                      0          8          14         22
+8 dB, echo of 0 to 0.5 one or two samples late  21         21         72         71
+two equal paths 1 apart, random phase, 8 dB     511        512        1,216      1,215
+=============================================== ========== ========== ========== ==========
+
+The guard costs flat searches at the end of the CFO range, where 20 kHz turns X by 75 degrees
+and the noise of 8 dB takes a few of them past a quarter turn. The 8 dB target of 99 % holds in
+every case.
+
 The same noise and channels with the pair limit at 18/16 and 20/16 of the lag limit
 (``--pair-factor``, silent guard, without the edge lags) place the balance:
 
@@ -398,27 +425,67 @@ and noise lowers the path's own lags, and a guard at the signal's level adds a r
 the early sidelobe as well. A sidelobe peak that hits gives a timing 16 samples off, and the
 search counts as missed.
 
-Peaks on a sidelobe in the float model at threshold 102, 20,000 searches each (those that hit in
-parentheses):
+A warm search has the link's carried CFO taken off before it correlates, so the residual w that
+it meets is small, and every window of a path has its cross term X at the angle 16 w (Residual
+CFO). At the lag 16 late, C1 is the path's own C2 but C2 reads data symbol 0, so X takes a random
+angle. A warm search therefore ranks only the windows with Re X(T) > 0 (Window sum and timing).
+This passes every residual up to a quarter turn over the 16 samples, 24 kHz, and turns away
+about half of the late sidelobes. A sidelobe window that is turned away no longer hides the
+path's own windows 16 lags earlier, which then win. For example, the warm search that took the
+sidelobe in ``top_track_gain`` (link 16 hop 37117, a path at 0 with a 0.5 echo one sample late
+at 15 dB) read a residual of -29 kHz there, about 109 degrees, and with the guard that line
+passes.
 
-=============================================== ========== ========== ========== ==========
-case                                            16 early,  16 late,   16 early,  16 late,
-                                                guard at   guard at   silent     silent
-                                                signal     signal     guard      guard
-=============================================== ========== ========== ========== ==========
-flat, 8 dB                                      7 (7)      1 (1)      0          0
-8 dB, echo of 0 to 0.5 one or two samples late  24 (22)    5 (4)      0          5 (3)
-two equal paths 1 apart, random phase, 8 dB     44 (36)    10 (9)     1 (0)      13 (8)
-30 dB, echo of 0 to 0.5 one or two samples late 3 (3)      1 (1)      0          0
-every other case at 30 dB or 20 dB              at most 7  at most 1  0          0
-=============================================== ========== ========== ========== ==========
+The guard does not reach the early sidelobe. Its C2 is the path's own C1, and its C1 reads the
+last 8 samples of the guard symbol and 5 samples of the sync prefix, which correlate with q at
+the path's phase. When the guard symbol carries a signal, the early sidelobe outranks the path
+only when the guard's share happens to add to the prefix's share, so the windows that win have X
+close to the path's angle. In the model the guard turned away 1 of 46 such hits. With a silent
+guard the early sidelobe holds 0.14 of the path and hit in none of the searches below.
 
-The release's search, whose two halves differ, has no such sidelobes. It peaked near 16 lags
-off in at most 10 of the same searches and hit on one of them. Sidelobe peaks therefore do win
-at 8 dB, over multipath even with a silent guard, in up to 0.07 % of searches, and in up to
-0.27 % with the guard at the signal's level. They are inside the misses of the first table, and the 8 dB target of 99 % holds with
-them. The top-level testbench puts noise at the signal's level into the guard of half its hops
-and leaves the others silent.
+Peaks on a sidelobe in the float model at threshold 102, 20,000 searches each with CFOs of
++-20 kHz and no carried CFO, without and with the warm guard (those that hit in parentheses):
+
+=============================================== =========== =========== ========== ==========
+case                                            16 early,   16 late,    16 early,  16 late,
+                                                guard at    guard at    silent     silent
+                                                signal      signal      guard      guard
+=============================================== =========== =========== ========== ==========
+flat, 8 dB, without the guard                   13 (13)     0           0          0
+with the guard                                  15 (13)     3 (0)       2 (0)      3 (0)
+8 dB, echo of 0 to 0.5 one or two samples late, 29 (24)     5 (3)       0          5 (3)
+without the guard
+with the guard                                  30 (24)     3 (0)       1 (0)      3 (0)
+two equal paths 1 apart, random phase, 8 dB,    64 (46)     13 (8)      1 (0)      13 (8)
+without the guard
+with the guard                                  63 (45)     9 (5)       1 (0)      9 (5)
+every case at 30 dB or 20 dB, with and without  at most 7   0           0          0
+                                                (7)
+=============================================== =========== =========== ========== ==========
+
+A sidelobe peak that does not hit is a miss like any other. The release's search, whose
+two halves differ, has no such sidelobes. It peaked near 16 lags off in at most 10 of the same
+searches and hit on one of them.
+
+Sidelobes therefore still win at 8 dB, and the architecture's condition that they never win is
+not met. With a silent guard the late sidelobe hits 0 and 5 of the 20,000 searches over the echo
+and the two paths (3 and 8 without the guard). With the guard at the signal's level the early
+sidelobe hits 13, 24 and 45, as it did without the guard. Both are inside the misses of the
+Threshold subsection, and the 8 dB target of 99 % holds with them. The top-level testbench puts
+noise at the signal's level into the guard of half its hops and leaves the others silent.
+
+A tighter guard should turn away more of the late sidelobes (three in four for Re X > ``|Im X|``,
+against one in two), but it needs the warm residual well inside its angle. With the warm CFO drawn
+over +-4 kHz instead (``--warm-cfo 4000``, silent guard), the late sidelobe hit 3 and 6 times over
+the 8 dB echo and two paths without a guard, 1 and 2 times with Re X > 0, 1 and 2 times with Re X >
+``|Im X|`` (45 degrees, 12 kHz), and 1 and 0 times with Re X > 2 ``|Im X|`` (27 degrees, 7 kHz),
+which then missed 70 of the flat 8 dB searches against none. These counts are too small to tell the
+first two guards apart. On the top level the 45-degree guard lost 46, 44 and 50 of about 264 warm
+searches per channel of ``top_acq_cfo_8db`` (flat, echo and two equal paths, a cold restart every
+fourth hop), where the search without a guard and with Re X > 0 lost 0, 0 and 11. The warm searches
+of that line meet residuals past 12 kHz far more often than the noise of one 8 dB estimate would
+give, so we keep the quarter turn. The warm ranges of the pool bench and of the model, CFOs of +-20
+kHz with no carried CFO, also stay inside it.
 
 The same model with the sum P1 + P2 as the lag metric (``--lag-metric sum``, without the edge
 lags, at 126, its own lowest threshold under the release's noise figure) shows what the minimum
@@ -523,12 +590,14 @@ of noise on a flat channel, 10 % less than the release's 1.76 kHz. The halves ar
 samples instead of 16), which raises the angle's noise by about sqrt(16/13), but the angle is
 divided by 16 samples instead of 13.98.
 
-A cold hit also needs ``|a| <= 24576``, three quarters of a half turn, tested on the CORDIC angle
-a of the peak's X before the bias is taken off. Every hypothesis is searched with the same
-windows, strong lags and M, and the peak is taken over all of them before the hit test and the
-angle test. A hypothesis one subcarrier from the true offset turns X by exactly a half turn, so
-it fails the angle test, and the search reports a miss instead of a wrong integer CFO. A
-hypothesis two subcarriers off turns X by a whole turn, which the angle cannot see (Cold
+A warm hit has Re X > 0 at its peak (the warm guard), so the residual it reports lies within a
+quarter turn over the 16 samples, +-24 kHz. At a residual of 24 kHz or more the path's own windows
+fail the guard, noise aside. A cold hit needs ``|a| <= 24576`` instead, three quarters of a half
+turn, tested on the CORDIC angle a of the peak's X before the bias is taken off. Every hypothesis is
+searched with the same windows, strong lags and M, and the peak is taken over all of them before the
+hit test and the angle test. A hypothesis one subcarrier from the true offset turns X by exactly a
+half turn, so it fails the angle test, and the search reports a miss instead of a wrong integer CFO.
+A hypothesis two subcarriers off turns X by a whole turn, which the angle cannot see (Cold
 schedule).
 
 The angle test passes a residual of up to 36 kHz (24576 of 2^16 of a turn over 16 samples), so
@@ -580,7 +649,7 @@ field             value
 ================= ===================================================================
 link, epoch, hop  from the grant
 freq, cold        from the grant
-hit               the threshold test, and for a cold search the angle test
+hit               the threshold test, with the warm guard or the cold angle test
 offset            the peak's timing on a hit, 0 on a miss
 int_cfo           the peak's hypothesis on a cold hit, 0 otherwise
 residual_inc      as above on a hit, 0 on a miss
@@ -627,7 +696,7 @@ late, 20 dB, 50 searches each                   path at -1 to                 pa
                                                 +2
 cold, echo of 0.3 to 0.5 two samples late,      99 % in rounds \-             300 of 300 in
 30 dB, CFO +-20 kHz, 300 searches in each of    0 and 1, no                   rounds 0 and 1,
-rounds 0, 1 and 2                               hit with the                  115 to 127 of 300
+rounds 0, 1 and 2                               hit with the                  104 to 124 of 300
                                                 CFO more than                 in round 2, no
                                                 10 kHz off                    wrong CFO
 two equal paths at -16 and -15, 30 dB, 50       99 %           \-             50 of 50
@@ -635,10 +704,8 @@ searches
 two equal paths at +16 and +17, 30 dB, 50       no hit with a  \-             50 of 50 in every
 searches                                        path outside                  seed
                                                 -1 to +2
-noise alone, 2,000 warm searches                at most one    none           one in seed 1,
-                                                                              none in 2 and 3
-noise alone, 1,000 cold searches                at most one    one            one in seed 2,
-                                                                              none in 1 and 3
+noise alone, 2,000 warm searches                at most one    none           none
+noise alone, 1,000 cold searches                at most one    one            none
 noise alone, 500 warm searches, diversity       no false hit   none           none
 lags -16, 0, +16 and CFO +-20 kHz at 20 dB      all            all            all
 noise-free, CFO -20, -7, 0, +7 and +20 kHz,     total CFO      -16 to +26 Hz  -5 to +8 Hz
@@ -658,6 +725,11 @@ the same channels at 30 dB, 200 searches each   rms within     \-             fl
                                                 300 Hz                        echo 118 to 127,
                                                                               two paths 93 to
                                                                               97 Hz
+sidelobe planted 16 lags late, and 16 lags      all, and the   \-             20 of 20 each, and
+early, 30 dB, CFO +-3 kHz, 20 searches each     model without                 20 of 20 each on
+                                                the guard hits                the sidelobe
+                                                the sidelobe                  without the guard,
+                                                in all                        every seed
 carried CFO of 61 and -83 kHz, warm             all            all            all
 gain of 4.0 on a quiet stream                   all            all            all
 two-path channel, second path 0.5 at 1 or 2     all            all            all
@@ -672,21 +744,28 @@ diversity, peaks one sample apart               one timing,    10 of 10       10
 cold and warm results in the same cycle         both delivered both           both
 search time, warm and cold                      110 to 113,    106, 233       110 to 111, 238
                                                 238 to 241
-results against the reference model             all equal      \-             all 8,531 in
+results against the reference model             all equal      \-             all 8,571 in
                                                                               every seed
 grant in the first ready cycle after a reset    acquired       acquired       acquired
 =============================================== ============== ============== =================
 
-acq_pool passes on all four runs. The warm false hit of seed 1 (and of its random-initial-state
-run) is at timing +16, where the lags +17 and +18 now count. In
+acq_pool passes on all four runs. The planted sidelobes are built so that the sidelobe's lag
+metric is 2 |C|^2 against the path's 1.125 |C|^2. The 13 samples that the sidelobe's other half
+reads (data symbol 0 for the late one, the end of the guard symbol and the start of the sync
+prefix for the early one) carry a negated copy of the samples that its shared half reads, and the
+path's own half on that side is faded to 0.75. The sidelobe's cross term then lies half a turn
+from the path's, and the bench checks with the reference model, its guard turned off, that the
+search would otherwise have hit the sidelobe. In
 seed 2 the noise-free cold search at +20 kHz hits on hypothesis +1 with the total CFO 8 Hz off,
 which the angle test allows (Residual CFO). The cold searches with an echo are counted per round,
 as misses, as hits on an integer CFO other than the nearest and as hits whose CFO is more than
 10 kHz off. Rounds 0 and 1 hold hypothesis 0, which is the nearest for every CFO of the case, and
 neither missed in any seed. Round 2 does not hold it, so more than half of its searches miss as
 the Threshold subsection expects, and every hit of round 2 came from another hypothesis with the
-total CFO right. In round 0, 9, 6 and 5 searches of seeds 1 to 3 hit on hypothesis -1 or +1 with
-the total CFO right.
+total CFO right. In round 0, 11, 7 and 10 searches of seeds 1 to 3 hit on hypothesis -1 or +1
+with the total CFO right. The bench's draws after the planted sidelobes differ from those of the
+search without the guard, so the noise rows, round 2 and the spread below are other windows than
+before.
 
 In every acquired search of the bench the first path sat at -1 from the timing, the flat channel
 at 8 dB included. The Threshold subsection expects the lag before the path to become strong in
