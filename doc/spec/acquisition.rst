@@ -778,16 +778,20 @@ only the bench's noise plusargs added to the release (``make -j 2 -f
 dv/unit/acq_pool/noise_rates.mk RELEASE_TREE=<release checkout>``, seed 1, noise seed 1000). The
 window checksums of both runs were equal in every group, and every result equaled its own model's.
 
-=================================== ============ ============================
-noise-only windows                  this search  release 1.1 (threshold 124)
-=================================== ============ ============================
-100,000 warm, single build          2            5
-50,000 cold, single build           6            4
-25,000 warm, diversity build        0            0
-=================================== ============ ============================
+=================================== ============ ============ ============================
+noise-only windows                  this search  without the  release 1.1 (threshold 124)
+                                                 warm guard
+=================================== ============ ============ ============================
+100,000 warm, single build          1            2            5
+50,000 cold, single build           6            6            4
+25,000 warm, diversity build        0            0            0
+=================================== ============ ============ ============================
 
-The warm count is below the release's, which is why the bench allows one warm hit per run. The
-cold count is above the release's in this run, so the target that noise hits no more often than
+The column without the warm guard is the same measurement on the search before the guard, and
+the release was run again beside the guarded search with the same counts. The warm count is below
+the release's, which is why the bench allows one warm hit per run. The guard takes the warm peak
+among the windows with Re X > 0 only, about half of them on noise, so it also lowers the warm
+false hits. The cold count is above the release's in this run, so the target that noise hits no more often than
 in the release is not shown for cold searches at this size, and the bench's cold limit is kept
 as it is. A later run of 50,000 more cold windows (noise seed 2000) gave 2 against the release's
 12, so 8 against 16 over the two runs.
@@ -795,19 +799,19 @@ as it is. A later run of 50,000 more cold windows (noise seed 2000) gave 2 again
 The bench also prints the normalized strong-lag metric S * 256 / (E * 942) at the peak, taken
 from the 16-bit metric field and the bench's own window energy, against threshold / 1024 = 0.0996.
 It is given here for comparison with the release, whose single-lag metric at the peak had a mean
-of 0.213 at 8 dB and 0.046 on warm noise. Noise alone passes 0.0996 in S in a few windows (4 of
-2,000 warm and 5 of 1,000 cold in seed 1), and it is the lag and pair limits that keep most of
+of 0.213 at 8 dB and 0.046 on warm noise. Noise alone passes 0.0996 in S in a few windows (2 of
+2,000 warm and 9 of 1,000 cold in seed 1), and it is the lag and pair limits that keep most of
 them out.
 
 =========================================== ========== ======= =========================
 seed 1                                      searches   mean    spread
 =========================================== ========== ======= =========================
-8 dB, flat, single build                    2,000      0.225   min 0.134, 1st
-                                                               percentile 0.151
-8 dB, flat, diversity build                 200        0.228   min 0.172
-noise alone, warm, single build             2,000      0.049   99th percentile 0.087,
+8 dB, flat, single build                    2,000      0.225   min 0.139, 1st
+                                                               percentile 0.152
+8 dB, flat, diversity build                 200        0.229   min 0.153
+noise alone, warm, single build             2,000      0.042   99th percentile 0.080,
                                                                max 0.106
-noise alone, cold, single build             1,000      0.053   max 0.129
+noise alone, cold, single build             1,000      0.054   max 0.125
 =========================================== ========== ======= =========================
 
 ``top_acq_multipath`` (single build, every link for 8 hops) and ``top_acq_multipath_div``
