@@ -469,8 +469,8 @@ searches and hit on one of them.
 
 Sidelobes therefore still win at 8 dB, and the architecture's condition that they never win is
 not met. With a silent guard the late sidelobe hits 0 and 5 of the 20,000 searches over the echo
-and the two paths (3 and 8 without the guard). With the guard at the signal's level the early
-sidelobe hits 13, 24 and 45, as it did without the guard. Both are inside the misses of the
+and the two paths (3 and 8 without the warm guard). With the guard symbol at the signal's level
+the early sidelobe hits 13, 24 and 45, as it did without the warm guard. Both are inside the misses of the
 Threshold subsection, and the 8 dB target of 99 % holds with them. The top-level testbench puts
 noise at the signal's level into the guard of half its hops and leaves the others silent.
 
@@ -484,8 +484,12 @@ first two guards apart. On the top level the 45-degree guard lost 46, 44 and 50 
 searches per channel of ``top_acq_cfo_8db`` (flat, echo and two equal paths, a cold restart every
 fourth hop), where the search without a guard and with Re X > 0 lost 0, 0 and 11. The warm searches
 of that line meet residuals past 12 kHz far more often than the noise of one 8 dB estimate would
-give, so we keep the quarter turn. The warm ranges of the pool bench and of the model, CFOs of +-20
-kHz with no carried CFO, also stay inside it.
+give, so we keep the quarter turn. The warm ranges of the pool bench and of the model, CFOs of
++-20 kHz with no carried CFO, also stay inside it.
+
+A cold search has no guard. Its residual is only known to lie within half a subcarrier of some
+hypothesis, and the angle test on its peak passes up to 36 kHz (Residual CFO), so a quarter turn
+would turn away right hypotheses. Its sidelobes are left to that angle test.
 
 The same model with the sum P1 + P2 as the lag metric (``--lag-metric sum``, without the edge
 lags, at 126, its own lowest threshold under the release's noise figure) shows what the minimum
