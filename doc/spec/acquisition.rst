@@ -288,10 +288,13 @@ windows (and 147 for the single-lag test of release 1.0 at 113):
 threshold                       96    98   100   102   104   106
 ============================ ===== ===== ===== ===== ===== =====
 noise alone, hits              213   159   118    93    66    44
+with the warm guard            119    92    71    58    39    26
 ============================ ===== ===== ===== ===== ===== =====
 
 102 is the lowest threshold at which noise alone hits less often than the release, which is how
-the release chose 124. Without the edge lags, 100 gave 109 hits. The searches missed:
+the release chose 124. Without the edge lags, 100 gave 109 hits. The warm guard takes the peak of
+a noise window among the windows with Re X > 0 only, about half of them, so at 102 it hits 58
+times instead of 93. The threshold is kept at 102. The searches missed:
 
 =============================================== ========= ========= ========= ========= ========= =========
 case (20,000 searches)                          guard at  guard at  guard at  guard at  silent    silent
