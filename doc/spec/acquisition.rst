@@ -492,7 +492,13 @@ give, so we keep the quarter turn. The warm ranges of the pool bench and of the 
 
 A cold search has no guard. Its residual is only known to lie within half a subcarrier of some
 hypothesis, and the angle test on its peak passes up to 36 kHz (Residual CFO), so a quarter turn
-would turn away right hypotheses. Its sidelobes are left to that angle test.
+would turn away right hypotheses. Its sidelobes are left to that angle test. Making the angle
+test itself a guard, so that a cold window failing it ranks as zero (``--cold --cold-guard``),
+removed most misses of round 0 at 8 dB (flat 31 to 0, echo 52 to 12, two paths 687 to 602 of
+20,000) but raised the wrong integer CFOs of round 2, whose hypothesis two subcarriers off then
+wins more often, from 0 to 2 to 88 to 1,163 at 30 dB and from 22 to 78 to 221 to 318 at 8 dB.
+Noise alone hit 164 times in round 0 against 161. A wrong CFO is worse than a miss, so cold
+searches keep the rule without a guard.
 
 The same model with the sum P1 + P2 as the lag metric (``--lag-metric sum``, without the edge
 lags, at 126, its own lowest threshold under the release's noise figure) shows what the minimum
