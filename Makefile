@@ -87,9 +87,18 @@ TEST_ORDER := $(shell printf '%s\n' $(TEST_RUNS) | awk -v table=$(or $(wildcard 
   'FILENAME == table { if (!/^\#/) seconds[$$1] = $$2; next } { print ($$1 in seconds ? seconds[$$1] : 1e9), FNR, $$1 }' \
   $(or $(wildcard $(RUN_TIMES)),/dev/null) - | sort -k1,1gr -k2,2n | cut -d' ' -f3)
 
+# The simulator may keep the files that a run writes apart from the tree, so that runs which share
+# a build folder never meet. These tests write files during the run for the float model, which
+# reads them through $system, so their runs are made in place, with every file written into the
+# tree. A top-level line is picked by one of its plusargs and a unit by its folder.
+IN_PLACE_PLUSARGS := +TEST=evm +TEST=erase_tone +TEST=erase_burst +TRACK_CHECK=float
+IN_PLACE_UNITS := ref_model
+top_mode = $(if $(filter $(IN_PLACE_PLUSARGS),$(call top_plusargs,$(1),$(2))),in-place)
+unit_mode = $(if $(filter $(IN_PLACE_UNITS),$(1)),in-place)
+
 # One run: elaborate, simulate under a wall-clock limit, and leave PASS, FAIL, BUILD or TIMEOUT in
 # its result file, and its wall time in its seconds file. The run itself never fails make, so the
-# summary sees every run. Arguments: name, run seed, file list, top, options, simulator seed. A
+# summary sees every run. Arguments: name, run seed, file list, top, options, simulator seed, mode. A
 # random initial state run of a unit keeps its result in init<seed> rather than seed<seed>, because
 # the mutant flow reads only the seed folders and a kill must come from the unit's own runs.
 run_folder = $(BUILD)/test/$(1)/$(if $(filter init%,$(2)),$(2),seed$(2))
@@ -99,7 +108,7 @@ define run_test
 	  echo BUILD > $$folder/result; \
 	else \
 	  status=0; \
-	  timeout --kill-after=10 $(TEST_TIMEOUT) $(call sim_run,$(3),$(4),$(6),$(5)) > $$folder/sim.log 2>&1 || status=$$?; \
+	  timeout --kill-after=10 $(TEST_TIMEOUT) $(call sim_run,$(3),$(4),$(6),$(5),$(7)) > $$folder/sim.log 2>&1 || status=$$?; \
 	  if [ $$status -eq 124 ] || [ $$status -eq 137 ]; then echo TIMEOUT; \
 	  elif [ $$status -eq 0 ] && grep -q "TEST PASSED" $$folder/sim.log; then echo PASS; \
 	  else echo FAIL; fi > $$folder/result; \
@@ -121,10 +130,10 @@ init_options = $(if $(2),$(call sim_random_init,$(1),$(2)))
 .PHONY: $(UNIT_RUNS) $(TOP_RUNS)
 
 $(UNIT_RUNS): unit/%:
-	$(call run_test,$(run_name),$(run_seed),dv/unit/$(run_name)/tb.f,tb_$(run_name),$(if $(filter init%,$(run_seed)),$(call init_options,$(patsubst init%,%,$(run_seed)),$(call unit_init_module,$(run_name),$(patsubst init%,%,$(run_seed))))),$(patsubst init%,%,$(run_seed)))
+	$(call run_test,$(run_name),$(run_seed),dv/unit/$(run_name)/tb.f,tb_$(run_name),$(if $(filter init%,$(run_seed)),$(call init_options,$(patsubst init%,%,$(run_seed)),$(call unit_init_module,$(run_name),$(patsubst init%,%,$(run_seed))))),$(patsubst init%,%,$(run_seed)),$(call unit_mode,$(run_name)))
 
 $(TOP_RUNS): top/%:
-	$(call run_test,$(run_name),$(run_seed),$(call top_field,$(run_name),$(run_seed),2),$(call top_field,$(run_name),$(run_seed),3),$(call top_plusargs,$(run_name),$(run_seed)) $(call init_options,$(run_seed),$(call top_init,$(run_name),$(run_seed))),$(run_seed))
+	$(call run_test,$(run_name),$(run_seed),$(call top_field,$(run_name),$(run_seed),2),$(call top_field,$(run_name),$(run_seed),3),$(call top_plusargs,$(run_name),$(run_seed)) $(call init_options,$(run_seed),$(call top_init,$(run_name),$(run_seed))),$(run_seed),$(call top_mode,$(run_name),$(run_seed)))
 
 test:
 	@[ -f dv/top/tests.txt ] || echo "dv/top/tests.txt absent, no top-level tests"
