@@ -1,7 +1,12 @@
-# Simulator commands. Arguments: file list, top module, seed, plusargs.
+# Simulator commands. Arguments: file list, top module, seed, plusargs, and for sim_run the mode
+# (in-place or nothing).
 SIM_TOOLS := poppy
-sim_run = $(CURDIR)/tools/sim_row.sh $(1) $(2) $(3) $(4)
 sim_elab = poppy sim --lint-only -f $(1) --top $(2)
+
+# A run in place is a plain poppy sim. Every other run is a batch of one row, which keeps the
+# row's file writes under the batch's own folder.
+sim_run = $(if $(filter in-place,$(5)),$(sim_in_place),$(CURDIR)/tools/sim_row.sh $(1) $(2) $(3) $(4))
+sim_in_place = poppy sim -f $(1) --top $(2) --seed $(3) $(4)
 
 # Random initial state of every flop of one module. Arguments: seed, module.
 sim_random_init = --two-state=random:$(1) --two-state-module $(2)

@@ -28,10 +28,11 @@ if [ ${#plusargs[@]} -eq 0 ]; then
 fi
 echo "${plusargs[*]}" > "$work/row"
 
-# One row on one core, compiled ahead of the run. Without a batch, poppy sim compiles while it
-# runs on every core it finds, which costs about twice the CPU time when all job slots are busy.
+# One row on one core, compiled before it starts. The batch's own limit of a row (600 s unless
+# given) is set out of reach, so that only the caller's wall-clock limit ends a run. A row that
+# calls $system is refused, which fails the run, so such a test must run in place.
 status=0
-poppy batch --plain --lanes "$work/row" --out "$work/out" -j 1 \
+poppy batch --plain --timeout 1000000 --lanes "$work/row" --out "$work/out" -j 1 \
   -f "$list" --top "$top" --seed "$seed" ${options[@]+"${options[@]}"} > "$work/batch.log" 2>&1 || status=$?
 
 row=$work/out/rows/0
@@ -45,8 +46,8 @@ cat "$row/stderr" >&2
 
 # A pass also needs the row's own record to say that it ended with 0
 record=$(cat "$work/out/records.txt" 2> /dev/null)
-if [ "$status" -eq 0 ] && [ "$record" != "0 V EXIT status=0" ]; then
-  echo "poppy batch exited with 0, but its record reads: ${record:-nothing}" >&2
-  status=1
+if [ "$record" != "0 V EXIT status=0" ]; then
+  echo "poppy batch record of the row: ${record:-none}" >&2
+  [ "$status" -ne 0 ] || status=1
 fi
 exit "$status"
