@@ -1252,7 +1252,7 @@ of wall time (155 passed, and 3 known failures were not counted), at a load aver
 processes was sampled every 3 s for the 43 runs that started after the sampling did (2,208 s in
 all), and the other 117 runs, with the two runs of env_selftest, were run again under ``time``
 (2,355 s of user and system time, at a load average of 25 to 65). make test therefore takes about
-4,600 CPU seconds, or about 38 minutes of two cores. The runs are started longest first from
+4,600 CPU seconds, or about 38 minutes of two cores. The runs were then started longest first from
 scripts/run_times.txt, which scripts/run_times.py wrote from this run.
 
 ==================================== ============ ============
@@ -1290,6 +1290,89 @@ line. An earlier run of the same RTL less two later testbench lines took 959 s w
 shared the machine, so the figure moves by a few minutes from run to run. The script has not been
 run on two cores. With the tests' 7,942 s shared by two cores instead of eight, it should need
 about 70 minutes there, against the 90 aimed at, which is an estimate, not a measurement.
+
+Runs apart and in place
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Most runs of ``make test`` are now made apart. The simulator compiles the design before the run
+starts, runs it on one core and keeps any file the run writes in a folder of the run's own. Until
+now every run was made in place, where the simulator compiles the design while it runs, on
+threads for every core of the machine, and writes files into the tree. When every job slot is
+busy, that compile takes CPU time from the other runs. Two kinds of line still run in place:
+
+- The lines that write files for the float model and read its result while they run (``TEST``
+  evm, erase_tone and erase_burst, ``TRACK_CHECK=float``, and the ref_model unit), because the
+  model must find their files in the tree. The Makefile lists them (``IN_PLACE_PLUSARGS``,
+  ``IN_PLACE_UNITS``), and a run apart that starts an outside program is refused and fails.
+- The acquisition lines (``TEST`` acq and acq_cfo), because they took more CPU time apart.
+
+tools/README.rst gives the simulator's commands for both ways and the options that were tried and
+left out. Nothing of a compile is kept from one run to the next, so a changed source is always
+compiled again. We checked this on a copy of the tree, where a counter of the shared FIFO was
+made to stop counting down. The next ``make test TEST=common_sync_fifo`` failed all four runs,
+and with a semicolon taken out as well, all four ended as BUILD.
+
+Each line below was run both ways at the same time on the shared eight-core machine, at a load
+average of 43 to 68, and the table gives the CPU time of each (user and system, the processes it
+started included). The stdout of each pair was identical, byte for byte (top_acq_multipath fails
+both ways, as dv/known_failures.txt says). The CI column is the run's wall time in the 1,094 s CI
+run above.
+
+============================== ====== ========== ============ ==========
+run                            CI     in place   apart        ratio
+============================== ====== ========== ============ ==========
+scheduler seed 1               12 s   9.9 s      6.9 s        0.69
+acq_pool seed 2                19 s   15.6 s     10.0 s       0.64
+top_multi_div                  31 s   26.3 s     11.8 s       0.45
+top_smooth                     34 s   27.3 s     12.4 s       0.45
+top_reset                      44 s   42.6 s     17.8 s       0.42
+top_load_div                   54 s   35.0 s     14.1 s       0.40
+top_random_div_1               73 s   35.9 s     18.8 s       0.52
+top_acq_multipath              77 s   59.4 s     47.3 s       0.80
+top_latency_div_erase_track    138 s  104.9 s    77.6 s       0.74
+top_acq_cfo_div                162 s  91.3 s     102.5 s      1.12
+top_acq_8db                    179 s  138.0 s    over 160 s   over 1.16
+============================== ====== ========== ============ ==========
+
+The run of top_acq_8db apart was stopped by the simulator's own limit of a run (600 s of wall
+time, since set out of reach) at three quarters of its output, after 160 CPU seconds.
+
+We then ran a sample of 22 runs through make, every ninth run of the CI run when its runs are
+ordered by wall time (898 s of its 7,942 s, from top_latency down to the shortest units), once on
+a tree before the change and once after. The two makes ran at the same time with one job each,
+while other work kept the load average between 28 and 66. Every run passed both ways, and every
+``sim.log`` held the same lines both ways, the stdout in the same order.
+
+=================================== ============== ==============
+make of the 22 runs                 before         after
+=================================== ============== ==============
+CPU time, user and system           848 s          498 s
+wall time of the make               1,182 s        1,319 s
+sum of the runs' wall times         1,179 s        1,314 s
+=================================== ============== ==============
+
+The CPU time fell to 0.59 of what it was. The wall times can't be compared on this machine. A run
+apart holds one thread and a run in place holds one for every core, so while both makes ran, the
+runs in place got about three times the CPU time of the runs apart in the same wall time
+(top_latency took 331 s in place and 537 s apart). Later the load fell from about 55 to 28 while
+the make after the change still ran. In CI the machine is the runs' own, and the tests take every
+core, so their wall time follows their CPU time.
+
+The whole CI script has not been run with the change. Of the CI run's 7,942 s of run time, the runs
+that stay in place had 2,282 s (the float model lines and ref_model 1,428 s, the acquisition lines
+854 s), and the other 175 runs had 5,660 s. With those runs at the 0.53 of the sample (its CPU time
+less about 106 s for its two runs in place, scaled from their CI seconds) or at the 0.60 of the
+table above (weighted by the CI seconds), the tests would need about 5,300 to 5,700 s, which is 0.67
+to 0.72 of now. The test step would then take about 670 to 720 s of the 1,001 s on eight idle cores,
+and CI about 13 to 14 minutes against the 15 aimed at, if lint, elaboration and the proofs (about
+270 CPU seconds when they run alone) end within two minutes of the tests. On two cores the tests
+would take about 45 to 48 minutes and CI about 50 to 55, against the 90 aimed at. Both figures are
+estimates, not measurements.
+
+scripts/run_times.txt, from which make test starts its runs longest first, was written again by
+scripts/run_times.py from the seconds files of the 1,094 s CI run, which holds every one of the
+197 runs. It still gives the seconds of runs in place. Once CI has run with the change, the table
+should be written again from that run's build folder.
 
 Residual CFO of the equal-halves search
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
