@@ -1358,16 +1358,35 @@ runs in place got about three times the CPU time of the runs apart in the same w
 the make after the change still ran. In CI the machine is the runs' own, and the tests take every
 core, so their wall time follows their CPU time.
 
+On two cores we ran eight short runs (top_e2e_div, top_smooth, top_multi_div, top_reset_init_1,
+top_track_breaks_div, and the scheduler, acq_pool and equalizer units, 186 s of the CI run) with
+two jobs on cores 6 and 7, twice each way in turn. Other work shared those cores, at a load average
+of 25 to 34 on the machine.
+
+=================================== ============== ==============
+eight runs on two cores             before         after
+=================================== ============== ==============
+wall time, first round              90.7 s         57.8 s
+wall time, second round             81.4 s         74.9 s
+CPU time, first round               131.5 s        91.0 s
+CPU time, second round              120.4 s        90.1 s
+=================================== ============== ==============
+
+Here the runs apart took 0.72 of the CPU time, more than the 0.45 to 0.69 that three of the same
+lines have in the table. Confined to two cores, a run in place has fewer cores to spread its compile over, so it
+costs less than on the whole machine. The load rose from 25 to 34 during the last make, which is
+why its wall time gained less.
+
 The whole CI script has not been run with the change. Of the CI run's 7,942 s of run time, the runs
 that stay in place had 2,282 s (the float model lines and ref_model 1,428 s, the acquisition lines
-854 s), and the other 175 runs had 5,660 s. With those runs at the 0.53 of the sample (its CPU time
-less about 106 s for its two runs in place, scaled from their CI seconds) or at the 0.60 of the
-table above (weighted by the CI seconds), the tests would need about 5,300 to 5,700 s, which is 0.67
-to 0.72 of now. The test step would then take about 670 to 720 s of the 1,001 s on eight idle cores,
-and CI about 13 to 14 minutes against the 15 aimed at, if lint, elaboration and the proofs (about
-270 CPU seconds when they run alone) end within two minutes of the tests. On two cores the tests
-would take about 45 to 48 minutes and CI about 50 to 55, against the 90 aimed at. Both figures are
-estimates, not measurements.
+854 s), and the other 175 runs had 5,660 s. With those runs at the 0.53 of the sample (its CPU
+time less about 106 s for its two runs in place, scaled from their CI seconds) or at the 0.60 of
+the table above (weighted by the CI seconds), the tests would need about 5,300 to 5,700 s, which is
+0.67 to 0.72 of now. The test step would then take about 670 to 720 s of the 1,001 s on eight idle
+cores, and CI about 13 to 14 minutes against the 15 aimed at, if lint, elaboration and the proofs
+(about 270 CPU seconds when they run alone) end within two minutes of the tests. On two cores,
+with the runs apart at 0.72, the tests would need about 6,400 s, or 53 minutes, and CI about an
+hour against the 90 minutes aimed at. Both figures are estimates, not measurements.
 
 scripts/run_times.txt, from which make test starts its runs longest first, was written again by
 scripts/run_times.py from the seconds files of the 1,094 s CI run, which holds every one of the
