@@ -1224,7 +1224,8 @@ clean clone with an empty home folder, and ends with one line ``N passed, N fail
 step that cannot run counts as a failure. The tests take every core of the machine, and lint,
 elaboration and the proofs run one after another beside them at a lower priority, so that they
 fill the slots the tests leave idle as the last runs finish. The script prints each step's wall
-time and when it started.
+time and when it started, and the sum of the wall times of the test runs, by which the tests are
+bound.
 
 ``make coverage`` and ``make mutants`` are not part of CI. They run exactly as before, every test,
 line and mutant row included, and they are run by hand before a release is tagged and whenever a
