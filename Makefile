@@ -98,9 +98,10 @@ unit_mode = $(if $(filter $(IN_PLACE_UNITS),$(1)),in-place)
 
 # One run: elaborate, simulate under a wall-clock limit, and leave PASS, FAIL, BUILD or TIMEOUT in
 # its result file, and its wall time in its seconds file. The run itself never fails make, so the
-# summary sees every run. Arguments: name, run seed, file list, top, options, simulator seed, mode. A
-# random initial state run of a unit keeps its result in init<seed> rather than seed<seed>, because
-# the mutant flow reads only the seed folders and a kill must come from the unit's own runs.
+# summary sees every run. Arguments: name, run seed, file list, top, options, simulator seed,
+# mode. A random initial state run of a unit keeps its result in init<seed> rather than
+# seed<seed>, because the mutant flow reads only the seed folders and a kill must come from the
+# unit's own runs.
 run_folder = $(BUILD)/test/$(1)/$(if $(filter init%,$(2)),$(2),seed$(2))
 define run_test
 	@folder=$(call run_folder,$(1),$(2)); mkdir -p $$folder; start=$$(date +%s); \
