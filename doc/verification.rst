@@ -1359,6 +1359,30 @@ runs in place got about three times the CPU time of the runs apart in the same w
 the make after the change still ran. In CI the machine is the runs' own, and the tests take every
 core, so their wall time follows their CPU time.
 
+With the load lower, we ran all 89 unit runs with two jobs, before the change and right after it,
+one make after the other at a load average of 20 to 25. Every run passed both ways, and every
+``sim.log`` after the change held the same lines as the CI run's.
+
+=================================== ============== ==============
+make of the 89 unit runs            before         after
+=================================== ============== ==============
+wall time of the make               169 s          83 s
+CPU time, user and system           238 s          117 s
+sum of the runs' wall times         335 s          162 s
+=================================== ============== ==============
+
+Eight top-level runs of the sample (top_random_div_1, top_e2e_12db, top_e2e_track, top_blend,
+top_load_track, top_erase_enable, top_track_8db_div and top_reset_init_1, 414 s of the CI run) were
+run the same way with two jobs, while the load average moved between 21 and 44. Every run passed
+both ways with the same ``sim.log``, and the stdout of every run was the CI run's.
+
+=================================== ============== ==============
+make of the eight top-level runs    before         after
+=================================== ============== ==============
+wall time of the make               259 s          141 s
+CPU time, user and system           423 s          250 s
+sum of the runs' wall times         509 s          275 s
+=================================== ============== ==============
 On two cores we ran eight short runs (top_e2e_div, top_smooth, top_multi_div, top_reset_init_1,
 top_track_breaks_div, and the scheduler, acq_pool and equalizer units, 186 s of the CI run) with
 two jobs on cores 6 and 7, twice each way in turn. Other work shared those cores, at a load average
