@@ -8,9 +8,9 @@ sim_elab = poppy sim --lint-only -f $(1) --top $(2)
 sim_run = $(if $(filter in-place,$(5))$(filter $(SIM_PLAIN_PLUSARGS),$(4)),$(sim_in_place),$(CURDIR)/tools/sim_row.sh $(1) $(2) $(3) $(4))
 sim_in_place = poppy sim -f $(1) --top $(2) --seed $(3) $(4)
 
-# The acquisition lines took more CPU time as batch rows than in poppy sim, so they stay in poppy
-# sim. top_acq_cfo_div took 1.12 times as much, and the row of top_acq_8db had already used 1.16
-# times as much when the batch's row limit stopped it at three quarters of its output.
+# The acq and acq_cfo lines took more CPU time as batch rows than in poppy sim, so they stay in
+# poppy sim. top_acq_cfo_div took 1.12 times as much, and the row of top_acq_8db had already used
+# 1.16 times as much when the batch's row limit stopped it at three quarters of its output.
 SIM_PLAIN_PLUSARGS := +TEST=acq +TEST=acq_cfo
 
 # Random initial state of every flop of one module. Arguments: seed, module.
