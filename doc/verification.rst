@@ -1305,7 +1305,8 @@ busy, that compile takes CPU time from the other runs. Two kinds of line still r
   evm, erase_tone and erase_burst, ``TRACK_CHECK=float``, and the ref_model unit), because the
   model must find their files in the tree. The Makefile lists them (``IN_PLACE_PLUSARGS``,
   ``IN_PLACE_UNITS``), and a run apart that starts an outside program is refused and fails.
-- The acquisition lines (``TEST`` acq and acq_cfo), because they took more CPU time apart.
+- The acq and acq_cfo lines (top_acq_8db and the four top_acq_cfo lines), because they took
+  more CPU time apart.
 
 tools/README.rst gives the simulator's commands for both ways and the options that were tried and
 left out. Nothing of a compile is kept from one run to the next, so a changed source is always
@@ -1398,20 +1399,21 @@ CPU time, second round              120.4 s        90.1 s
 =================================== ============== ==============
 
 Here the runs apart took 0.72 of the CPU time, more than the 0.45 to 0.69 that three of the same
-lines have in the table. Confined to two cores, a run in place has fewer cores to spread its compile over, so it
-costs less than on the whole machine. The load rose from 25 to 34 during the last make, which is
-why its wall time gained less.
+lines have in the table. Confined to two cores, a run in place has fewer cores to spread its compile
+over, so it costs less than on the whole machine. The load rose from 25 to 34 during the last make,
+which is why its wall time gained less.
 
 The whole CI script has not been run with the change. Of the CI run's 7,942 s of run time, the runs
-that stay in place had 2,282 s (the float model lines and ref_model 1,428 s, the acquisition lines
-854 s), and the other 175 runs had 5,660 s. With those runs at the 0.53 of the sample (its CPU
-time less about 106 s for its two runs in place, scaled from their CI seconds) or at the 0.60 of
-the table above (weighted by the CI seconds), the tests would need about 5,300 to 5,700 s, which is
-0.67 to 0.72 of now. The test step would then take about 670 to 720 s of the 1,001 s on eight idle
-cores, and CI about 13 to 14 minutes against the 15 aimed at, if lint, elaboration and the proofs
-(about 270 CPU seconds when they run alone) end within two minutes of the tests. On two cores,
-with the runs apart at 0.72, the tests would need about 6,400 s, or 53 minutes, and CI about an
-hour against the 90 minutes aimed at. Both figures are estimates, not measurements.
+that stay in place had 2,282 s (the float model lines and ref_model 1,428 s, the acq and acq_cfo
+lines 854 s), and the other 175 runs had 5,660 s. With those runs at the 0.53 of the sample (its CPU
+time less about 106 s for its two runs in place, scaled from their CI seconds) or at the 0.60 of the
+table above (weighted by the CI seconds), the tests would need about 5,300 to 5,700 s, which is 0.67
+to 0.72 of now. The unit runs and the eight top-level runs made one after the other, at 0.49 and
+0.59 of their CPU time, fall in the same range. The test step would then take about 670 to 720 s of
+the 1,001 s on eight idle cores, and CI about 13 to 14 minutes against the 15 aimed at, if lint,
+elaboration and the proofs (about 270 CPU seconds when they run alone) end within two minutes of the
+tests. On two cores, with the runs apart at 0.72, the tests would need about 6,400 s, or 53 minutes,
+and CI about an hour against the 90 minutes aimed at. Both figures are estimates, not measurements.
 
 scripts/run_times.txt, from which make test starts its runs longest first, was written again by
 scripts/run_times.py from the seconds files of the 1,094 s CI run, which holds every one of the
