@@ -1224,7 +1224,8 @@ clean clone with an empty home folder, and ends with one line ``N passed, N fail
 step that cannot run counts as a failure. The tests take every core of the machine, and lint,
 elaboration and the proofs run one after another beside them at a lower priority, so that they
 fill the slots the tests leave idle as the last runs finish. The script prints each step's wall
-time and when it started.
+time and when it started, and the sum of the wall times of the test runs, by which the tests are
+bound.
 
 ``make coverage`` and ``make mutants`` are not part of CI. They run exactly as before, every test,
 line and mutant row included, and they are run by hand before a release is tagged and whenever a
@@ -1252,7 +1253,7 @@ of wall time (155 passed, and 3 known failures were not counted), at a load aver
 processes was sampled every 3 s for the 43 runs that started after the sampling did (2,208 s in
 all), and the other 117 runs, with the two runs of env_selftest, were run again under ``time``
 (2,355 s of user and system time, at a load average of 25 to 65). make test therefore takes about
-4,600 CPU seconds, or about 38 minutes of two cores. The runs are started longest first from
+4,600 CPU seconds, or about 38 minutes of two cores. The runs were then started longest first from
 scripts/run_times.txt, which scripts/run_times.py wrote from this run.
 
 ==================================== ============ ============
@@ -1290,6 +1291,134 @@ line. An earlier run of the same RTL less two later testbench lines took 959 s w
 shared the machine, so the figure moves by a few minutes from run to run. The script has not been
 run on two cores. With the tests' 7,942 s shared by two cores instead of eight, it should need
 about 70 minutes there, against the 90 aimed at, which is an estimate, not a measurement.
+
+Runs apart and in place
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Most runs of ``make test`` are now made apart. The simulator compiles the design before the run
+starts, runs it on one core and keeps any file the run writes in a folder of the run's own. Until
+now every run was made in place, where the simulator compiles the design while it runs, on
+threads for every core of the machine, and writes files into the tree. When every job slot is
+busy, that compile takes CPU time from the other runs. Two kinds of line still run in place:
+
+- The lines that write files for the float model and read its result while they run (``TEST``
+  evm, erase_tone and erase_burst, ``TRACK_CHECK=float``, and the ref_model unit), because the
+  model must find their files in the tree. The Makefile lists them (``IN_PLACE_PLUSARGS``,
+  ``IN_PLACE_UNITS``), and a run apart that starts an outside program is refused and fails.
+- The acq and acq_cfo lines (top_acq_8db and the four top_acq_cfo lines), because they took
+  more CPU time apart.
+
+tools/README.rst gives the simulator's commands for both ways and the options that were tried and
+left out. Nothing of a compile is kept from one run to the next, so a changed source is always
+compiled again. We checked this on a copy of the tree, where a counter of the shared FIFO was
+made to stop counting down. The next ``make test TEST=common_sync_fifo`` failed all four runs,
+and with a semicolon taken out as well, all four ended as BUILD.
+
+Each line below was run both ways at the same time on the shared eight-core machine, at a load
+average of 43 to 68, and the table gives the CPU time of each (user and system, the processes it
+started included). The stdout of each pair was identical, byte for byte (top_acq_multipath fails
+both ways, as dv/known_failures.txt says). The CI column is the run's wall time in the 1,094 s CI
+run above.
+
+============================== ====== ========== ============ ==========
+run                            CI     in place   apart        ratio
+============================== ====== ========== ============ ==========
+scheduler seed 1               12 s   9.9 s      6.9 s        0.69
+acq_pool seed 2                19 s   15.6 s     10.0 s       0.64
+top_multi_div                  31 s   26.3 s     11.8 s       0.45
+top_smooth                     34 s   27.3 s     12.4 s       0.45
+top_reset                      44 s   42.6 s     17.8 s       0.42
+top_load_div                   54 s   35.0 s     14.1 s       0.40
+top_random_div_1               73 s   35.9 s     18.8 s       0.52
+top_acq_multipath              77 s   59.4 s     47.3 s       0.80
+top_latency_div_erase_track    138 s  104.9 s    77.6 s       0.74
+top_acq_cfo_div                162 s  91.3 s     102.5 s      1.12
+top_acq_8db                    179 s  138.0 s    over 160 s   over 1.16
+============================== ====== ========== ============ ==========
+
+The run of top_acq_8db apart was stopped by the simulator's own limit of a run (600 s of wall
+time, since set out of reach) at three quarters of its output, after 160 CPU seconds.
+
+We then ran a sample of 22 runs through make, every ninth run of the CI run when its runs are
+ordered by wall time (898 s of its 7,942 s, from top_latency down to the shortest units), once on
+a tree before the change and once after. The two makes ran at the same time with one job each,
+while other work kept the load average between 28 and 66. Every run passed both ways, and every
+``sim.log`` held the same lines both ways, the stdout in the same order.
+
+=================================== ============== ==============
+make of the 22 runs                 before         after
+=================================== ============== ==============
+CPU time, user and system           848 s          498 s
+wall time of the make               1,182 s        1,319 s
+sum of the runs' wall times         1,179 s        1,314 s
+=================================== ============== ==============
+
+The CPU time fell to 0.59 of what it was. The wall times can't be compared on this machine. A run
+apart holds one thread and a run in place holds one for every core, so while both makes ran, the
+runs in place got about three times the CPU time of the runs apart in the same wall time
+(top_latency took 331 s in place and 537 s apart). Later the load fell from about 55 to 28 while
+the make after the change still ran. In CI the machine is the runs' own, and the tests take every
+core, so their wall time follows their CPU time.
+
+With the load lower, we ran all 89 unit runs with two jobs, before the change and right after it,
+one make after the other at a load average of 20 to 25. Every run passed both ways, and every
+``sim.log`` after the change held the same lines as the CI run's.
+
+=================================== ============== ==============
+make of the 89 unit runs            before         after
+=================================== ============== ==============
+wall time of the make               169 s          83 s
+CPU time, user and system           238 s          117 s
+sum of the runs' wall times         335 s          162 s
+=================================== ============== ==============
+
+Eight top-level runs of the sample (top_random_div_1, top_e2e_12db, top_e2e_track, top_blend,
+top_load_track, top_erase_enable, top_track_8db_div and top_reset_init_1, 414 s of the CI run) were
+run the same way with two jobs, while the load average moved between 21 and 44. Every run passed
+both ways with the same ``sim.log``, and the stdout of every run was the CI run's.
+
+=================================== ============== ==============
+make of the eight top-level runs    before         after
+=================================== ============== ==============
+wall time of the make               259 s          141 s
+CPU time, user and system           423 s          250 s
+sum of the runs' wall times         509 s          275 s
+=================================== ============== ==============
+On two cores we ran eight short runs (top_e2e_div, top_smooth, top_multi_div, top_reset_init_1,
+top_track_breaks_div, and the scheduler, acq_pool and equalizer units, 186 s of the CI run) with
+two jobs on cores 6 and 7, twice each way in turn. Other work shared those cores, at a load average
+of 25 to 34 on the machine.
+
+=================================== ============== ==============
+eight runs on two cores             before         after
+=================================== ============== ==============
+wall time, first round              90.7 s         57.8 s
+wall time, second round             81.4 s         74.9 s
+CPU time, first round               131.5 s        91.0 s
+CPU time, second round              120.4 s        90.1 s
+=================================== ============== ==============
+
+Here the runs apart took 0.72 of the CPU time, more than the 0.45 to 0.69 that three of the same
+lines have in the table. Confined to two cores, a run in place has fewer cores to spread its compile
+over, so it costs less than on the whole machine. The load rose from 25 to 34 during the last make,
+which is why its wall time gained less.
+
+The whole CI script has not been run with the change. Of the CI run's 7,942 s of run time, the runs
+that stay in place had 2,282 s (the float model lines and ref_model 1,428 s, the acq and acq_cfo
+lines 854 s), and the other 175 runs had 5,660 s. With those runs at the 0.53 of the sample (its CPU
+time less about 106 s for its two runs in place, scaled from their CI seconds) or at the 0.60 of the
+table above (weighted by the CI seconds), the tests would need about 5,300 to 5,700 s, which is 0.67
+to 0.72 of now. The unit runs and the eight top-level runs made one after the other, at 0.49 and
+0.59 of their CPU time, fall in the same range. The test step would then take about 670 to 720 s of
+the 1,001 s on eight idle cores, and CI about 13 to 14 minutes against the 15 aimed at, if lint,
+elaboration and the proofs (about 270 CPU seconds when they run alone) end within two minutes of the
+tests. On two cores, with the runs apart at 0.72, the tests would need about 6,400 s, or 53 minutes,
+and CI about an hour against the 90 minutes aimed at. Both figures are estimates, not measurements.
+
+scripts/run_times.txt, from which make test starts its runs longest first, was written again by
+scripts/run_times.py from the seconds files of the 1,094 s CI run, which holds every one of the
+197 runs. It still gives the seconds of runs in place. Once CI has run with the change, the table
+should be written again from that run's build folder.
 
 Residual CFO of the equal-halves search
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
