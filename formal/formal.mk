@@ -62,3 +62,15 @@ formal-proof/%:
 # A bug that the proof does not catch fails the target.
 formal-faults:
 	@python3 scripts/formal_faults.py --build $(or $(BUILD),build)
+
+# Equivalence proofs of the mutants listed in dv/mutants/proofs.tsv, one folder each under
+# formal/mutants/. MUTANT_PROOF=<id>[,<id>] runs some of them. Not part of make formal or CI.
+MUTANT_PROOF_IDS = $(if $(MUTANT_PROOF),$(subst $(comma), ,$(MUTANT_PROOF)),$(shell awk -F'\t' '!/^#/ && NF { print $$1 }' dv/mutants/proofs.tsv))
+comma := ,
+
+.PHONY: mutant-proofs
+
+mutant-proofs:
+	@command -v sby > /dev/null && command -v yosys > /dev/null || { echo "missing tool: sby or yosys"; echo "0 passed, 1 failed"; exit 1; }
+	@[ -n "$(strip $(MUTANT_PROOF_IDS))" ] || { echo "no proofs listed in dv/mutants/proofs.tsv"; echo "0 passed, 1 failed"; exit 1; }
+	@python3 scripts/mutant_proof.py --build $(or $(BUILD),build)/mutant_proofs $(MUTANT_PROOF_IDS)

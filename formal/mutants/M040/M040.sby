@@ -1,0 +1,18 @@
+# M040: reset value of the CPE reference bits, against the original tracking unit
+[options]
+mode prove
+depth 2
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -I . blx_pkg.sv netlists.v miter.sv --top blx_mutant_miter
+prep -flatten -top blx_mutant_miter
+opt -full
+
+[files]
+blx_pkg.sv
+netlists.v
+miter.sv
+rule.svh

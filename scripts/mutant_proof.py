@@ -1,0 +1,278 @@
+#!/usr/bin/env python3
+"""Proves a mutant of the table equivalent to the original RTL with SymbiYosys.
+
+The row's fault is applied to a copy of its file, and both versions of the proof's module are
+flattened with every array in flops. Each flop is then cut into a free input (its present value)
+and an output (its next value), and the wrapper feeds both copies the same inputs and, for every
+flop they share, the same present value. The proof asserts that the copies agree on every output
+and on the next value of every shared flop, so equal states stay equal and the outputs never part.
+Flops named as private in the proof's settings get a present value per copy, and the proof's own
+rule (rule.svh) states what ties them together and which input rule it relies on.
+"""
+
+import argparse
+import json
+import pathlib
+import re
+import shutil
+import subprocess
+import sys
+import time
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+sys.path.insert(0, str(ROOT / "scripts"))
+import run_mutants  # noqa: E402
+
+PROOFS = ROOT / "formal" / "mutants"
+COMMON = [
+    "rtl/blx_pkg.sv",
+    "rtl/common/blx_ram_1r1w.sv",
+    "rtl/common/blx_ram_1rw.sv",
+    "rtl/common/blx_sync_fifo.sv",
+    "rtl/common/blx_rr_arbiter.sv",
+    "rtl/common/blx_reset_sync.sv",
+    "rtl/common/blx_init_seq.sv",
+    "rtl/common/blx_cordic_vec.sv",
+]
+
+
+def read_settings(folder):
+    settings = {"parameters": "", "private": "", "unchecked": "", "timeout": "1800"}
+    for line in (folder / "proof.cfg").read_text().splitlines():
+        line = line.split("#", 1)[0].strip()
+        if line:
+            key, value = (part.strip() for part in line.split("=", 1))
+            settings[key] = value
+    for key in ("top", "files"):
+        if key not in settings:
+            raise SystemExit(f"{folder / 'proof.cfg'}: no {key}")
+    return settings
+
+
+def run(command, log, cwd, timeout=None):
+    with open(log, "w") as out:
+        return subprocess.run(command, cwd=cwd, stdout=out, stderr=subprocess.STDOUT, timeout=timeout).returncode
+
+
+def flatten(tree, settings, name, work):
+    """Flattens one version of the module to a JSON netlist with plain flops."""
+    files = [str(tree / path) for path in COMMON + settings["files"].split()]
+    parameters = " ".join(f"-G {value}" for value in settings["parameters"].split())
+    script = work / f"{name}.ys"
+    # A mutant may index past an array with a constant, which the simulator takes as an x read or a
+    # dropped write. The front end stops on it by default, so it is made a warning.
+    includes = " ".join(f"-I {tree / 'rtl' / folder}" for folder in ("common", "fft")) + " -Wno-error=index-oob"
+    if "within" in settings:
+        # The module as one instance of a parent elaborates it, with the parent's parameters
+        parent = settings["within"].split(".", 1)[0]
+        read = (f"read_slang --keep-hierarchy -D SYNTHESIS {includes} {parameters} {' '.join(files)} --top {parent}\n"
+                f"rename {settings['top']}${settings['within']} {settings['top']}\n")
+    else:
+        read = f"read_slang -D SYNTHESIS {includes} {parameters} {' '.join(files)} --top {settings['top']}\n"
+    script.write_text(
+        read +
+        f"hierarchy -top {settings['top']}\n"
+        "proc\nflatten\nmemory -nomap\nmemory_map\nopt_clean\n"
+        "async2sync\ndffunmap\nbmuxmap\ndemuxmap\nbwmuxmap\nsetundef -undriven -zero\nopt_clean\n"
+        f"write_json {name}.json\n"
+    )
+    if run(["yosys", "-q", "-s", script.name], work / f"{name}.yosys.log", work) != 0:
+        raise RuntimeError(f"yosys failed on the {name} copy, see {work / (name + '.yosys.log')}")
+    return json.loads((work / f"{name}.json").read_text())
+
+
+def flop_name(cell_name, taken):
+    """A stable name for a flop: the signal it drives, without the tool's running numbers."""
+    name = re.sub(r"\$\d+$", "", cell_name)
+    for tool_part in ("$flatten\\", "$driver$", "$memory\\", "$memory"):
+        name = name.replace(tool_part, "")
+    name = re.sub(r"\W+", "_", name).strip("_")
+    base, count = name, 1
+    while name in taken:
+        count += 1
+        name = f"{base}_{count}"
+    taken.add(name)
+    return name
+
+
+def cut_flops(design, top, suffix):
+    """Turns every flop of the flat module into an input q_<name> and an output d_<name>."""
+    module = design["modules"][top]
+    flops = {}
+    taken = set()
+    for cell_name in sorted(module["cells"]):
+        cell = module["cells"][cell_name]
+        if cell["type"] == "$dff":
+            flops[flop_name(cell_name, taken)] = cell
+            del module["cells"][cell_name]
+        elif cell["type"] not in ("$mem_v2", "$mem") and "dff" in cell["type"]:
+            raise RuntimeError(f"{top}: flop {cell_name} of type {cell['type']} was not lowered")
+    if any(cell["type"].startswith("$mem") for cell in module["cells"].values()):
+        raise RuntimeError(f"{top}: a memory was left unmapped")
+    ports = module["ports"]
+    for name, cell in flops.items():
+        ports[f"q_{name}"] = {"direction": "input", "bits": cell["connections"]["Q"]}
+        ports[f"d_{name}"] = {"direction": "output", "bits": cell["connections"]["D"]}
+    design["modules"] = {f"{top}_{suffix}": module}
+    return {name: len(cell["connections"]["Q"]) for name, cell in flops.items()}
+
+
+def port_widths(design, top, direction):
+    module = design["modules"][top]
+    return {name: len(port["bits"]) for name, port in module["ports"].items() if port["direction"] == direction}
+
+
+def matches(name, patterns):
+    return any(re.fullmatch(pattern, name) for pattern in patterns)
+
+
+def write_wrapper(work, settings, inputs, outputs, gold_flops, gate_flops):
+    """The miter: shared inputs and shared present state, every next value and output compared."""
+    top = settings["top"]
+    private = settings["private"].split()
+    unchecked = settings["unchecked"].split()
+    shared = {name for name in gold_flops if name in gate_flops and gold_flops[name] == gate_flops[name]
+              and not matches(name, private)}
+    declarations = []
+    ports = []
+    checks = []
+    connections = {"gold": [], "gate": []}
+
+    def vector(width):
+        return f"[{width - 1}:0] " if width > 1 else ""
+
+    for name, width in sorted(inputs.items()):
+        ports.append(f"input wire {vector(width)}{name}")
+        for copy in connections:
+            connections[copy].append(f".{name}({name})")
+    for name, width in sorted(outputs.items()):
+        for copy in connections:
+            declarations.append(f"wire {vector(width)}{copy}_o_{name};")
+            connections[copy].append(f".{name}({copy}_o_{name})")
+        if not matches(name, unchecked):
+            checks.append(f"gold_o_{name} == gate_o_{name}")
+    for name in sorted(shared):
+        width = gold_flops[name]
+        ports.append(f"input wire {vector(width)}q_{name}")
+        for copy in connections:
+            declarations.append(f"wire {vector(width)}{copy}_d_{name};")
+            connections[copy].append(f".q_{name}(q_{name})")
+            connections[copy].append(f".d_{name}({copy}_d_{name})")
+        checks.append(f"gold_d_{name} == gate_d_{name}")
+    for copy, flops in (("gold", gold_flops), ("gate", gate_flops)):
+        for name, width in sorted(flops.items()):
+            if name in shared:
+                continue
+            ports.append(f"input wire {vector(width)}{copy}_q_{name}")
+            declarations.append(f"wire {vector(width)}{copy}_d_{name};")
+            connections[copy].append(f".q_{name}({copy}_q_{name})")
+            connections[copy].append(f".d_{name}({copy}_d_{name})")
+
+    lines = [f"// Generated by scripts/mutant_proof.py for {top}", "module blx_mutant_miter ("]
+    lines.append(",\n".join(f"    {port}" for port in ports))
+    lines.append(");")
+    lines += [f"  {line}" for line in declarations]
+    for copy in ("gold", "gate"):
+        lines.append(f"  {top}_{copy} u_{copy} (")
+        lines.append(",\n".join(f"      {connection}" for connection in connections[copy]))
+        lines.append("  );")
+    lines.append("  `include \"rule.svh\"")
+    lines.append("  always_comb begin")
+    lines += [f"    assert ({check});" for check in checks]
+    lines.append("  end")
+    lines.append("endmodule")
+    (work / "miter.sv").write_text("\n".join(lines) + "\n")
+    return shared
+
+
+def prove(row_id, build):
+    folder = PROOFS / row_id
+    settings = read_settings(folder)
+    rows = {row["id"]: row for row in run_mutants.read_rows()}
+    if row_id not in rows:
+        raise RuntimeError(f"{row_id} is not in the mutant table")
+    row = rows[row_id]
+    work = build / row_id
+    if work.exists():
+        shutil.rmtree(work)
+    work.mkdir(parents=True)
+
+    # Original and mutant trees
+    trees = {}
+    for copy in ("gold", "gate"):
+        trees[copy] = work / copy
+        shutil.copytree(ROOT / "rtl", trees[copy] / "rtl")
+    if not run_mutants.apply_mutant(row, trees["gate"]):
+        raise RuntimeError(f"{row_id}: line {row['line']} of {row['file']} no longer holds the old text")
+    if row["file"] not in settings["files"].split():
+        raise RuntimeError(f"{row_id}: {row['file']} is not among the proof's files")
+
+    designs = {copy: flatten(trees[copy], settings, copy, work) for copy in trees}
+    top = settings["top"]
+    inputs = port_widths(designs["gold"], top, "input")
+    outputs = port_widths(designs["gold"], top, "output")
+    if inputs != port_widths(designs["gate"], top, "input") or outputs != port_widths(designs["gate"], top, "output"):
+        raise RuntimeError(f"{row_id}: the ports of the two copies differ")
+    flops = {copy: cut_flops(designs[copy], top, copy) for copy in designs}
+    for copy in designs:
+        (work / f"{copy}_cut.json").write_text(json.dumps(designs[copy]))
+        (work / f"{copy}.json").unlink()
+        shutil.rmtree(trees[copy])
+    (work / "netlists.ys").write_text("read_json gold_cut.json\nread_json gate_cut.json\nwrite_verilog -noattr netlists.v\n")
+    if run(["yosys", "-q", "-s", "netlists.ys"], work / "netlists.yosys.log", work) != 0:
+        raise RuntimeError(f"yosys could not write the cut netlists, see {work / 'netlists.yosys.log'}")
+    for copy in designs:
+        (work / f"{copy}_cut.json").unlink()
+    shared = write_wrapper(work, settings, inputs, outputs, flops["gold"], flops["gate"])
+    only = sorted(set(flops["gold"]) ^ set(flops["gate"]))
+    with open(work / "flops.txt", "w") as out:
+        out.write(f"shared {len(shared)}\n")
+        for name in sorted(set(flops["gold"]) | set(flops["gate"])):
+            where = "shared" if name in shared else "gold" if name not in flops["gate"] else \
+                "gate" if name not in flops["gold"] else "private"
+            out.write(f"{where} {name}\n")
+    for name in ("rule.svh", f"{row_id}.sby"):
+        shutil.copy(folder / name, work / name)
+    for path in COMMON[:1] + settings.get("packages", "").split():
+        shutil.copy(ROOT / path, work / pathlib.Path(path).name)
+    print(f"{row_id}: {len(shared)} shared flop groups, private or one-sided: {' '.join(sorted(set(flops['gold']) - shared) + only) or 'none'}")
+
+    start = time.time()
+    try:
+        status = run(["sby", "-f", f"{row_id}.sby"], work / "sby.log", work, timeout=int(settings["timeout"]))
+    except subprocess.TimeoutExpired:
+        return "TIMEOUT", time.time() - start
+    verdict_file = work / row_id / "status"
+    verdict = verdict_file.read_text().split()[0] if verdict_file.is_file() else "ERROR"
+    if status != 0 and verdict == "PASS":
+        verdict = "ERROR"
+    return verdict, time.time() - start
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("ids", nargs="+")
+    parser.add_argument("--build", default=str(ROOT / "build" / "mutant_proofs"))
+    args = parser.parse_args()
+    build = pathlib.Path(args.build).resolve()
+    failed = 0
+    for row_id in args.ids:
+        start = time.time()
+        try:
+            verdict, seconds = prove(row_id, build)
+        except (RuntimeError, OSError, ValueError, KeyError, subprocess.SubprocessError) as error:
+            print(f"{row_id}: {error}")
+            verdict, seconds = "ERROR", 0.0
+        total = time.time() - start
+        line = f"{verdict} {row_id} proof {seconds:.0f} s, {total:.0f} s with the netlists"
+        print(line)
+        (build / f"{row_id}.result").parent.mkdir(parents=True, exist_ok=True)
+        (build / f"{row_id}.result").write_text(line + "\n")
+        if verdict != "PASS":
+            failed += 1
+    print(f"{len(args.ids) - failed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
