@@ -110,11 +110,62 @@ def cut_flops(design, top, suffix):
     if any(cell["type"].startswith("$mem") for cell in module["cells"].values()):
         raise RuntimeError(f"{top}: a memory was left unmapped")
     ports = module["ports"]
+    observed = observed_flop_bits(module, flops)
     for name, cell in flops.items():
         ports[f"q_{name}"] = {"direction": "input", "bits": cell["connections"]["Q"]}
-        ports[f"d_{name}"] = {"direction": "output", "bits": cell["connections"]["D"]}
+        # A bit that reaches no output, such as the padding that the front end adds to an unpacked
+        # array up to a power of two, is left out of the comparison. Its next value goes unused.
+        bits = [bit for bit, seen in zip(cell["connections"]["D"], observed[name]) if seen]
+        if bits:
+            ports[f"d_{name}"] = {"direction": "output", "bits": bits}
     design["modules"] = {f"{top}_{suffix}": module}
-    return {name: len(cell["connections"]["Q"]) for name, cell in flops.items()}
+    return {name: tuple(observed[name]) for name in flops}
+
+
+BITWISE = {"$mux", "$and", "$or", "$xor", "$xnor", "$not", "$pos", "$bwmux"}
+
+
+def observed_flop_bits(module, flops):
+    """Marks the flop bits whose value can reach an output, through logic and other flops."""
+    drivers = {}
+    for cell_name, cell in module["cells"].items():
+        directions = cell.get("port_directions", {})
+        inputs = [port for port, direction in directions.items() if direction == "input"]
+        for port, direction in directions.items():
+            if direction != "output":
+                continue
+            for index, bit in enumerate(cell["connections"][port]):
+                if not isinstance(bit, int):
+                    continue
+                sources = []
+                for input_port in inputs:
+                    connection = cell["connections"][input_port]
+                    bitwise = cell["type"] in BITWISE and input_port != "S" and \
+                        len(connection) == len(cell["connections"][port])
+                    sources += [connection[index]] if bitwise else connection
+                drivers[bit] = [source for source in sources if isinstance(source, int)]
+    flop_of = {}
+    for name, cell in flops.items():
+        for index, bit in enumerate(cell["connections"]["Q"]):
+            if isinstance(bit, int):
+                flop_of[bit] = (name, index)
+    observed = {name: [False] * len(cell["connections"]["Q"]) for name, cell in flops.items()}
+    pending = [bit for port in module["ports"].values() if port["direction"] == "output"
+               for bit in port["bits"] if isinstance(bit, int)]
+    visited = set()
+    while pending:
+        bit = pending.pop()
+        if bit in visited:
+            continue
+        visited.add(bit)
+        if bit in flop_of:
+            name, index = flop_of[bit]
+            observed[name][index] = True
+            source = flops[name]["connections"]["D"][index]
+            if isinstance(source, int):
+                pending.append(source)
+        pending += drivers.get(bit, [])
+    return observed
 
 
 def port_widths(design, top, direction):
@@ -152,21 +203,24 @@ def write_wrapper(work, settings, inputs, outputs, gold_flops, gate_flops):
         if not matches(name, unchecked):
             checks.append(f"gold_o_{name} == gate_o_{name}")
     for name in sorted(shared):
-        width = gold_flops[name]
-        ports.append(f"input wire {vector(width)}q_{name}")
+        observed = sum(gold_flops[name])
+        ports.append(f"input wire {vector(len(gold_flops[name]))}q_{name}")
         for copy in connections:
-            declarations.append(f"wire {vector(width)}{copy}_d_{name};")
             connections[copy].append(f".q_{name}(q_{name})")
-            connections[copy].append(f".d_{name}({copy}_d_{name})")
-        checks.append(f"gold_d_{name} == gate_d_{name}")
+            if observed:
+                declarations.append(f"wire {vector(observed)}{copy}_d_{name};")
+                connections[copy].append(f".d_{name}({copy}_d_{name})")
+        if observed:
+            checks.append(f"gold_d_{name} == gate_d_{name}")
     for copy, flops in (("gold", gold_flops), ("gate", gate_flops)):
-        for name, width in sorted(flops.items()):
+        for name, mask in sorted(flops.items()):
             if name in shared:
                 continue
-            ports.append(f"input wire {vector(width)}{copy}_q_{name}")
-            declarations.append(f"wire {vector(width)}{copy}_d_{name};")
+            ports.append(f"input wire {vector(len(mask))}{copy}_q_{name}")
             connections[copy].append(f".q_{name}({copy}_q_{name})")
-            connections[copy].append(f".d_{name}({copy}_d_{name})")
+            if sum(mask):
+                declarations.append(f"wire {vector(sum(mask))}{copy}_d_{name};")
+                connections[copy].append(f".d_{name}({copy}_d_{name})")
 
     lines = [f"// Generated by scripts/mutant_proof.py for {top}", "module blx_mutant_miter ("]
     lines.append(",\n".join(f"    {port}" for port in ports))
@@ -230,7 +284,8 @@ def prove(row_id, build):
         for name in sorted(set(flops["gold"]) | set(flops["gate"])):
             where = "shared" if name in shared else "gold" if name not in flops["gate"] else \
                 "gate" if name not in flops["gold"] else "private"
-            out.write(f"{where} {name}\n")
+            mask = flops["gold"].get(name) or flops["gate"][name]
+            out.write(f"{where} {name} {sum(mask)} of {len(mask)} bits observed\n")
     for name in ("rule.svh", f"{row_id}.sby"):
         shutil.copy(folder / name, work / name)
     for path in COMMON[:1] + settings.get("packages", "").split():
@@ -242,11 +297,37 @@ def prove(row_id, build):
         status = run(["sby", "-f", f"{row_id}.sby"], work / "sby.log", work, timeout=int(settings["timeout"]))
     except subprocess.TimeoutExpired:
         return "TIMEOUT", time.time() - start
-    verdict_file = work / row_id / "status"
-    verdict = verdict_file.read_text().split()[0] if verdict_file.is_file() else "ERROR"
-    if status != 0 and verdict == "PASS":
-        verdict = "ERROR"
+    verdict = read_verdict(work / row_id, status)
+    if verdict == "PASS":
+        verdict = prove_rules(folder, row_id, work, int(settings["timeout"]))
     return verdict, time.time() - start
+
+
+def read_verdict(folder, status):
+    verdict_file = folder / "status"
+    verdict = verdict_file.read_text().split()[0] if verdict_file.is_file() else "ERROR"
+    return "ERROR" if status != 0 and verdict == "PASS" else verdict
+
+
+def prove_rules(folder, row_id, work, timeout):
+    """Runs every other proof of the folder, which shows that the unit producing the input rule keeps it."""
+    for sby in sorted(folder.glob("*.sby")):
+        if sby.stem == row_id:
+            continue
+        tasks = subprocess.run(["sby", "--dumptasks", sby.name], cwd=folder, capture_output=True, text=True)
+        for task in tasks.stdout.split() or [""]:
+            name = f"{sby.stem}_{task}" if task else sby.stem
+            command = ["sby", "-f", "-d", str(work / name), sby.name] + ([task] if task else [])
+            try:
+                status = run(command, work / f"{name}.log", folder, timeout=timeout)
+            except subprocess.TimeoutExpired:
+                print(f"{row_id}: {name} timed out")
+                return "TIMEOUT"
+            verdict = read_verdict(work / name, status)
+            print(f"{row_id}: {name} {verdict}")
+            if verdict != "PASS":
+                return verdict
+    return "PASS"
 
 
 def main():

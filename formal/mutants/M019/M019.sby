@@ -9,7 +9,9 @@ smtbmc yices
 [script]
 read_slang -I . blx_pkg.sv netlists.v miter.sv --top blx_mutant_miter
 prep -flatten -top blx_mutant_miter
-opt -full
+opt_clean
+opt_merge -share_all
+opt_clean
 
 [files]
 blx_pkg.sv

@@ -1,0 +1,1 @@
+// No input rule: every input of the unit is free
