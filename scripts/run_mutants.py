@@ -12,6 +12,7 @@ ROOT = pathlib.Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WAIVERS = TABLE.parent / "waivers.tsv"
 KNOWN = TABLE.parent / "known_survivors.tsv"
+PROOFS = TABLE.parent / "proofs.tsv"
 UNITS = ROOT / "dv" / "mutants" / "units.txt"
 WORK = ROOT / "build" / "mutants"
 HEADER = ["id", "unit", "file", "line", "old", "new", "test"]
@@ -60,8 +61,26 @@ def run_mutant(row, args):
     shutil.rmtree(tree, ignore_errors=True)
     for status, outcome in (("FAIL", "KILLED"), ("TIMEOUT", "TIMEOUT"), ("BUILD", "BUILD ERROR"), ("PASS", "SURVIVED")):
         if status in results:
+            if outcome == "SURVIVED" and row["id"] in args.proofs:
+                return row, run_proof(row, args)
             return row, outcome
     return row, "BUILD ERROR"
+
+
+def run_proof(row, args):
+    """Runs the row's equivalence proof in this run. Only a proof that ran and passed counts."""
+    work = WORK / f"{row['id']}-proof"
+    shutil.rmtree(work, ignore_errors=True)
+    target = args.proofs[row["id"]]["target"].split()
+    subprocess.run(
+        ["make", "-C", str(ROOT), *target, f"BUILD={work}"],
+        stdout=subprocess.DEVNULL,
+        stderr=subprocess.DEVNULL,
+    )
+    result = work / "mutant_proofs" / f"{row['id']}.result"
+    verdict = result.read_text().split()[0] if result.is_file() else "ERROR"
+    shutil.rmtree(work, ignore_errors=True)
+    return "PROVED" if verdict == "PASS" else f"PROOF {verdict}"
 
 
 def read_reasons(path):
@@ -83,6 +102,20 @@ def read_waivers():
     if len(waivers) > 2:
         raise SystemExit("more than two mutants waived")
     return waivers
+
+
+def read_proofs():
+    """Rows with an equivalence proof: id, kind of proof and the make target that runs it."""
+    proofs = {}
+    if PROOFS.is_file():
+        for line in PROOFS.read_text().splitlines():
+            if not line.strip() or line.startswith("#"):
+                continue
+            fields = line.split("\t")
+            if len(fields) != 3 or not all(field.strip() for field in fields):
+                raise SystemExit(f"{PROOFS.name}: cannot read the line {line!r}")
+            proofs[fields[0]] = {"kind": fields[1].strip(), "target": fields[2].strip()}
+    return proofs
 
 
 def main():
@@ -108,6 +141,10 @@ def main():
 
     waivers = read_waivers()
     known = read_reasons(KNOWN)
+    args.proofs = read_proofs()
+    for mutant in args.proofs:
+        if mutant in waivers or mutant in known:
+            raise SystemExit(f"{mutant} is listed with a proof and as a waiver or known survivor")
     counts = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         for row, outcome in pool.map(lambda row: run_mutant(row, args), rows):
@@ -120,14 +157,17 @@ def main():
             sys.stdout.flush()
 
     killed = counts.get("KILLED", 0)
+    proved = counts.get("PROVED", 0)
     waived = counts.get("WAIVED", 0)
     known_survivors = counts.get("KNOWN", 0)
-    not_killed = len(rows) - killed - waived - known_survivors
+    proofs_failed = sum(count for outcome, count in counts.items() if outcome.startswith("PROOF "))
+    not_killed = len(rows) - killed - proved - waived - known_survivors
     print(
-        f"{killed} killed, {counts.get('SURVIVED', 0)} survived, {counts.get('BUILD ERROR', 0)} build errors, "
-        f"{counts.get('TIMEOUT', 0)} timed out, {counts.get('STALE', 0)} stale, {waived} waived, {known_survivors} known survivors not counted"
+        f"{killed} killed, {proved} proved, {counts.get('SURVIVED', 0)} survived, {proofs_failed} proofs not passed, "
+        f"{counts.get('BUILD ERROR', 0)} build errors, {counts.get('TIMEOUT', 0)} timed out, "
+        f"{counts.get('STALE', 0)} stale, {waived} waived, {known_survivors} known survivors not counted"
     )
-    print(f"{killed + waived} passed, {not_killed} failed")
+    print(f"{killed + proved + waived} passed, {not_killed} failed")
     return 1 if not_killed else 0
 
 
