@@ -246,10 +246,29 @@ def prove(row_id, build):
     if row_id not in rows:
         raise RuntimeError(f"{row_id} is not in the mutant table")
     row = rows[row_id]
-    work = build / row_id
-    if work.exists():
-        shutil.rmtree(work)
+    if (build / row_id).exists():
+        shutil.rmtree(build / row_id)
+
+    # One miter for each build the proof names, the rule proofs once
+    builds = [value.strip() for value in settings.get("builds", settings["parameters"]).split("|")]
+    seconds = 0.0
+    for index, parameters in enumerate(builds):
+        work = build / row_id / f"build{index}" if len(builds) > 1 else build / row_id
+        verdict, build_seconds = prove_build(row, folder, dict(settings, parameters=parameters), work)
+        seconds += build_seconds
+        if verdict != "PASS":
+            return verdict, seconds
+    start = time.time()
+    verdict = prove_rules(folder, row_id, build / row_id, int(settings["timeout"]))
+    return verdict, seconds + time.time() - start
+
+
+def prove_build(row, folder, settings, work):
+    """The miter of one build of the module."""
+    row_id = row["id"]
     work.mkdir(parents=True)
+    if settings["parameters"]:
+        print(f"{row_id}: parameters {settings['parameters']}")
 
     # Original and mutant trees
     trees = {}
@@ -297,10 +316,7 @@ def prove(row_id, build):
         status = run(["sby", "-f", f"{row_id}.sby"], work / "sby.log", work, timeout=int(settings["timeout"]))
     except subprocess.TimeoutExpired:
         return "TIMEOUT", time.time() - start
-    verdict = read_verdict(work / row_id, status)
-    if verdict == "PASS":
-        verdict = prove_rules(folder, row_id, work, int(settings["timeout"]))
-    return verdict, time.time() - start
+    return read_verdict(work / row_id, status), time.time() - start
 
 
 def read_verdict(folder, status):
