@@ -351,6 +351,97 @@ The same faulty copy passed the proof of depth 18 against the harness's earlier 
 cycles (91 s), since a wait of 6 cycles plus the delay of 2 stays within 9. That is why the
 harness now asserts the reachable waits.
 
+Mutant equivalence proofs
+-------------------------
+
+A mutant that every test lets through is either a gap in the tests or a fault that no legal input
+can see. For the second kind we prove the mutant equal to the original RTL. ``make
+mutant-proofs`` runs the proofs listed in dv/mutants/proofs.tsv, and ``MUTANT_PROOF=M040`` picks
+one. They are not part of ``make formal`` or CI, and ``make mutants`` runs a row's proof when its
+test lets the row through.
+
+scripts/mutant_proof.py takes the row's file, line, old and new text from the mutant table at run
+time and applies the fault to a copy of ``rtl/``, so the proof always follows the table. Yosys then
+reads each copy with ``read_slang`` and ``SYNTHESIS`` defined, flattens the proof's module, turns
+every array into flops and every asynchronous reset into its synchronous equivalent, and takes an
+x as 0. Every flop is cut into an input (its present value) and an output (its next value). The
+generated miter gives both copies the same inputs and, for every flop they share, the same
+present value, and it asserts that the copies agree on every output and on the next value of
+every shared flop. Two copies that start in the same state therefore stay in the same state and
+never differ at a port. Because the copies share their logic, Yosys merges it, and the solver
+only sees the logic that the fault changed. Flop bits that reach no output are left out of the
+comparison. These are the padding bits that the front end adds to an unpacked array up to a power
+of two, which M066's write past the mantissa delay lands in.
+
+The flops the fault changes are listed as private in the proof's ``proof.cfg``, and each copy
+gets its own present value for them. The proof's ``rule.svh`` states how the two copies' values
+relate, as an assumption on the present values and an assertion on the next values, together
+with the input rule that keeps the difference out of sight. Where the argument needs the state of
+a shared flop, such as the position of a beat in a valid pipe, the rule ties it to a counter of
+its own in the same way. Where the rule can be shown on the unit that drives it, the folder holds
+a second proof of the original RTL that does so, which the row's proof also runs.
+
+.. list-table:: Mutant proofs
+   :header-rows: 1
+
+   * - Row
+     - Module, build
+     - Input rule assumed
+     - Checker asserting the rule in simulation
+     - Engine, time of the single build's proof and in total
+   * - M006
+     - ``blx_sample_buf``, 10 clients
+     - none
+     -
+     - k-induction depth 2 (smtbmc yices), 820 s, 1,136 s
+   * - M019
+     - ``blx_tracking``, both builds
+     - none
+     -
+     - k-induction depth 2 (smtbmc yices), 177 s, 256 s
+   * - M040
+     - ``blx_tracking``, both builds
+     - the first CPE of every link after reset is a first-of-hop CPE (tracking section,
+       Common-phase loop), and no valid input during reset
+     - ``a_first_cpe_of_hop``
+     - k-induction depth 2 (smtbmc yices), 100 s, 143 s
+   * - M050
+     - ``blx_acq_metric`` as the engine instances it, both builds
+     - no sample enters the correlators after reset before ``in_clear`` has been high, and no
+       sample during reset
+     - none (see below), proved on ``blx_acq_engine`` in both builds
+     - k-induction depth 2 (smtbmc yices), and PDR for the engine, 44 s, 61 s
+   * - M054
+     - ``blx_eq_prep``, both builds
+     - exponent beats at least 32 cycles apart, none during reset or the context clear
+       (equalizer section, Input order and output timing)
+     - ``a_exp_spacing``, ``a_quiet_in_clear``
+     - PDR (abc pdr), 220 s, 287 s
+   * - M066
+     - ``blx_eq_track``, both builds
+     - none
+     -
+     - k-induction depth 2 (smtbmc yices), 267 s, 454 s
+
+The proof time is that of SymbiYosys, most of which goes into preparing the model of the two
+flat copies, and the total adds the flattening and cutting. Both were measured for the single
+build alone, on the shared machine at a load average of about 50 on eight cores. A proof of both
+builds takes about twice as long, and M050's time includes the engine proof of both builds. The
+M054 miter did not finish with smtbmc and yices in 10 minutes, so it runs on PDR.
+
+Every pass was checked against a proof that must fail. Without the first-of-hop assumption the
+M040 miter fails on ``cpe_reference`` in the induction step. The killed row M049
+(``lag_valid_p1`` reset to 1) fails the M050 miter on ``lag_index_p2``, and the killed row M055
+(an ``&`` made ``|`` in the burst unit) fails the M054 miter on ``past_carried_j2`` of the
+burst unit.
+
+M050's rule is not stated by the acquisition section. The engine holds ``in_clear`` high in every
+idle cycle and is idle after reset, which ``formal/mutants/M050/engine_rule.sby`` proves with the
+assertion bound into the metric, but the metric checker's ``a_counters_cleared`` accepts a
+correlator output in the very cycle of the clear. In that cycle the two copies differ in the
+first-pass energy, so the checker would not catch an engine that broke the rule. M064 has no
+proof (dv/mutants/waivers.tsv gives its argument).
+
 Simulation counterparts
 -----------------------
 

@@ -1291,6 +1291,47 @@ shared the machine, so the figure moves by a few minutes from run to run. The sc
 run on two cores. With the tests' 7,942 s shared by two cores instead of eight, it should need
 about 70 minutes there, against the 90 aimed at, which is an estimate, not a measurement.
 
+Mutants
+~~~~~~~
+
+Seven rows of the mutant table were not killed by their tests: M006 and M019 waived as
+equivalent, and M040, M050, M054, M064 and M066 known survivors. We read each argument again and
+looked for a legal input that would show the fault, and found none, so six of them are now proved
+equal to the original RTL (doc/formal.rst, Mutant equivalence proofs). ``make mutants`` reports
+such a row as proved only when its proof runs and passes in the same run.
+
+One argument was incomplete. The reason given for M064 did not cover the mutant's writes in
+antenna B's bin cycles, which the condition ``read_bin_valid || !read_bin_antenna`` also enables.
+Those writes come after B has read the word and before A's next bin writes it, so they are not
+seen either. M064 has no proof and is now the only waived row. M006 and M019, which were waived,
+are proved.
+
+The rule behind M050 is not asserted in simulation. The metric checker's ``a_counters_cleared``
+allows a correlator output in the clear cycle itself, where the pass counter still holds its
+reset value and the first-pass energy would differ. The engine never does this, which the M050
+proof shows on the engine itself.
+
+``make mutants MUTANT_IDS=M006,M019,M040,M050,M054,M064,M066 JOBS=2`` gave the outcomes below.
+Every row's tests passed, as before, and every proof then ran and passed. The run took about 15
+minutes with the proofs of the single build and 22 minutes with those of both builds, on the shared
+machine at a load average of about 50.
+
+======= ============== =========== ==================================================
+row     unit test      outcome     proof
+======= ============== =========== ==================================================
+M006    sample_buf     proved      sample buffer, no input rule
+M019    tracking       proved      tracking unit, no input rule
+M040    tracking       proved      tracking unit, first CPE of a link after reset is
+                                   first of its hop
+M050    acq_pool       proved      window metric, counters cleared before the first
+                                   sample, and that rule on the engine
+M054    equalizer      proved      prep stage, exponent beats 32 cycles apart
+M064    equalizer      waived      none, argument in dv/mutants/waivers.tsv
+M066    equalizer      proved      channel tracking, no input rule
+======= ============== =========== ==================================================
+
+The rest of the table has not been run on this RTL.
+
 Residual CFO of the equal-halves search
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -1,14 +1,5 @@
 #!/usr/bin/env python3
-"""Proves a mutant of the table equivalent to the original RTL with SymbiYosys.
-
-The row's fault is applied to a copy of its file, and both versions of the proof's module are
-flattened with every array in flops. Each flop is then cut into a free input (its present value)
-and an output (its next value), and the wrapper feeds both copies the same inputs and, for every
-flop they share, the same present value. The proof asserts that the copies agree on every output
-and on the next value of every shared flop, so equal states stay equal and the outputs never part.
-Flops named as private in the proof's settings get a present value per copy, and the proof's own
-rule (rule.svh) states what ties them together and which input rule it relies on.
-"""
+"""Proves a mutant of the table equal to the original RTL in a miter of the two copies with every flop cut."""
 
 import argparse
 import json
