@@ -314,6 +314,10 @@ Antenna A's 20 bins pass first, then antenna B's. Antenna A's mantissas and base
 waits in a fixed delay for its decision (17 cycles after its hand-over in the single build, 20
 after antenna B's in the diversity build).
 
+The update is built from three modules along these steps: blx_eq_track_implied forms D,
+blx_eq_track_angle forms rho_d and R, and blx_eq_track_write holds the bins and runs the write
+pass. blx_eq_track_update only connects them.
+
 At the top level (first data beat 2 cycles after the exponent beat) the last word of a job is
 written 115 cycles after the exponent beat in the single build, and 138 cycles after antenna B's
 in the diversity build (118 for antenna A's stream). The next symbol of a stream reads its

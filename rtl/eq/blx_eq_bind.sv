@@ -59,16 +59,16 @@ bind blx_equalizer blx_eq_checker #(
     .track_record_valid  (u_track.record_out_valid),
     .track_record_first  (u_track.record_out_first),
     .track_flag_first    (u_track.flag_first[7]),
-    .track_pass_a        (u_track.u_update.pass_a),
-    .track_pass_b        (u_track.u_update.pass_b),
-    .track_pass_first    (u_track.u_update.pass_first),
-    .track_turn_ready    (u_track.u_update.turn_ready),
+    .track_pass_a        (u_track.u_update.u_write.pass_a),
+    .track_pass_b        (u_track.u_update.u_write.pass_b),
+    .track_pass_first    (u_track.u_update.u_write.pass_first),
+    .track_turn_ready    (u_track.u_update.u_angle.turn_ready),
     .track_stream_write  (u_track.stream_write_valid),
     .track_stream_write_index(u_track.stream_write_index),
     .track_ram_read      (u_track.ram_read_valid),
     .track_ram_read_stream(u_track.u_read.ram_read_stream),
     .track_ram_write     (u_track.ram_write_valid),
-    .track_ram_write_last(u_track.u_update.ram_write_last),
-    .track_ram_write_stream(u_track.u_update.ram_write_stream)
+    .track_ram_write_last(u_track.u_update.u_write.ram_write_last),
+    .track_ram_write_stream(u_track.u_update.u_write.ram_write_stream)
 );
 `endif

@@ -216,6 +216,31 @@ package blx_eq_pkg;
     logic                         state_valid;
   } blx_eq_track_job_t;
 
+  // Operand copies of the tracking update's complex products (rr, ii, ri and ir), and of the pieces
+  // that each product is formed in
+  localparam int EQ_TRACK_PRODUCTS = 4;
+  localparam int EQ_TRACK_CORR_PIECES = 4;
+  localparam int EQ_TRACK_TURN_COPIES = 6;
+
+  typedef logic [EQ_TRACK_PRODUCTS-1:0][EQ_TRACK_CORR_PIECES-1:0][EQ_TRACK_W-1:0]
+      blx_eq_track_corr_copies_t;
+  typedef logic [EQ_TRACK_PRODUCTS-1:0][EQ_TRACK_TURN_COPIES-1:0][EQ_STEP_W-1:0]
+      blx_eq_track_turn_copies_t;
+
+  // A bin waiting in the tracking update for its job's turn: per antenna its D, the base of its
+  // update and its pilot exponent
+  typedef struct packed {
+    blx_eq_track_t        implied;
+    blx_eq_track_t        base;
+    logic [EQ_PEXP_W-1:0] pilot_exp;
+  } blx_eq_track_wait_t;
+
+  typedef struct packed {
+    blx_eq_track_job_t job;
+    logic              burst;
+    logic              erased;
+  } blx_eq_track_wait_job_t;
+
   // Per-antenna bin terms: csi = |H|^2/s2, signal = conj(H) Y / s2, both scaled down by 2^scale
   typedef struct packed {
     logic [EQ_TERM_C_W-1:0]        csi;

@@ -11,6 +11,9 @@ blx_eq_cpe.sv
 blx_eq_step.sv
 blx_eq_bin_path.sv
 blx_eq_track_read.sv
+blx_eq_track_implied.sv
+blx_eq_track_angle.sv
+blx_eq_track_write.sv
 blx_eq_track_update.sv
 blx_eq_track.sv
 blx_chan_est.sv
