@@ -1,7 +1,6 @@
 // Common phase step of each link, measured on the link's last job and used to turn its stored pilots
-// before the next job smooths them. The job's CPE correlation is normalized to a unit phasor: the
-// CORDIC gives its magnitude, the Newton-Raphson unit the reciprocal of that, and one multiply scales
-// the correlation to 14 fraction bits. The new step is then compared with the link's stored one, and
+// before the next job smooths them. The job's CPE correlation is normalized to a unit phasor in 14
+// fraction bits by blx_eq_phasor. The new step is then compared with the link's stored one, and
 // it is steady when the two agree in angle. The result is written per link about 54 cycles after the
 // job's last exponent beat, and read at the next job's exponent beat. The CORDIC's angle of the
 // correlation is stored with the step for channel tracking's predicted turn.
@@ -31,15 +30,7 @@ module blx_eq_step
 
   localparam int LINKS = NUM_STREAMS / NUM_ANTENNAS;
   localparam int LINK_INDEX_W = $clog2(LINKS);
-  localparam int CORDIC_STAGES = 14;
-  localparam int MAG_W = BIN_W + 1;
-  localparam int MAG_MIN = 4096;
-  localparam int LOW_W = 9;
   localparam int PARTS = 2;
-  localparam int PART_W = BIN_W + LOW_W + 1;
-  localparam int HIGH_EXACT_W = BIN_W + EQ_RECIP_W - LOW_W;
-  localparam int LOW_EXACT_W = BIN_W + LOW_W;
-  localparam int SUM_W = BIN_W + EQ_RECIP_W + 2;
   localparam int AGREE_LOW_W = 8;
   localparam int AGREE_PART_W = EQ_STEP_W + AGREE_LOW_W + 1;
   localparam int AGREE_PRODUCT_W = 2 * EQ_STEP_W;
@@ -47,21 +38,16 @@ module blx_eq_step
   localparam logic signed [EQ_STEP_W-1:0] UNIT = EQ_STEP_W'(1 <<< EQ_STEP_FRAC);
   localparam logic signed [AGREE_SUM_W-1:0] STEADY_MIN = AGREE_SUM_W'(EQ_STEADY_MIN);
 
-  // Job of the correlation, held until the step is written, with one copy of the correlation for each
-  // part of its products
-  (* keep *)logic [   PARTS-1:0][BIN_W-1:0] corr_re_h;
-  (* keep *)logic [   PARTS-1:0][BIN_W-1:0] corr_im_h;
+  // Job of the correlation, held until the step is written
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [  LINK_W-1:0]            link_h;
+  logic [  LINK_W-1:0] link_h;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [SYMBOL_W-1:0]            symbol_h;
-  logic                           follows_h;
-  logic                           burst_h;
+  logic [SYMBOL_W-1:0] symbol_h;
+  logic                follows_h;
+  logic                burst_h;
 
   always_ff @(posedge clk) begin
     if (est_trk_cpe_valid) begin
-      corr_re_h <= {PARTS{est_trk_cpe.corr_re}};
-      corr_im_h <= {PARTS{est_trk_cpe.corr_im}};
       link_h    <= est_trk_cpe.link;
       symbol_h  <= est_trk_cpe.symbol;
       follows_h <= cpe_step_follows;
@@ -69,132 +55,25 @@ module blx_eq_step
     end
   end
 
-  // Magnitude and angle of the correlation
-  logic                         mag_valid;
-  logic        [     MAG_W-1:0] mag;
-  logic signed [EQ_ANGLE_W-1:0] angle;
-  logic        [EQ_ANGLE_W-1:0] angle_h;
+  // Correlation normalized to a unit phasor
+  logic                         phasor_valid;
+  logic signed [ EQ_STEP_W-1:0] phasor_re;
+  logic signed [ EQ_STEP_W-1:0] phasor_im;
+  logic                         phasor_large;
+  logic        [EQ_ANGLE_W-1:0] phasor_angle;
 
-  blx_cordic_vec #(
-      .IN_W   (BIN_W),
-      .ANGLE_W(EQ_ANGLE_W),
-      .STAGES (CORDIC_STAGES)
-  ) u_cordic (
+  blx_eq_phasor u_phasor (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (est_trk_cpe_valid),
-      .in_x     (est_trk_cpe.corr_re),
-      .in_y     (est_trk_cpe.corr_im),
-      .out_valid(mag_valid),
-      .out_mag  (mag),
-      .out_angle(angle)
+      .in_re    (est_trk_cpe.corr_re),
+      .in_im    (est_trk_cpe.corr_im),
+      .out_valid(phasor_valid),
+      .out_re   (phasor_re),
+      .out_im   (phasor_im),
+      .out_large(phasor_large),
+      .out_angle(phasor_angle)
   );
-
-  // Its reciprocal. A magnitude below MAG_MIN gives no step, so a zero magnitude only yields an
-  // unused reciprocal.
-  logic                   mag_large;
-  logic                   recip_valid;
-  logic [ EQ_RECIP_W-1:0] recip_value;
-  logic [  EQ_LEAD_W-1:0] recip_lead;
-  logic [EQ_LENGTH_W-1:0] mag_zeros;
-
-  assign mag_zeros = eq_leading_zeros(64'(mag));
-
-  always_ff @(posedge clk) begin
-    if (mag_valid) begin
-      mag_large <= (mag >= MAG_W'(MAG_MIN));
-      angle_h   <= angle;
-    end
-  end
-
-  blx_nr_recip #(
-      .IN_W(MAG_W)
-  ) u_mag_recip (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (mag_valid),
-      .in_value (mag),
-      .in_zeros (mag_zeros),
-      .out_valid(recip_valid),
-      .out_recip(recip_value),
-      .out_lead (recip_lead)
-  );
-
-  // The reciprocal in one copy for each of the four products, so no register drives more than one
-  // multiplier
-  logic                                       scale_valid_q0;
-  (* keep *)logic [    PARTS-1:0][EQ_RECIP_W-LOW_W-1:0] recip_high_q0;
-  (* keep *)logic [    PARTS-1:0][           LOW_W-1:0] recip_low_q0;
-  logic [EQ_LEAD_W-1:0]                       lead_q0;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) scale_valid_q0 <= 1'b0;
-    else scale_valid_q0 <= recip_valid;
-  end
-
-  always_ff @(posedge clk) begin
-    if (recip_valid) begin
-      recip_high_q0 <= {PARTS{recip_value[EQ_RECIP_W-1:LOW_W]}};
-      recip_low_q0  <= {PARTS{recip_value[LOW_W-1:0]}};
-      lead_q0       <= recip_lead;
-    end
-  end
-
-  // Correlation times the reciprocal, in two parts of the reciprocal
-  logic                        scale_valid_q1;
-  logic signed [   PART_W-1:0] re_high_q1;
-  logic signed [   PART_W-1:0] im_high_q1;
-  logic signed [   PART_W-1:0] re_low_q1;
-  logic signed [   PART_W-1:0] im_low_q1;
-  logic        [EQ_LEAD_W-1:0] lead_q1;
-
-  // Each part is formed at the width it can reach, which keeps its carry chain short
-  function automatic logic signed [HIGH_EXACT_W-1:0] times_high(
-      input logic signed [BIN_W-1:0] value, input logic [EQ_RECIP_W-LOW_W-1:0] part);
-    return value * $signed({1'b0, part});
-  endfunction
-
-  function automatic logic signed [LOW_EXACT_W-1:0] times_low(input logic signed [BIN_W-1:0] value,
-                                                              input logic [LOW_W-1:0] part);
-    return value * $signed({1'b0, part});
-  endfunction
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) scale_valid_q1 <= 1'b0;
-    else scale_valid_q1 <= scale_valid_q0;
-  end
-
-  always_ff @(posedge clk) begin
-    if (scale_valid_q0) begin
-      re_high_q1 <= PART_W'(times_high(corr_re_h[1], recip_high_q0[0]));
-      im_high_q1 <= PART_W'(times_high(corr_im_h[1], recip_high_q0[1]));
-      re_low_q1  <= PART_W'(times_low(corr_re_h[0], recip_low_q0[0]));
-      im_low_q1  <= PART_W'(times_low(corr_im_h[0], recip_low_q0[1]));
-      lead_q1    <= lead_q0;
-    end
-  end
-
-  // Rounded half up at the bit that the shift will drop
-  logic                        scale_valid_q2;
-  logic signed [    SUM_W-1:0] re_sum_q2;
-  logic signed [    SUM_W-1:0] im_sum_q2;
-  logic        [EQ_LEAD_W-1:0] lead_q2;
-  logic signed [    SUM_W-1:0] half;
-
-  assign half = SUM_W'(1) <<< lead_q1;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) scale_valid_q2 <= 1'b0;
-    else scale_valid_q2 <= scale_valid_q1;
-  end
-
-  always_ff @(posedge clk) begin
-    if (scale_valid_q1) begin
-      re_sum_q2 <= (SUM_W'(re_high_q1) <<< LOW_W) + SUM_W'(re_low_q1) + half;
-      im_sum_q2 <= (SUM_W'(im_high_q1) <<< LOW_W) + SUM_W'(im_low_q1) + half;
-      lead_q2   <= lead_q1;
-    end
-  end
 
   // Unit phasor in 14 fraction bits, or no step. The link's stored step is taken alongside, before
   // this job's write replaces it.
@@ -206,14 +85,12 @@ module blx_eq_step
   logic                            stored_valid_q3;
   logic         [LINK_INDEX_W-1:0] link_q3;
   logic                            measured;
-  logic         [     EQ_LEAD_W:0] drop;
   logic signed  [   EQ_STEP_W-1:0] step_re;
   logic signed  [   EQ_STEP_W-1:0] step_im;
 
-  assign measured = follows_h && mag_large;
-  assign drop     = (EQ_LEAD_W + 1)'(lead_q2) + 1'b1;
-  assign step_re  = measured ? EQ_STEP_W'(re_sum_q2 >>> drop) : UNIT;
-  assign step_im  = measured ? EQ_STEP_W'(im_sum_q2 >>> drop) : '0;
+  assign measured = follows_h && phasor_large;
+  assign step_re  = measured ? phasor_re : UNIT;
+  assign step_im  = measured ? phasor_im : '0;
 
   // One copy of each new component for each part of its product
   (* keep *)logic [PARTS-1:0][EQ_STEP_W-1:0] step_re_q3;
@@ -221,11 +98,11 @@ module blx_eq_step
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) step_valid_q3 <= 1'b0;
-    else step_valid_q3 <= scale_valid_q2;
+    else step_valid_q3 <= phasor_valid;
   end
 
   always_ff @(posedge clk) begin
-    if (scale_valid_q2) begin
+    if (phasor_valid) begin
       step_q3.re      <= step_re;
       step_q3.im      <= step_im;
       step_re_q3      <= {PARTS{step_re}};
@@ -234,7 +111,7 @@ module blx_eq_step
       step_q3.steady  <= 1'b0;
       step_q3.symbol  <= symbol_h;
       step_q3.burst   <= burst_h;
-      step_q3.angle   <= angle_h;
+      step_q3.angle   <= phasor_angle;
       stored_re_q3    <= step_store[link_h[LINK_INDEX_W-1:0]].re;
       stored_im_q3    <= step_store[link_h[LINK_INDEX_W-1:0]].im;
       stored_valid_q3 <= step_store[link_h[LINK_INDEX_W-1:0]].valid;

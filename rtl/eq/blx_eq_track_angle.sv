@@ -1,7 +1,7 @@
 // Decision angle of the tracking update. D times the conjugate turned channel is summed over the
-// job's bins that count, brought to 16 bits as the CPE is, and made a unit phasor R by the
-// CORDIC's magnitude, its reciprocal and one scaling multiply. R is held in copies for the write
-// pass until the next job's.
+// job's bins that count, brought to 16 bits as the CPE is, and made a unit phasor R by
+// blx_eq_phasor, as the common phase step is. R is held in copies for the write pass until the
+// next job's.
 module blx_eq_track_angle
   import blx_pkg::*;
   import blx_eq_pkg::*;
@@ -24,9 +24,6 @@ module blx_eq_track_angle
 
   localparam int CORR_TERM_W = 2 * EQ_TRACK_W + 1;
   localparam int ACC_W = EQ_CORR_W;
-  localparam int CORDIC_STAGES = 14;
-  localparam int MAG_W = BIN_W + 1;
-  localparam int MAG_MIN = 4096;
   localparam logic signed [EQ_STEP_W-1:0] UNIT = EQ_STEP_W'(1 <<< EQ_STEP_FRAC);
   localparam int PRODUCTS = EQ_TRACK_PRODUCTS;
   localparam int CORR_PIECES = EQ_TRACK_CORR_PIECES;
@@ -271,138 +268,30 @@ module blx_eq_track_angle
     end
   end
 
-  // Magnitude of the correlation
-  logic                         mag_valid;
-  logic        [     MAG_W-1:0] mag;
-  // The angle of the decisions is applied through R, not as an angle
+  // R, the correlation normalized to a unit phasor. The angle of the decisions is applied through
+  // R, not as an angle.
+  logic                         phasor_valid;
+  logic signed [ EQ_STEP_W-1:0] phasor_re;
+  logic signed [ EQ_STEP_W-1:0] phasor_im;
+  logic                         phasor_large;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic signed [EQ_ANGLE_W-1:0] mag_angle;
+  logic        [EQ_ANGLE_W-1:0] phasor_angle;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  blx_cordic_vec #(
-      .IN_W   (BIN_W),
-      .ANGLE_W(EQ_ANGLE_W),
-      .STAGES (CORDIC_STAGES)
-  ) u_cordic (
+  blx_eq_phasor u_phasor (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (norm_valid_n2),
-      .in_x     (corr_re_n2),
-      .in_y     (corr_im_n2),
-      .out_valid(mag_valid),
-      .out_mag  (mag),
-      .out_angle(mag_angle)
+      .in_re    (corr_re_n2),
+      .in_im    (corr_im_n2),
+      .out_valid(phasor_valid),
+      .out_re   (phasor_re),
+      .out_im   (phasor_im),
+      .out_large(phasor_large),
+      .out_angle(phasor_angle)
   );
 
-  // Its reciprocal. A magnitude below MAG_MIN gives no turn, so a zero magnitude only yields an
-  // unused reciprocal.
-  logic                  mag_large;
-  logic                  recip_valid;
-  logic [EQ_RECIP_W-1:0] recip_value;
-  logic [ EQ_LEAD_W-1:0] recip_lead;
-
-  always_ff @(posedge clk) begin
-    if (mag_valid) mag_large <= (mag >= MAG_W'(MAG_MIN));
-  end
-
-  blx_nr_recip #(
-      .IN_W(MAG_W)
-  ) u_mag_recip (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (mag_valid),
-      .in_value (mag),
-      .in_zeros (eq_leading_zeros(64'(mag))),
-      .out_valid(recip_valid),
-      .out_recip(recip_value),
-      .out_lead (recip_lead)
-  );
-
-  // R 1: the reciprocal in two parts for the products
-  localparam int RECIP_LOW_W = 9;
-  localparam int RECIP_HIGH_W = EQ_RECIP_W - RECIP_LOW_W;
-  localparam int SCALE_PART_W = BIN_W + RECIP_LOW_W + 1;
-  localparam int SCALE_SUM_W = BIN_W + EQ_RECIP_W + 2;
-
-  logic                                   scale_valid_r1;
-  // One copy of the reciprocal for each of the four products, and of the correlation for each part
-  (* keep *)logic [          1:0][RECIP_HIGH_W-1:0] recip_high_r1;
-  (* keep *)logic [          1:0][ RECIP_LOW_W-1:0] recip_low_r1;
-  (* keep *)logic [          1:0][       BIN_W-1:0] corr_re_r1;
-  (* keep *)logic [          1:0][       BIN_W-1:0] corr_im_r1;
-  logic [EQ_LEAD_W-1:0]                   lead_r1;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) scale_valid_r1 <= 1'b0;
-    else scale_valid_r1 <= recip_valid;
-  end
-
-  always_ff @(posedge clk) begin
-    if (recip_valid) begin
-      recip_high_r1 <= {2{recip_value[EQ_RECIP_W-1:RECIP_LOW_W]}};
-      recip_low_r1  <= {2{recip_value[RECIP_LOW_W-1:0]}};
-      corr_re_r1    <= {2{corr_re_n2}};
-      corr_im_r1    <= {2{corr_im_n2}};
-      lead_r1       <= recip_lead;
-    end
-  end
-
-  // R 2: correlation times the reciprocal, in two parts of the reciprocal
-  function automatic logic signed [SCALE_PART_W-1:0] times_high(
-      input logic signed [BIN_W-1:0] value, input logic [RECIP_HIGH_W-1:0] part);
-    return value * $signed({1'b0, part});
-  endfunction
-
-  function automatic logic signed [SCALE_PART_W-1:0] times_low(input logic signed [BIN_W-1:0] value,
-                                                               input logic [RECIP_LOW_W-1:0] part);
-    return value * $signed({1'b0, part});
-  endfunction
-
-  logic                           scale_valid_r2;
-  logic signed [SCALE_PART_W-1:0] re_high_r2;
-  logic signed [SCALE_PART_W-1:0] im_high_r2;
-  logic signed [SCALE_PART_W-1:0] re_low_r2;
-  logic signed [SCALE_PART_W-1:0] im_low_r2;
-  logic        [   EQ_LEAD_W-1:0] lead_r2;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) scale_valid_r2 <= 1'b0;
-    else scale_valid_r2 <= scale_valid_r1;
-  end
-
-  always_ff @(posedge clk) begin
-    if (scale_valid_r1) begin
-      re_high_r2 <= times_high(corr_re_r1[1], recip_high_r1[0]);
-      im_high_r2 <= times_high(corr_im_r1[1], recip_high_r1[1]);
-      re_low_r2  <= times_low(corr_re_r1[0], recip_low_r1[0]);
-      im_low_r2  <= times_low(corr_im_r1[0], recip_low_r1[1]);
-      lead_r2    <= lead_r1;
-    end
-  end
-
-  // R 3: sums, rounded half up at the bit that the shift will drop
-  logic                          scale_valid_r3;
-  logic signed [SCALE_SUM_W-1:0] re_sum_r3;
-  logic signed [SCALE_SUM_W-1:0] im_sum_r3;
-  logic        [  EQ_LEAD_W-1:0] lead_r3;
-  logic signed [SCALE_SUM_W-1:0] half;
-
-  assign half = SCALE_SUM_W'(1) <<< lead_r2;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) scale_valid_r3 <= 1'b0;
-    else scale_valid_r3 <= scale_valid_r2;
-  end
-
-  always_ff @(posedge clk) begin
-    if (scale_valid_r2) begin
-      re_sum_r3 <= (SCALE_SUM_W'(re_high_r2) <<< RECIP_LOW_W) + SCALE_SUM_W'(re_low_r2) + half;
-      im_sum_r3 <= (SCALE_SUM_W'(im_high_r2) <<< RECIP_LOW_W) + SCALE_SUM_W'(im_low_r2) + half;
-      lead_r3   <= lead_r2;
-    end
-  end
-
-  // R 4: the unit phasor in 14 fraction bits, or no turn, held for the job's write pass
+  // R, or no turn, held for the job's write pass
   // The ready strobe is only watched by the checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic turn_ready;
@@ -410,23 +299,20 @@ module blx_eq_track_angle
   // One copy of R for each part of each product of the pass: rr, ii, ri and ir
   localparam int TURN_COPIES = EQ_TRACK_TURN_COPIES;
 
-  (* keep *)logic        [ PRODUCTS-1:0][TURN_COPIES-1:0][EQ_STEP_W-1:0] turn;
-  logic signed [EQ_STEP_W-1:0]                                 turn_re;
-  logic signed [EQ_STEP_W-1:0]                                 turn_im;
-  logic        [  EQ_LEAD_W:0]                                 turn_drop;
-
-  assign turn_drop = (EQ_LEAD_W + 1)'(lead_r3) + 1'b1;
+  (* keep *) logic [PRODUCTS-1:0][TURN_COPIES-1:0][EQ_STEP_W-1:0] turn;
+  logic signed [EQ_STEP_W-1:0] turn_re;
+  logic signed [EQ_STEP_W-1:0] turn_im;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) turn_ready <= 1'b0;
-    else turn_ready <= scale_valid_r3;
+    else turn_ready <= phasor_valid;
   end
 
-  assign turn_re = mag_large ? EQ_STEP_W'(re_sum_r3 >>> turn_drop) : UNIT;
-  assign turn_im = mag_large ? EQ_STEP_W'(im_sum_r3 >>> turn_drop) : '0;
+  assign turn_re = phasor_large ? phasor_re : UNIT;
+  assign turn_im = phasor_large ? phasor_im : '0;
 
   always_ff @(posedge clk) begin
-    if (scale_valid_r3) begin
+    if (phasor_valid) begin
       turn <= {
         {TURN_COPIES{turn_re}},
         {TURN_COPIES{turn_im}},

@@ -8,6 +8,7 @@ blx_eq_noise.sv
 blx_eq_smooth.sv
 blx_eq_prep.sv
 blx_eq_cpe.sv
+blx_eq_phasor.sv
 blx_eq_step.sv
 blx_eq_bin_path.sv
 blx_eq_track_read.sv
