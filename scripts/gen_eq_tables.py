@@ -85,7 +85,12 @@ def main():
     data_sin = [round_half_up(np.sin(a) * scale) for a in data_angles]
     turn_angles = [2 * np.pi * i / TURN_STEPS for i in range(TURN_STEPS)]
     turn_cos = [round_half_up(np.cos(a) * scale) for a in turn_angles]
+    # The RTL reads the sine from the cosine table a quarter turn back, so check that the rounded
+    # values allow it
     turn_sin = [round_half_up(np.sin(a) * scale) for a in turn_angles]
+    quarter = TURN_STEPS // 4
+    if any(turn_sin[i] != turn_cos[(i - quarter) % TURN_STEPS] for i in range(TURN_STEPS)):
+        raise SystemExit("rounded sine differs from the cosine a quarter turn back")
     seeds = seed_table()
     factors = erase_factors(interp_re, interp_im)
 
@@ -115,9 +120,9 @@ package blx_eq_tables_pkg;
 {array_declaration("localparam logic signed [15:0] EQ_DATA_ROT_COS[20]", [signed_literal(v) for v in data_cos])}
 {array_declaration("localparam logic signed [15:0] EQ_DATA_ROT_SIN[20]", [signed_literal(v) for v in data_sin])}
 
-  // Predicted turn of the tracked channel, exp(j 2 pi i / {TURN_STEPS}), Q1.{COEF_FRAC}
+  // Predicted turn of the tracked channel, cos(2 pi i / {TURN_STEPS}), Q1.{COEF_FRAC}. The sine is the entry a
+  // quarter turn back.
 {array_declaration(f"localparam logic signed [15:0] EQ_TRACK_TURN_COS[{TURN_STEPS}]", [signed_literal(v) for v in turn_cos])}
-{array_declaration(f"localparam logic signed [15:0] EQ_TRACK_TURN_SIN[{TURN_STEPS}]", [signed_literal(v) for v in turn_sin])}
 
   // Erasure limit factors 1 + g[j] |X|^2 per data bin j and outer component count, Q2.{FACTOR_FRAC}
   localparam logic [13:0] EQ_ERASE_FACTOR[20][3] = '{{

@@ -218,11 +218,13 @@ module blx_eq_track_read
   // own copy, and the sine products take the turn with the sign of the move's direction, because an
   // earlier window turns bin k by the conjugate of the constant.
   localparam int PARTS = 2;
+  localparam int QUARTER_TURN = (1 << EQ_TURN_INDEX_W) / 4;
 
   logic signed [EQ_STEP_W-1:0]                           turn_re_c6;
   logic signed [EQ_STEP_W-1:0]                           turn_im_c6;
   logic signed [EQ_STEP_W-1:0]                           turn_table_re;
   logic signed [EQ_STEP_W-1:0]                           turn_table_im;
+  logic        [EQ_TURN_INDEX_W-1:0]                     sine_index_c5;
   (* keep *)logic        [    PARTS-1:0][EQ_STEP_W-1:0]  turn_re_cos_c6;
   (* keep *)logic        [    PARTS-1:0][EQ_STEP_W-1:0]  turn_im_cos_c6;
   (* keep *)logic        [    PARTS-1:0][EQ_STEP_W-1:0]  sine_im_c6;
@@ -236,8 +238,11 @@ module blx_eq_track_read
   /* verilator lint_on UNUSEDSIGNAL */
   logic        [EQ_TRACK_ADDR_W-1:0]                     base_c5;
 
+  // The table holds the cosine only, and the sine is read a quarter turn back, which only
+  // decrements the top two bits of the index
+  assign sine_index_c5 = turn_index_c5 - EQ_TURN_INDEX_W'(QUARTER_TURN);
   assign turn_table_re = usable_c1 ? EQ_TRACK_TURN_COS[turn_index_c5] : UNIT;
-  assign turn_table_im = usable_c1 ? EQ_TRACK_TURN_SIN[turn_index_c5] : '0;
+  assign turn_table_im = usable_c1 ? EQ_TRACK_TURN_COS[sine_index_c5] : '0;
 
   always_ff @(posedge clk) begin
     if (beat[5] && lead_c0) begin
