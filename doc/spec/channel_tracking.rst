@@ -277,6 +277,8 @@ of the equalizer section.
 
 blx_eq_track_read predicts the turn at the exponent beat, in six stages (the link's registers and
 step, the advance and 40 inc, the distance, B and the new A, c, the table index, the table). The
+table holds the cosine alone. The rounded sine of entry i equals the rounded cosine of entry
+(i - 256) mod 1024 for every i, which the table's generator checks, so the sine is read there. The
 turn is held from cycle 7 after the exponent beat until the symbol's last bin has used it, and in
 the diversity build antenna B reuses antenna A's. Counted from a bin's data beat, the bin then
 takes
@@ -316,7 +318,8 @@ after antenna B's in the diversity build).
 
 The update is built from three modules along these steps: blx_eq_track_implied forms D,
 blx_eq_track_angle forms rho_d and R, and blx_eq_track_write holds the bins and runs the write
-pass. blx_eq_track_update only connects them.
+pass. blx_eq_track_update only connects them. The CORDIC, reciprocal and scaling that make rho_d
+a unit phasor are the module blx_eq_phasor, which the common phase step uses as well.
 
 At the top level (first data beat 2 cycles after the exponent beat) the last word of a job is
 written 115 cycles after the exponent beat in the single build, and 138 cycles after antenna B's
