@@ -65,85 +65,12 @@ class TrackedLink(rx.Link):
         self.blended = False
 
     def process(self, hop, symbol):
-        first = self.last_hop is not hop
-        self.last_hop = hop
-        if first:
-            self.cfo = hop.cfo
-            self.shift = self.prev_shift = 0
-            self.vote = self.vote_count = 0
-            self.loop_freq = self.phase_error = self.kick = 0.0
+        if self.last_hop is not hop:
             # settings of the hop, taken at its first job
             self.active = Tracking(self.tracking.enable, self.tracking.shift)
-        settings = hop.settings
-        win_start = hop.base + 86 + rx.SYMBOL_LEN * symbol + hop.offset
-        window_count = win_start + self.shift
-        base_inc = self.cfo * rx.carrier_hz(hop.freq) / rx.SAMPLE_RATE
-        if first:
-            phase, inc = 0.0, base_inc
-        else:
-            anchor_phase, anchor_count, anchor_inc = self.anchor
-            phase = anchor_phase + anchor_inc * (window_count - anchor_count) + self.kick
-            inc = base_inc + self.loop_freq
-        shift_step = self.shift - self.prev_shift
-        self.anchor = (phase, window_count, inc)
-        self.kick = 0.0
-        self.prev_shift = self.shift
-
-        index = np.arange(rx.FFT_LEN)
-        window = self.samples[:, window_count:window_count + rx.FFT_LEN] * settings.gain / 256.0
-        spectrum = np.fft.fft(window * np.exp(-2j * np.pi * (phase + inc * index)), axis=1)
-
-        null_sum = np.sum(np.abs(spectrum[:, rx.NULL_BINS % rx.FFT_LEN]) ** 2, axis=1)
-        carried = np.array([2.0 ** int(value).bit_length() - 1.0 for value in self.carried])
-        judged = np.maximum(self.noise, rx.NOISE_FLOOR)
-        judged = np.where(self.noise_count == 1, np.maximum(judged, carried), judged)
-        over = (bool(settings.erase_en) & (self.noise_count != 0)
-                & (null_sum / 2.0 ** settings.erase_burst_shift > judged))
-        stream_burst = over & (self.burst_run < rx.BURST_RUN_LIMIT)
-        new_level = over & (self.burst_run == rx.BURST_RUN_LIMIT)
-        burst = bool(np.any(stream_burst))
-        restart = first | new_level
-        count = np.where(restart, 1, np.minimum(self.noise_count + 1, 15))
-        weight = np.where(count == 1, 0, np.where(count <= 3, 1, np.where(count <= 7, 2, 3)))
-        noise = np.where(restart, null_sum, self.noise + (null_sum - self.noise) / 2.0 ** weight)
-        variance = np.maximum(noise, rx.NOISE_FLOOR)[:, None] / 8.0
-
-        blind = bool(settings.erase_en) and not first and not bool(np.all(self.seeded))
-        body_start = win_start + 2
-        heads = self.samples[:, body_start - 10:body_start]
-        tails = self.samples[:, body_start + 22:body_start + 32]
-        if not burst and not blind:
-            self.cp_vote(heads, tails)
-
-        follows = not first and symbol == (self.step_symbol + 1) % 16 and not self.step_burst
-        least_squares = spectrum[:, rx.PILOT_BINS % rx.FFT_LEN] * rx.PILOT_VALUES
-        aligned = self.reference * self.step
-        previous = self.previous.copy()
-        if not first and shift_step != 0:
-            turn = np.exp(2j * np.pi * rx.PILOT_BINS * shift_step / rx.FFT_LEN)
-            aligned = aligned * turn
-            previous = previous * turn
-        previous[~self.seeded] = 0.0
-        if settings.smooth_en and self.step_steady and follows:
-            pilots = aligned + (least_squares - aligned) / 2.0 ** settings.smooth_shift
-        else:
-            pilots = least_squares
-        rho = 0.0j
-        if not first and not burst and not blind:
-            rho = np.sum(least_squares * np.conj(previous))
-            angle = np.angle(rho) / (2 * np.pi)
-            self.phase_error = rx.wrap_turn(self.phase_error + angle)
-            self.kick = self.phase_error / 2.0
-            self.loop_freq += self.phase_error / 256.0
-
-        keep = stream_burst
-        self.reference = np.where(keep[:, None], self.reference, pilots)
-        self.previous = np.where(keep[:, None], previous, least_squares)
-        self.carried = np.where(keep | ~restart, self.carried, self.noise)
-        self.noise = np.where(keep, self.noise, noise)
-        self.noise_count = np.where(keep, self.noise_count, count)
-        self.seeded = np.where(keep, self.seeded & (not first), True)
-        self.burst_run = np.where(keep, self.burst_run + 1, 0)
+        job = self.front_end(hop, symbol)
+        pilots, follows, rho = self.pilot_stage(job)
+        phase, inc, shift_step = job.phase, job.inc, job.shift_step
 
         # Predicted turn from the last step, corrected by what the loop changed in the NCO's
         # advance since: P = S_n + (adv_n - d_n inc_n) - (adv_n+1 - d_n+1 inc_n)
@@ -157,16 +84,10 @@ class TrackedLink(rx.Link):
         self.last_phase = phase
         self.last_inc = inc
 
-        valid = follows and abs(rho) >= rx.STEP_MAGNITUDE_MIN
-        step = rho / abs(rho) if valid else 1.0 + 0.0j
-        agreement = (step * np.conj(self.step)).real
-        self.step_steady = valid and self.step_valid and agreement >= rx.STEADY_COS
-        self.step, self.step_valid = step, valid
-        self.step_symbol = symbol
-        self.step_burst = burst
+        self.step_stage(job, follows, rho)
 
         channel = pilots @ rx.INTERP.T
-        data = spectrum[:, rx.DATA_BINS % rx.FFT_LEN]
+        data = job.spectrum[:, rx.DATA_BINS % rx.FFT_LEN]
 
         # Blend with the carried estimate, turned to this symbol by the predicted turn and the
         # window move. The state is valid only when this job follows the one that wrote it.
@@ -177,20 +98,9 @@ class TrackedLink(rx.Link):
         if self.blended:
             carried_state = self.state * np.exp(2j * np.pi * predicted) * move
             channel = carried_state + (channel - carried_state) / 2.0 ** BLEND_SHIFT
-        self.turn_record = (usable, predicted, last_step, window_count, phase, inc, shift_step)
+        self.turn_record = (usable, predicted, last_step, job.window_count, phase, inc, shift_step)
 
-        csi = np.sum(np.abs(channel) ** 2 / variance, axis=0)
-        signal = np.sum(np.conj(channel) * data / variance, axis=0)
-
-        levels = rx.QAM16_LEVELS if settings.mod16 else rx.QPSK_LEVELS
-        forced = signal / np.maximum(csi, 1e-30)
-        point = (levels[np.argmin(np.abs(forced.real[:, None] - levels), axis=1)]
-                 + 1j * levels[np.argmin(np.abs(forced.imag[:, None] - levels), axis=1)])
-        error = signal - csi * point
-        limit = 2.0 ** settings.erase_bin_shift * csi * (1.0 + rx.NOISE_GAIN * np.abs(point) ** 2)
-        tested = settings.erase_en and bool(np.all(count >= 2))
-        self.erased = np.full(len(rx.DATA_BINS), burst) | (tested & (np.abs(error) ** 2 > limit))
-        self.burst = burst
+        equalized, csi = self.equalize(job, channel, data)
 
         # Update from this symbol's decisions. The state is first brought to this symbol's phase:
         # by the predicted turn where the blend used it, then by the angle between the decisions
@@ -200,7 +110,7 @@ class TrackedLink(rx.Link):
             turned = self.state * move
             if usable:
                 turned = turned * np.exp(2j * np.pi * predicted)
-            decided = data / point
+            decided = data / job.point
             kept = ~self.erased[None, :] & state_valid[:, None]
             correlation = np.sum(np.where(kept, decided * np.conj(turned), 0.0))
             if UPDATE_TURN == "pilot step":
@@ -210,8 +120,8 @@ class TrackedLink(rx.Link):
             base = np.where(state_valid[:, None], turned, pilots @ rx.INTERP.T)
             updated = base + (decided - base) / 2.0 ** tracking.shift
             self.state = np.where(self.erased[None, :], base, updated)
-            self.state_seeded = np.full(len(self.state_seeded), not burst)
-        return signal / (csi + 1.0), csi
+            self.state_seeded = np.full(len(self.state_seeded), not job.burst)
+        return equalized, csi
 
 
 # Transmitter and channel

@@ -348,16 +348,27 @@ class Link:
 
     def process(self, hop, symbol):
         """One data job: tracking terms, FFT, estimation and MMSE. Returns the 20 equalized bins."""
-        first = self.last_hop is not hop
+        job = self.front_end(hop, symbol)
+        pilots, follows, rho = self.pilot_stage(job)
+        self.step_stage(job, follows, rho)
+        channel = pilots @ INTERP.T
+        data = job.spectrum[:, DATA_BINS % FFT_LEN]
+        return self.equalize(job, channel, data)
+
+    def front_end(self, hop, symbol):
+        """NCO, FFT of the window, burst test, noise update and fine timing of one job."""
+        job = Job()
+        job.symbol = symbol
+        job.first = first = self.last_hop is not hop
         self.last_hop = hop
         if first:
             self.cfo = hop.cfo
             self.shift = self.prev_shift = 0
             self.vote = self.vote_count = 0
             self.loop_freq = self.phase_error = self.kick = 0.0
-        settings = hop.settings
+        job.settings = settings = hop.settings
         win_start = hop.base + 86 + SYMBOL_LEN * symbol + hop.offset
-        window_count = win_start + self.shift
+        job.window_count = window_count = win_start + self.shift
         base_inc = self.cfo * carrier_hz(hop.freq) / SAMPLE_RATE
         if first:
             phase, inc = 0.0, base_inc
@@ -365,7 +376,8 @@ class Link:
             anchor_phase, anchor_count, anchor_inc = self.anchor
             phase = anchor_phase + anchor_inc * (window_count - anchor_count) + self.kick
             inc = base_inc + self.loop_freq
-        shift_step = self.shift - self.prev_shift
+        job.phase, job.inc = phase, inc
+        job.shift_step = self.shift - self.prev_shift
         self.anchor = (phase, window_count, inc)
         self.kick = 0.0
         self.prev_shift = self.shift
@@ -373,43 +385,50 @@ class Link:
         # FFT of the gained, derotated window
         index = np.arange(FFT_LEN)
         window = self.samples[:, window_count:window_count + FFT_LEN] * settings.gain / 256.0
-        spectrum = np.fft.fft(window * np.exp(-2j * np.pi * (phase + inc * index)), axis=1)
+        job.spectrum = np.fft.fft(window * np.exp(-2j * np.pi * (phase + inc * index)), axis=1)
 
         # Burst test against the stored estimate, then the noise update. An estimate that rests on
         # one symbol is raised to the one its restart replaced, rounded up to all ones of its bit
         # length. Over the threshold after a full run of bursts is a new noise level.
-        null_sum = np.sum(np.abs(spectrum[:, NULL_BINS % FFT_LEN]) ** 2, axis=1)
+        null_sum = np.sum(np.abs(job.spectrum[:, NULL_BINS % FFT_LEN]) ** 2, axis=1)
         carried = np.array([2.0 ** int(value).bit_length() - 1.0 for value in self.carried])
         judged = np.maximum(self.noise, NOISE_FLOOR)
         judged = np.where(self.noise_count == 1, np.maximum(judged, carried), judged)
         over = (bool(settings.erase_en) & (self.noise_count != 0)
                 & (null_sum / 2.0 ** settings.erase_burst_shift > judged))
-        stream_burst = over & (self.burst_run < BURST_RUN_LIMIT)
+        job.stream_burst = over & (self.burst_run < BURST_RUN_LIMIT)
         new_level = over & (self.burst_run == BURST_RUN_LIMIT)
-        burst = bool(np.any(stream_burst))
-        restart = first | new_level
-        count = np.where(restart, 1, np.minimum(self.noise_count + 1, 15))
-        weight = np.where(count == 1, 0, np.where(count <= 3, 1, np.where(count <= 7, 2, 3)))
-        noise = np.where(restart, null_sum, self.noise + (null_sum - self.noise) / 2.0 ** weight)
-        variance = np.maximum(noise, NOISE_FLOOR)[:, None] / 8.0
+        job.burst = burst = bool(np.any(job.stream_burst))
+        job.restart = first | new_level
+        job.count = np.where(job.restart, 1, np.minimum(self.noise_count + 1, 15))
+        weight = np.where(job.count == 1, 0,
+                          np.where(job.count <= 3, 1, np.where(job.count <= 7, 2, 3)))
+        job.noise = np.where(job.restart, null_sum,
+                             self.noise + (null_sum - self.noise) / 2.0 ** weight)
+        job.variance = np.maximum(job.noise, NOISE_FLOOR)[:, None] / 8.0
 
         # Fine timing from the raw prefix and tail, not from a burst nor from a job with no clean
         # symbol of its hop before it
-        blind = bool(settings.erase_en) and not first and not bool(np.all(self.seeded))
+        job.blind = bool(settings.erase_en) and not first and not bool(np.all(self.seeded))
         body_start = win_start + 2
         heads = self.samples[:, body_start - 10:body_start]
         tails = self.samples[:, body_start + 22:body_start + 32]
-        if not burst and not blind:
+        if not burst and not job.blind:
             self.cp_vote(heads, tails)
+        return job
 
-        # Pilots, alignment by the window move and the last step, smoothing, and the common
-        # phase against the previous pilots
-        follows = not first and symbol == (self.step_symbol + 1) % 16 and not self.step_burst
-        least_squares = spectrum[:, PILOT_BINS % FFT_LEN] * PILOT_VALUES
+    def pilot_stage(self, job):
+        """Pilots, alignment by the window move and the last step, smoothing, the common phase
+        against the previous pilots and the stored state. Returns the pilots, whether the job
+        follows the one of the last step, and the common phase correlation."""
+        first, settings = job.first, job.settings
+        follows = (not first and job.symbol == (self.step_symbol + 1) % 16
+                   and not self.step_burst)
+        least_squares = job.spectrum[:, PILOT_BINS % FFT_LEN] * PILOT_VALUES
         aligned = self.reference * self.step
         previous = self.previous.copy()
-        if not first and shift_step != 0:
-            turn = np.exp(2j * np.pi * PILOT_BINS * shift_step / FFT_LEN)
+        if not first and job.shift_step != 0:
+            turn = np.exp(2j * np.pi * PILOT_BINS * job.shift_step / FFT_LEN)
             aligned = aligned * turn
             previous = previous * turn
         previous[~self.seeded] = 0.0
@@ -418,7 +437,7 @@ class Link:
         else:
             pilots = least_squares
         rho = 0.0j
-        if not first and not burst and not blind:
+        if not first and not job.burst and not job.blind:
             rho = np.sum(least_squares * np.conj(previous))
             angle = np.angle(rho) / (2 * np.pi)
             self.phase_error = wrap_turn(self.phase_error + angle)
@@ -427,31 +446,34 @@ class Link:
 
         # Stored state. A burst symbol keeps its stream's estimate and reference, and keeps the
         # previous pilots as turned for its window move.
-        keep = stream_burst
+        keep = job.stream_burst
         self.reference = np.where(keep[:, None], self.reference, pilots)
         self.previous = np.where(keep[:, None], previous, least_squares)
-        self.carried = np.where(keep | ~restart, self.carried, self.noise)
-        self.noise = np.where(keep, self.noise, noise)
-        self.noise_count = np.where(keep, self.noise_count, count)
+        self.carried = np.where(keep | ~job.restart, self.carried, self.noise)
+        self.noise = np.where(keep, self.noise, job.noise)
+        self.noise_count = np.where(keep, self.noise_count, job.count)
         self.seeded = np.where(keep, self.seeded & (not first), True)
         self.burst_run = np.where(keep, self.burst_run + 1, 0)
+        return pilots, follows, rho
 
-        # The step of this job turns the reference of the next one. A correlation that short
-        # stays under the fixed-point floor of 4096 in 16 bits. The step is steady when it is
-        # within 3 degrees of the last one.
+    def step_stage(self, job, follows, rho):
+        """The step of this job turns the reference of the next one. A correlation that short
+        stays under the fixed-point floor of 4096 in 16 bits. The step is steady when it is
+        within 3 degrees of the last one."""
         valid = follows and abs(rho) >= STEP_MAGNITUDE_MIN
         step = rho / abs(rho) if valid else 1.0 + 0.0j
         agreement = (step * np.conj(self.step)).real
         self.step_steady = valid and self.step_valid and agreement >= STEADY_COS
         self.step, self.step_valid = step, valid
-        self.step_symbol = symbol
-        self.step_burst = burst
+        self.step_symbol = job.symbol
+        self.step_burst = job.burst
 
-        # Interpolation, maximal-ratio sum and MMSE
-        channel = pilots @ INTERP.T
-        data = spectrum[:, DATA_BINS % FFT_LEN]
-        csi = np.sum(np.abs(channel) ** 2 / variance, axis=0)
-        signal = np.sum(np.conj(channel) * data / variance, axis=0)
+    def equalize(self, job, channel, data):
+        """Maximal-ratio sum, MMSE, decisions and bin erasure. Returns the equalized bins and
+        their CSI, and leaves the decided points in job.point."""
+        settings = job.settings
+        csi = np.sum(np.abs(channel) ** 2 / job.variance, axis=0)
+        signal = np.sum(np.conj(channel) * data / job.variance, axis=0)
 
         # Decision on the zero-forcing value, and the bin test |e|^2 > T c (1 + g |X|^2)
         levels = QAM16_LEVELS if settings.mod16 else QPSK_LEVELS
@@ -460,10 +482,16 @@ class Link:
                  + 1j * levels[np.argmin(np.abs(forced.imag[:, None] - levels), axis=1)])
         error = signal - csi * point
         limit = 2.0 ** settings.erase_bin_shift * csi * (1.0 + NOISE_GAIN * np.abs(point) ** 2)
-        tested = settings.erase_en and bool(np.all(count >= 2))
-        self.erased = np.full(len(DATA_BINS), burst) | (tested & (np.abs(error) ** 2 > limit))
-        self.burst = burst
+        tested = settings.erase_en and bool(np.all(job.count >= 2))
+        self.erased = (np.full(len(DATA_BINS), job.burst)
+                       | (tested & (np.abs(error) ** 2 > limit)))
+        self.burst = job.burst
+        job.point = point
         return signal / (csi + 1.0), csi
+
+
+class Job:
+    """What the stages of one data job pass on to each other."""
 
 
 def read_run(path):
