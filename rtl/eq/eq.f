@@ -8,9 +8,13 @@ blx_eq_noise.sv
 blx_eq_smooth.sv
 blx_eq_prep.sv
 blx_eq_cpe.sv
+blx_eq_phasor.sv
 blx_eq_step.sv
 blx_eq_bin_path.sv
 blx_eq_track_read.sv
+blx_eq_track_implied.sv
+blx_eq_track_angle.sv
+blx_eq_track_write.sv
 blx_eq_track_update.sv
 blx_eq_track.sv
 blx_chan_est.sv
