@@ -44,7 +44,9 @@ with the equal-halves correlation and the split common phase products (whole des
 acquisition pool's unit, layout and equivalence figures from the RTL with the equal-halves
 correlation, and the other unit, layout, equivalence and netlist simulation figures from the RTL
 of the release itself, except where a table says otherwise. The equalizer's unit figures
-therefore come from RTL before the common phase products were split.
+therefore come from RTL before the common phase products were split. The equalizer and register
+file figures of the final tracking RTL, and the whole design's on that RTL, are given in Channel
+tracking, Final tracking RTL.
 
 Reading the slack
 -----------------
@@ -581,7 +583,161 @@ position (-4.2 ps), which met in the next run.
      - 0
 
 The unit runs, layouts and equivalence checks of the equalizer and the register file above were
-not run again on the final RTL.
+not run again on that RTL. They were run on the final tracking RTL below.
+
+Final tracking RTL
+~~~~~~~~~~~~~~~~~~
+
+The final tracking RTL splits the tracking update into ``blx_eq_track_implied``,
+``blx_eq_track_angle`` and ``blx_eq_track_write``, forms the decisions' unit phasor R in
+``blx_eq_phasor``, which the common phase step now shares, and reads the predicted turn's sine from
+the cosine table a quarter turn back. The split keeps every register as it was, and the shared
+phasor and the single table change no output. The equalizer runs are on commit 197e69e. The
+register file runs are on commit 5fc207d, and its RTL, with the tracking fields of CFG, is the
+same at 197e69e. Later changes to the register file are not in these figures. Each unit was synthesized with ``make synth-units JOBS=2`` and ``SYN_UNIT_FILTER``
+set to ``eq`` or ``regs``, laid out with ``make pnr JOBS=2 NUM_CORES=2``, one run at a time, and
+checked with ``make equiv JOBS=2``.
+
+.. list-table:: Units, final tracking RTL
+   :header-rows: 1
+
+   * - Unit (build)
+     - Cells
+     - Registers
+     - Area (um2)
+     - Netlist slack (ps)
+     - Estimate slack (ps)
+     - Failing endpoints
+   * - ``blx_equalizer`` (single)
+     - 187,222
+     - 34,831
+     - 28,436
+     - -45.4
+     - +114
+     - 3
+   * - ``blx_equalizer`` (diversity)
+     - 212,729
+     - 46,872
+     - 34,381
+     - +97.8
+     - +169
+     - 0
+   * - ``blx_regfile`` (single)
+     - 53,793
+     - 11,878
+     - 8,530
+     - +182.7
+     - +132
+     - 0
+   * - ``blx_regfile`` (diversity)
+     - 28,660
+     - 6,086
+     - 4,467
+     - +130.4
+     - +194
+     - 0
+
+The single equalizer misses in the netlist on three endpoints of the release's bin path. Two are
+the interpolation product (``u_chan_est.u_bin_path.prod_ri_lo_i1`` from ``coef_re_for_im``,
+-45.4 ps and -24.5 ps) and one the noise weight (``u_chan_est.u_bin_path.weight_im_hi_g1`` from
+``u_chan_est.u_prep.recip_im_copy``, -10.9 ps). The synthesis tool built the product's sum as a
+ripple of full adders, as in the earlier run (-91.9 ps), and the estimate and the layout meet
+with room, so the path was not changed. No tracking path fails. The diversity equalizer's worst
+endpoint is the decision angle's accumulator term (``u_track.u_update.u_angle.term_re_high_u8``
+from ``term_re_u7``, +97.8 ps). The register file's diversity build, which missed by 33.0 ps on
+``shadow_q`` in the earlier run, now meets.
+
+.. list-table:: Layouts and equivalence, final tracking RTL (slacks and TNS in ps after extraction)
+   :header-rows: 1
+
+   * - Unit (build)
+     - Layout
+     - WC setup
+     - Setup TNS
+     - WC hold
+     - BC setup
+     - BC hold
+     - Cell area (um2)
+     - Router DRC
+     - Equivalence
+   * - ``blx_equalizer`` (single)
+     - pass
+     - 231.2
+     - 0
+     - 51.3
+     - 929.1
+     - 8.0
+     - 32,081
+     - 0
+     - pass, 601 s, dont_care
+   * - ``blx_equalizer`` (diversity)
+     - pass
+     - 231.3
+     - 0
+     - 48.2
+     - 920.7
+     - 11.5
+     - 40,039
+     - 0
+     - pass, 233 s, dont_care
+   * - ``blx_regfile`` (single)
+     - pass
+     - 163.9
+     - 0
+     - 71.5
+     - 404.5
+     - 24.7
+     - 11,620
+     - 0
+     - pass, 126 s, free
+   * - ``blx_regfile`` (diversity)
+     - pass
+     - 218.4
+     - 0
+     - 71.2
+     - 419.3
+     - 26.6
+     - 5,934
+     - 0
+     - pass, 60 s, free
+
+The cell area is the placed standard cells with the clock tree, buffers and fill, macros left out
+(the equalizer's 13 macros add 2,222 um2). Every run reached GDS with every signal net routed,
+and the equalizer is checked with ``dont_care`` for the reasons given above. Under a load of 25
+to 60 on the eight cores the equalizer layouts took 37 minutes (single) and 18 minutes
+(diversity), and the register file's about 7 and 5 minutes.
+
+.. list-table:: Whole design, final tracking RTL (``make synth JOBS=2``, commit 21284ae)
+   :header-rows: 1
+
+   * - Build
+     - Cells
+     - Registers
+     - Area (um2)
+     - Netlist slack (ps)
+     - Estimate slack (ps)
+     - Failing endpoints
+   * - single
+     - 548,945
+     - 113,851
+     - 95,397
+     - -1.1
+     - +44
+     - 1
+   * - diversity
+     - 560,029
+     - 119,962
+     - 97,123
+     - +24.0
+     - +1
+     - 0
+
+The single build misses by 1.1 ps on one endpoint, the acquisition pool's strong-lag pair sum
+(``u_acq_pool.g_engine[0].u_engine.u_metric.pair_metric_p8`` from ``lag_strong_p7``), which the
+synthesis tool again built as a ripple of full adders behind the strong flag (fan-out 85). The
+acquisition RTL did not change, and the whole design met in the last run (+25.8 ps), so the path
+was not mended here. The diversity build's worst endpoint is tracking's NCO advance
+(``u_tracking.advance_s2`` from ``delta_s1``, +24.0 ps).
 
 Layout
 ------
