@@ -128,7 +128,7 @@ class TrackedLink(rx.Link):
 
 def sync_bins():
     bins = np.zeros(rx.FFT_LEN, dtype=complex)
-    for value, k in zip(rx.SYNC_VALUES, USED_BINS):
+    for value, k in zip(rx.SYNC_VALUES, rx.SYNC_BINS):
         bins[k % rx.FFT_LEN] = value
     return bins
 
