@@ -31,7 +31,7 @@ any window move. After the symbol's decisions, G is turned once more by the angl
 decisions show against G_t, and every bin whose decision is not erased moves a part 2^-s of the
 way to D[j] = Y[j] / X[j], the channel that the decision implies. With the default s = 3 the state
 averages about eight symbols. On the two-path channel of the testbench this gives 1.2 dB of EVM
-over the whole hop, and 1.45 dB on symbols 2 to 13, which are the ones that blend (see the
+over the whole hop, and 1.47 dB on symbols 2 to 13, which are the ones that blend (see the
 results).
 
 The state is cleared at the start of every hop, and when the chain of a link's symbols breaks
@@ -59,7 +59,7 @@ shift of 0 would replace the state by the last symbol's decisions and is not all
 track_en is set. The
 pilots' weight in the blend is fixed at 1/2. Over three links of 12 hops at 15 dB in 16-QAM with
 s = 3 (``make float-ddt FLOAT_ARGS=--sweep``), the weights 1/2, 1/4 and 1/8 gave an EVM of
--13.72, -13.65 and -13.41 dB, against -12.56 dB with tracking off.
+-13.77, -13.74 and -13.51 dB, against -12.58 dB with tracking off.
 
 State and formats
 -----------------
@@ -193,23 +193,23 @@ is
 ============================================ =========== ============== ================
 turn                                         build       rms            99th percentile
 ============================================ =========== ============== ================
-last step and the loop's correction (chosen) single      4.3 degrees    11.3 degrees
-last step alone                              single      6.9 degrees    18.3 degrees
-last step and the loop's correction (chosen) diversity   2.9 degrees    7.6 degrees
-last step alone                              diversity   4.7 degrees    12.4 degrees
+last step and the loop's correction (chosen) single      4.24 degrees   10.70 degrees
+last step alone                              single      6.60 degrees   16.90 degrees
+last step and the loop's correction (chosen) diversity   2.85 degrees   7.59 degrees
+last step alone                              diversity   4.42 degrees   11.53 degrees
 ============================================ =========== ============== ================
 
 from ``make float-ddt``, over 1,152 turned symbols per build against the true phase change of the
 channel. The loop's correction removes the part of the step that tracking itself caused. What is
 left is mostly the pilot noise of the last step. A turn error
-e costs the blended channel an error of about (e/2)^2 of its power, which at 4.3 degrees is
--28 dB and well under the noise at 15 dB.
+e costs the blended channel an error of about (e/2)^2 of its power, which at 4.24 degrees is
+-28.6 dB and well under the noise at 15 dB.
 
 The state is then brought to the symbol's own phase by its decisions rather than by the symbol's
 pilot step. The pilot step rests on four pilots against four and is about as noisy as the
 prediction, and each symbol's turn error would stay in the state for about 2^s symbols. The
 decisions measure the same angle over 20 bins per antenna. In the same sweep the pilot step in
-their place gave -13.60, -13.36 and -13.03 dB for the three weights, and the angle from the
+their place gave -13.63, -13.43 and -13.12 dB for the three weights, and the angle from the
 decisions is ready with the decisions, where the pilot step is not.
 
 Chain breaks
@@ -242,12 +242,12 @@ off and on, and how many of the 96 hops blended on each of them.
 ============================== ========== ========== ========== ===========================
 event                          symbols    off (dB)   on (dB)    blended
 ============================== ========== ========== ========== ===========================
-hop start                      0, 1, 2    -11.93     -12.32     0, 0 and 96 of 96
+hop start                      0, 1, 2    -12.06     -12.46     0, 0 and 96 of 96
 dropped symbol 6               7, 8, 9    -12.40     -12.78     0, 0 and 96 of 96
-burst on symbol 6, erasure on  7, 8, 9    -12.34     -12.74     8, 8 and 94 of 96
-window move of -1 at symbol 6  6, 7, 8    -11.27     -13.49     96, 96 and 96 of 96
-CFO step of 1.5 kHz at 6       6, 7, 8    -12.04     -13.27     96, 96 and 96 of 96
-no event                       7, 8, 9    -12.41     -13.85     96, 96 and 96 of 96
+burst on symbol 6, erasure on  7, 8, 9    -12.34     -12.75     8, 8 and 94 of 96
+window move of -1 at symbol 6  6, 7, 8    -11.26     -13.49     96, 96 and 96 of 96
+CFO step of 1.5 kHz at 6       6, 7, 8    -12.03     -13.29     96, 96 and 96 of 96
+no event                       7, 8, 9    -12.40     -13.86     96, 96 and 96 of 96
 ============================== ========== ========== ========== ===========================
 
 The CFO step stands for a run of steps that are not steady. Tracking's loop pulls in over the
@@ -349,35 +349,36 @@ All lines come from ``make float-ddt``, which fails when a target is missed.
 =============================================== ========= ========= ========= ==========================
 case                                            build     off (dB)  on (dB)   target
 =============================================== ========= ========= ========= ==========================
-15 dB, 16-QAM, smoothing off                    single    -12.25    -13.44    1 dB better, met (1.19)
-15 dB, 16-QAM, smoothing off                    diversity -16.38    -17.59    1 dB better, met (1.21)
-same, symbols 2 to 13 only                      single    -12.32    -13.77
-same, symbols 2 to 13 only                      diversity -16.42    -17.88
-15 dB, 16-QAM, smoothing on (shift 2)           single    -12.35    -13.43    1 dB better, met (1.08)
-15 dB, 16-QAM, smoothing on (shift 2)           diversity -16.54    -17.57    1 dB better, met (1.03)
-30 dB, 16-QAM, smoothing off                    single    -25.70    -26.65    stated, the RTL within 0.5
-30 dB, 16-QAM, smoothing off                    diversity -30.01    -30.95    stated, the RTL within 0.5
-30 dB, QPSK, smoothing off                      single    -25.70    -26.67    stated
-30 dB, QPSK, smoothing off                      diversity -30.05    -31.01    stated
-8 dB, QPSK, smoothing off                       single    -6.49     -7.53     at most 0.2 dB worse, met
-8 dB, QPSK, smoothing off                       diversity -9.80     -11.02    at most 0.2 dB worse, met
-8 dB, 16-QAM, smoothing off                     single    -6.47     -7.45     stated
-8 dB, 16-QAM, smoothing off                     diversity -9.80     -10.90    stated
-15 dB, QPSK, second path 0.25 at 4 samples      single    -8.40     -10.86    stated
-15 dB, QPSK, second path 0.25 at 4 samples      diversity -11.59    -13.86    stated
-15 dB, 16-QAM, second path 0.25 at 4 samples    single    -8.36     -10.01    stated
-15 dB, 16-QAM, second path 0.25 at 4 samples    diversity -11.55    -13.34    stated
-30 dB, 16-QAM, second path 0.25 at 4 samples    single    -9.86     -12.11    stated
-30 dB, 16-QAM, second path 0.25 at 4 samples    diversity -13.16    -15.59    stated
-30 dB, 16-QAM, second path 0.5 at 4 samples     single    -3.49     -4.89     stated
-30 dB, 16-QAM, second path 0.5 at 4 samples     diversity -7.30     -8.60     stated
+15 dB, 16-QAM, smoothing off                    single    -12.29    -13.50    1 dB better, met (1.21)
+15 dB, 16-QAM, smoothing off                    diversity -16.44    -17.67    1 dB better, met (1.23)
+same, symbols 2 to 13 only                      single    -12.34    -13.81
+same, symbols 2 to 13 only                      diversity -16.44    -17.91
+15 dB, 16-QAM, smoothing on (shift 2)           single    -12.38    -13.48    1 dB better, met (1.10)
+15 dB, 16-QAM, smoothing on (shift 2)           diversity -16.63    -17.66    1 dB better, met (1.03)
+30 dB, 16-QAM, smoothing off                    single    -26.98    -28.26    stated, the RTL within 0.5
+30 dB, 16-QAM, smoothing off                    diversity -31.32    -32.59    stated, the RTL within 0.5
+30 dB, QPSK, smoothing off                      single    -26.98    -28.31    stated
+30 dB, QPSK, smoothing off                      diversity -31.32    -32.62    stated
+8 dB, QPSK, smoothing off                       single    -6.48     -7.52     at most 0.2 dB worse, met
+8 dB, QPSK, smoothing off                       diversity -9.80     -11.03    at most 0.2 dB worse, met
+8 dB, 16-QAM, smoothing off                     single    -6.43     -7.42     stated
+8 dB, 16-QAM, smoothing off                     diversity -9.82     -10.93    stated
+15 dB, QPSK, second path 0.25 at 4 samples      single    -8.42     -10.87    stated
+15 dB, QPSK, second path 0.25 at 4 samples      diversity -11.58    -13.86    stated
+15 dB, 16-QAM, second path 0.25 at 4 samples    single    -8.37     -10.00    stated
+15 dB, 16-QAM, second path 0.25 at 4 samples    diversity -11.55    -13.35    stated
+30 dB, 16-QAM, second path 0.25 at 4 samples    single    -9.87     -12.09    stated
+30 dB, 16-QAM, second path 0.25 at 4 samples    diversity -13.18    -15.61    stated
+30 dB, 16-QAM, second path 0.5 at 4 samples     single    -3.50     -4.89     stated
+30 dB, 16-QAM, second path 0.5 at 4 samples     diversity -7.32     -8.65     stated
 =============================================== ========= ========= ========= ==========================
 
 At 8 dB the decisions are wrong more often, but the update still gains, so no error propagation
 shows at that SNR. The second path at 4 samples puts a tap at +3 from the timing, outside the
-interpolation model. The 30 dB figures with tracking off are those of the testbench's own float
-model in the release (-25.63 and -30.03 dB on top_evm and top_evm_div), since the transmitter here
-draws its channel as the testbench does.
+interpolation model. The 30 dB figures with tracking off are close to those of the testbench's own float
+model with the equal-halves sync body (-26.95 and -31.39 dB on top_evm and top_evm_div, verification
+plan, "Other lines on the equal-halves RTL"), since the transmitter here draws its channel and
+sync symbol as the testbench does.
 
 The fixed-point reference model follows this section. Its self-test (``make test TEST=ref_model``)
 runs the release's four self-test links twice, with the tracking hooks present and tracking off,
@@ -389,12 +390,12 @@ build with tracking off and on, and runs the float model on the same samples:
 build              seed          off (dB)     on (dB)      gain (dB)   float gain    packets equal
                                                                        (dB)          with off
 ================== ============= ============ ============ =========== ============= ============
-single             1             -12.20       -13.43       1.22        1.22          784 of 784
-diversity          1             -16.52       -17.63       1.12        1.12
-single             2             -12.31       -13.57       1.26        1.26          784 of 784
-diversity          2             -16.62       -17.87       1.25        1.25
-single             3             -12.09       -13.42       1.33        1.32          784 of 784
-diversity          3             -16.32       -17.50       1.19        1.18
+single             1             -12.69       -13.91       1.22        1.22          784 of 784
+diversity          1             -15.93       -17.13       1.19        1.19
+single             2             -12.37       -13.51       1.14        1.14          784 of 784
+diversity          2             -15.99       -17.30       1.31        1.31
+single             3             -12.42       -13.62       1.20        1.22          784 of 784
+diversity          3             -16.28       -17.51       1.23        1.23
 ================== ============= ============ ============ =========== ============= ============
 
 The packets column counts the four release links of each seed together (196 packets each). The
