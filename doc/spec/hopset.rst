@@ -9,10 +9,11 @@ hop on the link draws its frequencies from the set instead of from all 40.
 
 Two sub-units do the work. blx_hop_quality keeps the table of scores, hold counts and proposed
 bits for every link and frequency, and updates it once per hop after the hop's last packet.
-blx_hop_set_select turns a draw of the hop generator and a set into a frequency index. Both are
-built and tested alone for now and are not yet connected to the block, so the block's
-ports, registers, LLRs and retune requests are those of the release, and none of the registers
-proposed at the end of this section exists yet.
+blx_hop_set_select turns a draw of the hop generator and a set into a frequency index, and the
+timebase uses it for every hop of every link. The active set, the arm and the start set are built
+with their registers (NEXT_SET, START_SET and ACTIVE_SET, and the set_refused cause). The quality
+table is built and tested alone and is not yet connected to the block. With every register at its
+reset value the LLRs, retune requests and register reads are those of the release.
 
 Frequency from a set
 --------------------
@@ -380,39 +381,82 @@ nothing in the table moves at the apply point. The order of a link's updates is 
 symbol order, and the scores, the proposal and its count are the same for a link alone and
 beside 31 loaded neighbours.
 
-The timebase will ask the set select for the next hop's frequency during the current hop, from
-the generator state after its next step and the set that will be in force for that hop. Because
-an arm needs its instant at least two hops ahead, that set is known a whole hop early.
+The timebase asks the set select for the next hop's frequency during the current hop, from the
+generator state after its next step, as the next subsection describes.
 
 Active set, arming and start
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each link has an active set of 40 bits, all ones after reset, and at most one armed change (a set
-and an instant, which is a hop counter value). An arm writes a new set and its instant. It is
-refused, with the set_refused cause and a refusal code in ACTIVE_SET_HI, when
+Each link has an active set of 40 bits, all ones after reset, and at most one armed change, which
+is a set and an instant (a hop counter value). The timebase draws every hop's frequency from the
+set in force for that hop. An armed set becomes active at the apply point at which the hop counter
+takes the instant's value, so the hop with that number is the first on the new set. Nothing else
+happens at that apply point, and the quality table does not see the switch.
+
+An arm writes a new set and its instant. With H the link's hop counter as it stands after the
+apply point of the arm's own cycle, it is refused when
 
 * the set holds fewer than 20 frequencies (code 1), or
-* d = (instant - H) mod 2^16 is not between 2 and 2^15 - 1 (code 2), where H is the link's hop
-  counter as it stands after that cycle's apply point.
+* d = (instant - H) mod 2^16 is not between 2 and 2^15 - 1 (code 2).
 
-When both hold, code 1 is given. A refused arm leaves an earlier armed change in place. An
-accepted arm replaces any earlier one and clears the refusal code. An armed set becomes active at
-the apply point at which the hop counter takes the instant's value, so the hop with that number
-is the first on the new set. Nothing else happens at that apply point, and the quality table does
-not see the switch.
+When both hold, code 1 is given. A refused arm raises the set_refused cause, records its code and
+leaves an earlier armed change in place. An accepted arm replaces any earlier armed change and
+clears the code. Arms are taken whether the link runs or not, and a stopped link keeps its hop
+counter, so an arm written before the first start of a link is judged against hop counter 0.
 
-A start loads the active set from the start-set register, which software sets to the set in
-force at START_HOP. It keeps an armed change whose instant lies 1 to 2^15 - 1 hops past START_HOP,
-and cancels any other. A link restarted after a stop or a skew error, before or after an instant
-it had agreed with the body pack, therefore comes back on the body pack's set. A stop and a cold
-restart keep the active set and the armed change.
+A start loads the active set from the start-set register, which software sets to the set in force
+at START_HOP. It keeps an armed change whose instant lies 1 to 2^15 - 1 hops past START_HOP and
+cancels any other. A link restarted after a stop or a skew error, before or after an instant it
+had agreed with the body pack, therefore comes back on the body pack's set. A start set of fewer
+than 20 frequencies cannot be drawn from. Such a start loads all 40 frequencies instead, raises
+set_refused and records code 3, and the arm rule above does not look at the start set. A stop and
+a cold restart keep the active set and the armed change.
+
+For example, link 4 runs at hop 1,000 and software arms a set of 30 frequencies for instant 1,300.
+Hops 1,001 to 1,299 use the old set and hop 1,300 is the first on the new one. If the link takes
+a skew error at hop 1,100, software writes START_HOP 1,180 and the old set into START_SET, and the
+start keeps the armed change (d = 120), so the link still changes sets at hop 1,300 with the body
+pack. Had the restart come at START_HOP 1,320, the start would cancel the arm, and software writes
+the new set into START_SET.
+
+Timing
+~~~~~~
+
+An arm reaches the timebase in the cycle after its write cycle, which we call the arm cycle. When
+the link reaches its apply point in the arm cycle (the cycle before hop_regs_apply is high), H is
+the new hop counter and an armed change whose instant is that counter has just become active, so
+the new arm is judged against the new hop and can replace nothing but a later change. In the
+register map's terms, an arm whose write cycle is two cycles before the link's apply cycle, or
+later, sees the new hop counter, and one written three or more cycles before sees the old one.
+ACTIVE_SET_LO and ACTIVE_SET_HI show the outcome from the read cycle two cycles after the write
+cycle, and IRQ_STATUS shows set_refused from three cycles after it. A start takes effect in the
+cycle after its write cycle in the same way, and ACTIVE_SET shows the start set from two cycles
+after it. A switch at an instant shows in ACTIVE_SET from the apply cycle, together with the new
+hop in STATUS.
+
+The frequency of a hop is known one hop early. Right after an apply point or a start, the link asks
+the shared set select for the next hop's frequency on its active set, and a second time on the
+armed set when an armed change has the next hop's number as its instant. An arm accepted during
+the hop has an instant at least two hops past the current one, so it cannot change the set of the
+next hop, and it can only take away a change for the next hop by replacing it. At the apply point
+the link takes the answer on the set that is then in force. The select takes one request per
+cycle, and its requests are served in rotating link order, so every answer comes within 100
+cycles, far inside a hop.
+
+The first hop of a start has no hop before it. With all 40 frequencies in the start set its
+frequency is the release's, taken in the start's cycle. With a smaller start set the link asks
+the select first, and the first hop's record and retune request wait for the answer, which comes
+within 100 cycles and long before the slot's position 0. The link's idle bit stays clear while
+such an answer is outstanding.
 
 Proposed registers
 ~~~~~~~~~~~~~~~~~~
 
-The registers follow the register map's conventions. The shadow settings are applied at the
-link's apply point like CFG. The sets, the start set, the instant and the arm follow the rules
-above and are not shadow settings. The link arrays sit in the hop-set page from 0xA00, one word
+The registers follow the register map's conventions. NEXT_SET_LO, NEXT_SET_ARM, START_SET_LO,
+START_SET_HI, ACTIVE_SET_LO, ACTIVE_SET_HI and the set_refused cause are built as the register map
+gives them, and the other registers of the table are still a proposal. The shadow settings are
+applied at the link's apply point like CFG. The sets, the start set, the instant and the arm follow
+the rules above and are not shadow settings. The link arrays sit in the hop-set page from 0xA00, one word
 per link in each, and the words of links beyond the build's link count are unmapped, as in the
 erasure page. 0xF80 to 0xFFF stays unmapped.
 
@@ -453,7 +497,8 @@ bits   field           reset   meaning
 7:0    set_hi          0xFF    active set, bits 39:32
 13:8   size            40      frequencies in the active set
 16     armed           0       a change waits for its instant
-18:17  refusal         0       code of the last refused arm, cleared by an accepted one
+18:17  refusal         0       code of the last refusal (1 and 2 arms, 3 a start), cleared
+                               by an accepted arm
 ====== =============== ======= ==============================================================
 
 A read of SCORE_DATA makes a score read of the selected entry, and its RVALID comes four cycles

@@ -70,6 +70,8 @@ consecutive misses              4 bits, misses of warm hops since the last hit
 current and previous hop record ``hop_info_cur`` and ``hop_info_prev``
 window event queue              one sync entry and one data entry (first symbol, count)
 retune request                  pending flag, wait counter, late flag
+active set and armed change     40-bit set, and a set with its instant (hop-set section)
+next frequencies                the next hop's frequency on the active and on the armed set
 =============================== =========================================================
 
 A stream's position is the count difference to its slot base until the stream first reaches
@@ -156,9 +158,17 @@ Apply point and retune
 ~~~~~~~~~~~~~~~~~~~~~~
 
 At the apply point of the numerology section, max(L - 1, 639 + o), the link performs in one cycle:
-the hop counter advance and generator step, the new record (with the configuration strobe on
-``hop_regs_apply``), the retune request for the new hop, the shift of the current record to the
-previous one, and the choice of the next slot's length from the drift filter. All data symbols of
+the hop counter advance and generator step, the switch to an armed set whose instant is the new
+hop counter, the new record (with the configuration strobe on ``hop_regs_apply``), the retune
+request for the new hop, the shift of the current record to the previous one, and the choice of
+the next slot's length from the drift filter.
+
+The new hop's frequency was found during the hop that ends. After every apply point and start the
+link asks the shared ``blx_hop_set_select`` for the next hop's frequency, from the generator
+state stepped once more and the active set, and again from the armed set when the armed change's
+instant is the next hop. At the apply point it takes the answer on the set then in force. With all
+40 frequencies in the set the frequency is the release's (hop-set section). The checker asserts
+that the answer is in before every apply point. All data symbols of
 the ending hop have closed by then, because the last one closes at 639 + o.
 
 If a hop reaches position max(L - 1, 655) without a search outcome, it ends as a miss with offset
@@ -206,14 +216,19 @@ command     effect                                               epoch
 =========== ==================================================== =======================================
 start       slot bases from ``boundary_a`` and ``boundary_b``,   advanced in the cycle after the command
             hop counter loaded, generator loaded from the seed
-            and stepped once, cold mode with round 0, slot
-            length 640, drift 0, previous record cleared, first
-            retune made pending, configuration strobe
+            and stepped once, active set from the start set,
+            cold mode with round 0, slot length 640, drift 0,
+            previous record cleared, first retune made pending,
+            configuration strobe
 stop        position frozen, no further sync closes, apply       advanced in the cycle after the command
             points or retunes
 cold        next apply point makes the new hop cold and          advanced at that apply point
             advances the epoch
 =========== ==================================================== =======================================
+
+A start whose start set holds fewer than 40 frequencies writes the first hop's frequency into the
+record, and makes its retune pending, only when the set select answers, within 100 cycles of the
+start. A start set of fewer than 20 frequencies is replaced by all 40 (hop-set section).
 
 Start is only issued by the register file while the link's idle bit is set. The boundaries must
 lie ahead of the streams' counts when the start is taken, because a stream joins its slot at its
@@ -232,7 +247,7 @@ Status and statistics
 status field    meaning
 =============== ===================================================================================
 idle            registered: not running, ``sched_link_busy[k]`` low, no queued or presented event,
-                no outstanding search outcome and no command in that cycle
+                no outstanding search outcome or start frequency, and no command in that cycle
 running         started and not stopped or halted by a skew error
 locked          the last taken result was a hit and the mode is warm
 cold            the mode is cold
