@@ -274,6 +274,11 @@ module blx_ofdm_rx
       .buf_client_rd_data  ({buf_acq_rd_data, buf_fft_rd_data})
   );
 
+  // Hop sets stay at all 40 frequencies until the register file drives them
+  /* verilator lint_off UNUSEDSIGNAL */
+  blx_hopset_pkg::blx_set_status_t [MAX_LINKS-1:0] hop_regs_set_status;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   blx_hop_seq #(
       .NUM_ANTENNAS(NUM_ANTENNAS)
   ) u_hop_seq (
@@ -285,6 +290,9 @@ module blx_ofdm_rx
       .regs_hop_cmd_valid   (regs_hop_cmd_valid),
       .regs_hop_cmd         (regs_hop_cmd),
       .regs_cfg_shadow      (regs_cfg_shadow),
+      .regs_hop_start_set   ('1),
+      .regs_hop_arm_valid   (1'b0),
+      .regs_hop_arm         ('0),
       .pool_result_valid    (pool_result_valid),
       .pool_result          (pool_result),
       .sched_link_busy      (sched_link_busy),
@@ -296,6 +304,7 @@ module blx_ofdm_rx
       .hop_regs_apply       (hop_regs_apply),
       .hop_regs_status      (hop_regs_status),
       .hop_stats_events     (hop_stats_events),
+      .hop_regs_set_status  (hop_regs_set_status),
       .m_axis_retune_tvalid (hop_port_retune_tvalid),
       .m_axis_retune_tready (m_axis_retune_tready),
       .m_axis_retune_tdata  (m_axis_retune_tdata)

@@ -44,3 +44,37 @@ bind blx_hop_link blx_hop_link_checker #(
     .diff_antenna     (diff_antenna)
 );
 `endif
+
+`ifndef SYNTHESIS
+bind blx_hop_set_ctrl blx_hop_set_ctrl_checker u_hop_set_ctrl_checker (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .apply_fire     (apply_fire),
+    .next_freq_ready(next_freq_ready),
+    .start_waiting  (start_wait_q),
+    .cur_hop        (cur_hop),
+    .active         (active_q),
+    .active_size    (active_size_q),
+    .armed          (armed_q),
+    .armed_set      (armed_set_q),
+    .armed_size     (armed_size_q),
+    .instant        (instant_q)
+);
+
+// The hop-set list binds the same checker for the unit benches, which never read this file
+bind blx_hop_set_select blx_hop_set_select_checker #(
+    .TAG_W(TAG_W)
+) u_hop_set_select_checker (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (in_valid),
+    .in_draw  (in_draw),
+    .in_set   (in_set),
+    .in_size  (in_size),
+    .in_tag   (in_tag),
+    .out_valid(out_valid),
+    .out_rank (out_rank),
+    .out_freq (out_freq),
+    .out_tag  (out_tag)
+);
+`endif

@@ -45,6 +45,14 @@ module blx_hop_link
     input  logic retune_done,
     output logic retune_pending,
 
+    input  logic              set_start_full,
+    input  logic              set_start_freq_valid,
+    input  logic [FREQ_W-1:0] set_start_freq,
+    input  logic              set_start_waiting,
+    input  logic [FREQ_W-1:0] set_next_freq,
+    output logic              apply_point,
+    output logic [SEED_W-1:0] gen_state,
+
     output blx_hop_info_t    info_cur,
     output blx_hop_info_t    info_prev,
     output logic             regs_apply,
@@ -295,7 +303,7 @@ module blx_hop_link
     apply_info               = cur_q;
     apply_info.hop           = cur_q.hop + 1'b1;
     apply_info.epoch         = cold_cmd_now ? epoch_q + 1'b1 : epoch_q;
-    apply_info.freq          = blx_hop_freq(apply_gen[SEED_W-1:SEED_HALF_W]);
+    apply_info.freq          = set_next_freq;
     apply_info.cold          = next_cold;
     apply_info.cold_round    = next_cold_round;
     apply_info.outcome_known = 1'b0;
@@ -332,12 +340,17 @@ module blx_hop_link
     if (apply_q) begin
       cur_d.cfg = cfg_shadow;
     end
+
+    // A start on fewer than 40 frequencies learns its first frequency from the set select
+    if (set_start_freq_valid) begin
+      cur_d.freq = set_start_freq;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cur_q <= '0;
-    end else if (cmd_start || apply_fire || result_take || apply_q) begin
+    end else if (cmd_start || apply_fire || result_take || apply_q || set_start_freq_valid) begin
       cur_q <= cur_d;
     end
   end
@@ -573,7 +586,8 @@ module blx_hop_link
   logic late_on_replace;
   logic late_by_age;
 
-  assign retune_new = cmd_start || apply_fire;
+  assign retune_new = (cmd_start && set_start_full) || (set_start_freq_valid && running_q) ||
+      apply_fire;
   assign retune_latest_done = retune_done && !retune_pend_q;
   assign retune_age_tick = tick_valid && (tick_antenna == 1'b0) && retune_wait_q &&
       (retune_age_q != RETUNE_AGE_W'(RETUNE_LATE_SAMPLES));
@@ -616,7 +630,7 @@ module blx_hop_link
 
   assign search_outstanding = cur_q.valid && !skew_q && !outcome_known && sync_done_q;
   assign idle_now = !running_q && !sched_busy && !event_pending && !event_presented &&
-      !search_outstanding && (new_closed == '0) && !cmd_valid;
+      !search_outstanding && (new_closed == '0) && !cmd_valid && !set_start_waiting;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -652,5 +666,7 @@ module blx_hop_link
   assign info_cur   = cur_q;
   assign info_prev  = prev_q;
   assign regs_apply = apply_q;
+  assign apply_point = apply_fire;
+  assign gen_state  = gen_q;
 
 endmodule

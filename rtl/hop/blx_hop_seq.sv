@@ -3,9 +3,12 @@
 // count difference against the slot base (needed until a started stream reaches its boundary) and
 // then by one per-link timebase each. Links queue their own window events and retune requests, and
 // two rotating arbiters hand them out one per cycle on the event port and the retune stream.
+// Every link keeps its hop set beside its timebase, and one set select, shared in rotating order,
+// finds each link's next frequency during the hop before.
 module blx_hop_seq
   import blx_pkg::*;
   import blx_hop_pkg::*;
+  import blx_hopset_pkg::*;
 #(
     parameter int NUM_ANTENNAS = 1
 ) (
@@ -22,6 +25,9 @@ module blx_hop_seq
     /* verilator lint_off UNUSEDSIGNAL */
     input blx_link_cfg_t [MAX_LINKS-1:0] regs_cfg_shadow,
     /* verilator lint_on UNUSEDSIGNAL */
+    input blx_freq_set_t                 regs_hop_start_set,
+    input logic                          regs_hop_arm_valid,
+    input blx_set_arm_t                  regs_hop_arm,
 
     input logic               pool_result_valid,
     input blx_search_result_t pool_result,
@@ -38,6 +44,7 @@ module blx_hop_seq
     output logic             [MAX_LINKS-1:0] hop_regs_apply,
     output blx_link_status_t [MAX_LINKS-1:0] hop_regs_status,
     output blx_link_events_t [MAX_LINKS-1:0] hop_stats_events,
+    output blx_set_status_t  [MAX_LINKS-1:0] hop_regs_set_status,
 
     output logic        m_axis_retune_tvalid,
     input  logic        m_axis_retune_tready,
@@ -55,9 +62,12 @@ module blx_hop_seq
   logic cmd_valid;
   logic result_valid;
 
+  logic arm_valid;
+
   assign tick_valid   = ingest_hop_tick_valid && !init_busy;
   assign cmd_valid    = regs_hop_cmd_valid && !init_busy;
   assign result_valid = pool_result_valid && !init_busy;
+  assign arm_valid    = regs_hop_arm_valid && !init_busy;
 
   // Tick decode
   logic [LINK_W-1:0] tick_link;
@@ -181,11 +191,71 @@ module blx_hop_seq
 
   blx_retune_t                               retune_q;
 
+  // Set select requests and answers
+  logic             [MAX_LINKS-1:0]                 select_request;
+  blx_select_kind_e [MAX_LINKS-1:0]                 select_kind;
+  logic             [MAX_LINKS-1:0]                 select_generation;
+  logic             [MAX_LINKS-1:0][    DRAW_W-1:0] select_draw;
+  blx_freq_set_t    [MAX_LINKS-1:0]                 select_set;
+  logic             [MAX_LINKS-1:0][SET_SIZE_W-1:0] select_size;
+  // Absent links never request, so their grants never occur
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic             [MAX_LINKS-1:0]                 select_grant;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                             answer_valid;
+  blx_select_tag_t                                  answer_tag;
+  logic             [    FREQ_W-1:0]                answer_freq;
+
   for (genvar k = 0; k < MAX_LINKS; k++) begin : g_link
     if (k < NUM_LINKS) begin : g_present
-      logic event_presented;
+      logic              event_presented;
+      logic              link_cmd_valid;
+      logic              start_full;
+      logic              start_freq_valid;
+      logic [FREQ_W-1:0] start_freq;
+      logic              start_waiting;
+      logic [FREQ_W-1:0] next_freq;
+      logic              apply_point;
+      logic [SEED_W-1:0] gen_state;
+      // The checker reads it
+      /* verilator lint_off UNUSEDSIGNAL */
+      logic              next_freq_ready;
+      /* verilator lint_on UNUSEDSIGNAL */
 
       assign event_presented = hop_sched_event_valid && (hop_sched_event.link == LINK_W'(k));
+      assign link_cmd_valid  = cmd_valid && (regs_hop_cmd.link == LINK_W'(k));
+
+      blx_hop_set_ctrl u_set_ctrl (
+          .clk             (clk),
+          .rst_n           (rst_n),
+          .start_valid     (link_cmd_valid && (regs_hop_cmd.cmd == CMD_START)),
+          .start_hop       (regs_hop_cmd.hop),
+          .start_set       (regs_hop_start_set),
+          .arm_valid       (arm_valid && (regs_hop_arm.link == LINK_W'(k))),
+          .arm_set         (regs_hop_arm.set),
+          .arm_instant     (regs_hop_arm.instant),
+          .apply_fire      (apply_point),
+          .cur_hop         (hop_info_cur[k].hop),
+          .gen_state       (gen_state),
+          .select_request  (select_request[k]),
+          .select_kind     (select_kind[k]),
+          .select_generation (select_generation[k]),
+          .select_draw     (select_draw[k]),
+          .select_set      (select_set[k]),
+          .select_size     (select_size[k]),
+          .select_grant    (select_grant[k]),
+          .answer_valid    (answer_valid && (answer_tag.link == LINK_W'(k))),
+          .answer_generation(answer_tag.generation),
+          .answer_kind     (answer_tag.kind),
+          .answer_freq     (answer_freq),
+          .start_full      (start_full),
+          .start_freq_valid(start_freq_valid),
+          .start_freq      (start_freq),
+          .start_waiting   (start_waiting),
+          .next_freq       (next_freq),
+          .next_freq_ready (next_freq_ready),
+          .status          (hop_regs_set_status[k])
+      );
 
       blx_hop_link #(
           .NUM_ANTENNAS(NUM_ANTENNAS)
@@ -198,7 +268,7 @@ module blx_hop_seq
           .diff_valid     (diff_valid_s2 && (diff_link_s2 == LINK_W'(k))),
           .diff_antenna   (diff_antenna_s2),
           .tick_diff      (tick_diff_s2),
-          .cmd_valid      (cmd_valid && (regs_hop_cmd.link == LINK_W'(k))),
+          .cmd_valid      (link_cmd_valid),
           .cmd            (regs_hop_cmd),
           .cfg_shadow     (regs_cfg_shadow[k]),
           .result_valid   (result_valid && (pool_result.link == LINK_W'(k))),
@@ -212,6 +282,13 @@ module blx_hop_seq
           .retune_load    (retune_load[k]),
           .retune_done    (retune_done[k]),
           .retune_pending (retune_pending[k]),
+          .set_start_full (start_full),
+          .set_start_freq_valid(start_freq_valid),
+          .set_start_freq (start_freq),
+          .set_start_waiting(start_waiting),
+          .set_next_freq  (next_freq),
+          .apply_point    (apply_point),
+          .gen_state      (gen_state),
           .info_cur       (hop_info_cur[k]),
           .info_prev      (hop_info_prev[k]),
           .regs_apply     (hop_regs_apply[k]),
@@ -228,8 +305,57 @@ module blx_hop_seq
       assign hop_regs_apply[k]   = 1'b0;
       assign hop_regs_status[k]  = '0;
       assign hop_stats_events[k] = '0;
+      assign hop_regs_set_status[k] = SET_STATUS_RESET;
+      assign select_request[k]  = 1'b0;
+      assign select_kind[k]     = SELECT_NONE;
+      assign select_generation[k] = 1'b0;
+      assign select_draw[k]     = '0;
+      assign select_set[k]      = FULL_SET;
+      assign select_size[k]     = SET_SIZE_W'(SET_W);
     end
   end
+
+  // Shared set select. The links' requests are served in rotating order, one per cycle, and the
+  // answer comes back five cycles later with the link, kind and generation bit in its tag.
+  logic              select_any;
+  logic [LINK_W-1:0] select_index;
+  blx_select_tag_t   select_tag;
+  logic [SET_SIZE_W-1:0] answer_rank;
+
+  blx_rr_arbiter #(
+      .N(MAX_LINKS)
+  ) u_select_arbiter (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .req         (select_request),
+      .grant_accept(1'b1),
+      .grant       (select_grant),
+      .grant_valid (select_any),
+      .grant_index (select_index)
+  );
+
+  assign select_tag.generation = select_generation[select_index];
+  assign select_tag.kind     = select_kind[select_index];
+  assign select_tag.link     = select_index;
+
+  blx_hop_set_select #(
+      .TAG_W(SELECT_TAG_W)
+  ) u_set_select (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (select_any),
+      .in_draw  (select_draw[select_index]),
+      .in_set   (select_set[select_index]),
+      .in_size  (select_size[select_index]),
+      .in_tag   (select_tag),
+      .out_valid(answer_valid),
+      .out_rank (answer_rank),
+      .out_freq (answer_freq),
+      .out_tag  (answer_tag)
+  );
+
+  logic unused_answer_rank;
+  assign unused_answer_rank = ^answer_rank;
 
   // Event port
   logic              event_any;

@@ -28,6 +28,65 @@ package blx_hopset_pkg;
 
   typedef logic [SET_W-1:0] blx_freq_set_t;
 
+  // Active set, arm and start
+  localparam int REFUSAL_W = 2;
+  localparam int INSTANT_MAX_AHEAD = 2 ** (HOP_W - 1) - 1;
+  localparam blx_freq_set_t FULL_SET = '1;
+
+  typedef enum logic [REFUSAL_W-1:0] {
+    REFUSAL_NONE     = 2'd0,
+    REFUSAL_SIZE     = 2'd1,
+    REFUSAL_INSTANT  = 2'd2,
+    REFUSAL_START    = 2'd3
+  } blx_set_refusal_e;
+
+  typedef struct packed {
+    logic [LINK_W-1:0] link;
+    blx_freq_set_t     set;
+    logic [HOP_W-1:0]  instant;
+  } blx_set_arm_t;
+
+  typedef struct packed {
+    blx_freq_set_t         active;
+    logic [SET_SIZE_W-1:0] size;
+    logic                  armed;
+    blx_set_refusal_e      refusal;
+    logic                  refused;
+  } blx_set_status_t;
+
+  localparam blx_set_status_t SET_STATUS_RESET = '{
+      active: FULL_SET,
+      size: SET_SIZE_W'(SET_W),
+      armed: 1'b0,
+      refusal: REFUSAL_NONE,
+      refused: 1'b0
+  };
+
+  // Requests of a link to the shared set select
+  typedef enum logic [1:0] {
+    SELECT_NONE   = 2'd0,
+    SELECT_START  = 2'd1,
+    SELECT_ACTIVE = 2'd2,
+    SELECT_ARMED  = 2'd3
+  } blx_select_kind_e;
+
+  typedef struct packed {
+    logic             generation;
+    blx_select_kind_e kind;
+    logic [LINK_W-1:0] link;
+  } blx_select_tag_t;
+
+  localparam int SELECT_TAG_W = $bits(blx_select_tag_t);
+
+  function automatic logic [SET_SIZE_W-1:0] blx_set_count(input blx_freq_set_t set);
+    logic [SET_SIZE_W-1:0] total;
+    total = '0;
+    for (int freq = 0; freq < SET_W; freq++) begin
+      total = total + SET_SIZE_W'(set[freq]);
+    end
+    return total;
+  endfunction
+
   typedef struct packed {
     logic                     quality_en;
     logic [SCORE_SHIFT_W-1:0] score_shift;

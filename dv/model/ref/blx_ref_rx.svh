@@ -167,17 +167,21 @@ class blx_ref_rx extends blx_ref_searcher;
     timebase[link].shadow = shadow;
   endfunction
 
-  function void command(blx_cmd_t cmd);
+  function void command(blx_cmd_t cmd, blx_ref_freq_set_t start_set = '1);
     int link;
     link = int'(cmd.link);
     if (link >= num_links) return;
     case (cmd.cmd)
-      CMD_START: timebase[link].start(cmd);
+      CMD_START: timebase[link].start(cmd, start_set);
       CMD_STOP:  timebase[link].stop();
       CMD_COLD:  timebase[link].cold_restart();
       default:   ;
     endcase
     drain(link);
+  endfunction
+
+  function void arm(int link, blx_ref_freq_set_t set, bit [HOP_W-1:0] instant);
+    if (link < num_links) timebase[link].arm(set, instant);
   endfunction
 
   // One accepted sample, {Q, I} as the tile word holds it

@@ -61,6 +61,14 @@ class blx_ref_timebase;
   blx_hop_info_t info_prev;
   blx_link_cfg_t shadow;
 
+  // Hop set: the active set, one armed change and the code of the last refusal
+  blx_ref_freq_set_t active_set;
+  bit armed;
+  blx_ref_freq_set_t armed_set;
+  bit [HOP_W-1:0] instant;
+  int refusal;
+  int refused_count;
+
   blx_ref_event events[$];
 
   function new(int link, int num_antennas, blx_link_cfg_t shadow);
@@ -70,6 +78,30 @@ class blx_ref_timebase;
     generator = new();
     info_cur = '0;
     info_prev = '0;
+    active_set = '1;
+    armed_set = '1;
+  endfunction
+
+  function int set_freq();
+    return blx_ref_hop_set::freq(generator.state, active_set);
+  endfunction
+
+  // An arm, judged against the hop counter after every apply point up to its own cycle
+  function void arm(blx_ref_freq_set_t set, bit [HOP_W-1:0] new_instant);
+    bit [HOP_W-1:0] ahead;
+    ahead = new_instant - hop;
+    if (blx_ref_hop_set::count(set) < 20) begin
+      refusal = 1;
+      refused_count++;
+    end else if (ahead < 2 || ahead > 16'h7FFF) begin
+      refusal = 2;
+      refused_count++;
+    end else begin
+      armed = 1;
+      armed_set = set;
+      instant = new_instant;
+      refusal = 0;
+    end
   endfunction
 
   function void post(blx_ref_event_kind_e kind, int symbol);
@@ -82,7 +114,17 @@ class blx_ref_timebase;
     events.push_back(item);
   endfunction
 
-  function void start(blx_cmd_t cmd);
+  function void start(blx_cmd_t cmd, blx_ref_freq_set_t start_set = '1);
+    bit [HOP_W-1:0] ahead;
+    ahead = instant - cmd.hop;
+    if (blx_ref_hop_set::count(start_set) < 20) begin
+      active_set = '1;
+      refusal = 3;
+      refused_count++;
+    end else begin
+      active_set = start_set;
+    end
+    if (armed && (ahead == 0 || ahead > 16'h7FFF)) armed = 0;
     running = 1;
     skew_error = 0;
     slot_base[0] = cmd.boundary_a;
@@ -105,7 +147,7 @@ class blx_ref_timebase;
     info_cur.valid = 1;
     info_cur.hop = hop;
     info_cur.epoch = epoch;
-    info_cur.freq = FREQ_W'(generator.freq());
+    info_cur.freq = FREQ_W'(set_freq());
     info_cur.cold = 1;
     info_cur.cold_round = '0;
     info_cur.slot_base_a = slot_base[0];
@@ -163,6 +205,10 @@ class blx_ref_timebase;
 
     hop = hop + 1'b1;
     generator.step();
+    if (armed && instant == hop) begin
+      active_set = armed_set;
+      armed = 0;
+    end
     if (cold_pending) begin
       cold_mode = 1;
       cold_pending = 0;
@@ -179,7 +225,7 @@ class blx_ref_timebase;
     info_cur.valid = 1;
     info_cur.hop = hop;
     info_cur.epoch = epoch;
-    info_cur.freq = FREQ_W'(generator.freq());
+    info_cur.freq = FREQ_W'(set_freq());
     info_cur.cold = cold_mode;
     info_cur.cold_round = cold_mode ? HYP_W'(next_round) : '0;
     info_cur.slot_base_a = slot_base[0];

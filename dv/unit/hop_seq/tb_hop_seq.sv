@@ -91,6 +91,9 @@ module tb_hop_seq_run #(
       .regs_hop_cmd_valid   (cmd_valid),
       .regs_hop_cmd         (cmd),
       .regs_cfg_shadow      (cfg_shadow),
+      .regs_hop_start_set   ('1),
+      .regs_hop_arm_valid   (1'b0),
+      .regs_hop_arm         ('0),
       .pool_result_valid    (result_valid),
       .pool_result          (result),
       .sched_link_busy      (sched_busy),
@@ -102,6 +105,7 @@ module tb_hop_seq_run #(
       .hop_regs_apply       (regs_apply),
       .hop_regs_status      (status),
       .hop_stats_events     (stats),
+      .hop_regs_set_status  (),
       .m_axis_retune_tvalid (retune_valid),
       .m_axis_retune_tready (retune_ready),
       .m_axis_retune_tdata  (retune_data)
