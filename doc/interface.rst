@@ -157,7 +157,11 @@ A request for hop h+1 becomes pending at the link's apply point (numerology sect
 boundary and apply point), which is the hop boundary or, after a positive offset, the close of
 the hop's last data symbol. In the diversity build the apply point is reached when the later
 antenna's sample is accepted. A start command makes the first hop's request pending at once, with
-the START_HOP counter and the frequency of the hop generator stepped once from SEED. The front
+the START_HOP counter and the frequency that the hop generator, stepped once from SEED, draws from
+the start set. When the start set holds fewer than 40 frequencies the request waits for the set
+select and becomes pending within 100 cycles of the start. Every frequency is drawn from the set
+in force for its hop (hop-set section of the specification), which is all 40 after reset, and
+then the frequency is that of the release. The front
 end is expected to retune when it accepts the request.
 
 Each link has at most one pending request. Pending requests are sent in rotating link order, one
@@ -210,6 +214,30 @@ In the diversity build a link whose two stream positions differ by more than 8 s
 skew error. Its running bit clears, the skew_error status bit and interrupt cause are set, and
 from then on the link closes no window and reaches no apply point, as after a stop. Only a start
 re-bases both streams and clears the status bit.
+
+Changing the hop set and restarting
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Software and the body pack change sets together at an agreed hop. Software reads the proposal,
+sends it with an instant a few hundred hops ahead to the body pack, writes NEXT_SET_LO and then
+NEXT_SET_ARM with the same set and instant, and reads ACTIVE_SET_HI to see the armed bit set and
+the refusal code 0. It keeps the agreed set and instant until the instant has passed.
+
+A stop, a skew error and a cold restart leave the active set and the armed change as they are.
+To restart a link, software proceeds as follows:
+
+1. It writes BOUNDARY_A, BOUNDARY_B, START_HOP and SEED as for any start.
+2. It writes START_SET_LO and START_SET_HI with the set in force at START_HOP: the agreed new set
+   when START_HOP is at or past the instant, and the old set otherwise.
+3. It writes the start to COMMAND.
+4. When START_HOP lies before the instant, the start keeps the armed change (instant 1 to 2^15 - 1
+   hops past START_HOP), and the link changes sets at the instant. It is cancelled otherwise, and
+   ACTIVE_SET_HI shows the armed bit clear. Software may arm the agreed change again, which is
+   then refused if the instant is less than two hops ahead.
+
+For example, after a skew error at hop 990 with an instant of 1,000, a start at START_HOP 995
+with the old set in START_SET comes back on the old set and changes at hop 1,000. A start at
+START_HOP 1,020 needs the new set in START_SET.
 
 Ordering where requests meet
 ----------------------------

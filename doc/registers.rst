@@ -6,7 +6,9 @@ sample count. Link k has its own page of 16 registers at 0x100 + 0x40 k, for k b
 link count (32 in the single build, 16 in the diversity build). A link's page holds its shadow
 configuration, the active configuration, the start arguments, the command register, status,
 statistics and its interrupt registers. The erasure page at 0x900 holds each link's active
-erasure settings and erasure counters, which did not fit in the link's own page.
+erasure settings and erasure counters, which did not fit in the link's own page. The hop-set page
+from 0xA00 holds one word per link in each of its arrays, and the arrays of the active set, the
+arm and the start set (0xB80 to 0xE7F) are built.
 
 A link's settings are written into its shadow set and take effect at the link's next apply point
 (numerology section, hop boundary and apply point), so a change never lands in the middle of a
@@ -52,8 +54,8 @@ start command while the link's idle bit is clear              SLVERR     none
 
 Unmapped addresses are the gaps of the global page, the pages of links beyond the build's link
 count (0x500 to 0x8FF in the diversity build), the words of the erasure page that belong to
-links beyond that count (0x940 to 0x97F and 0x9C0 to 0x9FF in the diversity build) and 0xA00 to
-0xFFF.
+links beyond that count (0x940 to 0x97F and 0x9C0 to 0x9FF in the diversity build), the words of
+the hop-set arrays that belong to links beyond that count, 0xA00 to 0xB7F and 0xE80 to 0xFFF.
 
 The access types are:
 
@@ -199,6 +201,7 @@ bit    cause           set by
 3      retune_late     a retune request of the link was not accepted in time
 4      skew_error      the link's antenna streams drifted apart beyond the skew limit
 5      burst           a symbol of the link was judged a burst and erased whole
+6      set_refused     an arm of the link was refused, or a start set was too small
 ====== =============== ==============================================================
 
 The counters are 16 bits wide, stop at 0xFFFF and clear with a taken start. The counters, the
@@ -224,6 +227,47 @@ a burst symbol are not added to it, because the burst count already says that al
 erased. For example, a link with 3 bins erased in one symbol, then a burst symbol, reads
 0x00010003. Both counters behave as the link page's counters do.
 
+Hop-set page
+~~~~~~~~~~~~
+
+Each array holds one word per link, and entry k exists for k below the build's link count. The
+sets are 40 bits, one per frequency index, and bit i set puts frequency i in the set. The
+specification's hop-set section gives the rules of the arm and the start set.
+
+============ ================== ====== ============ =============================================
+offset       name               access reset        content
+============ ================== ====== ============ =============================================
+0xB80 + 4 k  NEXT_SET_LO[k]     RW     0xFFFFFFFF   set to arm, bits 31:0
+0xC00 + 4 k  NEXT_SET_ARM[k]    RW     0x000000FF   set to arm, bits 39:32 in 7:0, and its
+                                                    instant in 31:16. A write arms.
+0xC80 + 4 k  START_SET_LO[k]    RW     0xFFFFFFFF   set loaded by a start, bits 31:0
+0xD00 + 4 k  START_SET_HI[k]    RW     0x000000FF   set loaded by a start, bits 39:32 in 7:0
+0xD80 + 4 k  ACTIVE_SET_LO[k]   RO     0xFFFFFFFF   active set, bits 31:0
+0xE00 + 4 k  ACTIVE_SET_HI[k]   RO     0x000028FF   active set status, fields below
+============ ================== ====== ============ =============================================
+
+ACTIVE_SET_HI:
+
+====== =============== ======= ==============================================================
+bits   field           reset   meaning
+====== =============== ======= ==============================================================
+7:0    set_hi          0xFF    active set, bits 39:32
+13:8   size            40      frequencies in the active set
+16     armed           0       a change waits for its instant
+18:17  refusal         0       code of the last refusal, cleared by an accepted arm
+====== =============== ======= ==============================================================
+
+The refusal codes are 1 for an armed set of fewer than 20 frequencies, 2 for an instant that is
+not 2 to 2^15 - 1 hops ahead of the link's hop counter, and 3 for a start set of fewer than 20
+frequencies, in which case the start loads all 40. Every refusal also sets the set_refused cause.
+
+A write to NEXT_SET_ARM with at least one strobe set arms the set made of NEXT_SET_LO and the
+written word, as the write leaves them. To change link 5 to the 30 lowest frequencies at hop
+0x1234, software writes 0x3FFFFFFF to NEXT_SET_LO[5] at 0xB94 and 0x12340000 to NEXT_SET_ARM[5]
+at 0xC14, and then reads ACTIVE_SET_HI[5] at 0xE14, which shows the armed bit with refusal 0. A
+start loads the active set from START_SET_LO and START_SET_HI as they stand in the start's write
+cycle.
+
 Writes take effect as follows:
 
 =========================== ==============================================================
@@ -235,6 +279,11 @@ CFG, GAIN, ERASE_CFG        at the link's next apply point, as described below
 BOUNDARY_A/B, START_HOP,    only when a start is written, with the values they hold in that
 SEED                        start's write cycle
 COMMAND                     one command pulse in the cycle after the write cycle
+NEXT_SET_LO, START_SET_LO,  at the end of the write cycle, and they act only through an
+START_SET_HI                arm or a start
+NEXT_SET_ARM                an arm in the cycle after the write cycle, whose outcome
+                            ACTIVE_SET_HI shows from the read cycle two cycles after the
+                            write cycle and IRQ_STATUS from three cycles after it
 IRQ_STATUS                  the written bits clear at the end of the write cycle
 =========================== ==============================================================
 
@@ -292,6 +341,10 @@ W1C write cycle is the cycle a cause sets the same bit          the bit stays se
 read cycle is the cycle a counter increments                    the value before the increment,
                                                                 and the increment is kept
 start write cycle is the cycle a counter increments             the counter reads zero afterwards
+NEXT_SET_ARM write cycle two cycles before the link's apply     judged against the new hop counter
+cycle, or later
+NEXT_SET_ARM write cycle three or more cycles before the apply  judged against the old hop counter
+cycle
 write cycle is the read cycle                                   the read returns the value from
                                                                 before the write
 write and AR handshakes in the same cycle                       the read returns the value written

@@ -77,6 +77,10 @@ module blx_ofdm_rx
   blx_link_cfg_t [  MAX_LINKS-1:0]              regs_cfg_shadow;
   logic                                         regs_hop_cmd_valid;
   blx_cmd_t                                     regs_hop_cmd;
+  blx_hopset_pkg::blx_freq_set_t                regs_hop_start_set;
+  logic                                         regs_hop_arm_valid;
+  blx_hopset_pkg::blx_set_arm_t                 regs_hop_arm;
+  blx_hopset_pkg::blx_set_status_t [MAX_LINKS-1:0] hop_regs_set_status;
 
   // Ingest
   logic                                         ingest_hop_tick_valid;
@@ -226,6 +230,10 @@ module blx_ofdm_rx
       .sched_link_busy     (sched_link_busy),
       .trk_regs_locked     (trk_regs_locked),
       .ingest_count        (ingest_count),
+      .hop_regs_set_status (hop_regs_set_status),
+      .regs_hop_start_set  (regs_hop_start_set),
+      .regs_hop_arm_valid  (regs_hop_arm_valid),
+      .regs_hop_arm        (regs_hop_arm),
       .hop_stats_events    (hop_stats_events),
       .sched_stats_dropped (sched_stats_dropped),
       .pool_result_valid   (pool_result_valid),
@@ -274,11 +282,6 @@ module blx_ofdm_rx
       .buf_client_rd_data  ({buf_acq_rd_data, buf_fft_rd_data})
   );
 
-  // Hop sets stay at all 40 frequencies until the register file drives them
-  /* verilator lint_off UNUSEDSIGNAL */
-  blx_hopset_pkg::blx_set_status_t [MAX_LINKS-1:0] hop_regs_set_status;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   blx_hop_seq #(
       .NUM_ANTENNAS(NUM_ANTENNAS)
   ) u_hop_seq (
@@ -290,9 +293,9 @@ module blx_ofdm_rx
       .regs_hop_cmd_valid   (regs_hop_cmd_valid),
       .regs_hop_cmd         (regs_hop_cmd),
       .regs_cfg_shadow      (regs_cfg_shadow),
-      .regs_hop_start_set   ('1),
-      .regs_hop_arm_valid   (1'b0),
-      .regs_hop_arm         ('0),
+      .regs_hop_start_set   (regs_hop_start_set),
+      .regs_hop_arm_valid   (regs_hop_arm_valid),
+      .regs_hop_arm         (regs_hop_arm),
       .pool_result_valid    (pool_result_valid),
       .pool_result          (pool_result),
       .sched_link_busy      (sched_link_busy),

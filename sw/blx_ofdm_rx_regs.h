@@ -62,6 +62,14 @@
 #define BLX_ERASE_ACTIVE(k)     (0x900u + 4u * (unsigned)(k))
 #define BLX_ERASE_COUNT(k)      (0x980u + 4u * (unsigned)(k))
 
+/* Hop-set page, one word per link in each array */
+#define BLX_NEXT_SET_LO(k)      (0xB80u + 4u * (unsigned)(k))
+#define BLX_NEXT_SET_ARM(k)     (0xC00u + 4u * (unsigned)(k))
+#define BLX_START_SET_LO(k)     (0xC80u + 4u * (unsigned)(k))
+#define BLX_START_SET_HI(k)     (0xD00u + 4u * (unsigned)(k))
+#define BLX_ACTIVE_SET_LO(k)    (0xD80u + 4u * (unsigned)(k))
+#define BLX_ACTIVE_SET_HI(k)    (0xE00u + 4u * (unsigned)(k))
+
 /* CFG and CFG_ACTIVE */
 #define BLX_CFG_MOD16_MASK              0x00000001u
 #define BLX_CFG_MOD16_SHIFT             0
@@ -155,6 +163,22 @@
 #define BLX_QUALITY_EVM_MASK            0xFFFF0000u
 #define BLX_QUALITY_EVM_SHIFT           16
 
+/* NEXT_SET_ARM, START_SET_HI and ACTIVE_SET_HI */
+#define BLX_SET_HI_MASK                 0x000000FFu
+#define BLX_SET_HI_SHIFT                0
+#define BLX_NEXT_SET_ARM_INSTANT_MASK   0xFFFF0000u
+#define BLX_NEXT_SET_ARM_INSTANT_SHIFT  16
+#define BLX_ACTIVE_SET_HI_SIZE_MASK     0x00003F00u
+#define BLX_ACTIVE_SET_HI_SIZE_SHIFT    8
+#define BLX_ACTIVE_SET_HI_ARMED_MASK    0x00010000u
+#define BLX_ACTIVE_SET_HI_ARMED_SHIFT   16
+#define BLX_ACTIVE_SET_HI_REFUSAL_MASK  0x00060000u
+#define BLX_ACTIVE_SET_HI_REFUSAL_SHIFT 17
+#define BLX_SET_REFUSAL_NONE            0u
+#define BLX_SET_REFUSAL_SIZE            1u
+#define BLX_SET_REFUSAL_INSTANT         2u
+#define BLX_SET_REFUSAL_START           3u
+
 /* IRQ_STATUS and IRQ_ENABLE */
 #define BLX_IRQ_SEARCH_MISS_MASK        0x00000001u
 #define BLX_IRQ_SEARCH_MISS_SHIFT       0
@@ -168,7 +192,9 @@
 #define BLX_IRQ_SKEW_ERROR_SHIFT        4
 #define BLX_IRQ_BURST_MASK              0x00000020u
 #define BLX_IRQ_BURST_SHIFT             5
-#define BLX_IRQ_ALL_MASK                0x0000003Fu
+#define BLX_IRQ_SET_REFUSED_MASK        0x00000040u
+#define BLX_IRQ_SET_REFUSED_SHIFT       6
+#define BLX_IRQ_ALL_MASK                0x0000007Fu
 
 /* LLR stream TUSER, the same on every beat of a packet */
 #define BLX_LLR_USER_LINK_MASK          0x0000001Fu

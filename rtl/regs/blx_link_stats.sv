@@ -33,6 +33,7 @@ module blx_link_stats
     input logic [      LINK_W-1:0] eq_stats_erase_link,
     input logic [ERASE_BINS_W-1:0] eq_stats_erase_bins,
     input logic                    eq_stats_erase_burst,
+    input logic  [MAX_LINKS-1:0]   set_stats_refused,
 
     // From the register file
     input logic            [MAX_LINKS-1:0] regs_stats_clear,
@@ -267,6 +268,7 @@ module blx_link_stats
       assign cause_set.retune_late               = hop_stats_events[link].retune_late;
       assign cause_set.skew_error                = hop_stats_events[link].skew_error;
       assign cause_set.burst                     = burst_event;
+      assign cause_set.set_refused               = set_stats_refused[link];
 
       // A cause that sets in the cycle of its acknowledge stays set.
       always_ff @(posedge clk or negedge rst_n) begin
@@ -282,7 +284,8 @@ module blx_link_stats
     end else begin : g_unused
       logic unused_link_inputs;
       assign unused_link_inputs = ^{hop_stats_events[link], sched_stats_dropped[link],
-          regs_stats_clear[link], regs_stats_irq_ack[link], regs_stats_irq_enable[link]};
+          regs_stats_clear[link], regs_stats_irq_ack[link], regs_stats_irq_enable[link],
+          set_stats_refused[link]};
 
       assign evm_state[link] = '0;
       assign clear_pending[link] = 1'b0;

@@ -46,6 +46,12 @@ module blx_regfile
     input  logic             [  MAX_LINKS-1:0]              trk_regs_locked,
     input  logic             [NUM_STREAMS-1:0][COUNT_W-1:0] ingest_count,
 
+    // Hop sets
+    input  blx_hopset_pkg::blx_set_status_t [MAX_LINKS-1:0] hop_regs_set_status,
+    output blx_hopset_pkg::blx_freq_set_t                   regs_hop_start_set,
+    output logic                                            regs_hop_arm_valid,
+    output blx_hopset_pkg::blx_set_arm_t                    regs_hop_arm,
+
     // Statistics sources
     input blx_link_events_t   [MAX_LINKS-1:0] hop_stats_events,
     input logic               [MAX_LINKS-1:0] sched_stats_dropped,
@@ -117,6 +123,7 @@ module blx_regfile
   assign unused_prot = ^{s_axil_awprot, s_axil_arprot};
 
   // Statistics
+  logic            [MAX_LINKS-1:0] set_refused;
   blx_link_stats_t [MAX_LINKS-1:0] stats_info;
   blx_irq_causes_t [MAX_LINKS-1:0] stats_irq_status;
   logic            [MAX_LINKS-1:0] stats_irq_pending;
@@ -139,6 +146,7 @@ module blx_regfile
       .demap_stats_valid     (demap_stats_valid),
       .demap_stats_link      (demap_stats_link),
       .demap_stats_err       (demap_stats_err),
+      .set_stats_refused     (set_refused),
       .eq_stats_erase_valid  (eq_stats_erase_valid),
       .eq_stats_erase_link   (eq_stats_erase_link),
       .eq_stats_erase_bins   (eq_stats_erase_bins),
@@ -151,6 +159,35 @@ module blx_regfile
       .stats_regs_irq_pending(stats_irq_pending),
       .irq                   (irq)
   );
+
+  // Hop-set registers
+  blx_hopset_pkg::blx_freq_set_t [MAX_LINKS-1:0] set_start_set;
+  logic                                          set_wr_mapped;
+  logic                                          set_rd_mapped;
+  logic                          [AXIL_DATA_W-1:0] set_rd_data;
+
+  blx_regs_hopset_set #(
+      .NUM_LINKS(NUM_LINKS)
+  ) u_regs_hopset_set (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .wr_valid           (wr_valid),
+      .wr_addr            (wr_addr),
+      .wr_data            (wr_data),
+      .wr_strb            (wr_strb),
+      .rd_addr            (rd_addr),
+      .set_wr_mapped      (set_wr_mapped),
+      .set_rd_mapped      (set_rd_mapped),
+      .set_rd_data        (set_rd_data),
+      .hop_regs_set_status(hop_regs_set_status),
+      .set_start_set      (set_start_set),
+      .regs_hop_arm_valid (regs_hop_arm_valid),
+      .regs_hop_arm       (regs_hop_arm)
+  );
+
+  for (genvar link = 0; link < MAX_LINKS; link++) begin : g_set_refused
+    assign set_refused[link] = hop_regs_set_status[link].refused;
+  end
 
   // Write decode
   logic                             wr_global;
@@ -183,8 +220,9 @@ module blx_regfile
     endcase
   end
 
-  // Commands use byte 0, so a write without that strobe issues none.
-  assign wr_command       = (wr_reg == LREG_COMMAND) && wr_strb[0];
+  // Commands use byte 0, so a write without that strobe issues none. The word index alone also
+  // matches in the hop-set page, so the link pages are checked too.
+  assign wr_command       = wr_in_links && (wr_reg == LREG_COMMAND) && wr_strb[0];
   assign wr_cmd_code      = blx_cmd_e'(wr_data[1:0]);
   assign wr_start_refused = wr_command && (wr_cmd_code == CMD_START) && !link_idle[wr_link];
 
@@ -192,7 +230,7 @@ module blx_regfile
     if (wr_global) begin
       wr_error = (wr_addr != REG_SCRATCH[AXIL_ADDR_W-1:BYTE_OFFSET_W]);
     end else begin
-      wr_error = !(wr_in_links && wr_link_writable) || wr_start_refused;
+      wr_error = !((wr_in_links && wr_link_writable) || set_wr_mapped) || wr_start_refused;
     end
   end
 
@@ -426,7 +464,8 @@ module blx_regfile
   // hop sequencer reads them only with the valid pulse.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      regs_hop_cmd <= '0;
+      regs_hop_cmd       <= '0;
+      regs_hop_start_set <= '1;
     end else if (wr_valid) begin
       regs_hop_cmd.link       <= wr_link;
       regs_hop_cmd.cmd        <= wr_cmd_code;
@@ -434,6 +473,7 @@ module blx_regfile
       regs_hop_cmd.boundary_b <= boundary_b[wr_link];
       regs_hop_cmd.hop        <= start_hop[wr_link];
       regs_hop_cmd.seed       <= seed[wr_link];
+      regs_hop_start_set      <= set_start_set[wr_link];
     end
   end
 
@@ -494,6 +534,9 @@ module blx_regfile
     end else if (rd_erase) begin
       rd_error = ({1'b0, rd_erase_link} >= ERASE_WORD_W'(NUM_LINKS));
       rd_data  = erase_rd_word;
+    end else if (set_rd_mapped) begin
+      rd_error = 1'b0;
+      rd_data  = set_rd_data;
     end else begin
       rd_error = !rd_in_links;
       rd_data  = link_rd_word[rd_link];

@@ -29,6 +29,14 @@ package blx_regs_pkg;
   localparam logic [AXIL_ADDR_W-1:0] REG_ERASE_ACTIVE = 12'h900;
   localparam logic [AXIL_ADDR_W-1:0] REG_ERASE_COUNT = 12'h980;
 
+  // Hop-set page, one word per link in each array
+  localparam logic [AXIL_ADDR_W-1:0] REG_NEXT_SET_LO = 12'hB80;
+  localparam logic [AXIL_ADDR_W-1:0] REG_NEXT_SET_ARM = 12'hC00;
+  localparam logic [AXIL_ADDR_W-1:0] REG_START_SET_LO = 12'hC80;
+  localparam logic [AXIL_ADDR_W-1:0] REG_START_SET_HI = 12'hD00;
+  localparam logic [AXIL_ADDR_W-1:0] REG_ACTIVE_SET_LO = 12'hD80;
+  localparam logic [AXIL_ADDR_W-1:0] REG_ACTIVE_SET_HI = 12'hE00;
+
   // Link pages
   localparam logic [AXIL_ADDR_W-1:0] LINK_PAGE_BASE = 12'h100;
   localparam int LINK_PAGE_STRIDE = 'h40;
@@ -79,9 +87,10 @@ package blx_regs_pkg;
   };
 
   // Interrupt causes, bit order of IRQ_STATUS and IRQ_ENABLE
-  localparam int NUM_IRQ_CAUSES = 6;
+  localparam int NUM_IRQ_CAUSES = 7;
 
   typedef struct packed {
+    logic set_refused;
     logic burst;
     logic skew_error;
     logic retune_late;

@@ -1,6 +1,7 @@
 blx_regs_pkg.sv
 blx_axil_slave.sv
 blx_link_stats.sv
+blx_regs_hopset_set.sv
 blx_regfile.sv
 blx_regfile_checker.sv
 blx_link_stats_checker.sv

@@ -137,8 +137,10 @@ package link_stats_model_pkg;
     endfunction
 
     static function bit [NUM_IRQ_CAUSES-1:0] causes_of(blx_link_events_t events,
-                                                       bit dropped_pulse, bit burst_pulse = 1'b0);
+                                                       bit dropped_pulse, bit burst_pulse = 1'b0,
+                                                       bit refused_pulse = 1'b0);
       return {
+        refused_pulse,
         burst_pulse,
         events.skew_error,
         events.retune_late,

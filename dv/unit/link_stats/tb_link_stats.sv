@@ -29,6 +29,7 @@ module tb_link_stats;
   logic            [ERASE_BINS_W-1:0] eq_stats_erase_bins;
   logic                               eq_stats_erase_burst;
   logic               [MAX_LINKS-1:0] regs_stats_clear;
+  logic               [MAX_LINKS-1:0] set_stats_refused;
   blx_irq_causes_t    [MAX_LINKS-1:0] regs_stats_irq_ack;
   blx_irq_causes_t    [MAX_LINKS-1:0] regs_stats_irq_enable;
   blx_link_stats_t    [MAX_LINKS-1:0] stats_regs_info;
@@ -55,6 +56,7 @@ module tb_link_stats;
       .eq_stats_erase_link   (eq_stats_erase_link),
       .eq_stats_erase_bins   (eq_stats_erase_bins),
       .eq_stats_erase_burst  (eq_stats_erase_burst),
+      .set_stats_refused     (set_stats_refused),
       .regs_stats_clear      (regs_stats_clear),
       .regs_stats_irq_ack    (regs_stats_irq_ack),
       .regs_stats_irq_enable (regs_stats_irq_enable),
@@ -97,6 +99,7 @@ module tb_link_stats;
     eq_stats_erase_burst = 1'b0;
     regs_stats_clear    = '0;
     regs_stats_irq_ack  = '0;
+    set_stats_refused   = '0;
   endtask
 
   function automatic void mismatch(string what, int link, int got, int want);
@@ -149,6 +152,7 @@ module tb_link_stats;
     logic [MAX_LINKS-1:0] drops;
     blx_irq_causes_t [MAX_LINKS-1:0] acks;
     logic [MAX_LINKS-1:0] clears;
+    logic [MAX_LINKS-1:0] refusals;
     logic result_valid;
     blx_search_result_t result;
     logic snr_valid;
@@ -244,6 +248,10 @@ module tb_link_stats;
     eq_stats_erase_burst = burst;
     regs_stats_clear     = clears;
     regs_stats_irq_ack   = acks;
+    for (int link = 0; link < MAX_LINKS; link++) begin
+      refusals[link] = (random_level > 0) && ($urandom_range(63) == 0);
+    end
+    set_stats_refused    = refusals;
 
     recent_demap_link[1] = recent_demap_link[0];
     recent_demap_link[0] = err_valid ? int'(err_link) : -1;
@@ -259,8 +267,8 @@ module tb_link_stats;
       burst_here = erase_valid && burst && int'(erase_link_value) == link;
       if (drops[link]) model.symbol_dropped(link);
       if (events[link].retune_late) model.retune_late(link);
-      model.irq_cycle(link, link_stats_model::causes_of(events[link], drops[link], burst_here),
-                      acks[link]);
+      model.irq_cycle(link, link_stats_model::causes_of(events[link], drops[link], burst_here,
+                                                        refusals[link]), acks[link]);
       if (clears[link]) model.clear(link);
     end
 

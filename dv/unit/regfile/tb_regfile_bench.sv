@@ -61,6 +61,10 @@ module tb_regfile_bench
   logic                           [ERASE_BINS_W-1:0] eq_stats_erase_bins;
   logic                                              eq_stats_erase_burst;
   logic                                              irq;
+  blx_hopset_pkg::blx_set_status_t [MAX_LINKS-1:0]   hop_regs_set_status;
+  blx_hopset_pkg::blx_freq_set_t                     regs_hop_start_set;
+  logic                                              regs_hop_arm_valid;
+  blx_hopset_pkg::blx_set_arm_t                      regs_hop_arm;
 
   blx_regfile #(
       .NUM_ANTENNAS(NUM_ANTENNAS)
@@ -96,6 +100,10 @@ module tb_regfile_bench
       .sched_link_busy    (sched_link_busy),
       .trk_regs_locked    (trk_regs_locked),
       .ingest_count       (ingest_count),
+      .hop_regs_set_status(hop_regs_set_status),
+      .regs_hop_start_set (regs_hop_start_set),
+      .regs_hop_arm_valid (regs_hop_arm_valid),
+      .regs_hop_arm       (regs_hop_arm),
       .hop_stats_events   (hop_stats_events),
       .sched_stats_dropped(sched_stats_dropped),
       .pool_result_valid  (pool_result_valid),
@@ -115,6 +123,8 @@ module tb_regfile_bench
 
   regfile_model model;
   blx_cmd_t     seen_cmds  [$];
+  blx_hopset_pkg::blx_freq_set_t seen_start_sets[$];
+  blx_hopset_pkg::blx_set_arm_t seen_arms[$];
   string        build_name;
 
   function automatic void fail(string message);
@@ -124,7 +134,11 @@ module tb_regfile_bench
 
   // Monitors
   always @(posedge clk) begin
-    if (regs_hop_cmd_valid === 1'b1) seen_cmds.push_back(regs_hop_cmd);
+    if (regs_hop_cmd_valid === 1'b1) begin
+      seen_cmds.push_back(regs_hop_cmd);
+      seen_start_sets.push_back(regs_hop_start_set);
+    end
+    if (regs_hop_arm_valid === 1'b1) seen_arms.push_back(regs_hop_arm);
     if (rst_n === 1'b1 && init_busy === 1'b1 &&
         (s_axil_awready !== 1'b0 || s_axil_wready !== 1'b0 || s_axil_arready !== 1'b0)) begin
       fail("AXI4-Lite ready high while init_busy is high");
@@ -235,12 +249,26 @@ module tb_regfile_bench
         fail($sformatf("expected one command pulse, saw %0d", seen_cmds.size()));
       end else if (seen_cmds[0] !== model.cmd) begin
         fail($sformatf("command %p, expected %p", seen_cmds[0], model.cmd));
+      end else if (model.cmd.cmd == CMD_START && seen_start_sets[0] !== model.cmd_start_set) begin
+        fail($sformatf("start set %h, expected %h", seen_start_sets[0], model.cmd_start_set));
       end
     end else if (seen_cmds.size() != 0) begin
       fail($sformatf("unexpected command pulse %p", seen_cmds[0]));
     end
+    if (model.arm_expected) begin
+      if (seen_arms.size() != 1) begin
+        fail($sformatf("expected one arm pulse, saw %0d", seen_arms.size()));
+      end else if (seen_arms[0] !== model.arm) begin
+        fail($sformatf("arm %p, expected %p", seen_arms[0], model.arm));
+      end
+    end else if (seen_arms.size() != 0) begin
+      fail($sformatf("unexpected arm pulse %p", seen_arms[0]));
+    end
     seen_cmds.delete();
+    seen_start_sets.delete();
+    seen_arms.delete();
     model.cmd_expected = 0;
+    model.arm_expected = 0;
   endtask
 
   task automatic check_cfg_ports();
@@ -278,6 +306,10 @@ module tb_regfile_bench
     eq_stats_erase_link = '0;
     eq_stats_erase_bins = '0;
     eq_stats_erase_burst = 1'b0;
+    for (int link = 0; link < MAX_LINKS; link++) begin
+      hop_regs_set_status[link] = blx_hopset_pkg::SET_STATUS_RESET;
+      model.set_status[link] = blx_hopset_pkg::SET_STATUS_RESET;
+    end
   endtask
 
   task automatic randomize_levels();
@@ -290,6 +322,13 @@ module tb_regfile_bench
       trk_regs_locked[link] = 1'($urandom_range(1));
       model.busy[link] = sched_link_busy[link];
       model.trk_locked[link] = trk_regs_locked[link];
+    end
+    for (int link = 0; link < MAX_LINKS; link++) begin
+      blx_hopset_pkg::blx_set_status_t set_status;
+      set_status = blx_hopset_pkg::blx_set_status_t'({$urandom(), $urandom()});
+      set_status.refused = 1'b0;
+      hop_regs_set_status[link] = set_status;
+      model.set_status[link] = set_status;
     end
     for (int stream = 0; stream < NUM_STREAMS; stream++) begin
       ingest_count[stream] = $urandom();
@@ -304,9 +343,10 @@ module tb_regfile_bench
 
   // One cycle of statistics events on one link, applied to the model with its acknowledge
   task automatic pulse_events(input int link, input blx_link_events_t events, input bit drop,
-                              input int result_kind);
+                              input int result_kind, input bit refused = 1'b0);
     hop_stats_events[link]    = events;
     sched_stats_dropped[link] = drop;
+    hop_regs_set_status[link].refused = refused;
     if (result_kind >= 0) begin
       pool_result_valid = 1'b1;
       pool_result.link  = LINK_W'(link);
@@ -315,8 +355,9 @@ module tb_regfile_bench
     end
     if (drop) model.stats.symbol_dropped(link);
     if (events.retune_late) model.stats.retune_late(link);
-    model.stats.irq_cycle(link, link_stats_model::causes_of(events, drop), '0);
+    model.stats.irq_cycle(link, link_stats_model::causes_of(events, drop, 1'b0, refused), '0);
     @(negedge clk);
+    hop_regs_set_status[link].refused = 1'b0;
     hop_stats_events[link]    = '0;
     sched_stats_dropped[link] = 1'b0;
     pool_result_valid         = 1'b0;
@@ -340,7 +381,7 @@ module tb_regfile_bench
       blx_link_events_t events;
       events = blx_link_events_t'($urandom());
       pulse_events($urandom_range(NUM_LINKS - 1), events, 1'($urandom_range(1)), $urandom_range(2
-                   ) - 1);
+                   ) - 1, ($urandom_range(3) == 0));
       if ($urandom_range(1)) begin
         bit burst;
         burst = ($urandom_range(3) == 0);
@@ -641,14 +682,14 @@ module tb_regfile_bench
     s_axil_awvalid = 1'b1;
     s_axil_awaddr = AXIL_ADDR_W'(link_addr(link, OFFSET_IRQ_STATUS));
     s_axil_wvalid = 1'b1;
-    s_axil_wdata = 32'h1F;
+    s_axil_wdata = 32'h7F;
     s_axil_wstrb = 4'hF;
     events = '0;
     events.search_miss = 1'b1;
     hop_stats_events[link] = events;
     @(posedge clk);
     if (s_axil_awready !== 1'b1 || s_axil_wready !== 1'b1) fail("W1C write not taken at once");
-    void'(model.write(link_addr(link, OFFSET_IRQ_STATUS), 32'h1F, 4'hF, ack));
+    void'(model.write(link_addr(link, OFFSET_IRQ_STATUS), 32'h7F, 4'hF, ack));
     model.stats.irq_cycle(link, link_stats_model::causes_of(events, 1'b0), ack);
     @(negedge clk);
     s_axil_awvalid = 1'b0;
@@ -659,7 +700,7 @@ module tb_regfile_bench
     @(negedge clk);
     s_axil_bready = 1'b0;
     read_check(link_addr(link, OFFSET_IRQ_STATUS));
-    if (model.stats.irq_status[link] != 5'b00001) fail("model: W1C in set cycle");
+    if (model.stats.irq_status[link] != NUM_IRQ_CAUSES'(1)) fail("model: W1C in set cycle");
   endtask
 
   // irq is the registered OR over links of status and enable

@@ -22,7 +22,7 @@ package tb_regfile_pkg;
   localparam bit [31:0] CFG_FIELDS = 32'h71FF_0F73;
   localparam bit [31:0] GAIN_FIELDS = 32'h0FFF_0FFF;
   localparam bit [31:0] HOP_FIELDS = 32'h0000_FFFF;
-  localparam bit [31:0] IRQ_FIELDS = 32'h0000_003F;
+  localparam bit [31:0] IRQ_FIELDS = 32'h0000_007F;
   localparam bit [31:0] ERASE_RESET_WORD = 32'h0000_0340;
   localparam bit [31:0] ERASE_FIELDS = 32'h0000_0771;
 
@@ -51,6 +51,15 @@ package tb_regfile_pkg;
   localparam int ADDR_ERASE_ACTIVE = 'h900;
   localparam int ADDR_ERASE_COUNT = 'h980;
   localparam int ADDR_ERASE_END = 'hA00;
+
+  // Hop-set arrays of the active set, the arm and the start set
+  localparam int ADDR_NEXT_SET_LO = 'hB80;
+  localparam int ADDR_NEXT_SET_ARM = 'hC00;
+  localparam int ADDR_START_SET_LO = 'hC80;
+  localparam int ADDR_START_SET_HI = 'hD00;
+  localparam int ADDR_ACTIVE_SET_LO = 'hD80;
+  localparam int ADDR_ACTIVE_SET_HI = 'hE00;
+  localparam int ADDR_SET_END = 'hE80;
 
   function automatic int link_addr(int link, int offset);
     return 'h100 + 'h40 * link + offset;
@@ -81,6 +90,11 @@ package tb_regfile_pkg;
     bit [31:0] start_hop[MAX_LINKS];
     bit [31:0] seed[MAX_LINKS];
     bit start_pending[MAX_LINKS];
+    bit [31:0] next_set_lo[MAX_LINKS];
+    bit [31:0] next_set_arm[MAX_LINKS];
+    bit [31:0] start_set_lo[MAX_LINKS];
+    bit [31:0] start_set_hi[MAX_LINKS];
+    blx_hopset_pkg::blx_set_status_t set_status[MAX_LINKS];
 
     // Inputs as the testbench drives them
     blx_link_status_t status[MAX_LINKS];
@@ -91,6 +105,9 @@ package tb_regfile_pkg;
     // Command expected from the last write
     bit cmd_expected;
     blx_cmd_t cmd;
+    bit [39:0] cmd_start_set;
+    bit arm_expected;
+    blx_hopset_pkg::blx_set_arm_t arm;
 
     function new(int num_antennas);
       this.num_antennas = num_antennas;
@@ -113,9 +130,14 @@ package tb_regfile_pkg;
         start_hop[link] = 0;
         seed[link] = 0;
         start_pending[link] = 0;
+        next_set_lo[link] = '1;
+        next_set_arm[link] = 32'h0000_00FF;
+        start_set_lo[link] = '1;
+        start_set_hi[link] = 32'h0000_00FF;
       end
       stats.reset();
       cmd_expected = 0;
+      arm_expected = 0;
     endfunction
 
     function access_e access_of(int addr);
@@ -129,6 +151,10 @@ package tb_regfile_pkg;
           'h00C: return ACCESS_RW;
           default: return ACCESS_NONE;
         endcase
+      end
+      if (word >= ADDR_NEXT_SET_LO && word < ADDR_SET_END) begin
+        if ((word % 'h80) / 4 >= num_links) return ACCESS_NONE;
+        return (word < ADDR_ACTIVE_SET_LO) ? ACCESS_RW : ACCESS_RO;
       end
       if (word >= ADDR_ERASE_END) return ACCESS_NONE;
       if (word >= ADDR_ERASE_ACTIVE) begin
@@ -195,6 +221,23 @@ package tb_regfile_pkg;
         endcase
         return;
       end
+      if (word >= ADDR_NEXT_SET_LO) begin
+        link = (word % 'h80) / 4;
+        case (word - word % 'h80)
+          ADDR_NEXT_SET_LO: data = next_set_lo[link];
+          ADDR_NEXT_SET_ARM: data = next_set_arm[link];
+          ADDR_START_SET_LO: data = start_set_lo[link];
+          ADDR_START_SET_HI: data = start_set_hi[link];
+          ADDR_ACTIVE_SET_LO: data = set_status[link].active[31:0];
+          default: begin
+            data[7:0] = set_status[link].active[39:32];
+            data[13:8] = set_status[link].size;
+            data[16] = set_status[link].armed;
+            data[18:17] = set_status[link].refusal;
+          end
+        endcase
+        return;
+      end
       if (word >= ADDR_ERASE_COUNT) begin
         link = (word - ADDR_ERASE_COUNT) / 4;
         data = {stats.bursts[link], stats.erased_bins[link]};
@@ -241,6 +284,7 @@ package tb_regfile_pkg;
       int link;
       ack = 0;
       cmd_expected = 0;
+      arm_expected = 0;
       word = addr & 'hFFC;
       case (access_of(
           addr
@@ -250,6 +294,24 @@ package tb_regfile_pkg;
       endcase
       if (word == ADDR_SCRATCH) begin
         scratch = merge(scratch, data, strobe, '1);
+        return OKAY;
+      end
+      if (word >= ADDR_NEXT_SET_LO) begin
+        link = (word % 'h80) / 4;
+        case (word - word % 'h80)
+          ADDR_NEXT_SET_LO: next_set_lo[link] = merge(next_set_lo[link], data, strobe, '1);
+          ADDR_NEXT_SET_ARM: begin
+            next_set_arm[link] = merge(next_set_arm[link], data, strobe, 32'hFFFF_00FF);
+            if (strobe != 0) begin
+              arm_expected = 1;
+              arm.link = LINK_W'(link);
+              arm.set = {next_set_arm[link][7:0], next_set_lo[link]};
+              arm.instant = next_set_arm[link][31:16];
+            end
+          end
+          ADDR_START_SET_LO: start_set_lo[link] = merge(start_set_lo[link], data, strobe, '1);
+          default: start_set_hi[link] = merge(start_set_hi[link], data, strobe, 32'h0000_00FF);
+        endcase
         return OKAY;
       end
       link = (word - 'h100) / 'h40;
@@ -283,6 +345,7 @@ package tb_regfile_pkg;
             cmd.boundary_b = boundary_b[link];
             cmd.hop = HOP_W'(start_hop[link]);
             cmd.seed = seed[link];
+            cmd_start_set = {start_set_hi[link][7:0], start_set_lo[link]};
           end
         end
         default: ;
