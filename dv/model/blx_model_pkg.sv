@@ -322,6 +322,51 @@ package blx_model_pkg;
       product = 32'(state[31:16]) * 32'd40;
       return int'(product >> 16);
     endfunction
+
+    // The member of rank (draw x N) >> 16 of a set of N frequencies, counted from the lowest
+    function int set_freq(bit [NUM_FREQS-1:0] set);
+      int size;
+      int rank;
+      size = $countones(set);
+      rank = int'((longint'(state[31:16]) * size) >> 16);
+      for (int f = 0; f < NUM_FREQS; f++) begin
+        if (set[f]) begin
+          if (rank == 0) return f;
+          rank--;
+        end
+      end
+      return -1;
+    endfunction
+  endclass
+
+  // The body pack's copy of a link's hop set: the set in force and one agreed change
+  class blx_hop_set_state;
+    bit [NUM_FREQS-1:0] set = '1;
+    bit armed;
+    bit [NUM_FREQS-1:0] next_set;
+    bit [HOP_W-1:0] instant;
+
+    function void start(bit [NUM_FREQS-1:0] start_set, bit [HOP_W-1:0] hop);
+      bit [HOP_W-1:0] ahead;
+      set = start_set;
+      ahead = instant - hop;
+      if (ahead == 0 || ahead[HOP_W-1]) armed = 0;
+    endfunction
+
+    function void agree(bit [NUM_FREQS-1:0] new_set, bit [HOP_W-1:0] new_instant);
+      armed = 1;
+      next_set = new_set;
+      instant = new_instant;
+    endfunction
+
+    // The set in force for a hop that has just begun
+    function bit [NUM_FREQS-1:0] enter(bit [HOP_W-1:0] hop);
+      if (armed && hop == instant) begin
+        set = next_set;
+        armed = 0;
+      end
+      return set;
+    endfunction
   endclass
 
   // One hop slot as the receiver schedules it
@@ -350,11 +395,13 @@ package blx_model_pkg;
   // Slot timebase of one link: hop generator, drift filter and slot lengths
   class blx_timebase;
     blx_hop_gen gen;
+    blx_hop_set_state hop_set;
     int drift;
     blx_slot slots[$];
 
     function new();
       gen = new();
+      hop_set = new();
     endfunction
 
     static function int wrap_drift(int value);
@@ -363,15 +410,17 @@ package blx_model_pkg;
       return int'($signed(narrow));
     endfunction
 
-    function void start(bit [COUNT_W-1:0] boundary, bit [HOP_W-1:0] hop, bit [SEED_W-1:0] seed);
+    function void start(bit [COUNT_W-1:0] boundary, bit [HOP_W-1:0] hop, bit [SEED_W-1:0] seed,
+                        bit [NUM_FREQS-1:0] start_set = '1);
       blx_slot slot;
+      hop_set.start(start_set, hop);
       gen.load(seed);
       gen.step();
       drift = 0;
       slots.delete();
       slot = new();
       slot.hop = hop;
-      slot.freq = gen.freq();
+      slot.freq = gen.set_freq(hop_set.set);
       slot.base = boundary;
       slot.length = NOMINAL_SLOT_LEN;
       slots.push_back(slot);
@@ -394,7 +443,7 @@ package blx_model_pkg;
       next = new();
       gen.step();
       next.hop  = current.hop + 1'b1;
-      next.freq = gen.freq();
+      next.freq = gen.set_freq(hop_set.enter(next.hop));
       next.base = current.base + COUNT_W'(current.length);
       if (drift >= 8) begin
         next.length = NOMINAL_SLOT_LEN + 1;

@@ -293,7 +293,8 @@ class blx_link_tx;
 
   // Start of a session, as the start command loads it
   function void start(bit [COUNT_W-1:0] boundary_a, bit [COUNT_W-1:0] boundary_b,
-                      bit [HOP_W-1:0] hop, bit [SEED_W-1:0] seed, int planned);
+                      bit [HOP_W-1:0] hop, bit [SEED_W-1:0] seed, int planned,
+                      bit [NUM_FREQS-1:0] start_set = '1);
     session++;
     key = blx_noise::mix({link[7:0], session[7:0], seed[15:0]});
     link_draw.srandom(key ^ 32'hc0f0);
@@ -310,7 +311,7 @@ class blx_link_tx;
     stopped = 0;
     stop_count = -1;
     tuned_freq = -1;
-    timebase.start(boundary_a, hop, seed);
+    timebase.start(boundary_a, hop, seed, start_set);
     add_hop(timebase.slots[$], -1, -1);
     running = 1;
   endfunction

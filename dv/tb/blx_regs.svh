@@ -177,6 +177,14 @@ class blx_regs;
   localparam bit [AXIL_ADDR_W-1:0] ERASE_ACTIVE = 12'h900;
   localparam bit [AXIL_ADDR_W-1:0] ERASE_COUNT = 12'h980;
 
+  // Hop-set arrays of the active set, the arm and the start set
+  localparam bit [AXIL_ADDR_W-1:0] NEXT_SET_LO = 12'hB80;
+  localparam bit [AXIL_ADDR_W-1:0] NEXT_SET_ARM = 12'hC00;
+  localparam bit [AXIL_ADDR_W-1:0] START_SET_LO = 12'hC80;
+  localparam bit [AXIL_ADDR_W-1:0] START_SET_HI = 12'hD00;
+  localparam bit [AXIL_ADDR_W-1:0] ACTIVE_SET_LO = 12'hD80;
+  localparam bit [AXIL_ADDR_W-1:0] ACTIVE_SET_HI = 12'hE00;
+
   localparam int STATUS_IDLE = 0;
   localparam int STATUS_RUNNING = 1;
   localparam int STATUS_SKEW_ERROR = 4;
@@ -185,6 +193,7 @@ class blx_regs;
   localparam int IRQ_RETUNE_LATE = 3;
   localparam int IRQ_SKEW_ERROR = 4;
   localparam int IRQ_BURST = 5;
+  localparam int IRQ_SET_REFUSED = 6;
 
   function new(blx_axil_driver axil, blx_tb_cfg cfg);
     this.axil = axil;
@@ -273,6 +282,38 @@ class blx_regs;
     axil.write(link_reg(link, COMMAND), 32'(CMD_START), each[4]);
     resp = 2'b00;
     foreach (each[i]) if (each[i] != 2'b00) resp = each[i];
+  endtask
+
+  // The set that the next start of the link loads
+  task write_start_set(int link, bit [NUM_FREQS-1:0] set, output bit [1:0] resp);
+    bit [1:0] each[2];
+    axil.write(erase_reg(START_SET_LO, link), set[31:0], each[0]);
+    axil.write(erase_reg(START_SET_HI, link), 32'(set[NUM_FREQS-1:32]), each[1]);
+    resp = (each[0] != 2'b00) ? each[0] : each[1];
+  endtask
+
+  // An arm: the set's low word, then the word with its high bits and the instant, which arms
+  task arm_set(int link, bit [NUM_FREQS-1:0] set, bit [HOP_W-1:0] instant, output bit [1:0] resp,
+               input blx_write_hook hook = null);
+    bit [1:0] low_resp;
+    axil.write(erase_reg(NEXT_SET_LO, link), set[31:0], low_resp);
+    axil.write(erase_reg(NEXT_SET_ARM, link), {instant, 8'h00, 8'(set[NUM_FREQS-1:32])}, resp, hook);
+    if (low_resp != 2'b00) resp = low_resp;
+  endtask
+
+  // The active set with its size, armed bit and refusal code
+  task read_active_set(int link, output bit [NUM_FREQS-1:0] set, output int size, output bit armed,
+                       output int refusal, output bit [1:0] resp);
+    bit [AXIL_DATA_W-1:0] low;
+    bit [AXIL_DATA_W-1:0] high;
+    bit [1:0] low_resp;
+    axil.read(erase_reg(ACTIVE_SET_LO, link), low, low_resp);
+    axil.read(erase_reg(ACTIVE_SET_HI, link), high, resp);
+    set = {high[7:0], low};
+    size = int'(high[13:8]);
+    armed = high[16];
+    refusal = int'(high[18:17]);
+    if (low_resp != 2'b00) resp = low_resp;
   endtask
 
   task command(int link, blx_cmd_e cmd, output bit [1:0] resp, input blx_write_hook hook = null);

@@ -6,8 +6,10 @@ class blx_rf_model;
   blx_sample_driver samples;
   int single_link;
 
-  // Own hop generator per link
+  // Own hop generator and hop set per link
   blx_hop_gen gen[MAX_LINKS];
+  blx_hop_set_state hop_set[MAX_LINKS];
+  bit [HOP_W-1:0] first_hop[MAX_LINKS];
   int own_freq[MAX_LINKS][$];
 
   int next_index[MAX_LINKS];
@@ -35,7 +37,10 @@ class blx_rf_model;
     this.samples = samples;
     hold_link = -1;
     ready_pattern = new(cfg.rf_ready_pct);
-    for (int l = 0; l < MAX_LINKS; l++) gen[l] = new();
+    for (int l = 0; l < MAX_LINKS; l++) begin
+      gen[l] = new();
+      hop_set[l] = new();
+    end
   endfunction
 
   // A test may hold TREADY high, in reset too
@@ -45,17 +50,27 @@ class blx_rf_model;
     vif.tready <= hold_ready;
   endfunction
 
-  function void session_started(int link, bit [SEED_W-1:0] seed);
+  function void session_started(int link, bit [SEED_W-1:0] seed, bit [HOP_W-1:0] hop = '0,
+                               bit [NUM_FREQS-1:0] start_set = '1);
+    hop_set[link].start(start_set, hop);
+    first_hop[link] = hop;
     gen[link].load(seed);
     own_freq[link].delete();
     next_index[link] = 0;
     late_count[link] = 0;
   endfunction
 
+  // A change of set agreed with the body pack, taken at the hop numbered instant
+  function void agree_set(int link, bit [NUM_FREQS-1:0] set, bit [HOP_W-1:0] instant);
+    hop_set[link].agree(set, instant);
+  endfunction
+
   function int expected_freq(int link, int index);
     while (own_freq[link].size() <= index) begin
+      bit [HOP_W-1:0] hop;
+      hop = first_hop[link] + HOP_W'(own_freq[link].size());
       gen[link].step();
-      own_freq[link].push_back(gen[link].freq());
+      own_freq[link].push_back(gen[link].set_freq(hop_set[link].enter(hop)));
     end
     return own_freq[link][index];
   endfunction
