@@ -522,7 +522,8 @@ A change of set follows this sequence:
 Verification
 ------------
 
-The unit tests compare both sub-units with the reference model cycle by cycle.
+The unit tests compare both sub-units with the reference model cycle by cycle, and hop_set_ctrl
+compares the timebase's sets, arms and retune requests with the reference model's timebase.
 
 =================== ============================================================================
 test                checks
@@ -538,10 +539,23 @@ hop_quality         every write, proposal, size, change count, strobe and read a
                     second exit while the interferer stays, the pointer meeting the measured
                     frequency, 32 links ending hops back to back, score reads meeting updates of
                     the same entry, and snapshots read across a proposal change
+hop_set_ctrl        the hop sequencer of the single build on four links, with every retune
+                    request, active set, size, armed bit, refusal code and set_refused strobe
+                    compared with the model in every cycle: arms of 19 and 20 frequencies,
+                    instants passed, current, 1, 2, 2^15 - 1 and 2^15 ahead, a refused arm that
+                    keeps an armed change, a second arm replacing the first, arms in the cycle
+                    before, of and after an apply point, the hop counter wrapping between arm and
+                    instant, an arm before the first start, cold restart and stop with an armed
+                    change, starts 4 and 1 hops before the instant, at it and past it, start sets
+                    of 19, 20, 24 and 31 frequencies, and random arms on every link
 =================== ============================================================================
 
 The bound checkers assert, in every simulation, that no entry is read for an update while an
 earlier update of it is unwritten, that the size is between 20 and 40 and equals the number of
 bits in the proposal, that every pointer is below 40, that the score sum equals the sum over the
 proposal as a shadow copy of the table holds it, that two hop ends of one link are at least 16
-cycles apart, and that the set select's size matches its set.
+cycles apart, and that the set select's size matches its set. In the hop sequencer they assert
+that every active and armed set holds at least 20 frequencies and its size is its count, that an
+armed instant lies 1 to 2^15 - 1 hops ahead, that the next hop's frequency and the start's
+frequency are in before the apply point, and that the shared set select serves present links
+only.

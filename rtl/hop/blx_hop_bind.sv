@@ -10,7 +10,9 @@ bind blx_hop_seq blx_hop_seq_checker #(
     .hop_sched_event_num  (hop_sched_event_num),
     .m_axis_retune_tvalid (m_axis_retune_tvalid),
     .m_axis_retune_tready (m_axis_retune_tready),
-    .m_axis_retune_tdata  (m_axis_retune_tdata)
+    .m_axis_retune_tdata  (m_axis_retune_tdata),
+    .select_valid         (select_any),
+    .select_link          (select_index)
 );
 
 bind blx_hop_link blx_hop_link_checker #(

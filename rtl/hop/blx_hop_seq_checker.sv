@@ -12,10 +12,18 @@ module blx_hop_seq_checker
     input logic       [SYMBOL_W-1:0] hop_sched_event_num,
     input logic                      m_axis_retune_tvalid,
     input logic                      m_axis_retune_tready,
-    input logic       [        31:0] m_axis_retune_tdata
+    input logic       [        31:0] m_axis_retune_tdata,
+    input logic                      select_valid,
+    input logic       [  LINK_W-1:0] select_link
 );
 
   localparam int NUM_LINKS = MAX_LINKS / NUM_ANTENNAS;
+
+  // The shared set select serves present links only
+  a_select_present :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    select_valid |-> ({1'b0, select_link} < (LINK_W + 1)'(NUM_LINKS)))
+  else $error("set select granted to absent link %0d", select_link);
 
   // Retune stream handshake
   a_retune_held :
