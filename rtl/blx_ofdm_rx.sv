@@ -74,22 +74,22 @@ module blx_ofdm_rx
   );
 
   // Register file outputs
-  blx_link_cfg_t [  MAX_LINKS-1:0]              regs_cfg_shadow;
-  logic                                         regs_hop_cmd_valid;
-  blx_cmd_t                                     regs_hop_cmd;
-  blx_hopset_pkg::blx_freq_set_t                regs_hop_start_set;
-  logic                                         regs_hop_arm_valid;
-  blx_hopset_pkg::blx_set_arm_t                 regs_hop_arm;
-  blx_hopset_pkg::blx_set_status_t [MAX_LINKS-1:0] hop_regs_set_status;
+  blx_link_cfg_t                   [  MAX_LINKS-1:0]              regs_cfg_shadow;
+  logic                                                           regs_hop_cmd_valid;
+  blx_cmd_t                                                       regs_hop_cmd;
+  blx_hopset_pkg::blx_freq_set_t                                  regs_hop_start_set;
+  logic                                                           regs_hop_arm_valid;
+  blx_hopset_pkg::blx_set_arm_t                                   regs_hop_arm;
+  blx_hopset_pkg::blx_set_status_t [  MAX_LINKS-1:0]              hop_regs_set_status;
 
   // Ingest
-  logic                                         ingest_hop_tick_valid;
-  blx_tick_t                                    ingest_hop_tick;
-  logic          [NUM_STREAMS-1:0][COUNT_W-1:0] ingest_count;
-  logic                                         ingest_buf_wr_valid;
-  logic          [   STREAM_W-1:0]              ingest_buf_wr_stream;
-  logic          [TILE_ADDR_W-1:0]              ingest_buf_wr_addr;
-  logic          [       IQ_W-1:0]              ingest_buf_wr_data;
+  logic                                                           ingest_hop_tick_valid;
+  blx_tick_t                                                      ingest_hop_tick;
+  logic                            [NUM_STREAMS-1:0][COUNT_W-1:0] ingest_count;
+  logic                                                           ingest_buf_wr_valid;
+  logic                            [   STREAM_W-1:0]              ingest_buf_wr_stream;
+  logic                            [TILE_ADDR_W-1:0]              ingest_buf_wr_addr;
+  logic                            [       IQ_W-1:0]              ingest_buf_wr_data;
 
   // Sample buffer read clients: two FFT feed lanes, then two per engine
   localparam int FFT_LANES = 2;

@@ -662,11 +662,11 @@ module blx_hop_link
     end
   end
 
-  assign events     = events_q;
-  assign info_cur   = cur_q;
-  assign info_prev  = prev_q;
-  assign regs_apply = apply_q;
+  assign events      = events_q;
+  assign info_cur    = cur_q;
+  assign info_prev   = prev_q;
+  assign regs_apply  = apply_q;
   assign apply_point = apply_fire;
-  assign gen_state  = gen_q;
+  assign gen_state   = gen_q;
 
 endmodule

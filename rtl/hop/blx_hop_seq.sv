@@ -178,18 +178,18 @@ module blx_hop_seq
   end
 
   // Per-link timebases
-  logic        [MAX_LINKS-1:0]               event_pending;
-  blx_event_t  [MAX_LINKS-1:0]               event_head;
-  logic        [MAX_LINKS-1:0][SYMBOL_W-1:0] event_num;
-  logic        [MAX_LINKS-1:0]               retune_pending;
+  logic             [MAX_LINKS-1:0]                 event_pending;
+  blx_event_t       [MAX_LINKS-1:0]                 event_head;
+  logic             [MAX_LINKS-1:0][  SYMBOL_W-1:0] event_num;
+  logic             [MAX_LINKS-1:0]                 retune_pending;
   // Grants to absent links never occur, because they never request
   /* verilator lint_off UNUSEDSIGNAL */
-  logic        [MAX_LINKS-1:0]               event_grant;
-  logic        [MAX_LINKS-1:0]               retune_load;
-  logic        [MAX_LINKS-1:0]               retune_done;
+  logic             [MAX_LINKS-1:0]                 event_grant;
+  logic             [MAX_LINKS-1:0]                 retune_load;
+  logic             [MAX_LINKS-1:0]                 retune_done;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  blx_retune_t                               retune_q;
+  blx_retune_t                                      retune_q;
 
   // Set select requests and answers
   logic             [MAX_LINKS-1:0]                 select_request;
@@ -204,7 +204,7 @@ module blx_hop_seq
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                             answer_valid;
   blx_select_tag_t                                  answer_tag;
-  logic             [    FREQ_W-1:0]                answer_freq;
+  logic             [   FREQ_W-1:0]                 answer_freq;
 
   for (genvar k = 0; k < MAX_LINKS; k++) begin : g_link
     if (k < NUM_LINKS) begin : g_present
@@ -226,101 +226,101 @@ module blx_hop_seq
       assign link_cmd_valid  = cmd_valid && (regs_hop_cmd.link == LINK_W'(k));
 
       blx_hop_set_ctrl u_set_ctrl (
-          .clk             (clk),
-          .rst_n           (rst_n),
-          .start_valid     (link_cmd_valid && (regs_hop_cmd.cmd == CMD_START)),
-          .start_hop       (regs_hop_cmd.hop),
-          .start_set       (regs_hop_start_set),
-          .arm_valid       (arm_valid && (regs_hop_arm.link == LINK_W'(k))),
-          .arm_set         (regs_hop_arm.set),
-          .arm_instant     (regs_hop_arm.instant),
-          .apply_fire      (apply_point),
-          .cur_hop         (hop_info_cur[k].hop),
-          .gen_state       (gen_state),
-          .select_request  (select_request[k]),
-          .select_kind     (select_kind[k]),
-          .select_generation (select_generation[k]),
-          .select_draw     (select_draw[k]),
-          .select_set      (select_set[k]),
-          .select_size     (select_size[k]),
-          .select_grant    (select_grant[k]),
-          .answer_valid    (answer_valid && (answer_tag.link == LINK_W'(k))),
+          .clk              (clk),
+          .rst_n            (rst_n),
+          .start_valid      (link_cmd_valid && (regs_hop_cmd.cmd == CMD_START)),
+          .start_hop        (regs_hop_cmd.hop),
+          .start_set        (regs_hop_start_set),
+          .arm_valid        (arm_valid && (regs_hop_arm.link == LINK_W'(k))),
+          .arm_set          (regs_hop_arm.set),
+          .arm_instant      (regs_hop_arm.instant),
+          .apply_fire       (apply_point),
+          .cur_hop          (hop_info_cur[k].hop),
+          .gen_state        (gen_state),
+          .select_request   (select_request[k]),
+          .select_kind      (select_kind[k]),
+          .select_generation(select_generation[k]),
+          .select_draw      (select_draw[k]),
+          .select_set       (select_set[k]),
+          .select_size      (select_size[k]),
+          .select_grant     (select_grant[k]),
+          .answer_valid     (answer_valid && (answer_tag.link == LINK_W'(k))),
           .answer_generation(answer_tag.generation),
-          .answer_kind     (answer_tag.kind),
-          .answer_freq     (answer_freq),
-          .start_full      (start_full),
-          .start_freq_valid(start_freq_valid),
-          .start_freq      (start_freq),
-          .start_waiting   (start_waiting),
-          .next_freq       (next_freq),
-          .next_freq_ready (next_freq_ready),
-          .status          (hop_regs_set_status[k])
+          .answer_kind      (answer_tag.kind),
+          .answer_freq      (answer_freq),
+          .start_full       (start_full),
+          .start_freq_valid (start_freq_valid),
+          .start_freq       (start_freq),
+          .start_waiting    (start_waiting),
+          .next_freq        (next_freq),
+          .next_freq_ready  (next_freq_ready),
+          .status           (hop_regs_set_status[k])
       );
 
       blx_hop_link #(
           .NUM_ANTENNAS(NUM_ANTENNAS)
       ) u_link (
-          .clk            (clk),
-          .rst_n          (rst_n),
-          .link_index     (LINK_W'(k)),
-          .tick_valid     (tick_valid_s1 && (tick_link_s1 == LINK_W'(k))),
-          .tick_antenna   (tick_antenna_s1),
-          .diff_valid     (diff_valid_s2 && (diff_link_s2 == LINK_W'(k))),
-          .diff_antenna   (diff_antenna_s2),
-          .tick_diff      (tick_diff_s2),
-          .cmd_valid      (link_cmd_valid),
-          .cmd            (regs_hop_cmd),
-          .cfg_shadow     (regs_cfg_shadow[k]),
-          .result_valid   (result_valid && (pool_result.link == LINK_W'(k))),
-          .result         (pool_result),
-          .sched_busy     (sched_link_busy[k]),
-          .event_presented(event_presented),
-          .event_grant    (event_grant[k]),
-          .event_pending  (event_pending[k]),
-          .event_head     (event_head[k]),
-          .event_num      (event_num[k]),
-          .retune_load    (retune_load[k]),
-          .retune_done    (retune_done[k]),
-          .retune_pending (retune_pending[k]),
-          .set_start_full (start_full),
+          .clk                 (clk),
+          .rst_n               (rst_n),
+          .link_index          (LINK_W'(k)),
+          .tick_valid          (tick_valid_s1 && (tick_link_s1 == LINK_W'(k))),
+          .tick_antenna        (tick_antenna_s1),
+          .diff_valid          (diff_valid_s2 && (diff_link_s2 == LINK_W'(k))),
+          .diff_antenna        (diff_antenna_s2),
+          .tick_diff           (tick_diff_s2),
+          .cmd_valid           (link_cmd_valid),
+          .cmd                 (regs_hop_cmd),
+          .cfg_shadow          (regs_cfg_shadow[k]),
+          .result_valid        (result_valid && (pool_result.link == LINK_W'(k))),
+          .result              (pool_result),
+          .sched_busy          (sched_link_busy[k]),
+          .event_presented     (event_presented),
+          .event_grant         (event_grant[k]),
+          .event_pending       (event_pending[k]),
+          .event_head          (event_head[k]),
+          .event_num           (event_num[k]),
+          .retune_load         (retune_load[k]),
+          .retune_done         (retune_done[k]),
+          .retune_pending      (retune_pending[k]),
+          .set_start_full      (start_full),
           .set_start_freq_valid(start_freq_valid),
-          .set_start_freq (start_freq),
-          .set_start_waiting(start_waiting),
-          .set_next_freq  (next_freq),
-          .apply_point    (apply_point),
-          .gen_state      (gen_state),
-          .info_cur       (hop_info_cur[k]),
-          .info_prev      (hop_info_prev[k]),
-          .regs_apply     (hop_regs_apply[k]),
-          .status         (hop_regs_status[k]),
-          .events         (hop_stats_events[k])
+          .set_start_freq      (start_freq),
+          .set_start_waiting   (start_waiting),
+          .set_next_freq       (next_freq),
+          .apply_point         (apply_point),
+          .gen_state           (gen_state),
+          .info_cur            (hop_info_cur[k]),
+          .info_prev           (hop_info_prev[k]),
+          .regs_apply          (hop_regs_apply[k]),
+          .status              (hop_regs_status[k]),
+          .events              (hop_stats_events[k])
       );
     end else begin : g_absent
-      assign event_pending[k]    = 1'b0;
-      assign event_head[k]       = '0;
-      assign event_num[k]        = '0;
-      assign retune_pending[k]   = 1'b0;
-      assign hop_info_cur[k]     = '0;
-      assign hop_info_prev[k]    = '0;
-      assign hop_regs_apply[k]   = 1'b0;
-      assign hop_regs_status[k]  = '0;
-      assign hop_stats_events[k] = '0;
+      assign event_pending[k]       = 1'b0;
+      assign event_head[k]          = '0;
+      assign event_num[k]           = '0;
+      assign retune_pending[k]      = 1'b0;
+      assign hop_info_cur[k]        = '0;
+      assign hop_info_prev[k]       = '0;
+      assign hop_regs_apply[k]      = 1'b0;
+      assign hop_regs_status[k]     = '0;
+      assign hop_stats_events[k]    = '0;
       assign hop_regs_set_status[k] = SET_STATUS_RESET;
-      assign select_request[k]  = 1'b0;
-      assign select_kind[k]     = SELECT_NONE;
-      assign select_generation[k] = 1'b0;
-      assign select_draw[k]     = '0;
-      assign select_set[k]      = FULL_SET;
-      assign select_size[k]     = SET_SIZE_W'(SET_W);
+      assign select_request[k]      = 1'b0;
+      assign select_kind[k]         = SELECT_NONE;
+      assign select_generation[k]   = 1'b0;
+      assign select_draw[k]         = '0;
+      assign select_set[k]          = FULL_SET;
+      assign select_size[k]         = SET_SIZE_W'(SET_W);
     end
   end
 
   // Shared set select. The links' requests are served in rotating order, one per cycle, and the
   // answer comes back five cycles later with the link, kind and generation bit in its tag.
-  logic              select_any;
-  logic [LINK_W-1:0] select_index;
-  blx_select_tag_t   select_tag;
-  logic [SET_SIZE_W-1:0] answer_rank;
+  logic                             select_any;
+  logic            [    LINK_W-1:0] select_index;
+  blx_select_tag_t                  select_tag;
+  logic            [SET_SIZE_W-1:0] answer_rank;
 
   blx_rr_arbiter #(
       .N(MAX_LINKS)
@@ -335,8 +335,8 @@ module blx_hop_seq
   );
 
   assign select_tag.generation = select_generation[select_index];
-  assign select_tag.kind     = select_kind[select_index];
-  assign select_tag.link     = select_index;
+  assign select_tag.kind       = select_kind[select_index];
+  assign select_tag.link       = select_index;
 
   blx_hop_set_select #(
       .TAG_W(SELECT_TAG_W)

@@ -11,67 +11,67 @@ module blx_hop_set_ctrl
     input logic clk,
     input logic rst_n,
 
-    input logic                start_valid,
-    input logic [   HOP_W-1:0] start_hop,
-    input blx_freq_set_t       start_set,
-    input logic                arm_valid,
-    input blx_freq_set_t       arm_set,
-    input logic [   HOP_W-1:0] arm_instant,
-    input logic                apply_fire,
-    input logic [   HOP_W-1:0] cur_hop,
-    input logic [  SEED_W-1:0] gen_state,
+    input logic                       start_valid,
+    input logic          [ HOP_W-1:0] start_hop,
+    input blx_freq_set_t              start_set,
+    input logic                       arm_valid,
+    input blx_freq_set_t              arm_set,
+    input logic          [ HOP_W-1:0] arm_instant,
+    input logic                       apply_fire,
+    input logic          [ HOP_W-1:0] cur_hop,
+    input logic          [SEED_W-1:0] gen_state,
 
-    output logic                  select_request,
-    output blx_select_kind_e      select_kind,
-    output logic                  select_generation,
-    output logic [    DRAW_W-1:0] select_draw,
-    output blx_freq_set_t         select_set,
-    output logic [SET_SIZE_W-1:0] select_size,
-    input  logic                  select_grant,
+    output logic                              select_request,
+    output blx_select_kind_e                  select_kind,
+    output logic                              select_generation,
+    output logic             [    DRAW_W-1:0] select_draw,
+    output blx_freq_set_t                     select_set,
+    output logic             [SET_SIZE_W-1:0] select_size,
+    input  logic                              select_grant,
 
-    input logic                   answer_valid,
-    input logic                   answer_generation,
-    input blx_select_kind_e       answer_kind,
-    input logic [     FREQ_W-1:0] answer_freq,
+    input logic                          answer_valid,
+    input logic                          answer_generation,
+    input blx_select_kind_e              answer_kind,
+    input logic             [FREQ_W-1:0] answer_freq,
 
-    output logic                start_full,
-    output logic                start_freq_valid,
-    output logic [  FREQ_W-1:0] start_freq,
-    output logic                start_waiting,
-    output logic [  FREQ_W-1:0] next_freq,
-    output logic                next_freq_ready,
-    output blx_set_status_t     status
+    output logic                         start_full,
+    output logic                         start_freq_valid,
+    output logic            [FREQ_W-1:0] start_freq,
+    output logic                         start_waiting,
+    output logic            [FREQ_W-1:0] next_freq,
+    output logic                         next_freq_ready,
+    output blx_set_status_t              status
 );
 
   // Set state
-  blx_freq_set_t                      active_q;
-  logic             [ SET_SIZE_W-1:0] active_size_q;
-  logic                               armed_q;
-  blx_freq_set_t                      armed_set_q;
-  logic             [ SET_SIZE_W-1:0] armed_size_q;
-  logic             [      HOP_W-1:0] instant_q;
-  blx_set_refusal_e                   refusal_q;
-  logic                               refused_q;
+  blx_freq_set_t                     active_q;
+  logic             [SET_SIZE_W-1:0] active_size_q;
+  logic                              armed_q;
+  blx_freq_set_t                     armed_set_q;
+  logic             [SET_SIZE_W-1:0] armed_size_q;
+  logic             [     HOP_W-1:0] instant_q;
+  blx_set_refusal_e                  refusal_q;
+  logic                              refused_q;
 
   // Requests and answers
-  logic                               generation_q;
-  logic                               refresh_q;
-  logic                               want_start_q;
-  logic                               want_active_q;
-  logic                               want_armed_q;
-  logic                               start_wait_q;
-  logic             [     FREQ_W-1:0] freq_active_q;
-  logic             [     FREQ_W-1:0] freq_armed_q;
-  logic                               active_ready_q;
-  logic                               armed_ready_q;
+  logic                              generation_q;
+  logic                              refresh_q;
+  logic                              want_start_q;
+  logic                              want_active_q;
+  logic                              want_armed_q;
+  logic                              start_wait_q;
+  logic             [    FREQ_W-1:0] freq_active_q;
+  logic             [    FREQ_W-1:0] freq_armed_q;
+  logic                              active_ready_q;
+  logic                              armed_ready_q;
 
   // Start set, all 40 when it is too small to draw from
-  logic          [SET_SIZE_W-1:0] start_count;
-  logic                           start_small;
-  blx_freq_set_t                  start_loaded;
-  logic          [SET_SIZE_W-1:0] start_loaded_size;
-  logic          [     HOP_W-1:0] start_ahead;
-  logic                           start_keeps_arm;
+  logic             [SET_SIZE_W-1:0] start_count;
+  logic                              start_small;
+  blx_freq_set_t                     start_loaded;
+  logic             [SET_SIZE_W-1:0] start_loaded_size;
+  logic             [     HOP_W-1:0] start_ahead;
+  logic                              start_keeps_arm;
 
   assign start_count = blx_set_count(start_set);
   assign start_small = (start_count < SET_SIZE_W'(MIN_SET_SIZE));
@@ -101,14 +101,14 @@ module blx_hop_set_ctrl
   logic                  arm_accept;
   logic                  arm_refuse;
 
-  assign arm_count    = blx_set_count(arm_set);
-  assign arm_hop      = apply_fire ? next_hop : cur_hop;
-  assign arm_ahead    = arm_instant - arm_hop;
-  assign arm_small    = (arm_count < SET_SIZE_W'(MIN_SET_SIZE));
+  assign arm_count        = blx_set_count(arm_set);
+  assign arm_hop          = apply_fire ? next_hop : cur_hop;
+  assign arm_ahead        = arm_instant - arm_hop;
+  assign arm_small        = (arm_count < SET_SIZE_W'(MIN_SET_SIZE));
   assign arm_out_of_range = (arm_ahead < HOP_W'(2)) || (arm_ahead > HOP_W'(INSTANT_MAX_AHEAD));
-  assign arm_take     = arm_valid && !start_valid;
-  assign arm_accept   = arm_take && !arm_small && !arm_out_of_range;
-  assign arm_refuse   = arm_take && (arm_small || arm_out_of_range);
+  assign arm_take         = arm_valid && !start_valid;
+  assign arm_accept       = arm_take && !arm_small && !arm_out_of_range;
+  assign arm_refuse       = arm_take && (arm_small || arm_out_of_range);
 
   // Active set
   always_ff @(posedge clk or negedge rst_n) begin
@@ -177,7 +177,7 @@ module blx_hop_set_ctrl
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      refresh_q  <= 1'b0;
+      refresh_q <= 1'b0;
       generation_q <= 1'b0;
     end else begin
       refresh_q <= refresh;
@@ -246,13 +246,13 @@ module blx_hop_set_ctrl
   logic [SEED_W-1:0] gen_next;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign gen_next        = blx_hop_gen_step(gen_state);
-  assign select_request  = (kind_shown != SELECT_NONE);
-  assign select_kind     = kind_shown;
+  assign gen_next = blx_hop_gen_step(gen_state);
+  assign select_request = (kind_shown != SELECT_NONE);
+  assign select_kind = kind_shown;
   assign select_generation = generation_q;
-  assign select_draw     = want_start_q ? gen_state[SEED_W-1-:DRAW_W] : gen_next[SEED_W-1-:DRAW_W];
-  assign select_set      = (want_start_q || want_active_q) ? active_q : armed_set_q;
-  assign select_size     = (want_start_q || want_active_q) ? active_size_q : armed_size_q;
+  assign select_draw = want_start_q ? gen_state[SEED_W-1-:DRAW_W] : gen_next[SEED_W-1-:DRAW_W];
+  assign select_set = (want_start_q || want_active_q) ? active_q : armed_set_q;
+  assign select_size = (want_start_q || want_active_q) ? active_size_q : armed_size_q;
 
   // Answers of an earlier start or hop carry the other generation bit and are dropped
   logic answer_here;
@@ -292,13 +292,13 @@ module blx_hop_set_ctrl
   assign start_waiting    = start_wait_q;
 
   // Frequency of the next hop on the set that will then be in force
-  assign next_freq       = switch_due ? freq_armed_q : freq_active_q;
-  assign next_freq_ready = switch_due ? armed_ready_q : active_ready_q;
+  assign next_freq        = switch_due ? freq_armed_q : freq_active_q;
+  assign next_freq_ready  = switch_due ? armed_ready_q : active_ready_q;
 
-  assign status.active  = active_q;
-  assign status.size    = active_size_q;
-  assign status.armed   = armed_q;
-  assign status.refusal = refusal_q;
-  assign status.refused = refused_q;
+  assign status.active    = active_q;
+  assign status.size      = active_size_q;
+  assign status.armed     = armed_q;
+  assign status.refusal   = refusal_q;
+  assign status.refused   = refused_q;
 
 endmodule

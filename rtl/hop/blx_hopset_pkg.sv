@@ -34,10 +34,10 @@ package blx_hopset_pkg;
   localparam blx_freq_set_t FULL_SET = '1;
 
   typedef enum logic [REFUSAL_W-1:0] {
-    REFUSAL_NONE     = 2'd0,
-    REFUSAL_SIZE     = 2'd1,
-    REFUSAL_INSTANT  = 2'd2,
-    REFUSAL_START    = 2'd3
+    REFUSAL_NONE    = 2'd0,
+    REFUSAL_SIZE    = 2'd1,
+    REFUSAL_INSTANT = 2'd2,
+    REFUSAL_START   = 2'd3
   } blx_set_refusal_e;
 
   typedef struct packed {
@@ -71,8 +71,8 @@ package blx_hopset_pkg;
   } blx_select_kind_e;
 
   typedef struct packed {
-    logic             generation;
-    blx_select_kind_e kind;
+    logic              generation;
+    blx_select_kind_e  kind;
     logic [LINK_W-1:0] link;
   } blx_select_tag_t;
 

@@ -33,7 +33,7 @@ module blx_link_stats
     input logic [      LINK_W-1:0] eq_stats_erase_link,
     input logic [ERASE_BINS_W-1:0] eq_stats_erase_bins,
     input logic                    eq_stats_erase_burst,
-    input logic  [MAX_LINKS-1:0]   set_stats_refused,
+    input logic [   MAX_LINKS-1:0] set_stats_refused,
 
     // From the register file
     input logic            [MAX_LINKS-1:0] regs_stats_clear,

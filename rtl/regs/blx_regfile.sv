@@ -161,9 +161,9 @@ module blx_regfile
   );
 
   // Hop-set registers
-  blx_hopset_pkg::blx_freq_set_t [MAX_LINKS-1:0] set_start_set;
-  logic                                          set_wr_mapped;
-  logic                                          set_rd_mapped;
+  blx_hopset_pkg::blx_freq_set_t [  MAX_LINKS-1:0] set_start_set;
+  logic                                            set_wr_mapped;
+  logic                                            set_rd_mapped;
   logic                          [AXIL_DATA_W-1:0] set_rd_data;
 
   blx_regs_hopset_set #(

@@ -21,11 +21,11 @@ module blx_regs_hopset_set
 
     // Links 16 to 31 are absent in the diversity build
     /* verilator lint_off UNUSEDSIGNAL */
-    input blx_set_status_t [MAX_LINKS-1:0] hop_regs_set_status,
+    input  blx_set_status_t [MAX_LINKS-1:0] hop_regs_set_status,
     /* verilator lint_on UNUSEDSIGNAL */
-    output blx_freq_set_t  [MAX_LINKS-1:0] set_start_set,
-    output logic                           regs_hop_arm_valid,
-    output blx_set_arm_t                   regs_hop_arm
+    output blx_freq_set_t   [MAX_LINKS-1:0] set_start_set,
+    output logic                            regs_hop_arm_valid,
+    output blx_set_arm_t                    regs_hop_arm
 );
 
   localparam int ARRAY_W = WORD_ADDR_W - LINK_W;
@@ -56,12 +56,12 @@ module blx_regs_hopset_set
   localparam logic [ARRAY_W-1:0] ARRAY_ACTIVE_HIGH = REG_ACTIVE_SET_HI[AXIL_ADDR_W-1:ARRAY_LSB];
 
   // Decode
-  logic [ARRAY_W-1:0] wr_array;
-  logic [ LINK_W-1:0] wr_link;
-  logic               wr_link_present;
-  logic [ARRAY_W-1:0] rd_array;
-  logic [ LINK_W-1:0] rd_link;
-  logic               rd_link_present;
+  logic [    ARRAY_W-1:0] wr_array;
+  logic [     LINK_W-1:0] wr_link;
+  logic                   wr_link_present;
+  logic [    ARRAY_W-1:0] rd_array;
+  logic [     LINK_W-1:0] rd_link;
+  logic                   rd_link_present;
   logic [AXIL_DATA_W-1:0] wr_mask;
 
   assign wr_array        = wr_addr[WORD_ADDR_W-1:LINK_W];
@@ -77,9 +77,9 @@ module blx_regs_hopset_set
   logic wr_start_low;
   logic wr_start_high;
 
-  assign wr_next_low   = (wr_array == ARRAY_NEXT_LOW);
-  assign wr_next_arm   = (wr_array == ARRAY_NEXT_ARM);
-  assign wr_start_low  = (wr_array == ARRAY_START_LOW);
+  assign wr_next_low = (wr_array == ARRAY_NEXT_LOW);
+  assign wr_next_arm = (wr_array == ARRAY_NEXT_ARM);
+  assign wr_start_low = (wr_array == ARRAY_START_LOW);
   assign wr_start_high = (wr_array == ARRAY_START_HIGH);
   assign set_wr_mapped = wr_link_present && (wr_next_low || wr_next_arm || wr_start_low || wr_start_high);
 

@@ -123,13 +123,13 @@ package blx_regs_pkg;
     logic [2:0]               reserved_enable;
     logic                     track_en;
     logic [7:0]               acq_threshold;
-    logic [3:0] reserved_miss;
-    logic [3:0] miss_limit;
-    logic       reserved_shift;
-    logic [2:0] smooth_shift;
-    logic [1:0] reserved_low;
-    logic       smooth_en;
-    logic       mod16;
+    logic [3:0]               reserved_miss;
+    logic [3:0]               miss_limit;
+    logic                     reserved_shift;
+    logic [2:0]               smooth_shift;
+    logic [1:0]               reserved_low;
+    logic                     smooth_en;
+    logic                     mod16;
   } blx_cfg_word_t;
 
   typedef struct packed {
