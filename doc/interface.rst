@@ -159,7 +159,7 @@ the hop's last data symbol. In the diversity build the apply point is reached wh
 antenna's sample is accepted. A start command makes the first hop's request pending at once, with
 the START_HOP counter and the frequency that the hop generator, stepped once from SEED, draws from
 the start set. When the start set holds fewer than 40 frequencies the request waits for the set
-select and becomes pending within 100 cycles of the start. Every frequency is drawn from the set
+select and becomes pending within 38 cycles of the start. Every frequency is drawn from the set
 in force for its hop (hop-set section of the specification), which is all 40 after reset, and
 then the frequency is that of the release. The front
 end is expected to retune when it accepts the request.

@@ -440,13 +440,15 @@ armed set when an armed change has the next hop's number as its instant. An arm 
 the hop has an instant at least two hops past the current one, so it cannot change the set of the
 next hop, and it can only take away a change for the next hop by replacing it. At the apply point
 the link takes the answer on the set that is then in force. The select takes one request per
-cycle, and its requests are served in rotating link order, so every answer comes within 100
-cycles, far inside a hop.
+cycle. Each link shows one request at a time, the start's first, and the links are served in
+rotating order, so a link waits at most 32 cycles per request. With the five cycles of the
+select, its first answer comes within 38 cycles of the start or apply point and its third within
+104, far inside a hop.
 
 The first hop of a start has no hop before it. With all 40 frequencies in the start set its
 frequency is the release's, taken in the start's cycle. With a smaller start set the link asks
 the select first, and the first hop's record and retune request wait for the answer, which comes
-within 100 cycles and long before the slot's position 0. The link's idle bit stays clear while
+within 38 cycles and long before the slot's position 0. The link's idle bit stays clear while
 such an answer is outstanding.
 
 Proposed registers

@@ -227,7 +227,7 @@ cold        next apply point makes the new hop cold and          advanced at tha
 =========== ==================================================== =======================================
 
 A start whose start set holds fewer than 40 frequencies writes the first hop's frequency into the
-record, and makes its retune pending, only when the set select answers, within 100 cycles of the
+record, and makes its retune pending, only when the set select answers, within 38 cycles of the
 start. A start set of fewer than 20 frequencies is replaced by all 40 (hop-set section).
 
 Start is only issued by the register file while the link's idle bit is set. The boundaries must
