@@ -541,7 +541,7 @@ hop_quality         every write, proposal, size, change count, strobe and read a
                     second exit while the interferer stays, the pointer meeting the measured
                     frequency, 32 links ending hops back to back, score reads meeting updates of
                     the same entry, and snapshots read across a proposal change
-hop_set_ctrl        the hop sequencer of the single build on four links, with every retune
+hop_set_ctrl        the hop sequencer of both builds on four links, with every retune
                     request, active set, size, armed bit, refusal code and set_refused strobe
                     compared with the model in every cycle: arms of 19 and 20 frequencies,
                     instants passed, current, 1, 2, 2^15 - 1 and 2^15 ahead, a refused arm that

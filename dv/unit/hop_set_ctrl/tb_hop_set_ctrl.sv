@@ -1,12 +1,50 @@
 // Hop sets of the timebase against the reference model: arms, refusals, starts and retunes
 module tb_hop_set_ctrl;
+  logic single_done;
+  logic single_passed;
+  logic pair_done;
+  logic pair_passed;
+
+  // Both builds run side by side
+  tb_hop_set_ctrl_run #(
+      .NUM_ANTENNAS(1)
+  ) u_single (
+      .done  (single_done),
+      .passed(single_passed)
+  );
+
+  tb_hop_set_ctrl_run #(
+      .NUM_ANTENNAS(2)
+  ) u_pair (
+      .done  (pair_done),
+      .passed(pair_passed)
+  );
+
+  initial begin
+    wait (single_done === 1'b1 && pair_done === 1'b1);
+    if (single_passed && pair_passed) begin
+      $display("TEST PASSED");
+    end else begin
+      $error("single build %s, diversity build %s", single_passed ? "passed" : "failed",
+             pair_passed ? "passed" : "failed");
+    end
+    $finish;
+  end
+endmodule
+
+module tb_hop_set_ctrl_run #(
+    parameter int NUM_ANTENNAS = 1
+) (
+    output logic done,
+    output logic passed
+);
   import blx_pkg::*;
   import blx_hop_pkg::*;
   import blx_hopset_pkg::*;
   import blx_ref_pkg::*;
 
-  localparam int NUM_ANTENNAS = 1;
   localparam int TEST_LINKS = 4;
+  localparam int TEST_STREAMS = TEST_LINKS * NUM_ANTENNAS;
   localparam int BOUNDARY_LEAD = 24;
   localparam int RESULT_DELAY = 3;
   localparam int TICK_TO_APPLY = 2;
@@ -114,7 +152,7 @@ module tb_hop_set_ctrl;
   retune_t           expected_retunes   [TEST_LINKS][$];
   pending_result_t   results            [$];
   pending_tick_t     model_ticks        [$];
-  bit [COUNT_W-1:0]  stream_count       [TEST_LINKS];
+  bit [COUNT_W-1:0]  stream_count       [TEST_STREAMS];
   int                tick_stream;
   int                errors;
   int                retunes_checked;
@@ -132,7 +170,7 @@ module tb_hop_set_ctrl;
 
   function void fail(string text);
     errors++;
-    $error("[%0d] %s", cycle, text);
+    $error("[%0d antennas, cycle %0d] %s", NUM_ANTENNAS, cycle, text);
   endfunction
 
   // A set of the given size drawn at random
@@ -226,7 +264,7 @@ module tb_hop_set_ctrl;
       tick.count = stream_count[tick_stream];
       model_ticks.push_back('{cycle + TICK_TO_APPLY, tick_stream, stream_count[tick_stream]});
       stream_count[tick_stream]++;
-      tick_stream = (tick_stream + 1) % TEST_LINKS;
+      tick_stream = (tick_stream + 1) % TEST_STREAMS;
     end
 
     // A tick reaches the apply point two cycles after the port, and the model applies with it
@@ -235,9 +273,9 @@ module tb_hop_set_ctrl;
       int link;
       bit [HOP_W-1:0] hop_before;
       item = model_ticks.pop_front();
-      link = item.stream;
+      link = item.stream / NUM_ANTENNAS;
       hop_before = model[link].hop;
-      model[link].tick(0, item.count);
+      model[link].tick(item.stream % NUM_ANTENNAS, item.count);
       drain_model(link);
       if (model[link].hop != hop_before) begin
         applies_seen[link]++;
@@ -252,7 +290,9 @@ module tb_hop_set_ctrl;
         arm_cycle_due < 0 && send_tick) begin
       int link;
       link = arm_at_apply_link;
-      if (int'(tick.stream) == link && model[link].link_position == APPLY_POS - 1) begin
+      // The link moves on its later stream's tick, which is antenna B's in the diversity build
+      if (int'(tick.stream) == link * NUM_ANTENNAS + NUM_ANTENNAS - 1 &&
+          model[link].link_position == APPLY_POS - 1) begin
         arm_cycle_due = cycle + TICK_TO_APPLY + arm_at_apply_offset;
       end
     end
@@ -276,7 +316,7 @@ module tb_hop_set_ctrl;
     repeat (count) step_cycle();
   endtask
 
-  // Hops are 640 ticks of the link's stream, one tick every TEST_LINKS cycles
+  // Hops are 640 ticks of each of the link's streams, one tick every TEST_STREAMS cycles
   task automatic run_hops(int link, int hops);
     int target;
     target = applies_seen[link] + hops;
@@ -302,7 +342,8 @@ module tb_hop_set_ctrl;
     value.cmd = kind;
     value.hop = HOP_W'(hop);
     value.seed = seed;
-    value.boundary_a = stream_count[link] + COUNT_W'(BOUNDARY_LEAD);
+    value.boundary_a = stream_count[link*NUM_ANTENNAS] + COUNT_W'(BOUNDARY_LEAD);
+    value.boundary_b = stream_count[link*NUM_ANTENNAS+NUM_ANTENNAS-1] + COUNT_W'(BOUNDARY_LEAD);
     cmd_valid = 1'b1;
     cmd = value;
     start_set = set;
@@ -472,12 +513,14 @@ module tb_hop_set_ctrl;
           arm_now(link, random_set(size), model[link].hop + HOP_W'(ahead));
         end
       end
-      end_cycle = cycle + longint'(NOMINAL_SLOT_LEN * TEST_LINKS);
+      end_cycle = cycle + longint'(NOMINAL_SLOT_LEN * TEST_STREAMS);
       while (cycle < end_cycle) step_cycle();
     end
   endtask
 
   initial begin
+    done = 1'b0;
+    passed = 1'b0;
     tick_valid = 1'b0;
     cmd_valid = 1'b0;
     arm_valid = 1'b0;
@@ -495,7 +538,9 @@ module tb_hop_set_ctrl;
     for (int link = 0; link < TEST_LINKS; link++) begin
       model[link] = new(link, NUM_ANTENNAS, cfg_shadow[link]);
       model[link].searcher = searcher;
-      stream_count[link] = COUNT_W'($urandom());
+    end
+    for (int stream = 0; stream < TEST_STREAMS; stream++) begin
+      stream_count[stream] = COUNT_W'($urandom());
     end
     tick_stream = 0;
     arm_at_apply_link = -1;
@@ -530,10 +575,17 @@ module tb_hop_set_ctrl;
         fail($sformatf("link %0d: %0d retunes never sent", link, expected_retunes[link].size()));
       end
     end
-    $display("%0d retunes compared, refusals %p", retunes_checked, refusals_seen);
+    $display("%0d antennas: %0d retunes compared, refusals %p", NUM_ANTENNAS, retunes_checked,
+             refusals_seen);
     if (retunes_checked < 200) fail("too few retunes compared");
-    if (errors == 0) $display("TEST PASSED");
-    else $error("%0d errors", errors);
-    $finish;
+    // The other build may still run, so this one's inputs go quiet
+    @(posedge clk);
+    #1;
+    tick_valid   = 1'b0;
+    cmd_valid    = 1'b0;
+    arm_valid    = 1'b0;
+    result_valid = 1'b0;
+    passed = (errors == 0);
+    done = 1'b1;
   end
 endmodule
