@@ -370,7 +370,8 @@ only the quiet bit reaches the table.
 Connection to the block
 -----------------------
 
-This part is a proposal for the next step, and none of it is built yet.
+This part is a proposal for the next step, except the timebase's use of the set and the
+subsection on the active set, arming and start, which are built.
 
 The link statistics will gather err_sum and the two counts per link from demap_stats_err and the
 equalizer's burst report, and the scheduler will raise the hop end once the hop's last window has
