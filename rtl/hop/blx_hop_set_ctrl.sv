@@ -91,24 +91,32 @@ module blx_hop_set_ctrl
   assign switch_due = armed_q && (instant_q == next_hop);
   assign switch_now = apply_fire && switch_due;
 
-  // Arm check against the hop counter after this cycle's apply point
+  // Arm check against the hop counter after this cycle's apply point. Both counters are checked
+  // and the apply point picks one, to keep the position compare behind apply_fire off the
+  // subtraction.
   logic [SET_SIZE_W-1:0] arm_count;
-  logic [     HOP_W-1:0] arm_hop;
-  logic [     HOP_W-1:0] arm_ahead;
+  logic [     HOP_W-1:0] arm_ahead_now;
+  logic [     HOP_W-1:0] arm_ahead_next;
+  logic                  arm_in_range_now;
+  logic                  arm_in_range_next;
   logic                  arm_small;
   logic                  arm_out_of_range;
   logic                  arm_take;
   logic                  arm_accept;
   logic                  arm_refuse;
 
-  assign arm_count        = blx_set_count(arm_set);
-  assign arm_hop          = apply_fire ? next_hop : cur_hop;
-  assign arm_ahead        = arm_instant - arm_hop;
-  assign arm_small        = (arm_count < SET_SIZE_W'(MIN_SET_SIZE));
-  assign arm_out_of_range = (arm_ahead < HOP_W'(2)) || (arm_ahead > HOP_W'(INSTANT_MAX_AHEAD));
-  assign arm_take         = arm_valid && !start_valid;
-  assign arm_accept       = arm_take && !arm_small && !arm_out_of_range;
-  assign arm_refuse       = arm_take && (arm_small || arm_out_of_range);
+  assign arm_count = blx_set_count(arm_set);
+  assign arm_ahead_now = arm_instant - cur_hop;
+  assign arm_ahead_next = arm_instant - next_hop;
+  assign arm_in_range_now = (arm_ahead_now >= HOP_W'(2)) &&
+      (arm_ahead_now <= HOP_W'(INSTANT_MAX_AHEAD));
+  assign arm_in_range_next = (arm_ahead_next >= HOP_W'(2)) &&
+      (arm_ahead_next <= HOP_W'(INSTANT_MAX_AHEAD));
+  assign arm_small = (arm_count < SET_SIZE_W'(MIN_SET_SIZE));
+  assign arm_out_of_range = apply_fire ? !arm_in_range_next : !arm_in_range_now;
+  assign arm_take = arm_valid && !start_valid;
+  assign arm_accept = arm_take && !arm_small && !arm_out_of_range;
+  assign arm_refuse = arm_take && (arm_small || arm_out_of_range);
 
   // Active set
   always_ff @(posedge clk or negedge rst_n) begin
