@@ -74,22 +74,23 @@ module blx_ofdm_rx
   );
 
   // Register file outputs
-  blx_link_cfg_t                   [  MAX_LINKS-1:0]              regs_cfg_shadow;
-  logic                                                           regs_hop_cmd_valid;
-  blx_cmd_t                                                       regs_hop_cmd;
-  blx_hopset_pkg::blx_freq_set_t                                  regs_hop_start_set;
-  logic                                                           regs_hop_arm_valid;
-  blx_hopset_pkg::blx_set_arm_t                                   regs_hop_arm;
-  blx_hopset_pkg::blx_set_status_t [  MAX_LINKS-1:0]              hop_regs_set_status;
+  blx_link_cfg_t [MAX_LINKS-1:0] regs_cfg_shadow;
+  logic regs_hop_cmd_valid;
+  blx_cmd_t regs_hop_cmd;
+  blx_hopset_pkg::blx_freq_set_t regs_hop_start_set;
+  logic [blx_hopset_pkg::SET_SIZE_W-1:0] regs_hop_start_size;
+  logic regs_hop_arm_valid;
+  blx_hopset_pkg::blx_set_arm_t regs_hop_arm;
+  blx_hopset_pkg::blx_set_status_t [MAX_LINKS-1:0] hop_regs_set_status;
 
   // Ingest
-  logic                                                           ingest_hop_tick_valid;
-  blx_tick_t                                                      ingest_hop_tick;
-  logic                            [NUM_STREAMS-1:0][COUNT_W-1:0] ingest_count;
-  logic                                                           ingest_buf_wr_valid;
-  logic                            [   STREAM_W-1:0]              ingest_buf_wr_stream;
-  logic                            [TILE_ADDR_W-1:0]              ingest_buf_wr_addr;
-  logic                            [       IQ_W-1:0]              ingest_buf_wr_data;
+  logic ingest_hop_tick_valid;
+  blx_tick_t ingest_hop_tick;
+  logic [NUM_STREAMS-1:0][COUNT_W-1:0] ingest_count;
+  logic ingest_buf_wr_valid;
+  logic [STREAM_W-1:0] ingest_buf_wr_stream;
+  logic [TILE_ADDR_W-1:0] ingest_buf_wr_addr;
+  logic [IQ_W-1:0] ingest_buf_wr_data;
 
   // Sample buffer read clients: two FFT feed lanes, then two per engine
   localparam int FFT_LANES = 2;
@@ -232,6 +233,7 @@ module blx_ofdm_rx
       .ingest_count        (ingest_count),
       .hop_regs_set_status (hop_regs_set_status),
       .regs_hop_start_set  (regs_hop_start_set),
+      .regs_hop_start_size (regs_hop_start_size),
       .regs_hop_arm_valid  (regs_hop_arm_valid),
       .regs_hop_arm        (regs_hop_arm),
       .hop_stats_events    (hop_stats_events),
@@ -294,6 +296,7 @@ module blx_ofdm_rx
       .regs_hop_cmd         (regs_hop_cmd),
       .regs_cfg_shadow      (regs_cfg_shadow),
       .regs_hop_start_set   (regs_hop_start_set),
+      .regs_hop_start_size  (regs_hop_start_size),
       .regs_hop_arm_valid   (regs_hop_arm_valid),
       .regs_hop_arm         (regs_hop_arm),
       .pool_result_valid    (pool_result_valid),

@@ -19,15 +19,16 @@ module blx_hop_seq
     input logic      ingest_hop_tick_valid,
     input blx_tick_t ingest_hop_tick,
 
-    input logic                          regs_hop_cmd_valid,
-    input blx_cmd_t                      regs_hop_cmd,
+    input logic                           regs_hop_cmd_valid,
+    input blx_cmd_t                       regs_hop_cmd,
     // Links 16 to 31 are absent in the diversity build
     /* verilator lint_off UNUSEDSIGNAL */
-    input blx_link_cfg_t [MAX_LINKS-1:0] regs_cfg_shadow,
+    input blx_link_cfg_t [ MAX_LINKS-1:0] regs_cfg_shadow,
     /* verilator lint_on UNUSEDSIGNAL */
-    input blx_freq_set_t                 regs_hop_start_set,
-    input logic                          regs_hop_arm_valid,
-    input blx_set_arm_t                  regs_hop_arm,
+    input blx_freq_set_t                  regs_hop_start_set,
+    input logic          [SET_SIZE_W-1:0] regs_hop_start_size,
+    input logic                           regs_hop_arm_valid,
+    input blx_set_arm_t                   regs_hop_arm,
 
     input logic               pool_result_valid,
     input blx_search_result_t pool_result,
@@ -231,8 +232,10 @@ module blx_hop_seq
           .start_valid      (link_cmd_valid && (regs_hop_cmd.cmd == CMD_START)),
           .start_hop        (regs_hop_cmd.hop),
           .start_set        (regs_hop_start_set),
+          .start_size       (regs_hop_start_size),
           .arm_valid        (arm_valid && (regs_hop_arm.link == LINK_W'(k))),
           .arm_set          (regs_hop_arm.set),
+          .arm_size         (regs_hop_arm.size),
           .arm_instant      (regs_hop_arm.instant),
           .apply_fire       (apply_point),
           .cur_hop          (hop_info_cur[k].hop),

@@ -11,15 +11,17 @@ module blx_hop_set_ctrl
     input logic clk,
     input logic rst_n,
 
-    input logic                       start_valid,
-    input logic          [ HOP_W-1:0] start_hop,
-    input blx_freq_set_t              start_set,
-    input logic                       arm_valid,
-    input blx_freq_set_t              arm_set,
-    input logic          [ HOP_W-1:0] arm_instant,
-    input logic                       apply_fire,
-    input logic          [ HOP_W-1:0] cur_hop,
-    input logic          [SEED_W-1:0] gen_state,
+    input logic                           start_valid,
+    input logic          [     HOP_W-1:0] start_hop,
+    input blx_freq_set_t                  start_set,
+    input logic          [SET_SIZE_W-1:0] start_size,
+    input logic                           arm_valid,
+    input blx_freq_set_t                  arm_set,
+    input logic          [SET_SIZE_W-1:0] arm_size,
+    input logic          [     HOP_W-1:0] arm_instant,
+    input logic                           apply_fire,
+    input logic          [     HOP_W-1:0] cur_hop,
+    input logic          [    SEED_W-1:0] gen_state,
 
     output logic                              select_request,
     output blx_select_kind_e                  select_kind,
@@ -73,11 +75,12 @@ module blx_hop_set_ctrl
   logic             [     HOP_W-1:0] start_ahead;
   logic                              start_keeps_arm;
 
-  assign start_count = blx_set_count(start_set);
+  // The register file counts both sets a cycle ahead, so no count lies behind the ports
+  assign start_count = start_size;
   assign start_small = (start_count < SET_SIZE_W'(MIN_SET_SIZE));
   assign start_loaded = start_small ? FULL_SET : start_set;
   assign start_loaded_size = start_small ? SET_SIZE_W'(SET_W) : start_count;
-  assign start_full = (start_loaded == FULL_SET);
+  assign start_full = (start_loaded_size == SET_SIZE_W'(SET_W));
   assign start_ahead = instant_q - start_hop;
   assign start_keeps_arm = armed_q && (start_ahead != '0) &&
       (start_ahead <= HOP_W'(INSTANT_MAX_AHEAD));
@@ -105,7 +108,7 @@ module blx_hop_set_ctrl
   logic                  arm_accept;
   logic                  arm_refuse;
 
-  assign arm_count = blx_set_count(arm_set);
+  assign arm_count = arm_size;
   assign arm_ahead_now = arm_instant - cur_hop;
   assign arm_ahead_next = arm_instant - next_hop;
   assign arm_in_range_now = (arm_ahead_now >= HOP_W'(2)) &&

@@ -41,9 +41,10 @@ package blx_hopset_pkg;
   } blx_set_refusal_e;
 
   typedef struct packed {
-    logic [LINK_W-1:0] link;
-    blx_freq_set_t     set;
-    logic [HOP_W-1:0]  instant;
+    logic [LINK_W-1:0]     link;
+    blx_freq_set_t         set;
+    logic [SET_SIZE_W-1:0] size;
+    logic [HOP_W-1:0]      instant;
   } blx_set_arm_t;
 
   typedef struct packed {
@@ -78,11 +79,17 @@ package blx_hopset_pkg;
 
   localparam int SELECT_TAG_W = $bits(blx_select_tag_t);
 
+  // Counted in groups of eight and then summed, so that synthesis builds a tree and not a chain
   function automatic logic [SET_SIZE_W-1:0] blx_set_count(input blx_freq_set_t set);
     logic [SET_SIZE_W-1:0] total;
+    logic [SET_SIZE_W-1:0] group_total;
     total = '0;
-    for (int freq = 0; freq < SET_W; freq++) begin
-      total = total + SET_SIZE_W'(set[freq]);
+    for (int group = 0; group < SET_GROUPS; group++) begin
+      group_total = '0;
+      for (int bit_index = 0; bit_index < SET_GROUP_W; bit_index++) begin
+        group_total = group_total + SET_SIZE_W'(set[group*SET_GROUP_W+bit_index]);
+      end
+      total = total + group_total;
     end
     return total;
   endfunction

@@ -70,6 +70,7 @@ module tb_hop_set_ctrl_run #(
   logic                               cmd_valid;
   blx_cmd_t                           cmd;
   blx_freq_set_t                      start_set;
+  logic               [SET_SIZE_W-1:0] start_size;
   logic                               arm_valid;
   blx_set_arm_t                       arm;
   blx_link_cfg_t      [MAX_LINKS-1:0] cfg_shadow;
@@ -99,6 +100,7 @@ module tb_hop_set_ctrl_run #(
       .regs_hop_cmd         (cmd),
       .regs_cfg_shadow      (cfg_shadow),
       .regs_hop_start_set   (start_set),
+      .regs_hop_start_size  (start_size),
       .regs_hop_arm_valid   (arm_valid),
       .regs_hop_arm         (arm),
       .pool_result_valid    (result_valid),
@@ -308,6 +310,7 @@ module tb_hop_set_ctrl_run #(
     arm_valid   = 1'b1;
     arm.link    = LINK_W'(link);
     arm.set     = set;
+    arm.size    = SET_SIZE_W'(blx_ref_hop_set::count(set));
     arm.instant = instant;
     model[link].arm(set, instant);
   endfunction
@@ -347,6 +350,7 @@ module tb_hop_set_ctrl_run #(
     cmd_valid = 1'b1;
     cmd = value;
     start_set = set;
+    start_size = SET_SIZE_W'(blx_ref_hop_set::count(set));
     case (kind)
       CMD_START: model[link].start(value, set);
       CMD_STOP:  model[link].stop();
@@ -530,6 +534,7 @@ module tb_hop_set_ctrl_run #(
     arm = '0;
     result = '0;
     start_set = '1;
+    start_size = SET_SIZE_W'(NUM_FREQS);
     for (int link = 0; link < MAX_LINKS; link++) begin
       cfg_shadow[link] = '0;
       cfg_shadow[link].miss_limit = 4'd4;
