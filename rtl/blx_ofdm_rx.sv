@@ -78,7 +78,6 @@ module blx_ofdm_rx
   logic regs_hop_cmd_valid;
   blx_cmd_t regs_hop_cmd;
   blx_hopset_pkg::blx_freq_set_t regs_hop_start_set;
-  logic [blx_hopset_pkg::SET_SIZE_W-1:0] regs_hop_start_size;
   logic regs_hop_arm_valid;
   blx_hopset_pkg::blx_set_arm_t regs_hop_arm;
   blx_hopset_pkg::blx_set_status_t [MAX_LINKS-1:0] hop_regs_set_status;
@@ -233,7 +232,6 @@ module blx_ofdm_rx
       .ingest_count        (ingest_count),
       .hop_regs_set_status (hop_regs_set_status),
       .regs_hop_start_set  (regs_hop_start_set),
-      .regs_hop_start_size (regs_hop_start_size),
       .regs_hop_arm_valid  (regs_hop_arm_valid),
       .regs_hop_arm        (regs_hop_arm),
       .hop_stats_events    (hop_stats_events),
@@ -296,7 +294,6 @@ module blx_ofdm_rx
       .regs_hop_cmd         (regs_hop_cmd),
       .regs_cfg_shadow      (regs_cfg_shadow),
       .regs_hop_start_set   (regs_hop_start_set),
-      .regs_hop_start_size  (regs_hop_start_size),
       .regs_hop_arm_valid   (regs_hop_arm_valid),
       .regs_hop_arm         (regs_hop_arm),
       .pool_result_valid    (pool_result_valid),

@@ -423,14 +423,15 @@ the new set into START_SET.
 Timing
 ~~~~~~
 
-An arm reaches the timebase in the cycle after its write cycle, which we call the arm cycle. When
-the link reaches its apply point in the arm cycle (the cycle before hop_regs_apply is high), H is
+The hop sequencer registers an arm and counts its set, and the link judges it in the second cycle
+after its write cycle, which we call the arm cycle. When the link reaches its apply point in the
+arm cycle (the cycle before hop_regs_apply is high), H is
 the new hop counter and an armed change whose instant is that counter has just become active, so
 the new arm is judged against the new hop and can replace nothing but a later change. In the
-register map's terms, an arm whose write cycle is two cycles before the link's apply cycle, or
-later, sees the new hop counter, and one written three or more cycles before sees the old one.
-ACTIVE_SET_LO and ACTIVE_SET_HI show the outcome from the read cycle two cycles after the write
-cycle, and IRQ_STATUS shows set_refused from three cycles after it. A start takes effect in the
+register map's terms, an arm whose write cycle is three cycles before the link's apply cycle, or
+later, sees the new hop counter, and one written four or more cycles before sees the old one.
+ACTIVE_SET_LO and ACTIVE_SET_HI show the outcome from the read cycle three cycles after the write
+cycle, and IRQ_STATUS shows set_refused from four cycles after it. A start takes effect in the
 cycle after its write cycle in the same way, and ACTIVE_SET shows the start set from two cycles
 after it. A switch at an instant shows in ACTIVE_SET from the apply cycle, together with the new
 hop in STATUS.
@@ -447,8 +448,8 @@ select, its first answer comes within 38 cycles of the start or apply point and 
 104, far inside a hop.
 
 The first hop of a start has no hop before it. With all 40 frequencies in the start set its
-frequency is the release's, taken in the start's cycle. With a smaller start set the link asks
-the select first, and the first hop's record and retune request wait for the answer, which comes
+frequency is the release's, taken in the start's cycle. With any other start set, also one below
+the floor that loads all 40, the link asks the select first, and the first hop's record and retune request wait for the answer, which comes
 within 38 cycles and long before the slot's position 0. The link's idle bit stays clear while
 such an answer is outstanding.
 

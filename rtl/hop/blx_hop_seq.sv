@@ -19,16 +19,15 @@ module blx_hop_seq
     input logic      ingest_hop_tick_valid,
     input blx_tick_t ingest_hop_tick,
 
-    input logic                           regs_hop_cmd_valid,
-    input blx_cmd_t                       regs_hop_cmd,
+    input logic                          regs_hop_cmd_valid,
+    input blx_cmd_t                      regs_hop_cmd,
     // Links 16 to 31 are absent in the diversity build
     /* verilator lint_off UNUSEDSIGNAL */
-    input blx_link_cfg_t [ MAX_LINKS-1:0] regs_cfg_shadow,
+    input blx_link_cfg_t [MAX_LINKS-1:0] regs_cfg_shadow,
     /* verilator lint_on UNUSEDSIGNAL */
-    input blx_freq_set_t                  regs_hop_start_set,
-    input logic          [SET_SIZE_W-1:0] regs_hop_start_size,
-    input logic                           regs_hop_arm_valid,
-    input blx_set_arm_t                   regs_hop_arm,
+    input blx_freq_set_t                 regs_hop_start_set,
+    input logic                          regs_hop_arm_valid,
+    input blx_set_arm_t                  regs_hop_arm,
 
     input logic               pool_result_valid,
     input blx_search_result_t pool_result,
@@ -63,12 +62,30 @@ module blx_hop_seq
   logic cmd_valid;
   logic result_valid;
 
-  logic arm_valid;
-
   assign tick_valid   = ingest_hop_tick_valid && !init_busy;
   assign cmd_valid    = regs_hop_cmd_valid && !init_busy;
   assign result_valid = pool_result_valid && !init_busy;
-  assign arm_valid    = regs_hop_arm_valid && !init_busy;
+
+  // Arm stage. The arm is registered with its set's size before any link judges it, so the count
+  // and the instant's range check sit in separate cycles.
+  logic                          arm_valid_s1;
+  blx_set_arm_t                  arm_s1;
+  logic         [SET_SIZE_W-1:0] arm_size_s1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arm_valid_s1 <= 1'b0;
+    end else begin
+      arm_valid_s1 <= regs_hop_arm_valid && !init_busy;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (regs_hop_arm_valid) begin
+      arm_s1      <= regs_hop_arm;
+      arm_size_s1 <= blx_set_count(regs_hop_arm.set);
+    end
+  end
 
   // Tick decode
   logic [LINK_W-1:0] tick_link;
@@ -232,11 +249,10 @@ module blx_hop_seq
           .start_valid      (link_cmd_valid && (regs_hop_cmd.cmd == CMD_START)),
           .start_hop        (regs_hop_cmd.hop),
           .start_set        (regs_hop_start_set),
-          .start_size       (regs_hop_start_size),
-          .arm_valid        (arm_valid && (regs_hop_arm.link == LINK_W'(k))),
-          .arm_set          (regs_hop_arm.set),
-          .arm_size         (regs_hop_arm.size),
-          .arm_instant      (regs_hop_arm.instant),
+          .arm_valid        (arm_valid_s1 && (arm_s1.link == LINK_W'(k))),
+          .arm_set          (arm_s1.set),
+          .arm_size         (arm_size_s1),
+          .arm_instant      (arm_s1.instant),
           .apply_fire       (apply_point),
           .cur_hop          (hop_info_cur[k].hop),
           .gen_state        (gen_state),

@@ -14,7 +14,6 @@ module blx_hop_set_ctrl
     input logic                           start_valid,
     input logic          [     HOP_W-1:0] start_hop,
     input blx_freq_set_t                  start_set,
-    input logic          [SET_SIZE_W-1:0] start_size,
     input logic                           arm_valid,
     input blx_freq_set_t                  arm_set,
     input logic          [SET_SIZE_W-1:0] arm_size,
@@ -75,12 +74,13 @@ module blx_hop_set_ctrl
   logic             [     HOP_W-1:0] start_ahead;
   logic                              start_keeps_arm;
 
-  // The register file counts both sets a cycle ahead, so no count lies behind the ports
-  assign start_count = start_size;
+  assign start_count = blx_set_count(start_set);
   assign start_small = (start_count < SET_SIZE_W'(MIN_SET_SIZE));
   assign start_loaded = start_small ? FULL_SET : start_set;
   assign start_loaded_size = start_small ? SET_SIZE_W'(SET_W) : start_count;
-  assign start_full = (start_loaded_size == SET_SIZE_W'(SET_W));
+  // A start set below the floor also loads all 40, but it takes the select's answer, which keeps
+  // the count off the retune path
+  assign start_full = &start_set;
   assign start_ahead = instant_q - start_hop;
   assign start_keeps_arm = armed_q && (start_ahead != '0) &&
       (start_ahead <= HOP_W'(INSTANT_MAX_AHEAD));

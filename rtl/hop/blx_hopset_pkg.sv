@@ -41,10 +41,9 @@ package blx_hopset_pkg;
   } blx_set_refusal_e;
 
   typedef struct packed {
-    logic [LINK_W-1:0]     link;
-    blx_freq_set_t         set;
-    logic [SET_SIZE_W-1:0] size;
-    logic [HOP_W-1:0]      instant;
+    logic [LINK_W-1:0] link;
+    blx_freq_set_t     set;
+    logic [HOP_W-1:0]  instant;
   } blx_set_arm_t;
 
   typedef struct packed {

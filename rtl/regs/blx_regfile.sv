@@ -47,11 +47,10 @@ module blx_regfile
     input  logic             [NUM_STREAMS-1:0][COUNT_W-1:0] ingest_count,
 
     // Hop sets
-    input  blx_hopset_pkg::blx_set_status_t [                 MAX_LINKS-1:0] hop_regs_set_status,
-    output blx_hopset_pkg::blx_freq_set_t                                    regs_hop_start_set,
-    output logic                            [blx_hopset_pkg::SET_SIZE_W-1:0] regs_hop_start_size,
-    output logic                                                             regs_hop_arm_valid,
-    output blx_hopset_pkg::blx_set_arm_t                                     regs_hop_arm,
+    input  blx_hopset_pkg::blx_set_status_t [MAX_LINKS-1:0] hop_regs_set_status,
+    output blx_hopset_pkg::blx_freq_set_t                   regs_hop_start_set,
+    output logic                                            regs_hop_arm_valid,
+    output blx_hopset_pkg::blx_set_arm_t                    regs_hop_arm,
 
     // Statistics sources
     input blx_link_events_t   [MAX_LINKS-1:0] hop_stats_events,
@@ -465,9 +464,8 @@ module blx_regfile
   // hop sequencer reads them only with the valid pulse.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      regs_hop_cmd        <= '0;
-      regs_hop_start_set  <= '1;
-      regs_hop_start_size <= blx_hopset_pkg::SET_SIZE_W'(blx_hopset_pkg::SET_W);
+      regs_hop_cmd       <= '0;
+      regs_hop_start_set <= '1;
     end else if (wr_valid) begin
       regs_hop_cmd.link       <= wr_link;
       regs_hop_cmd.cmd        <= wr_cmd_code;
@@ -476,7 +474,6 @@ module blx_regfile
       regs_hop_cmd.hop        <= start_hop[wr_link];
       regs_hop_cmd.seed       <= seed[wr_link];
       regs_hop_start_set      <= set_start_set[wr_link];
-      regs_hop_start_size     <= blx_hopset_pkg::blx_set_count(set_start_set[wr_link]);
     end
   end
 

@@ -171,7 +171,6 @@ module blx_regs_hopset_set
     end else if (wr_valid && wr_next_arm) begin
       regs_hop_arm.link <= wr_link;
       regs_hop_arm.set <= {arm_merged.set_high[SET_HIGH_W-1:0], next_low[wr_link]};
-      regs_hop_arm.size <= blx_set_count({arm_merged.set_high[SET_HIGH_W-1:0], next_low[wr_link]});
       regs_hop_arm.instant <= arm_merged.instant;
     end
   end

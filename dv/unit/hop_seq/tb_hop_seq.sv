@@ -92,7 +92,6 @@ module tb_hop_seq_run #(
       .regs_hop_cmd         (cmd),
       .regs_cfg_shadow      (cfg_shadow),
       .regs_hop_start_set   ('1),
-      .regs_hop_start_size  (6'd40),
       .regs_hop_arm_valid   (1'b0),
       .regs_hop_arm         ('0),
       .pool_result_valid    (result_valid),

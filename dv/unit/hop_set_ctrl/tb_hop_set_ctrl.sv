@@ -48,6 +48,7 @@ module tb_hop_set_ctrl_run #(
   localparam int BOUNDARY_LEAD = 24;
   localparam int RESULT_DELAY = 3;
   localparam int TICK_TO_APPLY = 2;
+  localparam int ARM_DELAY = 1;
   localparam int APPLY_POS = NOMINAL_SLOT_LEN - 1;
   localparam int RANDOM_HOPS = 40;
   localparam longint WATCHDOG_CYCLES = 4_000_000;
@@ -70,7 +71,6 @@ module tb_hop_set_ctrl_run #(
   logic                               cmd_valid;
   blx_cmd_t                           cmd;
   blx_freq_set_t                      start_set;
-  logic               [SET_SIZE_W-1:0] start_size;
   logic                               arm_valid;
   blx_set_arm_t                       arm;
   blx_link_cfg_t      [MAX_LINKS-1:0] cfg_shadow;
@@ -100,7 +100,6 @@ module tb_hop_set_ctrl_run #(
       .regs_hop_cmd         (cmd),
       .regs_cfg_shadow      (cfg_shadow),
       .regs_hop_start_set   (start_set),
-      .regs_hop_start_size  (start_size),
       .regs_hop_arm_valid   (arm_valid),
       .regs_hop_arm         (arm),
       .pool_result_valid    (result_valid),
@@ -149,11 +148,19 @@ module tb_hop_set_ctrl_run #(
     bit [COUNT_W-1:0] count;
   } pending_tick_t;
 
+  typedef struct {
+    longint due;
+    int link;
+    blx_ref_freq_set_t set;
+    bit [HOP_W-1:0] instant;
+  } pending_arm_t;
+
   blx_ref_timebase   model              [TEST_LINKS];
   tb_searcher        searcher;
   retune_t           expected_retunes   [TEST_LINKS][$];
   pending_result_t   results            [$];
   pending_tick_t     model_ticks        [$];
+  pending_arm_t      model_arms         [$];
   bit [COUNT_W-1:0]  stream_count       [TEST_STREAMS];
   int                tick_stream;
   int                errors;
@@ -279,29 +286,32 @@ module tb_hop_set_ctrl_run #(
       hop_before = model[link].hop;
       model[link].tick(item.stream % NUM_ANTENNAS, item.count);
       drain_model(link);
-      if (model[link].hop != hop_before) begin
-        applies_seen[link]++;
-        if (link == arm_at_apply_link && arm_at_apply_offset == 0 && !arm_at_apply_done) begin
-          arm_cycle_due = cycle;
-        end
-      end
+      if (model[link].hop != hop_before) applies_seen[link]++;
     end
 
-    // An arm one cycle before or after an apply point is placed from the model's position
-    if (arm_at_apply_link >= 0 && !arm_at_apply_done && arm_at_apply_offset != 0 &&
-        arm_cycle_due < 0 && send_tick) begin
+    // The hop sequencer registers an arm before a link judges it
+    while (model_arms.size() != 0 && model_arms[0].due <= cycle) begin
+      pending_arm_t item;
+      item = model_arms.pop_front();
+      model[item.link].arm(item.set, item.instant);
+    end
+
+    // An arm around an apply point is placed from the model's position
+    if (arm_at_apply_link >= 0 && !arm_at_apply_done && arm_cycle_due < 0 && send_tick) begin
       int link;
       link = arm_at_apply_link;
       // The link moves on its later stream's tick, which is antenna B's in the diversity build
       if (int'(tick.stream) == link * NUM_ANTENNAS + NUM_ANTENNAS - 1 &&
           model[link].link_position == APPLY_POS - 1) begin
-        arm_cycle_due = cycle + TICK_TO_APPLY + arm_at_apply_offset;
+        arm_cycle_due = cycle + TICK_TO_APPLY + arm_at_apply_offset - ARM_DELAY;
       end
     end
     if (arm_at_apply_link >= 0 && !arm_at_apply_done && arm_cycle_due == cycle) begin
       int link;
       link = arm_at_apply_link;
-      drive_arm(link, arm_at_apply_set, model[link].hop + HOP_W'(arm_at_apply_ahead));
+      // The instant is counted from the hop that the link will be in when it judges the arm
+      drive_arm(link, arm_at_apply_set,
+                model[link].hop + HOP_W'(arm_at_apply_ahead + (arm_at_apply_offset == 0)));
       arm_at_apply_done = 1;
     end
   endtask
@@ -310,9 +320,8 @@ module tb_hop_set_ctrl_run #(
     arm_valid   = 1'b1;
     arm.link    = LINK_W'(link);
     arm.set     = set;
-    arm.size    = SET_SIZE_W'(blx_ref_hop_set::count(set));
     arm.instant = instant;
-    model[link].arm(set, instant);
+    model_arms.push_back('{cycle + ARM_DELAY, link, set, instant});
   endfunction
 
   task automatic run_cycles(int count);
@@ -331,9 +340,11 @@ module tb_hop_set_ctrl_run #(
     while (model[link].link_position < 0 || model[link].link_position != 300) step_cycle();
   endtask
 
+  // The model takes the arm in the next cycle, as the design does
   task automatic arm_now(int link, blx_ref_freq_set_t set, bit [HOP_W-1:0] instant);
     step_cycle();
     drive_arm(link, set, instant);
+    step_cycle();
   endtask
 
   task automatic command(int link, blx_cmd_e kind, int hop, bit [31:0] seed,
@@ -350,7 +361,6 @@ module tb_hop_set_ctrl_run #(
     cmd_valid = 1'b1;
     cmd = value;
     start_set = set;
-    start_size = SET_SIZE_W'(blx_ref_hop_set::count(set));
     case (kind)
       CMD_START: model[link].start(value, set);
       CMD_STOP:  model[link].stop();
@@ -534,7 +544,6 @@ module tb_hop_set_ctrl_run #(
     arm = '0;
     result = '0;
     start_set = '1;
-    start_size = SET_SIZE_W'(NUM_FREQS);
     for (int link = 0; link < MAX_LINKS; link++) begin
       cfg_shadow[link] = '0;
       cfg_shadow[link].miss_limit = 4'd4;

@@ -63,7 +63,6 @@ module tb_regfile_bench
   logic                                              irq;
   blx_hopset_pkg::blx_set_status_t [MAX_LINKS-1:0]   hop_regs_set_status;
   blx_hopset_pkg::blx_freq_set_t                     regs_hop_start_set;
-  logic [blx_hopset_pkg::SET_SIZE_W-1:0]             regs_hop_start_size;
   logic                                              regs_hop_arm_valid;
   blx_hopset_pkg::blx_set_arm_t                      regs_hop_arm;
 
@@ -103,7 +102,6 @@ module tb_regfile_bench
       .ingest_count       (ingest_count),
       .hop_regs_set_status(hop_regs_set_status),
       .regs_hop_start_set (regs_hop_start_set),
-      .regs_hop_start_size(regs_hop_start_size),
       .regs_hop_arm_valid (regs_hop_arm_valid),
       .regs_hop_arm       (regs_hop_arm),
       .hop_stats_events   (hop_stats_events),
@@ -139,8 +137,6 @@ module tb_regfile_bench
     if (regs_hop_cmd_valid === 1'b1) begin
       seen_cmds.push_back(regs_hop_cmd);
       seen_start_sets.push_back(regs_hop_start_set);
-      if (regs_hop_cmd.cmd == CMD_START && int'(regs_hop_start_size) != $countones(regs_hop_start_set))
-        fail($sformatf("start set size %0d for %h", regs_hop_start_size, regs_hop_start_set));
     end
     if (regs_hop_arm_valid === 1'b1) seen_arms.push_back(regs_hop_arm);
     if (rst_n === 1'b1 && init_busy === 1'b1 &&

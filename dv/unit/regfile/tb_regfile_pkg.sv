@@ -306,7 +306,6 @@ package tb_regfile_pkg;
               arm_expected = 1;
               arm.link = LINK_W'(link);
               arm.set = {next_set_arm[link][7:0], next_set_lo[link]};
-              arm.size = $countones(arm.set);
               arm.instant = next_set_arm[link][31:16];
             end
           end
