@@ -203,7 +203,7 @@ cold restart           the first apply point whose apply sample is accepted in c
 stop                   every sample accepted in cycle w - 1 or later: windows closed by samples
                        up to cycle w - 2 are processed and output, and later ones never close
 NEXT_SET_ARM           judged against the hop counter after every apply point whose apply
-                       sample is accepted in cycle w - 2 or earlier
+                       sample is accepted in cycle w - 3 or earlier
 ====================== ====================================================================
 
 After a stop no new window closes and no apply point or retune follows. Every window that closed

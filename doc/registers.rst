@@ -281,9 +281,9 @@ SEED                        start's write cycle
 COMMAND                     one command pulse in the cycle after the write cycle
 NEXT_SET_LO, START_SET_LO,  at the end of the write cycle, and they act only through an
 START_SET_HI                arm or a start
-NEXT_SET_ARM                an arm judged two cycles after the write cycle, whose outcome
-                            ACTIVE_SET_HI shows from the read cycle three cycles after the
-                            write cycle and IRQ_STATUS from four cycles after it
+NEXT_SET_ARM                an arm whose arm cycle is the cycle after the write cycle, and
+                            whose outcome ACTIVE_SET_HI shows from the read cycle three cycles
+                            after the write cycle and IRQ_STATUS from four cycles after it
 IRQ_STATUS                  the written bits clear at the end of the write cycle
 =========================== ==============================================================
 
@@ -341,9 +341,9 @@ W1C write cycle is the cycle a cause sets the same bit          the bit stays se
 read cycle is the cycle a counter increments                    the value before the increment,
                                                                 and the increment is kept
 start write cycle is the cycle a counter increments             the counter reads zero afterwards
-NEXT_SET_ARM write cycle three cycles before the link's apply   judged against the new hop counter
+NEXT_SET_ARM write cycle two cycles before the link's apply     judged against the new hop counter
 cycle, or later
-NEXT_SET_ARM write cycle four or more cycles before the apply   judged against the old hop counter
+NEXT_SET_ARM write cycle three or more cycles before the apply  judged against the old hop counter
 cycle
 write cycle is the read cycle                                   the read returns the value from
                                                                 before the write

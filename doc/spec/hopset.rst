@@ -423,15 +423,18 @@ the new set into START_SET.
 Timing
 ~~~~~~
 
-The hop sequencer registers an arm and counts its set, and the link judges it in the second cycle
-after its write cycle, which we call the arm cycle. When the link reaches its apply point in the
-arm cycle (the cycle before hop_regs_apply is high), H is
-the new hop counter and an armed change whose instant is that counter has just become active, so
-the new arm is judged against the new hop and can replace nothing but a later change. In the
-register map's terms, an arm whose write cycle is three cycles before the link's apply cycle, or
-later, sees the new hop counter, and one written four or more cycles before sees the old one.
-ACTIVE_SET_LO and ACTIVE_SET_HI show the outcome from the read cycle three cycles after the write
-cycle, and IRQ_STATUS shows set_refused from four cycles after it. A start takes effect in the
+The arm cycle is the cycle after the arm's write cycle. When the link reaches its apply point in
+the arm cycle (the cycle before hop_regs_apply is high), H is the new hop counter and an armed
+change whose instant is that counter has just become active, so the new arm is judged against the
+new hop and can replace nothing but a later change. The hop sequencer registers the arm and counts
+its set, and the link takes it in the cycle after the arm cycle, against its registered hop
+counter. An apply point in that later cycle therefore comes after the arm. An armed change whose
+instant is that apply point's hop still becomes active there, and a new arm accepted in the same
+cycle becomes the next armed change, whose instant can then be the next hop. In the register
+map's terms, an arm whose write cycle is two cycles before the link's apply cycle, or later, sees
+the new hop counter, and one written three or more cycles before sees the old one. ACTIVE_SET_LO
+and ACTIVE_SET_HI show the outcome from the read cycle three cycles after the write cycle, and
+IRQ_STATUS shows set_refused from four cycles after it. A start takes effect in the
 cycle after its write cycle in the same way, and ACTIVE_SET shows the start set from two cycles
 after it. A switch at an instant shows in ACTIVE_SET from the apply cycle, together with the new
 hop in STATUS.

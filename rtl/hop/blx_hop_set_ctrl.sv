@@ -1,5 +1,5 @@
 // Hop set of one link: the active set, one armed change and the next hop's frequency.
-// An arm is judged against the hop counter as it stands after the apply point of its own cycle,
+// An arm is judged against the hop counter as it stands after the apply point of its arm cycle,
 // and an armed set becomes active at the apply point whose new hop is its instant. After every
 // start and apply point the link asks the shared set select for the next hop's frequency on the
 // active set, and on the armed set too when that change falls on the next hop.
@@ -94,14 +94,11 @@ module blx_hop_set_ctrl
   assign switch_due = armed_q && (instant_q == next_hop);
   assign switch_now = apply_fire && switch_due;
 
-  // Arm check against the hop counter after this cycle's apply point. Both counters are checked
-  // and the apply point picks one, to keep the position compare behind apply_fire off the
-  // subtraction.
+  // Arm check. The arm reaches this module a cycle after the arm cycle, so the registered hop
+  // counter already holds that cycle's apply point, and an apply point of this cycle comes after
+  // the arm. That keeps apply_fire out of the check.
   logic [SET_SIZE_W-1:0] arm_count;
-  logic [     HOP_W-1:0] arm_ahead_now;
-  logic [     HOP_W-1:0] arm_ahead_next;
-  logic                  arm_in_range_now;
-  logic                  arm_in_range_next;
+  logic [     HOP_W-1:0] arm_ahead;
   logic                  arm_small;
   logic                  arm_out_of_range;
   logic                  arm_take;
@@ -109,14 +106,9 @@ module blx_hop_set_ctrl
   logic                  arm_refuse;
 
   assign arm_count = arm_size;
-  assign arm_ahead_now = arm_instant - cur_hop;
-  assign arm_ahead_next = arm_instant - next_hop;
-  assign arm_in_range_now = (arm_ahead_now >= HOP_W'(2)) &&
-      (arm_ahead_now <= HOP_W'(INSTANT_MAX_AHEAD));
-  assign arm_in_range_next = (arm_ahead_next >= HOP_W'(2)) &&
-      (arm_ahead_next <= HOP_W'(INSTANT_MAX_AHEAD));
+  assign arm_ahead = arm_instant - cur_hop;
   assign arm_small = (arm_count < SET_SIZE_W'(MIN_SET_SIZE));
-  assign arm_out_of_range = apply_fire ? !arm_in_range_next : !arm_in_range_now;
+  assign arm_out_of_range = (arm_ahead < HOP_W'(2)) || (arm_ahead > HOP_W'(INSTANT_MAX_AHEAD));
   assign arm_take = arm_valid && !start_valid;
   assign arm_accept = arm_take && !arm_small && !arm_out_of_range;
   assign arm_refuse = arm_take && (arm_small || arm_out_of_range);

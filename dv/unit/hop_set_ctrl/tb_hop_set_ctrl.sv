@@ -276,6 +276,14 @@ module tb_hop_set_ctrl_run #(
       tick_stream = (tick_stream + 1) % TEST_STREAMS;
     end
 
+    // The hop sequencer registers an arm, and the link judges it a cycle later against the hop
+    // counter of the arm cycle, before that later cycle's apply point
+    while (model_arms.size() != 0 && model_arms[0].due <= cycle) begin
+      pending_arm_t item;
+      item = model_arms.pop_front();
+      model[item.link].arm(item.set, item.instant);
+    end
+
     // A tick reaches the apply point two cycles after the port, and the model applies with it
     while (model_ticks.size() != 0 && model_ticks[0].due <= cycle) begin
       pending_tick_t item;
@@ -289,13 +297,6 @@ module tb_hop_set_ctrl_run #(
       if (model[link].hop != hop_before) applies_seen[link]++;
     end
 
-    // The hop sequencer registers an arm before a link judges it
-    while (model_arms.size() != 0 && model_arms[0].due <= cycle) begin
-      pending_arm_t item;
-      item = model_arms.pop_front();
-      model[item.link].arm(item.set, item.instant);
-    end
-
     // An arm around an apply point is placed from the model's position
     if (arm_at_apply_link >= 0 && !arm_at_apply_done && arm_cycle_due < 0 && send_tick) begin
       int link;
@@ -303,15 +304,13 @@ module tb_hop_set_ctrl_run #(
       // The link moves on its later stream's tick, which is antenna B's in the diversity build
       if (int'(tick.stream) == link * NUM_ANTENNAS + NUM_ANTENNAS - 1 &&
           model[link].link_position == APPLY_POS - 1) begin
-        arm_cycle_due = cycle + TICK_TO_APPLY + arm_at_apply_offset - ARM_DELAY;
+        arm_cycle_due = cycle + TICK_TO_APPLY + arm_at_apply_offset;
       end
     end
     if (arm_at_apply_link >= 0 && !arm_at_apply_done && arm_cycle_due == cycle) begin
       int link;
       link = arm_at_apply_link;
-      // The instant is counted from the hop that the link will be in when it judges the arm
-      drive_arm(link, arm_at_apply_set,
-                model[link].hop + HOP_W'(arm_at_apply_ahead + (arm_at_apply_offset == 0)));
+      drive_arm(link, arm_at_apply_set, model[link].hop + HOP_W'(arm_at_apply_ahead));
       arm_at_apply_done = 1;
     end
   endtask
