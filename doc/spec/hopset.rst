@@ -9,11 +9,12 @@ hop on the link draws its frequencies from the set instead of from all 40.
 
 Two sub-units do the work. blx_hop_quality keeps the table of scores, hold counts and proposed
 bits for every link and frequency, and updates it once per hop after the hop's last packet.
-blx_hop_set_select turns a draw of the hop generator and a set into a frequency index. The
-quality table is connected to the block with its registers (Connection to the block). The set
-select is built and tested alone, and the registers of the active set proposed below do not
-exist yet. With every register at its reset value the block's LLRs, retune requests and register
-reads are those of the release.
+blx_hop_set_select turns a draw of the hop generator and a set into a frequency index, and the
+timebase uses it for every hop of every link. Both are connected to the block with their
+registers: the quality table with HOPSET, SCORE and PROPOSAL and the proposal_change cause, and
+the active set, the arm and the start set with NEXT_SET, START_SET and ACTIVE_SET and the
+set_refused cause. With every register at its reset value the block's LLRs, retune requests and
+register reads are those of the release.
 
 Frequency from a set
 --------------------
@@ -296,8 +297,9 @@ Ports
 -----
 
 The types and constants of both sub-units are in the package blx_hopset_pkg (rtl/hop), whose
-field names are those of this section. The file list rtl/hop/hopset.f reads the package, the two
-sub-units and their checkers, and no build list reads it yet.
+field names are those of this section. The builds read every hop file through rtl/hop/hop.f.
+The shorter list rtl/hop/hopset.f reads only the package, the hop-set sub-units and their
+checkers, for the unit benches and for linting the sub-units alone.
 
 blx_hop_set_select
 ~~~~~~~~~~~~~~~~~~
@@ -370,16 +372,20 @@ only the quiet bit reaches the table.
 Connection to the block
 -----------------------
 
-The quality side is connected. The timebase still draws every hop from all 40 frequencies, and
-the set that a hop end carries is the set the timebase reports for the hop, which is all ones
-until the active set of the next subsection is built.
+Both sides are built and connected. The timebase draws every hop from the set in force for it,
+and asks the set select for the next hop's frequency during the current hop, from the generator
+state after its next step, as Active set, arming and start describes. The quality side books
+each hop with that same set.
 
 Hop settings
 ~~~~~~~~~~~~
 
 HOPSET_CFG, HOPSET_LEVEL and HOPSET_RETURN are shadow settings. In the cycle in which
-hop_regs_apply[k] is high the register file copies them, with the set the timebase reports for
-link k, into one of two hop slots of the link, chosen by the parity of the new hop counter. The
+hop_regs_apply[k] is high the register file copies them, with the link's active set, into one of
+two hop slots of the link, chosen by the parity of the new hop counter. The active set comes from
+the hop sequencer (hop_regs_set_status[k].active), which already holds the new hop's set in that
+cycle, also at the apply point where an armed set becomes active. A start loads the slot of its
+first hop in the same way, with the start set as the hop sequencer took it. The
 slot then holds the settings, the set, the hop's search outcome and its badness inputs until the
 same parity comes round again two apply points later. A hop end reads the slot of its own hop,
 so it sees the settings in force for that hop even when the next hop's apply point came first,
@@ -441,36 +447,85 @@ the link.
 Active set, arming and start
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each link has an active set of 40 bits, all ones after reset, and at most one armed change (a set
-and an instant, which is a hop counter value). An arm writes a new set and its instant. It is
-refused, with the set_refused cause and a refusal code in ACTIVE_SET_HI, when
+Each link has an active set of 40 bits, all ones after reset, and at most one armed change, which
+is a set and an instant (a hop counter value). The timebase draws every hop's frequency from the
+set in force for that hop. An armed set becomes active at the apply point at which the hop counter
+takes the instant's value, so the hop with that number is the first on the new set. Nothing else
+happens at that apply point, and the quality table does not see the switch.
+
+An arm writes a new set and its instant. With H the link's hop counter as it stands after the
+apply point of the arm's own cycle, it is refused when
 
 * the set holds fewer than 20 frequencies (code 1), or
-* d = (instant - H) mod 2^16 is not between 2 and 2^15 - 1 (code 2), where H is the link's hop
-  counter as it stands after that cycle's apply point.
+* d = (instant - H) mod 2^16 is not between 2 and 2^15 - 1 (code 2).
 
-When both hold, code 1 is given. A refused arm leaves an earlier armed change in place. An
-accepted arm replaces any earlier one and clears the refusal code. An armed set becomes active at
-the apply point at which the hop counter takes the instant's value, so the hop with that number
-is the first on the new set. Nothing else happens at that apply point, and the quality table does
-not see the switch.
+When both hold, code 1 is given. A refused arm raises the set_refused cause, records its code and
+leaves an earlier armed change in place. An accepted arm replaces any earlier armed change and
+clears the code. Arms are taken whether the link runs or not, and a stopped link keeps its hop
+counter, so an arm written before the first start of a link is judged against hop counter 0.
 
-A start loads the active set from the start-set register, which software sets to the set in
-force at START_HOP. It keeps an armed change whose instant lies 1 to 2^15 - 1 hops past START_HOP,
-and cancels any other. A link restarted after a stop or a skew error, before or after an instant
-it had agreed with the body pack, therefore comes back on the body pack's set. A stop and a cold
-restart keep the active set and the armed change.
+A start loads the active set from the start-set register, which software sets to the set in force
+at START_HOP. It keeps an armed change whose instant lies 1 to 2^15 - 1 hops past START_HOP and
+cancels any other. A link restarted after a stop or a skew error, before or after an instant it
+had agreed with the body pack, therefore comes back on the body pack's set. A start set of fewer
+than 20 frequencies cannot be drawn from. Such a start loads all 40 frequencies instead, raises
+set_refused and records code 3, and the arm rule above does not look at the start set. A stop and
+a cold restart keep the active set and the armed change.
 
-Proposed registers
-~~~~~~~~~~~~~~~~~~
+For example, link 4 runs at hop 1,000 and software arms a set of 30 frequencies for instant 1,300.
+Hops 1,001 to 1,299 use the old set and hop 1,300 is the first on the new one. If the link takes
+a skew error at hop 1,100, software writes START_HOP 1,180 and the old set into START_SET, and the
+start keeps the armed change (d = 120), so the link still changes sets at hop 1,300 with the body
+pack. Had the restart come at START_HOP 1,320, the start would cancel the arm, and software writes
+the new set into START_SET.
 
-The registers follow the register map's conventions. The shadow settings are applied at the
-link's apply point like CFG. The sets, the start set, the instant and the arm follow the rules
-above and are not shadow settings. The link arrays sit in the hop-set page from 0xA00, one word
-per link in each, and the words of links beyond the build's link count are unmapped, as in the
-erasure page. 0xF80 to 0xFFF stays unmapped. SCORE_SELECT, SCORE_DATA, the three HOPSET arrays
-and the two PROPOSAL arrays are built, and the register map describes them. The set registers
-from 0xB80 to 0xE7F are not built yet and read as unmapped.
+Timing
+~~~~~~
+
+The arm cycle is the cycle after the arm's write cycle. When the link reaches its apply point in
+the arm cycle (the cycle before hop_regs_apply is high), H is the new hop counter and an armed
+change whose instant is that counter has just become active, so the new arm is judged against the
+new hop and can replace nothing but a later change. The hop sequencer registers the arm and counts
+its set, and the link takes it in the cycle after the arm cycle, against its registered hop
+counter. An apply point in that later cycle therefore comes after the arm. An armed change whose
+instant is that apply point's hop still becomes active there, and a new arm accepted in the same
+cycle becomes the next armed change, whose instant can then be the next hop. In the register
+map's terms, an arm whose write cycle is two cycles before the link's apply cycle, or later, sees
+the new hop counter, and one written three or more cycles before sees the old one. ACTIVE_SET_LO
+and ACTIVE_SET_HI show the outcome from the read cycle three cycles after the write cycle, and
+IRQ_STATUS shows set_refused from four cycles after it. A start takes effect in the
+cycle after its write cycle in the same way, and ACTIVE_SET shows the start set from two cycles
+after it. A switch at an instant shows in ACTIVE_SET from the apply cycle, together with the new
+hop in STATUS.
+
+The frequency of a hop is known one hop early. Right after an apply point or a start, the link asks
+the shared set select for the next hop's frequency on its active set, and a second time on the
+armed set when an armed change has the next hop's number as its instant. An arm accepted during
+the hop has an instant at least two hops past the current one, so it cannot change the set of the
+next hop, and it can only take away a change for the next hop by replacing it. At the apply point
+the link takes the answer on the set that is then in force. The select takes one request per
+cycle. Each link shows one request at a time, the start's first, and the links are served in
+rotating order, so a link waits at most 32 cycles per request. With the five cycles of the
+select, its first answer comes within 38 cycles of the start or apply point and its third within
+104, far inside a hop.
+
+The first hop of a start has no hop before it. With all 40 frequencies in the start set its
+frequency is the release's, taken in the start's cycle. With any other start set, also one below
+the floor that loads all 40, the link asks the select first, and the first hop's record and retune request wait for the answer, which comes
+within 38 cycles and long before the slot's position 0. The link's idle bit stays clear while
+such an answer is outstanding.
+
+Registers
+~~~~~~~~~
+
+Every register of the table below is built, and the register map describes each of them with
+the register map's conventions. The shadow settings are applied at the link's apply point like
+CFG. The sets, the start set, the instant and the arm follow the rules above and are not shadow
+settings. The link arrays sit in the hop-set page from 0xA00, one word per link in each, and the
+words of links beyond the build's link count are unmapped, as in the erasure page. 0xF80 to
+0xFFF stays unmapped. In the register file the quality registers are decoded by
+blx_regs_hopset_quality and the set registers by blx_regs_hopset_set, and an address hits at most
+one of them.
 
 ============ ================== ====== ============ =====================================================
 offset       name               access reset        content
@@ -509,7 +564,8 @@ bits   field           reset   meaning
 7:0    set_hi          0xFF    active set, bits 39:32
 13:8   size            40      frequencies in the active set
 16     armed           0       a change waits for its instant
-18:17  refusal         0       code of the last refused arm, cleared by an accepted one
+18:17  refusal         0       code of the last refusal (1 and 2 arms, 3 a start), cleared
+                               by an accepted arm
 ====== =============== ======= ==============================================================
 
 A read of SCORE_DATA makes a score read of the selected entry, and its RVALID comes four cycles
@@ -533,7 +589,8 @@ A change of set follows this sequence:
 Verification
 ------------
 
-The unit tests compare both sub-units with the reference model cycle by cycle.
+The unit tests compare both sub-units with the reference model cycle by cycle, and hop_set_ctrl
+compares the timebase's sets, arms and retune requests with the reference model's timebase.
 
 =================== ============================================================================
 test                checks
@@ -549,10 +606,23 @@ hop_quality         every write, proposal, size, change count, strobe and read a
                     second exit while the interferer stays, the pointer meeting the measured
                     frequency, 32 links ending hops back to back, score reads meeting updates of
                     the same entry, and snapshots read across a proposal change
+hop_set_ctrl        the hop sequencer of both builds on four links, with every retune
+                    request, active set, size, armed bit, refusal code and set_refused strobe
+                    compared with the model in every cycle: arms of 19 and 20 frequencies,
+                    instants passed, current, 1, 2, 2^15 - 1 and 2^15 ahead, a refused arm that
+                    keeps an armed change, a second arm replacing the first, arms in the cycle
+                    before, of and after an apply point, the hop counter wrapping between arm and
+                    instant, an arm before the first start, cold restart and stop with an armed
+                    change, starts 4 and 1 hops before the instant, at it and past it, start sets
+                    of 19, 20, 24 and 31 frequencies, and random arms on every link
 =================== ============================================================================
 
 The bound checkers assert, in every simulation, that no entry is read for an update while an
 earlier update of it is unwritten, that the size is between 20 and 40 and equals the number of
 bits in the proposal, that every pointer is below 40, that the score sum equals the sum over the
 proposal as a shadow copy of the table holds it, that two hop ends of one link are at least 16
-cycles apart, and that the set select's size matches its set.
+cycles apart, and that the set select's size matches its set. In the hop sequencer they assert
+that every active and armed set holds at least 20 frequencies and its size is its count, that an
+armed instant lies 1 to 2^15 - 1 hops ahead, that the next hop's frequency and the start's
+frequency are in before the apply point, and that the shared set select serves present links
+only.

@@ -10,7 +10,9 @@ bind blx_hop_seq blx_hop_seq_checker #(
     .hop_sched_event_num  (hop_sched_event_num),
     .m_axis_retune_tvalid (m_axis_retune_tvalid),
     .m_axis_retune_tready (m_axis_retune_tready),
-    .m_axis_retune_tdata  (m_axis_retune_tdata)
+    .m_axis_retune_tdata  (m_axis_retune_tdata),
+    .select_valid         (select_any),
+    .select_link          (select_index)
 );
 
 bind blx_hop_link blx_hop_link_checker #(
@@ -43,4 +45,22 @@ bind blx_hop_link blx_hop_link_checker #(
     .diff_valid       (diff_valid),
     .diff_antenna     (diff_antenna)
 );
+`endif
+
+`ifndef SYNTHESIS
+bind blx_hop_set_ctrl blx_hop_set_ctrl_checker u_hop_set_ctrl_checker (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .apply_fire     (apply_fire),
+    .next_freq_ready(next_freq_ready),
+    .start_waiting  (start_wait_q),
+    .cur_hop        (cur_hop),
+    .active         (active_q),
+    .active_size    (active_size_q),
+    .armed          (armed_q),
+    .armed_set      (armed_set_q),
+    .armed_size     (armed_size_q),
+    .instant        (instant_q)
+);
+
 `endif

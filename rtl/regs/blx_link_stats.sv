@@ -33,6 +33,7 @@ module blx_link_stats
     input logic [      LINK_W-1:0] eq_stats_erase_link,
     input logic [ERASE_BINS_W-1:0] eq_stats_erase_bins,
     input logic                    eq_stats_erase_burst,
+    input logic [   MAX_LINKS-1:0] set_stats_refused,
 
     // Proposal changes of the quality table
     input logic [MAX_LINKS-1:0] quality_stats_change,
@@ -270,7 +271,7 @@ module blx_link_stats
       assign cause_set.retune_late               = hop_stats_events[link].retune_late;
       assign cause_set.skew_error                = hop_stats_events[link].skew_error;
       assign cause_set.burst                     = burst_event;
-      assign cause_set.set_refused               = 1'b0;
+      assign cause_set.set_refused               = set_stats_refused[link];
       assign cause_set.proposal_change           = quality_stats_change[link];
 
       // A cause that sets in the cycle of its acknowledge stays set.
@@ -287,7 +288,8 @@ module blx_link_stats
     end else begin : g_unused
       logic unused_link_inputs;
       assign unused_link_inputs = ^{hop_stats_events[link], sched_stats_dropped[link],
-          quality_stats_change[link], regs_stats_clear[link], regs_stats_irq_ack[link], regs_stats_irq_enable[link]};
+          quality_stats_change[link], regs_stats_clear[link], regs_stats_irq_ack[link],
+          regs_stats_irq_enable[link], set_stats_refused[link]};
 
       assign evm_state[link] = '0;
       assign clear_pending[link] = 1'b0;

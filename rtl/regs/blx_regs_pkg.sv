@@ -35,6 +35,12 @@ package blx_regs_pkg;
   localparam logic [AXIL_ADDR_W-1:0] REG_HOPSET_CFG = 12'hA00;
   localparam logic [AXIL_ADDR_W-1:0] REG_HOPSET_LEVEL = 12'hA80;
   localparam logic [AXIL_ADDR_W-1:0] REG_HOPSET_RETURN = 12'hB00;
+  localparam logic [AXIL_ADDR_W-1:0] REG_NEXT_SET_LO = 12'hB80;
+  localparam logic [AXIL_ADDR_W-1:0] REG_NEXT_SET_ARM = 12'hC00;
+  localparam logic [AXIL_ADDR_W-1:0] REG_START_SET_LO = 12'hC80;
+  localparam logic [AXIL_ADDR_W-1:0] REG_START_SET_HI = 12'hD00;
+  localparam logic [AXIL_ADDR_W-1:0] REG_ACTIVE_SET_LO = 12'hD80;
+  localparam logic [AXIL_ADDR_W-1:0] REG_ACTIVE_SET_HI = 12'hE00;
   localparam logic [AXIL_ADDR_W-1:0] REG_PROPOSAL_LO = 12'hE80;
   localparam logic [AXIL_ADDR_W-1:0] REG_PROPOSAL_HI = 12'hF00;
 

@@ -71,6 +71,13 @@ package tb_regfile_pkg;
   localparam bit [31:0] PROPOSAL_LO_RESET_WORD = 32'hFFFF_FFFF;
   localparam bit [31:0] PROPOSAL_HI_RESET_WORD = 32'h0000_28FF;
 
+  // Hop-set arrays of the active set, the arm and the start set
+  localparam int ADDR_NEXT_SET_LO = 'hB80;
+  localparam int ADDR_NEXT_SET_ARM = 'hC00;
+  localparam int ADDR_START_SET_LO = 'hC80;
+  localparam int ADDR_START_SET_HI = 'hD00;
+  localparam int ADDR_ACTIVE_SET_LO = 'hD80;
+  localparam int ADDR_ACTIVE_SET_HI = 'hE00;
 
   function automatic int link_addr(int link, int offset);
     return 'h100 + 'h40 * link + offset;
@@ -106,6 +113,11 @@ package tb_regfile_pkg;
     bit [31:0] hopset_level[MAX_LINKS];
     bit [31:0] hopset_return[MAX_LINKS];
     bit [7:0] slot_floor[MAX_LINKS][2];
+    bit [31:0] next_set_lo[MAX_LINKS];
+    bit [31:0] next_set_arm[MAX_LINKS];
+    bit [31:0] start_set_lo[MAX_LINKS];
+    bit [31:0] start_set_hi[MAX_LINKS];
+    blx_hopset_pkg::blx_set_status_t set_status[MAX_LINKS];
 
     // Inputs as the testbench drives them
     blx_link_status_t status[MAX_LINKS];
@@ -116,6 +128,9 @@ package tb_regfile_pkg;
     // Command expected from the last write
     bit cmd_expected;
     blx_cmd_t cmd;
+    bit [39:0] cmd_start_set;
+    bit arm_expected;
+    blx_hopset_pkg::blx_set_arm_t arm;
 
     function new(int num_antennas);
       this.num_antennas = num_antennas;
@@ -142,10 +157,15 @@ package tb_regfile_pkg;
         hopset_level[link] = HOPSET_LEVEL_RESET_WORD;
         hopset_return[link] = HOPSET_RETURN_RESET_WORD;
         slot_floor[link] = '{0, 0};
+        next_set_lo[link] = '1;
+        next_set_arm[link] = 32'h0000_00FF;
+        start_set_lo[link] = '1;
+        start_set_hi[link] = 32'h0000_00FF;
       end
       score_select = 0;
       stats.reset();
       cmd_expected = 0;
+      arm_expected = 0;
     endfunction
 
     function access_e access_of(int addr);
@@ -165,7 +185,10 @@ package tb_regfile_pkg;
         if ((word % 'h80) / 4 >= num_links) return ACCESS_NONE;
         case (word - word % 'h80)
           ADDR_HOPSET_CFG, ADDR_HOPSET_LEVEL, ADDR_HOPSET_RETURN: return ACCESS_RW;
-          ADDR_PROPOSAL_LO, ADDR_PROPOSAL_HI: return ACCESS_RO;
+          ADDR_NEXT_SET_LO, ADDR_NEXT_SET_ARM, ADDR_START_SET_LO, ADDR_START_SET_HI:
+          return ACCESS_RW;
+          ADDR_ACTIVE_SET_LO, ADDR_ACTIVE_SET_HI, ADDR_PROPOSAL_LO, ADDR_PROPOSAL_HI:
+          return ACCESS_RO;
           default: return ACCESS_NONE;
         endcase
       end
@@ -247,6 +270,17 @@ package tb_regfile_pkg;
           ADDR_HOPSET_RETURN: data = hopset_return[link];
           ADDR_PROPOSAL_LO: data = PROPOSAL_LO_RESET_WORD;
           ADDR_PROPOSAL_HI: data = PROPOSAL_HI_RESET_WORD;
+          ADDR_NEXT_SET_LO: data = next_set_lo[link];
+          ADDR_NEXT_SET_ARM: data = next_set_arm[link];
+          ADDR_START_SET_LO: data = start_set_lo[link];
+          ADDR_START_SET_HI: data = start_set_hi[link];
+          ADDR_ACTIVE_SET_LO: data = set_status[link].active[31:0];
+          ADDR_ACTIVE_SET_HI: begin
+            data[7:0] = set_status[link].active[39:32];
+            data[13:8] = set_status[link].size;
+            data[16] = set_status[link].armed;
+            data[18:17] = set_status[link].refusal;
+          end
           default: data = 0;
         endcase
         return;
@@ -297,6 +331,7 @@ package tb_regfile_pkg;
       int link;
       ack = 0;
       cmd_expected = 0;
+      arm_expected = 0;
       word = addr & 'hFFC;
       case (access_of(
           addr
@@ -319,6 +354,20 @@ package tb_regfile_pkg;
                                                     HOPSET_CFG_FIELDS);
           ADDR_HOPSET_LEVEL: hopset_level[link] = merge(hopset_level[link], data, strobe, '1);
           ADDR_HOPSET_RETURN: hopset_return[link] = merge(hopset_return[link], data, strobe, '1);
+          ADDR_NEXT_SET_LO: next_set_lo[link] = merge(next_set_lo[link], data, strobe, '1);
+          ADDR_NEXT_SET_ARM: begin
+            next_set_arm[link] = merge(next_set_arm[link], data, strobe, 32'hFFFF_00FF);
+            if (strobe != 0) begin
+              arm_expected = 1;
+              arm.link = LINK_W'(link);
+              arm.set = {next_set_arm[link][7:0], next_set_lo[link]};
+              arm.instant = next_set_arm[link][31:16];
+            end
+          end
+          ADDR_START_SET_LO: start_set_lo[link] = merge(start_set_lo[link], data, strobe, '1);
+          ADDR_START_SET_HI: begin
+            start_set_hi[link] = merge(start_set_hi[link], data, strobe, 32'h0000_00FF);
+          end
           default: ;
         endcase
         return OKAY;
@@ -354,6 +403,7 @@ package tb_regfile_pkg;
             cmd.boundary_b = boundary_b[link];
             cmd.hop = HOP_W'(start_hop[link]);
             cmd.seed = seed[link];
+            cmd_start_set = {start_set_hi[link][7:0], start_set_lo[link]};
           end
         end
         default: ;
