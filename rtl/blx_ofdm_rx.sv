@@ -177,8 +177,10 @@ module blx_ofdm_rx
   logic               [  MAX_LINKS-1:0][HOP_SLOTS-1:0][FLOOR_LEVEL_W-1:0] regs_pool_floor_level;
   blx_freq_set_t      [  MAX_LINKS-1:0]                                   hop_regs_set;
 
-  // Every hop is drawn from all 40 frequencies until the timebase keeps an active set
-  assign hop_regs_set = '1;
+  // The hop sequencer's active set already holds the new hop's set in the apply cycle
+  for (genvar k = 0; k < MAX_LINKS; k++) begin : g_hop_set
+    assign hop_regs_set[k] = hop_regs_set_status[k].active;
+  end
 
   // Port handshakes before the reset gate
   logic demap_port_llr_tvalid;

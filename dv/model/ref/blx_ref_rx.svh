@@ -210,18 +210,13 @@ class blx_ref_rx extends blx_ref_searcher;
     quality_shadow[link].return_score = int'(return_word[31:16]);
   endfunction
 
-  // The set a hop of the link is drawn from
-  virtual function blx_ref_freq_set_t hop_set(int link);
-    return '1;
-  endfunction
-
-  // A new hop's slot, filled at its apply point or start
-  function void open_quality_slot(int link, blx_hop_info_t info);
+  // A new hop's slot, filled at its apply point or start with the set the hop is drawn from
+  function void open_quality_slot(int link, blx_hop_info_t info, blx_ref_freq_set_t set);
     int slot;
     slot = int'(info.hop[0]);
     quality_slot[link][slot] = '{default: 0};
     quality_slot[link][slot].link = link;
-    quality_slot[link][slot].set = hop_set(link);
+    quality_slot[link][slot].set = set;
     quality_slot[link][slot].cfg = quality_shadow[link];
     floor_slot[link][slot] = floor_shadow[link];
   endfunction
@@ -297,7 +292,7 @@ class blx_ref_rx extends blx_ref_searcher;
       case (item.kind)
         REF_EV_RETUNE: begin
           blx_ref_retune request;
-          open_quality_slot(link, item.info);
+          open_quality_slot(link, item.info, item.set);
           request = new();
           request.link = link;
           request.freq = int'(item.info.freq);

@@ -30,6 +30,7 @@ class blx_ref_event;
   int link;
   int symbol;
   blx_hop_info_t info;
+  blx_ref_freq_set_t set;
 endclass
 
 // The search behind a sync close, answered at once
@@ -111,6 +112,7 @@ class blx_ref_timebase;
     item.link = link;
     item.symbol = symbol;
     item.info = info_cur;
+    item.set = active_set;
     events.push_back(item);
   endfunction
 
