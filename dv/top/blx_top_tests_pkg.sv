@@ -197,6 +197,22 @@ package blx_top_tests_pkg;
     localparam bit [AXIL_ADDR_W-1:0] SCORE_DATA = 12'h024;
 
     // Written before every start, because a reset in the middle of a test clears them
+    // With +START_SET_SIZE=N every start loads a random set of N frequencies, written to
+    // START_SET before the start, so each hop is drawn from and booked with that set
+    task automatic write_random_start_set(int link, output bit [NUM_FREQS-1:0] set);
+      int size;
+      int order[NUM_FREQS];
+      bit [1:0] resp;
+      set = '1;
+      if (!$value$plusargs("START_SET_SIZE=%d", size)) return;
+      foreach (order[i]) order[i] = i;
+      order.shuffle();
+      set = '0;
+      for (int i = 0; i < size && i < NUM_FREQS; i++) set[order[i]] = 1'b1;
+      regs.write_start_set(link, set, resp);
+      check_resp(resp, "START_SET write");
+    endtask
+
     task enable_quality(int link);
       bit [1:0] resp;
       if (env.reference == null) fail("hop quality check without a reference model");
@@ -280,6 +296,7 @@ package blx_top_tests_pkg;
       bit [COUNT_W-1:0] boundary[MAX_ANTENNAS];
       bit [HOP_W-1:0] hop;
       bit [SEED_W-1:0] seed;
+      bit [NUM_FREQS-1:0] start_set;
       blx_link_cfg_t settings;
       tx = env.links[link];
       settings = tx.cfg_shadow;
@@ -301,8 +318,9 @@ package blx_top_tests_pkg;
         for (int antenna = 0; antenna < cfg.num_antennas; antenna++)
         boundary[antenna] = env.samples.count[tx.stream(antenna)] + regs.start_margin();
       end
-      tx.start(boundary[0], boundary[cfg.num_antennas-1], hop, seed, planned);
-      env.rf.session_started(link, seed);
+      write_random_start_set(link, start_set);
+      tx.start(boundary[0], boundary[cfg.num_antennas-1], hop, seed, planned, start_set);
+      env.rf.session_started(link, seed, hop, start_set);
       env.scoreboard.session_started(link);
       regs.start(link, boundary[0], boundary[cfg.num_antennas-1], hop, seed, resp);
       check_resp(resp, "start command");
@@ -315,7 +333,7 @@ package blx_top_tests_pkg;
         command.boundary_b = boundary[cfg.num_antennas-1];
         command.hop = hop;
         command.seed = seed;
-        env.reference.command(command);
+        env.reference.command(command, start_set);
       end
       regs.read_status(link, status, resp);
       if (status[regs.STATUS_IDLE]) fail($sformatf("link %0d still idle after its start", link));
