@@ -617,6 +617,15 @@ hop_set_ctrl        the hop sequencer of both builds on four links, with every r
                     of 19, 20, 24 and 31 frequencies, and random arms on every link
 =================== ============================================================================
 
+At the top level, top_load_quality and its diversity line read the whole table back and compare
+it with the model. top_load_quality_set and top_load_quality_set_div do the same with every link
+started on a random set of 24 frequencies, so the retunes, the LLRs and the table are compared
+while no hop is drawn from all 40. Note that the set a slot takes only decides whether the hop's
+frequency may be booked, and a hop's frequency always lies in its own set. A slot given all 40
+frequencies therefore books exactly what a slot given the active set books, and no run so far can
+tell the two apart. Only a slot that took another hop's set, at a switch to a set without the new
+hop's frequency, would show.
+
 The bound checkers assert, in every simulation, that no entry is read for an update while an
 earlier update of it is unwritten, that the size is between 20 and 40 and equals the number of
 bits in the proposal, that every pointer is below 40, that the score sum equals the sum over the
