@@ -935,6 +935,70 @@ after 8 minutes, and such a run fails at its time limit, since only a proof pass
 single-build FFT of release 1.1, which is checked with ``dont_care``, the same probe on the output
 buffer of ``fft_data_valid`` was reported not equivalent after 72 s.
 
+Hop-set blacklisting
+--------------------
+
+Measured by ``make synth-units SYN_UNIT_FILTER="hop regs" JOBS=2`` in a work tree on the merged
+hop-set RTL: the quality table and its registers in the register file, the active set, the arm
+and the start set in the hop sequencer, and each hop's quality slot loaded with the hop
+sequencer's active set. The four runs took 2 minutes 41 seconds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit (build)
+     - Cells
+     - Registers
+     - Area (um2)
+     - Netlist slack (ps)
+     - Estimate slack (ps)
+     - Failing endpoints
+   * - ``blx_hop_seq`` (single)
+     - 83,013
+     - 17,077
+     - 12,672
+     - -109.8
+     - +52
+     - 132
+   * - ``blx_hop_seq`` (diversity)
+     - 55,902
+     - 10,301
+     - 8,110
+     - +111.7
+     - +36
+     - 0
+   * - ``blx_regfile`` (single)
+     - 146,379
+     - 34,496
+     - 26,402
+     - +104.9
+     - +86
+     - 0
+   * - ``blx_regfile`` (diversity)
+     - 81,461
+     - 18,686
+     - 15,612
+     - +247.4
+     - +75
+     - 0
+
+The single hop sequencer misses on two paths that start at ports under the unit constraints'
+input budget. Most of the listed endpoints are the active set and its size in
+``blx_hop_set_ctrl`` (``active_q`` and ``active_size_q`` from ``regs_hop_start_set``, -87.7 ps),
+where a start counts the 40 bits of its start set, compares the count with the floor of 20 and
+selects all 40 in the same cycle. The worst is the drift register of ``blx_hop_link``
+(``drift_q`` from ``regs_hop_cmd``, -109.8 ps). A run of the set half before the merge, on the
+same hop sequencer RTL, missed by 66.0 ps on 8 endpoints, and its register file by 64.7 ps. We
+have not found why the hop figure moved, since only the hop-set package grew in the merge. In
+the whole design both inputs come from registers of the register file. The whole design has not
+been synthesized on this RTL.
+
+Neither path has been mended. Registering the start inside ``blx_hop_set_ctrl`` would load the
+start set one cycle later, after the apply strobe at which the quality side takes the set of the
+start's first hop, and ACTIVE_SET would show the start set a cycle later than the register map
+gives, so that change was not made. Counting the start set in the register file when START_SET is
+written would keep the timing, and has not been tried.
+
 Netlist simulation
 ------------------
 
