@@ -30,6 +30,12 @@ bind blx_regfile blx_regfile_checker #(
     .regs_hop_cmd_valid(regs_hop_cmd_valid),
     .regs_hop_cmd      (regs_hop_cmd),
     .hop_regs_apply    (hop_regs_apply),
-    .hop_regs_status   (hop_regs_status)
+    .hop_regs_status   (hop_regs_status),
+    .wr_valid          (wr_valid),
+    .rd_valid          (rd_valid),
+    .quality_wr_hit    (quality_wr_hit),
+    .set_wr_mapped     (set_wr_mapped),
+    .quality_rd_hit    (quality_rd_hit),
+    .set_rd_mapped     (set_rd_mapped)
 );
 `endif

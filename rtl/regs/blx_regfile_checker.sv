@@ -35,8 +35,16 @@ module blx_regfile_checker
     input logic                               regs_hop_cmd_valid,
     input blx_cmd_t                           regs_hop_cmd,
     input logic             [  MAX_LINKS-1:0] hop_regs_apply,
-    input blx_link_status_t [  MAX_LINKS-1:0] hop_regs_status
+    input blx_link_status_t [  MAX_LINKS-1:0] hop_regs_status,
     /* verilator lint_on UNUSEDSIGNAL */
+
+    // Hop-set register decode
+    input logic wr_valid,
+    input logic rd_valid,
+    input logic quality_wr_hit,
+    input logic set_wr_mapped,
+    input logic quality_rd_hit,
+    input logic set_rd_mapped
 );
 
   localparam int NUM_LINKS = NUM_STREAMS / NUM_ANTENNAS;
@@ -77,6 +85,13 @@ module blx_regfile_checker
   // Nothing accepted during the context clear
   a_no_accept_in_init :
   assert property (init_busy |-> !s_axil_awready && !s_axil_wready && !s_axil_arready);
+
+  // The quality and set blocks of the hop-set page never decode the same access. The write
+  // address follows AWADDR, which may be unknown between accesses, so we check only accesses.
+  a_hopset_write_decode :
+  assert property (wr_valid |-> !(quality_wr_hit && set_wr_mapped));
+  a_hopset_read_decode :
+  assert property (rd_valid |-> !(quality_rd_hit && set_rd_mapped));
 
   // One write and one read outstanding
   a_one_write :
