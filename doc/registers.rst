@@ -7,8 +7,9 @@ link count (32 in the single build, 16 in the diversity build). A link's page ho
 configuration, the active configuration, the start arguments, the command register, status,
 statistics and its interrupt registers. The erasure page at 0x900 holds each link's active
 erasure settings and erasure counters, which did not fit in the link's own page. The hop-set page
-from 0xA00 holds each link's hop quality settings and its proposal snapshot, and the quality table
-is read through a window in the global page.
+from 0xA00 holds one word per link in each of its arrays: the hop quality settings, the arm, the
+start set, the active set and the proposal snapshot. The quality table is read through a window
+in the global page.
 
 A link's settings are written into its shadow set and take effect at the link's next apply point
 (numerology section, hop boundary and apply point), so a change never lands in the middle of a
@@ -58,9 +59,9 @@ start command while the link's idle bit is clear              SLVERR     none
 Unmapped addresses are the gaps of the global page, the pages of links beyond the build's link
 count (0x500 to 0x8FF in the diversity build), the words of the erasure page that belong to
 links beyond that count (0x940 to 0x97F and 0x9C0 to 0x9FF in the diversity build), the words
-of the hop-set page that belong to links beyond that count, 0xB80 to 0xE7F and 0xF80 to 0xFFF.
-A read of SCORE_DATA while SCORE_SELECT names a frequency above 39 or a link beyond the build's
-link count is also answered with SLVERR.
+of the hop-set page that belong to links beyond that count, and 0xF80 to 0xFFF. A read of
+SCORE_DATA while SCORE_SELECT names a frequency above 39 or a link beyond the build's link count
+is also answered with SLVERR.
 
 The access types are:
 
@@ -209,7 +210,7 @@ bit    cause           set by
 3      retune_late     a retune request of the link was not accepted in time
 4      skew_error      the link's antenna streams drifted apart beyond the skew limit
 5      burst           a symbol of the link was judged a burst and erased whole
-6      set_refused     an arm of a new hop set was refused
+6      set_refused     an arm of the link was refused, or a start set was too small
 7      proposal_change a hop end of the link changed its proposal
 ====== =============== ==============================================================
 
@@ -239,22 +240,29 @@ erased. For example, a link with 3 bins erased in one symbol, then a burst symbo
 Hop-set page
 ~~~~~~~~~~~~
 
-The hop-set page holds one word per link in each array. Entry k exists for k below the build's
-link count. The hop-set blacklisting section of the specification describes the quality table
-and the rule that these settings steer.
+The hop-set page holds one word per link in each array, and entry k exists for k below the
+build's link count. The sets are 40 bits, one per frequency index, and bit i set puts frequency i
+in the set. The hop-set blacklisting section of the specification describes the quality table,
+the rule that its settings steer, and the rules of the arm and the start set.
 
-============ ================= ====== ============ ==========================================
-offset       name              access reset        content
-============ ================= ====== ============ ==========================================
-0xA00 + 4 k  HOPSET_CFG[k]     RW     0x0E100050   shadow quality settings, fields below
-0xA80 + 4 k  HOPSET_LEVEL[k]   RW     0x40008000   shadow bad_level in 15:0, good_level in
-                                                   31:16
-0xB00 + 4 k  HOPSET_RETURN[k]  RW     0x20005000   shadow margin in 15:0, return_score in
-                                                   31:16
-0xE80 + 4 k  PROPOSAL_LO[k]    RO     0xFFFFFFFF   proposal bits 31:0, captures the high word
-0xF00 + 4 k  PROPOSAL_HI[k]    RO     0x000028FF   proposal bits 39:32 in 7:0, size in 13:8,
-                                                   change count in 31:16
-============ ================= ====== ============ ==========================================
+============ ================== ====== ============ =============================================
+offset       name               access reset        content
+============ ================== ====== ============ =============================================
+0xA00 + 4 k  HOPSET_CFG[k]      RW     0x0E100050   shadow quality settings, fields below
+0xA80 + 4 k  HOPSET_LEVEL[k]    RW     0x40008000   shadow bad_level in 15:0, good_level in
+                                                    31:16
+0xB00 + 4 k  HOPSET_RETURN[k]   RW     0x20005000   shadow margin in 15:0, return_score in 31:16
+0xB80 + 4 k  NEXT_SET_LO[k]     RW     0xFFFFFFFF   set to arm, bits 31:0
+0xC00 + 4 k  NEXT_SET_ARM[k]    RW     0x000000FF   set to arm, bits 39:32 in 7:0, and its
+                                                    instant in 31:16. A write arms.
+0xC80 + 4 k  START_SET_LO[k]    RW     0xFFFFFFFF   set loaded by a start, bits 31:0
+0xD00 + 4 k  START_SET_HI[k]    RW     0x000000FF   set loaded by a start, bits 39:32 in 7:0
+0xD80 + 4 k  ACTIVE_SET_LO[k]   RO     0xFFFFFFFF   active set, bits 31:0
+0xE00 + 4 k  ACTIVE_SET_HI[k]   RO     0x000028FF   active set status, fields below
+0xE80 + 4 k  PROPOSAL_LO[k]     RO     0xFFFFFFFF   proposal bits 31:0, captures the high word
+0xF00 + 4 k  PROPOSAL_HI[k]     RO     0x000028FF   proposal bits 39:32 in 7:0, size in 13:8,
+                                                    change count in 31:16
+============ ================== ====== ============ =============================================
 
 HOPSET_CFG:
 
@@ -267,10 +275,22 @@ bits   field           reset   meaning
 30:16  hold_time       0x0E10  visits of the pointer before a frequency returns, 0 never
 ====== =============== ======= ==============================================================
 
+ACTIVE_SET_HI:
+
+====== =============== ======= ==============================================================
+bits   field           reset   meaning
+====== =============== ======= ==============================================================
+7:0    set_hi          0xFF    active set, bits 39:32
+13:8   size            40      frequencies in the active set
+16     armed           0       a change waits for its instant
+18:17  refusal         0       code of the last refusal, cleared by an accepted arm
+====== =============== ======= ==============================================================
+
 HOPSET_CFG, HOPSET_LEVEL and HOPSET_RETURN are shadow settings like CFG. At the link's apply
-point they are copied, with the set the hop is drawn from, into the hop's own slot, and the
-search, the table update at the hop's end and nothing else use that copy. They have no active
-view. With quality_en clear the table is not written and the link's proposal stays as it is.
+point they are copied, with the active set the new hop is drawn from, into the hop's own slot,
+and the search, the table update at the hop's end and nothing else use that copy. They have no
+active view. With quality_en clear the table is not written and the link's proposal stays as it
+is.
 
 A read of SCORE_DATA reads the quality table entry of the link and frequency in SCORE_SELECT.
 For example, software writes 0x00000C03 to SCORE_SELECT and reads SCORE_DATA to see the entry of
@@ -279,6 +299,17 @@ captures the high word of the same cycle. The next read of PROPOSAL_HI[k] return
 and releases it, so the two words always form one snapshot. Without a capture PROPOSAL_HI[k]
 shows the live high word. The table is cleared in the 1,280 cycles after reset, when SCORE_DATA
 reads the reset entry, and a start, stop or cold restart leaves it alone.
+
+A write to NEXT_SET_ARM with at least one strobe set arms the set made of NEXT_SET_LO and the
+written word, as the write leaves them. To change link 5 to the 30 lowest frequencies at hop
+0x1234, software writes 0x3FFFFFFF to NEXT_SET_LO[5] at 0xB94 and 0x12340000 to NEXT_SET_ARM[5]
+at 0xC14, and then reads ACTIVE_SET_HI[5] at 0xE14, which shows the armed bit with refusal 0. A
+start loads the active set from START_SET_LO and START_SET_HI as they stand in the start's write
+cycle.
+
+The refusal codes are 1 for an armed set of fewer than 20 frequencies, 2 for an instant that is
+not 2 to 2^15 - 1 hops ahead of the link's hop counter, and 3 for a start set of fewer than 20
+frequencies, in which case the start loads all 40. Every refusal also sets the set_refused cause.
 
 Writes take effect as follows:
 
@@ -293,6 +324,11 @@ HOPSET_RETURN
 BOUNDARY_A/B, START_HOP,    only when a start is written, with the values they hold in that
 SEED                        start's write cycle
 COMMAND                     one command pulse in the cycle after the write cycle
+NEXT_SET_LO, START_SET_LO,  at the end of the write cycle, and they act only through an
+START_SET_HI                arm or a start
+NEXT_SET_ARM                an arm whose arm cycle is the cycle after the write cycle, and
+                            whose outcome ACTIVE_SET_HI shows from the read cycle three cycles
+                            after the write cycle and IRQ_STATUS from four cycles after it
 IRQ_STATUS                  the written bits clear at the end of the write cycle
 =========================== ==============================================================
 
@@ -355,6 +391,10 @@ W1C write cycle is the cycle a cause sets the same bit          the bit stays se
 read cycle is the cycle a counter increments                    the value before the increment,
                                                                 and the increment is kept
 start write cycle is the cycle a counter increments             the counter reads zero afterwards
+NEXT_SET_ARM write cycle two cycles before the link's apply     judged against the new hop counter
+cycle, or later
+NEXT_SET_ARM write cycle three or more cycles before the apply  judged against the old hop counter
+cycle
 write cycle is the read cycle                                   the read returns the value from
                                                                 before the write
 write and AR handshakes in the same cycle                       the read returns the value written

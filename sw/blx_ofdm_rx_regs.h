@@ -70,6 +70,12 @@
 #define BLX_HOPSET_CFG(k)       (0xA00u + 4u * (unsigned)(k))
 #define BLX_HOPSET_LEVEL(k)     (0xA80u + 4u * (unsigned)(k))
 #define BLX_HOPSET_RETURN(k)    (0xB00u + 4u * (unsigned)(k))
+#define BLX_NEXT_SET_LO(k)      (0xB80u + 4u * (unsigned)(k))
+#define BLX_NEXT_SET_ARM(k)     (0xC00u + 4u * (unsigned)(k))
+#define BLX_START_SET_LO(k)     (0xC80u + 4u * (unsigned)(k))
+#define BLX_START_SET_HI(k)     (0xD00u + 4u * (unsigned)(k))
+#define BLX_ACTIVE_SET_LO(k)    (0xD80u + 4u * (unsigned)(k))
+#define BLX_ACTIVE_SET_HI(k)    (0xE00u + 4u * (unsigned)(k))
 #define BLX_PROPOSAL_LO(k)      (0xE80u + 4u * (unsigned)(k))
 #define BLX_PROPOSAL_HI(k)      (0xF00u + 4u * (unsigned)(k))
 
@@ -212,6 +218,22 @@
 #define BLX_QUALITY_SNR_SHIFT           0
 #define BLX_QUALITY_EVM_MASK            0xFFFF0000u
 #define BLX_QUALITY_EVM_SHIFT           16
+
+/* NEXT_SET_ARM, START_SET_HI and ACTIVE_SET_HI */
+#define BLX_SET_HI_MASK                 0x000000FFu
+#define BLX_SET_HI_SHIFT                0
+#define BLX_NEXT_SET_ARM_INSTANT_MASK   0xFFFF0000u
+#define BLX_NEXT_SET_ARM_INSTANT_SHIFT  16
+#define BLX_ACTIVE_SET_HI_SIZE_MASK     0x00003F00u
+#define BLX_ACTIVE_SET_HI_SIZE_SHIFT    8
+#define BLX_ACTIVE_SET_HI_ARMED_MASK    0x00010000u
+#define BLX_ACTIVE_SET_HI_ARMED_SHIFT   16
+#define BLX_ACTIVE_SET_HI_REFUSAL_MASK  0x00060000u
+#define BLX_ACTIVE_SET_HI_REFUSAL_SHIFT 17
+#define BLX_SET_REFUSAL_NONE            0u
+#define BLX_SET_REFUSAL_SIZE            1u
+#define BLX_SET_REFUSAL_INSTANT         2u
+#define BLX_SET_REFUSAL_START           3u
 
 /* IRQ_STATUS and IRQ_ENABLE */
 #define BLX_IRQ_SEARCH_MISS_MASK        0x00000001u

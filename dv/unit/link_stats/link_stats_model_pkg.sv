@@ -138,10 +138,11 @@ package link_stats_model_pkg;
 
     static function bit [NUM_IRQ_CAUSES-1:0] causes_of(blx_link_events_t events,
                                                        bit dropped_pulse, bit burst_pulse = 1'b0,
+                                                       bit refused_pulse = 1'b0,
                                                        bit change_pulse = 1'b0);
       return {
         change_pulse,
-        1'b0,
+        refused_pulse,
         burst_pulse,
         events.skew_error,
         events.retune_late,
