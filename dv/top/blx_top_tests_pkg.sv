@@ -11,6 +11,7 @@ package blx_top_tests_pkg;
   typedef class blx_acq_test;
   typedef class blx_acq_cfo_test;
   typedef class blx_tracking_test;
+  typedef class blx_hopset_test;
 
   // Knobs each test starts from, before plusargs override them
   function automatic void apply_test_defaults(blx_tb_cfg cfg);
@@ -39,7 +40,8 @@ package blx_top_tests_pkg;
       "multi": cfg.num_run_links = 4;
       "smooth": cfg.hops = 4;
       "load", "full_load", "overflow", "stall", "stop", "cold", "acq", "acq_multipath", "acq_cfo",
-          "random", "erase_load": begin
+          "random", "erase_load", "hopset_spread", "hopset_interferer", "hopset_return",
+          "hopset_load": begin
         cfg.num_run_links = cfg.num_links;
         cfg.hops = 3;
         cfg.period_min = MIN_CYCLES_PER_SAMPLE;
@@ -109,6 +111,12 @@ package blx_top_tests_pkg;
       "late_symbol": begin
         cfg.hops = 4;
         cfg.rf_ready_pct = 100;
+      end
+      "hopset_edges", "hopset_restart": begin
+        cfg.period_min = MIN_CYCLES_PER_SAMPLE;
+        cfg.period_max = MIN_CYCLES_PER_SAMPLE;
+        cfg.gap_pct = 0;
+        cfg.follow_drops = 1;
       end
       default: begin
       end
@@ -180,6 +188,7 @@ package blx_top_tests_pkg;
       expect_read(regs.ID, regs.ID_VALUE, "ID");
       expect_read(regs.BUILD, (cfg.num_antennas == 2) ? 32'h0000_0210 : 32'h0000_0120, "BUILD");
       expect_read(regs.GLOBAL_STATUS, 32'h1, "GLOBAL_STATUS");
+      if ($test$plusargs("HOPSET=1")) blx_hopset_test::switch_on(env, regs, errors);
     endtask
 
     // Start with the boundary a few samples ahead. Start copies the shadow settings into the
@@ -383,6 +392,9 @@ package blx_top_tests_pkg;
         blx_erasure_test::run_in(env, errors);
         "acq_multipath", "acq_cfo": blx_acq_test::run_in(env, errors);
         "track_evm", "track_breaks": blx_tracking_test::run_in(env, errors);
+        "hopset_edges", "hopset_restart", "hopset_spread", "hopset_interferer", "hopset_return",
+            "hopset_load":
+        blx_hopset_test::run_in(env, errors);
         default: $fatal(1, "unknown test %s", cfg.test_name);
       endcase
       finish();
@@ -918,4 +930,6 @@ package blx_top_tests_pkg;
   `include "blx_top_acq_tests.svh"
   `include "blx_top_corner_tests.svh"
   `include "blx_top_random_tests.svh"
+  `include "blx_top_hopset_tests.svh"
+  `include "blx_top_hopset_quality_tests.svh"
 endpackage
