@@ -719,6 +719,88 @@ top_evm_track (and their diversity lines) run those tests with tracking on. Note
 top_evm_track holds the design to the release's float model, which does not track, so its 0.5 dB
 margin is met by tracking's own gain. The 30 dB target is checked by top_track_float.
 
+Hop-set tests
+~~~~~~~~~~~~~
+
+The hop-set tests (dv/top/blx_top_hopset_tests.svh and blx_top_hopset_quality_tests.svh) work
+from the hop-set section of the specification, the register map and the top's ports. They keep
+their own model of every link's active set, armed change, refusal code and hop generator, built
+from the specification's rules, and check every retune request shown on the port against it, so
+a request must name the member of rank (g[31:16] x N) >> 16 of the set in force for its hop. An
+arm reaches that model once the apply strobe of its write cycle is known, and is judged against
+the hop counter after the apply point whose cycle lies at most two cycles after the write cycle
+(hop-set section, Timing). After every arm and start the test reads ACTIVE_SET_LO,
+ACTIVE_SET_HI and IRQ_STATUS and compares the set, the size, the armed bit, the refusal code and
+the set_refused cause with the model. The transmitter and the reference model follow every
+accepted arm and start set, so the LLR packets are compared bit for bit with the model as in
+every other line, across every switch.
+
+The interferer is noise over a hop's sync and data symbols at a given power over the noise
+floor, placed by the test on every hop whose frequency, predicted by the model, is one of the
+link's interfered frequencies. At the line's SNR it sits at the signal's power. The quality
+tests poll each link's proposal once a hop, at position 300, where every hop end before that hop
+has been taken and none after it. A poll reads PROPOSAL_LO and PROPOSAL_HI, checks that the
+size equals the number of frequencies in the proposal and is at least 20, and checks that
+proposal_change is set exactly when the change count moved since the last poll. The pointer of
+a link steps once per hop end from reset, so the update of the link's hop with index i visits
+frequency i mod 40. A frequency that left in the update of hop j with a hold time of one visit
+must therefore come back in the update of the first later hop whose index is the frequency
+modulo 40, and the return line checks that hop exactly.
+
+Short settings are written through HOPSET_CFG, HOPSET_LEVEL and HOPSET_RETURN as each line of
+dv/top/tests.txt says, and miss_limit 0 keeps every link warm, so that missed searches are
+booked. Seeds are chosen by the test so that a link visits its interfered frequencies early,
+because a drawn link needs about 110 hops on average, and up to 270, before it has visited 8
+given frequencies once. The hops needed that the interferer line prints are therefore figures of
+its chosen seeds.
+
+================= ================================================================= ============
+test              what it checks                                                    covers
+================= ================================================================= ============
+hopset_edges      one link from hop counter 0xFFFB. The reset values of the hop-set refusals,
+                  page, arms refused for a set of 19 (also with the instant passed) arm timing
+                  and for instants 0, -1, 1 and 2^15 hops ahead, an arm accepted
+                  2^15 - 1 ahead and kept through later refused arms, a second arm
+                  replacing it across the wrap of the hop counter, arms committed
+                  0, 2 and 3 cycles before the apply cycle for the instant two past
+                  the old counter (refused, refused, accepted), a HOPSET_CFG write
+                  in the apply cycle, a cold restart and a stop with a change
+                  armed, a start past the instant (arm cancelled) and a start set
+                  of 19 (all 40, code 3). In the diversity build also the unmapped
+                  words of link 16. Both builds.
+hopset_restart    one link and its transmitter agree on a set and an instant, and   start set,
+                  the link is stopped and restarted 300 hops and one hop before the B2
+                  instant with the old start set (arm kept), and at the instant and
+                  five hops after it with the new one (arm cancelled). Both builds.
+hopset_spread     sets of 20 and 32 frequencies armed on alternate links, every     set select
+                  link at once, 2,000 hops or more on each set after the instant.
+                  Every frequency of each set used, none outside it, and a chi-
+                  square test of each set's counts at 1 %. Both builds.
+hopset_interferer every link at once at 15 dB with an interferer at the signal's    proposal,
+                  power on 8 frequencies. Every interfered frequency out of every   switch
+                  link's proposal by hop 56 and no clean frequency out at any poll.
+                  Then each link's proposal is armed three hops ahead, no request
+                  after the instant names an interfered frequency, and every packet
+                  is bit-exact across the switch. Both builds.
+hopset_return     eight links. A frequency leaves after one interfered hop and      B3, B4, B5
+                  comes back after exactly its hold time, with the interferer then
+                  removed (it stays in) or kept (it leaves again at its next
+                  visit). Links with the body pack switched off from hop 3 and with
+                  every hop 3 dB over the noise propose nothing out while their
+                  scores pass bad_level. On every link the high word of a snapshot
+                  is read a hop after its low word and must give the proposal of
+                  the low word's read. Both builds.
+hopset_load       a target link with an interferer on 30 frequencies and its        B1
+                  proposal held at the floor of 20, alone and beside 31 loaded and
+                  interfered neighbours. Packets, retune requests, all 40 entries
+                  read through SCORE_DATA, the proposal, its size and its change
+                  count identical. Both builds.
+================= ================================================================= ============
+
+The latency and full-load tests are also run with the quality update on every link (+HOPSET=1),
+as top_latency_hopset, top_latency_div_hopset, top_full_load_hopset and top_full_load_div_hopset,
+with the targets of 200 and 1,500 cycles.
+
 Cover points
 ------------
 

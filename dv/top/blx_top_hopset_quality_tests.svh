@@ -102,11 +102,13 @@ class blx_hopset_quality_test extends blx_hopset_test;
   // A seed whose first hops visit every interfered frequency often enough on warm hops, with
   // hops 0 and 1 clean
   function bit [SEED_W-1:0] seed_for(blx_freq_set_t set, int horizon, int visits, int distinct);
+    int best;
+    best = 0;
     for (int t = 0; t < SEED_TRIES; t++) begin
       bit [SEED_W-1:0] seed;
       int freqs[];
       int seen[NUM_FREQS];
-      bit good;
+      int good;
       seed = $urandom();
       predict(seed, horizon, freqs);
       if (set[freqs[0]] || set[freqs[1]]) continue;
@@ -115,9 +117,10 @@ class blx_hopset_quality_test extends blx_hopset_test;
       good = 0;
       for (int f = 0; f < NUM_FREQS; f++) if (set[f] && seen[f] >= visits) good++;
       if (good >= distinct) return seed;
+      if (good > best) best = good;
     end
-    $fatal(1, "no seed visits %0d interfered frequencies %0d times in %0d hops", distinct, visits,
-           horizon);
+    $fatal(1, "no seed visits %0d interfered frequencies %0d times in %0d hops, at best %0d",
+           distinct, visits, horizon, best);
   endfunction
 
   task write_all_quality(bit [31:0] cfg_value, bit [31:0] level, bit [31:0] return_value);
