@@ -119,7 +119,7 @@ class blx_hopset_link;
   endfunction
 endclass
 
-// An arm reaches the model once the apply strobe of its write cycle is known
+// An arm reaches the models once the apply strobe of its write cycle is known
 class blx_arm_hook extends blx_write_hook;
   blx_hopset_test test;
   int link;
@@ -134,13 +134,16 @@ class blx_arm_hook extends blx_write_hook;
     this.link = link;
     this.set = set;
     this.instant = instant;
-    delay = 8;
+    delay = test.ARM_SEES_APPLY;
   endfunction
 
+  // Two cycles after the write cycle every apply strobe the arm sees is known, and the reference
+  // model has taken exactly the samples accepted before those strobes
   virtual function void landed();
     counter = test.counter_at(link, write_cycle);
     code = test.model[link].arm(set, instant, counter);
     if (code == 0) test.follow_arm(link, set, instant);
+    if (test.env.reference != null) test.env.reference.arm(link, set, instant);
     done = 1;
   endfunction
 endclass
@@ -331,23 +334,48 @@ class blx_hopset_test extends blx_load_test;
     return counter_at(link, env.cycle);
   endfunction
 
-  // The transmitter and the reference model take an accepted arm with its set and instant
+  // An accepted arm is agreed with the body pack, so the transmitter and the RF model take it
+  // too. The reference model judges the arm itself against its own hop counter.
   function void follow_arm(int link, blx_freq_set_t set, bit [HOP_W-1:0] instant);
-    fail($sformatf("link %0d: the transmitter model cannot follow an armed set", link));
+    tx(link).timebase.hop_set.agree(set, instant);
+    env.rf.agree_set(link, set, instant);
   endfunction
 
-  function void follow_start(int link, blx_freq_set_t set);
-    if (set != '1)
-      fail($sformatf("link %0d: the transmitter model cannot start on a set", link));
-  endfunction
-
-  // Start with the start set, the model told first
+  // Start with the start set, which the transmitter, the RF model and the reference take as the
+  // start loads it
   task start_on_set(int link, int planned, bit [COUNT_W-1:0] boundary, bit [HOP_W-1:0] hop,
                     bit [SEED_W-1:0] seed);
+    blx_link_tx link_tx;
+    bit [1:0] resp;
+    bit [AXIL_DATA_W-1:0] status;
+    blx_link_cfg_t settings;
+    link_tx = tx(link);
+    settings = link_tx.cfg_shadow;
+    settings.acq_threshold = 8'(cfg.acq_threshold);
+    write_shadow(link, settings);
+    regs.read_status(link, status, resp);
+    check_resp(resp, "STATUS read");
+    if (!status[regs.STATUS_IDLE]) fail($sformatf("link %0d is not idle before its start", link));
     model[link].start(start_set[link], hop, seed);
-    follow_start(link, model[link].active);
     last_shown[link] = '1;
-    start_link_with(link, planned, 1'b1, boundary, boundary, hop, seed);
+    link_tx.start(boundary, boundary, hop, seed, planned, model[link].active);
+    env.rf.session_started(link, seed, hop, model[link].active);
+    env.scoreboard.session_started(link);
+    regs.start(link, boundary, boundary, hop, seed, resp);
+    check_resp(resp, "start command");
+    if (env.reference != null) begin
+      blx_cmd_t command;
+      command = '0;
+      command.link = LINK_W'(link);
+      command.cmd = CMD_START;
+      command.boundary_a = boundary;
+      command.boundary_b = boundary;
+      command.hop = hop;
+      command.seed = seed;
+      env.reference.command(command, start_set[link]);
+    end
+    $display("[test] link %0d started on %0d frequencies, boundary %0d, hop %0d, seed %h", link,
+             blx_hopset_link::size_of(model[link].active), boundary, hop, seed);
   endtask
 
   // Every request shown on the retune port against the link's set and generator
