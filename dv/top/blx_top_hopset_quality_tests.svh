@@ -442,6 +442,16 @@ class blx_hopset_quality_test extends blx_hopset_test;
       fail($sformatf("link %0d: no score above bad_level, so the margin was never tested", link));
   endtask
 
+  // The receiver goes on hopping on noise after the transmitter's last hop, and would book those
+  // hops, so the target is stopped at the same point of its last hop in both runs. That hop has
+  // no hop end, because its symbol 13 never reaches the output.
+  task stop_in_last_hop(int link);
+    env.wait_position(link, cfg.hops - 1, 300);
+    stop_link(link);
+    wait_idle(link);
+    finish_session(link);
+  endtask
+
   // Load independence of the target's packets, requests, scores and proposal, with its proposal
   // driven to the floor of 20 by an interferer on 30 frequencies
   task test_hopset_load();
@@ -478,9 +488,7 @@ class blx_hopset_quality_test extends blx_hopset_test;
     first_hop = start_draw.hop;
     start_on_set(target, cfg.hops, start_ahead, first_hop, chosen_seed[target]);
     plan_interference(target);
-    env.drain(4000);
-    env.scoreboard.end_session(target, 1'b1);
-    tx(target).stop();
+    stop_in_last_hop(target);
     alone = env.scoreboard.log[target];
     env.scoreboard.log[target].delete();
     requests_alone = request_log[target];
@@ -507,6 +515,13 @@ class blx_hopset_quality_test extends blx_hopset_test;
       start_on_set(link, cfg.hops, start_ahead, first_hop, chosen_seed[link]);
       plan_interference(link);
     end
+    foreach (cold[i]) begin
+      automatic int link = cold[i];
+      fork
+        cold_every_hop(link);
+      join_none
+    end
+    stop_in_last_hop(target);
     env.drain(6000);
 
     differ = 0;
