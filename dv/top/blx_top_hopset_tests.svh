@@ -165,7 +165,6 @@ class blx_hopset_test extends blx_load_test;
   localparam bit [AXIL_ADDR_W-1:0] PROPOSAL_HI = 12'hF00;
   localparam int IRQ_SET_REFUSED = 6;
   localparam int IRQ_PROPOSAL_CHANGE = 7;
-  localparam int APPLY_AFTER_ACCEPT = 5;
   localparam int ARM_SEES_APPLY = 2;
 
   // Chi-square at 1 % for 19 and 31 degrees of freedom
@@ -427,21 +426,19 @@ class blx_hopset_test extends blx_load_test;
     return set;
   endfunction
 
-  // A write committed in the apply cycle of a hop (lead 0) or a number of cycles before it. A
-  // write handed to the bus driver before cycle n is presented in n and committed in n + 1.
+  // A write committed in the apply cycle that ends a hop (lead 0) or a number of cycles before
+  // it. The apply cycle is known once the later antenna's apply sample is accepted, 5 cycles
+  // ahead. A write handed to the bus driver before cycle n is presented in n and committed in
+  // n + 1.
   task write_at_apply(int link, int hop_index, int lead, bit [AXIL_ADDR_W-1:0] addr,
                       bit [31:0] word, blx_write_hook hook, output longint apply_cycle);
     blx_axil_txn txn;
     blx_axil_txn finished;
-    bit [COUNT_W-1:0] apply_count;
-    longint accepted;
-    apply_count = tx(link).hops[hop_index].slot.count_at(tx(link).hops[hop_index].slot.apply_pos());
-    accepted = -1;
-    while (accepted < 0) begin
+    apply_cycle = -1;
+    while (apply_cycle < 0) begin
       env.wait_cycles(1);
-      accepted = env.samples.cycle_of(tx(link).stream(0), apply_count);
+      apply_cycle = env.strobe_cycle(tx(link), hop_index + 1);
     end
-    apply_cycle = accepted + APPLY_AFTER_ACCEPT;
     while (env.cycle < apply_cycle - lead - 2) env.wait_cycles(1);
     @(negedge env.ctrl_vif.clk);
     if (env.cycle != apply_cycle - lead - 2)
@@ -675,6 +672,7 @@ class blx_hopset_test extends blx_load_test;
     bit [HOP_W-1:0] instant;
     sizes = '{20, 32};
     foreach (sets[i]) sets[i] = draw_set(sizes[i]);
+    foreach (cfg.run_links[i]) tx(cfg.run_links[i]).expect_misses = 1;
     bring_up();
     draw_start();
     common_hop = start_draw.hop;
