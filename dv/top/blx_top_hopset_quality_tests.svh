@@ -223,7 +223,10 @@ class blx_hopset_quality_test extends blx_hopset_test;
     foreach (cfg.run_links[i]) begin
       int link;
       link = cfg.run_links[i];
-      if (out_at[link] < 0) fail($sformatf("link %0d: not every interfered frequency is out", link));
+      if (out_at[link] < 0) begin
+        fail($sformatf("link %0d: not every interfered frequency is out", link));
+        report_entries(link, set & last_state[link].proposal);
+      end
       if (out_at[link] > worst) worst = out_at[link];
       mean += real'(out_at[link]) / real'(cfg.run_links.size());
     end
@@ -301,6 +304,10 @@ class blx_hopset_quality_test extends blx_hopset_test;
         if (first < 0) continue;
         back = first + 1;
         while (back % NUM_FREQS != f) back++;
+
+        // A visit while the frequency is out would let it rejoin by its score
+        for (int i = first + 1; i <= back && i < horizon; i++) if (freqs[i] == f) first = -1;
+        if (first < 0) continue;
         next = -1;
         for (int i = back + 1; i < horizon - 1 && next < 0; i++) if (freqs[i] == f) next = i;
         if (next < 0) continue;
@@ -415,6 +422,17 @@ class blx_hopset_quality_test extends blx_hopset_test;
       $display("[test] link %0d: frequency %0d back after %0d hop ends out, hold time 1", link, f,
                return_at[link] - leave_at[link]);
   endfunction
+
+  task report_entries(int link, blx_freq_set_t set);
+    for (int f = 0; f < NUM_FREQS; f++) begin
+      bit [31:0] entry;
+      if (!set[f]) continue;
+      write_word(SCORE_SELECT, {18'h0, 6'(f), 3'h0, 5'(link)}, "SCORE_SELECT write");
+      read_word(SCORE_DATA, entry, "SCORE_DATA read");
+      $display("[test] link %0d frequency %0d: score %0d, hold %0d, member %0b", link, f,
+               entry[15:0], entry[30:16], entry[31]);
+    end
+  endtask
 
   // Every score of a link, through the score window
   task read_scores(int link, output bit [31:0] entries[NUM_FREQS]);
