@@ -8,10 +8,11 @@ typedef struct {
 } blx_proposal_t;
 
 class blx_hopset_quality_test extends blx_hopset_test;
-  // Short settings for the interferer lines: k = 2, so that a frequency needs two ceiling hops
-  // to leave and a clean frequency is not thrown out by one missed search
+  // Short settings for the interferer lines. At the signal's power the interfered hops are
+  // acquired with a badness of about 29,000, so k = 2 puts two of them at about 12,700, over
+  // bad_level 0x2A00. A lone missed search on a clean frequency still takes it out.
   localparam int FAST_SHIFT = 2;
-  localparam bit [31:0] FAST_LEVEL = 32'h1000_4000;
+  localparam bit [31:0] FAST_LEVEL = 32'h1000_2A00;
   localparam bit [31:0] FAST_RETURN = 32'h1000_2000;
   // Return lines: k = 0 and a hold time of one pointer visit
   localparam bit [31:0] RETURN_LEVEL = 32'h2000_6000;
@@ -182,6 +183,7 @@ class blx_hopset_quality_test extends blx_hopset_test;
     int out_at[MAX_LINKS];
     int horizon;
     int worst;
+    int done;
     real mean;
     set = draw_set(NUM_INTERFERED);
     horizon = cfg.hops - 8;
@@ -220,18 +222,22 @@ class blx_hopset_quality_test extends blx_hopset_test;
 
     worst = 0;
     mean = 0.0;
+    done = 0;
     foreach (cfg.run_links[i]) begin
       int link;
       link = cfg.run_links[i];
       if (out_at[link] < 0) begin
         fail($sformatf("link %0d: not every interfered frequency is out", link));
         report_entries(link, set & last_state[link].proposal);
+        continue;
       end
+      done++;
       if (out_at[link] > worst) worst = out_at[link];
-      mean += real'(out_at[link]) / real'(cfg.run_links.size());
+      mean += real'(out_at[link]);
     end
-    $display("[test] hops until all %0d interfered frequencies were out: mean %0.1f, most %0d, over %0d links (seeds chosen to visit each at least %0d times by hop %0d)",
-             NUM_INTERFERED, mean, worst, cfg.run_links.size(), visits_needed, horizon);
+    if (done > 0) mean = mean / real'(done);
+    $display("[test] hops until all %0d interfered frequencies were out: mean %0.1f, most %0d, on %0d of %0d links (seeds chosen to visit each at least %0d times by hop %0d)",
+             NUM_INTERFERED, mean, worst, done, cfg.run_links.size(), visits_needed, horizon);
 
     // Arm each link's proposal three hops ahead
     foreach (cfg.run_links[i]) begin
