@@ -515,6 +515,7 @@ class blx_hopset_quality_test extends blx_hopset_test;
     stop_in_last_hop(target);
     alone = env.scoreboard.log[target];
     env.scoreboard.log[target].delete();
+    if (env.reference != null) report_searches(target);
     requests_alone = request_log[target];
     request_log[target].delete();
     read_scores(target, scores_alone);
@@ -559,8 +560,14 @@ class blx_hopset_quality_test extends blx_hopset_test;
       same = loaded.user == alone[p].user && loaded.beats.size() == alone[p].beats.size();
       for (int b = 0; same && b < loaded.beats.size(); b++)
         if (loaded.beats[b] != alone[p].beats[b]) same = 0;
-      if (!same) differ++;
+      if (!same) begin
+        differ++;
+        if (differ <= 5)
+          $display("[test] under load %s differs from the same symbol alone (%s)",
+                   loaded.describe(), alone[p].describe());
+      end
     end
+    if (env.reference != null) report_searches(target);
     if (request_log[target] != requests_alone)
       fail($sformatf("the target's %0d retune requests under load differ from its %0d alone",
                      request_log[target].size(), requests_alone.size()));
