@@ -493,6 +493,11 @@ class blx_hopset_quality_test extends blx_hopset_test;
     int differ;
     target = cfg.run_links[0];
     set = draw_set(30);
+
+    // The transmitter rolls each hop's guard noise from the thread's generator, so the roll of a
+    // hop depends on how many links run. At the signal's power of interference that noise can
+    // flip a search, so the line sends no guard noise.
+    foreach (cfg.run_links[i]) tx(cfg.run_links[i]).hop_draw.guard_pct = 0;
     foreach (cfg.run_links[i]) begin
       interfered[cfg.run_links[i]] = set;
       interfered_now[cfg.run_links[i]] = set;
