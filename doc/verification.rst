@@ -801,6 +801,38 @@ The latency and full-load tests are also run with the quality update on every li
 as top_latency_hopset, top_latency_div_hopset, top_full_load_hopset and top_full_load_div_hopset,
 with the targets of 200 and 1,500 cycles.
 
+The hop-set lines were run on a merge of the tests with the active set and its registers
+(commit 4c800ed) and the connected quality table (commit 297b840), with the register-file
+conflicts of the two resolved by keeping both sides and the quality table's set still tied to
+all 40 frequencies. Without the quality table the lines that use its registers fail, because
+those registers are not mapped. Latencies are the worst over every symbol, against targets of
+200 and 1,500 cycles.
+
+===================== ================================== ==================================
+line                  single build                       diversity build
+===================== ================================== ==================================
+top_hopset_edges      pass, 24 status reads, 21 requests pass, 24 status reads, 21 requests
+top_hopset_restart    pass, 15 requests                  pass, 15 requests
+top_hopset_spread     pass, 2,032 hops a set, chi-square pass, 2,016 hops a set, chi-square
+                      13.28 (20) and 20.06 (32)          33.48 (20) and 39.49 (32)
+top_hopset_interferer pass, all 8 out on 32 links by hop pass, all 8 out on 16 links by hop
+                      56 (mean 51.2), none clean         56 (mean 50.4), none clean
+top_hopset_return     pass, back after 1 to 7 hop ends,  pass, back after 1 to 11 hop ends,
+                      10 of 176 snapshots across a       10 of 176 snapshots across a
+                      change                             change
+top_hopset_load       pass, 0 of 775 packets differ,     pass, 0 of 775 packets differ,
+                      proposal of 20, count 20           proposal of 20, count 20
+top_latency_hopset    pass, 154 cycles                   pass, 189 cycles
+top_full_load_hopset  pass, 1,115 cycles                 pass, 1,119 cycles
+===================== ================================== ==================================
+
+The interferer line's hops needed are figures of seeds chosen to visit every interfered
+frequency twice by hop 56, so they are set mostly by the seed choice. In the diversity build
+the set of 20 came within 3 of its chi-square limit on this seed. The run times on a machine
+shared with other work were 46 to 440 s a line, about 2,660 s for the 16 lines in all, with
+top_hopset_interferer (440 s), top_hopset_load (323 s) and top_hopset_spread_div (323 s) the
+longest.
+
 Cover points
 ------------
 
