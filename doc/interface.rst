@@ -159,7 +159,7 @@ the hop's last data symbol. In the diversity build the apply point is reached wh
 antenna's sample is accepted. A start command makes the first hop's request pending at once, with
 the START_HOP counter and the frequency that the hop generator, stepped once from SEED, draws from
 the start set. When the start set holds fewer than 40 frequencies the request waits for the set
-select and becomes pending within 100 cycles of the start. Every frequency is drawn from the set
+select and becomes pending within 38 cycles of the start. Every frequency is drawn from the set
 in force for its hop (hop-set section of the specification), which is all 40 after reset, and
 then the frequency is that of the release. The front
 end is expected to retune when it accepts the request.
@@ -202,6 +202,8 @@ cold restart           the first apply point whose apply sample is accepted in c
                        later
 stop                   every sample accepted in cycle w - 1 or later: windows closed by samples
                        up to cycle w - 2 are processed and output, and later ones never close
+NEXT_SET_ARM           judged against the hop counter after every apply point whose apply
+                       sample is accepted in cycle w - 3 or earlier
 ====================== ====================================================================
 
 After a stop no new window closes and no apply point or retune follows. Every window that closed

@@ -281,9 +281,9 @@ SEED                        start's write cycle
 COMMAND                     one command pulse in the cycle after the write cycle
 NEXT_SET_LO, START_SET_LO,  at the end of the write cycle, and they act only through an
 START_SET_HI                arm or a start
-NEXT_SET_ARM                an arm in the cycle after the write cycle, whose outcome
-                            ACTIVE_SET_HI shows from the read cycle two cycles after the
-                            write cycle and IRQ_STATUS from three cycles after it
+NEXT_SET_ARM                an arm whose arm cycle is the cycle after the write cycle, and
+                            whose outcome ACTIVE_SET_HI shows from the read cycle three cycles
+                            after the write cycle and IRQ_STATUS from four cycles after it
 IRQ_STATUS                  the written bits clear at the end of the write cycle
 =========================== ==============================================================
 

@@ -370,7 +370,8 @@ only the quiet bit reaches the table.
 Connection to the block
 -----------------------
 
-This part is a proposal for the next step, and none of it is built yet.
+This part is a proposal for the next step, except the timebase's use of the set and the
+subsection on the active set, arming and start, which are built.
 
 The link statistics will gather err_sum and the two counts per link from demap_stats_err and the
 equalizer's burst report, and the scheduler will raise the hop end once the hop's last window has
@@ -422,14 +423,18 @@ the new set into START_SET.
 Timing
 ~~~~~~
 
-An arm reaches the timebase in the cycle after its write cycle, which we call the arm cycle. When
-the link reaches its apply point in the arm cycle (the cycle before hop_regs_apply is high), H is
-the new hop counter and an armed change whose instant is that counter has just become active, so
-the new arm is judged against the new hop and can replace nothing but a later change. In the
-register map's terms, an arm whose write cycle is two cycles before the link's apply cycle, or
-later, sees the new hop counter, and one written three or more cycles before sees the old one.
-ACTIVE_SET_LO and ACTIVE_SET_HI show the outcome from the read cycle two cycles after the write
-cycle, and IRQ_STATUS shows set_refused from three cycles after it. A start takes effect in the
+The arm cycle is the cycle after the arm's write cycle. When the link reaches its apply point in
+the arm cycle (the cycle before hop_regs_apply is high), H is the new hop counter and an armed
+change whose instant is that counter has just become active, so the new arm is judged against the
+new hop and can replace nothing but a later change. The hop sequencer registers the arm and counts
+its set, and the link takes it in the cycle after the arm cycle, against its registered hop
+counter. An apply point in that later cycle therefore comes after the arm. An armed change whose
+instant is that apply point's hop still becomes active there, and a new arm accepted in the same
+cycle becomes the next armed change, whose instant can then be the next hop. In the register
+map's terms, an arm whose write cycle is two cycles before the link's apply cycle, or later, sees
+the new hop counter, and one written three or more cycles before sees the old one. ACTIVE_SET_LO
+and ACTIVE_SET_HI show the outcome from the read cycle three cycles after the write cycle, and
+IRQ_STATUS shows set_refused from four cycles after it. A start takes effect in the
 cycle after its write cycle in the same way, and ACTIVE_SET shows the start set from two cycles
 after it. A switch at an instant shows in ACTIVE_SET from the apply cycle, together with the new
 hop in STATUS.
@@ -440,13 +445,15 @@ armed set when an armed change has the next hop's number as its instant. An arm 
 the hop has an instant at least two hops past the current one, so it cannot change the set of the
 next hop, and it can only take away a change for the next hop by replacing it. At the apply point
 the link takes the answer on the set that is then in force. The select takes one request per
-cycle, and its requests are served in rotating link order, so every answer comes within 100
-cycles, far inside a hop.
+cycle. Each link shows one request at a time, the start's first, and the links are served in
+rotating order, so a link waits at most 32 cycles per request. With the five cycles of the
+select, its first answer comes within 38 cycles of the start or apply point and its third within
+104, far inside a hop.
 
 The first hop of a start has no hop before it. With all 40 frequencies in the start set its
-frequency is the release's, taken in the start's cycle. With a smaller start set the link asks
-the select first, and the first hop's record and retune request wait for the answer, which comes
-within 100 cycles and long before the slot's position 0. The link's idle bit stays clear while
+frequency is the release's, taken in the start's cycle. With any other start set, also one below
+the floor that loads all 40, the link asks the select first, and the first hop's record and retune request wait for the answer, which comes
+within 38 cycles and long before the slot's position 0. The link's idle bit stays clear while
 such an answer is outstanding.
 
 Proposed registers
@@ -539,7 +546,7 @@ hop_quality         every write, proposal, size, change count, strobe and read a
                     second exit while the interferer stays, the pointer meeting the measured
                     frequency, 32 links ending hops back to back, score reads meeting updates of
                     the same entry, and snapshots read across a proposal change
-hop_set_ctrl        the hop sequencer of the single build on four links, with every retune
+hop_set_ctrl        the hop sequencer of both builds on four links, with every retune
                     request, active set, size, armed bit, refusal code and set_refused strobe
                     compared with the model in every cycle: arms of 19 and 20 frequencies,
                     instants passed, current, 1, 2, 2^15 - 1 and 2^15 ahead, a refused arm that

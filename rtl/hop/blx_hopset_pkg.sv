@@ -34,10 +34,10 @@ package blx_hopset_pkg;
   localparam blx_freq_set_t FULL_SET = '1;
 
   typedef enum logic [REFUSAL_W-1:0] {
-    REFUSAL_NONE     = 2'd0,
-    REFUSAL_SIZE     = 2'd1,
-    REFUSAL_INSTANT  = 2'd2,
-    REFUSAL_START    = 2'd3
+    REFUSAL_NONE    = 2'd0,
+    REFUSAL_SIZE    = 2'd1,
+    REFUSAL_INSTANT = 2'd2,
+    REFUSAL_START   = 2'd3
   } blx_set_refusal_e;
 
   typedef struct packed {
@@ -71,18 +71,24 @@ package blx_hopset_pkg;
   } blx_select_kind_e;
 
   typedef struct packed {
-    logic             generation;
-    blx_select_kind_e kind;
+    logic              generation;
+    blx_select_kind_e  kind;
     logic [LINK_W-1:0] link;
   } blx_select_tag_t;
 
   localparam int SELECT_TAG_W = $bits(blx_select_tag_t);
 
+  // Counted in groups of eight and then summed, so that synthesis builds a tree and not a chain
   function automatic logic [SET_SIZE_W-1:0] blx_set_count(input blx_freq_set_t set);
     logic [SET_SIZE_W-1:0] total;
+    logic [SET_SIZE_W-1:0] group_total;
     total = '0;
-    for (int freq = 0; freq < SET_W; freq++) begin
-      total = total + SET_SIZE_W'(set[freq]);
+    for (int group = 0; group < SET_GROUPS; group++) begin
+      group_total = '0;
+      for (int bit_index = 0; bit_index < SET_GROUP_W; bit_index++) begin
+        group_total = group_total + SET_SIZE_W'(set[group*SET_GROUP_W+bit_index]);
+      end
+      total = total + group_total;
     end
     return total;
   endfunction
