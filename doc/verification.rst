@@ -1682,8 +1682,15 @@ thr has the sign of u and a larger magnitude, so both candidates clamp to the sa
 the same LLR. A probe added to a copy of the demapper bench counted about 1,400 such bins on each
 of seeds 1 and 2, all with equal clamped metrics. A C model of the stage's arithmetic, run over all
 2^32 pairs of one axis value and CSI, found 498,202,882 pairs where the select differs and none
-where the clamped metric does. The row is not waived, and it stays a survivor until a proof of
-equivalence is written.
+where the clamped metric does. The row is not waived.
+
+A proof of M072 is now listed in dv/mutants/proofs.tsv (doc/formal.rst, Mutant equivalence
+proofs). Its rule states the pipeline invariant that the argument above needs and proves it in the
+same miter. The proof does not finish, because the solver cannot show that the two multipliers
+of stage 1 agree (-\|z\| w against z w), and ``make mutant-proofs MUTANT_PROOF=M072`` timed out
+after 1,800 s. ``make mutants MUTANT_IDS=M072`` was not run with the proof in place. It would
+report the row as a timed-out proof, which fails the row as its survival did before, so the row
+stays a survivor until the product step is proved.
 
 M075 is a stronger fault than M046 was. M046 changed the reset value of the decision's bin count,
 which the first bin of every symbol overwrites before the count is read. That reset has since
