@@ -460,8 +460,9 @@ The bound is \|u\| <= 2^15 (csi + 64) written against the threshold, so no divid
 keeps 2\|u\| - thr below 2^32, which the argument needs where the level metric is below -2^30.
 
 The whole proof does not finish. ``make mutant-proofs MUTANT_PROOF=M072`` reached the proof's
-1,800 s limit in the base case and the induction step alike. To find the hard part we ran each assertion of the rule alone in a scratch copy of the
-miter, with every assumption kept, as one step of smtbmc with Bitwuzla:
+1,800 s limit in the base case and the induction step alike. To find the hard part we ran each
+assertion of the rule alone in a scratch copy of the miter, with every assumption kept, as one
+step of smtbmc with Bitwuzla:
 
 .. list-table:: M072 parts, run alone
    :header-rows: 1
