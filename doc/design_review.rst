@@ -281,14 +281,19 @@ specification.
        packet, with the hop's own set and settings. Nothing moves at the apply point (hop-set
        section).
      - hop_quality checks every table write against the model in the order of the hop ends.
-       The top-level load-independence test waits for the feature to be connected to the block.
+       top_hopset_load and top_hopset_load_div compare a link's LLRs, retune requests, scores,
+       proposal and proposal count alone and beside 31 loaded and interfered neighbours, with the
+       proposal held at its floor of 20, and top_load_quality, top_random_quality_1 and their
+       diversity lines compare every score and proposal with the model under load.
    * - B2
      - A start loaded the set register that holds the armed set, so a link restarted long
        before an agreed instant hops on the new set while the body pack stays on the old one.
      - high
      - A start loads the active set from a separate start-set register and keeps an armed change
        whose instant lies 1 to 2^15 - 1 hops past the start's hop counter.
-     - None yet. The start-set and arm registers are specified and not built.
+     - hop_set_ctrl checks starts before and after an armed instant against the model, and
+       top_hopset_restart and top_hopset_restart_div restart links 300 hops and one hop before an
+       instant, at it and 5 hops after it, each coming back on the transmitter model's set.
    * - B3
      - Aging by s - (s >>> k) stalls below a level and never returns a frequency for large k,
        and one frequency aged per hop makes the return time depend on the set's size.
@@ -298,7 +303,9 @@ specification.
        zero. A hold time of zero turns the return off.
      - hop_quality checks that a frequency proposed out with a hold time of H returns between
        40(H - 1) + 1 and 40H hop ends later, as the pointer's position decides, goes out again
-       while it stays bad, and never returns with a hold time of zero.
+       while it stays bad, and never returns with a hold time of zero. top_hopset_return and
+       its diversity line show the return at the top level for a hold time of one pointer
+       visit.
    * - B4
      - A link that is bad everywhere pushes every score past T_bad, and the first 20
        frequencies to cross are proposed out at random.
@@ -307,10 +314,14 @@ specification.
        and a miss whose window energy is at the noise floor is not booked.
      - hop_quality runs a link with its body pack off and a link with a uniform error for 3,000
        hops each and requires no proposal change. It also checks that a quiet miss books nothing.
+       top_hopset_return runs two links with the body pack off and two at a uniformly low SNR
+       for 24 hops, which shows their hops booked and nothing proposed out, far short of the
+       margin's long-term test.
    * - B5
      - The 40-bit proposal is read in two words, so a change between the reads can show a set
        of 19.
      - medium
      - The snapshot holds both words of one proposal until both are read.
      - hop_quality reads snapshots across proposal changes and checks that every pair holds as
-       many frequencies as its size field says, and never fewer than 20.
+       many frequencies as its size field says, and never fewer than 20. top_hopset_return
+       reads snapshots across every hop end, 10 of 176 of them across a proposal change.

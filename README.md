@@ -45,8 +45,7 @@ doc/interface.rst, and sw/blx_ofdm_rx_regs.h gives the register map to software.
 - doc/interface.rst and doc/registers.rst: what is seen at the ports and in the registers.
 - doc/spec/: the datapath specification, one section per area, bit-exact where a reference model
   needs it (numerology, timebase, acquisition, tracking, FFT, equalizer, decision-directed
-  channel tracking, scheduler, output, statistics, shared blocks, and hop-set blacklisting,
-  whose units are built and tested alone and not yet connected).
+  channel tracking, scheduler, output, statistics, shared blocks, and hop-set blacklisting).
 - doc/design_review.rst: the findings of the design reviews, their fixes and covering tests.
 - doc/verification.rst and doc/coverage.rst: the test plan, its results and the coverage.
 - doc/formal.rst and doc/synthesis.rst: the proofs and the synthesis and layout results.
@@ -70,11 +69,13 @@ It runs `make lint` (Verilator -Wall and slang on both builds), `make test` (uni
 tests in the simulator), `make elab` (the synthesis tool's check for latches, loops and bad
 drivers on both builds) and `make formal` (SymbiYosys), and ends with a line `N passed, N failed`.
 The tests take every core, and lint, elaboration and the proofs run beside them at a lower
-priority. The script prints each step's time. `make lint` and `make elab` also check the two
-hop-set sub-units alone (`lint-hopset`, `elab-hopset`), since no build instances them yet.
+priority. The script prints each step's time. `make lint` and `make elab` also check the hop-set
+sub-units alone (`lint-hopset`, `elab-hopset`), through the short file list that their unit
+benches read.
 
-`make coverage` (Verilator line and branch coverage over the same tests) and `make mutants` are
-not part of CI, because a CI run must finish within 120 minutes on a machine that may have only
+`make coverage` (Verilator line and branch coverage over the same tests), `make mutants` and
+`make mutant-proofs` (the SymbiYosys equivalence proofs of mutants that no test can kill, which
+`make mutants` also runs for the rows it needs) are not part of CI, because a CI run must finish within 120 minutes on a machine that may have only
 two cores. They are run by hand before a release is tagged and whenever a feature lands complete,
 and a release is not tagged while either fails (doc/verification.rst, Continuous integration).
 
@@ -140,6 +141,10 @@ the register file. What works, as the tests show it:
   a per-stream channel estimate of the 20 data bins, updated from the symbol's decisions and
   blended with the next symbol's pilot interpolation, turned by the window move and a predicted
   common phase turn, and restarted at every hop start, dropped symbol and burst symbol.
+- Hop-set blacklisting, off after reset: a quality score per link and frequency from each hop's
+  own results, a proposed set with hysteresis, a margin over the link's mean and a floor of 20
+  frequencies, read as one snapshot, and an armed change of the active set at an agreed hop
+  number, from which every retune request is drawn from the set.
 - Retune requests issued at each link's apply point, in rotating order, with late ones counted.
 - Deadline-ordered admission with stated wait bounds, dropped symbols delivered in place as
   one-beat packets, and shadow configuration applied at each link's hop boundary.
@@ -158,26 +163,38 @@ settings, commands, backpressure and overflow on four seeds.
 
 ### Since release 1.1
 
-Three pieces of the later work have landed on main since release 1.1.
+Three features of the later work have landed on main since release 1.1, none of them tagged yet
+as a release because `make coverage` has not been run whole on this RTL.
 
 - The unbiased fractional CFO (acquisition and numerology sections). The sync body, the search's
   correlation and lag metric (twice the weaker half's power), the lags +17 and +18 now counted in
   the last windows, and the threshold's reset value (CFG, 0x66, where it was 0x7C) all changed, so
-  every LLR differs from release 1.1's. Warm searches take 110 to 113 cycles and cold ones 238 to
-  241. The architecture's condition that the search's sidelobes 16 samples from the true peak never
-  win at 8 dB is not met (known issues), and its fallback was not built.
+  every LLR differs from release 1.1's. A warm search also passes over every window whose cross
+  term points more than a quarter turn away (Re X at or below 0), which keeps it off most
+  sidelobes 16 samples late and halves its false hits on noise. Warm searches take 110 to 113
+  cycles and cold ones 238 to 241. The architecture's condition that the search's sidelobes 16
+  samples from the true peak never win at 8 dB is still not met for the early sidelobe when the
+  guard symbol carries a signal (known issues), and its fallback was not built.
 - Decision-directed channel tracking (the channel tracking section, the track_en and track_shift
   fields of CFG). With tracking off every LLR and register reads as it would without the feature,
-  and CFG reads 0x00660420 after reset.
-- The two sub-units of hop-set blacklisting (hop-set section), blx_hop_set_select and
-  blx_hop_quality with its proposal snapshot, each with its own bench against the reference
-  model. They are not connected to the block, so none of the section's registers exists yet and
-  the retune requests are those of release 1.1.
+  and CFG reads 0x00660420 after reset. Its update is cut into three modules, and it shares the
+  unit phasor of the common phase step (blx_eq_phasor).
+- Hop-set blacklisting (hop-set section), connected to the block in both builds: the per-link
+  quality table updated after each hop's last packet with the hop's own settings and set, the
+  proposal with its snapshot read and interrupt cause, the active set, the armed change with its
+  refusals, the start set, and every retune drawn as the r-th member of the link's set through
+  one shared set select. Its registers (SCORE_SELECT, SCORE_DATA, HOPSET_CFG, HOPSET_LEVEL,
+  HOPSET_RETURN, NEXT_SET_LO, NEXT_SET_ARM, START_SET_LO/HI, ACTIVE_SET_LO/HI, PROPOSAL_LO/HI, and
+  IRQ_STATUS bits 6 and 7) are in doc/registers.rst. With every register at its reset value (all
+  40 frequencies, the quality update off) every retune request and LLR is release 1.1's. The
+  feature is not complete: its layouts, equivalence checks and whole-design synthesis have not
+  been run, and one unit synthesis misses its clock (known issues).
 
-Beside them, CI now runs lint, tests, elaboration and proofs only, the equalizer's prep stage is
-cut into four modules, the decision reads its factor table through saturated indices, and the
-common phase products are split by halves of their LS value for the clock. The figures below are
-of this RTL, and the make target and test that measured each are named beside it.
+Beside them, CI runs lint, tests, elaboration and proofs only, most test runs are compiled before
+they start and run on one core each, the equalizer's prep stage is cut into four modules, and the
+mutant table's survivors are proved equal to the RTL by SymbiYosys miters (`make mutant-proofs`)
+where no test can kill them. The figures below are of this RTL, and the make target and test that
+measured each are named beside it.
 
 ### Release 1.1
 
@@ -265,20 +282,23 @@ reason. dv/known_failures.txt lists the tests that fail and are kept in the suit
 reason.
 
 - The equal-halves sync body repeats every 16 samples, so its correlation has a sidelobe 16 lags
-  either side of the true peak, and a warm search can take it. The timing is then 16 samples off
-  and the residual CFO random, and every data symbol of that hop leaves with confident wrong LLRs.
-  top_track_gain hit it on one of its 80 hops at 15 dB (link 16 hop 37117, timing +16 for a path
-  at 0, a known failure), and the acquisition section's float model gives up to 8 such wins in
-  20,000 searches at 20 and 30 dB and up to 14 (silent guard symbol) or 54 (guard at the signal's
-  level) at 8 dB. The architecture's condition that these sidelobes never win at 8 dB is not met.
-  Its fallback, a matrix correction of the cross term, was not built, and no guard against a
-  sidelobe peak (a plausibility test of the warm search's angle, or a comparison with the window
-  16 lags earlier) has been tried.
+  either side of the true peak, and a search that takes one reports a timing 16 samples off with
+  confident wrong LLRs for the whole hop. A warm search now passes over windows whose cross term
+  points more than a quarter turn away, which took the sidelobe 16 lags late off the failing hop
+  of top_track_gain and cut the float model's late-sidelobe wins at 8 dB from 3 and 8 to 0 and 5
+  of 20,000 (echo, two paths). The early sidelobe, whose cross term reads the guard symbol, is not
+  helped: with a signal in the guard symbol it still wins in 13, 24 and 45 of 20,000 searches at
+  8 dB (flat, echo, two paths), and never with a silent guard. The architecture's condition that
+  these sidelobes never win at 8 dB is therefore not met, after two attempts (the equal halves
+  with twice the weaker half, then the warm guard). Its fallback, a matrix correction of the
+  cross term with the release's sync body, was not built, and a cold search keeps the rule
+  without the guard (acquisition section, Sidelobes).
 - The cold false-hit rate of the equal-halves search is not shown to be no higher than release
-  1.1's. On the same noise draws it hit 6 of 50,000 cold windows against the release's 4, and 2
-  against 12 in a second 50,000 (warm 2 against 5 of 100,000, diversity 0 against 0 of 25,000;
-  acquisition section, Verification). The pool bench allows one warm false hit per run of 2,000
-  windows, with its reason beside the limit.
+  1.1's on every draw. On the same noise it hit 6 of 50,000 cold windows against the release's 4,
+  and 2 against 12 in a second 50,000, so 8 against 16 over the two. Warm hits are 1 against 5 of
+  100,000 with the guard and diversity 0 against 0 of 25,000 (acquisition section, Verification).
+  The pool bench allows one warm false hit per run of 2,000 windows, with its reason beside the
+  limit.
 - Over two equal paths with a pilot in the null, the first data symbols of an acquired hop are on
   average no worse than its later ones (-0.27 and +0.02 dB), but only 88.7 % and 87.5 % of hops
   have them within 2 dB, against 99 % (top_acq_multipath and top_acq_multipath_div, known
@@ -286,8 +306,7 @@ reason.
   on about 91 %, so the spread comes from the channel, whose pilot in the null leaves the bins
   beside it with little SNR. The hops whose search left under 300 Hz and whose first symbols were
   up to 5.1 dB worse at release 1.1 have the same cause. Two paths at +16 and +17 still lie past
-  the search span. Under Verilator's draws at release 1.1 these lines missed 14 of 256 and 14 of
-  240 hops, all at +16 and +17; they have not been run under Verilator with the new search.
+  the search span. They have not been run under Verilator with the new search.
 - A tone that falls in a faded bin can move a point onto a neighbouring point, where the decision
   error cannot see it, so it is not erased (top_erase_tone_fade, a known failure: 192 to 194 of
   201 symbols in the simulator's runs and 182 of 201 under Verilator's draws, against 99%). Other
@@ -295,46 +314,67 @@ reason.
   diversity build mixes steps of one and two symbols in the next phase value, the bin test ignores
   pilot smoothing and loses sensitivity above 48 dB, and raising a stream's gain by 2^b or more at
   a hop boundary makes the hop's first symbols bursts.
-- Clean links at 40 dB judge no symbol a burst now (0 of 1,568 and 0 of 1,456 in
-  top_erase_clean_40db and top_erase_clean_div_40db), because the search no longer leaves
-  multipath CFO. The first hops after a start gave 0 of 448 and 0 of 224 symbols, which cannot
-  resolve the rate of about 7 in 10,000 that a draw of the statistics gave at release 1.1.
+- Clean links at 40 dB judge no symbol a burst (0 of 1,568 and 0 of 1,456 in top_erase_clean_40db
+  and top_erase_clean_div_40db). The first hops after a start gave 0 of 448 and 0 of 224 symbols,
+  which cannot resolve the rate of about 7 in 10,000 that a draw of the statistics gave at release
+  1.1.
 - Decision-directed tracking: top_evm_track and top_evm_div_track compare the design with
   tracking against the release's float model, which does not track, so their margin can only
   catch a fault larger than the gain (top_track_float and top_track_float_div are the 30 dB check
   against the float model of tracking). The gain with smoothing on is reported, not enforced
-  (1.01 dB in the diversity build). The second symbol of every hop or restarted chain never
-  blends. blx_eq_track_update.sv holds about 820 lines of logic and was not split, and the
-  equalizer's fixed delays hold most of its 34,637 registers, which a RAM would hold in far less
-  area. The lone-link latency is 2 cycles longer in both builds with tracking off too (154 and
-  189 cycles).
-- Hop-set blacklisting is specified and its two sub-units are built and tested alone, but they
-  are not connected to the block: the hop's badness from link statistics, the hop-end event, the
-  registers, the arm and start-set logic and the timebase's use of the set are not built, so
-  design-review findings B1 and B2 have no top-level test yet. blx_hop_quality.sv holds 605 lines
-  of logic.
-- Unit layouts and equivalence on the final RTL: the acquisition pool's are on its final RTL, and
-  the other units' except the equalizer and the register file are on RTL unchanged since release
-  1.1. The equalizer's layouts ran on the RTL with the split prep stage and again on the tracking
-  RTL before three later changes (the common phase products split by halves, the tracking RAM's
-  checked enables and the implied channel's rounding decoded a stage early), and the register
-  file's on the RTL before the tracking shift's reset value became 0, so neither is on the final
-  RTL (doc/synthesis.rst). The whole design has not been laid out.
-- CI on a clean clone took 1,094 s on eight idle cores, against the 15 minutes aimed at. The
-  tests are bound by their total run time (7,942 s for 197 runs, the longest 208 s), not by one
-  line, so they need cheaper lines or fewer top-level runs to meet it. It has not been run on two
-  cores, where it should take about 70 minutes (doc/verification.rst, Continuous integration).
-- `make coverage` and `make mutants` have not been run whole on this RTL, so it is not a release.
-  A whole mutant run was started and stopped when the shared disk filled.
-  The new mutant rows (M056 to M069) were run against their unit tests on the RTL of their own
-  feature (the acquisition rows against acq_pool seed 3 alone), and M064 and M066 are listed as
-  known survivors with their reasons.
+  (1.08 and 1.01 dB). The second symbol of every hop or restarted chain never blends. The
+  equalizer's fixed delays hold most of its registers, which a RAM would hold in far less area.
+  The lone-link latency is 2 cycles longer in both builds with tracking off too (154 and 189
+  cycles). The float model's tracking-off figures now share most of their code with the release
+  model they are compared with, so that comparison can catch less than before.
+- Hop-set blacklisting is connected but not complete. Its whole-design synthesis, layouts and
+  equivalence checks have not been run on the merged RTL, and the single-build hop sequencer
+  misses its unit clock by 109.8 ps on input paths from the register file (the start set counted
+  in one cycle, and the command into the drift register), where the same RTL gave -66.0 ps in an
+  earlier run (doc/synthesis.rst). The hop sequencer grew by 36 % in cells and the register file,
+  which holds the quality slots in flops, to 146,379 cells in the single build.
+- With the reset value of bad_level (0x8000) an interferer at the signal's power is never proposed
+  out if its hops are still acquired, because such hops score about 29,000. top_hopset_interferer
+  therefore runs with bad_level 0x2A00, k = 2 and a margin of 0x2000, and with seeds whose links
+  visit the interfered frequencies early, so its hops needed (56 at most) are a figure of those
+  seeds. The reset levels have not been tuned against a measured interferer. floor_level reaches
+  at most 255 x 2^12 of window energy, which every window of the pool bench exceeded, so a quiet
+  miss is only seen with windows 18 dB down.
+- The hop-set lines shorten the settings through the registers (k, levels, hold time), the return
+  line tests a hold time of one pointer visit, the body-pack-off and low-SNR links run 24 hops,
+  which is far short of the margin rule's long-term behaviour (the section's rule runs cover it),
+  the spread line runs without the reference model and allows missed searches, and a shadow write
+  on the hop cycle is read back but not traced to the hop it applied to. The quality lines cannot
+  tell the hop's own set from all 40 in the table's update, since a hop's frequency is always in
+  its own set. The transmitter rolls each hop's guard noise from a generator shared by all links,
+  so top_hopset_load sends no guard noise.
 - The netlist slack moves from run to run by tens of picoseconds, because the synthesis tool
-  trades spare time for area. On the merged RTL the common phase products missed by 61.3 ps in one
-  run and met in another, and the implied channel's rounding missed by 113.2 ps before its half
-  was decoded a stage early. Unit runs of the tracking RTL missed in the equalizer (-91.9 ps, on a
-  release interpolation product) and in the diversity register file (-33.0 ps, on an input path
-  under the unit constraints' 40 percent budget) (doc/synthesis.rst).
+  trades spare time for area. `make synth` on this RTL gave +20.7 ps in the single build and
+  -0.6 ps on one endpoint in the diversity build (the equalizer's interpolation weight, a release
+  path), where the run before the hop-set merge gave -1.1 ps on the acquisition pool's pair sum
+  in the single build and +24.0 ps in the diversity build. Unit runs miss in the single-build
+  equalizer (-45.4 ps on three release paths, +231.2 ps after routing) and in the single-build
+  hop sequencer (above) (doc/synthesis.rst).
+- Unit layouts and equivalence: the acquisition pool's (both builds) and the equalizer's are on
+  their final RTL, and the register file's on the tracking RTL before the hop-set registers were
+  added. The hop sequencer, register file and output units of the hop-set RTL have not been laid
+  out. The whole design has not been laid out.
+- `make coverage` has not been run whole on this RTL, so none of the features is tagged as a
+  release. A run was started and stopped for machine time. A partial run over the equalizer's
+  unit tests and four tracking lines gave 93.7 % of lines and 92.7 % of branches there, with the
+  saturation branches and out-of-table guards of blx_eq_track*.sv never hit.
+- Mutants: M064 (extra writes of the diversity build's hold buffer) and M096 (the reset value of
+  the register file's command output, read only under its valid) are waived on arguments and
+  have no proof. M087 (the warm peak's rank compare taking ties) survived one run and was killed
+  in another, and needs a test with tied scores. The mutant proofs take x as 0 in both copies and
+  are not part of CI. The rule behind M050, that the engine clears the metric's counters before
+  its first sample, is proved on the engine, but the metric checker's a_counters_cleared accepts
+  a correlator output in the clear cycle. M075 places M046's fault on the first-bin load, a
+  stronger fault, since the count that M046 reset no longer has a reset.
+- CI on a clean clone took 1,094 s on eight idle cores at the last measurement before the runs
+  were compiled ahead, against the 15 minutes aimed at, and 763 s in the CI of that landing. It
+  has not been run on two cores, where it should take about an hour (doc/verification.rst,
+  Continuous integration).
 - The scheduler's proof (`make formal`) runs at two links and one engine and is bounded at depth
   18, which follows every wait that begins by cycle 10 past its bound. It is not unbounded. The
   top-level tests measure the full build's waits at the ports: the longest FFT wait is 995 of
@@ -354,9 +394,9 @@ reason.
 - The environment self-test's derotator check fails under Verilator on seed 2, when one output
   rail saturates (9.0 to 9.3 LSB against a limit of 9). The simulator's seeds and Verilator's
   seed 1 pass. Whether the model or the limit is at fault has not been examined.
-- The ready stall, the guard noise and the near landing are now rolled outside the solver, and
-  the environment self-test checks their shares under both simulators. The random regression's
-  own rolls are still constrained fields whose shares under Verilator have not been measured.
+- The ready stall, the guard noise and the near landing are rolled outside the solver, and the
+  environment self-test checks their shares under both simulators. The random regression's own
+  rolls are still constrained fields whose shares under Verilator have not been measured.
 - The random regression requires in EVENT_COUNT every retune that clearly waited 40 samples and
   prints those within a few cycles of the edge as undecided, because the RF model counts a sample
   up to the cycle of the handshake while the block sees it through its tick about three cycles
