@@ -151,8 +151,10 @@ module blx_hop_quality
 
   assign score_collides = table_wr_en && (table_wr_addr == score_request_addr);
 
+  // Nothing is read while the clear runs, because a score read then returns the reset entry and
+  // the clear writes a word every cycle
   always_comb begin
-    table_rd_en = hop_end_take || valid_d1 || (score_go && !score_collides);
+    table_rd_en = !clear_active_q && (hop_end_take || valid_d1 || (score_go && !score_collides));
     if (hop_end_take) table_rd_addr = table_addr(hop_end.link, hop_end.freq);
     else if (valid_d1) table_rd_addr = pointer_addr;
     else table_rd_addr = score_request_addr;
