@@ -399,9 +399,16 @@ package blx_model_pkg;
     int drift;
     blx_slot slots[$];
 
+    // The set's object is made with the caller's random state put back afterwards, so that every
+    // object made after it draws as it did before the hop set existed
     function new();
+      std::process caller;
+      string state;
       gen = new();
+      caller = process::self();
+      state = caller.get_randstate();
       hop_set = new();
+      caller.set_randstate(state);
     endfunction
 
     static function int wrap_drift(int value);

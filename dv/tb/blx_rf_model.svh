@@ -39,7 +39,16 @@ class blx_rf_model;
     ready_pattern = new(cfg.rf_ready_pct);
     for (int l = 0; l < MAX_LINKS; l++) begin
       gen[l] = new();
-      hop_set[l] = new();
+    end
+
+    // Made with the random state put back, so that later objects draw as before the hop sets
+    begin
+      std::process caller;
+      string state;
+      caller = process::self();
+      state = caller.get_randstate();
+      for (int l = 0; l < MAX_LINKS; l++) hop_set[l] = new();
+      caller.set_randstate(state);
     end
   endfunction
 
