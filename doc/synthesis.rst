@@ -1091,6 +1091,50 @@ after 8 minutes, and such a run fails at its time limit, since only a proof pass
 single-build FFT of release 1.1, which is checked with ``dont_care``, the same probe on the output
 buffer of ``fft_data_valid`` was reported not equivalent after 72 s.
 
+Warm guard of the sync search
+-----------------------------
+
+The warm guard (acquisition section, Sidelobes) adds a sign test of each window's cross term to
+the peak stage of ``blx_acq_peak``, and the hop-set quality side adds the floor level to each
+engine's grant and the quiet bit to its result. ``make synth-units SYN_UNIT_FILTER=acq`` gave the
+figures below, the single build on the RTL with the guard alone and the diversity build on the
+merged RTL with the quiet bit as well. Both layouts reached GDS with every net routed and no DRC
+violation, and both routed netlists were proved equal to their RTL (``make equiv``, 153 s and
+311 s). The single-build layout has not been run again with the quiet bit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit (build)
+     - Cells
+     - Registers
+     - Area (um2)
+     - Netlist slack (ps)
+     - WC setup, hold (ps)
+     - BC setup, hold (ps)
+   * - ``blx_acq_pool`` (single)
+     - 121,184
+     - 27,347
+     - 18,532
+     - +216.8
+     - +332.3, +86.6
+     - +419.8, +20.9
+   * - ``blx_acq_pool`` (diversity)
+     - 175,928
+     - 37,796
+     - 26,655
+     - +210.3
+     - +294.1, +70.2
+     - +413.0, +17.8
+
+``make synth`` of the whole design on the merged RTL before the hop-set halves were joined
+(the quality side connected, the active set not yet) gave +20.7 ps in the single build (612,588
+cells, 130,676 registers, 109,139 um2) and -0.6 ps on one endpoint in the diversity build
+(597,427 cells, 129,597 registers, 106,148 um2). That endpoint is the interpolation weight of the
+equalizer's bin path (``u_bin_path.weight_re_lo_g1[25]`` from ``u_prep.prep_bin_symbol``), a
+release path that met by +45.7 ps in the run of the tracking RTL, and the next endpoint has
++35.7 ps. The whole design has not been synthesized on the joined hop-set RTL.
+
 Hop-set blacklisting
 --------------------
 
