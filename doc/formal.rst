@@ -427,6 +427,12 @@ a second proof of the original RTL that does so, which the row's proof also runs
      - none, the pipeline invariant below is proved by the miter
      -
      - k-induction depth 1 (smtbmc bitwuzla), timed out at 1,800 s
+   * - M096
+     - ``blx_regfile``, both builds
+     - none, and ``regs_hop_cmd`` is compared only while ``regs_hop_cmd_valid`` is high
+       (register map, Commands)
+     -
+     - k-induction depth 2 (smtbmc yices), 157 s, 226 s
 
 The proof time is that of SymbiYosys, most of which goes into preparing the model of the two
 flat copies, and the total adds the flattening and cutting. Both were measured for the single
@@ -498,6 +504,23 @@ M040 miter fails on ``cpe_reference`` in the induction step. The killed row M049
 burst unit. A copy of the demapper whose line 276 reads ``inner[0]`` instead of the sign bit
 fails the M072 miter on ``s3_metric_0`` in 5 s, so the M072 rule admits the states where the sign
 metric is read, and the killed row M073 fails it on ``s0_level_re`` in 4 s.
+
+M096 gives ``regs_hop_cmd`` a reset value of all ones. The arguments load on every write cycle
+(``wr_valid``), and ``regs_hop_cmd_valid`` rises only for a write that is also taken
+(``wr_ok``), so both copies load the same arguments in the edge that raises the valid. Before
+the first command the copies differ, also at the port. The rule keeps a flag that reset sets and
+a command pulse clears. It assumes the two copies' present arguments equal while the flag is
+clear and the present valid only while it is clear, and asserts both on the next values. The
+port ``regs_hop_cmd`` is left out of the generated comparison and compared in the rule only
+while ``regs_hop_cmd_valid`` is high, which is how the register map defines the command. The
+front end keeps one flop per field of the command, so the private flops are the six fields.
+The times in the table were measured at a load average of about 18. Both builds took 319 s of
+proof and 479 s in total.
+
+Both M096 checks that must fail did fail in the single build. With the output compared in every
+cycle the miter fails at once on the port in the base case, because the reset values differ. A
+copy whose seed field loads the inverted seed fails on the next value of the arguments. Each
+took about 170 s, most of it the model preparation, at a load average of about 19.
 
 M050's rule is not stated by the acquisition section. The engine holds ``in_clear`` high in every
 idle cycle and is idle after reset, which ``formal/mutants/M050/engine_rule.sby`` proves with the

@@ -1574,6 +1574,20 @@ M064    equalizer      waived      none, argument in dv/mutants/waivers.tsv
 M066    equalizer      proved      channel tracking, no input rule
 ======= ============== =========== ==================================================
 
+M096, the reset value of ``regs_hop_cmd`` made all ones, was the second waived row. It is now
+proved over the register file in both builds, with the command arguments compared at the port
+only while ``regs_hop_cmd_valid`` is high (doc/formal.rst, Mutant equivalence proofs), and it
+has left dv/mutants/waivers.tsv. ``make mutants MUTANT_IDS=M096 JOBS=2`` ran the regfile test
+with all its seeds, which passed, then the proof of both builds, and reported the row proved
+(0 killed, 1 proved, 1 passed) in about 8 minutes at a load average of about 18.
+
+======= ============== =========== ==================================================
+row     unit test      outcome     proof
+======= ============== =========== ==================================================
+M096    regfile        proved      register file, arguments compared only with
+                                   ``regs_hop_cmd_valid``
+======= ============== =========== ==================================================
+
 The rest of the table has not been run on this RTL.
 
 Residual CFO of the equal-halves search
