@@ -1596,7 +1596,7 @@ and every row of those two units with M050, M072 and M087 again on dc53757 (JOBS
 every row's unit at its run is the RTL of this README's commit, except that the quality table's
 port enables were gated afterwards (blx_hop_quality.sv, which no row names). Outcome: 79 killed,
 7 proved (M006, M019, M040, M050, M054, M066, and M096 in its own run), 2 waived (M064, M072) and
-1 known survivor (M087, the warm peak's rank compare taking ties). The first part's run of M050
+1 known survivor (M087, the warm peak's rank compare taking ties). The second part's run of M050
 ended with a proof error, because the engine had started to import the hop-set package, and the
 third part ran it again once its proof read that package. The three logs are not committed.
 
