@@ -152,11 +152,9 @@ module blx_hop_quality
   assign score_collides = table_wr_en && (table_wr_addr == score_request_addr);
 
   // Nothing is read while the clear runs, because a score read then returns the reset entry and
-  // the clear writes a word every cycle. The port also stays idle while reset is held, since the
-  // table is not a power of two deep and an address left from power-up can lie past its end.
+  // the clear writes a word every cycle
   always_comb begin
-    table_rd_en = rst_n && !clear_active_q
-        && (hop_end_take || valid_d1 || (score_go && !score_collides));
+    table_rd_en = !clear_active_q && (hop_end_take || valid_d1 || (score_go && !score_collides));
     if (hop_end_take) table_rd_addr = table_addr(hop_end.link, hop_end.freq);
     else if (valid_d1) table_rd_addr = pointer_addr;
     else table_rd_addr = score_request_addr;
@@ -640,7 +638,6 @@ module blx_hop_quality
     end else if (freq_write) begin
       table_wr_en = 1'b1;
     end
-    if (!rst_n) table_wr_en = 1'b0;
   end
 
   // Score reads: the word of the read cycle, or the word written in it
