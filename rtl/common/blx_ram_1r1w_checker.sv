@@ -10,13 +10,24 @@ module blx_ram_1r1w_checker #(
     input logic [$clog2(DEPTH)-1:0] rd_addr
 );
 
-  // The wrapper has no reset, so enables are only checked once they are known
+  // The wrapper has no reset, so enables are only checked once they are known. The first edge is
+  // not checked either, because a reset held from time zero without an edge takes effect only
+  // there, and a test that starts from a random state then samples that state, whose address can
+  // lie past the end of a table that is not a power of two deep.
+  logic past_first_edge;
+
+  initial past_first_edge = 1'b0;
+
+  always @(posedge clk) past_first_edge <= 1'b1;
+
   a_wr_addr_range :
-  assert property (@(posedge clk) wr_en === 1'b1 |-> !$isunknown(wr_addr) && (32'(wr_addr) < DEPTH))
+  assert property (@(posedge clk) past_first_edge && wr_en === 1'b1
+      |-> !$isunknown(wr_addr) && (32'(wr_addr) < DEPTH))
   else $error("write address %0d out of range", wr_addr);
 
   a_rd_addr_range :
-  assert property (@(posedge clk) rd_en === 1'b1 |-> !$isunknown(rd_addr) && (32'(rd_addr) < DEPTH))
+  assert property (@(posedge clk) past_first_edge && rd_en === 1'b1
+      |-> !$isunknown(rd_addr) && (32'(rd_addr) < DEPTH))
   else $error("read address %0d out of range", rd_addr);
 
   // The macros' behaviour for a read of the word being written is not described, so no client may
