@@ -249,11 +249,11 @@ doc/synthesis.rst names row by row.
 | the same at 8 dB | release 1.1 plus 10% | 1,647 / 1,531 / 1,095 / 1,379 Hz (release 1.1: 1,743 / 1,619 / 2,090 / 1,855) | 1,093 / 1,105 / 832 / 992 Hz (release 1.1: 1,264 / 1,298 / 1,533 / 1,390) | `make test` (top_acq_cfo_8db, top_acq_cfo_div_8db) |
 | mean CFO error of noise-free searches, flat, echo and two equal paths, warm and cold | 10 Hz | -1.0 to +0.9 Hz, worst 11.7 Hz | | `make test` (acq_pool) |
 | false hits on noise alone, pool, seeds 1 to 3 | release 1.0's 0 of 6,000 warm, 1 of 3,000 cold, 0 of 1,500 diversity (one warm hit a run allowed) | 1 warm, 1 cold | 0 | `make test` (acq_pool) |
-| false hits on the same noise draws beside release 1.1, 100,000 warm / 50,000 cold / 25,000 diversity windows | no more than release 1.1 | 2 against 5 warm, 6 against 4 cold (fails) | 0 against 0 | `make -f dv/unit/acq_pool/noise_rates.mk` |
+| false hits on the same noise draws beside release 1.1, 100,000 warm / 50,000 cold / 25,000 diversity windows | no more than release 1.1 | 1 against 5 warm with the warm guard (2 without it), 6 against 4 cold (fails; 2 against 12 in a second 50,000) | 0 against 0 | `make -f dv/unit/acq_pool/noise_rates.mk` |
 | link alone against link under load, four hops in 16-QAM with smoothing and an output stall, erasure and tracking off and on | bit-identical | 49 of 49 packets | 49 of 49 packets | `make test` (top_load, top_load_div, top_erase_load, top_erase_load_div, top_load_track, top_load_div_track, top_track_erase_load, top_track_erase_load_div) |
 | post-equalizer EVM of the design's own bins, 30 dB, two-path channel, against the float model | within 0.5 dB | -26.87 / -26.91 dB | -31.07 / -31.10 dB | `make test` (top_evm, top_evm_div) |
 | the same with tracking on, against the float model of tracking | within 0.5 dB | -28.20 / -28.23 dB | -32.09 / -32.14 dB | `make test` (top_track_float, top_track_float_div) |
-| EVM gain of tracking at 15 dB, 16-QAM, two-path channel, smoothing off | 1 dB | 0.58 dB (fails on one sidelobe hop, see known issues; 1.24 dB on the same line before the new search) | 1.20 dB | `make test` (top_track_gain, top_track_gain_div) |
+| EVM gain of tracking at 15 dB, 16-QAM, two-path channel, smoothing off | 1 dB | 1.28 dB | 1.20 dB | `make test` (top_track_gain, top_track_gain_div) |
 | the same with smoothing on, reported | | 1.08 dB | 1.01 dB | `make test` (same lines) |
 | EVM change with tracking at 8 dB, QPSK | at most 0.2 dB worse | 0.94 dB better | 1.08 dB better | `make test` (top_track_8db, top_track_8db_div) |
 | tap outside the interpolation model (0.25 at 4 samples), 15 dB, tracking off and on, reported | | -8.38 to -9.82 dB | -11.38 to -13.20 dB | `make test` (top_track_outside, top_track_outside_div) |
@@ -265,13 +265,18 @@ doc/synthesis.rst names row by row.
 | the same tone over the two-path channel, where it can fade | 99% | 192 of 201 (fails) | | `make test` (top_erase_tone_fade) |
 | mean CSI of the clean symbols after the bursts against the run without them | within 1 dB | 0.50 dB | | `make test` (top_erase_burst) |
 | symbols blended by smoothing, QPSK, shift 2, at 8, 15 and 30 dB | | 9.9%, 14.3%, 68.9% of symbols (at most 79%) | | `make test` (top_blend) |
+| hop-set: wideband interferer at the signal's power on 8 of 40 frequencies, 15 dB elsewhere, settings shortened through the registers (known issues) | every one of the 8 proposed out within 400 hops, no clean one ever | HOPS_SINGLE | HOPS_DIV | `make test` (top_hopset_interferer, top_hopset_interferer_div) |
+| hop-set: counts over armed sets of 20 and 32 frequencies, chi-square against its 1 % point | every frequency used, below the point | SPREAD_SINGLE | SPREAD_DIV | `make test` (top_hopset_spread, top_hopset_spread_div) |
+| hop-set: refusals, edges and restarts against the testbench's model of the set | the specification's rules | EDGES_SINGLE | EDGES_DIV | `make test` (top_hopset_edges, top_hopset_restart and their diversity lines) |
+| hop-set: a link alone and beside 31 loaded and interfered neighbours, proposal held at its floor of 20 | bit-identical | LOAD_SINGLE | LOAD_DIV | `make test` (top_hopset_load, top_hopset_load_div) |
+| hop-set: lone-link latency and latency with every link finishing together, quality update on | 200, 1,500 cycles | LAT_SINGLE | LAT_DIV | `make test` (top_latency_hopset, top_full_load_hopset and their diversity lines) |
 | tests passing | all | 193 of 197 runs pass, and the other four are the lines listed in dv/known_failures.txt | | `make test` |
 | RTL line and branch coverage, unit and top-level tests together, as verilator_coverage counts them | 90% | not run on this RTL (release 1.1: lines 93.9%, branches 94.6%) | | `make coverage` |
 | formal proofs (FIFO, ingest, scheduler at 2 links) | all pass | 8 of 8 | | `make formal` |
 | CI (`bash .ci/run`) on a clean clone, eight idle cores | 15 minutes | 1,094 s, 206 passed, 0 failed (fails the time) | | `bash .ci/run` |
-| mutants killed or waived | all rows | not run whole on this RTL (release 1.1: 43 of 48 killed, 2 waived, 3 known survivors) | | `make mutants` |
-| setup slack in the netlist, slow corner, 2,604 ps | 0 ps | +25.8 ps (548,732 cells, 0 failing) | +45.7 ps (561,514 cells, 0 failing) | `make synth` |
-| unit layouts at sign-off, both corners, and routed netlists proved equal to their RTL | 16 of 16 | 16 of 16, the equalizer's and the register file's on RTL before their last changes (known issues) | | `make pnr`, `make equiv` |
+| mutants killed, proved equal to the RTL or waived | all rows, at most 2 waived | 89 rows: 79 killed, 7 proved, 2 waived, 1 known survivor (M087), in three parts on commits cf8187a, 40a1e7d and dc53757 whose units' RTL is this commit's | | `make mutants`, `make mutant-proofs` |
+| setup slack in the netlist, slow corner, 2,604 ps | 0 ps | +20.7 ps (612,588 cells, 0 failing), on the RTL before the hop-set halves were joined | -0.6 ps on 1 endpoint (597,427 cells, fails), same RTL | `make synth` |
+| unit layouts at sign-off, both corners, and routed netlists proved equal to their RTL | 16 of 16 | 16 of 16 have passed, but the hop sequencer, register file, output and single-build acquisition pool not on this RTL (known issues) | | `make pnr`, `make equiv` |
 
 doc/verification.rst, doc/coverage.rst, doc/formal.rst and doc/synthesis.rst give the detail.
 
@@ -363,18 +368,25 @@ reason.
   release. A run was started and stopped for machine time. A partial run over the equalizer's
   unit tests and four tracking lines gave 93.7 % of lines and 92.7 % of branches there, with the
   saturation branches and out-of-table guards of blx_eq_track*.sv never hit.
-- Mutants: M064 (extra writes of the diversity build's hold buffer) and M096 (the reset value of
-  the register file's command output, read only under its valid) are waived on arguments and
-  have no proof. M087 (the warm peak's rank compare taking ties) survived one run and was killed
-  in another, and needs a test with tied scores. The mutant proofs take x as 0 in both copies and
-  are not part of CI. The rule behind M050, that the engine clears the metric's counters before
-  its first sample, is proved on the engine, but the metric checker's a_counters_cleared accepts
-  a correlator output in the clear cycle. M075 places M046's fault on the first-bin load, a
-  stronger fault, since the count that M046 reset no longer has a reset.
+- Mutants: M064 (extra writes of the diversity build's hold buffer) and M072 (the 16-QAM sign
+  metric's select read one bit low) are waived on arguments. M072's proof states and proves the
+  pipeline invariant except one product identity, which the solver does not finish in 1,800 s.
+  M087 (the warm peak's rank compare taking ties) is a known survivor: windows that tie in the
+  tests hold the same strong lags, and a test with ties from different strong lags has not been
+  built. The mutant proofs take x as 0 in both copies and are not part of CI. The rule behind
+  M050, that the engine clears the metric's counters before its first sample, is proved on the
+  engine, but the metric checker's a_counters_cleared accepts a correlator output in the clear
+  cycle. M075 places M046's fault on the first-bin load, a stronger fault, since the count that
+  M046 reset no longer has a reset. The whole table was run in three parts on three commits
+  (doc/verification.rst, Mutants).
 - CI on a clean clone took 1,094 s on eight idle cores at the last measurement before the runs
   were compiled ahead, against the 15 minutes aimed at, and 763 s in the CI of that landing. It
   has not been run on two cores, where it should take about an hour (doc/verification.rst,
   Continuous integration).
+- The RAM wrapper's checker leaves the first clock edge out of its address checks. A reset held
+  from time zero takes effect only at that edge, and the lines that start from a random state
+  then sampled the quality table's power-up address, which can lie past the end of its 1,280
+  words. Any real access after reset is still checked.
 - The scheduler's proof (`make formal`) runs at two links and one engine and is bounded at depth
   18, which follows every wait that begins by cycle 10 past its bound. It is not unbounded. The
   top-level tests measure the full build's waits at the ports: the longest FFT wait is 995 of
