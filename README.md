@@ -265,11 +265,11 @@ doc/synthesis.rst names row by row.
 | the same tone over the two-path channel, where it can fade | 99% | 192 of 201 (fails) | | `make test` (top_erase_tone_fade) |
 | mean CSI of the clean symbols after the bursts against the run without them | within 1 dB | 0.50 dB | | `make test` (top_erase_burst) |
 | symbols blended by smoothing, QPSK, shift 2, at 8, 15 and 30 dB | | 9.9%, 14.3%, 68.9% of symbols (at most 79%) | | `make test` (top_blend) |
-| hop-set: wideband interferer at the signal's power on 8 of 40 frequencies, 15 dB elsewhere, settings shortened through the registers (known issues) | every one of the 8 proposed out within 400 hops, no clean one ever | HOPS_SINGLE | HOPS_DIV | `make test` (top_hopset_interferer, top_hopset_interferer_div) |
-| hop-set: counts over armed sets of 20 and 32 frequencies, chi-square against its 1 % point | every frequency used, below the point | SPREAD_SINGLE | SPREAD_DIV | `make test` (top_hopset_spread, top_hopset_spread_div) |
-| hop-set: refusals, edges and restarts against the testbench's model of the set | the specification's rules | EDGES_SINGLE | EDGES_DIV | `make test` (top_hopset_edges, top_hopset_restart and their diversity lines) |
-| hop-set: a link alone and beside 31 loaded and interfered neighbours, proposal held at its floor of 20 | bit-identical | LOAD_SINGLE | LOAD_DIV | `make test` (top_hopset_load, top_hopset_load_div) |
-| hop-set: lone-link latency and latency with every link finishing together, quality update on | 200, 1,500 cycles | LAT_SINGLE | LAT_DIV | `make test` (top_latency_hopset, top_full_load_hopset and their diversity lines) |
+| hop-set: wideband interferer at the signal's power on 8 of 40 frequencies, 15 dB elsewhere, settings shortened through the registers (known issues) | every one of the 8 proposed out within 400 hops, no clean one ever | all 8 out on 32 of 32 links by hop 56 (mean 51.5), no clean one out | 15 of 16 links by hop 56 (mean 53.1), link 14 not (fails, a known failure) | `make test` (top_hopset_interferer, top_hopset_interferer_div) |
+| hop-set: counts over armed sets of 20 and 32 frequencies, chi-square against its 1 % point | every frequency used, below the point | 17.06 of 36.19 (set of 20), 42.43 of 52.19 (32), 2,032 hops a set, none unused | 12.59 and 37.11, 2,016 hops a set, none unused | `make test` (top_hopset_spread, top_hopset_spread_div) |
+| hop-set: refusals, edges and restarts against the testbench's model of the set | the specification's rules | 24 status reads and 36 retune requests, all as the model | the same | `make test` (top_hopset_edges, top_hopset_restart and their diversity lines) |
+| hop-set: a link alone and beside 31 loaded and interfered neighbours, proposal held at its floor of 20 | bit-identical | 0 of 775 packets differ, proposal of 20 (the line fails its sign bound on an interfered neighbour, a known failure) | 0 of 775 packets differ, proposal of 20 | `make test` (top_hopset_load, top_hopset_load_div) |
+| hop-set: lone-link latency and latency with every link finishing together, quality update on | 200, 1,500 cycles | 154, 1,115 | 189, 1,119 | `make test` (top_latency_hopset, top_full_load_hopset and their diversity lines) |
 | tests passing | all | 193 of 197 runs pass, and the other four are the lines listed in dv/known_failures.txt | | `make test` |
 | RTL line and branch coverage, unit and top-level tests together, as verilator_coverage counts them | 90% | not run on this RTL (release 1.1: lines 93.9%, branches 94.6%) | | `make coverage` |
 | formal proofs (FIFO, ingest, scheduler at 2 links) | all pass | 8 of 8 | | `make formal` |
