@@ -827,6 +827,16 @@ top_latency_hopset    pass, 154 cycles                   pass, 189 cycles
 top_full_load_hopset  pass, 1,115 cycles                 pass, 1,119 cycles
 ===================== ================================== ==================================
 
+On the joined RTL, where each hop's quality slot takes the hop sequencer's active set and the
+testbench makes its hop-set objects with the random state put back (so that the lines before the
+feature draw their stimulus as they did without it), the CI run's draws moved and gave: edges and
+restart pass in both builds, spread chi-square 17.06 and 42.43 (single) and 12.59 and 37.11
+(diversity), interferer all 8 out on 32 of 32 links by hop 56 (mean 51.5) in the single build and
+on 15 of 16 in the diversity build, where link 14 kept some and the line fails, and load 0 of 775
+packets differing in both builds, where the single build's line fails its sign bound of 30
+percent on an interfered neighbour (30.6 percent). Both failing lines are in
+dv/known_failures.txt. Latency 154 and 189 cycles, full load 1,115 and 1,119 cycles.
+
 The interferer line's hops needed are figures of seeds chosen to visit every interfered
 frequency twice by hop 56, so they are set mostly by the seed choice. In the diversity build
 the set of 20 came within 3 of its chi-square limit on this seed. On the second merge the 16
