@@ -1105,7 +1105,10 @@ Tracking results
 
 The tracking figures below come from ``make test TEST=<line>`` on the tracking RTL, one line at a
 time, and a pass after each of the RTL's two later timing changes (its products split, and the
-pilot exponent of the realignment taken earlier) gave the same figures.
+pilot exponent of the realignment taken earlier) gave the same figures. The gain and float-model
+rows were taken again on the RTL with the equal-halves search and the warm guard. The rows of the
+tap outside the model and of 8 dB are from the RTL before the equal-halves search, and the
+README gives those lines' later figures.
 Every packet and every equalized bin was identical to the model's in every line, and each line
 passed. Under Verilator's own draws (``make coverage COV_TESTS=...``) seven lines were run, and
 each passed:
@@ -1128,16 +1131,16 @@ bins of acquired hops received whole. Tracking off and on run over the same samp
 ================================================ ============================== ==============================
 measure (line)                                   single build                   diversity build
 ================================================ ============================== ==============================
-EVM at 15 dB, 16-QAM, smoothing off, tracking    -12.27 and -13.51 dB, gain     -16.24 and -17.42 dB, gain
-off and on, target 1 dB of gain (top_track_gain, 1.24 dB over 11,200 bins,      1.18 dB over 12,320 bins,
+EVM at 15 dB, 16-QAM, smoothing off, tracking    -12.38 and -13.66 dB, gain     -16.30 and -17.50 dB, gain
+off and on, target 1 dB of gain (top_track_gain, 1.28 dB over 11,200 bins,      1.20 dB over 12,320 bins,
 _div)                                            passes                         passes
-the same, data symbols 2 to 13 only              -12.32 and -13.90 dB           -16.31 and -17.78 dB
-the same with smoothing at shift 2, reported     -12.23 and -13.33 dB, gain     -16.39 and -17.42 dB, gain
-                                                 1.10 dB                        1.03 dB
-jobs blended by the model with tracking on       928 of 1,120                   1,040 of 1,232
-EVM at 30 dB, 16-QAM, tracking on, design        -25.58 and -25.61 dB over      -30.28 and -30.32 dB over
+the same, data symbols 2 to 13 only              -12.36 and -13.95 dB           -16.33 and -17.81 dB
+the same with smoothing at shift 2, reported     -12.44 and -13.52 dB, gain     -16.50 and -17.51 dB, gain
+                                                 1.08 dB                        1.01 dB
+jobs blended by the model with tracking on       928 of 1,120                   464 of 560
+EVM at 30 dB, 16-QAM, tracking on, design        -28.20 and -28.23 dB over      -32.09 and -32.14 dB over
 against the float model, target within 0.5 dB    22,400 bins (float model       11,200 bins (float model
-(top_track_float, _div)                          without tracking -24.89 dB),   without tracking -29.45 dB),
+(top_track_float, _div)                          without tracking -27.00 dB),   without tracking -30.97 dB),
                                                  passes                         passes
 EVM at 15 dB, 16-QAM, second path 0.25 at 4      -8.36 and -9.78 dB, gain       -11.36 and -13.15 dB, gain
 samples, tracking off and on, reported           1.42 dB over 22,400 bins       1.79 dB over 11,200 bins
