@@ -1137,7 +1137,7 @@ _div)                                            passes                         
 the same, data symbols 2 to 13 only              -12.36 and -13.95 dB           -16.33 and -17.81 dB
 the same with smoothing at shift 2, reported     -12.44 and -13.52 dB, gain     -16.50 and -17.51 dB, gain
                                                  1.08 dB                        1.01 dB
-jobs blended by the model with tracking on       928 of 1,120                   464 of 560
+jobs blended by the model with tracking on       928 of 1,120                   1,040 of 1,232
 EVM at 30 dB, 16-QAM, tracking on, design        -28.20 and -28.23 dB over      -32.09 and -32.14 dB over
 against the float model, target within 0.5 dB    22,400 bins (float model       11,200 bins (float model
 (top_track_float, _div)                          without tracking -27.00 dB),   without tracking -30.97 dB),
