@@ -385,6 +385,10 @@ reason.
   227 runs in all). The landing before these changes took 763 s in its CI. It has not been run
   on two cores, where it should take a little over an hour (doc/verification.rst, Continuous
   integration).
+- The RAM wrapper's checker leaves the first clock edge out of its address checks. A reset held
+  from time zero takes effect only at that edge, and the lines that start from a random state
+  then sampled the quality table's power-up address, which can lie past the end of its 1,280
+  words. Any real access after reset is still checked.
 - The scheduler's proof (`make formal`) runs at two links and one engine and is bounded at depth
   18, which follows every wait that begins by cycle 10 past its bound. It is not unbounded. The
   top-level tests measure the full build's waits at the ports: the longest FFT wait is 995 of
