@@ -1420,6 +1420,13 @@ shared the machine, so the figure moves by a few minutes from run to run. The sc
 run on two cores. With the tests' 7,942 s shared by two cores instead of eight, it should need
 about 70 minutes there, against the 90 aimed at, which is an estimate, not a measurement.
 
+With the runs compiled ahead, the warm guard, the finished tracking RTL and the hop-set lines,
+``bash .ci/run`` on a clean clone of commit 306cbac took 1,121 s on eight cores while a second
+job ran three hop-set lines at a time beside it. It ran 227 tests with 8,920 s of run time in all
+and ended 235 passed, 2 failed. The two failures were the new lines top_hopset_interferer_div and
+top_hopset_load, which dv/known_failures.txt then listed. It has still not been run on two cores,
+where 8,920 s shared by two cores would need a little over 75 minutes with the short steps.
+
 Runs apart and in place
 ~~~~~~~~~~~~~~~~~~~~~~~
 
