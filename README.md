@@ -383,7 +383,7 @@ reason.
   at a time beside it, against the 15 minutes aimed at. Most runs are now compiled before they
   start and run on one core, but the hop-set lines added about 1,000 s of run time (8,920 s for
   227 runs in all). The landing before these changes took 763 s in its CI. It has not been run
-  on two cores, where it should take a little over an hour (doc/verification.rst, Continuous
+  on two cores, where it should take about 75 minutes (doc/verification.rst, Continuous
   integration).
 - The RAM wrapper's checker leaves the first clock edge out of its address checks. A reset held
   from time zero takes effect only at that edge, and the lines that start from a random state
