@@ -1614,7 +1614,7 @@ on being added: rows M001 to M025 on commit cf8187a (JOBS=3), every row of the u
 the hop sequencer and the register file that the first part had not reached on 40a1e7d (JOBS=5),
 and every row of those two units with M050, M072 and M087 again on dc53757 (JOBS=4). The RTL of
 every row's unit at its run is the RTL of this README's commit, except that the quality table's
-port enables were gated afterwards (blx_hop_quality.sv, which no row names). Outcome: 79 killed,
+read enable was gated afterwards (blx_hop_quality.sv, which no row names). Outcome: 79 killed,
 7 proved (M006, M019, M040, M050, M054, M066, and M096 in its own run), 2 waived (M064, M072) and
 1 known survivor (M087, the warm peak's rank compare taking ties). The second part's run of M050
 ended with a proof error, because the engine had started to import the hop-set package, and the

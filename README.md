@@ -274,7 +274,7 @@ doc/synthesis.rst names row by row.
 | RTL line and branch coverage, unit and top-level tests together, as verilator_coverage counts them | 90% | not run on this RTL (release 1.1: lines 93.9%, branches 94.6%) | | `make coverage` |
 | formal proofs (FIFO, ingest, scheduler at 2 links) | all pass | 8 of 8 | | `make formal` |
 | CI (`bash .ci/run`) on a clean clone, eight cores | 15 minutes | 1,121 s (8,920 s of test run time) with three other test runs at a time on the machine, 235 passed and 2 failed before the two hop-set lines were listed (fails the time) | | `bash .ci/run` |
-| mutants killed, proved equal to the RTL or waived | all rows, at most 2 waived | 89 rows: 79 killed, 7 proved, 2 waived, 1 known survivor (M087), in three parts on commits cf8187a, 40a1e7d and dc53757 whose units' RTL is this commit's | | `make mutants`, `make mutant-proofs` |
+| mutants killed, proved equal to the RTL or waived | all rows, at most 2 waived | 89 rows: 79 killed, 7 proved, 2 waived, 1 known survivor (M087), in three parts on commits cf8187a, 40a1e7d and dc53757, whose units' RTL is this commit's except the quality table's read enable, changed after them in a file that no row names | | `make mutants`, `make mutant-proofs` |
 | setup slack in the netlist, slow corner, 2,604 ps | 0 ps | +20.7 ps (612,588 cells, 0 failing), on the RTL before the hop-set halves were joined | -0.6 ps on 1 endpoint (597,427 cells, fails), same RTL | `make synth` |
 | unit layouts at sign-off, both corners, and routed netlists proved equal to their RTL | 16 of 16 | 16 of 16 have passed, but the hop sequencer, register file, output and single-build acquisition pool not on this RTL (known issues) | | `make pnr`, `make equiv` |
 
