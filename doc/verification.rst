@@ -1424,8 +1424,10 @@ With the runs compiled ahead, the warm guard, the finished tracking RTL and the 
 ``bash .ci/run`` on a clean clone of commit 306cbac took 1,121 s on eight cores while a second
 job ran three hop-set lines at a time beside it. It ran 227 tests with 8,920 s of run time in all
 and ended 235 passed, 2 failed. The two failures were the new lines top_hopset_interferer_div and
-top_hopset_load, which dv/known_failures.txt then listed. It has still not been run on two cores,
-where 8,920 s shared by two cores would need a little over 75 minutes with the short steps.
+top_hopset_load, which dv/known_failures.txt then listed. On commit 59e08b4, with them listed, a
+clean clone took 977 s with the machine nearly idle (7,773 s of run time) and ended 235 passed,
+0 failed. It has still not been run on two cores, where 7,773 s shared by two cores would need
+about 70 minutes with the short steps, an estimate.
 
 Runs apart and in place
 ~~~~~~~~~~~~~~~~~~~~~~~

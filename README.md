@@ -270,10 +270,10 @@ doc/synthesis.rst names row by row.
 | hop-set: refusals, edges and restarts against the testbench's model of the set | the specification's rules | 24 status reads and 36 retune requests, all as the model | the same | `make test` (top_hopset_edges, top_hopset_restart and their diversity lines) |
 | hop-set: a link alone and beside 31 loaded and interfered neighbours, proposal held at its floor of 20 | bit-identical | 0 of 775 packets differ, proposal of 20 (the line fails its sign bound on an interfered neighbour, a known failure) | 0 of 775 packets differ, proposal of 20 | `make test` (top_hopset_load, top_hopset_load_div) |
 | hop-set: lone-link latency and latency with every link finishing together, quality update on | 200, 1,500 cycles | 154, 1,115 | 189, 1,119 | `make test` (top_latency_hopset, top_full_load_hopset and their diversity lines) |
-| tests passing | all | 222 of 227 runs pass, and the other five are the lines listed in dv/known_failures.txt (two of them new hop-set lines) | | `make test` |
+| tests passing | all | 222 of 227 runs pass, and the other five are the lines listed in dv/known_failures.txt (two of them new hop-set lines) | | `make test` (in `bash .ci/run`) |
 | RTL line and branch coverage, unit and top-level tests together, as verilator_coverage counts them | 90% | not run on this RTL (release 1.1: lines 93.9%, branches 94.6%) | | `make coverage` |
 | formal proofs (FIFO, ingest, scheduler at 2 links) | all pass | 8 of 8 | | `make formal` |
-| CI (`bash .ci/run`) on a clean clone, eight cores | 15 minutes | 1,121 s (8,920 s of test run time) with three other test runs at a time on the machine, 235 passed and 2 failed before the two hop-set lines were listed (fails the time) | | `bash .ci/run` |
+| CI (`bash .ci/run`) on a clean clone, eight cores | 15 minutes | 977 s (7,773 s of test run time), 235 passed, 0 failed, on commit 59e08b4 with nothing else running but the end of other work (fails the time by 77 s) | | `bash .ci/run` |
 | mutants killed, proved equal to the RTL or waived | all rows, at most 2 waived | 89 rows: 79 killed, 7 proved, 2 waived, 1 known survivor (M087), in three parts on commits cf8187a, 40a1e7d and dc53757, whose units' RTL is this commit's except the quality table's read enable, changed after them in a file that no row names | | `make mutants`, `make mutant-proofs` |
 | setup slack in the netlist, slow corner, 2,604 ps | 0 ps | +20.7 ps (612,588 cells, 0 failing), on the RTL before the hop-set halves were joined | -0.6 ps on 1 endpoint (597,427 cells, fails), same RTL | `make synth` |
 | unit layouts at sign-off, both corners, and routed netlists proved equal to their RTL | 16 of 16 | 16 of 16 have passed, but the hop sequencer, register file, output and single-build acquisition pool not on this RTL (known issues) | | `make pnr`, `make equiv` |
@@ -379,12 +379,11 @@ reason.
   cycle. M075 places M046's fault on the first-bin load, a stronger fault, since the count that
   M046 reset no longer has a reset. The whole table was run in three parts on three commits
   (doc/verification.rst, Mutants).
-- CI on a clean clone of this RTL's tests took 1,121 s on eight cores with three other test runs
-  at a time beside it, against the 15 minutes aimed at. Most runs are now compiled before they
-  start and run on one core, but the hop-set lines added about 1,000 s of run time (8,920 s for
-  227 runs in all). The landing before these changes took 763 s in its CI. It has not been run
-  on two cores, where it should take about 75 minutes (doc/verification.rst, Continuous
-  integration).
+- CI on a clean clone of commit 59e08b4 took 977 s on eight cores (7,773 s of test run time for
+  227 runs), against the 15 minutes aimed at. Most runs are now compiled before they start and
+  run on one core, but the hop-set lines added about 1,000 s of run time. The landing before these
+  changes took 763 s in its CI. It has not been run on two cores, where it should take about 70
+  minutes (doc/verification.rst, Continuous integration).
 - The RAM wrapper's checker leaves the first clock edge out of its address checks. A reset held
   from time zero takes effect only at that edge, and the lines that start from a random state
   then sampled the quality table's power-up address, which can lie past the end of its 1,280
