@@ -248,7 +248,7 @@ doc/synthesis.rst names row by row.
 | CFO left by the search at 30 dB, rms, flat / echo / two equal paths / cold hits over +-20 kHz | 300 Hz | 119.6 / 106.5 / 84.8 / 114.3 Hz (release 1.1: 139 / 645 / 1,706 / 863) | 82.4 / 89.8 / 67.1 / 77.9 Hz (release 1.1: 102 / 524 / 1,286 / 657) | `make test` (top_acq_cfo, top_acq_cfo_div) |
 | the same at 8 dB | release 1.1 plus 10% | 1,647 / 1,531 / 1,095 / 1,379 Hz (release 1.1: 1,743 / 1,619 / 2,090 / 1,855) | 1,093 / 1,105 / 832 / 992 Hz (release 1.1: 1,264 / 1,298 / 1,533 / 1,390) | `make test` (top_acq_cfo_8db, top_acq_cfo_div_8db) |
 | mean CFO error of noise-free searches, flat, echo and two equal paths, warm and cold | 10 Hz | -1.0 to +0.9 Hz, worst 11.7 Hz | | `make test` (acq_pool) |
-| false hits on noise alone, pool, seeds 1 to 3 | release 1.0's 0 of 6,000 warm, 1 of 3,000 cold, 0 of 1,500 diversity (one warm hit a run allowed) | 1 warm, 1 cold | 0 | `make test` (acq_pool) |
+| false hits on noise alone, pool, seeds 1 to 3 | release 1.0's 0 of 6,000 warm, 1 of 3,000 cold, 0 of 1,500 diversity (one warm hit a run allowed) | 0 warm, 0 cold | 0 | `make test` (acq_pool) |
 | false hits on the same noise draws beside release 1.1, 100,000 warm / 50,000 cold / 25,000 diversity windows | no more than release 1.1 | 1 against 5 warm with the warm guard (2 without it), 6 against 4 cold (fails; 2 against 12 in a second 50,000) | 0 against 0 | `make -f dv/unit/acq_pool/noise_rates.mk` |
 | link alone against link under load, four hops in 16-QAM with smoothing and an output stall, erasure and tracking off and on | bit-identical | 49 of 49 packets | 49 of 49 packets | `make test` (top_load, top_load_div, top_erase_load, top_erase_load_div, top_load_track, top_load_div_track, top_track_erase_load, top_track_erase_load_div) |
 | post-equalizer EVM of the design's own bins, 30 dB, two-path channel, against the float model | within 0.5 dB | -26.87 / -26.91 dB | -31.07 / -31.10 dB | `make test` (top_evm, top_evm_div) |
