@@ -159,7 +159,9 @@ the hop's last data symbol. In the diversity build the apply point is reached wh
 antenna's sample is accepted. A start command makes the first hop's request pending at once, with
 the START_HOP counter and the frequency that the hop generator, stepped once from SEED, draws from
 the start set. When the start set holds fewer than 40 frequencies the request waits for the set
-select and becomes pending within 38 cycles of the start. Every frequency is drawn from the set
+select and becomes pending within 38 cycles of the start. With no other request pending or on the
+stream, a start's request is on the stream within 16 cycles of the start's write cycle, or 54 when
+the start set holds fewer than 40 frequencies. Every frequency is drawn from the set
 in force for its hop (hop-set section of the specification), which is all 40 after reset, and
 then the frequency is that of the release. The front
 end is expected to retune when it accepts the request.
@@ -214,10 +216,15 @@ left the datapath. A retune request that was already pending may still be sent. 
 makes the next hop's search a cold one, and symbols of earlier hops keep the state they were
 admitted with.
 
+A stop, a start and a cold restart keep the link's carried CFO, noise estimates and stored
+pilots, which only a reset clears. A start's first job is a first-of-hop job.
+
 In the diversity build a link whose two stream positions differ by more than 8 samples raises a
-skew error. Its running bit clears, the skew_error status bit and interrupt cause are set, and
-from then on the link closes no window and reaches no apply point, as after a stop. Only a start
-re-bases both streams and clears the status bit.
+skew error. The check runs from the first accepted sample that brings either stream of the link to
+position 0 or beyond after a start. A stream with no sample accepted since the start counts as
+position -1. On a skew error the link's running bit clears, the skew_error status bit and interrupt
+cause are set, and from then on the link closes no window and reaches no apply point, as after a
+stop. Only a start re-bases both streams and clears the status bit.
 
 Changing the hop set and restarting
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -26,14 +26,14 @@ register. AWPROT and ARPROT are ignored.
 The write address and the write data may arrive in either order or in the same cycle. The slave
 holds whichever comes first, and the write takes effect at the clock edge that completes the later
 of the two handshakes. We call the cycle before that edge the write cycle. BVALID rises after the
-write cycle, and AWREADY and WREADY stay low from the write cycle until the B handshake, so one
-write is outstanding at a time. The read address is registered at the AR handshake, and the
-register is read in the cycle after it, which we call the read cycle. RVALID rises after the read
-cycle, two cycles after the AR handshake, and ARREADY stays low from the AR handshake until the R
-handshake, so one read is outstanding at a time. Two kinds of read take longer: a read of
-SCORE_DATA raises RVALID four cycles later than other reads, and a read of PROPOSAL_LO or
-PROPOSAL_HI two cycles later. Reads have no side effects, except that a read of PROPOSAL_LO
-captures the link's proposal snapshot and a read of PROPOSAL_HI releases it.
+write cycle, and AWREADY and WREADY stay low from the write cycle through the cycle of the B
+handshake, so one write is outstanding at a time. The read address is registered at the AR
+handshake, and the register is read in the cycle after it, which we call the read cycle. RVALID
+rises after the read cycle, two cycles after the AR handshake, and ARREADY stays low from the AR
+handshake through the cycle of the R handshake, so one read is outstanding at a time. Two kinds of
+read take longer: a read of SCORE_DATA raises RVALID four cycles later than other reads, and a read
+of PROPOSAL_LO or PROPOSAL_HI two cycles later. Reads have no side effects, except that a read of
+PROPOSAL_LO captures the link's proposal snapshot and a read of PROPOSAL_HI releases it.
 
 AWREADY, WREADY and ARREADY are low while rst_n is low and while init_busy is high (reset and
 the context clear). An access presented during that time is accepted in the first cycle after
@@ -95,7 +95,8 @@ offset       name             access reset        content
 
 BUILD reads 0x00000120 in the single build and 0x00000210 in the diversity build. GLOBAL_STATUS
 always reads 1, because no read is accepted before the context clear ends. SAMPLE_COUNT[s] is
-the 32-bit count that the numerology section defines, read as it stands in the read cycle.
+the 32-bit count that the numerology section defines, read as it stands in the read cycle. A
+sample accepted in cycle a is included from read cycle a + 2.
 
 Link page
 ~~~~~~~~~
@@ -177,7 +178,8 @@ bits   field           meaning
 0      idle            stopped with nothing in flight, a start is taken
 1      running         the link follows its slot timing
 2      locked          the last search hit and the link is not cold
-3      cold            the next search is a cold search
+3      cold            the acquisition mode is cold. A cold restart shows from the
+                       apply point that takes it.
 4      skew_error      the antenna streams drifted apart beyond the skew limit
 5      trk_locked      tracking is locked
 6      busy            the scheduler holds a window, search or job of the link
@@ -318,9 +320,9 @@ register                    takes effect
 =========================== ==============================================================
 SCRATCH                     at the end of the write cycle
 IRQ_ENABLE                  at the end of the write cycle, and irq follows two cycles later
-CFG, GAIN, ERASE_CFG,       at the link's next apply point, as described below
-HOPSET_CFG, HOPSET_LEVEL,
-HOPSET_RETURN
+CFG, GAIN, ERASE_CFG,       at the link's next apply point, as described below. A start
+HOPSET_CFG, HOPSET_LEVEL,   applies the shadow settings as they stand after its write cycle,
+HOPSET_RETURN               and a later write reaches the first apply point.
 BOUNDARY_A/B, START_HOP,    only when a start is written, with the values they hold in that
 SEED                        start's write cycle
 COMMAND                     one command pulse in the cycle after the write cycle
@@ -336,13 +338,15 @@ Shadow and active configuration
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The shadow set of a link is made of CFG, GAIN and ERASE_CFG, and the active set is shown in
-CFG_ACTIVE, GAIN_ACTIVE and ERASE_ACTIVE[k]. The active set of link k is loaded from its shadow
-set in the cycle that hop_regs_apply[k] is high, and the hop sequencer records the same values
-for the new hop. Nothing else changes the active set. Both copies take the shadow values as they
-stood before that cycle, so a CFG, GAIN or ERASE_CFG write whose write cycle is the apply cycle
-is stored in the shadow set and reaches the active set only at the following apply point. A
-write one cycle earlier is applied at once. Every symbol of a hop is equalized with the erasure
-settings of its own hop, also when it is still in the datapath after the next apply point.
+CFG_ACTIVE, GAIN_ACTIVE and ERASE_ACTIVE[k]. The active set of link k is loaded from its shadow set
+in the cycle that hop_regs_apply[k] is high, and the hop sequencer records the same values for the
+new hop. Nothing else changes the active set. Both copies take the shadow values as they stood
+before that cycle, so a CFG, GAIN or ERASE_CFG write whose write cycle is the apply cycle is stored
+in the shadow set and reaches the active set only at the following apply point. A write one cycle
+earlier is applied at once. STATUS, ACTIVE_SET_LO and ACTIVE_SET_HI show an apply point from the
+read cycle five cycles after its apply sample is accepted, and CFG_ACTIVE, GAIN_ACTIVE and
+ERASE_ACTIVE from six cycles after it. Every symbol of a hop is equalized with the erasure settings
+of its own hop, also when it is still in the datapath after the next apply point.
 
 Commands
 ~~~~~~~~

@@ -600,10 +600,11 @@ components, so both fit 16 bits. On a job with first_of_hop set the correlation 
 with first_of_hop set, and tracking makes no loop update. On a burst job, and on a blind job, the
 correlation is sent as zero with burst set, and tracking makes no loop update and drops the job's
 timing vote. A job is blind when erase_en is set, first_of_hop is clear and the seeded bit of its
-stream is clear, so it has no clean symbol of the hop to measure its phase against (this is the
-job after a burst on a hop's first symbol). The burst bit is clear on every other job, and in the
-diversity build it is set when either antenna's symbol is a burst or either stream is blind. The
-pilot SNR of these jobs is sent as computed.
+stream is clear, so it has no clean symbol of the hop to measure its phase against (this is the job
+after a burst on a hop's first symbol). Apart from its CPE a blind job is an ordinary job: its bins
+are judged as usual, it is not counted as a burst, and the step store does not mark it. The burst
+bit is clear on every other job, and in the diversity build it is set when either antenna's symbol
+is a burst or either stream is blind. The pilot SNR of these jobs is sent as computed.
 
 Tracking adds up these angles as the phase steps from one symbol to the next, so rho must not
 use the smoothed reference. Against R' a phase offset that the smoothing has not yet followed

@@ -152,11 +152,12 @@ The timebase follows slow timing drift with a filter state f in units of 1/16 sa
 
    f := f + ((16 o - f) >>> 3)
 
-where >>> is an arithmetic shift (rounding towards minus infinity). A miss leaves f unchanged.
-At each apply point the next slot's length is chosen from f: L = 641 and f := f - 16 when f is 8
-or more, L = 639 and f := f + 16 when f is -8 or less, and L = 640 otherwise. A search is always
-centred on the slot the timebase schedules, never on the last hop's measured offset, so offsets
-that jump between -16 and +16 from hop to hop stay inside the search.
+where >>> is an arithmetic shift (rounding towards minus infinity). A miss leaves f unchanged. At
+each apply point the length of the new hop's slot is chosen from f: L = 641 and f := f - 16 when f
+is 8 or more, L = 639 and f := f + 16 when f is -8 or less, and L = 640 otherwise. A hit's update
+therefore first moves the slot after its own. A search is always centred on the slot the timebase
+schedules, never on the last hop's measured offset, so offsets that jump between -16 and +16 from
+hop to hop stay inside the search.
 
 Hop generator and frequencies
 -----------------------------

@@ -64,7 +64,8 @@ slot length                     639, 640 or 641
 drift filter                    signed, in 1/16 sample
 hop counter, generator state    as in the numerology section
 epoch                           4 bits, advanced by commands
-acquisition mode                cold or warm, the mode the next hop will take
+acquisition mode                cold or warm, taken by the next hop unless a cold restart is
+                                pending
 cold restart pending            set by a cold restart, taken at the next apply point
 consecutive misses              4 bits, misses of warm hops since the last hit
 current and previous hop record ``hop_info_cur`` and ``hop_info_prev``
@@ -161,7 +162,7 @@ At the apply point of the numerology section, max(L - 1, 639 + o), the link perf
 the hop counter advance and generator step, the switch to an armed set whose instant is the new
 hop counter, the new record (with the configuration strobe on ``hop_regs_apply``), the retune
 request for the new hop, the shift of the current record to the previous one, and the choice of
-the next slot's length from the drift filter.
+the new hop's slot length from the drift filter.
 
 The new hop's frequency was found during the hop that ends. After every apply point and start the
 link asks the shared ``blx_hop_set_select`` for the next hop's frequency, from the generator
@@ -219,9 +220,10 @@ start       slot bases from ``boundary_a`` and ``boundary_b``,   advanced in the
             and stepped once, active set from the start set,
             cold mode with round 0, slot length 640, drift 0,
             previous record cleared, first retune made pending,
-            configuration strobe
+            configuration strobe, pending cold restart
+            cancelled
 stop        position frozen, no further sync closes, apply       advanced in the cycle after the command
-            points or retunes
+            points or retunes, pending cold restart cancelled
 cold        next apply point makes the new hop cold and          advanced at that apply point
             advances the epoch
 =========== ==================================================== =======================================
@@ -264,8 +266,9 @@ Diversity build
 ~~~~~~~~~~~~~~~
 
 In the diversity build, link k follows streams 2k and 2k + 1. When the two streams' positions
-differ by more than 8 samples, the link raises a skew error. A stream that has had no tick since
-the start counts as position -1 for this check. A skew error clears running, sets the
+differ by more than 8 samples, the link raises a skew error. The check runs from the first tick
+that brings either stream of the link to position 0 or beyond after a start. A stream that has had
+no tick since the start counts as position -1 for this check. A skew error clears running, sets the
 ``skew_error`` status bit and pulses ``skew_error`` once. From then on the link closes no window,
 reaches no apply point and takes no further positions, until a start re-bases both streams.
 
