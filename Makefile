@@ -146,11 +146,13 @@ test:
 	  name=$$(echo $$run | cut -d/ -f2); seed=$$(echo $$run | cut -d/ -f3); \
 	  case $$seed in init*) folder=$(BUILD)/test/$$name/$$seed ;; *) folder=$(BUILD)/test/$$name/seed$$seed ;; esac; \
 	  result=$$(cat $$folder/result 2>/dev/null || echo FAIL); \
-	  reason=$$(awk -v name=$$name -v run=$$name/$$seed '$$1 == name || $$1 == run {$$1 = ""; print substr($$0, 2); exit}' dv/known_failures.txt 2> /dev/null || true); \
-	  if [ -n "$$reason" ] && [ $$result = PASS ]; then \
+	  verdict=$$(awk -v name=$$name -v run=$$name/$$seed -v logfile=$$folder/sim.log -f scripts/known_failure.awk dv/known_failures.txt); \
+	  if [ -n "$$verdict" ] && [ $$result = PASS ]; then \
 	    echo "NOW PASSES  $$name seed $$seed: take it out of dv/known_failures.txt"; passed=$$((passed + 1)); \
-	  elif [ -n "$$reason" ]; then \
-	    echo "KNOWN FAIL  $$name seed $$seed ($$result, $$reason)"; known=$$((known + 1)); \
+	  elif [ -n "$$verdict" ] && [ $$result = FAIL ] && [ "$${verdict%% *}" = named ]; then \
+	    echo "KNOWN FAIL  $$name seed $$seed ($${verdict#named })"; known=$$((known + 1)); \
+	  elif [ -n "$$verdict" ]; then \
+	    echo "$$(printf '%-11s' $$result) $$name seed $$seed, not its listed failure ($${verdict#* }), see $$folder"; failed=$$((failed + 1)); \
 	  elif [ $$result = PASS ]; then \
 	    echo "PASS        $$name seed $$seed"; passed=$$((passed + 1)); \
 	  else \

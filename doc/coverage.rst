@@ -17,8 +17,10 @@ Running it
 verilated again only when its command or one of the sources in its Verilator dependency file
 changed. Then ``scripts/coverage.py`` merges the runs and prints the two figures, the cover points
 and the verdict. The step fails when a figure is under the target, when a cover point was not
-hit, when a run left no coverage data or fails under Verilator (unless it is in
-``dv/known_failures.txt``), and when a line of the exclusion list cannot be read.
+hit, when a run left no coverage data or fails under Verilator, and when a line of the exclusion
+list cannot be read. A failing run is excused only when it stands in ``dv/known_failures.txt`` or
+``dv/known_failures_verilator.txt`` and every %Error line of its log holds one of the failure
+messages that its line names.
 ``COV_TESTS="top_random_4 hop_seq"`` runs a few tests alone for a quick look, and such a partial
 run always fails.
 

@@ -35,6 +35,22 @@ def exclusions(path):
     return "\n".join(config) + "\n", left_out, known
 
 
+def known_failures(*paths):
+    """Failure texts of each listed line: name "failure text" ... reason."""
+    listed = {}
+    for line in (line for path in paths for line in text(path).splitlines()):
+        if line.strip() and not line.lstrip().startswith("#"):
+            listed.setdefault(line.split()[0], []).extend(line.split('"')[1:-1:2])
+    return listed
+
+
+def excused(log, texts):
+    """A listed run is excused only when every error of its log holds one of its failure texts."""
+    errors = [line for line in log.splitlines()
+              if ("%Error" in line or "%Fatal" in line) and "TEST FAILED with" not in line]
+    return bool(texts) and bool(errors) and all(any(t in line for t in texts) for line in errors)
+
+
 def write_times(build, output):
     """The wall seconds of every run of one full make coverage, longest first."""
     times = sorted(((int(path.read_text()), path.parent.name) for path in build.glob("run/*/seconds")),
@@ -63,7 +79,7 @@ def main():
         return write_times(args.build, args.times)
 
     # A run that fails under Verilator still gives its coverage, and fails the step unless known
-    failing = {line.split()[0] for line in text(Path("dv/known_failures.txt")).splitlines() if line[:1].strip("#")}
+    listed = known_failures(Path("dv/known_failures.txt"), Path("dv/known_failures_verilator.txt"))
     problems, data = ["a partial run"] if args.partial else [], []
     bins = {"monitor LLR_TREADY_low_in_packet": 0, "reset_test access_in_first_ready_cycle": 0}
     for name in args.tests:
@@ -72,7 +88,7 @@ def main():
         passed = text(folder / "exit").strip() == "0" and "TEST PASSED" in log and "%Error" not in log
         data += [folder / "coverage.dat"] if measured else []
         problems += [] if measured else [f"{name} left no coverage"]
-        problems += [f"{name} fails under Verilator"] if not (passed or name in failing) else []
+        problems += [f"{name} fails under Verilator"] if not (passed or excused(log, listed.get(name))) else []
         for counts in MONITORS.findall(log) if name.startswith("top_") else []:
             bins = {key: value + int(count) for (key, value), count in zip(bins.items(), counts)}
 
