@@ -794,7 +794,9 @@ hopset_load       a target link with an interferer on 30 frequencies and its    
                   proposal held at the floor of 20, alone and beside 31 loaded and
                   interfered neighbours. Packets, retune requests, all 40 entries
                   read through SCORE_DATA, the proposal, its size and its change
-                  count identical. Both builds.
+                  count identical. The sign bound is kept on the target and left
+                  out for the neighbours, which carry the interferer at the
+                  signal's power on purpose. Both builds.
 ================= ================================================================= ============
 
 The latency and full-load tests are also run with the quality update on every link (+HOPSET=1),

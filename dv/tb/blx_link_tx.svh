@@ -264,6 +264,7 @@ class blx_link_tx;
   bit silent;
   bit expect_misses;
   bit check_signs;
+  bit bound_signs;
   int drops_allowed;
   int end_pos;
 
@@ -285,6 +286,7 @@ class blx_link_tx;
     cfg_shadow = link_cfg_reset();
     drops_allowed = -1;
     check_signs = 1;
+    bound_signs = 1;
   endfunction
 
   function int stream(int antenna);

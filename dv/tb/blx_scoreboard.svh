@@ -623,7 +623,7 @@ class blx_scoreboard;
       fail(number, $sformatf(
            "link %0d: %0d packets, %0d symbols closed", number, state.packets, expected));
     ratio = (state.bits_checked > 0) ? real'(state.sign_errors) / real'(state.bits_checked) : 0.0;
-    if (state.bits_checked > 0 && ratio > cfg.sign_error_max)
+    if (link.bound_signs && state.bits_checked > 0 && ratio > cfg.sign_error_max)
       fail(number, $sformatf(
            "link %0d: %0d of %0d LLR signs wrong", number, state.sign_errors, state.bits_checked));
     run_bits_checked[number] += state.bits_checked;

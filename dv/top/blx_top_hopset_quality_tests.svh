@@ -536,6 +536,11 @@ class blx_hopset_quality_test extends blx_hopset_test;
     env.wait_cycles(4);
     foreach (model[l]) model[l] = new();
     make_neighbours(target, noisy, cold);
+
+    // The neighbours carry the interferer at the signal's power on 30 frequencies until those
+    // leave their proposals, so the sign bound, a sanity check of clean links, is left out for
+    // them. The target keeps it, and every packet of every link is still checked bit-exact.
+    foreach (cfg.run_links[i]) if (cfg.run_links[i] != target) tx(cfg.run_links[i]).bound_signs = 0;
     write_all_quality(cfg_word(1'b1, 0, 0, 3600), RETURN_LEVEL, RETURN_RETURN);
     write_shadow(target, stay_warm(target));
     foreach (cfg.run_links[i]) begin
