@@ -13,4 +13,5 @@ set_input_delay -min $io_min -clock clk [all_inputs -no_clocks]
 set_output_delay -max $io_max -clock clk [all_outputs]
 set_output_delay -min $io_min -clock clk [all_outputs]
 
-set_false_path -from [get_ports rst_n]
+# A unit's rst_n is the synchronized reset, released on a clock edge, so unlike the top's pad it
+# is timed (recovery and removal)
