@@ -34,13 +34,32 @@ proc internal_slack {corner delay} {
   return [format %.1f [get_property [lindex $paths 0] slack]]
 }
 
+# Recovery (max) and removal (min) checks of the asynchronous clears. The timer puts them in the
+# path group asynchronous, and worst_slack counts them in setup and hold as well. A unit with
+# clears that shows no such path has lost its reset timing, and the run then fails on n/a.
+proc async_slack {corner delay} {
+  set paths [find_timing_paths -to [all_registers -async_pins] -path_delay $delay -corner $corner \
+    -group_path_count 1 -sort_by_slack]
+  if {[llength $paths] == 0} {
+    return n/a
+  }
+  return [format %.1f [get_property [lindex $paths 0] slack]]
+}
+
+puts $report "async_pins [llength [all_registers -async_pins]]"
 foreach corner $::env(CORNERS) {
   puts $report "setup_slack $corner [format %.1f [worst_slack -max -corner $corner]]"
   puts $report "hold_slack $corner [format %.1f [worst_slack -min -corner $corner]]"
   puts $report "internal_setup_slack $corner [internal_slack $corner max]"
   puts $report "internal_hold_slack $corner [internal_slack $corner min]"
+  puts $report "recovery_slack $corner [async_slack $corner max]"
+  puts $report "removal_slack $corner [async_slack $corner min]"
 }
 close $report
 
+# Worst reset paths in the log, with the corner of each
+foreach corner $::env(CORNERS) {
+  report_checks -to [all_registers -async_pins] -path_delay min_max -corner $corner -format full_clock
+}
 report_worst_slack -max
 report_worst_slack -min
