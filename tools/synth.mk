@@ -103,7 +103,8 @@ PNR_TOOLS := laypnr
 .PHONY: pnr $(addprefix pnr-,$(PNR_RUNS))
 
 pnr: $(addprefix pnr-,$(PNR_RUNS))
-	@{ printf "%-22s %6s %9s %6s %9s %9s %9s %9s\n" run status unrouted drc "WC setup" "WC hold" "BC setup" "BC hold"; \
+	@{ printf "%-22s %6s %9s %6s %9s %9s %9s %9s %9s %9s %9s %9s\n" run status unrouted drc "WC setup" "WC hold" \
+	  "BC setup" "BC hold" "WC recov" "WC remov" "BC recov" "BC remov"; \
 	  cat $(foreach run,$(PNR_RUNS),$(PNR_BUILD)/$(run)/figures); } | tee $(PNR_BUILD)/summary.txt
 	@! grep -qv " PASS " $(foreach run,$(PNR_RUNS),$(PNR_BUILD)/$(run)/figures)
 
@@ -129,7 +130,8 @@ $(addprefix pnr-,$(PNR_RUNS)): pnr-%:
 	  > $(PNR_BUILD)/$*/flow.log 2>&1 || status=$$?; \
 	$(call pnr_figures,$*,$$status)
 
-# PASS needs a finished flow, every net routed, no router DRC and no negative slack at either corner
+# PASS needs a finished flow, every net routed, no router DRC and no negative slack at either corner,
+# recovery and removal of the asynchronous clears included. A figure missing from the report fails.
 define pnr_figures
 	reports=$(PNR_BUILD)/$(1)/reports/asap7/$(1)/base; \
 	if [ $(2) -eq 124 ] || [ $(2) -eq 137 ]; then status=TIMEOUT; \
@@ -140,9 +142,11 @@ define pnr_figures
 	figure() { awk -v key="$$1" -v corner="$${2:-}" '$$1 == key && (corner == "" || $$2 == corner) {print $$NF}' \
 	  $$reports/blx_signoff.rpt 2>/dev/null || true; }; \
 	unrouted=$$(figure unrouted_nets); \
-	values="$${unrouted:-n/a} $${drc:-n/a} $$(for key in "setup_slack WC" "hold_slack WC" "setup_slack BC" "hold_slack BC"; do \
+	values="$${unrouted:-n/a} $${drc:-n/a} $$(for key in "setup_slack WC" "hold_slack WC" "setup_slack BC" "hold_slack BC" \
+	  "recovery_slack WC" "removal_slack WC" "recovery_slack BC" "removal_slack BC"; do \
 	  value=$$(figure $$key); echo -n "$${value:-n/a} "; done)"; \
-	if [ $$status = PASS ] && ! echo "$$values" | awk '{ exit !($$1 == 0 && $$2 == 0 && $$3 >= 0 && $$4 >= 0 && $$5 >= 0 && $$6 >= 0) }'; then \
+	if [ $$status = PASS ] && ! echo "$$values" | awk '{ for (i = 3; i <= 10; i++) if ($$i !~ /^-?[0-9.]+$$/ || $$i < 0) exit 1; \
+	  exit !($$1 == 0 && $$2 == 0) }'; then \
 	  status=FAIL; fi; \
-	printf "%-22s %6s %9s %6s %9s %9s %9s %9s\n" $(1) $$status $$values | tee $(PNR_BUILD)/$(1)/figures
+	printf "%-22s %6s %9s %6s %9s %9s %9s %9s %9s %9s %9s %9s\n" $(1) $$status $$values | tee $(PNR_BUILD)/$(1)/figures
 endef
