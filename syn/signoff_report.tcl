@@ -34,16 +34,17 @@ proc internal_slack {corner delay} {
   return [format %.1f [get_property [lindex $paths 0] slack]]
 }
 
-# Recovery (max) and removal (min) checks of the asynchronous clears. The timer puts them in the
-# path group asynchronous, and worst_slack counts them in setup and hold as well. A unit with
-# clears that shows no such path has lost its reset timing, and the run then fails on n/a.
-proc async_slack {corner delay} {
+# Recovery (max) and removal (min) checks of the asynchronous sets and clears. The timer puts them
+# in the path group asynchronous, and worst_slack counts them in setup and hold as well. A unit
+# with such pins that shows no checked path has lost its reset timing, and the run then fails on
+# n/a. A pin tied to a constant (the unused set of a cleared flop) has no check.
+proc async_checks {corner delay} {
   set paths [find_timing_paths -to [all_registers -async_pins] -path_delay $delay -corner $corner \
-    -group_path_count 1 -sort_by_slack]
+    -group_path_count 1000000 -endpoint_path_count 1 -sort_by_slack]
   if {[llength $paths] == 0} {
-    return n/a
+    return {n/a 0}
   }
-  return [format %.1f [get_property [lindex $paths 0] slack]]
+  return [list [format %.1f [get_property [lindex $paths 0] slack]] [llength $paths]]
 }
 
 puts $report "async_pins [llength [all_registers -async_pins]]"
@@ -52,8 +53,12 @@ foreach corner $::env(CORNERS) {
   puts $report "hold_slack $corner [format %.1f [worst_slack -min -corner $corner]]"
   puts $report "internal_setup_slack $corner [internal_slack $corner max]"
   puts $report "internal_hold_slack $corner [internal_slack $corner min]"
-  puts $report "recovery_slack $corner [async_slack $corner max]"
-  puts $report "removal_slack $corner [async_slack $corner min]"
+  lassign [async_checks $corner max] slack checks
+  puts $report "recovery_slack $corner $slack"
+  puts $report "recovery_checks $corner $checks"
+  lassign [async_checks $corner min] slack checks
+  puts $report "removal_slack $corner $slack"
+  puts $report "removal_checks $corner $checks"
 }
 close $report
 
