@@ -768,8 +768,11 @@ design (443,000 cells in ``make synth-single``, not yet laid out) will check.
 Measured by ``make pnr`` with ``PNR_RUNS`` set to the sixteen unit runs below, each from a
 netlist of ``make synth-units`` and ``syn/blx_unit.sdc``. Which RTL and which netlist each row
 comes from is given below the table. A run passes when the flow reaches GDS with every signal net
-routed, no DRC violation left by the router, and no negative setup or hold slack at the slow (WC)
-or fast (BC) corner. Slacks are in ps after extraction, over all paths, ports included.
+routed, no DRC violation left by the router, and no negative setup, hold, recovery or removal slack
+at the slow (WC) or fast (BC) corner. Slacks are in ps after extraction, over all paths, ports
+included. The last column says whether the run timed the release of the unit's reset (Reset
+release, below). Where it did, the setup and hold figures include the recovery and removal checks,
+which that section gives on their own.
 
 .. list-table::
    :header-rows: 1
@@ -780,102 +783,119 @@ or fast (BC) corner. Slacks are in ps after extraction, over all paths, ports in
      - WC hold
      - BC setup
      - BC hold
+     - Reset release
    * - ``blx_ingest``
      - pass
-     - 356.7
-     - 83.5
-     - 415.4
-     - 28.1
+     - 39.2
+     - 85.0
+     - 273.4
+     - 28.3
+     - timed
    * - ``blx_sample_buf``
      - pass
-     - 49.4
-     - 125.7
-     - 814.8
-     - 32.0
+     - 165.3
+     - 92.2
+     - 879.7
+     - 33.9
+     - timed
    * - ``blx_hop_seq`` (single)
      - pass
      - 65.0
      - 107.9
      - 852.6
      - 27.7
+     - not timed
    * - ``blx_hop_seq`` (diversity)
      - pass
      - 218.0
      - 110.0
      - 907.3
      - 26.9
+     - not timed
    * - ``blx_scheduler`` (single)
      - pass
      - 142.8
      - 106.5
      - 887.7
      - 25.2
+     - not timed
    * - ``blx_scheduler`` (diversity)
      - pass
      - 5.4
      - 106.5
      - 830.0
      - 25.1
+     - not timed
    * - ``blx_acq_pool`` (single)
      - pass
      - 341.9
      - 77.5
      - 422.5
      - 24.0
+     - not timed
    * - ``blx_acq_pool`` (diversity)
      - pass
      - 370.8
      - 75.0
      - 422.0
      - 15.8
+     - not timed
    * - ``blx_tracking``
      - pass
      - 94.7
      - 102.3
      - 848.1
      - 24.7
+     - not timed
    * - ``blx_fft`` (single)
      - pass
-     - 120.9
-     - 108.5
-     - 405.8
-     - 24.9
+     - 139.6
+     - 87.0
+     - 417.8
+     - 23.5
+     - timed
    * - ``blx_fft`` (diversity)
      - pass
-     - 110.3
-     - 73.3
-     - 418.5
+     - 120.3
+     - 90.7
+     - 413.4
      - 24.3
+     - timed
    * - ``blx_equalizer`` (single)
      - pass
-     - 337.9
-     - 48.1
-     - 974.0
-     - 24.0
+     - 248.7
+     - 43.6
+     - 931.8
+     - 14.1
+     - timed
    * - ``blx_equalizer`` (diversity)
      - pass
-     - 257.1
-     - 45.1
-     - 945.0
-     - 24.2
+     - 174.5
+     - 48.6
+     - 887.0
+     - 11.6
+     - timed
    * - ``blx_demapper``
      - pass
-     - 363.0
-     - 68.9
-     - 420.0
-     - 24.7
+     - 89.4
+     - 82.8
+     - 294.6
+     - 25.1
+     - timed
    * - ``blx_regfile`` (single)
      - pass
      - 146.7
      - 99.7
      - 405.5
      - 23.5
+     - not timed
    * - ``blx_regfile`` (diversity)
      - pass
      - 279.8
      - 78.6
      - 400.3
      - 27.0
+     - not timed
 
 Every unit passes. The rows come from these runs:
 
@@ -889,32 +909,26 @@ Every unit passes. The rows come from these runs:
      - RTL with the equal-halves correlation, netlists of the units table
      - ``make pnr JOBS=3 PNR_RUNS=<run>``, the two runs side by side in the work tree of the units
        table
-   * - scheduler, FFT and hop sequencer, both builds
+   * - scheduler and hop sequencer, both builds
      - RTL of release 1.1, netlists of the units table
      - ``make pnr JOBS=3 PNR_RUNS=<run>``, one run at a time in the work tree of the units table
-   * - equalizer, both builds
-     - RTL with the split prep stage, netlists of the units table
-     - ``make pnr JOBS=3 PNR_RUNS=<run>``, the single build and then the diversity build
    * - tracking and register file, both builds
      - RTL with LLR erasure and the two register stages, netlists of the units table
      - ``make pnr JOBS=4 PNR_RUNS="unit-track-single unit-regs-single unit-regs-diversity
        unit-track-diversity"``
-   * - demapper
-     - RTL with LLR erasure, netlist of the units table
-     - ``make pnr``
-   * - ingest and sample buffer
-     - unchanged since release 1.0
-     - ``make pnr``
+   * - ingest, sample buffer, FFT (both builds), equalizer (both builds) and demapper
+     - commit 63d973f, whose RTL and unit constraints are those of f599219, netlists of the Reset
+       release table
+     - ``make pnr JOBS=3 PNR_RUNS=<run>``, three runs side by side (Reset release, below)
 
-So every row is from the RTL of release 1.1, from RTL that has not changed since, or, for the
-equalizer, from the RTL with the split prep stage, and for the acquisition pool, from the RTL with
-the equal-halves correlation. Both equalizer runs routed every net with no violation left by the
-router. On the unsplit final RTL the equalizer gave +340.1 / +47.4 / +981.3 / +22.8 ps (single) and
+The rows marked as not timed come from runs in which ``blx_unit.sdc`` still false-pathed
+``rst_n``. The paragraphs below give the figures of earlier runs on the way to these rows. On the
+unsplit final RTL the equalizer gave +340.1 / +47.4 / +981.3 / +22.8 ps (single) and
 +168.2 / +48.6 / +924.4 / +22.1 ps (diversity). On the RTL of release 1.1 the acquisition pool gave
 +191.1 / +95.6 / +378.6 / +21.3 ps (single) and +308.5 / +78.9 / +420.3 / +20.4 ps (diversity). On
 the RTL with the carried estimate but before
 the decision's product split and the bin path's copies, the equalizer gave +239.7 / +51.7 /
-+938.5 / +24.2 ps (single) and +322.0 / +54.6 / +993.0 / +23.2 ps (diversity). On that later RTL the scheduler, FFT,
++938.5 / +24.2 ps (single) and +322.0 / +54.6 / +993.0 / +23.2 ps (diversity). On that later RTL the scheduler,
 the acquisition pool of release 1.1 and the hop sequencer were synthesized again, and their
 netlists came out byte for
 byte the same, so their rows hold for it as well. The diversity run of tracking gave the same
@@ -977,6 +991,185 @@ as well, with +311.0 ps (WC setup), +136.6 ps (WC hold), +931.9 ps (BC setup) an
 hold). The table gives the run with the stock 2 um halo, which all units share. The demapper, laid
 out again with the hook in place, gave the same figures as before.
 
+Reset release
+~~~~~~~~~~~~~
+
+Inside the block every unit's ``rst_n`` is the synchronized reset, which the synchronizer
+releases on a clock edge. ``blx_unit.sdc`` therefore gives ``rst_n`` the input delays of every
+other port (1,042 ps late, 20 ps early) and no exception, and each unit run checks recovery and
+removal at every asynchronous clear, at both corners. The top constraints keep their false path on
+the ``rst_n`` pad, which reaches only the synchronizer's two flops. The release from the
+synchronizer's flop to the clears of the whole block, about 83,000 flop bits, is timed only when
+the whole design is laid out, and that has not been done.
+
+The timer checks recovery and removal by default and files them under the path group
+``asynchronous``, so the setup and hold figures of these runs include them, and the sign-off
+report also gives them on their own. The removal check acts like the hold check of any other
+input. With the 20 ps minimum delay the release would reach the clears before the clock tree
+does, so the flow's hold repair pads the reset net. In the single equalizer, for example, the earliest release at
+the slow corner reaches ``u_track.u_update.u_write.ram_write_valid`` after 779 ps, through 23
+buffers of which hold repair put in 14, against a removal limit of 419 ps behind a clock tree of
+329 ps. No setting or constraint had to change for this.
+
+The seven units whose RTL is not being changed now were synthesized and laid out again on commit
+834632a, whose RTL and unit constraints are those of f599219, and the layouts were repeated
+unchanged on commit 63d973f, which only adds the counts of checked pins to the sign-off report.
+The commands were ``make synth-units SYN_UNIT_FILTER="ingest sample_buf out eq fft" JOBS=3``,
+then ``make pnr JOBS=3 PNR_RUNS=<run>`` and ``make equiv JOBS=3 EQ_RUNS=<run>`` for each run, in
+three queues side by side (the two equalizers, and the other five one after another), under a
+load of about 6 on the eight cores. Synthesis of all seven took 26 s.
+
+.. list-table:: Synthesis, commit f599219
+   :header-rows: 1
+
+   * - Unit (build)
+     - Cells
+     - Registers
+     - Area (um2)
+     - Netlist slack (ps)
+     - Estimate slack (ps)
+     - Failing endpoints
+   * - ``blx_ingest``
+     - 4,017
+     - 1,117
+     - 678
+     - +329.0
+     - +312
+     - 0
+   * - ``blx_sample_buf``
+     - 6,550
+     - 300
+     - 9,679
+     - +1,035.1
+     - +1,072
+     - 0
+   * - ``blx_fft`` (single)
+     - 18,444
+     - 3,816
+     - 2,856
+     - +103.7
+     - +235
+     - 0
+   * - ``blx_fft`` (diversity)
+     - 18,830
+     - 3,926
+     - 2,910
+     - +102.9
+     - +235
+     - 0
+   * - ``blx_equalizer`` (single)
+     - 187,222
+     - 34,831
+     - 28,436
+     - -45.4
+     - +114
+     - 3
+   * - ``blx_equalizer`` (diversity)
+     - 212,729
+     - 46,872
+     - 34,381
+     - +97.8
+     - +169
+     - 0
+   * - ``blx_demapper``
+     - 9,695
+     - 1,697
+     - 1,846
+     - +250.0
+     - +317
+     - 0
+
+The equalizer's netlists give the synthesis figures of Final tracking RTL again, and its single build misses in
+the netlist on the same three release paths, which the layout meets. Every run below reached GDS
+with every signal net routed and no DRC violation left by the router, and every routed netlist
+was proved equal to its RTL. Setup and hold are in the layout table above. Slacks are in ps after
+extraction, and the cleared flops are the asynchronous clears that carry a check at both corners.
+
+.. list-table:: Reset release, layouts and equivalence, commit 63d973f
+   :header-rows: 1
+
+   * - Unit (build)
+     - Cleared flops
+     - WC recovery
+     - WC removal
+     - BC recovery
+     - BC removal
+     - Layout (s)
+     - Equivalence (s)
+   * - ``blx_ingest``
+     - 1,027
+     - 1,013.1
+     - 111.3
+     - 1,262.1
+     - 34.9
+     - 32
+     - 1, free
+   * - ``blx_sample_buf``
+     - 10
+     - 1,256.3
+     - 166.0
+     - 1,397.8
+     - 55.1
+     - 64
+     - 2, free
+   * - ``blx_fft`` (single)
+     - 184
+     - 932.3
+     - 171.1
+     - 1,238.6
+     - 57.2
+     - 67
+     - 6, dont_care
+   * - ``blx_fft`` (diversity)
+     - 189
+     - 1,163.4
+     - 156.9
+     - 1,355.8
+     - 49.7
+     - 59
+     - 8, dont_care
+   * - ``blx_equalizer`` (single)
+     - 4,481
+     - 532.2
+     - 359.4
+     - 1,044.9
+     - 131.4
+     - 229
+     - 88, dont_care
+   * - ``blx_equalizer`` (diversity)
+     - 2,505
+     - 337.3
+     - 456.2
+     - 949.9
+     - 188.0
+     - 266
+     - 93, dont_care
+   * - ``blx_demapper``
+     - 95
+     - 914.4
+     - 167.9
+     - 1,216.0
+     - 63.6
+     - 37
+     - 10, free
+
+The runs on commit 834632a gave the same slacks, and took 33 to 279 s per layout and 2 to 97 s
+per check. The ingest and the demapper lost most setup slack against their earlier layouts, both
+on paths from port to port that carry both 40 percent budgets. The ingest's worst path now runs
+from ``rst_n`` through the reset's hold buffers to ``s_axis_sample_tready``, which the reset level
+holds low (+39.2 ps at WC). It was not timed while ``rst_n`` was false-pathed, and in the whole
+design it starts at the synchronizer's flop. The demapper's runs from ``init_busy`` to
+``sched_demap_drop_ready`` (+89.4 ps). The equalizers' netlists are those of Final tracking RTL,
+and their worst setup path is now a port path from ``fft_exp_valid`` to
+``u_chan_est.u_prep.job_e1``, with +248.7 ps where that layout gave +231.2 ps (single) and
++174.5 ps where it gave +231.3 ps (diversity). Their reset paths keep at least +337.3 ps of
+recovery slack at WC. Each cleared flop of ASAP7 (``DFFASRHQNx1``) also has a set
+pin, which is tied off and has no check. Only part of each unit's registers is cleared, because
+the data paths have no reset.
+
+Every layout here is a full run from its netlist. The tree holds no ECO or metal-change script or
+patch, so none has to be kept apart from the build.
+
 Equivalence
 -----------
 
@@ -997,11 +1190,11 @@ column says so (``dont_care``). Only a proof passes: a difference or an open res
      - x of the RTL
    * - ``blx_ingest``
      - pass
-     - 3
+     - 1
      - free
    * - ``blx_sample_buf``
      - pass
-     - 9
+     - 2
      - free
    * - ``blx_hop_seq`` (single)
      - pass
@@ -1033,23 +1226,23 @@ column says so (``dont_care``). Only a proof passes: a difference or an open res
      - free
    * - ``blx_fft`` (single)
      - pass
-     - 18
+     - 6
      - dont_care
    * - ``blx_fft`` (diversity)
      - pass
-     - 25
+     - 8
      - dont_care
    * - ``blx_equalizer`` (single)
      - pass
-     - 205
+     - 88
      - dont_care
    * - ``blx_equalizer`` (diversity)
      - pass
-     - 251
+     - 93
      - dont_care
    * - ``blx_demapper``
      - pass
-     - 29
+     - 10
      - free
    * - ``blx_regfile`` (single)
      - pass
@@ -1064,17 +1257,18 @@ Every routed netlist is equal to its RTL. The acquisition pool rows come from ``
 EQ_RUNS=<run>`` on the two layouts of the RTL with the equal-halves correlation, each started as
 its layout finished, under a load of about 40 on the eight cores. On the RTL of release 1.1 they
 took 276 s and 400 s, and on the RTL before the lags +17 and +18 counted 513 s and 289 s. The
-scheduler, FFT and hop sequencer rows come from ``make equiv JOBS=2 EQ_RUNS=<run>`` on each of
+scheduler and hop sequencer rows come from ``make equiv JOBS=2 EQ_RUNS=<run>`` on each of
 their layouts, on the RTL of the layout table, started as each layout finished while the next one
-ran. The equalizer's rows come from ``make equiv JOBS=3 EQ_RUNS=<run>`` on its layouts of the RTL
-with the split prep stage, each started when its layout finished, with a load of 40 to 55 on the
-eight cores. On the unsplit final equalizer RTL the pair took 141 s and 140 s, after both of its
-layouts and while the CI script ran beside them. On the RTL before
+ran. The ingest, sample buffer, FFT, equalizer and demapper rows come from ``make equiv JOBS=3
+EQ_RUNS=<run>`` on the layouts of Reset release, each started when its layout finished. With the
+equalizer's split prep stage its pair took 205 s and 251 s under a load of 40 to 55 on the eight
+cores, and on the unsplit final equalizer RTL 141 s and 140 s while the CI script ran beside
+them. On the RTL before
 the job descriptor grew the scheduler took 140 s and 68 s and the FFT 7 s and 10 s, and with the
 strong-lag search before cold searches were ranked by M the acquisition pool took 365 s and 433 s.
 The tracking and register file rows come from ``make equiv`` with ``EQ_RUNS`` set to the four
-layouts of the RTL with erasure and the register stages (the diversity run of tracking took 47 s),
-and the demapper row from the erasure layout of the demapper. Before its link index became a
+layouts of the RTL with erasure and the register stages (the diversity run of tracking took 47 s).
+Before its link index became a
 constant input, the hop sequencer took 61 s and 39 s, and the equalizer took 310 s and 297 s on the
 RTL with LLR erasure before its two kept copies, and 110 s each at release 1.0. The diversity
 acquisition pool, the largest unit at 213,000 cells, needs the longest. The acquisition pool, hop
