@@ -124,6 +124,23 @@ module blx_hop_link
   pos_t link_pos;
   logic skew_now;
   logic apply_fire;
+  logic stop_tail_q;
+  logic looking;
+
+  // A stop reaches the samples accepted from the cycle before its write on. The last sample ahead
+  // of those steps the position in the cycle of the stop's pulse, so we keep comparing for one
+  // cycle after it, and for one more when that sample's count difference is still on its way.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stop_tail_q <= 1'b0;
+    end else if (cmd_start) begin
+      stop_tail_q <= 1'b0;
+    end else begin
+      stop_tail_q <= (cmd_stop && running_q) || (stop_tail_q && (diff_pending_q != '0));
+    end
+  end
+
+  assign looking = running_q || stop_tail_q;
 
   if (NUM_ANTENNAS == 2) begin : g_pair
     pos_t                       seen_pos   [NUM_ANTENNAS];
@@ -160,7 +177,7 @@ module blx_hop_link
     // stream's position is one tick short until it lands
     assign link_pos = link_pos_q;
     assign pos_gap = (LINK_POS_W + 1)'(seen_pos[0]) - (LINK_POS_W + 1)'(seen_pos[1]);
-    assign skew_now = running_q && (reached_q != '0) && (diff_pending_q == '0) &&
+    assign skew_now = looking && (reached_q != '0) && (diff_pending_q == '0) &&
         ((pos_gap > (LINK_POS_W + 1)'(SKEW_MAX)) || (pos_gap < -(LINK_POS_W + 1)'(SKEW_MAX)));
   end else begin : g_single
     assign link_pos = pos_q[0];
@@ -169,7 +186,7 @@ module blx_hop_link
 
   logic active;
 
-  assign active = running_q && !skew_now;
+  assign active = looking && !skew_now;
 
   // Sync window close
   logic sync_fire;
@@ -268,6 +285,7 @@ module blx_hop_link
   logic                       cold_cmd_now;
   logic                       next_cold;
   logic          [ HYP_W-1:0] next_cold_round;
+  logic          [EPOCH_W-1:0] run_epoch;
   logic          [SEED_W-1:0] start_seed;
   logic          [SEED_W-1:0] start_gen;
   logic          [SEED_W-1:0] apply_gen;
@@ -284,6 +302,10 @@ module blx_hop_link
       next_cold_round = cur_q.cold_round + 1'b1;
     end
   end
+
+  // The stop has already stepped the epoch when an apply point comes in the cycle after it, and
+  // that hop still belongs to the run that ended
+  assign run_epoch = stop_tail_q ? epoch_q - 1'b1 : epoch_q;
 
   assign start_seed = (cmd.seed == '0) ? SEED_W'(1) : cmd.seed;
   assign start_gen  = blx_hop_gen_step(start_seed);
@@ -302,7 +324,7 @@ module blx_hop_link
 
     apply_info               = cur_q;
     apply_info.hop           = cur_q.hop + 1'b1;
-    apply_info.epoch         = cold_cmd_now ? epoch_q + 1'b1 : epoch_q;
+    apply_info.epoch         = cold_cmd_now ? run_epoch + 1'b1 : run_epoch;
     apply_info.freq          = set_next_freq;
     apply_info.cold          = next_cold;
     apply_info.cold_round    = next_cold_round;
@@ -629,8 +651,9 @@ module blx_hop_link
   logic idle_now;
 
   assign search_outstanding = cur_q.valid && !skew_q && !outcome_known && sync_done_q;
-  assign idle_now = !running_q && !sched_busy && !event_pending && !event_presented &&
-      !search_outstanding && (new_closed == '0) && !cmd_valid && !set_start_waiting;
+  assign idle_now = !running_q && !stop_tail_q && !sched_busy && !event_pending &&
+      !event_presented && !search_outstanding && (new_closed == '0) && !cmd_valid &&
+      !set_start_waiting;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
