@@ -113,6 +113,8 @@ module blx_ofdm_rx
   logic               [  MAX_LINKS-1:0]                                   hop_regs_apply;
   blx_link_status_t   [  MAX_LINKS-1:0]                                   hop_regs_status;
   blx_link_events_t   [  MAX_LINKS-1:0]                                   hop_stats_events;
+  logic                                                                   hop_run_start_valid;
+  logic               [     LINK_W-1:0]                                   hop_run_start_link;
 
   // Scheduler
   logic                                                                   sched_pool_grant_valid;
@@ -326,6 +328,8 @@ module blx_ofdm_rx
       .hop_regs_status      (hop_regs_status),
       .hop_stats_events     (hop_stats_events),
       .hop_regs_set_status  (hop_regs_set_status),
+      .hop_run_start_valid  (hop_run_start_valid),
+      .hop_run_start_link   (hop_run_start_link),
       .m_axis_retune_tvalid (hop_port_retune_tvalid),
       .m_axis_retune_tready (m_axis_retune_tready),
       .m_axis_retune_tdata  (m_axis_retune_tdata)
@@ -344,6 +348,8 @@ module blx_ofdm_rx
       .hop_info_prev         (hop_info_prev),
       .ingest_count          (ingest_count),
       .trk_cfo_norm          (trk_cfo_norm),
+      .hop_run_start_valid   (hop_run_start_valid),
+      .hop_run_start_link    (hop_run_start_link),
       .sched_pool_grant_valid(sched_pool_grant_valid),
       .sched_pool_grant      (sched_pool_grant),
       .pool_sched_ready      (pool_sched_ready),
@@ -391,6 +397,8 @@ module blx_ofdm_rx
       .trk_fft_job        (trk_fft_job),
       .pool_result_valid  (pool_result_valid),
       .pool_result        (pool_result),
+      .hop_run_start_valid(hop_run_start_valid),
+      .hop_run_start_link (hop_run_start_link),
       .fft_trk_cp_valid   (fft_trk_cp_valid),
       .fft_trk_cp         (fft_trk_cp),
       .est_trk_cpe_valid  (est_trk_cpe_valid),

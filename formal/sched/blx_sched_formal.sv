@@ -22,6 +22,8 @@ module blx_sched_formal
     input logic                                done_valid,
     input logic            [ INDEX_W-1:0]      done_index,
     input logic                                drop_ready,
+    input logic                                run_start_valid,
+    input logic            [ INDEX_W-1:0]      run_start_index,
     input logic            [ ENGINES-1:0]      engine_early
 );
 
@@ -118,6 +120,8 @@ module blx_sched_formal
       .hop_info_prev         (info_prev),
       .ingest_count          (counts),
       .trk_cfo_norm          ('0),
+      .hop_run_start_valid   (run_start_valid),
+      .hop_run_start_link    (LINK_W'(run_start_index)),
       .sched_pool_grant_valid(sched_pool_grant_valid),
       .sched_pool_grant      (sched_pool_grant),
       .pool_sched_ready      (pool_sched_ready),

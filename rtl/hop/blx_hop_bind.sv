@@ -12,7 +12,9 @@ bind blx_hop_seq blx_hop_seq_checker #(
     .m_axis_retune_tready (m_axis_retune_tready),
     .m_axis_retune_tdata  (m_axis_retune_tdata),
     .select_valid         (select_any),
-    .select_link          (select_index)
+    .select_link          (select_index),
+    .run_start_valid      (hop_run_start_valid),
+    .run_start_link       (hop_run_start_link)
 );
 
 bind blx_hop_link blx_hop_link_checker #(
@@ -22,6 +24,7 @@ bind blx_hop_link blx_hop_link_checker #(
     .rst_n            (rst_n),
     .link_index       (link_index),
     .sync_fire        (sync_fire),
+    .sync_done_q      (sync_done_q),
     .sync_left        (sync_left),
     .new_closed       (new_closed),
     .data_left        (data_left),

@@ -10,6 +10,7 @@ module blx_hop_link_checker
     input logic                           rst_n,
     input logic        [      LINK_W-1:0] link_index,
     input logic                           sync_fire,
+    input logic                           sync_done_q,
     input logic                           sync_left,
     input logic        [    SYMBOL_W-1:0] new_closed,
     input logic        [    SYMBOL_W-1:0] data_left,
@@ -55,6 +56,18 @@ module blx_hop_link_checker
   else
     $error(
         "link %0d: search result for hop %0d epoch %0d ignored",
+        link_index,
+        result_hop,
+        result_epoch
+    );
+
+  // A result answers this run's own search. A result of an earlier run could carry the same hop
+  // counter and epoch, and is kept out only by the idle bit that a start waits for.
+  a_result_of_run :
+  assert property (@(posedge clk) disable iff (!rst_n) result_valid |-> sync_done_q)
+  else
+    $error(
+        "link %0d: search result for hop %0d epoch %0d before this run's sync window closed",
         link_index,
         result_hop,
         result_epoch

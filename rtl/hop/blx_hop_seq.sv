@@ -45,6 +45,8 @@ module blx_hop_seq
     output blx_link_status_t [MAX_LINKS-1:0] hop_regs_status,
     output blx_link_events_t [MAX_LINKS-1:0] hop_stats_events,
     output blx_set_status_t  [MAX_LINKS-1:0] hop_regs_set_status,
+    output logic                             hop_run_start_valid,
+    output logic             [   LINK_W-1:0] hop_run_start_link,
 
     output logic        m_axis_retune_tvalid,
     input  logic        m_axis_retune_tready,
@@ -407,6 +409,23 @@ module blx_hop_seq
     end else if (event_any) begin
       hop_sched_event     <= event_head[event_index];
       hop_sched_event_num <= event_num[event_index];
+    end
+  end
+
+  // Run starts. The scheduler's last admitted job, tracking's result slots and the checker's
+  // event order are emptied by them, because a restart can repeat the hop counter and epoch of the
+  // link's last job. The start is taken only on an idle link, so nothing of the old run is left
+  // to write them afterwards.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hop_run_start_valid <= 1'b0;
+      hop_run_start_link  <= '0;
+    end else begin
+      hop_run_start_valid <= cmd_valid && (regs_hop_cmd.cmd == CMD_START) &&
+          ({1'b0, regs_hop_cmd.link} < (LINK_W + 1)'(NUM_LINKS));
+      if (cmd_valid) begin
+        hop_run_start_link <= regs_hop_cmd.link;
+      end
     end
   end
 

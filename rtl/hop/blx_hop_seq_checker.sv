@@ -8,13 +8,18 @@ module blx_hop_seq_checker
     input logic                      clk,
     input logic                      rst_n,
     input logic                      hop_sched_event_valid,
+    // The epoch of an event is not checked here
+    /* verilator lint_off UNUSEDSIGNAL */
     input blx_event_t                hop_sched_event,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic       [SYMBOL_W-1:0] hop_sched_event_num,
     input logic                      m_axis_retune_tvalid,
     input logic                      m_axis_retune_tready,
     input logic       [        31:0] m_axis_retune_tdata,
     input logic                      select_valid,
-    input logic       [  LINK_W-1:0] select_link
+    input logic       [  LINK_W-1:0] select_link,
+    input logic                      run_start_valid,
+    input logic       [  LINK_W-1:0] run_start_link
 );
 
   localparam int NUM_LINKS = MAX_LINKS / NUM_ANTENNAS;
@@ -52,39 +57,44 @@ module blx_hop_seq_checker
         (hop_sched_event.kind == EV_DATA && hop_sched_event_num != '0 &&
          hop_sched_event.symbol + hop_sched_event_num <= SYMBOL_W'(NUM_DATA_SYMBOLS)));
 
-  // Data events of a link follow symbol order within an epoch
+  // Data events of a link follow symbol order within a run. A cold restart steps the epoch at an
+  // apply point, after every window of the hop has closed, so the order runs on across it.
   logic [MAX_LINKS-1:0]               order_valid;
   logic [MAX_LINKS-1:0][   HOP_W-1:0] next_hop;
   logic [MAX_LINKS-1:0][SYMBOL_W-1:0] next_symbol;
-  logic [MAX_LINKS-1:0][ EPOCH_W-1:0] last_epoch;
 
   logic [   LINK_W-1:0]               link;
   logic [          4:0]               symbol_end;
+  logic                               data_event;
 
   assign link = hop_sched_event.link;
   assign symbol_end = 5'(hop_sched_event.symbol) + 5'(hop_sched_event_num);
+  assign data_event = hop_sched_event_valid && hop_sched_event.kind == EV_DATA &&
+      int'(link) < NUM_LINKS;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       order_valid <= '0;
-    end else if (hop_sched_event_valid && hop_sched_event.kind == EV_DATA &&
-                 int'(link) < NUM_LINKS) begin
-      order_valid[link] <= 1'b1;
-      last_epoch[link]  <= hop_sched_event.epoch;
-      if (symbol_end == 5'(NUM_DATA_SYMBOLS)) begin
-        next_hop[link]    <= hop_sched_event.hop + 1'b1;
-        next_symbol[link] <= '0;
-      end else begin
-        next_hop[link]    <= hop_sched_event.hop;
-        next_symbol[link] <= SYMBOL_W'(symbol_end);
+    end else begin
+      if (data_event) begin
+        order_valid[link] <= 1'b1;
+        if (symbol_end == 5'(NUM_DATA_SYMBOLS)) begin
+          next_hop[link]    <= hop_sched_event.hop + 1'b1;
+          next_symbol[link] <= '0;
+        end else begin
+          next_hop[link]    <= hop_sched_event.hop;
+          next_symbol[link] <= SYMBOL_W'(symbol_end);
+        end
+      end
+      if (run_start_valid) begin
+        order_valid[run_start_link] <= 1'b0;
       end
     end
   end
 
   a_data_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-    hop_sched_event_valid && hop_sched_event.kind == EV_DATA && order_valid[link] &&
-        last_epoch[link] == hop_sched_event.epoch |->
+    data_event && order_valid[link] |->
         hop_sched_event.hop == next_hop[link] && hop_sched_event.symbol == next_symbol[link])
   else
     $error(
@@ -93,6 +103,12 @@ module blx_hop_seq_checker
         hop_sched_event.hop,
         hop_sched_event.symbol
     );
+
+  // A start is taken on an idle link, so no event of the old run follows it
+  a_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    run_start_valid |-> !(hop_sched_event_valid && hop_sched_event.link == run_start_link))
+  else $error("link %0d: event of the old run beside its start", run_start_link);
 
 endmodule
 `endif

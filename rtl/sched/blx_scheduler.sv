@@ -26,6 +26,8 @@ module blx_scheduler
     /* verilator lint_on UNUSEDSIGNAL */
     input logic          [NUM_STREAMS-1:0][COUNT_W-1:0] ingest_count,
     input logic          [  MAX_LINKS-1:0][  CFO_W-1:0] trk_cfo_norm,
+    input logic                                         hop_run_start_valid,
+    input logic          [     LINK_W-1:0]              hop_run_start_link,
 
     // Acquisition pool
     output logic               sched_pool_grant_valid,
@@ -351,11 +353,14 @@ module blx_scheduler
       end
     end
 
+    // A start forgets the last job, because a restart can repeat its hop counter and epoch
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         last_valid_q[link] <= 1'b0;
         last_hop_q[link]   <= '0;
         last_epoch_q[link] <= '0;
+      end else if (hop_run_start_valid && (hop_run_start_link == LINK_W'(link))) begin
+        last_valid_q[link] <= 1'b0;
       end else if (grant_job && data_oldest[link]) begin
         last_valid_q[link] <= 1'b1;
         last_hop_q[link]   <= select_job.hop;

@@ -11,6 +11,8 @@ bind blx_scheduler blx_scheduler_checker #(
     .hop_sched_event_valid (hop_sched_event_valid),
     .hop_sched_event       (hop_sched_event),
     .hop_sched_event_num   (hop_sched_event_num),
+    .hop_run_start_valid   (hop_run_start_valid),
+    .hop_run_start_link    (hop_run_start_link),
     .sched_pool_grant_valid(sched_pool_grant_valid),
     .sched_pool_grant      (sched_pool_grant),
     .pool_sched_ready      (pool_sched_ready),

@@ -19,6 +19,8 @@ module blx_scheduler_checker
     input blx_event_t                hop_sched_event,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic       [SYMBOL_W-1:0] hop_sched_event_num,
+    input logic                      hop_run_start_valid,
+    input logic       [  LINK_W-1:0] hop_run_start_link,
 
     input logic               sched_pool_grant_valid,
     input blx_search_t        sched_pool_grant,
@@ -123,6 +125,38 @@ module blx_scheduler_checker
       event_late <= hop_sched_event;
       event_late_num <= hop_sched_event_num;
     end
+  end
+
+  // Starts. The hop sequencer takes a start only on an idle link, and the first job after it is a
+  // first-of-hop job, even when it repeats the hop counter and epoch of the link's last job.
+  logic [NUM_LINKS-1:0] fresh_run;
+
+  for (genvar link = 0; link < NUM_LINKS; link++) begin : g_start
+    logic start_here;
+
+    assign start_here = hop_run_start_valid && (hop_run_start_link == LINK_W'(link));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        fresh_run[link] <= 1'b0;
+      end else if (start_here) begin
+        fresh_run[link] <= 1'b1;
+      end else if (sched_trk_job_valid && (sched_trk_job.link == LINK_W'(link))) begin
+        fresh_run[link] <= 1'b0;
+      end
+    end
+
+    a_start_on_idle_link :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      start_here |-> (run_count[link] == '0) && !search_pending[link] && !search_inflight[link]
+          && !job_in_path[link] && !(sched_trk_job_valid && (sched_trk_job.link == LINK_W'(link))))
+    else $error("link %0d: start while the old run still holds windows, a search or a job", link);
+
+    a_first_job_of_run :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      sched_trk_job_valid && (sched_trk_job.link == LINK_W'(link)) && fresh_run[link]
+      |-> sched_trk_job.first_of_hop)
+    else $error("link %0d: first job after a start is not a first-of-hop job", link);
   end
 
   // Same-event windows of other links may legally go first

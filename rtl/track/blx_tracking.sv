@@ -24,6 +24,8 @@ module blx_tracking
     output blx_fft_job_t                                  trk_fft_job,
     input  logic                                          pool_result_valid,
     input  blx_search_result_t                            pool_result,
+    input  logic                                          hop_run_start_valid,
+    input  logic               [   LINK_W-1:0]            hop_run_start_link,
     input  logic                                          fft_trk_cp_valid,
     input  blx_cp_beat_t                                  fft_trk_cp,
     input  logic                                          est_trk_cpe_valid,
@@ -589,6 +591,13 @@ module blx_tracking
             hit: result_hit_s4,
             cfo: result_hit_s4 ? result_cfo_s4 : result_carried_s4
         };
+      end
+
+      // A start empties the link's slots, because a restart can repeat the hop counter and epoch
+      // of a result that no job of the old run took
+      if (hop_run_start_valid) begin
+        pending[hop_run_start_link][0].valid <= 1'b0;
+        pending[hop_run_start_link][1].valid <= 1'b0;
       end
 
       // Fine-timing votes, once the job's CPE has shown no burst

@@ -13,6 +13,8 @@ module blx_tracking_checker
     input blx_fft_job_t                                    trk_fft_job,
     input logic                                            pool_result_valid,
     input blx_search_result_t                              pool_result,
+    input logic                                            hop_run_start_valid,
+    input logic               [   LINK_W-1:0]              hop_run_start_link,
     input logic                                            fft_trk_cp_valid,
     input blx_cp_beat_t                                    fft_trk_cp,
     input logic                                            est_trk_cpe_valid,
@@ -78,6 +80,19 @@ module blx_tracking_checker
   assert property (@(posedge clk) disable iff (!rst_n) init_busy |->
       !sched_trk_job_valid && !pool_result_valid && !fft_trk_cp_valid && !est_trk_cpe_valid)
   else $error("input during the context clear");
+
+  // A start empties the link's result slots, so no result of the old run may still be on its way
+  // to them
+  a_start_after_results :
+  assert property (@(posedge clk) disable iff (!rst_n) hop_run_start_valid |->
+      !(pool_result_valid && pool_result.link == hop_run_start_link) &&
+      !(result_s1 && result_link_s1 == hop_run_start_link) &&
+      !(result_s2 && result_link_s2 == hop_run_start_link) &&
+      !(result_s3 && result_link_s3 == hop_run_start_link) &&
+      !(result_s4 && result_link_s4 == hop_run_start_link))
+  else
+    $error("start of link %0d while a search result of its old run is on its way",
+           hop_run_start_link);
 
   a_result_before_first_job :
   assert property (@(posedge clk) disable iff (!rst_n) sched_trk_job_valid &&

@@ -79,6 +79,8 @@ module tb_hop_seq_run #(
   logic                               retune_valid;
   logic                               retune_ready;
   logic               [         31:0] retune_data;
+  logic                               run_start_valid;
+  logic               [   LINK_W-1:0] run_start_link;
 
   blx_hop_seq #(
       .NUM_ANTENNAS(NUM_ANTENNAS)
@@ -106,6 +108,8 @@ module tb_hop_seq_run #(
       .hop_regs_status      (status),
       .hop_stats_events     (stats),
       .hop_regs_set_status  (),
+      .hop_run_start_valid  (run_start_valid),
+      .hop_run_start_link   (run_start_link),
       .m_axis_retune_tvalid (retune_valid),
       .m_axis_retune_tready (retune_ready),
       .m_axis_retune_tdata  (retune_data)
@@ -412,6 +416,9 @@ module tb_hop_seq_run #(
   int       same_cycle_start_hop = 0;
   int       search_delay               [  NUM_LINKS];
   int       errors = 0;
+  int       starts_sent                [  NUM_LINKS];
+  int       starts_seen                [  NUM_LINKS];
+  int       last_data_epoch            [  NUM_LINKS];
 
   // Pool emulation: one outstanding search per link
   bit       search_waiting             [  NUM_LINKS];
@@ -484,6 +491,7 @@ module tb_hop_seq_run #(
       cmd.hop = HOP_W'(same_cycle_start_hop);
       cmd.seed = 32'hC0FF_EE00;
       start_hop[link] = same_cycle_start_hop;
+      starts_sent[link]++;
       model[link].start(longint'(cmd.boundary_a), longint'(cmd.boundary_b), same_cycle_start_hop,
                         cmd.seed, int'(cfg_shadow[link].miss_limit), stream_ticks[stream]);
     end
@@ -506,6 +514,7 @@ module tb_hop_seq_run #(
     case (kind)
       CMD_START: begin
         start_hop[link] = first_hop % 65536;
+        starts_sent[link]++;
         model[link].start(boundary_a, boundary_b, first_hop, seed,
                           int'(cfg_shadow[link].miss_limit), stream_ticks[link*NUM_ANTENNAS]);
       end
@@ -589,6 +598,7 @@ module tb_hop_seq_run #(
         if (count > max_event_num) max_event_num = count;
         if (event_out.kind == EV_DATA && count > 1 && event_out.symbol == 0)
           late_group_seen[link]++;
+        if (event_out.kind == EV_DATA) last_data_epoch[link] = int'(event_out.epoch);
         for (int i = 0; i < count; i++) begin
           window_t w;
           if (model[link].windows.size() == 0) begin
@@ -621,6 +631,23 @@ module tb_hop_seq_run #(
           search_rounds[link] = 0;
           search_hop[link] = int'(event_out.hop);
           search_epoch[link] = int'(event_out.epoch);
+        end
+      end
+    end
+  end
+
+  // Run start pulses, one per start, a cycle after it
+  always @(posedge clk) begin
+    if (rst_n && run_start_valid) begin
+      if (int'(run_start_link) >= NUM_LINKS) begin
+        $error("run start for absent link %0d", run_start_link);
+        errors++;
+      end else begin
+        starts_seen[run_start_link]++;
+        if (starts_seen[run_start_link] != starts_sent[run_start_link]) begin
+          $error("link %0d: run start %0d seen after %0d starts", run_start_link,
+                 starts_seen[run_start_link], starts_sent[run_start_link]);
+          errors++;
         end
       end
     end
@@ -763,6 +790,30 @@ module tb_hop_seq_run #(
     end
   endtask
 
+  // Ticks of the link's streams that bring its later stream one sample on, the later stream
+  // last, followed in the next cycle by a stop. The last tick's sample is accepted two cycles
+  // before the stop's write, so its sync close or apply point must still take place.
+  task automatic close_then_stop(int link);
+    int first;
+    int last;
+    first = link * NUM_ANTENNAS;
+    last = first;
+    if (NUM_ANTENNAS == 2) begin
+      if (model[link].pos[0] < model[link].pos[1]) first = first + 1;
+      else last = last + 1;
+      send_tick(first);
+    end
+    send_tick(last);
+    send_cmd(link, CMD_STOP, 0, 0, 0, 0);
+  endtask
+
+  function automatic longint model_apply_pos(int link);
+    longint position;
+    position = model[link].known ? 639 + model[link].offset : 655;
+    if (model[link].slot_len - 1 > position) position = model[link].slot_len - 1;
+    return position;
+  endfunction
+
   task automatic check_retune_rotation();
     int wraps = 0;
     for (int i = 1; i < retune_order.size(); i++) begin
@@ -803,6 +854,9 @@ module tb_hop_seq_run #(
       search_delay[k] = 3;
       start_hop[k] = 0;
       pending_record_check[k] = 0;
+      starts_sent[k] = 0;
+      starts_seen[k] = 0;
+      last_data_epoch[k] = -1;
     end
     search_delay[3] = 150;
     search_delay[6] = 60;
@@ -903,6 +957,59 @@ module tb_hop_seq_run #(
 
     run_until_pos(5, 7, 200);
 
+    // Restarts that bring the epoch back to that of the link's last data event. The new run's
+    // events start again at its own first hop, which the checker must take as a new run.
+    begin
+      int link;
+      int pairs;
+      int old_epoch;
+      link = 2;
+      run_until_pos(link, (model[link].hop - start_hop[link] + 65536) % 65536 + 1, 300);
+      send_cmd(link, CMD_STOP, 0, 0, 0, 0);
+      wait_idle(link);
+      old_epoch = last_data_epoch[link];
+      pairs = 0;
+      while ((model[link].epoch + 1) % 16 != last_data_epoch[link]) begin
+        start_link(link, 40, 1, 700, 32'h0BAD_5EED);
+        repeat (20) idle_cycle();
+        send_cmd(link, CMD_STOP, 0, 0, 0, 0);
+        wait_idle(link);
+        pairs++;
+      end
+      start_link(link, 6, 1, 700, 32'h0BAD_5EED);
+      if (pairs != 7 || model[link].rec_epoch != old_epoch) begin
+        $error("link %0d: restart after %0d start and stop pairs at epoch %0d, last data epoch %0d",
+               link, pairs, model[link].rec_epoch, old_epoch);
+        errors++;
+      end
+      run_until_pos(link, 1, 300);
+    end
+
+    // A stop written two cycles after the sample that closes the sync window still has the
+    // window searched, and one after an apply sample still has the apply point
+    begin
+      int link;
+      link = 4;
+      run_until_pos(link, (model[link].hop - start_hop[link] + 65536) % 65536 + 1, 94);
+      close_then_stop(link);
+      wait_idle(link);
+      if (model[link].known !== 1'b1 || info_cur[link].outcome_known !== 1'b1) begin
+        $error("link %0d: sync window closed before the stop was not searched", link);
+        errors++;
+      end
+      start_link(link, 6, 2, 1200, 32'h0DD_F00D);
+      run_until_pos(link, 0, 400);
+      run_until_pos(link, 0, model_apply_pos(link) - 1);
+      close_then_stop(link);
+      wait_idle(link);
+      if ((model[link].hop - start_hop[link] + 65536) % 65536 != 1 ||
+          int'(info_cur[link].hop) != model[link].hop) begin
+        $error("link %0d: apply point before the stop missed, hop %0d", link, info_cur[link].hop);
+        errors++;
+      end
+    end
+
+
     // Stall the retune stream over a whole slot, so waiting requests are replaced
     @(negedge clk);
     retune_ready = 1'b0;
@@ -949,6 +1056,13 @@ module tb_hop_seq_run #(
           status[k].cold != model[k].cold_mode) begin
         $error("link %0d: status locked %0d cold %0d, expected %0d %0d", k, status[k].locked,
                status[k].cold, model[k].last_hit && !model[k].cold_mode, model[k].cold_mode);
+        errors++;
+      end
+    end
+
+    for (int k = 0; k < NUM_LINKS; k++) begin
+      if (starts_seen[k] != starts_sent[k]) begin
+        $error("link %0d: %0d run start pulses for %0d starts", k, starts_seen[k], starts_sent[k]);
         errors++;
       end
     end

@@ -32,6 +32,8 @@ module tb_scheduler;
   blx_hop_info_t [MAX_LINKS-1:0] hop_info_prev;
   logic [NUM_STREAMS-1:0][COUNT_W-1:0] ingest_count;
   logic [MAX_LINKS-1:0][CFO_W-1:0] trk_cfo_norm;
+  logic hop_run_start_valid;
+  logic [LINK_W-1:0] hop_run_start_link;
   logic sched_pool_grant_valid;
   blx_search_t sched_pool_grant;
   logic pool_sched_ready;
@@ -62,6 +64,8 @@ module tb_scheduler;
       .hop_info_prev         (hop_info_prev),
       .ingest_count          (ingest_count),
       .trk_cfo_norm          (trk_cfo_norm),
+      .hop_run_start_valid   (hop_run_start_valid),
+      .hop_run_start_link    (hop_run_start_link),
       .sched_pool_grant_valid(sched_pool_grant_valid),
       .sched_pool_grant      (sched_pool_grant),
       .pool_sched_ready      (pool_sched_ready),
@@ -134,6 +138,11 @@ module tb_scheduler;
   int fft_reads_left;
   bit fft_waiting;
   int fft_arrival;
+
+  // Restart of one link at the hop counter and epoch of its last job
+  int restart_link;
+  int restart_watch;
+  int restart_jobs;
 
   // Scoreboard of windows per link
   int expected_hop[NUM_LINKS][$];
@@ -303,6 +312,8 @@ module tb_scheduler;
     int done_link;
     bit drop_ready;
     bit init;
+    bit run_start;
+    int run_start_link;
   } inputs_t;
 
   inputs_t history[HISTORY];
@@ -519,6 +530,9 @@ module tb_scheduler;
       model_last_hop[oldest]   = model_run_hop[oldest][0];
       model_last_epoch[oldest] = int'(record[oldest].epoch);
     end
+    if (in_now.run_start) begin
+      model_last_valid[in_now.run_start_link] = 1'b0;
+    end
     if (grant_drop) begin
       if (!sched_demap_drop_valid || sched_demap_drop.link != LINK_W'(oldest)
           || int'(sched_demap_drop.hop) != model_run_hop[oldest][0]
@@ -721,6 +735,15 @@ module tb_scheduler;
         void'(expected_hop[link].pop_front());
         void'(expected_symbol[link].pop_front());
       end
+      if (link == restart_watch) begin
+        if (!sched_trk_job.first_of_hop) begin
+          $error("cycle %0d: link %0d first job after its restart, hop %0d epoch %0d, %s",
+                 cycle, link, sched_trk_job.hop, sched_trk_job.epoch, "is not first-of-hop");
+          errors++;
+        end
+        restart_jobs++;
+        restart_watch = -1;
+      end
       jobs_out++;
       path_jobs.push_back('{due: cycle + $urandom_range(60, 220), link: link,
                           beats: sched_trk_job.cfg.mod16 ? BEATS_QAM16 : BEATS_QPSK});
@@ -728,6 +751,18 @@ module tb_scheduler;
     end
 
     in_now = '{default: '0};
+
+    // Run start
+    hop_run_start_valid = 1'b0;
+    hop_run_start_link = '0;
+    if (restart_link >= 0) begin
+      hop_run_start_valid = 1'b1;
+      hop_run_start_link = LINK_W'(restart_link);
+      in_now.run_start = 1'b1;
+      in_now.run_start_link = restart_link;
+      restart_watch = restart_link;
+      restart_link = -1;
+    end
 
     // Window events, one per cycle
     hop_sched_event_valid = 1'b0;
@@ -923,6 +958,11 @@ module tb_scheduler;
     hop_sched_event_num = '0;
     hop_info_cur = '0;
     hop_info_prev = '0;
+    hop_run_start_valid = 1'b0;
+    hop_run_start_link = '0;
+    restart_link = -1;
+    restart_watch = -1;
+    restart_jobs = 0;
     ingest_count = '0;
     pool_sched_ready = 1'b0;
     pool_result_valid = 1'b0;
@@ -1004,6 +1044,37 @@ module tb_scheduler;
       run_cycles(1);
     end
     run_cycles(10);
+
+    // Restart of an idle link at the hop counter and epoch of its last admitted job, as sixteen
+    // epoch steps without a job bring about. Its first job must still be a first-of-hop job.
+    begin
+      int link;
+      link = 7;
+      if (!model_last_valid[link]) begin
+        $error("link %0d admitted no job before its restart", link);
+        errors++;
+      end
+      link_epoch[link] = EPOCH_W'(model_last_epoch[link]);
+      context_cur[link].valid = 1'b0;
+      start_hop(link, int'(stream_count[link*NUM_ANTENNAS]) + 24, HOP_W'(model_last_hop[link]));
+      context_prev[link].valid = 1'b0;
+      hop_info_prev[link] = '0;
+      hop_info_cur[link].epoch = EPOCH_W'(model_last_epoch[link]);
+      link_epoch[link] = EPOCH_W'(model_last_epoch[link]);
+      restart_link = link;
+    end
+    samples_on = 1'b1;
+    run_cycles(SLOT_LEN * SAMPLE_PERIOD * NUM_STREAMS);
+    samples_on = 1'b0;
+    while ((windows_pending() != 0 || event_queue.size() != 0 || path_jobs.size() != 0
+            || fifo_beats != 0 || sched_link_busy != '0) && cycle < WATCHDOG_CYCLES - 10) begin
+      run_cycles(1);
+    end
+    run_cycles(10);
+    if (restart_jobs != 1) begin
+      $error("restarted link admitted no job");
+      errors++;
+    end
 
     if (windows_pending() != 0) begin
       $error("%0d windows never left the scheduler", windows_pending());

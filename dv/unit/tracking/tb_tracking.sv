@@ -31,6 +31,8 @@ module tb_tracking;
   blx_fft_job_t trk_fft_job;
   logic pool_result_valid;
   blx_search_result_t pool_result;
+  logic hop_run_start_valid;
+  logic [LINK_W-1:0] hop_run_start_link;
   logic fft_trk_cp_valid;
   blx_cp_beat_t fft_trk_cp;
   logic est_trk_cpe_valid;
@@ -50,6 +52,8 @@ module tb_tracking;
       .trk_fft_job        (trk_fft_job),
       .pool_result_valid  (pool_result_valid),
       .pool_result        (pool_result),
+      .hop_run_start_valid(hop_run_start_valid),
+      .hop_run_start_link (hop_run_start_link),
       .fft_trk_cp_valid   (fft_trk_cp_valid),
       .fft_trk_cp         (fft_trk_cp),
       .est_trk_cpe_valid  (est_trk_cpe_valid),
@@ -366,6 +370,8 @@ module tb_tracking;
     sched_trk_job = '0;
     pool_result_valid = 1'b0;
     pool_result = '0;
+    hop_run_start_valid = 1'b0;
+    hop_run_start_link = '0;
     fft_trk_cp_valid = 1'b0;
     fft_trk_cp = '0;
     est_trk_cpe_valid = 1'b0;
@@ -699,6 +705,45 @@ module tb_tracking;
           failures++;
         end
       end
+    end
+
+    // A start empties the link's result slots and no other link's. A result that no job of the old
+    // run took must not wait for a restart that repeats its hop counter and epoch.
+    begin
+      int link;
+      int other;
+      int first_hop;
+      link = 9;
+      other = 10;
+      start_hop(link, 14);
+      first_hop = link_hop[link];
+      send_result(link, 1'b1, 1'b0, 0, phase_units(2.0e3));
+      start_hop(link, 15);
+      send_result(link, 1'b0, 1'b0, 0, 0);
+      start_hop(other, 3);
+      send_result(other, 1'b1, 1'b0, 0, phase_units(1.0e3));
+      @(negedge clk);
+      hop_run_start_valid = 1'b1;
+      hop_run_start_link = LINK_W'(link);
+      model.run_start(link);
+      @(negedge clk);
+      hop_run_start_valid = 1'b0;
+      @(negedge clk);
+      if (dut.pending[link][0].valid || dut.pending[link][1].valid) begin
+        $error("link %0d: result slots still valid after a start", link);
+        failures++;
+      end
+      if (!dut.pending[other][link_hop[other]%2].valid) begin
+        $error("link %0d: result slot lost at another link's start", other);
+        failures++;
+      end
+
+      // The new run at the old hop counter and epoch takes its own result
+      link_hop[link] = first_hop - 1;
+      start_hop(link, 20);
+      send_result(link, 1'b1, 1'b0, 0, phase_units(-3.0e3));
+      for (int s = 0; s < 3; s++) run_symbol(link, 0, 0.0);
+      run_symbol(other, 0, 0.0);
     end
 
     $display("jobs checked: %0d", jobs_checked);

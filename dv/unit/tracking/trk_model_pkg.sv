@@ -93,6 +93,12 @@ package trk_model_pkg;
       st.pending_cfo[slot]   = st.carried;
     endfunction
 
+    // A start empties the link's result slots
+    function void run_start(int link_index);
+      link[link_index].pending_valid[0] = 1'b0;
+      link[link_index].pending_valid[1] = 1'b0;
+    endfunction
+
     function trk_expected grant(blx_job_t job);
       trk_link_state st;
       trk_expected e;
