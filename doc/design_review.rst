@@ -143,7 +143,8 @@ Second review
        symbol smooths against the previous hop's pilots and misses the new search result.
      - high
      - The scheduler sets first-of-hop at grant, when the job's hop or epoch differs from the
-       link's last admitted job. Tracking and the estimator both use it.
+       link's last admitted job or the link has been started since. Tracking and the estimator
+       both use it.
      - top_stall (symbol 0 of a hop dropped and symbol 1 processed, against the model) and the scheduler unit test.
    * - S4
      - After a stall, QPSK jobs keep taking the few freed output credits and an older 16-QAM

@@ -217,10 +217,7 @@ makes the next hop's search a cold one, and symbols of earlier hops keep the sta
 admitted with.
 
 A stop, a start and a cold restart keep the link's carried CFO, noise estimates and stored
-pilots, which only a reset clears. A start's first job is a first-of-hop job, except where it
-has the hop counter and epoch of the link's last admitted job, which sixteen epoch steps with no
-job between them can bring about (the scheduler section gives the rule, and the README's known
-issues list the case).
+pilots, which only a reset clears. A start's first job is a first-of-hop job.
 
 In the diversity build a link whose two stream positions differ by more than 8 samples raises a
 skew error. The check runs from the first accepted sample that brings either stream of the link to

@@ -28,6 +28,8 @@ hop_info_cur             in    blx_hop_info_t x 32   current hop record of every
 hop_info_prev            in    blx_hop_info_t x 32   previous hop record of every link
 ingest_count             in    32 x 32               accepted samples per stream
 trk_cfo_norm             in    24 x 32               carried CFO per link, copied into search grants
+hop_run_start_valid      in    1                     a start was taken, one cycle
+hop_run_start_link       in    5                     link of that start
 sched_pool_grant_valid   out   1                     search grant, held until taken
 sched_pool_grant         out   blx_search_t          search descriptor
 pool_sched_ready         in    1                     an engine takes the grant in this cycle
@@ -150,14 +152,19 @@ freq, cfg     frequency index and configuration of the matching hop record
 acq_miss      miss flag of the matching hop record
 win_start_a   win_start of antenna A, before tracking's fine shift
 win_start_b   win_start of antenna B in the diversity build, zero in the single build
-first_of_hop  set when the hop counter or the epoch differs from those of the link's last
-              admitted job, or when the link has admitted no job since reset
+first_of_hop  set when the link has admitted no job since reset or since its last start, or
+              when the hop counter or the epoch differs from those of the link's last
+              admitted job
 ============= ======================================================================
 
-Dropped symbols do not count as admitted jobs for first_of_hop, so the first job of a hop is
-flagged even when the hop's earlier symbols were dropped. The job holds the link's FFT path
-until demap_sched_done_valid names the link, and the link can have its next head admitted from
-the cycle after.
+Dropped symbols do not count as admitted jobs for first_of_hop, so the first job of a hop is flagged
+even when the hop's earlier symbols were dropped. A start (hop_run_start_valid with the link) clears
+the link's last admitted job, because restarts can bring back the hop counter and epoch of that job.
+The 4-bit epoch steps at every start and stop, so eight start and stop pairs with no job between
+them do so. The hop sequencer takes a start only on an idle link, whose jobs have all completed, so
+no job of the old run is admitted after the clear. The job holds the link's FFT path until
+demap_sched_done_valid names the link, and the link can have its next head admitted from the cycle
+after.
 
 A dropped symbol is loaded into the drop register in the cycle after admission and
 sched_stats_dropped pulses for its link in that cycle. The demapper writes it into the output FIFO
@@ -263,8 +270,9 @@ cycle model of the rules above. Every cycle it compares admissions, descriptors,
 drop pulses and the search grant with the model, and a per-link scoreboard checks that every
 closed window leaves once and in order. The phases are full load with all 32 links closing their
 windows together, random offsets with drop-port stalls, a long output stall in which the oldest
-16-QAM jobs hold back younger QPSK ones, and one stream overflowing while the others are at their
-deadline. It runs on three seeds.
+16-QAM jobs hold back younger QPSK ones, one stream overflowing while the others are at their
+deadline, and a restart of one idle link at the hop counter and epoch of its last admitted job,
+whose first job must be a first-of-hop job. It runs on three seeds.
 
 The proof harness (formal/sched) checks, at two links with one engine, an FFT that takes a job at
 most every 3 cycles and searches of at most 2 cycles, that every job and dropped symbol is its
@@ -277,4 +285,5 @@ passed. Events there carry one window each. The proof is bounded at a depth of 1
 follows every wait that begins by cycle 10 past its bound, and it is not an unbounded proof. The
 same properties are asserted as concurrent SVA in blx_scheduler_checker in every simulation, with
 the bounds above for the full build. How close the full build comes to those bounds has not been
-measured.
+measured. The harness leaves its start input free, so the proofs also hold with starts at any
+time.

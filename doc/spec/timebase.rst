@@ -193,7 +193,10 @@ Search outcomes
 
 A result on ``pool_result`` is taken for link k when its hop counter and epoch equal those of
 ``hop_info_cur[k]`` and that hop's outcome is still unknown. Any other result is ignored and
-flagged by an assertion. A taken result has the following effects.
+flagged by an assertion. A restart can repeat the hop counter and epoch of an earlier run, but a
+start is taken only on an idle link, whose search has returned, so no result of an earlier run
+arrives after it. An assertion flags a result that arrives before the run's own sync window has
+closed. A taken result has the following effects.
 
 =================================== ===============================================================
 outcome                             effect
@@ -223,7 +226,9 @@ start       slot bases from ``boundary_a`` and ``boundary_b``,   advanced in the
             configuration strobe, pending cold restart
             cancelled
 stop        position frozen, no further sync closes, apply       advanced in the cycle after the command
-            points or retunes, pending cold restart cancelled
+            points or retunes once the last tick ahead of the
+            stop has been compared, pending cold restart
+            cancelled
 cold        next apply point makes the new hop cold and          advanced at that apply point
             advances the epoch
 =========== ==================================================== =======================================
@@ -232,10 +237,26 @@ A start whose start set holds fewer than 40 frequencies writes the first hop's f
 record, and makes its retune pending, only when the set select answers, within 38 cycles of the
 start. A start set of fewer than 20 frequencies is replaced by all 40 (hop-set section).
 
+In the cycle after a start command, ``hop_run_start_valid`` is high for one cycle with the link on
+``hop_run_start_link``. The scheduler's last admitted job and tracking's result slots of the link
+are cleared by it, because a restart can bring back the hop counter and epoch of the old run's
+last job. The epoch steps at every start and stop, so eight start and stop pairs with no job
+between them do so.
+
 Start is only issued by the register file while the link's idle bit is set. The boundaries must
 lie ahead of the streams' counts when the start is taken, because a stream joins its slot at its
 first sample whose count difference to its boundary is 0 or more. A tick of the same link in the
 cycle of the start is already measured against the new boundaries.
+
+A stop whose command is on ``regs_hop_cmd`` in cycle c ignores every tick from cycle c on. A tick in
+cycle c - 1 still steps the position in cycle c, and the link compares it in cycle c + 1, so in that
+cycle the sync close, the apply point and the skew check still work as for a running link. When that
+tick was a count difference still on its way, the comparison comes a cycle later and is made then.
+For a register write in cycle w the command is in cycle w + 1, and the sample of a tick in cycle c -
+1 was accepted in cycle w - 2, so a stop reaches exactly the samples accepted in cycle w - 1 or
+later. An apply point in the cycle after the stop writes the new hop record with the epoch of the
+run that ended, makes its retune pending and strobes ``hop_regs_apply`` as usual, and a sync close
+there queues its search. The link is not idle in those cycles.
 
 After a stop, a search outcome that is still outstanding is taken as usual and closes the data
 symbols of the current hop whose last sample came before the stop. Windows that closed before the
@@ -248,8 +269,9 @@ Status and statistics
 =============== ===================================================================================
 status field    meaning
 =============== ===================================================================================
-idle            registered: not running, ``sched_link_busy[k]`` low, no queued or presented event,
-                no outstanding search outcome or start frequency, and no command in that cycle
+idle            registered: not running and past the comparisons after a stop,
+                ``sched_link_busy[k]`` low, no queued or presented event, no outstanding search
+                outcome or start frequency, and no command in that cycle
 running         started and not stopped or halted by a skew error
 locked          the last taken result was a hit and the mode is warm
 cold            the mode is cold
@@ -290,7 +312,10 @@ hop_seq             every window event, apply strobe, hop record and retune of 3
                     transaction model: offsets -16, 0 and +16, late outcomes closing several
                     symbols, hop counter wrap, generator seeds (including 0), drift and slot
                     lengths, misses to cold with cold rounds, stop, cold restart, restart in the
-                    cycle of a tick, epochs, retune rotation, late and replaced retunes, and
-                    16 links closing in the same cycles. The diversity build runs beside it with
+                    cycle of a tick, epochs, retune rotation, late and replaced retunes,
+                    16 links closing in the same cycles, a restart after seven start and stop
+                    pairs that repeats the epoch of the link's last data event, one run start
+                    pulse per start, and stops in the cycle after the tick that closes the sync
+                    window or reaches the apply point. The diversity build runs beside it with
                     lagging antennas and a skew error followed by a restart.
 =================== ================================================================================

@@ -292,17 +292,9 @@ dv/known_failures_verilator.txt those that fail under Verilator alone.
 The following defects were found by reasoning and by runs with bound checkers, and are not mended
 yet. No test of the suite holds their inputs yet, so none of them is among the listed failures.
 
-- A start whose first job has the hop counter and epoch of the link's last admitted job is not a
-  first-of-hop job. The 4-bit epoch steps at every start and stop, so eight start and stop pairs
-  with no job between them bring the pair back, and the new run's first hop then keeps the old
-  run's CFO, NCO anchor and pilots (143 of 1,104 hard decisions of that hop wrong at 30 dB). The
-  scheduler's last-job record, tracking's result slots and the hop sequencer's bound checker all
-  take the hop counter and epoch as the identity of a run.
 - The hop-set gather keeps two slots per link by hop parity, so after an output stall longer than
   a hop, a hop end that comes after the apply point two hops later books the later hop's
   frequency and result, or nothing.
-- A stop written two cycles after an apply sample or a sync window's closing sample was accepted
-  cancels that apply point or search, where the interface's rule for a stop says they take place.
 - Above the rated input a search can read words of its window in the cycle in which the ingest
   rewrites them, and its result can rest partly on newer samples. The scheduler judges a search's
   window only while its grant waits, and the 16-sample margin covers the engine's reads only up
