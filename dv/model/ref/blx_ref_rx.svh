@@ -95,6 +95,7 @@ class blx_ref_job;
   localparam int SPAN = 44;
 
   blx_job_t job;
+  int run;
   blx_ref_cint_t samples[MAX_ANTENNAS][SPAN];
 endclass
 
@@ -119,6 +120,11 @@ class blx_ref_rx extends blx_ref_searcher;
   bit last_valid[MAX_LINKS];
   bit [HOP_W-1:0] last_hop[MAX_LINKS];
   bit [EPOCH_W-1:0] last_epoch[MAX_LINKS];
+
+  // Starts of each link, and the run of its last job. Sixteen epoch steps without a job bring
+  // back the last job's hop and epoch, so a start is told apart by its run.
+  int runs[MAX_LINKS];
+  int last_run[MAX_LINKS];
 
   // Common phase step of each link's last job, its valid and steady bits and its symbol index
   blx_ref_cint_t step[MAX_LINKS];
@@ -255,7 +261,10 @@ class blx_ref_rx extends blx_ref_searcher;
     link = int'(cmd.link);
     if (link >= num_links) return;
     case (cmd.cmd)
-      CMD_START: timebase[link].start(cmd, start_set);
+      CMD_START: begin
+        timebase[link].start(cmd, start_set);
+        runs[link]++;
+      end
       CMD_STOP:  timebase[link].stop();
       CMD_COLD:  timebase[link].cold_restart();
       default:   ;
@@ -365,6 +374,7 @@ class blx_ref_rx extends blx_ref_searcher;
     blx_ref_job window;
     int offset;
     window = new();
+    window.run = runs[link];
     offset = int'(item.info.offset);
     window.job = '0;
     window.job.link = LINK_W'(link);
@@ -426,9 +436,10 @@ class blx_ref_rx extends blx_ref_searcher;
     end
 
     // Grant: first of hop and tracking terms
-    job.first_of_hop = !last_valid[link] || job.hop != last_hop[link] ||
-        job.epoch != last_epoch[link];
+    job.first_of_hop = !last_valid[link] || window.run != last_run[link] ||
+        job.hop != last_hop[link] || job.epoch != last_epoch[link];
     last_valid[link] = 1;
+    last_run[link] = window.run;
     last_hop[link] = job.hop;
     last_epoch[link] = job.epoch;
     key = result_key(job.epoch, job.hop);
