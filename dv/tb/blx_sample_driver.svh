@@ -99,6 +99,9 @@ class blx_sample_driver;
   localparam int MODEL_DELAY = 5;
   blx_model_sample_t model_queue[$];
 
+  // Streams that a test holds in front of a count until it resumes them
+  bit [COUNT_W-1:0] pause_count[int];
+
   // Accepted samples
   bit [COUNT_W-1:0] count[NUM_STREAMS];
   longint accept_cycle[NUM_STREAMS][bit [COUNT_W-1:0]];
@@ -142,12 +145,21 @@ class blx_sample_driver;
     period[stream] = cycles;
   endfunction
 
+  function void pause(int stream, bit [COUNT_W-1:0] at_count);
+    pause_count[stream] = at_count;
+  endfunction
+
+  function void resume(int stream);
+    pause_count.delete(stream);
+  endfunction
+
   function void reset();
     for (int s = 0; s < NUM_STREAMS; s++) begin
       count[s] = '0;
       accept_cycle[s].delete();
     end
     beat_valid = 0;
+    pause_count.delete();
     model_queue.delete();
     vif.tvalid <= 1'b0;
   endfunction
@@ -188,6 +200,7 @@ class blx_sample_driver;
   function bit wants(int stream);
     blx_channel channel;
     channel = channels[stream];
+    if (pause_count.exists(stream) && count[stream] == pause_count[stream]) return 0;
     if (channel.link.running) return channel.link.sending(channel.antenna, count[stream]);
     return active[stream];
   endfunction
