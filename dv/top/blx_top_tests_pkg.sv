@@ -12,6 +12,7 @@ package blx_top_tests_pkg;
   typedef class blx_acq_cfo_test;
   typedef class blx_tracking_test;
   typedef class blx_hopset_test;
+  typedef class blx_restart_test;
 
   // Knobs each test starts from, before plusargs override them
   function automatic void apply_test_defaults(blx_tb_cfg cfg);
@@ -497,6 +498,7 @@ package blx_top_tests_pkg;
         "hopset_edges", "hopset_restart", "hopset_spread", "hopset_interferer", "hopset_return",
             "hopset_load":
         blx_hopset_test::run_in(env, errors);
+        "restart_epoch", "stop_edges": blx_restart_test::run_in(env, errors);
         default: $fatal(1, "unknown test %s", cfg.test_name);
       endcase
       finish();
@@ -1034,4 +1036,5 @@ package blx_top_tests_pkg;
   `include "blx_top_random_tests.svh"
   `include "blx_top_hopset_tests.svh"
   `include "blx_top_hopset_quality_tests.svh"
+  `include "blx_top_restart_tests.svh"
 endpackage
