@@ -47,7 +47,7 @@ sched_stats_dropped      out   32                    one-cycle pulse per dropped
 ======================== ===== ===================== ==============================================
 
 The parameters are NUM_ANTENNAS (1 or 2), NUM_LINKS (32 / NUM_ANTENNAS, smaller only in the proof
-harness) and RUN_W (12, the width of a run's window count). Links at or above NUM_LINKS drive zero
+harness) and RUN_W (27, the width of a run's window count). Links at or above NUM_LINKS drive zero
 on every per-link output. Link k reads stream k in the single build and streams 2k and 2k+1 in the
 diversity build.
 
@@ -63,9 +63,13 @@ An EV_DATA event carries the first closed symbol and the number of symbols close
 run is its oldest unserved window (hop counter and symbol index) and a count. An event on an empty
 run starts it at the event's hop and symbol. An event on a non-empty run only adds to the count,
 because the timebase raises the events of one link in symbol order. When the head is served it
-moves to the next symbol, and the symbol after 13 is symbol 0 of the next hop. A run of 12 bits
-holds 4,095 windows, about 290 hops, which is far more than any stall of the output can build up
-before windows are overwritten. An assertion flags an overflow.
+moves to the next symbol, and the symbol after 13 is symbol 0 of the next hop.
+
+Overwritten windows stay in the run until they are served as dropped symbols, so a run grows for
+as long as the output stalls, and the interface sets no limit to a stall. The count is therefore
+sized by the stream's own sample count. A link's windows close at least 40 samples apart on each
+stream, so in the 2^32 samples before a stream's count wraps at most 107,374,183 windows close,
+and 27 bits (up to 134,217,727) hold them. An assertion flags an overflow all the same.
 
 Head lookup and intactness
 --------------------------
@@ -263,8 +267,9 @@ cycle model of the rules above. Every cycle it compares admissions, descriptors,
 drop pulses and the search grant with the model, and a per-link scoreboard checks that every
 closed window leaves once and in order. The phases are full load with all 32 links closing their
 windows together, random offsets with drop-port stalls, a long output stall in which the oldest
-16-QAM jobs hold back younger QPSK ones, and one stream overflowing while the others are at their
-deadline. It runs on three seeds.
+16-QAM jobs hold back younger QPSK ones, one stream overflowing while the others are at their
+deadline, and an output stall that lets one link's run pass 4,200 windows, with that link's
+stream at one sample per cycle and the others paused. It runs on three seeds.
 
 The proof harness (formal/sched) checks, at two links with one engine, an FFT that takes a job at
 most every 3 cycles and searches of at most 2 cycles, that every job and dropped symbol is its

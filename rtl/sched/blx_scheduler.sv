@@ -9,7 +9,10 @@ module blx_scheduler
 #(
     parameter int NUM_ANTENNAS = 1,
     parameter int NUM_LINKS = MAX_LINKS / NUM_ANTENNAS,
-    parameter int RUN_W = 12
+    // A stream closes a link's windows at least SYMBOL_LEN samples apart, so in the 2^32 samples
+    // before its count wraps it closes at most 107,374,183 windows, which 27 bits hold. A run
+    // then keeps every window of however long an output stall.
+    parameter int RUN_W = 27
 ) (
     input logic clk,
     input logic rst_n,
@@ -624,9 +627,9 @@ module blx_scheduler
     end
   end
 
-  // Sync window readability, judged on the registered count of two cycles before the handshake.
-  // The 16-sample margin covers that time and the engine's read, with COUNT_STEP for the count
-  // register. Every waiting search has its bit ready, so the load only picks one.
+  // Sync window readability, judged on the registered count of two cycles before the handshake,
+  // with COUNT_STEP for the count register. The engine watches the window on its own while it
+  // reads. Every waiting search has its bit ready, so the load only picks one.
   always_comb begin
     logic [COUNT_W-1:0] limit;
     grant_intact_now = 1'b1;

@@ -7,7 +7,7 @@ module blx_scheduler_checker
     parameter int NUM_LINKS = MAX_LINKS / NUM_ANTENNAS,
     parameter int JOB_CYCLES = FFT_LEN * NUM_ANTENNAS,
     parameter int SEARCH_CYCLES = COLD_SEARCH_CYCLES,
-    parameter int RUN_W = 12
+    parameter int RUN_W = 27
 ) (
     input logic clk,
     input logic rst_n,

@@ -9,7 +9,11 @@ module tb_scheduler;
   localparam int SETTLE_NEXT = 2;
   localparam int GRANT_LATENCY_MAX = 4;
   localparam int HISTORY = 4;
-  localparam int WATCHDOG_CYCLES = 600000;
+  // The long stall below needs about 200,000 cycles of its own
+  localparam int WATCHDOG_CYCLES = 900000;
+  // More windows than a 12-bit run could hold
+  localparam int LONG_RUN = 4200;
+  localparam int LONG_STREAM = 9;
   localparam int SAMPLE_PERIOD = 2;
   localparam int WARM_BASE = 40;
 
@@ -105,6 +109,7 @@ module tb_scheduler;
 
   // Knobs changed by the phases below
   bit samples_on;
+  bit shared_samples_on;
   int fast_stream;
   int fast_period;
   int tready_percent;
@@ -744,15 +749,18 @@ module tb_scheduler;
       in_now.num = item.num;
     end
 
-    // Samples
+    // Samples, at most one per stream and cycle as from the ingest
     if (samples_on) begin
+      int sampled;
+      sampled = -1;
       sample_phase++;
-      if (sample_phase >= SAMPLE_PERIOD) begin
+      if (sample_phase >= SAMPLE_PERIOD && shared_samples_on) begin
         sample_phase = 0;
         on_sample(sample_stream);
+        sampled = sample_stream;
         sample_stream = (sample_stream + 1) % NUM_STREAMS;
       end
-      if (fast_stream >= 0 && (cycle % fast_period) == 0) begin
+      if (fast_stream >= 0 && fast_stream != sampled && (cycle % fast_period) == 0) begin
         on_sample(fast_stream);
       end
     end
@@ -933,6 +941,7 @@ module tb_scheduler;
     demap_sched_done_link = '0;
     sched_demap_drop_ready = 1'b0;
     samples_on = 1'b0;
+    shared_samples_on = 1'b1;
     fast_stream = -1;
     fast_period = 1;
     tready_percent = 100;
@@ -994,6 +1003,28 @@ module tb_scheduler;
     fast_period = 3;
     run_cycles(SLOT_LEN * SAMPLE_PERIOD * NUM_STREAMS / 2);
     fast_stream = -1;
+
+    // Output stalled until one link holds more windows than a 12-bit run count. Its stream runs at
+    // a sample per cycle to get there soon, and every window must still leave, as a dropped symbol.
+    // The other streams pause, so that no burst of their searches holds the link's search past
+    // its hop.
+    tready_percent = 0;
+    shared_samples_on = 1'b0;
+    fast_stream = LONG_STREAM;
+    fast_period = 1;
+    while (expected_hop[link_of_stream(LONG_STREAM)].size() <= LONG_RUN
+           && cycle < WATCHDOG_CYCLES / 2) begin
+      run_cycles(1);
+    end
+    $display("long stall: link %0d holds %0d windows", link_of_stream(LONG_STREAM),
+             expected_hop[link_of_stream(LONG_STREAM)].size());
+    if (expected_hop[link_of_stream(LONG_STREAM)].size() <= LONG_RUN) begin
+      $error("long stall: the run never passed %0d windows", LONG_RUN);
+      errors++;
+    end
+    fast_stream = -1;
+    shared_samples_on = 1'b1;
+    tready_percent = 100;
 
     // Drain
     samples_on = 1'b0;

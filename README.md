@@ -307,8 +307,6 @@ yet. No test of the suite holds their inputs yet, so none of them is among the l
   rewrites them, and its result can rest partly on newer samples. The scheduler judges a search's
   window only while its grant waits, and the 16-sample margin covers the engine's reads only up
   to the rated input.
-- A link's run count is 12 bits wide, so an output stall that lets 4,096 windows close (292 hops
-  at the rated input) wraps it, and the windows it holds never come out.
 - The reset synchronizer ANDs the raw rst_n onto its output, so a low pulse too short to clear the
   synchronizer's flops still reaches every asynchronous clear of the block.
 - The unit constraint file false-paths rst_n, which in every unit is the synchronized reset, so no
