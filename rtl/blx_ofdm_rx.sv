@@ -371,6 +371,7 @@ module blx_ofdm_rx
       .sched_pool_grant_valid(sched_pool_grant_valid),
       .sched_pool_grant      (sched_pool_grant),
       .regs_pool_floor_level (regs_pool_floor_level),
+      .ingest_count          (ingest_count),
       .pool_sched_ready      (pool_sched_ready),
       .acq_buf_rd_valid      (acq_buf_rd_valid),
       .acq_buf_rd_req        (acq_buf_rd_req),

@@ -18,6 +18,7 @@ module blx_acq_engine
     input  logic                                             pool_engine_start,
     input  blx_search_t                                      pool_engine_search,
     input  logic               [FLOOR_LEVEL_W-1:0]           pool_engine_floor_level,
+    input  logic               [  NUM_STREAMS-1:0][COUNT_W-1:0] ingest_count,
     output logic                                             engine_pool_idle,
     output logic               [ MAX_ANTENNAS-1:0]           engine_buf_rd_valid,
     output blx_tile_req_t      [ MAX_ANTENNAS-1:0]           engine_buf_rd_req,
@@ -81,6 +82,8 @@ module blx_acq_engine
   localparam int COLD_HYPOTHESES = 5;
   localparam int MAX_HYPOTHESIS = 2;
   localparam int ENTRY_W = $clog2(COLD_HYPOTHESES);
+  localparam int WATCH_LAG = 2;
+  localparam int WATCH_LIMIT = TILE_DEPTH - WATCH_LAG;
 
   typedef enum logic [2:0] {
     ST_IDLE,
@@ -222,27 +225,71 @@ module blx_acq_engine
     end
   end
 
+  // Window watch
+  // The ingest goes on writing the link's tiles while we read them. Above the rated input it can
+  // reach the window before the last pass is done, so we compare the link's counts with the
+  // window's first count in every cycle. The counts are two cycles old when the result gates a
+  // read, and a stream gains at most one sample per cycle, so the limit keeps WATCH_LAG samples
+  // in hand. Once the window is lost the engine stops reading and the search is a miss.
+  logic [STREAM_W-1:0] stream_a;
+  logic [NUM_ANTENNAS-1:0][COUNT_W-1:0] watch_count_q;
+  logic watch_ok;
+  logic window_lost_q;
+  logic reading_next;
+
+  assign stream_a = (NUM_ANTENNAS == 2) ? STREAM_W'({search_q.link, 1'b0}) : STREAM_W'(search_q.link);
+
+  always_ff @(posedge clk) begin
+    for (int a = 0; a < NUM_ANTENNAS; a++) begin
+      watch_count_q[a] <= ingest_count[stream_a | STREAM_W'(a)];
+    end
+  end
+
+  always_comb begin
+    logic [COUNT_W-1:0] difference;
+    watch_ok = 1'b1;
+    for (int a = 0; a < NUM_ANTENNAS; a++) begin
+      difference = ((a == 0) ? search_q.win_start_a : search_q.win_start_b)
+          + COUNT_W'(WATCH_LIMIT) - watch_count_q[a];
+      watch_ok &= !difference[COUNT_W-1];
+    end
+  end
+
+  // Only a loss before the last read counts
+  assign reading_next = (state == ST_ROUND) || ((state == ST_READ)
+      && !((read_index == INDEX_W'(LAST_INDEX)) && (read_pass == last_pass)));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_lost_q <= 1'b0;
+    end else if (state == ST_IDLE) begin
+      window_lost_q <= 1'b0;
+    end else if (reading_next && !watch_ok) begin
+      window_lost_q <= 1'b1;
+    end
+  end
+
   // Tile reads
   logic reading;
+  logic read_enable;
   logic signed [HYP_W-1:0] read_hypothesis;
   logic [PHASE_W-1:0] read_inc;
   logic [TILE_ADDR_W-1:0] read_addr;
-  logic [STREAM_W-1:0] stream_a;
 
   assign reading = state == ST_READ;
+  assign read_enable = reading && !window_lost_q;
   assign read_hypothesis = search_q.cold ? cold_hypothesis(search_q.cold_round, read_pass) : '0;
   assign read_inc = inc_base_q + (PHASE_W'(read_hypothesis) <<< HYP_STEP_SHIFT);
   assign read_addr = search_q.win_start_a[TILE_ADDR_W-1:0] + TILE_ADDR_W'(read_index);
-  assign stream_a = (NUM_ANTENNAS == 2) ? STREAM_W'({search_q.link, 1'b0}) : STREAM_W'(search_q.link);
 
   always_comb begin
     engine_buf_rd_valid = '0;
     engine_buf_rd_req = '0;
-    engine_buf_rd_valid[0] = reading;
+    engine_buf_rd_valid[0] = read_enable;
     engine_buf_rd_req[0].stream = stream_a;
     engine_buf_rd_req[0].addr = read_addr;
     if (NUM_ANTENNAS == 2) begin
-      engine_buf_rd_valid[1] = reading;
+      engine_buf_rd_valid[1] = read_enable;
       engine_buf_rd_req[1].stream = stream_a | STREAM_W'(1);
       engine_buf_rd_req[1].addr = search_q.win_start_b[TILE_ADDR_W-1:0] + TILE_ADDR_W'(read_index);
     end
@@ -250,6 +297,7 @@ module blx_acq_engine
 
   // Read data returns READ_LATENCY cycles after the request
   logic [READ_LATENCY-1:0] return_valid;
+  logic [READ_LATENCY-1:0] return_blank;
   logic [READ_LATENCY-1:0] return_first;
   logic [PHASE_W-1:0] return_inc[READ_LATENCY];
 
@@ -263,6 +311,7 @@ module blx_acq_engine
 
   always_ff @(posedge clk) begin
     return_first  <= {return_first[READ_LATENCY-2:0], read_index == '0};
+    return_blank  <= {return_blank[READ_LATENCY-2:0], window_lost_q};
     return_inc[0] <= read_inc;
     for (int step = 1; step < READ_LATENCY; step++) begin
       return_inc[step] <= return_inc[step-1];
@@ -284,7 +333,7 @@ module blx_acq_engine
 
   always_ff @(posedge clk) begin
     if (return_valid[READ_LATENCY-1]) begin
-      derotate_sample <= buf_engine_rd_data[NUM_ANTENNAS-1:0];
+      derotate_sample <= return_blank[READ_LATENCY-1] ? '0 : buf_engine_rd_data[NUM_ANTENNAS-1:0];
       derotate_phase <= return_first[READ_LATENCY-1] ? '0 :
           derotate_phase + return_inc[READ_LATENCY-1];
     end
@@ -373,7 +422,7 @@ module blx_acq_engine
       .in_energy           (energy),
       .in_threshold        (search_q.threshold),
       .in_cold             (search_q.cold),
-      .in_intact           (search_q.intact),
+      .in_intact           (search_q.intact && !window_lost_q),
       .in_valid            (window_valid),
       .in_first            (window_first),
       .in_last             (window_last),

@@ -16,6 +16,7 @@ module blx_acq_pool
     input blx_search_t sched_pool_grant,
     // Floor level of each link's hop slot, by the parity of the hop counter
     input logic [MAX_LINKS-1:0][HOP_SLOTS-1:0][FLOOR_LEVEL_W-1:0] regs_pool_floor_level,
+    input logic [NUM_STREAMS-1:0][COUNT_W-1:0] ingest_count,
     output logic pool_sched_ready,
     output logic [NUM_ENGINES*MAX_ANTENNAS-1:0] acq_buf_rd_valid,
     output blx_tile_req_t [NUM_ENGINES*MAX_ANTENNAS-1:0] acq_buf_rd_req,
@@ -53,6 +54,7 @@ module blx_acq_pool
         .pool_engine_start       (engine_start[e]),
         .pool_engine_search      (sched_pool_grant),
         .pool_engine_floor_level (grant_floor_level),
+        .ingest_count            (ingest_count),
         .engine_pool_idle        (engine_idle[e]),
         .engine_buf_rd_valid     (acq_buf_rd_valid[MAX_ANTENNAS*e+:MAX_ANTENNAS]),
         .engine_buf_rd_req       (acq_buf_rd_req[MAX_ANTENNAS*e+:MAX_ANTENNAS]),

@@ -98,6 +98,8 @@ package acq_tx_pkg;
     bit noise_only;
     bit attenuated;
     bit not_intact;
+    // The ingest rewrites words of the window while the search reads it
+    bit rewritten;
     bit noiseless;
     // +1 or -1 plants a sidelobe 16 lags after or before the path that outranks it (build())
     int sidelobe;

@@ -126,6 +126,9 @@ module tb_acq_pool;
   logic [BUILDS-1:0][MAX_ANTENNAS-1:0][STREAM_W-1:0] wr_stream;
   logic [BUILDS-1:0][MAX_ANTENNAS-1:0][TILE_ADDR_W-1:0] wr_addr;
   logic [BUILDS-1:0][MAX_ANTENNAS-1:0][IQ_W-1:0] wr_data;
+  // Sample counts as the ingest shows them: in the cycle sample n is written the count is n + 1
+  logic [BUILDS-1:0][NUM_STREAMS-1:0][COUNT_W-1:0] stream_count;
+  int collisions;
 
   for (genvar b = 0; b < BUILDS; b++) begin : g_bench
     logic [CLIENTS-1:0] rd_valid;
@@ -152,6 +155,7 @@ module tb_acq_pool;
         .sched_pool_grant_valid(grant_valid[b]),
         .sched_pool_grant      (grant[b]),
         .regs_pool_floor_level (floor_level),
+        .ingest_count          (stream_count[b]),
         .pool_sched_ready      (ready[b]),
         .acq_buf_rd_valid      (rd_valid),
         .acq_buf_rd_req        (rd_req),
@@ -159,6 +163,24 @@ module tb_acq_pool;
         .pool_result_valid     (result_valid[b]),
         .pool_result           (result[b])
     );
+
+    // No word is read in the cycle it is written
+    always @(posedge clk) begin
+      if (rst_n) begin
+        for (int client = 0; client < CLIENTS; client++) begin
+          for (int a = 0; a < MAX_ANTENNAS; a++) begin
+            if (rd_valid[client] && wr_valid[b][a] && rd_req[client].stream == wr_stream[b][a]
+                && rd_req[client].addr == wr_addr[b][a]) begin
+              collisions++;
+              failures++;
+              if (collisions <= 10)
+                $error("build %0d: client %0d read stream %0d address %0d in its write cycle", b,
+                       client, rd_req[client].stream, rd_req[client].addr);
+            end
+          end
+        end
+      end
+    end
   end
 
   // Scoreboard state
@@ -311,7 +333,8 @@ module tb_acq_pool;
     c = pending[key];
     latency = int'(cycle - grant_cycle[key]);
     pending.delete(key);
-    check_model(c, pending_grant[key], pending_floor[key], r);
+    // A rewritten window holds other samples than the case's, so only the miss is checked
+    if (!c.rewritten) check_model(c, pending_grant[key], pending_floor[key], r);
     pending_grant.delete(key);
     pending_floor.delete(key);
     if (c.cold) begin
@@ -426,6 +449,7 @@ module tb_acq_pool;
         wr_stream[b][a] = STREAM_W'(c.num_antennas == 2 ? 2 * c.link + a : c.link);
         wr_addr[b][a]   = TILE_ADDR_W'(c.win_start + i);
         wr_data[b][a]   = c.window[a][i];
+        if (a < c.num_antennas) stream_count[b][wr_stream[b][a]] = COUNT_W'(c.win_start + i + 1);
       end
     end
     @(negedge clk);
@@ -433,6 +457,30 @@ module tb_acq_pool;
     if (wait_grant) begin
       grant_search(c);
     end
+  endtask
+
+  // Further samples on the case's streams after its window, one every 'period' cycles
+  task automatic write_on(acq_case c, int period, int samples);
+    int b;
+    b = c.build;
+    repeat (samples) begin
+      @(negedge clk);
+      for (int a = 0; a < MAX_ANTENNAS; a++) begin
+        wr_valid[b][a] = a < c.num_antennas;
+        wr_stream[b][a] = STREAM_W'(c.num_antennas == 2 ? 2 * c.link + a : c.link);
+        if (a < c.num_antennas) begin
+          wr_addr[b][a] = TILE_ADDR_W'(stream_count[b][wr_stream[b][a]]);
+          wr_data[b][a] = IQ_W'($urandom());
+          stream_count[b][wr_stream[b][a]] = stream_count[b][wr_stream[b][a]] + 1;
+        end
+      end
+      repeat (period - 1) begin
+        @(negedge clk);
+        wr_valid[b] = '0;
+      end
+    end
+    @(negedge clk);
+    wr_valid[b] = '0;
   endtask
 
   function automatic blx_search_t grant_of(acq_case c);
@@ -655,6 +703,8 @@ module tb_acq_pool;
     wr_stream = '0;
     wr_addr = '0;
     wr_data = '0;
+    stream_count = '0;
+    collisions = 0;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
     repeat (3) @(negedge clk);
@@ -1078,6 +1128,72 @@ module tb_acq_pool;
     end
     drain();
     $display("attenuated noise: %0d hits in %0d searches", group_hits, group_checked);
+
+    // The ingest goes on writing while the engines read. At the rated input, a sample per 64
+    // cycles, a window granted 40 samples after it closed is still read whole, and the result
+    // is the model's.
+    for (int build = 0; build < BUILDS; build++) begin
+      start_group();
+      expect_acquired = 1'b1;
+      for (int i = 0; i < 8; i++) begin
+        c = new_case(build, 20.0, 0, 0.0);
+        c.cold = i % 2;
+        run_search(c, 1'b0);
+        write_on(c, 1, 40);
+        grant_search(c);
+        write_on(c, 64, 5);
+        drain();
+      end
+      expect_group(build ? "rated input, diversity build" : "rated input, single build", 8);
+    end
+
+    // At half a sample per cycle a cold search's last pass meets the ingest in the window. The
+    // engine must stop reading before any word is rewritten, and the search misses.
+    for (int build = 0; build < BUILDS; build++) begin
+      start_group();
+      expect_acquired = 1'b0;
+      for (int i = 0; i < 8; i++) begin
+        c = new_case(build, 20.0, 0, 0.0);
+        c.cold = 1'b1;
+        c.rewritten = 1'b1;
+        run_search(c, 1'b0);
+        grant_search(c);
+        repeat (i % 4) @(negedge clk);
+        write_on(c, 2, 160);
+        drain();
+      end
+      $display("rewritten during the search, build %0d: %0d hits in %0d searches", build,
+               group_hits, group_checked);
+      if (group_hits != 0) begin
+        $error("rewritten during the search, build %0d: %0d hits", build, group_hits);
+        failures++;
+      end
+    end
+
+    // A search granted after its window was partly rewritten, with the ingest still writing,
+    // reads nothing of it
+    for (int build = 0; build < BUILDS; build++) begin
+      start_group();
+      expect_acquired = 1'b0;
+      for (int i = 0; i < 8; i++) begin
+        c = new_case(build, 20.0, 0, 0.0);
+        c.cold = i % 2;
+        c.not_intact = 1'b1;
+        c.rewritten = 1'b1;
+        run_search(c, 1'b0);
+        write_on(c, 1, 76 + i % 4);
+        grant_search(c);
+        write_on(c, 2, 160);
+        drain();
+      end
+      $display("rewritten before the grant, build %0d: %0d hits in %0d searches", build,
+               group_hits, group_checked);
+      if (group_hits != 0) begin
+        $error("rewritten before the grant, build %0d: %0d hits", build, group_hits);
+        failures++;
+      end
+    end
+    $display("reads in a write cycle: %0d", collisions);
 
     $display("latency: warm %0d to %0d cycles, cold %0d to %0d cycles, %0d searches outside",
              min_warm_latency, max_warm_latency, min_cold_latency, max_cold_latency,
