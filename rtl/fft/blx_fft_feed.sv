@@ -22,10 +22,7 @@ module blx_fft_feed
     output logic          [            1:0]              fft_buf_rd_valid,
     output blx_tile_req_t [            1:0]              fft_buf_rd_req,
     input  logic          [            1:0][   IQ_W-1:0] buf_fft_rd_data,
-    // The counts are read by the bound checker only
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic          [NUM_STREAMS-1:0][COUNT_W-1:0] ingest_count,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic                                         feed_core_valid,
     output logic          [  BIN_IDX_W-1:0]              feed_core_index,
     output logic                                         feed_core_antenna,
@@ -45,6 +42,10 @@ module blx_fft_feed
   localparam int CP_INDEX_W = 5;
   localparam logic [TILE_ADDR_W-1:0] CP_HEAD_OFFSET = TILE_ADDR_W'(CP_HEAD - FFT_BACKOFF);
   localparam logic [TILE_ADDR_W-1:0] CP_TAIL_GAP = TILE_ADDR_W'(FFT_LEN - CP_HEAD);
+  // The oldest word a job reads is its first CP sample, CP_HEAD - FFT_BACKOFF before win_start.
+  // A read issued on a count one cycle old finds that word intact while the count is at most
+  // WATCH_LIMIT past win_start.
+  localparam int WATCH_LIMIT = TILE_DEPTH - 1 - (CP_HEAD - FFT_BACKOFF);
 
   function automatic logic [STREAM_W-1:0] stream_of(input logic [LINK_W-1:0] link,
                                                     input logic antenna);
@@ -67,6 +68,8 @@ module blx_fft_feed
     logic [TILE_ADDR_W-1:0] cp_base_b;
     logic [PHASE_W-1:0]     nco_phase;
     logic [PHASE_W-1:0]     nco_inc;
+    logic [COUNT_W-1:0]     window_a;
+    logic [COUNT_W-1:0]     window_b;
   } lane_job_t;
 
   // The shift step is left to the estimator
@@ -86,9 +89,22 @@ module blx_fft_feed
     result.cp_base_b = fft_job.job.win_start_b[TILE_ADDR_W-1:0] - CP_HEAD_OFFSET;
     result.nco_phase = fft_job.nco_phase;
     result.nco_inc = fft_job.nco_inc;
+    result.window_a = fft_job.job.win_start_a;
+    result.window_b = fft_job.job.win_start_b;
     return result;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Window watch
+  // Above the rated input the ingest can reach a job's window while the lanes still read it. Each
+  // read is checked against the stream's count when it is issued, and once a job's window is lost
+  // its remaining reads are not issued and pass zeros on.
+  function automatic logic window_intact(input logic [COUNT_W-1:0] count,
+                                         input logic [COUNT_W-1:0] window);
+    logic [COUNT_W-1:0] difference;
+    difference = window + COUNT_W'(WATCH_LIMIT) - count;
+    return !difference[COUNT_W-1];
+  endfunction
 
   // Main lane state
   logic lane_active;
@@ -191,6 +207,44 @@ module blx_fft_feed
 
   main_side_t main_side_q[READ_LATENCY+1];
   main_side_t main_side;
+  logic [LINK_W-1:0] main_link;
+  logic [COUNT_W-1:0] main_window_a;
+  logic [COUNT_W-1:0] main_window_b;
+  logic main_intact;
+  logic main_lost_q;
+  logic main_read;
+  logic [READ_LATENCY:0] main_blank_q;
+
+  assign main_link = lane_load ? load_job.link : lane_job.link;
+  assign main_window_a = lane_load ? load_job.window_a : lane_job.window_a;
+  assign main_window_b = lane_load ? load_job.window_b : lane_job.window_b;
+
+  always_comb begin
+    main_intact = window_intact(ingest_count[stream_of(main_link, 1'b0)], main_window_a);
+    if (NUM_ANTENNAS == 2) begin
+      main_intact &= window_intact(ingest_count[stream_of(main_link, 1'b1)], main_window_b);
+    end
+  end
+
+  assign main_read = (lane_load || lane_active) && main_intact && !(lane_active && main_lost_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      main_lost_q <= 1'b0;
+    end else if (lane_load) begin
+      main_lost_q <= !main_intact;
+    end else if (lane_active) begin
+      main_lost_q <= main_lost_q || !main_intact;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      main_blank_q <= '0;
+    end else begin
+      main_blank_q <= {main_blank_q[READ_LATENCY-1:0], (lane_load || lane_active) && !main_read};
+    end
+  end
 
   always_comb begin
     if (lane_load) begin
@@ -225,7 +279,7 @@ module blx_fft_feed
     if (!rst_n) begin
       fft_buf_rd_valid[0] <= 1'b0;
     end else begin
-      fft_buf_rd_valid[0] <= lane_load || lane_active;
+      fft_buf_rd_valid[0] <= main_read;
     end
   end
 
@@ -248,7 +302,7 @@ module blx_fft_feed
       .clk       (clk),
       .rst_n     (rst_n),
       .in_valid  (main_side_q[READ_LATENCY].valid),
-      .in_sample (buf_fft_rd_data[0]),
+      .in_sample (main_blank_q[READ_LATENCY] ? '0 : buf_fft_rd_data[0]),
       .in_gain   (main_side_q[READ_LATENCY].gain),
       .in_phase  (main_side_q[READ_LATENCY].phase),
       .out_valid (rotated_valid),
@@ -280,7 +334,11 @@ module blx_fft_feed
   logic [EPOCH_W-1:0] cp_epoch;
   logic [HOP_W-1:0] cp_hop;
   logic [TILE_ADDR_W-1:0] cp_base;
+  logic [COUNT_W-1:0] cp_window;
   logic cp_lane_end;
+  logic cp_intact;
+  logic cp_lost_q;
+  logic cp_read;
 
   assign cp_lane_end = cp_active && (cp_index == CP_INDEX_W'(CP_SAMPLES - 1));
 
@@ -307,11 +365,27 @@ module blx_fft_feed
       cp_epoch <= lane_job.epoch;
       cp_hop <= lane_job.hop;
       cp_base <= lane_antenna ? lane_job.cp_base_b : lane_job.cp_base_a;
+      cp_window <= lane_antenna ? lane_job.window_b : lane_job.window_a;
+    end
+  end
+
+  // The pass's loss carries over from the main lane
+  assign cp_intact = window_intact(ingest_count[stream_of(cp_link, cp_antenna)], cp_window);
+  assign cp_read = cp_active && cp_intact && !cp_lost_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cp_lost_q <= 1'b0;
+    end else if (lane_pass_end) begin
+      cp_lost_q <= main_lost_q || !main_intact;
+    end else if (cp_active) begin
+      cp_lost_q <= cp_lost_q || !cp_intact;
     end
   end
 
   typedef struct packed {
     logic                  valid;
+    logic                  blank;
     logic [CP_INDEX_W-1:0] index;
     logic                  last;
   } cp_side_t;
@@ -325,6 +399,7 @@ module blx_fft_feed
       end
     end else begin
       cp_side_q[0].valid <= cp_active;
+      cp_side_q[0].blank <= cp_active && !cp_read;
       cp_side_q[0].index <= cp_index;
       cp_side_q[0].last  <= cp_lane_end && cp_final;
       for (int step = 1; step <= READ_LATENCY; step++) begin
@@ -337,7 +412,7 @@ module blx_fft_feed
     if (!rst_n) begin
       fft_buf_rd_valid[1] <= 1'b0;
     end else begin
-      fft_buf_rd_valid[1] <= cp_active;
+      fft_buf_rd_valid[1] <= cp_read;
     end
   end
 
@@ -365,7 +440,7 @@ module blx_fft_feed
       fft_trk_cp.hop <= cp_hop;
       fft_trk_cp.antenna <= cp_antenna;
       fft_trk_cp.index <= cp_side_q[READ_LATENCY].index;
-      fft_trk_cp.sample <= buf_fft_rd_data[1];
+      fft_trk_cp.sample <= cp_side_q[READ_LATENCY].blank ? '0 : buf_fft_rd_data[1];
       fft_trk_cp.last <= cp_side_q[READ_LATENCY].last;
     end
   end

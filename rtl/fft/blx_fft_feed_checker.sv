@@ -146,6 +146,26 @@ module blx_fft_feed_checker
           )
       );
 
+    // A word is rewritten by the sample TILE_DEPTH counts later
+    a_read_intact :
+    assert property (@(posedge clk) disable iff (!rst_n) fft_buf_rd_valid[lane] |-> $signed(
+        written - count
+    ) <= TILE_DEPTH)
+    else
+      $error(
+          "lane %0d read count %0d of stream %0d, rewritten at count %0d",
+          lane,
+          $sampled(
+              count
+          ),
+          $sampled(
+              fft_buf_rd_req[lane].stream
+          ),
+          $sampled(
+              written
+          )
+      );
+
     a_read_address :
     assert property (@(posedge clk) disable iff (!rst_n)
       fft_buf_rd_valid[lane] |-> fft_buf_rd_req[lane].addr == count[TILE_ADDR_W-1:0])
