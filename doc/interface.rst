@@ -328,5 +328,11 @@ when several windows of one link are due at once.
 
 Within these limits the three invariants hold: a link's LLRs, and its rows of the quality table
 with its proposal and change count, are bit-identical whatever its neighbours do, no symbol of a
-link is lost, duplicated or reordered, and no link waits longer than the scheduler's bound. Beyond the input limit the block still accepts every beat, and a
-window that is overwritten before it can be read becomes a dropped symbol.
+link is lost, duplicated or reordered, and no link waits longer than the scheduler's bound.
+
+Beyond the input limit the block still accepts every beat, and it never reads a word of the
+sample buffer in the cycle in which the ingest writes it. A data window that is overwritten before
+its symbol is admitted becomes a dropped symbol. When the ingest reaches a window while its symbol
+is being read, the rest of the window's samples are taken as zeros, and the packet keeps its
+length and is not marked as dropped. A sync window that the ingest reaches before its search has
+read all of it gives a miss.

@@ -23,6 +23,7 @@ port                                             dir    use
 ``pool_sched_ready``                             out    an engine is idle, ``init_busy`` is low
 ``acq_buf_rd_valid[c]``, ``acq_buf_rd_req[c]``   out    tile read requests, client c = 2e + antenna
 ``buf_acq_rd_data[c]``                           in     read data, 2 cycles after the request
+``ingest_count``                                 in     accepted samples per stream, 32 x 32 bits
 ``pool_result_valid``, ``pool_result``           out    one result per grant
 ================================================ ====== =========================================
 
@@ -47,11 +48,22 @@ cold         3            238 to 241   300
 
 The upper figure applies when all four engines finish together.
 
-The pool has no sample counts, so the scheduler tells it whether the window is still intact in
-the grant's intact bit: for every stream of the link, the count of samples accepted minus the
-window's first count, plus the 16-sample margin, is at most 128. An engine runs a search whose
-intact bit is clear like any other, but its result is a miss. At the fastest stated input rate
-the margin covers the reads of a cold search.
+The scheduler tells the pool in the grant's intact bit whether the window was still readable
+while the grant was loaded and waited: for every stream of the link, the count of samples
+accepted minus the window's first count, plus the 16-sample margin, is at most 128. An engine
+runs a search whose intact bit is clear like any other, but its result is a miss.
+
+The ingest goes on writing while an engine reads, so each engine also watches its own window. It
+registers ingest_count of its link's streams in every cycle and stops reading once, on a count
+two cycles old, a stream has accepted more than win_start + 126 samples. The next two samples
+could then reach the window's first word. The search's remaining reads are left out, zeros take
+their place in the correlation, and the result is a miss whatever the peak, like that of a
+search whose intact bit is clear. Its metric and window energy, and with them the quiet bit,
+come from the samples read before the loss with zeros after it. A loss after the last read
+changes nothing. Within the input limits the watch never fires. The grant's intact bit holds the
+counts at win_start + 111 or below, and in the 196 cycles to a cold search's last read the
+fastest rate with its 8-sample burst adds at most 12 samples. Above the limits it does fire. With streams at half a sample per cycle, a
+cold search granted as its window closes loses the window early in its third pass.
 
 Window read
 -----------

@@ -104,8 +104,9 @@ The models follow the wrappers' read timing. A read of a ``fakeregfile`` model a
 written in the same cycle returns the old word, and the write mask is honoured bit by bit. The
 platform describes its macros only by their timing and pins, so this collision rule is our
 assumption about the macro and not a property of it. A design must not depend on it where the array
-is on a macro. The sample buffer does not: readers are kept off the words being written (scheduler
-section, window intactness), and its checker asserts that no client reads a word in the cycle the
+is on a macro. The sample buffer does not: readers are kept off the words being written (the
+scheduler's intactness check, and the window watch of the acquisition engines and the FFT feed),
+and its checker asserts that no client reads a word in the cycle the
 ingest writes it.
 
 Synchronous FIFO

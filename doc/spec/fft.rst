@@ -64,6 +64,18 @@ bs + 31 is the sample that closed the window, and no read of either lane goes pa
 beats leave on fft_trk_cp on 20 consecutive cycles from a + 36 for antenna A and from a + 68
 for antenna B. last is set on index 19 of the job's final antenna.
 
+The ingest goes on writing while the lanes read. Within the input limits a job is admitted with
+16 samples of its window in hand (scheduler section), which even with the 8-sample burst last
+more than 500 cycles, far longer than the reads. Above them the ingest can reach the window during the reads, for example when a job
+was admitted near that limit and its streams deliver half a sample per cycle. Each lane
+therefore checks every request, in the cycle before the read, against ingest_count of every
+stream of the job, and makes it only while every count is at most win_start + 119. The oldest
+sample a job reads is bs - 10 = win_start - 8, so that sample stays intact through the read even
+when one more sample arrives in between. Once a check fails, the job's remaining requests on both
+lanes are left out and zeros take their place, in the core and in the CP beats. The job keeps its
+timing, so its packet leaves in its place and with its length, with LLRs formed from the zeroed
+samples. It is not marked as dropped.
+
 Gain and derotation
 -------------------
 

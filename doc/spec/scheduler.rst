@@ -88,7 +88,8 @@ readable when, for every stream of the link,
    ingest_count_s - (win_start_s - 10) + 16 <= 128
 
 evaluated as a signed 32-bit difference. The 16-sample margin covers the read time at the
-numerology section's input limits. The check itself uses the registered count and one sample
+numerology section's input limits. Above them the ingest can still reach a window after its job
+is admitted, and the FFT feed then stops reading it (FFT section, window read). The check itself uses the registered count and one sample
 more, as explained below. A head whose hop has no record, because the window is older
 than the previous hop, can never be intact. A head that has no record or is not readable is
 served as a dropped symbol.
@@ -206,7 +207,9 @@ of the cycle before the grant is loaded or, while the grant waits for an engine,
 before each cycle of the wait, so the count it uses is never more than two cycles old when the
 pool takes the grant. A search whose intact bit is clear is always a miss. At the numerology
 section's input limits this never happens: the sync window stays readable for 48 samples (3,072
-cycles at the fastest rate) after it closes, against the search wait bound below.
+cycles at the fastest rate) after it closes, against the search wait bound below. The bit covers
+the window up to the grant. While the engine reads, it watches the window on its own and ends the
+search as a miss if the ingest reaches it first (acquisition section).
 
 Busy flag
 ---------

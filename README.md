@@ -303,10 +303,10 @@ yet. No test of the suite holds their inputs yet, so none of them is among the l
   frequency and result, or nothing.
 - A stop written two cycles after an apply sample or a sync window's closing sample was accepted
   cancels that apply point or search, where the interface's rule for a stop says they take place.
-- Above the rated input a search can read words of its window in the cycle in which the ingest
-  rewrites them, and its result can rest partly on newer samples. The scheduler judges a search's
-  window only while its grant waits, and the 16-sample margin covers the engine's reads only up
-  to the rated input.
+- Above the rated input, a data symbol whose window the ingest reaches while the FFT feed reads
+  it is processed with zeros for the samples left unread, and its packet leaves as a processed
+  one with LLRs from those zeros, not as a dropped symbol. Marking it would need a flag carried
+  through tracking, the equalizer and the demapper, and no top-level line makes the feed stop.
 - The reset synchronizer ANDs the raw rst_n onto its output, so a low pulse too short to clear the
   synchronizer's flops still reaches every asynchronous clear of the block.
 - The unit constraint file false-paths rst_n, which in every unit is the synchronized reset, so no
