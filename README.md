@@ -306,7 +306,7 @@ yet. No test of the suite holds their inputs yet, so none of them is among the l
 - Above the rated input, a data symbol whose window the ingest reaches while the FFT feed reads
   it is processed with zeros for the samples left unread, and its packet leaves as a processed
   one with LLRs from those zeros, not as a dropped symbol. Marking it would need a flag carried
-  through tracking, the equalizer and the demapper, and no top-level line makes the feed stop.
+  through tracking, the equalizer and the demapper.
 - The reset synchronizer ANDs the raw rst_n onto its output, so a low pulse too short to clear the
   synchronizer's flops still reaches every asynchronous clear of the block.
 - The unit constraint file false-paths rst_n, which in every unit is the synchronized reset, so no
