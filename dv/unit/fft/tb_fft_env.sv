@@ -17,6 +17,11 @@ module tb_fft_env
   localparam int LONE_LATENCY = 102 + FFT_LEN * (NUM_ANTENNAS - 1);
   localparam int EST_BEATS = NUM_NULLS + NUM_PILOTS;
   localparam int RECENT_LINKS = 3;
+  // Jobs admitted with their window one sample inside the scheduler's limit, while their streams
+  // go on at a sample per cycle
+  localparam int LOST_JOBS = 4;
+  localparam int LOST_ADMIT_COUNT = 100;
+  localparam int LOST_SAMPLES = 120;
 
   // Job kinds
   localparam int KIND_RANDOM = 0;
@@ -89,7 +94,50 @@ module tb_fft_env
   logic [IQ_W-1:0] tile[NUM_STREAMS][TILE_DEPTH];
   logic [1:0][IQ_W-1:0] read_stage;
 
+  // Ingest writes after a job's grant, for the jobs that lose their window. The write of a
+  // cycle is shown with the count it brings, and lands at the end of the cycle.
+  int written_at[NUM_STREAMS][TILE_DEPTH];
+  int granted_at[NUM_STREAMS];
+  int rewrite_left = 0;
+  int lost_link = 0;
+  int lost_reads = 0;
+  logic [NUM_ANTENNAS-1:0] write_valid = '0;
+  logic [NUM_ANTENNAS-1:0][STREAM_W-1:0] write_stream;
+  logic [NUM_ANTENNAS-1:0][TILE_ADDR_W-1:0] write_addr;
+
+  function automatic logic [STREAM_W-1:0] transit_stream(int antenna);
+    return STREAM_W'(lost_link * NUM_ANTENNAS + antenna);
+  endfunction
+
+  initial begin
+    for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+      granted_at[stream] = 1 << 30;
+      for (int addr = 0; addr < TILE_DEPTH; addr++) written_at[stream][addr] = -1;
+    end
+  end
+
   always @(posedge clk) begin
+    for (int lane = 0; lane < 2; lane++) begin
+      if (rst_n && fft_buf_rd_valid[lane]) begin
+        automatic logic [STREAM_W-1:0] stream = fft_buf_rd_req[lane].stream;
+        automatic logic [TILE_ADDR_W-1:0] addr = fft_buf_rd_req[lane].addr;
+        for (int a = 0; a < NUM_ANTENNAS; a++) begin
+          if (write_valid[a] && write_stream[a] == stream && write_addr[a] == addr)
+            fail($sformatf("lane %0d read stream %0d address %0d in its write cycle", lane,
+                           stream, addr));
+        end
+        if (written_at[stream][addr] >= granted_at[stream])
+          fail($sformatf("lane %0d read stream %0d address %0d, rewritten after the grant", lane,
+                         stream, addr));
+        if (granted_at[stream] < (1 << 30)) lost_reads++;
+      end
+    end
+    for (int a = 0; a < NUM_ANTENNAS; a++) begin
+      if (write_valid[a]) begin
+        tile[write_stream[a]][write_addr[a]] = '0;
+        written_at[write_stream[a]][write_addr[a]] = cycle;
+      end
+    end
     for (int lane = 0; lane < 2; lane++) begin
       read_stage[lane] <= fft_buf_rd_valid[lane] ?
           tile[fft_buf_rd_req[lane].stream][fft_buf_rd_req[lane].addr] : 'x;
@@ -113,6 +161,7 @@ module tb_fft_env
     int level_shift;
     int amplitude;
     bit follower;
+    bit lost;
   } plan_t;
 
   typedef struct {
@@ -176,6 +225,7 @@ module tb_fft_env
     if (recent_links.size() > RECENT_LINKS) void'(recent_links.pop_front());
 
     plan.follower = follower;
+    plan.lost = 1'b0;
     plan.kind = $urandom_range(0, NUM_KINDS - 1);
     plan.level_shift = $urandom_range(0, 11);
     plan.amplitude = ($urandom_range(0, 2) == 0) ? 2047 : $urandom_range(100, 2047);
@@ -284,6 +334,17 @@ module tb_fft_env
             window_sample(plan, antenna, n) : IQ_W'($urandom());
       end
       ingest_count[stream] = start + COUNT_W'(FFT_BACKOFF + FFT_LEN);
+
+      // A zero window, so the model holds whichever reads the feed leaves out
+      if (plan.lost) begin
+        for (int n = -CP_LEN - 2 - shift; n < FFT_LEN + 4 - shift; n++) begin
+          count = start + COUNT_W'(shift + n);
+          tile[stream][count[TILE_ADDR_W-1:0]] = '0;
+        end
+        ingest_count[stream] = start + COUNT_W'(LOST_ADMIT_COUNT);
+        granted_at[stream] = cycle;
+        rewrite_left = LOST_SAMPLES;
+      end
 
       for (int n = 0; n < FFT_LEN; n++) begin
         count = start + COUNT_W'(shift + n);
@@ -395,6 +456,22 @@ module tb_fft_env
       end else begin
         trk_fft_job_valid <= 1'b0;
       end
+    end
+  end
+
+  // The lost job's streams go on at a sample per cycle
+  always @(posedge clk) begin
+    if (rewrite_left > 0) begin
+      rewrite_left <= rewrite_left - 1;
+      for (int a = 0; a < NUM_ANTENNAS; a++) begin
+        automatic logic [STREAM_W-1:0] stream = transit_stream(a);
+        write_valid[a]  <= 1'b1;
+        write_stream[a] <= stream;
+        write_addr[a]   <= TILE_ADDR_W'(ingest_count[stream]);
+        ingest_count[stream] <= ingest_count[stream] + 1;
+      end
+    end else begin
+      write_valid <= '0;
     end
   end
 
@@ -532,6 +609,22 @@ module tb_fft_env
 
     wait (backlog.size() == 0 && transit.size() == 0);
     repeat (JOB_LEN + 200) @(posedge clk);
+
+    // Lone jobs whose window the ingest reaches during the reads. The feed must leave out every
+    // read from there on, and pass zeros, which the zero windows let the model follow.
+    for (int j = 0; j < LOST_JOBS; j++) begin
+      automatic plan_t plan = make_plan(1'b0);
+      plan.lost = 1'b1;
+      lost_link = int'(plan.job.job.link);
+      lost_reads = 0;
+      backlog.push_back(plan);
+      wait (backlog.size() == 0 && transit.size() == 0);
+      repeat (JOB_LEN + 200) @(posedge clk);
+      $display("  lost window %0d: %0d of %0d reads made", j, lost_reads,
+               NUM_ANTENNAS * (FFT_LEN + 20));
+      if (lost_reads >= NUM_ANTENNAS * (FFT_LEN + 20)) fail("the ingest never stopped the reads");
+      for (int a = 0; a < NUM_ANTENNAS; a++) granted_at[stream_of(lost_link, a)] = 1 << 30;
+    end
 
     if (est_q.size() + exp_q.size() + data_q.size() + cp_q.size() != 0) begin
       fail($sformatf(
