@@ -295,12 +295,10 @@ yet. No test of the suite holds their inputs yet, so none of them is among the l
 - The hop-set gather keeps two slots per link by hop parity, so after an output stall longer than
   a hop, a hop end that comes after the apply point two hops later books the later hop's
   frequency and result, or nothing.
-- Above the rated input a search can read words of its window in the cycle in which the ingest
-  rewrites them, and its result can rest partly on newer samples. The scheduler judges a search's
-  window only while its grant waits, and the 16-sample margin covers the engine's reads only up
-  to the rated input.
-- A link's run count is 12 bits wide, so an output stall that lets 4,096 windows close (292 hops
-  at the rated input) wraps it, and the windows it holds never come out.
+- Above the rated input, a data symbol whose window the ingest reaches while the FFT feed reads
+  it is processed with zeros for the samples left unread, and its packet leaves as a processed
+  one with LLRs from those zeros, not as a dropped symbol. Marking it would need a flag carried
+  through tracking, the equalizer and the demapper.
 - The reset synchronizer ANDs the raw rst_n onto its output, so a low pulse too short to clear the
   synchronizer's flops still reaches every asynchronous clear of the block.
 - The unit constraint file false-paths rst_n, which in every unit is the synchronized reset, so no
