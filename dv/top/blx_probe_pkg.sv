@@ -41,6 +41,13 @@ package blx_probe_pkg;
   int reset_port_edges;
   int reset_port_falls;
 
+  // A test asks for a pulse on rst_n too short to clear the reset synchronizer's flops, and the
+  // testbench clears the request once the pulse is over. The flops are held set while
+  // reset_sync_held is, and such a fall must change no output.
+  bit reset_pulse_request;
+  bit reset_sync_held;
+  int reset_port_held_falls;
+
   // Scheduler ports: jobs as shown on sched_trk_job, completions and the latest FFT offers
   localparam int RECENT_OFFERS = 32;
   blx_probe_job_t jobs[$];

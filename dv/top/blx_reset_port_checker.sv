@@ -48,13 +48,16 @@ module blx_reset_port_checker (
   assert property (@(posedge clk) rst_n === 1'b0 |-> irq === 1'b0)
   else $error("reset ports: irq not low at a clock edge in reset");
 
-  // Also between a fall of rst_n and the next edge, or from time zero when rst_n starts low. At
-  // power-on the flops may still hold their random start state there, so only the reset level
-  // can hold the outputs low. A level wait rather than an edge, so a start at 0 is not missed.
+  // Also between a fall of rst_n and the next edge. The synchronizer's flops are cleared by the
+  // level of rst_n, so the outputs go low within the fall's own time step, before any edge and
+  // whatever the other flops hold. A fall while a test holds those flops set stands for a pulse
+  // too short to clear them, and the test itself checks that no output moves.
   always begin
     wait (rst_n === 1'b0);
     #SETTLE;
-    if (rst_n === 1'b0) begin
+    if (rst_n === 1'b0 && blx_probe_pkg::reset_sync_held) begin
+      blx_probe_pkg::reset_port_held_falls++;
+    end else if (rst_n === 1'b0) begin
       blx_probe_pkg::reset_port_falls++;
       assert_sample_tready_at_fall :
       assert (s_axis_sample_tready === 1'b0)

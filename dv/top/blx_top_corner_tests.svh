@@ -22,12 +22,13 @@ class blx_corner_test extends blx_load_test;
 
   virtual task run();
     case (cfg.test_name)
-      "hop_in_flight", "shadow_edge", "skew_one", "reset_access": begin
+      "hop_in_flight", "shadow_edge", "skew_one", "reset_access", "reset_glitch": begin
         cfg.show();
         case (cfg.test_name)
           "hop_in_flight": test_hop_in_flight();
           "shadow_edge": test_shadow_edge();
           "reset_access": test_reset_access();
+          "reset_glitch": test_reset_glitch();
           default: test_skew_one();
         endcase
         finish();
@@ -391,6 +392,157 @@ class blx_corner_test extends blx_load_test;
              watched);
     if (watched <= env.READY_CYCLE) fail($sformatf("%s: outputs watched for only %0d cycles", which,
                                                    watched));
+  endtask
+
+  // Short pulses on rst_n into a running link, each between two clock edges with the reset
+  // synchronizer's flops held set, as a pulse too short to clear them leaves them. One pulse falls
+  // while an LLR beat waits under a stall, one while a held retune request waits and its late
+  // interrupt is up. No output may move, the registers must read as before, and the link must run
+  // on with every packet as the model has it.
+  task test_reset_glitch();
+    localparam int WAIT_LIMIT = 20_000;
+    int link;
+    int waited;
+    int packets_before;
+    blx_link_cfg_t settings;
+    bit [1:0] resp;
+    link = cfg.run_links[0];
+    env.rf.hold_link = link;
+    env.rf.hold_index = 2;
+    env.rf.hold_samples = 120;
+    bring_up();
+    env.axil.write(regs.SCRATCH, 32'h5A3C_96E1, resp);
+    check_resp(resp, "SCRATCH write");
+    env.axil.write(regs.link_reg(link, regs.IRQ_ENABLE), 32'(1 << regs.IRQ_RETUNE_LATE), resp);
+    check_resp(resp, "IRQ_ENABLE write");
+    settings = env.links[link].cfg_shadow;
+    settings.mod16 = 1'b1;
+    write_shadow(link, settings);
+    start_link(link, cfg.hops);
+
+    // LLR beat waiting at the port
+    env.wait_position(link, 1, 140);
+    env.llr.stall_left = 1 << 30;
+    waited = 0;
+    while (env.llr_vif.tvalid !== 1'b1 && waited < WAIT_LIMIT) begin
+      env.wait_cycles(1);
+      waited++;
+    end
+    if (env.llr_vif.tvalid !== 1'b1) fail("no LLR beat came to wait at the port");
+    short_reset_pulse(link, "LLR beat waiting");
+    env.llr.stall_left = 0;
+
+    // Late retune request waiting, with its interrupt up
+    waited = 0;
+    while ((env.retune_vif.tvalid !== 1'b1 || env.ctrl_vif.irq !== 1'b1) &&
+           waited < 4 * SLOT_LEN * MIN_CYCLES_PER_SAMPLE) begin
+      env.wait_cycles(1);
+      waited++;
+    end
+    if (env.retune_vif.tvalid !== 1'b1 || env.ctrl_vif.irq !== 1'b1)
+      fail("the held retune request and its interrupt were never up together");
+    short_reset_pulse(link, "retune request waiting");
+
+    packets_before = env.scoreboard.score[link].packets;
+    env.drain(4000);
+    $display("[test] link %0d: %0d packets, %0d after the pulses, %0d differ from the model, %0d late requests",
+             link, env.scoreboard.score[link].packets,
+             env.scoreboard.score[link].packets - packets_before,
+             env.scoreboard.score[link].exact_mismatches, env.rf.late_count[link]);
+    if (env.links[link].hops.size() != cfg.hops)
+      fail($sformatf("link %0d sent %0d of %0d hops", link, env.links[link].hops.size(), cfg.hops));
+    if (env.scoreboard.score[link].packets - packets_before < NUM_DATA_SYMBOLS)
+      fail("the link stopped delivering after the pulses");
+    if (!model_agreed(link)) fail($sformatf("link %0d differs from the model", link));
+    if (env.rf.late_count[link] != 1)
+      fail($sformatf("the RF model saw %0d late requests, the test made one",
+                     env.rf.late_count[link]));
+    if (blx_probe_pkg::reset_port_held_falls != 2)
+      fail($sformatf("the reset port checker saw %0d held pulses, the test made two",
+                     blx_probe_pkg::reset_port_held_falls));
+  endtask
+
+  function bit [8:0] control_outputs();
+    return {env.sample_vif.tready, env.llr_vif.tvalid, env.retune_vif.tvalid, env.axil_vif.awready,
+            env.axil_vif.wready, env.axil_vif.bvalid, env.axil_vif.arready, env.axil_vif.rvalid,
+            env.ctrl_vif.irq};
+  endfunction
+
+  // Registers that a pulse must leave alone. The link's STATUS and sample count move on, so only
+  // its idle bit and the count's order are compared.
+  task read_state(int link, output bit [AXIL_DATA_W-1:0] words[$]);
+    bit [AXIL_ADDR_W-1:0] addresses[$];
+    bit [AXIL_DATA_W-1:0] word;
+    bit [1:0] resp;
+    words.delete();
+    addresses = '{regs.SCRATCH, regs.GLOBAL_STATUS, regs.IRQ_SUMMARY, regs.link_reg(link, regs.CFG),
+                  regs.link_reg(link, regs.CFG_ACTIVE), regs.link_reg(link, regs.IRQ_ENABLE),
+                  regs.link_reg(link, regs.IRQ_STATUS)};
+    foreach (addresses[i]) begin
+      env.axil.read(addresses[i], word, resp);
+      check_resp(resp, $sformatf("read of %h", addresses[i]));
+      words.push_back(word);
+    end
+    regs.read_status(link, word, resp);
+    check_resp(resp, "STATUS read");
+    words.push_back(32'(word[regs.STATUS_IDLE]));
+  endtask
+
+  task read_sample_count(int link, output bit [AXIL_DATA_W-1:0] count);
+    bit [1:0] resp;
+    env.axil.read(regs.SAMPLE_COUNT + AXIL_ADDR_W'(4 * env.links[link].stream(0)), count, resp);
+    check_resp(resp, "SAMPLE_COUNT read");
+  endtask
+
+  // One pulse from the testbench, in the low half of the next cycle. Every output is watched for
+  // a change from that cycle's falling clock edge until the pulse is over, before the next rising
+  // edge.
+  task short_reset_pulse(int link, string which);
+    bit [AXIL_DATA_W-1:0] state_before[$];
+    bit [AXIL_DATA_W-1:0] state_after[$];
+    bit [AXIL_DATA_W-1:0] count_before;
+    bit [AXIL_DATA_W-1:0] count_after;
+    bit [8:0] outputs;
+    int moves;
+    process watcher;
+    read_state(link, state_before);
+    read_sample_count(link, count_before);
+
+    blx_probe_pkg::reset_pulse_request = 1'b1;
+    @(negedge env.ctrl_vif.clk);
+    outputs = control_outputs();
+    moves = 0;
+    fork
+      begin
+        watcher = process::self();
+        forever begin
+          @(env.sample_vif.tready or env.llr_vif.tvalid or env.retune_vif.tvalid or
+            env.axil_vif.awready or env.axil_vif.wready or env.axil_vif.bvalid or
+            env.axil_vif.arready or env.axil_vif.rvalid or env.ctrl_vif.irq);
+          moves++;
+        end
+      end
+    join_none
+    wait (!blx_probe_pkg::reset_pulse_request);
+    watcher.kill();
+    $display("[test] %s: outputs %b (sample TREADY, LLR and retune TVALID, AWREADY, WREADY, BVALID, ARREADY, RVALID, irq) at the pulse, %0d changes, now %b",
+             which, outputs, moves, control_outputs());
+    if (moves != 0 || control_outputs() !== outputs)
+      fail($sformatf("%s: an output moved during a pulse that left the synchronizer set", which));
+    if (env.ctrl_vif.rst_n !== 1'b1) fail($sformatf("%s: rst_n not high after the pulse", which));
+
+    env.wait_cycles(4);
+    read_state(link, state_after);
+    read_sample_count(link, count_after);
+    foreach (state_before[i])
+    if (state_after[i] !== state_before[i])
+      fail($sformatf("%s: register %0d of the list reads %h after the pulse, %h before", which, i,
+                     state_after[i], state_before[i]));
+    if (state_before[state_before.size()-1] != 0)
+      fail($sformatf("%s: link %0d idle before the pulse", which, link));
+    if (count_after <= count_before)
+      fail($sformatf("%s: SAMPLE_COUNT reads %0d after the pulse, %0d before", which, count_after,
+                     count_before));
   endtask
 
   // Diversity links whose antenna B carries the signal one sample behind or one sample ahead

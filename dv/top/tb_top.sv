@@ -67,6 +67,13 @@ module tb_top
       .irq                 (ctrl.irq)
   );
 
+`ifndef BLX_NETLIST_ANTENNAS
+  blx_reset_pulse u_reset_pulse (
+      .clk (clk),
+      .ctrl(ctrl)
+  );
+`endif
+
   // Cycle watchdog
   longint cycles;
   longint watchdog_limit;
@@ -107,5 +114,33 @@ module tb_top
     join_none
     test.run();
     $finish;
+  end
+endmodule
+
+// Pulse on rst_n in the low half of a clock cycle, with the reset synchronizer's flops held set
+// as a pulse too short to clear them leaves them. It has its own picosecond precision, because
+// the rest of the testbench steps in whole nanoseconds.
+module blx_reset_pulse (
+    input logic clk,
+    blx_ctrl_if ctrl
+);
+  timeunit 1ns; timeprecision 1ps;
+
+  always @(posedge blx_probe_pkg::reset_pulse_request) begin
+    @(negedge clk);
+    #100ps;
+    blx_probe_pkg::reset_sync_held = 1'b1;
+    force tb_top.dut.u_reset_sync.meta_n = 1'b1;
+    force tb_top.dut.u_reset_sync.release_n = 1'b1;
+    #100ps;
+    ctrl.rst_n = 1'b0;
+    #400ps;
+    ctrl.rst_n = 1'b1;
+    #100ps;
+    release tb_top.dut.u_reset_sync.meta_n;
+    release tb_top.dut.u_reset_sync.release_n;
+    blx_probe_pkg::reset_sync_held = 1'b0;
+    #100ps;
+    blx_probe_pkg::reset_pulse_request = 1'b0;
   end
 endmodule
