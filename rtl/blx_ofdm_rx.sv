@@ -192,7 +192,7 @@ module blx_ofdm_rx
   logic regs_port_rvalid;
   logic regs_port_irq;
 
-  // Every handshake output is low while the reset is, whatever state the flops start in
+  // Every handshake output is low while the synchronized reset is, whatever the units' flops hold
   assign m_axis_llr_tvalid    = rst_sync_n && demap_port_llr_tvalid;
   assign m_axis_retune_tvalid = rst_sync_n && hop_port_retune_tvalid;
   assign s_axil_awready       = rst_sync_n && regs_port_awready;

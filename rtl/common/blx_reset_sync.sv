@@ -18,8 +18,8 @@ module blx_reset_sync (
     end
   end
 
-  // The raw reset is ANDed in so the output is low whenever rst_n is. Flops that power up high
-  // while rst_n is already low see no falling edge and would otherwise hold the block released.
-  assign rst_sync_n = rst_n && release_n;
+  // Only the flop drives the block's clears. A pulse on rst_n too short to clear the flops then
+  // resets nothing, where a path from the pin would reach some clears of the tree and not others.
+  assign rst_sync_n = release_n;
 
 endmodule
