@@ -12,7 +12,11 @@ module blx_reset_port_checker (
     input logic s_axil_rvalid,
     input logic irq
 );
-  // Combinational settling after rst_n falls
+  // Picosecond time of its own, so that the check after a fall lands after the flops' updates
+  // and not in the fall's own time step
+  timeunit 1ps; timeprecision 1ps;
+
+  // Settling after rst_n falls
   localparam time SETTLE = 1ps;
 
   initial blx_probe_pkg::reset_port_checkers++;

@@ -97,15 +97,14 @@ module tb_top
     apply_test_defaults(cfg);
     cfg.read_plusargs();
     cfg.pick_links();
-    // A real falling edge, so the asynchronous reset acts also from a random start state.
-    // +RESET_AT_ZERO holds rst_n low from time zero instead, where no edge reaches the flops.
-    if ($test$plusargs("RESET_AT_ZERO")) begin
-      ctrl.rst_n = 1'b0;
-    end else begin
-      ctrl.rst_n = 1'b1;
-      #100ps;
-      ctrl.rst_n = 1'b0;
-    end
+    // rst_n starts high and falls before the first clock edge. A simulator clears the
+    // synchronizer's flops only on that edge, where silicon clears them by the level, so without
+    // it flops that start high would hold the block released. +RESET_AT_ZERO puts the fall in
+    // time step zero itself.
+    ctrl.rst_n = 1'b1;
+    if ($test$plusargs("RESET_AT_ZERO")) #0;
+    else #100ps;
+    ctrl.rst_n = 1'b0;
     env = new(cfg, ctrl, sample, llr, retune, axil);
     corner_test = new(env);
     test = corner_test;

@@ -84,8 +84,11 @@ module tb_common_init_seq;
 
   initial begin
     errors = 0;
+    // A falling edge after time 0, so the synchronizer's flops see the reset from any start
+    rst_n  = 1'b1;
+    #1;
     rst_n  = 1'b0;
-    #17;
+    #16;
     for (int i = 0; i < NUM_RESETS; i++) begin
       rst_n = 1'b1;
       // Reset again after a random time: some land in the clear, some after it
