@@ -290,11 +290,23 @@ The quality table of hop-set blacklisting is cleared in the 1,280 cycles after t
 entry per cycle. A SCORE_DATA read in that time returns the reset entry, and a hop end waits for
 the clear to finish, so nothing is lost.
 
-The handshake outputs and the interrupt are gated by the reset level itself. While rst_n is low,
-s_axis_sample_tready, m_axis_llr_tvalid, m_axis_retune_tvalid, s_axil_awready, s_axil_wready,
-s_axil_bvalid, s_axil_arready, s_axil_rvalid and irq are low from the moment rst_n falls, before
-any clock edge and whatever state the flops power up in. They stay low until the synchronizer
-releases the block.
+The reset of every unit is the synchronizer's second flop alone, and the handshake outputs and
+the interrupt are gated with it. Both flops of the synchronizer are cleared by the level of
+rst_n, so s_axis_sample_tready, m_axis_llr_tvalid, m_axis_retune_tvalid, s_axil_awready,
+s_axil_wready, s_axil_bvalid, s_axil_arready, s_axil_rvalid and irq go low as soon as rst_n falls
+(one clear-to-output delay of the flop and the gate), before any clock edge and whatever state
+the flops power up in. They stay low until the synchronizer releases the block.
+
+A reset pulse on rst_n must be long enough to clear the synchronizer's flops, which is the
+minimum pulse width of their clear pin. A shorter pulse either clears them, and the block then
+goes through a whole reset released at the second edge, or it leaves them set and changes
+nothing. The raw rst_n reaches no other flop, so a short pulse never resets part of the block.
+
+A simulator clears a flop on the falling edge of its clear rather than by the level. A
+simulation of the block must therefore start with rst_n high and drive it low before the first
+clock edge, for example high at time zero and low one step later. With rst_n low from time
+zero, flops that start at 1 (a two-state random start) see no edge, and the block and its
+outputs are held in reset only from the first rising clock edge.
 
 There is one clock domain and one reset. No part of the block can be reset alone.
 

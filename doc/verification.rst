@@ -195,12 +195,16 @@ The interface's reset section also requires the handshake outputs and irq to be 
 moment rst_n falls, before any clock edge and whatever state the flops start in. A checker bound
 to blx_ofdm_rx's ports (dv/top/blx_reset_port_checker.sv) asserts this in every top-level test of
 both builds, with one concurrent assertion per output at every rising edge with rst_n low and one
-immediate assertion per output 1 ps after every fall of rst_n, or after time zero when rst_n
-starts low. The second set is what covers the power-on reset, where rst_n falls at 100 ps (or is
-low from time zero with +RESET_AT_ZERO) and the first edge comes at 1,302 ps. The checker
-counts what it checked, and every test fails unless the checker is bound and has seen each fall
-of rst_n and at least one edge in reset. Its bind (dv/top/blx_reset_port_bind.sv) is shared with
-the netlist run of ``make gate``, so the synthesized netlist is held to the same checks.
+immediate assertion per output 1 ps after every fall of rst_n. The second set is what covers the
+power-on reset. The testbench drives rst_n high at time zero and low before the first clock edge
+(at 100 ps, or in time step zero itself with +RESET_AT_ZERO), because a simulator clears the
+synchronizer's flops only on that falling edge. The simulator's default time step is 1 ns, so
+the 100 ps fall also lands in time step zero there, and the checker keeps a picosecond time unit
+of its own for its 1 ps. The checker counts what it checked, and every test fails unless the
+checker is bound and has seen each fall of rst_n and at least one edge in reset. A fall while the
+reset_glitch test holds the synchronizer's flops set is left to that test. Its bind
+(dv/top/blx_reset_port_bind.sv) is shared with the netlist run of ``make gate``, so the
+synthesized netlist is held to the same checks.
 
 Bound probes
 ~~~~~~~~~~~~
@@ -384,8 +388,17 @@ reset_access     a sample beat, an AXI4-Lite write of SCRATCH and a read of ID  
                  back, the read must return ID, and LLR and retune TVALID must
                  stay low until the link is started. Both builds, and from a
                  random initial state in both, with rst_n falling at 100 ps and
-                 with rst_n low from time zero (+RESET_AT_ZERO), where no
-                 falling edge reaches the flops.
+                 in time step zero (+RESET_AT_ZERO).
+reset_glitch     two 400 ps pulses on rst_n into a running link, in the low half  reset
+                 of a cycle, while the testbench holds the reset synchronizer's   requirement
+                 flops set as a pulse too short to clear them leaves them. One
+                 falls while an LLR beat waits under a stall, the other while a
+                 late retune request waits with irq up. No output may change
+                 during the pulse, SCRATCH, GLOBAL_STATUS, IRQ_SUMMARY and the
+                 link's CFG, CFG_ACTIVE, IRQ_ENABLE, IRQ_STATUS and idle bit must
+                 read as before, SAMPLE_COUNT must keep rising, and all five
+                 hops must come out equal to the model's. Both builds
+                 (top_reset_glitch, top_reset_glitch_div).
 shadow           modulation and smoothing written early, mid-hop and late in a    shadow apply,
                  hop. TUSER and packet length change exactly at the next hop,     corner case
                  and CFG_ACTIVE is read before and after every apply point.
@@ -405,7 +418,7 @@ It is not a plusarg, so Verilator runs such a line as a plain run. A unit's mark
 ``init<seed>``, beside its plain runs.
 
 e2e (three hops) and reset run from a random state of blx_ofdm_rx on two seeds in each build,
-reset_access on two seeds in each build (one of them with rst_n low from time zero), and every
+reset_access on two seeds in each build (one of them with rst_n falling in time step zero), and every
 unit test with an RTL module under test runs once from a random state of that module.
 The reference model test has no RTL and does not.
 

@@ -210,13 +210,19 @@ Reset synchronizer and context clear
 ------------------------------------
 
 ``blx_reset_sync`` asserts ``rst_sync_n`` as soon as ``rst_n`` falls, without a clock. It releases
-``rst_sync_n`` on the second rising edge of ``clk`` at which ``rst_n`` is high. A pulse on ``rst_n``
-shorter than a clock period still resets everything behind it. The output is the AND of ``rst_n``
-and the second flop, so it is low for as long as ``rst_n`` is low, also when the flops power up
-high and ``rst_n`` has no falling edge to clear them. In simulation, flops behind the
-synchronizer that see no edge of ``rst_sync_n`` keep their start values until the first clock
-edge, so every handshake output of the ports and the interrupt are also gated with ``rst_sync_n``
-(sample TREADY in the ingest, the others at the top level).
+``rst_sync_n`` on the second rising edge of ``clk`` at which ``rst_n`` is high. ``rst_sync_n`` is
+the second flop's output and nothing else, so the raw ``rst_n`` reaches only the clear pins of the
+two flops. Any pulse that clears them, however short, resets everything behind the synchronizer
+and is released two edges after ``rst_n`` rises. A pulse too short to clear them changes nothing.
+A path from the pin to the block's clears would instead reach the branches of the reset tree
+with different delays and widths, and could clear some state and not the rest with no
+synchronized reset to follow. Every handshake output of the ports and the interrupt are also
+gated with ``rst_sync_n`` (sample TREADY in the ingest, the others at the top level), so they
+are low whatever the units' flops hold until the release.
+
+In simulation a flop is cleared on the falling edge of its clear, not by the level, so flops that
+start at 1 while ``rst_n`` is already low stay set until the first clock edge. Every testbench
+therefore starts ``rst_n`` high and drives it low before the first clock edge.
 
 ``blx_init_seq`` runs from ``rst_sync_n``. While in reset, ``init_busy`` is high and
 ``init_clear_valid`` is low. On the first edge after release ``init_clear_valid`` rises with

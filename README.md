@@ -155,8 +155,11 @@ the register file. What works, as the tests show it:
   erasure and tracking off and on.
 - Pilot smoothing that turns the stored pilots by the link's common phase step, and blends only
   once that step is steady.
-- Every handshake output and the interrupt held low by the reset level, from time zero and from
-  any initial state.
+- One reset path into the block: the synchronizer's second flop resets every unit, so a pulse on
+  rst_n resets the whole block or nothing. Every handshake output and the interrupt are low from
+  the moment rst_n falls, whatever state the flops power up in, because the level of rst_n clears
+  that flop. A simulation must give rst_n a falling edge before the first clock edge (interface
+  specification, Reset).
 
 The reference model (dv/model/ref) is written from the specification alone, and the top-level
 tests compare every LLR packet and every equalized bin with it. The stimulus is drawn from
@@ -309,8 +312,6 @@ yet. No test of the suite holds their inputs yet, so none of them is among the l
   to the rated input.
 - A link's run count is 12 bits wide, so an output stall that lets 4,096 windows close (292 hops
   at the rated input) wraps it, and the windows it holds never come out.
-- The reset synchronizer ANDs the raw rst_n onto its output, so a low pulse too short to clear the
-  synchronizer's flops still reaches every asynchronous clear of the block.
 - The unit constraint file false-paths rst_n, which in every unit is the synchronized reset, so no
   unit layout times recovery or removal, and the whole design has not been laid out.
 
