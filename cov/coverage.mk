@@ -5,8 +5,11 @@ COV_BUILD ?= $(BUILD)/cov
 # while the machine was loaded, so it is 2,400 s.
 COV_TIMEOUT ?= 2400
 COV_TIMES := cov/run_times.txt
+# The reset tests force the synchronizer's flops from the testbench (MULTIDRIVEN), and the reset
+# port checker and the pulse driver keep a picosecond time unit of their own (TIMESCALEMOD).
+# make lint still holds the RTL to both warnings.
 COV_VERILATOR := verilator --cc --exe --main --timing --assert --coverage-line --coverage-user -Wno-lint \
-  -Wno-style -Wno-SYMRSVDWORD -Wno-ZERODLY --prefix Vtb -o Vtb
+  -Wno-style -Wno-SYMRSVDWORD -Wno-ZERODLY -Wno-MULTIDRIVEN -Wno-TIMESCALEMOD --prefix Vtb -o Vtb
 
 # The top-level models split their long functions and files, so that make can compile the pieces
 # side by side in the job slots it shares with the runs. They are compiled at -O1, which took a
