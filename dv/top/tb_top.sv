@@ -67,6 +67,13 @@ module tb_top
       .irq                 (ctrl.irq)
   );
 
+`ifndef BLX_NETLIST_ANTENNAS
+  blx_reset_pulse u_reset_pulse (
+      .clk (clk),
+      .ctrl(ctrl)
+  );
+`endif
+
   // Cycle watchdog
   longint cycles;
   longint watchdog_limit;
@@ -90,15 +97,14 @@ module tb_top
     apply_test_defaults(cfg);
     cfg.read_plusargs();
     cfg.pick_links();
-    // A real falling edge, so the asynchronous reset acts also from a random start state.
-    // +RESET_AT_ZERO holds rst_n low from time zero instead, where no edge reaches the flops.
-    if ($test$plusargs("RESET_AT_ZERO")) begin
-      ctrl.rst_n = 1'b0;
-    end else begin
-      ctrl.rst_n = 1'b1;
-      #100ps;
-      ctrl.rst_n = 1'b0;
-    end
+    // rst_n starts high and falls before the first clock edge. A simulator clears the
+    // synchronizer's flops only on that edge, where silicon clears them by the level, so without
+    // it flops that start high would hold the block released. +RESET_AT_ZERO puts the fall in
+    // time step zero itself.
+    ctrl.rst_n = 1'b1;
+    if ($test$plusargs("RESET_AT_ZERO")) #0;
+    else #100ps;
+    ctrl.rst_n = 1'b0;
     env = new(cfg, ctrl, sample, llr, retune, axil);
     corner_test = new(env);
     test = corner_test;
@@ -107,5 +113,33 @@ module tb_top
     join_none
     test.run();
     $finish;
+  end
+endmodule
+
+// Pulse on rst_n in the low half of a clock cycle, with the reset synchronizer's flops held set
+// as a pulse too short to clear them leaves them. It has its own picosecond precision, because
+// the rest of the testbench steps in whole nanoseconds.
+module blx_reset_pulse (
+    input logic clk,
+    blx_ctrl_if ctrl
+);
+  timeunit 1ns; timeprecision 1ps;
+
+  always @(posedge blx_probe_pkg::reset_pulse_request) begin
+    @(negedge clk);
+    #100ps;
+    blx_probe_pkg::reset_sync_held = 1'b1;
+    force tb_top.dut.u_reset_sync.meta_n = 1'b1;
+    force tb_top.dut.u_reset_sync.release_n = 1'b1;
+    #100ps;
+    ctrl.rst_n = 1'b0;
+    #400ps;
+    ctrl.rst_n = 1'b1;
+    #100ps;
+    release tb_top.dut.u_reset_sync.meta_n;
+    release tb_top.dut.u_reset_sync.release_n;
+    blx_probe_pkg::reset_sync_held = 1'b0;
+    #100ps;
+    blx_probe_pkg::reset_pulse_request = 1'b0;
   end
 endmodule
