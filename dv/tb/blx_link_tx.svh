@@ -262,6 +262,7 @@ class blx_link_tx;
   int offset_force[int];
   blx_interference interference_plan[int];
   bit silent;
+  bit [NUM_FREQS-1:0] silent_freqs;
   bit expect_misses;
   bit check_signs;
   bit bound_signs;
@@ -560,7 +561,7 @@ class blx_link_tx;
       real hop_im;
       real angle;
       hop = hops[i];
-      if (hop.slot.freq != tuned_freq) continue;
+      if (hop.slot.freq != tuned_freq || silent_freqs[hop.slot.freq]) continue;
       hop_re = 0.0;
       hop_im = 0.0;
       for (int tap = 0; tap < 2; tap++) begin

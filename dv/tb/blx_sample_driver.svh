@@ -87,6 +87,8 @@ class blx_sample_driver;
   // Pacing, a token bucket per stream
   bit active[NUM_STREAMS];
   int period[NUM_STREAMS];
+  // Samples per cycle of a stream fed faster than a whole period allows, 0 when unused
+  real rate[NUM_STREAMS];
   real tokens[NUM_STREAMS];
   real capacity;
   int rotate;
@@ -140,6 +142,11 @@ class blx_sample_driver;
 
   function void set_period(int stream, int cycles);
     period[stream] = cycles;
+    rate[stream] = 0.0;
+  endfunction
+
+  function void set_rate(int stream, real samples_per_cycle);
+    rate[stream] = samples_per_cycle;
   endfunction
 
   function void reset();
@@ -194,7 +201,7 @@ class blx_sample_driver;
 
   function void drive(longint cycle);
     for (int s = 0; s < NUM_STREAMS; s++) begin
-      tokens[s] += 1.0 / real'(period[s]);
+      tokens[s] += (rate[s] > 0.0) ? rate[s] : 1.0 / real'(period[s]);
       if (tokens[s] > capacity) tokens[s] = capacity;
     end
     if (!beat_valid && offers.next()) begin

@@ -28,6 +28,20 @@ package blx_probe_pkg;
     int length;
   } blx_probe_pass_t;
 
+  // A hop end as blx_hop_quality takes it, with the badness inputs of its descriptor
+  typedef struct {
+    longint cycle;
+    int link;
+    int freq;
+    bit quality_en;
+    int err_sum;
+    int clean_count;
+    int burst_count;
+    bit acq_miss;
+    bit quiet;
+    bit warm;
+  } blx_probe_hop_end_t;
+
   // Binds that took effect, so a test can tell a missing probe from a quiet unit
   int sched_probes;
   int hop_probes;
@@ -36,6 +50,7 @@ package blx_probe_pkg;
   int demap_probes;
   int credit_monitors;
   int reset_port_checkers;
+  int quality_probes;
 
   // Clock edges in reset and falls of rst_n that the reset port checker has checked
   int reset_port_edges;
@@ -49,6 +64,9 @@ package blx_probe_pkg;
 
   // Hop sequencer: every apply strobe
   blx_probe_event_t applies[$];
+
+  // Hop-set quality table: every hop end taken, which clear() keeps
+  blx_probe_hop_end_t hop_ends[$];
 
   // Register file: link CFG writes, with the apply strobe of that link one cycle either side
   blx_probe_write_t cfg_writes[$];

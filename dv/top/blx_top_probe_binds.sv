@@ -44,6 +44,14 @@ bind blx_hop_seq blx_hop_probe u_hop_probe (
     .hop_regs_apply(hop_regs_apply)
 );
 
+bind blx_hop_quality blx_quality_probe u_quality_probe (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .hop_end_valid(hop_end_valid),
+    .hop_end_ready(hop_end_ready),
+    .hop_end      (hop_end)
+);
+
 bind blx_regfile blx_regfile_probe u_regfile_probe (
     .clk           (clk),
     .rst_n         (rst_n),

@@ -12,6 +12,7 @@ package blx_top_tests_pkg;
   typedef class blx_acq_cfo_test;
   typedef class blx_tracking_test;
   typedef class blx_hopset_test;
+  typedef class blx_stall_test;
 
   // Knobs each test starts from, before plusargs override them
   function automatic void apply_test_defaults(blx_tb_cfg cfg);
@@ -111,6 +112,33 @@ package blx_top_tests_pkg;
       "late_symbol": begin
         cfg.hops = 4;
         cfg.rf_ready_pct = 100;
+      end
+      "hopset_stall", "fast_input", "fast_input_wait", "run_count": begin
+        cfg.period_min = MIN_CYCLES_PER_SAMPLE;
+        cfg.period_max = MIN_CYCLES_PER_SAMPLE;
+        cfg.gap_pct = 0;
+        cfg.follow_drops = 1;
+        cfg.llr_ready_pct = 100;
+        cfg.rf_ready_pct = 100;
+        // The 16-cycle retune bound holds only within the input limits
+        if (cfg.test_name != "hopset_stall") cfg.retune_issue_max = 0;
+        case (cfg.test_name)
+          "fast_input": begin
+            cfg.hops = 6;
+            cfg.idle_streams_noise = 0;
+          end
+          "fast_input_wait": begin
+            cfg.num_run_links = cfg.num_links;
+            cfg.hops = 3;
+            cfg.align_streams = 1;
+            cfg.common_offsets = 1;
+          end
+          "run_count": begin
+            cfg.num_run_links = 2;
+            cfg.idle_streams_noise = 0;
+          end
+          default: ;
+        endcase
       end
       "hopset_edges", "hopset_restart": begin
         cfg.period_min = MIN_CYCLES_PER_SAMPLE;
@@ -497,6 +525,8 @@ package blx_top_tests_pkg;
         "hopset_edges", "hopset_restart", "hopset_spread", "hopset_interferer", "hopset_return",
             "hopset_load":
         blx_hopset_test::run_in(env, errors);
+        "hopset_stall", "fast_input", "fast_input_wait", "run_count":
+        blx_stall_test::run_in(env, errors);
         default: $fatal(1, "unknown test %s", cfg.test_name);
       endcase
       finish();
@@ -1034,4 +1064,5 @@ package blx_top_tests_pkg;
   `include "blx_top_random_tests.svh"
   `include "blx_top_hopset_tests.svh"
   `include "blx_top_hopset_quality_tests.svh"
+  `include "blx_top_stall_tests.svh"
 endpackage

@@ -12,6 +12,7 @@ dv/top/blx_hop_probe.sv
 dv/top/blx_regfile_probe.sv
 dv/top/blx_core_probe.sv
 dv/top/blx_demap_probe.sv
+dv/top/blx_quality_probe.sv
 dv/top/blx_reset_port_checker.sv
 dv/top/blx_reset_port_bind.sv
 dv/top/blx_top_probe_binds.sv

@@ -143,7 +143,16 @@ class blx_ref_rx extends blx_ref_searcher;
   int floor_shadow[MAX_LINKS];
   blx_ref_hop_end_t quality_slot[MAX_LINKS][2];
   int floor_slot[MAX_LINKS][2];
+  // A hop whose slot is reused before its last packet has left keeps its inputs here, by hop
+  // counter, so a long output stall still books it with its own frequency and results
+  int slot_hop[MAX_LINKS][2];
+  bit slot_ended[MAX_LINKS][2];
+  blx_ref_hop_end_t quality_held[MAX_LINKS][int];
   blx_ref_quality_update_t quality_updates[MAX_LINKS][$];
+  blx_ref_hop_end_t quality_ends[MAX_LINKS][$];
+
+  // Searches of a link whose windows the test overruns during their reads, answered as a miss
+  bit window_overrun[MAX_LINKS];
 
   blx_ref_job jobs[MAX_LINKS][$];
   blx_ref_packet packets[MAX_LINKS][$];
@@ -180,6 +189,8 @@ class blx_ref_rx extends blx_ref_searcher;
       for (int slot = 0; slot < 2; slot++) begin
         quality_slot[k][slot] = '{link: k, set: '1, cfg: quality_reset_cfg(), default: 0};
         floor_slot[k][slot] = 0;
+        slot_hop[k][slot] = -1;
+        slot_ended[k][slot] = 0;
       end
     end
   endfunction
@@ -214,6 +225,11 @@ class blx_ref_rx extends blx_ref_searcher;
   function void open_quality_slot(int link, blx_hop_info_t info, blx_ref_freq_set_t set);
     int slot;
     slot = int'(info.hop[0]);
+    if (slot_hop[link][slot] >= 0 && !slot_ended[link][slot])
+      quality_held[link][slot_hop[link][slot]] = quality_slot[link][slot];
+    if (quality_held[link].exists(int'(info.hop))) quality_held[link].delete(int'(info.hop));
+    slot_hop[link][slot] = int'(info.hop);
+    slot_ended[link][slot] = 0;
     quality_slot[link][slot] = '{default: 0};
     quality_slot[link][slot].link = link;
     quality_slot[link][slot].set = set;
@@ -225,6 +241,10 @@ class blx_ref_rx extends blx_ref_searcher;
   function void gather_quality(blx_ref_packet packet);
     int slot;
     slot = packet.hop % 2;
+    if (slot_hop[packet.link][slot] != packet.hop && quality_held[packet.link].exists(packet.hop)) begin
+      gather_held(packet);
+      return;
+    end
     if (!packet.dropped) begin
       if (packet.burst) quality_slot[packet.link][slot].burst_count++;
       else begin
@@ -232,8 +252,30 @@ class blx_ref_rx extends blx_ref_searcher;
         quality_slot[packet.link][slot].clean_count++;
       end
     end
-    if (packet.symbol == NUM_DATA_SYMBOLS - 1)
+    if (packet.symbol == NUM_DATA_SYMBOLS - 1) begin
       quality_updates[packet.link].push_back(quality.update(quality_slot[packet.link][slot]));
+      quality_ends[packet.link].push_back(quality_slot[packet.link][slot]);
+      slot_ended[packet.link][slot] = 1;
+    end
+  endfunction
+
+  // The same for a hop whose slot a later apply point has taken
+  function void gather_held(blx_ref_packet packet);
+    blx_ref_hop_end_t hop;
+    hop = quality_held[packet.link][packet.hop];
+    if (!packet.dropped) begin
+      if (packet.burst) hop.burst_count++;
+      else begin
+        hop.err_sum += int'(packet.error);
+        hop.clean_count++;
+      end
+    end
+    quality_held[packet.link][packet.hop] = hop;
+    if (packet.symbol == NUM_DATA_SYMBOLS - 1) begin
+      quality_updates[packet.link].push_back(quality.update(hop));
+      quality_ends[packet.link].push_back(hop);
+      quality_held[packet.link].delete(packet.hop);
+    end
   endfunction
 
   // SCORE_DATA of an entry, and a read of PROPOSAL_LO or PROPOSAL_HI, with every hop end so far
@@ -327,7 +369,7 @@ class blx_ref_rx extends blx_ref_searcher;
     record.grant.gain_b = info.cfg.gain_b;
     record.grant.threshold = info.cfg.acq_threshold;
     record.grant.cfo_norm = CFO_W'(carried_cfo[link]);
-    record.grant.intact = 1'b1;
+    record.grant.intact = !window_overrun[link];
 
     for (int a = 0; a < num_antennas; a++) begin
       for (int i = 0; i < SYNC_WIN_LEN; i++) begin
