@@ -298,13 +298,15 @@ class blx_stall_test extends blx_load_test;
 
   // Every link cold after its start on one boundary, and the target's sync window closing two
   // samples behind the others', so its search waits behind every other cold search. The target
-  // delivers 0.45 samples per cycle (0.225 per antenna in the diversity build) from the earliest
-  // cycle its grant can come to the latest its reads can end, so its window is rewritten while
-  // the search waits and reads, and its next apply point still comes after the search result.
+  // delivers 0.45 samples per cycle (0.225 per antenna in the diversity build) until the latest
+  // cycle its reads can end, from a cycle chosen so that its window is rewritten before the
+  // earliest its reads can end. Its next apply point must still come after the search result,
+  // so the fast span starts no earlier than that.
   task test_fast_input_wait();
     int target;
     int judged;
     int wait_min;
+    int fast_from;
     longint closed;
     real per_stream;
     target = cfg.run_links[0];
@@ -332,13 +334,16 @@ class blx_stall_test extends blx_load_test;
     // from there
     wait_min = ((cfg.run_links.size() - 1) / ENGINES) * COLD_SEARCH_MIN - 2 * MIN_CYCLES_PER_SAMPLE;
     per_stream = 0.45 / real'(cfg.num_antennas);
-    while (env.cycle < closed + wait_min) env.wait_cycles(1);
-    env.reference.window_overrun[target] = 0;
+    fast_from = wait_min + 3 * SYNC_WIN_LEN - int'($ceil(80.0 / per_stream));
+    if (fast_from < 0) fast_from = 0;
+    while (env.cycle < closed + fast_from) env.wait_cycles(1);
     set_link_rate(target, per_stream);
+    while (env.cycle < closed + 16) env.wait_cycles(1);
+    env.reference.window_overrun[target] = 0;
     while (env.cycle < closed + search_wait_bound() + 300) env.wait_cycles(1);
     set_link_rated(target);
     $display("[test] link %0d at %0.3f samples per cycle per stream from cycle %0d to %0d, its sync window closed in %0d",
-             target, per_stream, closed + wait_min, env.cycle, closed);
+             target, per_stream, closed + fast_from, env.cycle, closed);
     env.drain(6000);
 
     check_overrun_misses(target, 0, 0, wait_min, judged);
