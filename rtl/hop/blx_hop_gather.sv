@@ -1,8 +1,9 @@
 // Per-hop gathering of the quality table's inputs. Each link has two hop slots, picked by the
-// parity of the hop counter, and its apply point clears the new hop's slot and loads it with the
-// hop's settings and set. The hop's search result, decision errors and burst verdicts fill the
-// slot, and once the hop's last packet has been written to the output FIFO the slot leaves as the
-// hop's end descriptor. Pending hop ends of different links are served in rotating order.
+// parity of the hop counter, and its apply point or start loads the new hop's slot with the hop's
+// settings and set. The hop's search result, decision errors and burst verdicts fill the slot,
+// and the slot leaves as the hop's end descriptor when the hop's last packet has been written to
+// the output FIFO, or at the apply point that reclaims the slot two hops later if that comes
+// first. Bookings of a link leave in its hop order, those of different links in rotating order.
 module blx_hop_gather
   import blx_pkg::*;
   import blx_hopset_pkg::*;
@@ -12,8 +13,9 @@ module blx_hop_gather
     input logic clk,
     input logic rst_n,
 
-    // Apply points, with the settings and set of the hop that starts
+    // Apply points and starts, with the settings and set of the hop that starts
     input logic                 [MAX_LINKS-1:0]                    hop_regs_apply,
+    input logic                 [MAX_LINKS-1:0]                    apply_start,
     input logic                 [MAX_LINKS-1:0]                    apply_parity,
     input blx_hop_quality_cfg_t [MAX_LINKS-1:0]                    apply_cfg,
     input logic                 [MAX_LINKS-1:0][FLOOR_LEVEL_W-1:0] apply_floor_level,
@@ -54,6 +56,14 @@ module blx_hop_gather
   localparam int BURST_DEPTH = 4;
   localparam int BURST_PTR_W = $clog2(BURST_DEPTH);
   localparam int BURST_COUNT_W = BURST_PTR_W + 1;
+
+  // Hops booked at a reclaim that still owe their ends. 23 bits count the hops of 2^32 samples at
+  // the shortest slot of 639 samples, so the count cannot wrap before the link's sample count.
+  localparam int OWED_W = 23;
+
+  // Cycles between two hop ends of a link that the quality table takes
+  localparam int MIN_SPACING = 16;
+  localparam int GAP_W = $clog2(MIN_SPACING);
 
   typedef struct packed {
     logic [LINK_W-1:0] link;
@@ -172,7 +182,7 @@ module blx_hop_gather
     end
   end
 
-  // Rotating choice among the links with a hop end waiting
+  // Rotating choice among the links with a booking waiting
   logic [MAX_LINKS-1:0] end_pending;
   logic [MAX_LINKS-1:0] end_grant;
   logic                 end_grant_valid;
@@ -193,24 +203,73 @@ module blx_hop_gather
       .grant_index (end_grant_link)
   );
 
-  // Hop slots
+  // Hop slots and the bookings of each link. The checker reads the states, and links beyond the
+  // build's count leave theirs unread.
+  /* verilator lint_off UNUSEDSIGNAL */
   blx_hop_end_t [MAX_LINKS-1:0][HOP_SLOTS-1:0] slot_end;
+  logic         [MAX_LINKS-1:0]                end_take;
+  logic         [MAX_LINKS-1:0]                end_skip;
+  logic         [MAX_LINKS-1:0]                held_load;
+  logic         [MAX_LINKS-1:0]                held_take;
+  logic         [MAX_LINKS-1:0]                owed_step;
+  logic         [MAX_LINKS-1:0]                owed_any;
+  logic         [MAX_LINKS-1:0]                stats_keep;
+  logic         [MAX_LINKS-1:0]                waiting;
   logic         [MAX_LINKS-1:0]                end_parity;
+  logic         [MAX_LINKS-1:0]                held_valid;
+  logic         [MAX_LINKS-1:0][HOP_SLOTS-1:0] slot_live;
+  logic         [MAX_LINKS-1:0]                owed_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+  blx_hop_end_t [MAX_LINKS-1:0]                link_end;
 
   for (genvar link = 0; link < MAX_LINKS; link++) begin : g_link
     if (link < NUM_LINKS) begin : g_used
-      logic pending_q;
-      logic pending_parity_q;
-      logic end_here;
+      logic                 apply_here;
+      logic                 apply_slot;
+      logic                 end_here;
+      logic                 end_reload;
+      logic                 pending_move;
+      logic                 taken;
+      logic                 pending_q;
+      logic                 pending_parity_q;
+      logic                 held_valid_q;
+      blx_hop_end_t         held_q;
+      logic [HOP_SLOTS-1:0] live_q;
+      logic [HOP_SLOTS-1:0] closed_q;
+      logic [   OWED_W-1:0] owed_q;
+      logic [    GAP_W-1:0] gap_q;
 
-      assign end_here = end_valid_d2 && (end_link_d2 == LINK_W'(link));
+      assign apply_here = hop_regs_apply[link];
+      assign apply_slot = apply_parity[link];
+      assign end_here   = end_valid_d2 && (end_link_d2 == LINK_W'(link));
+      assign taken      = out_load && end_grant[link];
 
+      // While hops booked at a reclaim still owe their ends, every end and error of the link
+      // belongs to one of them, because a link's ends and errors come in its hop order.
+      assign owed_any[link]  = owed_q != '0;
+      assign owed_full[link] = owed_q == '1;
+      assign end_skip[link]  = end_here && owed_any[link];
+      assign end_take[link]  = end_here && !owed_any[link];
+
+      // Reclaim of a slot. A hop whose next apply point has come has closed all of its windows
+      // and is booked here if its end has not come yet. A hop that is still open at a start was
+      // aborted by a stop or a skew error and is never booked.
+      assign end_reload   = end_take[link] && apply_here && (end_parity_d2 == apply_slot);
+      assign owed_step[link] = apply_here && live_q[apply_slot] && closed_q[apply_slot] &&
+          !end_reload;
+      assign pending_move = apply_here && pending_q && (pending_parity_q == apply_slot) &&
+          !(taken && !held_valid_q);
+      assign held_load[link] = owed_step[link] || pending_move || end_reload;
+      assign held_take[link] = taken && held_valid_q;
+      assign stats_keep[link] = !owed_any[link] && !owed_step[link];
+
+      // Ended hop waiting in its slot
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           pending_q <= 1'b0;
-        end else if (end_here) begin
+        end else if (end_take[link] && !end_reload) begin
           pending_q <= 1'b1;
-        end else if (out_load && end_grant[link]) begin
+        end else if (pending_move || (taken && !held_valid_q)) begin
           pending_q <= 1'b0;
         end
       end
@@ -218,16 +277,76 @@ module blx_hop_gather
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           pending_parity_q <= 1'b0;
-        end else if (end_here) begin
+        end else if (end_take[link]) begin
           pending_parity_q <= end_parity_d2;
         end
       end
 
-      assign end_pending[link] = pending_q;
+      // Booked hop whose slot was reclaimed before the table took it
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          held_valid_q <= 1'b0;
+        end else if (held_load[link]) begin
+          held_valid_q <= 1'b1;
+        end else if (held_take[link]) begin
+          held_valid_q <= 1'b0;
+        end
+      end
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          held_q <= '0;
+        end else if (held_load[link]) begin
+          held_q <= slot_end[link][apply_slot];
+        end
+      end
+
+      // Slot states. An apply point closes the other slot's hop, a start aborts it.
+      for (genvar slot = 0; slot < HOP_SLOTS; slot++) begin : g_state
+        always_ff @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            live_q[slot]   <= 1'b0;
+            closed_q[slot] <= 1'b0;
+          end else if (apply_here) begin
+            live_q[slot]   <= (apply_slot == 1'(slot)) ||
+                (live_q[slot] && !apply_start[link] && !(end_take[link] &&
+                                                         (end_parity_d2 == 1'(slot))));
+            closed_q[slot] <= (apply_slot != 1'(slot)) && !apply_start[link];
+          end else if (end_take[link] && (end_parity_d2 == 1'(slot))) begin
+            live_q[slot] <= 1'b0;
+          end
+        end
+      end
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          owed_q <= '0;
+        end else if (owed_step[link] != end_skip[link]) begin
+          owed_q <= owed_step[link] ? owed_q + 1'b1 : owed_q - 1'b1;
+        end
+      end
+
+      // The table needs MIN_SPACING cycles between two hop ends of a link, which only bookings
+      // at a reclaim can bring that close, so we hold the link back after each one.
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          gap_q <= '0;
+        end else if (taken) begin
+          gap_q <= GAP_W'(MIN_SPACING - 2);
+        end else if ((gap_q != '0) && !(hop_end_valid && (hop_end.link == LINK_W'(link)))) begin
+          gap_q <= gap_q - 1'b1;
+        end
+      end
+
+      assign waiting[link]     = pending_q;
+      assign end_pending[link] = (held_valid_q || pending_q) && (gap_q == '0);
       assign end_parity[link]  = pending_parity_q;
+      assign held_valid[link]  = held_valid_q;
+      assign slot_live[link]   = live_q;
+      assign link_end[link]    = held_valid_q ? held_q : slot_end[link][pending_parity_q];
 
       for (genvar slot = 0; slot < HOP_SLOTS; slot++) begin : g_slot
-        logic                                      apply_here;
+        logic                                      load_here;
         logic                                      result_here;
         logic                                      stats_here;
         blx_hop_quality_cfg_t                      cfg_q;
@@ -242,11 +361,11 @@ module blx_hop_gather
         logic                 [SYMBOL_COUNT_W-1:0] clean_count_q;
         logic                 [SYMBOL_COUNT_W-1:0] burst_count_q;
 
-        assign apply_here = hop_regs_apply[link] && (apply_parity[link] == 1'(slot));
+        assign load_here = apply_here && (apply_slot == 1'(slot));
         assign result_here = pool_result_valid && (pool_result.link == LINK_W'(link)) &&
             (pool_result.hop[0] == 1'(slot));
         assign stats_here = stats_valid_q && (stats_link_q == LINK_W'(link)) &&
-            (stats_parity_q == 1'(slot));
+            (stats_parity_q == 1'(slot)) && stats_keep[link];
 
         // Settings and set of the hop
         always_ff @(posedge clk or negedge rst_n) begin
@@ -254,7 +373,7 @@ module blx_hop_gather
             cfg_q         <= QUALITY_CFG_RESET;
             floor_level_q <= '0;
             set_q         <= '1;
-          end else if (apply_here) begin
+          end else if (load_here) begin
             cfg_q         <= apply_cfg[link];
             floor_level_q <= apply_floor_level[link];
             set_q         <= apply_set[link];
@@ -265,7 +384,7 @@ module blx_hop_gather
         always_ff @(posedge clk or negedge rst_n) begin
           if (!rst_n) begin
             result_seen_q <= 1'b0;
-          end else if (apply_here) begin
+          end else if (load_here) begin
             result_seen_q <= 1'b0;
           end else if (result_here) begin
             result_seen_q <= 1'b1;
@@ -292,7 +411,7 @@ module blx_hop_gather
             err_sum_q     <= '0;
             clean_count_q <= '0;
             burst_count_q <= '0;
-          end else if (apply_here) begin
+          end else if (load_here) begin
             err_sum_q     <= '0;
             clean_count_q <= '0;
             burst_count_q <= '0;
@@ -322,12 +441,24 @@ module blx_hop_gather
       end
     end else begin : g_unused
       logic unused_link_inputs;
-      assign unused_link_inputs = ^{hop_regs_apply[link], apply_parity[link], apply_cfg[link],
-          apply_floor_level[link], apply_set[link], end_grant[link]};
+      assign unused_link_inputs = ^{hop_regs_apply[link], apply_start[link], apply_parity[link],
+          apply_cfg[link], apply_floor_level[link], apply_set[link], end_grant[link]};
 
       assign end_pending[link] = 1'b0;
       assign end_parity[link] = 1'b0;
+      assign end_take[link] = 1'b0;
+      assign end_skip[link] = 1'b0;
+      assign held_load[link] = 1'b0;
+      assign held_valid[link] = 1'b0;
+      assign held_take[link] = 1'b0;
+      assign slot_live[link] = '0;
+      assign owed_step[link] = 1'b0;
+      assign owed_any[link] = 1'b0;
+      assign owed_full[link] = 1'b0;
+      assign stats_keep[link] = 1'b0;
+      assign waiting[link] = 1'b0;
       assign slot_end[link] = '0;
+      assign link_end[link] = '0;
       assign slot_floor_level[link] = '0;
     end
   end
@@ -347,7 +478,7 @@ module blx_hop_gather
     if (!rst_n) begin
       hop_end <= '0;
     end else if (out_load) begin
-      hop_end <= slot_end[end_grant_link][end_parity[end_grant_link]];
+      hop_end <= link_end[end_grant_link];
     end
   end
 

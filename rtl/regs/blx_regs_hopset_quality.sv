@@ -29,6 +29,7 @@ module blx_regs_hopset_quality
 
     // Hop boundaries and the set of each link's current hop
     input logic          [MAX_LINKS-1:0] hop_regs_apply,
+    input logic          [MAX_LINKS-1:0] hop_regs_start,
     input logic          [MAX_LINKS-1:0] hop_regs_parity,
     input blx_freq_set_t [MAX_LINKS-1:0] hop_regs_set,
 
@@ -233,6 +234,7 @@ module blx_regs_hopset_quality
       .clk                   (clk),
       .rst_n                 (rst_n),
       .hop_regs_apply        (hop_regs_apply),
+      .apply_start           (hop_regs_start),
       .apply_parity          (hop_regs_parity),
       .apply_cfg             (shadow_cfg),
       .apply_floor_level     (shadow_floor_level),

@@ -24,6 +24,7 @@ module tb_hop_gather;
   logic                                                   clk;
   logic                                                   rst_n;
   logic                 [MAX_LINKS-1:0]                   hop_regs_apply;
+  logic                 [MAX_LINKS-1:0]                   apply_start;
   logic                 [MAX_LINKS-1:0]                   apply_parity;
   blx_hop_quality_cfg_t [MAX_LINKS-1:0]                   apply_cfg;
   logic                 [MAX_LINKS-1:0][FLOOR_LEVEL_W-1:0] apply_floor_level;
@@ -51,6 +52,7 @@ module tb_hop_gather;
       .clk                   (clk),
       .rst_n                 (rst_n),
       .hop_regs_apply        (hop_regs_apply),
+      .apply_start           (apply_start),
       .apply_parity          (apply_parity),
       .apply_cfg             (apply_cfg),
       .apply_floor_level     (apply_floor_level),
@@ -125,6 +127,7 @@ module tb_hop_gather;
   // Drivers
   task automatic idle_inputs();
     hop_regs_apply       <= '0;
+    apply_start          <= '0;
     pool_result_valid    <= 1'b0;
     eq_stats_erase_valid <= 1'b0;
     demap_stats_valid    <= 1'b0;

@@ -979,11 +979,13 @@ module tb_regfile_bench
     s_axil_rready = 1'b0;
     quiet_inputs();
 
-    // This bench drives decision errors and burst verdicts on their own, which the datapath never
-    // does, so the checks that pair them in job order are left to the gathering's own test
+    // This bench drives decision errors and burst verdicts on their own and outside any hop, which
+    // the datapath never does, so the checks that pair them in job order and place them in an open
+    // hop are left to the gathering's own test
     $assertoff(0, u_dut.u_hopset_quality.u_gather.u_hop_gather_checker.burst_pairing_empty);
     $assertoff(0, u_dut.u_hopset_quality.u_gather.u_hop_gather_checker.burst_pairing_full);
     $assertoff(0, u_dut.u_hopset_quality.u_gather.u_hop_gather_checker.burst_pairing_link);
+    $assertoff(0, u_dut.u_hopset_quality.u_gather.u_hop_gather_checker.error_to_open_hop);
     @(negedge clk);
     randomize_levels();
 
