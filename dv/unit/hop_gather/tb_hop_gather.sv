@@ -1,4 +1,4 @@
-// Unit test of blx_hop_gather against a model of each hop's descriptor
+// Unit test of blx_hop_gather against a model of each hop's descriptor and booking order
 module tb_hop_gather;
   import blx_pkg::*;
   import blx_hopset_pkg::*;
@@ -102,9 +102,71 @@ module tb_hop_gather;
   int hop_ends_taken;
   int waits_behind_next_apply;
 
-  // Table side: ready is dropped at random, as the table does while it works
+  // A hop is booked at its end, or at the apply point that reclaims its slot when that comes
+  // first and the hop has closed (its next apply point has come). The link then skips the late
+  // end and every error before it. A start aborts the other slot's open hop.
+  bit slot_live[NUM_LINKS][2];
+  bit slot_closed[NUM_LINKS][2];
+  int ends_owed[NUM_LINKS];
+  int bookings_expected;
+  int reclaim_bookings;
+  int skipped_ends;
+  int skipped_errors;
+  longint last_take[NUM_LINKS];
+
+  function automatic void book(int link, int slot);
+    owed[link].push_back(open_hop[link][slot]);
+    owed_kind[link].push_back(open_kind[link][slot]);
+    bookings_expected++;
+  endfunction
+
+  function automatic void model_apply(int link, int hop, bit start);
+    int slot;
+    slot = hop % 2;
+    if (slot_live[link][slot] && slot_closed[link][slot]) begin
+      book(link, slot);
+      ends_owed[link]++;
+      reclaim_bookings++;
+    end
+    if (start) begin
+      slot_live[link][1-slot] = 1'b0;
+      slot_closed[link][1-slot] = 1'b0;
+    end else begin
+      slot_closed[link][1-slot] = 1'b1;
+    end
+    slot_live[link][slot] = 1'b1;
+    slot_closed[link][slot] = 1'b0;
+  endfunction
+
+  function automatic void model_error(int link, int hop, bit burst, logic [SCORE_W-1:0] err);
+    int slot;
+    slot = hop % 2;
+    if (ends_owed[link] > 0) begin
+      skipped_errors++;
+    end else if (burst) begin
+      open_hop[link][slot].burst_count++;
+    end else begin
+      open_hop[link][slot].err_sum += ERR_SUM_W'(err);
+      open_hop[link][slot].clean_count++;
+    end
+  endfunction
+
+  function automatic void model_end(int link, int hop);
+    if (ends_owed[link] > 0) begin
+      ends_owed[link]--;
+      skipped_ends++;
+    end else begin
+      book(link, hop % 2);
+      slot_live[link][hop%2] = 1'b0;
+    end
+  endfunction
+
+  // Table side: ready is dropped at random, as the table does while it works, and held low on
+  // demand
+  bit ready_hold;
+
   always @(posedge clk) begin
-    hop_end_ready <= rst_n && ($urandom_range(0, 3) != 0);
+    hop_end_ready <= rst_n && !ready_hold && ($urandom_range(0, 3) != 0);
   end
 
   always @(posedge clk) begin
@@ -113,6 +175,9 @@ module tb_hop_gather;
       blx_hop_end_t expected;
       link = int'(hop_end.link);
       hop_ends_taken++;
+      if (cycle - last_take[link] < 16)
+        fail($sformatf("link %0d: hop ends taken %0d cycles apart", link, cycle - last_take[link]));
+      last_take[link] = cycle;
       if (owed[link].size() == 0) begin
         fail($sformatf("link %0d: hop end that no hop owed", link));
       end else begin
@@ -163,6 +228,7 @@ module tb_hop_gather;
       apply_floor_level[link] <= FLOOR_LEVEL_W'($urandom());
       apply_set[link] <= {$urandom(), $urandom()};
       #0;
+      model_apply(link, hop, 1'b0);
       open_kind[link][slot] = kind;
       open_hop[link][slot] = '0;
       open_hop[link][slot].link = LINK_W'(link);
@@ -227,12 +293,7 @@ module tb_hop_gather;
       demap_stats_link <= LINK_W'(link);
       demap_stats_hop_parity <= 1'(hop);
       demap_stats_err <= err;
-      if (burst) begin
-        open_hop[link][slot].burst_count++;
-      end else begin
-        open_hop[link][slot].err_sum += ERR_SUM_W'(err);
-        open_hop[link][slot].clean_count++;
-      end
+      model_error(link, hop, burst, err);
     end
     if (index == NUM_DATA_SYMBOLS - 1) begin
       if (!dropped && $urandom_range(0, 1) == 1) begin
@@ -242,10 +303,148 @@ module tb_hop_gather;
       demap_hop_end_valid <= 1'b1;
       demap_hop_end_link <= LINK_W'(link);
       demap_hop_end_parity <= 1'(hop);
-      owed[link].push_back(open_hop[link][slot]);
-      owed_kind[link].push_back(kind);
+      model_end(link, hop);
     end
     step();
+  endtask
+
+  // A symbol that leaves after its hop's slot may have been reclaimed: dropped, or processed
+  // with its error (above the rated input an admitted job can finish that late)
+  task automatic late_symbol(int link, int hop, int index, bit dropped);
+    bit burst;
+    logic [SCORE_W-1:0] err;
+    burst = $urandom_range(0, 4) == 0;
+    err = SCORE_W'($urandom());
+    if (!dropped) begin
+      eq_stats_erase_valid <= 1'b1;
+      eq_stats_erase_link <= LINK_W'(link);
+      eq_stats_erase_burst <= burst;
+      step();
+      repeat ($urandom_range(2, 7)) step();
+      demap_stats_valid <= 1'b1;
+      demap_stats_link <= LINK_W'(link);
+      demap_stats_hop_parity <= 1'(hop);
+      demap_stats_err <= err;
+      model_error(link, hop, burst, err);
+    end
+    if (index == NUM_DATA_SYMBOLS - 1) begin
+      demap_hop_end_valid <= 1'b1;
+      demap_hop_end_link <= LINK_W'(link);
+      demap_hop_end_parity <= 1'(hop);
+      model_end(link, hop);
+    end
+    step();
+  endtask
+
+  // Apply point or start of one link
+  task automatic apply_one(int link, int hop, bit start);
+    blx_hop_quality_cfg_t cfg;
+    blx_freq_set_t set;
+    int slot;
+    slot = hop % 2;
+    cfg = random_cfg();
+    set = {$urandom(), $urandom()};
+    hop_regs_apply[link] <= 1'b1;
+    apply_start[link] <= start;
+    apply_parity[link] <= 1'(hop);
+    apply_cfg[link] <= cfg;
+    apply_floor_level[link] <= FLOOR_LEVEL_W'($urandom());
+    apply_set[link] <= set;
+    model_apply(link, hop, start);
+    open_kind[link][slot] = KIND_CLEAN;
+    open_hop[link][slot] = '0;
+    open_hop[link][slot].link = LINK_W'(link);
+    open_hop[link][slot].cfg = cfg;
+    open_hop[link][slot].set = set;
+    step();
+  endtask
+
+  // Output stall on some links: hop h keeps back symbol 13, h + 1 symbols 12 and 13, and h + 2
+  // and h + 3 everything, so that the apply points of h + 2 and h + 3 reclaim the slots of h and
+  // h + 1 before their ends. The other links run as usual beside them.
+  int stalled_back[NUM_LINKS][$];
+
+  task automatic stall_round(int hop, int first_held[NUM_LINKS]);
+    int order[$];
+    apply_round(hop);
+    for (int link = 0; link < NUM_LINKS; link++) order.push_back(link);
+    order.shuffle();
+    foreach (order[i]) search_result(order[i], hop);
+    for (int index = 0; index < NUM_DATA_SYMBOLS; index++) begin
+      order.shuffle();
+      foreach (order[i]) begin
+        if (index < first_held[order[i]]) symbol(order[i], hop, index);
+        else stalled_back[order[i]].push_back(NUM_DATA_SYMBOLS * hop + index);
+      end
+    end
+  endtask
+
+  task automatic stall_phase(int hop);
+    int stalled[$];
+    int first_held[NUM_LINKS];
+    int order[$];
+    for (int link = 0; link < NUM_LINKS; link++) order.push_back(link);
+    order.shuffle();
+    for (int i = 0; i < NUM_LINKS / 4; i++) stalled.push_back(order[i]);
+    for (int round = 0; round < 4; round++) begin
+      for (int link = 0; link < NUM_LINKS; link++) first_held[link] = NUM_DATA_SYMBOLS;
+      foreach (stalled[i]) first_held[stalled[i]] = (round == 0) ? 13 : (round == 1) ? 12 : 0;
+      stall_round(hop + round, first_held);
+    end
+
+    // The stall ends: the first held symbol was admitted and brings its error late, the others
+    // were overwritten and leave as dropped symbols
+    stalled.shuffle();
+    foreach (stalled[i]) begin
+      int link;
+      link = stalled[i];
+      foreach (stalled_back[link][j]) begin
+        late_symbol(link, stalled_back[link][j] / NUM_DATA_SYMBOLS,
+                    stalled_back[link][j] % NUM_DATA_SYMBOLS, j != 0);
+      end
+      stalled_back[link].delete();
+    end
+    repeat (200) step();
+  endtask
+
+  // Stop and start on a few links: hop g ends while the table holds off, hop g + 1 is aborted
+  // after six symbols, and the start loads hop g's slot while its end still waits
+  task automatic restart_phase(int hop);
+    int links[$];
+    int order[$];
+    for (int link = 0; link < NUM_LINKS; link++) order.push_back(link);
+    order.shuffle();
+    for (int i = 0; i < 4; i++) links.push_back(order[i]);
+    foreach (links[i]) begin
+      apply_one(links[i], hop, 1'b0);
+      search_result(links[i], hop);
+    end
+    for (int index = 0; index < NUM_DATA_SYMBOLS - 1; index++) begin
+      foreach (links[i]) symbol(links[i], hop, index);
+    end
+    foreach (links[i]) begin
+      apply_one(links[i], hop + 1, 1'b0);
+      search_result(links[i], hop + 1);
+    end
+    ready_hold = 1'b1;
+    foreach (links[i]) symbol(links[i], hop, NUM_DATA_SYMBOLS - 1);
+    for (int index = 0; index < 6; index++) begin
+      foreach (links[i]) symbol(links[i], hop + 1, index);
+    end
+    repeat (5) step();
+    foreach (links[i]) apply_one(links[i], hop + 10, 1'b1);
+    repeat (5) step();
+    ready_hold = 1'b0;
+
+    // The new run: the first apply point finds the aborted hop's slot dead
+    for (int run_hop = hop + 10; run_hop < hop + 13; run_hop++) begin
+      if (run_hop != hop + 10) foreach (links[i]) apply_one(links[i], run_hop, 1'b0);
+      foreach (links[i]) search_result(links[i], run_hop);
+      for (int index = 0; index < NUM_DATA_SYMBOLS; index++) begin
+        foreach (links[i]) symbol(links[i], run_hop, index);
+      end
+    end
+    repeat (200) step();
   endtask
 
   // A round: apply, search, symbols 0 to 12 of every link, and symbol 13 of half of the links.
@@ -280,6 +479,12 @@ module tb_hop_gather;
     cycle = 0;
     hop_ends_taken = 0;
     waits_behind_next_apply = 0;
+    bookings_expected = 0;
+    reclaim_bookings = 0;
+    skipped_ends = 0;
+    skipped_errors = 0;
+    ready_hold = 1'b0;
+    for (int link = 0; link < NUM_LINKS; link++) last_take[link] = -16;
     apply_parity = '0;
     apply_cfg = '0;
     apply_floor_level = '0;
@@ -320,6 +525,8 @@ module tb_hop_gather;
     end
     foreach (late_links[i]) symbol(late_links[i], FIRST_HOP + ROUNDS - 1, NUM_DATA_SYMBOLS - 1);
     repeat (200) step();
+    stall_phase(FIRST_HOP + ROUNDS);
+    restart_phase(FIRST_HOP + ROUNDS + 4);
 
     for (int link = 0; link < NUM_LINKS; link++) begin
       if (owed[link].size() != 0)
@@ -334,8 +541,15 @@ module tb_hop_gather;
     end
     $display("%0d hop ends taken, %0d ended after the next apply point", hop_ends_taken,
              waits_behind_next_apply);
-    if (hop_ends_taken != NUM_LINKS * ROUNDS)
-      fail($sformatf("%0d hop ends taken, %0d expected", hop_ends_taken, NUM_LINKS * ROUNDS));
+    $display("%0d hops booked at a reclaim, %0d late ends and %0d late errors skipped",
+             reclaim_bookings, skipped_ends, skipped_errors);
+    if (hop_ends_taken != bookings_expected)
+      fail($sformatf("%0d hop ends taken, %0d expected", hop_ends_taken, bookings_expected));
+    if (bookings_expected != NUM_LINKS * (ROUNDS + 4) + 4 * 4)
+      fail($sformatf("%0d hops booked in the model", bookings_expected));
+    if (reclaim_bookings != NUM_LINKS / 2 || skipped_ends != NUM_LINKS / 2 ||
+        skipped_errors != NUM_LINKS / 4)
+      fail("the stall did not bring every held hop's end after its reclaim");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
