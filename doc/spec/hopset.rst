@@ -43,9 +43,11 @@ Hop quality
 Badness of a hop
 ~~~~~~~~~~~~~~~~
 
-When a hop's last packet, processed or dropped, has been written into the output FIFO, the hop
-ends for the quality table, and the link's hop badness b is formed from the hop's own results.
-The inputs reach blx_hop_quality in the hop's end descriptor, gathered per link over the hop:
+A hop ends for the quality table when its last packet, processed or dropped, has been written
+into the output FIFO, or when its slot is reclaimed at the apply point two hops later, whichever
+comes first, and it ends only once (Hop end below). The link's hop badness b is then formed from
+the hop's own results. The inputs reach blx_hop_quality in the hop's end descriptor, gathered per
+link over the hop:
 
 ================ ===== ==================================================================
 field            bits  meaning
@@ -385,11 +387,14 @@ hop_regs_apply[k] is high the register file copies them, with the link's active 
 two hop slots of the link, chosen by the parity of the new hop counter. The active set comes from
 the hop sequencer (hop_regs_set_status[k].active), which already holds the new hop's set in that
 cycle, also at the apply point where an armed set becomes active. A start loads the slot of its
-first hop in the same way, with the start set as the hop sequencer took it. The
-slot then holds the settings, the set, the hop's search outcome and its badness inputs until the
-same parity comes round again two apply points later. A hop end reads the slot of its own hop,
-so it sees the settings in force for that hop even when the next hop's apply point came first,
-which is the normal case under load. Nothing in the table moves at an apply point.
+first hop in the same way, with the start set as the hop sequencer took it. The register file
+tells a start from an apply point by the link's running bit in the cycle before. The slot then
+holds the settings, the set, the hop's search outcome and its badness inputs until the same
+parity comes round again two apply points later, and a hop that has not ended by then ends at
+that reclaim. A hop end reads the slot of its own hop, so it sees the settings in force for
+that hop even when the next hop's apply point came first, which is the normal case under load.
+Nothing in the table moves at an apply point, except that a hop ending at a reclaim goes to the
+table from there.
 
 Badness inputs
 ~~~~~~~~~~~~~~
@@ -404,6 +409,8 @@ The slot of a hop is cleared at its apply point and then filled as follows:
   the hop parity with each error, and the equalizer's burst verdicts are matched to the errors in
   job order, since both leave the datapath in the order in which the jobs were admitted.
 * Dropped symbols add nothing.
+
+Errors that arrive after the hop ended at a reclaim are dropped (Hop end).
 
 The quiet bit is formed by the search engine when it assembles its result. The pool takes the
 floor_level of the granted link and hop parity with the grant, and the engine sets quiet when the
@@ -422,10 +429,46 @@ link until blx_hop_quality takes it. Pending hop ends of different links are ser
 order, and the table takes at most one every two cycles, so a hop end waits behind at most 31
 others.
 
-A hop whose symbol 13 never reaches the FIFO (the link was stopped or halted by a skew error
-during the hop) has no hop end, and its slot is cleared at the link's next apply point or start.
-The order of a link's updates is its own symbol order, so the scores, the proposal and its count
-are the same for a link alone and beside 31 loaded neighbours.
+An output stall can hold a hop's last packet back for any time while the link's apply points go
+on. The apply point of hop h + 2 reclaims the slot of hop h, and when hop h has not ended by
+then it ends there, from the slot as it stands, and the demapper's hop end is skipped when it
+comes. At the rated input the hop's badness inputs are complete long before the reclaim, which
+comes 640 samples or about 41,000 cycles after its last window closed. An admitted job holds its
+output FIFO credits and leaves within the 1,500 cycles of the interface's latency, and a window
+that is not admitted soon after it closes is overwritten and leaves as a dropped symbol, which
+adds nothing. The descriptor then
+waits in a register of the link until the table takes it.
+
+For example, take LLR TREADY held low from data symbol 10 of hop h until hop h + 3. The output
+FIFO then holds symbols 10 to 13 of hop h and 0 to 11 of hop h + 1. Hop h ends as usual when its
+symbol 13 is written. Hop h + 1 ends at the apply point of hop h + 3 with the errors of its
+symbols 0 to 11, and its hop end, which comes after its symbols 12 and 13 have left as dropped
+symbols, is skipped. Hop h + 2 ends after its 14 dropped symbols, before the apply point of hop
+h + 4, with its own search outcome and no equalized symbol.
+
+The demapper reports only the parity of a hop, so a skipped end cannot be told from the end of
+hop h + 2 by its parity. The gather instead counts, per link, the hops ended at a reclaim whose
+hop end has not come yet. A link's hop ends and errors arrive in its hop order, and a hop ended at
+a reclaim is older than every hop still in a slot. While the count is above zero, the link's next
+hop end therefore belongs to the oldest of them, and it is skipped and steps the count down, and
+every error of the link belongs to one of them and is dropped. Above the rated input an admitted
+job can finish after its hop ended at the reclaim. Its error is then left out of that hop's
+badness and is never added to another hop. The count is 23 bits wide, enough for the hops of
+2^32 samples at 639 samples per hop, so it cannot wrap before the link's sample count does.
+
+A hop whose symbol 13 never closes (the link was stopped or halted by a skew error during the
+hop) raises no hop end and never ends for the table. A hop ends at a reclaim only when its next
+apply point has come, which closes all of its windows, and a start aborts the hop still open in
+the link's other slot. A hop whose windows all closed before a stop has its hop end before the
+link becomes idle, and so before the next start. When that end still waits for the table as the
+start loads the same slot, the descriptor moves to the link's register first and keeps its place.
+
+A link's hop ends are taken in its hop order, the one in the link's register first, so the
+scores, the proposal and its count are the same for a link alone and beside 31 loaded
+neighbours. An end at a reclaim and the next hop's end can come a few cycles apart, so the
+gather holds a link's next hop end back until 16 cycles after the table took the last one. With
+no output stall longer than about a hop, every hop ends before its slot is reclaimed, and none of
+the above changes an update or its cycle.
 
 In the diversity build links 16 to 31 have no slots and raise no hop end, and their table rows
 stay at their reset values.

@@ -298,9 +298,6 @@ yet. No test of the suite holds their inputs yet, so none of them is among the l
   run's CFO, NCO anchor and pilots (143 of 1,104 hard decisions of that hop wrong at 30 dB). The
   scheduler's last-job record, tracking's result slots and the hop sequencer's bound checker all
   take the hop counter and epoch as the identity of a run.
-- The hop-set gather keeps two slots per link by hop parity, so after an output stall longer than
-  a hop, a hop end that comes after the apply point two hops later books the later hop's
-  frequency and result, or nothing.
 - A stop written two cycles after an apply sample or a sync window's closing sample was accepted
   cancels that apply point or search, where the interface's rule for a stop says they take place.
 - Above the rated input a search can read words of its window in the cycle in which the ingest
