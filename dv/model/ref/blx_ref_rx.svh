@@ -136,12 +136,21 @@ class blx_ref_rx extends blx_ref_searcher;
   logic [IQ_W-1:0] kept[NUM_STREAMS][$];
 
   // Hop quality: shadow settings, one slot per link and hop parity, the table and its snapshot,
-  // and each link's table updates in the order of its hop ends
+  // and each link's table updates in the order of its hop ends. A slot's hop is open until its
+  // symbol 13 packet books it. When an apply point or start reclaims the slot of a hop whose
+  // windows have all closed and whose last packet has not been seen, the hop waits in the link's
+  // reclaimed list for the rest of its packets, and its booking keeps the link's hop order. A hop
+  // whose symbol 13 never closed was aborted and is dropped at the reclaim.
   blx_ref_hop_quality quality;
   blx_ref_hop_snapshot snapshot;
   blx_ref_quality_cfg_t quality_shadow[MAX_LINKS];
   int floor_shadow[MAX_LINKS];
   blx_ref_hop_end_t quality_slot[MAX_LINKS][2];
+  int quality_slot_hop[MAX_LINKS][2];
+  bit quality_slot_open[MAX_LINKS][2];
+  bit quality_slot_closed[MAX_LINKS][2];
+  blx_ref_hop_end_t quality_reclaimed[MAX_LINKS][$];
+  int quality_reclaimed_hop[MAX_LINKS][$];
   int floor_slot[MAX_LINKS][2];
   blx_ref_quality_update_t quality_updates[MAX_LINKS][$];
 
@@ -214,6 +223,13 @@ class blx_ref_rx extends blx_ref_searcher;
   function void open_quality_slot(int link, blx_hop_info_t info, blx_ref_freq_set_t set);
     int slot;
     slot = int'(info.hop[0]);
+    if (quality_slot_open[link][slot] && quality_slot_closed[link][slot]) begin
+      quality_reclaimed[link].push_back(quality_slot[link][slot]);
+      quality_reclaimed_hop[link].push_back(quality_slot_hop[link][slot]);
+    end
+    quality_slot_hop[link][slot] = int'(info.hop);
+    quality_slot_open[link][slot] = 1;
+    quality_slot_closed[link][slot] = 0;
     quality_slot[link][slot] = '{default: 0};
     quality_slot[link][slot].link = link;
     quality_slot[link][slot].set = set;
@@ -221,19 +237,48 @@ class blx_ref_rx extends blx_ref_searcher;
     floor_slot[link][slot] = floor_shadow[link];
   endfunction
 
-  // A symbol's packet: its error or burst into the hop's slot, and the hop end after symbol 13
-  function void gather_quality(blx_ref_packet packet);
+  // Symbol 13 of the slot's hop has closed
+  function void close_quality_slot(int link, blx_hop_info_t info);
     int slot;
+    slot = int'(info.hop[0]);
+    if (quality_slot_open[link][slot] && quality_slot_hop[link][slot] == int'(info.hop))
+      quality_slot_closed[link][slot] = 1;
+  endfunction
+
+  // A symbol's packet: its error or burst into its hop, and the hop end after symbol 13. The hop
+  // is the oldest reclaimed one while the link has any, since packets leave in hop order.
+  function void gather_quality(blx_ref_packet packet);
+    blx_ref_hop_end_t hop;
+    int link;
+    int slot;
+    bit reclaimed;
+    link = packet.link;
     slot = packet.hop % 2;
+    reclaimed = quality_reclaimed[link].size() > 0 && quality_reclaimed_hop[link][0] == packet.hop;
+    if (reclaimed) hop = quality_reclaimed[link][0];
+    else if (quality_slot_open[link][slot] && quality_slot_hop[link][slot] == packet.hop)
+      hop = quality_slot[link][slot];
+    else return;
     if (!packet.dropped) begin
-      if (packet.burst) quality_slot[packet.link][slot].burst_count++;
+      if (packet.burst) hop.burst_count++;
       else begin
-        quality_slot[packet.link][slot].err_sum += int'(packet.error);
-        quality_slot[packet.link][slot].clean_count++;
+        hop.err_sum += int'(packet.error);
+        hop.clean_count++;
       end
     end
-    if (packet.symbol == NUM_DATA_SYMBOLS - 1)
-      quality_updates[packet.link].push_back(quality.update(quality_slot[packet.link][slot]));
+    if (packet.symbol == NUM_DATA_SYMBOLS - 1) begin
+      quality_updates[link].push_back(quality.update(hop));
+      if (reclaimed) begin
+        void'(quality_reclaimed[link].pop_front());
+        void'(quality_reclaimed_hop[link].pop_front());
+      end else begin
+        quality_slot_open[link][slot] = 0;
+      end
+    end else if (reclaimed) begin
+      quality_reclaimed[link][0] = hop;
+    end else begin
+      quality_slot[link][slot] = hop;
+    end
   endfunction
 
   // SCORE_DATA of an entry, and a read of PROPOSAL_LO or PROPOSAL_HI, with every hop end so far
@@ -301,6 +346,7 @@ class blx_ref_rx extends blx_ref_searcher;
         end
         REF_EV_DATA: begin
           close_window(link, item);
+          if (item.symbol == NUM_DATA_SYMBOLS - 1) close_quality_slot(link, item.info);
           if (auto_process) packets[link].push_back(process_next(link, 0));
         end
         default: ;
