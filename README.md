@@ -295,9 +295,6 @@ dv/known_failures_verilator.txt those that fail under Verilator alone.
 The following defects were found by reasoning and by runs with bound checkers, and are not mended
 yet. No test of the suite holds their inputs yet, so none of them is among the listed failures.
 
-- The hop-set gather keeps two slots per link by hop parity, so after an output stall longer than
-  a hop, a hop end that comes after the apply point two hops later books the later hop's
-  frequency and result, or nothing.
 - Above the rated input, a data symbol whose window the ingest reaches while the FFT feed reads
   it is processed with zeros for the samples left unread, and its packet leaves as a processed
   one with LLRs from those zeros, not as a dropped symbol. Marking it would need a flag carried
