@@ -258,6 +258,55 @@ class blx_stall_test extends blx_load_test;
     end
   endtask
 
+  // Sample acceptance cycle of a hop's slot position, the earlier antenna's
+  function longint first_reach(int link, blx_tx_hop hop, int pos);
+    longint first;
+    first = -1;
+    for (int antenna = 0; antenna < cfg.num_antennas; antenna++) begin
+      longint cycle;
+      cycle = env.samples.cycle_of(tx(link).stream(antenna),
+                                   hop.slot.count_at(pos) + tx(link).delta[antenna]);
+      if (cycle < 0) return -1;
+      if (first < 0 || cycle < first) first = cycle;
+    end
+    return first;
+  endfunction
+
+  // The engine's watch ends a search once a count two cycles old passes win_start + 126, and a
+  // cold search's last read comes no earlier than 192 cycles after the close. Two more cycles
+  // cover the count's register.
+  function bit cold_search_lost(int link, int hop_index, output longint closed,
+                                output longint lost);
+    blx_tx_hop hop;
+    hop = tx(link).hops[hop_index];
+    closed = env.scoreboard.reach_cycle(tx(link), hop, SYNC_WIN_FIRST_POS + SYNC_WIN_LEN - 1);
+    lost = first_reach(link, hop, SYNC_WIN_FIRST_POS + TILE_DEPTH - 2);
+    return closed >= 0 && lost >= 0 && lost + 4 < closed + 3 * SYNC_WIN_LEN;
+  endfunction
+
+  // Packets of a link whose data window the ingest had passed win_start + 119, the limit of the
+  // feed's read check, before the packet's first beat left. Only these may be dropped by the
+  // read check, and the scoreboard's readability test already lets each of them be dropped.
+  function void feed_exposures(int link, output int processed, output int dropped);
+    processed = 0;
+    dropped = 0;
+    foreach (env.scoreboard.log[link][p]) begin
+      blx_llr_packet packet;
+      blx_tx_hop hop;
+      longint reached;
+      packet = env.scoreboard.log[link][p];
+      hop = tx(link).find_hop(packet.user.hop);
+      if (hop == null) continue;
+      reached = first_reach(link, hop, 86 + SYMBOL_LEN * int'(packet.user.symbol) +
+                            tx(link).placed_offset(hop) + 119);
+      if (reached < 0 || reached >= packet.first_cycle) continue;
+      if (packet.user.dropped) dropped++;
+      else processed++;
+    end
+    $display("[test] link %0d: %0d processed and %0d dropped packets left after the ingest passed their window's read limit",
+             link, processed, dropped);
+  endfunction
+
   task check_link_runs(int link);
     bit [AXIL_DATA_W-1:0] status;
     int last;
@@ -272,10 +321,16 @@ class blx_stall_test extends blx_load_test;
       fail($sformatf("link %0d: %0d packets of its last whole hop", link, last));
   endtask
 
-  // Half a sample per cycle on every stream of one link, a cold restart in every hop
+  // Half a sample per cycle on every stream of one link, a cold restart in every hop. A data
+  // window that the ingest reaches during the feed's reads must leave as a dropped symbol, which
+  // the model skips like a drop before admission. The admission is not seen at the ports, so any
+  // symbol may leave either dropped or processed and exact, and the scoreboard fails a drop only
+  // while the window was still readable when its packet left.
   task test_fast_input();
     int link;
     int judged;
+    int exposed;
+    int exposed_dropped;
     link = cfg.run_links[0];
     bring_up();
     env.scoreboard.record = 1;
@@ -293,6 +348,9 @@ class blx_stall_test extends blx_load_test;
     check_overrun_misses(link, 0, cfg.hops - 1, 0, judged);
     if (judged < cfg.hops - 1)
       fail($sformatf("only %0d hops had their window rewritten during a cold search", judged));
+    feed_exposures(link, exposed, exposed_dropped);
+    if (exposed + exposed_dropped == 0)
+      fail("no data window was passed by the ingest before its packet left");
     check_link_runs(link);
   endtask
 
@@ -357,8 +415,8 @@ class blx_stall_test extends blx_load_test;
 
   // Run count
 
-  // Link j in 16-QAM fills the output FIFO and is stopped, then link k runs warm at one sample
-  // per cycle with LLR TREADY low for 300 hops
+  // Link j in 16-QAM fills the output FIFO and is stopped, then link k runs at one sample per
+  // cycle, where every search of it misses, with LLR TREADY low for 300 hops
   task test_run_count();
     int filler;
     int target;
@@ -367,6 +425,8 @@ class blx_stall_test extends blx_load_test;
     int lost_at;
     int hop_index;
     int symbol;
+    int lost;
+    int searched;
     filler = cfg.run_links[0];
     target = cfg.run_links[1];
     bring_up();
@@ -384,15 +444,47 @@ class blx_stall_test extends blx_load_test;
     stop_link(filler);
     wait_idle(filler);
 
+    // At this rate the watch ends every cold search of the target during its reads. The start's
+    // hop is cold and a cold miss keeps the link cold, so the model answers every search with a
+    // miss, and each hop's loss is checked below from the sample timing.
     write_miss_limit(target, 0);
     set_link_rate(target, 1.0 / real'(cfg.num_antennas));
+    env.reference.window_overrun[target] = 1;
+    tx(target).expect_misses = 1;
+    tx(target).check_signs = 0;
     start_at(target, RUN_COUNT_STALL_HOPS + RUN_COUNT_AFTER_HOPS, HOP_W'($urandom()),
              SEED_W'($urandom()));
+    lost = 0;
+    for (int h = 0; h < RUN_COUNT_STALL_HOPS; h++) begin
+      longint sync_closed;
+      longint sync_lost;
+      env.wait_position(target, h, SYNC_WIN_FIRST_POS + TILE_DEPTH);
+      if (cold_search_lost(target, h, sync_closed, sync_lost)) lost++;
+      else if (lost == h)
+        fail($sformatf("link %0d hop %0d: sync window closed in cycle %0d and lost in %0d, after the reads of a cold search",
+                       target, tx(target).hops[h].slot.hop, sync_closed, sync_lost));
+    end
     env.wait_position(target, RUN_COUNT_STALL_HOPS, 0);
     env.llr.ready_pct = 100;
     $display("[test] LLR TREADY high after %0d hops of link %0d, cycle %0d", RUN_COUNT_STALL_HOPS,
              target, env.cycle);
     env.drain(20000);
+
+    // The hops after the stall, whose samples are still in the driver's record
+    searched = RUN_COUNT_STALL_HOPS;
+    for (int h = RUN_COUNT_STALL_HOPS; h < tx(target).hops.size(); h++) begin
+      longint sync_closed;
+      longint sync_lost;
+      if (env.scoreboard.reach_cycle(tx(target), tx(target).hops[h],
+                                     SYNC_WIN_FIRST_POS + TILE_DEPTH) < 0) continue;
+      searched++;
+      if (cold_search_lost(target, h, sync_closed, sync_lost)) lost++;
+    end
+    $display("[test] link %0d: %0d of %0d sync windows lost during any cold search", target, lost,
+             searched);
+    if (lost != searched)
+      fail($sformatf("link %0d: %0d of %0d sync windows lost during any cold search", target, lost,
+                     searched));
 
     // Each closed window once and in order
     closed = env.scoreboard.expected_packets(tx(target));
