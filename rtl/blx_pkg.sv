@@ -237,6 +237,7 @@ package blx_pkg;
     logic signed [SHIFT_STEP_W-1:0] shift_step;
     logic [PHASE_W-1:0]             nco_phase;
     logic [PHASE_W-1:0]             nco_inc;
+    logic                           lost;
   } blx_fft_job_t;
 
   // Tile read request, one client each. A tile word holds Q in [23:12] and I in [11:0].
@@ -268,6 +269,7 @@ package blx_pkg;
     logic [CP_BEAT_INDEX_W-1:0] index;
     logic [IQ_W-1:0] sample;
     logic                       last;
+    logic                       lost;
   } blx_cp_beat_t;
 
   // Common-phase measurement from the estimator to tracking
@@ -290,6 +292,7 @@ package blx_pkg;
     logic [SYMBOL_W-1:0] symbol;
     logic                mod16;
     logic                acq_miss;
+    logic                lost;
   } blx_sym_hdr_t;
 
   // Equalized data bin with its channel-state weight

@@ -73,8 +73,17 @@ stream of the job, and makes it only while every count is at most win_start + 11
 sample a job reads is bs - 10 = win_start - 8, so that sample stays intact through the read even
 when one more sample arrives in between. Once a check fails, the job's remaining requests on both
 lanes are left out and zeros take their place, in the core and in the CP beats. The job keeps its
-timing, so its packet leaves in its place and with its length, with LLRs formed from the zeroed
-samples. It is not marked as dropped.
+timing, and the feed marks it lost:
+
+* every CP beat from the first failed check on has lost set, and the job's last CP beat always
+  carries the outcome,
+* the exponent beat of the job's final pass carries it in fft_exp_job.lost. Earlier passes show
+  lost clear.
+
+The last check of a job is that of its final CP read, made at a + 51 in the single build and
+a + 83 in the diversity build, so the outcome is settled 30 cycles before the final exponent beat
+(a + 81 and a + 113). The equalizer and the demapper turn a lost job into a dropped symbol (output
+section). Tracking's grant path sets lost clear in every job it sends.
 
 Gain and derotation
 -------------------
@@ -281,7 +290,10 @@ fft             both builds side by side with a behavioural tile model, one gran
                 descriptor, the cycle of every job's last data beat, no gap between
                 back-to-back jobs, all three exponents, a reset in mid-traffic and the offer
                 in the first cycle after the clear. Every read ends exactly at the closing
-                sample, so the read checks are tight.
+                sample, so the read checks are tight. Six lone jobs per build lose their
+                window during the reads, two of them only in their final CP reads, and must
+                carry lost on their last CP beat and final exponent beat, and no other job
+                may carry it.
 =============== ============================================================================
 
 The fft test runs on the seeds listed beside it. All three tests also run in Verilator.

@@ -37,6 +37,8 @@ module blx_fft
   logic feed_core_antenna;
   logic signed [SAMPLE_W-1:0] feed_core_re;
   logic signed [SAMPLE_W-1:0] feed_core_im;
+  logic feed_lost_valid;
+  logic feed_lost;
 
   logic core_bfp_valid;
   logic [BIN_IDX_W-1:0] core_bfp_index;
@@ -64,7 +66,9 @@ module blx_fft
       .feed_core_re     (feed_core_re),
       .feed_core_im     (feed_core_im),
       .fft_trk_cp_valid (fft_trk_cp_valid),
-      .fft_trk_cp       (fft_trk_cp)
+      .fft_trk_cp       (fft_trk_cp),
+      .feed_lost_valid  (feed_lost_valid),
+      .feed_lost        (feed_lost)
   );
 
   blx_fft_core u_core (
@@ -89,6 +93,8 @@ module blx_fft
       .rst_n           (rst_n),
       .job_valid       (trk_fft_job_valid),
       .job             (trk_fft_job),
+      .lost_valid      (feed_lost_valid),
+      .lost            (feed_lost),
       .core_valid      (core_bfp_valid),
       .core_index      (core_bfp_index),
       .core_antenna    (core_bfp_antenna),

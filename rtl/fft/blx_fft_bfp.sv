@@ -13,6 +13,8 @@ module blx_fft_bfp
     input  logic                         rst_n,
     input  logic                         job_valid,
     input  blx_fft_job_t                 job,
+    input  logic                         lost_valid,
+    input  logic                         lost,
     input  logic                         core_valid,
     input  logic         [BIN_IDX_W-1:0] core_index,
     input  logic                         core_antenna,
@@ -92,6 +94,26 @@ module blx_fft_bfp
     end
   end
 
+  // Loss of each job, in job order
+  // The feed settles a job's loss with its last CP read, which comes well before the job's final
+  // exponent beat, so only that beat carries it. An earlier antenna's beat shows lost clear.
+  logic [JOB_DEPTH-1:0] lost_q;
+  logic [JOB_PTR_W-1:0] lost_wr_ptr;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lost_wr_ptr <= '0;
+    end else if (lost_valid) begin
+      lost_wr_ptr <= lost_wr_ptr + JOB_PTR_W'(1);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (lost_valid) begin
+      lost_q[lost_wr_ptr] <= lost;
+    end
+  end
+
   // Bin classification
   logic [BIN_IDX_W-1:0] bin_index;
   logic bin_estimate;
@@ -168,6 +190,7 @@ module blx_fft_bfp
       fft_exp <= pass_exp;
       fft_exp_antenna <= core_antenna;
       fft_exp_job <= job_q[job_rd_ptr];
+      fft_exp_job.lost <= job_pop && lost_q[job_rd_ptr];
     end
   end
 

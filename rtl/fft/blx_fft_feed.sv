@@ -29,7 +29,9 @@ module blx_fft_feed
     output logic signed   [   SAMPLE_W-1:0]              feed_core_re,
     output logic signed   [   SAMPLE_W-1:0]              feed_core_im,
     output logic                                         fft_trk_cp_valid,
-    output blx_cp_beat_t                                 fft_trk_cp
+    output blx_cp_beat_t                                 fft_trk_cp,
+    output logic                                         feed_lost_valid,
+    output logic                                         feed_lost
 );
 
   localparam int DEROTATE_LATENCY = 6;
@@ -369,23 +371,39 @@ module blx_fft_feed
     end
   end
 
-  // The pass's loss carries over from the main lane
+  // The pass's loss carries over from the main lane, and in the diversity build antenna B's pass
+  // also takes over what antenna A's CP reads found, since both belong to one job
+  logic cp_lost_now;
+
   assign cp_intact = window_intact(ingest_count[stream_of(cp_link, cp_antenna)], cp_window);
   assign cp_read = cp_active && cp_intact && !cp_lost_q;
+  assign cp_lost_now = cp_lost_q || (cp_active && !cp_intact);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cp_lost_q <= 1'b0;
     end else if (lane_pass_end) begin
-      cp_lost_q <= main_lost_q || !main_intact;
+      cp_lost_q <= main_lost_q || !main_intact || (cp_lost_q && !cp_final);
     end else if (cp_active) begin
-      cp_lost_q <= cp_lost_q || !cp_intact;
+      cp_lost_q <= cp_lost_now;
+    end
+  end
+
+  // Job loss, once the last read of the job's final pass is checked
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      feed_lost_valid <= 1'b0;
+      feed_lost <= 1'b0;
+    end else begin
+      feed_lost_valid <= cp_lane_end && cp_final;
+      feed_lost <= cp_lost_now;
     end
   end
 
   typedef struct packed {
     logic                  valid;
     logic                  blank;
+    logic                  lost;
     logic [CP_INDEX_W-1:0] index;
     logic                  last;
   } cp_side_t;
@@ -400,6 +418,7 @@ module blx_fft_feed
     end else begin
       cp_side_q[0].valid <= cp_active;
       cp_side_q[0].blank <= cp_active && !cp_read;
+      cp_side_q[0].lost  <= cp_active && cp_lost_now;
       cp_side_q[0].index <= cp_index;
       cp_side_q[0].last  <= cp_lane_end && cp_final;
       for (int step = 1; step <= READ_LATENCY; step++) begin
@@ -442,6 +461,7 @@ module blx_fft_feed
       fft_trk_cp.index <= cp_side_q[READ_LATENCY].index;
       fft_trk_cp.sample <= cp_side_q[READ_LATENCY].blank ? '0 : buf_fft_rd_data[1];
       fft_trk_cp.last <= cp_side_q[READ_LATENCY].last;
+      fft_trk_cp.lost <= cp_side_q[READ_LATENCY].lost;
     end
   end
 

@@ -22,6 +22,11 @@ module tb_fft_env
   localparam int LOST_JOBS = 4;
   localparam int LOST_ADMIT_COUNT = 100;
   localparam int LOST_SAMPLES = 120;
+  // Jobs whose window the ingest reaches only during the CP reads of their final pass, about 12
+  // reads in, after every read of the main lane
+  localparam int LATE_LOST_JOBS = 2;
+  localparam int LATE_LOST_READS = 12;
+  localparam int WATCH_LIMIT = TILE_DEPTH - 1 - (10 - FFT_BACKOFF);
 
   // Job kinds
   localparam int KIND_RANDOM = 0;
@@ -162,6 +167,7 @@ module tb_fft_env
     int amplitude;
     bit follower;
     bit lost;
+    int lost_admit;
   } plan_t;
 
   typedef struct {
@@ -194,6 +200,7 @@ module tb_fft_env
   exp_beat_t exp_q[$];
   bin_beat_t data_q[$];
   blx_cp_beat_t cp_q[$];
+  bit cp_job_lost = 1'b0;
   timing_t timing_q[$];
   int recent_links[$];
 
@@ -239,6 +246,9 @@ module tb_fft_env
     plan.job.job.symbol = SYMBOL_W'($urandom_range(0, NUM_DATA_SYMBOLS - 1));
     plan.job.job.freq = FREQ_W'($urandom_range(0, NUM_FREQS - 1));
     plan.job.job.first_of_hop = 1'($urandom());
+    plan.job.lost = 1'b0;
+    plan.lost = 1'b0;
+    plan.lost_admit = LOST_ADMIT_COUNT;
     plan.job.job.acq_miss = 1'($urandom());
     plan.job.job.cfg = blx_link_cfg_t'({$urandom(), $urandom()});
     case ($urandom_range(
@@ -341,7 +351,7 @@ module tb_fft_env
           count = start + COUNT_W'(shift + n);
           tile[stream][count[TILE_ADDR_W-1:0]] = '0;
         end
-        ingest_count[stream] = start + COUNT_W'(LOST_ADMIT_COUNT);
+        ingest_count[stream] = start + COUNT_W'(plan.lost_admit);
         granted_at[stream] = cycle;
         rewrite_left = LOST_SAMPLES;
       end
@@ -373,6 +383,7 @@ module tb_fft_env
       exp_beat.exponent = block_exponent(spectrum);
       exp_beat.antenna = 1'(antenna);
       exp_beat.job = job;
+      exp_beat.job.lost = plan.lost && (antenna == NUM_ANTENNAS - 1);
       exp_q.push_back(exp_beat);
 
       for (int j = 0; j < NUM_DATA_BINS; j++) begin
@@ -393,6 +404,9 @@ module tb_fft_env
         cp.index = 5'(index);
         cp.sample = tile[stream][count[TILE_ADDR_W-1:0]];
         cp.last = (index == 19) && (antenna == NUM_ANTENNAS - 1);
+        // A lost job's beats are marked from the first failed check on, which the model does not
+        // time, but its last beat always carries the loss
+        cp.lost = plan.lost ? (cp.last ? 1'b1 : 1'bx) : 1'b0;
         cp_q.push_back(cp);
       end
     end
@@ -405,6 +419,7 @@ module tb_fft_env
     exp_q.delete();
     data_q.delete();
     cp_q.delete();
+    cp_job_lost = 1'b0;
     timing_q.delete();
     lane_free = 0;
     data_beats_of_job = 0;
@@ -569,16 +584,21 @@ module tb_fft_env
           fail("unexpected CP beat");
         end else begin
           cp = cp_q.pop_front();
+          if (cp_job_lost && !fft_trk_cp.lost) fail("CP beat unmarked after a marked one");
+          cp_job_lost = fft_trk_cp.lost && !fft_trk_cp.last;
+          if (cp.lost === 1'bx) cp.lost = fft_trk_cp.lost;
           if (fft_trk_cp !== cp) begin
             fail($sformatf(
-                 "CP beat %0d of link %0d antenna %0d: sample %h last %0d, model %h %0d",
+                 "CP beat %0d of link %0d antenna %0d: sample %h last %0d lost %0d, model %h %0d %0d",
                  fft_trk_cp.index,
                  fft_trk_cp.link,
                  fft_trk_cp.antenna,
                  fft_trk_cp.sample,
                  fft_trk_cp.last,
+                 fft_trk_cp.lost,
                  cp.sample,
-                 cp.last
+                 cp.last,
+                 cp.lost
                  ));
           end
         end
@@ -612,9 +632,12 @@ module tb_fft_env
 
     // Lone jobs whose window the ingest reaches during the reads. The feed must leave out every
     // read from there on, and pass zeros, which the zero windows let the model follow.
-    for (int j = 0; j < LOST_JOBS; j++) begin
+    for (int j = 0; j < LOST_JOBS + LATE_LOST_JOBS; j++) begin
       automatic plan_t plan = make_plan(1'b0);
       plan.lost = 1'b1;
+      if (j >= LOST_JOBS) begin
+        plan.lost_admit = WATCH_LIMIT - grant_latency - JOB_LEN - LATE_LOST_READS;
+      end
       lost_link = int'(plan.job.job.link);
       lost_reads = 0;
       backlog.push_back(plan);
@@ -623,6 +646,8 @@ module tb_fft_env
       $display("  lost window %0d: %0d of %0d reads made", j, lost_reads,
                NUM_ANTENNAS * (FFT_LEN + 20));
       if (lost_reads >= NUM_ANTENNAS * (FFT_LEN + 20)) fail("the ingest never stopped the reads");
+      if (j >= LOST_JOBS && lost_reads < NUM_ANTENNAS * (FFT_LEN + 20) - 20)
+        fail("the late job lost its window before its final CP reads");
       for (int a = 0; a < NUM_ANTENNAS; a++) granted_at[stream_of(lost_link, a)] = 1 << 30;
     end
 
