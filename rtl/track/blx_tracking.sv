@@ -101,6 +101,10 @@ module blx_tracking
   logic [MAX_LINKS-1:0] held_early;
   logic [MAX_LINKS-1:0] held_late;
   logic [MAX_LINKS-1:0] cpe_reference;
+  logic [MAX_LINKS-1:0] job_lost;
+  logic [MAX_LINKS-1:0] job_took_first;
+  logic [MAX_LINKS-1:0] job_took_slot;
+  logic [MAX_LINKS-1:0] redo_first;
 
   // Grant stage 0: link state lookup
   blx_job_t job;
@@ -112,7 +116,7 @@ module blx_tracking
 
   assign job = sched_trk_job;
   assign job_link = job.link;
-  assign job_first = job.first_of_hop;
+  assign job_first = job.first_of_hop || redo_first[job_link];
   assign job_pending = pending[job_link][job.hop[0]];
   assign take_result = job_first && job_pending.valid && job_pending.hop == job.hop &&
       job_pending.epoch == job.epoch;
@@ -143,6 +147,7 @@ module blx_tracking
   always_ff @(posedge clk) begin
     if (sched_trk_job_valid) begin
       job_s1   <= job;
+      job_s1.first_of_hop <= job_first;
       take_s1  <= take_result;
       hit_s1   <= take_result && job_pending.hit;
       shift_s1 <= job_shift;
@@ -239,6 +244,7 @@ module blx_tracking
       trk_fft_job.shift_step <= step_s2;
       trk_fft_job.nco_phase <= nco_phase;
       trk_fft_job.nco_inc <= nco_inc;
+      trk_fft_job.lost <= 1'b0;
     end
   end
 
@@ -398,6 +404,10 @@ module blx_tracking
   assign cp_current = fft_trk_cp.epoch == job_epoch[fft_trk_cp.link] &&
       fft_trk_cp.hop == job_hop[fft_trk_cp.link];
 
+  logic lost_beat;
+
+  assign lost_beat = fft_trk_cp_valid && fft_trk_cp.lost && cp_current;
+
   blx_trk_cp_corr u_cp_corr (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -427,12 +437,12 @@ module blx_tracking
 
   assign cpe_zero = (est_trk_cpe.corr_re == '0) && (est_trk_cpe.corr_im == '0);
   assign cpe_accept = est_trk_cpe_valid && !est_trk_cpe.first_of_hop && !est_trk_cpe.burst &&
-      !(cpe_zero && !cpe_reference[est_trk_cpe.link]);
+      !(cpe_zero && !cpe_reference[est_trk_cpe.link]) && !job_lost[est_trk_cpe.link];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cpe_reference <= '0;
-    end else if (est_trk_cpe_valid) begin
+    end else if (est_trk_cpe_valid && !job_lost[est_trk_cpe.link]) begin
       cpe_reference[est_trk_cpe.link] <= !est_trk_cpe.burst ||
           (cpe_reference[est_trk_cpe.link] && !est_trk_cpe.first_of_hop);
     end
@@ -526,7 +536,8 @@ module blx_tracking
     if (!rst_n) begin
       apply_valid <= 1'b0;
     end else begin
-      apply_valid <= est_trk_cpe_valid && !est_trk_cpe.burst && cpe_link_held;
+      apply_valid <= est_trk_cpe_valid && !est_trk_cpe.burst && cpe_link_held &&
+          !job_lost[est_trk_cpe.link];
     end
   end
 
@@ -600,6 +611,12 @@ module blx_tracking
         pending[hop_run_start_link][1].valid <= 1'b0;
       end
 
+      // A lost first job gives its result back. The link has no search open while its job is in
+      // the FFT path, so nothing else can have written the slot since the job took it.
+      if (lost_beat && job_took_slot[fft_trk_cp.link]) begin
+        pending[fft_trk_cp.link][job_hop[fft_trk_cp.link][0]].valid <= 1'b1;
+      end
+
       // Fine-timing votes, once the job's CPE has shown no burst
       if (apply_valid) begin
         if (vote == VOTE_NONE) begin
@@ -666,13 +683,38 @@ module blx_tracking
     end
   end
 
+  // Lost jobs
+  // The feed marks the CP beats of a job from its first failed read check on, and the last beat
+  // always carries the job's outcome, some 30 cycles ahead of its vote. A lost job votes
+  // nothing, its CPE is not used, and a lost first job hands the hop start to the link's next
+  // job, so the link goes on as if the job had never been granted.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_lost <= '0;
+      job_took_first <= '0;
+      job_took_slot <= '0;
+      redo_first <= '0;
+    end else begin
+      if (lost_beat) begin
+        job_lost[fft_trk_cp.link] <= 1'b1;
+        redo_first[fft_trk_cp.link] <= job_took_first[fft_trk_cp.link];
+      end
+      if (grant_s2) begin
+        job_lost[grant_link_s2] <= 1'b0;
+        job_took_first[grant_link_s2] <= job_s2.first_of_hop;
+        job_took_slot[grant_link_s2] <= job_s2.first_of_hop && take_s2;
+        redo_first[grant_link_s2] <= 1'b0;
+      end
+    end
+  end
+
   // Held votes. A vote waits for its job's CPE, which clears it whether or not it counts. A grant
   // also clears it, so that a vote can never reach a later job of the link.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       held_valid <= '0;
     end else begin
-      if (cp_vote_valid) begin
+      if (cp_vote_valid && !job_lost[cp_vote_link]) begin
         held_valid[cp_vote_link] <= 1'b1;
       end
       if (est_trk_cpe_valid) begin

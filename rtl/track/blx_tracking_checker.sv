@@ -44,6 +44,7 @@ module blx_tracking_checker
     input logic                                            result_s4,
     input logic               [   LINK_W-1:0]              result_link_s4,
     input logic               [MAX_LINKS-1:0]              held_valid,
+    input logic               [MAX_LINKS-1:0]              job_lost,
     input logic                                            apply_valid,
     input logic               [   LINK_W-1:0]              apply_link,
     input logic                                            cpe_accept
@@ -51,11 +52,18 @@ module blx_tracking_checker
 
   localparam int LATENCY = 3;
 
+  // The descriptor leaves unchanged, except that the job after a lost first job of the link is
+  // made its hop's first job
+  function automatic blx_job_t without_first(blx_job_t job);
+    job.first_of_hop = 1'b0;
+    return job;
+  endfunction
+
   a_fixed_latency :
   assert property (@(posedge clk) disable iff (!rst_n) sched_trk_job_valid |-> ##LATENCY
-      trk_fft_job_valid && trk_fft_job.job == $past(
+      trk_fft_job_valid && without_first(trk_fft_job.job) == without_first($past(
       sched_trk_job, LATENCY
-  ))
+  )) && (trk_fft_job.job.first_of_hop || !$past(sched_trk_job.first_of_hop, LATENCY)))
   else $error("job did not leave exactly %0d cycles after its grant", LATENCY);
 
   a_no_spurious_job :
@@ -128,9 +136,10 @@ module blx_tracking_checker
       !est_trk_cpe.first_of_hop |-> !cpe_busy)
   else $error("CPE while the previous angle is still in the CORDIC");
 
-  // Every job's vote is held by the time its CPE arrives
+  // Every job's vote is held by the time its CPE arrives, unless the job was lost
   a_vote_before_cpe :
-  assert property (@(posedge clk) disable iff (!rst_n) est_trk_cpe_valid |->
+  assert property (@(posedge clk) disable iff (!rst_n)
+      est_trk_cpe_valid && !job_lost[est_trk_cpe.link] |->
       held_valid[est_trk_cpe.link] && !(cp_vote_valid && cp_vote_link == est_trk_cpe.link))
   else $error("CPE of link %0d arrived before the vote of its job", est_trk_cpe.link);
 
@@ -138,6 +147,11 @@ module blx_tracking_checker
   assert property (@(posedge clk) disable iff (!rst_n) est_trk_cpe_valid && est_trk_cpe.burst
       |-> !cpe_accept ##1 !apply_valid)
   else $error("burst CPE of link %0d moved the loop or the timing", est_trk_cpe.link);
+
+  a_lost_no_loop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      est_trk_cpe_valid && job_lost[est_trk_cpe.link] |-> !cpe_accept ##1 !apply_valid)
+  else $error("CPE of lost job of link %0d moved the loop or the timing", est_trk_cpe.link);
 
   for (genvar l = 0; l < MAX_LINKS; l++) begin : g_link
     logic cp_open;
