@@ -48,7 +48,7 @@ est_trk_cpe          out blx_cpe_t     pilot correlation, normalized to 16 bits,
 est_stats_valid      out 1             one per job
 est_stats_link       out 5             link
 est_stats_snr        out 16            pilot SNR, unsigned Q10.6
-eq_stats_erase_valid out 1             one per job, after its last equalized bin
+eq_stats_erase_valid out 1             one per job that is not lost, after its last equalized bin
 eq_stats_erase_link  out 5             link
 eq_stats_erase_bins  out 5             bins erased by the bin test (0 on a burst)
 eq_stats_erase_burst out 1             the job was judged a burst
@@ -517,7 +517,13 @@ Statistics and defaults
 
 One cycle after a job's last equalized bin, eq_stats_erase_valid reports its link, the number of
 its bins that failed the bin test (0 to 20) in eq_stats_erase_bins and its verdict in
-eq_stats_erase_burst. A burst job reports zero bins. Every job reports, with erasure off too.
+eq_stats_erase_burst. A burst job reports zero bins. Every job reports, with erasure off too,
+except a lost job.
+
+A job is lost when the FFT feed could not read its window intact, which only happens above the
+input limits (FFT section). The flag comes on the exponent beat of the job's final pass, and the
+equalizer copies it into the header of the job's bins (mmse_demap_hdr.lost), from which the
+demapper writes the job as a dropped symbol. The job is otherwise equalized like any other.
 
 The defaults are t = 4 (T = 16) and b = 3 (a burst needs 8 times the estimate). We chose them
 from the statistics of the estimates, in a short calculation that draws the noise estimate,

@@ -16,6 +16,7 @@ bind blx_equalizer blx_eq_checker #(
     .mmse_demap_valid    (mmse_demap_valid),
     .mmse_demap_first    (mmse_demap_first),
     .mmse_demap_last     (mmse_demap_last),
+    .mmse_demap_lost     (mmse_demap_hdr.lost),
     .capture_marker      (u_chan_est.u_capture.marker_r3),
     .capture_closing     (u_chan_est.u_capture.close_now),
     .symbol_loading      (u_chan_est.u_prep.prep_bin_pilot_valid),

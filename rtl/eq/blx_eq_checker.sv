@@ -18,6 +18,7 @@ module blx_eq_checker
     input logic                      mmse_demap_valid,
     input logic                      mmse_demap_first,
     input logic                      mmse_demap_last,
+    input logic                      mmse_demap_lost,
     input logic                      capture_marker,
     input logic                      capture_closing,
     input logic                      symbol_loading,
@@ -359,10 +360,10 @@ module blx_eq_checker
   cover property (@(posedge clk) disable iff (!rst_n)
       product_valid && !product_burst ##1 mmse_demap_erased);
 
-  // One erasure report per job, after its last bin
+  // One erasure report per job, after its last bin, and none for a lost job
   a_erase_report :
   assert property (@(posedge clk) disable iff (!rst_n) eq_stats_erase_valid == $past(
-      mmse_demap_valid && mmse_demap_last
+      mmse_demap_valid && mmse_demap_last && !mmse_demap_lost
   ));
 
   a_erase_report_bins :

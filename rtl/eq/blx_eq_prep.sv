@@ -351,7 +351,8 @@ module blx_eq_prep
           hop: job_e1.job.hop,
           symbol: job_e1.job.symbol,
           mod16: job_e1.job.cfg.mod16,
-          acq_miss: job_e1.job.acq_miss
+          acq_miss: job_e1.job.acq_miss,
+          lost: job_e1.lost
       };
     end
   end

@@ -281,7 +281,7 @@ module blx_mmse
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) eq_stats_erase_valid <= 1'b0;
-    else eq_stats_erase_valid <= job_done;
+    else eq_stats_erase_valid <= job_done && !mmse_demap_hdr.lost;
   end
 
   always_ff @(posedge clk) begin
