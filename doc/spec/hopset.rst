@@ -403,7 +403,8 @@ The slot of a hop is cleared at its apply point and then filled as follows:
   or steps burst_count instead when the equalizer judged the symbol a burst. The demapper reports
   the hop parity with each error, and the equalizer's burst verdicts are matched to the errors in
   job order, since both leave the datapath in the order in which the jobs were admitted.
-* Dropped symbols add nothing.
+* Dropped symbols add nothing. A symbol that the FFT feed lost is written as a dropped symbol,
+  and neither its decision error nor its burst verdict is sent, so it adds nothing either.
 
 The quiet bit is formed by the search engine when it assembles its result. The pool takes the
 floor_level of the granted link and hop parity with the grant, and the engine sets quiet when the

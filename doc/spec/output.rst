@@ -114,7 +114,15 @@ zero. A QPSK symbol is 4 beats and a 16-QAM symbol 8. TLAST is set on the last b
 the symbol's header, dropped and reserved zero.
 
 A dropped symbol is one beat of zero data with TLAST, and TUSER holds the link, symbol and hop of
-the drop with dropped set and mod16, acq_miss and reserved zero. The demapper accepts it
+the drop with dropped set and mod16, acq_miss and reserved zero.
+
+A symbol whose header has lost set (the FFT feed could not read its window intact, FFT section)
+is written in the same form. Its bins still pass through the LLR stages, but the packer writes
+nothing for them, and the dropped beat is written in the cycle after the last bin leaves the LLR
+stages, where the packer would write the last beat. demap_sched_done_valid pulses with it, and no
+decision error is reported. The scheduler reserved the whole packet, so the beats left unused
+(3 in QPSK, 7 in 16-QAM) are returned as extra demap_sched_credit pulses, one in each later cycle
+in which no beat is read. The demapper accepts it
 (sched_demap_drop_ready) only in a cycle in which it writes no beat and no packet is partly
 written, and writes it in that cycle. A packet is never split on the stream. Between symbols of
 back-to-back jobs there are at least 12 such cycles per job.
@@ -127,12 +135,13 @@ buffer that holds the stream steady while TREADY is low. Its entries are TUSER, 
 A beat written while the RAM is empty, with no read of it under way and room in the output
 buffer, goes straight into the output buffer, and every other beat goes through the RAM, so the
 order is kept.
-demap_sched_credit pulses in the cycle after each beat is taken on the stream, so the scheduler
-gets every beat back exactly once. The scheduler never has more than 64 beats reserved, so a write
+demap_sched_credit pulses in the cycle after each beat is taken on the stream, and in the cycles
+that return the unused beats of lost symbols, so the scheduler gets every reserved beat back
+exactly once. The scheduler never has more than 64 beats reserved, so a write
 always finds room, and a checker asserts it.
 
-demap_sched_done_valid pulses in the cycle the last beat of a processed symbol is written into the
-FIFO. From then on the scheduler may admit the link's next symbol, and any feedback of the symbol
+demap_sched_done_valid pulses in the cycle the last beat of a processed symbol, or the beat of a
+lost one, is written into the FIFO. From then on the scheduler may admit the link's next symbol, and any feedback of the symbol
 (common phase, fine timing) has landed long before. There is no completion pulse for a dropped
 symbol, since the drop handshake already tells the scheduler it was written.
 
@@ -160,5 +169,8 @@ distance and forms the max-log difference, rather than using the piecewise forms
 3,000 symbols of mixed modulation over eight links: random and full-scale z, zero and saturated
 CSI, bins exactly on the 16-QAM threshold, constellation points with noise, back-to-back symbols
 and random gaps, 140 dropped symbols interleaved, random TREADY, and a stall long enough that the
-FIFO fills to 64 beats and the sender waits for credits. It runs on two seeds. A bound checker of
+FIFO fills to 64 beats and the sender waits for credits. A last phase sends about 60 lost
+symbols between processed and dropped ones, half of them symbol 13, under backpressure and a
+stall, and checks their dropped beats, completions, hop ends and returned credits and that they
+report no decision error. It runs on two seeds. A bound checker of
 the LLR stage asserts in every simulation that both metrics equal their exact values.

@@ -2,7 +2,9 @@
 // Equalized bins become CSI-weighted LLRs, which are packed ten to a beat and written into the
 // output FIFO together with each symbol's TUSER. A dropped symbol from the scheduler is written as
 // one beat of zero LLRs in a cycle in which the packer writes nothing, so the datapath never
-// stalls. The scheduler reserves FIFO space at admission and gets one credit back per beat read.
+// stalls. A symbol that the FFT feed lost is written in the same form after its last bin. The
+// scheduler reserves FIFO space at admission and gets one credit back per beat read, and a lost
+// symbol's unused beats are handed back in cycles without a read.
 module blx_demapper
   import blx_pkg::*;
 (
@@ -113,7 +115,7 @@ module blx_demapper
   blx_llr_packer u_packer (
       .clk       (clk),
       .rst_n     (rst_n),
-      .in_valid  (llr_valid),
+      .in_valid  (llr_valid && !llr_hdr.lost),
       .in_first  (llr_first),
       .in_last   (llr_last),
       .in_mod16  (llr_hdr.mod16),
@@ -124,6 +126,32 @@ module blx_demapper
       .beat_last (beat_last),
       .beat_user (beat_user)
   );
+
+  // Lost symbols
+  // The beat is written a cycle after the last bin, where the packer would write its last beat,
+  // and the packer is idle then because the link's bins leave 20 cycles apart.
+  logic lost_write;
+  logic lost_mod16;
+  blx_llr_user_t lost_user;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lost_write <= 1'b0;
+    end else begin
+      lost_write <= llr_valid && llr_last && llr_hdr.lost;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (llr_valid && llr_last) begin
+      lost_user <= '0;
+      lost_user.link <= llr_hdr.link;
+      lost_user.symbol <= llr_hdr.symbol;
+      lost_user.hop <= llr_hdr.hop;
+      lost_user.dropped <= 1'b1;
+      lost_mod16 <= llr_hdr.mod16;
+    end
+  end
 
   // FIFO write: packed beats first, dropped symbols between packets
   blx_llr_user_t drop_user;
@@ -154,11 +182,19 @@ module blx_demapper
     end
   end
 
-  assign sched_demap_drop_ready = !beat_valid && !packet_open && !init_busy;
+  assign sched_demap_drop_ready = !beat_valid && !lost_write && !packet_open && !init_busy;
   assign drop_accept = sched_demap_drop_valid && sched_demap_drop_ready;
-  assign fifo_write = beat_valid || drop_accept;
-  assign fifo_entry = beat_valid ? {beat_user, beat_last, beat_data}
-                                 : {drop_user, 1'b1, LLR_DATA_W'(0)};
+  assign fifo_write = beat_valid || lost_write || drop_accept;
+
+  always_comb begin
+    if (beat_valid) begin
+      fifo_entry = {beat_user, beat_last, beat_data};
+    end else if (lost_write) begin
+      fifo_entry = {lost_user, 1'b1, LLR_DATA_W'(0)};
+    end else begin
+      fifo_entry = {drop_user, 1'b1, LLR_DATA_W'(0)};
+    end
+  end
 
   blx_out_fifo #(
       .DEPTH(OUT_FIFO_DEPTH),
@@ -181,15 +217,17 @@ module blx_demapper
 
   logic beat_ends_hop;
   logic drop_ends_hop;
+  logic lost_ends_hop;
 
   assign beat_ends_hop = beat_valid && beat_last && (beat_user.symbol == LAST_SYMBOL);
+  assign lost_ends_hop = lost_write && (lost_user.symbol == LAST_SYMBOL);
   assign drop_ends_hop = drop_accept && (sched_demap_drop.symbol == LAST_SYMBOL);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       demap_hop_end_valid <= 1'b0;
     end else begin
-      demap_hop_end_valid <= beat_ends_hop || drop_ends_hop;
+      demap_hop_end_valid <= beat_ends_hop || lost_ends_hop || drop_ends_hop;
     end
   end
 
@@ -200,18 +238,38 @@ module blx_demapper
     end else if (beat_ends_hop || drop_ends_hop) begin
       demap_hop_end_link   <= beat_valid ? beat_user.link : sched_demap_drop.link;
       demap_hop_end_parity <= beat_valid ? beat_user.hop[0] : sched_demap_drop.hop[0];
+    end else if (lost_ends_hop) begin
+      demap_hop_end_link   <= lost_user.link;
+      demap_hop_end_parity <= lost_user.hop[0];
     end
   end
 
   // Completions and credits
-  assign demap_sched_done_valid = beat_valid && beat_last;
-  assign demap_sched_done_link  = beat_user.link;
+  assign demap_sched_done_valid = (beat_valid && beat_last) || lost_write;
+  assign demap_sched_done_link  = beat_valid ? beat_user.link : lost_user.link;
+
+  // Unused beats of lost symbols
+  logic credit_read;
+  logic refund_now;
+  logic [CREDIT_W-1:0] refund_count;
+
+  assign credit_read = m_axis_llr_tvalid && m_axis_llr_tready;
+  assign refund_now  = !credit_read && (refund_count != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refund_count <= '0;
+    end else begin
+      refund_count <= refund_count - CREDIT_W'(refund_now)
+          + (lost_write ? CREDIT_W'(blx_beats(lost_mod16) - BEATS_W'(BEATS_DROPPED)) : '0);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       demap_sched_credit <= 1'b0;
     end else begin
-      demap_sched_credit <= m_axis_llr_tvalid && m_axis_llr_tready;
+      demap_sched_credit <= credit_read || refund_now;
     end
   end
 
@@ -244,7 +302,7 @@ module blx_demapper
       demap_stats_err <= '0;
       demap_stats_hop_parity <= 1'b0;
     end else begin
-      demap_stats_valid <= energy_valid && energy_last;
+      demap_stats_valid <= energy_valid && energy_last && !energy_hdr.lost;
       if (energy_valid && energy_last) begin
         demap_stats_link <= energy_hdr.link;
         demap_stats_hop_parity <= energy_hdr.hop[0];

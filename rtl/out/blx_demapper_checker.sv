@@ -26,6 +26,8 @@ module blx_demapper_checker
     input logic [LLR_USER_W-1:0] m_axis_llr_tuser,
 
     input logic                    beat_valid,
+    input logic                    lost_write,
+    input logic                    refund_now,
     input logic                    fifo_write,
     input logic [FIFO_COUNT_W-1:0] fifo_count
 );
@@ -74,8 +76,13 @@ module blx_demapper_checker
   else $error("dropped symbol taken but not written");
 
   a_drop_not_with_beat :
-  assert property (@(posedge clk) disable iff (!rst_n) sched_demap_drop_ready |-> !beat_valid)
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sched_demap_drop_ready |-> !beat_valid && !lost_write)
   else $error("dropped symbol accepted while a beat is written");
+
+  a_lost_not_with_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) lost_write |-> !beat_valid)
+  else $error("lost symbol written together with a packed beat");
 
   a_quiet_in_init :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -83,7 +90,8 @@ module blx_demapper_checker
   else $error("LLR stream active during the context clear");
 
   a_done_with_last :
-  assert property (@(posedge clk) disable iff (!rst_n) demap_sched_done_valid |-> beat_valid)
+  assert property (@(posedge clk) disable iff (!rst_n)
+    demap_sched_done_valid |-> beat_valid || lost_write)
   else $error("completion without a written beat");
 
   // Stream rules
@@ -101,7 +109,7 @@ module blx_demapper_checker
 
   a_credit_per_beat :
   assert property (@(posedge clk) disable iff (!rst_n) demap_sched_credit == $past(
-      m_axis_llr_tvalid && m_axis_llr_tready
+      (m_axis_llr_tvalid && m_axis_llr_tready) || refund_now
   ))
   else $error("credit does not follow the accepted beat");
 

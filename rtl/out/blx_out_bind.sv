@@ -19,6 +19,8 @@ bind blx_demapper blx_demapper_checker #(
     .m_axis_llr_tlast      (m_axis_llr_tlast),
     .m_axis_llr_tuser      (m_axis_llr_tuser),
     .beat_valid            (beat_valid),
+    .lost_write            (lost_write),
+    .refund_now            (refund_now),
     .fifo_write            (fifo_write),
     .fifo_count            (fifo_count)
 );

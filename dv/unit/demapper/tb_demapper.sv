@@ -4,6 +4,7 @@ module tb_demapper;
 
   localparam int WATCHDOG_CYCLES = 400000;
   localparam int NUM_SYMBOLS = 3000;
+  localparam int LOST_BATCH = 80;
   localparam int NUM_TEST_LINKS = 8;
   localparam longint THRESHOLD_STEP = 2591;
   localparam longint SCALE_QPSK = 1448;
@@ -199,6 +200,8 @@ module tb_demapper;
   int link_busy[NUM_TEST_LINKS];
   int erased_bins_sent;
   int erased_symbols_sent;
+  int refunds_owed;
+  int lost_sent;
   int tready_percent;
   int max_fifo;
 
@@ -302,7 +305,7 @@ module tb_demapper;
     end
   endtask
 
-  task automatic send_symbol(int link, bit mod16);
+  task automatic send_symbol(int link, bit mod16, bit lost = 1'b0);
     blx_sym_hdr_t hdr;
     blx_eq_bin_t bin_values[NUM_DATA_BINS];
     int kind;
@@ -314,6 +317,8 @@ module tb_demapper;
     hdr.symbol = SYMBOL_W'($urandom_range(0, NUM_DATA_SYMBOLS - 1));
     hdr.mod16 = mod16;
     hdr.acq_miss = 1'($urandom_range(0, 1));
+    hdr.lost = lost;
+    if (lost && $urandom_range(0, 1)) hdr.symbol = SYMBOL_W'(NUM_DATA_SYMBOLS - 1);
     kind = $urandom_range(0, 9);
     for (int j = 0; j < NUM_DATA_BINS; j++) begin
       if (kind == 0 && $urandom_range(0, 3) == 0) begin
@@ -348,10 +353,26 @@ module tb_demapper;
     packet = make_packet(hdr, bin_values);
     wait_credits(packet.num_beats);
     credits -= packet.num_beats;
+    if (lost) begin
+      // The scheduler reserved the whole packet, and all but one beat come back unread
+      refunds_owed += packet.num_beats - BEATS_DROPPED;
+      lost_sent++;
+      packet.dropped = 1'b1;
+      packet.user = '0;
+      packet.user.link = hdr.link;
+      packet.user.hop = hdr.hop;
+      packet.user.symbol = hdr.symbol;
+      packet.user.dropped = 1'b1;
+      packet.num_beats = BEATS_DROPPED;
+      packet.beats[0] = '0;
+      packet.err = 0;
+    end
     expected[link].push_back(packet);
-    expected_stats.push_back(packet.err);
-    expected_stats_link.push_back(link);
-    expected_stats_parity.push_back(hdr.hop[0]);
+    if (!lost) begin
+      expected_stats.push_back(packet.err);
+      expected_stats_link.push_back(link);
+      expected_stats_parity.push_back(hdr.hop[0]);
+    end
     if (hdr.symbol == SYMBOL_W'(NUM_DATA_SYMBOLS - 1)) expected_ends[link].push_back(hdr.hop[0]);
     expected_done.push_back(link);
     link_busy[link]++;
@@ -543,11 +564,11 @@ module tb_demapper;
     return total;
   endfunction
 
-  task automatic send_batch(int count, int gap_max);
+  task automatic send_batch(int count, int gap_max, int lost_percent = 0);
     for (int k = 0; k < count; k++) begin
       int link;
       link = $urandom_range(0, NUM_TEST_LINKS - 1);
-      send_symbol(link, 1'($urandom_range(0, 1)));
+      send_symbol(link, 1'($urandom_range(0, 1)), $urandom_range(1, 100) <= lost_percent);
       repeat ($urandom_range(0, gap_max)) @(negedge clk);
     end
   endtask
@@ -561,6 +582,8 @@ module tb_demapper;
     packets_out = 0;
     drops_out = 0;
     drops_to_send = 0;
+    refunds_owed = 0;
+    lost_sent = 0;
     beat_in_packet = 0;
     max_fifo = 0;
     tready_percent = 100;
@@ -607,6 +630,21 @@ module tb_demapper;
     tready_percent = 70;
     send_batch(NUM_SYMBOLS / 3 - 40, 6);
 
+    // Symbols that the FFT feed lost, between processed ones and dropped ones, back to back
+    // and with gaps, under backpressure and a stall
+    drops_to_send = 30;
+    tready_percent = 60;
+    send_batch(LOST_BATCH, 0, 30);
+    send_batch(LOST_BATCH, 8, 30);
+    tready_percent = 0;
+    fork
+      send_batch(LOST_BATCH / 2, 2, 50);
+      begin
+        repeat (1500) @(negedge clk);
+        tready_percent = 40;
+      end
+    join
+
     // Drain
     tready_percent = 100;
     while ((pending_packets() != 0 || drops_to_send != 0) && cycle < WATCHDOG_CYCLES - 100) begin
@@ -618,8 +656,9 @@ module tb_demapper;
       $error("%0d packets never came out", pending_packets());
       errors++;
     end
-    if (credits != OUT_FIFO_DEPTH || credit_pulses != beats_popped) begin
-      $error("credits %0d, pulses %0d for %0d beats", credits, credit_pulses, beats_popped);
+    if (credits != OUT_FIFO_DEPTH || credit_pulses != beats_popped + refunds_owed) begin
+      $error("credits %0d, pulses %0d for %0d beats and %0d unused beats of lost symbols",
+             credits, credit_pulses, beats_popped, refunds_owed);
       errors++;
     end
     if (expected_stats.size() != 0 || expected_done.size() != 0) begin
@@ -630,8 +669,12 @@ module tb_demapper;
       $error("FIFO never filled: %0d beats at most", max_fifo);
       errors++;
     end
-    $display("packets %0d (dropped %0d), beats %0d, FIFO held %0d beats at most", packets_out,
-             drops_out, beats_popped, max_fifo);
+    $display("packets %0d (dropped %0d, of them %0d lost), beats %0d, FIFO held %0d beats at most",
+             packets_out, drops_out, lost_sent, beats_popped, max_fifo);
+    if (lost_sent < LOST_BATCH / 2) begin
+      $error("only %0d lost symbols sent", lost_sent);
+      errors++;
+    end
     $display("erased bins sent %0d, of them %0d symbols with every bin erased", erased_bins_sent,
              erased_symbols_sent);
     if (erased_symbols_sent == 0 || erased_bins_sent <= NUM_DATA_BINS * erased_symbols_sent) begin
