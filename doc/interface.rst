@@ -141,6 +141,9 @@ The symbol closes 44 samples past that point, so a symbol admitted on time is fa
 The 68 samples left take at least 3,840 cycles within the input limits, against an FFT wait bound
 of 1,096 cycles.
 
+Beyond the input limits a symbol that was admitted can still be dropped, when the ingest reaches
+its window while it is read (see Limits).
+
 Retune requests
 ---------------
 
@@ -341,7 +344,9 @@ link is lost, duplicated or reordered, and no link waits longer than the schedul
 
 Beyond the input limit the block still accepts every beat, and it never reads a word of the
 sample buffer in the cycle in which the ingest writes it. A data window that is overwritten before
-its symbol is admitted becomes a dropped symbol. When the ingest reaches a window while its symbol
-is being read, the rest of the window's samples are taken as zeros, and the packet keeps its
-length and is not marked as dropped. A sync window that the ingest reaches before its search has
-read all of it gives a miss.
+its symbol is admitted becomes a dropped symbol. A data symbol whose window the ingest reaches
+while the FFT feed reads it leaves as a dropped symbol in the same way: one beat with the dropped
+bit set, in its place in the link's symbol order. Such a symbol adds nothing to the hop-set
+badness inputs, its vote and common phase do not reach tracking's loop, and when it was its hop's
+first job, its search result stays for the link's next job, which then starts the hop. A sync
+window that the ingest reaches before its search has read all of it gives a miss.

@@ -299,9 +299,10 @@ yet. No test of the suite holds their inputs yet, so none of them is among the l
   a hop, a hop end that comes after the apply point two hops later books the later hop's
   frequency and result, or nothing.
 - Above the rated input, a data symbol whose window the ingest reaches while the FFT feed reads
-  it is processed with zeros for the samples left unread, and its packet leaves as a processed
-  one with LLRs from those zeros, not as a dropped symbol. Marking it would need a flag carried
-  through tracking, the equalizer and the demapper.
+  it leaves as a dropped symbol, and tracking's votes, loop and result slots skip it. The
+  equalizer still stores the lost symbol's pilots, noise estimate, burst state and tracked channel,
+  and tracking keeps the NCO anchor that a lost job which was not its hop's first set at grant, so
+  the link's next symbols are not yet exactly as if the lost symbol had never been admitted.
 - The unit constraint file false-paths rst_n, which in every unit is the synchronized reset, so no
   unit layout times recovery or removal, and the whole design has not been laid out.
 
