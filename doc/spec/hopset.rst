@@ -408,7 +408,8 @@ The slot of a hop is cleared at its apply point and then filled as follows:
   or steps burst_count instead when the equalizer judged the symbol a burst. The demapper reports
   the hop parity with each error, and the equalizer's burst verdicts are matched to the errors in
   job order, since both leave the datapath in the order in which the jobs were admitted.
-* Dropped symbols add nothing.
+* Dropped symbols add nothing. A symbol that the FFT feed lost is written as a dropped symbol,
+  and neither its decision error nor its burst verdict is sent, so it adds nothing either.
 
 Errors that arrive after the hop ended at a reclaim are dropped (Hop end).
 
