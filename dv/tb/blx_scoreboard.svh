@@ -154,6 +154,8 @@ class blx_scoreboard;
         fail(number, $sformatf("equalized %s has %0d bins", symbol.describe(), symbol.count));
         continue;
       end
+      // A symbol lost during the FFT feed's reads leaves as a dropped symbol, with no bins to match
+      if (symbol.hdr.lost) continue;
       if (record_equalized) equalized_log[number].push_back(symbol);
       if (reference != null) equalized[number].push_back(symbol);
     end
