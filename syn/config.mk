@@ -46,5 +46,12 @@ export HOLD_SLACK_MARGIN ?= 30
 export HOLD_BUFFER_PERCENT ?= 100
 export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))hold_repair.tcl
 
+# Register file: setup repair aims for 100 ps, and hold repair keeps that much setup slack. Its
+# interrupt status flops take a 20 ps port path and a 40 % port path into one D pin, and without
+# the margin the hold padding there became a 72 ps setup miss after detailed routing.
+ifneq ($(filter unit-regs-%,$(BLX_RUN)),)
+export SETUP_SLACK_MARGIN = 100
+endif
+
 # Per-corner sign-off figures after the final report
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))signoff_report.tcl
