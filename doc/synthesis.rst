@@ -745,7 +745,8 @@ Layout
 We lay the receiver out unit by unit. Each run takes the netlist of one unit from ``make
 synth-units``, and every run uses the same flow settings (``syn/config.mk``) and the same
 constraints (``syn/blx_unit.sdc``), so a setting that one unit needs is carried by all of them.
-We do it this way for three reasons:
+The one exception is the register file's setup margin in hold repair (Reset release, Register
+file). We do it this way for three reasons:
 
 - A unit that a designer changes can be laid out again on its own, and the sixteen runs of two
   cores each share the machine with the rest of the team. Under that load a run took from 2
@@ -884,18 +885,18 @@ which that section gives on their own.
      - timed
    * - ``blx_regfile`` (single)
      - pass
-     - 146.7
-     - 99.7
-     - 405.5
-     - 23.5
-     - not timed
+     - 46.4
+     - 88.9
+     - 399.7
+     - 19.4
+     - timed
    * - ``blx_regfile`` (diversity)
      - pass
-     - 279.8
-     - 78.6
-     - 400.3
-     - 27.0
-     - not timed
+     - 151.1
+     - 107.5
+     - 381.6
+     - 22.5
+     - timed
 
 Every unit passes. The rows come from these runs:
 
@@ -912,10 +913,15 @@ Every unit passes. The rows come from these runs:
    * - scheduler and hop sequencer, both builds
      - RTL of release 1.1, netlists of the units table
      - ``make pnr JOBS=3 PNR_RUNS=<run>``, one run at a time in the work tree of the units table
-   * - tracking and register file, both builds
+   * - tracking
      - RTL with LLR erasure and the two register stages, netlists of the units table
      - ``make pnr JOBS=4 PNR_RUNS="unit-track-single unit-regs-single unit-regs-diversity
        unit-track-diversity"``
+   * - register file, both builds
+     - RTL and unit constraints of commit b307cd3, layout settings of commit 6de6644, netlists of
+       the register file table (Reset release, below)
+     - ``make pnr JOBS=3 PNR_RUNS="unit-regs-single unit-regs-diversity"``, the two runs side by
+       side
    * - ingest, sample buffer, FFT (both builds), equalizer (both builds) and demapper
      - commit 63d973f, whose RTL and unit constraints are those of f599219, netlists of the Reset
        release table
@@ -931,7 +937,10 @@ the decision's product split and the bin path's copies, the equalizer gave +239.
 +938.5 / +24.2 ps (single) and +322.0 / +54.6 / +993.0 / +23.2 ps (diversity). On that later RTL the scheduler,
 the acquisition pool of release 1.1 and the hop sequencer were synthesized again, and their
 netlists came out byte for
-byte the same, so their rows hold for it as well. The diversity run of tracking gave the same
+byte the same, so their rows hold for it as well. On the RTL with LLR erasure and the two
+register stages, with ``rst_n`` false-pathed, the register file gave +146.7 / +99.7 / +405.5 /
++23.5 ps (single) and +279.8 / +78.6 / +400.3 / +27.0 ps (diversity). The diversity run of
+tracking gave the same
 figures as the single one, and the single-build acquisition pool and the hop sequencer gave the
 figures of their earlier layouts on the same RTL.
 
@@ -1167,6 +1176,100 @@ recovery slack at WC. Each cleared flop of ASAP7 (``DFFASRHQNx1``) also has a se
 pin, which is tied off and has no check. Only part of each unit's registers is cleared, because
 the data paths have no reset.
 
+Register file
+^^^^^^^^^^^^^
+
+The register file was synthesized and laid out again on the RTL and unit constraints of commit
+b307cd3, where the hop-set gather books a hop at the reclaim of its slot. That added about 6,300
+flops: per link a 166-bit held descriptor, a 23-bit owed count and a hold counter. The commands
+were ``make synth-units SYN_UNIT_FILTER=regs JOBS=3``, ``make pnr JOBS=3 PNR_RUNS="unit-regs-single
+unit-regs-diversity"`` with the layout settings of commit 6de6644, the two runs side by side, and
+``make equiv JOBS=3 EQ_RUNS="unit-regs-single unit-regs-diversity"``, under a load of about 5 on
+the eight cores.
+
+.. list-table:: Synthesis of the register file, commit b307cd3
+   :header-rows: 1
+
+   * - Build
+     - Cells
+     - Registers
+     - Area (um2)
+     - Netlist slack (ps)
+     - Estimate slack (ps)
+     - Failing endpoints
+   * - single
+     - 171,890
+     - 40,735
+     - 30,789
+     - +135.7
+     - +46
+     - 0
+   * - diversity
+     - 93,489
+     - 21,805
+     - 17,758
+     - -113.8
+     - +9
+     - 7
+
+The seven failing endpoints of the diversity netlist are bits of the gather's owed count
+(``u_hopset_quality.u_gather.g_link[N].g_used.owed_q``), all from the input ``hop_regs_apply``.
+That port drives several hundred loads of its link's slots and held descriptor before it reaches
+the count's carry chain, and the unit SDC gives it 1,042 ps of the period outside the unit. In the
+whole design ``hop_regs_apply`` is the hop sequencer's ``apply_q`` register of each link, so the
+path starts at a clock-to-output delay instead and has about 900 ps more than the unit run gives
+it. It cannot miss there, and the estimate slack and the layout below meet even under the unit
+SDC, so the RTL was left as it is.
+
+With the settings that every other unit uses, the single build missed setup at the slow corner
+by 72.3 ps, with +72.9 ps of WC hold, +410.6 ps of BC setup and +25.2 ps of BC hold. Its worst
+path ran from ``s_axil_awaddr[11]`` through the acknowledge decode to
+``u_link_stats.g_link[31].g_used.status_q[1]``, the went_cold bit of a link's interrupt status.
+The same D pin takes the cause from ``hop_stats_events`` with its 20 ps minimum delay, so hold
+repair put seven ``HB4xp67`` cells and three buffers (about 860 ps) in front of it, and about 540
+ps more along the path for other ends. Hold repair may spend setup slack down to the setup margin,
+which was 0. After global routing the unit had 0.03 ps of setup slack left, and detailed routing
+took it to -72.3 ps. For the register file's runs, ``syn/config.mk`` now sets the setup margin to
+100 ps, and ``hold_repair.tcl`` passes it to the second hold repair, so hold repair keeps 100 ps
+of setup slack wherever it pads. The single build's worst setup path is then a port path from
+``eq_stats_erase_link[2]`` to ``u_link_stats.g_link[30].g_used.erased_q[4]`` (+46.4 ps at WC), and
+its worst register-to-register path has +247.1 ps. The diversity build had passed without the
+margin (+109.9 / +104.8 / +324.9 / +21.3 ps) and was laid out again with it.
+
+Both runs reached GDS with every signal net routed and no DRC violation left by the router, and
+both routed netlists were proved equal to the RTL. Setup and hold are in the layout table above.
+
+.. list-table:: Reset release of the register file, layouts and equivalence, commit b307cd3
+   :header-rows: 1
+
+   * - Build
+     - Cleared flops
+     - WC recovery
+     - WC removal
+     - BC recovery
+     - BC removal
+     - Layout (s)
+     - Equivalence (s)
+   * - single
+     - 38,451
+     - 462.8
+     - 224.4
+     - 1,026.4
+     - 76.7
+     - 366
+     - 72, dont_care
+   * - diversity
+     - 19,538
+     - 287.9
+     - 235.4
+     - 945.4
+     - 81.2
+     - 180
+     - 36, dont_care
+
+An earlier pair of runs with the same settings, before only the comments of ``syn/config.mk``
+were reworded, gave the same slacks in 326 s and 141 s, and its checks took 72 s and 34 s.
+
 Every layout here is a full run from its netlist. The tree holds no ECO or metal-change script or
 patch, so none has to be kept apart from the build.
 
@@ -1246,12 +1349,12 @@ column says so (``dont_care``). Only a proof passes: a difference or an open res
      - free
    * - ``blx_regfile`` (single)
      - pass
-     - 52
-     - free
+     - 72
+     - dont_care
    * - ``blx_regfile`` (diversity)
      - pass
-     - 19
-     - free
+     - 36
+     - dont_care
 
 Every routed netlist is equal to its RTL. The acquisition pool rows come from ``make equiv JOBS=3
 EQ_RUNS=<run>`` on the two layouts of the RTL with the equal-halves correlation, each started as
@@ -1266,8 +1369,11 @@ cores, and on the unsplit final equalizer RTL 141 s and 140 s while the CI scrip
 them. On the RTL before
 the job descriptor grew the scheduler took 140 s and 68 s and the FFT 7 s and 10 s, and with the
 strong-lag search before cold searches were ranked by M the acquisition pool took 365 s and 433 s.
-The tracking and register file rows come from ``make equiv`` with ``EQ_RUNS`` set to the four
-layouts of the RTL with erasure and the register stages (the diversity run of tracking took 47 s).
+The tracking rows come from ``make equiv`` with ``EQ_RUNS`` set to the four layouts of the RTL
+with erasure and the register stages (the diversity run of tracking took 47 s), where the register
+file took 52 s and 19 s with ``free``. The register file rows come from one ``make equiv
+JOBS=3`` on the two layouts of Reset release, Register file, after both had finished. Its reference on that RTL names an x index and the padded read data of the quality
+table's macros, so it is checked with ``dont_care``.
 Before its link index became a
 constant input, the hop sequencer took 61 s and 39 s, and the equalizer took 310 s and 297 s on the
 RTL with LLR erasure before its two kept copies, and 110 s each at release 1.0. The diversity
