@@ -108,11 +108,15 @@ make gate                     # the synthesized netlist from X and end to end
 ```
 
 `PNR_RUNS` names folders under build/syn/, and without it `make pnr` lays out two small units
-only. A unit that changes can be laid out again alone, in 2 to 63 minutes on two shared cores,
-the units are cut where most signals are registered on at least one side, and the unit
-constraints give every port 40 percent of the period, which is harsher than the whole design.
-What a unit run cannot show is the wiring and clock skew between units, and the whole design has
-not been laid out yet. syn/README.rst gives the settings, and doc/synthesis.rst the per-unit
+only. A unit that changes can be laid out again alone, in half a minute to about an hour
+depending on its size and the machine's load, the units are cut where most signals are
+registered on at least one side, and the unit constraints give every port 40 percent of the
+period, which is harsher than the whole design. Inside the block every unit's rst_n is the
+synchronized reset, so every unit run times recovery and removal of its asynchronous clears at
+both corners. The top's rst_n pad keeps its false path, and the release from the synchronizer's
+flop to the clears of the whole block is timed only when the whole design is laid out, which has
+not been done. What a unit run cannot show is the wiring and clock skew between units. Every
+layout is a full run from its netlist, and the tree holds no ECO or metal-change script. syn/README.rst gives the settings, and doc/synthesis.rst the per-unit
 results, the equivalence checks of the routed netlists and the netlist simulations.
 
 ## Status
@@ -191,15 +195,23 @@ as a release because `make coverage` has not been run whole on this RTL.
   one shared set select. Its registers (SCORE_SELECT, SCORE_DATA, HOPSET_CFG, HOPSET_LEVEL,
   HOPSET_RETURN, NEXT_SET_LO, NEXT_SET_ARM, START_SET_LO/HI, ACTIVE_SET_LO/HI, PROPOSAL_LO/HI, and
   IRQ_STATUS bits 6 and 7) are in doc/registers.rst. With every register at its reset value (all
-  40 frequencies, the quality update off) every retune request and LLR is release 1.1's. The
-  feature is not complete: its layouts, equivalence checks and whole-design synthesis have not
-  been run, and one unit synthesis misses its clock (known issues).
+  40 frequencies, the quality update off) every retune request and LLR is release 1.1's. A hop
+  whose last packet leaves after its slot is reclaimed, two apply points later, is booked at the
+  reclaim, so an output stall of any length books every hop once with its own inputs. The
+  feature is not complete: `make coverage` and `make mutants` have not been run on it (known
+  issues).
 
 Beside them, CI runs lint, tests, elaboration and proofs only, most test runs are compiled before
 they start and run on one core each, the equalizer's prep stage is cut into four modules, and the
 mutant table's survivors are proved equal to the RTL by SymbiYosys miters (`make mutant-proofs`)
-where no test can kill them. The figures below are of this RTL, and the make target and test that
-measured each are named beside it.
+where no test can kill them. A start now always begins with a first-of-hop job, whatever the
+epoch, a stop written two cycles after an apply or sync-close sample keeps that apply point or
+search, a link's run count cannot wrap before the stream's own sample count, no reader reads a
+sample-buffer word in its write cycle at any input rate (a search whose window is rewritten during
+its reads misses, and a data symbol whose window is rewritten during the FFT feed's reads leaves
+as a dropped symbol), and the synchronized reset comes from the synchronizer's flop alone. The
+figures below are of this RTL, and the make target and test that measured each are named beside
+it.
 
 ### Release 1.1
 
@@ -292,16 +304,28 @@ reason. dv/known_failures.txt lists the tests that fail in the simulator and are
 suite, each with the failure messages that it excuses and its reason, and
 dv/known_failures_verilator.txt those that fail under Verilator alone.
 
-The following defects were found by reasoning and by runs with bound checkers, and are not mended
-yet. No test of the suite holds their inputs yet, so none of them is among the listed failures.
+Above the rated input of one sample per 64 cycles per stream the block accepts every beat and
+never reads a sample-buffer word in its write cycle, but the following is not yet as the interface
+specification's Limits ask:
 
 - Above the rated input, a data symbol whose window the ingest reaches while the FFT feed reads
   it leaves as a dropped symbol, and tracking's votes, loop and result slots skip it. The
   equalizer still stores the lost symbol's pilots, noise estimate, burst state and tracked channel,
   and tracking keeps the NCO anchor that a lost job which was not its hop's first set at grant, so
-  the link's next symbols are not yet exactly as if the lost symbol had never been admitted.
-- The unit constraint file false-paths rst_n, which in every unit is the synchronized reset, so no
-  unit layout times recovery or removal, and the whole design has not been laid out.
+  the link's next symbols are not yet exactly as if the lost symbol had never been admitted
+  (top_fast_input_div, a known failure: 6 packets after such losses differ from the model). Lost
+  symbols are not counted in the dropped-symbol statistics, and their pilot SNR still reaches the
+  link statistics.
+- A search result that arrives after the hop-set gather has reclaimed its hop's slot would still be
+  written into the slot of the same parity. At the rated input every result arrives long before.
+
+A stop written two cycles after an apply or sync-close sample now keeps that apply point or
+search, by comparing for one cycle after the stop's pulse (two while a diversity link's count
+difference is on its way). A sample accepted in that cycle which puts a diversity link's streams
+out of step raises a skew error on the stopped link. No directed test holds that skew or the
+second cycle.
+
+@@LAYOUT_ITEM@@
 
 - The equal-halves sync body repeats every 16 samples, so its correlation has a sidelobe 16 lags
   either side of the true peak, and a search that takes one reports a timing 16 samples off with
@@ -349,12 +373,11 @@ yet. No test of the suite holds their inputs yet, so none of them is among the l
   The lone-link latency is 2 cycles longer in both builds with tracking off too (154 and 189
   cycles). The float model's tracking-off figures now share most of their code with the release
   model they are compared with, so that comparison can catch less than before.
-- Hop-set blacklisting is connected but not complete. Its whole-design synthesis, layouts and
-  equivalence checks have not been run on the merged RTL, and the single-build hop sequencer
-  misses its unit clock by 109.8 ps on input paths from the register file (the start set counted
-  in one cycle, and the command into the drift register), where the same RTL gave -66.0 ps in an
-  earlier run (doc/synthesis.rst). The hop sequencer grew by 36 % in cells and the register file,
-  which holds the quality slots in flops, to 146,379 cells in the single build.
+- Hop-set blacklisting is connected but not complete (coverage and mutants not run). The register
+  file, which holds the quality slots and each link's reclaimed hop in flops, has 171,890 cells in
+  the single build's unit synthesis, and its layout needs a setup margin of 100 ps in hold repair
+  (doc/synthesis.rst). Its diversity build misses by 113.8 ps in unit synthesis on the gather's
+  owed count, from a port that the whole design drives from a register, and meets after layout.
 - With the reset value of bad_level (0x8000) an interferer at the signal's power is never proposed
   out if its hops are still acquired, because such hops score about 29,000. top_hopset_interferer
   therefore runs with bad_level 0x2A00, k = 2 and a margin of 0x2000, and with seeds whose links
