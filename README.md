@@ -325,7 +325,9 @@ difference is on its way). A sample accepted in that cycle which puts a diversit
 out of step raises a skew error on the stopped link. No directed test holds that skew or the
 second cycle.
 
-@@LAYOUT_ITEM@@
+- Unit layouts on this RTL time the release of the synchronized reset at both corners. The FFT's
+  layouts predate the feed's window watch, and the whole design, where the release from the
+  synchronizer's flop is timed, has not been laid out (doc/synthesis.rst).
 
 - The equal-halves sync body repeats every 16 samples, so its correlation has a sidelobe 16 lags
   either side of the true peak, and a search that takes one reports a timing 16 samples off with
