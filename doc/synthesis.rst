@@ -801,53 +801,53 @@ which that section gives on their own.
      - timed
    * - ``blx_hop_seq`` (single)
      - pass
-     - 65.0
-     - 107.9
-     - 852.6
-     - 27.7
-     - not timed
+     - 37.0
+     - 101.0
+     - 840.7
+     - 28.0
+     - timed
    * - ``blx_hop_seq`` (diversity)
      - pass
-     - 218.0
-     - 110.0
-     - 907.3
-     - 26.9
-     - not timed
+     - 255.5
+     - 107.9
+     - 934.5
+     - 25.8
+     - timed
    * - ``blx_scheduler`` (single)
      - pass
-     - 142.8
-     - 106.5
-     - 887.7
-     - 25.2
-     - not timed
+     - 19.1
+     - 111.4
+     - 840.8
+     - 27.9
+     - timed
    * - ``blx_scheduler`` (diversity)
      - pass
-     - 5.4
-     - 106.5
-     - 830.0
-     - 25.1
-     - not timed
+     - 17.6
+     - 108.9
+     - 823.7
+     - 25.7
+     - timed
    * - ``blx_acq_pool`` (single)
      - pass
-     - 341.9
-     - 77.5
-     - 422.5
-     - 24.0
-     - not timed
+     - 304.8
+     - 84.1
+     - 420.4
+     - 22.2
+     - timed
    * - ``blx_acq_pool`` (diversity)
      - pass
-     - 370.8
-     - 75.0
-     - 422.0
-     - 15.8
-     - not timed
+     - 363.7
+     - 86.5
+     - 419.6
+     - 18.9
+     - timed
    * - ``blx_tracking``
      - pass
-     - 94.7
-     - 102.3
-     - 848.1
-     - 24.7
-     - not timed
+     - 142.2
+     - 102.6
+     - 872.9
+     - 24.3
+     - timed
    * - ``blx_fft`` (single)
      - pass
      - 139.6
@@ -864,24 +864,24 @@ which that section gives on their own.
      - timed
    * - ``blx_equalizer`` (single)
      - pass
-     - 248.7
-     - 43.6
-     - 931.8
-     - 14.1
+     - 229.2
+     - 46.4
+     - 950.1
+     - 12.5
      - timed
    * - ``blx_equalizer`` (diversity)
      - pass
-     - 174.5
-     - 48.6
-     - 887.0
-     - 11.6
+     - 169.6
+     - 50.7
+     - 904.2
+     - 22.2
      - timed
    * - ``blx_demapper``
      - pass
-     - 89.4
-     - 82.8
-     - 294.6
-     - 25.1
+     - 371.9
+     - 66.2
+     - 422.6
+     - 21.0
      - timed
    * - ``blx_regfile`` (single)
      - pass
@@ -906,29 +906,24 @@ Every unit passes. The rows come from these runs:
    * - Rows
      - RTL and netlist
      - Command
-   * - acquisition pool, both builds
-     - RTL with the equal-halves correlation, netlists of the units table
-     - ``make pnr JOBS=3 PNR_RUNS=<run>``, the two runs side by side in the work tree of the units
-       table
-   * - scheduler and hop sequencer, both builds
-     - RTL of release 1.1, netlists of the units table
-     - ``make pnr JOBS=3 PNR_RUNS=<run>``, one run at a time in the work tree of the units table
-   * - tracking
-     - RTL with LLR erasure and the two register stages, netlists of the units table
-     - ``make pnr JOBS=4 PNR_RUNS="unit-track-single unit-regs-single unit-regs-diversity
-       unit-track-diversity"``
+   * - hop sequencer, scheduler and acquisition pool (both builds), tracking, equalizer (both
+       builds) and demapper
+     - commits 8940893 (hop sequencer), a1f1e02 (scheduler, acquisition pool) and e3f835a
+       (tracking, equalizer, demapper), netlists of the changed-units table (Reset release, below)
+     - ``make pnr JOBS=2`` or ``JOBS=3`` with two to three runs side by side (Reset release,
+       Changed units)
    * - register file, both builds
      - RTL and unit constraints of commit b307cd3, layout settings of commit 6de6644, netlists of
        the register file table (Reset release, below)
      - ``make pnr JOBS=3 PNR_RUNS="unit-regs-single unit-regs-diversity"``, the two runs side by
        side
-   * - ingest, sample buffer, FFT (both builds), equalizer (both builds) and demapper
+   * - ingest and sample buffer
      - commit 63d973f, whose RTL and unit constraints are those of f599219, netlists of the Reset
        release table
      - ``make pnr JOBS=3 PNR_RUNS=<run>``, three runs side by side (Reset release, below)
 
-The rows marked as not timed come from runs in which ``blx_unit.sdc`` still false-pathed
-``rst_n``. The paragraphs below give the figures of earlier runs on the way to these rows. On the
+Every row now comes from a run that times the reset release. The paragraphs below give the
+figures of earlier runs on the way to these rows, all of them with ``rst_n`` false-pathed. On the
 unsplit final RTL the equalizer gave +340.1 / +47.4 / +981.3 / +22.8 ps (single) and
 +168.2 / +48.6 / +924.4 / +22.1 ps (diversity). On the RTL of release 1.1 the acquisition pool gave
 +191.1 / +95.6 / +378.6 / +21.3 ps (single) and +308.5 / +78.9 / +420.3 / +20.4 ps (diversity). On
@@ -1269,6 +1264,178 @@ both routed netlists were proved equal to the RTL. Setup and hold are in the lay
 
 An earlier pair of runs with the same settings, before only the comments of ``syn/config.mk``
 were reworded, gave the same slacks in 326 s and 141 s, and its checks took 72 s and 34 s.
+
+Changed units
+^^^^^^^^^^^^^
+
+The hop sequencer, scheduler, acquisition pool, tracking, equalizer and demapper changed with the
+start, stop, run-count, window-watch and lost-symbol rules, and were synthesized and laid out
+again with ``make synth-units``, ``make pnr JOBS=2`` or ``JOBS=3`` (two to three runs side by side)
+and ``make equiv``, under a load of about 4 to 7 on the eight cores. The hop sequencer and
+tracking netlists come from commit 8940893, the scheduler's from a1f1e02, the acquisition pool's
+from a1f1e02, and tracking, the equalizer and the demapper again from e3f835a, where the lost flag
+reached them. A later ``make synth-units SYN_UNIT_FILTER="hop sched track"`` on commit 75f9dbc
+gave netlists byte-identical to those laid out. Every layout took 1 to 5 minutes and every check
+under 2.5 minutes.
+
+.. list-table:: Synthesis of the changed units
+   :header-rows: 1
+
+   * - Unit (build)
+     - Cells
+     - Registers
+     - Netlist slack (ps)
+     - Estimate slack (ps)
+     - Failing endpoints
+   * - ``blx_hop_seq`` (single)
+     - 83,935
+     - 17,115
+     - +56.6
+     - +32
+     - 0
+   * - ``blx_hop_seq`` (diversity)
+     - 55,966
+     - 10,323
+     - +11.4
+     - +7
+     - 0
+   * - ``blx_scheduler`` (single)
+     - 61,362
+     - 14,025
+     - +67.8
+     - +5
+     - 0
+   * - ``blx_scheduler`` (diversity)
+     - 37,200
+     - 8,565
+     - +25.1
+     - +20
+     - 0
+   * - ``blx_acq_pool`` (single)
+     - 124,923
+     - 27,624
+     - +187.9
+     - +150
+     - 0
+   * - ``blx_acq_pool`` (diversity)
+     - 181,380
+     - 38,264
+     - +211.9
+     - +181
+     - 0
+   * - ``blx_tracking``
+     - 57,347
+     - 13,976
+     - -70.8
+     - +29
+     - 338
+   * - ``blx_equalizer`` (single)
+     - 187,511
+     - 34,850
+     - +27.4
+     - +129
+     - 0
+   * - ``blx_equalizer`` (diversity)
+     - 213,303
+     - 46,895
+     - +83.7
+     - +138
+     - 0
+   * - ``blx_demapper``
+     - 9,816
+     - 1,738
+     - +231.5
+     - +301
+     - 0
+
+Tracking misses in its unit netlist on 338 endpoints, and its layout meets with +142.2 ps at WC.
+Its two builds give the same netlist, because tracking has no antenna parameter, so one run
+stands for both. Every run below reached GDS with every signal net routed and no DRC violation
+left by the router, and every routed netlist was proved equal to its RTL.
+
+.. list-table:: Reset release of the changed units
+   :header-rows: 1
+
+   * - Unit (build)
+     - Cleared flops
+     - WC recovery
+     - WC removal
+     - BC recovery
+     - BC removal
+     - Equivalence (s)
+   * - ``blx_hop_seq`` (single)
+     - 15,196
+     - 436.8
+     - 264.7
+     - 998.2
+     - 96.6
+     - 40, dont_care
+   * - ``blx_hop_seq`` (diversity)
+     - 9,114
+     - 499.5
+     - 186.7
+     - 1,035.3
+     - 68.9
+     - 23, dont_care
+   * - ``blx_scheduler`` (single)
+     - 14,025
+     - 622.7
+     - 191.5
+     - 1,085.0
+     - 67.2
+     - 49, free
+   * - ``blx_scheduler`` (diversity)
+     - 8,565
+     - 536.4
+     - 235.6
+     - 1,053.2
+     - 81.1
+     - 33, free
+   * - ``blx_acq_pool`` (single)
+     - 283
+     - 905.1
+     - 261.5
+     - 1,232.4
+     - 93.8
+     - 81, dont_care
+   * - ``blx_acq_pool`` (diversity)
+     - 259
+     - 536.3
+     - 293.0
+     - 1,047.8
+     - 116.6
+     - 108, dont_care
+   * - ``blx_tracking``
+     - 9,675
+     - 320.0
+     - 252.8
+     - 949.7
+     - 92.0
+     - 25, free
+   * - ``blx_equalizer`` (single)
+     - 4,481
+     - 692.0
+     - 356.0
+     - 1,115.8
+     - 149.0
+     - 134, dont_care
+   * - ``blx_equalizer`` (diversity)
+     - 2,506
+     - 480.0
+     - 439.1
+     - 1,021.0
+     - 184.6
+     - 139, dont_care
+   * - ``blx_demapper``
+     - 103
+     - 1,194.2
+     - 195.0
+     - 1,364.6
+     - 78.8
+     - 9, free
+
+The first equivalence checks of the equalizer's two layouts ended with no answer, because the disk
+filled during the check. They were run again with space freed and passed.
 
 Every layout here is a full run from its netlist. The tree holds no ECO or metal-change script or
 patch, so none has to be kept apart from the build.
