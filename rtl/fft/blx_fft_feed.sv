@@ -48,6 +48,9 @@ module blx_fft_feed
   // A read issued on a count one cycle old finds that word intact while the count is at most
   // WATCH_LIMIT past win_start.
   localparam int WATCH_LIMIT = TILE_DEPTH - 1 - (CP_HEAD - FFT_BACKOFF);
+  localparam logic [COUNT_W-1:0] WATCH_TERM = COUNT_W'(WATCH_LIMIT + 1);
+  localparam int GROUP_W = 4;
+  localparam int GROUPS = COUNT_W / GROUP_W;
 
   function automatic logic [STREAM_W-1:0] stream_of(input logic [LINK_W-1:0] link,
                                                     input logic antenna);
@@ -101,12 +104,59 @@ module blx_fft_feed
   // Above the rated input the ingest can reach a job's window while the lanes still read it. Each
   // read is checked against the stream's count when it is issued, and once a job's window is lost
   // its remaining reads are not issued and pass zeros on.
+  // A read is intact while window + WATCH_LIMIT - count is not negative. The count arrives late
+  // behind its 32-to-1 select, and a borrow chain after it missed the clock, so we add window,
+  // ~count and WATCH_LIMIT + 1 in carry-save form and find the carry into the sign bit with a tree
+  // over 4-bit groups. The result is exactly that of the plain sum.
+  function automatic logic low_less(input logic [COUNT_W-2:0] left,
+                                    input logic [COUNT_W-2:0] right);
+    logic [COUNT_W-1:0] left_low;
+    logic [COUNT_W-1:0] right_low;
+    logic [GROUPS-1:0] less;
+    logic [GROUPS-1:0] equal;
+    left_low = {1'b0, left};
+    right_low = {1'b0, right};
+    for (int group = 0; group < GROUPS; group++) begin
+      less[group] = left_low[GROUP_W*group+:GROUP_W] < right_low[GROUP_W*group+:GROUP_W];
+      equal[group] = left_low[GROUP_W*group+:GROUP_W] == right_low[GROUP_W*group+:GROUP_W];
+    end
+    for (int level = 1; level < GROUPS; level *= 2) begin
+      for (int group = 0; group < GROUPS / (2 * level); group++) begin
+        less[group] = less[2*group+1] || (equal[2*group+1] && less[2*group]);
+        equal[group] = equal[2*group+1] && equal[2*group];
+      end
+    end
+    return less[0];
+  endfunction
+
   function automatic logic window_intact(input logic [COUNT_W-1:0] count,
                                          input logic [COUNT_W-1:0] window);
-    logic [COUNT_W-1:0] difference;
-    difference = window + COUNT_W'(WATCH_LIMIT) - count;
-    return !difference[COUNT_W-1];
+    logic [COUNT_W-1:0] inverse;
+    logic [COUNT_W-1:0] sum;
+    logic [COUNT_W-1:0] carry;
+    inverse = ~count;
+    sum = window ^ inverse ^ WATCH_TERM;
+    carry = {(window[COUNT_W-2:0] & inverse[COUNT_W-2:0])
+        | (window[COUNT_W-2:0] & WATCH_TERM[COUNT_W-2:0])
+        | (inverse[COUNT_W-2:0] & WATCH_TERM[COUNT_W-2:0]), 1'b0};
+
+    // sum + carry carries into its sign bit when sum[30:0] > ~carry[30:0]
+    return !(sum[COUNT_W-1] ^ carry[COUNT_W-1]
+        ^ low_less(~carry[COUNT_W-2:0], sum[COUNT_W-2:0]));
   endfunction
+
+  // The check reads only the link and the windows
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic job_intact(input lane_job_t job,
+                                      input logic [NUM_STREAMS-1:0][COUNT_W-1:0] counts);
+    logic intact;
+    intact = window_intact(counts[stream_of(job.link, 1'b0)], job.window_a);
+    if (NUM_ANTENNAS == 2) begin
+      intact &= window_intact(counts[stream_of(job.link, 1'b1)], job.window_b);
+    end
+    return intact;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Main lane state
   logic lane_active;
@@ -209,24 +259,21 @@ module blx_fft_feed
 
   main_side_t main_side_q[READ_LATENCY+1];
   main_side_t main_side;
-  logic [LINK_W-1:0] main_link;
-  logic [COUNT_W-1:0] main_window_a;
-  logic [COUNT_W-1:0] main_window_b;
+  lane_job_t stored_job;
+  logic port_intact;
+  logic stored_intact;
   logic main_intact;
   logic main_lost_q;
   logic main_read;
   logic [READ_LATENCY:0] main_blank_q;
 
-  assign main_link = lane_load ? load_job.link : lane_job.link;
-  assign main_window_a = lane_load ? load_job.window_a : lane_job.window_a;
-  assign main_window_b = lane_load ? load_job.window_b : lane_job.window_b;
-
-  always_comb begin
-    main_intact = window_intact(ingest_count[stream_of(main_link, 1'b0)], main_window_a);
-    if (NUM_ANTENNAS == 2) begin
-      main_intact &= window_intact(ingest_count[stream_of(main_link, 1'b1)], main_window_b);
-    end
-  end
+  // Read check of the main lane
+  // A job straight from the port and a stored job are checked side by side, and the port's valid
+  // only picks between them, to keep it off the count select.
+  assign stored_job = pending_to_lane ? pending_job : lane_job;
+  assign port_intact = job_intact(lane_job_of(trk_fft_job), ingest_count);
+  assign stored_intact = job_intact(stored_job, ingest_count);
+  assign main_intact = job_to_lane ? port_intact : stored_intact;
 
   assign main_read = (lane_load || lane_active) && main_intact && !(lane_active && main_lost_q);
 
@@ -383,7 +430,8 @@ module blx_fft_feed
     if (!rst_n) begin
       cp_lost_q <= 1'b0;
     end else if (lane_pass_end) begin
-      cp_lost_q <= main_lost_q || !main_intact || (cp_lost_q && !cp_final);
+      // The main lane is reading at a pass end, so its check is the stored job's
+      cp_lost_q <= main_lost_q || !stored_intact || (cp_lost_q && !cp_final);
     end else if (cp_active) begin
       cp_lost_q <= cp_lost_now;
     end
