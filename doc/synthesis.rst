@@ -849,17 +849,17 @@ which that section gives on their own.
      - not timed
    * - ``blx_fft`` (single)
      - pass
-     - 139.6
-     - 87.0
-     - 417.8
-     - 23.5
+     - 123.7
+     - 74.1
+     - 418.7
+     - 21.7
      - timed
    * - ``blx_fft`` (diversity)
      - pass
-     - 120.3
-     - 90.7
-     - 413.4
-     - 24.3
+     - 158.9
+     - 79.0
+     - 417.1
+     - 27.0
      - timed
    * - ``blx_equalizer`` (single)
      - pass
@@ -916,10 +916,13 @@ Every unit passes. The rows come from these runs:
      - RTL with LLR erasure and the two register stages, netlists of the units table
      - ``make pnr JOBS=4 PNR_RUNS="unit-track-single unit-regs-single unit-regs-diversity
        unit-track-diversity"``
-   * - ingest, sample buffer, FFT (both builds), equalizer (both builds) and demapper
+   * - ingest, sample buffer, equalizer (both builds) and demapper
      - commit 63d973f, whose RTL and unit constraints are those of f599219, netlists of the Reset
        release table
      - ``make pnr JOBS=3 PNR_RUNS=<run>``, three runs side by side (Reset release, below)
+   * - FFT, both builds
+     - commit 441ec4c, with the FFT feed's read check, netlists of Reset release
+     - ``make pnr PNR_RUNS="unit-fft-single unit-fft-diversity" JOBS=3``
 
 The rows marked as not timed come from runs in which ``blx_unit.sdc`` still false-pathed
 ``rst_n``. The paragraphs below give the figures of earlier runs on the way to these rows. On the
@@ -1011,13 +1014,13 @@ the slow corner reaches ``u_track.u_update.u_write.ram_write_valid`` after 779 p
 buffers of which hold repair put in 14, against a removal limit of 419 ps behind a clock tree of
 329 ps. No setting or constraint had to change for this.
 
-The seven units whose RTL is not being changed now were synthesized and laid out again on commit
-834632a, whose RTL and unit constraints are those of f599219, and the layouts were repeated
-unchanged on commit 63d973f, which only adds the counts of checked pins to the sign-off report.
-The commands were ``make synth-units SYN_UNIT_FILTER="ingest sample_buf out eq fft" JOBS=3``,
-then ``make pnr JOBS=3 PNR_RUNS=<run>`` and ``make equiv JOBS=3 EQ_RUNS=<run>`` for each run, in
-three queues side by side (the two equalizers, and the other five one after another), under a
-load of about 6 on the eight cores. Synthesis of all seven took 26 s.
+The ingest, the sample buffer, the equalizers and the demapper were synthesized and laid out
+again on commit 834632a, whose RTL and unit constraints are those of f599219, and the layouts were
+repeated unchanged on commit 63d973f, which only adds the counts of checked pins to the sign-off
+report. The commands were ``make synth-units SYN_UNIT_FILTER="ingest sample_buf out eq fft"
+JOBS=3``, then ``make pnr JOBS=3 PNR_RUNS=<run>`` and ``make equiv JOBS=3 EQ_RUNS=<run>`` for each
+run, in three queues side by side, under a load of about 6 on the eight cores. Synthesis of all
+seven runs took 26 s. The FFT's figures come from its later RTL and are given further below.
 
 .. list-table:: Synthesis, commit f599219
    :header-rows: 1
@@ -1042,20 +1045,6 @@ load of about 6 on the eight cores. Synthesis of all seven took 26 s.
      - 9,679
      - +1,035.1
      - +1,072
-     - 0
-   * - ``blx_fft`` (single)
-     - 18,444
-     - 3,816
-     - 2,856
-     - +103.7
-     - +235
-     - 0
-   * - ``blx_fft`` (diversity)
-     - 18,830
-     - 3,926
-     - 2,910
-     - +102.9
-     - +235
      - 0
    * - ``blx_equalizer`` (single)
      - 187,222
@@ -1112,22 +1101,6 @@ extraction, and the cleared flops are the asynchronous clears that carry a check
      - 55.1
      - 64
      - 2, free
-   * - ``blx_fft`` (single)
-     - 184
-     - 932.3
-     - 171.1
-     - 1,238.6
-     - 57.2
-     - 67
-     - 6, dont_care
-   * - ``blx_fft`` (diversity)
-     - 189
-     - 1,163.4
-     - 156.9
-     - 1,355.8
-     - 49.7
-     - 59
-     - 8, dont_care
    * - ``blx_equalizer`` (single)
      - 4,481
      - 532.2
@@ -1166,6 +1139,74 @@ and their worst setup path is now a port path from ``fft_exp_valid`` to
 recovery slack at WC. Each cleared flop of ASAP7 (``DFFASRHQNx1``) also has a set
 pin, which is tied off and has no check. Only part of each unit's registers is cleared, because
 the data paths have no reset.
+
+The FFT was synthesized and laid out again on commit 441ec4c, whose feed checks each read
+against the ingest's count of the job's stream (FFT section of the specification). The check
+forms the sign of win_start + 119 - count from win_start, the inverted count and 120 in
+carry-save form, and takes the carry into the sign bit from a comparison tree over 4-bit groups,
+which gives exactly the bits of the plain sum. A job at the port and the stored job are checked
+side by side, so the port's valid only picks the result. The commands were ``make synth-units
+SYN_UNIT_FILTER=fft JOBS=3``, ``make pnr PNR_RUNS="unit-fft-single unit-fft-diversity" JOBS=3``
+and ``make equiv EQ_RUNS="unit-fft-single unit-fft-diversity" JOBS=3``, one after another, with
+top-level tests running beside them under a load of about 6 to 9 on the eight cores. Synthesis of
+both builds took 7 s, and the two layouts ran one after the other.
+
+.. list-table:: FFT synthesis, commit 441ec4c
+   :header-rows: 1
+
+   * - Unit (build)
+     - Cells
+     - Registers
+     - Area (um2)
+     - Netlist slack (ps)
+     - Estimate slack (ps)
+     - Failing endpoints
+   * - ``blx_fft`` (single)
+     - 20,991
+     - 3,919
+     - 3,179
+     - +82.6
+     - +205
+     - 0
+   * - ``blx_fft`` (diversity)
+     - 21,676
+     - 4,085
+     - 3,273
+     - +72.3
+     - +176
+     - 0
+
+The worst endpoint of both builds is the NCO phase step from the port (``u_feed.lane_phase`` from
+``trk_fft_job``). The read check's worst endpoints are ``u_feed.main_lost_q`` at +191.1 ps from
+the port in the single build and +221.8 ps from ``u_feed.pending_valid`` in the diversity build.
+
+.. list-table:: FFT reset release, layouts and equivalence, commit 441ec4c
+   :header-rows: 1
+
+   * - Unit (build)
+     - Cleared flops
+     - WC recovery
+     - WC removal
+     - BC recovery
+     - BC removal
+     - Layout (s)
+     - Equivalence (s)
+   * - ``blx_fft`` (single)
+     - 197
+     - 1,039.1
+     - 166.3
+     - 1,296.3
+     - 56.1
+     - 76
+     - 7, dont_care
+   * - ``blx_fft`` (diversity)
+     - 202
+     - 927.1
+     - 195.5
+     - 1,238.3
+     - 67.0
+     - 70
+     - 9, dont_care
 
 Every layout here is a full run from its netlist. The tree holds no ECO or metal-change script or
 patch, so none has to be kept apart from the build.
@@ -1226,11 +1267,11 @@ column says so (``dont_care``). Only a proof passes: a difference or an open res
      - free
    * - ``blx_fft`` (single)
      - pass
-     - 6
+     - 7
      - dont_care
    * - ``blx_fft`` (diversity)
      - pass
-     - 8
+     - 9
      - dont_care
    * - ``blx_equalizer`` (single)
      - pass
@@ -1259,8 +1300,10 @@ its layout finished, under a load of about 40 on the eight cores. On the RTL of 
 took 276 s and 400 s, and on the RTL before the lags +17 and +18 counted 513 s and 289 s. The
 scheduler and hop sequencer rows come from ``make equiv JOBS=2 EQ_RUNS=<run>`` on each of
 their layouts, on the RTL of the layout table, started as each layout finished while the next one
-ran. The ingest, sample buffer, FFT, equalizer and demapper rows come from ``make equiv JOBS=3
-EQ_RUNS=<run>`` on the layouts of Reset release, each started when its layout finished. With the
+ran. The ingest, sample buffer, equalizer and demapper rows come from ``make equiv JOBS=3
+EQ_RUNS=<run>`` on the layouts of Reset release, each started when its layout finished, and the
+FFT rows from ``make equiv EQ_RUNS="unit-fft-single unit-fft-diversity" JOBS=3`` on the layouts of
+commit 441ec4c. With the
 equalizer's split prep stage its pair took 205 s and 251 s under a load of 40 to 55 on the eight
 cores, and on the unsplit final equalizer RTL 141 s and 140 s while the CI script ran beside
 them. On the RTL before
@@ -1392,6 +1435,23 @@ start set one cycle later, after the apply strobe at which the quality side take
 start's first hop, and ACTIVE_SET would show the start set a cycle later than the register map
 gives, so that change was not made. Counting the start set in the register file when START_SET is
 written would keep the timing, and has not been tried.
+
+Whole design with the FFT read check
+------------------------------------
+
+``make synth-single JOBS=3`` on commit 441ec4c met with +10.4 ps in the netlist and +48 ps with
+the layout estimate, with no failing endpoint (699,742 cells, 149,010 registers, 122,820 um2).
+The worst endpoint is tracking's advance (``u_tracking.advance_s2[23]`` from
+``u_tracking.delta_s1[2]``), a release path, followed by the equalizer's implied product
+(``u_equalizer.u_track.u_update.u_implied.ii_u2`` from ``mant_u1``, +48.8 ps). The run took 78 s
+of wall clock and 119 s of CPU time.
+
+The FFT feed's read check has +566.0 ps at its worst endpoint (``u_fft.u_feed.main_blank_q[0]``
+from ``u_fft.u_feed.pending_valid``) and +656.3 ps at ``u_fft.u_feed.cp_lost_q``. The
+acquisition engines' window watch registers its selected counts a cycle before the sum and has
++666.9 ps (``u_acq_pool.g_engine[0].u_engine.window_lost_q``). These slacks come from a second
+run of the same command with ``SYN_PATHS=20000``, which wrote the same netlist. The diversity
+build has not been synthesized whole on this RTL.
 
 Netlist simulation
 ------------------
