@@ -1726,8 +1726,15 @@ The FFT feed's read check has +566.0 ps at its worst endpoint (``u_fft.u_feed.ma
 from ``u_fft.u_feed.pending_valid``) and +656.3 ps at ``u_fft.u_feed.cp_lost_q``. The
 acquisition engines' window watch registers its selected counts a cycle before the sum and has
 +666.9 ps (``u_acq_pool.g_engine[0].u_engine.window_lost_q``). These slacks come from a second
-run of the same command with ``SYN_PATHS=20000``, which wrote the same netlist. The diversity
-build has not been synthesized whole on this RTL.
+run of the same command with ``SYN_PATHS=20000``, which wrote the same netlist.
+
+``make synth-diversity JOBS=2`` on commit 5761bae, whose RTL is that of 441ec4c, misses by
+104.1 ps on five endpoints (646,486 cells, 140,059 registers, 114,062 um2, estimate +7 ps). Every
+failing endpoint is a bit of the hop-set gather's owed count
+(``u_regfile.u_hopset_quality.u_gather.g_link[10].g_used.owed_q[22]`` is the worst), from the
+registered hop-end parity (``end_parity_d2``) through the link select and the 23-bit add and zero
+test of the count. The register file's unit layouts meet, so the miss is in the netlist alone, and
+the count has not been cut or registered yet.
 
 Netlist simulation
 ------------------
@@ -1762,6 +1769,12 @@ register stages, and passed: ``gate-xstart`` in 29 s and ``gate-e2e`` in 349 s w
 packets equal to the model, beside other jobs. ``make gate`` reads the netlist from
 ``build/gate`` whatever ``BUILD`` says, because the file lists in ``dv/gate`` name that path, so
 that run used copies of the lists that name the work tree's build folder.
+
+With the synchronized reset taken from the synchronizer's flop alone, both tests passed again on
+the single-build netlist of ``make synth-single JOBS=2`` on commit a1f1e02 (671,439 cells, before
+the hop-set gather's reclaim and the FFT feed's read check): ``gate-xstart`` in 6 s and
+``gate-e2e`` in 53 s. Their benches give ``rst_n`` a falling edge at time zero. They have not been
+run on the netlist of this RTL.
 
 The netlist has no equalizer boundary, so ``gate-e2e`` runs with ``+EQ_TAP=0`` and the
 equalized bins inside the block are not compared. Its LLR packets are. To check that

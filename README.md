@@ -292,8 +292,8 @@ doc/synthesis.rst names row by row.
 | formal proofs (FIFO, ingest, scheduler at 2 links) | all pass | 8 of 8 | | `make formal` |
 | CI (`bash .ci/run`) on a clean clone, eight cores | 15 minutes | 420 s (3,332 s of test run time), 236 passed, 0 failed, on commit 2068832 with nothing else running | | `bash .ci/run` |
 | mutants killed, proved equal to the RTL or waived | all rows, at most 2 waived | 89 rows: 79 killed, 7 proved, 2 waived, 1 known survivor (M087), in three parts on commits cf8187a, 40a1e7d and dc53757, whose units' RTL is this commit's except the quality table's read enable, changed after them in a file that no row names | | `make mutants`, `make mutant-proofs` |
-| setup slack in the netlist, slow corner, 2,604 ps | 0 ps | +20.7 ps (612,588 cells, 0 failing), on the RTL before the hop-set halves were joined | -0.6 ps on 1 endpoint (597,427 cells, fails), same RTL | `make synth` |
-| unit layouts at sign-off, both corners, and routed netlists proved equal to their RTL | 16 of 16 | 16 of 16 have passed, but the hop sequencer, register file, output and single-build acquisition pool not on this RTL (known issues) | | `make pnr`, `make equiv` |
+| setup slack in the netlist, slow corner, 2,604 ps | 0 ps | +10.4 ps (699,742 cells, 0 failing) | -104.1 ps on 5 endpoints, the hop-set gather's owed count (646,486 cells, fails) | `make synth` |
+| unit layouts at sign-off, both corners (setup, hold, recovery, removal), and routed netlists proved equal to their RTL | 16 of 16 | 16 of 16 on this RTL, each unit's netlist from the RTL of this commit, with the release of the synchronized reset timed | | `make pnr`, `make equiv` |
 
 doc/verification.rst, doc/coverage.rst, doc/formal.rst and doc/synthesis.rst give the detail.
 
@@ -325,10 +325,9 @@ difference is on its way). A sample accepted in that cycle which puts a diversit
 out of step raises a skew error on the stopped link. No directed test holds that skew or the
 second cycle.
 
-- Unit layouts on this RTL time the release of the synchronized reset at both corners. The FFT's
-  layouts predate the feed's window watch, and the whole design, where the release from the
-  synchronizer's flop is timed, has not been laid out (doc/synthesis.rst).
-
+- Every unit layout times the release of the synchronized reset at both corners, but the whole
+  design, where the release from the synchronizer's flop to about 83,000 flop bits is timed, has
+  not been laid out (doc/synthesis.rst, Reset release).
 - The equal-halves sync body repeats every 16 samples, so its correlation has a sidelobe 16 lags
   either side of the true peak, and a search that takes one reports a timing 16 samples off with
   confident wrong LLRs for the whole hop. A warm search now passes over windows whose cross term
@@ -395,17 +394,19 @@ second cycle.
   tell the hop's own set from all 40 in the table's update, since a hop's frequency is always in
   its own set. The transmitter rolls each hop's guard noise from a generator shared by all links,
   so top_hopset_load sends no guard noise.
-- The netlist slack moves from run to run by tens of picoseconds, because the synthesis tool
-  trades spare time for area. `make synth` on this RTL gave +20.7 ps in the single build and
-  -0.6 ps on one endpoint in the diversity build (the equalizer's interpolation weight, a release
-  path), where the run before the hop-set merge gave -1.1 ps on the acquisition pool's pair sum
-  in the single build and +24.0 ps in the diversity build. Unit runs miss in the single-build
-  equalizer (-45.4 ps on three release paths, +231.2 ps after routing) and in the single-build
-  hop sequencer (above) (doc/synthesis.rst).
-- Unit layouts and equivalence: the acquisition pool's (both builds) and the equalizer's are on
-  their final RTL, and the register file's on the tracking RTL before the hop-set registers were
-  added. The hop sequencer, register file and output units of the hop-set RTL have not been laid
-  out. The whole design has not been laid out.
+- The whole diversity build misses its clock in the netlist by 104.1 ps on five endpoints, all of
+  them the owed count of the hop-set gather (the count of hops booked at a reclaim whose end has
+  not come), from the registered hop-end parity through the 23-bit count's add and zero test. The
+  unit layouts of the register file meet (+151.1 ps at WC in the diversity build), and the single
+  build meets in the netlist with +10.4 ps on a tracking path of the release. The count has not
+  yet been cut or registered. The netlist slack also moves from run to run by tens of picoseconds,
+  because the synthesis tool trades spare time for area. Unit runs miss in tracking (-70.8 ps on
+  338 endpoints, +142.2 ps after routing) and the diversity register file (-113.8 ps, the same
+  count, +151.1 ps after routing) (doc/synthesis.rst).
+- Unit layouts and equivalence: all sixteen runs are on the RTL of this commit (a synthesis of each
+  unit on it gave the netlist that was laid out, byte for byte, or for the ingest and the sample
+  buffer the same cells, area and slack). The register file's layout needs a setup margin of
+  100 ps in hold repair, which no other unit uses. The whole design has not been laid out.
 - `make coverage` has not been run whole on this RTL, so none of the features is tagged as a
   release. A run was started and stopped for machine time. A partial run over the equalizer's
   unit tests and four tracking lines gave 93.7 % of lines and 92.7 % of branches there, with the
