@@ -287,10 +287,10 @@ doc/synthesis.rst names row by row.
 | hop-set: refusals, edges and restarts against the testbench's model of the set | the specification's rules | 24 status reads and 36 retune requests, all as the model | the same | `make test` (top_hopset_edges, top_hopset_restart and their diversity lines) |
 | hop-set: a link alone and beside 31 loaded and interfered neighbours, proposal held at its floor of 20 | bit-identical | 0 of 775 packets differ, proposal of 20 | 0 of 775 packets differ, proposal of 20 | `make test` (top_hopset_load, top_hopset_load_div) |
 | hop-set: lone-link latency and latency with every link finishing together, quality update on | 200, 1,500 cycles | 154, 1,115 | 189, 1,119 | `make test` (top_latency_hopset, top_full_load_hopset and their diversity lines) |
-| tests passing | all | 223 of 227 runs pass, and the other four are the lines listed in dv/known_failures.txt, each failing on its listed messages alone | | `make test` (in `bash .ci/run`) |
+| tests passing | all | 240 of 245 runs pass, and the other five are the lines listed in dv/known_failures.txt, each failing on its listed messages alone | | `make test` (in `bash .ci/run`) |
 | RTL line and branch coverage, unit and top-level tests together, as verilator_coverage counts them | 90% | not run on this RTL (release 1.1: lines 93.9%, branches 94.6%) | | `make coverage` |
 | formal proofs (FIFO, ingest, scheduler at 2 links) | all pass | 8 of 8 | | `make formal` |
-| CI (`bash .ci/run`) on a clean clone, eight cores | 15 minutes | 420 s (3,332 s of test run time), 236 passed, 0 failed, on commit 2068832 with nothing else running | | `bash .ci/run` |
+| CI (`bash .ci/run`) on a clean clone, eight cores | 15 minutes | 698 s (5,557 s of test run time), 253 passed, 0 failed, on commit 5761bae, with two syntheses beside it for part of the run | | `bash .ci/run` |
 | mutants killed, proved equal to the RTL or waived | all rows, at most 2 waived | 89 rows: 79 killed, 7 proved, 2 waived, 1 known survivor (M087), in three parts on commits cf8187a, 40a1e7d and dc53757, whose units' RTL is this commit's except the quality table's read enable, changed after them in a file that no row names | | `make mutants`, `make mutant-proofs` |
 | setup slack in the netlist, slow corner, 2,604 ps | 0 ps | +10.4 ps (699,742 cells, 0 failing) | -104.1 ps on 5 endpoints, the hop-set gather's owed count (646,486 cells, fails) | `make synth` |
 | unit layouts at sign-off, both corners (setup, hold, recovery, removal), and routed netlists proved equal to their RTL | 16 of 16 | 16 of 16 on this RTL, each unit's netlist from the RTL of this commit, with the release of the synchronized reset timed | | `make pnr`, `make equiv` |
