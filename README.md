@@ -291,7 +291,7 @@ doc/synthesis.rst names row by row.
 | RTL line and branch coverage, unit and top-level tests together, as verilator_coverage counts them | 90% | not run on this RTL (release 1.1: lines 93.9%, branches 94.6%) | | `make coverage` |
 | formal proofs (FIFO, ingest, scheduler at 2 links) | all pass | 8 of 8 | | `make formal` |
 | CI (`bash .ci/run`) on a clean clone, eight cores | 15 minutes | 698 s (5,557 s of test run time), 253 passed, 0 failed, on commit 5761bae, with two syntheses beside it for part of the run | | `bash .ci/run` |
-| mutants killed, proved equal to the RTL or waived | all rows, at most 2 waived | 89 rows: 79 killed, 7 proved, 2 waived, 1 known survivor (M087), in three parts on commits cf8187a, 40a1e7d and dc53757, before the mends of the start, stop, run-count, window-watch, lost-symbol, hop-set booking and reset rules changed the RTL of most units. Not run on this RTL, where the rows of the hop-set gather (M076 to M097) were moved to its new line numbers and checked by hand, and those rows alone were run: all killed, M096 proved | | `make mutants`, `make mutant-proofs` |
+| mutants killed, proved equal to the RTL or waived | all rows, at most 2 waived | 89 rows: 79 killed, 7 proved, 2 waived, 1 known survivor (M087), in three parts on commits cf8187a, 40a1e7d and dc53757, before the mends of the start, stop, run-count, window-watch, lost-symbol, hop-set booking and reset rules changed the RTL of most units. Not run whole on this RTL. The gather's rows M076, M077, M080, M084 to M086 and M097 were moved to its new line numbers and run on it, and all were killed, and M096's proof passes | | `make mutants`, `make mutant-proofs` |
 | setup slack in the netlist, slow corner, 2,604 ps | 0 ps | +10.4 ps (699,742 cells, 0 failing) | -104.1 ps on 5 endpoints, the hop-set gather's owed count (646,486 cells, fails) | `make synth` |
 | unit layouts at sign-off, both corners (setup, hold, recovery, removal), and routed netlists proved equal to their RTL | 16 of 16 | 16 of 16 on this RTL, each unit's netlist from the RTL of this commit, with the release of the synchronized reset timed | | `make pnr`, `make equiv` |
 
