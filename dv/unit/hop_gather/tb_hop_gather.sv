@@ -243,6 +243,20 @@ module tb_hop_gather;
     end
   endtask
 
+  // A processed symbol's burst verdict, then its decision error a few cycles later
+  task automatic send_error(int link, int hop, bit burst, logic [SCORE_W-1:0] err);
+    eq_stats_erase_valid <= 1'b1;
+    eq_stats_erase_link <= LINK_W'(link);
+    eq_stats_erase_burst <= burst;
+    step();
+    repeat ($urandom_range(2, 7)) step();
+    demap_stats_valid <= 1'b1;
+    demap_stats_link <= LINK_W'(link);
+    demap_stats_hop_parity <= 1'(hop);
+    demap_stats_err <= err;
+    model_error(link, hop, burst, err);
+  endtask
+
   task automatic search_result(int link, int hop);
     int slot;
     hop_kind_e kind;
@@ -283,18 +297,7 @@ module tb_hop_gather;
     burst = (kind == KIND_BURSTS && $urandom_range(0, 2) == 0) ||
         (kind != KIND_CLEAN && $urandom_range(0, 19) == 0);
     err = ($urandom_range(0, 9) == 0) ? SCORE_W'('hFFFF) : SCORE_W'($urandom());
-    if (!dropped) begin
-      eq_stats_erase_valid <= 1'b1;
-      eq_stats_erase_link <= LINK_W'(link);
-      eq_stats_erase_burst <= burst;
-      step();
-      repeat ($urandom_range(2, 7)) step();
-      demap_stats_valid <= 1'b1;
-      demap_stats_link <= LINK_W'(link);
-      demap_stats_hop_parity <= 1'(hop);
-      demap_stats_err <= err;
-      model_error(link, hop, burst, err);
-    end
+    if (!dropped) send_error(link, hop, burst, err);
     if (index == NUM_DATA_SYMBOLS - 1) begin
       if (!dropped && $urandom_range(0, 1) == 1) begin
         step();
@@ -315,18 +318,7 @@ module tb_hop_gather;
     logic [SCORE_W-1:0] err;
     burst = $urandom_range(0, 4) == 0;
     err = SCORE_W'($urandom());
-    if (!dropped) begin
-      eq_stats_erase_valid <= 1'b1;
-      eq_stats_erase_link <= LINK_W'(link);
-      eq_stats_erase_burst <= burst;
-      step();
-      repeat ($urandom_range(2, 7)) step();
-      demap_stats_valid <= 1'b1;
-      demap_stats_link <= LINK_W'(link);
-      demap_stats_hop_parity <= 1'(hop);
-      demap_stats_err <= err;
-      model_error(link, hop, burst, err);
-    end
+    if (!dropped) send_error(link, hop, burst, err);
     if (index == NUM_DATA_SYMBOLS - 1) begin
       demap_hop_end_valid <= 1'b1;
       demap_hop_end_link <= LINK_W'(link);
