@@ -290,7 +290,7 @@ doc/synthesis.rst names row by row.
 | tests passing | all | 240 of 245 runs pass, and the other five are the lines listed in dv/known_failures.txt, each failing on its listed messages alone | | `make test` (in `bash .ci/run`) |
 | RTL line and branch coverage, unit and top-level tests together, as verilator_coverage counts them | 90% | not run on this RTL (release 1.1: lines 93.9%, branches 94.6%) | | `make coverage` |
 | formal proofs (FIFO, ingest, scheduler at 2 links) | all pass | 8 of 8 | | `make formal` |
-| CI (`bash .ci/run`) on a clean clone, eight cores | 15 minutes | 698 s (5,557 s of test run time), 253 passed, 0 failed, on commit 5761bae, with two syntheses beside it for part of the run | | `bash .ci/run` |
+| CI (`bash .ci/run`) on a clean clone, eight cores | 15 minutes | 698 s (5,557 s of test run time), 253 passed, 0 failed, on commit 5761bae, with two syntheses beside it for part of the run. Not run on two cores, where 90 minutes are aimed at | | `bash .ci/run` |
 | mutants killed, proved equal to the RTL or waived | all rows, at most 2 waived | 89 rows: 79 killed, 7 proved, 2 waived, 1 known survivor (M087), in three parts on commits cf8187a, 40a1e7d and dc53757, before the mends of the start, stop, run-count, window-watch, lost-symbol, hop-set booking and reset rules changed the RTL of most units. Not run whole on this RTL. The gather's rows M076, M077, M080, M084 to M086 and M097 were moved to its new line numbers and run on it, and all were killed, and M096's proof passes | | `make mutants`, `make mutant-proofs` |
 | setup slack in the netlist, slow corner, 2,604 ps | 0 ps | +10.4 ps (699,742 cells, 0 failing) | -104.1 ps on 5 endpoints, the hop-set gather's owed count (646,486 cells, fails) | `make synth` |
 | unit layouts at sign-off, both corners (setup, hold, recovery, removal), and routed netlists proved equal to their RTL | 16 of 16 | 16 of 16 on this RTL, each unit's netlist from the RTL of this commit, with the release of the synchronized reset timed | | `make pnr`, `make equiv` |
@@ -422,11 +422,6 @@ second cycle.
   cycle. M075 places M046's fault on the first-bin load, a stronger fault, since the count that
   M046 reset no longer has a reset. The whole table was run in three parts on three commits
   (doc/verification.rst, Mutants).
-- CI on a clean clone of commit 59e08b4 took 977 s on eight cores (7,773 s of test run time for
-  227 runs), against the 15 minutes aimed at. Most runs are now compiled before they start and
-  run on one core, but the hop-set lines added about 1,000 s of run time. The landing before these
-  changes took 763 s in its CI. It has not been run on two cores, where it should take about 70
-  minutes (doc/verification.rst, Continuous integration).
 - The RAM wrapper's checker leaves the first clock edge out of its address checks. A reset held
   from time zero takes effect only at that edge, and the lines that start from a random state
   then sampled the quality table's power-up address, which can lie past the end of its 1,280
