@@ -111,6 +111,7 @@ module blx_ofdm_rx
   blx_hop_info_t      [  MAX_LINKS-1:0]                                   hop_info_cur;
   blx_hop_info_t      [  MAX_LINKS-1:0]                                   hop_info_prev;
   logic               [  MAX_LINKS-1:0]                                   hop_regs_apply;
+  logic               [  MAX_LINKS-1:0]                                   hop_regs_start;
   blx_link_status_t   [  MAX_LINKS-1:0]                                   hop_regs_status;
   blx_link_events_t   [  MAX_LINKS-1:0]                                   hop_stats_events;
   logic                                                                   hop_run_start_valid;
@@ -240,6 +241,7 @@ module blx_ofdm_rx
       .regs_hop_cmd_valid    (regs_hop_cmd_valid),
       .regs_hop_cmd          (regs_hop_cmd),
       .hop_regs_apply        (hop_regs_apply),
+      .hop_regs_start        (hop_regs_start),
       .hop_regs_status       (hop_regs_status),
       .sched_link_busy       (sched_link_busy),
       .trk_regs_locked       (trk_regs_locked),
@@ -325,6 +327,7 @@ module blx_ofdm_rx
       .hop_info_cur         (hop_info_cur),
       .hop_info_prev        (hop_info_prev),
       .hop_regs_apply       (hop_regs_apply),
+      .hop_regs_start       (hop_regs_start),
       .hop_regs_status      (hop_regs_status),
       .hop_stats_events     (hop_stats_events),
       .hop_regs_set_status  (hop_regs_set_status),

@@ -388,7 +388,10 @@ two hop slots of the link, chosen by the parity of the new hop counter. The acti
 the hop sequencer (hop_regs_set_status[k].active), which already holds the new hop's set in that
 cycle, also at the apply point where an armed set becomes active. A start loads the slot of its
 first hop in the same way, with the start set as the hop sequencer took it. The register file
-tells a start from an apply point by the link's running bit in the cycle before. The slot then
+tells a start from an apply point by hop_regs_start[k], which the hop sequencer raises only with
+a start's strobe. An apply point made just after a stop, when the link's running bit has already
+fallen, is therefore loaded as an apply point, and the hop it ends stays open for its last errors
+and its end. The slot then
 holds the settings, the set, the hop's search outcome and its badness inputs until the same
 parity comes round again two apply points later, and a hop that has not ended by then ends at
 that reclaim. A hop end reads the slot of its own hop, so it sees the settings in force for
@@ -679,3 +682,11 @@ that every active and armed set holds at least 20 frequencies and its size is it
 armed instant lies 1 to 2^15 - 1 hops ahead, that the next hop's frequency and the start's
 frequency are in before the apply point, and that the shared set select serves present links
 only.
+The register file's checker asserts that hop_regs_start is high on exactly the apply strobe in
+the cycle after a start command of the link.
+
+The regfile unit test drives a start, an apply point and a stop followed one cycle later by the
+apply point of its tail, as the hop sequencer makes them, with quality_en set and clear. The hop
+slots must take only the first strobe as a start, and the hop that ended in the stop's tail must
+still be open for its last decision errors and its end, with the gathering's checks of errors and
+ends switched on.

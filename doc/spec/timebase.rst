@@ -238,7 +238,9 @@ record, and makes its retune pending, only when the set select answers, within 3
 start. A start set of fewer than 20 frequencies is replaced by all 40 (hop-set section).
 
 In the cycle after a start command, ``hop_run_start_valid`` is high for one cycle with the link on
-``hop_run_start_link``. The scheduler's last admitted job and tracking's result slots of the link
+``hop_run_start_link``, and ``hop_regs_start[k]`` is high beside the start's ``hop_regs_apply[k]``.
+``hop_regs_start[k]`` is low at every apply point, so the register file tells the two strobes
+apart by it. The scheduler's last admitted job and tracking's result slots of the link
 are cleared by it, because a restart can bring back the hop counter and epoch of the old run's
 last job. The epoch steps at every start and stop, so eight start and stop pairs with no job
 between them do so.
@@ -255,8 +257,9 @@ tick was a count difference still on its way, the comparison comes a cycle later
 For a register write in cycle w the command is in cycle w + 1, and the sample of a tick in cycle c -
 1 was accepted in cycle w - 2, so a stop reaches exactly the samples accepted in cycle w - 1 or
 later. An apply point in the cycle after the stop writes the new hop record with the epoch of the
-run that ended, makes its retune pending and strobes ``hop_regs_apply`` as usual, and a sync close
-there queues its search. The link is not idle in those cycles.
+run that ended, makes its retune pending and strobes ``hop_regs_apply`` as usual, with
+``hop_regs_start`` low, and a sync close there queues its search. The link is not idle in those
+cycles.
 
 After a stop, a search outcome that is still outstanding is taken as usual and closes the data
 symbols of the current hop whose last sample came before the stop. Windows that closed before the
@@ -315,7 +318,9 @@ hop_seq             every window event, apply strobe, hop record and retune of 3
                     cycle of a tick, epochs, retune rotation, late and replaced retunes,
                     16 links closing in the same cycles, a restart after seven start and stop
                     pairs that repeats the epoch of the link's last data event, one run start
-                    pulse per start, and stops in the cycle after the tick that closes the sync
-                    window or reaches the apply point. The diversity build runs beside it with
-                    lagging antennas and a skew error followed by a restart.
+                    pulse per start, stops in the cycle after the tick that closes the sync
+                    window or reaches the apply point, and
+                    ``hop_regs_start`` on every start strobe and on no apply point. The diversity
+                    build runs beside it with lagging antennas and a skew error followed by a
+                    restart.
 =================== ================================================================================

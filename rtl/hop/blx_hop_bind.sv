@@ -42,6 +42,8 @@ bind blx_hop_link blx_hop_link_checker #(
     .result_offset    (result.offset),
     .apply_forced     (apply_forced),
     .running_q        (running_q),
+    .regs_apply       (apply_q),
+    .regs_start       (start_q),
     .link_pos         (link_pos),
     .pos_q            (pos_q),
     .diff_pending_q   (diff_pending_q),

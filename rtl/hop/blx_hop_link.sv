@@ -56,6 +56,7 @@ module blx_hop_link
     output blx_hop_info_t    info_cur,
     output blx_hop_info_t    info_prev,
     output logic             regs_apply,
+    output logic             regs_start,
     output blx_link_status_t status,
     output blx_link_events_t events
 );
@@ -91,6 +92,7 @@ module blx_hop_link
   blx_hop_info_t                       cur_q;
   blx_hop_info_t                       prev_q;
   logic                                apply_q;
+  logic                                start_q;
 
   // Event queue
   logic                                pend_sync_q;
@@ -387,11 +389,15 @@ module blx_hop_link
     end
   end
 
+  // The register file needs to know a start's strobe from an apply point's, and an apply point
+  // in a stop's tail comes after the running bit has fallen, so the start is flagged here
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       apply_q <= 1'b0;
+      start_q <= 1'b0;
     end else begin
       apply_q <= cmd_start || apply_fire;
+      start_q <= cmd_start;
     end
   end
 
@@ -689,6 +695,7 @@ module blx_hop_link
   assign info_cur    = cur_q;
   assign info_prev   = prev_q;
   assign regs_apply  = apply_q;
+  assign regs_start  = start_q;
   assign apply_point = apply_fire;
   assign gen_state   = gen_q;
 

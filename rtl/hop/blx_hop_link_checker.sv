@@ -28,6 +28,8 @@ module blx_hop_link_checker
     input logic        [    OFFSET_W-1:0] result_offset,
     input logic                           apply_forced,
     input logic                           running_q,
+    input logic                           regs_apply,
+    input logic                           regs_start,
     input logic signed [  LINK_POS_W-1:0] link_pos,
     input logic signed [  LINK_POS_W-1:0] pos_q            [NUM_ANTENNAS],
     input logic        [NUM_ANTENNAS-1:0] diff_pending_q,
@@ -87,6 +89,9 @@ module blx_hop_link_checker
     $error(
         "link %0d: hop %0d reached its apply point without a search outcome", link_index, cur_hop
     );
+
+  a_start_strobe_is_apply :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_start |-> regs_apply);
 
   a_position_bounded :
   assert property (@(posedge clk) disable iff (!rst_n)

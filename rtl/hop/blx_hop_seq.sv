@@ -42,6 +42,7 @@ module blx_hop_seq
     output blx_hop_info_t    [MAX_LINKS-1:0] hop_info_cur,
     output blx_hop_info_t    [MAX_LINKS-1:0] hop_info_prev,
     output logic             [MAX_LINKS-1:0] hop_regs_apply,
+    output logic             [MAX_LINKS-1:0] hop_regs_start,
     output blx_link_status_t [MAX_LINKS-1:0] hop_regs_status,
     output blx_link_events_t [MAX_LINKS-1:0] hop_stats_events,
     output blx_set_status_t  [MAX_LINKS-1:0] hop_regs_set_status,
@@ -313,6 +314,7 @@ module blx_hop_seq
           .info_cur            (hop_info_cur[k]),
           .info_prev           (hop_info_prev[k]),
           .regs_apply          (hop_regs_apply[k]),
+          .regs_start          (hop_regs_start[k]),
           .status              (hop_regs_status[k]),
           .events              (hop_stats_events[k])
       );
@@ -324,6 +326,7 @@ module blx_hop_seq
       assign hop_info_cur[k]        = '0;
       assign hop_info_prev[k]       = '0;
       assign hop_regs_apply[k]      = 1'b0;
+      assign hop_regs_start[k]      = 1'b0;
       assign hop_regs_status[k]     = '0;
       assign hop_stats_events[k]    = '0;
       assign hop_regs_set_status[k] = SET_STATUS_RESET;

@@ -44,6 +44,7 @@ module blx_regfile
     output logic                                            regs_hop_cmd_valid,
     output blx_cmd_t                                        regs_hop_cmd,
     input  logic             [  MAX_LINKS-1:0]              hop_regs_apply,
+    input  logic             [  MAX_LINKS-1:0]              hop_regs_start,
     input  blx_link_status_t [  MAX_LINKS-1:0]              hop_regs_status,
     input  logic             [  MAX_LINKS-1:0]              sched_link_busy,
     input  logic             [  MAX_LINKS-1:0]              trk_regs_locked,
@@ -186,21 +187,9 @@ module blx_regfile
   logic                   quality_rd_error;
   logic [AXIL_DATA_W-1:0] quality_rd_data;
   logic [  MAX_LINKS-1:0] hop_parity;
-  logic [  MAX_LINKS-1:0] hop_running_q;
-  logic [  MAX_LINKS-1:0] hop_start;
 
-  // A load of a hop slot is a start's when the link did not run in the cycle before
   for (genvar link = 0; link < MAX_LINKS; link++) begin : g_parity
     assign hop_parity[link] = hop_regs_status[link].hop[0];
-    assign hop_start[link]  = hop_regs_apply[link] && !hop_running_q[link];
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        hop_running_q[link] <= 1'b0;
-      end else begin
-        hop_running_q[link] <= hop_regs_status[link].running;
-      end
-    end
   end
 
   blx_regs_hopset_quality #(
@@ -222,7 +211,7 @@ module blx_regfile
       .quality_rd_long       (rd_long),
       .quality_rd_done       (rd_done),
       .hop_regs_apply        (hop_regs_apply),
-      .hop_regs_start        (hop_start),
+      .hop_regs_start        (hop_regs_start),
       .hop_regs_parity       (hop_parity),
       .hop_regs_set          (hop_regs_set),
       .pool_result_valid     (pool_result_valid),

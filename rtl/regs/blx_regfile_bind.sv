@@ -30,6 +30,7 @@ bind blx_regfile blx_regfile_checker #(
     .regs_hop_cmd_valid(regs_hop_cmd_valid),
     .regs_hop_cmd      (regs_hop_cmd),
     .hop_regs_apply    (hop_regs_apply),
+    .hop_regs_start    (hop_regs_start),
     .hop_regs_status   (hop_regs_status),
     .wr_valid          (wr_valid),
     .rd_valid          (rd_valid),

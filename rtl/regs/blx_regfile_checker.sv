@@ -35,6 +35,7 @@ module blx_regfile_checker
     input logic                               regs_hop_cmd_valid,
     input blx_cmd_t                           regs_hop_cmd,
     input logic             [  MAX_LINKS-1:0] hop_regs_apply,
+    input logic             [  MAX_LINKS-1:0] hop_regs_start,
     input blx_link_status_t [  MAX_LINKS-1:0] hop_regs_status,
     /* verilator lint_on UNUSEDSIGNAL */
 
@@ -143,8 +144,22 @@ module blx_regfile_checker
   assert property (regs_hop_cmd_valid && regs_hop_cmd.cmd == CMD_START |->
       status_idle_q[regs_hop_cmd.link]);
 
-  // Shadow to active copy
+  // Shadow to active copy, and the start flag exactly on the strobe after this link's start
   for (genvar link = 0; link < NUM_LINKS; link++) begin : g_link
+    logic start_sent_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        start_sent_q <= 1'b0;
+      end else begin
+        start_sent_q <= regs_hop_cmd_valid && !init_busy && regs_hop_cmd.cmd == CMD_START &&
+            regs_hop_cmd.link == LINK_W'(link);
+      end
+    end
+
+    a_start_flag :
+    assert property (hop_regs_start[link] == (hop_regs_apply[link] && start_sent_q));
+
     a_apply_copy :
     assert property (hop_regs_apply[link] |=> regs_cfg_active[link] == $past(
         regs_cfg_shadow[link]

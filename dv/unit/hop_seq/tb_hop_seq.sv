@@ -74,6 +74,7 @@ module tb_hop_seq_run #(
   blx_hop_info_t      [MAX_LINKS-1:0] info_cur;
   blx_hop_info_t      [MAX_LINKS-1:0] info_prev;
   logic               [MAX_LINKS-1:0] regs_apply;
+  logic               [MAX_LINKS-1:0] regs_start;
   blx_link_status_t   [MAX_LINKS-1:0] status;
   blx_link_events_t   [MAX_LINKS-1:0] stats;
   logic                               retune_valid;
@@ -105,6 +106,7 @@ module tb_hop_seq_run #(
       .hop_info_cur         (info_cur),
       .hop_info_prev        (info_prev),
       .hop_regs_apply       (regs_apply),
+      .hop_regs_start       (regs_start),
       .hop_regs_status      (status),
       .hop_stats_events     (stats),
       .hop_regs_set_status  (),
@@ -729,16 +731,25 @@ module tb_hop_seq_run #(
             errors++;
           end
         end
+        if (regs_start[k] && !regs_apply[k]) begin
+          $error("link %0d: start flag without an apply strobe", k);
+          errors++;
+        end
         if (regs_apply[k]) begin
           if (model[k].applies.size() == 0) begin
             // The strobe that follows a start
-            if (status[k].running !== 1'b1) begin
-              $error("link %0d: apply strobe without a start or apply point", k);
+            if (status[k].running !== 1'b1 || regs_start[k] !== 1'b1) begin
+              $error("link %0d: apply strobe without a start or apply point, running %0d start %0d",
+                     k, status[k].running, regs_start[k]);
               errors++;
             end
           end else if (model[k].applies[0].tick_cycle + 3 == cycle) begin
             pending_record[k] = model[k].applies.pop_front();
             pending_record_check[k] = 1;
+            if (regs_start[k] !== 1'b0) begin
+              $error("link %0d: apply point of hop %0d flagged as a start", k, pending_record[k].hop);
+              errors++;
+            end
           end else if (model[k].applies[0].tick_cycle + 3 < cycle) begin
             $error("link %0d: apply strobe %0d cycles after the apply tick, expected 3", k,
                    cycle - model[k].applies[0].tick_cycle);

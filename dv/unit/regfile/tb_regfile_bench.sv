@@ -44,6 +44,7 @@ module tb_regfile_bench
   logic                                              regs_hop_cmd_valid;
   blx_cmd_t                                          regs_hop_cmd;
   logic               [  MAX_LINKS-1:0]              hop_regs_apply;
+  logic               [  MAX_LINKS-1:0]              hop_regs_start;
   blx_link_status_t   [  MAX_LINKS-1:0]              hop_regs_status;
   logic               [  MAX_LINKS-1:0]              sched_link_busy;
   logic               [  MAX_LINKS-1:0]              trk_regs_locked;
@@ -62,6 +63,10 @@ module tb_regfile_bench
   logic                                 [LINK_W-1:0] eq_stats_erase_link;
   logic                           [ERASE_BINS_W-1:0] eq_stats_erase_bins;
   logic                                              eq_stats_erase_burst;
+  logic                                              demap_stats_hop_parity;
+  logic                                              demap_hop_end_valid;
+  logic                                 [LINK_W-1:0] demap_hop_end_link;
+  logic                                              demap_hop_end_parity;
   logic [MAX_LINKS-1:0][HOP_SLOTS-1:0][FLOOR_LEVEL_W-1:0] regs_pool_floor_level;
   logic                                              irq;
   blx_hopset_pkg::blx_set_status_t [MAX_LINKS-1:0]   hop_regs_set_status;
@@ -99,6 +104,7 @@ module tb_regfile_bench
       .regs_hop_cmd_valid (regs_hop_cmd_valid),
       .regs_hop_cmd       (regs_hop_cmd),
       .hop_regs_apply     (hop_regs_apply),
+      .hop_regs_start     (hop_regs_start),
       .hop_regs_status    (hop_regs_status),
       .sched_link_busy    (sched_link_busy),
       .trk_regs_locked    (trk_regs_locked),
@@ -122,10 +128,10 @@ module tb_regfile_bench
       .eq_stats_erase_bins(eq_stats_erase_bins),
       .eq_stats_erase_burst(eq_stats_erase_burst),
       .hop_regs_set       ('1),
-      .demap_stats_hop_parity(1'b0),
-      .demap_hop_end_valid(1'b0),
-      .demap_hop_end_link ('0),
-      .demap_hop_end_parity(1'b0),
+      .demap_stats_hop_parity(demap_stats_hop_parity),
+      .demap_hop_end_valid(demap_hop_end_valid),
+      .demap_hop_end_link (demap_hop_end_link),
+      .demap_hop_end_parity(demap_hop_end_parity),
       .regs_pool_floor_level(regs_pool_floor_level),
       .irq                (irq)
   );
@@ -375,6 +381,7 @@ module tb_regfile_bench
   // Inputs from the other units
   task automatic quiet_inputs();
     hop_regs_apply      = '0;
+    hop_regs_start      = '0;
     hop_stats_events    = '0;
     sched_stats_dropped = '0;
     pool_result_valid   = 1'b0;
@@ -389,6 +396,10 @@ module tb_regfile_bench
     eq_stats_erase_link = '0;
     eq_stats_erase_bins = '0;
     eq_stats_erase_burst = 1'b0;
+    demap_stats_hop_parity = 1'b0;
+    demap_hop_end_valid  = 1'b0;
+    demap_hop_end_link   = '0;
+    demap_hop_end_parity = 1'b0;
     for (int link = 0; link < MAX_LINKS; link++) begin
       hop_regs_set_status[link] = blx_hopset_pkg::SET_STATUS_RESET;
       model.set_status[link] = blx_hopset_pkg::SET_STATUS_RESET;
@@ -934,6 +945,127 @@ module tb_regfile_bench
     set_status(link, status);
   endtask
 
+  // Apply strobe of a start or of an apply point. The hop slots must be told which one it is.
+  task automatic hop_strobe(input int link, input bit start);
+    hop_regs_apply[link] = 1'b1;
+    hop_regs_start[link] = start;
+    model.apply(link);
+    @(posedge clk);
+    if (u_dut.u_hopset_quality.u_gather.apply_start[link] !== start) begin
+      fail($sformatf("link %0d: hop slots took the strobe of hop %0d as %s", link,
+                     hop_regs_status[link].hop, start ? "an apply point" : "a start"));
+    end
+    @(negedge clk);
+    hop_regs_apply[link] = 1'b0;
+    hop_regs_start[link] = 1'b0;
+  endtask
+
+  // One equalized symbol of a hop: its burst verdict, then its decision error
+  task automatic hop_symbol(input int link, input bit parity);
+    erase_report(link, 0, 1'b0);
+    demap_stats_valid      = 1'b1;
+    demap_stats_link       = LINK_W'(link);
+    demap_stats_hop_parity = parity;
+    demap_stats_err        = 16'($urandom_range(4000));
+    model.stats.decision_error(link, demap_stats_err);
+    @(negedge clk);
+    demap_stats_valid = 1'b0;
+    repeat (3) @(negedge clk);
+  endtask
+
+  task automatic hop_end(input int link, input bit parity);
+    demap_hop_end_valid  = 1'b1;
+    demap_hop_end_link   = LINK_W'(link);
+    demap_hop_end_parity = parity;
+    @(negedge clk);
+    demap_hop_end_valid = 1'b0;
+    repeat (3) @(negedge clk);
+  endtask
+
+  // A command write that the model judges first, because the hop sequencer's answer to it may
+  // change the link's status before the write response comes back
+  task automatic command_write(input int link, input blx_cmd_e code);
+    bit [1:0] resp;
+    bit [1:0] expected_resp;
+    bit [NUM_IRQ_CAUSES-1:0] ack;
+    expected_resp = model.write(link_addr(link, OFFSET_COMMAND), 32'(code), 4'hF, ack);
+    model.stats.irq_cycle(link, '0, ack);
+    axi_write(link_addr(link, OFFSET_COMMAND), 32'(code), 4'hF, 0, 0, 0, resp);
+    if (resp !== expected_resp) begin
+      fail($sformatf("link %0d: command %0d answered %0d, expected %0d", link, code, resp,
+                     expected_resp));
+    end
+  endtask
+
+  // A stop written two cycles after the apply sample of a running link. The hop sequencer still
+  // makes that apply point in the cycle after the stop's pulse, with the running bit already low,
+  // and the hop that ended there must stay open for its last errors and its end.
+  task automatic stop_beside_apply(input bit quality_en);
+    int link;
+    bit [HOP_W-1:0] hop;
+    blx_link_status_t status;
+    link = $urandom_range(NUM_LINKS - 1);
+    hop = HOP_W'($urandom());
+    write_check(ADDR_HOPSET_CFG + 4 * link, 32'h0E10_0050 | 32'(quality_en), 4'hF);
+    status = hop_regs_status[link];
+    status.idle = 1'b1;
+    status.running = 1'b0;
+    set_status(link, status);
+    @(negedge clk);
+
+    // Start, with its strobe and the new hop in the cycle after the command
+    fork
+      command_write(link, CMD_START);
+      begin
+        do @(posedge clk); while (regs_hop_cmd_valid !== 1'b1);
+        @(negedge clk);
+        status.idle = 1'b0;
+        status.running = 1'b1;
+        status.hop = hop;
+        set_status(link, status);
+        hop_strobe(link, 1'b1);
+      end
+    join
+    check_command();
+    repeat (2) hop_symbol(link, hop[0]);
+    hop_end(link, hop[0]);
+
+    // Apply point of the running link
+    status.hop = hop + 1'b1;
+    set_status(link, status);
+    hop_strobe(link, 1'b0);
+    repeat (2) hop_symbol(link, status.hop[0]);
+
+    // Stop, then the apply point of the stop's tail
+    fork
+      command_write(link, CMD_STOP);
+      begin
+        do @(posedge clk); while (regs_hop_cmd_valid !== 1'b1);
+        @(negedge clk);
+        status.running = 1'b0;
+        set_status(link, status);
+        @(negedge clk);
+        status.hop = hop + 2'd2;
+        set_status(link, status);
+        hop_strobe(link, 1'b0);
+      end
+    join
+    check_command();
+    if (u_dut.u_hopset_quality.u_gather.slot_live[link][!status.hop[0]] !== 1'b1) begin
+      fail($sformatf("link %0d: hop %0d closed at the stop's apply point", link, hop + 1'b1));
+    end
+
+    // The last symbols and the end of the hop that ended there
+    repeat (2) hop_symbol(link, !status.hop[0]);
+    hop_end(link, !status.hop[0]);
+    repeat (40) @(negedge clk);
+    status.idle = 1'b1;
+    set_status(link, status);
+    repeat (5) model.stats.evm_edge();
+    read_check(link_addr(link, OFFSET_QUALITY));
+    read_check(link_addr(link, OFFSET_STATUS));
+  endtask
+
   // Pilot SNR and the EVM filter through the registers
   task automatic quality();
     int link;
@@ -1012,6 +1144,15 @@ module tb_regfile_bench
     // Reset in mid-traffic, then the reset values again
     reset_and_init(1'b1);
     sweep_reads();
+    check_cfg_ports();
+
+    // With the bench's own errors out of the way, errors and ends come only inside hops
+    $asserton(0, u_dut.u_hopset_quality.u_gather.u_hop_gather_checker.burst_pairing_empty);
+    $asserton(0, u_dut.u_hopset_quality.u_gather.u_hop_gather_checker.burst_pairing_full);
+    $asserton(0, u_dut.u_hopset_quality.u_gather.u_hop_gather_checker.burst_pairing_link);
+    $asserton(0, u_dut.u_hopset_quality.u_gather.u_hop_gather_checker.error_to_open_hop);
+    stop_beside_apply(1'b1);
+    stop_beside_apply(1'b0);
     check_cfg_ports();
 
     $display("[%s] done, %0d errors", build_name, errors);
