@@ -219,6 +219,13 @@ left the datapath. A retune request that was already pending may still be sent. 
 makes the next hop's search a cold one, and symbols of earlier hops keep the state they were
 admitted with.
 
+The two rules hold together when a stop follows a cold restart closely. An apply point whose
+sample is accepted before the stop reaches it still takes a cold restart that reaches it, and the
+stop cancels only a cold restart that no such apply point has taken. For example, a link at epoch
+1 gets a cold restart written in cycle T - 5 and a stop written in cycle T + 2, and its apply
+sample is accepted in cycle T. The new hop is cold with epoch 2, and once the link is idle STATUS
+shows that hop with epoch 3, cold set and locked clear.
+
 A stop, a start and a cold restart keep the link's carried CFO, noise estimates and stored
 pilots, which only a reset clears. A start's first job is a first-of-hop job.
 

@@ -227,8 +227,8 @@ start       slot bases from ``boundary_a`` and ``boundary_b``,   advanced in the
             cancelled
 stop        position frozen, no further sync closes, apply       advanced in the cycle after the command
             points or retunes once the last tick ahead of the
-            stop has been compared, pending cold restart
-            cancelled
+            stop has been compared, a cold restart still
+            pending after that comparison cancelled
 cold        next apply point makes the new hop cold and          advanced at that apply point
             advances the epoch
 =========== ==================================================== =======================================
@@ -260,6 +260,14 @@ later. An apply point in the cycle after the stop writes the new hop record with
 run that ended, makes its retune pending and strobes ``hop_regs_apply`` as usual, with
 ``hop_regs_start`` low, and a sync close there queues its search. The link is not idle in those
 cycles.
+
+Such an apply point also takes a pending cold restart, as it would without the stop. The stop
+cancels the cold restart only when the comparisons after it are over and none of them made an
+apply point. The new hop then carries the epoch of the run plus one, and the link's epoch ends one
+higher still, because the stop has stepped it too. For example, with the link at epoch 1 before a
+cold restart and a stop, the hop made in the stop's tail is cold with epoch 2 and STATUS shows
+epoch 3. A stop written one cycle later meets the apply point in its own cycle and gives the same
+numbers.
 
 After a stop, a search outcome that is still outstanding is taken as usual and closes the data
 symbols of the current hop whose last sample came before the stop. Windows that closed before the
@@ -319,7 +327,8 @@ hop_seq             every window event, apply strobe, hop record and retune of 3
                     16 links closing in the same cycles, a restart after seven start and stop
                     pairs that repeats the epoch of the link's last data event, one run start
                     pulse per start, stops in the cycle after the tick that closes the sync
-                    window or reaches the apply point, and
+                    window or reaches the apply point, the same stop on a warm link with a cold
+                    restart 4 to 16 cycles ahead of the last tick (cold hop, epochs and STATUS), and
                     ``hop_regs_start`` on every start strobe and on no apply point. The diversity
                     build runs beside it with lagging antennas and a skew error followed by a
                     restart.

@@ -528,7 +528,8 @@ module blx_hop_link
     end
   end
 
-  // Epoch and pending cold restart
+  // Epoch and pending cold restart. A stop leaves a pending cold restart to the apply point of
+  // its tail and cancels it only once the link has stopped comparing.
   logic [EPOCH_W-1:0] epoch_step;
 
   assign epoch_step = EPOCH_W'(cmd_start || cmd_stop) + EPOCH_W'(apply_fire && cold_cmd_now);
@@ -541,7 +542,7 @@ module blx_hop_link
       if (epoch_step != '0) begin
         epoch_q <= epoch_q + epoch_step;
       end
-      if (cmd_start || cmd_stop || apply_fire) begin
+      if (cmd_start || apply_fire || !looking) begin
         cold_cmd_q <= 1'b0;
       end else if (cmd_cold) begin
         cold_cmd_q <= 1'b1;

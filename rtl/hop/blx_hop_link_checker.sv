@@ -28,6 +28,10 @@ module blx_hop_link_checker
     input logic        [    OFFSET_W-1:0] result_offset,
     input logic                           apply_forced,
     input logic                           running_q,
+    input logic                           looking,
+    input logic                           cmd_start,
+    input logic                           apply_fire,
+    input logic                           cold_cmd_q,
     input logic                           regs_apply,
     input logic                           regs_start,
     input logic signed [  LINK_POS_W-1:0] link_pos,
@@ -89,6 +93,12 @@ module blx_hop_link_checker
     $error(
         "link %0d: hop %0d reached its apply point without a search outcome", link_index, cur_hop
     );
+
+  // A cold restart stays pending through a stop's tail, so an apply point there takes it
+  a_cold_kept_while_looking :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cold_cmd_q && looking && !cmd_start && !apply_fire |=> cold_cmd_q)
+  else $error("link %0d: pending cold restart dropped while the link still compares", link_index);
 
   a_start_strobe_is_apply :
   assert property (@(posedge clk) disable iff (!rst_n) regs_start |-> regs_apply);

@@ -818,6 +818,27 @@ module tb_hop_seq_run #(
     send_cmd(link, CMD_STOP, 0, 0, 0, 0);
   endtask
 
+  // A cold restart some cycles ahead of the apply sample, then that sample and a stop right
+  // after it. The apply point made in the stop's tail must take the cold restart.
+  task automatic cold_close_then_stop(int link, int lead);
+    send_cmd(link, CMD_COLD, 0, 0, 0, 0);
+    repeat (lead) idle_cycle();
+    close_then_stop(link);
+  endtask
+
+  task automatic check_status_after_stop(int link, string what);
+    if (status[link].epoch != EPOCH_W'(model[link].epoch) ||
+        status[link].cold !== model[link].cold_mode ||
+        status[link].locked !== (model[link].last_hit && !model[link].cold_mode) ||
+        int'(status[link].hop) != model[link].hop) begin
+      $error("link %0d, %s: status hop %0d epoch %0d cold %0d locked %0d, expected hop %0d epoch %0d cold %0d locked %0d",
+             link, what, status[link].hop, status[link].epoch, status[link].cold,
+             status[link].locked, model[link].hop, model[link].epoch, model[link].cold_mode,
+             model[link].last_hit && !model[link].cold_mode);
+      errors++;
+    end
+  endtask
+
   function automatic longint model_apply_pos(int link);
     longint position;
     position = model[link].known ? 639 + model[link].offset : 655;
@@ -1017,6 +1038,40 @@ module tb_hop_seq_run #(
           int'(info_cur[link].hop) != model[link].hop) begin
         $error("link %0d: apply point before the stop missed, hop %0d", link, info_cur[link].hop);
         errors++;
+      end
+    end
+
+    // A warm link with a cold restart pending, stopped right after its apply sample: the new hop
+    // is cold with the cold restart's epoch, and the stop steps the epoch once more
+    begin
+      int link;
+      int leads[2];
+      link = 4;
+      leads = '{3, 14};
+      foreach (leads[i]) begin
+        int epoch_before;
+        start_link(link, 6, 1, 1400 + 100 * i, 32'h0C01_D000 + 32'(i));
+        run_until_pos(link, 1, 400);
+        run_until_pos(link, 1, model_apply_pos(link) - 1);
+        if (model[link].cold_mode || !model[link].last_hit) begin
+          $error("link %0d: not warm and locked before the cold restart", link);
+          errors++;
+        end
+        epoch_before = model[link].epoch;
+        cold_close_then_stop(link, leads[i]);
+        wait_idle(link);
+        if (model[link].epoch != (epoch_before + 2) % 16 || !model[link].rec_cold ||
+            model[link].rec_epoch != (epoch_before + 1) % 16) begin
+          $error("model: link %0d cold restart before the stop not taken", link);
+          errors++;
+        end
+        if (info_cur[link].cold !== 1'b1 || int'(info_cur[link].epoch) != model[link].rec_epoch) begin
+          $error("link %0d: hop %0d after the stop has cold %0d epoch %0d, expected cold with epoch %0d",
+                 link, info_cur[link].hop, info_cur[link].cold, info_cur[link].epoch,
+                 model[link].rec_epoch);
+          errors++;
+        end
+        check_status_after_stop(link, $sformatf("cold restart %0d cycles ahead", leads[i]));
       end
     end
 
