@@ -387,17 +387,16 @@ hop_regs_apply[k] is high the register file copies them, with the link's active 
 two hop slots of the link, chosen by the parity of the new hop counter. The active set comes from
 the hop sequencer (hop_regs_set_status[k].active), which already holds the new hop's set in that
 cycle, also at the apply point where an armed set becomes active. A start loads the slot of its
-first hop in the same way, with the start set as the hop sequencer took it. The register file
-tells a start from an apply point by hop_regs_start[k], which the hop sequencer raises only with
-a start's strobe. An apply point made just after a stop, when the link's running bit has already
+first hop in the same way, with the start set as the hop sequencer took it. The register file tells
+a start from an apply point by hop_regs_start[k], which the hop sequencer raises only with a
+start's strobe. An apply point made just after a stop, when the link's running bit has already
 fallen, is therefore loaded as an apply point, and the hop it ends stays open for its last errors
-and its end. The slot then
-holds the settings, the set, the hop's search outcome and its badness inputs until the same
-parity comes round again two apply points later, and a hop that has not ended by then ends at
-that reclaim. A hop end reads the slot of its own hop, so it sees the settings in force for
-that hop even when the next hop's apply point came first, which is the normal case under load.
-Nothing in the table moves at an apply point, except that a hop ending at a reclaim goes to the
-table from there.
+and its end. The slot then holds the settings, the set, the hop's search outcome and its badness
+inputs until the same parity comes round again two apply points later, and a hop that has not ended
+by then ends at that reclaim. A hop end reads the slot of its own hop, so it sees the settings in
+force for that hop even when the next hop's apply point came first, which is the normal case under
+load. Nothing in the table moves at an apply point, except that a hop ending at a reclaim goes to
+the table from there.
 
 Badness inputs
 ~~~~~~~~~~~~~~

@@ -328,8 +328,8 @@ hop_seq             every window event, apply strobe, hop record and retune of 3
                     pairs that repeats the epoch of the link's last data event, one run start
                     pulse per start, stops in the cycle after the tick that closes the sync
                     window or reaches the apply point, the same stop on a warm link with a cold
-                    restart 4 to 16 cycles ahead of the last tick (cold hop, epochs and STATUS), and
-                    ``hop_regs_start`` on every start strobe and on no apply point. The diversity
-                    build runs beside it with lagging antennas and a skew error followed by a
-                    restart.
+                    restart 4 to 16 cycles ahead of the last tick (cold hop, epochs and
+                    STATUS), and ``hop_regs_start`` on every start strobe and on no apply point.
+                    The diversity build runs beside it with lagging antennas and a skew error
+                    followed by a restart.
 =================== ================================================================================
