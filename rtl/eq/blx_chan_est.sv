@@ -134,7 +134,8 @@ module blx_chan_est
       .est_trk_cpe_valid(est_trk_cpe_valid),
       .est_trk_cpe      (est_trk_cpe),
       .cpe_step_follows (prep_cpe_job.follows),
-      .cpe_step_burst   (prep_cpe_job.burst)
+      .cpe_step_burst   (prep_cpe_job.burst),
+      .cpe_step_lost    (prep_cpe_job.lost)
   );
 
   blx_eq_bin_path u_bin_path (

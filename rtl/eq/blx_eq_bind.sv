@@ -70,6 +70,14 @@ bind blx_equalizer blx_eq_checker #(
     .track_ram_read_stream(u_track.u_read.ram_read_stream),
     .track_ram_write     (u_track.ram_write_valid),
     .track_ram_write_last(u_track.u_update.u_write.ram_write_last),
-    .track_ram_write_stream(u_track.u_update.u_write.ram_write_stream)
+    .track_ram_write_stream(u_track.u_update.u_write.ram_write_stream),
+    .state_write         (u_chan_est.u_prep.state_write),
+    .state_write_stream  (u_chan_est.u_prep.state_write_index),
+    .step_store_write    (u_chan_est.u_step.store_write),
+    .turn_write          (u_track.u_read.beat[2] && u_track.u_read.final_c0 &&
+                          !u_track.u_read.lost_c0),
+    .turn_write_link     (LINK_W'(u_track.u_read.link_index_c0)),
+    .est_stats_valid     (est_stats_valid),
+    .est_stats_link      (est_stats_link)
 );
 `endif

@@ -72,7 +72,14 @@ module blx_eq_checker
     input logic         [STREAM_W-1:0] track_ram_read_stream,
     input logic                      track_ram_write,
     input logic                      track_ram_write_last,
-    input logic         [STREAM_W-1:0] track_ram_write_stream
+    input logic         [STREAM_W-1:0] track_ram_write_stream,
+    input logic                      state_write,
+    input logic         [STREAM_W-1:0] state_write_stream,
+    input logic                      step_store_write,
+    input logic                      turn_write,
+    input logic         [LINK_W-1:0] turn_write_link,
+    input logic                      est_stats_valid,
+    input logic         [LINK_W-1:0] est_stats_link
 );
 
   localparam int MAX_DATA_GAP = 13;
@@ -394,7 +401,13 @@ module blx_eq_checker
       track_pending <= '0;
     end else begin
       if (track_stream_write) track_pending[track_stream_write_index] <= 1'b0;
-      if (fft_exp_valid && fft_exp_job.job.cfg.track_en) track_pending[track_read_stream] <= 1'b1;
+      if (fft_exp_valid && fft_exp_job.job.cfg.track_en && !fft_exp_job.lost) begin
+        track_pending[track_read_stream] <= 1'b1;
+      end
+      // A lost job writes neither stream
+      if (NUM_ANTENNAS == 2 && fft_exp_valid && fft_exp_job.lost) begin
+        track_pending[{track_read_stream[STREAM_W-1:1], 1'b0}] <= 1'b0;
+      end
     end
   end
 
@@ -423,6 +436,63 @@ module blx_eq_checker
 
   c_track_pass :
   cover property (@(posedge clk) disable iff (!rst_n) track_stream_write);
+
+  // A lost job leaves the equalizer as a dropped symbol does. A link's state may be written only
+  // once the exponent beat of its job's final pass has come without the lost bit, and until the
+  // link's next job starts, and a stream's state until the stream's next symbol starts. Every write
+  // of a job lands before that, as the rules above assert.
+  logic [MAX_LINKS-1:0]   link_commit;
+  logic [NUM_STREAMS-1:0] stream_commit;
+
+  function automatic logic [LINK_W-1:0] link_of(input logic [STREAM_W-1:0] stream);
+    return (NUM_ANTENNAS == 2) ? LINK_W'(stream >> 1) : LINK_W'(stream);
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_commit   <= '0;
+      stream_commit <= '0;
+    end else if (fft_exp_valid) begin
+      link_commit[fft_exp_job.job.link] <=
+          (NUM_ANTENNAS == 1 || fft_exp_antenna) && !fft_exp_job.lost;
+      stream_commit[track_read_stream] <= 1'b0;
+      if ((NUM_ANTENNAS == 1 || fft_exp_antenna) && !fft_exp_job.lost) begin
+        for (int s = 0; s < NUM_STREAMS; s++) begin
+          if (link_of(STREAM_W'(s)) == fft_exp_job.job.link) stream_commit[s] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  a_lost_no_state_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_write |-> stream_commit[state_write_stream])
+  else $error("stream %0d state written for a lost or unfinished job", state_write_stream);
+
+  a_lost_no_step_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      step_store_write |-> link_commit[step_write_link])
+  else $error("step of link %0d written for a lost job", step_write_link);
+
+  a_lost_no_turn_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      turn_write |-> link_commit[turn_write_link])
+  else $error("turn registers of link %0d written for a lost or unfinished job", turn_write_link);
+
+  a_lost_no_track_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      track_stream_write |-> stream_commit[track_stream_write_index])
+  else $error("tracked stream %0d marked for a lost job", track_stream_write_index);
+
+  a_lost_no_track_words :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      track_ram_write |-> stream_commit[track_ram_write_stream])
+  else $error("tracked channel of stream %0d written for a lost job", track_ram_write_stream);
+
+  a_lost_no_snr :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      est_stats_valid |-> link_commit[est_stats_link])
+  else $error("pilot SNR of link %0d reported for a lost job", est_stats_link);
 
 endmodule
 `endif

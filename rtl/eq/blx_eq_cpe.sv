@@ -559,9 +559,11 @@ module blx_eq_cpe
   assign snr_total = antenna_sum ? (SNR_W + 1)'(snr_s4) + (SNR_W + 1)'(held_snr) :
                                    (SNR_W + 1)'(snr_s4);
 
+  // A lost job reports no SNR, as a dropped symbol reports none. Its CPE still goes to tracking, which
+  // knows the job is lost and leaves the CPE out.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) est_stats_valid <= 1'b0;
-    else est_stats_valid <= valid_s4 && !hold_only;
+    else est_stats_valid <= valid_s4 && !hold_only && !prep_cpe_job.lost;
   end
 
   always_ff @(posedge clk) begin

@@ -173,6 +173,7 @@ package blx_eq_pkg;
     logic                follows;
     logic                burst;
     logic                blind;
+    logic                lost;
   } blx_eq_job_id_t;
 
   // Common phase step of a link as measured on its last job, with the angle that channel tracking

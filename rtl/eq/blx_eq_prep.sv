@@ -2,8 +2,8 @@
 // state and the link's common phase step are read, and while the capture closes the symbol the
 // stored pilots and LS values are turned, the noise estimate is updated and the symbol is judged
 // for a burst. The stream's new state is then written back, or for a burst symbol the state it read
-// with its turned LS values and its burst run, and the pilot mantissas, the noise reciprocal and the
-// symbol context go to the bin path and the CPE.
+// with its turned LS values and its burst run, and nothing for a lost job. The pilot mantissas, the
+// noise reciprocal and the symbol context go to the bin path and the CPE.
 module blx_eq_prep
   import blx_pkg::*;
   import blx_eq_pkg::*;
@@ -272,7 +272,26 @@ module blx_eq_prep
     end
   end
 
-  assign state_write       = valid_pipe[7];
+  // The lost bit comes with the exponent beat of the job's final pass, so in the diversity build
+  // antenna A's write waits for antenna B's exponent beat and is made in B's cycle 1. The registers
+  // it reads still hold antenna A's values then, because B loads the first of them (the stream) at
+  // the end of that cycle.
+  logic final_e1;
+  logic write_held;
+  logic write_now;
+  logic write_later;
+
+  assign final_e1    = (NUM_ANTENNAS == 1) || antenna_e1;
+  assign write_now   = valid_pipe[7] && final_e1;
+  assign write_later = valid_pipe[0] && write_held;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) write_held <= 1'b0;
+    else if (valid_pipe[7] && !final_e1) write_held <= 1'b1;
+    else if (valid_pipe[0]) write_held <= 1'b0;
+  end
+
+  assign state_write       = (write_now || write_later) && !job_e1.lost;
   assign state_write_index = stream_e2;
 
   always_comb begin
@@ -377,7 +396,8 @@ module blx_eq_prep
           first_of_hop: first_e1,
           follows: follows_e1,
           burst: burst_job_e6,
-          blind: blind_job_e6
+          blind: blind_job_e6,
+          lost: job_e1.lost
       };
     end
   end

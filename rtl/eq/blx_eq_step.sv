@@ -2,8 +2,8 @@
 // before the next job smooths them. The job's CPE correlation is normalized to a unit phasor in 14
 // fraction bits by blx_eq_phasor. The new step is then compared with the link's stored one, and
 // it is steady when the two agree in angle. The result is written per link about 54 cycles after the
-// job's last exponent beat, and read at the next job's exponent beat. The CORDIC's angle of the
-// correlation is stored with the step for channel tracking's predicted turn.
+// job's last exponent beat, unless the job was lost, and read at the next job's exponent beat. The
+// CORDIC's angle of the correlation is stored with the step for channel tracking's predicted turn.
 module blx_eq_step
   import blx_pkg::*;
   import blx_eq_pkg::*;
@@ -25,7 +25,8 @@ module blx_eq_step
     input blx_cpe_t est_trk_cpe,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic     cpe_step_follows,
-    input logic     cpe_step_burst
+    input logic     cpe_step_burst,
+    input logic     cpe_step_lost
 );
 
   localparam int LINKS = NUM_STREAMS / NUM_ANTENNAS;
@@ -45,6 +46,7 @@ module blx_eq_step
   logic [SYMBOL_W-1:0] symbol_h;
   logic                follows_h;
   logic                burst_h;
+  logic                lost_h;
 
   always_ff @(posedge clk) begin
     if (est_trk_cpe_valid) begin
@@ -52,6 +54,7 @@ module blx_eq_step
       symbol_h  <= est_trk_cpe.symbol;
       follows_h <= cpe_step_follows;
       burst_h   <= cpe_step_burst;
+      lost_h    <= cpe_step_lost;
     end
   end
 
@@ -202,8 +205,13 @@ module blx_eq_step
     end
   end
 
-  // Per-link store, with the steady bit set on the way in
+  // Per-link store, with the steady bit set on the way in. A lost job leaves the link's step, its
+  // symbol index and its burst bit as they were, so the next job does not follow it. The job's bits
+  // are held until the next CPE, at least 32 cycles on.
   blx_eq_step_t step_write;
+  logic         store_write;
+
+  assign store_write = step_valid_q6 && !lost_h;
 
   always_comb begin
     step_write        = step_q6;
@@ -223,7 +231,7 @@ module blx_eq_step
             angle: '0
         };
       end
-    end else if (step_valid_q6) begin
+    end else if (store_write) begin
       step_store[link_q6] <= step_write;
     end
   end

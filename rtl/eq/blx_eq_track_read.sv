@@ -75,7 +75,8 @@ module blx_eq_track_read
     else beat <= {beat[BEATS-2:0], fft_exp_valid};
   end
 
-  // Turn registers of each link, written by the link's first antenna
+  // Turn registers of each link, written by the job's final pass once its lost bit is known. In the
+  // diversity build antenna B reads the registers as antenna A found them and forms the same values.
   logic [PHASE_W-1:0] last_phase  [LINKS];
   logic [PHASE_W-1:0] last_inc    [LINKS];
   logic [PHASE_W-1:0] last_advance[LINKS];
@@ -88,6 +89,8 @@ module blx_eq_track_read
   logic                    first_c0;
   logic                    antenna_c0;
   logic                    lead_c0;
+  logic                    final_c0;
+  logic                    lost_c0;
   logic                    enable_c0;
   logic [TRACK_SHIFT_W-1:0] shift_c0;
   logic                    mod16_c0;
@@ -118,6 +121,8 @@ module blx_eq_track_read
       first_c0        <= fft_exp_job.job.first_of_hop;
       antenna_c0      <= fft_exp_antenna;
       lead_c0         <= (NUM_ANTENNAS == 1) || !fft_exp_antenna;
+      final_c0        <= (NUM_ANTENNAS == 1) || fft_exp_antenna;
+      lost_c0         <= fft_exp_job.lost;
       enable_c0       <= fft_exp_job.job.cfg.track_en;
       shift_c0        <= fft_exp_job.job.cfg.track_shift;
       mod16_c0        <= fft_exp_job.job.cfg.mod16;
@@ -186,7 +191,7 @@ module blx_eq_track_read
         last_inc[l]     <= '0;
         last_advance[l] <= '0;
       end
-    end else if (beat[2] && lead_c0) begin
+    end else if (beat[2] && final_c0 && !lost_c0) begin
       last_phase[link_index_c0]   <= phase_c0;
       last_inc[link_index_c0]     <= inc_c0;
       last_advance[link_index_c0] <= advance_next;
@@ -279,10 +284,11 @@ module blx_eq_track_read
     if (beat[12]) begin
       blend_c13 <= state_valid_c1 && usable_c1;
       antenna_c13 <= antenna_c0;
+      // A lost job updates no tracked channel
       job_c13 <= '{
           link: link_c0,
           index: '0,
-          enable: enable_c0,
+          enable: enable_c0 && !lost_c0,
           shift: shift_c0,
           mod16: mod16_c0,
           state_valid: state_valid_c1

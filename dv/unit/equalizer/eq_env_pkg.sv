@@ -63,6 +63,8 @@ package eq_env_pkg;
     int track;  // channel tracking 0 off, 1 on, 2 random per hop
     int track_shift;  // its averaging shift, -1 random per hop from 1 to 7
     bit nco_kicks;  // the NCO's phase and increment change between symbols, as tracking's loop does
+    bit [15:0] lost_symbols;  // symbol indices of every hop whose job the FFT feed loses
+    bit lost_odd_hops;  // losses only on every second hop of a link
   } scenario_s;
 
   typedef struct {
@@ -125,6 +127,15 @@ package eq_env_pkg;
     bit track_en;
     int track_shift;
     longint last_exp;
+    bit restart_hop;  // the hop's first job was lost, so its next job starts the hop
+  endclass
+
+  // Outputs of one job as text, to compare two passes of the same jobs
+  class eq_seen;
+    string bin_text;
+    string cpe_text;
+    string stats_text;
+    string erase_text;
   endclass
 
   class eq_env;
@@ -184,6 +195,11 @@ package eq_env_pkg;
     int           tracked_jobs;
     int           blended_jobs;
 
+    // Jobs made ahead for two passes, and the outputs seen in each pass
+    eq_job        planned              [        $];
+    int           record_pass;
+    eq_seen       seen[string];
+
     function new(virtual eq_if vif, string label, int num_antennas);
       this.vif          = vif;
       this.label        = label;
@@ -202,6 +218,7 @@ package eq_env_pkg;
       slot_base       = 0;
       schedule_end    = 0;
       last_exp_cycle  = 0;
+      record_pass     = 0;
     endfunction
 
     function int link_count();
@@ -417,7 +434,17 @@ package eq_env_pkg;
       job.burst_known  = scen.check_bursts && job.erase_en;
       job.burst_expected = scen.expect_bursts[job.symbol] &&
           (!scen.burst_odd_hops || state.hop_index % 2 == 1);
-      if (scen.moves && ($urandom % 3) == 0) begin
+      // After a lost first job tracking hands the hop start to the link's next job. A lost job's
+      // bins are zeros, as the FFT reads them once its window is gone. Its window does not move,
+      // because the next job's shift step would then leave that move out and its CPE would differ
+      // from the turn of the stimulus.
+      if (state.restart_hop) begin
+        job.first_of_hop  = 1;
+        state.restart_hop = 0;
+      end
+      job.lost = scen.lost_symbols[job.symbol] && (!scen.lost_odd_hops || state.hop_index % 2 == 1);
+      if (job.lost && job.first_of_hop) state.restart_hop = 1;
+      if (scen.moves && ($urandom % 3) == 0 && !job.lost) begin
         int step = ($urandom % 2) ? 1 : -1;
         if (state.window_shift + step > 1 || state.window_shift + step < -1) step = -step;
         job.shift_step = step;
@@ -438,7 +465,9 @@ package eq_env_pkg;
       job.nco_phase   = state.nco_phase;
       job.nco_inc     = state.nco_inc & ((longint'(1) << 24) - 1);
       for (int a = 0; a < num_antennas; a++) begin
-        job.antenna[a] = make_symbol(state, a, job.mod16, scen,
+        scenario_s lost_scen = scen;
+        lost_scen.zero_input = scen.zero_input || job.lost;
+        job.antenna[a] = make_symbol(state, a, job.mod16, lost_scen,
                                      (job.hit_burst || rise) &&
                                          (a == 0 || scen.burst_antennas == 2),
                                      rise ? scen.rise_db : scen.burst_db, job.hit_tone,
@@ -472,6 +501,7 @@ package eq_env_pkg;
     // Place one job's beats on the schedule
     function void schedule_job(eq_job job, int idle_max);
       int index = next_job_index++;
+      eq_model saved;
       jobs_by_index[index] = job;
       for (int a = 0; a < num_antennas; a++) begin
         eq_antenna_symbol sym = job.antenna[a];
@@ -528,6 +558,8 @@ package eq_env_pkg;
         exp_beat.job.job.freq             = FREQ_W'($urandom % 40);
         exp_beat.job.shift_step           = 2'(job.shift_step);
         exp_beat.job.shift                = 3'($urandom % 5 - 2);
+        // Only the final pass carries the lost bit
+        exp_beat.job.lost                 = job.lost && (a == num_antennas - 1);
         exp_at[exp_cycle]                 = exp_beat;
         for (int j = 0; j < NUM_DATA; j++) begin
           data_at[data_cycle+j] = '{
@@ -541,21 +573,29 @@ package eq_env_pkg;
         if (a == num_antennas - 1) begin
           last_data_cycle[index] = data_cycle + NUM_DATA - 1;
           last_exp_of_job.push_back(exp_cycle);
-          last_exp_for_stats.push_back(exp_cycle);
+          if (!job.lost) last_exp_for_stats.push_back(exp_cycle);
         end
         schedule_end = data_cycle + NUM_DATA;
         slot_base += 32 + ((idle_max > 0) ? $urandom % (idle_max + 1) : 0);
       end
+      // A lost job is equalized like any other, and the model then goes back to the state it had
+      // before the job, as if the job had never come
+      if (job.lost) saved = new model;
       model.run_job(job);
       erasure_of(job);
-      // A burst symbol's LS values are not kept, so the next CPE measures the turn since the last
-      // clean symbol
+      if (job.lost) model = saved;
+      // A burst symbol's LS values are not kept, and a lost job keeps nothing, so the next CPE
+      // measures the turn since the last clean symbol
       job.expected_turn = job.first_of_hop ? 0.0 : turn_pending[job.link] + job.phase_step;
-      turn_pending[job.link] = (job.burst && !job.first_of_hop) ? job.expected_turn : 0.0;
+      turn_pending[job.link] = ((job.burst || job.lost) && !job.first_of_hop) ?
+          job.expected_turn : 0.0;
       pending_bins.push_back(job);
       pending_cpe.push_back(job);
-      pending_stats.push_back(job);
-      pending_erase.push_back(job);
+      // A lost job reports no pilot SNR and no erasure
+      if (!job.lost) begin
+        pending_stats.push_back(job);
+        pending_erase.push_back(job);
+      end
     endfunction
 
     // Bin test of every bin on the combined terms, and the marks that follow from it
@@ -646,14 +686,29 @@ package eq_env_pkg;
       last_exp_cycle = 0;
     endfunction
 
+    // What a job sent out, as seen on the outputs of a numbered pass. Other runs keep nothing.
+    function eq_seen seen_of(eq_job job);
+      string key = $sformatf("%0d:%0d/%0d/%0d", record_pass, job.link, job.hop, job.symbol);
+      eq_seen scratch;
+      if (record_pass == 0) begin
+        scratch = new();
+        return scratch;
+      end
+      if (!seen.exists(key)) seen[key] = new();
+      return seen[key];
+    endfunction
+
     // Compare outputs as they come
     task monitor();
       int     bin_index = 0;
       longint previous_cycle = 0;
+      string  seen_bins = "";
+      eq_seen seen_entry;
       forever begin
         @(negedge vif.clk);
         if (!vif.rst_n) begin
           bin_index = 0;
+          seen_bins = "";
           continue;
         end
         if (vif.mmse_demap_valid) begin
@@ -683,7 +738,8 @@ package eq_env_pkg;
                   vif.mmse_demap_hdr.hop == HOP_W'(job.hop) &&
                   vif.mmse_demap_hdr.symbol == SYMBOL_W'(job.symbol) &&
                   vif.mmse_demap_hdr.mod16 == job.mod16 &&
-                  vif.mmse_demap_hdr.acq_miss == job.acq_miss,
+                  vif.mmse_demap_hdr.acq_miss == job.acq_miss &&
+                  vif.mmse_demap_hdr.lost == job.lost,
                 $sformatf("header of link %0d symbol %0d", job.link, job.symbol));
             check(vif.mmse_demap_bin.erased === job.erased[bin_index], $sformatf(
                   "link %0d hop %0d symbol %0d bin %0d: erased %b, expected %b (burst %0b, test %0b)",
@@ -734,6 +790,13 @@ package eq_env_pkg;
               evm_error_power += (z_re - sent_re) ** 2 + (z_im - sent_im) ** 2;
               evm_sent_power += sent_re ** 2 + sent_im ** 2;
             end
+            seen_bins = {seen_bins, $sformatf(
+                         "%0d %0d %0d %b, ",
+                         int'($signed(vif.mmse_demap_bin.re)),
+                         int'($signed(vif.mmse_demap_bin.im)),
+                         vif.mmse_demap_bin.csi,
+                         vif.mmse_demap_bin.erased
+                         )};
             bins_checked++;
             previous_cycle = vif.cycle;
             if (bin_index == NUM_DATA - 1) begin
@@ -749,7 +812,10 @@ package eq_env_pkg;
                 last_data_cycle.delete(index);
               end
               void'(pending_bins.pop_front());
-              last_bin_cycle.push_back(vif.cycle);
+              if (!job.lost) last_bin_cycle.push_back(vif.cycle);
+              seen_entry = seen_of(job);
+              seen_entry.bin_text = seen_bins;
+              seen_bins = "";
               jobs_checked++;
               bin_index = 0;
             end else begin
@@ -791,9 +857,17 @@ package eq_env_pkg;
                   job.cpe_re,
                   job.cpe_im
                   ));
+            seen_entry = seen_of(job);
+            seen_entry.cpe_text = $sformatf(
+                "%0d %0d %b %b",
+                int'($signed(vif.est_trk_cpe.corr_re)),
+                int'($signed(vif.est_trk_cpe.corr_im)),
+                vif.est_trk_cpe.burst,
+                vif.est_trk_cpe.first_of_hop
+            );
             // Against the stimulus: the angle to the previous symbol is the channel's phase step,
-            // whatever the smoothing
-            if (job.phase_step != 0.0 && !job.first_of_hop && !job.cpe_burst) begin
+            // whatever the smoothing. A lost job's bins are zeros.
+            if (job.phase_step != 0.0 && !job.first_of_hop && !job.cpe_burst && !job.lost) begin
               real angle = $atan2(
                   real'($signed(vif.est_trk_cpe.corr_im)), real'($signed(vif.est_trk_cpe.corr_re))
               );
@@ -816,6 +890,9 @@ package eq_env_pkg;
             eq_job  job = pending_erase.pop_front();
             longint last_cycle = (last_bin_cycle.size() > 0) ? last_bin_cycle.pop_front() : -1;
             if (vif.eq_stats_erase_burst === 1'b1) bursts_seen++;
+            seen_entry = seen_of(job);
+            seen_entry.erase_text = $sformatf("%0d %b %0d", vif.eq_stats_erase_link,
+                                           vif.eq_stats_erase_burst, vif.eq_stats_erase_bins);
             if (job.burst_known) begin
               check(vif.eq_stats_erase_burst === job.burst_expected, $sformatf(
                     "link %0d hop %0d symbol %0d: burst %b, the scenario expects %b", job.link,
@@ -841,6 +918,8 @@ package eq_env_pkg;
           end else begin
             eq_job  job = pending_stats.pop_front();
             longint exp_cycle = last_exp_for_stats.pop_front();
+            seen_entry = seen_of(job);
+            seen_entry.stats_text = $sformatf("%0d %0d", vif.est_stats_link, vif.est_stats_snr);
             check(vif.cycle == exp_cycle + STATS_LATENCY, $sformatf(
                   "statistics %0d cycles after the exponent beat", vif.cycle - exp_cycle));
             check(
@@ -853,14 +932,8 @@ package eq_env_pkg;
       end
     endtask
 
-    // One scenario: jobs of rotating links, then wait until every result is out
-    task run(scenario_s scen);
-      int errors_before = errors;
-      int jobs_before = jobs_checked;
-      real deviation_db;
-      int link_order[$];
-      longint start;
-
+    // Counters of one scenario
+    function void clear_counts();
       deviation_power = 0.0;
       reference_power = 0.0;
       tone_tested     = 0;
@@ -878,6 +951,10 @@ package eq_env_pkg;
       evm_sent_power  = 0.0;
       latency_min     = 1 << 30;
       latency_max     = 0;
+    endfunction
+
+    // The scenario's links, in the order their jobs rotate
+    function void start_links(scenario_s scen, ref int link_order[$]);
       for (int l = 0; l < scen.num_links; l++) begin
         int link = (l * 7 + 3) % link_count();
         if (!scen.continue_links) begin
@@ -888,12 +965,109 @@ package eq_env_pkg;
         end
         link_order.push_back(link);
       end
+    endfunction
+
+    // One scenario: jobs of rotating links, then wait until every result is out
+    task run(scenario_s scen);
+      int errors_before = errors;
+      int jobs_before = jobs_checked;
+      int link_order[$];
+      longint start;
+
+      clear_counts();
+      start_links(scen, link_order);
       start = vif.cycle + 4;
       slot_base = start;
       for (int n = 0; n < scen.jobs; n++) begin
         schedule_job(make_job(link_order[n%scen.num_links], scen), scen.idle_max);
       end
       drive(start);
+      finish(scen, errors_before, jobs_before);
+    endtask
+
+    // Jobs of a scenario made ahead, so that two passes can feed the same jobs
+    function void plan(scenario_s scen);
+      int link_order[$];
+      planned.delete();
+      start_links(scen, link_order);
+      for (int n = 0; n < scen.jobs; n++) planned.push_back(make_job(link_order[n%scen.num_links], scen));
+    endfunction
+
+    // One pass over the planned jobs, with or without the lost ones, its outputs kept as pass
+    task run_planned(scenario_s scen, bit with_lost, int pass);
+      int errors_before = errors;
+      int jobs_before = jobs_checked;
+      longint start;
+
+      clear_counts();
+      record_pass = pass;
+      foreach (planned[n]) begin
+        string key = $sformatf("%0d:%0d/%0d/%0d", pass, planned[n].link, planned[n].hop,
+                               planned[n].symbol);
+        if (seen.exists(key)) seen.delete(key);
+      end
+      start = vif.cycle + 4;
+      slot_base = start;
+      // A lost job left out still took its turn of the channel, which the next CPE measures
+      foreach (planned[n]) begin
+        eq_job job = planned[n];
+        if (with_lost || !job.lost) schedule_job(job, scen.idle_max);
+        else if (!job.first_of_hop) turn_pending[job.link] += job.phase_step;
+      end
+      drive(start);
+      finish(scen, errors_before, jobs_before);
+      record_pass = 0;
+    endtask
+
+    // Every job that was not lost must send the same in both passes: the lost jobs of the first pass
+    // must have left no trace in the jobs after them
+    function void compare_passes(string name, int pass_with, int pass_without);
+      int compared = 0;
+      int lost = 0;
+      foreach (planned[n]) begin
+        eq_job job = planned[n];
+        string with_key = $sformatf("%0d:%0d/%0d/%0d", pass_with, job.link, job.hop, job.symbol);
+        string without_key = $sformatf("%0d:%0d/%0d/%0d", pass_without, job.link, job.hop,
+                                       job.symbol);
+        if (job.lost) begin
+          lost++;
+          check(seen.exists(with_key) && seen[with_key].bin_text != "",
+                $sformatf("%s: no bins of lost job of link %0d hop %0d symbol %0d", name, job.link,
+                          job.hop, job.symbol));
+          continue;
+        end
+        if (!seen.exists(with_key) || !seen.exists(without_key)) begin
+          check(0, $sformatf("%s: link %0d hop %0d symbol %0d missing from a pass", name, job.link,
+                             job.hop, job.symbol));
+          continue;
+        end
+        check(seen[with_key].bin_text == seen[without_key].bin_text && seen[with_key].bin_text != "",
+              $sformatf("%s: bins of link %0d hop %0d symbol %0d differ after a lost job", name,
+                        job.link, job.hop, job.symbol));
+        check(seen[with_key].cpe_text == seen[without_key].cpe_text && seen[with_key].cpe_text != "",
+              $sformatf("%s: CPE of link %0d hop %0d symbol %0d differs after a lost job: %s, without %s",
+                        name, job.link, job.hop, job.symbol, seen[with_key].cpe_text,
+                        seen[without_key].cpe_text));
+        check(seen[with_key].stats_text == seen[without_key].stats_text && seen[with_key].stats_text != "",
+              $sformatf("%s: pilot SNR of link %0d hop %0d symbol %0d differs after a lost job: %s, without %s",
+                        name, job.link, job.hop, job.symbol, seen[with_key].stats_text,
+                        seen[without_key].stats_text));
+        check(seen[with_key].erase_text == seen[without_key].erase_text && seen[with_key].erase_text != "",
+              $sformatf("%s: erasure report of link %0d hop %0d symbol %0d differs after a lost job: %s, without %s",
+                        name, job.link, job.hop, job.symbol, seen[with_key].erase_text,
+                        seen[without_key].erase_text));
+        compared++;
+      end
+      check(lost > 0 && compared > 0, $sformatf("%s: %0d lost jobs, %0d compared", name, lost,
+                                                compared));
+      $display("%s %s %0d lost jobs, %0d later jobs the same as without them", label, name, lost,
+               compared);
+    endfunction
+
+    // Wait until every result is out, then the scenario's checks
+    task finish(scenario_s scen, int errors_before, int jobs_before);
+      real deviation_db;
+
       repeat (200) @(negedge vif.clk);
       check(pending_bins.size() == 0 && pending_cpe.size() == 0 && pending_stats.size() == 0 &&
               pending_erase.size() == 0,

@@ -279,6 +279,7 @@ package eq_model_pkg;
     longint nco_inc;
     bit blended;  // the bins equalized with the tracked channel
     bit track_state_valid;
+    bit lost;  // the FFT feed lost the window, so the job must leave no state behind
     eq_antenna_symbol antenna[2];
     // Expected outputs
     int z_re[NUM_DATA];

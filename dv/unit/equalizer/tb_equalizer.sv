@@ -159,6 +159,8 @@ module tb_equalizer;
     scen.track = 0;
     scen.track_shift = 3;
     scen.nco_kicks = 0;
+    scen.lost_symbols = '0;
+    scen.lost_odd_hops = 0;
     return scen;
   endfunction
 
@@ -203,6 +205,23 @@ module tb_equalizer;
     reset_and_clear(vif);
     env.model = new(env.num_antennas);
     for (int l = 0; l < MAX_LINKS; l++) env.links[l].symbol = 0;
+  endtask
+
+  // Jobs with some lost, from cleared streams, then the same jobs without the lost ones
+  task automatic lost_passes(eq_env env, virtual eq_if vif, scenario_s scen);
+    fresh_streams(env, vif);
+    env.plan(scen);
+    env.run_planned(scen, 1, 1);
+    fresh_streams(env, vif);
+    env.run_planned(scen, 0, 2);
+    env.compare_passes(scen.name, 1, 2);
+  endtask
+
+  task automatic run_lost_passes(scenario_s scen);
+    fork
+      lost_passes(env_single, single_if, scen);
+      lost_passes(env_diversity, diversity_if, scen);
+    join
   endtask
 
   initial begin
@@ -632,6 +651,40 @@ module tb_equalizer;
       scen.idle_max = 40;
       run_both(scen);
     end
+
+    // Lost jobs: the first job of every second hop and a later one, right after a burst, with
+    // smoothing, erasure and tracking on. The same jobs then run again from cleared streams without
+    // the lost ones, and every other job must send exactly what it sent with them.
+    scen = scenario("lost jobs", 120, 3, 10, CH_SINGLE, 2000.0, 30.0, -30.0);
+    scen.track = 1;
+    scen.erase = 1;
+    scen.erase_bin_shift = 4;
+    scen.erase_burst_shift = 3;
+    scen.burst_symbols = 16'h0010;
+    scen.burst_db = 10.0;
+    scen.smooth = 1;
+    scen.smooth_shift = 2;
+    scen.moves = 1;
+    scen.phase_step = 0.34;
+    scen.lost_symbols = 16'h0021;
+    scen.lost_odd_hops = 1;
+    run_lost_passes(scen);
+
+    // The same over a two-path channel with random settings, losses on every hop
+    scen = scenario("lost jobs, random", 120, 4, 9, CH_TWO_PATH, 2000.0, 20.0, -30.0);
+    scen.track = 2;
+    scen.track_shift = -1;
+    scen.erase = 2;
+    scen.erase_bin_shift = -1;
+    scen.erase_burst_shift = 3;
+    scen.burst_symbols = 16'h0048;
+    scen.burst_db = 10.0;
+    scen.smooth = 2;
+    scen.smooth_shift = -1;
+    scen.moves = 1;
+    scen.nco_kicks = 1;
+    scen.lost_symbols = 16'h0081;
+    run_lost_passes(scen);
 
     $display(
         "latency from the last data bin to the last equalized bin: single %0d..%0d, diversity %0d..%0d cycles",
