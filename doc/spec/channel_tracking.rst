@@ -68,8 +68,9 @@ Each stream keeps, for data bin j = 0 to 19, G[j] with 18-bit signed components 
 2^e_G of the raw FFT units, the units of the pilot estimates. e_G (3 bits) is the pilot exponent
 e_P of the symbol that wrote the state, so G is in the format of the interpolated H of that
 symbol. Each stream also keeps its seeded bit. Each link keeps the turn registers of its last
-job: its NCO phase phi and increment inc (24 bits each, as the job descriptor carries them), its
-corrected advance A (24 bits), and the angle a (16 bits, 2 pi / 2^16) of its common phase step.
+job that was not lost: its NCO phase phi and increment inc (24 bits each, as the job descriptor
+carries them), its corrected advance A (24 bits), and the angle a (16 bits, 2 pi / 2^16) of its
+common phase step.
 The step's valid bit is the one the equalizer already stores for smoothing.
 
 The state is valid for a job when tracking is on, the stream is seeded, and the job follows its
@@ -178,7 +179,8 @@ magnitude is below 4096). Each bin then stores
 per component, or G'[j] = B_j when bin j is erased. When the state was not valid for the job,
 B_j is the job's own pilot interpolation H[j] and no rho_d is needed. The stream stores e_G =
 e_P, and its seeded bit is set unless the job was a burst. With tracking off for the hop nothing
-is stored except the link's turn registers.
+is stored except the link's turn registers, and a lost job stores nothing at all (equalizer
+section, lost jobs).
 
 Why the turn is predicted this way
 ----------------------------------
@@ -227,6 +229,8 @@ dropped symbol               The next job does not follow its predecessor, so it
                              without blending, since the restarted job's step is not valid.
 burst symbol                 Its bins are erased, and it leaves the stream not seeded, so the
                              next job starts the state again, as after a drop.
+lost symbol                  Nothing of it is stored, so the next job finds the state as a
+                             dropped symbol leaves it.
 window move                  The state is kept. Both turns carry the move, bin by bin.
 step not valid               The job does not blend, and still updates the state, turned by
                              its decisions. A job that follows its predecessor keeps the state.
@@ -280,8 +284,9 @@ step, the advance and 40 inc, the distance, B and the new A, c, the table index,
 table holds the cosine alone. The rounded sine of entry i equals the rounded cosine of entry
 (i - 256) mod 1024 for every i, which the table's generator checks, so the sine is read there. The
 turn is held from cycle 7 after the exponent beat until the symbol's last bin has used it, and in
-the diversity build antenna B reuses antenna A's. Counted from a bin's data beat, the bin then
-takes
+the diversity build antenna B reuses antenna A's. The new A, phi and inc go into the link's registers
+in cycle 3 of the job's final pass, antenna B's in the diversity build, when the lost bit is known.
+Counted from a bin's data beat, the bin then takes
 
 =========== ==========================================================================
 cycles      step

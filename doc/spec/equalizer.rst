@@ -45,7 +45,7 @@ fft_data_antenna     in  1             antenna of the bin (checked only)
 fft_data_bin         in  blx_bin_t     16-bit mantissas m, value m 2^E
 est_trk_cpe_valid    out 1             one per job
 est_trk_cpe          out blx_cpe_t     pilot correlation, normalized to 16 bits, burst
-est_stats_valid      out 1             one per job
+est_stats_valid      out 1             one per job that is not lost
 est_stats_link       out 5             link
 est_stats_snr        out 16            pilot SNR, unsigned Q10.6
 eq_stats_erase_valid out 1             one per job that is not lost, after its last equalized bin
@@ -243,7 +243,8 @@ was a burst and the CORDIC's angle of the correlation, which channel tracking pr
 from, 55 bits in flops.
 In the diversity build both antennas of a job read the step of the link's previous job and the
 new step is stored once, after antenna B. The step is written 54 cycles after the exponent beat
-of the job's last antenna, which is before the link's next job can arrive. Reset
+of the job's last antenna, which is before the link's next job can arrive, and a lost job writes
+none (see lost jobs below). Reset
 sets every link's U to (16384, 0), its valid, steady and burst bits to 0 and its symbol index
 to 0. A burst job's correlation is sent as zero, so its step is never valid.
 
@@ -520,11 +521,6 @@ its bins that failed the bin test (0 to 20) in eq_stats_erase_bins and its verdi
 eq_stats_erase_burst. A burst job reports zero bins. Every job reports, with erasure off too,
 except a lost job.
 
-A job is lost when the FFT feed could not read its window intact, which only happens above the
-input limits (FFT section). The flag comes on the exponent beat of the job's final pass, and the
-equalizer copies it into the header of the job's bins (mmse_demap_hdr.lost), from which the
-demapper writes the job as a dropped symbol. The job is otherwise equalized like any other.
-
 The defaults are t = 4 (T = 16) and b = 3 (a burst needs 8 times the estimate). We chose them
 from the statistics of the estimates, in a short calculation that draws the noise estimate,
 the decision error and the null power from their distributions (not a simulation of the RTL).
@@ -639,6 +635,51 @@ bit, for its burst judgement. The common phase step of each link is kept in flop
 each of its 32 cycles. Control flops and the valid pipeline are reset, so a reset in mid-symbol
 loses the symbols in flight and nothing else.
 
+Lost jobs
+---------
+
+A job is lost when the FFT feed could not read its window intact, which only happens above the
+input limits (FFT section). The flag comes on the exponent beat of the job's final pass, and the
+equalizer copies it into the header of the job's bins (mmse_demap_hdr.lost), from which the
+demapper writes the job as a dropped symbol. A dropped symbol never reaches the equalizer, and a
+lost one must leave the link in the same state. So the equalizer still equalizes a lost job's bins
+and sends its CPE, but it stores nothing of the job and reports neither its pilot SNR nor its
+erasure. Its symbol index is not stored either, so the link's next job does not follow its
+predecessor, and the smoothing and the tracked channel start again as after a dropped symbol. The
+link's next jobs are then equalized bit for bit as if the lost job had never been admitted.
+
+We hold every write back until the lost bit is known, rather than undo it afterwards, because none
+of the state is needed earlier. Counted from the exponent beat of the job's final pass, the state
+and the outputs of a job are
+
+=================================== ============================== =============================
+state or output                     written or sent                for a lost job
+=================================== ============================== =============================
+stream state (RAM), single build    +8                             not written
+stream state of antenna A           +1                             not written
+stream state of antenna B           +8                             not written
+turn registers of the link          +3                             not written
+CPE (est_trk_cpe)                   +24                            sent, tracking leaves it out
+pilot SNR (est_stats)               +26                            not sent
+common phase step of the link       +54                            not written
+erasure report (eq_stats_erase)     one cycle after the last bin   not sent
+tracked channel, exponent, seeded   after the job's decisions      not written
+=================================== ============================== =============================
+
+In the diversity build the lost bit comes with antenna B's exponent beat, at least 32 cycles after
+antenna A's, while antenna A's stream state is ready 8 cycles after its own. Its write therefore
+waits until the cycle after antenna B's exponent beat. The registers that hold antenna A's new state
+keep it until then, because antenna B's symbol starts to load them only at the end of that cycle, so
+the wait costs one flop, and only one write can wait at a time. The turn registers are written from
+antenna B's pass. Antenna B reads them as antenna A found them and forms the same values, so
+nothing is held there. The tracked channel of both antennas is written after the
+combined decisions, when the lost bit is known anyway. No output moves, so the output timing above
+and the lone-link latency are those of a job that is not lost.
+
+Note that the lost job's own window move is not stored either. The next job's shift_step must
+therefore count from the window of the link's last job that was not lost, as it does after a
+dropped symbol, or the next job's CPE is measured against LS values turned by one move too few.
+
 Verification
 ------------
 
@@ -659,6 +700,12 @@ a turning channel with window moves and with dropped symbols (EVM from the third
 hop below -20 dB), bursts with smoothing, kicks of the phase loop in the NCO fields, inputs too
 small for a valid step, an erased tone, 16 links and random settings with tracking switched per
 hop, every equalized bin against the bench's model and the share of blended jobs printed. The
-float model has no tracking, so hops with tracking on are left out of its comparison. In the cases with an EVM check both antennas send the same symbols. The float deviation stays below -40 dB in all but
+float model has no tracking, so hops with tracking on are left out of its comparison. Lost jobs are
+fed in two cases: with smoothing, erasure and tracking on, the first job of every second hop and a
+later job right after a burst, and with random settings over two paths, the first and the eighth
+job of every hop. The same jobs then run again from cleared streams without the lost ones, and
+every other job's bins, CPE, pilot SNR and erasure report must be the same in both runs. The
+checker asserts that no state of a lost job is written and that it reports no pilot SNR. In the
+cases with an EVM check both antennas send the same symbols. The float deviation stays below -40 dB in all but
 the smallest inputs, where the integer pilots limit it. blx_nr_recip has its own test over every
 mantissa, all powers of two and random inputs of both widths used.
