@@ -93,9 +93,11 @@ class blx_scoreboard;
   longint run_bits_checked[MAX_LINKS];
   int run_symbols[MAX_LINKS];
 
-  // Packets kept per link for a comparison between runs
+  // Packets kept per link for a comparison between runs, each with the model's packet for it
+  // (null where the model had none)
   bit record;
   blx_llr_packet log[MAX_LINKS][$];
+  blx_ref_packet model_log[MAX_LINKS][$];
 
   // Equalized symbols from the tap, waiting for their packets, and those kept for a test
   blx_eq_symbol equalized[MAX_LINKS][$];
@@ -356,6 +358,7 @@ class blx_scoreboard;
     if (cfg.follow_drops) begin
       // The model skips a window the design dropped, so later symbols see the same feedback
       expected = reference.process_next(number, packet.user.dropped);
+      if (record) model_log[number].push_back(expected);
       if (expected == null) begin
         state.exact_mismatches++;
         fail(number, $sformatf("the reference model has no closed window for %s", packet.describe()
@@ -365,10 +368,12 @@ class blx_scoreboard;
     end else begin
       if (reference.packets[number].size() == 0) begin
         state.exact_mismatches++;
+        if (record) model_log[number].push_back(null);
         fail(number, $sformatf("the reference model has no packet for %s", packet.describe()));
         return;
       end
       expected = reference.packets[number].pop_front();
+      if (record) model_log[number].push_back(expected);
       if (packet.user.dropped) return;
     end
     same = packet.user == blx_llr_user_t'(expected.user()) &&

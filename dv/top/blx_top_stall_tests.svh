@@ -14,6 +14,45 @@ class blx_stall_test extends blx_load_test;
   localparam int RUN_COUNT_STALL_HOPS = 300;
   localparam int RUN_COUNT_AFTER_HOPS = 3;
 
+  // QUALITY of the watched link is read every STATS_PERIOD cycles. STATS_SLACK covers the few
+  // cycles from a last beat's acceptance to the register view of its statistics.
+  localparam int STATS_PERIOD = 500;
+  localparam int STATS_SLACK = 16;
+
+  // The dropped cause of the watched link is cleared as each of its jobs is admitted and read as
+  // each of its packets leaves, with LLR TREADY held high. A job's window cannot be lost before
+  // 18 samples more have come in after its admission, which takes longer than CLEAR_LIMIT cycles
+  // at these rates. A dropped packet's cause comes at most DROP_REPORT_SPAN cycles before its
+  // first beat.
+  localparam int CLEAR_LIMIT = 12;
+  localparam int DROP_REPORT_SPAN = 300;
+
+  typedef struct {
+    longint read_cycle;
+    bit [AXIL_DATA_W-1:0] word;
+  } stats_read_t;
+
+  typedef struct {
+    longint admitted;
+    longint clear_from;
+    longint clear_by;
+    bit [HOP_W-1:0] hop;
+    int symbol;
+  } cause_clear_t;
+
+  typedef struct {
+    int packet;
+    longint read_cycle;
+    bit raised;
+  } cause_read_t;
+
+  int stats_link = -1;
+  bit watching;
+  bit watch_cause;
+  stats_read_t quality_reads[$];
+  cause_clear_t cause_clears[$];
+  cause_read_t cause_reads[$];
+
   function new(blx_env env);
     super.new(env);
   endfunction
@@ -321,6 +360,289 @@ class blx_stall_test extends blx_load_test;
       fail($sformatf("link %0d: %0d packets of its last whole hop", link, last));
   endtask
 
+  // Drop statistics
+
+  task start_stats_watch(int link, bit with_cause);
+    stats_link = link;
+    watch_cause = with_cause;
+    watching = 1;
+    fork
+      while (watching) begin
+        env.wait_cycles(STATS_PERIOD);
+        if (watching) read_quality();
+      end
+    join_none
+    if (with_cause)
+      fork
+        watch_dropped_cause(link);
+      join_none
+  endtask
+
+  task read_quality();
+    bit [AXIL_DATA_W-1:0] word;
+    bit [1:0] resp;
+    longint read_cycle;
+    env.axil.read_at(regs.link_reg(stats_link, regs.QUALITY), word, resp, read_cycle);
+    check_resp(resp, "QUALITY read");
+    quality_reads.push_back('{read_cycle: read_cycle, word: word});
+  endtask
+
+  // Packets are served before admissions. A read that still came after the next job's clear
+  // decides nothing.
+  task watch_dropped_cause(int link);
+    int jobs_seen;
+    int packets_seen;
+    jobs_seen = blx_probe_pkg::jobs.size();
+    packets_seen = env.scoreboard.log[link].size();
+    while (watching) begin
+      env.wait_cycles(1);
+      while (packets_seen < env.scoreboard.log[link].size()) begin
+        bit [AXIL_DATA_W-1:0] word;
+        bit [1:0] resp;
+        longint read_cycle;
+        env.axil.read_at(regs.link_reg(link, regs.IRQ_STATUS), word, resp, read_cycle, 1'b0);
+        check_resp(resp, "IRQ_STATUS read");
+        cause_reads.push_back('{packet: packets_seen, read_cycle: read_cycle,
+                                raised: word[regs.IRQ_DROPPED]});
+        packets_seen++;
+      end
+      while (jobs_seen < blx_probe_pkg::jobs.size()) begin
+        blx_probe_pkg::blx_probe_job_t job;
+        bit [1:0] resp;
+        longint from;
+        job = blx_probe_pkg::jobs[jobs_seen];
+        jobs_seen++;
+        if (job.link != link) continue;
+        from = env.cycle;
+        env.axil.write(regs.link_reg(link, regs.IRQ_STATUS), 32'(1 << regs.IRQ_DROPPED), resp,
+                       null, 1'b0);
+        check_resp(resp, "IRQ_STATUS clear");
+        cause_clears.push_back('{admitted: job.cycle, clear_from: from, clear_by: env.cycle,
+                                 hop: job.hop, symbol: job.symbol});
+      end
+    end
+  endtask
+
+  task stop_stats_watch();
+    watching = 0;
+    env.wait_cycles(STATS_PERIOD + 200);
+  endtask
+
+  // Whether a dropped packet of the link belongs to a job the scheduler admitted, that is a
+  // symbol lost during the FFT feed's reads rather than dropped at admission
+  function bit was_admitted(int link, blx_llr_packet packet);
+    foreach (blx_probe_pkg::jobs[i])
+    if (blx_probe_pkg::jobs[i].link == link && blx_probe_pkg::jobs[i].hop == packet.user.hop &&
+        blx_probe_pkg::jobs[i].symbol == int'(packet.user.symbol))
+      return 1;
+    return 0;
+  endfunction
+
+  // Lost symbols of a link, and those of them followed by a processed symbol of their hop, which
+  // the equalizer must treat as if the lost one had never been admitted
+  function void count_lost(int link, output int lost, output int followed);
+    blx_llr_packet packets[$];
+    packets = env.scoreboard.log[link];
+    lost = 0;
+    followed = 0;
+    if (blx_probe_pkg::sched_probes != 1) begin
+      fail("the scheduler probe is not bound, so lost symbols cannot be told from drops");
+      return;
+    end
+    foreach (packets[p]) begin
+      int next;
+      if (!packets[p].user.dropped || !was_admitted(link, packets[p])) continue;
+      lost++;
+      next = -1;
+      for (int q = p + 1; q < packets.size() && packets[q].user.hop == packets[p].user.hop; q++)
+      if (!packets[q].user.dropped) begin
+        next = q;
+        break;
+      end
+      if (next >= 0) followed++;
+      $display("[test] link %0d: %s was admitted and lost during the FFT feed's reads%s", link,
+               packets[p].describe(), (next >= 0) ? $sformatf(", symbol %0d of its hop processed next",
+               packets[next].user.symbol) : "");
+    end
+  endfunction
+
+  // With +LOST_MIN=n the run must lose n symbols during the feed's reads, and at least one of
+  // them must be followed by a processed symbol of its hop
+  function void require_lost(int link);
+    int lost_min;
+    int lost;
+    int followed;
+    lost_min = 0;
+    void'($value$plusargs("LOST_MIN=%d", lost_min));
+    count_lost(link, lost, followed);
+    $display("[test] link %0d: %0d symbols lost during the FFT feed's reads, %0d followed by a processed symbol",
+             link, lost, followed);
+    if (lost < lost_min)
+      fail($sformatf("link %0d: %0d symbols lost during the FFT feed's reads, the line needs %0d",
+                     link, lost, lost_min));
+    if (lost_min > 0 && followed == 0)
+      fail($sformatf("link %0d: no lost symbol was followed by a processed symbol of its hop", link));
+  endfunction
+
+  // EVENT_COUNT and the dropped cause of every link against its dropped packets, and the watched
+  // link's QUALITY and cause samples against the packets around them
+  task check_drop_stats();
+    bit [AXIL_DATA_W-1:0] word;
+    bit [1:0] resp;
+    if (stats_link >= 0) read_quality();
+    foreach (cfg.run_links[i]) begin
+      int link;
+      int dropped;
+      int counted;
+      link = cfg.run_links[i];
+      dropped = 0;
+      foreach (env.scoreboard.log[link][p]) if (env.scoreboard.log[link][p].user.dropped) dropped++;
+      read_word(regs.link_reg(link, regs.EVENT_COUNT), word, "EVENT_COUNT read");
+      counted = int'(word[15:0]);
+      $display("[test] link %0d: EVENT_COUNT shows %0d dropped symbols, %0d dropped packets came out",
+               link, counted, dropped);
+      if (counted != ((dropped > 'hFFFF) ? 'hFFFF : dropped))
+        fail($sformatf("link %0d: EVENT_COUNT shows %0d dropped symbols, %0d dropped packets came out",
+                       link, counted, dropped));
+      if (link != stats_link || !watch_cause) begin
+        read_word(regs.link_reg(link, regs.IRQ_STATUS), word, "IRQ_STATUS read");
+        if (word[regs.IRQ_DROPPED] != (dropped > 0))
+          fail($sformatf("link %0d: IRQ_STATUS %h after %0d dropped packets", link, word,
+                         dropped));
+      end
+      clear_dropped_cause(link);
+    end
+    if (stats_link < 0) return;
+    if (watch_cause) judge_cause_reads(stats_link);
+    judge_quality_reads(stats_link);
+  endtask
+
+  // A W1C write of the dropped bit, which must leave it clear once the link has gone quiet
+  task clear_dropped_cause(int link);
+    bit [AXIL_DATA_W-1:0] word;
+    bit [1:0] resp;
+    env.axil.write(regs.link_reg(link, regs.IRQ_STATUS), 32'(1 << regs.IRQ_DROPPED), resp);
+    check_resp(resp, "IRQ_STATUS clear");
+    read_word(regs.link_reg(link, regs.IRQ_STATUS), word, "IRQ_STATUS read after clear");
+    if (word[regs.IRQ_DROPPED])
+      fail($sformatf("link %0d: IRQ_STATUS %h, the dropped bit still set after its clear", link,
+                     word));
+  endtask
+
+  // A job's packet must show the dropped cause when it is a dropped packet, since nothing else
+  // of the link could report one between the job's admission and its packet. After a processed
+  // packet the bit must be clear when no dropped packet of the link left near that span.
+  function void judge_cause_reads(int link);
+    blx_llr_packet packets[$];
+    int read_of[int];
+    int judged_lost;
+    int judged_kept;
+    int missing;
+    packets = env.scoreboard.log[link];
+    foreach (cause_reads[r]) read_of[cause_reads[r].packet] = r;
+    judged_lost = 0;
+    judged_kept = 0;
+    missing = 0;
+    foreach (cause_clears[c]) begin
+      cause_clear_t clear;
+      cause_read_t sample;
+      int p;
+      clear = cause_clears[c];
+      p = -1;
+      foreach (packets[i])
+      if (packets[i].user.hop == clear.hop && int'(packets[i].user.symbol) == clear.symbol) p = i;
+      if (p < 0 || !read_of.exists(p) || clear.clear_by > clear.admitted + CLEAR_LIMIT) continue;
+      sample = cause_reads[read_of[p]];
+      if (sample.read_cycle < packets[p].last_cycle + 2) continue;
+      if (c + 1 < cause_clears.size() && cause_clears[c+1].clear_from <= sample.read_cycle) continue;
+      if (packets[p].user.dropped) begin
+        judged_lost++;
+        if (!sample.raised) begin
+          missing++;
+          if (missing <= 5)
+            fail($sformatf("link %0d: IRQ_STATUS read in cycle %0d shows no dropped symbol after %s, admitted in cycle %0d with the cause cleared by cycle %0d",
+                           link, sample.read_cycle, packets[p].describe(), clear.admitted,
+                           clear.clear_by));
+        end
+      end else begin
+        bit near;
+        near = 0;
+        foreach (packets[i])
+        if (packets[i].user.dropped && packets[i].first_cycle + DROP_REPORT_SPAN >= clear.clear_from &&
+            packets[i].first_cycle - DROP_REPORT_SPAN <= sample.read_cycle)
+          near = 1;
+        if (near) continue;
+        judged_kept++;
+        if (sample.raised)
+          fail($sformatf("link %0d: IRQ_STATUS read in cycle %0d shows a dropped symbol after %s, with no dropped packet near",
+                         link, sample.read_cycle, packets[p].describe()));
+      end
+    end
+    $display("[test] link %0d: dropped cause judged after %0d lost and %0d processed jobs, %0d lost ones without it",
+             link, judged_lost, judged_kept, missing);
+    if (missing > 5) fail($sformatf("link %0d: %0d lost symbols showed no dropped cause", link, missing));
+  endfunction
+
+  // The model's SNR and EVM estimate after each processed packet of the link. The SNR field is
+  // that of the last job the equalizer reported, so a read may show the packet that has left
+  // or the next processed one. Dropped and lost symbols report neither.
+  function void judge_quality_reads(int link);
+    longint snr[$];
+    longint evm[$];
+    longint left[$];
+    longint state;
+    int mismatches;
+    snr.push_back(0);
+    evm.push_back(0);
+    state = 0;
+    foreach (env.scoreboard.log[link][p]) begin
+      blx_llr_packet packet;
+      blx_ref_packet expected;
+      packet = env.scoreboard.log[link][p];
+      if (packet.user.dropped) continue;
+      if (p >= env.scoreboard.model_log[link].size() ||
+          env.scoreboard.model_log[link][p] == null) begin
+        fail($sformatf("link %0d: no model packet beside %s, QUALITY unchecked", link,
+                       packet.describe()));
+        return;
+      end
+      expected = env.scoreboard.model_log[link][p];
+      state = state + ((16 * expected.error - state) >>> 4);
+      snr.push_back(expected.snr);
+      evm.push_back(state >> 4);
+      left.push_back(packet.last_cycle);
+    end
+    mismatches = 0;
+    foreach (quality_reads[r]) begin
+      int settled;
+      int reached;
+      bit snr_fits;
+      bit evm_fits;
+      settled = 0;
+      reached = 0;
+      foreach (left[i]) begin
+        if (left[i] < quality_reads[r].read_cycle - STATS_SLACK) settled = i + 1;
+        if (left[i] <= quality_reads[r].read_cycle + STATS_SLACK) reached = i + 1;
+      end
+      snr_fits = 0;
+      for (int i = settled; i <= settled + 1 && i < snr.size(); i++)
+      if (longint'(quality_reads[r].word[15:0]) == snr[i]) snr_fits = 1;
+      evm_fits = 0;
+      for (int i = settled; i <= reached && i < evm.size(); i++)
+      if (longint'(quality_reads[r].word[31:16]) == evm[i]) evm_fits = 1;
+      if (snr_fits && evm_fits) continue;
+      mismatches++;
+      if (mismatches <= 5)
+        fail($sformatf("link %0d: QUALITY reads %h in cycle %0d after %0d processed packets, the model gives SNR %0d%s and EVM %0d%s",
+                       link, quality_reads[r].word, quality_reads[r].read_cycle, settled,
+                       snr[settled], (settled + 1 < snr.size()) ? $sformatf(" or %0d", snr[settled+1]) : "",
+                       evm[settled], (reached > settled) ? $sformatf(" to %0d", evm[reached]) : ""));
+    end
+    $display("[test] link %0d: %0d QUALITY reads over %0d processed packets, %0d differ from the model",
+             link, quality_reads.size(), left.size(), mismatches);
+    if (mismatches > 5) fail($sformatf("link %0d: %0d QUALITY reads differ from the model", link, mismatches));
+  endfunction
+
   // Half a sample per cycle on every stream of one link, a cold restart in every hop. A data
   // window that the ingest reaches during the feed's reads must leave as a dropped symbol, which
   // the model skips like a drop before admission. The admission is not seen at the ports, so any
@@ -340,11 +662,13 @@ class blx_stall_test extends blx_load_test;
     env.reference.window_overrun[link] = 1;
     set_link_rate(link, 0.5);
     start_at(link, cfg.hops, HOP_W'($urandom()), SEED_W'($urandom()));
+    start_stats_watch(link, 1'b1);
     for (int h = 0; h < cfg.hops - 1; h++) begin
       env.wait_position(link, h, 300);
       cold_restart(link);
     end
     env.drain(6000);
+    stop_stats_watch();
     check_overrun_misses(link, 0, cfg.hops - 1, 0, judged);
     if (judged < cfg.hops - 1)
       fail($sformatf("only %0d hops had their window rewritten during a cold search", judged));
@@ -352,6 +676,8 @@ class blx_stall_test extends blx_load_test;
     if (exposed + exposed_dropped == 0)
       fail("no data window was passed by the ingest before its packet left");
     check_link_runs(link);
+    check_drop_stats();
+    require_lost(link);
   endtask
 
   // Every link cold after its start on one boundary, and the target's sync window closing two
@@ -376,6 +702,7 @@ class blx_stall_test extends blx_load_test;
     end
     tx(target).check_signs = 0;
     start_aligned(cfg.hops);
+    start_stats_watch(target, 1'b1);
     for (int antenna = 0; antenna < cfg.num_antennas; antenna++)
     env.samples.hold(tx(target).stream(antenna), 2);
 
@@ -403,10 +730,12 @@ class blx_stall_test extends blx_load_test;
     $display("[test] link %0d at %0.3f samples per cycle per stream from cycle %0d to %0d, its sync window closed in %0d",
              target, per_stream, closed + fast_from, env.cycle, closed);
     env.drain(6000);
+    stop_stats_watch();
 
     check_overrun_misses(target, 0, 0, wait_min, judged);
     if (judged != 1) fail("the target's first window was not rewritten while its search waited");
     check_link_runs(target);
+    check_drop_stats();
   endtask
 
   function int search_wait_bound();
@@ -514,5 +843,11 @@ class blx_stall_test extends blx_load_test;
     if (env.scoreboard.score[target].dropped < 4096)
       fail($sformatf("link %0d: %0d dropped packets, where a stall of %0d hops drops more than 4,095",
                      target, env.scoreboard.score[target].dropped, RUN_COUNT_STALL_HOPS));
+
+    // The stall leaves many jobs reported ahead of their packets, so QUALITY is read only at
+    // the end
+    stats_link = target;
+    watch_cause = 0;
+    check_drop_stats();
   endtask
 endclass
