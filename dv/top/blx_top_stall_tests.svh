@@ -64,6 +64,7 @@ class blx_stall_test extends blx_load_test;
       "hopset_stall": test.test_hopset_stall();
       "fast_input": test.test_fast_input();
       "fast_input_wait": test.test_fast_input_wait();
+      "lost_symbols": test.test_lost_symbols();
       default: test.test_run_count();
     endcase
     errors += test.errors;
@@ -675,6 +676,72 @@ class blx_stall_test extends blx_load_test;
     feed_exposures(link, exposed, exposed_dropped);
     if (exposed + exposed_dropped == 0)
       fail("no data window was passed by the ingest before its packet left");
+    check_link_runs(link);
+    check_drop_stats();
+    require_lost(link);
+  endtask
+
+  // A rate from 0.25 to 0.67 samples per cycle, in steps of a thousandth
+  function real draw_rate(real lowest);
+    return lowest + (0.67 - lowest) * real'($urandom_range(0, 1000)) / 1000.0;
+  endfunction
+
+  // One link in 16-QAM with smoothing shift 1 to 3, and with tracking or erasure on in some
+  // runs, at a rate drawn anew every three symbols. Each hop's sync window comes at 0.45 or more
+  // up to its rewrite, so every cold search misses late and several data windows close behind
+  // it, some of them admitted near the end of their window and lost during the reads. A cold
+  // restart in every hop keeps every search cold. The last hop runs at its sync window's rate.
+  // +TRACK=1 or +ERASE=1 fixes the choice that is drawn otherwise.
+  task test_lost_symbols();
+    int link;
+    int extra;
+    int judged;
+    blx_link_cfg_t settings;
+    link = cfg.run_links[0];
+    if (cfg.track_links[link]) extra = 1;
+    else if (cfg.erase_on) extra = 2;
+    else begin
+      extra = $urandom_range(0, 2);
+      if (extra == 1) cfg.track_links[link] = 1'b1;
+      if (extra == 2) cfg.erase_on = 1;
+    end
+    bring_up();
+    env.scoreboard.record = 1;
+    tx(link).drops_allowed = 1 << 20;
+    tx(link).expect_misses = 1;
+    tx(link).check_signs = 0;
+    env.reference.window_overrun[link] = 1;
+    settings = tx(link).cfg_shadow;
+    settings.mod16 = 1'b1;
+    settings.smooth_en = 1'b1;
+    settings.smooth_shift = 3'($urandom_range(1, 3));
+    write_shadow(link, settings);
+    $display("[test] link %0d in 16-QAM, smoothing shift %0d, tracking %0b, erasure %0b", link,
+             settings.smooth_shift, extra == 1, extra == 2);
+    set_link_rate(link, draw_rate(0.45));
+    start_at(link, cfg.hops, HOP_W'($urandom()), SEED_W'($urandom()));
+    start_stats_watch(link, 1'b1);
+    for (int h = 0; h < cfg.hops; h++) begin
+      if (h > 0) begin
+        env.wait_position(link, h, SYNC_WIN_FIRST_POS - 8);
+        set_link_rate(link, draw_rate(0.45));
+      end
+      if (h == cfg.hops - 1) break;
+      for (int pos = SYNC_WIN_FIRST_POS + TILE_DEPTH; pos < NOMINAL_SLOT_LEN - SYMBOL_LEN;
+           pos += 3 * SYMBOL_LEN) begin
+        env.wait_position(link, h, pos);
+        set_link_rate(link, draw_rate(0.25));
+        if (pos < 300 && pos + 3 * SYMBOL_LEN >= 300) begin
+          env.wait_position(link, h, 300);
+          cold_restart(link);
+        end
+      end
+    end
+    env.drain(6000);
+    stop_stats_watch();
+    check_overrun_misses(link, 0, cfg.hops - 1, 0, judged);
+    if (judged < cfg.hops - 1)
+      fail($sformatf("only %0d hops had their window rewritten during a cold search", judged));
     check_link_runs(link);
     check_drop_stats();
     require_lost(link);

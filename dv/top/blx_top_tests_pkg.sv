@@ -114,7 +114,7 @@ package blx_top_tests_pkg;
         cfg.hops = 4;
         cfg.rf_ready_pct = 100;
       end
-      "hopset_stall", "fast_input", "fast_input_wait", "run_count": begin
+      "hopset_stall", "fast_input", "fast_input_wait", "run_count", "lost_symbols": begin
         cfg.period_min = MIN_CYCLES_PER_SAMPLE;
         cfg.period_max = MIN_CYCLES_PER_SAMPLE;
         cfg.gap_pct = 0;
@@ -127,6 +127,12 @@ package blx_top_tests_pkg;
           "fast_input": begin
             cfg.hops = 6;
             cfg.idle_streams_noise = 0;
+          end
+          "lost_symbols": begin
+            // Twenty hops stay within the sample driver's record of acceptance cycles
+            cfg.hops = 20;
+            cfg.idle_streams_noise = 0;
+            cfg.snr_db = 24.0;
           end
           "fast_input_wait": begin
             cfg.num_run_links = cfg.num_links;
@@ -527,7 +533,7 @@ package blx_top_tests_pkg;
             "hopset_load":
         blx_hopset_test::run_in(env, errors);
         "restart_epoch", "stop_edges": blx_restart_test::run_in(env, errors);
-        "hopset_stall", "fast_input", "fast_input_wait", "run_count":
+        "hopset_stall", "fast_input", "fast_input_wait", "run_count", "lost_symbols":
         blx_stall_test::run_in(env, errors);
         default: $fatal(1, "unknown test %s", cfg.test_name);
       endcase
