@@ -635,14 +635,29 @@ fast_input      half a sample per cycle on each stream of one link with a cold  
                 any cold search must show acq_miss, each symbol must leave as the
                 model's packet or, once the ingest has passed its window's read
                 limit, as a dropped symbol, and the link must keep running.
+                EVENT_COUNT must count every dropped packet, lost ones included.
+                The dropped cause is cleared at each job admission seen on the
+                scheduler's job port and read after the job's packet, where a lost
+                symbol must show it. QUALITY is read every 500 cycles and must
+                show the model's SNR and EVM estimate of the processed symbols
+                only. top_lost_counts runs ten hops.
 fast_input_wait every link started cold on one boundary, one link's search waiting single,
                 behind all the others while that link delivers 0.45 samples per    diversity
-                cycle. Its search must miss.
+                cycle. Its search must miss, and the statistics of every link are
+                checked as in fast_input.
+lost_symbols    one link in 16-QAM with smoothing shift 1 to 3 at 24 dB, a cold    single,
+                restart in every hop and tracking or erasure on, each stream at    diversity
+                0.25 to 0.67 samples per cycle drawn every three symbols and at
+                0.45 or more around each sync window. The symbols after a lost one
+                must equal the model's, which leaves the lost symbol out, and the
+                statistics are checked as in fast_input. The run must lose a
+                symbol that a processed symbol of its hop follows.
 run_count       a 16-QAM link fills the output FIFO and is stopped, then another   single,
                 link runs at one sample per cycle with TREADY low for 300 hops.    diversity
                 Every closed window (4,235) must leave as exactly one packet in
                 order, more than 4,095 of them dropped, and the model predicts
-                each search as a miss from the sample timing.
+                each search as a miss from the sample timing. EVENT_COUNT, the
+                dropped cause and QUALITY are read at the end.
 =============== ================================================================== ===============
 
 Erasure tests
