@@ -588,17 +588,17 @@ class blx_stall_test extends blx_load_test;
   // that of the last job the equalizer reported, so a read may show the packet that has left
   // or the next processed one. Dropped and lost symbols report neither.
   function void judge_quality_reads(int link);
+    blx_ref_link_stats stats;
     longint snr[$];
     longint evm[$];
     longint left[$];
-    longint state;
     int mismatches;
-    snr.push_back(0);
-    evm.push_back(0);
-    state = 0;
+    stats = new();
+    stats.clear();
+    snr.push_back(stats.snr);
+    evm.push_back(stats.evm());
     foreach (env.scoreboard.log[link][p]) begin
       blx_llr_packet packet;
-      blx_ref_packet expected;
       packet = env.scoreboard.log[link][p];
       if (packet.user.dropped) continue;
       if (p >= env.scoreboard.model_log[link].size() ||
@@ -607,10 +607,9 @@ class blx_stall_test extends blx_load_test;
                        packet.describe()));
         return;
       end
-      expected = env.scoreboard.model_log[link][p];
-      state = state + ((16 * expected.error - state) >>> 4);
-      snr.push_back(expected.snr);
-      evm.push_back(state >> 4);
+      stats.report(env.scoreboard.model_log[link][p]);
+      snr.push_back(stats.snr);
+      evm.push_back(stats.evm());
       left.push_back(packet.last_cycle);
     end
     mismatches = 0;

@@ -20,6 +20,8 @@
 // expected packet. A scoreboard that only counts drops can keep auto_process set and accept a
 // dropped packet in place of the expected one.
 //
+// blx_ref_link_stats takes a link's packets in order and gives the QUALITY word they leave.
+//
 // The hop-set classes stand alone, since their units are not yet part of the receiver:
 //   blx_ref_hop_set::freq(state, set)  frequency of a hop from the generator state and a set
 //   quality.update(hop_end)            one hop end of blx_ref_hop_quality, in the order taken
@@ -38,4 +40,5 @@ package blx_ref_pkg;
   `include "blx_ref_eq.svh"
   `include "blx_ref_demap.svh"
   `include "blx_ref_rx.svh"
+  `include "blx_ref_stats.svh"
 endpackage
