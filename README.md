@@ -313,7 +313,7 @@ specification's Limits ask:
   equalizer still stores the lost symbol's pilots, noise estimate, burst state and tracked channel,
   and tracking keeps the NCO anchor that a lost job which was not its hop's first set at grant, so
   the link's next symbols are not yet exactly as if the lost symbol had never been admitted
-  (top_fast_input_div, a known failure: 6 packets after such losses differ from the model). Lost
+  (top_fast_input_div, a known failure: 3 packets after such losses differ from the model). Lost
   symbols are not counted in the dropped-symbol statistics, a lost symbol sets no dropped cause of
   its own, and their pilot SNR still reaches the link statistics. top_fast_input, the
   top_lost_symbols and top_lost_counts lines and their diversity lines show these and are known
