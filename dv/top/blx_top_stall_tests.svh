@@ -632,11 +632,18 @@ class blx_stall_test extends blx_load_test;
       if (longint'(quality_reads[r].word[31:16]) == evm[i]) evm_fits = 1;
       if (snr_fits && evm_fits) continue;
       mismatches++;
-      if (mismatches <= 5)
-        fail($sformatf("link %0d: QUALITY reads %h in cycle %0d after %0d processed packets, the model gives SNR %0d%s and EVM %0d%s",
+      if (mismatches <= 5) begin
+        string last;
+        last = "no packet";
+        foreach (env.scoreboard.log[link][p])
+        if (env.scoreboard.log[link][p].last_cycle < quality_reads[r].read_cycle)
+          last = env.scoreboard.log[link][p].describe();
+        fail($sformatf("link %0d: QUALITY reads %h in cycle %0d after %0d processed packets, the model gives SNR %0d%s and EVM %0d%s, last packet out %s",
                        link, quality_reads[r].word, quality_reads[r].read_cycle, settled,
                        snr[settled], (settled + 1 < snr.size()) ? $sformatf(" or %0d", snr[settled+1]) : "",
-                       evm[settled], (reached > settled) ? $sformatf(" to %0d", evm[reached]) : ""));
+                       evm[settled], (reached > settled) ? $sformatf(" to %0d", evm[reached]) : "",
+                       last));
+      end
     end
     $display("[test] link %0d: %0d QUALITY reads over %0d processed packets, %0d differ from the model",
              link, quality_reads.size(), left.size(), mismatches);
