@@ -56,6 +56,7 @@ class blx_ref_timebase;
   blx_ref_hop_gen generator;
   bit cold_mode;
   bit cold_pending;
+  bit last_hit;
   int misses;
   int data_closed;
   blx_hop_info_t info_cur;
@@ -160,7 +161,8 @@ class blx_ref_timebase;
 
   function void stop();
     running = 0;
-    epoch   = epoch + 1'b1;
+    cold_pending = 0;
+    epoch = epoch + 1'b1;
   endfunction
 
   function void cold_restart();
@@ -170,6 +172,7 @@ class blx_ref_timebase;
   // Search outcome of the current hop
   function void take_result(blx_search_result_t result);
     info_cur.outcome_known = 1;
+    last_hit = result.hit;
     if (result.hit) begin
       info_cur.offset = result.offset;
       info_cur.acq_miss = 0;
@@ -187,6 +190,11 @@ class blx_ref_timebase;
         end
       end
     end
+  endfunction
+
+  // STATUS locked: the last taken result was a hit and the mode is warm
+  function bit locked();
+    return last_hit && !cold_mode;
   endfunction
 
   function int data_last_pos(int symbol);
