@@ -318,6 +318,64 @@ package blx_top_tests_pkg;
       if (mismatches > 10) fail($sformatf("hop quality: %0d mismatches in all", mismatches));
     endtask
 
+    static function string end_text(int freq, bit quality_en, int err_sum, int clean_count,
+                                    int burst_count, bit acq_miss, bit quiet, bit warm);
+      return $sformatf("frequency %0d, en %0b, err_sum %0d, clean %0d, burst %0d, miss %0b, quiet %0b, warm %0b",
+                       freq, quality_en, err_sum, clean_count, burst_count, acq_miss, quiet, warm);
+    endfunction
+
+    // Every hop whose last packet came out ends once, with its own frequency and badness inputs.
+    // The order of the hop ends is not compared, only the set.
+    task check_bookings(int link);
+      string expected[$];
+      string seen[$];
+      int whole_hops;
+      int missing;
+      int extra;
+      if (blx_probe_pkg::quality_probes != 1) begin
+        fail("the quality table probe is not bound");
+        return;
+      end
+      foreach (env.reference.quality_ends[link][i]) begin
+        blx_ref_hop_end_t hop;
+        hop = env.reference.quality_ends[link][i];
+        expected.push_back(end_text(hop.freq, hop.cfg.quality_en, hop.err_sum, hop.clean_count,
+                                    hop.burst_count, hop.acq_miss, hop.quiet, hop.warm));
+      end
+      foreach (blx_probe_pkg::hop_ends[i]) begin
+        blx_probe_pkg::blx_probe_hop_end_t hop;
+        hop = blx_probe_pkg::hop_ends[i];
+        if (hop.link != link) continue;
+        seen.push_back(end_text(hop.freq, hop.quality_en, hop.err_sum, hop.clean_count,
+                                hop.burst_count, hop.acq_miss, hop.quiet, hop.warm));
+      end
+      whole_hops = 0;
+      foreach (env.scoreboard.log[link][p])
+      if (int'(env.scoreboard.log[link][p].user.symbol) == NUM_DATA_SYMBOLS - 1) whole_hops++;
+      $display("[test] link %0d: %0d hops ended at the table, %0d in the model, %0d last packets out",
+               link, seen.size(), expected.size(), whole_hops);
+      if (expected.size() != whole_hops)
+        fail($sformatf("the model ended %0d hops for %0d last packets", expected.size(),
+                       whole_hops));
+      if (seen.size() != whole_hops)
+        fail($sformatf("link %0d: %0d hop ends at the quality table for %0d hops", link,
+                       seen.size(), whole_hops));
+
+      missing = 0;
+      foreach (expected[i]) begin
+        int found[$];
+        found = seen.find_first_index(x) with (x == expected[i]);
+        if (found.size() == 0) begin
+          missing++;
+          fail($sformatf("link %0d: no hop end with %s", link, expected[i]));
+        end else seen.delete(found[0]);
+      end
+      extra = seen.size();
+      foreach (seen[i]) fail($sformatf("link %0d: hop end of no hop: %s", link, seen[i]));
+      if (missing == 0 && extra == 0)
+        $display("[test] link %0d: every hop ended once with its own frequency and inputs", link);
+    endtask
+
     // Start with the boundary a few samples ahead. Start copies the shadow settings into the
     // first hop, so the search threshold is written first.
     task start_link(int link, int planned);
