@@ -608,42 +608,60 @@ These lines hold the edges of the start and stop rules, an output stall longer t
 input above the rated rate, where the interface's Limits still ask that no symbol is lost or
 duplicated and that nothing reads a sample-buffer word in its write cycle.
 
-=============== ================================================================== ===============
-test            what it checks                                                     builds
-=============== ================================================================== ===============
-restart_epoch   a run of three packets, then seven start and stop pairs stopped    single,
-                before the sync window closes (or, with +EPOCH_BY_STOPS, stops of  diversity
-                the idle link), so the epoch is back at the old run's value, then
-                a start at the same hop with the far end's CFO turned from +9 to
-                -9 kHz. The new run's first hop must take its own search, every
-                packet must match the model, and no hard decision may be wrong at
-                30 dB.
-stop_edges      stops written 1, 2 and 3 cycles after the apply sample that ends a single,
-                link's second hop (with new settings and an armed change due at    diversity
-                the next hop) and after the sample that closes a first hop's sync
-                window, one link each. At w + 2 and w + 3 the apply point and the
-                search must take place (STATUS, CFG_ACTIVE, the active set, the
-                retune request, SEARCH_COUNT), at w + 1 they must not.
-hopset_stall    LLR TREADY low from data symbol 10 of a link's second hop to a     single,
-                drawn position three hops later, before or after that hop's        diversity
-                search result, with quality on and 13 silent frequencies. Every
-                entry, the proposal and proposal_change must match the model, and
-                every hop that ended is booked once with its own frequency and
-                inputs.
-fast_input      half a sample per cycle on each stream of one link with a cold     single,
-                restart in every hop. Every hop whose window was rewritten during  diversity
-                any cold search must show acq_miss, each symbol must leave as the
-                model's packet or, once the ingest has passed its window's read
-                limit, as a dropped symbol, and the link must keep running.
-fast_input_wait every link started cold on one boundary, one link's search waiting single,
-                behind all the others while that link delivers 0.45 samples per    diversity
-                cycle. Its search must miss.
-run_count       a 16-QAM link fills the output FIFO and is stopped, then another   single,
-                link runs at one sample per cycle with TREADY low for 300 hops.    diversity
-                Every closed window (4,235) must leave as exactly one packet in
-                order, more than 4,095 of them dropped, and the model predicts
-                each search as a miss from the sample timing.
-=============== ================================================================== ===============
+================= ================================================================== ===============
+test              what it checks                                                     builds
+================= ================================================================== ===============
+restart_epoch     a run of three packets, then seven start and stop pairs stopped    single,
+                  before the sync window closes (or, with +EPOCH_BY_STOPS, stops of  diversity
+                  the idle link), so the epoch is back at the old run's value, then
+                  a start at the same hop with the far end's CFO turned from +9 to
+                  -9 kHz. The new run's first hop must take its own search, every
+                  packet must match the model, and no hard decision may be wrong at
+                  30 dB.
+stop_edges        stops written 1, 2 and 3 cycles after the apply sample that ends a single,
+                  link's second hop (with new settings and an armed change due at    diversity
+                  the next hop) and after the sample that closes a first hop's sync
+                  window, one link each. At w + 2 and w + 3 the apply point and the
+                  search must take place (every STATUS field against the model,
+                  CFG_ACTIVE, the active set, the retune request, SEARCH_COUNT), at
+                  w + 1 they must not.
+stop_apply_gather the stop_edges case at the apply point on six links, four of them  single,
+                  stopped 2 cycles after the apply sample with the hop quality       diversity
+                  update on and off in turn, with the low levels of the
+                  QUALITY_CHECK lines so that a booking moves the proposal. Every
+                  hop that ended must reach the table once with the model's inputs,
+                  and every entry and proposal of every link must match the model.
+                  In the diversity build antenna A's sample is the apply sample on
+                  every other link.
+stop_cold_edge    a cold restart written 3 to 14 cycles (drawn) before the apply     single,
+                  sample that ends a warm link's second hop, and a stop written 2    diversity
+                  cycles after it on two links (one of them with the cold restart
+                  at exactly 3 cycles), 1 and 3 cycles after it on two more. Where
+                  the apply point takes place the new hop must be cold and the
+                  epoch must step for the cold restart and the stop. Every STATUS
+                  field is checked against the model and against that rule, with
+                  the retune request of the apply point. In the diversity build
+                  antenna A's sample is the apply sample on every other link.
+hopset_stall      LLR TREADY low from data symbol 10 of a link's second hop to a     single,
+                  drawn position three hops later, before or after that hop's        diversity
+                  search result, with quality on and 13 silent frequencies. Every
+                  entry, the proposal and proposal_change must match the model, and
+                  every hop that ended is booked once with its own frequency and
+                  inputs.
+fast_input        half a sample per cycle on each stream of one link with a cold     single,
+                  restart in every hop. Every hop whose window was rewritten during  diversity
+                  any cold search must show acq_miss, each symbol must leave as the
+                  model's packet or, once the ingest has passed its window's read
+                  limit, as a dropped symbol, and the link must keep running.
+fast_input_wait   every link started cold on one boundary, one link's search waiting single,
+                  behind all the others while that link delivers 0.45 samples per    diversity
+                  cycle. Its search must miss.
+run_count         a 16-QAM link fills the output FIFO and is stopped, then another   single,
+                  link runs at one sample per cycle with TREADY low for 300 hops.    diversity
+                  Every closed window (4,235) must leave as exactly one packet in
+                  order, more than 4,095 of them dropped, and the model predicts
+                  each search as a miss from the sample timing.
+================= ================================================================== ===============
 
 Erasure tests
 ~~~~~~~~~~~~~

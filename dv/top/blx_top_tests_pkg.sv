@@ -584,7 +584,8 @@ package blx_top_tests_pkg;
         "hopset_edges", "hopset_restart", "hopset_spread", "hopset_interferer", "hopset_return",
             "hopset_load":
         blx_hopset_test::run_in(env, errors);
-        "restart_epoch", "stop_edges": blx_restart_test::run_in(env, errors);
+        "restart_epoch", "stop_edges", "stop_apply_gather", "stop_cold_edge":
+        blx_restart_test::run_in(env, errors);
         "hopset_stall", "fast_input", "fast_input_wait", "run_count":
         blx_stall_test::run_in(env, errors);
         default: $fatal(1, "unknown test %s", cfg.test_name);
