@@ -346,7 +346,8 @@ Beyond the input limit the block still accepts every beat, and it never reads a 
 sample buffer in the cycle in which the ingest writes it. A data window that is overwritten before
 its symbol is admitted becomes a dropped symbol. A data symbol whose window the ingest reaches
 while the FFT feed reads it leaves as a dropped symbol in the same way: one beat with the dropped
-bit set, in its place in the link's symbol order. Such a symbol adds nothing to the hop-set
+bit set, in its place in the link's symbol order, and it is counted in EVENT_COUNT and sets the
+dropped cause like any dropped symbol. Such a symbol adds nothing to the hop-set
 badness inputs, its vote and common phase do not reach tracking's loop, and when it was its hop's
 first job, its search result stays for the link's next job, which then starts the hop. A sync
 window that the ingest reaches before its search has read all of it gives a miss.

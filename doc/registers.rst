@@ -208,7 +208,7 @@ bit    cause           set by
 ====== =============== ==============================================================
 0      search_miss     a search of the link missed
 1      went_cold       the link went back to cold acquisition after missed searches
-2      dropped         a symbol of the link was dropped
+2      dropped         a symbol of the link was dropped, or lost in the FFT feed
 3      retune_late     a retune request of the link was not accepted in time
 4      skew_error      the link's antenna streams drifted apart beyond the skew limit
 5      burst           a symbol of the link was judged a burst and erased whole

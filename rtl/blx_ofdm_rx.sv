@@ -173,6 +173,8 @@ module blx_ofdm_rx
   logic               [     LINK_W-1:0]                                   demap_stats_link;
   logic               [    STATS_W-1:0]                                   demap_stats_err;
   logic                                                                   demap_stats_hop_parity;
+  logic                                                                   demap_stats_lost_valid;
+  logic               [     LINK_W-1:0]                                   demap_stats_lost_link;
   logic                                                                   demap_hop_end_valid;
   logic               [     LINK_W-1:0]                                   demap_hop_end_link;
   logic                                                                   demap_hop_end_parity;
@@ -209,6 +211,18 @@ module blx_ofdm_rx
   logic [      LINK_W-1:0] eq_stats_erase_link;
   logic [ERASE_BINS_W-1:0] eq_stats_erase_bins;
   logic                    eq_stats_erase_burst;
+
+  // The timebase ties the events' dropped strobe to 0, and a symbol that the FFT feed lost takes
+  // its place, so the statistics count it as a dropped symbol
+  blx_link_events_t [MAX_LINKS-1:0] stats_events;
+
+  always_comb begin
+    stats_events = hop_stats_events;
+    for (int link = 0; link < MAX_LINKS; link++) begin
+      stats_events[link].dropped = demap_stats_lost_valid &&
+          demap_stats_lost_link == LINK_W'(link);
+    end
+  end
 
   blx_regfile #(
       .NUM_ANTENNAS(NUM_ANTENNAS)
@@ -248,7 +262,7 @@ module blx_ofdm_rx
       .regs_hop_start_set    (regs_hop_start_set),
       .regs_hop_arm_valid    (regs_hop_arm_valid),
       .regs_hop_arm          (regs_hop_arm),
-      .hop_stats_events      (hop_stats_events),
+      .hop_stats_events      (stats_events),
       .sched_stats_dropped   (sched_stats_dropped),
       .pool_result_valid     (pool_result_valid),
       .pool_result           (pool_result),
@@ -488,6 +502,8 @@ module blx_ofdm_rx
       .demap_stats_link      (demap_stats_link),
       .demap_stats_err       (demap_stats_err),
       .demap_stats_hop_parity(demap_stats_hop_parity),
+      .demap_stats_lost_valid(demap_stats_lost_valid),
+      .demap_stats_lost_link (demap_stats_lost_link),
       .demap_hop_end_valid   (demap_hop_end_valid),
       .demap_hop_end_link    (demap_hop_end_link),
       .demap_hop_end_parity  (demap_hop_end_parity),

@@ -29,6 +29,8 @@ demap_sched_done_link  out   5                its link
 demap_stats_valid      out   1                decision error of a processed symbol
 demap_stats_link       out   5                its link
 demap_stats_err        out   16               decision error energy, below
+demap_stats_lost_valid out   1                the beat of a lost symbol is written
+demap_stats_lost_link  out   5                its link
 m_axis_llr_*           out   \-               LLR stream, see the interface specification
 ====================== ===== ================ ==================================================
 
@@ -119,8 +121,9 @@ the drop with dropped set and mod16, acq_miss and reserved zero.
 A symbol whose header has lost set (the FFT feed could not read its window intact, FFT section)
 is written in the same form. Its bins still pass through the LLR stages, but the packer writes
 nothing for them, and the dropped beat is written in the cycle after the last bin leaves the LLR
-stages, where the packer would write the last beat. demap_sched_done_valid pulses with it, and no
-decision error is reported. The scheduler reserved the whole packet, so the beats left unused
+stages, where the packer would write the last beat. demap_sched_done_valid and
+demap_stats_lost_valid pulse with it, and no decision error is reported. The statistics count the
+lost symbol as a dropped one from demap_stats_lost_valid. The scheduler reserved the whole packet, so the beats left unused
 (3 in QPSK, 7 in 16-QAM) are returned as extra demap_sched_credit pulses, one in each later cycle
 in which no beat is read. The demapper accepts it
 (sched_demap_drop_ready) only in a cycle in which it writes no beat and no packet is partly
@@ -172,5 +175,6 @@ and random gaps, 140 dropped symbols interleaved, random TREADY, and a stall lon
 FIFO fills to 64 beats and the sender waits for credits. A last phase sends about 60 lost
 symbols between processed and dropped ones, half of them symbol 13, under backpressure and a
 stall, and checks their dropped beats, completions, hop ends and returned credits and that they
-report no decision error. It runs on two seeds. A bound checker of
+report no decision error, and that each of them, and nothing else, pulses demap_stats_lost_valid
+for its link. It runs on two seeds. A bound checker of
 the LLR stage asserts in every simulation that both metrics equal their exact values.

@@ -38,6 +38,10 @@ module blx_demapper
     output logic [      15:0] demap_stats_err,
     output logic              demap_stats_hop_parity,
 
+    // Lost symbol written as a dropped one
+    output logic              demap_stats_lost_valid,
+    output logic [LINK_W-1:0] demap_stats_lost_link,
+
     // Last packet of a hop written into the output FIFO
     output logic              demap_hop_end_valid,
     output logic [LINK_W-1:0] demap_hop_end_link,
@@ -152,6 +156,9 @@ module blx_demapper
       lost_mod16 <= llr_hdr.mod16;
     end
   end
+
+  assign demap_stats_lost_valid = lost_write;
+  assign demap_stats_lost_link  = lost_user.link;
 
   // FIFO write: packed beats first, dropped symbols between packets
   blx_llr_user_t drop_user;

@@ -119,6 +119,9 @@ module blx_link_stats
       logic                               miss_event;
       logic            [STAT_COUNT_W-1:0] hits_q;
       logic            [STAT_COUNT_W-1:0] misses_q;
+      logic                               lost_event;
+      logic            [STAT_COUNT_W-1:0] dropped_base;
+      logic            [  STAT_COUNT_W:0] dropped_sum;
       logic            [STAT_COUNT_W-1:0] dropped_q;
       logic            [STAT_COUNT_W-1:0] late_q;
       logic                               erase_event;
@@ -169,13 +172,18 @@ module blx_link_stats
         end
       end
 
+      // Dropped symbols. A symbol that the FFT feed lost comes in the events' dropped strobe and
+      // may meet a scheduler drop of the link in the same cycle, so both are added.
+      assign lost_event = hop_stats_events[link].dropped;
+      assign dropped_base = clear_q ? '0 : dropped_q;
+      assign dropped_sum = (STAT_COUNT_W + 1)'(dropped_base) +
+          (STAT_COUNT_W + 1)'(sched_stats_dropped[link]) + (STAT_COUNT_W + 1)'(lost_event);
+
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           dropped_q <= '0;
-        end else if (clear_q) begin
-          dropped_q <= STAT_COUNT_W'(sched_stats_dropped[link]);
-        end else if (sched_stats_dropped[link] && (dropped_q != '1)) begin
-          dropped_q <= dropped_q + 1'b1;
+        end else if (clear_q || sched_stats_dropped[link] || lost_event) begin
+          dropped_q <= dropped_sum[STAT_COUNT_W] ? '1 : dropped_sum[STAT_COUNT_W-1:0];
         end
       end
 
@@ -267,7 +275,7 @@ module blx_link_stats
       // Interrupt causes
       assign cause_set.search_miss               = hop_stats_events[link].search_miss;
       assign cause_set.went_cold                 = hop_stats_events[link].went_cold;
-      assign cause_set.dropped                   = sched_stats_dropped[link];
+      assign cause_set.dropped                   = sched_stats_dropped[link] | lost_event;
       assign cause_set.retune_late               = hop_stats_events[link].retune_late;
       assign cause_set.skew_error                = hop_stats_events[link].skew_error;
       assign cause_set.burst                     = burst_event;

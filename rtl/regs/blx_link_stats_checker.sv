@@ -78,12 +78,13 @@ module blx_link_stats_checker
       ) |-> stats_regs_info[link].search_misses - $past(
           stats_regs_info[link].search_misses
       ) <= 1);
+      // A scheduler drop and a lost symbol of the link can come in one cycle
       a_dropped_step :
       assert property (!$past(
           regs_stats_clear[link]
       ) |-> stats_regs_info[link].dropped - $past(
           stats_regs_info[link].dropped
-      ) <= 1);
+      ) <= 2);
       a_late_step :
       assert property (!$past(
           regs_stats_clear[link]

@@ -41,6 +41,8 @@ module tb_demapper;
   logic [LINK_W-1:0] demap_stats_link;
   logic [15:0] demap_stats_err;
   logic demap_stats_hop_parity;
+  logic demap_stats_lost_valid;
+  logic [LINK_W-1:0] demap_stats_lost_link;
   logic demap_hop_end_valid;
   logic [LINK_W-1:0] demap_hop_end_link;
   logic demap_hop_end_parity;
@@ -69,6 +71,8 @@ module tb_demapper;
       .demap_stats_link      (demap_stats_link),
       .demap_stats_err       (demap_stats_err),
       .demap_stats_hop_parity(demap_stats_hop_parity),
+      .demap_stats_lost_valid(demap_stats_lost_valid),
+      .demap_stats_lost_link (demap_stats_lost_link),
       .demap_hop_end_valid   (demap_hop_end_valid),
       .demap_hop_end_link    (demap_hop_end_link),
       .demap_hop_end_parity  (demap_hop_end_parity),
@@ -192,6 +196,7 @@ module tb_demapper;
   bit expected_ends[NUM_TEST_LINKS][$];
   int hop_ends_seen;
   int expected_done[$];
+  int expected_lost[$];
   int credits;
   int beats_popped;
   int credit_pulses;
@@ -375,6 +380,7 @@ module tb_demapper;
     end
     if (hdr.symbol == SYMBOL_W'(NUM_DATA_SYMBOLS - 1)) expected_ends[link].push_back(hdr.hop[0]);
     expected_done.push_back(link);
+    if (lost) expected_lost.push_back(link);
     link_busy[link]++;
     for (int j = 0; j < NUM_DATA_BINS; j++) begin
       mmse_demap_valid = 1'b1;
@@ -498,6 +504,18 @@ module tb_demapper;
           errors++;
         end else begin
           link_busy[expected_done.pop_front()]--;
+        end
+      end
+
+      // Lost symbols reported to the statistics, each with its completion
+      if (demap_stats_lost_valid) begin
+        if (expected_lost.size() == 0 || int'(demap_stats_lost_link) != expected_lost[0] ||
+            !demap_sched_done_valid || demap_sched_done_link != demap_stats_lost_link) begin
+          $error("lost symbol reported for link %0d, expected %s", demap_stats_lost_link,
+                 expected_lost.size() == 0 ? "none" : $sformatf("link %0d", expected_lost[0]));
+          errors++;
+        end else begin
+          void'(expected_lost.pop_front());
         end
       end
 
@@ -661,7 +679,8 @@ module tb_demapper;
              credits, credit_pulses, beats_popped, refunds_owed);
       errors++;
     end
-    if (expected_stats.size() != 0 || expected_done.size() != 0) begin
+    if (expected_stats.size() != 0 || expected_done.size() != 0 ||
+        expected_lost.size() != 0) begin
       $error("missing statistics or completions");
       errors++;
     end

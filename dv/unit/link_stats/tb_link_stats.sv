@@ -150,7 +150,8 @@ module tb_link_stats;
 
   task automatic run_cycle(input int hit_link, input int drop_link, input int late_link,
                            input int random_level, input int erase_link = -1,
-                           input int erase_bins = 0, input bit erase_burst = 1'b0);
+                           input int erase_bins = 0, input bit erase_burst = 1'b0,
+                           input int lost_link = -1);
     blx_link_events_t [MAX_LINKS-1:0] events;
     logic [MAX_LINKS-1:0] drops;
     blx_irq_causes_t [MAX_LINKS-1:0] acks;
@@ -202,6 +203,7 @@ module tb_link_stats;
         events[link].retune_late = ($urandom_range(99) < 2);
         events[link].skew_error  = ($urandom_range(199) < 1);
         drops[link]              = ($urandom_range(99) < 2);
+        events[link].dropped     = ($urandom_range(99) < 2);
         if ($urandom_range(99) < 3) acks[link] = NUM_IRQ_CAUSES'($urandom());
         if ($urandom_range(999) < 2) clears[link] = 1'b1;
         changes[link] = ($urandom_range(99) < 2);
@@ -229,6 +231,7 @@ module tb_link_stats;
       result.hit = 1'b1;
     end
     if (drop_link >= 0) drops[drop_link] = 1'b1;
+    if (lost_link >= 0) events[lost_link].dropped = 1'b1;
     if (late_link >= 0) events[late_link].retune_late = 1'b1;
     if (erase_link >= 0) begin
       clears[erase_link] = 1'b0;
@@ -273,8 +276,11 @@ module tb_link_stats;
       bit burst_here;
       burst_here = erase_valid && burst && int'(erase_link_value) == link;
       if (drops[link]) model.symbol_dropped(link);
+      if (events[link].dropped) model.symbol_dropped(link);
       if (events[link].retune_late) model.retune_late(link);
-      model.irq_cycle(link, link_stats_model::causes_of(events[link], drops[link], burst_here,
+      model.irq_cycle(link, link_stats_model::causes_of(events[link],
+                                                        drops[link] | events[link].dropped,
+                                                        burst_here,
                                                         refusals[link], changes[link]),
                      acks[link]);
       if (clears[link]) model.clear(link);
@@ -426,6 +432,80 @@ module tb_link_stats;
     end
   endtask
 
+  // Symbols lost in the FFT feed count and interrupt as dropped symbols: alone, with a scheduler
+  // drop of the same link in the same cycle, and with one of another link
+  task automatic lost_symbols();
+    localparam int LINK = 12;
+    localparam int OTHER = 13;
+    blx_irq_causes_t [MAX_LINKS-1:0] acks;
+    regs_stats_clear = (MAX_LINKS'(1) << LINK) | (MAX_LINKS'(1) << OTHER);
+    acks = '0;
+    acks[LINK] = '1;
+    acks[OTHER] = '1;
+    regs_stats_irq_ack = acks;
+    model.clear(LINK);
+    model.clear(OTHER);
+    model.irq_cycle(LINK, '0, '1);
+    model.irq_cycle(OTHER, '0, '1);
+    expected_irq = |model.pending_vector();
+    @(posedge clk);
+    model.evm_edge();
+    @(negedge clk);
+    idle_inputs();
+    compare();
+
+    run_cycle(-1, -1, -1, 0, -1, 0, 1'b0, LINK);
+    if (stats_regs_info[LINK].dropped !== 16'd1 || stats_regs_irq_status[LINK].dropped !== 1'b1)
+    begin
+      errors++;
+      $error("a lost symbol left %0d dropped symbols and dropped cause %0b on link %0d",
+             stats_regs_info[LINK].dropped, stats_regs_irq_status[LINK].dropped, LINK);
+    end
+
+    run_cycle(-1, LINK, -1, 0, -1, 0, 1'b0, LINK);
+    if (stats_regs_info[LINK].dropped !== 16'd3) begin
+      errors++;
+      $error("a lost symbol and a drop of link %0d in one cycle counted %0d, expected 3 in all",
+             LINK, stats_regs_info[LINK].dropped);
+    end
+
+    run_cycle(-1, OTHER, -1, 0, -1, 0, 1'b0, LINK);
+    if (stats_regs_info[LINK].dropped !== 16'd4 || stats_regs_info[OTHER].dropped !== 16'd1 ||
+        stats_regs_irq_status[OTHER].dropped !== 1'b1) begin
+      errors++;
+      $error("a lost symbol of link %0d with a drop of link %0d counted %0d and %0d, expected 4 and 1",
+             LINK, OTHER, stats_regs_info[LINK].dropped, stats_regs_info[OTHER].dropped);
+    end
+
+    run_cycle(-1, LINK, -1, 0, -1, 0, 1'b0, OTHER);
+    if (stats_regs_info[LINK].dropped !== 16'd5 || stats_regs_info[OTHER].dropped !== 16'd2) begin
+      errors++;
+      $error("a drop of link %0d with a lost symbol of link %0d counted %0d and %0d, expected 5 and 2",
+             LINK, OTHER, stats_regs_info[LINK].dropped, stats_regs_info[OTHER].dropped);
+    end
+
+    // Acknowledged in the cycle a lost symbol sets the cause again, it stays set
+    idle_inputs();
+    acks = '0;
+    acks[OTHER].dropped = 1'b1;
+    regs_stats_irq_ack = acks;
+    hop_stats_events[OTHER].dropped = 1'b1;
+    expected_irq = |model.pending_vector();
+    model.symbol_dropped(OTHER);
+    model.irq_cycle(OTHER, link_stats_model::causes_of('0, 1'b1), acks[OTHER]);
+    @(posedge clk);
+    model.evm_edge();
+    @(negedge clk);
+    idle_inputs();
+    compare();
+    if (stats_regs_irq_status[OTHER].dropped !== 1'b1 || stats_regs_info[OTHER].dropped !== 16'd3)
+    begin
+      errors++;
+      $error("lost symbol in the acknowledge cycle: dropped cause %0b, count %0d on link %0d",
+             stats_regs_irq_status[OTHER].dropped, stats_regs_info[OTHER].dropped, OTHER);
+    end
+  endtask
+
   initial begin
     model = new(NUM_LINKS);
     errors = 0;
@@ -471,12 +551,15 @@ module tb_link_stats;
     evm_example();
     erase_example();
     burst_ack_in_set_cycle();
+    lost_symbols();
 
     // Saturation of every counter on one link. The erased bin count goes up by 20 on every
-    // sixteenth cycle, so it passes 0xFFFF by more than one, and a burst comes on the others.
+    // sixteenth cycle, so it passes 0xFFFF by more than one, and a burst comes on the others. A
+    // lost symbol comes with the drop on two of every three cycles.
     for (int cycle = 0; cycle < SATURATION_CYCLES; cycle++) begin
       run_cycle(SATURATED_LINK, SATURATED_LINK, SATURATED_LINK, (cycle % 16 == 0) ? 1 : 0,
-                SATURATED_LINK, (cycle % 16 == 0) ? MAX_ERASED_BINS : 0, cycle % 16 != 0);
+                SATURATED_LINK, (cycle % 16 == 0) ? MAX_ERASED_BINS : 0, cycle % 16 != 0,
+                (cycle % 3 != 0) ? SATURATED_LINK : -1);
     end
     if (stats_regs_info[SATURATED_LINK].search_hits !== 16'hFFFF ||
         stats_regs_info[SATURATED_LINK].dropped !== 16'hFFFF ||
