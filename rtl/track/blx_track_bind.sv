@@ -1,4 +1,7 @@
 // Checker bind for tracking
 `ifndef SYNTHESIS
-bind blx_tracking blx_tracking_checker u_checker (.*);
+bind blx_tracking blx_tracking_checker #(
+    .COMMIT_DEPTH  (COMMIT_DEPTH),
+    .COMMIT_COUNT_W(COMMIT_COUNT_W)
+) u_checker (.*);
 `endif

@@ -4,7 +4,8 @@
 // the loop, and every later job continues the NCO phase from the previous job of the link.
 // Feedback from the CP correlator and the CPE loop lands before the link's next grant. A job's
 // timing vote waits until the job's CPE says whether the symbol was a burst, and a burst moves
-// neither the timing nor the loop.
+// neither the timing nor the loop. What a job leaves for the link's next job is written only once
+// its last CP beat shows that the FFT feed did not lose it.
 
 // CP beats name their antenna, so NUM_ANTENNAS is unused, and init_busy only feeds the checker.
 /* verilator lint_off UNUSEDPARAM */
@@ -63,6 +64,10 @@ module blx_tracking
   localparam logic signed [LOOP_W-1:0] LOOP_MAX = {1'b0, {(LOOP_W - 1) {1'b1}}};
   localparam logic signed [LOOP_W-1:0] LOOP_MIN = {1'b1, {(LOOP_W - 1) {1'b0}}};
   localparam logic signed [LOOP_W:0] LOOP_ROUND = 1 <<< (LOOP_SHIFT - 1);
+  // The FFT feed takes a new job only when its lane is about to end, so at most two jobs are
+  // between their grant and their last CP beat. One entry more is kept as a margin.
+  localparam int COMMIT_DEPTH = 3;
+  localparam int COMMIT_COUNT_W = $clog2(COMMIT_DEPTH + 1);
 
   typedef enum logic [1:0] {
     VOTE_NONE  = 2'd0,
@@ -77,6 +82,20 @@ module blx_tracking
     logic                    hit;
     logic signed [CFO_W-1:0] cfo;
   } pending_t;
+
+  // What a job leaves for the link's next job
+  typedef struct packed {
+    logic [LINK_W-1:0]         link;
+    logic                      first;
+    logic                      take;
+    logic                      slot;
+    logic                      hit;
+    logic signed [CFO_W-1:0]   cfo;
+    logic [PHASE_W-1:0]        phase;
+    logic [ANCHOR_W-1:0]       base;
+    logic [PHASE_W-1:0]        inc;
+    logic signed [SHIFT_W-1:0] shift;
+  } commit_t;
 
   // Per-link state
   logic signed [CFO_W-1:0] cfo[MAX_LINKS];
@@ -102,8 +121,6 @@ module blx_tracking
   logic [MAX_LINKS-1:0] held_late;
   logic [MAX_LINKS-1:0] cpe_reference;
   logic [MAX_LINKS-1:0] job_lost;
-  logic [MAX_LINKS-1:0] job_took_first;
-  logic [MAX_LINKS-1:0] job_took_slot;
   logic [MAX_LINKS-1:0] redo_first;
 
   // Grant stage 0: link state lookup
@@ -220,6 +237,9 @@ module blx_tracking
   logic [SCALE_SUM_W-1:0] scale_sum;
   logic [PHASE_W-1:0] nco_inc;
   logic [PHASE_W-1:0] nco_phase;
+  logic take_s3;
+  logic hit_s3;
+  logic signed [CFO_W-1:0] cfo_s3;
 
   assign scale_sum = SCALE_SUM_W'(scale_partial_s2[0]) +
       (SCALE_SUM_W'(scale_partial_s2[1]) <<< SCALE_LOW_W) +
@@ -245,6 +265,9 @@ module blx_tracking
       trk_fft_job.nco_phase <= nco_phase;
       trk_fft_job.nco_inc <= nco_inc;
       trk_fft_job.lost <= 1'b0;
+      take_s3 <= take_s2;
+      hit_s3 <= hit_s2;
+      cfo_s3 <= cfo_s2;
     end
   end
 
@@ -567,11 +590,75 @@ module blx_tracking
 
   assign vote_repeat = vote != VOTE_NONE && vote == hyst_vote[apply_link];
 
-  // Per-link state updates
+  // Commit queue
+  // A job's anchor, previous shift, first-of-hop results and kick clear wait here from the cycle
+  // it leaves until its last CP beat, and the beats come in the same order. A lost job's entry is
+  // dropped, so the link's next job finds the state as if the lost job had never been granted.
   logic [LINK_W-1:0] grant_link_s2;
+  commit_t commit_entry;
+  commit_t commit_queue[COMMIT_DEPTH];
+  commit_t commit_head;
+  logic [LINK_W-1:0] commit_link;
+  logic [COMMIT_COUNT_W-1:0] commit_count;
+  logic [COMMIT_COUNT_W-1:0] commit_slot;
+  logic outcome_valid;
+  logic outcome_lost;
+  logic commit_valid;
 
   assign grant_link_s2 = job_s2.link;
 
+  always_comb begin
+    commit_entry.link = trk_fft_job.job.link;
+    commit_entry.first = trk_fft_job.job.first_of_hop;
+    commit_entry.take = take_s3;
+    commit_entry.slot = trk_fft_job.job.hop[0];
+    commit_entry.hit = hit_s3;
+    commit_entry.cfo = cfo_s3;
+    commit_entry.phase = trk_fft_job.nco_phase;
+    commit_entry.base = trk_fft_job.job.win_start_a[ANCHOR_W-1:0];
+    commit_entry.inc = trk_fft_job.nco_inc;
+    commit_entry.shift = trk_fft_job.shift;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outcome_valid <= 1'b0;
+    end else begin
+      outcome_valid <= fft_trk_cp_valid && fft_trk_cp.last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fft_trk_cp_valid && fft_trk_cp.last) begin
+      outcome_lost <= fft_trk_cp.lost;
+    end
+  end
+
+  assign commit_head  = commit_queue[0];
+  assign commit_link  = commit_head.link;
+  assign commit_valid = outcome_valid && !outcome_lost;
+  assign commit_slot  = commit_count - COMMIT_COUNT_W'(outcome_valid);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_count <= '0;
+    end else begin
+      commit_count <= commit_slot + COMMIT_COUNT_W'(trk_fft_job_valid);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (outcome_valid) begin
+      for (int entry = 0; entry < COMMIT_DEPTH - 1; entry++) begin
+        commit_queue[entry] <= commit_queue[entry+1];
+      end
+    end
+    if (trk_fft_job_valid) begin
+      commit_queue[commit_slot] <= commit_entry;
+    end
+  end
+
+  // Per-link state updates
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int l = 0; l < MAX_LINKS; l++) begin
@@ -611,12 +698,6 @@ module blx_tracking
         pending[hop_run_start_link][1].valid <= 1'b0;
       end
 
-      // A lost first job gives its result back. The link has no search open while its job is in
-      // the FFT path, so nothing else can have written the slot since the job took it.
-      if (lost_beat && job_took_slot[fft_trk_cp.link]) begin
-        pending[fft_trk_cp.link][job_hop[fft_trk_cp.link][0]].valid <= 1'b1;
-      end
-
       // Fine-timing votes, once the job's CPE has shown no burst
       if (apply_valid) begin
         if (vote == VOTE_NONE) begin
@@ -645,25 +726,34 @@ module blx_tracking
         loop_freq[loop_link] <= loop_next;
       end
 
-      // Grant, last so that it wins over feedback that arrives too late
+      // Grant. The job's beats and CPE are matched against its epoch and hop, and a first job's
+      // beats are judged with a shift of 0, so these are written at once. A lost first job hands
+      // the hop start to the link's next job, which clears the same state again.
       if (grant_s2) begin
-        anchor_phase[grant_link_s2] <= nco_phase;
-        anchor_base[grant_link_s2] <= job_s2.win_start_a[ANCHOR_W-1:0];
-        anchor_inc[grant_link_s2] <= nco_inc;
-        kick[grant_link_s2] <= '0;
-        last_shift[grant_link_s2] <= shift_s2;
         job_epoch[grant_link_s2] <= job_s2.epoch;
         job_hop[grant_link_s2] <= job_s2.hop;
         if (job_s2.first_of_hop) begin
-          cfo[grant_link_s2] <= cfo_s2;
           loop_freq[grant_link_s2] <= '0;
           phase_error[grant_link_s2] <= '0;
           shift[grant_link_s2] <= '0;
           hyst_vote[grant_link_s2] <= VOTE_NONE;
           hyst_count[grant_link_s2] <= '0;
-          locked[grant_link_s2] <= hit_s2;
-          if (take_s2) begin
-            pending[grant_link_s2][job_s2.hop[0]].valid <= 1'b0;
+        end
+      end
+
+      // Commit of a job that was not lost, last so that it wins over feedback that arrives too
+      // late
+      if (commit_valid) begin
+        anchor_phase[commit_link] <= commit_head.phase;
+        anchor_base[commit_link] <= commit_head.base;
+        anchor_inc[commit_link] <= commit_head.inc;
+        kick[commit_link] <= '0;
+        last_shift[commit_link] <= commit_head.shift;
+        if (commit_head.first) begin
+          cfo[commit_link] <= commit_head.cfo;
+          locked[commit_link] <= commit_head.hit;
+          if (commit_head.take) begin
+            pending[commit_link][commit_head.slot].valid <= 1'b0;
           end
         end
       end
@@ -686,23 +776,21 @@ module blx_tracking
   // Lost jobs
   // The feed marks the CP beats of a job from its first failed read check on, and the last beat
   // always carries the job's outcome, some 30 cycles ahead of its vote. A lost job votes
-  // nothing, its CPE is not used, and a lost first job hands the hop start to the link's next
-  // job, so the link goes on as if the job had never been granted.
+  // nothing, its CPE is not used, its commit is dropped, and a lost first job hands the hop start
+  // to the link's next job, so the link goes on as if the job had never been granted.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       job_lost <= '0;
-      job_took_first <= '0;
-      job_took_slot <= '0;
       redo_first <= '0;
     end else begin
       if (lost_beat) begin
         job_lost[fft_trk_cp.link] <= 1'b1;
-        redo_first[fft_trk_cp.link] <= job_took_first[fft_trk_cp.link];
+      end
+      if (outcome_valid && outcome_lost && commit_head.first) begin
+        redo_first[commit_link] <= 1'b1;
       end
       if (grant_s2) begin
         job_lost[grant_link_s2] <= 1'b0;
-        job_took_first[grant_link_s2] <= job_s2.first_of_hop;
-        job_took_slot[grant_link_s2] <= job_s2.first_of_hop && take_s2;
         redo_first[grant_link_s2] <= 1'b0;
       end
     end

@@ -3,7 +3,10 @@
 /* verilator lint_off UNUSEDSIGNAL */
 module blx_tracking_checker
   import blx_pkg::*;
-(
+#(
+    parameter int COMMIT_DEPTH = 3,
+    parameter int COMMIT_COUNT_W = 2
+) (
     input logic                                            clk,
     input logic                                            rst_n,
     input logic                                            init_busy,
@@ -47,7 +50,11 @@ module blx_tracking_checker
     input logic               [MAX_LINKS-1:0]              job_lost,
     input logic                                            apply_valid,
     input logic               [   LINK_W-1:0]              apply_link,
-    input logic                                            cpe_accept
+    input logic                                            cpe_accept,
+    input logic               [COMMIT_COUNT_W-1:0]         commit_count,
+    input logic               [   LINK_W-1:0]              commit_link,
+    input logic                                            outcome_valid,
+    input logic                                            commit_valid
 );
 
   localparam int LATENCY = 3;
@@ -153,6 +160,25 @@ module blx_tracking_checker
       est_trk_cpe_valid && job_lost[est_trk_cpe.link] |-> !cpe_accept ##1 !apply_valid)
   else $error("CPE of lost job of link %0d moved the loop or the timing", est_trk_cpe.link);
 
+  // Commit queue: a job waits from the cycle it leaves until its last CP beat, and the beats come
+  // in grant order
+  a_commit_room :
+  assert property (@(posedge clk) disable iff (!rst_n) trk_fft_job_valid |->
+      int'(commit_count) - int'(outcome_valid) < COMMIT_DEPTH)
+  else $error("more than %0d jobs between their grant and their last CP beat", COMMIT_DEPTH);
+
+  a_outcome_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) outcome_valid |->
+      commit_count != '0 && commit_link == $past(fft_trk_cp.link))
+  else $error("last CP beat of link %0d is not that of the oldest job waiting for it (link %0d)",
+              $past(fft_trk_cp.link), commit_link);
+
+  a_commit_after_feedback :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_valid |->
+      !(apply_valid && apply_link == commit_link) && !(error_valid && error_link == commit_link) &&
+      !(loop_valid && loop_link == commit_link))
+  else $error("feedback of link %0d landed with the commit of its job", commit_link);
+
   for (genvar l = 0; l < MAX_LINKS; l++) begin : g_link
     logic cp_open;
     logic cpe_open;
@@ -229,7 +255,8 @@ module blx_tracking_checker
     a_feedback_before_grant :
     assert property (@(posedge clk) disable iff (!rst_n) sched_trk_job_valid &&
         sched_trk_job.link == LINK_W'(l) |-> !cp_open && !cpe_open && !vote_open && !loop_open &&
-        !held_valid[l] && !(apply_valid && apply_link == LINK_W'(l)))
+        !held_valid[l] && !(apply_valid && apply_link == LINK_W'(l)) &&
+        !(outcome_valid && commit_link == LINK_W'(l)))
     else $error("link %0d granted before the feedback of its previous job landed", l);
 
     a_shift_range :

@@ -167,9 +167,11 @@ module tb_tracking;
     link_first[link]  = 1'b1;
   endtask
 
-  // Grant the link's next data job and check what leaves
+  // Grant the link's next data job and check what leaves. The job after a lost first job of the
+  // link leaves as its hop's first job.
   task automatic grant_job(int link);
     blx_job_t j;
+    trk_expected e;
     j = '0;
     j.link = LINK_W'(link);
     j.epoch = EPOCH_W'(link_epoch[link]);
@@ -183,7 +185,9 @@ module tb_tracking;
     @(negedge clk);
     sched_trk_job_valid = 1'b1;
     sched_trk_job = j;
-    expected_queue.push_back(model.grant(j));
+    e = model.grant(j);
+    expected_queue.push_back(e);
+    j.first_of_hop = e.first;
     granted_queue.push_back(j);
     grant_cycle_queue.push_back(cycle);
     @(negedge clk);
@@ -191,10 +195,11 @@ module tb_tracking;
     repeat (LATENCY + 1) @(negedge clk);
   endtask
 
-  // CP beats for a symbol whose true body starts timing samples after bs
+  // CP beats for a symbol whose true body starts timing samples after bs. From beat lost_from on,
+  // counted over both antennas, the beats are zeros marked lost, as the FFT feed sends them.
   bit clean_pairs;
 
-  task automatic send_cp(int link, int timing);
+  task automatic send_cp(int link, int timing, int lost_from = -1);
     logic [IQ_W-1:0] beats[2][20];
     for (int a = 0; a < ANTENNAS; a++) begin
       int body_re[32];
@@ -244,10 +249,16 @@ module tb_tracking;
         fft_trk_cp.index = 5'(i);
         fft_trk_cp.sample = beats[a][i];
         fft_trk_cp.last = a == ANTENNAS - 1 && i == 19;
+        fft_trk_cp.lost = lost_from >= 0 && 20 * a + i >= lost_from;
+        if (fft_trk_cp.lost) begin
+          fft_trk_cp.sample = '0;
+          beats[a][i] = '0;
+        end
       end
     end
     @(negedge clk);
     fft_trk_cp_valid = 1'b0;
+    fft_trk_cp.lost = 1'b0;
     model.cp_sums(link, ANTENNAS, beats);
     repeat (40) @(negedge clk);
     if (magnitudes.size() != 3 || cordic_in_re.size() != 3) begin
@@ -352,6 +363,40 @@ module tb_tracking;
     send_cp(link, timing);
     send_cpe(link, cpe_rad, first, burst, zero);
     repeat (10) @(negedge clk);
+    check_exports();
+    link_first[link] = 1'b0;
+    link_symbol[link]++;
+    link_count[link] += 40;
+  endtask
+
+  // A data symbol that the FFT feed lost from beat lost_from on. Its vote and CPE must not reach
+  // the loop, so the CORDIC must see no angle, and the model restores the link as before the grant.
+  task automatic run_lost_symbol(int link, int timing, real cpe_rad, int lost_from);
+    bit first;
+    first = link_first[link];
+    grant_job(link);
+    repeat (4) @(negedge clk);
+    send_cp(link, timing, lost_from);
+    held_valid[link] = 1'b0;
+    model.lost(link);
+    @(negedge clk);
+    est_trk_cpe_valid = 1'b1;
+    est_trk_cpe = '0;
+    est_trk_cpe.link = LINK_W'(link);
+    est_trk_cpe.epoch = EPOCH_W'(link_epoch[link]);
+    est_trk_cpe.hop = HOP_W'(link_hop[link]);
+    est_trk_cpe.symbol = SYMBOL_W'(link_symbol[link]);
+    est_trk_cpe.first_of_hop = first;
+    est_trk_cpe.corr_re = BIN_W'(int'($floor(16000.0 * $cos(cpe_rad) + 0.5)));
+    est_trk_cpe.corr_im = BIN_W'(int'($floor(16000.0 * $sin(cpe_rad) + 0.5)));
+    last_angle = 99999;
+    @(negedge clk);
+    est_trk_cpe_valid = 1'b0;
+    repeat (40) @(negedge clk);
+    if (last_angle != 99999) begin
+      $error("CPE of the lost job of link %0d reached the loop", link);
+      failures++;
+    end
     check_exports();
     link_first[link] = 1'b0;
     link_symbol[link]++;
@@ -705,6 +750,76 @@ module tb_tracking;
           failures++;
         end
       end
+    end
+
+    // A lost job in mid-hop, right after a vote moved the shift and with the loop running, against
+    // a link that sees the same symbols with that job dropped before admission. The job after it
+    // must leave with the same anchor, kick, shift step, phase and increment on both links.
+    clean_pairs = 1'b1;
+    begin
+      int lost_link;
+      int dropped_link;
+      blx_fft_job_t after_lost;
+      blx_fft_job_t after_drop;
+      lost_link = 25;
+      dropped_link = 26;
+      link_count[dropped_link] = link_count[lost_link];
+      for (int pass = 0; pass < 2; pass++) begin
+        int link;
+        link = pass == 0 ? lost_link : dropped_link;
+        start_hop(link, 18);
+        send_result(link, 1'b1, 1'b1, 1, phase_units(1.0e3));
+        for (int s = 0; s < 3; s++) run_symbol(link, 2, 0.15);
+        if (pass == 0) begin
+          run_lost_symbol(link, 2, 0.6, 25);
+        end else begin
+          link_symbol[link]++;
+          link_count[link] += 40;
+        end
+        run_symbol(link, 2, 0.1);
+        if (pass == 0) after_lost = last_job;
+        else after_drop = last_job;
+        for (int s = 5; s < 7; s++) run_symbol(link, 2, 0.05);
+      end
+      $display("after a lost job: shift %0d step %0d phase %0d inc %0d, after a drop: %0d %0d %0d %0d",
+               after_lost.shift, after_lost.shift_step, after_lost.nco_phase, after_lost.nco_inc,
+               after_drop.shift, after_drop.shift_step, after_drop.nco_phase, after_drop.nco_inc);
+      if (after_lost.shift != after_drop.shift || after_lost.shift_step != after_drop.shift_step ||
+          after_lost.nco_phase != after_drop.nco_phase || after_lost.nco_inc != after_drop.nco_inc)
+      begin
+        $error("the job after a lost job differs from the job after a dropped one");
+        failures++;
+      end
+      if (after_lost.shift_step != 3'sd1) begin
+        $error("shift step %0d after a lost job that followed the shift's move, expected +1",
+               after_lost.shift_step);
+        failures++;
+      end
+    end
+    clean_pairs = 1'b0;
+
+    // A lost first job of a hit hop after a missed hop: the link stays unlocked, its result waits,
+    // and the next job starts the hop and takes it
+    begin
+      int link;
+      link = 27;
+      start_hop(link, 25);
+      send_result(link, 1'b0, 1'b0, 0, 0);
+      run_symbol(link, 0, 0.0);
+      start_hop(link, 26);
+      send_result(link, 1'b1, 1'b0, 0, phase_units(2.5e3));
+      run_lost_symbol(link, 0, 0.0, 3);
+      if (trk_regs_locked[link]) begin
+        $error("link %0d locked by a lost first job", link);
+        failures++;
+      end
+      run_symbol(link, 0, 0.0);
+      if (!last_job.job.first_of_hop || last_job.nco_phase != '0 || !trk_regs_locked[link]) begin
+        $error("job after a lost first job: first_of_hop %0d phase %0d locked %0d",
+               last_job.job.first_of_hop, last_job.nco_phase, trk_regs_locked[link]);
+        failures++;
+      end
+      for (int s = 2; s < 5; s++) run_symbol(link, 0, 0.05);
     end
 
     // A start empties the link's result slots and no other link's. A result that no job of the old

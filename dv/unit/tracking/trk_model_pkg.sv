@@ -52,6 +52,7 @@ package trk_model_pkg;
     int count;
     bit locked;
     bit clean;  // a CPE with burst clear came in the current hop
+    bit redo_first;  // the link's last job was a lost first job
     int job_epoch;
     int job_hop;
     bit pending_valid[2];
@@ -62,6 +63,7 @@ package trk_model_pkg;
   endclass
 
   class trk_expected;
+    bit first;
     int shift;
     int shift_step;
     longint nco_phase;
@@ -70,6 +72,9 @@ package trk_model_pkg;
 
   class trk_model;
     trk_link_state link[MAX_LINKS];
+    // Each link's state before its last grant, and whether that job started its hop
+    trk_link_state before_grant[MAX_LINKS];
+    bit granted_first[MAX_LINKS];
 
     function new();
       foreach (link[l]) link[l] = new();
@@ -112,9 +117,13 @@ package trk_model_pkg;
       longint inc;
       longint phase;
       longint scaled;
+      before_grant[job.link] = new link[job.link];
       st = link[job.link];
       e = new();
-      first = job.first_of_hop;
+      first = job.first_of_hop || st.redo_first;
+      st.redo_first = 1'b0;
+      granted_first[job.link] = first;
+      e.first = first;
       slot = job.hop[0];
       take = first && st.pending_valid[slot] && st.pending_hop[slot] == job.hop &&
           st.pending_epoch[slot] == job.epoch;
@@ -152,6 +161,13 @@ package trk_model_pkg;
         if (take) st.pending_valid[slot] = 1'b0;
       end
       return e;
+    endfunction
+
+    // A job that the FFT feed lost leaves the link as it was before the grant, and when it started
+    // its hop the link's next job starts it instead
+    function void lost(int link_index);
+      link[link_index] = before_grant[link_index];
+      link[link_index].redo_first = granted_first[link_index];
     endfunction
 
     // Truncated window sums of one job's CP beats, antennas summed
