@@ -77,8 +77,11 @@ module blx_trk_cp_corr
     end
   end
 
+  // A beat of an old job writes the prefix too, which keeps the epoch and hop compare off the
+  // enables of its 768 bits. Every pass writes its ten heads before its tails read them, so such
+  // a word is never read.
   always_ff @(posedge clk) begin
-    if (beat_valid && !is_tail) begin
+    if (fft_trk_cp_valid && !is_tail) begin
       prefix[fft_trk_cp.antenna][fft_trk_cp.index[PREFIX_INDEX_W-1:0]] <= fft_trk_cp.sample;
     end
   end
