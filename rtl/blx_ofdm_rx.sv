@@ -213,18 +213,6 @@ module blx_ofdm_rx
   logic [ERASE_BINS_W-1:0] eq_stats_erase_bins;
   logic                    eq_stats_erase_burst;
 
-  // The timebase ties the events' dropped strobe to 0, and a symbol that the FFT feed lost takes
-  // its place, so the statistics count it as a dropped symbol
-  blx_link_events_t [MAX_LINKS-1:0] stats_events;
-
-  always_comb begin
-    stats_events = hop_stats_events;
-    for (int link = 0; link < MAX_LINKS; link++) begin
-      stats_events[link].dropped = demap_stats_lost_valid &&
-          demap_stats_lost_link == LINK_W'(link);
-    end
-  end
-
   blx_regfile #(
       .NUM_ANTENNAS(NUM_ANTENNAS)
   ) u_regfile (
@@ -264,8 +252,10 @@ module blx_ofdm_rx
       .regs_hop_start_set    (regs_hop_start_set),
       .regs_hop_arm_valid    (regs_hop_arm_valid),
       .regs_hop_arm          (regs_hop_arm),
-      .hop_stats_events      (stats_events),
+      .hop_stats_events      (hop_stats_events),
       .sched_stats_dropped   (sched_stats_dropped),
+      .demap_stats_lost_valid(demap_stats_lost_valid),
+      .demap_stats_lost_link (demap_stats_lost_link),
       .pool_result_valid     (pool_result_valid),
       .pool_result           (pool_result),
       .est_stats_valid       (est_stats_valid),

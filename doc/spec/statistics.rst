@@ -17,8 +17,8 @@ counter             counts
 =================== ========================================================================
 search hits         pool_result_valid with pool_result.hit set, for pool_result.link
 search misses       pool_result_valid with pool_result.hit clear, for pool_result.link
-dropped symbols     cycles with sched_stats_dropped[k] high, plus cycles with
-                    hop_stats_events[k].dropped high
+dropped symbols     cycles with sched_stats_dropped[k] high, plus
+                    demap_stats_lost_valid with demap_stats_lost_link = k
 late retunes        cycles with hop_stats_events[k].retune_late high
 erased bins         eq_stats_erase_bins of each eq_stats_erase_valid pulse for
                     eq_stats_erase_link
@@ -29,9 +29,8 @@ burst symbols       eq_stats_erase_valid with eq_stats_erase_burst set, for
 A symbol is dropped in one of two ways, and both count here. The scheduler drops a symbol whose
 window may already be overwritten before admission and pulses sched_stats_dropped[k] in that
 cycle. A symbol that the FFT feed lost while reading its window is written by the demapper as a
-dropped packet, and the top module raises hop_stats_events[k].dropped in the cycle of that write
-(demap_stats_lost_valid for demap_stats_lost_link, output section). The timebase ties that strobe
-to 0, so it carries lost symbols only. A scheduler drop and a lost symbol can come in the same
+dropped packet and pulses demap_stats_lost_valid with the link in demap_stats_lost_link in the
+cycle of that write (output section). A scheduler drop and a lost symbol can come in the same
 cycle, of one link or of two, and each is counted, so the counter of one link can step by two. A
 step past 0xFFFF leaves it at 0xFFFF. For example, a link with 7 dropped symbols
 that has a drop and a lost symbol in one cycle reads 9 after it.
@@ -86,7 +85,7 @@ cause               reported by                                            statu
 =================== ===================================================== ================
 search_miss         hop_stats_events[k].search_miss                       0
 went_cold           hop_stats_events[k].went_cold                         1
-dropped             sched_stats_dropped[k] or hop_stats_events[k].dropped 2
+dropped             sched_stats_dropped[k] or a lost symbol of link k     2
 retune_late         hop_stats_events[k].retune_late                       3
 skew_error          hop_stats_events[k].skew_error                        4
 burst               eq_stats_erase_valid and eq_stats_erase_burst, for    5

@@ -292,8 +292,8 @@ hop             the current record's hop counter
 =============== ===================================================================================
 
 ``hop_stats_events[k]`` carries one-cycle strobes for ``search_hit``, ``search_miss``,
-``went_cold``, ``retune_late`` and ``skew_error``. The ``dropped`` strobe comes from the
-scheduler, and the timebase ties it to 0.
+``went_cold``, ``retune_late`` and ``skew_error``. Its ``dropped`` field is always 0, because
+the statistics take dropped symbols from the scheduler and the demapper.
 
 Diversity build
 ~~~~~~~~~~~~~~~

@@ -21,6 +21,8 @@ module blx_link_stats
     /* verilator lint_on UNUSEDSIGNAL */
     input blx_link_events_t   [MAX_LINKS-1:0] hop_stats_events,
     input logic               [MAX_LINKS-1:0] sched_stats_dropped,
+    input logic                               demap_stats_lost_valid,
+    input logic               [   LINK_W-1:0] demap_stats_lost_link,
     input logic                               est_stats_valid,
     input logic               [   LINK_W-1:0] est_stats_link,
     input logic               [QUALITY_W-1:0] est_stats_snr,
@@ -172,9 +174,9 @@ module blx_link_stats
         end
       end
 
-      // Dropped symbols. A symbol that the FFT feed lost comes in the events' dropped strobe and
-      // may meet a scheduler drop of the link in the same cycle, so both are added.
-      assign lost_event = hop_stats_events[link].dropped;
+      // Dropped symbols. A symbol that the FFT feed lost may meet a scheduler drop of the link in
+      // the same cycle, so both are added.
+      assign lost_event = demap_stats_lost_valid && (demap_stats_lost_link == LINK_W'(link));
       assign dropped_base = clear_q ? '0 : dropped_q;
       assign dropped_sum = (STAT_COUNT_W + 1)'(dropped_base) +
           (STAT_COUNT_W + 1)'(sched_stats_dropped[link]) + (STAT_COUNT_W + 1)'(lost_event);

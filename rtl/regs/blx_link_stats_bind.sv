@@ -9,6 +9,8 @@ bind blx_link_stats blx_link_stats_checker #(
     .pool_result           (pool_result),
     .hop_stats_events      (hop_stats_events),
     .sched_stats_dropped   (sched_stats_dropped),
+    .demap_stats_lost_valid(demap_stats_lost_valid),
+    .demap_stats_lost_link (demap_stats_lost_link),
     .demap_stats_valid     (demap_stats_valid),
     .demap_stats_link      (demap_stats_link),
     .eq_stats_erase_valid  (eq_stats_erase_valid),

@@ -14,6 +14,8 @@ module blx_link_stats_checker
     input blx_search_result_t                 pool_result,
     input blx_link_events_t   [MAX_LINKS-1:0] hop_stats_events,
     input logic               [MAX_LINKS-1:0] sched_stats_dropped,
+    input logic                               demap_stats_lost_valid,
+    input logic               [   LINK_W-1:0] demap_stats_lost_link,
     input logic                               demap_stats_valid,
     input logic               [   LINK_W-1:0] demap_stats_link,
     input logic               [MAX_LINKS-1:0] regs_stats_clear,
@@ -105,7 +107,8 @@ module blx_link_stats_checker
       ) <= STAT_COUNT_W'(NUM_DATA_BINS));
     end else begin : g_unused
       a_no_events :
-      assert property (hop_stats_events[link] == '0 && !sched_stats_dropped[link]);
+      assert property (hop_stats_events[link] == '0 && !sched_stats_dropped[link] &&
+                       !(demap_stats_lost_valid && demap_stats_lost_link == LINK_W'(link)));
     end
   end
 

@@ -59,6 +59,8 @@ module blx_regfile
     // Statistics sources
     input blx_link_events_t   [MAX_LINKS-1:0] hop_stats_events,
     input logic               [MAX_LINKS-1:0] sched_stats_dropped,
+    input logic                               demap_stats_lost_valid,
+    input logic               [   LINK_W-1:0] demap_stats_lost_link,
     input logic                               pool_result_valid,
     input blx_search_result_t                 pool_result,
     input logic                               est_stats_valid,
@@ -159,6 +161,8 @@ module blx_regfile
       .pool_result           (pool_result),
       .hop_stats_events      (hop_stats_events),
       .sched_stats_dropped   (sched_stats_dropped),
+      .demap_stats_lost_valid(demap_stats_lost_valid),
+      .demap_stats_lost_link (demap_stats_lost_link),
       .est_stats_valid       (est_stats_valid),
       .est_stats_link        (est_stats_link),
       .est_stats_snr         (est_stats_snr),

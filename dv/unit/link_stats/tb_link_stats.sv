@@ -18,6 +18,8 @@ module tb_link_stats;
   blx_search_result_t                 pool_result;
   blx_link_events_t   [MAX_LINKS-1:0] hop_stats_events;
   logic               [MAX_LINKS-1:0] sched_stats_dropped;
+  logic                               demap_stats_lost_valid;
+  logic               [   LINK_W-1:0] demap_stats_lost_link;
   logic                               est_stats_valid;
   logic               [   LINK_W-1:0] est_stats_link;
   logic               [         15:0] est_stats_snr;
@@ -47,6 +49,8 @@ module tb_link_stats;
       .pool_result           (pool_result),
       .hop_stats_events      (hop_stats_events),
       .sched_stats_dropped   (sched_stats_dropped),
+      .demap_stats_lost_valid(demap_stats_lost_valid),
+      .demap_stats_lost_link (demap_stats_lost_link),
       .est_stats_valid       (est_stats_valid),
       .est_stats_link        (est_stats_link),
       .est_stats_snr         (est_stats_snr),
@@ -89,6 +93,8 @@ module tb_link_stats;
     pool_result         = '0;
     hop_stats_events    = '0;
     sched_stats_dropped = '0;
+    demap_stats_lost_valid = 1'b0;
+    demap_stats_lost_link  = '0;
     est_stats_valid     = 1'b0;
     est_stats_link      = '0;
     est_stats_snr       = '0;
@@ -154,6 +160,7 @@ module tb_link_stats;
                            input int lost_link = -1);
     blx_link_events_t [MAX_LINKS-1:0] events;
     logic [MAX_LINKS-1:0] drops;
+    int lost_pick;
     blx_irq_causes_t [MAX_LINKS-1:0] acks;
     logic [MAX_LINKS-1:0] clears;
     logic [MAX_LINKS-1:0] changes;
@@ -173,6 +180,7 @@ module tb_link_stats;
 
     events = '0;
     drops = '0;
+    lost_pick = -1;
     acks = '0;
     clears = '0;
     changes = '0;
@@ -203,11 +211,12 @@ module tb_link_stats;
         events[link].retune_late = ($urandom_range(99) < 2);
         events[link].skew_error  = ($urandom_range(199) < 1);
         drops[link]              = ($urandom_range(99) < 2);
-        events[link].dropped     = ($urandom_range(99) < 2);
         if ($urandom_range(99) < 3) acks[link] = NUM_IRQ_CAUSES'($urandom());
         if ($urandom_range(999) < 2) clears[link] = 1'b1;
         changes[link] = ($urandom_range(99) < 2);
       end
+      // The demapper writes at most one lost symbol a cycle
+      if ($urandom_range(99) < 30) lost_pick = $urandom_range(NUM_LINKS - 1);
       snr_valid = ($urandom_range(99) < 20);
       snr_link  = LINK_W'($urandom_range(NUM_LINKS - 1));
       snr_value = 16'($urandom());
@@ -231,7 +240,7 @@ module tb_link_stats;
       result.hit = 1'b1;
     end
     if (drop_link >= 0) drops[drop_link] = 1'b1;
-    if (lost_link >= 0) events[lost_link].dropped = 1'b1;
+    if (lost_link >= 0) lost_pick = lost_link;
     if (late_link >= 0) events[late_link].retune_late = 1'b1;
     if (erase_link >= 0) begin
       clears[erase_link] = 1'b0;
@@ -245,6 +254,8 @@ module tb_link_stats;
     pool_result          = result;
     hop_stats_events     = events;
     sched_stats_dropped  = drops;
+    demap_stats_lost_valid = (lost_pick >= 0);
+    demap_stats_lost_link  = (lost_pick >= 0) ? LINK_W'(lost_pick) : '0;
     est_stats_valid      = snr_valid;
     est_stats_link       = snr_link;
     est_stats_snr        = snr_value;
@@ -274,12 +285,14 @@ module tb_link_stats;
     if (erase_valid) model.erase_report(int'(erase_link_value), erase_count, burst);
     for (int link = 0; link < NUM_LINKS; link++) begin
       bit burst_here;
+      bit lost_here;
       burst_here = erase_valid && burst && int'(erase_link_value) == link;
+      lost_here = (lost_pick == link);
       if (drops[link]) model.symbol_dropped(link);
-      if (events[link].dropped) model.symbol_dropped(link);
+      if (lost_here) model.symbol_dropped(link);
       if (events[link].retune_late) model.retune_late(link);
       model.irq_cycle(link, link_stats_model::causes_of(events[link],
-                                                        drops[link] | events[link].dropped,
+                                                        drops[link] | lost_here,
                                                         burst_here,
                                                         refusals[link], changes[link]),
                      acks[link]);
@@ -489,7 +502,8 @@ module tb_link_stats;
     acks = '0;
     acks[OTHER].dropped = 1'b1;
     regs_stats_irq_ack = acks;
-    hop_stats_events[OTHER].dropped = 1'b1;
+    demap_stats_lost_valid = 1'b1;
+    demap_stats_lost_link = LINK_W'(OTHER);
     expected_irq = |model.pending_vector();
     model.symbol_dropped(OTHER);
     model.irq_cycle(OTHER, link_stats_model::causes_of('0, 1'b1), acks[OTHER]);

@@ -51,6 +51,8 @@ module tb_regfile_bench
   logic               [NUM_STREAMS-1:0][COUNT_W-1:0] ingest_count;
   blx_link_events_t   [  MAX_LINKS-1:0]              hop_stats_events;
   logic               [  MAX_LINKS-1:0]              sched_stats_dropped;
+  logic                                              demap_stats_lost_valid;
+  logic               [     LINK_W-1:0]              demap_stats_lost_link;
   logic                                              pool_result_valid;
   blx_search_result_t                                pool_result;
   logic                                              est_stats_valid;
@@ -115,6 +117,8 @@ module tb_regfile_bench
       .regs_hop_arm       (regs_hop_arm),
       .hop_stats_events   (hop_stats_events),
       .sched_stats_dropped(sched_stats_dropped),
+      .demap_stats_lost_valid(demap_stats_lost_valid),
+      .demap_stats_lost_link(demap_stats_lost_link),
       .pool_result_valid  (pool_result_valid),
       .pool_result        (pool_result),
       .est_stats_valid    (est_stats_valid),
@@ -384,6 +388,8 @@ module tb_regfile_bench
     hop_regs_start      = '0;
     hop_stats_events    = '0;
     sched_stats_dropped = '0;
+    demap_stats_lost_valid = 1'b0;
+    demap_stats_lost_link = '0;
     pool_result_valid   = 1'b0;
     pool_result         = '0;
     est_stats_valid     = 1'b0;
