@@ -213,6 +213,7 @@ module blx_hop_gather
   logic         [MAX_LINKS-1:0]                held_take;
   logic         [MAX_LINKS-1:0]                owed_step;
   logic         [MAX_LINKS-1:0]                owed_any;
+  logic         [MAX_LINKS-1:0]                owed_nonzero;
   logic         [MAX_LINKS-1:0]                stats_keep;
   logic         [MAX_LINKS-1:0]                waiting;
   logic         [MAX_LINKS-1:0]                end_parity;
@@ -237,6 +238,7 @@ module blx_hop_gather
       logic [HOP_SLOTS-1:0] live_q;
       logic [HOP_SLOTS-1:0] closed_q;
       logic [   OWED_W-1:0] owed_q;
+      logic                 owed_any_q;
       logic [    GAP_W-1:0] gap_q;
 
       assign apply_here = hop_regs_apply[link];
@@ -246,10 +248,11 @@ module blx_hop_gather
 
       // While hops booked at a reclaim still owe their ends, every end and error of the link
       // belongs to one of them, because a link's ends and errors come in its hop order.
-      assign owed_any[link]  = owed_q != '0;
-      assign owed_full[link] = owed_q == '1;
-      assign end_skip[link]  = end_here && owed_any[link];
-      assign end_take[link]  = end_here && !owed_any[link];
+      assign owed_any[link]     = owed_any_q;
+      assign owed_nonzero[link] = owed_q != '0;
+      assign owed_full[link]    = owed_q == '1;
+      assign end_skip[link]     = end_here && owed_any[link];
+      assign end_take[link]     = end_here && !owed_any[link];
 
       // Reclaim of a slot. A hop whose next apply point has come has closed all of its windows
       // and is booked here if its end has not come yet. A hop that is still open at a start was
@@ -323,6 +326,19 @@ module blx_hop_gather
           owed_q <= '0;
         end else if (owed_step[link] != end_skip[link]) begin
           owed_q <= owed_step[link] ? owed_q + 1'b1 : owed_q - 1'b1;
+        end
+      end
+
+      // We keep the count's zero test in a flag of its own, which takes it off the path from the
+      // end and reclaim decisions into the count's add. A skipped end without a step leaves the
+      // count above zero unless it was one.
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          owed_any_q <= 1'b0;
+        end else if (owed_step[link]) begin
+          owed_any_q <= 1'b1;
+        end else if (end_skip[link]) begin
+          owed_any_q <= owed_q != OWED_W'(1);
         end
       end
 
@@ -454,6 +470,7 @@ module blx_hop_gather
       assign slot_live[link] = '0;
       assign owed_step[link] = 1'b0;
       assign owed_any[link] = 1'b0;
+      assign owed_nonzero[link] = 1'b0;
       assign owed_full[link] = 1'b0;
       assign stats_keep[link] = 1'b0;
       assign waiting[link] = 1'b0;

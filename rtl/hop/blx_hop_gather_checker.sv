@@ -29,6 +29,7 @@ module blx_hop_gather_checker
     input logic         [MAX_LINKS-1:0][HOP_SLOTS-1:0] slot_live,
     input logic         [                MAX_LINKS-1:0] owed_step,
     input logic         [                MAX_LINKS-1:0] owed_any,
+    input logic         [                MAX_LINKS-1:0] owed_nonzero,
     input logic         [                MAX_LINKS-1:0] owed_full,
     input logic                                         hop_end_valid,
     input logic                                         hop_end_ready,
@@ -65,6 +66,10 @@ module blx_hop_gather_checker
 
     // Every end of the previous run has come before a start, since a start waits for idle
     assert property (apply[link] && apply_start[link] |-> !owed_any[link]);
+
+    // The registered flag follows the count of ends owed
+    owed_any_matches_count :
+    assert property (owed_any[link] == owed_nonzero[link]);
 
     // The count of ends owed never wraps
     assert property (owed_step[link] && owed_full[link] |-> end_skip[link]);

@@ -71,6 +71,7 @@ bind blx_hop_gather blx_hop_gather_checker #(
     .slot_live           (slot_live),
     .owed_step           (owed_step),
     .owed_any            (owed_any),
+    .owed_nonzero        (owed_nonzero),
     .owed_full           (owed_full),
     .hop_end_valid       (hop_end_valid),
     .hop_end_ready       (hop_end_ready),
