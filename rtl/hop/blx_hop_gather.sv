@@ -238,6 +238,10 @@ module blx_hop_gather
       logic [HOP_SLOTS-1:0] live_q;
       logic [HOP_SLOTS-1:0] closed_q;
       logic [   OWED_W-1:0] owed_q;
+      logic [   OWED_W-1:0] owed_up;
+      logic [   OWED_W-1:0] owed_down;
+      logic [   OWED_W-1:0] owed_if_step;
+      logic [   OWED_W-1:0] owed_if_no_step;
       logic                 owed_any_q;
       logic [    GAP_W-1:0] gap_q;
 
@@ -321,11 +325,18 @@ module blx_hop_gather
         end
       end
 
+      // Count of owed ends. A step comes late in the cycle from the apply point, so both sums
+      // are formed ahead of it and the step only picks one of them.
+      assign owed_up         = owed_q + 1'b1;
+      assign owed_down       = owed_q - 1'b1;
+      assign owed_if_step    = end_skip[link] ? owed_q : owed_up;
+      assign owed_if_no_step = end_skip[link] ? owed_down : owed_q;
+
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           owed_q <= '0;
-        end else if (owed_step[link] != end_skip[link]) begin
-          owed_q <= owed_step[link] ? owed_q + 1'b1 : owed_q - 1'b1;
+        end else begin
+          owed_q <= owed_step[link] ? owed_if_step : owed_if_no_step;
         end
       end
 
