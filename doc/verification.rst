@@ -678,6 +678,18 @@ run_count         a 16-QAM link fills the output FIFO and is stopped, then anoth
                   dropped cause and QUALITY are read at the end.
 ================= ================================================================== ===============
 
+The unit benches hold the same edges closer in. hop_seq writes a cold restart 4 and 15 cycles
+ahead of a warm link's apply tick (5 and 16 in the diversity build) and a stop in the cycle after
+the tick, and checks the cold hop, both epochs, STATUS and the start flag of every apply strobe.
+regfile drives a start, an apply point, a stop and the apply point of the stop's tail with the
+quality update on and off and the gather's checks enabled. The equalizer bench runs each lost-job
+case twice from cleared streams, with the lost jobs and without them, and every other job's bins,
+CPE, pilot SNR and erasure report must be the same in both runs. The tracking bench compares the
+job after a lost mid-hop job with a second link on which the same symbol was dropped, and a lost
+first job after a missed hop must leave its link unlocked. link_stats sends lost symbols alone,
+beside a drop of the same link and of another link in one cycle, and in the cycle the dropped
+cause is acknowledged.
+
 Erasure tests
 ~~~~~~~~~~~~~
 

@@ -209,7 +209,8 @@ epoch, a stop written two cycles after an apply or sync-close sample keeps that 
 search, a link's run count cannot wrap before the stream's own sample count, no reader reads a
 sample-buffer word in its write cycle at any input rate (a search whose window is rewritten during
 its reads misses, and a data symbol whose window is rewritten during the FFT feed's reads leaves
-as a dropped symbol), and the synchronized reset comes from the synchronizer's flop alone. The
+as a dropped symbol, counted and reported as one and leaving no equalizer, tracking or statistics
+state), and the synchronized reset comes from the synchronizer's flop alone. The
 figures below are of this RTL, and the make target and test that measured each are named beside
 it.
 
@@ -304,28 +305,19 @@ reason. dv/known_failures.txt lists the tests that fail in the simulator and are
 suite, each with the failure messages that it excuses and its reason, and
 dv/known_failures_verilator.txt those that fail under Verilator alone.
 
-Above the rated input of one sample per 64 cycles per stream the block accepts every beat and
-never reads a sample-buffer word in its write cycle, but the following is not yet as the interface
-specification's Limits ask:
+Above the rated input of one sample per 64 cycles per stream the block accepts every beat, never
+reads a sample-buffer word in its write cycle, and a data symbol lost during the FFT feed's reads
+leaves as a dropped symbol in every respect (counted, reported and leaving no state). One case is
+not guarded:
 
-- Above the rated input, a data symbol whose window the ingest reaches while the FFT feed reads
-  it leaves as a dropped symbol, and tracking's votes, loop and result slots skip it. The
-  equalizer still stores the lost symbol's pilots, noise estimate, burst state and tracked channel,
-  and tracking keeps the NCO anchor that a lost job which was not its hop's first set at grant, so
-  the link's next symbols are not yet exactly as if the lost symbol had never been admitted
-  (top_fast_input_div, a known failure: 3 packets after such losses differ from the model). Lost
-  symbols are not counted in the dropped-symbol statistics, a lost symbol sets no dropped cause of
-  its own, and their pilot SNR still reaches the link statistics. top_fast_input, the
-  top_lost_symbols and top_lost_counts lines and their diversity lines show these and are known
-  failures.
 - A search result that arrives after the hop-set gather has reclaimed its hop's slot would still be
   written into the slot of the same parity. At the rated input every result arrives long before.
 
-A stop written two cycles after an apply or sync-close sample now keeps that apply point or
-search, by comparing for one cycle after the stop's pulse (two while a diversity link's count
-difference is on its way). A sample accepted in that cycle which puts a diversity link's streams
-out of step raises a skew error on the stopped link. No directed test holds that skew or the
-second cycle.
+A stop written two cycles after an apply or sync-close sample keeps that apply point or search,
+with a cold restart that was pending for it, by comparing for one cycle after the stop's pulse
+(two while a diversity link's count difference is on its way). A sample accepted in that cycle
+which puts a diversity link's streams out of step raises a skew error on the stopped link. No
+directed test holds that skew, and the testbench cannot place an apply point in the second cycle.
 
 - Every unit layout times the release of the synchronized reset at both corners, but the whole
   design, where the release from the synchronizer's flop to about 83,000 flop bits is timed, has
