@@ -211,6 +211,8 @@ module blx_scheduler
     logic event_here;
     logic event_arrive;
     logic run_empty;
+    logic [RUN_W-1:0] run_count_added;
+    logic [RUN_W-1:0] run_count_popped;
     logic [RUN_W-1:0] run_count_next;
     logic event_start;
     logic match_cur;
@@ -225,11 +227,15 @@ module blx_scheduler
     assign event_arrive = hop_sched_event_valid && !init_busy
         && (hop_sched_event.link == LINK_W'(link));
     assign run_empty = run_count_q[link] == '0;
-    assign run_count_next = run_count_q[link] - RUN_W'(data_pop[link])
-        + (event_here ? RUN_W'(event_num_q) : '0);
+
+    // Both counts are formed ahead of the grant, which comes late through the age order, so the
+    // pop only selects between them
+    assign run_count_added = run_count_q[link] + (event_here ? RUN_W'(event_num_q) : '0);
+    assign run_count_popped = run_count_added - 1'b1;
+    assign run_count_next = data_pop[link] ? run_count_popped : run_count_added;
     assign event_start = event_here && run_empty;
     assign data_insert[link] = event_start
-        || (data_pop[link] && (run_keep_q[link] <= SYMBOL_W'(1)) && (run_count_next != '0));
+        || (data_pop[link] && (run_keep_q[link] <= SYMBOL_W'(1)) && (run_count_popped != '0));
 
     // Run bookkeeping
     always_ff @(posedge clk or negedge rst_n) begin
