@@ -181,6 +181,15 @@ module blx_trk_cp_corr
   logic signed [ACC_W-1:0] sum_im[NUM_WINDOWS];
   logic [ENERGY_W-1:0] sum_energy[NUM_WINDOWS];
   logic restart;
+  logic signed [ACC_W-1:0] term_re[NUM_WINDOWS];
+  logic signed [ACC_W-1:0] term_im[NUM_WINDOWS];
+  logic [ENERGY_W-1:0] term_energy[NUM_WINDOWS];
+
+  for (genvar w = 0; w < NUM_WINDOWS; w++) begin : g_term
+    assign term_re[w] = in_window_s2[w] ? ACC_W'(pair_re_s2) : '0;
+    assign term_im[w] = in_window_s2[w] ? ACC_W'(pair_im_s2) : '0;
+    assign term_energy[w] = in_window_s2[w] ? ENERGY_W'(pair_energy_s2) : '0;
+  end
 
   // The sums restart with the first pair after a job's last beat
   always_ff @(posedge clk or negedge rst_n) begin
@@ -199,12 +208,12 @@ module blx_trk_cp_corr
       end else if (pair_valid_s2) begin
         restart <= 1'b0;
       end
+      // The restart selects after the adds, so its wide fan-out stays off the carry chains
       if (pair_valid_s2) begin
         for (int w = 0; w < NUM_WINDOWS; w++) begin
-          sum_re[w] <= (restart ? '0 : sum_re[w]) + (in_window_s2[w] ? ACC_W'(pair_re_s2) : '0);
-          sum_im[w] <= (restart ? '0 : sum_im[w]) + (in_window_s2[w] ? ACC_W'(pair_im_s2) : '0);
-          sum_energy[w] <= (restart ? '0 : sum_energy[w]) +
-              (in_window_s2[w] ? ENERGY_W'(pair_energy_s2) : '0);
+          sum_re[w] <= restart ? term_re[w] : sum_re[w] + term_re[w];
+          sum_im[w] <= restart ? term_im[w] : sum_im[w] + term_im[w];
+          sum_energy[w] <= restart ? term_energy[w] : sum_energy[w] + term_energy[w];
         end
       end
     end
