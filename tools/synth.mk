@@ -75,13 +75,8 @@ synth: $(addprefix synth-,$(BUILDS))
 	@{ $(SYN_HEADER); cat $(foreach build,$(BUILDS),$(SYN_BUILD)/top-$(build)/figures); } \
 	  | tee $(SYN_BUILD)/summary.txt
 
-# The whole design is built at high effort, which also builds at medium and keeps the better. At
-# medium its slowest paths came out within 25 ps either side of zero from one build to the next,
-# because the tool spends spare time on area wherever it finds some.
-SYN_TOP_EFFORT ?= high
-
 $(addprefix synth-,$(BUILDS)): synth-%: filelists
-	$(call syn_run,$(SYN_BUILD)/top-$*,$(TOP),-f rtl/build_$*.f -sdc $(SYN_SDC) -effort $(SYN_TOP_EFFORT))
+	$(call syn_run,$(SYN_BUILD)/top-$*,$(TOP),-f rtl/build_$*.f -sdc $(SYN_SDC))
 
 # Units one by one; SYN_UNIT_FILTER="fft eq" picks some
 synth-units: $(addprefix synth-unit-,$(SYN_UNIT_RUNS))

@@ -1,6 +1,6 @@
 # Synthesis of one top for make synth, with each report under a "== name" line
 
-set options [dict create -top "" -out "" -sdc "" -threads 1 -paths 20 -reference 0 -effort medium]
+set options [dict create -top "" -out "" -sdc "" -threads 1 -paths 20 -reference 0]
 set libraries {}
 set dont_use {}
 set sources {}
@@ -68,7 +68,7 @@ for {set index 0} {$index < [llength $argv]} {incr index} {
   }
   set value [lindex $argv $index]
   switch -- $key {
-    -top - -out - -sdc - -threads - -paths - -reference - -effort {
+    -top - -out - -sdc - -threads - -paths - -reference {
       dict set options $key $value
     }
     -lib {
@@ -139,9 +139,9 @@ read_sdc [dict get $options -sdc]
 # With -reference 1 the stages and the reference let eqcheck prove this netlist, or its routed
 # form, against the RTL
 if {[dict get $options -reference]} {
-  synthesize -effort [dict get $options -effort] -stages $out/stages
+  synthesize -stages $out/stages
 } else {
-  synthesize -effort [dict get $options -effort]
+  synthesize
 }
 write_netlist $out/$top.v
 if {[dict get $options -reference]} {
