@@ -801,31 +801,31 @@ which that section gives on their own.
      - timed
    * - ``blx_hop_seq`` (single)
      - pass
-     - 37.0
-     - 101.0
-     - 840.7
-     - 28.0
+     - 80.1
+     - 109.0
+     - 855.1
+     - 28.5
      - timed
    * - ``blx_hop_seq`` (diversity)
      - pass
-     - 255.5
-     - 107.9
-     - 934.5
-     - 25.8
+     - 170.4
+     - 112.5
+     - 888.8
+     - 28.2
      - timed
    * - ``blx_scheduler`` (single)
      - pass
-     - 19.1
-     - 111.4
-     - 840.8
-     - 27.9
+     - 68.4
+     - 112.7
+     - 863.0
+     - 27.0
      - timed
    * - ``blx_scheduler`` (diversity)
      - pass
-     - 17.6
-     - 108.9
-     - 823.7
-     - 25.7
+     - 181.8
+     - 90.2
+     - 904.8
+     - 20.1
      - timed
    * - ``blx_acq_pool`` (single)
      - pass
@@ -843,10 +843,10 @@ which that section gives on their own.
      - timed
    * - ``blx_tracking``
      - pass
-     - 142.2
-     - 102.6
-     - 872.9
-     - 24.3
+     - 57.5
+     - 101.4
+     - 842.3
+     - 24.9
      - timed
    * - ``blx_fft`` (single)
      - pass
@@ -864,38 +864,38 @@ which that section gives on their own.
      - timed
    * - ``blx_equalizer`` (single)
      - pass
-     - 229.2
-     - 46.4
-     - 950.1
-     - 12.5
+     - 197.9
+     - 44.9
+     - 905.0
+     - 22.1
      - timed
    * - ``blx_equalizer`` (diversity)
      - pass
-     - 169.6
-     - 50.7
-     - 904.2
-     - 22.2
+     - 164.7
+     - 49.8
+     - 910.7
+     - 15.0
      - timed
    * - ``blx_demapper``
      - pass
-     - 371.9
-     - 66.2
-     - 422.6
-     - 21.0
+     - 109.7
+     - 66.0
+     - 305.2
+     - 25.6
      - timed
    * - ``blx_regfile`` (single)
      - pass
-     - 46.4
-     - 88.9
-     - 399.7
-     - 19.4
+     - 134.0
+     - 66.2
+     - 363.5
+     - 17.6
      - timed
    * - ``blx_regfile`` (diversity)
      - pass
-     - 151.1
-     - 107.5
-     - 381.6
-     - 22.5
+     - 163.9
+     - 100.4
+     - 381.3
+     - 22.8
      - timed
 
 Every unit passes. The rows come from these runs:
@@ -906,17 +906,15 @@ Every unit passes. The rows come from these runs:
    * - Rows
      - RTL and netlist
      - Command
-   * - hop sequencer, scheduler and acquisition pool (both builds), tracking, equalizer (both
-       builds) and demapper
-     - commits 8940893 (hop sequencer), a1f1e02 (scheduler, acquisition pool) and e3f835a
-       (tracking, equalizer, demapper), netlists of the changed-units table (Reset release, below)
+   * - hop sequencer, scheduler, equalizer and register file (both builds), tracking and
+       demapper
+     - the RTL of the stop's tail, the lost symbols and the owed count, netlists and commits of
+       the table in Stop edges and lost symbols (below)
+     - ``make pnr JOBS=2`` or ``JOBS=3``, two to four runs side by side
+   * - acquisition pool, both builds
+     - commit a1f1e02, netlists of the changed-units table (Reset release, below)
      - ``make pnr JOBS=2`` or ``JOBS=3`` with two to three runs side by side (Reset release,
        Changed units)
-   * - register file, both builds
-     - RTL and unit constraints of commit b307cd3, layout settings of commit 6de6644, netlists of
-       the register file table (Reset release, below)
-     - ``make pnr JOBS=3 PNR_RUNS="unit-regs-single unit-regs-diversity"``, the two runs side by
-       side
    * - ingest and sample buffer
      - commit 63d973f, whose RTL and unit constraints are those of f599219, netlists of the Reset
        release table
@@ -1512,19 +1510,19 @@ column says so (``dont_care``). Only a proof passes: a difference or an open res
      - free
    * - ``blx_hop_seq`` (single)
      - pass
-     - 76
+     - 30
      - dont_care
    * - ``blx_hop_seq`` (diversity)
      - pass
-     - 39
+     - 15
      - dont_care
    * - ``blx_scheduler`` (single)
      - pass
-     - 272
+     - 23
      - free
    * - ``blx_scheduler`` (diversity)
      - pass
-     - 72
+     - 14
      - free
    * - ``blx_acq_pool`` (single)
      - pass
@@ -1536,7 +1534,7 @@ column says so (``dont_care``). Only a proof passes: a difference or an open res
      - dont_care
    * - ``blx_tracking``
      - pass
-     - 54
+     - 18
      - free
    * - ``blx_fft`` (single)
      - pass
@@ -1548,26 +1546,29 @@ column says so (``dont_care``). Only a proof passes: a difference or an open res
      - dont_care
    * - ``blx_equalizer`` (single)
      - pass
-     - 88
+     - 68
      - dont_care
    * - ``blx_equalizer`` (diversity)
      - pass
-     - 93
+     - 86
      - dont_care
    * - ``blx_demapper``
      - pass
-     - 10
+     - 8
      - free
    * - ``blx_regfile`` (single)
      - pass
-     - 72
+     - 135
      - dont_care
    * - ``blx_regfile`` (diversity)
      - pass
-     - 36
+     - 35
      - dont_care
 
-Every routed netlist is equal to its RTL. The acquisition pool rows come from ``make equiv JOBS=3
+Every routed netlist is equal to its RTL. The hop sequencer, scheduler, tracking, equalizer,
+demapper and register file rows come from ``make equiv EQ_RUNS=<runs>`` on the layouts of Stop
+edges and lost symbols (below), started as the layouts finished, with layouts and syntheses
+beside them. The acquisition pool rows come from ``make equiv JOBS=3
 EQ_RUNS=<run>`` on the two layouts of the RTL with the equal-halves correlation, each started as
 its layout finished, under a load of about 40 on the eight cores. On the RTL of release 1.1 they
 took 276 s and 400 s, and on the RTL before the lags +17 and +18 counted 513 s and 289 s. The
@@ -1733,8 +1734,221 @@ run of the same command with ``SYN_PATHS=20000``, which wrote the same netlist.
 failing endpoint is a bit of the hop-set gather's owed count
 (``u_regfile.u_hopset_quality.u_gather.g_link[10].g_used.owed_q[22]`` is the worst), from the
 registered hop-end parity (``end_parity_d2``) through the link select and the 23-bit add and zero
-test of the count. The register file's unit layouts meet, so the miss is in the netlist alone, and
-the count has not been cut or registered yet.
+test of the count. The register file's unit layouts meet, so the miss was in the netlist alone.
+The count now keeps its zero test in a register (Stop edges and lost symbols, below).
+
+Stop edges and lost symbols
+---------------------------
+
+Six units changed for the stop's tail (a start flag beside the apply strobe, a cold restart kept
+pending through the tail), for symbols that the FFT feed loses (no equalizer, tracking or
+statistics state, counted as dropped), for the hop-set gather's owed count and for two netlist
+paths (the scheduler's run count and the CP correlator's restart). Each was synthesized alone
+with ``make synth-units SYN_UNIT_FILTER=<units> JOBS=4``, laid out with ``make pnr`` and proved
+with ``make equiv``. The ingest, sample buffer, acquisition pool and FFT are unchanged, and their
+rows stand. The commit names the RTL that each netlist was built from, which for that unit is
+the RTL of the final commit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit (build)
+     - Commit
+     - Cells
+     - Registers
+     - Area (um2)
+     - Netlist slack (ps)
+     - Estimate slack (ps)
+     - Failing endpoints
+   * - ``blx_hop_seq`` (single)
+     - 132771f
+     - 83,752
+     - 17,147
+     - 12,783
+     - -139.5
+     - +30
+     - 16
+   * - ``blx_hop_seq`` (diversity)
+     - 132771f
+     - 56,045
+     - 10,339
+     - 8,141
+     - +40.8
+     - +20
+     - 0
+   * - ``blx_scheduler`` (single)
+     - a45089b
+     - 61,453
+     - 14,025
+     - 10,237
+     - +98.0
+     - +12
+     - 0
+   * - ``blx_scheduler`` (diversity)
+     - a45089b
+     - 37,375
+     - 8,565
+     - 6,311
+     - +104.5
+     - +8
+     - 0
+   * - ``blx_tracking``
+     - 9f4ee2a
+     - 58,208
+     - 14,227
+     - 9,385
+     - -40.3
+     - +50
+     - 2
+   * - ``blx_equalizer`` (single)
+     - 132771f
+     - 187,561
+     - 34,854
+     - 28,466
+     - +16.4
+     - +109
+     - 0
+   * - ``blx_equalizer`` (diversity)
+     - 132771f
+     - 213,579
+     - 46,897
+     - 34,423
+     - +95.0
+     - +77
+     - 0
+   * - ``blx_demapper``
+     - d595af1
+     - 9,799
+     - 1,738
+     - 1,869
+     - +241.6
+     - +325
+     - 0
+   * - ``blx_regfile`` (single)
+     - b487160
+     - 171,528
+     - 40,735
+     - 30,746
+     - +102.7
+     - +47
+     - 0
+   * - ``blx_regfile`` (diversity)
+     - b487160
+     - 93,735
+     - 21,805
+     - 17,798
+     - +8.4
+     - +31
+     - 0
+
+The unit runs that miss start at ports under the unit constraints' 40 percent input budget: the
+hop sequencer's drift register from ``init_busy`` (-139.5 ps, 16 endpoints, against -109.8 ps on
+132 endpoints before) and tracking's ``delta_s1`` from ``sched_trk_job`` (-40.3 ps, 2 endpoints,
+against -70.8 ps on 338 before). Both meet after routing. The register file's diversity netlist,
+which missed by 113.8 ps on the owed count, now meets.
+
+The layouts gave these recovery and removal slacks (ps), which the setup and hold figures of the
+layout table include:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit (build)
+     - WC recovery
+     - WC removal
+     - BC recovery
+     - BC removal
+   * - ``blx_hop_seq`` (single)
+     - 584.5
+     - 263.8
+     - 1,080.2
+     - 99.3
+   * - ``blx_hop_seq`` (diversity)
+     - 451.6
+     - 196.5
+     - 1,012.2
+     - 65.6
+   * - ``blx_scheduler`` (single)
+     - 580.8
+     - 182.2
+     - 1,078.4
+     - 60.7
+   * - ``blx_scheduler`` (diversity)
+     - 605.8
+     - 184.9
+     - 1,077.6
+     - 67.1
+   * - ``blx_tracking``
+     - 557.1
+     - 255.9
+     - 1,067.8
+     - 94.5
+   * - ``blx_equalizer`` (single)
+     - 396.3
+     - 310.1
+     - 988.7
+     - 128.4
+   * - ``blx_equalizer`` (diversity)
+     - 496.0
+     - 479.8
+     - 1,034.4
+     - 197.7
+   * - ``blx_demapper``
+     - 1,204.0
+     - 189.3
+     - 1,369.5
+     - 67.9
+   * - ``blx_regfile`` (single)
+     - 290.9
+     - 320.4
+     - 945.8
+     - 117.1
+   * - ``blx_regfile`` (diversity)
+     - 470.2
+     - 251.4
+     - 999.7
+     - 86.1
+
+Every layout was a full run from its netlist, and every run reached GDS with all nets routed and
+no router DRC violation. The register file runs keep their 100 ps setup margin in hold repair.
+The tracking layout was run twice: on its netlist of commit d595af1, before the CP correlator's change,
+it gave +112.8 / +98.5 / +865.1 / +25.5 ps, and on the final netlist the
+figures of the layout table. With up to eight runs of layout, synthesis and simulation on the
+eight cores, the two register file layouts took about 11 minutes side by side and the others 3 to
+8 minutes each.
+
+The whole design was synthesized with ``make synth``, ``make synth-single`` and ``make
+synth-diversity`` at the default effort after each mend, and the slowest paths moved with
+every change of the text, also in units whose RTL had not changed, because the tool spends spare
+time on area wherever it finds some and any change draws the cells anew:
+
+.. list-table::
+   :header-rows: 1
+
+   * - RTL
+     - Single build
+     - Diversity build
+   * - the owed count's flag and sums alone (on the RTL before the other mends)
+     - -4.6 ps, 1 endpoint (the equalizer's CSI product)
+     - +19.0 ps
+   * - all mends merged (b487160)
+     - -23.8 ps, 1 endpoint (``u_scheduler.run_count_q`` from ``sched_demap_drop``)
+     - +21.8 ps
+   * - the scheduler's run count formed ahead of the grant (a45089b)
+     - +3.8 ps, 0 endpoints (699,652 cells), worst the owed count
+     - -16.3 ps, 1 endpoint (``u_tracking.u_cp_corr.sum_re`` from ``restart``)
+   * - the CP correlator's restart after the adds (9f4ee2a, the final RTL)
+     - -50.5 ps, 2 endpoints (699,456 cells, ``u_acq_pool`` engine 3's ``pair_metric_p8`` from
+       ``lag_strong_p7``, RTL unchanged since release 1.1)
+     - -9.4 ps, 3 endpoints (648,026 cells, the equalizer's ``csi_re_lo_p1`` from ``h_re_g2`` and
+       two bits of the scheduler's run count from ``init_busy_q``)
+
+The tool's own layout estimate calls the clock met in every one of these runs (+11 ps single and
++39 ps diversity on the final RTL). The final RTL therefore misses in the netlist in both builds,
+on paths that met in the run before, after two mends of the paths that missed. A build at the tool's high
+effort kept the build that the estimate rated best and gave -96.4 ps
+on 11 endpoints (single) and -154.3 ps on 17 (diversity), so it was not kept. The unit layouts of
+every changed unit meet at both corners.
 
 Netlist simulation
 ------------------
@@ -1773,8 +1987,10 @@ that run used copies of the lists that name the work tree's build folder.
 With the synchronized reset taken from the synchronizer's flop alone, both tests passed again on
 the single-build netlist of ``make synth-single JOBS=2`` on commit a1f1e02 (671,439 cells, before
 the hop-set gather's reclaim and the FFT feed's read check): ``gate-xstart`` in 6 s and
-``gate-e2e`` in 53 s. Their benches give ``rst_n`` a falling edge at time zero. They have not been
-run on the netlist of this RTL.
+``gate-e2e`` in 53 s. Their benches give ``rst_n`` a falling edge at time zero. On the
+single-build netlist of the final RTL of Stop edges and lost symbols (``make synth-single``,
+699,456 cells, the netlist that misses by 50.5 ps) both passed again, ``gate-xstart`` in 4 s and
+``gate-e2e`` in 55 s.
 
 The netlist has no equalizer boundary, so ``gate-e2e`` runs with ``+EQ_TAP=0`` and the
 equalized bins inside the block are not compared. Its LLR packets are. To check that

@@ -288,13 +288,13 @@ doc/synthesis.rst names row by row.
 | hop-set: refusals, edges and restarts against the testbench's model of the set | the specification's rules | 24 status reads and 36 retune requests, all as the model | the same | `make test` (top_hopset_edges, top_hopset_restart and their diversity lines) |
 | hop-set: a link alone and beside 31 loaded and interfered neighbours, proposal held at its floor of 20 | bit-identical | 0 of 775 packets differ, proposal of 20 | 0 of 775 packets differ, proposal of 20 | `make test` (top_hopset_load, top_hopset_load_div) |
 | hop-set: lone-link latency and latency with every link finishing together, quality update on | 200, 1,500 cycles | 154, 1,115 | 189, 1,119 | `make test` (top_latency_hopset, top_full_load_hopset and their diversity lines) |
-| tests passing | all | 240 of 245 runs pass, and the other five are the lines listed in dv/known_failures.txt, each failing on its listed messages alone | | `make test` (in `bash .ci/run`) |
+| tests passing | all | 251 of 255 runs pass, and the other four are the lines listed in dv/known_failures.txt, each failing on its listed messages alone | | `make test` (in `bash .ci/run`) |
 | RTL line and branch coverage, unit and top-level tests together, as verilator_coverage counts them | 90% | not run on this RTL (release 1.1: lines 93.9%, branches 94.6%) | | `make coverage` |
 | formal proofs (FIFO, ingest, scheduler at 2 links) | all pass | 8 of 8 | | `make formal` |
-| CI (`bash .ci/run`) on a clean clone, eight cores | 15 minutes | 698 s (5,557 s of test run time), 253 passed, 0 failed, on commit 5761bae, with two syntheses beside it for part of the run. Not run on two cores, where 90 minutes are aimed at | | `bash .ci/run` |
-| mutants killed, proved equal to the RTL or waived | all rows, at most 2 waived | 89 rows: 79 killed, 7 proved, 2 waived, 1 known survivor (M087), in three parts on commits cf8187a, 40a1e7d and dc53757, before the mends of the start, stop, run-count, window-watch, lost-symbol, hop-set booking and reset rules changed the RTL of most units. Not run whole on this RTL. The gather's rows M076, M077, M080, M084 to M086 and M097 were moved to its new line numbers and run on it, and all were killed, and M096's proof passes | | `make mutants`, `make mutant-proofs` |
-| setup slack in the netlist, slow corner, 2,604 ps | 0 ps | +10.4 ps (699,742 cells, 0 failing) | -104.1 ps on 5 endpoints, the hop-set gather's owed count (646,486 cells, fails) | `make synth` |
-| unit layouts at sign-off, both corners (setup, hold, recovery, removal), and routed netlists proved equal to their RTL | 16 of 16 | 16 of 16 on this RTL, each unit's netlist from the RTL of this commit, with the release of the synchronized reset timed | | `make pnr`, `make equiv` |
+| CI (`bash .ci/run`) on a clean clone, eight cores | 15 minutes | 721 s (5,734 s of test run time), 264 passed, 0 failed, on commit 45613c2, whose RTL and tests are those of this commit, with layouts and syntheses beside it. Not run on two cores, where 90 minutes are aimed at | | `bash .ci/run` |
+| mutants killed, proved equal to the RTL or waived | all rows, at most 2 waived | 89 rows: 79 killed, 7 proved, 2 waived, 1 known survivor (M087), in three parts on commits cf8187a, 40a1e7d and dc53757, before the mends of the start, stop, run-count, window-watch, lost-symbol, hop-set booking and reset rules changed the RTL of most units. Not run whole on this RTL. The gather's rows M076, M077, M080, M084 to M086 and M097 were moved to its new line numbers and run on it, and all were killed, and M096's proof passes. Rows whose lines moved with the later mends of the stop's tail, the lost symbols and the netlist paths were placed on their lines again (where a row's text stands several times in its file, on the nearest) and have not been run there | | `make mutants`, `make mutant-proofs` |
+| setup slack in the netlist, slow corner, 2,604 ps | 0 ps | -50.5 ps on 2 endpoints, an acquisition metric path of release 1.1 (699,456 cells, fails) | -9.4 ps on 3 endpoints, the equalizer's CSI product and the scheduler's run count (648,026 cells, fails) | `make synth-single`, `make synth-diversity` |
+| unit layouts at sign-off, both corners (setup, hold, recovery, removal), and routed netlists proved equal to their RTL | 16 of 16 | 16 of 16 on this RTL, with the release of the synchronized reset timed; the ten runs of the changed units (hop sequencer, scheduler, equalizer and register file in both builds, tracking, demapper) laid out again | | `make pnr`, `make equiv` |
 
 doc/verification.rst, doc/coverage.rst, doc/formal.rst and doc/synthesis.rst give the detail.
 
@@ -369,10 +369,9 @@ directed test holds that skew, and the testbench cannot place an apply point in 
   cycles). The float model's tracking-off figures now share most of their code with the release
   model they are compared with, so that comparison can catch less than before.
 - Hop-set blacklisting is connected but not complete (coverage and mutants not run). The register
-  file, which holds the quality slots and each link's reclaimed hop in flops, has 171,890 cells in
+  file, which holds the quality slots and each link's reclaimed hop in flops, has 171,528 cells in
   the single build's unit synthesis, and its layout needs a setup margin of 100 ps in hold repair
-  (doc/synthesis.rst). Its diversity build misses by 113.8 ps in unit synthesis on the gather's
-  owed count, from a port that the whole design drives from a register, and meets after layout.
+  (doc/synthesis.rst).
 - With the reset value of bad_level (0x8000) an interferer at the signal's power is never proposed
   out if its hops are still acquired, because such hops score about 29,000. top_hopset_interferer
   therefore runs with bad_level 0x2A00, k = 2 and a margin of 0x2000, and with seeds whose links
@@ -388,18 +387,24 @@ directed test holds that skew, and the testbench cannot place an apply point in 
   tell the hop's own set from all 40 in the table's update, since a hop's frequency is always in
   its own set. The transmitter rolls each hop's guard noise from a generator shared by all links,
   so top_hopset_load sends no guard noise.
-- The whole diversity build misses its clock in the netlist by 104.1 ps on five endpoints, all of
-  them the owed count of the hop-set gather (the count of hops booked at a reclaim whose end has
-  not come), from the registered hop-end parity through the 23-bit count's add and zero test. The
-  unit layouts of the register file meet (+151.1 ps at WC in the diversity build), and the single
-  build meets in the netlist with +10.4 ps on a tracking path of the release. The count has not
-  yet been cut or registered. The netlist slack also moves from run to run by tens of picoseconds,
-  because the synthesis tool trades spare time for area. Unit runs miss in tracking (-70.8 ps on
-  338 endpoints, +142.2 ps after routing) and the diversity register file (-113.8 ps, the same
-  count, +151.1 ps after routing) (doc/synthesis.rst).
-- Unit layouts and equivalence: all sixteen runs are on the RTL of this commit (a synthesis of each
-  unit on it gave the netlist that was laid out, byte for byte, or for the ingest and the sample
-  buffer the same cells, area and slack). The register file's layout needs a setup margin of
+- Neither build meets its clock in the synthesized netlist of this RTL: the single build misses by
+  50.5 ps on 2 endpoints (an acquisition metric path whose RTL has not changed since release 1.1)
+  and the diversity build by 9.4 ps on 3 (the equalizer's CSI product and the scheduler's run
+  count), measured by `make synth-single` and `make synth-diversity`. The hop-set gather's owed
+  count, on which the diversity build missed by 104.1 ps, now keeps its zero test in a register
+  and forms both sums ahead of the step, and two later misses were mended in the RTL (the
+  scheduler's run count, -23.8 ps, and the CP correlator's restart, -16.3 ps). Each change moved
+  the slowest paths to others, also in unchanged units, because the synthesis tool spends spare
+  time on area and any change of the text draws the cells anew. The best figures were +3.8 ps
+  (single) and -16.3 ps (diversity) on commit a45089b. After these attempts the miss stands. The
+  tool's layout estimate calls the clock met in every run (+11 ps and +39 ps), and every unit
+  layout meets at both corners. A build at the tool's high effort was worse in the netlist
+  (-96.4 ps and -154.3 ps) and was not kept (doc/synthesis.rst, Stop edges and lost symbols).
+  Unit runs miss at ports under the unit constraints' input budget in the hop sequencer
+  (-139.5 ps, single) and tracking (-40.3 ps), and meet after routing.
+- Unit layouts and equivalence: all sixteen runs are on the RTL of this commit. The ten runs of
+  the units that changed were laid out from netlists of their final RTL, and the acquisition pool,
+  FFT, ingest and sample buffer, whose RTL and packages did not change, keep their runs. The register file's layout needs a setup margin of
   100 ps in hold repair, which no other unit uses. The whole design has not been laid out.
 - `make coverage` has not been run whole on this RTL, so none of the features is tagged as a
   release. A run was started and stopped for machine time. A partial run over the equalizer's
