@@ -701,6 +701,19 @@ module tb_hop_seq_run #(
     end
   end
 
+  // Links past the build's count stay quiet
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int k = NUM_LINKS; k < MAX_LINKS; k++) begin
+        if (regs_apply[k] !== 1'b0 || regs_start[k] !== 1'b0) begin
+          $error("link %0d is not in the build, but apply %0b start %0b", k, regs_apply[k],
+                 regs_start[k]);
+          errors++;
+        end
+      end
+    end
+  end
+
   // Apply strobe and records
   always @(posedge clk) begin
     if (rst_n) begin
