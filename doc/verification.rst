@@ -1965,6 +1965,32 @@ covered by the decision bench's random initial state run (init1), which passes.
 The demapper, scheduler, equalizer and eq_decision unit tests pass unmutated on all their seeds
 and random initial state runs (3, 4, 4 and 4 runs).
 
+Rows of the stop's tail and the lost symbols
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The mends of the stop's tail, the lost symbols, the owed count and the two netlist paths got rows
+of their own, drawn with ``scripts/draw_mutants.py UNIT N --changed-since 8748ca7`` among the lines
+they changed (``--test tracking`` and ``--test equalizer`` where the file named no test), and run
+with ``scripts/run_mutants.py --ids M098,...,M107 --jobs 4``. The demapper had no line to draw
+from, since its change only adds outputs.
+
+===== ================================ ============= =========================================
+row   line                             test          outcome
+===== ================================ ============= =========================================
+M098  blx_hop_gather.sv:347            hop_gather    killed
+M099  blx_hop_seq.sv:329               hop_seq       killed, once the bench checked that links
+                                                     past the build's count give no apply
+                                                     strobe or start flag (it survived before)
+M100  blx_link_stats.sv:179            link_stats    killed
+M101  blx_link_stats.sv:181            link_stats    killed
+M102  blx_scheduler.sv:238             scheduler     killed
+M103  blx_tracking.sv:643              tracking      killed
+M104  blx_tracking.sv:790              tracking      killed
+M105  blx_eq_prep.sv:290               equalizer     killed
+M106  blx_eq_prep.sv:286               equalizer     killed
+M107  blx_scheduler.sv:235             scheduler     killed
+===== ================================ ============= =========================================
+
 Run time of CI
 --------------
 
