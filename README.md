@@ -291,7 +291,7 @@ doc/synthesis.rst names row by row.
 | tests passing | all | 251 of 255 runs pass, and the other four are the lines listed in dv/known_failures.txt, each failing on its listed messages alone | | `make test` (in `bash .ci/run`) |
 | RTL line and branch coverage, unit and top-level tests together, as verilator_coverage counts them | 90% | not run on this RTL (release 1.1: lines 93.9%, branches 94.6%) | | `make coverage` |
 | formal proofs (FIFO, ingest, scheduler at 2 links) | all pass | 8 of 8 | | `make formal` |
-| CI (`bash .ci/run`) on a clean clone, eight cores | 15 minutes | 721 s (5,734 s of test run time), 264 passed, 0 failed, on commit 45613c2, whose RTL and tests are those of this commit, with layouts and syntheses beside it. Not run on two cores, where 90 minutes are aimed at | | `bash .ci/run` |
+| CI (`bash .ci/run`) on a clean clone, eight cores | 15 minutes | 638 s (5,070 s of test run time), 264 passed, 0 failed, on commit 789b7a5. Not run on two cores, where 90 minutes are aimed at | | `bash .ci/run` |
 | mutants killed, proved equal to the RTL or waived | all rows, at most 2 waived | 89 rows: 79 killed, 7 proved, 2 waived, 1 known survivor (M087), in three parts on commits cf8187a, 40a1e7d and dc53757, before the mends of the start, stop, run-count, window-watch, lost-symbol, hop-set booking and reset rules changed the RTL of most units. Not run whole on this RTL. The gather's rows M076, M077, M080, M084 to M086 and M097 were moved to its new line numbers and run on it, and all were killed, and M096's proof passes. Rows whose lines moved with the later mends of the stop's tail, the lost symbols and the netlist paths were placed on their lines again (where a row's text stands several times in its file, on the nearest) and have not been run there. Ten rows drawn among the lines of those mends, M098 to M107, were all killed (doc/verification.rst, Rows of the stop's tail and the lost symbols) | | `make mutants`, `make mutant-proofs` |
 | setup slack in the netlist, slow corner, 2,604 ps | 0 ps | -50.5 ps on 2 endpoints, an acquisition metric path of release 1.1 (699,456 cells, fails) | -9.4 ps on 3 endpoints, the equalizer's CSI product and the scheduler's run count (648,026 cells, fails) | `make synth-single`, `make synth-diversity` |
 | unit layouts at sign-off, both corners (setup, hold, recovery, removal), and routed netlists proved equal to their RTL | 16 of 16 | 16 of 16 on this RTL, with the release of the synchronized reset timed; the ten runs of the changed units (hop sequencer, scheduler, equalizer and register file in both builds, tracking, demapper) laid out again | | `make pnr`, `make equiv` |
