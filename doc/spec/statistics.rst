@@ -30,10 +30,10 @@ A symbol is dropped in one of two ways, and both count here. The scheduler drops
 window may already be overwritten before admission and pulses sched_stats_dropped[k] in that
 cycle. A symbol that the FFT feed lost while reading its window is written by the demapper as a
 dropped packet and pulses demap_stats_lost_valid with the link in demap_stats_lost_link in the
-cycle of that write (output section). A scheduler drop and a lost symbol can come in the same
-cycle, of one link or of two, and each is counted, so the counter of one link can step by two. A
-step past 0xFFFF leaves it at 0xFFFF. For example, a link with 7 dropped symbols
-that has a drop and a lost symbol in one cycle reads 9 after it.
+cycle of that write (output section). A scheduler drop of one link and a lost symbol of another
+can come in the same cycle, and each is counted. A link's counter steps by at most one per cycle,
+because its next head waits for the lost symbol's completion (scheduler section). A step past
+0xFFFF leaves it at 0xFFFF.
 
 The equalizer reports each job once, after its last equalized bin has left. The erased bin
 counter adds that job's count of bins erased by the bin test (0 to 20) and stops at 0xFFFF, so a

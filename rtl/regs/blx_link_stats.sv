@@ -174,8 +174,9 @@ module blx_link_stats
         end
       end
 
-      // Dropped symbols. A symbol that the FFT feed lost may meet a scheduler drop of the link in
-      // the same cycle, so both are added.
+      // Dropped symbols: a scheduler drop and a symbol that the FFT feed lost. A link's own drop
+      // and lost symbol never share a cycle, because its next head waits for the lost symbol's
+      // completion (scheduler section); the sum takes both inputs all the same.
       assign lost_event = demap_stats_lost_valid && (demap_stats_lost_link == LINK_W'(link));
       assign dropped_base = clear_q ? '0 : dropped_q;
       assign dropped_sum = (STAT_COUNT_W + 1)'(dropped_base) +

@@ -80,7 +80,8 @@ module blx_link_stats_checker
       ) |-> stats_regs_info[link].search_misses - $past(
           stats_regs_info[link].search_misses
       ) <= 1);
-      // A scheduler drop and a lost symbol of the link can come in one cycle
+      // A link's drop and its lost symbol never share a cycle (scheduler section), so the counter
+      // steps by at most one; the bound of two is looser than that and holds as well
       a_dropped_step :
       assert property (!$past(
           regs_stats_clear[link]
