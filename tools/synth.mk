@@ -5,6 +5,12 @@ SYN_BUILD := $(BUILD)/syn
 SYN_THREADS ?= $(JOBS)
 SYN_PATHS ?= 20
 SYN_TIMEOUT ?= 1800
+# Probes of the margin: SYN_SEED draws the cells in another order, as any change of the text does,
+# and SYN_BUILD_PERIOD builds for that period (1000000 builds for area alone) while the reports
+# still time against the SDC. Both keep their defaults in every run that the documents quote as
+# make synth or make synth-units.
+SYN_SEED ?= 0
+SYN_BUILD_PERIOD ?=
 SYN_SDC := syn/blx_ofdm_rx.sdc
 SYN_UNIT_SDC := syn/blx_unit.sdc
 
@@ -18,7 +24,8 @@ SYN_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
 # The macros' Liberty comes last because the first file sets the time unit
 SYN_COMMON_ARGS := $(addprefix -lib ,$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS)) \
-  $(foreach cell,$(SYN_DONT_USE),-dont_use '$(cell)') -define BLX_USE_MACROS -threads $(SYN_THREADS) -paths $(SYN_PATHS)
+  $(foreach cell,$(SYN_DONT_USE),-dont_use '$(cell)') -define BLX_USE_MACROS -threads $(SYN_THREADS) -paths $(SYN_PATHS) \
+  -seed $(SYN_SEED) $(if $(SYN_BUILD_PERIOD),-period $(SYN_BUILD_PERIOD))
 
 # Units as name:folder:top. Those with NUM_ANTENNAS are built for both builds.
 SYN_UNITS := ingest:ingest:blx_ingest sample_buf:ingest:blx_sample_buf hop:hop:blx_hop_seq \

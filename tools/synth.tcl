@@ -1,6 +1,6 @@
 # Synthesis of one top for make synth, with each report under a "== name" line
 
-set options [dict create -top "" -out "" -sdc "" -threads 1 -paths 20 -reference 0]
+set options [dict create -top "" -out "" -sdc "" -threads 1 -paths 20 -reference 0 -seed 0 -period ""]
 set libraries {}
 set dont_use {}
 set sources {}
@@ -68,7 +68,7 @@ for {set index 0} {$index < [llength $argv]} {incr index} {
   }
   set value [lindex $argv $index]
   switch -- $key {
-    -top - -out - -sdc - -threads - -paths - -reference {
+    -top - -out - -sdc - -threads - -paths - -reference - -seed - -period {
       dict set options $key $value
     }
     -lib {
@@ -138,11 +138,14 @@ read_sdc [dict get $options -sdc]
 
 # With -reference 1 the stages and the reference let eqcheck prove this netlist, or its routed
 # form, against the RTL
-if {[dict get $options -reference]} {
-  synthesize -stages $out/stages
-} else {
-  synthesize
+set build_options [list -seed [dict get $options -seed]]
+if {[dict get $options -period] ne ""} {
+  lappend build_options -period [dict get $options -period]
 }
+if {[dict get $options -reference]} {
+  lappend build_options -stages $out/stages
+}
+synthesize {*}$build_options
 write_netlist $out/$top.v
 if {[dict get $options -reference]} {
   write_reference -findings $out/ref.findings $out/ref.v
