@@ -1,6 +1,8 @@
 // Newton-Raphson reciprocal of a positive integer, as a Q1.15 mantissa and the input's leading-one position.
 // The input is normalized by its leading one, a 128-entry seed table gives the first guess and one
 // iteration y0 (2 - x y0) refines it, so 1/in_value is about out_recip * 2^-(15 + out_lead).
+// Each multiply is formed as eight small products in one stage and joined in the next, so no stage
+// holds more than a short carry chain.
 module blx_nr_recip
   import blx_eq_pkg::*;
   import blx_eq_tables_pkg::*;
@@ -21,6 +23,10 @@ module blx_nr_recip
   localparam int MANT_W = 16;
   localparam int PRODUCT_W = 2 * MANT_W;
   localparam int ERROR_KEEP = 17;
+  localparam int HALF_W = MANT_W / 2;
+  localparam int HALVES = 2;
+  localparam int SLICE_W = 4;
+  localparam int SLICES = 4;
 
   if (IN_W < MANT_W) begin : g_width_check
     $error("blx_nr_recip needs IN_W >= 16");
@@ -57,69 +63,87 @@ module blx_nr_recip
     end
   end
 
-  // x * y0, in two parts of the seed
-  localparam int SEED_LOW_W = EQ_RECIP_W / 2;
-  localparam int CHECK_PART_W = MANT_W + SEED_LOW_W;
+  // x * y0, as each seed slice times each mantissa half
+  localparam int CHECK_PART_W = HALF_W + SLICE_W;
 
-  logic [CHECK_PART_W-1:0] check_high_s2;
-  logic [CHECK_PART_W-1:0] check_low_s2;
-  logic [  EQ_RECIP_W-1:0] seed_s2;
-  logic [   EQ_LEAD_W-1:0] lead_s2;
+  logic [SLICES-1:0][HALVES-1:0][CHECK_PART_W-1:0] check_s2;
+  logic [EQ_RECIP_W-1:0] seed_s2;
+  logic [EQ_LEAD_W-1:0] lead_s2;
 
   always_ff @(posedge clk) begin
     if (valid_pipe[0]) begin
-      check_high_s2 <= mant_s1 * seed_s1[EQ_RECIP_W-1:SEED_LOW_W];
-      check_low_s2  <= mant_s1 * seed_s1[SEED_LOW_W-1:0];
-      seed_s2       <= seed_s1;
-      lead_s2       <= lead_s1;
+      for (int slice = 0; slice < SLICES; slice++) begin
+        for (int half = 0; half < HALVES; half++) begin
+          check_s2[slice][half] <= mant_s1[half*HALF_W+:HALF_W] * seed_s1[slice*SLICE_W+:SLICE_W];
+        end
+      end
+      seed_s2 <= seed_s1;
+      lead_s2 <= lead_s1;
     end
   end
 
-  // Low 31 bits of x * y0
-  logic [ PRODUCT_W-2:0] check_s3;
+  // Bits 30 to 14 of x * y0, the only ones the error term takes
+  logic [ PRODUCT_W-2:0] check_sum;
+  logic [ERROR_KEEP-1:0] check_s3;
   logic [EQ_RECIP_W-1:0] seed_s3;
   logic [ EQ_LEAD_W-1:0] lead_s3;
 
+  always_comb begin
+    check_sum = '0;
+    for (int slice = 0; slice < SLICES; slice++) begin
+      for (int half = 0; half < HALVES; half++) begin
+        check_sum += (PRODUCT_W - 1)'(check_s2[slice][half]) << (slice * SLICE_W + half * HALF_W);
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (valid_pipe[1]) begin
-      check_s3 <= ((PRODUCT_W - 1)'(check_high_s2) << SEED_LOW_W) + (PRODUCT_W - 1)'(check_low_s2);
+      check_s3 <= check_sum[PRODUCT_W-2-:ERROR_KEEP];
       seed_s3  <= seed_s2;
       lead_s3  <= lead_s2;
     end
   end
 
-  // y0 * (2 - x y0), in two parts of the error term
-  localparam int ERROR_LOW_W = 9;
-  localparam int HIGH_PART_W = EQ_RECIP_W + ERROR_KEEP - ERROR_LOW_W;
-  localparam int LOW_PART_W = EQ_RECIP_W + ERROR_LOW_W;
+  // y0 * (2 - x y0), as each seed half times each slice of the error term, the top slice a bit
+  // wider. The one's complement of the low 31 bits of x y0 is 2 - x y0 less one LSB, which saves
+  // the adder.
+  localparam int TOP_SLICE_W = ERROR_KEEP - (SLICES - 1) * SLICE_W;
+  localparam int REFINE_PART_W = HALF_W + TOP_SLICE_W;
 
-  // The one's complement of the low 31 bits is 2 - x*y0 less one LSB, which saves the adder.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [  PRODUCT_W-2:0] error_full;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [ ERROR_KEEP-1:0] error_kept;
-  logic [HIGH_PART_W-1:0] refined_high_s4;
-  logic [ LOW_PART_W-1:0] refined_low_s4;
-  logic [  EQ_LEAD_W-1:0] lead_s4;
+  logic [ERROR_KEEP-1:0] error_kept;
+  logic [SLICES-1:0][HALVES-1:0][REFINE_PART_W-1:0] refined_s4;
+  logic [EQ_LEAD_W-1:0] lead_s4;
 
-  assign error_full = ~check_s3;
-  assign error_kept = error_full[PRODUCT_W-2-:ERROR_KEEP];
+  assign error_kept = ~check_s3;
 
   always_ff @(posedge clk) begin
     if (valid_pipe[2]) begin
-      refined_high_s4 <= seed_s3 * error_kept[ERROR_KEEP-1:ERROR_LOW_W];
-      refined_low_s4  <= seed_s3 * error_kept[ERROR_LOW_W-1:0];
-      lead_s4         <= lead_s3;
+      for (int half = 0; half < HALVES; half++) begin
+        for (int slice = 0; slice < SLICES - 1; slice++) begin
+          refined_s4[slice][half] <= seed_s3[half*HALF_W+:HALF_W] *
+              error_kept[slice*SLICE_W+:SLICE_W];
+        end
+        refined_s4[SLICES-1][half] <= seed_s3[half*HALF_W+:HALF_W] *
+            error_kept[ERROR_KEEP-1-:TOP_SLICE_W];
+      end
+      lead_s4 <= lead_s3;
     end
   end
 
   // Join the parts
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [PRODUCT_W:0] refined;
+  logic [PRODUCT_W-1:0] refined;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign refined = ((PRODUCT_W + 1)'(refined_high_s4) << ERROR_LOW_W) +
-                   (PRODUCT_W + 1)'(refined_low_s4);
+  always_comb begin
+    refined = '0;
+    for (int slice = 0; slice < SLICES; slice++) begin
+      for (int half = 0; half < HALVES; half++) begin
+        refined += PRODUCT_W'(refined_s4[slice][half]) << (slice * SLICE_W + half * HALF_W);
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (valid_pipe[3]) begin
