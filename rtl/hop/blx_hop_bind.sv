@@ -50,6 +50,12 @@ bind blx_hop_link blx_hop_link_checker #(
     .regs_start       (start_q),
     .link_pos         (link_pos),
     .pos_q            (pos_q),
+    .close_pos_q      (close_pos_q),
+    .cur_offset       (cur_q.offset),
+    .slot_len_q       (slot_len_q),
+    .slot_short_q     (slot_short_q),
+    .slot_long_q      (slot_long_q),
+    .skew_far_q       (skew_far_q),
     .diff_pending_q   (diff_pending_q),
     .diff_valid       (diff_valid),
     .diff_antenna     (diff_antenna)

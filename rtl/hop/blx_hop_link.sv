@@ -3,7 +3,9 @@
 // cycle the registered position is compared against the sync close, the data closes of the current
 // hop (once its search outcome is in) and the apply point, and whatever fires is queued here until
 // the event port takes it. The search outcome, the drift filter, the hop generator, the hop records
-// and the retune request of the link are kept here as well.
+// and the retune request of the link are kept here as well. We keep the position less the hop's
+// offset and the skew check's verdict in registers of their own, so that the closes, the apply
+// point and the skew check each start from a flop.
 module blx_hop_link
   import blx_pkg::*;
   import blx_hop_pkg::*;
@@ -82,6 +84,8 @@ module blx_hop_link
   logic                                sync_done_q;
   logic             [    SYMBOL_W-1:0] data_closed_q;
   logic             [       POS_W-1:0] slot_len_q;
+  logic                                slot_short_q;
+  logic                                slot_long_q;
   logic signed      [     DRIFT_W-1:0] drift_q;
   logic             [      SEED_W-1:0] gen_q;
   logic                                cold_mode_q;
@@ -123,11 +127,19 @@ module blx_hop_link
   assign cmd_cold  = cmd_valid && (cmd.cmd == CMD_COLD);
 
   // Link position and skew
-  pos_t link_pos;
-  logic skew_now;
-  logic apply_fire;
-  logic stop_tail_q;
-  logic looking;
+  typedef logic signed [LINK_POS_W:0] wide_pos_t;
+
+  pos_t                       link_pos;
+  pos_t                       link_ticked;
+  pos_t                       link_slid;
+  logic                       skew_now;
+  logic                       apply_fire;
+  logic                       stop_tail_q;
+  logic                       looking;
+  logic                       result_match;
+  logic signed [OFFSET_W-1:0] offset_kept;
+  wide_pos_t                  close_pos_q;
+  logic                       skew_far_q;
 
   // A stop reaches the samples accepted from the cycle before its write on. The last sample ahead
   // of those steps the position in the cycle of the stop's pulse, so we keep comparing for one
@@ -144,81 +156,121 @@ module blx_hop_link
 
   assign looking = running_q || stop_tail_q;
 
+  // The position less the hop's offset is written with the position and the record, so the
+  // data closes and the apply point compare a flop with constants. An apply point and a start
+  // leave the offset at 0, and a taken result sets it.
+  assign offset_kept = result_match ? (result.hit ? result.offset : '0) : cur_q.offset;
+
   if (NUM_ANTENNAS == 2) begin : g_pair
-    pos_t                       seen_pos   [NUM_ANTENNAS];
-    logic signed [LINK_POS_W:0] pos_gap;
-    pos_t                       link_pos_q;
+    logic      first_later;
+    pos_t      link_pos_q;
+    wide_pos_t stream_close[NUM_ANTENNAS];
+    pos_t      seen_ticked [NUM_ANTENNAS];
+    wide_pos_t ticked_gap;
 
-    // A stream with no tick since the start is taken as just short of its boundary
-    for (genvar a = 0; a < NUM_ANTENNAS; a++) begin : g_seen
-      assign seen_pos[a] = (pos_q[a] == NOT_SEEN) ? -pos_t'(1) : pos_q[a];
+    // The later stream's position is kept in its own register, so that the sync close and the
+    // apply point start from a flop. The apply point and the start select last, and both streams
+    // move back by the same slot length, so the later stream is the same either way.
+    assign first_later = pos_ticked[0] < pos_ticked[1];
+    assign link_ticked = first_later ? pos_ticked[0] : pos_ticked[1];
+    assign link_slid   = first_later ? pos_slid[0] : pos_slid[1];
+
+    // Each stream's offset difference is formed beside the compare that picks the later one
+    for (genvar a = 0; a < NUM_ANTENNAS; a++) begin : g_stream_close
+      assign stream_close[a] = wide_pos_t'(pos_ticked[a]) - wide_pos_t'(offset_kept);
     end
-
-    // The later stream's position is kept in its own register, so that the closes below start
-    // from a flop. The apply point and the start select last, and both streams move back by the
-    // same slot length, so the later stream is the same either way.
-    logic first_later;
-    pos_t later_ticked;
-    pos_t later_slid;
-
-    assign first_later  = pos_ticked[0] < pos_ticked[1];
-    assign later_ticked = first_later ? pos_ticked[0] : pos_ticked[1];
-    assign later_slid   = first_later ? pos_slid[0] : pos_slid[1];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        link_pos_q <= NOT_SEEN;
+        link_pos_q  <= NOT_SEEN;
+        close_pos_q <= wide_pos_t'(NOT_SEEN);
       end else if (cmd_start) begin
-        link_pos_q <= NOT_SEEN;
+        link_pos_q  <= NOT_SEEN;
+        close_pos_q <= wide_pos_t'(NOT_SEEN);
+      end else if (apply_fire) begin
+        link_pos_q  <= link_slid;
+        close_pos_q <= wide_pos_t'(link_slid);
       end else begin
-        link_pos_q <= apply_fire ? later_slid : later_ticked;
+        link_pos_q  <= link_ticked;
+        close_pos_q <= first_later ? stream_close[0] : stream_close[1];
       end
     end
 
-    // The check waits while a stream's count difference is still on its way, because that
-    // stream's position is one tick short until it lands
     assign link_pos = link_pos_q;
-    assign pos_gap = (LINK_POS_W + 1)'(seen_pos[0]) - (LINK_POS_W + 1)'(seen_pos[1]);
-    assign skew_now = looking && (reached_q != '0) && (diff_pending_q == '0) &&
-        ((pos_gap > (LINK_POS_W + 1)'(SKEW_MAX)) || (pos_gap < -(LINK_POS_W + 1)'(SKEW_MAX)));
+
+    // Skew check. A stream with no tick since the start is taken as just short of its boundary.
+    // The gap is judged on the positions as they are written, so the check reads one flop. An
+    // apply point moves both streams by the same slot length and leaves the gap as it was, and a
+    // start puts both streams back to the same place.
+    for (genvar a = 0; a < NUM_ANTENNAS; a++) begin : g_seen
+      assign seen_ticked[a] = (pos_ticked[a] == NOT_SEEN) ? -pos_t'(1) : pos_ticked[a];
+    end
+
+    assign ticked_gap = wide_pos_t'(seen_ticked[0]) - wide_pos_t'(seen_ticked[1]);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        skew_far_q <= 1'b0;
+      end else begin
+        skew_far_q <= !cmd_start && ((ticked_gap > wide_pos_t'(SKEW_MAX)) ||
+            (ticked_gap < -wide_pos_t'(SKEW_MAX)));
+      end
+    end
   end else begin : g_single
-    assign link_pos = pos_q[0];
-    assign skew_now = 1'b0;
+    assign link_ticked = pos_ticked[0];
+    assign link_slid   = pos_slid[0];
+    assign link_pos    = pos_q[0];
+    assign skew_far_q  = 1'b0;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        close_pos_q <= wide_pos_t'(NOT_SEEN);
+      end else if (cmd_start) begin
+        close_pos_q <= wide_pos_t'(NOT_SEEN);
+      end else if (apply_fire) begin
+        close_pos_q <= wide_pos_t'(link_slid);
+      end else begin
+        close_pos_q <= wide_pos_t'(link_ticked) - wide_pos_t'(offset_kept);
+      end
+    end
   end
 
+  // The skew check waits while a stream's count difference is still on its way, because that
+  // stream's position is one tick short until it lands
   logic active;
 
-  assign active = looking && !skew_now;
+  assign skew_now = looking && (reached_q != '0) && (diff_pending_q == '0) && skew_far_q;
+  assign active   = looking && !skew_now;
 
   // Sync window close
   logic sync_fire;
 
   assign sync_fire = active && !sync_done_q && (link_pos >= SYNC_CLOSE_POS);
 
-  // Apply point
+  // Apply point, max(L - 1, 639 + o), or max(L - 1, 655) while the outcome is unknown. Both
+  // bounds are compared on their own against constants, the slot length by its two flags.
   logic outcome_known;
-  pos_t hop_offset;
-  pos_t short_apply_pos;
-  pos_t late_apply_pos;
-  pos_t apply_pos;
+  logic late_reached;
+  logic short_reached;
   logic apply_forced;
 
   assign outcome_known = cur_q.outcome_known;
-  assign hop_offset = pos_t'({{(LINK_POS_W - OFFSET_W) {cur_q.offset[OFFSET_W-1]}}, cur_q.offset});
-  assign short_apply_pos = pos_t'(slot_len_q) - pos_t'(1);
-  assign late_apply_pos  = outcome_known ? pos_t'(LATEST_DATA_LAST_POS) + hop_offset : LATEST_APPLY_POS;
-  assign apply_pos = (late_apply_pos > short_apply_pos) ? late_apply_pos : short_apply_pos;
-  assign apply_fire = active && cur_q.valid && (link_pos >= apply_pos);
+  assign late_reached = outcome_known ? (close_pos_q >= wide_pos_t'(LATEST_DATA_LAST_POS)) :
+      (link_pos >= LATEST_APPLY_POS);
+  assign short_reached = slot_short_q ? (link_pos >= pos_t'(NOMINAL_SLOT_LEN - 2)) :
+      slot_long_q ? (link_pos >= pos_t'(NOMINAL_SLOT_LEN)) :
+      (link_pos >= pos_t'(NOMINAL_SLOT_LEN - 1));
+  assign apply_fire = active && cur_q.valid && late_reached && short_reached;
   assign apply_forced = apply_fire && !outcome_known;
 
-  // Data symbol closes
+  // Data symbol closes. A forced apply point closes every symbol whatever the position.
   logic                close_enable;
   pos_t                close_pos;
   logic [SYMBOL_W-1:0] closed_total;
   logic [SYMBOL_W-1:0] new_closed;
 
   assign close_enable = cur_q.valid && !skew_q && !skew_now && (outcome_known || apply_forced);
-  assign close_pos    = apply_forced ? link_pos : link_pos - hop_offset;
+  assign close_pos    = pos_t'(close_pos_q);
 
   always_comb begin
     closed_total = '0;
@@ -236,7 +288,6 @@ module blx_hop_link
       closed_total - data_closed_q : '0;
 
   // Search outcome
-  logic result_match;
   logic result_take;
   logic result_hit;
   logic result_miss;
@@ -261,6 +312,8 @@ module blx_hop_link
   logic signed [DRIFT_W-1:0] drift_after_hit;
   logic signed [DRIFT_W-1:0] drift_after_apply;
   logic        [  POS_W-1:0] next_slot_len;
+  logic                      next_slot_short;
+  logic                      next_slot_long;
 
   assign drift_target = {
     {(DRIFT_W + 1 - OFFSET_W - DRIFT_FRAC) {result.offset[OFFSET_W-1]}},
@@ -271,11 +324,15 @@ module blx_hop_link
   assign drift_after_hit = drift_q + DRIFT_W'(drift_error >>> DRIFT_SHIFT);
 
   always_comb begin
+    next_slot_short = 1'b0;
+    next_slot_long  = 1'b0;
     if (drift_q >= DRIFT_W'(DRIFT_THRESHOLD)) begin
       next_slot_len     = POS_W'(NOMINAL_SLOT_LEN + 1);
+      next_slot_long    = 1'b1;
       drift_after_apply = drift_q - DRIFT_W'(DRIFT_STEP);
     end else if (drift_q <= -DRIFT_W'(DRIFT_THRESHOLD)) begin
       next_slot_len     = POS_W'(NOMINAL_SLOT_LEN - 1);
+      next_slot_short   = 1'b1;
       drift_after_apply = drift_q + DRIFT_W'(DRIFT_STEP);
     end else begin
       next_slot_len     = POS_W'(NOMINAL_SLOT_LEN);
@@ -482,20 +539,26 @@ module blx_hop_link
     end
   end
 
-  // Slot length, drift and generator
+  // Slot length, drift and generator. The two flags mark a slot of 639 and of 641 samples.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot_len_q <= POS_W'(NOMINAL_SLOT_LEN);
-      drift_q    <= '0;
-      gen_q      <= SEED_W'(1);
+      slot_len_q   <= POS_W'(NOMINAL_SLOT_LEN);
+      slot_short_q <= 1'b0;
+      slot_long_q  <= 1'b0;
+      drift_q      <= '0;
+      gen_q        <= SEED_W'(1);
     end else if (cmd_start) begin
-      slot_len_q <= POS_W'(NOMINAL_SLOT_LEN);
-      drift_q    <= '0;
-      gen_q      <= start_gen;
+      slot_len_q   <= POS_W'(NOMINAL_SLOT_LEN);
+      slot_short_q <= 1'b0;
+      slot_long_q  <= 1'b0;
+      drift_q      <= '0;
+      gen_q        <= start_gen;
     end else if (apply_fire) begin
-      slot_len_q <= next_slot_len;
-      drift_q    <= drift_after_apply;
-      gen_q      <= apply_gen;
+      slot_len_q   <= next_slot_len;
+      slot_short_q <= next_slot_short;
+      slot_long_q  <= next_slot_long;
+      drift_q      <= drift_after_apply;
+      gen_q        <= apply_gen;
     end else if (result_hit) begin
       drift_q <= drift_after_hit;
     end

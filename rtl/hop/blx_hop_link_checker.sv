@@ -36,6 +36,12 @@ module blx_hop_link_checker
     input logic                           regs_start,
     input logic signed [  LINK_POS_W-1:0] link_pos,
     input logic signed [  LINK_POS_W-1:0] pos_q            [NUM_ANTENNAS],
+    input logic signed [    LINK_POS_W:0] close_pos_q,
+    input logic signed [    OFFSET_W-1:0] cur_offset,
+    input logic        [       POS_W-1:0] slot_len_q,
+    input logic                           slot_short_q,
+    input logic                           slot_long_q,
+    input logic                           skew_far_q,
     input logic        [NUM_ANTENNAS-1:0] diff_pending_q,
     input logic                           diff_valid,
     input logic                           diff_antenna
@@ -120,6 +126,38 @@ module blx_hop_link_checker
     link_pos == ((NUM_ANTENNAS == 1 || pos_q[0] < pos_q[NUM_ANTENNAS-1]) ? pos_q[0] :
         pos_q[NUM_ANTENNAS-1]))
   else $error("link %0d: link position is not that of its later stream", link_index);
+
+  // Registers that stand for a value of other registers
+  typedef logic signed [LINK_POS_W:0] wide_pos_t;
+
+  localparam logic signed [LINK_POS_W-1:0] NOT_SEEN = {1'b1, {(LINK_POS_W - 1) {1'b0}}};
+
+  a_close_pos :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    close_pos_q == wide_pos_t'(link_pos) - wide_pos_t'(cur_offset))
+  else $error("link %0d: close position is not the link position less the offset", link_index);
+
+  a_slot_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    slot_short_q == (slot_len_q == POS_W'(NOMINAL_SLOT_LEN - 1)) &&
+        slot_long_q == (slot_len_q == POS_W'(NOMINAL_SLOT_LEN + 1)) &&
+        (slot_short_q || slot_long_q || slot_len_q == POS_W'(NOMINAL_SLOT_LEN)))
+  else $error("link %0d: slot length flags disagree with slot length %0d", link_index, slot_len_q);
+
+  // The skew verdict is that of the positions held, a stream with no tick counting as -1
+  wide_pos_t seen_first;
+  wide_pos_t seen_last;
+  wide_pos_t seen_gap;
+
+  assign seen_first = (pos_q[0] == NOT_SEEN) ? -wide_pos_t'(1) : wide_pos_t'(pos_q[0]);
+  assign seen_last = (pos_q[NUM_ANTENNAS-1] == NOT_SEEN) ? -wide_pos_t'(1) :
+      wide_pos_t'(pos_q[NUM_ANTENNAS-1]);
+  assign seen_gap = seen_first - seen_last;
+
+  a_skew_far :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    skew_far_q == (seen_gap > wide_pos_t'(SKEW_MAX) || seen_gap < -wide_pos_t'(SKEW_MAX)))
+  else $error("link %0d: registered skew verdict disagrees with the positions", link_index);
 
 endmodule
 `endif
