@@ -57,6 +57,8 @@ module blx_hop_seq
   localparam int NUM_LINKS = MAX_LINKS / NUM_ANTENNAS;
   localparam int BASE_PARTS = 2;
   localparam int BASE_PART_W = COUNT_W / BASE_PARTS;
+  localparam int DIFF_LOW_W = $clog2(DIFF_LIMIT + 1);
+  localparam int DIFF_PART_W = (COUNT_W - DIFF_LOW_W) / 2;
 
   typedef logic signed [LINK_POS_W-1:0] pos_t;
 
@@ -136,10 +138,19 @@ module blx_hop_seq
   // start taken in the cycle of the tick has already written its base here, and a start taken
   // in this cycle discards the difference in the link.
   logic [COUNT_W-1:0] tick_base;
-  logic [BASE_PART_W:0] tick_diff_low;
-  logic [COUNT_W-BASE_PART_W-1:0] tick_diff_high_plain;
-  logic [COUNT_W-BASE_PART_W-1:0] tick_diff_high_borrow;
-  logic signed [COUNT_W-1:0] tick_diff_full;
+  logic [DIFF_LOW_W:0] tick_diff_low;
+  logic [DIFF_PART_W:0] tick_diff_middle[2];
+  logic [DIFF_PART_W:0] tick_diff_top[2];
+  logic [1:0] tick_diff_middle_zero;
+  logic [1:0] tick_diff_middle_ones;
+  logic [1:0] tick_diff_top_zero;
+  logic [1:0] tick_diff_top_ones;
+  logic tick_diff_low_borrow;
+  logic tick_diff_middle_borrow;
+  logic [DIFF_PART_W:0] tick_diff_middle_taken;
+  logic [DIFF_PART_W:0] tick_diff_top_taken;
+  logic tick_diff_above;
+  logic tick_diff_below;
   pos_t tick_diff;
 
   always_comb begin
@@ -156,23 +167,47 @@ module blx_hop_seq
     end
   end
 
-  // The high half is formed for both borrows while the low half ripples, and the low half's borrow
-  // picks one. A whole-width subtraction does not fit behind the base select.
-  assign tick_diff_low = {1'b0, tick_count_s1[BASE_PART_W-1:0]} - {1'b0, tick_base[BASE_PART_W-1:0]};
-  assign tick_diff_high_plain = tick_count_s1[COUNT_W-1:BASE_PART_W] - tick_base[COUNT_W-1:BASE_PART_W];
-  assign tick_diff_high_borrow = tick_count_s1[COUNT_W-1:BASE_PART_W] + ~tick_base[COUNT_W-1:BASE_PART_W];
-  assign tick_diff_full = {
-    tick_diff_low[BASE_PART_W] ? tick_diff_high_borrow : tick_diff_high_plain,
-    tick_diff_low[BASE_PART_W-1:0]
-  };
+  // The difference is split above the bits that the saturation keeps, and the rest in a middle
+  // and a top part that are each formed for both borrows. The range check is made on each part's
+  // result beside its subtraction, so the borrows only pick among finished results: the whole
+  // difference is above the limit when the two parts together are positive and not 0, and below
+  // it when they are negative and not -1. A whole-width subtraction does not fit behind the base
+  // select.
+  localparam int MIDDLE_FIRST = DIFF_LOW_W;
+  localparam int TOP_FIRST = DIFF_LOW_W + DIFF_PART_W;
+
+  assign tick_diff_low = {1'b0, tick_count_s1[DIFF_LOW_W-1:0]} - {1'b0, tick_base[DIFF_LOW_W-1:0]};
+
+  for (genvar borrow = 0; borrow < 2; borrow++) begin : g_diff_borrow
+    assign tick_diff_middle[borrow] = {1'b0, tick_count_s1[MIDDLE_FIRST+:DIFF_PART_W]} -
+        {1'b0, tick_base[MIDDLE_FIRST+:DIFF_PART_W]} - (DIFF_PART_W + 1)'(borrow);
+    assign tick_diff_top[borrow] = {1'b0, tick_count_s1[TOP_FIRST+:DIFF_PART_W]} -
+        {1'b0, tick_base[TOP_FIRST+:DIFF_PART_W]} - (DIFF_PART_W + 1)'(borrow);
+    assign tick_diff_middle_zero[borrow] = tick_diff_middle[borrow][DIFF_PART_W-1:0] == '0;
+    assign tick_diff_middle_ones[borrow] = tick_diff_middle[borrow][DIFF_PART_W-1:0] == '1;
+    assign tick_diff_top_zero[borrow] = tick_diff_top[borrow][DIFF_PART_W-1:0] == '0;
+    assign tick_diff_top_ones[borrow] = tick_diff_top[borrow][DIFF_PART_W-1:0] == '1;
+  end
+
+  assign tick_diff_low_borrow = tick_diff_low[DIFF_LOW_W];
+  assign tick_diff_middle_taken = tick_diff_middle[tick_diff_low_borrow];
+  assign tick_diff_middle_borrow = tick_diff_middle_taken[DIFF_PART_W];
+  assign tick_diff_top_taken = tick_diff_top[tick_diff_middle_borrow];
+
+  assign tick_diff_above = !tick_diff_top_taken[DIFF_PART_W-1] &&
+      !(tick_diff_top_zero[tick_diff_middle_borrow] && tick_diff_middle_zero[tick_diff_low_borrow]);
+  assign tick_diff_below = tick_diff_top_taken[DIFF_PART_W-1] &&
+      !(tick_diff_top_ones[tick_diff_middle_borrow] && tick_diff_middle_ones[tick_diff_low_borrow]);
 
   always_comb begin
-    if (tick_diff_full > COUNT_W'(DIFF_LIMIT)) begin
+    if (tick_diff_above) begin
       tick_diff = pos_t'(DIFF_LIMIT);
-    end else if (tick_diff_full < -COUNT_W'(DIFF_LIMIT + 1)) begin
+    end else if (tick_diff_below) begin
       tick_diff = -pos_t'(DIFF_LIMIT + 1);
     end else begin
-      tick_diff = pos_t'(tick_diff_full);
+      tick_diff = {
+        tick_diff_middle_taken[LINK_POS_W-DIFF_LOW_W-1:0], tick_diff_low[DIFF_LOW_W-1:0]
+      };
     end
   end
 
