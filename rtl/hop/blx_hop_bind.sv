@@ -14,7 +14,36 @@ bind blx_hop_seq blx_hop_seq_checker #(
     .select_valid         (select_any),
     .select_link          (select_index),
     .run_start_valid      (hop_run_start_valid),
-    .run_start_link       (hop_run_start_link)
+    .run_start_link       (hop_run_start_link),
+    .event_any            (event_any),
+    .event_index          (event_index),
+    .event_mask_q         (event_mask_q),
+    .select_mask_q        (select_mask_q)
+);
+
+// The event port and the set select arbitrate in rotating order, as the shared arbiter does
+bind blx_hop_seq blx_rr_arbiter_checker #(
+    .N(MAX_LINKS)
+) u_event_arbiter_checker (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .req         (event_pending),
+    .grant_accept(1'b1),
+    .grant       (event_grant),
+    .grant_valid (event_any),
+    .grant_index (event_index)
+);
+
+bind blx_hop_seq blx_rr_arbiter_checker #(
+    .N(MAX_LINKS)
+) u_select_arbiter_checker (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .req         (select_request),
+    .grant_accept(1'b1),
+    .grant       (select_grant),
+    .grant_valid (select_any),
+    .grant_index (select_index)
 );
 
 bind blx_hop_link blx_hop_link_checker #(

@@ -62,6 +62,23 @@ module blx_hop_seq
 
   typedef logic signed [LINK_POS_W-1:0] pos_t;
 
+  // Rotating arbitration: the lowest requesting link, and the links after a granted one, or all
+  // of them after the last link
+  function automatic logic [LINK_W-1:0] lowest_link(input logic [MAX_LINKS-1:0] request);
+    lowest_link = '0;
+    for (int link = MAX_LINKS - 1; link >= 0; link--) begin
+      if (request[link]) begin
+        lowest_link = LINK_W'(link);
+      end
+    end
+  endfunction
+
+  function automatic logic [MAX_LINKS-1:0] links_after(input logic [LINK_W-1:0] granted);
+    for (int link = 0; link < MAX_LINKS; link++) begin
+      links_after[link] = (LINK_W'(link) > granted) || (granted == LINK_W'(MAX_LINKS - 1));
+    end
+  endfunction
+
   // Inputs are ignored during the context clear
   logic tick_valid;
   logic cmd_valid;
@@ -375,23 +392,31 @@ module blx_hop_seq
   end
 
   // Shared set select. The links' requests are served in rotating order, one per cycle, and the
-  // answer comes back five cycles later with the link, kind and generation bit in its tag.
+  // answer comes back five cycles later with the link, kind and generation bit in its tag. The
+  // rotation is kept as a mask register, as for the event port.
   logic                             select_any;
   logic            [    LINK_W-1:0] select_index;
+  logic            [ MAX_LINKS-1:0] select_mask_q;
+  logic            [ MAX_LINKS-1:0] select_request_high;
   blx_select_tag_t                  select_tag;
   logic            [SET_SIZE_W-1:0] answer_rank;
 
-  blx_rr_arbiter #(
-      .N(MAX_LINKS)
-  ) u_select_arbiter (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .req         (select_request),
-      .grant_accept(1'b1),
-      .grant       (select_grant),
-      .grant_valid (select_any),
-      .grant_index (select_index)
+  assign select_request_high = select_request & select_mask_q;
+  assign select_any = select_request != '0;
+  assign select_index = (select_request_high != '0) ? lowest_link(
+      select_request_high
+  ) : lowest_link(
+      select_request
   );
+  assign select_grant = select_any ? (MAX_LINKS'(1) << select_index) : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      select_mask_q <= '1;
+    end else if (select_any) begin
+      select_mask_q <= links_after(select_index);
+    end
+  end
 
   assign select_tag.generation = select_generation[select_index];
   assign select_tag.kind       = select_kind[select_index];
@@ -416,21 +441,30 @@ module blx_hop_seq
   logic unused_answer_rank;
   assign unused_answer_rank = ^answer_rank;
 
-  // Event port
-  logic              event_any;
-  logic [LINK_W-1:0] event_index;
+  // Event port. Links are served in rotating order, starting from the link after the last one
+  // granted. The links from that one up are kept as a mask register, so the grant starts from
+  // flops and no compare against a pointer comes first.
+  logic                 event_any;
+  logic [   LINK_W-1:0] event_index;
+  logic [MAX_LINKS-1:0] event_mask_q;
+  logic [MAX_LINKS-1:0] event_pending_high;
 
-  blx_rr_arbiter #(
-      .N(MAX_LINKS)
-  ) u_event_arbiter (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .req         (event_pending),
-      .grant_accept(1'b1),
-      .grant       (event_grant),
-      .grant_valid (event_any),
-      .grant_index (event_index)
+  assign event_pending_high = event_pending & event_mask_q;
+  assign event_any = event_pending != '0;
+  assign event_index = (event_pending_high != '0) ? lowest_link(
+      event_pending_high
+  ) : lowest_link(
+      event_pending
   );
+  assign event_grant = event_any ? (MAX_LINKS'(1) << event_index) : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_mask_q <= '1;
+    end else if (event_any) begin
+      event_mask_q <= links_after(event_index);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

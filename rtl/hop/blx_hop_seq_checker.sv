@@ -5,24 +5,55 @@ module blx_hop_seq_checker
 #(
     parameter int NUM_ANTENNAS = 1
 ) (
-    input logic                      clk,
-    input logic                      rst_n,
-    input logic                      hop_sched_event_valid,
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       hop_sched_event_valid,
     // The epoch of an event is not checked here
     /* verilator lint_off UNUSEDSIGNAL */
-    input blx_event_t                hop_sched_event,
+    input blx_event_t                 hop_sched_event,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic       [SYMBOL_W-1:0] hop_sched_event_num,
-    input logic                      m_axis_retune_tvalid,
-    input logic                      m_axis_retune_tready,
-    input logic       [        31:0] m_axis_retune_tdata,
-    input logic                      select_valid,
-    input logic       [  LINK_W-1:0] select_link,
-    input logic                      run_start_valid,
-    input logic       [  LINK_W-1:0] run_start_link
+    input logic       [ SYMBOL_W-1:0] hop_sched_event_num,
+    input logic                       m_axis_retune_tvalid,
+    input logic                       m_axis_retune_tready,
+    input logic       [         31:0] m_axis_retune_tdata,
+    input logic                       select_valid,
+    input logic       [   LINK_W-1:0] select_link,
+    input logic                       run_start_valid,
+    input logic       [   LINK_W-1:0] run_start_link,
+    input logic                       event_any,
+    input logic       [   LINK_W-1:0] event_index,
+    input logic       [MAX_LINKS-1:0] event_mask_q,
+    input logic       [MAX_LINKS-1:0] select_mask_q
 );
 
   localparam int NUM_LINKS = MAX_LINKS / NUM_ANTENNAS;
+
+  // A rotation mask holds the links from one past the last grant up, or all links after a grant
+  // of the last link and after reset
+  function automatic logic [MAX_LINKS-1:0] mask_after(input logic [LINK_W-1:0] granted);
+    return (granted == LINK_W'(MAX_LINKS - 1)) ? '1 : ~((MAX_LINKS'(2) << granted) - 1'b1);
+  endfunction
+
+  a_event_mask_follows :
+  assert property (@(posedge clk) disable iff (!rst_n) event_any |=> event_mask_q == mask_after(
+      $past(event_index)
+  ))
+  else $error("event rotation mask %b does not follow grant %0d", event_mask_q, $past(event_index));
+
+  a_event_mask_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !event_any |=> $stable(event_mask_q))
+  else $error("event rotation mask moved without a grant");
+
+  a_select_mask_follows :
+  assert property (@(posedge clk) disable iff (!rst_n) select_valid |=> select_mask_q == mask_after(
+      $past(select_link)
+  ))
+  else
+    $error("select rotation mask %b does not follow grant %0d", select_mask_q, $past(select_link));
+
+  a_select_mask_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !select_valid |=> $stable(select_mask_q))
+  else $error("select rotation mask moved without a grant");
 
   // The shared set select serves present links only
   a_select_present :
