@@ -47,13 +47,11 @@ module blx_tracking
   localparam int SCALE_SUM_W = SCALE_PRODUCT_W + 1;
   localparam int RECIP_PRODUCT_W = PHASE_W + FREQ_RECIP_W + 1;
   localparam int RECIP_SHIFT = 14;
-  // Wide products are split into four partial products of about half width each, because a
-  // whole one does not fit in a cycle
-  localparam int CFO_LOW_W = CFO_W / 2;
-  localparam int SCALE_LOW_W = FREQ_SCALE_W / 2;
+  // The residual product is split into four partial products of about half width each, because
+  // a whole one does not fit in a cycle
   localparam int RESIDUAL_LOW_W = PHASE_W / 2;
   localparam int RECIP_LOW_W = (FREQ_RECIP_W + 1) / 2;
-  localparam int PARTIAL_W = CFO_W - CFO_LOW_W + FREQ_SCALE_W - SCALE_LOW_W + 2;
+  localparam int PARTIAL_W = PHASE_W - RESIDUAL_LOW_W + FREQ_RECIP_W - RECIP_LOW_W + 2;
   localparam int HYP_STEP_SHIFT = PHASE_W - 5;
   localparam int FOLD_W = RECIP_PRODUCT_W + 2;
   localparam logic signed [SHIFT_W-1:0] SHIFT_MIN = -SHIFT_W'(MAX_SHIFT);
@@ -180,17 +178,48 @@ module blx_tracking
     end
   end
 
-  logic signed [CFO_W-CFO_LOW_W-1:0] cfo_high_s1;
-  logic signed [CFO_LOW_W:0] cfo_low_s1;
-  logic signed [FREQ_SCALE_W-SCALE_LOW_W:0] scale_high_s1;
-  logic signed [SCALE_LOW_W:0] scale_low_s1;
+  // Grant stage 1: frequency scaling and phase advance. Both products leave this stage as a
+  // sum word and a carry word, and their last add is made in the next stage with the other terms.
+  // Of the scaling only the bits from SCALE_SHIFT up go on, with the carry of the bits below and
+  // the rounding half step.
+  logic [FREQ_SCALE_W-1:0][SCALE_SUM_W-1:0] scale_rows;
+  logic [SCALE_SUM_W-1:0] scale_row_sum;
+  logic [SCALE_SUM_W-1:0] scale_row_carry;
+  logic [SCALE_SHIFT+1:0] scale_low;
+  logic [ANCHOR_W-1:0][PHASE_W-1:0] advance_rows;
+  logic [PHASE_W-1:0] advance_row_sum;
+  logic [PHASE_W-1:0] advance_row_carry;
 
-  assign cfo_high_s1 = cfo_s1[CFO_W-1:CFO_LOW_W];
-  assign cfo_low_s1 = {1'b0, cfo_s1[CFO_LOW_W-1:0]};
-  assign scale_high_s1 = {1'b0, scale_s1[FREQ_SCALE_W-1:SCALE_LOW_W]};
-  assign scale_low_s1 = {1'b0, scale_s1[SCALE_LOW_W-1:0]};
+  for (genvar row = 0; row < FREQ_SCALE_W; row++) begin : g_scale_row
+    assign scale_rows[row] = scale_s1[row] ? SCALE_SUM_W'(cfo_s1) << row : '0;
+  end
 
-  // Grant stage 1: frequency scaling and phase advance
+  for (genvar row = 0; row < ANCHOR_W; row++) begin : g_advance_row
+    assign advance_rows[row] = delta_s1[row] ? inc_s1 << row : '0;
+  end
+
+  blx_trk_carry_save #(
+      .ROWS (FREQ_SCALE_W),
+      .WIDTH(SCALE_SUM_W)
+  ) u_scale_rows (
+      .rows (scale_rows),
+      .sum  (scale_row_sum),
+      .carry(scale_row_carry)
+  );
+
+  assign scale_low = (SCALE_SHIFT + 2)'(scale_row_sum[SCALE_SHIFT-1:0]) +
+      (SCALE_SHIFT + 2)'(scale_row_carry[SCALE_SHIFT-1:0]) +
+      (SCALE_SHIFT + 2)'(1 << (SCALE_SHIFT - 1));
+
+  blx_trk_carry_save #(
+      .ROWS (ANCHOR_W),
+      .WIDTH(PHASE_W)
+  ) u_advance_rows (
+      .rows (advance_rows),
+      .sum  (advance_row_sum),
+      .carry(advance_row_carry)
+  );
+
   logic grant_s2;
   blx_job_t job_s2;
   logic take_s2;
@@ -198,10 +227,12 @@ module blx_tracking
   logic signed [SHIFT_W-1:0] shift_s2;
   logic signed [1:0] step_s2;
   logic signed [CFO_W-1:0] cfo_s2;
-  logic signed [PARTIAL_W-1:0] scale_partial_s2[4];
-  logic [PHASE_W-1:0] advance_s2;
-  logic [PHASE_W-1:0] phase_s2;
-  logic signed [PHASE_W-1:0] kick_s2;
+  logic [PHASE_W-1:0] scale_sum_s2;
+  logic [PHASE_W-1:0] scale_carry_s2;
+  logic [1:0] scale_low_carry_s2;
+  logic [PHASE_W-1:0] advance_sum_s2;
+  logic [PHASE_W-1:0] advance_carry_s2;
+  logic [PHASE_W-1:0] phase_kick_s2;
   logic [PHASE_W-1:0] loop_inc_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -220,34 +251,26 @@ module blx_tracking
       shift_s2 <= shift_s1;
       step_s2 <= step_s1;
       cfo_s2 <= cfo_s1;
-      scale_partial_s2[0] <= cfo_low_s1 * scale_low_s1;
-      scale_partial_s2[1] <= cfo_low_s1 * scale_high_s1;
-      scale_partial_s2[2] <= cfo_high_s1 * scale_low_s1;
-      scale_partial_s2[3] <= cfo_high_s1 * scale_high_s1;
-      advance_s2 <= PHASE_W'(inc_s1 * delta_s1);
-      phase_s2 <= phase_s1;
-      kick_s2 <= kick_s1;
+      scale_sum_s2 <= scale_row_sum[SCALE_SHIFT+:PHASE_W];
+      scale_carry_s2 <= scale_row_carry[SCALE_SHIFT+:PHASE_W];
+      scale_low_carry_s2 <= scale_low[SCALE_SHIFT+:2];
+      advance_sum_s2 <= advance_row_sum;
+      advance_carry_s2 <= advance_row_carry;
+      phase_kick_s2 <= phase_s1 + kick_s1;
       loop_inc_s2 <= PHASE_W'(((LOOP_W + 1)'(loop_s1) + LOOP_ROUND) >>> LOOP_SHIFT);
     end
   end
 
-  // Grant stage 2: increment and phase of the window's first sample. The partial products of
-  // the frequency scaling, its rounding half step and the loop increment form one sum, whose
-  // bits from SCALE_SHIFT up are inc(c) plus the loop term.
-  logic [SCALE_SUM_W-1:0] scale_sum;
+  // Grant stage 2: increment and phase of the window's first sample. The increment is inc(c)
+  // plus the loop term.
   logic [PHASE_W-1:0] nco_inc;
   logic [PHASE_W-1:0] nco_phase;
   logic take_s3;
   logic hit_s3;
   logic signed [CFO_W-1:0] cfo_s3;
 
-  assign scale_sum = SCALE_SUM_W'(scale_partial_s2[0]) +
-      (SCALE_SUM_W'(scale_partial_s2[1]) <<< SCALE_LOW_W) +
-      (SCALE_SUM_W'(scale_partial_s2[2]) <<< CFO_LOW_W) +
-      (SCALE_SUM_W'(scale_partial_s2[3]) <<< (CFO_LOW_W + SCALE_LOW_W)) +
-      (SCALE_SUM_W'(loop_inc_s2) << SCALE_SHIFT) + (SCALE_SUM_W'(1) << (SCALE_SHIFT - 1));
-  assign nco_inc = scale_sum[SCALE_SHIFT+:PHASE_W];
-  assign nco_phase = phase_s2 + advance_s2 + kick_s2;
+  assign nco_inc   = scale_sum_s2 + scale_carry_s2 + loop_inc_s2 + PHASE_W'(scale_low_carry_s2);
+  assign nco_phase = phase_kick_s2 + advance_sum_s2 + advance_carry_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -486,10 +509,12 @@ module blx_tracking
       .angle      (angle)
   );
 
-  // Loop stage 1: accumulated phase error
+  // Loop stage 1: accumulated phase error. The error is written to every link's phase error and
+  // kick, so the loop sum reads a copy of its own that has no other load.
   logic error_valid;
   logic [LINK_W-1:0] error_link;
   logic signed [ANGLE_W-1:0] error;
+  (* keep *) logic signed [ANGLE_W-1:0] loop_error;
   logic signed [LOOP_W-1:0] error_loop;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -505,13 +530,14 @@ module blx_tracking
     if (angle_valid) begin
       error_link <= angle_link;
       error <= phase_error[angle_link] + angle;
+      loop_error <= phase_error[angle_link] + angle;
       error_loop <= loop_freq[angle_link];
     end
   end
 
   logic signed [LOOP_W:0] loop_sum;
 
-  assign loop_sum = (LOOP_W + 1)'(error_loop) + ((LOOP_W + 1)'(error) <<< LOOP_SHIFT);
+  assign loop_sum = (LOOP_W + 1)'(error_loop) + ((LOOP_W + 1)'(loop_error) <<< LOOP_SHIFT);
 
   // Loop stage 2: the frequency sum, saturated as it is written. It lands one cycle after the
   // phase error, still long before the link's next grant.

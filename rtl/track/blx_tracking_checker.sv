@@ -5,7 +5,8 @@ module blx_tracking_checker
   import blx_pkg::*;
 #(
     parameter int COMMIT_DEPTH = 3,
-    parameter int COMMIT_COUNT_W = 2
+    parameter int COMMIT_COUNT_W = 2,
+    parameter int ANGLE_W = 16
 ) (
     input logic                                            clk,
     input logic                                            rst_n,
@@ -33,6 +34,8 @@ module blx_tracking_checker
     input logic               [    HOP_W-1:0]              angle_hop,
     input logic                                            error_valid,
     input logic               [   LINK_W-1:0]              error_link,
+    input logic signed        [  ANGLE_W-1:0]              error,
+    input logic signed        [  ANGLE_W-1:0]              loop_error,
     input logic                                            loop_valid,
     input logic               [   LINK_W-1:0]              loop_link,
     input logic               [  EPOCH_W-1:0]              job_epoch          [MAX_LINKS],
@@ -178,6 +181,11 @@ module blx_tracking_checker
       !(apply_valid && apply_link == commit_link) && !(error_valid && error_link == commit_link) &&
       !(loop_valid && loop_link == commit_link))
   else $error("feedback of link %0d landed with the commit of its job", commit_link);
+
+  // The loop sum reads a register copy of the phase error
+  a_loop_error_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) error_valid |-> loop_error == error)
+  else $error("loop copy of the phase error of link %0d differs", error_link);
 
   for (genvar l = 0; l < MAX_LINKS; l++) begin : g_link
     logic cp_open;

@@ -1,3 +1,4 @@
+blx_trk_carry_save.sv
 blx_trk_cp_corr.sv
 blx_trk_cpe.sv
 blx_tracking.sv
