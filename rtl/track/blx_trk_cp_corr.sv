@@ -35,7 +35,13 @@ module blx_trk_cp_corr
   localparam int PREFIX_INDEX_W = 4;
   localparam int PREFIX_DEPTH = 1 << PREFIX_INDEX_W;
   localparam int WINDOW_INDEX_W = PREFIX_INDEX_W + 1;
+  localparam int PRODUCT_LOW_W = SAMPLE_W / 2;
+  localparam int PRODUCT_PART_W = SAMPLE_W + PRODUCT_LOW_W + 1;
   localparam int QUEUE_DEPTH = 4;
+  localparam int SUM_RE = 0;
+  localparam int SUM_IM = 1;
+  localparam int SUM_ENERGY = 2;
+  localparam int SUM_KINDS = 3;
   localparam int QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int CORDIC_ANGLE_W = 16;
 
@@ -96,23 +102,34 @@ module blx_trk_cp_corr
     end
   end
 
-  // Stage 1: pair products, head times the conjugate of the tail, and squares
+  // Stage 1: pair products, head times the conjugate of the tail, and squares. Each product is
+  // kept as two partial products, of the tail's low half and of its high half, which the next
+  // stage adds with the rest of the pair's sum.
   logic pair_valid_s1;
   logic end_valid_s1;
   logic [LINK_W-1:0] link_s1;
   logic in_window_s1[NUM_WINDOWS];
-  logic signed [PAIR_W-1:0] product_s1[4];
+  logic signed [PRODUCT_PART_W-1:0] product_low_s1[4];
+  logic signed [PRODUCT_PART_W-1:0] product_high_s1[4];
   logic [PAIR_W-1:0] square_s1[4];
   logic signed [SAMPLE_W-1:0] head_re;
   logic signed [SAMPLE_W-1:0] head_im;
   logic signed [SAMPLE_W-1:0] tail_re;
   logic signed [SAMPLE_W-1:0] tail_im;
+  logic signed [PRODUCT_LOW_W:0] tail_re_low;
+  logic signed [PRODUCT_LOW_W:0] tail_im_low;
+  logic signed [SAMPLE_W-PRODUCT_LOW_W-1:0] tail_re_high;
+  logic signed [SAMPLE_W-PRODUCT_LOW_W-1:0] tail_im_high;
   logic signed [WINDOW_INDEX_W-1:0] window_index;
 
   assign head_re = head_s0[SAMPLE_W-1:0];
   assign head_im = head_s0[IQ_W-1:SAMPLE_W];
   assign tail_re = tail_s0[SAMPLE_W-1:0];
   assign tail_im = tail_s0[IQ_W-1:SAMPLE_W];
+  assign tail_re_low = {1'b0, tail_re[PRODUCT_LOW_W-1:0]};
+  assign tail_im_low = {1'b0, tail_im[PRODUCT_LOW_W-1:0]};
+  assign tail_re_high = tail_re[SAMPLE_W-1:PRODUCT_LOW_W];
+  assign tail_im_high = tail_im[SAMPLE_W-1:PRODUCT_LOW_W];
   assign window_index = $signed({1'b0, pair_index_s0}) - WINDOW_INDEX_W'(centre_s0);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -133,22 +150,32 @@ module blx_trk_cp_corr
         in_window_s1[w] <= window_index >= WINDOW_INDEX_W'(EARLY_FIRST + w) &&
             window_index < WINDOW_INDEX_W'(EARLY_FIRST + w + WINDOW_PAIRS);
       end
-      product_s1[0] <= head_re * tail_re;
-      product_s1[1] <= head_im * tail_im;
-      product_s1[2] <= head_im * tail_re;
-      product_s1[3] <= head_re * tail_im;
-      square_s1[0]  <= PAIR_W'(head_re * head_re);
-      square_s1[1]  <= PAIR_W'(head_im * head_im);
-      square_s1[2]  <= PAIR_W'(tail_re * tail_re);
-      square_s1[3]  <= PAIR_W'(tail_im * tail_im);
+      product_low_s1[0] <= head_re * tail_re_low;
+      product_low_s1[1] <= head_im * tail_im_low;
+      product_low_s1[2] <= head_im * tail_re_low;
+      product_low_s1[3] <= head_re * tail_im_low;
+      product_high_s1[0] <= head_re * tail_re_high;
+      product_high_s1[1] <= head_im * tail_im_high;
+      product_high_s1[2] <= head_im * tail_re_high;
+      product_high_s1[3] <= head_re * tail_im_high;
+      square_s1[0] <= PAIR_W'(head_re * head_re);
+      square_s1[1] <= PAIR_W'(head_im * head_im);
+      square_s1[2] <= PAIR_W'(tail_re * tail_re);
+      square_s1[3] <= PAIR_W'(tail_im * tail_im);
     end
   end
 
   // Stage 2: pair correlation and energy
+  logic signed [PAIR_W-1:0] product[4];
+
+  for (genvar index = 0; index < 4; index++) begin : g_product
+    assign product[index] = PAIR_W'(product_low_s1[index]) +
+        (PAIR_W'(product_high_s1[index]) <<< PRODUCT_LOW_W);
+  end
+
   logic pair_valid_s2;
   logic end_valid_s2;
   logic [LINK_W-1:0] link_s2;
-  logic in_window_s2[NUM_WINDOWS];
   logic signed [PAIR_W-1:0] pair_re_s2;
   logic signed [PAIR_W-1:0] pair_im_s2;
   logic [PAIR_W+1:0] pair_energy_s2;
@@ -166,57 +193,95 @@ module blx_trk_cp_corr
   always_ff @(posedge clk) begin
     if (pair_valid_s1 || end_valid_s1) begin
       link_s2 <= link_s1;
-      in_window_s2 <= in_window_s1;
-      pair_re_s2 <= product_s1[0] + product_s1[1];
-      pair_im_s2 <= product_s1[2] - product_s1[3];
+      pair_re_s2 <= product[0] + product[1];
+      pair_im_s2 <= product[2] - product[3];
       pair_energy_s2 <= (PAIR_W + 2)'(square_s1[0]) + (PAIR_W + 2)'(square_s1[1]) +
           (PAIR_W + 2)'(square_s1[2]) + (PAIR_W + 2)'(square_s1[3]);
     end
   end
 
-  // Stage 3: window sums over the job
+  // Stage 3: window sums over the job. They restart with the first pair after a job's last beat.
+  logic restart;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      restart <= 1'b1;
+    end else if (end_valid_s2) begin
+      restart <= 1'b1;
+    end else if (pair_valid_s2) begin
+      restart <= 1'b0;
+    end
+  end
+
+  // For each sum and window, whether the pair of the next cycle is added and whether it starts
+  // the sum anew. One flag of each kind would select about 270 bits, so every sum has its own
+  // copy. Without a pair both flags are low and the sums hold.
+  (* keep *) logic [NUM_WINDOWS-1:0] window_add_s2[SUM_KINDS];
+  (* keep *) logic [NUM_WINDOWS-1:0] window_clear_s2[SUM_KINDS];
+  logic restart_next;
+
+  assign restart_next = end_valid_s2 || (restart && !pair_valid_s2);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int kind = 0; kind < SUM_KINDS; kind++) begin
+        window_add_s2[kind]   <= '0;
+        window_clear_s2[kind] <= '0;
+      end
+    end else begin
+      for (int kind = 0; kind < SUM_KINDS; kind++) begin
+        for (int w = 0; w < NUM_WINDOWS; w++) begin
+          window_add_s2[kind][w]   <= pair_valid_s1 && in_window_s1[w];
+          window_clear_s2[kind][w] <= pair_valid_s1 && restart_next;
+        end
+      end
+    end
+  end
+
   logic end_valid_s3;
   logic [LINK_W-1:0] link_s3;
   logic signed [ACC_W-1:0] sum_re[NUM_WINDOWS];
   logic signed [ACC_W-1:0] sum_im[NUM_WINDOWS];
   logic [ENERGY_W-1:0] sum_energy[NUM_WINDOWS];
-  logic restart;
-  logic signed [ACC_W-1:0] term_re[NUM_WINDOWS];
-  logic signed [ACC_W-1:0] term_im[NUM_WINDOWS];
-  logic [ENERGY_W-1:0] term_energy[NUM_WINDOWS];
 
-  for (genvar w = 0; w < NUM_WINDOWS; w++) begin : g_term
-    assign term_re[w] = in_window_s2[w] ? ACC_W'(pair_re_s2) : '0;
-    assign term_im[w] = in_window_s2[w] ? ACC_W'(pair_im_s2) : '0;
-    assign term_energy[w] = in_window_s2[w] ? ENERGY_W'(pair_energy_s2) : '0;
-  end
-
-  // The sums restart with the first pair after a job's last beat
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       end_valid_s3 <= 1'b0;
-      restart <= 1'b1;
-      for (int w = 0; w < NUM_WINDOWS; w++) begin
-        sum_re[w] <= '0;
-        sum_im[w] <= '0;
-        sum_energy[w] <= '0;
-      end
     end else begin
       end_valid_s3 <= end_valid_s2;
-      if (end_valid_s2) begin
-        restart <= 1'b1;
-      end else if (pair_valid_s2) begin
-        restart <= 1'b0;
-      end
-      // The restart selects after the adds, so its wide fan-out stays off the carry chains
-      if (pair_valid_s2) begin
-        for (int w = 0; w < NUM_WINDOWS; w++) begin
-          sum_re[w] <= restart ? term_re[w] : sum_re[w] + term_re[w];
-          sum_im[w] <= restart ? term_im[w] : sum_im[w] + term_im[w];
-          sum_energy[w] <= restart ? term_energy[w] : sum_energy[w] + term_energy[w];
-        end
-      end
     end
+  end
+
+  for (genvar w = 0; w < NUM_WINDOWS; w++) begin : g_sum
+    blx_trk_window_sum #(
+        .WIDTH(ACC_W)
+    ) u_sum_re (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .clear(window_clear_s2[SUM_RE][w]),
+        .term (window_add_s2[SUM_RE][w] ? ACC_W'(pair_re_s2) : '0),
+        .total(sum_re[w])
+    );
+
+    blx_trk_window_sum #(
+        .WIDTH(ACC_W)
+    ) u_sum_im (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .clear(window_clear_s2[SUM_IM][w]),
+        .term (window_add_s2[SUM_IM][w] ? ACC_W'(pair_im_s2) : '0),
+        .total(sum_im[w])
+    );
+
+    blx_trk_window_sum #(
+        .WIDTH(ENERGY_W)
+    ) u_sum_energy (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .clear(window_clear_s2[SUM_ENERGY][w]),
+        .term (window_add_s2[SUM_ENERGY][w] ? ENERGY_W'(pair_energy_s2) : '0),
+        .total(sum_energy[w])
+    );
   end
 
   always_ff @(posedge clk) begin
