@@ -47,11 +47,6 @@ module blx_tracking
   localparam int SCALE_SUM_W = SCALE_PRODUCT_W + 1;
   localparam int RECIP_PRODUCT_W = PHASE_W + FREQ_RECIP_W + 1;
   localparam int RECIP_SHIFT = 14;
-  // The residual product is split into four partial products of about half width each, because
-  // a whole one does not fit in a cycle
-  localparam int RESIDUAL_LOW_W = PHASE_W / 2;
-  localparam int RECIP_LOW_W = (FREQ_RECIP_W + 1) / 2;
-  localparam int PARTIAL_W = PHASE_W - RESIDUAL_LOW_W + FREQ_RECIP_W - RECIP_LOW_W + 2;
   localparam int HYP_STEP_SHIFT = PHASE_W - 5;
   localparam int FOLD_W = RECIP_PRODUCT_W + 2;
   localparam logic signed [SHIFT_W-1:0] SHIFT_MIN = -SHIFT_W'(MAX_SHIFT);
@@ -295,7 +290,8 @@ module blx_tracking
   end
 
   // Search result intake: fold the residual back to the carrier and add the base. The lookup,
-  // the two halves of the residual product, their sum and the fold each take a stage.
+  // the residual product as a sum word and a carry word, their sum and the fold each take a
+  // stage.
   logic result_s1;
   logic [LINK_W-1:0] result_link_s1;
   logic [HOP_W-1:0] result_hop_s1;
@@ -327,15 +323,23 @@ module blx_tracking
     end
   end
 
-  logic signed [PHASE_W-RESIDUAL_LOW_W-1:0] residual_high_s1;
-  logic signed [RESIDUAL_LOW_W:0] residual_low_s1;
-  logic signed [FREQ_RECIP_W-RECIP_LOW_W:0] recip_high_s1;
-  logic signed [RECIP_LOW_W:0] recip_low_s1;
+  logic [FREQ_RECIP_W-1:0][RECIP_PRODUCT_W-1:0] residual_rows;
+  logic [RECIP_PRODUCT_W-1:0] residual_row_sum;
+  logic [RECIP_PRODUCT_W-1:0] residual_row_carry;
 
-  assign residual_high_s1 = result_residual_s1[PHASE_W-1:RESIDUAL_LOW_W];
-  assign residual_low_s1 = {1'b0, result_residual_s1[RESIDUAL_LOW_W-1:0]};
-  assign recip_high_s1 = {1'b0, result_recip_s1[FREQ_RECIP_W-1:RECIP_LOW_W]};
-  assign recip_low_s1 = {1'b0, result_recip_s1[RECIP_LOW_W-1:0]};
+  for (genvar row = 0; row < FREQ_RECIP_W; row++) begin : g_residual_row
+    assign residual_rows[row] = result_recip_s1[row] ?
+        RECIP_PRODUCT_W'(result_residual_s1) << row : '0;
+  end
+
+  blx_trk_carry_save #(
+      .ROWS (FREQ_RECIP_W),
+      .WIDTH(RECIP_PRODUCT_W)
+  ) u_residual_rows (
+      .rows (residual_rows),
+      .sum  (residual_row_sum),
+      .carry(residual_row_carry)
+  );
 
   logic result_s2;
   logic [LINK_W-1:0] result_link_s2;
@@ -344,7 +348,8 @@ module blx_tracking
   logic result_hit_s2;
   logic signed [CFO_W-1:0] result_carried_s2;
   logic signed [CFO_W-1:0] result_base_s2;
-  logic signed [PARTIAL_W-1:0] residual_partial_s2[4];
+  logic [RECIP_PRODUCT_W-1:0] residual_sum_s2;
+  logic [RECIP_PRODUCT_W-1:0] residual_carry_s2;
   logic signed [HYP_W+FREQ_RECIP_W:0] hypothesis_product_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -363,10 +368,8 @@ module blx_tracking
       result_hit_s2 <= result_hit_s1;
       result_carried_s2 <= carried_cfo[result_link_s1];
       result_base_s2 <= result_cold_s1 ? '0 : carried_cfo[result_link_s1];
-      residual_partial_s2[0] <= residual_low_s1 * recip_low_s1;
-      residual_partial_s2[1] <= residual_low_s1 * recip_high_s1;
-      residual_partial_s2[2] <= residual_high_s1 * recip_low_s1;
-      residual_partial_s2[3] <= residual_high_s1 * recip_high_s1;
+      residual_sum_s2 <= residual_row_sum;
+      residual_carry_s2 <= residual_row_carry;
       hypothesis_product_s2 <= result_hypothesis_s1 * $signed({1'b0, result_recip_s1});
     end
   end
@@ -397,10 +400,7 @@ module blx_tracking
       result_hit_s3 <= result_hit_s2;
       result_carried_s3 <= result_carried_s2;
       result_base_s3 <= result_base_s2;
-      residual_product_s3 <= RECIP_PRODUCT_W'(residual_partial_s2[0]) +
-          (RECIP_PRODUCT_W'(residual_partial_s2[1]) <<< RECIP_LOW_W) +
-          (RECIP_PRODUCT_W'(residual_partial_s2[2]) <<< RESIDUAL_LOW_W) +
-          (RECIP_PRODUCT_W'(residual_partial_s2[3]) <<< (RESIDUAL_LOW_W + RECIP_LOW_W));
+      residual_product_s3 <= residual_sum_s2 + residual_carry_s2;
       hypothesis_product_s3 <= hypothesis_product_s2;
     end
   end
