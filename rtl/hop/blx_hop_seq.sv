@@ -57,8 +57,27 @@ module blx_hop_seq
   localparam int NUM_LINKS = MAX_LINKS / NUM_ANTENNAS;
   localparam int BASE_PARTS = 2;
   localparam int BASE_PART_W = COUNT_W / BASE_PARTS;
+  localparam int DIFF_LOW_W = $clog2(DIFF_LIMIT + 1);
+  localparam int DIFF_PART_W = (COUNT_W - DIFF_LOW_W) / 2;
 
   typedef logic signed [LINK_POS_W-1:0] pos_t;
+
+  // Rotating arbitration: the lowest requesting link, and the links after a granted one, or all
+  // of them after the last link
+  function automatic logic [LINK_W-1:0] lowest_link(input logic [MAX_LINKS-1:0] request);
+    lowest_link = '0;
+    for (int link = MAX_LINKS - 1; link >= 0; link--) begin
+      if (request[link]) begin
+        lowest_link = LINK_W'(link);
+      end
+    end
+  endfunction
+
+  function automatic logic [MAX_LINKS-1:0] links_after(input logic [LINK_W-1:0] granted);
+    for (int link = 0; link < MAX_LINKS; link++) begin
+      links_after[link] = (LINK_W'(link) > granted) || (granted == LINK_W'(MAX_LINKS - 1));
+    end
+  endfunction
 
   // Inputs are ignored during the context clear
   logic tick_valid;
@@ -136,10 +155,19 @@ module blx_hop_seq
   // start taken in the cycle of the tick has already written its base here, and a start taken
   // in this cycle discards the difference in the link.
   logic [COUNT_W-1:0] tick_base;
-  logic [BASE_PART_W:0] tick_diff_low;
-  logic [COUNT_W-BASE_PART_W-1:0] tick_diff_high_plain;
-  logic [COUNT_W-BASE_PART_W-1:0] tick_diff_high_borrow;
-  logic signed [COUNT_W-1:0] tick_diff_full;
+  logic [DIFF_LOW_W:0] tick_diff_low;
+  logic [DIFF_PART_W:0] tick_diff_middle[2];
+  logic [DIFF_PART_W:0] tick_diff_top[2];
+  logic [1:0] tick_diff_middle_zero;
+  logic [1:0] tick_diff_middle_ones;
+  logic [1:0] tick_diff_top_zero;
+  logic [1:0] tick_diff_top_ones;
+  logic tick_diff_low_borrow;
+  logic tick_diff_middle_borrow;
+  logic [DIFF_PART_W:0] tick_diff_middle_taken;
+  logic [DIFF_PART_W:0] tick_diff_top_taken;
+  logic tick_diff_above;
+  logic tick_diff_below;
   pos_t tick_diff;
 
   always_comb begin
@@ -156,23 +184,47 @@ module blx_hop_seq
     end
   end
 
-  // The high half is formed for both borrows while the low half ripples, and the low half's borrow
-  // picks one. A whole-width subtraction does not fit behind the base select.
-  assign tick_diff_low = {1'b0, tick_count_s1[BASE_PART_W-1:0]} - {1'b0, tick_base[BASE_PART_W-1:0]};
-  assign tick_diff_high_plain = tick_count_s1[COUNT_W-1:BASE_PART_W] - tick_base[COUNT_W-1:BASE_PART_W];
-  assign tick_diff_high_borrow = tick_count_s1[COUNT_W-1:BASE_PART_W] + ~tick_base[COUNT_W-1:BASE_PART_W];
-  assign tick_diff_full = {
-    tick_diff_low[BASE_PART_W] ? tick_diff_high_borrow : tick_diff_high_plain,
-    tick_diff_low[BASE_PART_W-1:0]
-  };
+  // The difference is split above the bits that the saturation keeps, and the rest in a middle
+  // and a top part that are each formed for both borrows. The range check is made on each part's
+  // result beside its subtraction, so the borrows only pick among finished results: the whole
+  // difference is above the limit when the two parts together are positive and not 0, and below
+  // it when they are negative and not -1. A whole-width subtraction does not fit behind the base
+  // select.
+  localparam int MIDDLE_FIRST = DIFF_LOW_W;
+  localparam int TOP_FIRST = DIFF_LOW_W + DIFF_PART_W;
+
+  assign tick_diff_low = {1'b0, tick_count_s1[DIFF_LOW_W-1:0]} - {1'b0, tick_base[DIFF_LOW_W-1:0]};
+
+  for (genvar borrow = 0; borrow < 2; borrow++) begin : g_diff_borrow
+    assign tick_diff_middle[borrow] = {1'b0, tick_count_s1[MIDDLE_FIRST+:DIFF_PART_W]} -
+        {1'b0, tick_base[MIDDLE_FIRST+:DIFF_PART_W]} - (DIFF_PART_W + 1)'(borrow);
+    assign tick_diff_top[borrow] = {1'b0, tick_count_s1[TOP_FIRST+:DIFF_PART_W]} -
+        {1'b0, tick_base[TOP_FIRST+:DIFF_PART_W]} - (DIFF_PART_W + 1)'(borrow);
+    assign tick_diff_middle_zero[borrow] = tick_diff_middle[borrow][DIFF_PART_W-1:0] == '0;
+    assign tick_diff_middle_ones[borrow] = tick_diff_middle[borrow][DIFF_PART_W-1:0] == '1;
+    assign tick_diff_top_zero[borrow] = tick_diff_top[borrow][DIFF_PART_W-1:0] == '0;
+    assign tick_diff_top_ones[borrow] = tick_diff_top[borrow][DIFF_PART_W-1:0] == '1;
+  end
+
+  assign tick_diff_low_borrow = tick_diff_low[DIFF_LOW_W];
+  assign tick_diff_middle_taken = tick_diff_middle[tick_diff_low_borrow];
+  assign tick_diff_middle_borrow = tick_diff_middle_taken[DIFF_PART_W];
+  assign tick_diff_top_taken = tick_diff_top[tick_diff_middle_borrow];
+
+  assign tick_diff_above = !tick_diff_top_taken[DIFF_PART_W-1] &&
+      !(tick_diff_top_zero[tick_diff_middle_borrow] && tick_diff_middle_zero[tick_diff_low_borrow]);
+  assign tick_diff_below = tick_diff_top_taken[DIFF_PART_W-1] &&
+      !(tick_diff_top_ones[tick_diff_middle_borrow] && tick_diff_middle_ones[tick_diff_low_borrow]);
 
   always_comb begin
-    if (tick_diff_full > COUNT_W'(DIFF_LIMIT)) begin
+    if (tick_diff_above) begin
       tick_diff = pos_t'(DIFF_LIMIT);
-    end else if (tick_diff_full < -COUNT_W'(DIFF_LIMIT + 1)) begin
+    end else if (tick_diff_below) begin
       tick_diff = -pos_t'(DIFF_LIMIT + 1);
     end else begin
-      tick_diff = pos_t'(tick_diff_full);
+      tick_diff = {
+        tick_diff_middle_taken[LINK_POS_W-DIFF_LOW_W-1:0], tick_diff_low[DIFF_LOW_W-1:0]
+      };
     end
   end
 
@@ -340,23 +392,31 @@ module blx_hop_seq
   end
 
   // Shared set select. The links' requests are served in rotating order, one per cycle, and the
-  // answer comes back five cycles later with the link, kind and generation bit in its tag.
+  // answer comes back five cycles later with the link, kind and generation bit in its tag. The
+  // rotation is kept as a mask register, as for the event port.
   logic                             select_any;
   logic            [    LINK_W-1:0] select_index;
+  logic            [ MAX_LINKS-1:0] select_mask_q;
+  logic            [ MAX_LINKS-1:0] select_request_high;
   blx_select_tag_t                  select_tag;
   logic            [SET_SIZE_W-1:0] answer_rank;
 
-  blx_rr_arbiter #(
-      .N(MAX_LINKS)
-  ) u_select_arbiter (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .req         (select_request),
-      .grant_accept(1'b1),
-      .grant       (select_grant),
-      .grant_valid (select_any),
-      .grant_index (select_index)
+  assign select_request_high = select_request & select_mask_q;
+  assign select_any = select_request != '0;
+  assign select_index = (select_request_high != '0) ? lowest_link(
+      select_request_high
+  ) : lowest_link(
+      select_request
   );
+  assign select_grant = select_any ? (MAX_LINKS'(1) << select_index) : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      select_mask_q <= '1;
+    end else if (select_any) begin
+      select_mask_q <= links_after(select_index);
+    end
+  end
 
   assign select_tag.generation = select_generation[select_index];
   assign select_tag.kind       = select_kind[select_index];
@@ -381,21 +441,30 @@ module blx_hop_seq
   logic unused_answer_rank;
   assign unused_answer_rank = ^answer_rank;
 
-  // Event port
-  logic              event_any;
-  logic [LINK_W-1:0] event_index;
+  // Event port. Links are served in rotating order, starting from the link after the last one
+  // granted. The links from that one up are kept as a mask register, so the grant starts from
+  // flops and no compare against a pointer comes first.
+  logic                 event_any;
+  logic [   LINK_W-1:0] event_index;
+  logic [MAX_LINKS-1:0] event_mask_q;
+  logic [MAX_LINKS-1:0] event_pending_high;
 
-  blx_rr_arbiter #(
-      .N(MAX_LINKS)
-  ) u_event_arbiter (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .req         (event_pending),
-      .grant_accept(1'b1),
-      .grant       (event_grant),
-      .grant_valid (event_any),
-      .grant_index (event_index)
+  assign event_pending_high = event_pending & event_mask_q;
+  assign event_any = event_pending != '0;
+  assign event_index = (event_pending_high != '0) ? lowest_link(
+      event_pending_high
+  ) : lowest_link(
+      event_pending
   );
+  assign event_grant = event_any ? (MAX_LINKS'(1) << event_index) : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_mask_q <= '1;
+    end else if (event_any) begin
+      event_mask_q <= links_after(event_index);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
