@@ -58,11 +58,12 @@ module blx_link_stats
   logic                                           evm_in_valid_q;
   logic        [     LINK_W-1:0]                  evm_in_link_q;
   logic        [  QUALITY_W-1:0]                  evm_in_err_q;
-  logic                                           evm_diff_valid_q;
-  logic        [     LINK_W-1:0]                  evm_diff_link_q;
   logic signed [  EVM_STATE_W:0]                  evm_diff_q;
   logic        [  MAX_LINKS-1:0][EVM_STATE_W-1:0] evm_state;
-  logic        [  MAX_LINKS-1:0]                  clear_pending;
+  // Read by the checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [  MAX_LINKS-1:0]                  evm_hit;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic        [EVM_STATE_W-1:0]                  evm_state_sel;
   logic signed [  EVM_STATE_W:0]                  evm_diff_next;
@@ -95,19 +96,9 @@ module blx_link_stats
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      evm_diff_valid_q <= 1'b0;
-    end else begin
-      evm_diff_valid_q <= evm_in_valid_q & ~clear_pending[evm_in_link_q];
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      evm_diff_link_q <= '0;
-      evm_diff_q      <= '0;
+      evm_diff_q <= '0;
     end else if (evm_in_valid_q) begin
-      evm_diff_link_q <= evm_in_link_q;
-      evm_diff_q      <= evm_diff_next;
+      evm_diff_q <= evm_diff_next;
     end
   end
 
@@ -136,6 +127,7 @@ module blx_link_stats
       logic            [STAT_COUNT_W-1:0] erased_q;
       logic            [STAT_COUNT_W-1:0] bursts_q;
       logic            [   QUALITY_W-1:0] snr_q;
+      logic                               evm_hit_q;
       logic            [ EVM_STATE_W-1:0] evm_q;
       blx_irq_causes_t                    cause_set;
       blx_irq_causes_t                    status_q;
@@ -147,8 +139,6 @@ module blx_link_stats
           clear_q <= regs_stats_clear[link];
         end
       end
-
-      assign clear_pending[link] = clear_q;
 
       assign hit_event = pool_result_valid & (pool_result.link == LINK_W'(link)) & pool_result.hit;
       assign miss_event = pool_result_valid & (pool_result.link == LINK_W'(link)) & ~pool_result.hit;
@@ -252,18 +242,28 @@ module blx_link_stats
         end
       end
 
-      // EVM filter state
+      // EVM filter state. The link's own hit flag is decoded beside the difference, so the
+      // filter's enable leaves a register instead of a compare of the link number.
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          evm_hit_q <= 1'b0;
+        end else begin
+          evm_hit_q <= evm_in_valid_q && (evm_in_link_q == LINK_W'(link)) && !clear_q;
+        end
+      end
+
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           evm_q <= '0;
         end else if (clear_q) begin
           evm_q <= '0;
-        end else if (evm_diff_valid_q && (evm_diff_link_q == LINK_W'(link))) begin
+        end else if (evm_hit_q) begin
           evm_q <= EVM_STATE_W'($signed({1'b0, evm_q}) + evm_step);
         end
       end
 
       assign evm_state[link]                     = evm_q;
+      assign evm_hit[link]                       = evm_hit_q;
 
       // Zero in the cycle after a clear
       assign stats_regs_info[link].search_hits   = clear_q ? '0 : hits_q;
@@ -303,7 +303,7 @@ module blx_link_stats
           regs_stats_irq_enable[link], set_stats_refused[link]};
 
       assign evm_state[link] = '0;
-      assign clear_pending[link] = 1'b0;
+      assign evm_hit[link] = 1'b0;
       assign stats_regs_info[link] = '0;
       assign stats_regs_irq_status[link] = '0;
       assign stats_regs_irq_pending[link] = 1'b0;

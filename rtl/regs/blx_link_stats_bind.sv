@@ -20,6 +20,7 @@ bind blx_link_stats blx_link_stats_checker #(
     .regs_stats_clear      (regs_stats_clear),
     .stats_regs_info       (stats_regs_info),
     .stats_regs_irq_pending(stats_regs_irq_pending),
-    .irq                   (irq)
+    .irq                   (irq),
+    .evm_hit               (evm_hit)
 );
 `endif

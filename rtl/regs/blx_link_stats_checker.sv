@@ -22,6 +22,7 @@ module blx_link_stats_checker
     input blx_link_stats_t    [MAX_LINKS-1:0] stats_regs_info,
     input logic               [MAX_LINKS-1:0] stats_regs_irq_pending,
     input logic                               irq,
+    input logic               [MAX_LINKS-1:0] evm_hit,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Erasure reports
@@ -50,6 +51,10 @@ module blx_link_stats_checker
       demap_stats_link, 2
   ));
 
+  // The filter's per-link hit flag stands for the error of two cycles before, at most one link
+  a_evm_hit_one :
+  assert property ($onehot0(evm_hit));
+
   a_result_link :
   assert property (pool_result_valid |-> int'(pool_result.link) < NUM_LINKS);
 
@@ -67,6 +72,15 @@ module blx_link_stats_checker
 
   for (genvar link = 0; link < MAX_LINKS; link++) begin : g_link
     if (link < NUM_LINKS) begin : g_used
+      a_evm_hit_source :
+      assert property (evm_hit[link] |-> $past(
+          demap_stats_valid, 2
+      ) && $past(
+          demap_stats_link, 2
+      ) == LINK_W'(link) && !$past(
+          regs_stats_clear[link], 2
+      ));
+
       // Counters only grow, by one at most, until the link is started again
       a_hits_step :
       assert property (!$past(
