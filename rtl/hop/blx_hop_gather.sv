@@ -237,11 +237,12 @@ module blx_hop_gather
       blx_hop_end_t         held_q;
       logic [HOP_SLOTS-1:0] live_q;
       logic [HOP_SLOTS-1:0] closed_q;
-      logic [   OWED_W-1:0] owed_q;
-      logic [   OWED_W-1:0] owed_up;
-      logic [   OWED_W-1:0] owed_down;
-      logic [   OWED_W-1:0] owed_if_step;
-      logic [   OWED_W-1:0] owed_if_no_step;
+      logic                 held_capture;
+      logic [   OWED_W-1:0] owed_base_q;
+      logic                 owed_up_q;
+      logic                 owed_down_q;
+      logic [   OWED_W-1:0] owed_count;
+      logic                 owed_one;
       logic                 owed_any_q;
       logic [    GAP_W-1:0] gap_q;
 
@@ -253,8 +254,8 @@ module blx_hop_gather
       // While hops booked at a reclaim still owe their ends, every end and error of the link
       // belongs to one of them, because a link's ends and errors come in its hop order.
       assign owed_any[link]     = owed_any_q;
-      assign owed_nonzero[link] = owed_q != '0;
-      assign owed_full[link]    = owed_q == '1;
+      assign owed_nonzero[link] = owed_count != '0;
+      assign owed_full[link]    = owed_count == '1;
       assign end_skip[link]     = end_here && owed_any[link];
       assign end_take[link]     = end_here && !owed_any[link];
 
@@ -267,6 +268,11 @@ module blx_hop_gather
       assign pending_move = apply_here && pending_q && (pending_parity_q == apply_slot) &&
           !(taken && !held_valid_q);
       assign held_load[link] = owed_step[link] || pending_move || end_reload;
+      // The descriptor's data also loads when the pending hop leaves for the table in the same
+      // cycle, which keeps the arbiter's grant off its enable. held_valid_q stays low then, so
+      // that copy is never read.
+      assign held_capture = apply_here && (owed_step[link] || end_reload || (pending_q &&
+          (pending_parity_q == apply_slot)));
       assign held_take[link] = taken && held_valid_q;
       assign stats_keep[link] = !owed_any[link] && !owed_step[link];
 
@@ -303,7 +309,7 @@ module blx_hop_gather
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           held_q <= '0;
-        end else if (held_load[link]) begin
+        end else if (held_capture) begin
           held_q <= slot_end[link][apply_slot];
         end
       end
@@ -325,31 +331,35 @@ module blx_hop_gather
         end
       end
 
-      // Count of owed ends. A step comes late in the cycle from the apply point, so both sums
-      // are formed ahead of it and the step only picks one of them.
-      assign owed_up         = owed_q + 1'b1;
-      assign owed_down       = owed_q - 1'b1;
-      assign owed_if_step    = end_skip[link] ? owed_q : owed_up;
-      assign owed_if_no_step = end_skip[link] ? owed_down : owed_q;
+      // Count of owed ends, kept as the last cycle's count in owed_base_q and that cycle's step
+      // up or down in two flags. The step and the skip come late in the cycle, from the apply
+      // point and the end decode, so they only load the flags, and the add reads registers alone.
+      assign owed_count = owed_up_q ? owed_base_q + 1'b1 :
+          owed_down_q ? owed_base_q - 1'b1 : owed_base_q;
+      assign owed_one   = owed_up_q ? (owed_base_q == '0) :
+          owed_down_q ? (owed_base_q == OWED_W'(2)) : (owed_base_q == OWED_W'(1));
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          owed_q <= '0;
+          owed_base_q <= '0;
+          owed_up_q   <= 1'b0;
+          owed_down_q <= 1'b0;
         end else begin
-          owed_q <= owed_step[link] ? owed_if_step : owed_if_no_step;
+          owed_base_q <= owed_count;
+          owed_up_q   <= owed_step[link] && !end_skip[link];
+          owed_down_q <= end_skip[link] && !owed_step[link];
         end
       end
 
-      // We keep the count's zero test in a flag of its own, which takes it off the path from the
-      // end and reclaim decisions into the count's add. A skipped end without a step leaves the
-      // count above zero unless it was one.
+      // We keep the count's zero test in a flag of its own. A skipped end without a step leaves
+      // the count above zero unless it was one.
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           owed_any_q <= 1'b0;
         end else if (owed_step[link]) begin
           owed_any_q <= 1'b1;
         end else if (end_skip[link]) begin
-          owed_any_q <= owed_q != OWED_W'(1);
+          owed_any_q <= !owed_one;
         end
       end
 
