@@ -36,6 +36,7 @@ module blx_hop_quality
 
   localparam int DIFF_W = SCORE_W + 1;
   localparam int PRODUCT_W = RECIP_FRAC + SCORE_W;
+  localparam int MEAN_DIFF_W = PRODUCT_W + 1;
   localparam int SUM_SPLIT = ERR_SUM_W / 2;
   localparam int RECIP_SPLIT = RECIP_W / 2;
   localparam int PARTIAL_W = ERR_SUM_W - SUM_SPLIT + RECIP_W - RECIP_SPLIT;
@@ -54,18 +55,33 @@ module blx_hop_quality
     return table_addr_t'({link, 5'b0}) + table_addr_t'({link, 3'b0}) + table_addr_t'(freq);
   endfunction
 
-  // Four partial products of the symbol sum and its reciprocal, each of two halves
-  function automatic logic [3:0][PARTIAL_W-1:0] mean_parts(input logic [ERR_SUM_W-1:0] sum,
-                                                           input logic [RECIP_W-1:0] recip);
-    logic [PARTIAL_W-1:0] sum_high;
-    logic [PARTIAL_W-1:0] sum_low;
-    logic [PARTIAL_W-1:0] recip_high;
-    logic [PARTIAL_W-1:0] recip_low;
-    sum_high = PARTIAL_W'(sum[ERR_SUM_W-1:SUM_SPLIT]);
-    sum_low = PARTIAL_W'(sum[SUM_SPLIT-1:0]);
-    recip_high = PARTIAL_W'(recip[RECIP_W-1:RECIP_SPLIT]);
-    recip_low = PARTIAL_W'(recip[RECIP_SPLIT-1:0]);
-    return {sum_high * recip_high, sum_high * recip_low, sum_low * recip_high, sum_low * recip_low};
+  // Four partial products of the symbol sum and its reciprocal, each of two halves. Each operand
+  // comes in two copies, and every bit of a copy feeds one product only.
+  function automatic logic [3:0][PARTIAL_W-1:0] mean_parts(
+      input logic [ERR_SUM_W-1:0] sum_a, input logic [ERR_SUM_W-1:0] sum_b,
+      input logic [RECIP_W-1:0] recip_a, input logic [RECIP_W-1:0] recip_b);
+    logic [PARTIAL_W-1:0] sum_high_a;
+    logic [PARTIAL_W-1:0] sum_high_b;
+    logic [PARTIAL_W-1:0] sum_low_a;
+    logic [PARTIAL_W-1:0] sum_low_b;
+    logic [PARTIAL_W-1:0] recip_high_a;
+    logic [PARTIAL_W-1:0] recip_high_b;
+    logic [PARTIAL_W-1:0] recip_low_a;
+    logic [PARTIAL_W-1:0] recip_low_b;
+    sum_high_a = PARTIAL_W'(sum_a[ERR_SUM_W-1:SUM_SPLIT]);
+    sum_high_b = PARTIAL_W'(sum_b[ERR_SUM_W-1:SUM_SPLIT]);
+    sum_low_a = PARTIAL_W'(sum_a[SUM_SPLIT-1:0]);
+    sum_low_b = PARTIAL_W'(sum_b[SUM_SPLIT-1:0]);
+    recip_high_a = PARTIAL_W'(recip_a[RECIP_W-1:RECIP_SPLIT]);
+    recip_high_b = PARTIAL_W'(recip_b[RECIP_W-1:RECIP_SPLIT]);
+    recip_low_a = PARTIAL_W'(recip_a[RECIP_SPLIT-1:0]);
+    recip_low_b = PARTIAL_W'(recip_b[RECIP_SPLIT-1:0]);
+    return {
+      sum_high_a * recip_high_a,
+      sum_high_b * recip_low_a,
+      sum_low_a * recip_high_b,
+      sum_low_b * recip_low_b
+    };
   endfunction
 
   function automatic logic [SCORE_W-1:0] contribution(input logic member,
@@ -188,7 +204,9 @@ module blx_hop_quality
   logic                                      booked_d2;
   logic                                      miss_d2;
   logic                 [     ERR_SUM_W-1:0] symbol_sum_d2;
+  (* keep *)logic                 [     ERR_SUM_W-1:0] symbol_sum_copy_d2;
   logic                 [       RECIP_W-1:0] recip_d2;
+  (* keep *)logic                 [       RECIP_W-1:0] recip_copy_d2;
   blx_hop_entry_t                            entry_f_d2;
   table_addr_t                               freq_addr_d2;
   table_addr_t                               pointer_addr_d2;
@@ -220,7 +238,10 @@ module blx_hop_quality
       miss_d2 <= end_d1.acq_miss;
       symbol_sum_d2   <= end_d1.err_sum
           + ERR_SUM_W'(end_d1.burst_count) * ERR_SUM_W'(BADNESS_CEILING);
+      symbol_sum_copy_d2 <= end_d1.err_sum
+          + ERR_SUM_W'(end_d1.burst_count) * ERR_SUM_W'(BADNESS_CEILING);
       recip_d2 <= blx_badness_recip(symbol_count);
+      recip_copy_d2 <= blx_badness_recip(symbol_count);
       entry_f_d2 <= table_rd_data;
       freq_addr_d2 <= freq_addr_d1;
       pointer_addr_d2 <= pointer_addr;
@@ -263,7 +284,7 @@ module blx_hop_quality
       cfg_d3            <= cfg_d2;
       booked_d3         <= booked_d2;
       miss_d3           <= miss_d2;
-      mean_part_d3      <= mean_parts(symbol_sum_d2, recip_d2);
+      mean_part_d3      <= mean_parts(symbol_sum_d2, symbol_sum_copy_d2, recip_d2, recip_copy_d2);
       margin_product_d3 <= LEVEL_PRODUCT_W'(cfg_d2.margin) * LEVEL_PRODUCT_W'(size_d2);
       entry_f_d3        <= entry_f_d2;
       entry_p_d3        <= table_rd_data;
@@ -277,13 +298,13 @@ module blx_hop_quality
     end
   end
 
-  // Stage 4: badness and the limit of the mean test
+  // Stage 4: badness less the score, and the limit of the mean test
   logic                                      valid_d4;
   logic                 [        LINK_W-1:0] link_d4;
   logic                 [        FREQ_W-1:0] freq_d4;
   blx_hop_quality_cfg_t                      cfg_d4;
   logic                                      booked_d4;
-  logic                 [       SCORE_W-1:0] badness_d4;
+  logic signed          [        DIFF_W-1:0] score_diff_d4;
   logic                 [       LIMIT_W-1:0] limit_d4;
   blx_hop_entry_t                            entry_f_d4;
   blx_hop_entry_t                            entry_p_d4;
@@ -295,14 +316,20 @@ module blx_hop_quality
   logic                 [   SCORE_SUM_W-1:0] score_sum_d4;
   logic                 [CHANGE_COUNT_W-1:0] change_count_d4;
   // The product of a sum of n errors of at most 65,535 and ceil(2^20 / n) stays below 2^36, and
-  // its low 20 bits are the fraction that the mean drops
+  // its low 20 bits are the fraction that the mean drops. The score, shifted up past that
+  // fraction, is taken off in the same sum, so the next stage has the difference at once and
+  // bits 36 to 20 of the sum are the mean less the score.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                 [     PRODUCT_W-1:0] mean_product;
+  logic                 [   MEAN_DIFF_W-1:0] mean_diff;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic                 [        DIFF_W-1:0] score_diff;
 
-  assign mean_product = (PRODUCT_W'(mean_part_d3[3]) << (SUM_SPLIT + RECIP_SPLIT))
-      + (PRODUCT_W'(mean_part_d3[2]) << SUM_SPLIT) + (PRODUCT_W'(mean_part_d3[1]) << RECIP_SPLIT)
-      + PRODUCT_W'(mean_part_d3[0]);
+  assign mean_diff = (MEAN_DIFF_W'(mean_part_d3[3]) << (SUM_SPLIT + RECIP_SPLIT))
+      + (MEAN_DIFF_W'(mean_part_d3[2]) << SUM_SPLIT)
+      + (MEAN_DIFF_W'(mean_part_d3[1]) << RECIP_SPLIT) + MEAN_DIFF_W'(mean_part_d3[0])
+      - (MEAN_DIFF_W'(entry_f_d3.score) << RECIP_FRAC);
+  assign score_diff = miss_d3 ? DIFF_W'(BADNESS_CEILING - entry_f_d3.score) :
+      mean_diff[RECIP_FRAC+:DIFF_W];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) valid_d4 <= 1'b0;
@@ -315,7 +342,7 @@ module blx_hop_quality
       freq_d4         <= freq_d3;
       cfg_d4          <= cfg_d3;
       booked_d4       <= booked_d3;
-      badness_d4      <= miss_d3 ? BADNESS_CEILING : mean_product[RECIP_FRAC+:SCORE_W];
+      score_diff_d4   <= score_diff;
       limit_d4        <= LIMIT_W'(score_sum_d3) + LIMIT_W'(margin_product_d3);
       entry_f_d4      <= entry_f_d3;
       entry_p_d4      <= entry_p_d3;
@@ -344,13 +371,13 @@ module blx_hop_quality
   logic                 [        FREQ_W-1:0] pointer_d5;
   blx_freq_set_t                             proposal_d5;
   logic                 [    SET_SIZE_W-1:0] size_d5;
+  // The level product reads a copy of the size of its own
+  (* keep *)logic                 [    SET_SIZE_W-1:0] size_copy_d5;
   logic                 [   SCORE_SUM_W-1:0] score_sum_d5;
   logic                 [CHANGE_COUNT_W-1:0] change_count_d5;
-  logic signed          [        DIFF_W-1:0] score_diff;
   logic signed          [        DIFF_W-1:0] score_step;
 
-  assign score_diff = DIFF_W'(badness_d4) - DIFF_W'(entry_f_d4.score);
-  assign score_step = score_diff >>> cfg_d4.score_shift;
+  assign score_step = score_diff_d4 >>> cfg_d4.score_shift;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) valid_d5 <= 1'b0;
@@ -373,6 +400,7 @@ module blx_hop_quality
       pointer_d5      <= pointer_d4;
       proposal_d5     <= proposal_d4;
       size_d5         <= size_d4;
+      size_copy_d5    <= size_d4;
       score_sum_d5    <= score_sum_d4;
       change_count_d5 <= change_count_d4;
     end
@@ -392,6 +420,8 @@ module blx_hop_quality
   logic                 [LEVEL_PRODUCT_W-1:0] level_product_d6;
   logic                                       above_bad_d6;
   logic                                       below_good_d6;
+  logic signed          [        DELTA_W-1:0] stay_delta_d6;
+  logic signed          [        DELTA_W-1:0] leave_delta_d6;
   blx_hop_entry_t                             entry_f_d6;
   blx_hop_entry_t                             entry_p_d6;
   table_addr_t                                freq_addr_d6;
@@ -401,6 +431,19 @@ module blx_hop_quality
   logic                 [     SET_SIZE_W-1:0] size_d6;
   logic                 [    SCORE_SUM_W-1:0] score_sum_d6;
   logic                 [ CHANGE_COUNT_W-1:0] change_count_d6;
+  logic                 [        SCORE_W-1:0] stay_score;
+  logic                                       stay_member;
+  logic signed          [        DELTA_W-1:0] stay_delta;
+
+  // The score sum's step for either verdict of the mean test, which stage 7 only picks. A
+  // frequency can leave only as a member, and then its whole score leaves the sum.
+  assign stay_score = booked_d5 ? score_d5 : entry_f_d5.score;
+  assign stay_member = entry_f_d5.member || (booked_d5 && (score_d5 < cfg_d5.good_level));
+  assign stay_delta = DELTA_W'(contribution(
+      stay_member, stay_score
+  )) - DELTA_W'(contribution(
+      entry_f_d5.member, entry_f_d5.score
+  ));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) valid_d6 <= 1'b0;
@@ -415,9 +458,11 @@ module blx_hop_quality
       booked_d6        <= booked_d5;
       score_d6         <= score_d5;
       limit_d6         <= limit_d5;
-      level_product_d6 <= LEVEL_PRODUCT_W'(score_d5) * LEVEL_PRODUCT_W'(size_d5);
+      level_product_d6 <= LEVEL_PRODUCT_W'(score_d5) * LEVEL_PRODUCT_W'(size_copy_d5);
       above_bad_d6     <= score_d5 > cfg_d5.bad_level;
       below_good_d6    <= score_d5 < cfg_d5.good_level;
+      stay_delta_d6    <= stay_delta;
+      leave_delta_d6   <= -DELTA_W'(entry_f_d5.score);
       entry_f_d6       <= entry_f_d5;
       entry_p_d6       <= entry_p_d5;
       freq_addr_d6     <= freq_addr_d5;
@@ -433,7 +478,10 @@ module blx_hop_quality
   // Stage 7: entry f after the measurement
   logic                                valid_d7;
   logic           [        LINK_W-1:0] link_d7;
+  // Only the checker reads the frequency past the pointer test
+  /* verilator lint_off UNUSEDSIGNAL */
   logic           [        FREQ_W-1:0] freq_d7;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                enabled_d7;
   logic           [       SCORE_W-1:0] return_score_d7;
   logic                                booked_d7;
@@ -444,6 +492,7 @@ module blx_hop_quality
   table_addr_t                         freq_addr_d7;
   table_addr_t                         pointer_addr_d7;
   logic           [        FREQ_W-1:0] pointer_d7;
+  logic                                pointer_on_freq_d7;
   blx_freq_set_t                       proposal_d7;
   blx_freq_set_t                       proposal_before_d7;
   logic           [    SET_SIZE_W-1:0] size_d7;
@@ -492,14 +541,11 @@ module blx_hop_quality
       left_d7 <= leave;
       entry_f_d7 <= measured;
       entry_p_d7 <= entry_p_d6;
-      sum_delta_d7 <= DELTA_W'(contribution(
-          measured.member, measured.score
-      )) - DELTA_W'(contribution(
-          entry_f_d6.member, entry_f_d6.score
-      ));
+      sum_delta_d7 <= leave ? leave_delta_d6 : stay_delta_d6;
       freq_addr_d7 <= freq_addr_d6;
       pointer_addr_d7 <= pointer_addr_d6;
       pointer_d7 <= pointer_d6;
+      pointer_on_freq_d7 <= pointer_d6 == freq_d6;
       proposal_d7 <= measured_proposal;
       proposal_before_d7 <= proposal_d6;
       size_d7 <= measured_size;
@@ -528,7 +574,7 @@ module blx_hop_quality
   blx_hop_entry_t                      stepped;
   logic                                returned;
 
-  assign pointer_on_freq = pointer_d7 == freq_d7;
+  assign pointer_on_freq = pointer_on_freq_d7;
   assign freq_write = valid_d7 && booked_d7 && !pointer_on_freq;
   assign visited = pointer_on_freq ? entry_f_d7 : entry_p_d7;
 

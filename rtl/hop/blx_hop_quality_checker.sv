@@ -28,11 +28,24 @@ module blx_hop_quality_checker
     input blx_freq_set_t                     proposal            [MAX_LINKS],
     input logic           [  SET_SIZE_W-1:0] size                [MAX_LINKS],
     input logic           [ SCORE_SUM_W-1:0] score_sum           [MAX_LINKS],
-    input logic           [      FREQ_W-1:0] pointer             [MAX_LINKS]
+    input logic           [      FREQ_W-1:0] pointer             [MAX_LINKS],
+    input logic                              sum_valid,
+    input logic           [   ERR_SUM_W-1:0] symbol_sum,
+    input logic           [   ERR_SUM_W-1:0] symbol_sum_copy,
+    input logic           [     RECIP_W-1:0] recip,
+    input logic           [     RECIP_W-1:0] recip_copy,
+    input logic                              level_valid,
+    input logic           [  SET_SIZE_W-1:0] level_size,
+    input logic           [  SET_SIZE_W-1:0] level_size_copy,
+    input logic                              step_valid,
+    input logic           [      FREQ_W-1:0] step_pointer,
+    input logic           [      FREQ_W-1:0] step_freq,
+    input logic                              step_on_freq
 );
 
   localparam int MIN_LINK_SPACING = 16;
   localparam int SCORE_READ_SPACING = 3;
+  localparam int SUM_BOUND_W = SCORE_W + SYMBOL_COUNT_W;
 
   // Entries of the updates in flight, in a ring from the oldest
   localparam int FLIGHT_DEPTH = 8;
@@ -178,6 +191,32 @@ module blx_hop_quality_checker
         hop_end.freq,
         int'(hop_end.clean_count) + int'(hop_end.burst_count)
     );
+
+  // The mean's product stays below 2^36, which the stage that takes the score off it relies on,
+  // only while the error sum is that of the clean symbols
+  a_hop_end_sum :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hop_end_valid |-> SUM_BOUND_W'(hop_end.err_sum) <=
+        SUM_BOUND_W'(hop_end.clean_count) * SUM_BOUND_W'(BADNESS_CEILING))
+  else
+    $error(
+        "hop end with an error sum of %0d over %0d symbols", hop_end.err_sum, hop_end.clean_count
+    );
+
+  // Operand copies of the mean's product, and the pointer test made a stage early
+  a_sum_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sum_valid |-> symbol_sum_copy == symbol_sum && recip_copy == recip)
+  else $error("the copies of the symbol sum or its reciprocal differ");
+
+  a_size_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) level_valid |-> level_size_copy == level_size)
+  else $error("the size's copy for the level product differs");
+
+  a_pointer_on_freq :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    step_valid |-> step_on_freq == (step_pointer == step_freq))
+  else $error("the registered pointer test differs from the pointer and frequency");
 
   // Spacing of one link's hop ends and of score reads
   longint cycle;

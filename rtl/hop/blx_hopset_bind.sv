@@ -41,7 +41,19 @@ bind blx_hop_quality blx_hop_quality_checker u_hop_quality_checker (
     .proposal            (proposal_q),
     .size                (size_q),
     .score_sum           (score_sum_q),
-    .pointer             (pointer_q)
+    .pointer             (pointer_q),
+    .sum_valid           (valid_d2),
+    .symbol_sum          (symbol_sum_d2),
+    .symbol_sum_copy     (symbol_sum_copy_d2),
+    .recip               (recip_d2),
+    .recip_copy          (recip_copy_d2),
+    .level_valid         (valid_d5),
+    .level_size          (size_d5),
+    .level_size_copy     (size_copy_d5),
+    .step_valid          (valid_d7),
+    .step_pointer        (pointer_d7),
+    .step_freq           (freq_d7),
+    .step_on_freq        (pointer_on_freq_d7)
 );
 
 bind blx_hop_gather blx_hop_gather_checker #(
