@@ -1,8 +1,9 @@
 // AXI4-Lite slave front end of the register file.
 // Write address and write data are taken in either order and held until both are in, and the
 // write is handed to the register file in the cycle the later of the two handshakes completes.
-// A read address is registered at its handshake, and the register file is read in the cycle after
-// it, so RVALID rises two cycles after the handshake. A register that needs longer (a read of the
+// A read address is registered at its handshake, where slave_regs_rd_take lets the register file
+// register its own decode of s_axil_araddr, and the register file is read in the cycle after it,
+// so RVALID rises two cycles after the handshake. A register that needs longer (a read of the
 // quality table) says so in that cycle and ends the read with regs_slave_rd_done.
 // One write and one read may be outstanding, and nothing is accepted while init_busy is high.
 module blx_axil_slave
@@ -37,6 +38,7 @@ module blx_axil_slave
     output logic [AXIL_DATA_W-1:0] slave_regs_wr_data,
     output logic [   STROBE_W-1:0] slave_regs_wr_strb,
     input  logic                   regs_slave_wr_error,
+    output logic                   slave_regs_rd_take,
     output logic                   slave_regs_rd_valid,
     output logic [WORD_ADDR_W-1:0] slave_regs_rd_addr,
     input  logic [AXIL_DATA_W-1:0] regs_slave_rd_data,
@@ -177,6 +179,7 @@ module blx_axil_slave
     end
   end
 
+  assign slave_regs_rd_take  = ar_handshake;
   assign slave_regs_rd_valid = read_pending_q;
   assign slave_regs_rd_addr  = ar_addr_q;
 

@@ -89,7 +89,6 @@ module blx_regfile
 
   localparam int NUM_LINKS = NUM_STREAMS / NUM_ANTENNAS;
   localparam int PAGE_INDEX_W = WORD_ADDR_W - PAGE_REG_W;
-  localparam int ERASE_WORD_W = LINK_W + 1;
 
   // Register access from the slave
   logic                   wr_valid;
@@ -97,6 +96,7 @@ module blx_regfile
   logic [AXIL_DATA_W-1:0] wr_data;
   logic [   STROBE_W-1:0] wr_strb;
   logic                   wr_error;
+  logic                   rd_take;
   logic                   rd_valid;
   logic [WORD_ADDR_W-1:0] rd_addr;
   logic [AXIL_DATA_W-1:0] rd_data;
@@ -130,6 +130,7 @@ module blx_regfile
       .slave_regs_wr_data (wr_data),
       .slave_regs_wr_strb (wr_strb),
       .regs_slave_wr_error(wr_error),
+      .slave_regs_rd_take (rd_take),
       .slave_regs_rd_valid(rd_valid),
       .slave_regs_rd_addr (rd_addr),
       .regs_slave_rd_data (rd_data),
@@ -141,6 +142,20 @@ module blx_regfile
   // Protection bits carry no meaning here
   logic unused_prot;
   assign unused_prot = ^{s_axil_awprot, s_axil_arprot};
+
+  // Read decode, taken from s_axil_araddr with the slave's ar_addr_q, so the read cycle starts
+  // from one-hot selects instead of decoding the address across the whole map
+  localparam blx_read_sel_t READ_SEL_RESET = blx_read_decode('0, NUM_LINKS);
+
+  blx_read_sel_t rd_sel_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_sel_q <= READ_SEL_RESET;
+    end else if (rd_take) begin
+      rd_sel_q <= blx_read_decode(s_axil_araddr[AXIL_ADDR_W-1:BYTE_OFFSET_W], NUM_LINKS);
+    end
+  end
 
   // Statistics
   logic            [MAX_LINKS-1:0] set_refused;
@@ -187,7 +202,6 @@ module blx_regfile
   // Hop-set quality registers
   logic                   quality_wr_hit;
   logic                   quality_wr_error;
-  logic                   quality_rd_hit;
   logic                   quality_rd_error;
   logic [AXIL_DATA_W-1:0] quality_rd_data;
   logic [  MAX_LINKS-1:0] hop_parity;
@@ -209,7 +223,7 @@ module blx_regfile
       .quality_wr_error      (quality_wr_error),
       .rd_valid              (rd_valid),
       .rd_addr               (rd_addr),
-      .quality_rd_hit        (quality_rd_hit),
+      .rd_sel                (rd_sel_q),
       .quality_rd_error      (quality_rd_error),
       .quality_rd_data       (quality_rd_data),
       .quality_rd_long       (rd_long),
@@ -237,7 +251,6 @@ module blx_regfile
   // Hop-set set registers
   blx_hopset_pkg::blx_freq_set_t [  MAX_LINKS-1:0] set_start_set;
   logic                                            set_wr_mapped;
-  logic                                            set_rd_mapped;
   logic                          [AXIL_DATA_W-1:0] set_rd_data;
 
   blx_regs_hopset_set #(
@@ -249,9 +262,8 @@ module blx_regfile
       .wr_addr            (wr_addr),
       .wr_data            (wr_data),
       .wr_strb            (wr_strb),
-      .rd_addr            (rd_addr),
+      .rd_sel             (rd_sel_q),
       .set_wr_mapped      (set_wr_mapped),
-      .set_rd_mapped      (set_rd_mapped),
       .set_rd_data        (set_rd_data),
       .hop_regs_set_status(hop_regs_set_status),
       .set_start_set      (set_start_set),
@@ -312,26 +324,29 @@ module blx_regfile
 
   assign wr_ok = wr_valid && !wr_error;
 
-  // Global scratch register
+  // Global scratch register. Its address is the one writable word of the global page, so the
+  // enable is that address alone, without the error decode of the whole map.
+  localparam logic [WORD_ADDR_W-1:0] SCRATCH_WORD = REG_SCRATCH[AXIL_ADDR_W-1:BYTE_OFFSET_W];
+
   logic [AXIL_DATA_W-1:0] scratch_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       scratch_q <= '0;
-    end else if (wr_ok && wr_global && !quality_wr_hit) begin
+    end else if (wr_valid && (wr_addr == SCRATCH_WORD)) begin
       scratch_q <= (scratch_q & ~wr_mask) | (wr_data & wr_mask);
     end
   end
 
   // Per-link registers
-  logic [MAX_LINKS-1:0][    COUNT_W-1:0] boundary_a;
-  logic [MAX_LINKS-1:0][    COUNT_W-1:0] boundary_b;
-  logic [MAX_LINKS-1:0][      HOP_W-1:0] start_hop;
-  logic [MAX_LINKS-1:0][     SEED_W-1:0] seed;
-  logic [MAX_LINKS-1:0][AXIL_DATA_W-1:0] link_rd_word;
-  logic [MAX_LINKS-1:0][AXIL_DATA_W-1:0] erase_active_word;
-  logic [MAX_LINKS-1:0][AXIL_DATA_W-1:0] erase_count_word;
-  logic [MAX_LINKS-1:0]                  start_issue;
+  logic [MAX_LINKS-1:0][      COUNT_W-1:0]                  boundary_a;
+  logic [MAX_LINKS-1:0][      COUNT_W-1:0]                  boundary_b;
+  logic [MAX_LINKS-1:0][        HOP_W-1:0]                  start_hop;
+  logic [MAX_LINKS-1:0][       SEED_W-1:0]                  seed;
+  logic [MAX_LINKS-1:0][NUM_PAGE_REGS-1:0][AXIL_DATA_W-1:0] page_word;
+  logic [MAX_LINKS-1:0][  AXIL_DATA_W-1:0]                  erase_active_word;
+  logic [MAX_LINKS-1:0][  AXIL_DATA_W-1:0]                  erase_count_word;
+  logic [MAX_LINKS-1:0]                                     start_issue;
 
   for (genvar link = 0; link < MAX_LINKS; link++) begin : g_link
     if (link < NUM_LINKS) begin : g_used
@@ -352,6 +367,7 @@ module blx_regfile
       logic                           start_pending_q;
       logic                           stop_issue;
       blx_status_word_t               status_word;
+      blx_link_stats_t                info;
 
       // A refused start writes nothing but the command, so the page is selected without it and
       // the start checks this link's own idle bit
@@ -467,29 +483,26 @@ module blx_regfile
         status_word.hop        = hop_regs_status[link].hop;
       end
 
+      assign info = stats_info[link];
+
+      // Words of the link page, where the command word reads as zero
       always_comb begin
-        unique case (blx_link_reg_e'(rd_addr[PAGE_REG_W-1:0]))
-          LREG_CFG:         link_rd_word[link] = blx_cfg_word(shadow_q);
-          LREG_GAIN:        link_rd_word[link] = blx_gain_word(shadow_q);
-          LREG_CFG_ACTIVE:  link_rd_word[link] = blx_cfg_word(active_q);
-          LREG_GAIN_ACTIVE: link_rd_word[link] = blx_gain_word(active_q);
-          LREG_BOUNDARY_A:  link_rd_word[link] = boundary_a_q;
-          LREG_BOUNDARY_B:  link_rd_word[link] = boundary_b_q;
-          LREG_START_HOP:   link_rd_word[link] = AXIL_DATA_W'(start_hop_q);
-          LREG_SEED:        link_rd_word[link] = seed_q;
-          LREG_STATUS:      link_rd_word[link] = status_word;
-          LREG_SEARCH_COUNT: begin
-            link_rd_word[link] = {stats_info[link].search_misses, stats_info[link].search_hits};
-          end
-          LREG_EVENT_COUNT: begin
-            link_rd_word[link] = {stats_info[link].retunes_late, stats_info[link].dropped};
-          end
-          LREG_QUALITY:     link_rd_word[link] = {stats_info[link].evm, stats_info[link].snr};
-          LREG_IRQ_STATUS:  link_rd_word[link] = AXIL_DATA_W'(stats_irq_status[link]);
-          LREG_IRQ_ENABLE:  link_rd_word[link] = AXIL_DATA_W'(irq_enable_q);
-          LREG_ERASE_CFG:   link_rd_word[link] = blx_erase_word(shadow_q);
-          default:          link_rd_word[link] = '0;
-        endcase
+        page_word[link]                    = '0;
+        page_word[link][LREG_CFG]          = blx_cfg_word(shadow_q);
+        page_word[link][LREG_GAIN]         = blx_gain_word(shadow_q);
+        page_word[link][LREG_CFG_ACTIVE]   = blx_cfg_word(active_q);
+        page_word[link][LREG_GAIN_ACTIVE]  = blx_gain_word(active_q);
+        page_word[link][LREG_BOUNDARY_A]   = boundary_a_q;
+        page_word[link][LREG_BOUNDARY_B]   = boundary_b_q;
+        page_word[link][LREG_START_HOP]    = AXIL_DATA_W'(start_hop_q);
+        page_word[link][LREG_SEED]         = seed_q;
+        page_word[link][LREG_STATUS]       = status_word;
+        page_word[link][LREG_SEARCH_COUNT] = {info.search_misses, info.search_hits};
+        page_word[link][LREG_EVENT_COUNT]  = {info.retunes_late, info.dropped};
+        page_word[link][LREG_QUALITY]      = {info.evm, info.snr};
+        page_word[link][LREG_IRQ_STATUS]   = AXIL_DATA_W'(stats_irq_status[link]);
+        page_word[link][LREG_IRQ_ENABLE]   = AXIL_DATA_W'(irq_enable_q);
+        page_word[link][LREG_ERASE_CFG]    = blx_erase_word(shadow_q);
       end
 
       assign regs_cfg_shadow[link]   = shadow_q;
@@ -503,7 +516,7 @@ module blx_regfile
 
       // Erasure page words
       assign erase_active_word[link] = blx_erase_word(active_q);
-      assign erase_count_word[link]  = {stats_info[link].bursts, stats_info[link].erased_bins};
+      assign erase_count_word[link]  = {info.bursts, info.erased_bins};
     end else begin : g_unused
       logic unused_link_inputs;
       assign unused_link_inputs = ^{sched_link_busy[link], trk_regs_locked[link], stats_info[link],
@@ -521,7 +534,7 @@ module blx_regfile
       assign stats_clear[link] = 1'b0;
       assign start_issue[link] = 1'b0;
       assign link_idle[link] = 1'b0;
-      assign link_rd_word[link] = '0;
+      assign page_word[link] = '0;
       assign erase_active_word[link] = '0;
       assign erase_count_word[link] = '0;
     end
@@ -553,30 +566,33 @@ module blx_regfile
     end
   end
 
-  // Read decode
-  logic                               rd_global;
-  logic            [PAGE_INDEX_W-1:0] rd_page;
-  logic                               rd_in_links;
-  logic            [      LINK_W-1:0] rd_link;
-  logic            [ AXIL_DATA_W-1:0] global_rd_word;
-  logic                               global_rd_mapped;
-  blx_build_word_t                    build_word;
-  logic                               rd_erase;
-  logic            [      LINK_W-1:0] rd_erase_link;
-  logic            [ AXIL_DATA_W-1:0] erase_rd_word;
+  // Read view. Every word is gated by its select, and one OR tree joins them, since the decode
+  // selects one word at most.
+  localparam int INDEX_ARRAYS = 3;
+  localparam int GLOBAL_WORDS = 6;
+  localparam int READ_WORDS = MAX_LINKS * NUM_PAGE_REGS + MAX_LINKS * INDEX_ARRAYS + GLOBAL_WORDS + 2;
 
-  assign rd_global = (rd_addr[WORD_ADDR_W-1:GLOBAL_WORD_W] == '0);
-  assign rd_page = rd_addr[WORD_ADDR_W-1:PAGE_REG_W];
-  assign rd_in_links = (rd_page >= PAGE_INDEX_W'(LINK_PAGE_FIRST)) &&
-      (rd_page < PAGE_INDEX_W'(LINK_PAGE_FIRST + NUM_LINKS));
-  assign rd_link = LINK_W'(rd_page - PAGE_INDEX_W'(LINK_PAGE_FIRST));
+  logic            [   MAX_LINKS-1:0][NUM_PAGE_REGS-1:0][AXIL_DATA_W-1:0] page_read;
+  logic            [   MAX_LINKS-1:0][ INDEX_ARRAYS-1:0][AXIL_DATA_W-1:0] index_read;
+  logic            [GLOBAL_WORDS-1:0][  AXIL_DATA_W-1:0]                  global_read;
+  blx_build_word_t                                                        build_word;
 
-  // Erasure page, the active settings in its lower half and the counters in its upper half
-  assign rd_erase = (rd_addr[WORD_ADDR_W-1:ERASE_WORD_W] ==
-      REG_ERASE_ACTIVE[AXIL_ADDR_W-1:BYTE_OFFSET_W+ERASE_WORD_W]);
-  assign rd_erase_link = rd_addr[LINK_W-1:0];
-  assign erase_rd_word = (rd_addr[LINK_W] == REG_ERASE_COUNT[BYTE_OFFSET_W+LINK_W]) ?
-      erase_count_word[rd_erase_link] : erase_active_word[rd_erase_link];
+  for (genvar link = 0; link < MAX_LINKS; link++) begin : g_page_read
+    for (genvar word = 0; word < NUM_PAGE_REGS; word++) begin : g_word
+      assign page_read[link][word] = (rd_sel_q.page_link[link] && rd_sel_q.page_reg[word]) ?
+          page_word[link][word] : '0;
+    end
+  end
+
+  // Erasure page and sample counts, one word per link or stream
+  for (genvar index = 0; index < MAX_LINKS; index++) begin : g_index_read
+    assign index_read[index][0] = (rd_sel_q.erase_active && rd_sel_q.index[index]) ?
+        erase_active_word[index] : '0;
+    assign index_read[index][1] = (rd_sel_q.erase_count && rd_sel_q.index[index]) ?
+        erase_count_word[index] : '0;
+    assign index_read[index][2] = (rd_sel_q.sample_count && rd_sel_q.index[index]) ?
+        AXIL_DATA_W'(ingest_count[index]) : '0;
+  end
 
   always_comb begin
     build_word          = '0;
@@ -584,42 +600,20 @@ module blx_regfile
     build_word.antennas = 2'(NUM_ANTENNAS);
   end
 
-  // The sample counts fill the upper half of the global page, one word per stream
-  always_comb begin
-    global_rd_mapped = 1'b1;
-    global_rd_word   = '0;
-    if (rd_addr[STREAM_W] == REG_SAMPLE_COUNT[BYTE_OFFSET_W+STREAM_W]) begin
-      global_rd_word = ingest_count[rd_addr[STREAM_W-1:0]];
-    end else begin
-      unique case (rd_addr[STREAM_W-1:0])
-        REG_ID[BYTE_OFFSET_W+:STREAM_W]:            global_rd_word = BLX_ID_VALUE;
-        REG_VERSION[BYTE_OFFSET_W+:STREAM_W]:       global_rd_word = BLX_VERSION_VALUE;
-        REG_BUILD[BYTE_OFFSET_W+:STREAM_W]:         global_rd_word = build_word;
-        REG_SCRATCH[BYTE_OFFSET_W+:STREAM_W]:       global_rd_word = scratch_q;
-        REG_GLOBAL_STATUS[BYTE_OFFSET_W+:STREAM_W]: global_rd_word[0] = !init_busy;
-        REG_IRQ_SUMMARY[BYTE_OFFSET_W+:STREAM_W]:   global_rd_word = stats_irq_pending;
-        default:                                    global_rd_mapped = 1'b0;
-      endcase
-    end
-  end
+  assign global_read[0] = rd_sel_q.id ? BLX_ID_VALUE : '0;
+  assign global_read[1] = rd_sel_q.version ? BLX_VERSION_VALUE : '0;
+  assign global_read[2] = rd_sel_q.build ? AXIL_DATA_W'(build_word) : '0;
+  assign global_read[3] = rd_sel_q.scratch ? scratch_q : '0;
+  assign global_read[4] = AXIL_DATA_W'(rd_sel_q.global_status && !init_busy);
+  assign global_read[5] = rd_sel_q.irq_summary ? AXIL_DATA_W'(stats_irq_pending) : '0;
 
-  always_comb begin
-    if (quality_rd_hit) begin
-      rd_error = quality_rd_error;
-      rd_data  = quality_rd_data;
-    end else if (rd_global) begin
-      rd_error = !global_rd_mapped;
-      rd_data  = global_rd_word;
-    end else if (rd_erase) begin
-      rd_error = ({1'b0, rd_erase_link} >= ERASE_WORD_W'(NUM_LINKS));
-      rd_data  = erase_rd_word;
-    end else if (set_rd_mapped) begin
-      rd_error = 1'b0;
-      rd_data  = set_rd_data;
-    end else begin
-      rd_error = !rd_in_links;
-      rd_data  = link_rd_word[rd_link];
-    end
-  end
+  blx_regs_read_or #(
+      .NUM_WORDS(READ_WORDS)
+  ) u_read_or (
+      .words({page_read, index_read, global_read, set_rd_data, quality_rd_data}),
+      .data (rd_data)
+  );
+
+  assign rd_error = rd_sel_q.error || quality_rd_error;
 
 endmodule

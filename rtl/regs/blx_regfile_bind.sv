@@ -33,10 +33,9 @@ bind blx_regfile blx_regfile_checker #(
     .hop_regs_start    (hop_regs_start),
     .hop_regs_status   (hop_regs_status),
     .wr_valid          (wr_valid),
-    .rd_valid          (rd_valid),
     .quality_wr_hit    (quality_wr_hit),
     .set_wr_mapped     (set_wr_mapped),
-    .quality_rd_hit    (quality_rd_hit),
-    .set_rd_mapped     (set_rd_mapped)
+    .rd_addr           (rd_addr),
+    .rd_sel            (rd_sel_q)
 );
 `endif

@@ -39,16 +39,16 @@ module blx_regfile_checker
     input blx_link_status_t [  MAX_LINKS-1:0] hop_regs_status,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // Hop-set register decode
-    input logic wr_valid,
-    input logic rd_valid,
-    input logic quality_wr_hit,
-    input logic set_wr_mapped,
-    input logic quality_rd_hit,
-    input logic set_rd_mapped
+    // Register decode
+    input logic                            wr_valid,
+    input logic                            quality_wr_hit,
+    input logic                            set_wr_mapped,
+    input logic          [WORD_ADDR_W-1:0] rd_addr,
+    input blx_read_sel_t                   rd_sel
 );
 
   localparam int NUM_LINKS = NUM_STREAMS / NUM_ANTENNAS;
+  localparam int READ_GROUPS = 22;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -87,12 +87,55 @@ module blx_regfile_checker
   a_no_accept_in_init :
   assert property (init_busy |-> !s_axil_awready && !s_axil_wready && !s_axil_arready);
 
-  // The quality and set blocks of the hop-set page never decode the same access. The write
+  // The quality and set blocks of the hop-set page never decode the same write. The write
   // address follows AWADDR, which may be unknown between accesses, so we check only accesses.
   a_hopset_write_decode :
   assert property (wr_valid |-> !(quality_wr_hit && set_wr_mapped));
-  a_hopset_read_decode :
-  assert property (rd_valid |-> !(quality_rd_hit && set_rd_mapped));
+
+  // The read decode registered from ARADDR is that of the read address in every cycle, and it
+  // selects one group of words at most
+  logic [READ_GROUPS-1:0] read_groups;
+  logic                   read_one_word;
+
+  assign read_groups = {
+    rd_sel.page_link != '0,
+    rd_sel.id,
+    rd_sel.version,
+    rd_sel.build,
+    rd_sel.scratch,
+    rd_sel.global_status,
+    rd_sel.irq_summary,
+    rd_sel.sample_count,
+    rd_sel.score_select,
+    rd_sel.score_data,
+    rd_sel.erase_active,
+    rd_sel.erase_count,
+    rd_sel.hopset_cfg,
+    rd_sel.hopset_level,
+    rd_sel.hopset_return,
+    rd_sel.next_low,
+    rd_sel.next_arm,
+    rd_sel.start_low,
+    rd_sel.start_high,
+    rd_sel.active_low,
+    rd_sel.active_high,
+    rd_sel.proposal
+  };
+
+  assign read_one_word = $onehot0(
+      rd_sel.page_link
+  ) && $onehot(
+      rd_sel.page_reg
+  ) && $onehot(
+      rd_sel.index
+  );
+
+  a_read_decode :
+  assert property (rd_sel == blx_read_decode(rd_addr, NUM_LINKS));
+  a_read_one_group :
+  assert property ($onehot0(read_groups));
+  a_read_one_word :
+  assert property (read_one_word);
 
   // One write and one read outstanding
   a_one_write :

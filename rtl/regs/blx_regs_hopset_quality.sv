@@ -13,19 +13,22 @@ module blx_regs_hopset_quality
     input logic rst_n,
 
     // Register access, decoded in the cycle of the slave's strobe
-    input  logic                   wr_valid,
-    input  logic [WORD_ADDR_W-1:0] wr_addr,
-    input  logic [AXIL_DATA_W-1:0] wr_data,
-    input  logic [   STROBE_W-1:0] wr_strb,
-    output logic                   quality_wr_hit,
-    output logic                   quality_wr_error,
-    input  logic                   rd_valid,
-    input  logic [WORD_ADDR_W-1:0] rd_addr,
-    output logic                   quality_rd_hit,
-    output logic                   quality_rd_error,
-    output logic [AXIL_DATA_W-1:0] quality_rd_data,
-    output logic                   quality_rd_long,
-    output logic                   quality_rd_done,
+    input  logic                            wr_valid,
+    input  logic          [WORD_ADDR_W-1:0] wr_addr,
+    input  logic          [AXIL_DATA_W-1:0] wr_data,
+    input  logic          [   STROBE_W-1:0] wr_strb,
+    output logic                            quality_wr_hit,
+    output logic                            quality_wr_error,
+    input  logic                            rd_valid,
+    input  logic          [WORD_ADDR_W-1:0] rd_addr,
+    // Only this block's flags of the read decode are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  blx_read_sel_t                   rd_sel,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                            quality_rd_error,
+    output logic          [AXIL_DATA_W-1:0] quality_rd_data,
+    output logic                            quality_rd_long,
+    output logic                            quality_rd_done,
 
     // Hop boundaries and the set of each link's current hop
     input logic          [MAX_LINKS-1:0] hop_regs_apply,
@@ -116,27 +119,13 @@ module blx_regs_hopset_quality
       wr_proposal;
   assign quality_wr_error = wr_score_data || wr_proposal || (!wr_select && !wr_link_present);
 
-  logic [ARRAY_W-1:0] rd_array;
-  logic [ LINK_W-1:0] rd_link;
-  logic               rd_link_present;
-  logic               rd_select;
-  logic               rd_score_data;
-  logic               rd_cfg;
-  logic               rd_level;
-  logic               rd_return;
-  logic               rd_proposal_low;
-  logic               rd_proposal_high;
+  // The read words come from the register file's decode. The snapshot takes the link and the
+  // choice of word from the address bits.
+  logic [LINK_W-1:0] rd_link;
+  logic              rd_proposal_high;
 
-  assign rd_array         = rd_addr[WORD_ADDR_W-1:LINK_W];
   assign rd_link          = rd_addr[LINK_W-1:0];
-  assign rd_link_present  = {1'b0, rd_link} < (LINK_W + 1)'(NUM_LINKS);
-  assign rd_select        = rd_addr == SCORE_SELECT_WORD;
-  assign rd_score_data    = rd_addr == SCORE_DATA_WORD;
-  assign rd_cfg           = rd_array == ARRAY_W'(HOPSET_CFG_ARRAY);
-  assign rd_level         = rd_array == ARRAY_W'(HOPSET_LEVEL_ARRAY);
-  assign rd_return        = rd_array == ARRAY_W'(HOPSET_RETURN_ARRAY);
-  assign rd_proposal_low  = rd_array == ARRAY_W'(PROPOSAL_LO_ARRAY);
-  assign rd_proposal_high = rd_array == ARRAY_W'(PROPOSAL_HI_ARRAY);
+  assign rd_proposal_high = rd_addr[WORD_ADDR_W-1:LINK_W] == ARRAY_W'(PROPOSAL_HI_ARRAY);
 
   // Score selection
   score_select_word_t select_q;
@@ -273,8 +262,8 @@ module blx_regs_hopset_quality
   logic                              quality_change_valid;
   logic           [      LINK_W-1:0] quality_change_link;
 
-  assign score_read_valid = rd_valid && rd_score_data && select_valid;
-  assign snap_read_valid  = rd_valid && (rd_proposal_low || rd_proposal_high) && rd_link_present;
+  assign score_read_valid = rd_valid && rd_sel.score_data && select_valid;
+  assign snap_read_valid  = rd_valid && rd_sel.proposal && !rd_sel.error;
 
   blx_hop_quality u_quality (
       .clk                  (clk),
@@ -308,27 +297,33 @@ module blx_regs_hopset_quality
 
   assign quality_stats_change = quality_change_valid ? MAX_LINKS'(1) << quality_change_link : '0;
 
-  // Read view
-  assign quality_rd_hit = rd_select || rd_score_data || rd_cfg || rd_level || rd_return ||
-      rd_proposal_low || rd_proposal_high;
-  assign quality_rd_error = rd_score_data ? !select_valid : (!rd_select && !rd_link_present);
-  assign quality_rd_long = score_read_valid || snap_read_valid;
-  assign quality_rd_done = score_read_data_valid || snap_pending_q[SNAP_LATENCY-1];
+  // Read view. Only SCORE_DATA has an answer that the decode cannot give, since SCORE_SELECT may
+  // change after the read address is taken.
+  localparam int READ_WORDS = 3 * MAX_LINKS + 3;
 
-  always_comb begin
-    if (rd_select) begin
-      quality_rd_data = AXIL_DATA_W'(select_q);
-    end else if (rd_score_data) begin
-      quality_rd_data = AXIL_DATA_W'(score_read_data);
-    end else if (rd_cfg) begin
-      quality_rd_data = cfg_word[rd_link];
-    end else if (rd_level) begin
-      quality_rd_data = level_word[rd_link];
-    end else if (rd_return) begin
-      quality_rd_data = return_word[rd_link];
-    end else begin
-      quality_rd_data = snap_read_data;
-    end
+  logic [MAX_LINKS-1:0][2:0][AXIL_DATA_W-1:0] link_read;
+
+  assign quality_rd_error = rd_sel.score_data && !select_valid;
+  assign quality_rd_long  = score_read_valid || snap_read_valid;
+  assign quality_rd_done  = score_read_data_valid || snap_pending_q[SNAP_LATENCY-1];
+
+  for (genvar link = 0; link < MAX_LINKS; link++) begin : g_read
+    assign link_read[link][0] = (rd_sel.hopset_cfg && rd_sel.index[link]) ? cfg_word[link] : '0;
+    assign link_read[link][1] = (rd_sel.hopset_level && rd_sel.index[link]) ? level_word[link] : '0;
+    assign link_read[link][2] = (rd_sel.hopset_return && rd_sel.index[link]) ?
+        return_word[link] : '0;
   end
+
+  blx_regs_read_or #(
+      .NUM_WORDS(READ_WORDS)
+  ) u_read_or (
+      .words({
+        link_read,
+        rd_sel.score_select ? AXIL_DATA_W'(select_q) : AXIL_DATA_W'(0),
+        rd_sel.score_data ? AXIL_DATA_W'(score_read_data) : AXIL_DATA_W'(0),
+        rd_sel.proposal ? snap_read_data : AXIL_DATA_W'(0)
+      }),
+      .data(quality_rd_data)
+  );
 
 endmodule

@@ -9,14 +9,16 @@ module blx_regs_hopset_set
     input logic clk,
     input logic rst_n,
 
-    input logic                   wr_valid,
-    input logic [WORD_ADDR_W-1:0] wr_addr,
-    input logic [AXIL_DATA_W-1:0] wr_data,
-    input logic [   STROBE_W-1:0] wr_strb,
-    input logic [WORD_ADDR_W-1:0] rd_addr,
+    input logic                            wr_valid,
+    input logic          [WORD_ADDR_W-1:0] wr_addr,
+    input logic          [AXIL_DATA_W-1:0] wr_data,
+    input logic          [   STROBE_W-1:0] wr_strb,
+    // Only this block's flags of the read decode are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input blx_read_sel_t                   rd_sel,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     output logic                   set_wr_mapped,
-    output logic                   set_rd_mapped,
     output logic [AXIL_DATA_W-1:0] set_rd_data,
 
     // Links 16 to 31 are absent in the diversity build
@@ -52,24 +54,16 @@ module blx_regs_hopset_set
   localparam logic [ARRAY_W-1:0] ARRAY_NEXT_ARM = REG_NEXT_SET_ARM[AXIL_ADDR_W-1:ARRAY_LSB];
   localparam logic [ARRAY_W-1:0] ARRAY_START_LOW = REG_START_SET_LO[AXIL_ADDR_W-1:ARRAY_LSB];
   localparam logic [ARRAY_W-1:0] ARRAY_START_HIGH = REG_START_SET_HI[AXIL_ADDR_W-1:ARRAY_LSB];
-  localparam logic [ARRAY_W-1:0] ARRAY_ACTIVE_LOW = REG_ACTIVE_SET_LO[AXIL_ADDR_W-1:ARRAY_LSB];
-  localparam logic [ARRAY_W-1:0] ARRAY_ACTIVE_HIGH = REG_ACTIVE_SET_HI[AXIL_ADDR_W-1:ARRAY_LSB];
 
   // Decode
   logic [    ARRAY_W-1:0] wr_array;
   logic [     LINK_W-1:0] wr_link;
   logic                   wr_link_present;
-  logic [    ARRAY_W-1:0] rd_array;
-  logic [     LINK_W-1:0] rd_link;
-  logic                   rd_link_present;
   logic [AXIL_DATA_W-1:0] wr_mask;
 
   assign wr_array        = wr_addr[WORD_ADDR_W-1:LINK_W];
   assign wr_link         = wr_addr[LINK_W-1:0];
   assign wr_link_present = ({1'b0, wr_link} < (LINK_W + 1)'(NUM_LINKS));
-  assign rd_array        = rd_addr[WORD_ADDR_W-1:LINK_W];
-  assign rd_link         = rd_addr[LINK_W-1:0];
-  assign rd_link_present = ({1'b0, rd_link} < (LINK_W + 1)'(NUM_LINKS));
   assign wr_mask         = blx_strobe_mask(wr_strb);
 
   logic wr_next_low;
@@ -175,43 +169,46 @@ module blx_regs_hopset_set
     end
   end
 
-  // Read view. The refusal strobe goes to the interrupt causes, not to a register.
-  /* verilator lint_off UNUSEDSIGNAL */
-  blx_set_status_t   rd_status;
-  /* verilator lint_on UNUSEDSIGNAL */
-  active_high_word_t active_high;
+  // Read view, one word per link in each of the six arrays, each gated by its select. The
+  // refusal strobe goes to the interrupt causes, not to a register.
+  localparam int READ_ARRAYS = 6;
 
-  assign rd_status = hop_regs_set_status[rd_link];
+  logic [MAX_LINKS-1:0][READ_ARRAYS-1:0][AXIL_DATA_W-1:0] read_word;
 
-  always_comb begin
-    active_high          = '0;
-    active_high.set_high = BYTE_W'(rd_status.active[SET_W-1:AXIL_DATA_W]);
-    active_high.size     = rd_status.size;
-    active_high.armed    = rd_status.armed;
-    active_high.refusal  = rd_status.refusal;
+  for (genvar link = 0; link < MAX_LINKS; link++) begin : g_read
+    // The refusal strobe and the upper set bits of the active word are not read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    blx_set_status_t   status;
+    /* verilator lint_on UNUSEDSIGNAL */
+    active_high_word_t active_high;
+    logic              link_read;
+
+    assign status    = hop_regs_set_status[link];
+    assign link_read = rd_sel.index[link] && (link < NUM_LINKS);
+
+    always_comb begin
+      active_high          = '0;
+      active_high.set_high = BYTE_W'(status.active[SET_W-1:AXIL_DATA_W]);
+      active_high.size     = status.size;
+      active_high.armed    = status.armed;
+      active_high.refusal  = status.refusal;
+    end
+
+    assign read_word[link][0] = (link_read && rd_sel.next_low) ? next_low[link] : '0;
+    assign read_word[link][1] = (link_read && rd_sel.next_arm) ? next_arm[link] : '0;
+    assign read_word[link][2] = (link_read && rd_sel.start_low) ? start_low[link] : '0;
+    assign read_word[link][3] = (link_read && rd_sel.start_high) ?
+        AXIL_DATA_W'(start_high[link]) : '0;
+    assign read_word[link][4] = (link_read && rd_sel.active_low) ?
+        status.active[AXIL_DATA_W-1:0] : '0;
+    assign read_word[link][5] = (link_read && rd_sel.active_high) ? active_high : '0;
   end
 
-  always_comb begin
-    set_rd_mapped = rd_link_present;
-    set_rd_data   = '0;
-    if (rd_array == ARRAY_NEXT_LOW) begin
-      set_rd_data = next_low[rd_link];
-    end else if (rd_array == ARRAY_NEXT_ARM) begin
-      set_rd_data = next_arm[rd_link];
-    end else if (rd_array == ARRAY_START_LOW) begin
-      set_rd_data = start_low[rd_link];
-    end else if (rd_array == ARRAY_START_HIGH) begin
-      set_rd_data = AXIL_DATA_W'(start_high[rd_link]);
-    end else if (rd_array == ARRAY_ACTIVE_LOW) begin
-      set_rd_data = rd_status.active[AXIL_DATA_W-1:0];
-    end else if (rd_array == ARRAY_ACTIVE_HIGH) begin
-      set_rd_data = active_high;
-    end else begin
-      set_rd_mapped = 1'b0;
-    end
-    if (!rd_link_present) begin
-      set_rd_data = '0;
-    end
-  end
+  blx_regs_read_or #(
+      .NUM_WORDS(MAX_LINKS * READ_ARRAYS)
+  ) u_read_or (
+      .words(read_word),
+      .data (set_rd_data)
+  );
 
 endmodule

@@ -209,6 +209,129 @@ package blx_regs_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Read decode. The register file registers it with the read address, so the read cycle's data
+  // path starts from one-hot selects. A word is selected by its group's flag, with page_link and
+  // page_reg together in the link pages, and with the low five address bits (index) in the
+  // per-link and per-stream arrays. Every flag is clear in a link page and page_link is clear
+  // outside one, so one word at most is selected. error is the answer of every address but
+  // SCORE_DATA, whose answer depends on SCORE_SELECT in the read cycle.
+  localparam int NUM_PAGE_REGS = 2 ** PAGE_REG_W;
+
+  typedef struct packed {
+    logic                     error;
+    logic [MAX_LINKS-1:0]     page_link;
+    logic [NUM_PAGE_REGS-1:0] page_reg;
+    logic [MAX_LINKS-1:0]     index;
+    logic                     id;
+    logic                     version;
+    logic                     build;
+    logic                     scratch;
+    logic                     global_status;
+    logic                     irq_summary;
+    logic                     sample_count;
+    logic                     score_select;
+    logic                     score_data;
+    logic                     erase_active;
+    logic                     erase_count;
+    logic                     hopset_cfg;
+    logic                     hopset_level;
+    logic                     hopset_return;
+    logic                     next_low;
+    logic                     next_arm;
+    logic                     start_low;
+    logic                     start_high;
+    logic                     active_low;
+    logic                     active_high;
+    logic                     proposal;
+  } blx_read_sel_t;
+
+  function automatic blx_read_sel_t blx_read_decode(input logic [WORD_ADDR_W-1:0] addr,
+                                                    input int num_links);
+    localparam int PAGE_INDEX_W = WORD_ADDR_W - PAGE_REG_W;
+    localparam int ARRAY_W = WORD_ADDR_W - LINK_W;
+    localparam int ARRAY_LSB = BYTE_OFFSET_W + LINK_W;
+    blx_read_sel_t sel;
+    logic [PAGE_INDEX_W-1:0] page;
+    logic [ARRAY_W-1:0] array;
+    logic [LINK_W-1:0] index;
+    logic present;
+    logic in_links;
+
+    page = addr[WORD_ADDR_W-1:PAGE_REG_W];
+    array = addr[WORD_ADDR_W-1:LINK_W];
+    index = addr[LINK_W-1:0];
+    present = {1'b0, index} < (LINK_W + 1)'(num_links);
+    in_links = (page >= PAGE_INDEX_W'(LINK_PAGE_FIRST)) &&
+        (page < PAGE_INDEX_W'(LINK_PAGE_FIRST + num_links));
+
+    sel = '0;
+    sel.index[index] = 1'b1;
+    sel.page_reg[addr[PAGE_REG_W-1:0]] = 1'b1;
+
+    // Hop-set quality words, two of them in the global page
+    if (addr == REG_SCORE_SELECT[AXIL_ADDR_W-1:BYTE_OFFSET_W]) begin
+      sel.score_select = 1'b1;
+    end else if (addr == REG_SCORE_DATA[AXIL_ADDR_W-1:BYTE_OFFSET_W]) begin
+      sel.score_data = 1'b1;
+    end else if (array == REG_HOPSET_CFG[AXIL_ADDR_W-1:ARRAY_LSB]) begin
+      sel.hopset_cfg = 1'b1;
+      sel.error = !present;
+    end else if (array == REG_HOPSET_LEVEL[AXIL_ADDR_W-1:ARRAY_LSB]) begin
+      sel.hopset_level = 1'b1;
+      sel.error = !present;
+    end else if (array == REG_HOPSET_RETURN[AXIL_ADDR_W-1:ARRAY_LSB]) begin
+      sel.hopset_return = 1'b1;
+      sel.error = !present;
+    end else if ((array == REG_PROPOSAL_LO[AXIL_ADDR_W-1:ARRAY_LSB]) ||
+                 (array == REG_PROPOSAL_HI[AXIL_ADDR_W-1:ARRAY_LSB])) begin
+      sel.proposal = 1'b1;
+      sel.error = !present;
+
+      // Global page, the sample counts in its upper half
+    end else if (addr[WORD_ADDR_W-1:GLOBAL_WORD_W] == '0) begin
+      if (addr[STREAM_W] == REG_SAMPLE_COUNT[BYTE_OFFSET_W+STREAM_W]) begin
+        sel.sample_count = 1'b1;
+      end else begin
+        unique case (addr[STREAM_W-1:0])
+          REG_ID[BYTE_OFFSET_W+:STREAM_W]:            sel.id = 1'b1;
+          REG_VERSION[BYTE_OFFSET_W+:STREAM_W]:       sel.version = 1'b1;
+          REG_BUILD[BYTE_OFFSET_W+:STREAM_W]:         sel.build = 1'b1;
+          REG_SCRATCH[BYTE_OFFSET_W+:STREAM_W]:       sel.scratch = 1'b1;
+          REG_GLOBAL_STATUS[BYTE_OFFSET_W+:STREAM_W]: sel.global_status = 1'b1;
+          REG_IRQ_SUMMARY[BYTE_OFFSET_W+:STREAM_W]:   sel.irq_summary = 1'b1;
+          default:                                    sel.error = 1'b1;
+        endcase
+      end
+
+      // Erasure page, the active settings in its lower half and the counters in its upper half
+    end else if (addr[WORD_ADDR_W-1:LINK_W+1] == REG_ERASE_ACTIVE[AXIL_ADDR_W-1:ARRAY_LSB+1]) begin
+      sel.erase_count = addr[LINK_W] == REG_ERASE_COUNT[ARRAY_LSB];
+      sel.erase_active = !sel.erase_count;
+      sel.error = !present;
+
+      // Set registers of the hop-set page
+    end else if (present && (array == REG_NEXT_SET_LO[AXIL_ADDR_W-1:ARRAY_LSB])) begin
+      sel.next_low = 1'b1;
+    end else if (present && (array == REG_NEXT_SET_ARM[AXIL_ADDR_W-1:ARRAY_LSB])) begin
+      sel.next_arm = 1'b1;
+    end else if (present && (array == REG_START_SET_LO[AXIL_ADDR_W-1:ARRAY_LSB])) begin
+      sel.start_low = 1'b1;
+    end else if (present && (array == REG_START_SET_HI[AXIL_ADDR_W-1:ARRAY_LSB])) begin
+      sel.start_high = 1'b1;
+    end else if (present && (array == REG_ACTIVE_SET_LO[AXIL_ADDR_W-1:ARRAY_LSB])) begin
+      sel.active_low = 1'b1;
+    end else if (present && (array == REG_ACTIVE_SET_HI[AXIL_ADDR_W-1:ARRAY_LSB])) begin
+      sel.active_high = 1'b1;
+
+      // Link pages
+    end else if (in_links) begin
+      sel.page_link[LINK_W'(page-PAGE_INDEX_W'(LINK_PAGE_FIRST))] = 1'b1;
+    end else begin
+      sel.error = 1'b1;
+    end
+    return sel;
+  endfunction
+
   function automatic logic [AXIL_DATA_W-1:0] blx_strobe_mask(input logic [STROBE_W-1:0] strobe);
     logic [AXIL_DATA_W-1:0] mask;
     for (int lane = 0; lane < STROBE_W; lane++) begin

@@ -1,5 +1,6 @@
 blx_regs_pkg.sv
 blx_axil_slave.sv
+blx_regs_read_or.sv
 blx_link_stats.sv
 blx_regs_hopset_quality.sv
 blx_regs_hopset_set.sv
