@@ -569,9 +569,10 @@ the register map's conventions. The shadow settings are applied at the link's ap
 CFG. The sets, the start set, the instant and the arm follow the rules above and are not shadow
 settings. The link arrays sit in the hop-set page from 0xA00, one word per link in each, and the
 words of links beyond the build's link count are unmapped, as in the erasure page. 0xF80 to
-0xFFF stays unmapped. In the register file the quality registers are decoded by
-blx_regs_hopset_quality and the set registers by blx_regs_hopset_set, and an address hits at most
-one of them.
+0xFFF stays unmapped. In the register file a write to the quality registers is decoded by
+blx_regs_hopset_quality and one to the set registers by blx_regs_hopset_set, and an address hits
+at most one of them. Reads of both are decoded with the rest of the map when the read address is
+taken.
 
 ============ ================== ====== ============ =====================================================
 offset       name               access reset        content
