@@ -51,11 +51,16 @@ module blx_eq_noise
     end
   end
 
+  // A restart takes the mean from zero. Its count is 1, so its weight shift is 0 and the step is the
+  // whole null sum.
+  logic [EQ_NOISE_W-1:0] noise_base_e4;
+
   always_ff @(posedge clk) begin
     if (valid_pipe[2]) begin
       count_e4 <= count_next;
       weight_shift_e4 <= (count_next >= 8) ? 2'd3 : (count_next >= 4) ? 2'd2 :
                          (count_next >= 2) ? 2'd1 : 2'd0;
+      noise_base_e4 <= prep_noise_first_e2 ? '0 : prep_noise_stored_e3;
     end
   end
 
@@ -75,9 +80,9 @@ module blx_eq_noise
   logic        [NOISE_HIGH_W-1:0] old_noise_high;
 
   assign new_noise_high = cap_noise_sum[EQ_NOISE_W-1:NOISE_LOW_W];
-  assign old_noise_high = prep_noise_stored_e3[EQ_NOISE_W-1:NOISE_LOW_W];
+  assign old_noise_high = noise_base_e4[EQ_NOISE_W-1:NOISE_LOW_W];
   assign noise_low_diff = {1'b0, cap_noise_sum[NOISE_LOW_W-1:0]} -
-      {1'b0, prep_noise_stored_e3[NOISE_LOW_W-1:0]};
+      {1'b0, noise_base_e4[NOISE_LOW_W-1:0]};
   assign noise_high_diff = {1'b0, new_noise_high} - {1'b0, old_noise_high};
   // Adding the complement gives the difference less one in a single adder, where a second
   // subtract would be chained after the first
@@ -92,16 +97,26 @@ module blx_eq_noise
     end
   end
 
-  // Noise step 3: weighted step, or a restart on the first symbol of a hop
-  logic signed [EQ_NOISE_W:0] noise_step_e6;
-  logic [EQ_NOISE_W-1:0] noise_base_e6;
+  // Noise step 3: weighted step, added to the base in its low half
+  // The mean is added in two halves across steps 3 and 4, with the carry between them registered,
+  // because a whole 39-bit add behind the weight select left too little time in one step.
+  logic [  EQ_NOISE_W-1:0] noise_step;
+  logic [   NOISE_LOW_W:0] noise_low_sum;
+  logic [ NOISE_LOW_W-1:0] noise_low_e6;
+  logic                    noise_carry_e6;
+  logic [NOISE_HIGH_W-1:0] noise_base_high_e6;
+  logic [NOISE_HIGH_W-1:0] noise_step_high_e6;
+
+  assign noise_step = EQ_NOISE_W'(noise_diff_e5 >>> weight_shift_e4);
+  assign noise_low_sum = {1'b0, noise_base_e4[NOISE_LOW_W-1:0]} +
+      {1'b0, noise_step[NOISE_LOW_W-1:0]};
 
   always_ff @(posedge clk) begin
     if (valid_pipe[4]) begin
-      noise_step_e6 <= prep_noise_first_e2 ? $signed(
-          {1'b0, cap_noise_sum}
-      ) : noise_diff_e5 >>> weight_shift_e4;
-      noise_base_e6 <= prep_noise_first_e2 ? '0 : prep_noise_stored_e3;
+      noise_low_e6       <= noise_low_sum[NOISE_LOW_W-1:0];
+      noise_carry_e6     <= noise_low_sum[NOISE_LOW_W];
+      noise_base_high_e6 <= noise_base_e4[EQ_NOISE_W-1:NOISE_LOW_W];
+      noise_step_high_e6 <= noise_step[EQ_NOISE_W-1:NOISE_LOW_W];
     end
   end
 
@@ -112,8 +127,9 @@ module blx_eq_noise
   // The mean lies between the old value and the new sum, so the add cannot wrap.
   always_ff @(posedge clk) begin
     if (valid_pipe[5]) begin
-      noise_e7 <= burst_noise_level_e6 ? cap_noise_sum :
-          EQ_NOISE_W'($signed({1'b0, noise_base_e6}) + noise_step_e6);
+      noise_e7 <= burst_noise_level_e6 ? cap_noise_sum : {
+        noise_base_high_e6 + noise_step_high_e6 + NOISE_HIGH_W'(noise_carry_e6), noise_low_e6
+      };
     end
   end
 
