@@ -290,86 +290,100 @@ module blx_eq_cpe
   end
 
   // Accumulate the parts over the pilots
+  localparam int CORR_LOW_W = 3 * PART_BITS;
+  localparam int CORR_CARRY_W = 2;
+  localparam int CORR_HIGH_W = EQ_CORR_W - CORR_LOW_W;
+  // Twelve low parts of the pilot power, three for each pilot, need four bits more than one
+  localparam int POW_LOW_W = CORR_LOW_W + 4;
+  localparam int POW_HIGH_W = EQ_PPOW_W - CORR_LOW_W;
+
   // Antenna B starts from antenna A's sums, so the correlation comes out with both antennas added and
-  // needs no wide add after the accumulators.
+  // needs no wide add after the accumulators. Each accumulator is loaded with its start value a cycle
+  // before its first pilot arrives, which keeps the restart select off the add.
   logic                         valid_m2;
   logic                         start_m2;
   logic                         last_m2;
   logic        [NUM_PILOTS-1:0] count_m2;
-  (* keep *)logic        [     PARTS-1:0] restart_corr_re_j1;
-  (* keep *)logic        [     PARTS-1:0] restart_corr_im_j1;
-  (* keep *)logic        [     PARTS-1:0] restart_pow_j1;
-  logic signed [PART_ACC_W-1:0] corr_re_m2         [PARTS];
-  logic signed [PART_ACC_W-1:0] corr_im_m2         [PARTS];
-  logic signed [PART_ACC_W-1:0] pow_m2             [PARTS];
-  logic signed [PART_ACC_W-1:0] held_re            [PARTS];
-  logic signed [PART_ACC_W-1:0] held_im            [PARTS];
-  logic signed [PART_ACC_W-1:0] seed_re_j1         [PARTS];
-  logic signed [PART_ACC_W-1:0] seed_im_j1         [PARTS];
+  logic                         preload;
+  logic signed [PART_ACC_W-1:0] corr_re_m2  [PARTS];
+  logic signed [PART_ACC_W-1:0] corr_im_m2  [PARTS];
+  logic        [ POW_LOW_W-1:0] pow_low_m2;
+  logic        [POW_HIGH_W-1:0] pow_high_m2;
+  logic signed [PART_ACC_W-1:0] held_re     [PARTS];
+  logic signed [PART_ACC_W-1:0] held_im     [PARTS];
   logic                         antenna_sum;
   logic                         hold_only;
 
   assign antenna_sum = (NUM_ANTENNAS == 2) && prep_cpe_antenna;
   assign hold_only   = (NUM_ANTENNAS == 2) && !prep_cpe_antenna;
+  assign preload     = valid_m1 && start_m1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      restart_corr_re_j1 <= '0;
-      restart_corr_im_j1 <= '0;
-      restart_pow_j1     <= '0;
-      valid_m2           <= 1'b0;
-      start_m2           <= 1'b0;
+      valid_m2 <= 1'b0;
+      start_m2 <= 1'b0;
     end else begin
-      restart_corr_re_j1 <= {PARTS{start_m1}};
-      restart_corr_im_j1 <= {PARTS{start_m1}};
-      restart_pow_j1     <= {PARTS{start_m1}};
-      valid_m2           <= valid_j1;
-      start_m2           <= start_j1;
+      valid_m2 <= valid_j1;
+      start_m2 <= start_j1;
     end
   end
 
+  // The pilot power is summed in two halves of its bits: the low CORR_LOW_W bits of the three parts
+  // at their places with their carries, and the rest above them. Joining the halves then takes one
+  // short add.
+  logic [ POW_LOW_W-1:0] pow_low_next;
+  logic [POW_HIGH_W-1:0] pow_high_next;
+
+  assign pow_low_next = pow_low_m2 + POW_LOW_W'(pow_j1[0][CORR_LOW_W-1:0]) +
+      POW_LOW_W'({pow_j1[1][CORR_LOW_W-PART_BITS-1:0], PART_BITS'(0)}) +
+      POW_LOW_W'({pow_j1[2][CORR_LOW_W-2*PART_BITS-1:0], (2 * PART_BITS)'(0)});
+  assign pow_high_next = pow_high_m2 + POW_HIGH_W'(pow_j1[0] >>> CORR_LOW_W) +
+      POW_HIGH_W'(pow_j1[1] >>> (CORR_LOW_W - PART_BITS)) +
+      POW_HIGH_W'(pow_j1[2] >>> (CORR_LOW_W - 2 * PART_BITS));
+
+  // Jobs are at least 32 cycles apart, so the last sums are read long before the next preload.
   always_ff @(posedge clk) begin
-    if (valid_m1 && start_m1) begin
+    if (preload) begin
       for (int part = 0; part < PARTS; part++) begin
-        seed_re_j1[part] <= antenna_sum ? held_re[part] : '0;
-        seed_im_j1[part] <= antenna_sum ? held_im[part] : '0;
+        corr_re_m2[part] <= antenna_sum ? held_re[part] : '0;
+        corr_im_m2[part] <= antenna_sum ? held_im[part] : '0;
       end
+      pow_low_m2  <= '0;
+      pow_high_m2 <= '0;
+    end else if (valid_j1) begin
+      for (int part = 0; part < PARTS; part++) begin
+        corr_re_m2[part] <= corr_re_m2[part] + PART_ACC_W'(corr_re_j1[part]);
+        corr_im_m2[part] <= corr_im_m2[part] + PART_ACC_W'(corr_im_j1[part]);
+      end
+      pow_low_m2  <= pow_low_next;
+      pow_high_m2 <= pow_high_next;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (valid_j1) begin
-      for (int part = 0; part < PARTS; part++) begin
-        corr_re_m2[part] <= (restart_corr_re_j1[part] ? seed_re_j1[part] : corr_re_m2[part]) +
-            PART_ACC_W'(corr_re_j1[part]);
-        corr_im_m2[part] <= (restart_corr_im_j1[part] ? seed_im_j1[part] : corr_im_m2[part]) +
-            PART_ACC_W'(corr_im_j1[part]);
-        pow_m2[part] <= (restart_pow_j1[part] ? '0 : pow_m2[part]) + PART_ACC_W'(pow_j1[part]);
-      end
-    end
-  end
+  // Join the parts once the last pilot is in. The correlation is joined in two halves over two
+  // stages: the low CORR_LOW_W bits of the three parts with their carry here, and the rest of each
+  // part added to that carry on the way to the total, so neither stage has a long carry chain.
+  logic                                      done_acc;
+  logic        [CORR_LOW_W+CORR_CARRY_W-1:0] corr_re_low_acc;
+  logic        [CORR_LOW_W+CORR_CARRY_W-1:0] corr_im_low_acc;
+  logic signed [            CORR_HIGH_W-1:0] corr_re_high_acc;
+  logic signed [            CORR_HIGH_W-1:0] corr_im_high_acc;
+  logic        [              EQ_PPOW_W-1:0] pow_acc;
 
-  // Join the parts once the last pilot is in. The correlation joins its high and middle parts here
-  // and adds the low part on its way to the total, so neither stage has a three-way add.
-  localparam int UPPER_W = EQ_CORR_W - PART_BITS;
-
-  logic                         done_acc;
-  logic signed [   UPPER_W-1:0] corr_re_upper_acc;
-  logic signed [   UPPER_W-1:0] corr_im_upper_acc;
-  logic signed [PART_ACC_W-1:0] corr_re_low_acc;
-  logic signed [PART_ACC_W-1:0] corr_im_low_acc;
-  logic        [ EQ_PPOW_W-1:0] pow_acc;
-
-  function automatic logic signed [UPPER_W-1:0] joined_upper(
-      input logic signed [PART_ACC_W-1:0] high, input logic signed [PART_ACC_W-1:0] middle);
-    return (UPPER_W'(high) <<< PART_BITS) + UPPER_W'(middle);
+  // Low bits of the three parts at their places, summed with their carry
+  function automatic logic [CORR_LOW_W+CORR_CARRY_W-1:0] joined_low(
+      input logic [CORR_LOW_W-2*PART_BITS-1:0] high, input logic [CORR_LOW_W-PART_BITS-1:0] middle,
+      input logic [CORR_LOW_W-1:0] low);
+    localparam int W = CORR_LOW_W + CORR_CARRY_W;
+    return W'({high, (2 * PART_BITS)'(0)}) + W'({middle, PART_BITS'(0)}) + W'(low);
   endfunction
 
-  function automatic logic signed [EQ_CORR_W-1:0] joined(input logic signed [PART_ACC_W-1:0] high,
-                                                         input logic signed [PART_ACC_W-1:0] middle,
-                                                         input logic signed [PART_ACC_W-1:0] low);
-    return (EQ_CORR_W'(high) <<< (2 * PART_BITS)) + (EQ_CORR_W'(middle) <<< PART_BITS) +
-        EQ_CORR_W'(low);
+  // Rest of the three parts above the low bits
+  function automatic logic signed [CORR_HIGH_W-1:0] joined_high(
+      input logic signed [PART_ACC_W-1:0] high, input logic signed [PART_ACC_W-1:0] middle,
+      input logic signed [PART_ACC_W-1:0] low);
+    return CORR_HIGH_W'(high >>> (CORR_LOW_W - 2 * PART_BITS)) +
+        CORR_HIGH_W'(middle >>> (CORR_LOW_W - PART_BITS)) + CORR_HIGH_W'(low >>> CORR_LOW_W);
   endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -395,11 +409,21 @@ module blx_eq_cpe
 
   always_ff @(posedge clk) begin
     if (last_m2) begin
-      corr_re_upper_acc <= joined_upper(corr_re_m2[2], corr_re_m2[1]);
-      corr_im_upper_acc <= joined_upper(corr_im_m2[2], corr_im_m2[1]);
-      corr_re_low_acc   <= corr_re_m2[0];
-      corr_im_low_acc   <= corr_im_m2[0];
-      pow_acc           <= EQ_PPOW_W'(joined(pow_m2[2], pow_m2[1], pow_m2[0]));
+      corr_re_low_acc <= joined_low(
+          corr_re_m2[2][CORR_LOW_W-2*PART_BITS-1:0],
+          corr_re_m2[1][CORR_LOW_W-PART_BITS-1:0],
+          corr_re_m2[0][CORR_LOW_W-1:0]
+      );
+      corr_im_low_acc <= joined_low(
+          corr_im_m2[2][CORR_LOW_W-2*PART_BITS-1:0],
+          corr_im_m2[1][CORR_LOW_W-PART_BITS-1:0],
+          corr_im_m2[0][CORR_LOW_W-1:0]
+      );
+      corr_re_high_acc <= joined_high(corr_re_m2[2], corr_re_m2[1], corr_re_m2[0]);
+      corr_im_high_acc <= joined_high(corr_im_m2[2], corr_im_m2[1], corr_im_m2[0]);
+      pow_acc <= {
+        pow_high_m2 + POW_HIGH_W'(pow_low_m2[POW_LOW_W-1:CORR_LOW_W]), pow_low_m2[CORR_LOW_W-1:0]
+      };
     end
   end
 
@@ -415,8 +439,14 @@ module blx_eq_cpe
 
   always_ff @(posedge clk) begin
     if (done_acc && !hold_only) begin
-      total_re_n1 <= (EQ_CORR_W'(corr_re_upper_acc) <<< PART_BITS) + EQ_CORR_W'(corr_re_low_acc);
-      total_im_n1 <= (EQ_CORR_W'(corr_im_upper_acc) <<< PART_BITS) + EQ_CORR_W'(corr_im_low_acc);
+      total_re_n1 <= {
+        corr_re_high_acc + CORR_HIGH_W'(corr_re_low_acc[CORR_LOW_W+:CORR_CARRY_W]),
+        corr_re_low_acc[CORR_LOW_W-1:0]
+      };
+      total_im_n1 <= {
+        corr_im_high_acc + CORR_HIGH_W'(corr_im_low_acc[CORR_LOW_W+:CORR_CARRY_W]),
+        corr_im_low_acc[CORR_LOW_W-1:0]
+      };
     end
   end
 
@@ -495,13 +525,26 @@ module blx_eq_cpe
   end
 
   // The product carries the reciprocal's 15 fraction bits. Taking 2/N to Q10.6 drops 15 - 1 - 6 of them.
+  // It is formed in four parts, on the halves of the mantissa and of the reciprocal.
   localparam int RECIP_LOW_W = EQ_RECIP_W / 2;
-  localparam int SNR_PART_W = SNR_MANT_W + RECIP_LOW_W;
+  localparam int MANT_LOW_W = SNR_MANT_W / 2;
+  localparam int SNR_PART_W = MANT_LOW_W + RECIP_LOW_W;
 
-  logic                         valid_s2;
-  logic        [SNR_PART_W-1:0] snr_high_s2;
-  logic        [SNR_PART_W-1:0] snr_low_s2;
-  logic signed [EQ_SHIFT_W-1:0] snr_move_s2;
+  logic                          valid_s2;
+  logic        [ SNR_PART_W-1:0] snr_high_high_s2;
+  logic        [ SNR_PART_W-1:0] snr_high_low_s2;
+  logic        [ SNR_PART_W-1:0] snr_low_high_s2;
+  logic        [ SNR_PART_W-1:0] snr_low_low_s2;
+  logic signed [ EQ_SHIFT_W-1:0] snr_move_s2;
+  logic        [ MANT_LOW_W-1:0] mant_high;
+  logic        [ MANT_LOW_W-1:0] mant_low;
+  logic        [RECIP_LOW_W-1:0] recip_high;
+  logic        [RECIP_LOW_W-1:0] recip_low;
+
+  assign mant_high  = pow_mant_s1[SNR_MANT_W-1:MANT_LOW_W];
+  assign mant_low   = pow_mant_s1[MANT_LOW_W-1:0];
+  assign recip_high = prep_cpe_recip[EQ_RECIP_W-1:RECIP_LOW_W];
+  assign recip_low  = prep_cpe_recip[RECIP_LOW_W-1:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) valid_s2 <= 1'b0;
@@ -510,8 +553,10 @@ module blx_eq_cpe
 
   always_ff @(posedge clk) begin
     if (valid_s1) begin
-      snr_high_s2 <= pow_mant_s1 * prep_cpe_recip[EQ_RECIP_W-1:RECIP_LOW_W];
-      snr_low_s2 <= pow_mant_s1 * prep_cpe_recip[RECIP_LOW_W-1:0];
+      snr_high_high_s2 <= mant_high * recip_high;
+      snr_high_low_s2 <= mant_high * recip_low;
+      snr_low_high_s2 <= mant_low * recip_high;
+      snr_low_low_s2 <= mant_low * recip_low;
       snr_move_s2 <= EQ_SHIFT_W'(pow_drop_s1) - EQ_SHIFT_W'(prep_cpe_lead) - EQ_SHIFT_W'(SNR_ALIGN);
     end
   end
@@ -527,7 +572,9 @@ module blx_eq_cpe
 
   always_ff @(posedge clk) begin
     if (valid_s2) begin
-      snr_prod_s3 <= (SNR_PROD_W'(snr_high_s2) << RECIP_LOW_W) + SNR_PROD_W'(snr_low_s2);
+      snr_prod_s3 <= (SNR_PROD_W'(snr_high_high_s2) << (MANT_LOW_W + RECIP_LOW_W)) +
+          (SNR_PROD_W'(snr_high_low_s2) << MANT_LOW_W) + (SNR_PROD_W'(snr_low_high_s2) << RECIP_LOW_W) +
+          SNR_PROD_W'(snr_low_low_s2);
       snr_move_s3 <= snr_move_s2;
     end
   end
