@@ -33,7 +33,6 @@ module blx_eq_step
   localparam int LINK_INDEX_W = $clog2(LINKS);
   localparam int PARTS = 2;
   localparam int AGREE_LOW_W = 8;
-  localparam int AGREE_PART_W = EQ_STEP_W + AGREE_LOW_W + 1;
   localparam int AGREE_PRODUCT_W = 2 * EQ_STEP_W;
   localparam int AGREE_SUM_W = AGREE_PRODUCT_W + 1;
   localparam logic signed [EQ_STEP_W-1:0] UNIT = EQ_STEP_W'(1 <<< EQ_STEP_FRAC);
@@ -122,44 +121,77 @@ module blx_eq_step
     end
   end
 
-  // Agreement with the stored step: products, each in two parts of the stored step
-  function automatic logic signed [AGREE_PART_W-1:0] times_stored_high(
-      input logic signed [EQ_STEP_W-1:0] value, input logic signed [EQ_STEP_W-1:0] stored);
-    return value * (EQ_STEP_W - AGREE_LOW_W)'(stored >>> AGREE_LOW_W);
+  // Agreement with the stored step: products, each in four parts, on the halves of the new step and of
+  // the stored one
+  localparam int AGREE_QUARTER_W = 2 * AGREE_LOW_W + 1;
+
+  function automatic logic signed [AGREE_QUARTER_W-1:0] times_quarter(
+      input logic signed [AGREE_LOW_W:0] value, input logic signed [AGREE_LOW_W:0] stored);
+    return value * stored;
   endfunction
 
-  function automatic logic signed [AGREE_PART_W-1:0] times_stored_low(
-      input logic signed [EQ_STEP_W-1:0] value, input logic [AGREE_LOW_W-1:0] stored);
-    return value * $signed({1'b0, stored});
+  // Signed high half and unsigned low half of a step component
+  function automatic logic signed [AGREE_LOW_W:0] half_high(
+      input logic signed [EQ_STEP_W-1:0] value);
+    return (AGREE_LOW_W + 1)'(value >>> AGREE_LOW_W);
   endfunction
 
-  logic                            step_valid_q4;
-  blx_eq_step_t                    step_q4;
-  logic                            both_valid_q4;
-  logic         [LINK_INDEX_W-1:0] link_q4;
-  logic signed  [AGREE_PART_W-1:0] agree_re_high_q4;
-  logic signed  [AGREE_PART_W-1:0] agree_re_low_q4;
-  logic signed  [AGREE_PART_W-1:0] agree_im_high_q4;
-  logic signed  [AGREE_PART_W-1:0] agree_im_low_q4;
+  function automatic logic signed [AGREE_LOW_W:0] half_low(input logic [AGREE_LOW_W-1:0] value);
+    return $signed({1'b0, value});
+  endfunction
+
+  logic                               step_valid_q4;
+  blx_eq_step_t                       step_q4;
+  logic                               both_valid_q4;
+  logic         [   LINK_INDEX_W-1:0] link_q4;
+  logic signed  [AGREE_QUARTER_W-1:0] agree_re_q4   [PARTS][PARTS];
+  logic signed  [AGREE_QUARTER_W-1:0] agree_im_q4   [PARTS][PARTS];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) step_valid_q4 <= 1'b0;
     else step_valid_q4 <= step_valid_q3;
   end
 
+  // Each half of each copy of the new step is an operand of one part
   always_ff @(posedge clk) begin
     if (step_valid_q3) begin
-      agree_re_high_q4 <= times_stored_high(step_re_q3[1], stored_re_q3);
-      agree_re_low_q4  <= times_stored_low(step_re_q3[0], stored_re_q3[AGREE_LOW_W-1:0]);
-      agree_im_high_q4 <= times_stored_high(step_im_q3[1], stored_im_q3);
-      agree_im_low_q4  <= times_stored_low(step_im_q3[0], stored_im_q3[AGREE_LOW_W-1:0]);
-      both_valid_q4    <= step_q3.valid && stored_valid_q3;
-      step_q4          <= step_q3;
-      link_q4          <= link_q3;
+      agree_re_q4[1][1] <= times_quarter(half_high(step_re_q3[1]), half_high(stored_re_q3));
+      agree_re_q4[1][0] <= times_quarter(
+          half_high(step_re_q3[0]), half_low(stored_re_q3[AGREE_LOW_W-1:0])
+      );
+      agree_re_q4[0][1] <= times_quarter(
+          half_low(step_re_q3[0][AGREE_LOW_W-1:0]), half_high(stored_re_q3)
+      );
+      agree_re_q4[0][0] <= times_quarter(
+          half_low(step_re_q3[1][AGREE_LOW_W-1:0]), half_low(stored_re_q3[AGREE_LOW_W-1:0])
+      );
+      agree_im_q4[1][1] <= times_quarter(half_high(step_im_q3[1]), half_high(stored_im_q3));
+      agree_im_q4[1][0] <= times_quarter(
+          half_high(step_im_q3[0]), half_low(stored_im_q3[AGREE_LOW_W-1:0])
+      );
+      agree_im_q4[0][1] <= times_quarter(
+          half_low(step_im_q3[0][AGREE_LOW_W-1:0]), half_high(stored_im_q3)
+      );
+      agree_im_q4[0][0] <= times_quarter(
+          half_low(step_im_q3[1][AGREE_LOW_W-1:0]), half_low(stored_im_q3[AGREE_LOW_W-1:0])
+      );
+      both_valid_q4 <= step_q3.valid && stored_valid_q3;
+      step_q4 <= step_q3;
+      link_q4 <= link_q3;
     end
   end
 
   // Agreement: products joined
+  function automatic logic signed [AGREE_PRODUCT_W-1:0] joined(
+      input logic signed [AGREE_QUARTER_W-1:0] high_high,
+      input logic signed [AGREE_QUARTER_W-1:0] high_low,
+      input logic signed [AGREE_QUARTER_W-1:0] low_high,
+      input logic signed [AGREE_QUARTER_W-1:0] low_low);
+    return (AGREE_PRODUCT_W'(high_high) <<< (2 * AGREE_LOW_W)) +
+        (AGREE_PRODUCT_W'(high_low) <<< AGREE_LOW_W) + (AGREE_PRODUCT_W'(low_high) <<< AGREE_LOW_W) +
+        AGREE_PRODUCT_W'(low_low);
+  endfunction
+
   logic                               step_valid_q5;
   blx_eq_step_t                       step_q5;
   logic                               both_valid_q5;
@@ -174,10 +206,12 @@ module blx_eq_step
 
   always_ff @(posedge clk) begin
     if (step_valid_q4) begin
-      agree_re_q5   <= (AGREE_PRODUCT_W'(agree_re_high_q4) <<< AGREE_LOW_W) +
-          AGREE_PRODUCT_W'(agree_re_low_q4);
-      agree_im_q5   <= (AGREE_PRODUCT_W'(agree_im_high_q4) <<< AGREE_LOW_W) +
-          AGREE_PRODUCT_W'(agree_im_low_q4);
+      agree_re_q5 <= joined(
+          agree_re_q4[1][1], agree_re_q4[1][0], agree_re_q4[0][1], agree_re_q4[0][0]
+      );
+      agree_im_q5 <= joined(
+          agree_im_q4[1][1], agree_im_q4[1][0], agree_im_q4[0][1], agree_im_q4[0][0]
+      );
       both_valid_q5 <= both_valid_q4;
       step_q5 <= step_q4;
       link_q5 <= link_q4;
