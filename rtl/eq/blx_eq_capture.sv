@@ -18,12 +18,21 @@ module blx_eq_capture
     output blx_eq_capture_t cap_prep_symbol
 );
 
-  localparam int SQUARE_W = 2 * RAW_BIN_W;
-  localparam int POWER_W = SQUARE_W + 1;
-  localparam int SQUARE_LOW_W = 9;
-  localparam int SQUARE_PART_W = RAW_BIN_W + SQUARE_LOW_W;
-  localparam int NOISE_LOW_W = 20;
-  localparam int NOISE_HIGH_W = EQ_NOISE_W - NOISE_LOW_W;
+  // Each component x is split into a signed high half and an unsigned low half of HALF_W bits, and
+  // its square is taken as x^2 = high^2 2^(2 HALF_W) + high low 2^(HALF_W + 1) + low^2. Each of the
+  // three parts is summed over the null bins on its own, and the parts are joined when the symbol
+  // is handed over.
+  localparam int HALF_W = 9;
+  localparam int TOP_W = RAW_BIN_W - HALF_W;
+  localparam int LOW_SQUARE_W = 2 * HALF_W;
+  localparam int CROSS_W = TOP_W + HALF_W;
+  localparam int HIGH_SQUARE_W = 2 * TOP_W;
+  localparam int SUM_GROWTH = $clog2(2 * NUM_NULLS);
+  localparam int LOW_SUM_W = LOW_SQUARE_W + SUM_GROWTH;
+  localparam int CROSS_SUM_W = CROSS_W + SUM_GROWTH;
+  localparam int HIGH_SUM_W = HIGH_SQUARE_W + SUM_GROWTH;
+  localparam int CROSS_SHIFT = HALF_W + 1;
+  localparam int HIGH_SHIFT = 2 * HALF_W;
 
   typedef enum logic [1:0] {
     KIND_OTHER = 2'd0,
@@ -31,8 +40,9 @@ module blx_eq_capture
     KIND_PILOT = 2'd2
   } bin_kind_e;
 
-  // Input registers, with one copy of each component for each operand of the squares
-  localparam int COPIES = 4;
+  // Input registers, with three copies of each component. Each half of a copy is an operand of one
+  // part of the square.
+  localparam int COPIES = 3;
 
   logic                                     est_valid_r1;
   blx_raw_bin_t                             est_bin_r1;
@@ -97,25 +107,31 @@ module blx_eq_capture
     endcase
   end
 
-  // Squares and pilot sign. Each square is formed in two parts of one operand, and each part reads its
-  // own copy of the bin.
-  function automatic logic signed [SQUARE_PART_W-1:0] times_high(
-      input logic signed [RAW_BIN_W-1:0] value, input logic signed [RAW_BIN_W-1:0] operand);
-    return value * (RAW_BIN_W - SQUARE_LOW_W)'(operand >>> SQUARE_LOW_W);
+  // Square parts and pilot sign
+  function automatic logic [LOW_SQUARE_W-1:0] low_square(input logic [HALF_W-1:0] value,
+                                                         input logic [HALF_W-1:0] operand);
+    return value * operand;
   endfunction
 
-  function automatic logic signed [SQUARE_PART_W-1:0] times_low(
-      input logic signed [RAW_BIN_W-1:0] value, input logic [SQUARE_LOW_W-1:0] operand);
+  function automatic logic signed [CROSS_W-1:0] cross_part(input logic signed [TOP_W-1:0] value,
+                                                           input logic [HALF_W-1:0] operand);
     return value * $signed({1'b0, operand});
+  endfunction
+
+  function automatic logic [HIGH_SQUARE_W-1:0] high_square(input logic signed [TOP_W-1:0] value,
+                                                           input logic signed [TOP_W-1:0] operand);
+    return value * operand;
   endfunction
 
   logic                             null_r2;
   logic                             pilot_r2;
   logic         [              1:0] pilot_index_r2;
-  logic signed  [SQUARE_PART_W-1:0] square_re_high_r2;
-  logic signed  [SQUARE_PART_W-1:0] square_re_low_r2;
-  logic signed  [SQUARE_PART_W-1:0] square_im_high_r2;
-  logic signed  [SQUARE_PART_W-1:0] square_im_low_r2;
+  logic         [ LOW_SQUARE_W-1:0] low_re_r2;
+  logic         [ LOW_SQUARE_W-1:0] low_im_r2;
+  logic signed  [      CROSS_W-1:0] cross_re_r2;
+  logic signed  [      CROSS_W-1:0] cross_im_r2;
+  logic         [HIGH_SQUARE_W-1:0] high_re_r2;
+  logic         [HIGH_SQUARE_W-1:0] high_im_r2;
   blx_eq_ls_t                       ls_r2;
   logic                             marker_r2;
   logic         [        EXP_W-1:0] exp_r2;
@@ -136,11 +152,13 @@ module blx_eq_capture
 
   always_ff @(posedge clk) begin
     if (est_valid_r1) begin
-      pilot_index_r2    <= pilot_index_r1;
-      square_re_high_r2 <= times_high(est_re_r1[0], est_re_r1[1]);
-      square_re_low_r2  <= times_low(est_re_r1[2], est_re_r1[3][SQUARE_LOW_W-1:0]);
-      square_im_high_r2 <= times_high(est_im_r1[0], est_im_r1[1]);
-      square_im_low_r2  <= times_low(est_im_r1[2], est_im_r1[3][SQUARE_LOW_W-1:0]);
+      pilot_index_r2 <= pilot_index_r1;
+      low_re_r2 <= low_square(est_re_r1[0][HALF_W-1:0], est_re_r1[1][HALF_W-1:0]);
+      low_im_r2 <= low_square(est_im_r1[0][HALF_W-1:0], est_im_r1[1][HALF_W-1:0]);
+      cross_re_r2 <= cross_part(est_re_r1[0][RAW_BIN_W-1:HALF_W], est_re_r1[2][HALF_W-1:0]);
+      cross_im_r2 <= cross_part(est_im_r1[0][RAW_BIN_W-1:HALF_W], est_im_r1[2][HALF_W-1:0]);
+      high_re_r2 <= high_square(est_re_r1[1][RAW_BIN_W-1:HALF_W], est_re_r1[2][RAW_BIN_W-1:HALF_W]);
+      high_im_r2 <= high_square(est_im_r1[1][RAW_BIN_W-1:HALF_W], est_im_r1[2][RAW_BIN_W-1:HALF_W]);
       // The pilot at bin 11 carries -1
       if (pilot_index_r1 == 2'd3) begin
         ls_r2.re <= -EQ_LS_W'(est_bin_r1.re);
@@ -157,39 +175,98 @@ module blx_eq_capture
     end
   end
 
-  // Power of a null bin
-  logic                       null_r3;
-  logic                       pilot_r3;
-  logic         [        1:0] pilot_index_r3;
-  logic         [POWER_W-1:0] power_r3;
-  logic         [POWER_W-1:0] power;
-  blx_eq_ls_t                 ls_r3;
-  logic                       marker_r3;
-  logic         [  EXP_W-1:0] exp_r3;
-  logic                       antenna_r3;
-  blx_fft_job_t               job_r3;
+  // Count the beats until the twelfth
+  // The next symbol's first beats can leave the core before this symbol's exponent beat, so symbols are
+  // told apart by counting beats rather than by the marker. The closing beat is known a cycle ahead
+  // and registered, and a stage later again in one copy for each group of its loads.
+  localparam int EST_BEATS = NUM_NULLS + NUM_PILOTS;
+  localparam int BEAT_COUNT_W = $clog2(EST_BEATS);
+
+  logic                    beat_r1;
+  logic                    beat_r2;
+  logic [BEAT_COUNT_W-1:0] beat_count;
+  logic [BEAT_COUNT_W-1:0] count_after;
+  logic                    close_next;
+  logic                    close_r2;
+  (* keep *)logic                    close_ls_r3;
+  (* keep *)logic                    close_hand_r3;
+  // Closing beat at the third stage, only watched by the checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                    close_now;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign beat_r1     = est_valid_r1 && (kind_r1 != KIND_OTHER);
+  assign beat_r2     = null_r2 || pilot_r2;
+  assign count_after = !beat_r2 ? beat_count : close_r2 ? '0 : beat_count + 1'b1;
+  assign close_next  = beat_r1 && (count_after == BEAT_COUNT_W'(EST_BEATS - 1));
+  assign close_now   = close_hand_r3;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      null_r3   <= 1'b0;
-      pilot_r3  <= 1'b0;
-      marker_r3 <= 1'b0;
+      beat_count    <= '0;
+      close_r2      <= 1'b0;
+      close_ls_r3   <= 1'b0;
+      close_hand_r3 <= 1'b0;
     end else begin
-      null_r3   <= null_r2;
-      pilot_r3  <= pilot_r2;
-      marker_r3 <= marker_r2;
+      close_r2      <= close_next;
+      close_ls_r3   <= close_r2;
+      close_hand_r3 <= close_r2;
+      if (beat_r2) beat_count <= count_after;
     end
   end
 
-  assign power = (POWER_W'(square_re_high_r2) <<< SQUARE_LOW_W) + POWER_W'(square_re_low_r2) +
-      (POWER_W'(square_im_high_r2) <<< SQUARE_LOW_W) + POWER_W'(square_im_low_r2);
+  // Null power in three parts, each summed over the null bins of the symbol. A closed symbol's sums
+  // are held until its marker, which comes at least a cycle later and before the next symbol closes.
+  logic        [  LOW_SUM_W-1:0] low_sum;
+  logic signed [CROSS_SUM_W-1:0] cross_sum;
+  logic        [ HIGH_SUM_W-1:0] high_sum;
+  logic        [  LOW_SUM_W-1:0] low_next;
+  logic signed [CROSS_SUM_W-1:0] cross_next;
+  logic        [ HIGH_SUM_W-1:0] high_next;
+  logic        [  LOW_SUM_W-1:0] closed_low;
+  logic signed [CROSS_SUM_W-1:0] closed_cross;
+  logic        [ HIGH_SUM_W-1:0] closed_high;
 
-  // The power is kept at zero on other beats, which takes the null flag off the accumulator's add
+  assign low_next   = low_sum + LOW_SUM_W'(low_re_r2) + LOW_SUM_W'(low_im_r2);
+  assign cross_next = cross_sum + CROSS_SUM_W'(cross_re_r2) + CROSS_SUM_W'(cross_im_r2);
+  assign high_next  = high_sum + HIGH_SUM_W'(high_re_r2) + HIGH_SUM_W'(high_im_r2);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      power_r3 <= '0;
-    end else if (null_r2 || null_r3) begin
-      power_r3 <= null_r2 ? power : '0;
+      low_sum   <= '0;
+      cross_sum <= '0;
+      high_sum  <= '0;
+    end else if (null_r2 || close_r2) begin
+      low_sum   <= close_r2 ? '0 : low_next;
+      cross_sum <= close_r2 ? '0 : cross_next;
+      high_sum  <= close_r2 ? '0 : high_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (close_r2) begin
+      closed_low   <= null_r2 ? low_next : low_sum;
+      closed_cross <= null_r2 ? cross_next : cross_sum;
+      closed_high  <= null_r2 ? high_next : high_sum;
+    end
+  end
+
+  // Pilot LS values, collected until the twelfth beat
+  logic                     pilot_r3;
+  logic         [      1:0] pilot_index_r3;
+  blx_eq_ls_t               ls_r3;
+  logic                     marker_r3;
+  logic         [EXP_W-1:0] exp_r3;
+  logic                     antenna_r3;
+  blx_fft_job_t             job_r3;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pilot_r3  <= 1'b0;
+      marker_r3 <= 1'b0;
+    end else begin
+      pilot_r3  <= pilot_r2;
+      marker_r3 <= marker_r2;
     end
   end
 
@@ -205,98 +282,35 @@ module blx_eq_capture
     end
   end
 
-  // Accumulate until the twelfth beat
-  // The next symbol's first beats can leave the core before this symbol's exponent beat, so symbols are
-  // told apart by counting beats rather than by the marker.
-  localparam int EST_BEATS = NUM_NULLS + NUM_PILOTS;
-  localparam int BEAT_COUNT_W = $clog2(EST_BEATS);
-
-  logic       [BEAT_COUNT_W-1:0] beat_count;
-  logic       [  EQ_NOISE_W-1:0] noise_acc;
-  blx_eq_ls_t [  NUM_PILOTS-1:0] ls_acc;
-  logic       [  EQ_NOISE_W-1:0] noise_next;
-  blx_eq_ls_t [  NUM_PILOTS-1:0] ls_next;
-  logic                          beat_r3;
-  logic                          close_now;
-  logic       [  EQ_NOISE_W-1:0] closed_noise;
-  blx_eq_ls_t [  NUM_PILOTS-1:0] closed_ls;
-
-  // The closing beat is known a cycle ahead and registered in one copy for each group of its loads
-  logic                          beat_r2;
-  logic       [BEAT_COUNT_W-1:0] count_after;
-  logic                          close_next;
-  (* keep *)logic                          close_count_r3;
-  (* keep *)logic                          close_noise_r3;
-  (* keep *)logic                          close_ls_r3;
-  (* keep *)logic                          close_hand_r3;
-
-  assign beat_r2     = null_r2 || pilot_r2;
-  assign beat_r3     = null_r3 || pilot_r3;
-  assign close_now   = close_count_r3;
-  assign count_after = !beat_r3 ? beat_count : close_now ? '0 : beat_count + 1'b1;
-  assign close_next  = beat_r2 && (count_after == BEAT_COUNT_W'(EST_BEATS - 1));
-
-  // The noise sum is added in two halves, with the high half formed for both carries, which halves
-  // the carry chain ahead of the hand-over
-  logic [  EQ_NOISE_W-1:0] power_wide;
-  logic [NOISE_HIGH_W-1:0] power_high;
-  logic [NOISE_HIGH_W-1:0] noise_acc_high;
-  logic [   NOISE_LOW_W:0] noise_low_sum;
-  logic [NOISE_HIGH_W-1:0] noise_high_sum;
-  logic [NOISE_HIGH_W-1:0] noise_high_carried;
-
-  assign power_wide = EQ_NOISE_W'(power_r3);
-  assign power_high = power_wide[EQ_NOISE_W-1:NOISE_LOW_W];
-  assign noise_acc_high = noise_acc[EQ_NOISE_W-1:NOISE_LOW_W];
-  assign noise_low_sum = {1'b0, noise_acc[NOISE_LOW_W-1:0]} + {1'b0, power_wide[NOISE_LOW_W-1:0]};
-  assign noise_high_sum = noise_acc_high + power_high;
-  // Subtracting the complement gives the sum plus one in a single adder, where a second add
-  // would be chained after the first
-  assign noise_high_carried = noise_acc_high - ~power_high;
+  blx_eq_ls_t [NUM_PILOTS-1:0] ls_acc;
+  blx_eq_ls_t [NUM_PILOTS-1:0] ls_next;
+  blx_eq_ls_t [NUM_PILOTS-1:0] closed_ls;
 
   always_comb begin
-    noise_next = {
-      noise_low_sum[NOISE_LOW_W] ? noise_high_carried : noise_high_sum,
-      noise_low_sum[NOISE_LOW_W-1:0]
-    };
     ls_next = ls_acc;
     if (pilot_r3) ls_next[pilot_index_r3] = ls_r3;
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      beat_count     <= '0;
-      noise_acc      <= '0;
-      close_count_r3 <= 1'b0;
-      close_noise_r3 <= 1'b0;
-      close_ls_r3    <= 1'b0;
-      close_hand_r3  <= 1'b0;
-      cap_prep_valid <= 1'b0;
-    end else begin
-      cap_prep_valid <= marker_r3;
-      close_count_r3 <= close_next;
-      close_noise_r3 <= close_next;
-      close_ls_r3    <= close_next;
-      close_hand_r3  <= close_next;
-      if (beat_r3) begin
-        beat_count <= count_after;
-        noise_acc  <= close_noise_r3 ? '0 : noise_next;
-      end
-    end
+  always_ff @(posedge clk) begin
+    if (pilot_r3) ls_acc <= ls_next;
+    if (close_ls_r3) closed_ls <= ls_next;
   end
 
-  always_ff @(posedge clk) begin
-    if (beat_r3) ls_acc <= ls_next;
-    if (close_ls_r3) begin
-      closed_noise <= noise_next;
-      closed_ls    <= ls_next;
-    end
+  // Sum of the null power parts at their places
+  logic [EQ_NOISE_W-1:0] noise_sum;
+
+  assign noise_sum = (EQ_NOISE_W'(closed_high) << HIGH_SHIFT) +
+      EQ_NOISE_W'(EQ_NOISE_W'(closed_cross) << CROSS_SHIFT) + EQ_NOISE_W'(closed_low);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cap_prep_valid <= 1'b0;
+    else cap_prep_valid <= marker_r3;
   end
 
   // Hand the closed symbol over at the marker, also when it closes in the same cycle
   always_ff @(posedge clk) begin
     if (marker_r3) begin
-      cap_prep_symbol.noise_sum <= close_hand_r3 ? noise_next : closed_noise;
+      cap_prep_symbol.noise_sum <= noise_sum;
       cap_prep_symbol.ls        <= close_hand_r3 ? ls_next : closed_ls;
       cap_prep_symbol.bin_exp   <= exp_r3;
       cap_prep_symbol.antenna   <= antenna_r3;
