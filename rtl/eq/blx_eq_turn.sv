@@ -30,8 +30,8 @@ module blx_eq_turn
 
   localparam int ROT_PRODUCT_W = EQ_REF_W + EQ_COEF_W;
   localparam int ROT_SUM_W = ROT_PRODUCT_W + 1;
-  // The low part of a turn product is the longer path, so it takes one bit less than the high part.
-  // Each part of the product stays within 2^24 in magnitude.
+  // The low part of a product with a turn constant is the longer path, so it takes one bit less than
+  // the high part. Each part of the product stays within 2^24 in magnitude.
   localparam int SPLIT_W = 9;
   localparam int ROT_PART_W = EQ_COEF_W + SPLIT_W + 1;
   localparam int ROT_EXACT_W = ROT_PART_W;
@@ -173,7 +173,7 @@ module blx_eq_turn
   logic signed [ EQ_STEP_W-1:0]                           turn_re        [NUM_PILOTS];
   logic signed [ EQ_STEP_W-1:0]                           turn_im        [NUM_PILOTS];
 
-  // One copy of the turn for each product that reads it
+  // Two copies of the turn for each product, one for its parts on each half of the value
   (* keep *)logic        [NUM_PILOTS-1:0][PARTS-1:0][EQ_STEP_W-1:0] turn_re_cos_e3;
   (* keep *)logic        [NUM_PILOTS-1:0][PARTS-1:0][EQ_STEP_W-1:0] turn_im_cos_e3;
   (* keep *)logic        [NUM_PILOTS-1:0][PARTS-1:0][EQ_STEP_W-1:0] turn_re_sin_e3;
@@ -211,12 +211,23 @@ module blx_eq_turn
   end
 
   // Pilot turn step 1: the stored pilots times their turn, and the previous LS values times the
-  // pilot's constant. Each product is formed in two parts, on the high and the low SPLIT_W bits of the
-  // value, which the next step adds up with the rest of the sum.
+  // pilot's constant. Each product is formed in parts, on the high and the low SPLIT_W bits of the
+  // value, and a turn product also on the high and the low STEP_LOW_W bits of the turn. The next step
+  // adds the parts up with the rest of the sum.
   typedef struct packed {
     logic signed [ROT_PART_W-1:0] high;
     logic signed [ROT_PART_W-1:0] low;
   } split_product_t;
+
+  // Parts of a turn product, named by the halves of the value and then of the turn
+  localparam int QUARTER_W = SPLIT_W + STEP_LOW_W + 3;
+
+  typedef struct packed {
+    logic signed [QUARTER_W-1:0] high_high;
+    logic signed [QUARTER_W-1:0] high_low;
+    logic signed [QUARTER_W-1:0] low_high;
+    logic signed [QUARTER_W-1:0] low_low;
+  } quarter_product_t;
 
   // Each part is formed at the width it can reach, which keeps its carry chain short. The high part
   // keeps its own width too, so its sign bit drives one row of the multiplier.
@@ -233,95 +244,175 @@ module blx_eq_turn
   endfunction
 
   function automatic split_product_t times_split(input logic signed [EQ_REF_W-1:0] value,
-                                                 input logic signed [EQ_COEF_W-1:0] factor_high,
-                                                 input logic signed [EQ_COEF_W-1:0] factor_low);
+                                                 input logic signed [EQ_COEF_W-1:0] factor);
     split_product_t product;
-    product.high = ROT_PART_W'(high_product(factor_high, SPLIT_HIGH_W'(value >>> SPLIT_W)));
-    product.low  = ROT_PART_W'(low_product(factor_low, value[SPLIT_W-1:0]));
+    product.high = ROT_PART_W'(high_product(factor, SPLIT_HIGH_W'(value >>> SPLIT_W)));
+    product.low  = ROT_PART_W'(low_product(factor, value[SPLIT_W-1:0]));
     return product;
   endfunction
 
-  split_product_t ref_re_cos_e4 [NUM_PILOTS];
-  split_product_t ref_im_sin_e4 [NUM_PILOTS];
-  split_product_t ref_re_sin_e4 [NUM_PILOTS];
-  split_product_t ref_im_cos_e4 [NUM_PILOTS];
-  split_product_t prev_re_cos_e4[NUM_PILOTS];
-  split_product_t prev_im_sin_e4[NUM_PILOTS];
-  split_product_t prev_re_sin_e4[NUM_PILOTS];
-  split_product_t prev_im_cos_e4[NUM_PILOTS];
+  // The turn halves: the first copy of the turn serves the products with the high half of the value,
+  // the second those with its low half
+  function automatic quarter_product_t times_quarters(input logic signed [EQ_REF_W-1:0] value,
+                                                      input logic [EQ_STEP_W-1:0] turn_for_high,
+                                                      input logic [EQ_STEP_W-1:0] turn_for_low);
+    logic signed      [SPLIT_HIGH_W-1:0] value_high;
+    logic signed      [       SPLIT_W:0] value_low;
+    quarter_product_t                    product;
+    value_high = SPLIT_HIGH_W'(value >>> SPLIT_W);
+    value_low = $signed({1'b0, value[SPLIT_W-1:0]});
+    product.high_high = value_high * $signed(turn_for_high[EQ_STEP_W-1:STEP_LOW_W]);
+    product.high_low = value_high * $signed({1'b0, turn_for_high[STEP_LOW_W-1:0]});
+    product.low_high = value_low * $signed(turn_for_low[EQ_STEP_W-1:STEP_LOW_W]);
+    product.low_low = value_low * $signed({1'b0, turn_for_low[STEP_LOW_W-1:0]});
+    return product;
+  endfunction
+
+  quarter_product_t ref_re_cos_e4 [NUM_PILOTS];
+  quarter_product_t ref_im_sin_e4 [NUM_PILOTS];
+  quarter_product_t ref_re_sin_e4 [NUM_PILOTS];
+  quarter_product_t ref_im_cos_e4 [NUM_PILOTS];
+  split_product_t   prev_re_cos_e4[NUM_PILOTS];
+  split_product_t   prev_im_sin_e4[NUM_PILOTS];
+  split_product_t   prev_re_sin_e4[NUM_PILOTS];
+  split_product_t   prev_im_cos_e4[NUM_PILOTS];
 
   always_ff @(posedge clk) begin
     if (valid_pipe[2]) begin
       for (int p = 0; p < NUM_PILOTS; p++) begin
-        ref_re_cos_e4[p] <= times_split(
+        ref_re_cos_e4[p] <= times_quarters(
             prep_turn_pilot_e3[p].re, turn_re_cos_e3[p][1], turn_re_cos_e3[p][0]
         );
-        ref_im_sin_e4[p] <= times_split(
+        ref_im_sin_e4[p] <= times_quarters(
             prep_turn_pilot_sin_e3[p].im, turn_im_sin_e3[p][1], turn_im_sin_e3[p][0]
         );
-        ref_re_sin_e4[p] <= times_split(
+        ref_re_sin_e4[p] <= times_quarters(
             prep_turn_pilot_sin_e3[p].re, turn_re_sin_e3[p][1], turn_re_sin_e3[p][0]
         );
-        ref_im_cos_e4[p] <= times_split(
+        ref_im_cos_e4[p] <= times_quarters(
             prep_turn_pilot_e3[p].im, turn_im_cos_e3[p][1], turn_im_cos_e3[p][0]
         );
-        prev_re_cos_e4[p] <= times_split(
-            EQ_REF_W'(prep_turn_previous_e3[p].re), EQ_ROT_COS[p], EQ_ROT_COS[p]
-        );
-        prev_im_sin_e4[p] <= times_split(
-            EQ_REF_W'(prep_turn_previous_e3[p].im), EQ_ROT_SIN[p], EQ_ROT_SIN[p]
-        );
-        prev_re_sin_e4[p] <= times_split(
-            EQ_REF_W'(prep_turn_previous_e3[p].re), EQ_ROT_SIN[p], EQ_ROT_SIN[p]
-        );
-        prev_im_cos_e4[p] <= times_split(
-            EQ_REF_W'(prep_turn_previous_e3[p].im), EQ_ROT_COS[p], EQ_ROT_COS[p]
-        );
+        prev_re_cos_e4[p] <= times_split(EQ_REF_W'(prep_turn_previous_e3[p].re), EQ_ROT_COS[p]);
+        prev_im_sin_e4[p] <= times_split(EQ_REF_W'(prep_turn_previous_e3[p].im), EQ_ROT_SIN[p]);
+        prev_re_sin_e4[p] <= times_split(EQ_REF_W'(prep_turn_previous_e3[p].re), EQ_ROT_SIN[p]);
+        prev_im_cos_e4[p] <= times_split(EQ_REF_W'(prep_turn_previous_e3[p].im), EQ_ROT_COS[p]);
       end
     end
   end
 
-  // Pilot turn step 2: sums, rounded half up
-  function automatic logic signed [ROT_SUM_W-1:0] joined(input split_product_t product);
-    return (ROT_SUM_W'(product.high) <<< SPLIT_W) + ROT_SUM_W'(product.low);
+  // Pilot turn step 2: sums, rounded half up, in two halves of their bits. The low SUM_LOW_W bits of
+  // every part at its place are added with the rounding and keep their carry, and the rest of the
+  // parts are added on their own. The next step adds the carry, which keeps either add short.
+  localparam int SUM_LOW_W = 20;
+  localparam int SUM_HIGH_W = ROT_SUM_W - SUM_LOW_W;
+  localparam int LOW_TOTAL_W = SUM_LOW_W + 5;
+
+  typedef struct packed {
+    logic signed [LOW_TOTAL_W-1:0] low;
+    logic signed [SUM_HIGH_W-1:0]  high;
+  } split_sum_t;
+
+  // A part at its place, split into its low bits and the rest
+  function automatic logic signed [LOW_TOTAL_W-1:0] low_bits(input logic [SUM_LOW_W-1:0] value);
+    return $signed({(LOW_TOTAL_W - SUM_LOW_W)'(0), value});
   endfunction
 
-  function automatic logic signed [ROT_SUM_W-1:0] turn_sum(
-      input split_product_t straight, input split_product_t other, input logic add_other);
-    if (add_other) return joined(straight) + joined(other) + ROT_HALF;
-    return joined(straight) - joined(other) + ROT_HALF;
+  function automatic logic signed [SUM_HIGH_W-1:0] high_bits(
+      input logic signed [ROT_SUM_W-1:0] value);
+    return SUM_HIGH_W'(value >>> SUM_LOW_W);
   endfunction
 
-  logic signed [ROT_SUM_W-1:0] ref_sum_re_e5 [NUM_PILOTS];
-  logic signed [ROT_SUM_W-1:0] ref_sum_im_e5 [NUM_PILOTS];
-  logic signed [ROT_SUM_W-1:0] prev_sum_re_e5[NUM_PILOTS];
-  logic signed [ROT_SUM_W-1:0] prev_sum_im_e5[NUM_PILOTS];
+  function automatic split_sum_t quarters_sum(input quarter_product_t straight,
+                                              input quarter_product_t other, input logic add_other);
+    logic signed [ROT_SUM_W-1:0] straight_part[4];
+    logic signed [ROT_SUM_W-1:0] other_part   [4];
+    split_sum_t                  sum;
+    straight_part[0] = ROT_SUM_W'(straight.high_high) <<< (SPLIT_W + STEP_LOW_W);
+    straight_part[1] = ROT_SUM_W'(straight.high_low) <<< SPLIT_W;
+    straight_part[2] = ROT_SUM_W'(straight.low_high) <<< STEP_LOW_W;
+    straight_part[3] = ROT_SUM_W'(straight.low_low);
+    other_part[0]    = ROT_SUM_W'(other.high_high) <<< (SPLIT_W + STEP_LOW_W);
+    other_part[1]    = ROT_SUM_W'(other.high_low) <<< SPLIT_W;
+    other_part[2]    = ROT_SUM_W'(other.low_high) <<< STEP_LOW_W;
+    other_part[3]    = ROT_SUM_W'(other.low_low);
+    sum.low          = low_bits(ROT_HALF[SUM_LOW_W-1:0]);
+    sum.high         = '0;
+    for (int part = 0; part < 4; part++) begin
+      sum.low  = sum.low + low_bits(straight_part[part][SUM_LOW_W-1:0]);
+      sum.high = sum.high + high_bits(straight_part[part]);
+      if (add_other) begin
+        sum.low  = sum.low + low_bits(other_part[part][SUM_LOW_W-1:0]);
+        sum.high = sum.high + high_bits(other_part[part]);
+      end else begin
+        sum.low  = sum.low - low_bits(other_part[part][SUM_LOW_W-1:0]);
+        sum.high = sum.high - high_bits(other_part[part]);
+      end
+    end
+    return sum;
+  endfunction
+
+  function automatic split_sum_t halves_sum(input split_product_t straight,
+                                            input split_product_t other, input logic add_other);
+    logic signed [ROT_SUM_W-1:0] straight_part[2];
+    logic signed [ROT_SUM_W-1:0] other_part   [2];
+    split_sum_t                  sum;
+    straight_part[0] = ROT_SUM_W'(straight.high) <<< SPLIT_W;
+    straight_part[1] = ROT_SUM_W'(straight.low);
+    other_part[0]    = ROT_SUM_W'(other.high) <<< SPLIT_W;
+    other_part[1]    = ROT_SUM_W'(other.low);
+    sum.low          = low_bits(ROT_HALF[SUM_LOW_W-1:0]);
+    sum.high         = '0;
+    for (int part = 0; part < 2; part++) begin
+      sum.low  = sum.low + low_bits(straight_part[part][SUM_LOW_W-1:0]);
+      sum.high = sum.high + high_bits(straight_part[part]);
+      if (add_other) begin
+        sum.low  = sum.low + low_bits(other_part[part][SUM_LOW_W-1:0]);
+        sum.high = sum.high + high_bits(other_part[part]);
+      end else begin
+        sum.low  = sum.low - low_bits(other_part[part][SUM_LOW_W-1:0]);
+        sum.high = sum.high - high_bits(other_part[part]);
+      end
+    end
+    return sum;
+  endfunction
+
+  split_sum_t ref_sum_re_e5 [NUM_PILOTS];
+  split_sum_t ref_sum_im_e5 [NUM_PILOTS];
+  split_sum_t prev_sum_re_e5[NUM_PILOTS];
+  split_sum_t prev_sum_im_e5[NUM_PILOTS];
 
   always_ff @(posedge clk) begin
     if (valid_pipe[3]) begin
       for (int p = 0; p < NUM_PILOTS; p++) begin
-        ref_sum_re_e5[p]  <= turn_sum(ref_re_cos_e4[p], ref_im_sin_e4[p], 1'b0);
-        ref_sum_im_e5[p]  <= turn_sum(ref_im_cos_e4[p], ref_re_sin_e4[p], 1'b1);
-        prev_sum_re_e5[p] <= turn_sum(prev_re_cos_e4[p], prev_im_sin_e4[p], prep_turn_down_e2);
-        prev_sum_im_e5[p] <= turn_sum(prev_im_cos_e4[p], prev_re_sin_e4[p], !prep_turn_down_e2);
+        ref_sum_re_e5[p]  <= quarters_sum(ref_re_cos_e4[p], ref_im_sin_e4[p], 1'b0);
+        ref_sum_im_e5[p]  <= quarters_sum(ref_im_cos_e4[p], ref_re_sin_e4[p], 1'b1);
+        prev_sum_re_e5[p] <= halves_sum(prev_re_cos_e4[p], prev_im_sin_e4[p], prep_turn_down_e2);
+        prev_sum_im_e5[p] <= halves_sum(prev_im_cos_e4[p], prev_re_sin_e4[p], !prep_turn_down_e2);
       end
     end
   end
 
-  // Aligned reference, always turned, and previous LS values, turned or as stored
+  // Aligned reference, always turned, and previous LS values, turned or as stored. The low half's
+  // carry joins the high half here, and the rounding drops the rest of the low half.
+  function automatic logic signed [ROT_SUM_W-EQ_COEF_FRAC-1:0] joined(input split_sum_t sum);
+    logic signed [SUM_HIGH_W-1:0] high;
+    high = sum.high + SUM_HIGH_W'(sum.low >>> SUM_LOW_W);
+    return {high, sum.low[SUM_LOW_W-1:EQ_COEF_FRAC]};
+  endfunction
+
   blx_eq_ref_t [NUM_PILOTS-1:0] ref_aligned_e6;
   blx_eq_ref_t [NUM_PILOTS-1:0] previous_aligned_e6;
 
   always_ff @(posedge clk) begin
     if (valid_pipe[4]) begin
       for (int p = 0; p < NUM_PILOTS; p++) begin
-        ref_aligned_e6[p].re <= saturate_ref(ref_sum_re_e5[p][ROT_SUM_W-1:EQ_COEF_FRAC]);
-        ref_aligned_e6[p].im <= saturate_ref(ref_sum_im_e5[p][ROT_SUM_W-1:EQ_COEF_FRAC]);
+        ref_aligned_e6[p].re <= saturate_ref(joined(ref_sum_re_e5[p]));
+        ref_aligned_e6[p].im <= saturate_ref(joined(ref_sum_im_e5[p]));
         if (!prep_turn_seeded_e3) begin
           previous_aligned_e6[p] <= '0;
         end else if (prep_turn_move_e2) begin
-          previous_aligned_e6[p].re <= saturate_ref(prev_sum_re_e5[p][ROT_SUM_W-1:EQ_COEF_FRAC]);
-          previous_aligned_e6[p].im <= saturate_ref(prev_sum_im_e5[p][ROT_SUM_W-1:EQ_COEF_FRAC]);
+          previous_aligned_e6[p].re <= saturate_ref(joined(prev_sum_re_e5[p]));
+          previous_aligned_e6[p].im <= saturate_ref(joined(prev_sum_im_e5[p]));
         end else begin
           previous_aligned_e6[p].re <= EQ_REF_W'(prep_turn_previous_e3[p].re);
           previous_aligned_e6[p].im <= EQ_REF_W'(prep_turn_previous_e3[p].im);
