@@ -43,28 +43,17 @@ module blx_eq_bin_path
   localparam int C_PRE_W = EQ_TERM_C_W + 1;
   localparam int U_PRE_W = EQ_TERM_U_W + 1;
 
-  // Each wide multiply is split into two partial products on a low part of LOW_W bits of one operand.
-  // The partial products are added in the stage after, together with the sum that stage already forms.
+  // Each wide multiply is split into partial products on the halves of its operands, most of them
+  // on a low part of LOW_W bits. The stage after adds the partial products, together with the sum
+  // that stage already forms.
   localparam int LOW_W = 9;
   localparam int PM_HIGH_W = EQ_PM_W - LOW_W + 1;
   localparam int PARTS = 2;
-  localparam int PILOT_PART_W = EQ_COEF_W + LOW_W + 1;
-  localparam int INTERP_HIGH_W = EQ_COEF_W + EQ_PM_W - LOW_W;
-  localparam int INTERP_LOW_W = EQ_COEF_W + LOW_W;
-  localparam int H_LOW_W = EQ_H_W + LOW_W;
   localparam int PILOT_SUM_W = EQ_COEF_W + EQ_PM_W + 1;
-  localparam int PAIR_SUM_W = PILOT_SUM_W + 1;
-  localparam int TOTAL_W = PILOT_SUM_W + 2;
-  // The weight splits the reciprocal into two halves of equal width
   localparam int RECIP_LOW_W = EQ_RECIP_W / 2;
-  localparam int RECIP_HIGH_W = EQ_RECIP_W - RECIP_LOW_W + 1;
-  localparam int WEIGHT_PART_W = EQ_H_W + RECIP_LOW_W + 1;
   localparam int WEIGHT_SUM_W = EQ_H_W + EQ_RECIP_W + 1;
   localparam int H_HIGH_W = EQ_H_W - LOW_W;
-  localparam int CSI_PART_W = EQ_H_W + LOW_W + 1;
   localparam int CSI_SUM_W = EQ_CINT_W + 1;
-  localparam int SIG_EXACT_W = BIN_W + LOW_W;
-  localparam int SIG_PART_W = EQ_H_W + LOW_W + 1;
   localparam int SIG_SUM_W = EQ_UINT_W + 1;
 
   // Data bin without its index
@@ -210,129 +199,151 @@ module blx_eq_bin_path
     end
   end
 
-  // Interpolation 1: coefficient times pilot, in two parts of the pilot
-  // Each part is formed at the width it can reach, which keeps its carry chain short
-  function automatic logic signed [INTERP_HIGH_W-1:0] interp_high(
-      input logic signed [EQ_COEF_W-1:0] coef, input logic signed [EQ_PM_W-1:0] pilot);
-    return coef * PM_HIGH_W'(pilot >>> LOW_W);
+  // Interpolation 1: coefficient times pilot, in four parts, on the halves of the coefficient and of
+  // the pilot. Each part is formed at the width it can reach, which keeps its carry chain short.
+  localparam int COEF_LOW_W = 8;
+  localparam int COEF_HIGH_W = EQ_COEF_W - COEF_LOW_W;
+  localparam int QUARTER_W = COEF_HIGH_W + LOW_W + 1;
+  localparam int ROUND_W = EQ_COEF_FRAC;
+  localparam int SUM_LOW_W = ROUND_W + 2;
+  localparam int TOTAL_LOW_W = SUM_LOW_W + 4;
+
+  typedef struct packed {
+    logic signed [QUARTER_W-1:0] high_high;
+    logic signed [QUARTER_W-1:0] high_low;
+    logic signed [QUARTER_W-1:0] low_high;
+    logic signed [QUARTER_W-1:0] low_low;
+  } interp_parts_t;
+
+  // The first copy of the coefficient serves the parts with the high half of the pilot, the second
+  // those with its low half
+  function automatic interp_parts_t interp_parts(input logic [EQ_COEF_W-1:0] coef_for_high,
+                                                 input logic [EQ_COEF_W-1:0] coef_for_low,
+                                                 input logic signed [EQ_PM_W-1:0] pilot);
+    logic signed   [PM_HIGH_W-1:0] pilot_high;
+    logic signed   [      LOW_W:0] pilot_low;
+    interp_parts_t                 parts;
+    pilot_high = PM_HIGH_W'(pilot >>> LOW_W);
+    pilot_low = low_part(pilot[LOW_W-1:0]);
+    parts.high_high = $signed(coef_for_high[EQ_COEF_W-1:COEF_LOW_W]) * pilot_high;
+    parts.low_high = $signed({1'b0, coef_for_high[COEF_LOW_W-1:0]}) * pilot_high;
+    parts.high_low = $signed(coef_for_low[EQ_COEF_W-1:COEF_LOW_W]) * pilot_low;
+    parts.low_low = $signed({1'b0, coef_for_low[COEF_LOW_W-1:0]}) * pilot_low;
+    return parts;
   endfunction
 
-  function automatic logic signed [INTERP_LOW_W-1:0] interp_low(
-      input logic signed [EQ_COEF_W-1:0] coef, input logic [LOW_W-1:0] part);
-    return coef * low_part(part);
-  endfunction
-
-  // The signal products are split on G, which leaves both parts narrower than a split on the bin
-  function automatic logic signed [SIG_EXACT_W-1:0] sig_high(input logic signed [BIN_W-1:0] value,
-                                                             input logic signed [EQ_H_W-1:0] g);
-    return value * (EQ_H_W - LOW_W)'(g >>> LOW_W);
-  endfunction
-
-  function automatic logic signed [SIG_EXACT_W-1:0] sig_low(input logic signed [BIN_W-1:0] value,
-                                                            input logic [LOW_W-1:0] part);
-    return value * low_part(part);
-  endfunction
-
-  function automatic logic signed [H_LOW_W-1:0] h_low(input logic signed [EQ_H_W-1:0] value,
-                                                      input logic [LOW_W-1:0] part);
-    return value * low_part(part);
-  endfunction
-
-  function automatic logic signed [WEIGHT_PART_W-1:0] weight_low(
-      input logic signed [EQ_H_W-1:0] value, input logic [RECIP_LOW_W-1:0] part);
-    return value * $signed({1'b0, part});
-  endfunction
-
-  logic signed [PILOT_PART_W-1:0] prod_rr_hi_i1[NUM_PILOTS];
-  logic signed [PILOT_PART_W-1:0] prod_ii_hi_i1[NUM_PILOTS];
-  logic signed [PILOT_PART_W-1:0] prod_ri_hi_i1[NUM_PILOTS];
-  logic signed [PILOT_PART_W-1:0] prod_ir_hi_i1[NUM_PILOTS];
-  logic signed [PILOT_PART_W-1:0] prod_rr_lo_i1[NUM_PILOTS];
-  logic signed [PILOT_PART_W-1:0] prod_ii_lo_i1[NUM_PILOTS];
-  logic signed [PILOT_PART_W-1:0] prod_ri_lo_i1[NUM_PILOTS];
-  logic signed [PILOT_PART_W-1:0] prod_ir_lo_i1[NUM_PILOTS];
+  interp_parts_t prod_rr_i1[NUM_PILOTS];
+  interp_parts_t prod_ii_i1[NUM_PILOTS];
+  interp_parts_t prod_ri_i1[NUM_PILOTS];
+  interp_parts_t prod_ir_i1[NUM_PILOTS];
 
   always_ff @(posedge clk) begin
     if (coef_valid) begin
       for (int p = 0; p < NUM_PILOTS; p++) begin
-        prod_rr_hi_i1[p] <= PILOT_PART_W'(interp_high(coef_re_for_re[p][1], prep_bin_pilot[p].re));
-        prod_ri_hi_i1[p] <= PILOT_PART_W'(interp_high(coef_re_for_im[p][1], prep_bin_pilot[p].im));
-        prod_ii_hi_i1[p] <= PILOT_PART_W'(interp_high(
-            coef_im_for_im[p][1], prep_bin_pilot_im[p].im
-        ));
-        prod_ir_hi_i1[p] <= PILOT_PART_W'(interp_high(
-            coef_im_for_re[p][1], prep_bin_pilot_im[p].re
-        ));
-        prod_rr_lo_i1[p] <= PILOT_PART_W'(interp_low(
-            coef_re_for_re[p][0], prep_bin_pilot[p].re[LOW_W-1:0]
-        ));
-        prod_ri_lo_i1[p] <= PILOT_PART_W'(interp_low(
-            coef_re_for_im[p][0], prep_bin_pilot[p].im[LOW_W-1:0]
-        ));
-        prod_ii_lo_i1[p] <= PILOT_PART_W'(interp_low(
-            coef_im_for_im[p][0], prep_bin_pilot_im[p].im[LOW_W-1:0]
-        ));
-        prod_ir_lo_i1[p] <= PILOT_PART_W'(interp_low(
-            coef_im_for_re[p][0], prep_bin_pilot_im[p].re[LOW_W-1:0]
-        ));
+        prod_rr_i1[p] <= interp_parts(
+            coef_re_for_re[p][1], coef_re_for_re[p][0], prep_bin_pilot[p].re
+        );
+        prod_ri_i1[p] <= interp_parts(
+            coef_re_for_im[p][1], coef_re_for_im[p][0], prep_bin_pilot[p].im
+        );
+        prod_ii_i1[p] <= interp_parts(
+            coef_im_for_im[p][1], coef_im_for_im[p][0], prep_bin_pilot_im[p].im
+        );
+        prod_ir_i1[p] <= interp_parts(
+            coef_im_for_re[p][1], coef_im_for_re[p][0], prep_bin_pilot_im[p].re
+        );
       end
     end
   end
 
-  // Interpolation 2: complex products
-  function automatic logic signed [PILOT_SUM_W-1:0] join_pilot(
-      input logic signed [PILOT_PART_W-1:0] high, input logic signed [PILOT_PART_W-1:0] low);
-    return (PILOT_SUM_W'(high) <<< LOW_W) + PILOT_SUM_W'(low);
+  // Interpolation 2: each product's parts at their places, in two halves of their bits. The low
+  // ROUND_W bits of the parts, which the rounding drops, are summed with their carries, and the rest
+  // of the parts on their own, so the carries join the rest only in the last step. The high half is
+  // kept modulo 2^EQ_H_W, which is all that the channel estimate keeps of it.
+  typedef struct packed {
+    logic [SUM_LOW_W-1:0] low;
+    logic [   EQ_H_W-1:0] high;
+  } interp_sum_t;
+
+  function automatic interp_sum_t interp_join(input interp_parts_t parts);
+    logic signed [PILOT_SUM_W-1:0] place[4];
+    interp_sum_t                   sum;
+    place[0] = PILOT_SUM_W'(parts.high_high) <<< (COEF_LOW_W + LOW_W);
+    place[1] = PILOT_SUM_W'(parts.high_low) <<< COEF_LOW_W;
+    place[2] = PILOT_SUM_W'(parts.low_high) <<< LOW_W;
+    place[3] = PILOT_SUM_W'(parts.low_low);
+    sum = '0;
+    for (int part = 0; part < 4; part++) begin
+      sum.low  = sum.low + SUM_LOW_W'(place[part][ROUND_W-1:0]);
+      sum.high = sum.high + EQ_H_W'(place[part] >>> ROUND_W);
+    end
+    return sum;
   endfunction
 
-  logic signed [PILOT_SUM_W-1:0] pilot_re_i2[NUM_PILOTS];
-  logic signed [PILOT_SUM_W-1:0] pilot_im_i2[NUM_PILOTS];
+  interp_sum_t pilot_rr_i2[NUM_PILOTS];
+  interp_sum_t pilot_ii_i2[NUM_PILOTS];
+  interp_sum_t pilot_ri_i2[NUM_PILOTS];
+  interp_sum_t pilot_ir_i2[NUM_PILOTS];
 
   always_ff @(posedge clk) begin
     if (stage_valid[0]) begin
       for (int p = 0; p < NUM_PILOTS; p++) begin
-        pilot_re_i2[p] <= join_pilot(
-            prod_rr_hi_i1[p], prod_rr_lo_i1[p]
-        ) - join_pilot(
-            prod_ii_hi_i1[p], prod_ii_lo_i1[p]
-        );
-        pilot_im_i2[p] <= join_pilot(
-            prod_ri_hi_i1[p], prod_ri_lo_i1[p]
-        ) + join_pilot(
-            prod_ir_hi_i1[p], prod_ir_lo_i1[p]
-        );
+        pilot_rr_i2[p] <= interp_join(prod_rr_i1[p]);
+        pilot_ii_i2[p] <= interp_join(prod_ii_i1[p]);
+        pilot_ri_i2[p] <= interp_join(prod_ri_i1[p]);
+        pilot_ir_i2[p] <= interp_join(prod_ir_i1[p]);
       end
     end
   end
 
-  // Interpolation 3: pairs
-  logic signed [PAIR_SUM_W-1:0] pair_re_i3[2];
-  logic signed [PAIR_SUM_W-1:0] pair_im_i3[2];
+  // Interpolation 3: complex products summed over the pilots, still in two halves
+  logic signed [TOTAL_LOW_W-1:0] total_low_re_i3;
+  logic signed [TOTAL_LOW_W-1:0] total_low_im_i3;
+  logic        [     EQ_H_W-1:0] total_high_re_i3;
+  logic        [     EQ_H_W-1:0] total_high_im_i3;
+  logic signed [TOTAL_LOW_W-1:0] total_low_re;
+  logic signed [TOTAL_LOW_W-1:0] total_low_im;
+  logic        [     EQ_H_W-1:0] total_high_re;
+  logic        [     EQ_H_W-1:0] total_high_im;
+
+  always_comb begin
+    total_low_re  = '0;
+    total_low_im  = '0;
+    total_high_re = '0;
+    total_high_im = '0;
+    for (int p = 0; p < NUM_PILOTS; p++) begin
+      total_low_re = total_low_re + TOTAL_LOW_W'(pilot_rr_i2[p].low) -
+          TOTAL_LOW_W'(pilot_ii_i2[p].low);
+      total_low_im = total_low_im + TOTAL_LOW_W'(pilot_ri_i2[p].low) +
+          TOTAL_LOW_W'(pilot_ir_i2[p].low);
+      total_high_re = total_high_re + pilot_rr_i2[p].high - pilot_ii_i2[p].high;
+      total_high_im = total_high_im + pilot_ri_i2[p].high + pilot_ir_i2[p].high;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (stage_valid[1]) begin
-      for (int h = 0; h < 2; h++) begin
-        pair_re_i3[h] <= PAIR_SUM_W'(pilot_re_i2[2*h]) + PAIR_SUM_W'(pilot_re_i2[2*h+1]);
-        pair_im_i3[h] <= PAIR_SUM_W'(pilot_im_i2[2*h]) + PAIR_SUM_W'(pilot_im_i2[2*h+1]);
-      end
+      total_low_re_i3  <= total_low_re;
+      total_low_im_i3  <= total_low_im;
+      total_high_re_i3 <= total_high_re;
+      total_high_im_i3 <= total_high_im;
     end
   end
 
-  // Interpolation 4: channel estimate, rounded half up
-  logic signed [TOTAL_W-1:0] total_re;
-  logic signed [TOTAL_W-1:0] total_im;
-  logic signed [ EQ_H_W-1:0] h_re_i4;
-  logic signed [ EQ_H_W-1:0] h_im_i4;
+  // Interpolation 4: channel estimate, rounded half up. The low half adds its carries to the high
+  // half, and its bit below them rounds.
+  logic signed [EQ_H_W-1:0] h_re_i4;
+  logic signed [EQ_H_W-1:0] h_im_i4;
 
-  assign total_re = TOTAL_W'(pair_re_i3[0]) + TOTAL_W'(pair_re_i3[1]) +
-                    TOTAL_W'(1 <<< (EQ_COEF_FRAC - 1));
-  assign total_im = TOTAL_W'(pair_im_i3[0]) + TOTAL_W'(pair_im_i3[1]) +
-                    TOTAL_W'(1 <<< (EQ_COEF_FRAC - 1));
+  function automatic logic [EQ_H_W-1:0] rounded(input logic [EQ_H_W-1:0] high,
+                                                input logic signed [TOTAL_LOW_W-1:0] low);
+    return high + EQ_H_W'(low >>> ROUND_W) + EQ_H_W'(low[ROUND_W-1]);
+  endfunction
 
   always_ff @(posedge clk) begin
     if (stage_valid[2]) begin
-      h_re_i4 <= EQ_H_W'(total_re >>> EQ_COEF_FRAC);
-      h_im_i4 <= EQ_H_W'(total_im >>> EQ_COEF_FRAC);
+      h_re_i4 <= rounded(total_high_re_i3, total_low_re_i3);
+      h_im_i4 <= rounded(total_high_im_i3, total_low_im_i3);
     end
   end
 
@@ -366,29 +377,47 @@ module blx_eq_bin_path
     end
   end
 
-  // Weight 1: H times the noise reciprocal, in two parts of the reciprocal
+  // Weight 1: H times the noise reciprocal, in four parts, on the halves of H and of the reciprocal
   // The reciprocal is taken straight from the estimator's register, which holds it from this stage of
   // the symbol's first bin until this stage of its last.
-  logic signed [WEIGHT_PART_W-1:0] weight_re_hi_g1;
-  logic signed [WEIGHT_PART_W-1:0] weight_im_hi_g1;
-  logic signed [WEIGHT_PART_W-1:0] weight_re_lo_g1;
-  logic signed [WEIGHT_PART_W-1:0] weight_im_lo_g1;
-  logic signed [       EQ_H_W-1:0] h_re_g1;
-  logic signed [       EQ_H_W-1:0] h_im_g1;
-  logic signed [ RECIP_HIGH_W-1:0] recip_re_high;
-  logic signed [ RECIP_HIGH_W-1:0] recip_im_high;
+  localparam int WEIGHT_PART_W = LOW_W + RECIP_LOW_W + 1;
 
-  assign recip_re_high = $signed({1'b0, prep_bin_symbol.recip[EQ_RECIP_W-1:RECIP_LOW_W]});
-  assign recip_im_high = $signed({1'b0, prep_bin_recip_im[EQ_RECIP_W-1:RECIP_LOW_W]});
+  typedef struct packed {
+    logic signed [WEIGHT_PART_W-1:0] high_high;
+    logic signed [WEIGHT_PART_W-1:0] high_low;
+    logic signed [WEIGHT_PART_W-1:0] low_high;
+    logic signed [WEIGHT_PART_W-1:0] low_low;
+  } weight_parts_t;
+
+  function automatic weight_parts_t weight_parts(input logic signed [EQ_H_W-1:0] h,
+                                                 input logic [EQ_RECIP_W-1:0] recip);
+    logic signed   [ H_HIGH_W-1:0] h_high;
+    logic signed   [      LOW_W:0] h_low;
+    logic signed   [RECIP_LOW_W:0] recip_high;
+    logic signed   [RECIP_LOW_W:0] recip_low;
+    weight_parts_t                 parts;
+    h_high = H_HIGH_W'(h >>> LOW_W);
+    h_low = low_part(h[LOW_W-1:0]);
+    recip_high = $signed({1'b0, recip[EQ_RECIP_W-1:RECIP_LOW_W]});
+    recip_low = $signed({1'b0, recip[RECIP_LOW_W-1:0]});
+    parts.high_high = h_high * recip_high;
+    parts.high_low = h_high * recip_low;
+    parts.low_high = h_low * recip_high;
+    parts.low_low = h_low * recip_low;
+    return parts;
+  endfunction
+
+  weight_parts_t              weight_re_g1;
+  weight_parts_t              weight_im_g1;
+  logic signed   [EQ_H_W-1:0] h_re_g1;
+  logic signed   [EQ_H_W-1:0] h_im_g1;
 
   always_ff @(posedge clk) begin
     if (stage_valid[5]) begin
-      weight_re_hi_g1 <= h_re_b2 * recip_re_high;
-      weight_im_hi_g1 <= h_im_b2 * recip_im_high;
-      weight_re_lo_g1 <= weight_low(h_re_b2, prep_bin_symbol.recip[RECIP_LOW_W-1:0]);
-      weight_im_lo_g1 <= weight_low(h_im_b2, prep_bin_recip_im[RECIP_LOW_W-1:0]);
-      h_re_g1         <= h_re_b2;
-      h_im_g1         <= h_im_b2;
+      weight_re_g1 <= weight_parts(h_re_b2, prep_bin_symbol.recip);
+      weight_im_g1 <= weight_parts(h_im_b2, prep_bin_recip_im);
+      h_re_g1      <= h_re_b2;
+      h_im_g1      <= h_im_b2;
     end
   end
 
@@ -397,7 +426,7 @@ module blx_eq_bin_path
   logic signed [WEIGHT_SUM_W-1:0]             weight_im_round;
   logic signed [      EQ_H_W-1:0]             g_re;
   logic signed [      EQ_H_W-1:0]             g_im;
-  // One copy of G for each part of the CSI products
+  // Two copies of G for the CSI products
   (* keep *)logic        [       PARTS-1:0][EQ_H_W-1:0] g_re_csi_g2;
   (* keep *)logic        [       PARTS-1:0][EQ_H_W-1:0] g_im_csi_g2;
   // One copy of G for each signal product that reads it
@@ -406,12 +435,14 @@ module blx_eq_bin_path
   logic signed [      EQ_H_W-1:0]             h_re_g2;
   logic signed [      EQ_H_W-1:0]             h_im_g2;
 
-  assign weight_re_round = (WEIGHT_SUM_W'(weight_re_hi_g1) <<< RECIP_LOW_W) +
-                           WEIGHT_SUM_W'(weight_re_lo_g1) +
-                           WEIGHT_SUM_W'(1 <<< (EQ_RECIP_FRAC - 1));
-  assign weight_im_round = (WEIGHT_SUM_W'(weight_im_hi_g1) <<< RECIP_LOW_W) +
-                           WEIGHT_SUM_W'(weight_im_lo_g1) +
-                           WEIGHT_SUM_W'(1 <<< (EQ_RECIP_FRAC - 1));
+  function automatic logic signed [WEIGHT_SUM_W-1:0] weight_round(input weight_parts_t parts);
+    return (WEIGHT_SUM_W'(parts.high_high) <<< (LOW_W + RECIP_LOW_W)) +
+        (WEIGHT_SUM_W'(parts.high_low) <<< LOW_W) + (WEIGHT_SUM_W'(parts.low_high) <<< RECIP_LOW_W) +
+        WEIGHT_SUM_W'(parts.low_low) + WEIGHT_SUM_W'(1 <<< (EQ_RECIP_FRAC - 1));
+  endfunction
+
+  assign weight_re_round = weight_round(weight_re_g1);
+  assign weight_im_round = weight_round(weight_im_g1);
 
   assign g_re = EQ_H_W'(weight_re_round >>> EQ_RECIP_FRAC);
   assign g_im = EQ_H_W'(weight_im_round >>> EQ_RECIP_FRAC);
@@ -427,70 +458,134 @@ module blx_eq_bin_path
     end
   end
 
-  // Products 1, each in two parts of H or of the data bin
-  logic signed [CSI_PART_W-1:0] csi_re_hi_p1;
-  logic signed [CSI_PART_W-1:0] csi_im_hi_p1;
-  logic signed [CSI_PART_W-1:0] csi_re_lo_p1;
-  logic signed [CSI_PART_W-1:0] csi_im_lo_p1;
-  logic signed [SIG_PART_W-1:0] sig_rr_hi_p1;
-  logic signed [SIG_PART_W-1:0] sig_ii_hi_p1;
-  logic signed [SIG_PART_W-1:0] sig_ri_hi_p1;
-  logic signed [SIG_PART_W-1:0] sig_ir_hi_p1;
-  logic signed [SIG_PART_W-1:0] sig_rr_lo_p1;
-  logic signed [SIG_PART_W-1:0] sig_ii_lo_p1;
-  logic signed [SIG_PART_W-1:0] sig_ri_lo_p1;
-  logic signed [SIG_PART_W-1:0] sig_ir_lo_p1;
+  // Products 1: the CSI products on the halves of G and H, with the high half of both, the two cross
+  // parts and the low halves of both, the last summed over the two components. The signal products
+  // in four parts, on the halves of the data bin and of G.
+  localparam int CSI_HIGH_W = 2 * H_HIGH_W;
+  localparam int CSI_CROSS_W = H_HIGH_W + LOW_W + 2;
+  localparam int CSI_LOW_SUM_W = 2 * LOW_W + 1;
+  localparam int BIN_LOW_W = BIN_W / 2;
+  localparam int SIG_QUARTER_W = BIN_LOW_W + LOW_W + 2;
+
+  typedef struct packed {
+    logic signed [SIG_QUARTER_W-1:0] high_high;
+    logic signed [SIG_QUARTER_W-1:0] high_low;
+    logic signed [SIG_QUARTER_W-1:0] low_high;
+    logic signed [SIG_QUARTER_W-1:0] low_low;
+  } sig_parts_t;
+
+  function automatic sig_parts_t sig_parts(input logic signed [BIN_W-1:0] value,
+                                           input logic [EQ_H_W-1:0] g);
+    logic signed [BIN_W-BIN_LOW_W-1:0] value_high;
+    logic signed [        BIN_LOW_W:0] value_low;
+    logic signed [       H_HIGH_W-1:0] g_high;
+    logic signed [            LOW_W:0] g_low;
+    sig_parts_t                        parts;
+    value_high = (BIN_W - BIN_LOW_W)'(value >>> BIN_LOW_W);
+    value_low = $signed({1'b0, value[BIN_LOW_W-1:0]});
+    g_high = $signed(g[EQ_H_W-1:LOW_W]);
+    g_low = low_part(g[LOW_W-1:0]);
+    parts.high_high = value_high * g_high;
+    parts.high_low = value_high * g_low;
+    parts.low_high = value_low * g_high;
+    parts.low_low = value_low * g_low;
+    return parts;
+  endfunction
+
+  logic signed [   CSI_HIGH_W-1:0] csi_re_hi_p1;
+  logic signed [   CSI_HIGH_W-1:0] csi_im_hi_p1;
+  logic signed [  CSI_CROSS_W-1:0] csi_re_mid_p1;
+  logic signed [  CSI_CROSS_W-1:0] csi_im_mid_p1;
+  logic        [CSI_LOW_SUM_W-1:0] csi_lo_p1;
+  sig_parts_t                      sig_rr_p1;
+  sig_parts_t                      sig_ii_p1;
+  sig_parts_t                      sig_ri_p1;
+  sig_parts_t                      sig_ir_p1;
+
+  // Sum of the two cross parts of one component. Each copy of G gives its high half to one product
+  // and its low half to another.
+  function automatic logic signed [CSI_CROSS_W-1:0] csi_cross(
+      input logic signed [H_HIGH_W-1:0] g_high, input logic [LOW_W-1:0] g_low,
+      input logic signed [H_HIGH_W-1:0] h_high, input logic [LOW_W-1:0] h_low);
+    return g_high * low_part(h_low) + low_part(g_low) * h_high;
+  endfunction
 
   always_ff @(posedge clk) begin
     if (stage_valid[7]) begin
-      csi_re_hi_p1 <= $signed(g_re_csi_g2[1]) * H_HIGH_W'(h_re_g2 >>> LOW_W);
-      csi_im_hi_p1 <= $signed(g_im_csi_g2[1]) * H_HIGH_W'(h_im_g2 >>> LOW_W);
-      csi_re_lo_p1 <= CSI_PART_W'(h_low(g_re_csi_g2[0], h_re_g2[LOW_W-1:0]));
-      csi_im_lo_p1 <= CSI_PART_W'(h_low(g_im_csi_g2[0], h_im_g2[LOW_W-1:0]));
-      sig_rr_hi_p1 <= SIG_PART_W'(sig_high(bin_g_re_g2.re, g_re_sig_g2[0]));
-      sig_ii_hi_p1 <= SIG_PART_W'(sig_high(bin_g_im_g2.im, g_im_sig_g2[1]));
-      sig_ri_hi_p1 <= SIG_PART_W'(sig_high(bin_g_re_g2.im, g_re_sig_g2[1]));
-      sig_ir_hi_p1 <= SIG_PART_W'(sig_high(bin_g_im_g2.re, g_im_sig_g2[0]));
-      sig_rr_lo_p1 <= SIG_PART_W'(sig_low(bin_g_re_g2.re, g_re_sig_g2[0][LOW_W-1:0]));
-      sig_ii_lo_p1 <= SIG_PART_W'(sig_low(bin_g_im_g2.im, g_im_sig_g2[1][LOW_W-1:0]));
-      sig_ri_lo_p1 <= SIG_PART_W'(sig_low(bin_g_re_g2.im, g_re_sig_g2[1][LOW_W-1:0]));
-      sig_ir_lo_p1 <= SIG_PART_W'(sig_low(bin_g_im_g2.re, g_im_sig_g2[0][LOW_W-1:0]));
+      csi_re_hi_p1 <= $signed(g_re_csi_g2[1][EQ_H_W-1:LOW_W]) * $signed(h_re_g2[EQ_H_W-1:LOW_W]);
+      csi_im_hi_p1 <= $signed(g_im_csi_g2[1][EQ_H_W-1:LOW_W]) * $signed(h_im_g2[EQ_H_W-1:LOW_W]);
+      csi_re_mid_p1 <= csi_cross(
+          g_re_csi_g2[0][EQ_H_W-1:LOW_W],
+          g_re_csi_g2[1][LOW_W-1:0],
+          h_re_g2[EQ_H_W-1:LOW_W],
+          h_re_g2[LOW_W-1:0]
+      );
+      csi_im_mid_p1 <= csi_cross(
+          g_im_csi_g2[0][EQ_H_W-1:LOW_W],
+          g_im_csi_g2[1][LOW_W-1:0],
+          h_im_g2[EQ_H_W-1:LOW_W],
+          h_im_g2[LOW_W-1:0]
+      );
+      csi_lo_p1 <= CSI_LOW_SUM_W'(g_re_csi_g2[0][LOW_W-1:0] * h_re_g2[LOW_W-1:0]) +
+          CSI_LOW_SUM_W'(g_im_csi_g2[0][LOW_W-1:0] * h_im_g2[LOW_W-1:0]);
+      sig_rr_p1 <= sig_parts(bin_g_re_g2.re, g_re_sig_g2[0]);
+      sig_ii_p1 <= sig_parts(bin_g_im_g2.im, g_im_sig_g2[1]);
+      sig_ri_p1 <= sig_parts(bin_g_re_g2.im, g_re_sig_g2[1]);
+      sig_ir_p1 <= sig_parts(bin_g_im_g2.re, g_im_sig_g2[0]);
     end
   end
 
-  // Products 2: c_int = Re(conj(G) H), u_int = conj(G) Y
-  function automatic logic signed [CSI_SUM_W-1:0] join_csi(input logic signed [CSI_PART_W-1:0] high,
-                                                           input logic signed [CSI_PART_W-1:0] low);
-    return (CSI_SUM_W'(high) <<< LOW_W) + CSI_SUM_W'(low);
+  // Products 2: c_int = Re(conj(G) H), and u_int = conj(G) Y in two halves of its bits. The low
+  // SIG_LOW_W bits of the signal parts are summed with their carries, and the rest of the parts on
+  // their own. The next stage joins them, where the signal otherwise only waits.
+  localparam int SIG_LOW_W = BIN_LOW_W + LOW_W;
+  localparam int SIG_LOW_SUM_W = SIG_LOW_W + 4;
+  localparam int SIG_HIGH_W = EQ_UINT_W - SIG_LOW_W;
+
+  typedef struct packed {
+    logic signed [SIG_LOW_SUM_W-1:0] low;
+    logic [SIG_HIGH_W-1:0]           high;
+  } sig_sum_t;
+
+  function automatic sig_sum_t sig_sum(input sig_parts_t first, input sig_parts_t second,
+                                       input logic add_second);
+    logic signed [SIG_SUM_W-1:0] place[2][4];
+    sig_sum_t                    sum;
+    for (int operand = 0; operand < 2; operand++) begin
+      sig_parts_t parts;
+      parts = (operand == 0) ? first : second;
+      place[operand][0] = SIG_SUM_W'(parts.high_high) <<< (BIN_LOW_W + LOW_W);
+      place[operand][1] = SIG_SUM_W'(parts.high_low) <<< BIN_LOW_W;
+      place[operand][2] = SIG_SUM_W'(parts.low_high) <<< LOW_W;
+      place[operand][3] = SIG_SUM_W'(parts.low_low);
+    end
+    sum = '0;
+    for (int part = 0; part < 4; part++) begin
+      sum.low  = sum.low + $signed({4'b0, place[0][part][SIG_LOW_W-1:0]});
+      sum.high = sum.high + SIG_HIGH_W'(place[0][part] >>> SIG_LOW_W);
+      if (add_second) begin
+        sum.low  = sum.low + $signed({4'b0, place[1][part][SIG_LOW_W-1:0]});
+        sum.high = sum.high + SIG_HIGH_W'(place[1][part] >>> SIG_LOW_W);
+      end else begin
+        sum.low  = sum.low - $signed({4'b0, place[1][part][SIG_LOW_W-1:0]});
+        sum.high = sum.high - SIG_HIGH_W'(place[1][part] >>> SIG_LOW_W);
+      end
+    end
+    return sum;
   endfunction
 
-  function automatic logic signed [SIG_SUM_W-1:0] join_sig(input logic signed [SIG_PART_W-1:0] high,
-                                                           input logic signed [SIG_PART_W-1:0] low);
-    return (SIG_SUM_W'(high) <<< LOW_W) + SIG_SUM_W'(low);
-  endfunction
-
-  logic        [EQ_CINT_W-1:0] c_int_p2;
-  logic signed [EQ_UINT_W-1:0] u_re_p2;
-  logic signed [EQ_UINT_W-1:0] u_im_p2;
+  logic     [EQ_CINT_W-1:0] c_int_p2;
+  sig_sum_t                 u_re_p2;
+  sig_sum_t                 u_im_p2;
 
   // G has the sign of H or is zero in each component, so both products are never negative.
   always_ff @(posedge clk) begin
     if (stage_valid[8]) begin
-      c_int_p2 <= EQ_CINT_W'(join_csi(
-          csi_re_hi_p1, csi_re_lo_p1
-      ) + join_csi(
-          csi_im_hi_p1, csi_im_lo_p1
-      ));
-      u_re_p2 <= EQ_UINT_W'(join_sig(
-          sig_rr_hi_p1, sig_rr_lo_p1
-      ) + join_sig(
-          sig_ii_hi_p1, sig_ii_lo_p1
-      ));
-      u_im_p2 <= EQ_UINT_W'(join_sig(
-          sig_ri_hi_p1, sig_ri_lo_p1
-      ) - join_sig(
-          sig_ir_hi_p1, sig_ir_lo_p1
-      ));
+      c_int_p2 <= EQ_CINT_W'((CSI_SUM_W'(csi_re_hi_p1) <<< (2 * LOW_W)) +
+          (CSI_SUM_W'(csi_im_hi_p1) <<< (2 * LOW_W)) + (CSI_SUM_W'(csi_re_mid_p1) <<< LOW_W) +
+          (CSI_SUM_W'(csi_im_mid_p1) <<< LOW_W) + CSI_SUM_W'(csi_lo_p1));
+      u_re_p2 <= sig_sum(sig_rr_p1, sig_ii_p1, 1'b1);
+      u_im_p2 <= sig_sum(sig_ri_p1, sig_ir_p1, 1'b0);
     end
   end
 
@@ -519,10 +614,14 @@ module blx_eq_bin_path
 
   always_ff @(posedge clk) begin
     if (stage_valid[9]) begin
-      c_int_f1  <= c_int_p2;
-      u_re_f1   <= u_re_p2;
-      u_im_f1   <= u_im_p2;
-      scale_f1  <= scale;
+      c_int_f1 <= c_int_p2;
+      u_re_f1 <= {
+        u_re_p2.high + SIG_HIGH_W'(u_re_p2.low >>> SIG_LOW_W), u_re_p2.low[SIG_LOW_W-1:0]
+      };
+      u_im_f1 <= {
+        u_im_p2.high + SIG_HIGH_W'(u_im_p2.low >>> SIG_LOW_W), u_im_p2.low[SIG_LOW_W-1:0]
+      };
+      scale_f1 <= scale;
       c_move_f1 <= side[9].c_shift - EQ_SHIFT_W'(scale) + EQ_SHIFT_W'(1);
       c_back_f1 <= EQ_SHIFT_W'(scale) - side[9].c_shift - EQ_SHIFT_W'(1);
       u_move_f1 <= {PARTS{u_move}};
