@@ -92,12 +92,14 @@ module blx_eq_smooth
   // Pilot mantissas, rounded half up, which the bin path takes from the next cycle on
   logic [EQ_PEXP_W-1:0] pilot_exp_e10;
 
+  // Rounding half up adds the last bit shifted out, so the bias needs no add in front of the shift
   function automatic logic signed [EQ_PM_W-1:0] round_pilot(input logic signed [EQ_REF_W-1:0] value,
                                                             input logic [EQ_PEXP_W-1:0] shift);
-    logic signed [EQ_REF_W:0] biased;
-    biased = (EQ_REF_W + 1)'(value);
-    if (shift != 0) biased = biased + ((EQ_REF_W + 1)'(1) <<< (shift - 1'b1));
-    return EQ_PM_W'(biased >>> shift);
+    logic [EQ_PEXP_W-1:0] last_out;
+    logic                 round_up;
+    last_out = shift - 1'b1;
+    round_up = (shift != '0) && value[$clog2(EQ_REF_W)'(last_out)];
+    return EQ_PM_W'(value >>> shift) + EQ_PM_W'(round_up);
   endfunction
 
   // The products with the imaginary coefficients read their own copy of the mantissas
