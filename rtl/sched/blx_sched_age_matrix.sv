@@ -19,12 +19,16 @@ module blx_sched_age_matrix #(
   logic [N-1:0][N-1:0] first_older_q;
   logic [N-1:0][N-1:0] older;
   logic [INDEX_W-1:0] tie_pointer_q;
+  logic [N-1:0] tie_passed;
   logic tie;
 
-  function automatic logic [INDEX_W-1:0] rotated(input logic [INDEX_W-1:0] index,
-                                                 input logic [INDEX_W-1:0] pointer);
-    return index - pointer;
-  endfunction
+  // Counted from the pointer, requester i comes before requester j > i unless the pointer lies in
+  // (i, j]. So each pair needs only whether the pointer has passed each of the two.
+  always_comb begin
+    for (int i = 0; i < N; i++) begin
+      tie_passed[i] = tie_pointer_q > INDEX_W'(i);
+    end
+  end
 
   // Full relation from the triangle
   always_comb begin
@@ -62,8 +66,7 @@ module blx_sched_age_matrix #(
       for (int i = 0; i < N; i++) begin
         for (int j = i + 1; j < N; j++) begin
           if (insert[i] && insert[j]) begin
-            first_older_q[i][j] <= rotated(INDEX_W'(i), tie_pointer_q) <
-                rotated(INDEX_W'(j), tie_pointer_q);
+            first_older_q[i][j] <= !(tie_passed[i] && !tie_passed[j]);
           end else if (insert[i]) begin
             first_older_q[i][j] <= 1'b0;
           end else if (insert[j]) begin
