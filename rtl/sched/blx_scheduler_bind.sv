@@ -3,7 +3,9 @@
 bind blx_scheduler blx_scheduler_checker #(
     .NUM_ANTENNAS(NUM_ANTENNAS),
     .NUM_LINKS   (NUM_LINKS),
-    .RUN_W       (RUN_W)
+    .RUN_W       (RUN_W),
+    .SETTLE_W    (SETTLE_W),
+    .CLEAR_COPIES(CLEAR_COPIES)
 ) u_scheduler_checker (
     .clk                   (clk),
     .rst_n                 (rst_n),
@@ -28,10 +30,20 @@ bind blx_scheduler blx_scheduler_checker #(
     .sched_demap_drop_ready(sched_demap_drop_ready),
     .sched_demap_drop      (sched_demap_drop),
     .sched_stats_dropped   (sched_stats_dropped),
+    .init_busy_copies      (init_busy_q),
+    .event_data            (event_data_q),
+    .event_windows         (event_windows_q),
     .run_hop               (run_hop_q),
     .run_symbol            (run_symbol_q),
-    .run_count             (run_count_q),
+    .run_next_hop          (run_next_hop_q),
+    .run_next_symbol       (run_next_symbol_q),
+    .run_count             (run_count),
     .run_keep              (run_keep_q),
+    .head_settle           (head_settle_q),
+    .data_ready            (data_ready_q),
+    .drop_owned            (drop_owned_q),
+    .grant_link            (grant.link),
+    .grant_limit           (grant.limit),
     .data_candidate        (data_candidate),
     .data_oldest           (data_oldest),
     .data_pop              (data_pop),
@@ -39,10 +51,12 @@ bind blx_scheduler blx_scheduler_checker #(
     .search_candidate      (search_candidate),
     .search_pending        (search_pending_q),
     .search_inflight       (search_inflight_q),
+    .search_request        (search_request_q),
+    .search_limit          (search_limit_q),
     .job_in_path           (job_in_path_q),
     .grant_job             (grant_job),
     .grant_drop            (grant_drop),
     .credit_hold           (credit_hold),
-    .credits               (credits_q)
+    .credits               (credits)
 );
 `endif

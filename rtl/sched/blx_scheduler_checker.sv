@@ -7,7 +7,9 @@ module blx_scheduler_checker
     parameter int NUM_LINKS = MAX_LINKS / NUM_ANTENNAS,
     parameter int JOB_CYCLES = FFT_LEN * NUM_ANTENNAS,
     parameter int SEARCH_CYCLES = COLD_SEARCH_CYCLES,
-    parameter int RUN_W = 27
+    parameter int RUN_W = 27,
+    parameter int SETTLE_W = 2,
+    parameter int CLEAR_COPIES = 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -47,22 +49,34 @@ module blx_scheduler_checker
     input logic [MAX_LINKS-1:0] sched_stats_dropped,
 
     // Internal state
-    input logic [NUM_LINKS-1:0][   HOP_W-1:0] run_hop,
-    input logic [NUM_LINKS-1:0][SYMBOL_W-1:0] run_symbol,
-    input logic [NUM_LINKS-1:0][   RUN_W-1:0] run_count,
-    input logic [NUM_LINKS-1:0][SYMBOL_W-1:0] run_keep,
-    input logic [NUM_LINKS-1:0]               data_candidate,
-    input logic [NUM_LINKS-1:0]               data_oldest,
-    input logic [NUM_LINKS-1:0]               data_pop,
-    input logic [NUM_LINKS-1:0]               search_oldest,
-    input logic [NUM_LINKS-1:0]               search_candidate,
-    input logic [NUM_LINKS-1:0]               search_pending,
-    input logic [NUM_LINKS-1:0]               search_inflight,
-    input logic [NUM_LINKS-1:0]               job_in_path,
-    input logic                               grant_job,
-    input logic                               grant_drop,
-    input logic                               credit_hold,
-    input logic [ CREDIT_W-1:0]               credits
+    input logic        [CLEAR_COPIES-1:0]                                init_busy_copies,
+    input logic        [   NUM_LINKS-1:0]                                event_data,
+    input logic        [   NUM_LINKS-1:0][    SYMBOL_W-1:0]              event_windows,
+    input logic        [   NUM_LINKS-1:0][       HOP_W-1:0]              run_hop,
+    input logic        [   NUM_LINKS-1:0][    SYMBOL_W-1:0]              run_symbol,
+    input logic        [   NUM_LINKS-1:0][       HOP_W-1:0]              run_next_hop,
+    input logic        [   NUM_LINKS-1:0][    SYMBOL_W-1:0]              run_next_symbol,
+    input logic        [   NUM_LINKS-1:0][       RUN_W-1:0]              run_count,
+    input logic        [   NUM_LINKS-1:0][    SYMBOL_W-1:0]              run_keep,
+    input logic        [   NUM_LINKS-1:0][    SETTLE_W-1:0]              head_settle,
+    input logic        [   NUM_LINKS-1:0]                                data_ready,
+    input logic        [   NUM_LINKS-1:0]                                drop_owned,
+    input logic        [   NUM_LINKS-1:0]                                grant_link,
+    input logic        [NUM_ANTENNAS-1:0][     COUNT_W-1:0]              grant_limit,
+    input logic        [   NUM_LINKS-1:0]                                data_candidate,
+    input logic        [   NUM_LINKS-1:0]                                data_oldest,
+    input logic        [   NUM_LINKS-1:0]                                data_pop,
+    input logic        [   NUM_LINKS-1:0]                                search_oldest,
+    input logic        [   NUM_LINKS-1:0]                                search_candidate,
+    input logic        [   NUM_LINKS-1:0]                                search_pending,
+    input logic        [   NUM_LINKS-1:0]                                search_inflight,
+    input blx_search_t [   NUM_LINKS-1:0]                                search_request,
+    input logic        [   NUM_LINKS-1:0][NUM_ANTENNAS-1:0][COUNT_W-1:0] search_limit,
+    input logic        [   NUM_LINKS-1:0]                                job_in_path,
+    input logic                                                          grant_job,
+    input logic                                                          grant_drop,
+    input logic                                                          credit_hold,
+    input logic        [    CREDIT_W-1:0]                                credits
 );
 
   localparam int LINEAR_W = 24;
@@ -549,6 +563,78 @@ module blx_scheduler_checker
   a_one_job_per_offer :
   assert property (@(posedge clk) disable iff (!rst_n) grant_job |-> !offer_used)
   else $error("second job granted in one FFT offer");
+
+  // Registers formed a cycle ahead, against the state they stand for
+  localparam int SYNC_LIMIT = TILE_DEPTH - INTACT_MARGIN - 1;
+
+  a_clear_copies :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (init_busy_copies == '0) || (init_busy_copies == '1))
+  else $error("copies of the context clear differ");
+
+  for (genvar link = 0; link < NUM_LINKS; link++) begin : g_ahead
+    logic drop_here;
+    logic data_event_here;
+
+    assign drop_here = sched_demap_drop_valid && (sched_demap_drop.link == LINK_W'(link));
+    assign data_event_here = event_late_valid && (event_late.kind == EV_DATA)
+        && (event_late.link == LINK_W'(link));
+
+    a_event_copy :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (event_data[link] == data_event_here)
+          && (event_windows[link] == (data_event_here ? event_late_num : '0)))
+    else $error("link %0d: decoded data event does not match the event", link);
+
+    for (genvar antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin : g_search_limit
+      logic [COUNT_W-1:0] win_start;
+
+      assign win_start = (antenna == 0) ? search_request[link].win_start_a
+          : search_request[link].win_start_b;
+
+      a_search_limit_copy :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        search_limit[link][antenna] == win_start + COUNT_W'(SYNC_LIMIT))
+      else
+        $error(
+            "link %0d: sync limit of antenna %0d does not match its window start", link, antenna
+        );
+    end
+
+    a_drop_owned :
+    assert property (@(posedge clk) disable iff (!rst_n) drop_owned[link] == drop_here)
+    else $error("link %0d: drop owner flag does not match the drop register", link);
+
+    a_data_ready :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      data_ready[link] == ((run_count[link] != '0) && (head_settle[link] == '0)
+          && !job_in_path[link] && !drop_here))
+    else $error("link %0d: ready flag does not match the run and the FFT path", link);
+
+    a_next_window :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      data_pop[link] |-> (run_symbol[link] == SYMBOL_W'(NUM_DATA_SYMBOLS - 1))
+          ? (run_next_hop[link] == HOP_W'(run_hop[link] + 1'b1)) && (run_next_symbol[link] == '0)
+          : (run_next_hop[link] == run_hop[link])
+              && (run_next_symbol[link] == SYMBOL_W'(run_symbol[link] + 1'b1)))
+    else $error("link %0d: window after the head is not the head's successor", link);
+  end
+
+  a_grant_link_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    grant_link == (NUM_LINKS'(1) << sched_pool_grant.link))
+  else $error("one-hot grant link does not match link %0d", sched_pool_grant.link);
+
+  for (genvar antenna = 0; antenna < NUM_ANTENNAS; antenna++) begin : g_grant_limit
+    logic [COUNT_W-1:0] win_start;
+
+    assign win_start = (antenna == 0) ? sched_pool_grant.win_start_a : sched_pool_grant.win_start_b;
+
+    a_grant_limit_copy :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      grant_limit[antenna] == win_start + COUNT_W'(SYNC_LIMIT))
+    else $error("grant sync limit of antenna %0d does not match its window start", antenna);
+  end
 
   a_no_grant_in_init :
   assert property (@(posedge clk) disable iff (!rst_n)
