@@ -236,12 +236,14 @@ In the hardware the lags of a pass leave the correlator one per cycle, from -16 
 samples 28 to 62. The lag metric takes four stages: the squares and cross products, each
 antenna's half powers, their sums P1 and P2 over the antennas, and m = 2 * min(P1, P2). A pair
 sum m(L) + m(L - 1), with m(-17) = 0, is formed in one stage and the window
-M(L - 2) = pair(L) + pair(L - 2) in the next. The strong test takes one stage. The next forms the
-pair sums of the strong lags' metrics and cross terms and k0, and the last one S, X and the
-timing with its limit. M is carried alongside these three stages, and the peak compares M or S
-according to the grant's cold bit. In a warm search the sign of Re X(T) is tested in the peak's
-own stage and gates the comparison, so the guard adds no stage. The windows that this stream
-forms for T = -18 and T = -17 at the start of each pass are not candidates.
+M(L - 2) = pair(L) + pair(L - 2) in the next. The strong test takes one stage, beside the sums
+of both lags' metrics and cross terms in each pair. The next stage takes for each pair that sum,
+its one strong lag or zero, and forms k0 and the low halves of S and X, and the last one adds the
+high halves of S and X and forms the timing with its limit. M is carried alongside these three
+stages, and the peak compares M or S according to the grant's cold bit. In a warm search the sign
+of Re X(T) is tested in the peak's own stage and gates the comparison, so the guard adds no stage.
+The windows that this stream forms for T = -18 and T = -17 at the start of each pass are not
+candidates.
 
 Threshold
 ---------

@@ -6,7 +6,8 @@ bind blx_acq_metric blx_acq_metric_checker #(
     .NUM_ANTENNAS(NUM_ANTENNAS),
     .PASS_W(PASS_W),
     .INDEX_W(INDEX_W),
-    .WINDOW_W(WINDOW_W)
+    .WINDOW_W(WINDOW_W),
+    .STRONG_COPIES(STRONG_COPIES)
 ) u_checker (.*);
 
 bind blx_acq_corr blx_acq_corr_checker #(

@@ -49,6 +49,9 @@ module blx_acq_metric
   localparam int LAST_LAG_INDEX = FIRST_LAG_INDEX + 2 * MAX_OFFSET + ACQ_WINDOW_LAGS - 2;
   localparam int PAIR_W = METRIC_FULL_W + 1;
   localparam int PAIR_CROSS_W = CROSS_W + 1;
+  // The window sums of S and X are split at this bit between stages 8 and 9
+  localparam int SPLIT_W = PAIR_W / 2;
+  localparam int SPLIT_HIGH_W = WINDOW_W - SPLIT_W;
   localparam int WINDOW_LAGS = ACQ_WINDOW_LAGS;
   localparam int LAST_TIMING = 2 * MAX_OFFSET;
   localparam int STRONG_W = $clog2(WINDOW_LAGS);
@@ -56,6 +59,15 @@ module blx_acq_metric
   localparam int FIRST_WINDOW_INDEX = FIRST_LAG_INDEX + 2;
   localparam int CORR_LOW_W = TRUNC_W / 2;
   localparam int CORR_HIGH_W = TRUNC_W - CORR_LOW_W;
+  // Cross products in parts of the correlations' halves
+  localparam int CROSS_TERMS = 4;
+  localparam int CROSS_PARTS = 4;
+  localparam int PART_HIGH_HIGH = 0;
+  localparam int PART_HIGH_LOW = 1;
+  localparam int PART_LOW_HIGH = 2;
+  localparam int PART_LOW_LOW = 3;
+  localparam int PART_W = CORR_HIGH_W + CORR_LOW_W + 1;
+  localparam int TERM_W = 2 * TRUNC_W;
   // Each half's power sums the squares' low and high bits apart, and joins them with the antenna
   // sum
   localparam int METRIC_LOW_W = SQUARE_W / 2;
@@ -68,6 +80,11 @@ module blx_acq_metric
   localparam int COPY_SQUARE = 0;
   localparam int COPY_CROSS_RE = 1;
   localparam int COPY_CROSS_IM = 2;
+  // Copies of the strong flags for the pair selects of the metric and the two cross components
+  localparam int STRONG_COPIES = 3;
+  localparam int STRONG_METRIC = 0;
+  localparam int STRONG_CROSS_RE = 1;
+  localparam int STRONG_CROSS_IM = 2;
 
   // Correlation per antenna
   // Both antennas run in lockstep, so only antenna A's valid is read
@@ -128,15 +145,31 @@ module blx_acq_metric
     end
   end
 
-  // Window energy over the first pass
+  // Window energy over the first pass. The antennas' powers are added a cycle ahead of the
+  // accumulator, so that each holds one add.
   logic [ENERGY_W-1:0] energy_q;
-  logic [POWER_W:0] power_sum;
+  logic [POWER_W:0] power_sum_q;
+  logic power_valid_q;
+  logic power_first_q;
 
-  assign power_sum = (POWER_W + 1)'(power[0]) + (POWER_W + 1)'(power[MAX_ANTENNAS-1]);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      power_valid_q <= 1'b0;
+    end else begin
+      power_valid_q <= corr_valid[0] && corr_pass == '0;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (corr_valid[0] && corr_pass == '0) begin
-      energy_q <= (corr_index == '0) ? ENERGY_W'(power_sum) : energy_q + ENERGY_W'(power_sum);
+      power_sum_q   <= (POWER_W + 1)'(power[0]) + (POWER_W + 1)'(power[MAX_ANTENNAS-1]);
+      power_first_q <= corr_index == '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (power_valid_q) begin
+      energy_q <= power_first_q ? ENERGY_W'(power_sum_q) : energy_q + ENERGY_W'(power_sum_q);
     end
   end
 
@@ -148,8 +181,7 @@ module blx_acq_metric
   logic [INDEX_W-1:0] lag_index_p1;
   logic [PASS_W-1:0] lag_pass_p1;
   logic [SQUARE_W-1:0] square_p1[MAX_ANTENNAS][4];
-  logic signed [TRUNC_W+CORR_HIGH_W-1:0] cross_high_p1[MAX_ANTENNAS][4];
-  logic signed [TRUNC_W+CORR_LOW_W:0] cross_low_p1[MAX_ANTENNAS][4];
+  logic signed [PART_W-1:0] cross_part_p1[MAX_ANTENNAS][CROSS_TERMS][CROSS_PARTS];
   logic lag_in_range;
 
   assign lag_in_range = corr_valid[0] && corr_index >= INDEX_W'(FIRST_LAG_INDEX) &&
@@ -184,17 +216,27 @@ module blx_acq_metric
       assign c2_im_t[copy] = c2_im[a][copy][ACC_W-1:CORR_SHIFT];
     end
 
-    // The cross products are taken in two halves of C1, which stage 2 adds
-    logic signed [CORR_HIGH_W-1:0] c1_re_high[CORR_COPIES];
-    logic signed [CORR_HIGH_W-1:0] c1_im_high[CORR_COPIES];
-    logic signed [CORR_LOW_W:0] c1_re_low[CORR_COPIES];
-    logic signed [CORR_LOW_W:0] c1_im_low[CORR_COPIES];
+    // Each cross product C2 C1 is taken in four parts, of the halves of C2 and of C1, which
+    // stage 2 adds. Terms 0 to 3 are C2_re C1_re, C2_im C1_im, C2_im C1_re and C2_re C1_im.
+    logic signed [CORR_HIGH_W-1:0] part_high[CROSS_TERMS][2];
+    logic signed [CORR_LOW_W:0] part_low[CROSS_TERMS][2];
+    logic signed [TRUNC_W-1:0] term_c2[CROSS_TERMS];
+    logic signed [TRUNC_W-1:0] term_c1[CROSS_TERMS];
 
-    for (genvar copy = 0; copy < CORR_COPIES; copy++) begin : g_halves
-      assign c1_re_high[copy] = c1_re_t[copy][TRUNC_W-1:CORR_LOW_W];
-      assign c1_im_high[copy] = c1_im_t[copy][TRUNC_W-1:CORR_LOW_W];
-      assign c1_re_low[copy]  = {1'b0, c1_re_t[copy][CORR_LOW_W-1:0]};
-      assign c1_im_low[copy]  = {1'b0, c1_im_t[copy][CORR_LOW_W-1:0]};
+    assign term_c2[0] = c2_re_t[COPY_CROSS_RE];
+    assign term_c1[0] = c1_re_t[COPY_CROSS_RE];
+    assign term_c2[1] = c2_im_t[COPY_CROSS_RE];
+    assign term_c1[1] = c1_im_t[COPY_CROSS_RE];
+    assign term_c2[2] = c2_im_t[COPY_CROSS_IM];
+    assign term_c1[2] = c1_re_t[COPY_CROSS_IM];
+    assign term_c2[3] = c2_re_t[COPY_CROSS_IM];
+    assign term_c1[3] = c1_im_t[COPY_CROSS_IM];
+
+    for (genvar t = 0; t < CROSS_TERMS; t++) begin : g_halves
+      assign part_high[t][0] = term_c2[t][TRUNC_W-1:CORR_LOW_W];
+      assign part_high[t][1] = term_c1[t][TRUNC_W-1:CORR_LOW_W];
+      assign part_low[t][0]  = {1'b0, term_c2[t][CORR_LOW_W-1:0]};
+      assign part_low[t][1]  = {1'b0, term_c1[t][CORR_LOW_W-1:0]};
     end
 
     always_ff @(posedge clk) begin
@@ -203,19 +245,17 @@ module blx_acq_metric
         square_p1[a][1] <= SQUARE_W'(c1_im_t[COPY_SQUARE] * c1_im_t[COPY_SQUARE]);
         square_p1[a][2] <= SQUARE_W'(c2_re_t[COPY_SQUARE] * c2_re_t[COPY_SQUARE]);
         square_p1[a][3] <= SQUARE_W'(c2_im_t[COPY_SQUARE] * c2_im_t[COPY_SQUARE]);
-        cross_high_p1[a][0] <= c2_re_t[COPY_CROSS_RE] * c1_re_high[COPY_CROSS_RE];
-        cross_high_p1[a][1] <= c2_im_t[COPY_CROSS_RE] * c1_im_high[COPY_CROSS_RE];
-        cross_high_p1[a][2] <= c2_im_t[COPY_CROSS_IM] * c1_re_high[COPY_CROSS_IM];
-        cross_high_p1[a][3] <= c2_re_t[COPY_CROSS_IM] * c1_im_high[COPY_CROSS_IM];
-        cross_low_p1[a][0] <= c2_re_t[COPY_CROSS_RE] * c1_re_low[COPY_CROSS_RE];
-        cross_low_p1[a][1] <= c2_im_t[COPY_CROSS_RE] * c1_im_low[COPY_CROSS_RE];
-        cross_low_p1[a][2] <= c2_im_t[COPY_CROSS_IM] * c1_re_low[COPY_CROSS_IM];
-        cross_low_p1[a][3] <= c2_re_t[COPY_CROSS_IM] * c1_im_low[COPY_CROSS_IM];
+        for (int t = 0; t < CROSS_TERMS; t++) begin
+          cross_part_p1[a][t][PART_HIGH_HIGH] <= part_high[t][0] * part_high[t][1];
+          cross_part_p1[a][t][PART_HIGH_LOW]  <= part_high[t][0] * part_low[t][1];
+          cross_part_p1[a][t][PART_LOW_HIGH]  <= part_low[t][0] * part_high[t][1];
+          cross_part_p1[a][t][PART_LOW_LOW]   <= part_low[t][0] * part_low[t][1];
+        end
       end
     end
   end
 
-  // Stage 2: per-antenna sums, the powers of the two halves apart
+  // Stage 2: per-antenna sums, the powers of the two halves apart, and the cross products
   logic lag_valid_p2;
   logic lag_last_p2;
   logic [INDEX_W-1:0] lag_index_p2;
@@ -224,8 +264,7 @@ module blx_acq_metric
   logic [HALF_HIGH_W-1:0] first_high_p2[MAX_ANTENNAS];
   logic [HALF_LOW_W-1:0] second_low_p2[MAX_ANTENNAS];
   logic [HALF_HIGH_W-1:0] second_high_p2[MAX_ANTENNAS];
-  logic signed [CROSS_W-2:0] cross_re_p2[MAX_ANTENNAS];
-  logic signed [CROSS_W-2:0] cross_im_p2[MAX_ANTENNAS];
+  logic signed [TERM_W-1:0] cross_term_p2[MAX_ANTENNAS][CROSS_TERMS];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -249,25 +288,26 @@ module blx_acq_metric
             HALF_LOW_W'(square_p1[a][3][METRIC_LOW_W-1:0]);
         second_high_p2[a] <= HALF_HIGH_W'(square_p1[a][2][SQUARE_W-1:METRIC_LOW_W]) +
             HALF_HIGH_W'(square_p1[a][3][SQUARE_W-1:METRIC_LOW_W]);
-        cross_re_p2[a] <= ((CROSS_W - 1)'(cross_high_p1[a][0]) <<< CORR_LOW_W) +
-            (CROSS_W - 1)'(cross_low_p1[a][0]) + ((CROSS_W - 1)'(cross_high_p1[a][1]) <<< CORR_LOW_W) +
-            (CROSS_W - 1)'(cross_low_p1[a][1]);
-        cross_im_p2[a] <= ((CROSS_W - 1)'(cross_high_p1[a][2]) <<< CORR_LOW_W) +
-            (CROSS_W - 1)'(cross_low_p1[a][2]) - ((CROSS_W - 1)'(cross_high_p1[a][3]) <<< CORR_LOW_W) -
-            (CROSS_W - 1)'(cross_low_p1[a][3]);
+        for (int t = 0; t < CROSS_TERMS; t++) begin
+          cross_term_p2[a][t] <=
+              (TERM_W'(cross_part_p1[a][t][PART_HIGH_HIGH]) <<< (2 * CORR_LOW_W)) +
+              (TERM_W'(cross_part_p1[a][t][PART_HIGH_LOW]) <<< CORR_LOW_W) +
+              (TERM_W'(cross_part_p1[a][t][PART_LOW_HIGH]) <<< CORR_LOW_W) +
+              TERM_W'(cross_part_p1[a][t][PART_LOW_LOW]);
+        end
       end
     end
   end
 
-  // Stage 3: sum over antennas, P1 and P2
+  // Stage 3: P1 and P2 summed over the antennas, and each antenna's cross term
   logic lag_valid_p3;
   logic lag_last_p3;
   logic [INDEX_W-1:0] lag_index_p3;
   logic [PASS_W-1:0] lag_pass_p3;
   logic [HALF_POWER_W-1:0] first_power_p3;
   logic [HALF_POWER_W-1:0] second_power_p3;
-  logic signed [CROSS_W-1:0] cross_re_p3;
-  logic signed [CROSS_W-1:0] cross_im_p3;
+  logic signed [CROSS_W-2:0] cross_re_p3[MAX_ANTENNAS];
+  logic signed [CROSS_W-2:0] cross_im_p3[MAX_ANTENNAS];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -290,15 +330,17 @@ module blx_acq_metric
           HALF_POWER_W'(second_low_p2[0]) +
           (HALF_POWER_W'(second_high_p2[MAX_ANTENNAS-1]) << METRIC_LOW_W) +
           HALF_POWER_W'(second_low_p2[MAX_ANTENNAS-1]);
-      cross_re_p3 <= CROSS_W'(cross_re_p2[0]) + CROSS_W'(cross_re_p2[MAX_ANTENNAS-1]);
-      cross_im_p3 <= CROSS_W'(cross_im_p2[0]) + CROSS_W'(cross_im_p2[MAX_ANTENNAS-1]);
+      for (int a = 0; a < MAX_ANTENNAS; a++) begin
+        cross_re_p3[a] <= (CROSS_W - 1)'(cross_term_p2[a][0]) + (CROSS_W - 1)'(cross_term_p2[a][1]);
+        cross_im_p3[a] <= (CROSS_W - 1)'(cross_term_p2[a][2]) - (CROSS_W - 1)'(cross_term_p2[a][3]);
+      end
     end
   end
 
-  // Stage 4: lag metric, twice the weaker half. At a sidelobe 16 lags from a path only one half
-  // correlates, so the weaker half keeps it low. The metric and cross term are cleared after the
-  // last lag of a pass, so that the zero lag that follows needs no gating in front of the window
-  // adders.
+  // Stage 4: lag metric, twice the weaker half, and the cross term summed over the antennas. At a
+  // sidelobe 16 lags from a path only one half correlates, so the weaker half keeps it low. The
+  // metric and cross term are cleared after the last lag of a pass, so that the zero lag that
+  // follows needs no gating in front of the window adders.
   logic lag_valid_p4;
   logic lag_start_p4;
   logic lag_last_p4;
@@ -331,8 +373,8 @@ module blx_acq_metric
   always_ff @(posedge clk) begin
     if (lag_valid_p3) begin
       metric_p4   <= {weaker_power, 1'b0};
-      cross_re_p4 <= cross_re_p3;
-      cross_im_p4 <= cross_im_p3;
+      cross_re_p4 <= CROSS_W'(cross_re_p3[0]) + CROSS_W'(cross_re_p3[MAX_ANTENNAS-1]);
+      cross_im_p4 <= CROSS_W'(cross_im_p3[0]) + CROSS_W'(cross_im_p3[MAX_ANTENNAS-1]);
     end else if (lag_valid_p4) begin
       metric_p4   <= '0;
       cross_re_p4 <= '0;
@@ -441,17 +483,27 @@ module blx_acq_metric
     end
   end
 
-  // Stage 7: lags that hold at least a quarter of the window metric
+  // Stage 7: lags that hold at least a quarter of the window metric, and the sums of both lags
+  // of each pair. The strong flags leave in one copy for the lags and one for each pair select.
   logic window_valid_p7;
   logic window_first_p7;
   logic window_last_p7;
   logic [INDEX_W-1:0] timing_index_p7;
   logic [PASS_W-1:0] window_pass_p7;
-  logic [WINDOW_LAGS-1:0] lag_strong_p7;
+  (* keep *) logic [WINDOW_LAGS-1:0] lag_strong_p7;
+  (* keep *) logic [STRONG_COPIES-1:0][WINDOW_LAGS-1:0] pair_strong_p7;
   logic [WINDOW_W-1:0] window_sum_p7;
   logic [METRIC_FULL_W-1:0] lag_metric_p7[WINDOW_LAGS];
   logic signed [CROSS_W-1:0] lag_cross_re_p7[WINDOW_LAGS];
   logic signed [CROSS_W-1:0] lag_cross_im_p7[WINDOW_LAGS];
+  logic [PAIR_W-1:0] both_metric_p7[WINDOW_LAGS/2];
+  logic signed [PAIR_CROSS_W-1:0] both_cross_re_p7[WINDOW_LAGS/2];
+  logic signed [PAIR_CROSS_W-1:0] both_cross_im_p7[WINDOW_LAGS/2];
+  logic [WINDOW_LAGS-1:0] lag_strong;
+
+  for (genvar k = 0; k < WINDOW_LAGS; k++) begin : g_strong_test
+    assign lag_strong[k] = {lag_metric_p6[k], 2'b00} >= window_metric_p6;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -467,17 +519,28 @@ module blx_acq_metric
       window_last_p7  <= window_last_p6;
       timing_index_p7 <= timing_index_p6;
       window_pass_p7  <= window_pass_p6;
-      for (int k = 0; k < WINDOW_LAGS; k++) begin
-        lag_strong_p7[k] <= {lag_metric_p6[k], 2'b00} >= window_metric_p6;
+      lag_strong_p7   <= lag_strong;
+      for (int copy = 0; copy < STRONG_COPIES; copy++) begin
+        pair_strong_p7[copy] <= lag_strong;
       end
       window_sum_p7   <= window_metric_p6;
       lag_metric_p7   <= lag_metric_p6;
       lag_cross_re_p7 <= lag_cross_re_p6;
       lag_cross_im_p7 <= lag_cross_im_p6;
+      for (int k = 0; k < WINDOW_LAGS / 2; k++) begin
+        both_metric_p7[k] <= PAIR_W'(lag_metric_p6[2*k]) + PAIR_W'(lag_metric_p6[2*k+1]);
+        both_cross_re_p7[k] <= PAIR_CROSS_W'(lag_cross_re_p6[2*k]) +
+            PAIR_CROSS_W'(lag_cross_re_p6[2*k+1]);
+        both_cross_im_p7[k] <= PAIR_CROSS_W'(lag_cross_im_p6[2*k]) +
+            PAIR_CROSS_W'(lag_cross_im_p6[2*k+1]);
+      end
     end
   end
 
-  // Stage 8: strong lags in pairs, and the first strong lag
+  // Stage 8: strong lags in pairs, and the first strong lag. Each pair takes the sum of both
+  // lags, one of them or zero, so no adder sits behind the strong flags. The low halves of the
+  // pairs are added here and the high halves in stage 9, so that neither stage holds a whole
+  // window-wide add.
   logic window_valid_p8;
   logic window_first_p8;
   logic window_last_p8;
@@ -485,19 +548,44 @@ module blx_acq_metric
   logic [PASS_W-1:0] window_pass_p8;
   logic [STRONG_W-1:0] first_strong_p8;
   logic [WINDOW_W-1:0] window_sum_p8;
-  logic [PAIR_W-1:0] pair_metric_p8[WINDOW_LAGS/2];
-  logic signed [PAIR_CROSS_W-1:0] pair_cross_re_p8[WINDOW_LAGS/2];
-  logic signed [PAIR_CROSS_W-1:0] pair_cross_im_p8[WINDOW_LAGS/2];
+  logic [PAIR_W-SPLIT_W-1:0] pair_metric_high_p8[WINDOW_LAGS/2];
+  logic signed [PAIR_CROSS_W-SPLIT_W-1:0] pair_cross_re_high_p8[WINDOW_LAGS/2];
+  logic signed [PAIR_CROSS_W-SPLIT_W-1:0] pair_cross_im_high_p8[WINDOW_LAGS/2];
+  logic [SPLIT_W:0] window_metric_low_p8;
+  logic [SPLIT_W:0] window_cross_re_low_p8;
+  logic [SPLIT_W:0] window_cross_im_low_p8;
   logic [WINDOW_LAGS-1:0][METRIC_FULL_W-1:0] strong_metric_p8;
   logic [WINDOW_LAGS-1:0][METRIC_FULL_W-1:0] strong_metric;
-  logic signed [CROSS_W-1:0] strong_cross_re[WINDOW_LAGS];
-  logic signed [CROSS_W-1:0] strong_cross_im[WINDOW_LAGS];
+  logic [PAIR_W-1:0] pair_metric[WINDOW_LAGS/2];
+  logic signed [PAIR_CROSS_W-1:0] pair_cross_re[WINDOW_LAGS/2];
+  logic signed [PAIR_CROSS_W-1:0] pair_cross_im[WINDOW_LAGS/2];
   logic [STRONG_W-1:0] first_strong;
 
   for (genvar k = 0; k < WINDOW_LAGS; k++) begin : g_strong
-    assign strong_metric[k]   = lag_strong_p7[k] ? lag_metric_p7[k] : '0;
-    assign strong_cross_re[k] = lag_strong_p7[k] ? lag_cross_re_p7[k] : '0;
-    assign strong_cross_im[k] = lag_strong_p7[k] ? lag_cross_im_p7[k] : '0;
+    assign strong_metric[k] = lag_strong_p7[k] ? lag_metric_p7[k] : '0;
+  end
+
+  for (genvar k = 0; k < WINDOW_LAGS / 2; k++) begin : g_pair
+    always_comb begin
+      case (pair_strong_p7[STRONG_METRIC][2*k+:2])
+        2'b11:   pair_metric[k] = both_metric_p7[k];
+        2'b01:   pair_metric[k] = PAIR_W'(lag_metric_p7[2*k]);
+        2'b10:   pair_metric[k] = PAIR_W'(lag_metric_p7[2*k+1]);
+        default: pair_metric[k] = '0;
+      endcase
+      case (pair_strong_p7[STRONG_CROSS_RE][2*k+:2])
+        2'b11:   pair_cross_re[k] = both_cross_re_p7[k];
+        2'b01:   pair_cross_re[k] = PAIR_CROSS_W'(lag_cross_re_p7[2*k]);
+        2'b10:   pair_cross_re[k] = PAIR_CROSS_W'(lag_cross_re_p7[2*k+1]);
+        default: pair_cross_re[k] = '0;
+      endcase
+      case (pair_strong_p7[STRONG_CROSS_IM][2*k+:2])
+        2'b11:   pair_cross_im[k] = both_cross_im_p7[k];
+        2'b01:   pair_cross_im[k] = PAIR_CROSS_W'(lag_cross_im_p7[2*k]);
+        2'b10:   pair_cross_im[k] = PAIR_CROSS_W'(lag_cross_im_p7[2*k+1]);
+        default: pair_cross_im[k] = '0;
+      endcase
+    end
   end
 
   // Index 0 holds the newest lag, T + 2, so the highest strong index is the first strong lag
@@ -528,12 +616,16 @@ module blx_acq_metric
       window_sum_p8    <= window_sum_p7;
       strong_metric_p8 <= strong_metric;
       for (int k = 0; k < WINDOW_LAGS / 2; k++) begin
-        pair_metric_p8[k] <= PAIR_W'(strong_metric[2*k]) + PAIR_W'(strong_metric[2*k+1]);
-        pair_cross_re_p8[k] <= PAIR_CROSS_W'(strong_cross_re[2*k]) +
-            PAIR_CROSS_W'(strong_cross_re[2*k+1]);
-        pair_cross_im_p8[k] <= PAIR_CROSS_W'(strong_cross_im[2*k]) +
-            PAIR_CROSS_W'(strong_cross_im[2*k+1]);
+        pair_metric_high_p8[k]   <= pair_metric[k][PAIR_W-1:SPLIT_W];
+        pair_cross_re_high_p8[k] <= pair_cross_re[k][PAIR_CROSS_W-1:SPLIT_W];
+        pair_cross_im_high_p8[k] <= pair_cross_im[k][PAIR_CROSS_W-1:SPLIT_W];
       end
+      window_metric_low_p8 <= (SPLIT_W + 1)'(pair_metric[0][SPLIT_W-1:0]) +
+          (SPLIT_W + 1)'(pair_metric[1][SPLIT_W-1:0]);
+      window_cross_re_low_p8 <= (SPLIT_W + 1)'(pair_cross_re[0][SPLIT_W-1:0]) +
+          (SPLIT_W + 1)'(pair_cross_re[1][SPLIT_W-1:0]);
+      window_cross_im_low_p8 <= (SPLIT_W + 1)'(pair_cross_im[0][SPLIT_W-1:0]) +
+          (SPLIT_W + 1)'(pair_cross_im[1][SPLIT_W-1:0]);
     end
   end
 
@@ -573,9 +665,21 @@ module blx_acq_metric
       timing_p9 <= (first_timing > INDEX_W'(LAST_TIMING)) ? INDEX_W'(LAST_TIMING) : first_timing;
       window_pass_p9 <= window_pass_p8;
       window_sum_p9 <= window_sum_p8;
-      window_metric_p9 <= WINDOW_W'(pair_metric_p8[0]) + WINDOW_W'(pair_metric_p8[1]);
-      window_cross_re_p9 <= WINDOW_W'(pair_cross_re_p8[0]) + WINDOW_W'(pair_cross_re_p8[1]);
-      window_cross_im_p9 <= WINDOW_W'(pair_cross_im_p8[0]) + WINDOW_W'(pair_cross_im_p8[1]);
+      window_metric_p9 <= {
+        SPLIT_HIGH_W'(pair_metric_high_p8[0]) + SPLIT_HIGH_W'(pair_metric_high_p8[1]) +
+            SPLIT_HIGH_W'(window_metric_low_p8[SPLIT_W]),
+        window_metric_low_p8[SPLIT_W-1:0]
+      };
+      window_cross_re_p9 <= {
+        SPLIT_HIGH_W'(pair_cross_re_high_p8[0]) + SPLIT_HIGH_W'(pair_cross_re_high_p8[1]) +
+            SPLIT_HIGH_W'(window_cross_re_low_p8[SPLIT_W]),
+        window_cross_re_low_p8[SPLIT_W-1:0]
+      };
+      window_cross_im_p9 <= {
+        SPLIT_HIGH_W'(pair_cross_im_high_p8[0]) + SPLIT_HIGH_W'(pair_cross_im_high_p8[1]) +
+            SPLIT_HIGH_W'(window_cross_im_low_p8[SPLIT_W]),
+        window_cross_im_low_p8[SPLIT_W-1:0]
+      };
       strong_metric_p9 <= strong_metric_p8;
     end
   end

@@ -6,24 +6,26 @@ module blx_acq_metric_checker
     parameter int NUM_ANTENNAS = 1,
     parameter int PASS_W = 2,
     parameter int INDEX_W = 6,
-    parameter int WINDOW_W = 33
+    parameter int WINDOW_W = 33,
+    parameter int STRONG_COPIES = 3
 ) (
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic                    in_clear,
-    input logic [NUM_ANTENNAS-1:0] corr_valid,
-    input logic                    lag_valid_p4,
-    input logic                    flush,
-    input logic                    window_valid_p7,
-    input logic [             3:0] lag_strong_p7,
-    input logic                    out_valid,
-    input logic                    out_first,
-    input logic                    out_last,
-    input logic [     INDEX_W-1:0] timing_index_p9,
-    input logic [     INDEX_W-1:0] out_timing,
-    input logic [      PASS_W-1:0] out_pass,
-    input logic [    WINDOW_W-1:0] out_window,
-    input logic [    WINDOW_W-1:0] out_metric
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          in_clear,
+    input logic [ NUM_ANTENNAS-1:0]      corr_valid,
+    input logic                          lag_valid_p4,
+    input logic                          flush,
+    input logic                          window_valid_p7,
+    input logic [              3:0]      lag_strong_p7,
+    input logic [STRONG_COPIES-1:0][3:0] pair_strong_p7,
+    input logic                          out_valid,
+    input logic                          out_first,
+    input logic                          out_last,
+    input logic [      INDEX_W-1:0]      timing_index_p9,
+    input logic [      INDEX_W-1:0]      out_timing,
+    input logic [       PASS_W-1:0]      out_pass,
+    input logic [     WINDOW_W-1:0]      out_window,
+    input logic [     WINDOW_W-1:0]      out_metric
 );
 
   localparam int LAST_TIMING = 2 * MAX_OFFSET;
@@ -88,6 +90,14 @@ module blx_acq_metric_checker
   a_strong_within_window :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> out_metric <= out_window)
   else $error("window metric S %0d above M %0d", out_metric, out_window);
+
+  // Every copy of the strong flags holds the flags
+  for (genvar copy = 0; copy < STRONG_COPIES; copy++) begin : g_strong_copy
+    a_strong_copy :
+    assert property (@(posedge clk) disable iff (!rst_n) window_valid_p7 |->
+        pair_strong_p7[copy] == lag_strong_p7)
+    else $error("strong flag copy %0d differs from the strong flags", copy);
+  end
 
   // The strongest lag always holds a quarter of the window
   a_strong_lag :
