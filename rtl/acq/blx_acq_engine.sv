@@ -66,11 +66,13 @@ module blx_acq_engine
       (1 <<< (SYNC_CFO_SCALE_SHIFT - 1)) - SYNC_ANGLE_BIAS * SYNC_CFO_SCALE;
   localparam int SCALE_PRODUCT_W = CFO_W + FREQ_SCALE_W + 1;
   localparam int SCALE_SHIFT = 20;
-  // Wide products are split into partial products of about half width, because a whole one
-  // does not fit in a cycle
+  // The scale product is taken in six partial products, the CFO in two halves and the scale in
+  // three parts, because one of half width still took most of a cycle
   localparam int CFO_LOW_W = CFO_W / 2;
-  localparam int SCALE_LOW_W = FREQ_SCALE_W / 2;
-  localparam int SCALE_PARTIAL_W = CFO_W - CFO_LOW_W + FREQ_SCALE_W - SCALE_LOW_W + 2;
+  localparam int CFO_PARTS = 2;
+  localparam int SCALE_PARTS = 3;
+  localparam int SCALE_PART_W = FREQ_SCALE_W / SCALE_PARTS;
+  localparam int SCALE_PARTIAL_W = CFO_LOW_W + SCALE_PART_W + 1;
   localparam int SCALE_SUM_W = SCALE_PRODUCT_W + 1;
   localparam int HYP_STEP_SHIFT = PHASE_W - 5;
   localparam int WARM_PASSES = 1;
@@ -124,7 +126,7 @@ module blx_acq_engine
   logic [INDEX_W-1:0] read_index;
   logic [PASS_W-1:0] last_pass;
   logic [FREQ_SCALE_W-1:0] scale_q;
-  logic signed [SCALE_PARTIAL_W-1:0] scale_partial_q[4];
+  logic signed [SCALE_PARTIAL_W-1:0] scale_partial_q[CFO_PARTS][SCALE_PARTS];
   logic signed [PHASE_W-1:0] inc_base_q;
   logic final_done;
 
@@ -185,34 +187,45 @@ module blx_acq_engine
     end
   end
 
-  // Carried CFO scaled to the hop frequency, in four partial products. The sum's bits below
-  // SCALE_SHIFT only carry into the increment.
-  logic signed [CFO_W-CFO_LOW_W-1:0] cfo_high;
-  logic signed [CFO_LOW_W:0] cfo_low;
-  logic signed [FREQ_SCALE_W-SCALE_LOW_W:0] scale_high;
-  logic signed [SCALE_LOW_W:0] scale_low;
+  // Carried CFO scaled to the hop frequency. The sum's bits below SCALE_SHIFT only carry into the
+  // increment.
+  logic signed [CFO_LOW_W:0] cfo_part[CFO_PARTS];
   /* verilator lint_off UNUSEDSIGNAL */
   logic [SCALE_SUM_W-1:0] scale_sum;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign cfo_high = search_q.cfo_norm[CFO_W-1:CFO_LOW_W];
-  assign cfo_low = {1'b0, search_q.cfo_norm[CFO_LOW_W-1:0]};
-  assign scale_high = {1'b0, scale_q[FREQ_SCALE_W-1:SCALE_LOW_W]};
-  assign scale_low = {1'b0, scale_q[SCALE_LOW_W-1:0]};
+  assign cfo_part[0] = {1'b0, search_q.cfo_norm[CFO_LOW_W-1:0]};
+  assign cfo_part[1] = (CFO_LOW_W + 1)'($signed(search_q.cfo_norm[CFO_W-1:CFO_LOW_W]));
+
+  // Each partial product is the sum of the CFO half shifted by every set bit of the scale part,
+  // so that no recoding of the scale sits ahead of the adders
+  function automatic logic signed [SCALE_PARTIAL_W-1:0] scale_product(
+      input logic signed [CFO_LOW_W:0] cfo, input logic [SCALE_PART_W-1:0] part);
+    logic signed [SCALE_PARTIAL_W-1:0] sum;
+    sum = '0;
+    for (int bit_index = 0; bit_index < SCALE_PART_W; bit_index++) begin
+      sum += part[bit_index] ? SCALE_PARTIAL_W'(cfo) <<< bit_index : '0;
+    end
+    return sum;
+  endfunction
 
   always_ff @(posedge clk) begin
     if (state == ST_SCALE) begin
-      scale_partial_q[0] <= cfo_low * scale_low;
-      scale_partial_q[1] <= cfo_low * scale_high;
-      scale_partial_q[2] <= cfo_high * scale_low;
-      scale_partial_q[3] <= cfo_high * scale_high;
+      for (int half = 0; half < CFO_PARTS; half++) begin
+        for (int part = 0; part < SCALE_PARTS; part++) begin
+          scale_partial_q[half][part] <=
+              scale_product(cfo_part[half], scale_q[SCALE_PART_W*part+:SCALE_PART_W]);
+        end
+      end
     end
   end
 
-  assign scale_sum = SCALE_SUM_W'(scale_partial_q[0]) +
-      (SCALE_SUM_W'(scale_partial_q[1]) <<< SCALE_LOW_W) +
-      (SCALE_SUM_W'(scale_partial_q[2]) <<< CFO_LOW_W) +
-      (SCALE_SUM_W'(scale_partial_q[3]) <<< (CFO_LOW_W + SCALE_LOW_W)) +
+  assign scale_sum = SCALE_SUM_W'(scale_partial_q[0][0]) +
+      (SCALE_SUM_W'(scale_partial_q[0][1]) <<< SCALE_PART_W) +
+      (SCALE_SUM_W'(scale_partial_q[0][2]) <<< (2 * SCALE_PART_W)) +
+      (SCALE_SUM_W'(scale_partial_q[1][0]) <<< CFO_LOW_W) +
+      (SCALE_SUM_W'(scale_partial_q[1][1]) <<< (CFO_LOW_W + SCALE_PART_W)) +
+      (SCALE_SUM_W'(scale_partial_q[1][2]) <<< (CFO_LOW_W + 2 * SCALE_PART_W)) +
       (SCALE_SUM_W'(1) << (SCALE_SHIFT - 1));
 
   always_ff @(posedge clk) begin
