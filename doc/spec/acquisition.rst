@@ -270,10 +270,12 @@ decides. The second part catches two paths that split the energy. Their strong l
 about 0.59 of the lag limit and together exceed 19/16 of it. The threshold is 102 (0.0996),
 which is the register's reset value and the value of the tests.
 
-In the hardware the lag limit takes five stages after the last window and the pair limit, the
-half-limit test, the pair sums of the counted lags, P and the test one stage each. All of them end
-inside the CORDIC's latency, so the hit test adds nothing to the search times of the table in
-Grants and results.
+In the hardware both limits are formed while the passes run, in a free-running pipeline of seven
+stages, because E is final once the first pass has left the correlator and the threshold is the
+grant's. The lag test comes five stages after the last window, beside the pair limit, and the
+half-limit test, the pair sums of the counted lags, P and the test take one stage each. All of
+them end inside the CORDIC's latency, so the hit test adds nothing to the search times of the
+table in Grants and results.
 
 We do not test S itself against one limit. Noise alone spreads its energy evenly over the four
 lags of a window, so all of them are usually strong and S of noise is close to M. In the

@@ -7,5 +7,6 @@ blx_acq_engine.sv
 blx_acq_pool.sv
 blx_acq_checker.sv
 blx_acq_metric_checker.sv
+blx_acq_peak_checker.sv
 blx_acq_corr_checker.sv
 blx_acq_bind.sv

@@ -10,6 +10,12 @@ bind blx_acq_metric blx_acq_metric_checker #(
     .STRONG_COPIES(STRONG_COPIES)
 ) u_checker (.*);
 
+bind blx_acq_peak blx_acq_peak_checker #(
+    .ENERGY_W(ENERGY_W),
+    .THRESHOLD_W(THRESHOLD_W),
+    .LIMIT_W(LIMIT_W)
+) u_checker (.*);
+
 bind blx_acq_corr blx_acq_corr_checker #(
     .ACC_W (ACC_W),
     .COPIES(COPIES)

@@ -51,11 +51,13 @@ module blx_acq_peak
   localparam int ENERGY_LOW_W = (ENERGY_W + 1) / 2;
   localparam int THRESHOLD_LOW_W = THRESHOLD_W / 2;
   localparam int THR_PARTIAL_W = ENERGY_LOW_W + THRESHOLD_W - THRESHOLD_LOW_W;
+  localparam int THR_HALF_W = ENERGY_LOW_W + THRESHOLD_W;
   localparam int REF_ENERGY_W = $clog2(SYNC_REF_ENERGY + 1);
   localparam int THR_HIGH_W = THR_PRODUCT_W - THR_SHIFT;
   // Limits and the sums compared with them, wide enough for the pair limit and for P
   localparam int LIMIT_W = (THR_HIGH_W + REF_ENERGY_W + 1 > WINDOW_W) ?
       THR_HIGH_W + REF_ENERGY_W + 1 : WINDOW_W;
+  localparam int LIMIT_HALF_W = LIMIT_W / 2;
   // Three quarters of a half turn, in CORDIC angle units
   localparam logic signed [ANGLE_W-1:0] COLD_ANGLE_LIMIT = 16'sd24576;
 
@@ -72,15 +74,23 @@ module blx_acq_peak
   logic best_guard_pass;
   logic peak_done;
 
+  // The ranking reads its own copy of the cold bit, which the engine's grant register drives to
+  // most of the engine. The bit is steady from the grant on, so the copy equals it at every window.
+  logic cold_q;
+
+  always_ff @(posedge clk) begin
+    cold_q <= in_cold;
+  end
+
   // Warm guard. A window 16 lags after a path reads data symbol 0 in one half, so its cross term
   // has a random angle, while the path's own windows keep the small residual of a warm search.
   logic guard_pass;
 
-  assign guard_pass = in_cold || in_cross_re > 0;
+  assign guard_pass = cold_q || in_cross_re > 0;
 
   // A cold search ranks by M, because a wrong hypothesis smears the correlation into an echo's lag
   // and can lift its S over that of the right hypothesis.
-  assign score = in_cold ? in_window : in_metric;
+  assign score = cold_q ? in_window : in_metric;
   assign rank = guard_pass ? score : '0;
 
   // The guard gates the comparison beside it rather than the ranked value, since a zero rank never
@@ -106,19 +116,92 @@ module blx_acq_peak
     end
   end
 
-  // Final stage 1: threshold product in four partial products, and the cross normalization
-  // shift. The hit test takes nine stages, all within the CORDIC's latency.
-  logic final_valid_f1;
-  logic [THR_PARTIAL_W-1:0] thr_partial_f1[4];
-  logic [ENERGY_LOW_W-1:0] energy_low;
-  logic [ENERGY_W-ENERGY_LOW_W-1:0] energy_high;
-  logic [THRESHOLD_LOW_W-1:0] threshold_low;
-  logic [THRESHOLD_W-THRESHOLD_LOW_W-1:0] threshold_high;
+  // Lag limit and pair limit
+  // Both depend only on E and the threshold. E is final once the first pass has left the
+  // correlator and the threshold is the grant's, so both stay steady from well before the last
+  // window to the end of the search. The limits are therefore formed in a free-running pipeline
+  // of seven short stages, l1 to l7, whose results are steady long before stage f5 reads them.
+  logic [ENERGY_W-1:0] energy_l1;
+  logic [THRESHOLD_W-1:0] threshold_l1;
+  logic [THR_PARTIAL_W-1:0] thr_partial_l2[2][2];
+  logic [THR_HALF_W-1:0] thr_half_l3[2];
+  logic [THR_PRODUCT_W-1:0] thr_product_l4;
+  logic [THR_HIGH_W+REF_ENERGY_W-1:0] thr_ref_high_l5;
+  logic [THR_SHIFT+REF_ENERGY_W-1:0] thr_ref_low_l5;
+  logic [LIMIT_W-1:0] lag_limit_l6;
+  logic [LIMIT_HALF_W+1:0] pair_limit_low_l7;
+  logic [LIMIT_W-LIMIT_HALF_W-1:0] pair_limit_high_l7[3];
+  logic [LIMIT_W-1:0] pair_limit;
 
-  assign energy_low = in_energy[ENERGY_LOW_W-1:0];
-  assign energy_high = in_energy[ENERGY_W-1:ENERGY_LOW_W];
-  assign threshold_low = in_threshold[THRESHOLD_LOW_W-1:0];
-  assign threshold_high = in_threshold[THRESHOLD_W-1:THRESHOLD_LOW_W];
+  // Copies of the inputs, so that the products load neither the engine's grant nor the metric
+  always_ff @(posedge clk) begin
+    energy_l1 <= in_energy;
+    threshold_l1 <= in_threshold;
+  end
+
+  // Threshold product E * threshold, in four partial products and then in two halves. The product
+  // is split at the threshold shift for the reference energy, so that
+  // (P * R) >> 18 = P_high * R + ((P_low * R) >> 18) holds exactly with narrow terms.
+  logic [2*ENERGY_LOW_W-1:0] energy_wide;
+
+  assign energy_wide = (2 * ENERGY_LOW_W)'(energy_l1);
+
+  // Each partial product is the sum of the energy half shifted by every set bit of the threshold
+  // part, so that no recoding of the threshold sits ahead of the adders
+  function automatic logic [THR_PARTIAL_W-1:0] thr_partial(
+      input logic [ENERGY_LOW_W-1:0] energy_half, input logic [THRESHOLD_LOW_W-1:0] part);
+    logic [THR_PARTIAL_W-1:0] sum;
+    sum = '0;
+    for (int bit_index = 0; bit_index < THRESHOLD_LOW_W; bit_index++) begin
+      sum += part[bit_index] ? THR_PARTIAL_W'(energy_half) << bit_index : '0;
+    end
+    return sum;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    for (int half = 0; half < 2; half++) begin
+      for (int part = 0; part < 2; part++) begin
+        thr_partial_l2[half][part] <= thr_partial(
+            energy_wide[ENERGY_LOW_W*half+:ENERGY_LOW_W],
+            threshold_l1[THRESHOLD_LOW_W*part+:THRESHOLD_LOW_W]
+        );
+      end
+    end
+    for (int half = 0; half < 2; half++) begin
+      thr_half_l3[half] <= THR_HALF_W'(thr_partial_l2[half][0]) +
+          (THR_HALF_W'(thr_partial_l2[half][1]) << THRESHOLD_LOW_W);
+    end
+    thr_product_l4 <= THR_PRODUCT_W'(thr_half_l3[0]) +
+        (THR_PRODUCT_W'(thr_half_l3[1]) << ENERGY_LOW_W);
+    thr_ref_high_l5 <= thr_product_l4[THR_PRODUCT_W-1:THR_SHIFT] * REF_ENERGY_W'(SYNC_REF_ENERGY);
+    thr_ref_low_l5 <= thr_product_l4[THR_SHIFT-1:0] * REF_ENERGY_W'(SYNC_REF_ENERGY);
+    lag_limit_l6 <= LIMIT_W'(thr_ref_high_l5) + LIMIT_W'(thr_ref_low_l5 >> THR_SHIFT);
+  end
+
+  // Pair limit of 19/16, L + (L >> 3) + (L >> 4), added in two halves
+  logic [LIMIT_W-1:0] limit_term[3];
+  logic [LIMIT_W-LIMIT_HALF_W-1:0] pair_limit_high;
+
+  assign limit_term[0] = lag_limit_l6;
+  assign limit_term[1] = lag_limit_l6 >> 3;
+  assign limit_term[2] = lag_limit_l6 >> 4;
+
+  always_ff @(posedge clk) begin
+    pair_limit_low_l7 <= (LIMIT_HALF_W + 2)'(limit_term[0][LIMIT_HALF_W-1:0]) +
+        (LIMIT_HALF_W + 2)'(limit_term[1][LIMIT_HALF_W-1:0]) +
+        (LIMIT_HALF_W + 2)'(limit_term[2][LIMIT_HALF_W-1:0]);
+    for (int term = 0; term < 3; term++) begin
+      pair_limit_high_l7[term] <= limit_term[term][LIMIT_W-1:LIMIT_HALF_W];
+    end
+  end
+
+  assign pair_limit_high = pair_limit_high_l7[0] + pair_limit_high_l7[1] + pair_limit_high_l7[2] +
+      (LIMIT_W - LIMIT_HALF_W)'(pair_limit_low_l7[LIMIT_HALF_W+1:LIMIT_HALF_W]);
+  assign pair_limit = {pair_limit_high, pair_limit_low_l7[LIMIT_HALF_W-1:0]};
+
+  // Final stage 1: the cross normalization shift. The hit test takes nine stages, all within the
+  // CORDIC's latency.
+  logic final_valid_f1;
   logic [NORM_SHIFT_W-1:0] norm_shift_f1;
   logic [NORM_SHIFT_W-1:0] norm_shift;
 
@@ -150,17 +233,12 @@ module blx_acq_peak
 
   always_ff @(posedge clk) begin
     if (peak_done) begin
-      thr_partial_f1[0] <= energy_low * threshold_low;
-      thr_partial_f1[1] <= energy_low * threshold_high;
-      thr_partial_f1[2] <= energy_high * threshold_low;
-      thr_partial_f1[3] <= energy_high * threshold_high;
       norm_shift_f1 <= norm_shift;
     end
   end
 
-  // Final stage 2: whole threshold product and CORDIC input
+  // Final stage 2: CORDIC input
   logic final_valid_f2;
-  logic [THR_PRODUCT_W-1:0] thr_product_f2;
   logic signed [CORDIC_IN_W-1:0] cordic_x;
   logic signed [CORDIC_IN_W-1:0] cordic_y;
 
@@ -174,22 +252,14 @@ module blx_acq_peak
 
   always_ff @(posedge clk) begin
     if (final_valid_f1) begin
-      thr_product_f2 <= THR_PRODUCT_W'(thr_partial_f1[0]) +
-          (THR_PRODUCT_W'(thr_partial_f1[1]) << THRESHOLD_LOW_W) +
-          (THR_PRODUCT_W'(thr_partial_f1[2]) << ENERGY_LOW_W) +
-          (THR_PRODUCT_W'(thr_partial_f1[3]) << (ENERGY_LOW_W + THRESHOLD_LOW_W));
       cordic_x <= CORDIC_IN_W'(best_cross_re >>> norm_shift_f1);
       cordic_y <= CORDIC_IN_W'(best_cross_im >>> norm_shift_f1);
     end
   end
 
-  // Final stages 3 and 4: reference energy. The product is split at the threshold shift, so
-  // (P * R) >> 18 = P_high * R + ((P_low * R) >> 18) holds exactly with narrow terms.
+  // Final stages 3 and 4 only time the lag test, which follows the CORDIC input by three stages
   logic final_valid_f3;
   logic final_valid_f4;
-  logic [THR_HIGH_W+REF_ENERGY_W-1:0] thr_ref_high_f3;
-  logic [THR_SHIFT+REF_ENERGY_W-1:0] thr_ref_low_f3;
-  logic [LIMIT_W-1:0] thr_limit_f4;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -201,20 +271,7 @@ module blx_acq_peak
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (final_valid_f2) begin
-      thr_ref_high_f3 <= thr_product_f2[THR_PRODUCT_W-1:THR_SHIFT] * REF_ENERGY_W'(SYNC_REF_ENERGY);
-      thr_ref_low_f3 <= thr_product_f2[THR_SHIFT-1:0] * REF_ENERGY_W'(SYNC_REF_ENERGY);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (final_valid_f3) begin
-      thr_limit_f4 <= LIMIT_W'(thr_ref_high_f3) + LIMIT_W'(thr_ref_low_f3 >> THR_SHIFT);
-    end
-  end
-
-  // Final stage 5: pair limit of 19/16, and the lags over the lag limit
+  // Final stage 5: pair limit, and the lags over the lag limit
   logic final_valid_f5;
   logic [LIMIT_W-1:0] pair_limit_f5;
   logic [ACQ_WINDOW_LAGS-1:0] lag_over_f5;
@@ -229,9 +286,9 @@ module blx_acq_peak
 
   always_ff @(posedge clk) begin
     if (final_valid_f4) begin
-      pair_limit_f5 <= thr_limit_f4 + (thr_limit_f4 >> 3) + (thr_limit_f4 >> 4);
+      pair_limit_f5 <= pair_limit;
       for (int k = 0; k < ACQ_WINDOW_LAGS; k++) begin
-        lag_over_f5[k] <= LIMIT_W'(best_lag_metric[k]) > thr_limit_f4;
+        lag_over_f5[k] <= LIMIT_W'(best_lag_metric[k]) > lag_limit_l6;
       end
     end
   end
