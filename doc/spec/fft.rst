@@ -310,8 +310,11 @@ netlist slack at 384 MHz             +40 ps              +30 ps
 failing endpoints                    0                   0
 ==================================== =================== ===================
 
-Every twiddle and gain product is split into two short multiplies, whose parts meet again in the
-next stage's sum, and each twiddle coefficient is registered once for the products of each input
-component. The worst path of the unit runs from the job port into the NCO phase step, which in
-the whole design starts at a register of tracking. The bin buffer (64 words of 36 bits) is placed
-on one register-file macro, whose depth it matches.
+Every twiddle and gain product is split into two parts, which meet again in the next stage's
+sum. The W32 twiddle registers each coefficient once for the products of each input
+component. In the W8 twiddle every coefficient is 0, 16384 or +-11585, so its first stage takes
+both input components times +11585 and -11585 and its second stage forms the three sums that the
+turns by 45 and 135 degrees need and picks the output by the turn. The worst path of the unit
+runs from the job port into the NCO phase step, which in the whole design starts at a register of
+tracking. The bin buffer (64 words of 36 bits) is placed on one register-file macro, whose depth
+it matches.
