@@ -311,7 +311,8 @@ failing endpoints                    0                   0
 ==================================== =================== ===================
 
 Every twiddle and gain product is split into two parts, which meet again in the next stage's
-sum. The W32 twiddle registers each coefficient once for the products of each input
+sum. Each part of a gain product is the sum of the sample shifted by the set bits of its half of
+the gain. The W32 twiddle registers each coefficient once for the products of each input
 component. In the W8 twiddle every coefficient is 0, 16384 or +-11585, so its first stage takes
 both input components times +11585 and -11585 and its second stage forms the three sums that the
 turns by 45 and 135 degrees need and picks the output by the turn. The worst path of the unit

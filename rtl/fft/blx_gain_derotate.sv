@@ -19,10 +19,8 @@ module blx_gain_derotate
   localparam int LATENCY = 6;
 
   localparam int PRODUCT_W = SAMPLE_W + GAIN_W + 1;
-  localparam int GAIN_LOW_W = GAIN_W / 2;
-  localparam int GAIN_HIGH_W = GAIN_W - GAIN_LOW_W;
-  localparam int LOW_PRODUCT_W = SAMPLE_W + GAIN_LOW_W + 1;
-  localparam int HIGH_PRODUCT_W = SAMPLE_W + GAIN_HIGH_W + 1;
+  localparam int GAIN_PART_W = GAIN_W / 2;
+  localparam int PART_PRODUCT_W = SAMPLE_W + GAIN_PART_W;
   localparam int ROUNDED_W = PRODUCT_W - GAIN_FRAC;
   localparam int TABLE_W = 12;
   localparam int ANGLE_W = 10;
@@ -30,6 +28,8 @@ module blx_gain_derotate
   localparam int ADDR_W = QUARTER_W + 1;
   localparam int ROT_PRODUCT_W = SAMPLE_W + TABLE_W;
   localparam int ROT_SUM_W = ROT_PRODUCT_W + 1;
+  localparam int TABLE_HALF_W = TABLE_W / 2;
+  localparam int ROT_PART_W = SAMPLE_W + TABLE_HALF_W;
   localparam int ROT_SHIFT = 11;
   localparam int ROT_COPIES = 2;
   localparam int COPY_RE = 0;
@@ -48,9 +48,9 @@ module blx_gain_derotate
 
   // The gain product in its two parts, rounded at 2^-8
   function automatic logic signed [ROUNDED_W-1:0] round_gain(
-      input logic signed [HIGH_PRODUCT_W-1:0] high, input logic signed [LOW_PRODUCT_W-1:0] low);
+      input logic signed [PART_PRODUCT_W-1:0] high, input logic signed [PART_PRODUCT_W-1:0] low);
     logic signed [PRODUCT_W-1:0] sum;
-    sum = (PRODUCT_W'(high) <<< GAIN_LOW_W) + PRODUCT_W'(low) + PRODUCT_W'(1 << (GAIN_FRAC - 1));
+    sum = (PRODUCT_W'(high) <<< GAIN_PART_W) + PRODUCT_W'(low) + PRODUCT_W'(1 << (GAIN_FRAC - 1));
     return ROUNDED_W'(sum >>> GAIN_FRAC);
   endfunction
 
@@ -89,23 +89,35 @@ module blx_gain_derotate
   assign out_valid = valid_q[LATENCY-1];
 
   // Stage 1: gain products, split in two, and angle rounding
-  logic signed [GAIN_LOW_W:0] gain_low;
-  logic signed [GAIN_HIGH_W:0] gain_high;
-  logic signed [LOW_PRODUCT_W-1:0] gain_re_low_s1;
-  logic signed [LOW_PRODUCT_W-1:0] gain_im_low_s1;
-  logic signed [HIGH_PRODUCT_W-1:0] gain_re_high_s1;
-  logic signed [HIGH_PRODUCT_W-1:0] gain_im_high_s1;
+  logic signed [SAMPLE_W-1:0] sample_re;
+  logic signed [SAMPLE_W-1:0] sample_im;
+  logic signed [PART_PRODUCT_W-1:0] gain_re_low_s1;
+  logic signed [PART_PRODUCT_W-1:0] gain_im_low_s1;
+  logic signed [PART_PRODUCT_W-1:0] gain_re_high_s1;
+  logic signed [PART_PRODUCT_W-1:0] gain_im_high_s1;
   logic [ANGLE_W-1:0] angle_s1;
 
-  assign gain_low  = $signed({1'b0, in_gain[GAIN_LOW_W-1:0]});
-  assign gain_high = $signed({1'b0, in_gain[GAIN_W-1:GAIN_LOW_W]});
+  assign sample_re = in_sample[SAMPLE_W-1:0];
+  assign sample_im = in_sample[IQ_W-1:SAMPLE_W];
+
+  // Each part is the sum of the sample shifted by every set bit of its gain part, so that no
+  // recoding of the gain sits ahead of the adders
+  function automatic logic signed [PART_PRODUCT_W-1:0] gain_product(
+      input logic signed [SAMPLE_W-1:0] sample, input logic [GAIN_PART_W-1:0] part);
+    logic signed [PART_PRODUCT_W-1:0] sum;
+    sum = '0;
+    for (int bit_index = 0; bit_index < GAIN_PART_W; bit_index++) begin
+      sum += part[bit_index] ? PART_PRODUCT_W'(sample) <<< bit_index : '0;
+    end
+    return sum;
+  endfunction
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
-      gain_re_low_s1 <= $signed(in_sample[SAMPLE_W-1:0]) * gain_low;
-      gain_im_low_s1 <= $signed(in_sample[IQ_W-1:SAMPLE_W]) * gain_low;
-      gain_re_high_s1 <= $signed(in_sample[SAMPLE_W-1:0]) * gain_high;
-      gain_im_high_s1 <= $signed(in_sample[IQ_W-1:SAMPLE_W]) * gain_high;
+      gain_re_low_s1 <= gain_product(sample_re, in_gain[GAIN_PART_W-1:0]);
+      gain_im_low_s1 <= gain_product(sample_im, in_gain[GAIN_PART_W-1:0]);
+      gain_re_high_s1 <= gain_product(sample_re, in_gain[GAIN_W-1:GAIN_PART_W]);
+      gain_im_high_s1 <= gain_product(sample_im, in_gain[GAIN_W-1:GAIN_PART_W]);
       angle_s1 <= in_phase[PHASE_W-1-:ANGLE_W] + ANGLE_W'(in_phase[PHASE_W-ANGLE_W-1]);
     end
   end
@@ -152,18 +164,44 @@ module blx_gain_derotate
     end
   end
 
-  // Stage 4: rotation products
-  logic signed [ROT_PRODUCT_W-1:0] re_cos_s4;
-  logic signed [ROT_PRODUCT_W-1:0] im_sin_s4;
-  logic signed [ROT_PRODUCT_W-1:0] im_cos_s4;
-  logic signed [ROT_PRODUCT_W-1:0] re_sin_s4;
+  // Stage 4: rotation products, each in two parts of the sine or cosine, which stage 5 adds. Each
+  // part is the sum of the sample shifted by every set bit of its half of the table value, the
+  // sign bit of the high half taken negative.
+  function automatic logic signed [ROT_PART_W-1:0] rot_part(
+      input logic signed [SAMPLE_W-1:0] sample, input logic [TABLE_HALF_W-1:0] part,
+      input logic high);
+    logic signed [ROT_PART_W-1:0] sum;
+    sum = (high && part[TABLE_HALF_W-1]) ? -(ROT_PART_W'(sample) <<< (TABLE_HALF_W - 1)) : '0;
+    for (int bit_index = 0; bit_index < TABLE_HALF_W - 1; bit_index++) begin
+      sum += part[bit_index] ? ROT_PART_W'(sample) <<< bit_index : '0;
+    end
+    if (!high && part[TABLE_HALF_W-1]) begin
+      sum += ROT_PART_W'(sample) <<< (TABLE_HALF_W - 1);
+    end
+    return sum;
+  endfunction
+
+  logic signed [ROT_PART_W-1:0] re_cos_s4[2];
+  logic signed [ROT_PART_W-1:0] im_sin_s4[2];
+  logic signed [ROT_PART_W-1:0] im_cos_s4[2];
+  logic signed [ROT_PART_W-1:0] re_sin_s4[2];
 
   always_ff @(posedge clk) begin
     if (valid_q[2]) begin
-      re_cos_s4 <= sample_re_s3[COPY_RE] * cos_s3[COPY_RE];
-      im_sin_s4 <= sample_im_s3[COPY_RE] * sin_s3[COPY_RE];
-      im_cos_s4 <= sample_im_s3[COPY_IM] * cos_s3[COPY_IM];
-      re_sin_s4 <= sample_re_s3[COPY_IM] * sin_s3[COPY_IM];
+      for (int half = 0; half < 2; half++) begin
+        re_cos_s4[half] <= rot_part(
+            sample_re_s3[COPY_RE], cos_s3[COPY_RE][TABLE_HALF_W*half+:TABLE_HALF_W], half == 1
+        );
+        im_sin_s4[half] <= rot_part(
+            sample_im_s3[COPY_RE], sin_s3[COPY_RE][TABLE_HALF_W*half+:TABLE_HALF_W], half == 1
+        );
+        im_cos_s4[half] <= rot_part(
+            sample_im_s3[COPY_IM], cos_s3[COPY_IM][TABLE_HALF_W*half+:TABLE_HALF_W], half == 1
+        );
+        re_sin_s4[half] <= rot_part(
+            sample_re_s3[COPY_IM], sin_s3[COPY_IM][TABLE_HALF_W*half+:TABLE_HALF_W], half == 1
+        );
+      end
     end
   end
 
@@ -173,8 +211,12 @@ module blx_gain_derotate
 
   always_ff @(posedge clk) begin
     if (valid_q[3]) begin
-      rot_re_s5 <= ROT_SUM_W'(re_cos_s4) + ROT_SUM_W'(im_sin_s4) + ROT_SUM_W'(1 << (ROT_SHIFT - 1));
-      rot_im_s5 <= ROT_SUM_W'(im_cos_s4) - ROT_SUM_W'(re_sin_s4) + ROT_SUM_W'(1 << (ROT_SHIFT - 1));
+      rot_re_s5 <= (ROT_SUM_W'(re_cos_s4[1]) <<< TABLE_HALF_W) + ROT_SUM_W'(re_cos_s4[0]) +
+          (ROT_SUM_W'(im_sin_s4[1]) <<< TABLE_HALF_W) + ROT_SUM_W'(im_sin_s4[0]) +
+          ROT_SUM_W'(1 << (ROT_SHIFT - 1));
+      rot_im_s5 <= (ROT_SUM_W'(im_cos_s4[1]) <<< TABLE_HALF_W) + ROT_SUM_W'(im_cos_s4[0]) -
+          (ROT_SUM_W'(re_sin_s4[1]) <<< TABLE_HALF_W) - ROT_SUM_W'(re_sin_s4[0]) +
+          ROT_SUM_W'(1 << (ROT_SHIFT - 1));
     end
   end
 
