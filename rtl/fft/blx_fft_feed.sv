@@ -269,8 +269,34 @@ module blx_fft_feed
 
   // Read check of the main lane
   // A job straight from the port and a stored job are checked side by side, and the port's valid
-  // only picks between them, to keep it off the count select.
-  assign stored_job = pending_to_lane ? pending_job : lane_job;
+  // only picks between them, to keep it off the count select. The stored job's select is a
+  // register copy of pending_to_lane, formed a cycle ahead from the next values of the lane and
+  // the pending slot, one copy for the link and one for each window, so that it reaches the
+  // count select through no gate and a small load.
+  localparam int SELECT_COPIES = 3;
+
+  logic pending_next;
+  logic lane_active_next;
+  (* keep *) logic [SELECT_COPIES-1:0] pending_to_lane_q;
+
+  assign pending_next = !pending_to_lane && (pending_valid || (trk_fft_job_valid && !job_to_lane));
+  assign lane_active_next = lane_load || (lane_active && !lane_job_end);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_to_lane_q <= '0;
+    end else begin
+      pending_to_lane_q <= {SELECT_COPIES{pending_next && !lane_active_next}};
+    end
+  end
+
+  always_comb begin
+    stored_job = lane_job;
+    stored_job.link = pending_to_lane_q[0] ? pending_job.link : lane_job.link;
+    stored_job.window_a = pending_to_lane_q[1] ? pending_job.window_a : lane_job.window_a;
+    stored_job.window_b = pending_to_lane_q[2] ? pending_job.window_b : lane_job.window_b;
+  end
+
   assign port_intact = job_intact(lane_job_of(trk_fft_job), ingest_count);
   assign stored_intact = job_intact(stored_job, ingest_count);
   assign main_intact = job_to_lane ? port_intact : stored_intact;

@@ -3,34 +3,42 @@
 module blx_fft_feed_checker
   import blx_pkg::*;
 #(
-    parameter int GRANT_LATENCY_MAX = 4
+    parameter int GRANT_LATENCY_MAX = 4,
+    parameter int SELECT_COPIES = 3
 ) (
-    input logic                                         clk,
-    input logic                                         rst_n,
-    input logic                                         init_busy,
-    input logic                                         trk_fft_job_valid,
+    input logic                                           clk,
+    input logic                                           rst_n,
+    input logic                                           init_busy,
+    input logic                                           trk_fft_job_valid,
     // Only the window fields of the descriptor are followed
     /* verilator lint_off UNUSEDSIGNAL */
-    input blx_fft_job_t                                 trk_fft_job,
+    input blx_fft_job_t                                   trk_fft_job,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                                         fft_sched_ready,
-    input logic                                         pending_valid,
-    input logic                                         job_to_lane,
-    input logic                                         pending_to_lane,
-    input logic                                         lane_active,
-    input logic          [            4:0]              lane_index,
-    input logic                                         lane_antenna,
-    input logic                                         lane_pass_end,
-    input logic                                         cp_active,
-    input logic          [            4:0]              cp_index,
-    input logic          [            1:0]              fft_buf_rd_valid,
-    input blx_tile_req_t [            1:0]              fft_buf_rd_req,
-    input logic          [NUM_STREAMS-1:0][COUNT_W-1:0] ingest_count,
-    input logic                                         feed_core_valid,
-    input logic          [            4:0]              feed_core_index
+    input logic                                           fft_sched_ready,
+    input logic                                           pending_valid,
+    input logic          [SELECT_COPIES-1:0]              pending_to_lane_q,
+    input logic                                           job_to_lane,
+    input logic                                           pending_to_lane,
+    input logic                                           lane_active,
+    input logic          [              4:0]              lane_index,
+    input logic                                           lane_antenna,
+    input logic                                           lane_pass_end,
+    input logic                                           cp_active,
+    input logic          [              4:0]              cp_index,
+    input logic          [              1:0]              fft_buf_rd_valid,
+    input blx_tile_req_t [              1:0]              fft_buf_rd_req,
+    input logic          [  NUM_STREAMS-1:0][COUNT_W-1:0] ingest_count,
+    input logic                                           feed_core_valid,
+    input logic          [              4:0]              feed_core_index
 );
 
   localparam int CP_HEAD = 10;
+
+  // Every copy of the stored job's select, formed a cycle ahead, is pending_to_lane
+  a_pending_to_lane_copies :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pending_to_lane_q == {SELECT_COPIES{pending_to_lane}})
+  else $error("a copy of the stored job's select differs from pending_to_lane");
 
   // Jobs come only in answer to an offer, and always find room
   logic [GRANT_LATENCY_MAX-1:0] offer_history;
