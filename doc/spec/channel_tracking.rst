@@ -305,17 +305,18 @@ cycles longer. The bin's context and reciprocal are taken two cycles later than 
 to match.
 
 blx_eq_track_update takes each combined decision beside the MMSE division. Counted from the
-decision of a bin, 1/X is selected (+1), the products with the mantissas (+2), their sums (+3) and
-the rounding (+4) give D (+5). The products with the conjugate turned state are formed in four
+decision of a bin, 1/X is selected (+1), the products with the mantissas are formed in pieces (+2),
+the complex sums of the pieces with the rounding half are taken in a low and a high part (+3) and
+joined (+4), and D follows (+5). The products with the conjugate turned state are formed in four
 pieces (+6) and joined (+7), each antenna's term (+8) and the sum over the antennas (+9) follow,
-and the sum over the job's bins is accumulated in two halves with a registered carry, so rho_d is
-complete 11 cycles after the job's last decision. Its normalization takes 2 cycles, the CORDIC 17,
-the reciprocal 5 and the scaling 4, so R is known 39 cycles after the last decision. Each bin's D,
-base and erased bit wait 53 cycles for it (73 for antenna B's), and the write pass then takes each
-bin through the copies of its operands, the six pieces of the product with R, their join, the
-rounded sums, the saturation, the difference to D and the update, and writes it 6 cycles after it
-entered the pass. The stream's exponent and seeded bit are written as its first bin enters the
-pass.
+both kept in two halves, and the sum over the job's bins is accumulated in the same halves with the
+low half's carries registered, so rho_d is complete 11 cycles after the job's last decision. Its
+normalization takes 2 cycles, the CORDIC 17, the reciprocal 5 and the scaling 4, so R is known 39
+cycles after the last decision. Each bin's D, base and erased bit wait 53 cycles for it (73 for
+antenna B's), and the write pass then takes each bin through the copies of its operands, the six
+pieces of the product with R, their join, the rounded sums, the saturation, the difference to D and
+the update, and writes it 6 cycles after it entered the pass. The stream's exponent and seeded bit
+are written as its first bin enters the pass.
 Antenna A's 20 bins pass first, then antenna B's. Antenna A's mantissas and bases are held in a
 20-entry buffer until antenna B's bins arrive, beside the combiner's terms, and every bin's record
 waits in a fixed delay for its decision (17 cycles after its hand-over in the single build, 20

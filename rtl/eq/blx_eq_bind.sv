@@ -78,6 +78,10 @@ bind blx_equalizer blx_eq_checker #(
                           !u_track.u_read.lost_c0),
     .turn_write_link     (LINK_W'(u_track.u_read.link_index_c0)),
     .est_stats_valid     (est_stats_valid),
-    .est_stats_link      (est_stats_link)
+    .est_stats_link      (est_stats_link),
+    .implied_copy_valid  (u_track.u_update.u_implied.valid_u1),
+    .implied_bin         (u_track.u_update.u_implied.bin_u1),
+    .implied_mant_copies (u_track.u_update.u_implied.mant_u1),
+    .implied_factor_copies(u_track.u_update.u_implied.factor_u1)
 );
 `endif

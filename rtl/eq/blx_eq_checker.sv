@@ -79,7 +79,13 @@ module blx_eq_checker
     input logic                      turn_write,
     input logic         [LINK_W-1:0] turn_write_link,
     input logic                      est_stats_valid,
-    input logic         [LINK_W-1:0] est_stats_link
+    input logic         [LINK_W-1:0] est_stats_link,
+
+    // Register copies and the originals they must equal
+    input logic                                                   implied_copy_valid,
+    input blx_eq_pkg::blx_eq_track_bin_t [NUM_ANTENNAS-1:0]       implied_bin,
+    input logic [NUM_ANTENNAS-1:0][3:0][3:0][BIN_W/2-1:0]         implied_mant_copies,
+    input logic [NUM_ANTENNAS-1:0][3:0][3:0][BIN_W/2-1:0]         implied_factor_copies
 );
 
   localparam int MAX_DATA_GAP = 13;
@@ -493,6 +499,27 @@ module blx_eq_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       est_stats_valid |-> link_commit[est_stats_link])
   else $error("pilot SNR of link %0d reported for a lost job", est_stats_link);
+
+  // Register copies. Each copy is loaded with its original, so it must equal it, or the copy of
+  // the same half, whenever a stage reads it.
+  // Piece k of the products rr, ii, ri and ir holds half k / 2 of the mantissa and half k % 2 of
+  // 1/X, whose real part feeds rr and ir
+  for (genvar a = 0; a < NUM_ANTENNAS; a++) begin : g_implied_copies
+    for (genvar p = 0; p < 4; p++) begin : g_product
+      for (genvar k = 0; k < 4; k++) begin : g_piece
+        a_implied_mant_copy :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            implied_copy_valid |-> implied_mant_copies[a][p][k] == (BIN_W / 2)'(
+            ((p % 2 == 0) ? implied_bin[a].mant_re : implied_bin[a].mant_im) >>
+            (BIN_W / 2 * (k / 2))));
+
+        a_implied_factor_copy :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            implied_copy_valid |-> implied_factor_copies[a][p][k] ==
+            implied_factor_copies[0][(p == 0 || p == 3) ? 0 : 1][k % 2]);
+      end
+    end
+  end
 
 endmodule
 `endif

@@ -115,14 +115,35 @@ module blx_eq_track_angle
     end
   end
 
-  // Decision angle 3: the bin's term of each antenna, or zero when it does not count
-  localparam int TERM_W = CORR_TERM_W + 1;
+  // Decision angle 3: the bin's term of each antenna, or zero when it does not count. From here
+  // every sum is kept in a low half of ACC_LOW_W bits and a high half, and the carries out of the
+  // low half are only added to the high half at the accumulation, because a term or antenna sum of
+  // full width missed the clock. The imaginary term p2 - p3 is formed as p2 + ~p3 + 1.
+  localparam int ACC_LOW_W = ACC_W / 2;
+  localparam int ACC_HIGH_W = ACC_W - ACC_LOW_W;
+  localparam int TERM_LOW_W = ACC_LOW_W + 1;
+  localparam int TERM_HIGH_W = CORR_TERM_W - ACC_LOW_W + 1;
 
-  logic                     valid_u7;
-  logic                     first_u7;
-  logic                     last_u7;
-  logic signed [TERM_W-1:0] term_re_u7[NUM_ANTENNAS];
-  logic signed [TERM_W-1:0] term_im_u7[NUM_ANTENNAS];
+  typedef struct packed {
+    logic [TERM_LOW_W-1:0]         low;
+    logic signed [TERM_HIGH_W-1:0] high;
+  } term_t;
+
+  // a + b + carry in halves
+  function automatic term_t term_halves(input logic [CORR_TERM_W-1:0] a,
+                                        input logic [CORR_TERM_W-1:0] b, input logic carry);
+    term_t result;
+    result.low = TERM_LOW_W'(a[ACC_LOW_W-1:0]) + TERM_LOW_W'(b[ACC_LOW_W-1:0]) + TERM_LOW_W'(carry);
+    result.high = TERM_HIGH_W'($signed(a[CORR_TERM_W-1:ACC_LOW_W])) +
+        TERM_HIGH_W'($signed(b[CORR_TERM_W-1:ACC_LOW_W]));
+    return result;
+  endfunction
+
+  logic  valid_u7;
+  logic  first_u7;
+  logic  last_u7;
+  term_t term_re_u7[NUM_ANTENNAS];
+  term_t term_im_u7[NUM_ANTENNAS];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) valid_u7 <= 1'b0;
@@ -134,36 +155,42 @@ module blx_eq_track_angle
       first_u7 <= first_j6;
       last_u7  <= last_j6;
       for (int a = 0; a < NUM_ANTENNAS; a++) begin
-        term_re_u7[a] <= counted_j6 ?
-            TERM_W'(corr_product_j6[a][0]) + TERM_W'(corr_product_j6[a][1]) : '0;
-        term_im_u7[a] <= counted_j6 ?
-            TERM_W'(corr_product_j6[a][2]) - TERM_W'(corr_product_j6[a][3]) : '0;
+        term_re_u7[a] <= counted_j6 ? term_halves(
+            corr_product_j6[a][0], corr_product_j6[a][1], 1'b0
+        ) : '0;
+        term_im_u7[a] <= counted_j6 ? term_halves(
+            corr_product_j6[a][2], ~corr_product_j6[a][3], 1'b1
+        ) : '0;
       end
     end
   end
 
-  // Decision angle 4: the bin's term over both antennas, split at ACC_LOW_W bits for the
-  // accumulation
-  localparam int ACC_LOW_W = ACC_W / 2;
-  localparam int ACC_HIGH_W = ACC_W - ACC_LOW_W;
+  // Decision angle 4: the bin's term over both antennas, still in halves
+  localparam int SUM_LOW_W = TERM_LOW_W + NUM_ANTENNAS - 1;
 
   logic                         valid_u8;
   // One copy of the restart for each half of each component's accumulator
   (* keep *)logic        [           3:0] first_u8;
   logic                         last_u8;
-  logic        [ ACC_LOW_W-1:0] term_re_low_u8;
-  logic        [ ACC_LOW_W-1:0] term_im_low_u8;
+  logic        [ SUM_LOW_W-1:0] term_re_low_u8;
+  logic        [ SUM_LOW_W-1:0] term_im_low_u8;
   logic signed [ACC_HIGH_W-1:0] term_re_high_u8;
   logic signed [ACC_HIGH_W-1:0] term_im_high_u8;
-  logic signed [     ACC_W-1:0] term_re;
-  logic signed [     ACC_W-1:0] term_im;
+  logic        [ SUM_LOW_W-1:0] term_re_low;
+  logic        [ SUM_LOW_W-1:0] term_im_low;
+  logic signed [ACC_HIGH_W-1:0] term_re_high;
+  logic signed [ACC_HIGH_W-1:0] term_im_high;
 
   always_comb begin
-    term_re = '0;
-    term_im = '0;
+    term_re_low  = '0;
+    term_im_low  = '0;
+    term_re_high = '0;
+    term_im_high = '0;
     for (int a = 0; a < NUM_ANTENNAS; a++) begin
-      term_re = term_re + ACC_W'(term_re_u7[a]);
-      term_im = term_im + ACC_W'(term_im_u7[a]);
+      term_re_low  = term_re_low + SUM_LOW_W'(term_re_u7[a].low);
+      term_im_low  = term_im_low + SUM_LOW_W'(term_im_u7[a].low);
+      term_re_high = term_re_high + ACC_HIGH_W'(term_re_u7[a].high);
+      term_im_high = term_im_high + ACC_HIGH_W'(term_im_u7[a].high);
     end
   end
 
@@ -176,22 +203,24 @@ module blx_eq_track_angle
     if (valid_u7) begin
       first_u8        <= {4{first_u7}};
       last_u8         <= last_u7;
-      term_re_low_u8  <= term_re[ACC_LOW_W-1:0];
-      term_im_low_u8  <= term_im[ACC_LOW_W-1:0];
-      term_re_high_u8 <= term_re[ACC_W-1:ACC_LOW_W];
-      term_im_high_u8 <= term_im[ACC_W-1:ACC_LOW_W];
+      term_re_low_u8  <= term_re_low;
+      term_im_low_u8  <= term_im_low;
+      term_re_high_u8 <= term_re_high;
+      term_im_high_u8 <= term_im_high;
     end
   end
 
-  // Decision angle 5: the sum over the job's bins, in two halves. The carry of the low half is
-  // added to the high half with the next bin, and after the last bin in the final join.
+  // Decision angle 5: the sum over the job's bins, in the two halves. The carries out of the low
+  // half are added to the high half with the next bin, and after the last bin in the final join.
+  localparam int CARRY_W = SUM_LOW_W + 1 - ACC_LOW_W;
+
   logic                         rho_valid;
   logic        [ ACC_LOW_W-1:0] rho_re_low;
   logic        [ ACC_LOW_W-1:0] rho_im_low;
   logic signed [ACC_HIGH_W-1:0] rho_re_high;
   logic signed [ACC_HIGH_W-1:0] rho_im_high;
-  logic                         carry_re;
-  logic                         carry_im;
+  logic        [   CARRY_W-1:0] carry_re;
+  logic        [   CARRY_W-1:0] carry_im;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) rho_valid <= 1'b0;
@@ -200,16 +229,16 @@ module blx_eq_track_angle
 
   always_ff @(posedge clk) begin
     if (valid_u8) begin
-      {carry_re, rho_re_low} <= (ACC_LOW_W + 1)'(first_u8[0] ? '0 : rho_re_low) +
-          (ACC_LOW_W + 1)'(term_re_low_u8);
-      {carry_im, rho_im_low} <= (ACC_LOW_W + 1)'(first_u8[1] ? '0 : rho_im_low) +
-          (ACC_LOW_W + 1)'(term_im_low_u8);
+      {carry_re, rho_re_low} <= (SUM_LOW_W + 1)'(first_u8[0] ? '0 : rho_re_low) +
+          (SUM_LOW_W + 1)'(term_re_low_u8);
+      {carry_im, rho_im_low} <= (SUM_LOW_W + 1)'(first_u8[1] ? '0 : rho_im_low) +
+          (SUM_LOW_W + 1)'(term_im_low_u8);
       rho_re_high <= (first_u8[2] ? '0 : rho_re_high + ACC_HIGH_W'(carry_re)) + term_re_high_u8;
       rho_im_high <= (first_u8[3] ? '0 : rho_im_high + ACC_HIGH_W'(carry_im)) + term_im_high_u8;
     end
   end
 
-  // Decision angle 6: the last carry, which completes the correlation
+  // Decision angle 6: the last carries, which complete the correlation
   logic                    rho_valid_u9;
   logic signed [ACC_W-1:0] rho_re;
   logic signed [ACC_W-1:0] rho_im;

@@ -64,23 +64,54 @@ module blx_eq_track_implied
     ;
   endfunction
 
-  // Implied channel 1: 1/X and the erasure verdict of the bin
-  logic                                 valid_u1;
-  logic                                 first_u1;
-  logic                                 last_u1;
-  logic                                 burst_u1;
-  logic                                 erased_u1;
-  blx_eq_track_job_t                    job_u1;
-  blx_eq_track_bin_t [NUM_ANTENNAS-1:0] bin_u1;
-  inverse_t                             inverse;
-
-  // Each product reads its own copy of both operands: rr, ii, ri and ir
+  // Implied channel 1: 1/X and the erasure verdict of the bin. The products rr, ii, ri and ir of
+  // the mantissas with 1/X are formed in four pieces each, on a signed high and an unsigned low
+  // half of both operands, because a product on half of the mantissa missed the clock. Piece
+  // 2 v + f reads its own copy of half v of the mantissa and half f of 1/X.
   localparam int PRODUCTS = EQ_TRACK_PRODUCTS;
+  localparam int PIECES = 4;
+  localparam int MANT_LOW_W = BIN_W / 2;
+  localparam int INVERSE_LOW_W = INVERSE_W / 2;
+  localparam int HALF_W = MANT_LOW_W;
+  localparam int PIECE_W = 2 * (HALF_W + 1);
 
-  (* keep *)logic [NUM_ANTENNAS-1:0][PRODUCTS-1:0][    BIN_W-1:0] mant_u1;
-  (* keep *)logic [NUM_ANTENNAS-1:0][PRODUCTS-1:0][INVERSE_W-1:0] factor_u1;
+  function automatic logic [HALF_W-1:0] mant_half(input logic [BIN_W-1:0] value, input int part);
+    return (part == 1) ? value[BIN_W-1:MANT_LOW_W] : value[MANT_LOW_W-1:0];
+  endfunction
+
+  function automatic logic [HALF_W-1:0] inverse_half(input logic [INVERSE_W-1:0] value,
+                                                     input int part);
+    return (part == 1) ? value[INVERSE_W-1:INVERSE_LOW_W] : value[INVERSE_LOW_W-1:0];
+  endfunction
+
+  logic valid_u1;
+  logic first_u1;
+  logic last_u1;
+  logic burst_u1;
+  logic erased_u1;
+  blx_eq_track_job_t job_u1;
+  blx_eq_track_bin_t [NUM_ANTENNAS-1:0] bin_u1;
+
+  inverse_t inverse;
+  logic [BIN_W-1:0] product_mant[NUM_ANTENNAS][PRODUCTS];
+  logic [INVERSE_W-1:0] product_factor[PRODUCTS];
+
+  (* keep *) logic [NUM_ANTENNAS-1:0][PRODUCTS-1:0][PIECES-1:0][HALF_W-1:0] mant_u1;
+  (* keep *) logic [NUM_ANTENNAS-1:0][PRODUCTS-1:0][PIECES-1:0][HALF_W-1:0] factor_u1;
 
   assign inverse = inverse_of(record_track_job.mod16, dec_track_point);
+
+  always_comb begin
+    product_factor = '{inverse.re, inverse.im, inverse.im, inverse.re};
+    for (int a = 0; a < NUM_ANTENNAS; a++) begin
+      product_mant[a] = '{
+          record_track_bin[a].mant_re,
+          record_track_bin[a].mant_im,
+          record_track_bin[a].mant_re,
+          record_track_bin[a].mant_im
+      };
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) valid_u1 <= 1'b0;
@@ -96,55 +127,36 @@ module blx_eq_track_implied
       job_u1    <= record_track_job;
       bin_u1    <= record_track_bin;
       for (int a = 0; a < NUM_ANTENNAS; a++) begin
-        mant_u1[a] <= {
-          record_track_bin[a].mant_im,
-          record_track_bin[a].mant_re,
-          record_track_bin[a].mant_im,
-          record_track_bin[a].mant_re
-        };
-        factor_u1[a] <= {inverse.re, inverse.im, inverse.im, inverse.re};
+        for (int p = 0; p < PRODUCTS; p++) begin
+          for (int k = 0; k < PIECES; k++) begin
+            mant_u1[a][p][k]   <= mant_half(product_mant[a][p], k / 2);
+            factor_u1[a][p][k] <= inverse_half(product_factor[p], k % 2);
+          end
+        end
       end
     end
   end
 
-  // Implied channel 2: mantissa times 1/X, per antenna, in two parts of the mantissa, its signed
-  // high bits and its low MANT_LOW_W bits
-  localparam int MANT_LOW_W = 8;
-  localparam int MANT_HIGH_W = BIN_W - MANT_LOW_W;
-  localparam int MANT_PART_W = INVERSE_W + MANT_LOW_W + 1;
-
-  typedef struct packed {
-    logic signed [MANT_PART_W-1:0] high;
-    logic signed [MANT_PART_W-1:0] low;
-  } mant_split_t;
-
-  function automatic mant_split_t times_inverse(input logic signed [BIN_W-1:0] value,
-                                                input logic signed [INVERSE_W-1:0] factor);
-    logic signed [MANT_HIGH_W-1:0] high;
-    high = MANT_HIGH_W'(value >>> MANT_LOW_W);
-    return
-    '{
-        high: MANT_PART_W'(factor * high),
-        low: MANT_PART_W'(factor * $signed({1'b0, value[MANT_LOW_W-1:0]}))
-    }
-    ;
+  // Implied channel 2: the pieces of the products, and half of the last bit that the shift
+  // drops. The drop is at least 7, so the half is never 2^-1.
+  function automatic logic signed [PIECE_W-1:0] piece(input logic [HALF_W-1:0] value,
+                                                      input logic [HALF_W-1:0] factor, input int k);
+    logic signed [HALF_W:0] value_piece;
+    logic signed [HALF_W:0] factor_piece;
+    value_piece  = (k / 2 == 1) ? $signed({value[HALF_W-1], value}) : $signed({1'b0, value});
+    factor_piece = (k % 2 == 1) ? $signed({factor[HALF_W-1], factor}) : $signed({1'b0, factor});
+    return PIECE_W'(value_piece * factor_piece);
   endfunction
 
-  function automatic logic signed [IMPLIED_SUM_W-1:0] mant_joined(input mant_split_t product);
-    return (IMPLIED_SUM_W'(product.high) <<< MANT_LOW_W) + IMPLIED_SUM_W'(product.low);
-  endfunction
-
-  logic                                 valid_u2;
-  logic                                 first_u2;
-  logic                                 last_u2;
-  logic                                 burst_u2;
-  logic                                 erased_u2;
-  blx_eq_track_job_t                    job_u2;
-  blx_eq_track_bin_t [NUM_ANTENNAS-1:0] bin_u2;
-  mant_split_t                          rr_u2     [NUM_ANTENNAS];
-  mant_split_t                          ii_u2     [NUM_ANTENNAS];
-  mant_split_t                          ri_u2     [NUM_ANTENNAS];
-  mant_split_t                          ir_u2     [NUM_ANTENNAS];
+  logic                                  valid_u2;
+  logic                                  first_u2;
+  logic                                  last_u2;
+  logic                                  burst_u2;
+  logic                                  erased_u2;
+  blx_eq_track_job_t                     job_u2;
+  blx_eq_track_bin_t [ NUM_ANTENNAS-1:0] bin_u2;
+  logic signed       [      PIECE_W-1:0] pieces_u2 [NUM_ANTENNAS] [PRODUCTS][PIECES];
+  logic              [IMPLIED_SUM_W-1:0] half_u2   [NUM_ANTENNAS];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) valid_u2 <= 1'b0;
@@ -160,25 +172,57 @@ module blx_eq_track_implied
       job_u2    <= job_u1;
       bin_u2    <= bin_u1;
       for (int a = 0; a < NUM_ANTENNAS; a++) begin
-        rr_u2[a] <= times_inverse(mant_u1[a][0], factor_u1[a][0]);
-        ii_u2[a] <= times_inverse(mant_u1[a][1], factor_u1[a][1]);
-        ri_u2[a] <= times_inverse(mant_u1[a][2], factor_u1[a][2]);
-        ir_u2[a] <= times_inverse(mant_u1[a][3], factor_u1[a][3]);
+        for (int p = 0; p < PRODUCTS; p++) begin
+          for (int k = 0; k < PIECES; k++) begin
+            pieces_u2[a][p][k] <= piece(mant_u1[a][p][k], factor_u1[a][p][k], k);
+          end
+        end
+        half_u2[a] <= IMPLIED_SUM_W'(1) << (bin_u1[a].drop - 1'b1);
       end
     end
   end
 
-  // Implied channel 3: complex sums
-  logic                                  valid_u3;
-  logic                                  first_u3;
-  logic                                  last_u3;
-  logic                                  burst_u3;
-  logic                                  erased_u3;
-  blx_eq_track_job_t                     job_u3;
-  blx_eq_track_bin_t [ NUM_ANTENNAS-1:0] bin_u3;
-  logic signed       [IMPLIED_SUM_W-1:0] implied_re_u3[NUM_ANTENNAS];
-  logic signed       [IMPLIED_SUM_W-1:0] implied_im_u3[NUM_ANTENNAS];
-  logic signed       [IMPLIED_SUM_W-1:0] half_u3      [NUM_ANTENNAS];
+  // Implied channel 3: rr - ii and ri + ir with the half, summed from the pieces in a low part of
+  // SPLIT_W bits with its carries and a high part without them, because a join of full width
+  // missed the clock. A subtracted piece enters as its complement, and the low part takes the ones.
+  localparam int SPLIT_W = 16;
+  localparam int LOW_SUM_W = SPLIT_W + 4;
+  localparam int HIGH_SUM_W = IMPLIED_SUM_W - SPLIT_W;
+
+  typedef struct packed {
+    logic [HIGH_SUM_W-1:0] high;
+    logic [LOW_SUM_W-1:0]  low;
+  } split_sum_t;
+
+  function automatic split_sum_t split_sum(input logic signed [PIECE_W-1:0] first[PIECES],
+                                           input logic signed [PIECE_W-1:0] second[PIECES],
+                                           input logic subtract,
+                                           input logic [IMPLIED_SUM_W-1:0] half);
+    split_sum_t                     sum;
+    logic       [IMPLIED_SUM_W-1:0] term;
+    sum.low  = LOW_SUM_W'(half[SPLIT_W-1:0]) + (subtract ? LOW_SUM_W'(PIECES) : '0);
+    sum.high = half[IMPLIED_SUM_W-1:SPLIT_W];
+    for (int k = 0; k < PIECES; k++) begin
+      term = IMPLIED_SUM_W'(first[k]) <<< (MANT_LOW_W * (k / 2) + INVERSE_LOW_W * (k % 2));
+      sum.low = sum.low + LOW_SUM_W'(term[SPLIT_W-1:0]);
+      sum.high = sum.high + term[IMPLIED_SUM_W-1:SPLIT_W];
+      term = IMPLIED_SUM_W'(second[k]) <<< (MANT_LOW_W * (k / 2) + INVERSE_LOW_W * (k % 2));
+      if (subtract) term = ~term;
+      sum.low  = sum.low + LOW_SUM_W'(term[SPLIT_W-1:0]);
+      sum.high = sum.high + term[IMPLIED_SUM_W-1:SPLIT_W];
+    end
+    return sum;
+  endfunction
+
+  logic                                 valid_u3;
+  logic                                 first_u3;
+  logic                                 last_u3;
+  logic                                 burst_u3;
+  logic                                 erased_u3;
+  blx_eq_track_job_t                    job_u3;
+  blx_eq_track_bin_t [NUM_ANTENNAS-1:0] bin_u3;
+  split_sum_t                           implied_re_u3[NUM_ANTENNAS];
+  split_sum_t                           implied_im_u3[NUM_ANTENNAS];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) valid_u3 <= 1'b0;
@@ -194,14 +238,13 @@ module blx_eq_track_implied
       job_u3    <= job_u2;
       bin_u3    <= bin_u2;
       for (int a = 0; a < NUM_ANTENNAS; a++) begin
-        implied_re_u3[a] <= mant_joined(rr_u2[a]) - mant_joined(ii_u2[a]);
-        implied_im_u3[a] <= mant_joined(ri_u2[a]) + mant_joined(ir_u2[a]);
-        half_u3[a]       <= IMPLIED_SUM_W'(1) <<< (bin_u2[a].drop - 1'b1);
+        implied_re_u3[a] <= split_sum(pieces_u2[a][0], pieces_u2[a][1], 1'b1, half_u2[a]);
+        implied_im_u3[a] <= split_sum(pieces_u2[a][2], pieces_u2[a][3], 1'b0, half_u2[a]);
       end
     end
   end
 
-  // Implied channel 4: half of the last bit that the shift drops
+  // Implied channel 4: the parts joined, which completes the rounding
   logic                                  valid_u4;
   logic                                  first_u4;
   logic                                  last_u4;
@@ -212,12 +255,15 @@ module blx_eq_track_implied
   logic signed       [IMPLIED_SUM_W-1:0] rounded_re_u4[NUM_ANTENNAS];
   logic signed       [IMPLIED_SUM_W-1:0] rounded_im_u4[NUM_ANTENNAS];
 
+  function automatic logic [IMPLIED_SUM_W-1:0] joined(input split_sum_t sum);
+    return (IMPLIED_SUM_W'(sum.high) << SPLIT_W) + IMPLIED_SUM_W'(sum.low);
+  endfunction
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) valid_u4 <= 1'b0;
     else valid_u4 <= valid_u3;
   end
 
-  // The drop is at least 7, so the half is never 2^-1. It is decoded a stage early, for the clock.
   always_ff @(posedge clk) begin
     if (valid_u3) begin
       first_u4  <= first_u3;
@@ -227,8 +273,8 @@ module blx_eq_track_implied
       job_u4    <= job_u3;
       bin_u4    <= bin_u3;
       for (int a = 0; a < NUM_ANTENNAS; a++) begin
-        rounded_re_u4[a] <= implied_re_u3[a] + half_u3[a];
-        rounded_im_u4[a] <= implied_im_u3[a] + half_u3[a];
+        rounded_re_u4[a] <= joined(implied_re_u3[a]);
+        rounded_im_u4[a] <= joined(implied_im_u3[a]);
       end
     end
   end
