@@ -82,6 +82,17 @@ bind blx_equalizer blx_eq_checker #(
     .implied_copy_valid  (u_track.u_update.u_implied.valid_u1),
     .implied_bin         (u_track.u_update.u_implied.bin_u1),
     .implied_mant_copies (u_track.u_update.u_implied.mant_u1),
-    .implied_factor_copies(u_track.u_update.u_implied.factor_u1)
+    .implied_factor_copies(u_track.u_update.u_implied.factor_u1),
+    .read_copy_valid     (u_track.u_read.lag[5]),
+    .read_turn_re        (u_track.u_read.turn_re_c6),
+    .read_turn_im        (u_track.u_read.turn_im_c6),
+    .read_turn_re_copies (u_track.u_read.turn_re_cos_c6),
+    .read_turn_im_copies (u_track.u_read.turn_im_cos_c6),
+    .read_sine_re_copies (u_track.u_read.sine_re_c6),
+    .read_sine_im_copies (u_track.u_read.sine_im_c6),
+    .read_cos_re_copies  (u_track.u_read.cos_re_s6),
+    .read_cos_im_copies  (u_track.u_read.cos_im_s6),
+    .read_sin_re_copies  (u_track.u_read.sin_re_s6),
+    .read_sin_im_copies  (u_track.u_read.sin_im_s6)
 );
 `endif

@@ -85,7 +85,18 @@ module blx_eq_checker
     input logic                                                   implied_copy_valid,
     input blx_eq_pkg::blx_eq_track_bin_t [NUM_ANTENNAS-1:0]       implied_bin,
     input logic [NUM_ANTENNAS-1:0][3:0][3:0][BIN_W/2-1:0]         implied_mant_copies,
-    input logic [NUM_ANTENNAS-1:0][3:0][3:0][BIN_W/2-1:0]         implied_factor_copies
+    input logic [NUM_ANTENNAS-1:0][3:0][3:0][BIN_W/2-1:0]         implied_factor_copies,
+    input logic                                                   read_copy_valid,
+    input logic [blx_eq_pkg::EQ_STEP_W-1:0]                       read_turn_re,
+    input logic [blx_eq_pkg::EQ_STEP_W-1:0]                       read_turn_im,
+    input logic [3:0][blx_eq_pkg::EQ_STEP_W/2-1:0]                read_turn_re_copies,
+    input logic [3:0][blx_eq_pkg::EQ_STEP_W/2-1:0]                read_turn_im_copies,
+    input logic [3:0][blx_eq_pkg::EQ_STEP_W/2-1:0]                read_sine_re_copies,
+    input logic [3:0][blx_eq_pkg::EQ_STEP_W/2-1:0]                read_sine_im_copies,
+    input logic [3:0][blx_eq_pkg::EQ_COEF_W/2-1:0]                read_cos_re_copies,
+    input logic [3:0][blx_eq_pkg::EQ_COEF_W/2-1:0]                read_cos_im_copies,
+    input logic [3:0][blx_eq_pkg::EQ_COEF_W/2-1:0]                read_sin_re_copies,
+    input logic [3:0][blx_eq_pkg::EQ_COEF_W/2-1:0]                read_sin_im_copies
 );
 
   localparam int MAX_DATA_GAP = 13;
@@ -520,6 +531,35 @@ module blx_eq_checker
       end
     end
   end
+
+  // Copy k of the turn holds half k / 2 of it, and copy k of a window-move constant half k % 2.
+  // The sine products take the turn or its negative.
+  localparam int HALF_STEP_W = blx_eq_pkg::EQ_STEP_W / 2;
+
+  for (genvar k = 0; k < 4; k++) begin : g_read_copies
+    a_read_turn_copy :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        read_copy_valid |->
+        read_turn_re_copies[k] == HALF_STEP_W'(read_turn_re >> (HALF_STEP_W * (k / 2))) &&
+        read_turn_im_copies[k] == HALF_STEP_W'(read_turn_im >> (HALF_STEP_W * (k / 2))) &&
+        read_sine_re_copies[k] == read_sine_re_copies[2 * (k / 2)] &&
+        read_sine_im_copies[k] == read_sine_im_copies[2 * (k / 2)]);
+
+    a_read_constant_copy :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        read_copy_valid |-> read_cos_re_copies[k] == read_cos_re_copies[k % 2] &&
+        read_cos_im_copies[k] == read_cos_re_copies[k % 2] &&
+        read_sin_re_copies[k] == read_sin_re_copies[k % 2] &&
+        read_sin_im_copies[k] == read_sin_re_copies[k % 2]);
+  end
+
+  a_read_sine_copies :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_copy_valid |->
+      ({read_sine_re_copies[2], read_sine_re_copies[0]} == read_turn_re ||
+       {read_sine_re_copies[2], read_sine_re_copies[0]} == -read_turn_re) &&
+      ({read_sine_im_copies[2], read_sine_im_copies[0]} == read_turn_im ||
+       {read_sine_im_copies[2], read_sine_im_copies[0]} == -read_turn_im));
 
 endmodule
 `endif

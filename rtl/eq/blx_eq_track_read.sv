@@ -219,21 +219,37 @@ module blx_eq_track_read
   end
 
   // Predicted turn 6: the unit phasor, or no turn when the job does not follow a measured step. It is
-  // held until the symbol's last bin has formed its turn. Each product of the window move reads its
-  // own copy, and the sine products take the turn with the sign of the move's direction, because an
-  // earlier window turns bin k by the conjugate of the constant.
-  localparam int PARTS = 2;
+  // held until the symbol's last bin has formed its turn. Each piece of each product of the window
+  // move reads its own copy of the half of the turn it takes, and the sine products take the turn
+  // with the sign of the move's direction, because an earlier window turns bin k by the conjugate
+  // of the constant.
   localparam int QUARTER_TURN = (1 << EQ_TURN_INDEX_W) / 4;
+  localparam int MOVE_PIECES = 4;
+  localparam int MOVE_LOW_W = EQ_STEP_W / 2;
+  localparam int COEF_LOW_W = EQ_COEF_W / 2;
+
+  // Half of a turn or a constant: the signed high half for part 1, the low half for part 0
+  function automatic logic [MOVE_LOW_W-1:0] turn_half(input logic [EQ_STEP_W-1:0] value,
+                                                      input int part);
+    return (part == 1) ? value[EQ_STEP_W-1:MOVE_LOW_W] : value[MOVE_LOW_W-1:0];
+  endfunction
+
+  function automatic logic [COEF_LOW_W-1:0] coef_half(input logic [EQ_COEF_W-1:0] value,
+                                                      input int part);
+    return (part == 1) ? value[EQ_COEF_W-1:COEF_LOW_W] : value[COEF_LOW_W-1:0];
+  endfunction
 
   logic signed [EQ_STEP_W-1:0]                           turn_re_c6;
   logic signed [EQ_STEP_W-1:0]                           turn_im_c6;
   logic signed [EQ_STEP_W-1:0]                           turn_table_re;
   logic signed [EQ_STEP_W-1:0]                           turn_table_im;
   logic        [EQ_TURN_INDEX_W-1:0]                     sine_index_c5;
-  (* keep *)logic        [    PARTS-1:0][EQ_STEP_W-1:0]  turn_re_cos_c6;
-  (* keep *)logic        [    PARTS-1:0][EQ_STEP_W-1:0]  turn_im_cos_c6;
-  (* keep *)logic        [    PARTS-1:0][EQ_STEP_W-1:0]  sine_im_c6;
-  (* keep *)logic        [    PARTS-1:0][EQ_STEP_W-1:0]  sine_re_c6;
+  (* keep *)logic        [MOVE_PIECES-1:0][MOVE_LOW_W-1:0] turn_re_cos_c6;
+  (* keep *)logic        [MOVE_PIECES-1:0][MOVE_LOW_W-1:0] turn_im_cos_c6;
+  (* keep *)logic        [MOVE_PIECES-1:0][MOVE_LOW_W-1:0] sine_im_c6;
+  (* keep *)logic        [MOVE_PIECES-1:0][MOVE_LOW_W-1:0] sine_re_c6;
+  logic signed [EQ_STEP_W-1:0]                           sine_table_im;
+  logic signed [EQ_STEP_W-1:0]                           sine_table_re;
   logic                                                  moved_c6;
   logic                                                  read_c5;
   // The stream of each read is only watched by the checker
@@ -248,15 +264,19 @@ module blx_eq_track_read
   assign sine_index_c5 = turn_index_c5 - EQ_TURN_INDEX_W'(QUARTER_TURN);
   assign turn_table_re = usable_c1 ? EQ_TRACK_TURN_COS[turn_index_c5] : UNIT;
   assign turn_table_im = usable_c1 ? EQ_TRACK_TURN_COS[sine_index_c5] : '0;
+  assign sine_table_im = earlier_c0 ? -turn_table_im : turn_table_im;
+  assign sine_table_re = earlier_c0 ? -turn_table_re : turn_table_re;
 
   always_ff @(posedge clk) begin
     if (beat[5] && lead_c0) begin
-      turn_re_c6     <= turn_table_re;
-      turn_im_c6     <= turn_table_im;
-      turn_re_cos_c6 <= {PARTS{turn_table_re}};
-      turn_im_cos_c6 <= {PARTS{turn_table_im}};
-      sine_im_c6     <= {PARTS{earlier_c0 ? -turn_table_im : turn_table_im}};
-      sine_re_c6     <= {PARTS{earlier_c0 ? -turn_table_re : turn_table_re}};
+      turn_re_c6 <= turn_table_re;
+      turn_im_c6 <= turn_table_im;
+      for (int k = 0; k < MOVE_PIECES; k++) begin
+        turn_re_cos_c6[k] <= turn_half(turn_table_re, k / 2);
+        turn_im_cos_c6[k] <= turn_half(turn_table_im, k / 2);
+        sine_im_c6[k]     <= turn_half(sine_table_im, k / 2);
+        sine_re_c6[k]     <= turn_half(sine_table_re, k / 2);
+      end
     end
     if (beat[4]) begin
       read_c5        <= state_valid_c1;
@@ -328,68 +348,71 @@ module blx_eq_track_read
     return (value < INDEX_W'(NUM_DATA_BINS)) ? value : '0;
   endfunction
 
-  // Bin turn 1: the bin's window move constants, one copy for each product
-  (* keep *)logic [PARTS-1:0][EQ_COEF_W-1:0] cos_re_s6;
-  (* keep *)logic [PARTS-1:0][EQ_COEF_W-1:0] cos_im_s6;
-  (* keep *)logic [PARTS-1:0][EQ_COEF_W-1:0] sin_re_s6;
-  (* keep *)logic [PARTS-1:0][EQ_COEF_W-1:0] sin_im_s6;
+  // Bin turn 1: the bin's window move constants, one copy of the half that each piece takes
+  (* keep *)logic [MOVE_PIECES-1:0][COEF_LOW_W-1:0] cos_re_s6;
+  (* keep *)logic [MOVE_PIECES-1:0][COEF_LOW_W-1:0] cos_im_s6;
+  (* keep *)logic [MOVE_PIECES-1:0][COEF_LOW_W-1:0] sin_re_s6;
+  (* keep *)logic [MOVE_PIECES-1:0][COEF_LOW_W-1:0] sin_im_s6;
 
   always_ff @(posedge clk) begin
     if (lag[4]) begin
-      cos_re_s6 <= {PARTS{EQ_DATA_ROT_COS[in_table(index_lag[4])]}};
-      cos_im_s6 <= {PARTS{EQ_DATA_ROT_COS[in_table(index_lag[4])]}};
-      sin_re_s6 <= {PARTS{EQ_DATA_ROT_SIN[in_table(index_lag[4])]}};
-      sin_im_s6 <= {PARTS{EQ_DATA_ROT_SIN[in_table(index_lag[4])]}};
+      for (int k = 0; k < MOVE_PIECES; k++) begin
+        cos_re_s6[k] <= coef_half(EQ_DATA_ROT_COS[in_table(index_lag[4])], k % 2);
+        cos_im_s6[k] <= coef_half(EQ_DATA_ROT_COS[in_table(index_lag[4])], k % 2);
+        sin_re_s6[k] <= coef_half(EQ_DATA_ROT_SIN[in_table(index_lag[4])], k % 2);
+        sin_im_s6[k] <= coef_half(EQ_DATA_ROT_SIN[in_table(index_lag[4])], k % 2);
+      end
     end
   end
 
-  // Bin turn 2: the predicted turn times the constants, in two parts of the turn, its signed high
-  // bits and its low MOVE_LOW_W bits, and the RAM address
-  localparam int MOVE_LOW_W = 8;
-  localparam int MOVE_HIGH_W = EQ_STEP_W - MOVE_LOW_W;
-  localparam int MOVE_PART_W = EQ_COEF_W + MOVE_LOW_W + 1;
+  // Bin turn 2: the predicted turn times the constants, each product in four pieces on a signed
+  // high and an unsigned low half of the turn and of the constant, because a product on half of the
+  // turn missed the clock, and the RAM address. Piece 2 v + f takes half v of the turn and half f
+  // of the constant.
+  localparam int MOVE_PIECE_W = (EQ_STEP_W - MOVE_LOW_W + 1) + (EQ_COEF_W - COEF_LOW_W + 1);
   localparam int MOVE_PRODUCT_W = EQ_STEP_W + EQ_COEF_W;
   localparam int MOVE_SUM_W = MOVE_PRODUCT_W + 1;
 
-  typedef struct packed {
-    logic signed [MOVE_PART_W-1:0] high;
-    logic signed [MOVE_PART_W-1:0] low;
-  } move_split_t;
+  typedef logic [MOVE_PIECES-1:0][MOVE_PIECE_W-1:0] move_pieces_t;
 
-  function automatic move_split_t times_constant(
-      input logic signed [EQ_STEP_W-1:0] high_value, input logic [MOVE_LOW_W-1:0] low_value,
-      input logic signed [EQ_COEF_W-1:0] high_constant,
-      input logic signed [EQ_COEF_W-1:0] low_constant);
-    logic signed [MOVE_HIGH_W-1:0] high;
-    high = MOVE_HIGH_W'(high_value >>> MOVE_LOW_W);
-    return '{
-        high: MOVE_PART_W'(high_constant * high),
-        low: MOVE_PART_W'(low_constant * $signed({1'b0, low_value}))
-    };
+  function automatic logic signed [MOVE_PIECE_W-1:0] move_piece(
+      input logic [MOVE_LOW_W-1:0] value, input logic [COEF_LOW_W-1:0] constant,
+      input int value_part, input int constant_part);
+    logic signed [MOVE_LOW_W:0] value_piece;
+    logic signed [COEF_LOW_W:0] constant_piece;
+    value_piece = (value_part == 1) ? $signed({value[MOVE_LOW_W-1], value}) :
+        $signed({1'b0, value});
+    constant_piece = (constant_part == 1) ? $signed({constant[COEF_LOW_W-1], constant}) :
+        $signed({1'b0, constant});
+    return MOVE_PIECE_W'(value_piece * constant_piece);
   endfunction
 
-  function automatic logic signed [MOVE_SUM_W-1:0] move_joined(input move_split_t product);
-    return (MOVE_SUM_W'(product.high) <<< MOVE_LOW_W) + MOVE_SUM_W'(product.low);
+  function automatic logic signed [MOVE_SUM_W-1:0] move_joined(input move_pieces_t pieces);
+    logic signed [MOVE_SUM_W-1:0] sum;
+    sum = '0;
+    for (int k = 0; k < MOVE_PIECES; k++) begin
+      sum = sum +
+          (MOVE_SUM_W'($signed(pieces[k])) <<< (MOVE_LOW_W * (k / 2) + COEF_LOW_W * (k % 2)));
+    end
+    return sum;
   endfunction
 
-  move_split_t                      move_re_cos_s7;
-  move_split_t                      move_im_sin_s7;
-  move_split_t                      move_im_cos_s7;
-  move_split_t                      move_re_sin_s7;
-  logic signed [     EQ_STEP_W-1:0] turn_re_s7;
-  logic signed [     EQ_STEP_W-1:0] turn_im_s7;
-  logic                             moved_s7;
+  move_pieces_t                 move_re_cos_s7;
+  move_pieces_t                 move_im_sin_s7;
+  move_pieces_t                 move_im_cos_s7;
+  move_pieces_t                 move_re_sin_s7;
+  logic signed  [EQ_STEP_W-1:0] turn_re_s7;
+  logic signed  [EQ_STEP_W-1:0] turn_im_s7;
+  logic                         moved_s7;
 
   always_ff @(posedge clk) begin
     if (lag[5]) begin
-      move_re_cos_s7 <= times_constant(turn_re_cos_c6[1], turn_re_cos_c6[0][MOVE_LOW_W-1:0],
-                                       cos_re_s6[1], cos_re_s6[0]);
-      move_im_cos_s7 <= times_constant(turn_im_cos_c6[1], turn_im_cos_c6[0][MOVE_LOW_W-1:0],
-                                       cos_im_s6[1], cos_im_s6[0]);
-      move_im_sin_s7 <= times_constant(sine_im_c6[1], sine_im_c6[0][MOVE_LOW_W-1:0],
-                                       sin_re_s6[1], sin_re_s6[0]);
-      move_re_sin_s7 <= times_constant(sine_re_c6[1], sine_re_c6[0][MOVE_LOW_W-1:0],
-                                       sin_im_s6[1], sin_im_s6[0]);
+      for (int k = 0; k < MOVE_PIECES; k++) begin
+        move_re_cos_s7[k] <= move_piece(turn_re_cos_c6[k], cos_re_s6[k], k / 2, k % 2);
+        move_im_cos_s7[k] <= move_piece(turn_im_cos_c6[k], cos_im_s6[k], k / 2, k % 2);
+        move_im_sin_s7[k] <= move_piece(sine_im_c6[k], sin_re_s6[k], k / 2, k % 2);
+        move_re_sin_s7[k] <= move_piece(sine_re_c6[k], sin_im_s6[k], k / 2, k % 2);
+      end
       turn_re_s7 <= turn_re_c6;
       turn_im_s7 <= turn_im_c6;
       moved_s7 <= moved_c6;
@@ -436,22 +459,26 @@ module blx_eq_track_read
   // Realignment to the symbol's pilot exponent: saturated up, rounded half up down
   localparam int ALIGN_W = EQ_TRACK_W + (1 << EQ_PEXP_W);
 
+  // The range test reads only the bits above the state's width, so no compare follows the shift
   function automatic logic signed [EQ_TRACK_W-1:0] saturate_track(
       input logic signed [ALIGN_W-1:0] value);
-    localparam logic signed [ALIGN_W-1:0] Max = (1 <<< (EQ_TRACK_W - 1)) - 1;
-    localparam logic signed [ALIGN_W-1:0] Min = -(1 <<< (EQ_TRACK_W - 1));
-    if (value > Max) return EQ_TRACK_W'(Max);
-    if (value < Min) return EQ_TRACK_W'(Min);
-    return EQ_TRACK_W'(value);
+    localparam logic signed [EQ_TRACK_W-1:0] Max = (1 <<< (EQ_TRACK_W - 1)) - 1;
+    localparam logic signed [EQ_TRACK_W-1:0] Min = -(1 <<< (EQ_TRACK_W - 1));
+    logic [ALIGN_W-EQ_TRACK_W:0] high;
+    high = value[ALIGN_W-1:EQ_TRACK_W-1];
+    if (high == '0 || high == '1) return EQ_TRACK_W'(value);
+    return value[ALIGN_W-1] ? Min : Max;
   endfunction
 
+  // Down by k, rounded half up, is down by k - 1, plus one, and down by 1, which keeps the add
+  // to the state's width
   function automatic logic signed [EQ_TRACK_W-1:0] realign(
       input logic signed [EQ_TRACK_W-1:0] value, input logic [EQ_PEXP_W-1:0] from,
       input logic [EQ_PEXP_W-1:0] to);
-    logic signed [ALIGN_W-1:0] wide;
-    wide = ALIGN_W'(value);
-    if (from >= to) return saturate_track(wide <<< (from - to));
-    return EQ_TRACK_W'((wide + (ALIGN_W'(1) <<< (to - from - 1'b1))) >>> (to - from));
+    logic signed [EQ_TRACK_W:0] moved;
+    if (from >= to) return saturate_track(ALIGN_W'(value) <<< (from - to));
+    moved = (EQ_TRACK_W + 1)'(value >>> (to - from - 1'b1)) + (EQ_TRACK_W + 1)'(1);
+    return EQ_TRACK_W'(moved >>> 1);
   endfunction
 
   // Each partial product of the state turn reads its own copy of both operand parts. G_a is split
