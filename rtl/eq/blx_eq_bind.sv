@@ -93,6 +93,9 @@ bind blx_equalizer blx_eq_checker #(
     .read_cos_re_copies  (u_track.u_read.cos_re_s6),
     .read_cos_im_copies  (u_track.u_read.cos_im_s6),
     .read_sin_re_copies  (u_track.u_read.sin_re_s6),
-    .read_sin_im_copies  (u_track.u_read.sin_im_s6)
+    .read_sin_im_copies  (u_track.u_read.sin_im_s6),
+    .decision_copy_valid (u_decision.valid_d5),
+    .decision_csi_copies (u_decision.csi_d5),
+    .decision_factor_copies(u_decision.factor_d5)
 );
 `endif

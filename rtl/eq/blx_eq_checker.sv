@@ -96,7 +96,10 @@ module blx_eq_checker
     input logic [3:0][blx_eq_pkg::EQ_COEF_W/2-1:0]                read_cos_re_copies,
     input logic [3:0][blx_eq_pkg::EQ_COEF_W/2-1:0]                read_cos_im_copies,
     input logic [3:0][blx_eq_pkg::EQ_COEF_W/2-1:0]                read_sin_re_copies,
-    input logic [3:0][blx_eq_pkg::EQ_COEF_W/2-1:0]                read_sin_im_copies
+    input logic [3:0][blx_eq_pkg::EQ_COEF_W/2-1:0]                read_sin_im_copies,
+    input logic                                                   decision_copy_valid,
+    input logic [1:0][ blx_eq_pkg::EQ_DEC_C_W-1:0]                decision_csi_copies,
+    input logic [1:0][blx_eq_pkg::EQ_FACTOR_W-1:0]                decision_factor_copies
 );
 
   localparam int MAX_DATA_GAP = 13;
@@ -560,6 +563,11 @@ module blx_eq_checker
        {read_sine_re_copies[2], read_sine_re_copies[0]} == -read_turn_re) &&
       ({read_sine_im_copies[2], read_sine_im_copies[0]} == read_turn_im ||
        {read_sine_im_copies[2], read_sine_im_copies[0]} == -read_turn_im));
+
+  a_decision_copies :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decision_copy_valid |-> decision_csi_copies[1] == decision_csi_copies[0] &&
+      decision_factor_copies[1] == decision_factor_copies[0]);
 
 endmodule
 `endif

@@ -241,14 +241,16 @@ module blx_eq_decision
   assign im_outer    = test_d4.mod16 && (im_d4.above || im_d4.below);
   assign point_class = test_d4.mod16 ? CLASS_W'(re_outer) + CLASS_W'(im_outer) : CLASS_W'(1);
 
-  logic                                           valid_d5;
-  logic                                           enable_d5;
-  logic          [ERASE_SHIFT_W-1:0]              shift_d5;
-  blx_eq_point_t                                  point_d5;
-  (* keep *)logic          [              1:0][ERROR_W-1:0] re_d5;
-  (* keep *)logic          [              1:0][ERROR_W-1:0] im_d5;
-  logic          [   EQ_DEC_C_W-1:0]              csi_d5;
-  logic          [  EQ_FACTOR_W-1:0]              factor_d5;
+  // Copy 0 of each error feeds the squares of its halves and copy 1 their cross product. Each copy
+  // of the CSI and of the factor feeds the pieces of one half of the other.
+  logic                                               valid_d5;
+  logic                                               enable_d5;
+  logic          [ERASE_SHIFT_W-1:0]                  shift_d5;
+  blx_eq_point_t                                      point_d5;
+  (* keep *)logic          [              1:0][    ERROR_W-1:0] re_d5;
+  (* keep *)logic          [              1:0][    ERROR_W-1:0] im_d5;
+  (* keep *)logic          [              1:0][ EQ_DEC_C_W-1:0] csi_d5;
+  (* keep *)logic          [              1:0][EQ_FACTOR_W-1:0] factor_d5;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) valid_d5 <= 1'b0;
@@ -267,23 +269,64 @@ module blx_eq_decision
       };
       re_d5 <= {2{saturate_error(chosen_error(re_d4, test_d4.mod16))}};
       im_d5 <= {2{saturate_error(chosen_error(im_d4, test_d4.mod16))}};
-      csi_d5 <= csi_d4;
-      factor_d5 <= EQ_ERASE_FACTOR[bin_in_table(bin_d4)][class_in_table(point_class)];
+      csi_d5 <= {2{csi_d4}};
+      factor_d5 <= {2{EQ_ERASE_FACTOR[bin_in_table(bin_d4)][class_in_table(point_class)]}};
     end
   end
 
-  // Stage 6: squares of the error, and the product P = c_s F in two parts of F, which stage 7 adds
+  // Stage 6: the squares of the errors and the product P = c_s F, all in pieces that stage 7 adds,
+  // because a square or a product on half of F missed the clock. An error e = h 2^7 + l with a
+  // signed high half h and an unsigned low half l gives e^2 = h^2 2^14 + h l 2^8 + l^2, and piece
+  // 2 v + f of P takes half v of c_s and half f of F.
+  localparam int ERROR_LOW_W = ERROR_W / 2;
+  localparam int ERROR_HIGH_W = ERROR_W - ERROR_LOW_W;
+  localparam int C_LOW_W = EQ_DEC_C_W / 2;
   localparam int FACTOR_LOW_W = EQ_FACTOR_W / 2;
-  localparam int FACTOR_HIGH_W = EQ_FACTOR_W - FACTOR_LOW_W;
+  localparam int LIMIT_PIECES = 4;
+  localparam int LIMIT_PIECE_W = (EQ_DEC_C_W - C_LOW_W) + (EQ_FACTOR_W - FACTOR_LOW_W);
 
-  logic                                         valid_d6;
-  logic                                         enable_d6;
-  logic          [           ERASE_SHIFT_W-1:0] shift_d6;
-  blx_eq_point_t                                point_d6;
-  logic          [                SQUARE_W-1:0] square_re_d6;
-  logic          [                SQUARE_W-1:0] square_im_d6;
-  logic          [ EQ_DEC_C_W+FACTOR_LOW_W-1:0] product_low_d6;
-  logic          [EQ_DEC_C_W+FACTOR_HIGH_W-1:0] product_high_d6;
+  typedef struct packed {
+    logic [2*ERROR_HIGH_W-2:0] high;
+    logic signed [ERROR_W-1:0] middle;
+    logic [2*ERROR_LOW_W-1:0]  low;
+  } square_t;
+
+  function automatic square_t square_pieces(input logic [ERROR_W-1:0] square_copy,
+                                            input logic [ERROR_W-1:0] cross_copy);
+    logic signed [ERROR_HIGH_W-1:0] high;
+    logic        [ ERROR_LOW_W-1:0] low;
+    square_t                        result;
+    high = square_copy[ERROR_W-1:ERROR_LOW_W];
+    low = square_copy[ERROR_LOW_W-1:0];
+    result.high = (2 * ERROR_HIGH_W - 1)'(high * high);
+    result.low = low * low;
+    result.middle = ERROR_W'($signed(cross_copy[ERROR_W-1:ERROR_LOW_W]) *
+                             $signed({1'b0, cross_copy[ERROR_LOW_W-1:0]}));
+    return result;
+  endfunction
+
+  function automatic logic [POWER_W-1:0] square_joined(input square_t pieces);
+    return (POWER_W'(pieces.high) << (2 * ERROR_LOW_W)) +
+        (POWER_W'(pieces.middle) << (ERROR_LOW_W + 1)) + POWER_W'(pieces.low);
+  endfunction
+
+  function automatic logic [EQ_DEC_C_W-C_LOW_W-1:0] csi_half(input logic [EQ_DEC_C_W-1:0] value,
+                                                             input int part);
+    return (part == 1) ? value[EQ_DEC_C_W-1:C_LOW_W] : value[C_LOW_W-1:0];
+  endfunction
+
+  function automatic logic [EQ_FACTOR_W-FACTOR_LOW_W-1:0] factor_half(
+      input logic [EQ_FACTOR_W-1:0] value, input int part);
+    return (part == 1) ? value[EQ_FACTOR_W-1:FACTOR_LOW_W] : value[FACTOR_LOW_W-1:0];
+  endfunction
+
+  logic                                                 valid_d6;
+  logic                                                 enable_d6;
+  logic          [ERASE_SHIFT_W-1:0]                    shift_d6;
+  blx_eq_point_t                                        point_d6;
+  square_t                                              square_re_d6;
+  square_t                                              square_im_d6;
+  logic          [ LIMIT_PIECES-1:0][LIMIT_PIECE_W-1:0] limit_pieces_d6;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) valid_d6 <= 1'b0;
@@ -292,23 +335,38 @@ module blx_eq_decision
 
   always_ff @(posedge clk) begin
     if (valid_d5) begin
-      enable_d6       <= enable_d5;
-      shift_d6        <= shift_d5;
-      point_d6        <= point_d5;
-      square_re_d6    <= SQUARE_W'($signed(re_d5[0]) * $signed(re_d5[1]));
-      square_im_d6    <= SQUARE_W'($signed(im_d5[0]) * $signed(im_d5[1]));
-      product_low_d6  <= csi_d5 * factor_d5[FACTOR_LOW_W-1:0];
-      product_high_d6 <= csi_d5 * factor_d5[EQ_FACTOR_W-1:FACTOR_LOW_W];
+      enable_d6    <= enable_d5;
+      shift_d6     <= shift_d5;
+      point_d6     <= point_d5;
+      square_re_d6 <= square_pieces(re_d5[0], re_d5[1]);
+      square_im_d6 <= square_pieces(im_d5[0], im_d5[1]);
+      for (int v = 0; v < 2; v++) begin
+        for (int f = 0; f < 2; f++) begin
+          limit_pieces_d6[2*v+f] <= LIMIT_PIECE_W'(csi_half(csi_d5[f], v)) *
+              LIMIT_PIECE_W'(factor_half(factor_d5[v], f));
+        end
+      end
     end
   end
 
-  // Stage 7: squared error A
+  // Stage 7: squared error A and the product P, joined from their pieces
   logic                                valid_d7;
   logic                                enable_d7;
   blx_eq_point_t                       point_d7;
   logic          [  ERASE_SHIFT_W-1:0] shift_d7;
   logic          [        POWER_W-1:0] power_d7;
   logic          [LIMIT_PRODUCT_W-1:0] product_d7;
+  logic          [LIMIT_PRODUCT_W-1:0] product_joined;
+
+  always_comb begin
+    product_joined = '0;
+    for (int v = 0; v < 2; v++) begin
+      for (int f = 0; f < 2; f++) begin
+        product_joined = product_joined +
+            (LIMIT_PRODUCT_W'(limit_pieces_d6[2*v+f]) << (C_LOW_W * v + FACTOR_LOW_W * f));
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) valid_d7 <= 1'b0;
@@ -317,12 +375,11 @@ module blx_eq_decision
 
   always_ff @(posedge clk) begin
     if (valid_d6) begin
-      enable_d7 <= enable_d6;
-      point_d7 <= point_d6;
-      shift_d7 <= shift_d6;
-      power_d7 <= POWER_W'(square_re_d6) + POWER_W'(square_im_d6);
-      product_d7 <= LIMIT_PRODUCT_W'(product_low_d6) +
-                    (LIMIT_PRODUCT_W'(product_high_d6) << FACTOR_LOW_W);
+      enable_d7  <= enable_d6;
+      point_d7   <= point_d6;
+      shift_d7   <= shift_d6;
+      power_d7   <= square_joined(square_re_d6) + square_joined(square_im_d6);
+      product_d7 <= product_joined;
     end
   end
 
