@@ -96,6 +96,11 @@ bind blx_equalizer blx_eq_checker #(
     .read_sin_im_copies  (u_track.u_read.sin_im_s6),
     .decision_copy_valid (u_decision.valid_d5),
     .decision_csi_copies (u_decision.csi_d5),
-    .decision_factor_copies(u_decision.factor_d5)
+    .decision_factor_copies(u_decision.factor_d5),
+    .mmse_copy_valid     (u_mmse.valid_m7),
+    .mmse_num_re_copies  (u_mmse.num_re_m7),
+    .mmse_num_im_copies  (u_mmse.num_im_m7),
+    .mmse_recip_re_copies(u_mmse.recip_re_m7),
+    .mmse_recip_im_copies(u_mmse.recip_im_m7)
 );
 `endif

@@ -99,7 +99,12 @@ module blx_eq_checker
     input logic [3:0][blx_eq_pkg::EQ_COEF_W/2-1:0]                read_sin_im_copies,
     input logic                                                   decision_copy_valid,
     input logic [1:0][ blx_eq_pkg::EQ_DEC_C_W-1:0]                decision_csi_copies,
-    input logic [1:0][blx_eq_pkg::EQ_FACTOR_W-1:0]                decision_factor_copies
+    input logic [1:0][blx_eq_pkg::EQ_FACTOR_W-1:0]                decision_factor_copies,
+    input logic                                                   mmse_copy_valid,
+    input logic [1:0][   blx_eq_pkg::EQ_NUM_W-1:0]                mmse_num_re_copies,
+    input logic [1:0][   blx_eq_pkg::EQ_NUM_W-1:0]                mmse_num_im_copies,
+    input logic [1:0][ blx_eq_pkg::EQ_RECIP_W-1:0]                mmse_recip_re_copies,
+    input logic [1:0][ blx_eq_pkg::EQ_RECIP_W-1:0]                mmse_recip_im_copies
 );
 
   localparam int MAX_DATA_GAP = 13;
@@ -568,6 +573,13 @@ module blx_eq_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       decision_copy_valid |-> decision_csi_copies[1] == decision_csi_copies[0] &&
       decision_factor_copies[1] == decision_factor_copies[0]);
+
+  a_mmse_copies :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mmse_copy_valid |-> mmse_num_re_copies[1] == mmse_num_re_copies[0] &&
+      mmse_num_im_copies[1] == mmse_num_im_copies[0] &&
+      mmse_recip_re_copies[1] == mmse_recip_re_copies[0] &&
+      mmse_recip_im_copies == mmse_recip_re_copies);
 
 endmodule
 `endif

@@ -41,8 +41,10 @@ module blx_mmse
   localparam int CSI_DROP = EQ_FRAC - EQ_SNR_FRAC;
   localparam int NUM_LOW_W = EQ_NUM_W / 2;
   localparam int NUM_HIGH_W = EQ_NUM_W - NUM_LOW_W;
-  localparam int HIGH_PART_W = NUM_HIGH_W + EQ_RECIP_W + 1;
-  localparam int LOW_PART_W = NUM_LOW_W + EQ_RECIP_W;
+  localparam int RECIP_LOW_W = EQ_RECIP_W / 2;
+  localparam int RECIP_HIGH_W = EQ_RECIP_W - RECIP_LOW_W;
+  localparam int PIECES = 4;
+  localparam int PIECE_W = NUM_HIGH_W + RECIP_HIGH_W + 1;
 
   typedef struct packed {
     logic                          first;
@@ -167,14 +169,16 @@ module blx_mmse
     return EQ_NUM_W'(moved);
   endfunction
 
-  logic                          valid_m7;
-  tag_t                          tag_m7;
-  logic signed [   EQ_NUM_W-1:0] num_re_m7;
-  logic signed [   EQ_NUM_W-1:0] num_im_m7;
-  (* keep *)logic        [ EQ_RECIP_W-1:0] recip_re_m7;
-  (* keep *)logic        [ EQ_RECIP_W-1:0] recip_im_m7;
-  logic        [      CSI_W-1:0] csi_m7;
-  logic        [EQ_COMB_C_W-1:0] csi_rounded;
+  // Each copy of the signal feeds the pieces of one half of the reciprocal, and each copy of the
+  // reciprocal those of one half of the signal
+  logic                                   valid_m7;
+  tag_t                                   tag_m7;
+  (* keep *)logic [            1:0][  EQ_NUM_W-1:0] num_re_m7;
+  (* keep *)logic [            1:0][  EQ_NUM_W-1:0] num_im_m7;
+  (* keep *)logic [            1:0][EQ_RECIP_W-1:0] recip_re_m7;
+  (* keep *)logic [            1:0][EQ_RECIP_W-1:0] recip_im_m7;
+  logic [      CSI_W-1:0]                 csi_m7;
+  logic [EQ_COMB_C_W-1:0]                 csi_rounded;
 
   assign csi_rounded = (wait_carry[WAIT-1].csi + EQ_COMB_C_W'(1 << (CSI_DROP - 1))) >> CSI_DROP;
 
@@ -191,33 +195,41 @@ module blx_mmse
           burst: wait_carry[WAIT-1].burst,
           hdr: wait_carry[WAIT-1].hdr
       };
-      num_re_m7 <= scale_signal(wait_carry[WAIT-1].re, wait_shift_re[WAIT-1]);
-      num_im_m7 <= scale_signal(wait_carry[WAIT-1].im, wait_shift_im[WAIT-1]);
-      recip_re_m7 <= recip_value;
-      recip_im_m7 <= recip_value;
+      num_re_m7 <= {2{scale_signal(wait_carry[WAIT-1].re, wait_shift_re[WAIT-1])}};
+      num_im_m7 <= {2{scale_signal(wait_carry[WAIT-1].im, wait_shift_im[WAIT-1])}};
+      recip_re_m7 <= {2{recip_value}};
+      recip_im_m7 <= {2{recip_value}};
       csi_m7 <= (csi_rounded > EQ_COMB_C_W'({CSI_W{1'b1}})) ? {CSI_W{1'b1}} : CSI_W'(csi_rounded);
     end
   end
 
-  // Multiply by the reciprocal, in two parts of the signal
-  // Each part is formed at its own width, which keeps its carry chain short
-  function automatic logic signed [HIGH_PART_W-1:0] times_high(
-      input logic signed [EQ_NUM_W-1:0] value, input logic [EQ_RECIP_W-1:0] recip);
-    return NUM_HIGH_W'(value >>> NUM_LOW_W) * $signed({1'b0, recip});
+  // Multiply by the reciprocal in four pieces, on a signed high and an unsigned low half of the
+  // signal and two unsigned halves of the reciprocal, because a product on half of the signal
+  // missed the clock. Piece 2 v + f takes half v of the signal and half f of the reciprocal.
+  typedef logic [PIECES-1:0][PIECE_W-1:0] z_pieces_t;
+
+  function automatic z_pieces_t times_recip(input logic [1:0][EQ_NUM_W-1:0] value,
+                                            input logic [1:0][EQ_RECIP_W-1:0] recip);
+    z_pieces_t                    result;
+    logic signed [  NUM_HIGH_W:0] value_piece;
+    logic signed [RECIP_HIGH_W:0] recip_piece;
+    for (int v = 0; v < 2; v++) begin
+      for (int f = 0; f < 2; f++) begin
+        value_piece = (v == 1) ? (NUM_HIGH_W + 1)'($signed(value[f][EQ_NUM_W-1:NUM_LOW_W])) :
+            $signed({1'b0, value[f][NUM_LOW_W-1:0]});
+        recip_piece = (f == 1) ? $signed({1'b0, recip[v][EQ_RECIP_W-1:RECIP_LOW_W]}) :
+            $signed({1'b0, recip[v][RECIP_LOW_W-1:0]});
+        result[2*v+f] = PIECE_W'(value_piece * recip_piece);
+      end
+    end
+    return result;
   endfunction
 
-  function automatic logic [LOW_PART_W-1:0] times_low(input logic [NUM_LOW_W-1:0] value,
-                                                      input logic [EQ_RECIP_W-1:0] recip);
-    return value * recip;
-  endfunction
-
-  logic                          valid_m8;
-  tag_t                          tag_m8;
-  logic signed [HIGH_PART_W-1:0] z_re_hi_m8;
-  logic        [ LOW_PART_W-1:0] z_re_lo_m8;
-  logic signed [HIGH_PART_W-1:0] z_im_hi_m8;
-  logic        [ LOW_PART_W-1:0] z_im_lo_m8;
-  logic        [      CSI_W-1:0] csi_m8;
+  logic                  valid_m8;
+  tag_t                  tag_m8;
+  z_pieces_t             z_re_m8;
+  z_pieces_t             z_im_m8;
+  logic      [CSI_W-1:0] csi_m8;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) valid_m8 <= 1'b0;
@@ -226,23 +238,26 @@ module blx_mmse
 
   always_ff @(posedge clk) begin
     if (valid_m7) begin
-      tag_m8     <= tag_m7;
-      z_re_hi_m8 <= times_high(num_re_m7, recip_re_m7);
-      z_re_lo_m8 <= times_low(num_re_m7[NUM_LOW_W-1:0], recip_re_m7);
-      z_im_hi_m8 <= times_high(num_im_m7, recip_im_m7);
-      z_im_lo_m8 <= times_low(num_im_m7[NUM_LOW_W-1:0], recip_im_m7);
-      csi_m8     <= csi_m7;
+      tag_m8  <= tag_m7;
+      z_re_m8 <= times_recip(num_re_m7, recip_re_m7);
+      z_im_m8 <= times_recip(num_im_m7, recip_im_m7);
+      csi_m8  <= csi_m7;
     end
   end
 
-  // Join the parts, round half up and saturate to Q3.12
-  function automatic logic signed [EQ_W-1:0] round_z(input logic signed [HIGH_PART_W-1:0] high,
-                                                     input logic [LOW_PART_W-1:0] low);
+  // Join the pieces, round half up and saturate to Q3.12
+  function automatic logic signed [EQ_W-1:0] round_z(input z_pieces_t pieces);
     localparam logic signed [Z_PROD_W-1:0] Max = (1 <<< (EQ_W - 1)) - 1;
     localparam logic signed [Z_PROD_W-1:0] Min = -(1 <<< (EQ_W - 1));
     logic signed [Z_PROD_W-1:0] rounded;
-    rounded = ((Z_PROD_W'(high) <<< NUM_LOW_W) + $signed(Z_PROD_W'(low)) +
-               Z_PROD_W'(1 <<< (Z_SHIFT - 1))) >>> Z_SHIFT;
+    rounded = Z_PROD_W'(1 <<< (Z_SHIFT - 1));
+    for (int v = 0; v < 2; v++) begin
+      for (int f = 0; f < 2; f++) begin
+        rounded = rounded +
+            (Z_PROD_W'($signed(pieces[2*v+f])) <<< (NUM_LOW_W * v + RECIP_LOW_W * f));
+      end
+    end
+    rounded = rounded >>> Z_SHIFT;
     if (rounded > Max) return EQ_W'(Max);
     if (rounded < Min) return EQ_W'(Min);
     return EQ_W'(rounded);
@@ -258,8 +273,8 @@ module blx_mmse
       mmse_demap_first      <= tag_m8.first;
       mmse_demap_last       <= tag_m8.last;
       mmse_demap_hdr        <= tag_m8.hdr;
-      mmse_demap_bin.re     <= round_z(z_re_hi_m8, z_re_lo_m8);
-      mmse_demap_bin.im     <= round_z(z_im_hi_m8, z_im_lo_m8);
+      mmse_demap_bin.re     <= round_z(z_re_m8);
+      mmse_demap_bin.im     <= round_z(z_im_m8);
       mmse_demap_bin.csi    <= csi_m8;
       mmse_demap_bin.erased <= tag_m8.burst || dec_mmse_over;
     end
