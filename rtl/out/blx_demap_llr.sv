@@ -30,9 +30,6 @@ module blx_demap_llr
   localparam longint CSI_MAX = (longint'(1) << CSI_W) - 1;
   localparam int WEIGHT_W = CSI_W + 1;
   localparam int WEIGHT_LOW_W = 9;
-  localparam int WEIGHT_HIGH_W = WEIGHT_W - WEIGHT_LOW_W;
-  localparam int LOW_PRODUCT_W = EQ_W + WEIGHT_LOW_W + 1;
-  localparam int HIGH_PRODUCT_W = EQ_W + WEIGHT_HIGH_W + 1;
   localparam int U_W = EQ_W + WEIGHT_W;
   localparam int THR_W = CSI_W + 12;
   localparam int CLAMP_W = 24;
@@ -108,39 +105,47 @@ module blx_demap_llr
     end
   end
 
-  // Stage 1: u = (rho + 1) z and -|u|, each in two parts, and the threshold, also with the sign
-  // against z. -|u| and the signed thresholds come from their own products, so no sum of the next
-  // stage waits for a sign select, and -|z| still fits in EQ_W bits.
-  logic signed [ WEIGHT_LOW_W:0] weight_re_low;
-  logic signed [WEIGHT_HIGH_W:0] weight_re_high;
-  logic signed [ WEIGHT_LOW_W:0] weight_im_low;
-  logic signed [WEIGHT_HIGH_W:0] weight_im_high;
-  logic signed [ WEIGHT_LOW_W:0] level_weight_re_low;
-  logic signed [WEIGHT_HIGH_W:0] level_weight_re_high;
-  logic signed [ WEIGHT_LOW_W:0] level_weight_im_low;
-  logic signed [WEIGHT_HIGH_W:0] level_weight_im_high;
+  // Stage 1: u = (rho + 1) z and -|u|, and the threshold, also with the sign against z. -|u| and
+  // the signed thresholds come from their own products, so no sum of the next stage waits for a
+  // sign select, and -|z| still fits in EQ_W bits. Each product is formed in four pieces on a
+  // signed high and an unsigned low half of z or -|z| and two unsigned halves of the weight,
+  // because a product on half of the weight missed the clock. Piece 2 v + f takes half v of z and
+  // half f of the weight.
+  localparam int Z_LOW_W = EQ_W / 2;
+  localparam int PIECES = 4;
+  localparam int PIECE_W = (EQ_W - Z_LOW_W + 1) + (WEIGHT_LOW_W + 1);
 
-  assign weight_re_low = $signed({1'b0, s0_weight_re[WEIGHT_LOW_W-1:0]});
-  assign weight_re_high = $signed({1'b0, s0_weight_re[WEIGHT_W-1:WEIGHT_LOW_W]});
-  assign weight_im_low = $signed({1'b0, s0_weight_im[WEIGHT_LOW_W-1:0]});
-  assign weight_im_high = $signed({1'b0, s0_weight_im[WEIGHT_W-1:WEIGHT_LOW_W]});
-  assign level_weight_re_low = $signed({1'b0, s0_level_weight_re[WEIGHT_LOW_W-1:0]});
-  assign level_weight_re_high = $signed({1'b0, s0_level_weight_re[WEIGHT_W-1:WEIGHT_LOW_W]});
-  assign level_weight_im_low = $signed({1'b0, s0_level_weight_im[WEIGHT_LOW_W-1:0]});
-  assign level_weight_im_high = $signed({1'b0, s0_level_weight_im[WEIGHT_W-1:WEIGHT_LOW_W]});
+  typedef logic [PIECES-1:0][PIECE_W-1:0] pieces_t;
+
+  function automatic pieces_t times_weight(input logic [EQ_W-1:0] value,
+                                           input logic [WEIGHT_W-1:0] weight);
+    pieces_t                      result;
+    logic signed [EQ_W-Z_LOW_W:0] value_piece;
+    logic signed [WEIGHT_LOW_W:0] weight_piece;
+    for (int v = 0; v < 2; v++) begin
+      for (int f = 0; f < 2; f++) begin
+        value_piece = (v == 1) ? (EQ_W - Z_LOW_W + 1)'($signed(value[EQ_W-1:Z_LOW_W])) :
+            $signed({1'b0, value[Z_LOW_W-1:0]});
+        weight_piece = (f == 1) ? $signed((WEIGHT_LOW_W + 1)'(weight[WEIGHT_W-1:WEIGHT_LOW_W])) :
+            $signed({1'b0, weight[WEIGHT_LOW_W-1:0]});
+        result[2*v+f] = PIECE_W'(value_piece * weight_piece);
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic int piece_shift(input int index);
+    return Z_LOW_W * (index / 2) + WEIGHT_LOW_W * (index % 2);
+  endfunction
 
   logic s1_valid;
   logic s1_mod16;
   logic s1_zero_llr;
   logic [TAG_W-1:0] s1_tag;
-  logic signed [LOW_PRODUCT_W-1:0] s1_re_low;
-  logic signed [HIGH_PRODUCT_W-1:0] s1_re_high;
-  logic signed [LOW_PRODUCT_W-1:0] s1_im_low;
-  logic signed [HIGH_PRODUCT_W-1:0] s1_im_high;
-  logic signed [LOW_PRODUCT_W-1:0] s1_re_level_low;
-  logic signed [HIGH_PRODUCT_W-1:0] s1_re_level_high;
-  logic signed [LOW_PRODUCT_W-1:0] s1_im_level_low;
-  logic signed [HIGH_PRODUCT_W-1:0] s1_im_level_high;
+  pieces_t s1_re;
+  pieces_t s1_im;
+  pieces_t s1_re_level;
+  pieces_t s1_im_level;
   logic [THR_W-1:0] s1_threshold;
   logic signed [THR_W:0] s1_threshold_re;
   logic signed [THR_W:0] s1_threshold_im;
@@ -160,14 +165,10 @@ module blx_demap_llr
       s1_mod16 <= s0_mod16;
       s1_zero_llr <= (s0_csi == '0) || s0_erased;
       s1_tag <= s0_tag;
-      s1_re_low <= s0_z_re * weight_re_low;
-      s1_re_high <= s0_z_re * weight_re_high;
-      s1_im_low <= s0_z_im * weight_im_low;
-      s1_im_high <= s0_z_im * weight_im_high;
-      s1_re_level_low <= s0_level_re * level_weight_re_low;
-      s1_re_level_high <= s0_level_re * level_weight_re_high;
-      s1_im_level_low <= s0_level_im * level_weight_im_low;
-      s1_im_level_high <= s0_level_im * level_weight_im_high;
+      s1_re <= times_weight(s0_z_re, s0_weight_re);
+      s1_im <= times_weight(s0_z_im, s0_weight_im);
+      s1_re_level <= times_weight(s0_level_re, s0_level_weight_re);
+      s1_im_level <= times_weight(s0_level_im, s0_level_weight_im);
       s1_threshold <= THR_W'(s0_csi) * THR_W'(THRESHOLD_STEP);
       s1_threshold_re <= (THR_W + 1)'(s0_csi_re) * $signed({1'b0, THRESHOLD_STEP});
       s1_threshold_im <= (THR_W + 1)'(s0_csi_im) * $signed({1'b0, THRESHOLD_STEP});
@@ -177,29 +178,49 @@ module blx_demap_llr
   end
 
   // Stage 2: candidate sums per axis
-  // Every candidate is one sum of registered parts and a threshold. The clamps and the selects by
-  // sign wait for the next stage, so this one holds nothing but the carry chains.
+  // Every candidate is summed from its pieces and a threshold in a low part of SPLIT_W bits, with
+  // the carries out of it, and a high part that takes no carry. The next stage joins the parts, so
+  // neither sum here is longer than about half of u.
+  localparam int SPLIT_W = 16;
+  localparam int LOW_SUM_W = SPLIT_W + 3;
+
   typedef struct packed {
-    logic signed [AXIS_W-1:0]  u;
-    logic signed [INNER_W-1:0] inner;
-    logic signed [AXIS_W-1:0]  outer;
+    logic signed [AXIS_W-SPLIT_W-1:0]  u_high;
+    logic [LOW_SUM_W-1:0]              u_low;
+    logic signed [INNER_W-SPLIT_W-1:0] inner_high;
+    logic [LOW_SUM_W-1:0]              inner_low;
+    logic signed [AXIS_W-SPLIT_W-1:0]  outer_high;
+    logic [LOW_SUM_W-1:0]              outer_low;
   } axis_sums_t;
 
-  function automatic axis_sums_t axis_sums(
-      input logic signed [HIGH_PRODUCT_W-1:0] high, input logic signed [LOW_PRODUCT_W-1:0] low,
-      input logic signed [HIGH_PRODUCT_W-1:0] level_high,
-      input logic signed [LOW_PRODUCT_W-1:0] level_low, input logic [THR_W-1:0] threshold,
-      input logic signed [THR_W:0] threshold_signed);
-    axis_sums_t sums;
-    sums.u = (AXIS_W'(high) <<< WEIGHT_LOW_W) + AXIS_W'(low);
-    sums.inner = INNER_W'(AXIS_W'(threshold) + (AXIS_W'(level_high) <<< WEIGHT_LOW_W)
-        + AXIS_W'(level_low));
-    sums.outer = (AXIS_W'(high) <<< (WEIGHT_LOW_W + 1)) + (AXIS_W'(low) <<< 1)
-        + AXIS_W'(threshold_signed);
+  // u, thr - |u| and 2 u -+ thr, each as a sum of the terms below taken mod 2^AXIS_W
+  function automatic axis_sums_t axis_sums(input pieces_t pieces, input pieces_t level_pieces,
+                                           input logic [THR_W-1:0] threshold,
+                                           input logic signed [THR_W:0] threshold_signed);
+    axis_sums_t              sums;
+    logic       [AXIS_W-1:0] term;
+    term = AXIS_W'(threshold);
+    sums.inner_low = LOW_SUM_W'(term[SPLIT_W-1:0]);
+    sums.inner_high = term[INNER_W-1:SPLIT_W];
+    term = AXIS_W'(threshold_signed);
+    sums.outer_low = LOW_SUM_W'(term[SPLIT_W-1:0]);
+    sums.outer_high = term[AXIS_W-1:SPLIT_W];
+    sums.u_low = '0;
+    sums.u_high = '0;
+    for (int k = 0; k < PIECES; k++) begin
+      term = AXIS_W'($signed(pieces[k])) <<< piece_shift(k);
+      sums.u_low = sums.u_low + LOW_SUM_W'(term[SPLIT_W-1:0]);
+      sums.u_high = sums.u_high + term[AXIS_W-1:SPLIT_W];
+      term = term <<< 1;
+      sums.outer_low = sums.outer_low + LOW_SUM_W'(term[SPLIT_W-1:0]);
+      sums.outer_high = sums.outer_high + term[AXIS_W-1:SPLIT_W];
+      term = AXIS_W'($signed(level_pieces[k])) <<< piece_shift(k);
+      sums.inner_low = sums.inner_low + LOW_SUM_W'(term[SPLIT_W-1:0]);
+      sums.inner_high = sums.inner_high + term[INNER_W-1:SPLIT_W];
+    end
     return sums;
   endfunction
 
-  // The range test reads only the bits above the clamp width, so no compare follows the sum
   function automatic logic signed [CLAMP_W-1:0] clamp(input logic signed [AXIS_W-1:0] metric);
     logic [AXIS_W-CLAMP_W:0] high;
     high = metric[AXIS_W-1:CLAMP_W-1];
@@ -219,12 +240,8 @@ module blx_demap_llr
   axis_sums_t sums_re;
   axis_sums_t sums_im;
 
-  assign sums_re = axis_sums(
-      s1_re_high, s1_re_low, s1_re_level_high, s1_re_level_low, s1_threshold, s1_threshold_re
-  );
-  assign sums_im = axis_sums(
-      s1_im_high, s1_im_low, s1_im_level_high, s1_im_level_low, s1_threshold, s1_threshold_im
-  );
+  assign sums_re = axis_sums(s1_re, s1_re_level, s1_threshold, s1_threshold_re);
+  assign sums_im = axis_sums(s1_im, s1_im_level, s1_threshold, s1_threshold_im);
 
   logic s2_valid;
   logic s2_mod16;
@@ -256,10 +273,23 @@ module blx_demap_llr
   end
 
   // Stage 3: metrics and hard decisions per axis
-  // Every candidate is clamped on its own, and the sign of the inner metric picks afterwards. u
-  // has the sign of z because the weight is positive.
+  // The parts of each candidate are joined, every candidate is clamped on its own, and the sign of
+  // the inner metric picks afterwards. u has the sign of z because the weight is positive. The
+  // range test of a clamp reads only the bits above the clamp width, so no compare follows the
+  // join.
+  function automatic logic signed [AXIS_W-1:0] joined(input logic [AXIS_W-SPLIT_W-1:0] high,
+                                                      input logic [LOW_SUM_W-1:0] low);
+    return (AXIS_W'(high) << SPLIT_W) + AXIS_W'(low);
+  endfunction
+
   logic negative_re;
   logic negative_im;
+  logic signed [AXIS_W-1:0] u_re;
+  logic signed [AXIS_W-1:0] u_im;
+  logic signed [INNER_W-1:0] inner_re;
+  logic signed [INNER_W-1:0] inner_im;
+  logic signed [AXIS_W-1:0] outer_re;
+  logic signed [AXIS_W-1:0] outer_im;
   logic signed [CLAMP_W-1:0] clamp_u_re;
   logic signed [CLAMP_W-1:0] clamp_u_im;
   logic signed [CLAMP_W-1:0] clamp_inner_re;
@@ -269,15 +299,22 @@ module blx_demap_llr
 
   assign negative_re = s2_z_re[EQ_W-1];
   assign negative_im = s2_z_im[EQ_W-1];
-  assign clamp_u_re = clamp(s2_sums_re.u);
-  assign clamp_u_im = clamp(s2_sums_im.u);
-  assign clamp_inner_re = clamp(AXIS_W'(s2_sums_re.inner));
-  assign clamp_inner_im = clamp(AXIS_W'(s2_sums_im.inner));
-  assign clamp_sign_re = s2_sums_re.inner[INNER_W-1] ? clamp(s2_sums_re.outer) : clamp_u_re;
-  assign clamp_sign_im = s2_sums_im.inner[INNER_W-1] ? clamp(s2_sums_im.outer) : clamp_u_im;
+  assign u_re = joined(s2_sums_re.u_high, s2_sums_re.u_low);
+  assign u_im = joined(s2_sums_im.u_high, s2_sums_im.u_low);
+  assign inner_re = INNER_W'(joined(AXIS_W'(s2_sums_re.inner_high), s2_sums_re.inner_low));
+  assign inner_im = INNER_W'(joined(AXIS_W'(s2_sums_im.inner_high), s2_sums_im.inner_low));
+  assign outer_re = joined(s2_sums_re.outer_high, s2_sums_re.outer_low);
+  assign outer_im = joined(s2_sums_im.outer_high, s2_sums_im.outer_low);
+  assign clamp_u_re = clamp(u_re);
+  assign clamp_u_im = clamp(u_im);
+  assign clamp_inner_re = clamp(AXIS_W'(inner_re));
+  assign clamp_inner_im = clamp(AXIS_W'(inner_im));
+  assign clamp_sign_re = inner_re[INNER_W-1] ? clamp(outer_re) : clamp_u_re;
+  assign clamp_sign_im = inner_im[INNER_W-1] ? clamp(outer_im) : clamp_u_im;
 
+  // One copy of the modulation for each piece of each LLR's scale product
   logic s3_valid;
-  logic s3_mod16;
+  (* keep *) logic [BIN_LLRS-1:0][1:0] s3_mod16;
   logic [TAG_W-1:0] s3_tag;
   logic signed [BIN_LLRS-1:0][CLAMP_W-1:0] s3_metric;
   logic signed [EQ_W-1:0] s3_z_re;
@@ -295,12 +332,12 @@ module blx_demap_llr
 
   always_ff @(posedge clk) begin
     if (s2_valid) begin
-      s3_mod16 <= s2_mod16;
+      s3_mod16 <= {(2 * BIN_LLRS) {s2_mod16}};
       s3_tag <= s2_tag;
       s3_z_re <= s2_z_re;
       s3_z_im <= s2_z_im;
-      s3_point_re <= decision(s2_sums_re.inner[INNER_W-1], negative_re, s2_mod16);
-      s3_point_im <= decision(s2_sums_im.inner[INNER_W-1], negative_im, s2_mod16);
+      s3_point_re <= decision(inner_re[INNER_W-1], negative_re, s2_mod16);
+      s3_point_im <= decision(inner_im[INNER_W-1], negative_im, s2_mod16);
       // A bin without CSI carries no information, and at a zero threshold every 16-QAM level
       // would be equally near, so its LLRs are forced to zero, as are those of an erased bin
       if (s2_zero_llr) begin
@@ -319,15 +356,29 @@ module blx_demap_llr
     end
   end
 
-  // Stage 4: scale, decision error
+  // Stage 4: scale, in a signed high and an unsigned low half of the metric, and decision error
+  localparam int METRIC_LOW_W = CLAMP_W / 2;
+  localparam int METRIC_HIGH_W = CLAMP_W - METRIC_LOW_W;
+  localparam int SCALED_W = METRIC_HIGH_W + 1 + GAIN_SCALE_W;
+
+  // Half of a metric times the scale of its modulation: the signed high half for part 1, the low
+  // half for part 0
+  function automatic logic signed [SCALED_W-1:0] scaled(input logic [CLAMP_W-1:0] metric,
+                                                        input int part, input logic mod16);
+    logic signed [ METRIC_HIGH_W:0] half;
+    logic signed [GAIN_SCALE_W-1:0] scale;
+    half = (part == 1) ? (METRIC_HIGH_W + 1)'($signed(metric[CLAMP_W-1:METRIC_LOW_W])) :
+        $signed({1'b0, metric[METRIC_LOW_W-1:0]});
+    scale = mod16 ? SCALE_QAM16 : SCALE_QPSK;
+    return SCALED_W'(half * scale);
+  endfunction
+
   logic s4_valid;
   logic [TAG_W-1:0] s4_tag;
-  logic signed [BIN_LLRS-1:0][PRODUCT_W-1:0] s4_product;
+  logic signed [BIN_LLRS-1:0][SCALED_W-1:0] s4_high;
+  logic signed [BIN_LLRS-1:0][SCALED_W-1:0] s4_low;
   logic signed [EQ_W:0] s4_error_re;
   logic signed [EQ_W:0] s4_error_im;
-  logic signed [GAIN_SCALE_W-1:0] scale;
-
-  assign scale = s3_mod16 ? SCALE_QAM16 : SCALE_QPSK;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -341,22 +392,25 @@ module blx_demap_llr
     if (s3_valid) begin
       s4_tag <= s3_tag;
       for (int index = 0; index < BIN_LLRS; index++) begin
-        s4_product[index] <= PRODUCT_W'($signed(s3_metric[index])) * PRODUCT_W'(scale);
+        s4_high[index] <= scaled(s3_metric[index], 1, s3_mod16[index][1]);
+        s4_low[index]  <= scaled(s3_metric[index], 0, s3_mod16[index][0]);
       end
       s4_error_re <= (EQ_W + 1)'(s3_z_re) - (EQ_W + 1)'(s3_point_re);
       s4_error_im <= (EQ_W + 1)'(s3_z_im) - (EQ_W + 1)'(s3_point_im);
     end
   end
 
-  // Stage 5: round, shift and saturate, squared error
+  // Stage 5: join, round, shift and saturate, squared error
   logic s5_valid;
   logic [TAG_W-1:0] s5_tag;
   logic [2*(EQ_W+1)-1:0] s5_square_re;
   logic [2*(EQ_W+1)-1:0] s5_square_im;
 
-  function automatic logic [LLR_W-1:0] round_saturate(input logic signed [PRODUCT_W-1:0] product);
+  function automatic logic [LLR_W-1:0] round_saturate(input logic signed [SCALED_W-1:0] high,
+                                                      input logic signed [SCALED_W-1:0] low);
     logic signed [PRODUCT_W-1:0] rounded;
-    rounded = (product + PRODUCT_W'(1 << (LLR_SHIFT - 1))) >>> LLR_SHIFT;
+    rounded = ((PRODUCT_W'(high) <<< METRIC_LOW_W) + PRODUCT_W'(low) +
+               PRODUCT_W'(1 << (LLR_SHIFT - 1))) >>> LLR_SHIFT;
     if (rounded > PRODUCT_W'(LLR_MAX)) begin
       return LLR_W'(LLR_MAX);
     end else if (rounded < -PRODUCT_W'(LLR_MAX)) begin
@@ -377,7 +431,7 @@ module blx_demap_llr
     if (s4_valid) begin
       s5_tag <= s4_tag;
       for (int index = 0; index < BIN_LLRS; index++) begin
-        llr[index] <= round_saturate(s4_product[index]);
+        llr[index] <= round_saturate(s4_high[index], s4_low[index]);
       end
       s5_square_re <= $unsigned((2 * (EQ_W + 1))'(s4_error_re) * (2 * (EQ_W + 1))'(s4_error_re));
       s5_square_im <= $unsigned((2 * (EQ_W + 1))'(s4_error_im) * (2 * (EQ_W + 1))'(s4_error_im));
