@@ -79,7 +79,32 @@ module blx_eq_checker
     input logic                      turn_write,
     input logic         [LINK_W-1:0] turn_write_link,
     input logic                      est_stats_valid,
-    input logic         [LINK_W-1:0] est_stats_link
+    input logic         [LINK_W-1:0] est_stats_link,
+
+    // Register copies and the originals they must equal
+    input logic                                                   implied_copy_valid,
+    input blx_eq_pkg::blx_eq_track_bin_t [NUM_ANTENNAS-1:0]       implied_bin,
+    input logic [NUM_ANTENNAS-1:0][3:0][3:0][BIN_W/2-1:0]         implied_mant_copies,
+    input logic [NUM_ANTENNAS-1:0][3:0][3:0][BIN_W/2-1:0]         implied_factor_copies,
+    input logic                                                   read_copy_valid,
+    input logic [blx_eq_pkg::EQ_STEP_W-1:0]                       read_turn_re,
+    input logic [blx_eq_pkg::EQ_STEP_W-1:0]                       read_turn_im,
+    input logic [3:0][blx_eq_pkg::EQ_STEP_W/2-1:0]                read_turn_re_copies,
+    input logic [3:0][blx_eq_pkg::EQ_STEP_W/2-1:0]                read_turn_im_copies,
+    input logic [3:0][blx_eq_pkg::EQ_STEP_W/2-1:0]                read_sine_re_copies,
+    input logic [3:0][blx_eq_pkg::EQ_STEP_W/2-1:0]                read_sine_im_copies,
+    input logic [3:0][blx_eq_pkg::EQ_COEF_W/2-1:0]                read_cos_re_copies,
+    input logic [3:0][blx_eq_pkg::EQ_COEF_W/2-1:0]                read_cos_im_copies,
+    input logic [3:0][blx_eq_pkg::EQ_COEF_W/2-1:0]                read_sin_re_copies,
+    input logic [3:0][blx_eq_pkg::EQ_COEF_W/2-1:0]                read_sin_im_copies,
+    input logic                                                   decision_copy_valid,
+    input logic [1:0][ blx_eq_pkg::EQ_DEC_C_W-1:0]                decision_csi_copies,
+    input logic [1:0][blx_eq_pkg::EQ_FACTOR_W-1:0]                decision_factor_copies,
+    input logic                                                   mmse_copy_valid,
+    input logic [1:0][   blx_eq_pkg::EQ_NUM_W-1:0]                mmse_num_re_copies,
+    input logic [1:0][   blx_eq_pkg::EQ_NUM_W-1:0]                mmse_num_im_copies,
+    input logic [1:0][ blx_eq_pkg::EQ_RECIP_W-1:0]                mmse_recip_re_copies,
+    input logic [1:0][ blx_eq_pkg::EQ_RECIP_W-1:0]                mmse_recip_im_copies
 );
 
   localparam int MAX_DATA_GAP = 13;
@@ -493,6 +518,68 @@ module blx_eq_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       est_stats_valid |-> link_commit[est_stats_link])
   else $error("pilot SNR of link %0d reported for a lost job", est_stats_link);
+
+  // Register copies. Each copy is loaded with its original, so it must equal it, or the copy of
+  // the same half, whenever a stage reads it.
+  // Piece k of the products rr, ii, ri and ir holds half k / 2 of the mantissa and half k % 2 of
+  // 1/X, whose real part feeds rr and ir
+  for (genvar a = 0; a < NUM_ANTENNAS; a++) begin : g_implied_copies
+    for (genvar p = 0; p < 4; p++) begin : g_product
+      for (genvar k = 0; k < 4; k++) begin : g_piece
+        a_implied_mant_copy :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            implied_copy_valid |-> implied_mant_copies[a][p][k] == (BIN_W / 2)'(
+            ((p % 2 == 0) ? implied_bin[a].mant_re : implied_bin[a].mant_im) >>
+            (BIN_W / 2 * (k / 2))));
+
+        a_implied_factor_copy :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            implied_copy_valid |-> implied_factor_copies[a][p][k] ==
+            implied_factor_copies[0][(p == 0 || p == 3) ? 0 : 1][k % 2]);
+      end
+    end
+  end
+
+  // Copy k of the turn holds half k / 2 of it, and copy k of a window-move constant half k % 2.
+  // The sine products take the turn or its negative.
+  localparam int HALF_STEP_W = blx_eq_pkg::EQ_STEP_W / 2;
+
+  for (genvar k = 0; k < 4; k++) begin : g_read_copies
+    a_read_turn_copy :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        read_copy_valid |->
+        read_turn_re_copies[k] == HALF_STEP_W'(read_turn_re >> (HALF_STEP_W * (k / 2))) &&
+        read_turn_im_copies[k] == HALF_STEP_W'(read_turn_im >> (HALF_STEP_W * (k / 2))) &&
+        read_sine_re_copies[k] == read_sine_re_copies[2 * (k / 2)] &&
+        read_sine_im_copies[k] == read_sine_im_copies[2 * (k / 2)]);
+
+    a_read_constant_copy :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        read_copy_valid |-> read_cos_re_copies[k] == read_cos_re_copies[k % 2] &&
+        read_cos_im_copies[k] == read_cos_re_copies[k % 2] &&
+        read_sin_re_copies[k] == read_sin_re_copies[k % 2] &&
+        read_sin_im_copies[k] == read_sin_re_copies[k % 2]);
+  end
+
+  a_read_sine_copies :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_copy_valid |->
+      ({read_sine_re_copies[2], read_sine_re_copies[0]} == read_turn_re ||
+       {read_sine_re_copies[2], read_sine_re_copies[0]} == -read_turn_re) &&
+      ({read_sine_im_copies[2], read_sine_im_copies[0]} == read_turn_im ||
+       {read_sine_im_copies[2], read_sine_im_copies[0]} == -read_turn_im));
+
+  a_decision_copies :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decision_copy_valid |-> decision_csi_copies[1] == decision_csi_copies[0] &&
+      decision_factor_copies[1] == decision_factor_copies[0]);
+
+  a_mmse_copies :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mmse_copy_valid |-> mmse_num_re_copies[1] == mmse_num_re_copies[0] &&
+      mmse_num_im_copies[1] == mmse_num_im_copies[0] &&
+      mmse_recip_re_copies[1] == mmse_recip_re_copies[0] &&
+      mmse_recip_im_copies == mmse_recip_re_copies);
 
 endmodule
 `endif
