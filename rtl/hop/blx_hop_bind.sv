@@ -18,7 +18,10 @@ bind blx_hop_seq blx_hop_seq_checker #(
     .event_any            (event_any),
     .event_index          (event_index),
     .event_mask_q         (event_mask_q),
-    .select_mask_q        (select_mask_q)
+    .select_mask_q        (select_mask_q),
+    .tick_valid           (tick_valid),
+    .tick_stream          (ingest_hop_tick.stream),
+    .tick_stream_s1       (tick_stream_s1)
 );
 
 // The event port and the set select arbitrate in rotating order, as the shared arbiter does
@@ -86,8 +89,7 @@ bind blx_hop_link blx_hop_link_checker #(
     .slot_long_q      (slot_long_q),
     .skew_far_q       (skew_far_q),
     .diff_pending_q   (diff_pending_q),
-    .diff_valid       (diff_valid),
-    .diff_antenna     (diff_antenna)
+    .diff_valid       (diff_valid)
 );
 `endif
 

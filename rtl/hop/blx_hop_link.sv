@@ -16,11 +16,9 @@ module blx_hop_link
     input logic              rst_n,
     input logic [LINK_W-1:0] link_index,
 
-    input logic                         tick_valid,
-    input logic                         tick_antenna,
-    input logic                         diff_valid,
-    input logic                         diff_antenna,
-    input logic signed [LINK_POS_W-1:0] tick_diff,
+    input logic        [NUM_ANTENNAS-1:0] tick_valid,
+    input logic        [NUM_ANTENNAS-1:0] diff_valid,
+    input logic signed [  LINK_POS_W-1:0] tick_diff,
 
     input logic          cmd_valid,
     // The link field is decoded by the parent, and boundary_b is unused in the single build
@@ -341,16 +339,16 @@ module blx_hop_link
   end
 
   // Next hop record
-  logic                       cold_cmd_now;
-  logic                       next_cold;
-  logic          [ HYP_W-1:0] next_cold_round;
+  logic                        cold_cmd_now;
+  logic                        next_cold;
+  logic          [  HYP_W-1:0] next_cold_round;
   logic          [EPOCH_W-1:0] run_epoch;
-  logic          [SEED_W-1:0] start_seed;
-  logic          [SEED_W-1:0] start_gen;
-  logic          [SEED_W-1:0] apply_gen;
-  blx_hop_info_t              start_info;
-  blx_hop_info_t              apply_info;
-  blx_hop_info_t              ended_info;
+  logic          [ SEED_W-1:0] start_seed;
+  logic          [ SEED_W-1:0] start_gen;
+  logic          [ SEED_W-1:0] apply_gen;
+  blx_hop_info_t               start_info;
+  blx_hop_info_t               apply_info;
+  blx_hop_info_t               ended_info;
 
   assign cold_cmd_now = cold_cmd_q || cmd_cold;
   assign next_cold = cold_mode_q || cold_cmd_now;
@@ -364,7 +362,7 @@ module blx_hop_link
 
   // The stop has already stepped the epoch when an apply point comes in the cycle after it, and
   // that hop still belongs to the run that ended
-  assign run_epoch = stop_tail_q ? epoch_q - 1'b1 : epoch_q;
+  assign run_epoch  = stop_tail_q ? epoch_q - 1'b1 : epoch_q;
 
   assign start_seed = (cmd.seed == '0) ? SEED_W'(1) : cmd.seed;
   assign start_gen  = blx_hop_gen_step(start_seed);
@@ -484,9 +482,9 @@ module blx_hop_link
     logic reached_d;
     pos_t pos_d;
 
-    assign tick_here = tick_valid && running_q && (NUM_ANTENNAS == 1 || tick_antenna == 1'(a));
+    assign tick_here = tick_valid[a] && running_q;
     assign tick_step = tick_here && reached_q[a];
-    assign diff_here = diff_pending_q[a] && diff_valid && (NUM_ANTENNAS == 1 || diff_antenna == 1'(a));
+    assign diff_here = diff_pending_q[a] && diff_valid[a];
 
     always_comb begin
       pos_ticked[a] = pos_q[a];
@@ -681,7 +679,7 @@ module blx_hop_link
   assign retune_new = (cmd_start && set_start_full) || (set_start_freq_valid && running_q) ||
       apply_fire;
   assign retune_latest_done = retune_done && !retune_pend_q;
-  assign retune_age_tick = tick_valid && (tick_antenna == 1'b0) && retune_wait_q &&
+  assign retune_age_tick = tick_valid[0] && retune_wait_q &&
       (retune_age_q != RETUNE_AGE_W'(RETUNE_LATE_SAMPLES));
   assign late_on_replace = retune_new && retune_wait_q && !retune_late_q && !retune_latest_done;
   assign late_by_age = retune_age_tick && !retune_late_q && !retune_latest_done &&

@@ -43,8 +43,7 @@ module blx_hop_link_checker
     input logic                           slot_long_q,
     input logic                           skew_far_q,
     input logic        [NUM_ANTENNAS-1:0] diff_pending_q,
-    input logic                           diff_valid,
-    input logic                           diff_antenna
+    input logic        [NUM_ANTENNAS-1:0] diff_valid
 );
 
   // Events are queued, never dropped
@@ -116,8 +115,7 @@ module blx_hop_link_checker
   // A deferred tick finds its count difference in the next cycle
   for (genvar a = 0; a < NUM_ANTENNAS; a++) begin : g_stream
     a_diff_follows_tick :
-    assert property (@(posedge clk) disable iff (!rst_n) diff_pending_q[a] |->
-        diff_valid && (NUM_ANTENNAS == 1 || diff_antenna == 1'(a)))
+    assert property (@(posedge clk) disable iff (!rst_n) diff_pending_q[a] |-> diff_valid[a])
     else $error("link %0d: count difference of stream %0d missing", link_index, a);
   end
 

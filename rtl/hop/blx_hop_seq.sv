@@ -122,30 +122,30 @@ module blx_hop_seq
   end
 
   // Tick stage: the port is registered before any logic, and a link steps its reached streams
-  // from here. The stream is also registered as one select bit per slot base, in one copy for
-  // each half of the base, so the base is picked by one level of gates and an OR tree rather than
-  // a decoder.
-  logic                                 tick_valid_s1;
-  logic [    LINK_W-1:0]                tick_link_s1;
-  logic                                 tick_antenna_s1;
-  logic [   COUNT_W-1:0]                tick_count_s1;
+  // from here. The tick is kept as one strobe per stream, so that a link steps from flops of its
+  // own and not from a compare of registers that every link shares. The stream is also registered
+  // as one select bit per slot base, in one copy for each half of the base, so the base is picked
+  // by one level of gates and an OR tree rather than a decoder.
+  logic                                  tick_valid_s1;
+  logic [NUM_STREAMS-1:0]                tick_stream_s1;
+  logic [    COUNT_W-1:0]                tick_count_s1;
 
-  (* keep *)logic [BASE_PARTS-1:0][MAX_LINKS-1:0] tick_select_a_s1;
-  (* keep *)logic [BASE_PARTS-1:0][MAX_LINKS-1:0] tick_select_b_s1;
+  (* keep *)logic [ BASE_PARTS-1:0][MAX_LINKS-1:0] tick_select_a_s1;
+  (* keep *)logic [ BASE_PARTS-1:0][MAX_LINKS-1:0] tick_select_b_s1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tick_valid_s1 <= 1'b0;
+      tick_valid_s1  <= 1'b0;
+      tick_stream_s1 <= '0;
     end else begin
-      tick_valid_s1 <= tick_valid;
+      tick_valid_s1  <= tick_valid;
+      tick_stream_s1 <= tick_valid ? (NUM_STREAMS'(1) << ingest_hop_tick.stream) : '0;
     end
   end
 
   always_ff @(posedge clk) begin
     if (tick_valid) begin
-      tick_link_s1    <= tick_link;
-      tick_antenna_s1 <= tick_antenna;
-      tick_count_s1   <= ingest_hop_tick.count;
+      tick_count_s1    <= ingest_hop_tick.count;
       tick_select_a_s1 <= {BASE_PARTS{(MAX_LINKS'(1) << tick_link) & {MAX_LINKS{!tick_antenna}}}};
       tick_select_b_s1 <= {BASE_PARTS{(MAX_LINKS'(1) << tick_link) & {MAX_LINKS{tick_antenna}}}};
     end
@@ -229,24 +229,20 @@ module blx_hop_seq
   end
 
   // Difference stage: streams that have not yet reached their slot take their position from here
-  logic              diff_valid_s2;
-  logic [LINK_W-1:0] diff_link_s2;
-  logic              diff_antenna_s2;
-  pos_t              tick_diff_s2;
+  logic [NUM_STREAMS-1:0] diff_stream_s2;
+  pos_t                   tick_diff_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      diff_valid_s2 <= 1'b0;
+      diff_stream_s2 <= '0;
     end else begin
-      diff_valid_s2 <= tick_valid_s1;
+      diff_stream_s2 <= tick_stream_s1;
     end
   end
 
   always_ff @(posedge clk) begin
     if (tick_valid_s1) begin
-      diff_link_s2    <= tick_link_s1;
-      diff_antenna_s2 <= tick_antenna_s1;
-      tick_diff_s2    <= tick_diff;
+      tick_diff_s2 <= tick_diff;
     end
   end
 
@@ -337,10 +333,8 @@ module blx_hop_seq
           .clk                 (clk),
           .rst_n               (rst_n),
           .link_index          (LINK_W'(k)),
-          .tick_valid          (tick_valid_s1 && (tick_link_s1 == LINK_W'(k))),
-          .tick_antenna        (tick_antenna_s1),
-          .diff_valid          (diff_valid_s2 && (diff_link_s2 == LINK_W'(k))),
-          .diff_antenna        (diff_antenna_s2),
+          .tick_valid          (tick_stream_s1[k*NUM_ANTENNAS+:NUM_ANTENNAS]),
+          .diff_valid          (diff_stream_s2[k*NUM_ANTENNAS+:NUM_ANTENNAS]),
           .tick_diff           (tick_diff_s2),
           .cmd_valid           (link_cmd_valid),
           .cmd                 (regs_hop_cmd),

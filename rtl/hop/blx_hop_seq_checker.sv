@@ -5,25 +5,28 @@ module blx_hop_seq_checker
 #(
     parameter int NUM_ANTENNAS = 1
 ) (
-    input logic                       clk,
-    input logic                       rst_n,
-    input logic                       hop_sched_event_valid,
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         hop_sched_event_valid,
     // The epoch of an event is not checked here
     /* verilator lint_off UNUSEDSIGNAL */
-    input blx_event_t                 hop_sched_event,
+    input blx_event_t                   hop_sched_event,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic       [ SYMBOL_W-1:0] hop_sched_event_num,
-    input logic                       m_axis_retune_tvalid,
-    input logic                       m_axis_retune_tready,
-    input logic       [         31:0] m_axis_retune_tdata,
-    input logic                       select_valid,
-    input logic       [   LINK_W-1:0] select_link,
-    input logic                       run_start_valid,
-    input logic       [   LINK_W-1:0] run_start_link,
-    input logic                       event_any,
-    input logic       [   LINK_W-1:0] event_index,
-    input logic       [MAX_LINKS-1:0] event_mask_q,
-    input logic       [MAX_LINKS-1:0] select_mask_q
+    input logic       [   SYMBOL_W-1:0] hop_sched_event_num,
+    input logic                         m_axis_retune_tvalid,
+    input logic                         m_axis_retune_tready,
+    input logic       [           31:0] m_axis_retune_tdata,
+    input logic                         select_valid,
+    input logic       [     LINK_W-1:0] select_link,
+    input logic                         run_start_valid,
+    input logic       [     LINK_W-1:0] run_start_link,
+    input logic                         event_any,
+    input logic       [     LINK_W-1:0] event_index,
+    input logic       [  MAX_LINKS-1:0] event_mask_q,
+    input logic       [  MAX_LINKS-1:0] select_mask_q,
+    input logic                         tick_valid,
+    input logic       [   STREAM_W-1:0] tick_stream,
+    input logic       [NUM_STREAMS-1:0] tick_stream_s1
 );
 
   localparam int NUM_LINKS = MAX_LINKS / NUM_ANTENNAS;
@@ -60,6 +63,17 @@ module blx_hop_seq_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     select_valid |-> ({1'b0, select_link} < (LINK_W + 1)'(NUM_LINKS)))
   else $error("set select granted to absent link %0d", select_link);
+
+  // A tick taken in one cycle reaches exactly the strobe of its stream in the next
+  logic [NUM_STREAMS-1:0] tick_stream_taken;
+
+  assign tick_stream_taken = tick_valid ? (NUM_STREAMS'(1) << tick_stream) : '0;
+
+  a_tick_stream :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> tick_stream_s1 == $past(
+      tick_stream_taken
+  ))
+  else $error("tick strobes %b do not follow the tick taken", tick_stream_s1);
 
   // Retune stream handshake
   a_retune_held :
