@@ -84,6 +84,7 @@ bind blx_hop_link blx_hop_link_checker #(
     .pos_q            (pos_q),
     .close_pos_q      (close_pos_q),
     .cur_offset       (cur_q.offset),
+    .cur_outcome_known(cur_q.outcome_known),
     .slot_len_q       (slot_len_q),
     .slot_short_q     (slot_short_q),
     .slot_long_q      (slot_long_q),

@@ -62,6 +62,7 @@ module blx_hop_link
 );
 
   typedef logic signed [LINK_POS_W-1:0] pos_t;
+  typedef logic signed [LINK_POS_W:0] wide_pos_t;
 
   localparam pos_t NOT_SEEN = {1'b1, {(LINK_POS_W - 1) {1'b0}}};
   localparam pos_t SYNC_CLOSE_POS = pos_t'(SYNC_WIN_LAST_POS);
@@ -74,11 +75,10 @@ module blx_hop_link
   logic             [NUM_ANTENNAS-1:0] reached_q;
   logic             [NUM_ANTENNAS-1:0] diff_pending_q;
   pos_t                                pos_q             [NUM_ANTENNAS];
-  // Only the diversity build keeps the later stream's position in a register of its own
-  /* verilator lint_off UNUSEDSIGNAL */
-  pos_t                                pos_ticked        [NUM_ANTENNAS];
-  pos_t                                pos_slid          [NUM_ANTENNAS];
-  /* verilator lint_on UNUSEDSIGNAL */
+  pos_t                                pos_base          [NUM_ANTENNAS];
+  logic             [NUM_ANTENNAS-1:0] tick_step;
+  pos_t                                stream_pos_d      [NUM_ANTENNAS] [2];
+  wide_pos_t                           stream_close_d    [NUM_ANTENNAS] [2];
   logic                                sync_done_q;
   logic             [    SYMBOL_W-1:0] data_closed_q;
   logic             [       POS_W-1:0] slot_len_q;
@@ -125,19 +125,16 @@ module blx_hop_link
   assign cmd_cold  = cmd_valid && (cmd.cmd == CMD_COLD);
 
   // Link position and skew
-  typedef logic signed [LINK_POS_W:0] wide_pos_t;
-
-  pos_t                       link_pos;
-  pos_t                       link_ticked;
-  pos_t                       link_slid;
-  logic                       skew_now;
-  logic                       apply_fire;
-  logic                       stop_tail_q;
-  logic                       looking;
-  logic                       result_match;
-  logic signed [OFFSET_W-1:0] offset_kept;
-  wide_pos_t                  close_pos_q;
-  logic                       skew_far_q;
+  pos_t      link_pos;
+  logic      later_stream;
+  logic      later_step;
+  logic      skew_now;
+  logic      apply_fire;
+  logic      stop_tail_q;
+  logic      looking;
+  logic      result_match;
+  wide_pos_t close_pos_q;
+  logic      skew_far_q;
 
   // A stop reaches the samples accepted from the cycle before its write on. The last sample ahead
   // of those steps the position in the cycle of the stop's pulse, so we keep comparing for one
@@ -154,43 +151,36 @@ module blx_hop_link
 
   assign looking = running_q || stop_tail_q;
 
-  // The position less the hop's offset is written with the position and the record, so the
-  // data closes and the apply point compare a flop with constants. An apply point and a start
-  // leave the offset at 0, and a taken result sets it.
-  assign offset_kept = result_match ? (result.hit ? result.offset : '0) : cur_q.offset;
-
+  // Each stream has its next position and close position ready both for a step and for none, and
+  // the later stream is found from the positions before this cycle's tick, so the tick only picks
+  // among finished values. At most one stream ticks in a cycle.
   if (NUM_ANTENNAS == 2) begin : g_pair
-    logic      first_later;
+    logic      first_behind;
+    logic      first_level;
     pos_t      link_pos_q;
-    wide_pos_t stream_close[NUM_ANTENNAS];
-    pos_t      seen_ticked [NUM_ANTENNAS];
-    wide_pos_t ticked_gap;
+    pos_t      seen_base           [NUM_ANTENNAS];
+    wide_pos_t base_gap;
+    logic      gap_far;
+    logic      gap_far_first_step;
+    logic      gap_far_second_step;
+
+    // A step keeps the stepping stream the later one only if it was strictly behind. When the two
+    // were level, the other stream stays the later one at the old position.
+    assign first_behind = pos_base[0] < pos_base[1];
+    assign first_level  = pos_base[0] <= pos_base[1];
+    assign later_stream = tick_step[1] ? !first_level : !first_behind;
+    assign later_step   = (tick_step[0] && first_behind) || (tick_step[1] && !first_level);
 
     // The later stream's position is kept in its own register, so that the sync close and the
-    // apply point start from a flop. The apply point and the start select last, and both streams
-    // move back by the same slot length, so the later stream is the same either way.
-    assign first_later = pos_ticked[0] < pos_ticked[1];
-    assign link_ticked = first_later ? pos_ticked[0] : pos_ticked[1];
-    assign link_slid   = first_later ? pos_slid[0] : pos_slid[1];
-
-    // Each stream's offset difference is formed beside the compare that picks the later one
-    for (genvar a = 0; a < NUM_ANTENNAS; a++) begin : g_stream_close
-      assign stream_close[a] = wide_pos_t'(pos_ticked[a]) - wide_pos_t'(offset_kept);
-    end
-
+    // apply point start from a flop. Both streams move back by the same slot length at an apply
+    // point, so the later stream is the same either way.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        link_pos_q  <= NOT_SEEN;
-        close_pos_q <= wide_pos_t'(NOT_SEEN);
+        link_pos_q <= NOT_SEEN;
       end else if (cmd_start) begin
-        link_pos_q  <= NOT_SEEN;
-        close_pos_q <= wide_pos_t'(NOT_SEEN);
-      end else if (apply_fire) begin
-        link_pos_q  <= link_slid;
-        close_pos_q <= wide_pos_t'(link_slid);
+        link_pos_q <= NOT_SEEN;
       end else begin
-        link_pos_q  <= link_ticked;
-        close_pos_q <= first_later ? stream_close[0] : stream_close[1];
+        link_pos_q <= stream_pos_d[later_stream][later_step];
       end
     end
 
@@ -199,37 +189,48 @@ module blx_hop_link
     // Skew check. A stream with no tick since the start is taken as just short of its boundary.
     // The gap is judged on the positions as they are written, so the check reads one flop. An
     // apply point moves both streams by the same slot length and leaves the gap as it was, and a
-    // start puts both streams back to the same place.
+    // start puts both streams back to the same place. A stepping stream has reached its slot, so
+    // its step moves the gap by exactly one.
     for (genvar a = 0; a < NUM_ANTENNAS; a++) begin : g_seen
-      assign seen_ticked[a] = (pos_ticked[a] == NOT_SEEN) ? -pos_t'(1) : pos_ticked[a];
+      assign seen_base[a] = (pos_base[a] == NOT_SEEN) ? -pos_t'(1) : pos_base[a];
     end
 
-    assign ticked_gap = wide_pos_t'(seen_ticked[0]) - wide_pos_t'(seen_ticked[1]);
+    assign base_gap = wide_pos_t'(seen_base[0]) - wide_pos_t'(seen_base[1]);
+    assign gap_far = (base_gap > wide_pos_t'(SKEW_MAX)) || (base_gap < -wide_pos_t'(SKEW_MAX));
+    assign gap_far_first_step = (base_gap > wide_pos_t'(SKEW_MAX - 1)) ||
+        (base_gap < -wide_pos_t'(SKEW_MAX + 1));
+    assign gap_far_second_step = (base_gap > wide_pos_t'(SKEW_MAX + 1)) ||
+        (base_gap < -wide_pos_t'(SKEW_MAX - 1));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         skew_far_q <= 1'b0;
+      end else if (cmd_start) begin
+        skew_far_q <= 1'b0;
+      end else if (tick_step[0]) begin
+        skew_far_q <= gap_far_first_step;
+      end else if (tick_step[1]) begin
+        skew_far_q <= gap_far_second_step;
       end else begin
-        skew_far_q <= !cmd_start && ((ticked_gap > wide_pos_t'(SKEW_MAX)) ||
-            (ticked_gap < -wide_pos_t'(SKEW_MAX)));
+        skew_far_q <= gap_far;
       end
     end
   end else begin : g_single
-    assign link_ticked = pos_ticked[0];
-    assign link_slid   = pos_slid[0];
-    assign link_pos    = pos_q[0];
-    assign skew_far_q  = 1'b0;
+    assign later_stream = 1'b0;
+    assign later_step   = tick_step[0];
+    assign link_pos     = pos_q[0];
+    assign skew_far_q   = 1'b0;
+  end
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        close_pos_q <= wide_pos_t'(NOT_SEEN);
-      end else if (cmd_start) begin
-        close_pos_q <= wide_pos_t'(NOT_SEEN);
-      end else if (apply_fire) begin
-        close_pos_q <= wide_pos_t'(link_slid);
-      end else begin
-        close_pos_q <= wide_pos_t'(link_ticked) - wide_pos_t'(offset_kept);
-      end
+  // The position less the hop's offset is written with the position and the record, so the
+  // data closes and the apply point compare a flop with constants
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      close_pos_q <= wide_pos_t'(NOT_SEEN);
+    end else if (cmd_start) begin
+      close_pos_q <= wide_pos_t'(NOT_SEEN);
+    end else begin
+      close_pos_q <= stream_close_d[later_stream][later_step];
     end
   end
 
@@ -475,30 +476,48 @@ module blx_hop_link
   // Stream positions. A tick of a reached stream steps it in the cycle after the tick. Until the
   // stream reaches its slot, its position is the tick's count difference, which lands one cycle
   // later, and a step of the same stream in that cycle is added to it.
+  //
+  // The sums for a step and for none are kept as nets of their own, because the synthesis tool
+  // otherwise moves the tick's choice back in front of their carry chains. An apply point enters
+  // as the length to slide by, so it drives a few gates rather than every choice.
+  //
+  // An apply point and a start leave the offset at 0, and only a taken result sets it, so the
+  // offset to subtract is the record's once the outcome is known and a result's before. The
+  // result's match then only picks between that difference and the plain position.
+  logic        [   POS_W-1:0] slide_len;
+  logic signed [OFFSET_W-1:0] close_offset;
+  logic                       offset_applies;
+  logic                       close_less;
+
+  assign slide_len      = apply_fire ? slot_len_q : '0;
+  assign close_offset   = cur_q.outcome_known ? cur_q.offset : (result.hit ? result.offset : '0);
+  assign offset_applies = cur_q.outcome_known || result_match;
+  assign close_less     = offset_applies && !apply_fire;
+
   for (genvar a = 0; a < NUM_ANTENNAS; a++) begin : g_stream
     logic tick_here;
-    logic tick_step;
     logic diff_here;
     logic reached_d;
-    pos_t pos_d;
 
     assign tick_here = tick_valid[a] && running_q;
-    assign tick_step = tick_here && reached_q[a];
+    assign tick_step[a] = tick_here && reached_q[a];
     assign diff_here = diff_pending_q[a] && diff_valid[a];
 
-    always_comb begin
-      pos_ticked[a] = pos_q[a];
-      reached_d = reached_q[a];
-      if (diff_here) begin
-        pos_ticked[a] = tick_step ? tick_diff + pos_t'(1) : tick_diff;
-        reached_d = (tick_diff >= 0);
-      end else if (tick_step) begin
-        pos_ticked[a] = pos_q[a] + pos_t'(1);
-      end
-    end
+    assign pos_base[a] = diff_here ? tick_diff : pos_q[a];
+    assign reached_d = diff_here ? (tick_diff >= 0) : reached_q[a];
 
-    assign pos_slid[a] = pos_ticked[a] - pos_t'(slot_len_q);
-    assign pos_d = apply_fire ? pos_slid[a] : pos_ticked[a];
+    for (genvar step = 0; step < 2; step++) begin : g_step
+      (* keep *)pos_t      pos_stepped;
+      (* keep *)pos_t      pos_moved;
+      (* keep *)wide_pos_t pos_less_offset;
+
+      assign pos_stepped = pos_base[a] + pos_t'(step);
+      assign pos_moved = pos_stepped - pos_t'(slide_len);
+      assign pos_less_offset = wide_pos_t'(pos_stepped) - wide_pos_t'(close_offset);
+
+      assign stream_pos_d[a][step] = pos_moved;
+      assign stream_close_d[a][step] = close_less ? pos_less_offset : wide_pos_t'(pos_moved);
+    end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -511,8 +530,8 @@ module blx_hop_link
         diff_pending_q[a] <= 1'b0;
       end else begin
         diff_pending_q[a] <= tick_here && !reached_q[a];
-        if (diff_here || tick_step || apply_fire) begin
-          pos_q[a]     <= pos_d;
+        if (diff_here || tick_step[a] || apply_fire) begin
+          pos_q[a]     <= stream_pos_d[a][tick_step[a]];
           reached_q[a] <= reached_d;
         end
       end

@@ -38,6 +38,7 @@ module blx_hop_link_checker
     input logic signed [  LINK_POS_W-1:0] pos_q            [NUM_ANTENNAS],
     input logic signed [    LINK_POS_W:0] close_pos_q,
     input logic signed [    OFFSET_W-1:0] cur_offset,
+    input logic                           cur_outcome_known,
     input logic        [       POS_W-1:0] slot_len_q,
     input logic                           slot_short_q,
     input logic                           slot_long_q,
@@ -112,11 +113,19 @@ module blx_hop_link_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     running_q |-> link_pos <= LINK_POS_W'(LATEST_DATA_LAST_POS + MAX_OFFSET + 1));
 
+  localparam logic signed [LINK_POS_W-1:0] POS_TOP = {1'b0, {(LINK_POS_W - 1) {1'b1}}};
+
   // A deferred tick finds its count difference in the next cycle
   for (genvar a = 0; a < NUM_ANTENNAS; a++) begin : g_stream
     a_diff_follows_tick :
     assert property (@(posedge clk) disable iff (!rst_n) diff_pending_q[a] |-> diff_valid[a])
     else $error("link %0d: count difference of stream %0d missing", link_index, a);
+
+    // The later stream and the skew gap are formed before the tick, on the rule that a step adds
+    // exactly one, so no stream may step out of the top of the position range
+    a_step_in_range :
+    assert property (@(posedge clk) disable iff (!rst_n) pos_q[a] != POS_TOP)
+    else $error("link %0d: stream %0d at the top of the position range", link_index, a);
   end
 
   a_link_pos_later_stream :
@@ -134,6 +143,12 @@ module blx_hop_link_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     close_pos_q == wide_pos_t'(link_pos) - wide_pos_t'(cur_offset))
   else $error("link %0d: close position is not the link position less the offset", link_index);
+
+  // The close position subtracts a result's offset in place of the record's until the outcome
+  // is known
+  a_offset_unknown_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) !cur_outcome_known |-> cur_offset == '0)
+  else $error("link %0d: offset %0d before the hop's outcome is known", link_index, cur_offset);
 
   a_slot_flags :
   assert property (@(posedge clk) disable iff (!rst_n)
