@@ -16,9 +16,11 @@ bind blx_reset_sync blx_reset_sync_checker u_checker (.*);
 bind blx_init_seq blx_init_seq_checker u_checker (.*);
 
 bind blx_cordic_vec blx_cordic_vec_checker #(
-    .IN_W   (IN_W),
-    .ANGLE_W(ANGLE_W),
-    .STAGES (STAGES),
-    .LATENCY(LATENCY)
+    .IN_W         (IN_W),
+    .ANGLE_W      (ANGLE_W),
+    .STAGES       (STAGES),
+    .LATENCY      (LATENCY),
+    .XY_W         (XY_W),
+    .ROTATE_COPIES(ROTATE_COPIES)
 ) u_checker (.*);
 `endif

@@ -41,6 +41,11 @@ module blx_cordic_vec #(
     return Z_W'(rounded >> (CORDIC_ATAN_W - Z_W));
   endfunction
 
+  // Bits below the top i + 1 of a word
+  function automatic logic [XY_W-1:0] low_mask(input int shift);
+    return (shift >= XY_W - 1) ? '0 : (XY_W'(1) << (XY_W - 1 - shift)) - 1'b1;
+  endfunction
+
   logic [LATENCY-1:0] valid_q;
 
   logic signed [XY_W-1:0] x_q[STAGES+1];
@@ -85,18 +90,60 @@ module blx_cordic_vec #(
   end
 
   // Micro-rotations
+  // Each add reads the stage's direction (the sign of y) from its own register copy, written
+  // beside y, so that the sign bit does not drive all three adds ahead of their carry chains. The
+  // y add has a second copy for its low bits, where its chain starts. The copies are kept, or
+  // synthesis would merge them again.
+  typedef struct packed {
+    logic x;
+    logic y_low;
+    logic y_high;
+    logic z;
+  } rotate_t;
+
+  localparam int ROTATE_COPIES = $bits(rotate_t);
+  localparam int Y_LOW_W = 6;
+
+  (* keep *) rotate_t [STAGES-1:0] rotate_q;
+
+  // y_pre has the sign of in_y in all three cases of the pre-rotation
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      rotate_q[0] <= {ROTATE_COPIES{in_y[IN_W-1]}};
+    end
+  end
+
   for (genvar i = 0; i < STAGES; i++) begin : g_stage
     localparam logic [Z_W-1:0] ATAN = atan_step(5'(i));
+    localparam logic [XY_W-1:0] LOW_MASK = low_mask(i);
 
-    logic rotate_up;
+    logic [XY_W-1:0] x_step;
+    logic [XY_W-1:0] y_step;
+    logic [Z_W-1:0] z_step;
+    logic signed [XY_W-1:0] y_next;
 
-    assign rotate_up = y_q[i][XY_W-1];
+    // A subtraction adds the inverted step with a carry in. The shifted y has the sign of the
+    // direction, so its top i + 1 bits cancel and are left out of the x add.
+    assign x_step = ((y_q[i] >>> i) ^ {XY_W{rotate_q[i].x}}) & LOW_MASK;
+    assign y_step = (x_q[i] >>> i) ^ {{(XY_W - Y_LOW_W){!rotate_q[i].y_high}},
+                                      {Y_LOW_W{!rotate_q[i].y_low}}};
+    assign z_step = ATAN ^ {Z_W{rotate_q[i].z}};
+    assign y_next = y_q[i] + y_step + XY_W'(!rotate_q[i].y_low);
 
     always_ff @(posedge clk) begin
       if (valid_q[i]) begin
-        x_q[i+1] <= rotate_up ? x_q[i] - (y_q[i] >>> i) : x_q[i] + (y_q[i] >>> i);
-        y_q[i+1] <= rotate_up ? y_q[i] + (x_q[i] >>> i) : y_q[i] - (x_q[i] >>> i);
-        z_q[i+1] <= rotate_up ? z_q[i] - ATAN : z_q[i] + ATAN;
+        x_q[i+1] <= x_q[i] + x_step + XY_W'(rotate_q[i].x);
+        y_q[i+1] <= y_next;
+        z_q[i+1] <= z_q[i] + z_step + Z_W'(rotate_q[i].z);
+      end
+    end
+
+    // Direction of the next stage
+    if (i < STAGES - 1) begin : g_rotate
+      always_ff @(posedge clk) begin
+        if (valid_q[i]) begin
+          rotate_q[i+1] <= {ROTATE_COPIES{y_next[XY_W-1]}};
+        end
       end
     end
   end
