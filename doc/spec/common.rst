@@ -207,6 +207,12 @@ a very short vector is coarse, because the iterations run out of bits. For examp
 Over 20,000 vectors of the unit test, the defaults stayed within 2.4 LSB of the exact angle (for
 magnitudes above 1,000) and within one LSB of the exact magnitude.
 
+The adds of an iteration take the direction from register copies of the sign of y, written beside
+y: one for the x add, one for the angle and two for the y add (its low six bits and the rest). No
+single bit then selects all three adds of a stage, and the arithmetic above is unchanged. The
+checker asserts that every copy equals the sign of its stage's y in each cycle in which that stage
+holds a valid vector.
+
 Reset synchronizer and context clear
 ------------------------------------
 
