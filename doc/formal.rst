@@ -422,11 +422,6 @@ a second proof of the original RTL that does so, which the row's proof also runs
      - none
      -
      - k-induction depth 2 (smtbmc yices), 267 s, 454 s
-   * - M072
-     - ``blx_demap_llr``, ``TAG_W`` of 1
-     - none, the pipeline invariant below is proved by the miter
-     -
-     - k-induction depth 1 (smtbmc bitwuzla), timed out at 1,800 s
    * - M096
      - ``blx_regfile``, both builds
      - none, and ``regs_hop_cmd`` is compared only while ``regs_hop_cmd_valid`` is high
@@ -440,70 +435,15 @@ build alone, on the shared machine at a load average of about 50 on eight cores.
 builds takes about twice as long, and M050's time includes the engine proof of both builds. The
 M054 miter did not finish with smtbmc and yices in 10 minutes, so it runs on PDR.
 
-M072 needs no input rule, but with every flop cut the stage-2 sums are free, while in the design
-they come from one bin. Its rule states how the real axis's registers of stages 0 to 2 relate,
-assumes that on their present values while the stage is valid and asserts it on their next
-values, so the miter proves the invariant as well as using it. The imaginary axis is left free,
-since the fault reads only the real one. The rule is exact to the RTL's widths:
-
-.. list-table:: M072 invariant
-   :header-rows: 1
-
-   * - Stage
-     - Relation while the stage is valid
-   * - 0
-     - ``s0_level_re`` is -\|z\|, both real weights are csi + 64, and ``s0_csi_re`` is csi for
-       z < 0 and -csi otherwise
-   * - 1
-     - the threshold is at most 2591 x 65535, the signed threshold is +thr for z < 0 and -thr
-       otherwise, the level sum of the two parts is u for z < 0 and -u otherwise, u has the sign
-       of z (or is 0), and 2591 \|u\| is at most 2^15 (thr + 2591 x 64)
-   * - 2
-     - thr, taken as inner + \|u\|, lies in 0 to 2591 x 65535 and meets the same bound, u has the
-       sign of z, and the sign metric is 2u - thr for z >= 0 and 2u + thr for z < 0 in 33 bits
-
-The bound is \|u\| <= 2^15 (csi + 64) written against the threshold, so no divide is needed. It
-keeps 2\|u\| - thr below 2^32, which the argument needs where the level metric is below -2^30.
-
-The whole proof does not finish. ``make mutant-proofs MUTANT_PROOF=M072`` reached the proof's
-1,800 s limit in the base case and the induction step alike. To find the hard part we ran each
-assertion of the rule alone in a scratch copy of the miter, with every assumption kept, as one
-step of smtbmc with Bitwuzla:
-
-.. list-table:: M072 parts, run alone
-   :header-rows: 1
-
-   * - Assertion
-     - Result
-   * - the two copies agree on every next value and output, under the stage-2 relation
-     - passed, 2 s
-   * - stage-0 relation
-     - passed, 2 s
-   * - stage-2 relation, from stage 1
-     - passed, 18 s
-   * - stage-1 threshold range, signed threshold and sign of u
-     - passed, 2 s, 19 s and 3 s
-   * - stage-1 bound on \|u\|
-     - passed, 216 s
-   * - stage-1 level sum against u
-     - not finished after 2 minutes (stopped), and stated per part (``level_low`` against
-       ``low``, ``level_high`` against ``high``) not finished in 900 s
-
-The open step is the product identity (-z) w = -(z w) for z >= 0, because ``s0_level_re`` and
-``s0_z_re`` feed different multipliers. Alone, for a 16-bit z and a 9-bit weight as in
-``s1_re_low``, it did not finish in 300 s with Bitwuzla, and Yices, Z3, Boolector and PDR had not finished
-when they were stopped after 100 s, 4 minutes, 40 s and 40 s. With six of the nine weight bits
-fixed it took 14 s, and with three fixed it had not finished after 80 s. For two 26-bit operands without the sign extension, Bitwuzla and Z3
-prove it at once by rewriting, so the cost comes from the 16-bit negation under the extension to
-26 bits.
+Row M072 left the mutant table when the demapper's stage-2 sums were split in two parts and its
+line was rewritten, and its partial proof left with it. The same fault on the new sign select is
+row M112 (verification plan, Mutants).
 
 Every pass was checked against a proof that must fail. Without the first-of-hop assumption the
 M040 miter fails on ``cpe_reference`` in the induction step. The killed row M049
 (``lag_valid_p1`` reset to 1) fails the M050 miter on ``lag_index_p2``, and the killed row M055
 (an ``&`` made ``|`` in the burst unit) fails the M054 miter on ``past_carried_j2`` of the
-burst unit. A copy of the demapper whose line 276 reads ``inner[0]`` instead of the sign bit
-fails the M072 miter on ``s3_metric_0`` in 5 s, so the M072 rule admits the states where the sign
-metric is read, and the killed row M073 fails it on ``s0_level_re`` in 4 s.
+burst unit.
 
 M096 gives ``regs_hop_cmd`` a reset value of all ones. The arguments load on every write cycle
 (``wr_valid``), and ``regs_hop_cmd_valid`` rises only for a write that is also taken
