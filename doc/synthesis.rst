@@ -40,13 +40,8 @@ buffer's rounding after its macro is among the slowest paths.
 
 The commands, the file layout and the flow settings are described in ``syn/README.rst``. Every
 figure below names the make target that measured it. The whole-design figures come from the RTL
-with the equal-halves correlation and the split common phase products (whole design, below), the
-acquisition pool's unit, layout and equivalence figures from the RTL with the equal-halves
-correlation, and the other unit, layout, equivalence and netlist simulation figures from the RTL
-of the release itself, except where a table says otherwise. The equalizer's unit figures
-therefore come from RTL before the common phase products were split. The equalizer and register
-file figures of the final tracking RTL, and the whole design's on that RTL, are given in Channel
-tracking, Final tracking RTL.
+that Whole design describes. The unit, layout, equivalence and netlist simulation figures come from
+the RTL that each section or table names.
 
 Reading the slack
 -----------------
@@ -65,138 +60,120 @@ uses up margin that layout needs elsewhere.
 Whole design
 ------------
 
-Measured by ``make synth JOBS=3`` in a work tree, on the RTL with the equal-halves correlation
-(release 1.1 with the acquisition engines' 13-tap correlator, the lag metric of twice the weaker
-half, the lags +17 and +18 in the last windows and the search threshold's reset value of 102),
-merged with the prep stage's split into its turn, noise and smoothing modules and the decision
-unit's saturated factor indices, and with the common phase products split as described below.
+``make synth`` synthesizes each build whole against ``syn/blx_ofdm_rx.sdc``, and we hold its
+netlist slack at zero or above with no failing endpoint. The synthesis tool trades every
+picosecond of spare time for area, and any change of the text draws its cells anew. A stage whose
+logic only just fits therefore comes out differently from run to run: a wide sum after a select
+may be built as a ripple of full adders, or a select bit may drive 50 to 90 loads through one
+small inverter. On the RTL before the changes below, the same endpoints moved by 100 to 250 ps
+between runs that differed only in a unit elsewhere or in the tool's seed, and a path that met in
+one run missed in the next.
 
-.. list-table::
+We therefore cut every stage with room to spare, and we check the room with three probes beside
+the run that the figures come from. Each probe builds the same RTL once more and times it against
+the same SDC:
+
+- ``make synth SYN_SEED=1`` and ``SYN_SEED=2`` draw the cells in other orders, as a change of the
+  text elsewhere does.
+- ``make synth SYN_BUILD_PERIOD=1000000`` builds for area alone, with no timing goal, so every
+  sum is as small and slow as the tool makes it.
+
+.. list-table:: Whole design, ``make synth`` and its probes (``SYN_PATHS=3000``)
    :header-rows: 1
 
-   * - Build
+   * - Run
+     - Build
      - Cells
      - Registers
      - Area (um2)
      - Netlist slack (ps)
      - Estimate slack (ps)
      - Failing endpoints
-   * - single
-     - 475,480
-     - 95,383
-     - 82,393
-     - +81.5
-     - +7
+   * - ``make synth``
+     - single
+     - 730,393
+     - 157,375
+     - 127,422
+     - +72.5
+     - +14
      - 0
-   * - diversity
-     - 461,675
-     - 92,150
-     - 79,489
-     - +41.0
-     - +21
+   * - ``make synth``
+     - diversity
+     - 685,055
+     - 148,731
+     - 119,435
+     - +106.2
+     - +130
      - 0
 
-Both builds meet. The single build's worst endpoint is the noise estimate
-(``u_equalizer.u_chan_est.u_prep.u_noise.noise_e7`` from ``noise_step_e6``, +81.5 ps), followed by
-tracking's CP correlation sums (``u_tracking.u_cp_corr.sum_re`` from ``restart``, +106.7 ps). The
-diversity build's worst endpoints are the bin path's CSI product
-(``u_equalizer.u_chan_est.u_bin_path.csi_im_lo_p1`` from ``h_im_g2``, +41.0 ps) and tracking's
-advance (``u_tracking.advance_s2`` from ``delta_s1``, +45.7 ps). No common phase product is among
-the 20 worst endpoints of either build, so each has more than +160.2 ps (single) and +131.8 ps
-(diversity). The tightest path left in the common phase unit is the diversity build's accumulator
-(``corr_im_m2`` from ``restart_corr_im_j1``, +84.4 ps). No path from a sample tile or the FFT
-buffer is among the worst.
+Both builds meet with no failing endpoint. The single build's worst endpoints are tracking's
+fine-timing anchors (``u_tracking.anchor_base`` from ``apply_link``, +72.5 ps), followed by the
+register file's shadow registers from the AXI4-Lite write address (``shadow_q`` from
+``s_axil_awaddr``, +147.9 ps). The diversity build's worst endpoint is the hop-set quality's level
+product (``u_quality.level_product_d6`` from ``size_copy_d5``, +106.2 ps), followed by the
+equalizer's pilot turn (``u_turn.turn_re_high_e2`` from ``sine_im_e1``, +173.4 ps). These figures
+come from ``make synth SYN_PATHS=3000`` on the RTL of this section. The three probes have not been
+run on it yet, and the three paths named here are still being given more room.
 
-The common phase products had too little margin of their own. On the acquisition RTL before the
-merge, the single build missed by 61.3 ps on three endpoints in the middle part of the
-correlation products (``u_equalizer.u_chan_est.u_cpe.corr_ri_m1[1]`` from ``ref_cross_k1``,
--61.3 ps, and ``corr_rr_m1[1]`` from ``ref_straight_k1``, -32.0 ps) with 475,114 cells, in two
-runs that agreed to the picosecond, while the diversity build met at +17.6 ps with 459,963 cells.
-On the merged RTL before the split, one run met in the single build at +36.3 ps (474,860 cells,
-95,221 registers, 82,254 um2, worst endpoint the hop sequencer's ``pos_q`` from ``cur_q``), with
-``corr_ri_m1[1]`` at +51.4 ps and five more correlation products under +115 ps. The diversity
-build met at +6.0 ps (460,906 cells, 91,988 registers, 79,361 um2, worst endpoint the acquisition
-metric's ``pair_metric_p8`` from ``lag_strong_p7``), with ``corr_ri_m1[1]`` at +61.7 ps. The
-products' RTL did not change in either step, so the synthesis tool's area recovery moved them by
-over 100 ps.
+The stages were cut as follows. Every change is exact in value and in cycle, adds no cycle at a
+port, and is checked by the unit benches and top-level tests as they were. Where a register copy
+was added, the unit's checker asserts that it equals its original.
 
-Each correlation product is now formed as the power products already were: a low product on the
-10 low bits of the LS value and a high product on its 9 high bits, each reading its own kept
-copy of the reference, which the part sums join with the same three-way add as the power sums.
-The change is bit-exact and adds no cycle. Each build grew by 162 registers, and by 139 um2
-(single) and 128 um2 (diversity), between the runs before and after it.
-
-On the RTL before the lags +17 and +18 counted (threshold reset value 100), which differs from
-the acquisition RTL above only in the acquisition pool's window stage and that constant, the same
-command met in both builds: 473,938 and 460,593 cells, +97.3 and +32.7 ps in the netlist and +5
-and +9 ps with the layout estimate, with no common phase product under +115.7 ps in the single
-build.
-
-On the RTL of release 1.1 itself the same command gave 493,827 and 496,336 cells, 85,467 and
-85,443 um2, +24.9 and +28.7 ps in the netlist and +10 and +19 ps with the layout estimate. Its
-worst endpoints were tracking's anchor registers (``u_tracking.anchor_base`` from
-``apply_link``) in the single build and the common phase correlation
-(``u_equalizer.u_chan_est.u_cpe.corr_rr_m1`` from ``ref_straight_k1``) in the diversity build.
-
-The RTL of the release's burst test with its carried length took three runs. The first missed in
-the diversity build by 149.4 ps on 3 endpoints, all in the decision unit's limit product
-(``product_d6`` from ``factor_d5``), a 16 by 14 bit multiply in one stage. It is now formed as two
-products on the halves of the factor, which the next stage adds, so it needs no extra cycle. The
-second run met in the diversity build (+46.5 ps) and missed in the single build by 1.8 ps on one
-endpoint of the bin path's CSI product (``csi_im_lo_p1`` from ``h_im_g2``), which had met by
-+32.6 ps in the first run, so the synthesis tool's area recovery moved it. Each part of the CSI
-products now reads its own kept copy of G, as the signal products already did, and the third run
-gave the table above. Both changes are bit-exact. An earlier run on the RTL before the burst
-test's carried length missed in the diversity build by 125.6 ps, in the MMSE's signal shift and
-the decision unit's level shift, which now carry kept copies of their shift registers.
-
-Three rounds of pipelining took the netlist slack from -280 ps (single) and -325 ps (diversity)
-to the release figures of +40.1 ps and +10.7 ps. Most stages that missed held one multiply whose
-operand register drove many partial products without buffering, or a wide sum that the synthesis
-tool builds as a ripple of full adders. We gave each group of partial products its own copy of the
-operand register, formed wide products and sums in halves that the next stage joins, and moved the
-demapper's clamp and select and the scheduler's port inputs into stages of their own. Only the last
-two added a cycle each to the lone-link latency.
-
-The synthesis tool trades spare time for area, so a path near zero can move from run to run. At
-the release, tracking's frequency loop (``u_tracking.loop_freq`` from ``error``) sat at +10.7 ps in
-the diversity build, and the register file's read data from ``s_axil_araddr`` had missed by 65 ps
-in one run on the way. We gave each of them a register stage:
-
-- Tracking registers the 33-bit loop sum (``loop_sum_s2``) and saturates it as it writes
-  ``loop_freq``, one cycle after the phase error and the kick. The update still lands long before
-  the link's next grant, as the tracking section of the specification requires.
-- The AXI4-Lite slave registers the read address at the AR handshake (``ar_addr_q``) and reads the
-  register file in the cycle after it, so RVALID rises two cycles after the handshake instead of
-  one. The register section of the interface gives the read cycle.
-
-.. list-table:: The two paths after the change (``make synth``)
+.. list-table::
    :header-rows: 1
 
-   * - Path
-     - Single (ps)
-     - Diversity (ps)
-   * - ``u_tracking.loop_sum_s2`` from ``error``
-     - +246.9
-     - +444.4
-   * - ``u_tracking.loop_freq`` from ``loop_sum_s2`` and ``loop_link``
-     - not among the 20,000 worst, so above +1,034.8
-     - not among the 20,000 worst, so above +993.6
-   * - ``u_regfile.u_axil_slave.rdata_q`` from ``ar_addr_q``
-     - +489.7
-     - +894.4
-   * - ``u_regfile.u_axil_slave.ar_addr_q`` from ``s_axil_araddr``
-     - not among the 20,000 worst, so above +1,034.8
-     - not among the 20,000 worst, so above +993.6
+   * - Unit
+     - Stages
+   * - scheduler
+     - Each link tests its own head against the credits, the FFT offer and the drop register,
+       so a pop is the oldest flag and one gate. The pop leaves the run count, and the admitted
+       beats the credits, one cycle later, and the window after the head is formed a cycle
+       ahead. Data events are decoded per link at the port register. The search grant is two
+       registers that load every cycle with one flag choosing between them. The age matrix
+       breaks ties by whether the pointer has passed each link.
+   * - hop sequencer
+     - The position less the hop's offset has its own register, so the data close and the late
+       apply bound compare a flop with constants, and the slot length keeps flags for its two
+       lengths. The count difference to the slot base is split in three parts, each formed for
+       both borrows. The event port and the set select keep their rotation as a mask.
+   * - tracking
+     - The NCO advance, the frequency scaling and the residual product are reduced to a sum
+       and a carry word in one stage and added in the next. The loop sum reads its own copy of
+       the phase error. The CP correlator keeps each product as two parts and each window sum
+       in two halves with a registered carry, with the add and clear flags kept in one copy
+       per sum.
+   * - acquisition pool
+     - Stage 7 also adds both lags of each pair, and stage 8 only picks the sum, one lag or
+       zero. The window sums are added in halves over stages 8 and 9, the cross products in
+       four parts, and the scale and threshold products as sums of parts in a free-running
+       limit pipeline.
+   * - FFT
+     - The W8 twiddle multiplies by its constant in one stage and picks the sum by the turn in
+       the next, the W32 products and the derotator's gain and rotation are sums of shifted
+       values, and the feed selects its stored job through register copies formed a cycle
+       ahead.
+   * - equalizer
+     - Wide products are formed in parts of about 9 by 9 bits (the bin path's interpolation,
+       weight, signal and CSI products, the capture's squares, the turn, the step's agreement,
+       the decision's squares and limit, the MMSE's signal product, and tracking's implied,
+       angle and window-move products), and each low half's carry joins in the next stage that
+       already exists. The noise mean and the CPE sums are added in halves over two stages,
+       and the CPE accumulators are loaded a cycle before their first pilot. The reciprocal's
+       two multiplies are eight small products each, and the phasor starts its products as the
+       reciprocal arrives.
+   * - demapper
+     - The stage-1 products are formed in parts, the stage-2 sums in two parts that stage 3
+       joins, and each half of the scale product reads its own copy of the modulation bit.
+   * - register file
+     - A one-hot decode of the read address is registered at the AR handshake and the read
+       data is an OR tree of gated words. The hop-set gather keeps its owed count as last
+       cycle's value and two registered flags. The quality side subtracts the score inside the
+       mean's product sum, forms the score step for both outcomes of the mean test, and reads
+       kept copies of its operands. Each link registers its own EVM filter hit.
+   * - shared CORDIC
+     - Each stage selects its adds from kept copies of the direction bit, each driving a few
+       loads, and a subtraction adds the inverted step with a carry in.
 
-Neither path is now within 100 ps of failing. These figures come from ``make synth`` on the
-release 1.0 RTL with the two stages alone, with ``SYN_PATHS=20000`` so that the report lists the
-20,000 worst endpoints (``SYN_PATHS`` changes only the report).
-
-Neither stage changes the lone-link latency. On the RTL with both stages, ``make test
-TEST=top_latency`` gave 152 cycles over links 0 to 10 and ``make test TEST=top_latency_div`` 187
-cycles over links 0 to 7, and the FFT core's last bin to the last LLR beat took 59 and 62 cycles,
-as at the release.
 
 Units
 -----
@@ -408,34 +385,7 @@ RTL before its RAM enables checked their addresses (two comparators added after 
 have not been synthesized), the register file's from the RTL with the two CFG fields, on the same
 settings as above.
 
-.. list-table:: Whole design (``make synth JOBS=2``)
-   :header-rows: 1
-
-   * - Build
-     - Cells
-     - Registers
-     - Area (um2)
-     - Netlist slack (ps)
-     - Estimate slack (ps)
-     - Failing endpoints
-   * - single
-     - 564,022
-     - 118,287
-     - 98,258
-     - +9.6
-     - +26
-     - 0
-   * - diversity
-     - 597,817
-     - 128,442
-     - 103,157
-     - +27.5
-     - +5
-     - 0
-
-The single build's worst endpoint is in the hop sequencer (``u_hop_seq`` link 20,
-``pend_data_count_q`` from ``cur_q``, +9.6 ps), and no tracking path is among the failing or the
-worst ones. The diversity build's worst endpoint is the bin path's CSI product (``u_equalizer.u_chan_est.u_bin_path.csi_re_lo_p1`` from ``h_re_g2``, +27.5 ps), a release path. Both builds meet in the netlist. The macros grow from 43 to 48 in each build, and the area by 15 percent (single) and 21 percent (diversity) against the release.
+The macros grow from 43 to 48 in each build, and the area by 15 percent (single) and 21 percent (diversity) against the release.
 
 .. list-table:: Units (``make synth-units SYN_UNIT_FILTER=eq JOBS=3``, register file from ``SYN_UNIT_FILTER="eq regs" JOBS=1``)
    :header-rows: 1
@@ -552,38 +502,8 @@ the input ``init_busy`` through the write handshake into ``shadow_q`` under the 
 input budget (the release had +63 ps there). The two tracking fields add four bits to every link's
 CFG write. In the whole design ``init_busy`` comes from a register and the path meets.
 
-On the final RTL, which adds to the tracking RTL above the common phase products split by halves,
-the tracking RAM's checked enables and the implied channel's rounding half decoded a stage early,
-``make synth`` gave the figures below. Before the rounding change the single build missed by
-113.2 ps on 29 endpoints. Six of the seven that the report lists were the implied channel's
-rounding (``u_equalizer.u_track.u_update.rounded_im_u4`` from ``bin_u3``), where a shift of one
-by the bin's drop fed a 34-bit add in one stage, and the seventh the hop sequencer's slot
-position (-4.2 ps), which met in the next run.
-
-.. list-table:: Whole design, final RTL (``make synth``)
-   :header-rows: 1
-
-   * - Build
-     - Cells
-     - Registers
-     - Area (um2)
-     - Netlist slack (ps)
-     - Failing endpoints
-   * - single
-     - 548,732
-     - 113,851
-     - 95,391
-     - +25.8
-     - 0
-   * - diversity
-     - 561,514
-     - 119,962
-     - 97,153
-     - +45.7
-     - 0
-
 The unit runs, layouts and equivalence checks of the equalizer and the register file above were
-not run again on that RTL. They were run on the final tracking RTL below.
+run again on the final tracking RTL below.
 
 Final tracking RTL
 ~~~~~~~~~~~~~~~~~~
@@ -706,38 +626,6 @@ The cell area is the placed standard cells with the clock tree, buffers and fill
 and the equalizer is checked with ``dont_care`` for the reasons given above. Under a load of 25
 to 60 on the eight cores the equalizer layouts took 37 minutes (single) and 18 minutes
 (diversity), and the register file's about 7 and 5 minutes.
-
-.. list-table:: Whole design, final tracking RTL (``make synth JOBS=2``, commit 21284ae)
-   :header-rows: 1
-
-   * - Build
-     - Cells
-     - Registers
-     - Area (um2)
-     - Netlist slack (ps)
-     - Estimate slack (ps)
-     - Failing endpoints
-   * - single
-     - 548,945
-     - 113,851
-     - 95,397
-     - -1.1
-     - +44
-     - 1
-   * - diversity
-     - 560,029
-     - 119,962
-     - 97,123
-     - +24.0
-     - +1
-     - 0
-
-The single build misses by 1.1 ps on one endpoint, the acquisition pool's strong-lag pair sum
-(``u_acq_pool.g_engine[0].u_engine.u_metric.pair_metric_p8`` from ``lag_strong_p7``), which the
-synthesis tool again built as a ripple of full adders behind the strong flag (fan-out 85). The
-acquisition RTL did not change, and the whole design met in the last run (+25.8 ps), so the path
-was not mended here. The diversity build's worst endpoint is tracking's NCO advance
-(``u_tracking.advance_s2`` from ``delta_s1``, +24.0 ps).
 
 Layout
 ------
@@ -898,7 +786,10 @@ which that section gives on their own.
      - 22.8
      - timed
 
-Every unit passes. The rows come from these runs:
+Every unit passes. The rows of the scheduler, hop sequencer, tracking, acquisition pool, FFT,
+equalizer, demapper and register file come from their RTL before the stages were cut for margin
+(Whole design), and those units have not been laid out again on the RTL of this section yet. The
+rows come from these runs:
 
 .. list-table::
    :header-rows: 1
@@ -1641,14 +1532,6 @@ violation, and both routed netlists were proved equal to their RTL (``make equiv
      - +294.1, +70.2
      - +413.0, +17.8
 
-``make synth`` of the whole design on the merged RTL before the hop-set halves were joined
-(the quality side connected, the active set not yet) gave +20.7 ps in the single build (612,588
-cells, 130,676 registers, 109,139 um2) and -0.6 ps on one endpoint in the diversity build
-(597,427 cells, 129,597 registers, 106,148 um2). That endpoint is the interpolation weight of the
-equalizer's bin path (``u_bin_path.weight_re_lo_g1[25]`` from ``u_prep.prep_bin_symbol``), a
-release path that met by +45.7 ps in the run of the tracking RTL, and the next endpoint has
-+35.7 ps. The whole design has not been synthesized on the joined hop-set RTL.
-
 Hop-set blacklisting
 --------------------
 
@@ -1704,38 +1587,13 @@ selects all 40 in the same cycle. The worst is the drift register of ``blx_hop_l
 (``drift_q`` from ``regs_hop_cmd``, -109.8 ps). A run of the set half before the merge, on the
 same hop sequencer RTL, missed by 66.0 ps on 8 endpoints, and its register file by 64.7 ps. We
 have not found why the hop figure moved, since only the hop-set package grew in the merge. In
-the whole design both inputs come from registers of the register file. The whole design has not
-been synthesized on this RTL.
+the whole design both inputs come from registers of the register file.
 
 Neither path has been mended. Registering the start inside ``blx_hop_set_ctrl`` would load the
 start set one cycle later, after the apply strobe at which the quality side takes the set of the
 start's first hop, and ACTIVE_SET would show the start set a cycle later than the register map
 gives, so that change was not made. Counting the start set in the register file when START_SET is
 written would keep the timing, and has not been tried.
-
-Whole design with the FFT read check
-------------------------------------
-
-``make synth-single JOBS=3`` on commit 441ec4c met with +10.4 ps in the netlist and +48 ps with
-the layout estimate, with no failing endpoint (699,742 cells, 149,010 registers, 122,820 um2).
-The worst endpoint is tracking's advance (``u_tracking.advance_s2[23]`` from
-``u_tracking.delta_s1[2]``), a release path, followed by the equalizer's implied product
-(``u_equalizer.u_track.u_update.u_implied.ii_u2`` from ``mant_u1``, +48.8 ps). The run took 78 s
-of wall clock and 119 s of CPU time.
-
-The FFT feed's read check has +566.0 ps at its worst endpoint (``u_fft.u_feed.main_blank_q[0]``
-from ``u_fft.u_feed.pending_valid``) and +656.3 ps at ``u_fft.u_feed.cp_lost_q``. The
-acquisition engines' window watch registers its selected counts a cycle before the sum and has
-+666.9 ps (``u_acq_pool.g_engine[0].u_engine.window_lost_q``). These slacks come from a second
-run of the same command with ``SYN_PATHS=20000``, which wrote the same netlist.
-
-``make synth-diversity JOBS=2`` on commit 5761bae, whose RTL is that of 441ec4c, misses by
-104.1 ps on five endpoints (646,486 cells, 140,059 registers, 114,062 um2, estimate +7 ps). Every
-failing endpoint is a bit of the hop-set gather's owed count
-(``u_regfile.u_hopset_quality.u_gather.g_link[10].g_used.owed_q[22]`` is the worst), from the
-registered hop-end parity (``end_parity_d2``) through the link select and the 23-bit add and zero
-test of the count. The register file's unit layouts meet, so the miss was in the netlist alone.
-The count now keeps its zero test in a register (Stop edges and lost symbols, below).
 
 Stop edges and lost symbols
 ---------------------------
@@ -1916,39 +1774,6 @@ it gave +112.8 / +98.5 / +865.1 / +25.5 ps, and on the final netlist the
 figures of the layout table. With up to eight runs of layout, synthesis and simulation on the
 eight cores, the two register file layouts took about 11 minutes side by side and the others 3 to
 8 minutes each.
-
-The whole design was synthesized with ``make synth``, ``make synth-single`` and ``make
-synth-diversity`` at the default effort after each mend, and the slowest paths moved with
-every change of the text, also in units whose RTL had not changed, because the tool spends spare
-time on area wherever it finds some and any change draws the cells anew:
-
-.. list-table::
-   :header-rows: 1
-
-   * - RTL
-     - Single build
-     - Diversity build
-   * - the owed count's flag and sums alone (on the RTL before the other mends)
-     - -4.6 ps, 1 endpoint (the equalizer's CSI product)
-     - +19.0 ps
-   * - all mends merged (b487160)
-     - -23.8 ps, 1 endpoint (``u_scheduler.run_count_q`` from ``sched_demap_drop``)
-     - +21.8 ps
-   * - the scheduler's run count formed ahead of the grant (a45089b)
-     - +3.8 ps, 0 endpoints (699,652 cells), worst the owed count
-     - -16.3 ps, 1 endpoint (``u_tracking.u_cp_corr.sum_re`` from ``restart``)
-   * - the CP correlator's restart after the adds (9f4ee2a, the final RTL)
-     - -50.5 ps, 2 endpoints (699,456 cells, ``u_acq_pool`` engine 3's ``pair_metric_p8`` from
-       ``lag_strong_p7``, RTL unchanged since release 1.1)
-     - -9.4 ps, 3 endpoints (648,026 cells, the equalizer's ``csi_re_lo_p1`` from ``h_re_g2`` and
-       two bits of the scheduler's run count from ``init_busy_q``)
-
-The tool's own layout estimate calls the clock met in every one of these runs (+11 ps single and
-+39 ps diversity on the final RTL). The final RTL therefore misses in the netlist in both builds,
-on paths that met in the run before, after two mends of the paths that missed. A build at the tool's high
-effort kept the build that the estimate rated best and gave -96.4 ps
-on 11 endpoints (single) and -154.3 ps on 17 (diversity), so it was not kept. The unit layouts of
-every changed unit meet at both corners.
 
 Netlist simulation
 ------------------

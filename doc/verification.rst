@@ -1991,6 +1991,33 @@ M106  blx_eq_prep.sv:286               equalizer     killed
 M107  blx_scheduler.sv:235             scheduler     killed
 ===== ================================ ============= =========================================
 
+Rows of the stages cut for margin
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+When the stages were cut for margin (synthesis notes, Whole design), most rows' lines moved. Each
+row was placed on its line again through the diff of its file, so a row whose text stands several
+times in a file follows its own line. Ten rows lost their line, because the line was rewritten or
+removed, and left the table. Nine of them come back on the line that now does the same job, with
+the same operator change, and name the row they replace:
+
+===== ================================== =================================================
+row   line                               replaces
+===== ================================== =================================================
+M108  blx_cordic_vec.sv:131              M003, the y add of a stage
+M109  blx_hop_link.sv:701                M008, the stream that ages a retune
+M110  blx_eq_phasor.sv:204               M067, the join of the imaginary sum
+M111  blx_scheduler.sv:335               M071, the next symbol of a run
+M112  blx_demap_llr.sv:312               M072, the sign bit of the level metric
+M113  blx_regs_hopset_quality.sv:306     M085, the read error of SCORE_DATA
+M114  blx_acq_peak.sv:89                 M090, the warm guard's pass
+M115  blx_scheduler.sv:280               M102, the last window of a run
+M116  blx_scheduler.sv:270               M107, the pop taken off the run count
+===== ================================== =================================================
+
+M029 set the scheduler's search select flag, which is gone, and has no successor. M072's waiver
+and its partial proof left with it. None of these rows, and no row whose line moved, has been run
+on this RTL.
+
 Run time of CI
 --------------
 

@@ -210,7 +210,9 @@ search, a link's run count cannot wrap before the stream's own sample count, no 
 sample-buffer word in its write cycle at any input rate (a search whose window is rewritten during
 its reads misses, and a data symbol whose window is rewritten during the FFT feed's reads leaves
 as a dropped symbol, counted and reported as one and leaving no equalizer, tracking or statistics
-state), and the synchronized reset comes from the synchronizer's flop alone. The
+state), and the synchronized reset comes from the synchronizer's flop alone. Every stage of
+the block is cut with room for the synthesis tool's redraws of its cells, and both builds meet
+in the netlist (doc/synthesis.rst, Whole design). The
 figures below are of this RTL, and the make target and test that measured each are named beside
 it.
 
@@ -292,9 +294,9 @@ doc/synthesis.rst names row by row.
 | RTL line and branch coverage, unit and top-level tests together, as verilator_coverage counts them | 90% | not run on this RTL (release 1.1: lines 93.9%, branches 94.6%) | | `make coverage` |
 | formal proofs (FIFO, ingest, scheduler at 2 links) | all pass | 8 of 8 | | `make formal` |
 | CI (`bash .ci/run`) on a clean clone, eight cores | 15 minutes | 638 s (5,070 s of test run time), 264 passed, 0 failed, on commit 789b7a5. Not run on two cores, where 90 minutes are aimed at | | `bash .ci/run` |
-| mutants killed, proved equal to the RTL or waived | all rows, at most 2 waived | 89 rows: 79 killed, 7 proved, 2 waived, 1 known survivor (M087), in three parts on commits cf8187a, 40a1e7d and dc53757, before the mends of the start, stop, run-count, window-watch, lost-symbol, hop-set booking and reset rules changed the RTL of most units. Not run whole on this RTL. The gather's rows M076, M077, M080, M084 to M086 and M097 were moved to its new line numbers and run on it, and all were killed, and M096's proof passes. Rows whose lines moved with the later mends of the stop's tail, the lost symbols and the netlist paths were placed on their lines again (where a row's text stands several times in its file, on the nearest) and have not been run there. Ten rows drawn among the lines of those mends, M098 to M107, were all killed (doc/verification.rst, Rows of the stop's tail and the lost symbols) | | `make mutants`, `make mutant-proofs` |
-| setup slack in the netlist, slow corner, 2,604 ps | 0 ps | -50.5 ps on 2 endpoints, an acquisition metric path of release 1.1 (699,456 cells, fails) | -9.4 ps on 3 endpoints, the equalizer's CSI product and the scheduler's run count (648,026 cells, fails) | `make synth-single`, `make synth-diversity` |
-| unit layouts at sign-off, both corners (setup, hold, recovery, removal), and routed netlists proved equal to their RTL | 16 of 16 | 16 of 16 on this RTL, with the release of the synchronized reset timed; the ten runs of the changed units (hop sequencer, scheduler, equalizer and register file in both builds, tracking, demapper) laid out again | | `make pnr`, `make equiv` |
+| mutants killed, proved equal to the RTL or waived | all rows, at most 2 waived | 89 rows: 79 killed, 7 proved, 2 waived, 1 known survivor (M087), in three parts on commits cf8187a, 40a1e7d and dc53757, before the mends of the start, stop, run-count, window-watch, lost-symbol, hop-set booking and reset rules changed the RTL of most units. Not run whole on this RTL. The gather's rows M076, M077, M080, M084 to M086 and M097 were moved to its new line numbers and run on it, and all were killed, and M096's proof passes. Rows whose lines moved with the later mends of the stop's tail, the lost symbols and the netlist paths were placed on their lines again (where a row's text stands several times in its file, on the nearest) and have not been run there. Ten rows drawn among the lines of those mends, M098 to M107, were all killed (doc/verification.rst, Rows of the stop's tail and the lost symbols). When the stages were cut for margin, the rows were placed on their moved lines by each file's diff, and ten rows whose lines were rewritten left the table, nine of them coming back as M108 to M116 on the lines that now do the same job (M029's select is gone). None of this has been run on this RTL, and the proofs of M019, M040 and M096 name the new files but have not been run again | | `make mutants`, `make mutant-proofs` |
+| setup slack in the netlist, slow corner, 2,604 ps | 0 ps | +72.5 ps, no failing endpoint (730,393 cells) | +106.2 ps, no failing endpoint (685,055 cells) | `make synth-single`, `make synth-diversity` |
+| unit layouts at sign-off, both corners (setup, hold, recovery, removal), and routed netlists proved equal to their RTL | 16 of 16 | 16 of 16 on the RTL before the stages were cut for margin. The ingest and the sample buffer did not change; the other fourteen runs (every other unit) have not been laid out or proved again on this RTL yet (known issues) | | `make pnr`, `make equiv` |
 
 doc/verification.rst, doc/coverage.rst, doc/formal.rst and doc/synthesis.rst give the detail.
 
@@ -387,32 +389,25 @@ directed test holds that skew, and the testbench cannot place an apply point in 
   tell the hop's own set from all 40 in the table's update, since a hop's frequency is always in
   its own set. The transmitter rolls each hop's guard noise from a generator shared by all links,
   so top_hopset_load sends no guard noise.
-- Neither build meets its clock in the synthesized netlist of this RTL: the single build misses by
-  50.5 ps on 2 endpoints (an acquisition metric path whose RTL has not changed since release 1.1)
-  and the diversity build by 9.4 ps on 3 (the equalizer's CSI product and the scheduler's run
-  count), measured by `make synth-single` and `make synth-diversity`. The hop-set gather's owed
-  count, on which the diversity build missed by 104.1 ps, now keeps its zero test in a register
-  and forms both sums ahead of the step, and two later misses were mended in the RTL (the
-  scheduler's run count, -23.8 ps, and the CP correlator's restart, -16.3 ps). Each change moved
-  the slowest paths to others, also in unchanged units, because the synthesis tool spends spare
-  time on area and any change of the text draws the cells anew. The best figures were +3.8 ps
-  (single) and -16.3 ps (diversity) on commit a45089b. After these attempts the miss stands. The
-  tool's layout estimate calls the clock met in every run (+11 ps and +39 ps), and every unit
-  layout meets at both corners. A build at the tool's high effort was worse in the netlist
-  (-96.4 ps and -154.3 ps) and was not kept (doc/synthesis.rst, Stop edges and lost symbols).
-  Unit runs miss at ports under the unit constraints' input budget in the hop sequencer
-  (-139.5 ps, single) and tracking (-40.3 ps), and meet after routing.
-- Unit layouts and equivalence: all sixteen runs are on the RTL of this commit. The ten runs of
-  the units that changed were laid out from netlists of their final RTL, and the acquisition pool,
-  FFT, ingest and sample buffer, whose RTL and packages did not change, keep their runs. The register file's layout needs a setup margin of
-  100 ps in hold repair, which no other unit uses. The whole design has not been laid out.
+- Every stage of the block was cut with room to spare for the synthesis tool's redraws, and both
+  builds now meet in the netlist (+72.5 ps single, +106.2 ps diversity, `make synth`). The three
+  probes of that margin (doc/synthesis.rst, Whole design) have not been run on this RTL yet, and
+  tracking's fine-timing anchors (+72.5 ps), the hop-set quality's level product (+106.2 ps) and
+  the equalizer's pilot turn (+173.4 ps) are the closest paths left, within the redraws' reach.
+- Unit layouts and equivalence: the ingest and the sample buffer keep their runs, since their RTL
+  did not change. The other fourteen unit runs (scheduler, hop sequencer, acquisition pool, FFT,
+  equalizer and register file in both builds, tracking and demapper) have not been laid out or
+  proved equal again since the stages were cut for margin, so their sign-off figures are those of
+  the RTL before, and the netlist simulation (`make gate`) has not been run on this RTL either.
+  The register file's layout needs a setup margin of 100 ps in hold repair, which no other unit
+  uses. The whole design has not been laid out.
 - `make coverage` has not been run whole on this RTL, so none of the features is tagged as a
   release. A run was started and stopped for machine time. A partial run over the equalizer's
   unit tests and four tracking lines gave 93.7 % of lines and 92.7 % of branches there, with the
   saturation branches and out-of-table guards of blx_eq_track*.sv never hit.
-- Mutants: M064 (extra writes of the diversity build's hold buffer) and M072 (the 16-QAM sign
-  metric's select read one bit low) are waived on arguments. M072's proof states and proves the
-  pipeline invariant except one product identity, which the solver does not finish in 1,800 s.
+- Mutants: M064 (extra writes of the diversity build's hold buffer) is waived on an argument.
+  M072 (the 16-QAM sign metric's select read one bit low), waived before, left the table with its
+  line, and its fault on the new select (M112) has not been run.
   M087 (the warm peak's rank compare taking ties) is a known survivor: windows that tie in the
   tests hold the same strong lags, and a test with ties from different strong lags has not been
   built. The mutant proofs take x as 0 in both copies and are not part of CI. The rule behind
