@@ -40,7 +40,8 @@ module blx_hop_quality
   localparam int SUM_SPLIT = ERR_SUM_W / 2;
   localparam int RECIP_SPLIT = RECIP_W / 2;
   localparam int PARTIAL_W = ERR_SUM_W - SUM_SPLIT + RECIP_W - RECIP_SPLIT;
-  localparam int LEVEL_PRODUCT_W = SCORE_W + SET_SIZE_W;
+  localparam int SCORE_SPLIT = SCORE_W / 2;
+  localparam int LEVEL_PARTIAL_W = SCORE_W - SCORE_SPLIT + SET_SIZE_W;
   localparam int LIMIT_W = SCORE_SUM_W + 1;
   localparam int DELTA_W = SCORE_W + 2;
   localparam logic [SET_SIZE_W-1:0] FULL_SIZE = SET_SIZE_W'(SET_W);
@@ -213,6 +214,9 @@ module blx_hop_quality
   logic                 [        FREQ_W-1:0] pointer_d2;
   blx_freq_set_t                             proposal_d2;
   logic                 [    SET_SIZE_W-1:0] size_d2;
+  // Each half of the margin product reads a copy of the size of its own
+  (* keep *)logic                 [    SET_SIZE_W-1:0] size_high_copy_d2;
+  (* keep *)logic                 [    SET_SIZE_W-1:0] size_low_copy_d2;
   logic                 [   SCORE_SUM_W-1:0] score_sum_d2;
   logic                 [CHANGE_COUNT_W-1:0] change_count_d2;
   logic                 [SYMBOL_COUNT_W-1:0] symbol_count;
@@ -248,12 +252,15 @@ module blx_hop_quality
       pointer_d2 <= pointer_q[end_d1.link];
       proposal_d2 <= proposal_q[end_d1.link];
       size_d2 <= size_q[end_d1.link];
+      size_high_copy_d2 <= size_q[end_d1.link];
+      size_low_copy_d2 <= size_q[end_d1.link];
       score_sum_d2 <= score_sum_q[end_d1.link];
       change_count_d2 <= change_count_q[end_d1.link];
     end
   end
 
-  // Stage 3: entry P, the mean's product in two halves of the sum, and the margin over the size
+  // Stage 3: entry P, the mean's product in two halves of the sum, and the margin over the size in
+  // two halves of the margin
   logic                                                      valid_d3;
   logic                 [         LINK_W-1:0]                link_d3;
   logic                 [         FREQ_W-1:0]                freq_d3;
@@ -261,7 +268,8 @@ module blx_hop_quality
   logic                                                      booked_d3;
   logic                                                      miss_d3;
   logic                 [                3:0][PARTIAL_W-1:0] mean_part_d3;
-  logic                 [LEVEL_PRODUCT_W-1:0]                margin_product_d3;
+  logic                 [LEVEL_PARTIAL_W-1:0]                margin_high_d3;
+  logic                 [LEVEL_PARTIAL_W-1:0]                margin_low_d3;
   blx_hop_entry_t                                            entry_f_d3;
   blx_hop_entry_t                                            entry_p_d3;
   table_addr_t                                               freq_addr_d3;
@@ -271,6 +279,11 @@ module blx_hop_quality
   logic                 [     SET_SIZE_W-1:0]                size_d3;
   logic                 [    SCORE_SUM_W-1:0]                score_sum_d3;
   logic                 [ CHANGE_COUNT_W-1:0]                change_count_d3;
+  logic                 [    SCORE_SPLIT-1:0]                margin_high;
+  logic                 [    SCORE_SPLIT-1:0]                margin_low;
+
+  assign margin_high = cfg_d2.margin[SCORE_W-1:SCORE_SPLIT];
+  assign margin_low  = cfg_d2.margin[SCORE_SPLIT-1:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) valid_d3 <= 1'b0;
@@ -279,22 +292,23 @@ module blx_hop_quality
 
   always_ff @(posedge clk) begin
     if (valid_d2) begin
-      link_d3           <= link_d2;
-      freq_d3           <= freq_d2;
-      cfg_d3            <= cfg_d2;
-      booked_d3         <= booked_d2;
-      miss_d3           <= miss_d2;
-      mean_part_d3      <= mean_parts(symbol_sum_d2, symbol_sum_copy_d2, recip_d2, recip_copy_d2);
-      margin_product_d3 <= LEVEL_PRODUCT_W'(cfg_d2.margin) * LEVEL_PRODUCT_W'(size_d2);
-      entry_f_d3        <= entry_f_d2;
-      entry_p_d3        <= table_rd_data;
-      freq_addr_d3      <= freq_addr_d2;
-      pointer_addr_d3   <= pointer_addr_d2;
-      pointer_d3        <= pointer_d2;
-      proposal_d3       <= proposal_d2;
-      size_d3           <= size_d2;
-      score_sum_d3      <= score_sum_d2;
-      change_count_d3   <= change_count_d2;
+      link_d3         <= link_d2;
+      freq_d3         <= freq_d2;
+      cfg_d3          <= cfg_d2;
+      booked_d3       <= booked_d2;
+      miss_d3         <= miss_d2;
+      mean_part_d3    <= mean_parts(symbol_sum_d2, symbol_sum_copy_d2, recip_d2, recip_copy_d2);
+      margin_high_d3  <= LEVEL_PARTIAL_W'(margin_high) * LEVEL_PARTIAL_W'(size_high_copy_d2);
+      margin_low_d3   <= LEVEL_PARTIAL_W'(margin_low) * LEVEL_PARTIAL_W'(size_low_copy_d2);
+      entry_f_d3      <= entry_f_d2;
+      entry_p_d3      <= table_rd_data;
+      freq_addr_d3    <= freq_addr_d2;
+      pointer_addr_d3 <= pointer_addr_d2;
+      pointer_d3      <= pointer_d2;
+      proposal_d3     <= proposal_d2;
+      size_d3         <= size_d2;
+      score_sum_d3    <= score_sum_d2;
+      change_count_d3 <= change_count_d2;
     end
   end
 
@@ -323,6 +337,7 @@ module blx_hop_quality
   logic                 [   MEAN_DIFF_W-1:0] mean_diff;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                 [        DIFF_W-1:0] score_diff;
+  logic                 [       LIMIT_W-1:0] limit;
 
   assign mean_diff = (MEAN_DIFF_W'(mean_part_d3[3]) << (SUM_SPLIT + RECIP_SPLIT))
       + (MEAN_DIFF_W'(mean_part_d3[2]) << SUM_SPLIT)
@@ -330,6 +345,8 @@ module blx_hop_quality
       - (MEAN_DIFF_W'(entry_f_d3.score) << RECIP_FRAC);
   assign score_diff = miss_d3 ? DIFF_W'(BADNESS_CEILING - entry_f_d3.score) :
       mean_diff[RECIP_FRAC+:DIFF_W];
+  assign limit = LIMIT_W'(score_sum_d3) + (LIMIT_W'(margin_high_d3) << SCORE_SPLIT)
+      + LIMIT_W'(margin_low_d3);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) valid_d4 <= 1'b0;
@@ -343,7 +360,7 @@ module blx_hop_quality
       cfg_d4          <= cfg_d3;
       booked_d4       <= booked_d3;
       score_diff_d4   <= score_diff;
-      limit_d4        <= LIMIT_W'(score_sum_d3) + LIMIT_W'(margin_product_d3);
+      limit_d4        <= limit;
       entry_f_d4      <= entry_f_d3;
       entry_p_d4      <= entry_p_d3;
       freq_addr_d4    <= freq_addr_d3;
@@ -371,8 +388,11 @@ module blx_hop_quality
   logic                 [        FREQ_W-1:0] pointer_d5;
   blx_freq_set_t                             proposal_d5;
   logic                 [    SET_SIZE_W-1:0] size_d5;
-  // The level product reads a copy of the size of its own
-  (* keep *)logic                 [    SET_SIZE_W-1:0] size_copy_d5;
+  // The level product's halves read a copy of the score, and each half a copy of the size of its
+  // own
+  (* keep *)logic                 [       SCORE_W-1:0] score_copy_d5;
+  (* keep *)logic                 [    SET_SIZE_W-1:0] size_high_copy_d5;
+  (* keep *)logic                 [    SET_SIZE_W-1:0] size_low_copy_d5;
   logic                 [   SCORE_SUM_W-1:0] score_sum_d5;
   logic                 [CHANGE_COUNT_W-1:0] change_count_d5;
   logic signed          [        DIFF_W-1:0] score_step;
@@ -387,26 +407,28 @@ module blx_hop_quality
   // The step lies between 0 and b - s, so the sum never leaves the score's range
   always_ff @(posedge clk) begin
     if (valid_d4) begin
-      link_d5         <= link_d4;
-      freq_d5         <= freq_d4;
-      cfg_d5          <= cfg_d4;
-      booked_d5       <= booked_d4;
-      score_d5        <= SCORE_W'(DIFF_W'(entry_f_d4.score) + score_step);
-      limit_d5        <= limit_d4;
-      entry_f_d5      <= entry_f_d4;
-      entry_p_d5      <= entry_p_d4;
-      freq_addr_d5    <= freq_addr_d4;
-      pointer_addr_d5 <= pointer_addr_d4;
-      pointer_d5      <= pointer_d4;
-      proposal_d5     <= proposal_d4;
-      size_d5         <= size_d4;
-      size_copy_d5    <= size_d4;
-      score_sum_d5    <= score_sum_d4;
-      change_count_d5 <= change_count_d4;
+      link_d5           <= link_d4;
+      freq_d5           <= freq_d4;
+      cfg_d5            <= cfg_d4;
+      booked_d5         <= booked_d4;
+      score_d5          <= SCORE_W'(DIFF_W'(entry_f_d4.score) + score_step);
+      score_copy_d5     <= SCORE_W'(DIFF_W'(entry_f_d4.score) + score_step);
+      limit_d5          <= limit_d4;
+      entry_f_d5        <= entry_f_d4;
+      entry_p_d5        <= entry_p_d4;
+      freq_addr_d5      <= freq_addr_d4;
+      pointer_addr_d5   <= pointer_addr_d4;
+      pointer_d5        <= pointer_d4;
+      proposal_d5       <= proposal_d4;
+      size_d5           <= size_d4;
+      size_high_copy_d5 <= size_d4;
+      size_low_copy_d5  <= size_d4;
+      score_sum_d5      <= score_sum_d4;
+      change_count_d5   <= change_count_d4;
     end
   end
 
-  // Stage 6: the new score against the levels and the link's mean
+  // Stage 6: the new score against the levels, and the level product in halves of the score
   logic                                       valid_d6;
   logic                 [         LINK_W-1:0] link_d6;
   logic                 [         FREQ_W-1:0] freq_d6;
@@ -417,7 +439,8 @@ module blx_hop_quality
   logic                                       booked_d6;
   logic                 [        SCORE_W-1:0] score_d6;
   logic                 [        LIMIT_W-1:0] limit_d6;
-  logic                 [LEVEL_PRODUCT_W-1:0] level_product_d6;
+  logic                 [LEVEL_PARTIAL_W-1:0] level_high_d6;
+  logic                 [LEVEL_PARTIAL_W-1:0] level_low_d6;
   logic                                       above_bad_d6;
   logic                                       below_good_d6;
   logic signed          [        DELTA_W-1:0] stay_delta_d6;
@@ -434,6 +457,11 @@ module blx_hop_quality
   logic                 [        SCORE_W-1:0] stay_score;
   logic                                       stay_member;
   logic signed          [        DELTA_W-1:0] stay_delta;
+  logic                 [    SCORE_SPLIT-1:0] score_high;
+  logic                 [    SCORE_SPLIT-1:0] score_low;
+
+  assign score_high = score_copy_d5[SCORE_W-1:SCORE_SPLIT];
+  assign score_low = score_copy_d5[SCORE_SPLIT-1:0];
 
   // The score sum's step for either verdict of the mean test, which stage 7 only picks. A
   // frequency can leave only as a member, and then its whole score leaves the sum.
@@ -452,26 +480,27 @@ module blx_hop_quality
 
   always_ff @(posedge clk) begin
     if (valid_d5) begin
-      link_d6          <= link_d5;
-      freq_d6          <= freq_d5;
-      cfg_d6           <= cfg_d5;
-      booked_d6        <= booked_d5;
-      score_d6         <= score_d5;
-      limit_d6         <= limit_d5;
-      level_product_d6 <= LEVEL_PRODUCT_W'(score_d5) * LEVEL_PRODUCT_W'(size_copy_d5);
-      above_bad_d6     <= score_d5 > cfg_d5.bad_level;
-      below_good_d6    <= score_d5 < cfg_d5.good_level;
-      stay_delta_d6    <= stay_delta;
-      leave_delta_d6   <= -DELTA_W'(entry_f_d5.score);
-      entry_f_d6       <= entry_f_d5;
-      entry_p_d6       <= entry_p_d5;
-      freq_addr_d6     <= freq_addr_d5;
-      pointer_addr_d6  <= pointer_addr_d5;
-      pointer_d6       <= pointer_d5;
-      proposal_d6      <= proposal_d5;
-      size_d6          <= size_d5;
-      score_sum_d6     <= score_sum_d5;
-      change_count_d6  <= change_count_d5;
+      link_d6         <= link_d5;
+      freq_d6         <= freq_d5;
+      cfg_d6          <= cfg_d5;
+      booked_d6       <= booked_d5;
+      score_d6        <= score_d5;
+      limit_d6        <= limit_d5;
+      level_high_d6   <= LEVEL_PARTIAL_W'(score_high) * LEVEL_PARTIAL_W'(size_high_copy_d5);
+      level_low_d6    <= LEVEL_PARTIAL_W'(score_low) * LEVEL_PARTIAL_W'(size_low_copy_d5);
+      above_bad_d6    <= score_d5 > cfg_d5.bad_level;
+      below_good_d6   <= score_d5 < cfg_d5.good_level;
+      stay_delta_d6   <= stay_delta;
+      leave_delta_d6  <= -DELTA_W'(entry_f_d5.score);
+      entry_f_d6      <= entry_f_d5;
+      entry_p_d6      <= entry_p_d5;
+      freq_addr_d6    <= freq_addr_d5;
+      pointer_addr_d6 <= pointer_addr_d5;
+      pointer_d6      <= pointer_d5;
+      proposal_d6     <= proposal_d5;
+      size_d6         <= size_d5;
+      score_sum_d6    <= score_sum_d5;
+      change_count_d6 <= change_count_d5;
     end
   end
 
@@ -504,8 +533,10 @@ module blx_hop_quality
   logic           [    SET_SIZE_W-1:0] measured_size;
   blx_freq_set_t                       measured_proposal;
 
+  // The halves of the level product are joined in the mean test's compare
   assign leave = booked_d6 && entry_f_d6.member && above_bad_d6
-      && (LIMIT_W'(level_product_d6) > limit_d6) && (size_d6 > FLOOR_SIZE);
+      && ((LIMIT_W'(level_high_d6) << SCORE_SPLIT) + LIMIT_W'(level_low_d6) > limit_d6)
+      && (size_d6 > FLOOR_SIZE);
   assign rejoin = booked_d6 && !entry_f_d6.member && below_good_d6;
 
   always_comb begin

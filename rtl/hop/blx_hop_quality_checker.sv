@@ -3,7 +3,10 @@
 module blx_hop_quality_checker
   import blx_pkg::*;
   import blx_hopset_pkg::*;
-(
+#(
+    parameter int SCORE_SPLIT  = SCORE_W / 2,
+    parameter int LEVEL_PART_W = SCORE_W - SCORE_SPLIT + SET_SIZE_W
+) (
     input logic                              clk,
     input logic                              rst_n,
     input logic                              quality_busy,
@@ -34,9 +37,26 @@ module blx_hop_quality_checker
     input logic           [   ERR_SUM_W-1:0] symbol_sum_copy,
     input logic           [     RECIP_W-1:0] recip,
     input logic           [     RECIP_W-1:0] recip_copy,
+    input logic                              margin_valid,
+    input logic           [  SET_SIZE_W-1:0] margin_size,
+    input logic           [  SET_SIZE_W-1:0] margin_size_high,
+    input logic           [  SET_SIZE_W-1:0] margin_size_low,
+    input logic                              margin_join_valid,
+    input logic           [     SCORE_W-1:0] margin_join_margin,
+    input logic           [  SET_SIZE_W-1:0] margin_join_size,
+    input logic           [LEVEL_PART_W-1:0] margin_join_high,
+    input logic           [LEVEL_PART_W-1:0] margin_join_low,
     input logic                              level_valid,
+    input logic           [     SCORE_W-1:0] level_score,
+    input logic           [     SCORE_W-1:0] level_score_copy,
     input logic           [  SET_SIZE_W-1:0] level_size,
-    input logic           [  SET_SIZE_W-1:0] level_size_copy,
+    input logic           [  SET_SIZE_W-1:0] level_size_high,
+    input logic           [  SET_SIZE_W-1:0] level_size_low,
+    input logic                              level_join_valid,
+    input logic           [     SCORE_W-1:0] level_join_score,
+    input logic           [  SET_SIZE_W-1:0] level_join_size,
+    input logic           [LEVEL_PART_W-1:0] level_join_high,
+    input logic           [LEVEL_PART_W-1:0] level_join_low,
     input logic                              step_valid,
     input logic           [      FREQ_W-1:0] step_pointer,
     input logic           [      FREQ_W-1:0] step_freq,
@@ -46,6 +66,7 @@ module blx_hop_quality_checker
   localparam int MIN_LINK_SPACING = 16;
   localparam int SCORE_READ_SPACING = 3;
   localparam int SUM_BOUND_W = SCORE_W + SYMBOL_COUNT_W;
+  localparam int LEVEL_W = SCORE_W + SET_SIZE_W;
 
   // Entries of the updates in flight, in a ring from the oldest
   localparam int FLIGHT_DEPTH = 8;
@@ -203,15 +224,49 @@ module blx_hop_quality_checker
         "hop end with an error sum of %0d over %0d symbols", hop_end.err_sum, hop_end.clean_count
     );
 
-  // Operand copies of the mean's product, and the pointer test made a stage early
+  // Operand copies of the products, the products' halves, and the pointer test made a stage
+  // early
   a_sum_copy :
   assert property (@(posedge clk) disable iff (!rst_n)
     sum_valid |-> symbol_sum_copy == symbol_sum && recip_copy == recip)
   else $error("the copies of the symbol sum or its reciprocal differ");
 
-  a_size_copy :
-  assert property (@(posedge clk) disable iff (!rst_n) level_valid |-> level_size_copy == level_size)
-  else $error("the size's copy for the level product differs");
+  a_margin_size_high :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    margin_valid |-> margin_size_high == margin_size)
+  else $error("the size's copy for the margin product's high half differs");
+
+  a_margin_size_low :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    margin_valid |-> margin_size_low == margin_size)
+  else $error("the size's copy for the margin product's low half differs");
+
+  // The halves that the limit's sum joins
+  a_margin_join :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    margin_join_valid |-> (LEVEL_W'(margin_join_high) << SCORE_SPLIT) + LEVEL_W'(margin_join_low)
+        == LEVEL_W'(margin_join_margin) * LEVEL_W'(margin_join_size))
+  else $error("the halves of the margin product do not add up to the margin times the size");
+
+  a_level_score_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) level_valid |-> level_score_copy == level_score)
+  else $error("the score's copy for the level product differs");
+
+  a_level_size_high :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    level_valid |-> level_size_high == level_size)
+  else $error("the size's copy for the level product's high half differs");
+
+  a_level_size_low :
+  assert property (@(posedge clk) disable iff (!rst_n) level_valid |-> level_size_low == level_size)
+  else $error("the size's copy for the level product's low half differs");
+
+  // The halves that the mean test joins
+  a_level_join :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    level_join_valid |-> (LEVEL_W'(level_join_high) << SCORE_SPLIT) + LEVEL_W'(level_join_low)
+        == LEVEL_W'(level_join_score) * LEVEL_W'(level_join_size))
+  else $error("the halves of the level product do not add up to the score times the size");
 
   a_pointer_on_freq :
   assert property (@(posedge clk) disable iff (!rst_n)
