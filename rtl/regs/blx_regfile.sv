@@ -89,6 +89,9 @@ module blx_regfile
 
   localparam int NUM_LINKS = NUM_STREAMS / NUM_ANTENNAS;
   localparam int PAGE_INDEX_W = WORD_ADDR_W - PAGE_REG_W;
+  localparam int PAGE_LANE_W = 2;
+  localparam int PAGE_LANES = 2 ** PAGE_LANE_W;
+  localparam int PAGE_GROUPS = 2 ** (PAGE_INDEX_W - PAGE_LANE_W);
 
   // Register access from the slave
   logic                   wr_valid;
@@ -324,6 +327,25 @@ module blx_regfile
 
   assign wr_ok = wr_valid && !wr_error;
 
+  // Link page writes. The write handshake and address arrive late in the cycle, and the 32 links'
+  // registers take most of the block's write enables. The handshake therefore meets the register
+  // index once, in a write strobe per register that every link shares, and each link matches its
+  // page from a decode of the page number in groups of four. The strobes and each link's enables
+  // are kept nets, so synthesis builds this tree rather than one net of the handshake to every
+  // register.
+  (* keep *) logic [NUM_PAGE_REGS-1:0] reg_write;
+  logic [  PAGE_GROUPS-1:0] page_group_hit;
+  logic [   PAGE_LANES-1:0] page_lane_hit;
+
+  always_comb begin
+    reg_write = '0;
+    reg_write[wr_reg] = wr_valid;
+    page_group_hit = '0;
+    page_group_hit[wr_page[PAGE_INDEX_W-1:PAGE_LANE_W]] = 1'b1;
+    page_lane_hit = '0;
+    page_lane_hit[wr_page[PAGE_LANE_W-1:0]] = 1'b1;
+  end
+
   // Global scratch register. Its address is the one writable word of the global page, so the
   // enable is that address alone, without the error decode of the whole map.
   localparam logic [WORD_ADDR_W-1:0] SCRATCH_WORD = REG_SCRATCH[AXIL_ADDR_W-1:BYTE_OFFSET_W];
@@ -350,51 +372,62 @@ module blx_regfile
 
   for (genvar link = 0; link < MAX_LINKS; link++) begin : g_link
     if (link < NUM_LINKS) begin : g_used
-      logic                           page_write;
+      localparam int PAGE = LINK_PAGE_FIRST + link;
+
+      logic                                 page_hit;
+      // Read-only words take no write
+      /* verilator lint_off UNUSEDSIGNAL */
+      (* keep *)logic             [NUM_PAGE_REGS-1:0] page_write;
+      /* verilator lint_on UNUSEDSIGNAL */
       // Reserved bits of the merged words are dropped.
       /* verilator lint_off UNUSEDSIGNAL */
-      blx_cfg_word_t                  cfg_merged;
-      blx_gain_word_t                 gain_merged;
-      blx_erase_word_t                erase_merged;
+      blx_cfg_word_t                        cfg_merged;
+      blx_gain_word_t                       gain_merged;
+      blx_erase_word_t                      erase_merged;
       /* verilator lint_on UNUSEDSIGNAL */
-      blx_link_cfg_t                  shadow_q;
-      blx_link_cfg_t                  active_q;
-      logic             [COUNT_W-1:0] boundary_a_q;
-      logic             [COUNT_W-1:0] boundary_b_q;
-      logic             [  HOP_W-1:0] start_hop_q;
-      logic             [ SEED_W-1:0] seed_q;
-      blx_irq_causes_t                irq_enable_q;
-      logic                           start_pending_q;
-      logic                           stop_issue;
-      blx_status_word_t               status_word;
-      blx_link_stats_t                info;
+      blx_link_cfg_t                        shadow_q;
+      blx_link_cfg_t                        active_q;
+      logic             [      COUNT_W-1:0] boundary_a_q;
+      logic             [      COUNT_W-1:0] boundary_b_q;
+      logic             [        HOP_W-1:0] start_hop_q;
+      logic             [       SEED_W-1:0] seed_q;
+      blx_irq_causes_t                      irq_enable_q;
+      logic                                 start_pending_q;
+      logic                                 stop_issue;
+      blx_status_word_t                     status_word;
+      blx_link_stats_t                      info;
 
       // A refused start writes nothing but the command, so the page is selected without it and
       // the start checks this link's own idle bit
-      assign page_write   = wr_valid && !wr_global && wr_in_links && (wr_link == LINK_W'(link));
-      assign cfg_merged   = (blx_cfg_word(shadow_q) & ~wr_mask) | (wr_data & wr_mask);
-      assign gain_merged  = (blx_gain_word(shadow_q) & ~wr_mask) | (wr_data & wr_mask);
+      assign page_hit = page_group_hit[PAGE/PAGE_LANES] && page_lane_hit[PAGE%PAGE_LANES];
+      assign page_write = page_hit ? reg_write : '0;
+      assign cfg_merged = (blx_cfg_word(shadow_q) & ~wr_mask) | (wr_data & wr_mask);
+      assign gain_merged = (blx_gain_word(shadow_q) & ~wr_mask) | (wr_data & wr_mask);
       assign erase_merged = (blx_erase_word(shadow_q) & ~wr_mask) | (wr_data & wr_mask);
 
-      // Shadow set
+      // Shadow set. The three words hold separate fields, so each has its own enable.
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           shadow_q <= CFG_RESET;
-        end else if (page_write && (wr_reg == LREG_CFG)) begin
-          shadow_q.mod16         <= cfg_merged.mod16;
-          shadow_q.smooth_en     <= cfg_merged.smooth_en;
-          shadow_q.smooth_shift  <= cfg_merged.smooth_shift;
-          shadow_q.miss_limit    <= cfg_merged.miss_limit;
-          shadow_q.acq_threshold <= cfg_merged.acq_threshold;
-          shadow_q.track_en      <= cfg_merged.track_en;
-          shadow_q.track_shift   <= cfg_merged.track_shift;
-        end else if (page_write && (wr_reg == LREG_GAIN)) begin
-          shadow_q.gain_a <= gain_merged.gain_a;
-          shadow_q.gain_b <= gain_merged.gain_b;
-        end else if (page_write && (wr_reg == LREG_ERASE_CFG)) begin
-          shadow_q.erase_en          <= erase_merged.erase_en;
-          shadow_q.erase_bin_shift   <= erase_merged.erase_bin_shift;
-          shadow_q.erase_burst_shift <= erase_merged.erase_burst_shift;
+        end else begin
+          if (page_write[LREG_CFG]) begin
+            shadow_q.mod16         <= cfg_merged.mod16;
+            shadow_q.smooth_en     <= cfg_merged.smooth_en;
+            shadow_q.smooth_shift  <= cfg_merged.smooth_shift;
+            shadow_q.miss_limit    <= cfg_merged.miss_limit;
+            shadow_q.acq_threshold <= cfg_merged.acq_threshold;
+            shadow_q.track_en      <= cfg_merged.track_en;
+            shadow_q.track_shift   <= cfg_merged.track_shift;
+          end
+          if (page_write[LREG_GAIN]) begin
+            shadow_q.gain_a <= gain_merged.gain_a;
+            shadow_q.gain_b <= gain_merged.gain_b;
+          end
+          if (page_write[LREG_ERASE_CFG]) begin
+            shadow_q.erase_en          <= erase_merged.erase_en;
+            shadow_q.erase_bin_shift   <= erase_merged.erase_bin_shift;
+            shadow_q.erase_burst_shift <= erase_merged.erase_burst_shift;
+          end
         end
       end
 
@@ -411,7 +444,7 @@ module blx_regfile
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           boundary_a_q <= '0;
-        end else if (page_write && (wr_reg == LREG_BOUNDARY_A)) begin
+        end else if (page_write[LREG_BOUNDARY_A]) begin
           boundary_a_q <= (boundary_a_q & ~wr_mask) | (wr_data & wr_mask);
         end
       end
@@ -419,7 +452,7 @@ module blx_regfile
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           boundary_b_q <= '0;
-        end else if (page_write && (wr_reg == LREG_BOUNDARY_B)) begin
+        end else if (page_write[LREG_BOUNDARY_B]) begin
           boundary_b_q <= (boundary_b_q & ~wr_mask) | (wr_data & wr_mask);
         end
       end
@@ -427,7 +460,7 @@ module blx_regfile
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           start_hop_q <= '0;
-        end else if (page_write && (wr_reg == LREG_START_HOP)) begin
+        end else if (page_write[LREG_START_HOP]) begin
           start_hop_q <= (start_hop_q & ~wr_mask[HOP_W-1:0]) | (wr_data[HOP_W-1:0] & wr_mask[HOP_W-1:0]);
         end
       end
@@ -435,7 +468,7 @@ module blx_regfile
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           seed_q <= '0;
-        end else if (page_write && (wr_reg == LREG_SEED)) begin
+        end else if (page_write[LREG_SEED]) begin
           seed_q <= (seed_q & ~wr_mask) | (wr_data & wr_mask);
         end
       end
@@ -444,18 +477,18 @@ module blx_regfile
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           irq_enable_q <= '0;
-        end else if (page_write && (wr_reg == LREG_IRQ_ENABLE) && wr_strb[0]) begin
+        end else if (page_write[LREG_IRQ_ENABLE] && wr_strb[0]) begin
           irq_enable_q <= wr_data[NUM_IRQ_CAUSES-1:0];
         end
       end
 
-      assign stats_irq_ack[link] = (page_write && (wr_reg == LREG_IRQ_STATUS) && wr_strb[0]) ?
+      assign stats_irq_ack[link] = (page_write[LREG_IRQ_STATUS] && wr_strb[0]) ?
           wr_data[NUM_IRQ_CAUSES-1:0] : '0;
 
       // Commands
-      assign start_issue[link] = page_write && wr_command && (wr_cmd_code == CMD_START) &&
-          link_idle[link];
-      assign stop_issue = page_write && wr_command && (wr_cmd_code == CMD_STOP);
+      assign start_issue[link] = page_write[LREG_COMMAND] && wr_strb[0] &&
+          (wr_cmd_code == CMD_START) && link_idle[link];
+      assign stop_issue = page_write[LREG_COMMAND] && wr_strb[0] && (wr_cmd_code == CMD_STOP);
 
       // The hop sequencer shows a start one or two cycles after the pulse, so we hold the link
       // busy here until its idle bit has dropped to keep a second start from slipping through.

@@ -119,6 +119,18 @@ module blx_regs_hopset_quality
       wr_proposal;
   assign quality_wr_error = wr_score_data || wr_proposal || (!wr_select && !wr_link_present);
 
+  // Write strobes of the three setting arrays, shared by the links and kept, as in the link pages
+  localparam int WRITE_ARRAYS = 3;
+  localparam int WRITE_CFG = 0;
+  localparam int WRITE_LEVEL = 1;
+  localparam int WRITE_RETURN = 2;
+
+  (* keep *) logic [WRITE_ARRAYS-1:0] array_write;
+
+  assign array_write[WRITE_CFG]    = wr_valid && wr_cfg;
+  assign array_write[WRITE_LEVEL]  = wr_valid && wr_level;
+  assign array_write[WRITE_RETURN] = wr_valid && wr_return;
+
   // The read words come from the register file's decode. The snapshot takes the link and the
   // choice of word from the address bits.
   logic [LINK_W-1:0] rd_link;
@@ -158,7 +170,7 @@ module blx_regs_hopset_quality
 
   for (genvar link = 0; link < MAX_LINKS; link++) begin : g_link
     if (link < NUM_LINKS) begin : g_used
-      logic                                     page_write;
+      (* keep *)logic                 [ WRITE_ARRAYS-1:0] page_write;
       // Reserved bits of the merged word are dropped.
       /* verilator lint_off UNUSEDSIGNAL */
       hopset_cfg_word_t                         cfg_merged;
@@ -168,26 +180,31 @@ module blx_regs_hopset_quality
       blx_hop_quality_cfg_t                     shadow_q;
       logic                 [FLOOR_LEVEL_W-1:0] floor_level_q;
 
-      assign page_write = wr_valid && (wr_link == LINK_W'(link));
+      assign page_write = (wr_link == LINK_W'(link)) ? array_write : '0;
       assign cfg_merged = (cfg_word[link] & ~wr_mask) | (wr_data & wr_mask);
       assign level_merged = (level_word[link] & ~wr_mask) | (wr_data & wr_mask);
       assign return_merged = (return_word[link] & ~wr_mask) | (wr_data & wr_mask);
 
+      // The three words hold separate fields, so each has its own enable
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           shadow_q      <= QUALITY_CFG_RESET;
           floor_level_q <= '0;
-        end else if (page_write && wr_cfg) begin
-          shadow_q.quality_en  <= cfg_merged.quality_en;
-          shadow_q.score_shift <= cfg_merged.score_shift;
-          shadow_q.hold_time   <= cfg_merged.hold_time;
-          floor_level_q        <= cfg_merged.floor_level;
-        end else if (page_write && wr_level) begin
-          shadow_q.bad_level  <= level_merged.bad_level;
-          shadow_q.good_level <= level_merged.good_level;
-        end else if (page_write && wr_return) begin
-          shadow_q.margin       <= return_merged.margin;
-          shadow_q.return_score <= return_merged.return_score;
+        end else begin
+          if (page_write[WRITE_CFG]) begin
+            shadow_q.quality_en  <= cfg_merged.quality_en;
+            shadow_q.score_shift <= cfg_merged.score_shift;
+            shadow_q.hold_time   <= cfg_merged.hold_time;
+            floor_level_q        <= cfg_merged.floor_level;
+          end
+          if (page_write[WRITE_LEVEL]) begin
+            shadow_q.bad_level  <= level_merged.bad_level;
+            shadow_q.good_level <= level_merged.good_level;
+          end
+          if (page_write[WRITE_RETURN]) begin
+            shadow_q.margin       <= return_merged.margin;
+            shadow_q.return_score <= return_merged.return_score;
+          end
         end
       end
 

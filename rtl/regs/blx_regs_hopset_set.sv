@@ -77,6 +77,20 @@ module blx_regs_hopset_set
   assign wr_start_high = (wr_array == ARRAY_START_HIGH);
   assign set_wr_mapped = wr_link_present && (wr_next_low || wr_next_arm || wr_start_low || wr_start_high);
 
+  // Write strobes of the four arrays, shared by the links and kept, as in the link pages
+  localparam int WRITE_ARRAYS = 4;
+  localparam int WRITE_NEXT_LOW = 0;
+  localparam int WRITE_NEXT_ARM = 1;
+  localparam int WRITE_START_LOW = 2;
+  localparam int WRITE_START_HIGH = 3;
+
+  (* keep *) logic [WRITE_ARRAYS-1:0] array_write;
+
+  assign array_write[WRITE_NEXT_LOW]   = wr_valid && wr_next_low;
+  assign array_write[WRITE_NEXT_ARM]   = wr_valid && wr_next_arm;
+  assign array_write[WRITE_START_LOW]  = wr_valid && wr_start_low;
+  assign array_write[WRITE_START_HIGH] = wr_valid && wr_start_high;
+
   // Per-link words
   logic [MAX_LINKS-1:0][AXIL_DATA_W-1:0] next_low;
   arm_word_t [MAX_LINKS-1:0] next_arm;
@@ -85,18 +99,18 @@ module blx_regs_hopset_set
 
   for (genvar link = 0; link < MAX_LINKS; link++) begin : g_link
     if (link < NUM_LINKS) begin : g_used
-      logic link_write;
+      (* keep *) logic [WRITE_ARRAYS-1:0] link_write;
       logic [AXIL_DATA_W-1:0] next_low_q;
       arm_word_t next_arm_q;
       logic [AXIL_DATA_W-1:0] start_low_q;
       logic [BYTE_W-1:0] start_high_q;
 
-      assign link_write = wr_valid && (wr_link == LINK_W'(link));
+      assign link_write = (wr_link == LINK_W'(link)) ? array_write : '0;
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           next_low_q <= '1;
-        end else if (link_write && wr_next_low) begin
+        end else if (link_write[WRITE_NEXT_LOW]) begin
           next_low_q <= (next_low_q & ~wr_mask) | (wr_data & wr_mask);
         end
       end
@@ -104,7 +118,7 @@ module blx_regs_hopset_set
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           next_arm_q <= '{instant: '0, reserved: '0, set_high: '1};
-        end else if (link_write && wr_next_arm) begin
+        end else if (link_write[WRITE_NEXT_ARM]) begin
           next_arm_q.instant  <= (next_arm_q.instant & ~wr_mask[AXIL_DATA_W-1-:HOP_W]) |
               (wr_data[AXIL_DATA_W-1-:HOP_W] & wr_mask[AXIL_DATA_W-1-:HOP_W]);
           next_arm_q.set_high <= (next_arm_q.set_high & ~wr_mask[BYTE_W-1:0]) |
@@ -115,7 +129,7 @@ module blx_regs_hopset_set
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           start_low_q <= '1;
-        end else if (link_write && wr_start_low) begin
+        end else if (link_write[WRITE_START_LOW]) begin
           start_low_q <= (start_low_q & ~wr_mask) | (wr_data & wr_mask);
         end
       end
@@ -123,7 +137,7 @@ module blx_regs_hopset_set
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           start_high_q <= '1;
-        end else if (link_write && wr_start_high) begin
+        end else if (link_write[WRITE_START_HIGH]) begin
           start_high_q <= (start_high_q & ~wr_mask[BYTE_W-1:0]) | (wr_data[BYTE_W-1:0] & wr_mask[BYTE_W-1:0]);
         end
       end
@@ -162,7 +176,7 @@ module blx_regs_hopset_set
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       regs_hop_arm <= '0;
-    end else if (wr_valid && wr_next_arm) begin
+    end else if (array_write[WRITE_NEXT_ARM]) begin
       regs_hop_arm.link <= wr_link;
       regs_hop_arm.set <= {arm_merged.set_high[SET_HIGH_W-1:0], next_low[wr_link]};
       regs_hop_arm.instant <= arm_merged.instant;
