@@ -109,10 +109,12 @@ module blx_axil_slave
     end
   end
 
+  // The held address and data load in every cycle their channel is ready, so the valid inputs
+  // drive the handshakes alone. They are read only while held, and a held channel is not ready.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       aw_addr_q <= '0;
-    end else if (aw_handshake) begin
+    end else if (s_axil_awready) begin
       aw_addr_q <= s_axil_awaddr[AXIL_ADDR_W-1:BYTE_OFFSET_W];
     end
   end
@@ -131,7 +133,7 @@ module blx_axil_slave
     if (!rst_n) begin
       w_data_q <= '0;
       w_strb_q <= '0;
-    end else if (w_handshake) begin
+    end else if (s_axil_wready) begin
       w_data_q <= s_axil_wdata;
       w_strb_q <= s_axil_wstrb;
     end
