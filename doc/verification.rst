@@ -1996,8 +1996,8 @@ Rows of the stages cut for margin
 
 When the stages were cut for margin (synthesis notes, Whole design), most rows' lines moved. Each
 row was placed on its line again through the diff of its file, so a row whose text stands several
-times in a file follows its own line. Ten rows lost their line, because the line was rewritten or
-removed, and left the table. Nine of them come back on the line that now does the same job, with
+times in a file follows its own line. Eleven rows lost their line, because the line was rewritten or
+removed, and left the table. Ten of them come back on the line that now does the same job, with
 the same operator change, and name the row they replace:
 
 ===== ================================== =================================================
@@ -2012,6 +2012,7 @@ M113  blx_regs_hopset_quality.sv:306     M085, the read error of SCORE_DATA
 M114  blx_acq_peak.sv:89                 M090, the warm guard's pass
 M115  blx_scheduler.sv:280               M102, the last window of a run
 M116  blx_scheduler.sv:270               M107, the pop taken off the run count
+M131  blx_regs_hopset_set.sv:108         M094, the link match of a set write
 ===== ================================== =================================================
 
 M029 set the scheduler's search select flag, which is gone, and has no successor. M072's waiver
