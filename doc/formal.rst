@@ -422,6 +422,11 @@ a second proof of the original RTL that does so, which the row's proof also runs
      - none
      -
      - k-induction depth 2 (smtbmc yices), 267 s, 454 s
+   * - M122
+     - ``blx_cordic_vec`` with ``IN_W`` of 16, 18 and 24, 14 stages as in every instance
+     - none
+     -
+     - k-induction depth 2 (smtbmc yices), 5 s, 8 s
    * - M096
      - ``blx_regfile``, both builds
      - none, and ``regs_hop_cmd`` is compared only while ``regs_hop_cmd_valid`` is high
@@ -443,7 +448,7 @@ Every pass was checked against a proof that must fail. Without the first-of-hop 
 M040 miter fails on ``cpe_reference`` in the induction step. The killed row M049
 (``lag_valid_p1`` reset to 1) fails the M050 miter on ``lag_index_p2``, and the killed row M055
 (an ``&`` made ``|`` in the burst unit) fails the M054 miter on ``past_carried_j2`` of the
-burst unit.
+burst unit. The killed row M108 fails the M122 miter in 2 s.
 
 M096 gives ``regs_hop_cmd`` a reset value of all ones. The arguments load on every write cycle
 (``wr_valid``), and ``regs_hop_cmd_valid`` rises only for a write that is also taken

@@ -2016,8 +2016,48 @@ M131  blx_regs_hopset_set.sv:108         M094, the link match of a set write
 ===== ================================== =================================================
 
 M029 set the scheduler's search select flag, which is gone, and has no successor. M072's waiver
-and its partial proof left with it. None of these rows, and no row whose line moved, has been run
-on this RTL.
+and its partial proof left with it.
+
+Rows M117 to M130 were drawn with ``scripts/draw_mutants.py UNIT 2 --changed-since 0a9c44b`` among
+the lines changed for margin in the scheduler, hop sequencer, acquisition pool, FFT, demapper,
+shared blocks and register file (``--test`` where the file named no test). M126 did not build
+and left the table. The rows placed again and the drawn rows were run with
+``scripts/run_mutants.py --ids M108,...,M131 --jobs 2``:
+
+===== ================================== ============= =====================================
+row   line                               test          outcome
+===== ================================== ============= =====================================
+M108  blx_cordic_vec.sv:131              cordic_vec    killed
+M109  blx_hop_link.sv:701                hop_seq       killed
+M110  blx_eq_phasor.sv:204               equalizer     killed
+M111  blx_scheduler.sv:335               scheduler     killed
+M112  blx_demap_llr.sv:312               demapper      survived, waived on M072's argument
+M113  blx_regs_hopset_quality.sv:323     regfile       killed
+M114  blx_acq_peak.sv:89                 acq_pool      killed
+M115  blx_scheduler.sv:280               scheduler     killed
+M116  blx_scheduler.sv:270               scheduler     killed
+M117  blx_scheduler.sv:303               scheduler     killed
+M118  blx_scheduler.sv:693               scheduler     killed
+M119  blx_fft_twiddle.sv:103             fft           killed
+M120  blx_gain_derotate.sv:101           gain_derotate killed
+M121  blx_cordic_vec.sv:111              cordic_vec    killed
+M122  blx_cordic_vec.sv:46               cordic_vec    survived, proved equal (the mask
+                                                       changes only for shifts past the
+                                                       14 stages)
+M123  blx_hop_link.sv:504                hop_seq       killed
+M124  blx_hop_seq.sv:237                 hop_seq       killed, once the sequencer's checker
+                                                       held the difference strobes to the
+                                                       tick strobes from reset on (it
+                                                       survived before)
+M125  blx_acq_metric.sv:570              acq_pool      killed
+M127  blx_demap_llr.sv:213               demapper      killed
+M128  blx_demap_llr.sv:216               demapper      killed
+M129  blx_regs_hopset_quality.sv:283     regfile       killed
+M130  blx_regs_hopset_quality.sv:341     regfile       killed
+M131  blx_regs_hopset_set.sv:108         regfile       killed
+===== ================================== ============= =====================================
+
+No row whose line only moved has been run on this RTL.
 
 Run time of CI
 --------------

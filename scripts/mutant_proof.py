@@ -268,7 +268,7 @@ def prove_build(row, folder, settings, work):
         shutil.copytree(ROOT / "rtl", trees[copy] / "rtl")
     if not run_mutants.apply_mutant(row, trees["gate"]):
         raise RuntimeError(f"{row_id}: line {row['line']} of {row['file']} no longer holds the old text")
-    if row["file"] not in settings["files"].split():
+    if row["file"] not in COMMON + settings["files"].split():
         raise RuntimeError(f"{row_id}: {row['file']} is not among the proof's files")
 
     designs = {copy: flatten(trees[copy], settings, copy, work) for copy in trees}

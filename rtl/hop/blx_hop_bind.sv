@@ -21,7 +21,8 @@ bind blx_hop_seq blx_hop_seq_checker #(
     .select_mask_q        (select_mask_q),
     .tick_valid           (tick_valid),
     .tick_stream          (ingest_hop_tick.stream),
-    .tick_stream_s1       (tick_stream_s1)
+    .tick_stream_s1       (tick_stream_s1),
+    .diff_stream_s2       (diff_stream_s2)
 );
 
 // The event port and the set select arbitrate in rotating order, as the shared arbiter does

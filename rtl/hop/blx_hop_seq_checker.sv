@@ -26,7 +26,8 @@ module blx_hop_seq_checker
     input logic       [  MAX_LINKS-1:0] select_mask_q,
     input logic                         tick_valid,
     input logic       [   STREAM_W-1:0] tick_stream,
-    input logic       [NUM_STREAMS-1:0] tick_stream_s1
+    input logic       [NUM_STREAMS-1:0] tick_stream_s1,
+    input logic       [NUM_STREAMS-1:0] diff_stream_s2
 );
 
   localparam int NUM_LINKS = MAX_LINKS / NUM_ANTENNAS;
@@ -74,6 +75,17 @@ module blx_hop_seq_checker
       tick_stream_taken
   ))
   else $error("tick strobes %b do not follow the tick taken", tick_stream_s1);
+
+  // The difference stage's strobes follow the tick strobes a cycle later and leave reset clear
+  a_diff_stream :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> diff_stream_s2 == $past(
+      tick_stream_s1
+  ))
+  else $error("difference strobes %b do not follow the tick strobes", diff_stream_s2);
+
+  a_diff_stream_reset :
+  assert property (@(posedge clk) !$past(rst_n) && rst_n |-> diff_stream_s2 == '0)
+  else $error("difference strobes set as reset ends");
 
   // Retune stream handshake
   a_retune_held :

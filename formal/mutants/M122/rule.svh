@@ -1,0 +1,1 @@
+// No input rule: every input of the CORDIC is free
