@@ -54,27 +54,25 @@ module blx_eq_turn
 
   assign valid_pipe = prep_turn_pipe;
 
-  // Each pilot's turn reads its own copy of the step. The sine terms take the step with the sign that
-  // the direction of the window move gives them, so each turned component is one sum of two products.
-  localparam int SIGNED_STEP_W = EQ_STEP_W + 1;
-
-  (* keep *)logic        [   NUM_PILOTS-1:0][    EQ_STEP_W-1:0] step_re_e1;
-  (* keep *)logic        [   NUM_PILOTS-1:0][    EQ_STEP_W-1:0] step_im_e1;
-  (* keep *)logic        [   NUM_PILOTS-1:0][SIGNED_STEP_W-1:0] sine_re_e1;
-  (* keep *)logic        [   NUM_PILOTS-1:0][SIGNED_STEP_W-1:0] sine_im_e1;
-  logic signed [SIGNED_STEP_W-1:0]                    step_re_wide;
-  logic signed [SIGNED_STEP_W-1:0]                    step_im_wide;
-
-  assign step_re_wide = SIGNED_STEP_W'(step_turn_re);
-  assign step_im_wide = SIGNED_STEP_W'(step_turn_im);
+  // Each pilot's turn reads its own copy of the step and of the direction of the window move. The sine
+  // terms take the step with the sign that the direction gives them, so each turned component is one
+  // sum of two products. A sine term that is subtracted holds the ones' complement of the step, which
+  // keeps the carry of a negation out of the cycle of the step read, and its products add the sine
+  // constant once more to complete the negation.
+  (* keep *)logic [NUM_PILOTS-1:0][EQ_STEP_W-1:0] step_re_e1;
+  (* keep *)logic [NUM_PILOTS-1:0][EQ_STEP_W-1:0] step_im_e1;
+  (* keep *)logic [NUM_PILOTS-1:0][EQ_STEP_W-1:0] sine_re_e1;
+  (* keep *)logic [NUM_PILOTS-1:0][EQ_STEP_W-1:0] sine_im_e1;
+  (* keep *)logic [NUM_PILOTS-1:0]                down_e1;
 
   always_ff @(posedge clk) begin
     if (fft_exp_valid) begin
       for (int p = 0; p < NUM_PILOTS; p++) begin
         step_re_e1[p] <= step_turn_re;
         step_im_e1[p] <= step_turn_im;
-        sine_re_e1[p] <= fft_turn_down ? -step_re_wide : step_re_wide;
-        sine_im_e1[p] <= fft_turn_down ? step_im_wide : -step_im_wide;
+        sine_re_e1[p] <= fft_turn_down ? ~step_turn_re : step_turn_re;
+        sine_im_e1[p] <= fft_turn_down ? step_turn_im : ~step_turn_im;
+        down_e1[p]    <= fft_turn_down;
       end
     end
   end
@@ -83,12 +81,16 @@ module blx_eq_turn
   // rounded half up. Without a move the step is taken as it is.
   localparam int TURN_SUM_W = EQ_STEP_W + EQ_COEF_W + 1;
   localparam int STEP_LOW_W = 8;
-  localparam int TURN_PART_W = STEP_LOW_W + EQ_COEF_FRAC + 2;
+  localparam int COEF_LOW_W = 7;
+  localparam int COEF_HIGH_W = EQ_COEF_FRAC + 1 - COEF_LOW_W;
+  localparam int TURN_PART_W = EQ_STEP_W - STEP_LOW_W + COEF_HIGH_W + 1;
   localparam logic signed [EQ_COEF_W-1:0] TURN_LIMIT = EQ_COEF_W'(1 <<< EQ_COEF_FRAC);
   localparam logic signed [TURN_SUM_W-1:0] TURN_HALF = TURN_SUM_W'(1 <<< (EQ_COEF_FRAC - 1));
 
-  // The sums are formed in two parts of the step, the signed high bits and the low STEP_LOW_W bits.
-  // The turn constants stay below 2^14 in magnitude, which bounds each part below 2^23.
+  // Each sum is formed in four parts, on the signed high and the low STEP_LOW_W bits of the step and
+  // on the signed high and the low COEF_LOW_W bits of the constant. The turn constants stay below 2^14
+  // in magnitude, so the high bits of a constant fit COEF_HIGH_W bits and every part fits
+  // TURN_PART_W bits, with the sine constant that completes a negation too.
   for (genvar p = 0; p < NUM_PILOTS; p++) begin : g_turn_range
     if ((EQ_ROT_COS[p] >= TURN_LIMIT) || (EQ_ROT_COS[p] <= -TURN_LIMIT) ||
         (EQ_ROT_SIN[p] >= TURN_LIMIT) || (EQ_ROT_SIN[p] <= -TURN_LIMIT)) begin : g_error
@@ -96,77 +98,84 @@ module blx_eq_turn
     end
   end
 
-  function automatic logic signed [STEP_LOW_W:0] step_high(
-      input logic signed [SIGNED_STEP_W-1:0] value);
-    return (STEP_LOW_W + 1)'(value >>> STEP_LOW_W);
+  function automatic logic signed [COEF_HIGH_W-1:0] coef_high(
+      input logic signed [EQ_COEF_W-1:0] value);
+    return COEF_HIGH_W'(value >>> COEF_LOW_W);
   endfunction
 
-  function automatic logic signed [STEP_LOW_W:0] step_low(input logic [STEP_LOW_W-1:0] value);
-    return $signed({1'b0, value});
+  function automatic logic signed [COEF_HIGH_W-1:0] coef_low(input logic [COEF_LOW_W-1:0] value);
+    return $signed(COEF_HIGH_W'(value));
   endfunction
 
-  function automatic logic signed [TURN_PART_W-1:0] turn_part(
-      input logic signed [STEP_LOW_W:0] cosine_factor, input logic signed [EQ_COEF_W-1:0] cosine,
-      input logic signed [STEP_LOW_W:0] sine_factor, input logic signed [EQ_COEF_W-1:0] sine);
-    return cosine_factor * cosine + sine_factor * sine;
+  // Parts of a turn, named by the halves of the step and then of the constant
+  typedef struct packed {
+    logic signed [TURN_PART_W-1:0] high_high;
+    logic signed [TURN_PART_W-1:0] high_low;
+    logic signed [TURN_PART_W-1:0] low_high;
+    logic signed [TURN_PART_W-1:0] low_low;
+  } turn_parts_t;
+
+  function automatic turn_parts_t turn_parts(
+      input logic [EQ_STEP_W-1:0] step, input logic [EQ_STEP_W-1:0] sine_step,
+      input logic complemented, input logic signed [EQ_COEF_W-1:0] cosine,
+      input logic signed [EQ_COEF_W-1:0] sine);
+    logic signed [   STEP_LOW_W:0] step_high;
+    logic signed [   STEP_LOW_W:0] step_low;
+    logic signed [   STEP_LOW_W:0] sine_high;
+    logic signed [   STEP_LOW_W:0] sine_low;
+    logic signed [COEF_HIGH_W-1:0] cosine_high;
+    logic signed [COEF_HIGH_W-1:0] cosine_low;
+    logic signed [COEF_HIGH_W-1:0] sine_coef_high;
+    logic signed [COEF_HIGH_W-1:0] sine_coef_low;
+    logic signed [TURN_PART_W-1:0] negation_high;
+    logic signed [TURN_PART_W-1:0] negation_low;
+    turn_parts_t                   parts;
+    step_high       = (STEP_LOW_W + 1)'($signed(step[EQ_STEP_W-1:STEP_LOW_W]));
+    step_low        = $signed({1'b0, step[STEP_LOW_W-1:0]});
+    sine_high       = (STEP_LOW_W + 1)'($signed(sine_step[EQ_STEP_W-1:STEP_LOW_W]));
+    sine_low        = $signed({1'b0, sine_step[STEP_LOW_W-1:0]});
+    cosine_high     = coef_high(cosine);
+    cosine_low      = coef_low(cosine[COEF_LOW_W-1:0]);
+    sine_coef_high  = coef_high(sine);
+    sine_coef_low   = coef_low(sine[COEF_LOW_W-1:0]);
+    negation_high   = complemented ? TURN_PART_W'(sine_coef_high) : '0;
+    negation_low    = complemented ? TURN_PART_W'(sine_coef_low) : '0;
+    parts.high_high = step_high * cosine_high + sine_high * sine_coef_high;
+    parts.high_low  = step_high * cosine_low + sine_high * sine_coef_low;
+    parts.low_high  = step_low * cosine_high + sine_low * sine_coef_high + negation_high;
+    parts.low_low   = step_low * cosine_low + sine_low * sine_coef_low + negation_low;
+    return parts;
   endfunction
 
-  logic signed [TURN_PART_W-1:0] turn_re_high_e2 [NUM_PILOTS];
-  logic signed [TURN_PART_W-1:0] turn_re_low_e2  [NUM_PILOTS];
-  logic signed [TURN_PART_W-1:0] turn_im_high_e2 [NUM_PILOTS];
-  logic signed [TURN_PART_W-1:0] turn_im_low_e2  [NUM_PILOTS];
-  logic signed [  EQ_STEP_W-1:0] link_step_re_e2;
-  logic signed [  EQ_STEP_W-1:0] link_step_im_e2;
+  turn_parts_t                 turn_re_e2      [NUM_PILOTS];
+  turn_parts_t                 turn_im_e2      [NUM_PILOTS];
+  logic signed [EQ_STEP_W-1:0] link_step_re_e2;
+  logic signed [EQ_STEP_W-1:0] link_step_im_e2;
 
-  // A later window turns bin k by exp(+j 2 pi k / 32), an earlier one by its conjugate.
+  // A later window turns bin k by exp(+j 2 pi k / 32), an earlier one by its conjugate, so the sine
+  // term of the real part is subtracted for a later window and that of the imaginary part for an
+  // earlier one.
   always_ff @(posedge clk) begin
     if (valid_pipe[0]) begin
       for (int p = 0; p < NUM_PILOTS; p++) begin
-        turn_re_high_e2[p] <= turn_part(
-            step_high(
-                SIGNED_STEP_W'($signed(step_re_e1[p]))
-            ),
-            EQ_ROT_COS[p],
-            step_high(
-                sine_im_e1[p]
-            ),
-            EQ_ROT_SIN[p]
+        turn_re_e2[p] <= turn_parts(
+            step_re_e1[p], sine_im_e1[p], !down_e1[p], EQ_ROT_COS[p], EQ_ROT_SIN[p]
         );
-        turn_re_low_e2[p] <= turn_part(
-            step_low(
-                step_re_e1[p][STEP_LOW_W-1:0]
-            ),
-            EQ_ROT_COS[p],
-            step_low(
-                sine_im_e1[p][STEP_LOW_W-1:0]
-            ),
-            EQ_ROT_SIN[p]
-        );
-        turn_im_high_e2[p] <= turn_part(
-            step_high(
-                SIGNED_STEP_W'($signed(step_im_e1[p]))
-            ),
-            EQ_ROT_COS[p],
-            step_high(
-                sine_re_e1[p]
-            ),
-            EQ_ROT_SIN[p]
-        );
-        turn_im_low_e2[p] <= turn_part(
-            step_low(
-                step_im_e1[p][STEP_LOW_W-1:0]
-            ),
-            EQ_ROT_COS[p],
-            step_low(
-                sine_re_e1[p][STEP_LOW_W-1:0]
-            ),
-            EQ_ROT_SIN[p]
+        turn_im_e2[p] <= turn_parts(
+            step_im_e1[p], sine_re_e1[p], down_e1[p], EQ_ROT_COS[p], EQ_ROT_SIN[p]
         );
       end
       link_step_re_e2 <= prep_turn_step_re_e1;
       link_step_im_e2 <= prep_turn_step_im_e1;
     end
   end
+
+  // The parts join here with the rounding
+  function automatic logic signed [TURN_SUM_W-1:0] turn_sum(input turn_parts_t parts);
+    return (TURN_SUM_W'(parts.high_high) <<< (STEP_LOW_W + COEF_LOW_W)) +
+        (TURN_SUM_W'(parts.high_low) <<< STEP_LOW_W) + (TURN_SUM_W'(parts.low_high) <<< COEF_LOW_W) +
+        TURN_SUM_W'(parts.low_low) + TURN_HALF;
+  endfunction
 
   logic signed [TURN_SUM_W-1:0]                           turn_sum_re    [NUM_PILOTS];
   logic signed [TURN_SUM_W-1:0]                           turn_sum_im    [NUM_PILOTS];
@@ -181,10 +190,8 @@ module blx_eq_turn
 
   always_comb begin
     for (int p = 0; p < NUM_PILOTS; p++) begin
-      turn_sum_re[p] = (TURN_SUM_W'(turn_re_high_e2[p]) <<< STEP_LOW_W) +
-          TURN_SUM_W'(turn_re_low_e2[p]) + TURN_HALF;
-      turn_sum_im[p] = (TURN_SUM_W'(turn_im_high_e2[p]) <<< STEP_LOW_W) +
-          TURN_SUM_W'(turn_im_low_e2[p]) + TURN_HALF;
+      turn_sum_re[p] = turn_sum(turn_re_e2[p]);
+      turn_sum_im[p] = turn_sum(turn_im_e2[p]);
     end
   end
 
