@@ -101,6 +101,22 @@ bind blx_equalizer blx_eq_checker #(
     .mmse_num_re_copies  (u_mmse.num_re_m7),
     .mmse_num_im_copies  (u_mmse.num_im_m7),
     .mmse_recip_re_copies(u_mmse.recip_re_m7),
-    .mmse_recip_im_copies(u_mmse.recip_im_m7)
+    .mmse_recip_im_copies(u_mmse.recip_im_m7),
+    .turn_step_copy_valid(u_chan_est.u_prep.valid_pipe[0]),
+    .turn_step_re        (u_chan_est.u_prep.link_step_e1.re),
+    .turn_step_im        (u_chan_est.u_prep.link_step_e1.im),
+    .turn_down           (u_chan_est.u_prep.job_e1.shift_step[1]),
+    .turn_step_re_copies (u_chan_est.u_prep.u_turn.step_re_e1),
+    .turn_step_im_copies (u_chan_est.u_prep.u_turn.step_im_e1),
+    .turn_sine_re_copies (u_chan_est.u_prep.u_turn.sine_re_e1),
+    .turn_sine_im_copies (u_chan_est.u_prep.u_turn.sine_im_e1),
+    .turn_down_copies    (u_chan_est.u_prep.u_turn.down_e1),
+    .turn_copy_valid     (u_chan_est.u_prep.valid_pipe[2]),
+    .turn_re_cos_copies  (u_chan_est.u_prep.u_turn.turn_re_cos_e3),
+    .turn_im_cos_copies  (u_chan_est.u_prep.u_turn.turn_im_cos_e3),
+    .turn_re_sin_copies  (u_chan_est.u_prep.u_turn.turn_re_sin_e3),
+    .turn_im_sin_copies  (u_chan_est.u_prep.u_turn.turn_im_sin_e3),
+    .turn_pilot          (u_chan_est.u_prep.state_e3.pilot),
+    .turn_pilot_copy     (u_chan_est.u_prep.pilot_sin_e3)
 );
 `endif

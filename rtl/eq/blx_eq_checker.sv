@@ -104,7 +104,23 @@ module blx_eq_checker
     input logic [1:0][   blx_eq_pkg::EQ_NUM_W-1:0]                mmse_num_re_copies,
     input logic [1:0][   blx_eq_pkg::EQ_NUM_W-1:0]                mmse_num_im_copies,
     input logic [1:0][ blx_eq_pkg::EQ_RECIP_W-1:0]                mmse_recip_re_copies,
-    input logic [1:0][ blx_eq_pkg::EQ_RECIP_W-1:0]                mmse_recip_im_copies
+    input logic [1:0][ blx_eq_pkg::EQ_RECIP_W-1:0]                mmse_recip_im_copies,
+    input logic                                                   turn_step_copy_valid,
+    input logic [blx_eq_pkg::EQ_STEP_W-1:0]                       turn_step_re,
+    input logic [blx_eq_pkg::EQ_STEP_W-1:0]                       turn_step_im,
+    input logic                                                   turn_down,
+    input logic [NUM_PILOTS-1:0][blx_eq_pkg::EQ_STEP_W-1:0]       turn_step_re_copies,
+    input logic [NUM_PILOTS-1:0][blx_eq_pkg::EQ_STEP_W-1:0]       turn_step_im_copies,
+    input logic [NUM_PILOTS-1:0][blx_eq_pkg::EQ_STEP_W-1:0]       turn_sine_re_copies,
+    input logic [NUM_PILOTS-1:0][blx_eq_pkg::EQ_STEP_W-1:0]       turn_sine_im_copies,
+    input logic [NUM_PILOTS-1:0]                                  turn_down_copies,
+    input logic                                                   turn_copy_valid,
+    input logic [NUM_PILOTS-1:0][1:0][blx_eq_pkg::EQ_STEP_W-1:0]  turn_re_cos_copies,
+    input logic [NUM_PILOTS-1:0][1:0][blx_eq_pkg::EQ_STEP_W-1:0]  turn_im_cos_copies,
+    input logic [NUM_PILOTS-1:0][1:0][blx_eq_pkg::EQ_STEP_W-1:0]  turn_re_sin_copies,
+    input logic [NUM_PILOTS-1:0][1:0][blx_eq_pkg::EQ_STEP_W-1:0]  turn_im_sin_copies,
+    input blx_eq_pkg::blx_eq_ref_t [NUM_PILOTS-1:0]               turn_pilot,
+    input blx_eq_pkg::blx_eq_ref_t [NUM_PILOTS-1:0]               turn_pilot_copy
 );
 
   localparam int MAX_DATA_GAP = 13;
@@ -580,6 +596,35 @@ module blx_eq_checker
       mmse_num_im_copies[1] == mmse_num_im_copies[0] &&
       mmse_recip_re_copies[1] == mmse_recip_re_copies[0] &&
       mmse_recip_im_copies == mmse_recip_re_copies);
+
+  // Pilot turn: every pilot has its own copies of the link's step and of the direction, and its
+  // sine terms hold the step or its ones' complement. Each of the four copies of a turned component
+  // holds the same value, and the stored pilots have a second copy for the sine products.
+  for (genvar p = 0; p < NUM_PILOTS; p++) begin : g_turn_copies
+    a_turn_step_copy :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        turn_step_copy_valid |-> turn_step_re_copies[p] == turn_step_re &&
+        turn_step_im_copies[p] == turn_step_im && turn_down_copies[p] == turn_down);
+
+    a_turn_sine_copy :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        turn_step_copy_valid |->
+        turn_sine_re_copies[p] == (turn_down ? ~turn_step_re : turn_step_re) &&
+        turn_sine_im_copies[p] == (turn_down ? turn_step_im : ~turn_step_im));
+
+    for (genvar k = 0; k < 2; k++) begin : g_part
+      a_turn_copy :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          turn_copy_valid |-> turn_re_cos_copies[p][k] == turn_re_cos_copies[p][0] &&
+          turn_im_cos_copies[p][k] == turn_re_cos_copies[p][0] &&
+          turn_re_sin_copies[p][k] == turn_re_sin_copies[p][0] &&
+          turn_im_sin_copies[p][k] == turn_re_sin_copies[p][0]);
+    end
+  end
+
+  a_turn_pilot_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      turn_copy_valid |-> turn_pilot_copy == turn_pilot);
 
 endmodule
 `endif
