@@ -576,6 +576,7 @@ module blx_tracking
   logic cpe_link_held;
   logic apply_valid;
   logic [LINK_W-1:0] apply_link;
+  logic [MAX_LINKS-1:0] apply_link_onehot;
   logic apply_early;
   logic apply_late;
 
@@ -592,29 +593,33 @@ module blx_tracking
 
   always_ff @(posedge clk) begin
     if (est_trk_cpe_valid) begin
-      apply_link  <= est_trk_cpe.link;
-      apply_early <= held_early[est_trk_cpe.link];
-      apply_late  <= held_late[est_trk_cpe.link];
+      apply_link        <= est_trk_cpe.link;
+      apply_link_onehot <= MAX_LINKS'(1) << est_trk_cpe.link;
+      apply_early       <= held_early[est_trk_cpe.link];
+      apply_late        <= held_late[est_trk_cpe.link];
     end
   end
 
   // CP vote with hysteresis
-  vote_e vote;
-  logic vote_repeat;
-  logic signed [SHIFT_W-1:0] vote_shift;
+  // Every link forms its own vote and next state from its own registers, and the one-hot copy of
+  // apply_link only enables the writes. This keeps the 32-to-1 selects and the write decode out
+  // of the anchor's add.
+  vote_e vote[MAX_LINKS];
+  logic [MAX_LINKS-1:0] vote_repeat;
+  logic [MAX_LINKS-1:0] vote_move;
+  logic [MAX_LINKS-1:0] vote_write;
 
-  assign vote_shift = shift[apply_link];
+  for (genvar l = 0; l < MAX_LINKS; l++) begin : g_vote
+    logic signed [SHIFT_W-1:0] vote_shift;
 
-  always_comb begin
-    vote = VOTE_NONE;
-    if (apply_early && vote_shift > SHIFT_MIN) begin
-      vote = VOTE_EARLY;
-    end else if (apply_late && vote_shift < SHIFT_LATEST) begin
-      vote = VOTE_LATE;
-    end
+    assign vote_shift = shift[l];
+    assign vote[l] = (apply_early && vote_shift > SHIFT_MIN) ? VOTE_EARLY :
+        (apply_late && vote_shift < SHIFT_LATEST) ? VOTE_LATE : VOTE_NONE;
+    assign vote_repeat[l] = vote[l] != VOTE_NONE && vote[l] == hyst_vote[l];
+    assign vote_move[l] = vote_repeat[l] && hyst_count[l] == HYST_W'(HYST_SYMBOLS - 1);
   end
 
-  assign vote_repeat = vote != VOTE_NONE && vote == hyst_vote[apply_link];
+  assign vote_write = {MAX_LINKS{apply_valid}} & apply_link_onehot;
 
   // Commit queue
   // A job's anchor, previous shift, first-of-hop results and kick clear wait here from the cycle
@@ -725,21 +730,23 @@ module blx_tracking
       end
 
       // Fine-timing votes, once the job's CPE has shown no burst
-      if (apply_valid) begin
-        if (vote == VOTE_NONE) begin
-          hyst_vote[apply_link]  <= VOTE_NONE;
-          hyst_count[apply_link] <= '0;
-        end else if (vote_repeat && hyst_count[apply_link] == HYST_W'(HYST_SYMBOLS - 1)) begin
-          shift[apply_link] <= (vote == VOTE_EARLY) ? vote_shift - 1'b1 : vote_shift + 1'b1;
-          anchor_base[apply_link] <= (vote == VOTE_EARLY) ? anchor_base[apply_link] + 1'b1 :
-              anchor_base[apply_link] - 1'b1;
-          hyst_vote[apply_link] <= VOTE_NONE;
-          hyst_count[apply_link] <= '0;
-        end else if (vote_repeat) begin
-          hyst_count[apply_link] <= hyst_count[apply_link] + 1'b1;
-        end else begin
-          hyst_vote[apply_link]  <= vote;
-          hyst_count[apply_link] <= HYST_W'(1);
+      for (int l = 0; l < MAX_LINKS; l++) begin
+        if (vote_write[l]) begin
+          if (vote[l] == VOTE_NONE) begin
+            hyst_vote[l]  <= VOTE_NONE;
+            hyst_count[l] <= '0;
+          end else if (vote_move[l]) begin
+            shift[l] <= (vote[l] == VOTE_EARLY) ? shift[l] - 1'b1 : shift[l] + 1'b1;
+            anchor_base[l] <= (vote[l] == VOTE_EARLY) ? anchor_base[l] + 1'b1 :
+                anchor_base[l] - 1'b1;
+            hyst_vote[l] <= VOTE_NONE;
+            hyst_count[l] <= '0;
+          end else if (vote_repeat[l]) begin
+            hyst_count[l] <= hyst_count[l] + 1'b1;
+          end else begin
+            hyst_vote[l]  <= vote[l];
+            hyst_count[l] <= HYST_W'(1);
+          end
         end
       end
 

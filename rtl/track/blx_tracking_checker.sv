@@ -53,6 +53,7 @@ module blx_tracking_checker
     input logic               [MAX_LINKS-1:0]              job_lost,
     input logic                                            apply_valid,
     input logic               [   LINK_W-1:0]              apply_link,
+    input logic               [MAX_LINKS-1:0]              apply_link_onehot,
     input logic                                            cpe_accept,
     input logic               [COMMIT_COUNT_W-1:0]         commit_count,
     input logic               [   LINK_W-1:0]              commit_link,
@@ -186,6 +187,23 @@ module blx_tracking_checker
   a_loop_error_copy :
   assert property (@(posedge clk) disable iff (!rst_n) error_valid |-> loop_error == error)
   else $error("loop copy of the phase error of link %0d differs", error_link);
+
+  // The vote's write enables come from a one-hot copy of apply_link, loaded beside it. Neither has
+  // a reset, so the two are compared once a CPE has loaded them.
+  logic apply_loaded;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apply_loaded <= 1'b0;
+    end else if (est_trk_cpe_valid) begin
+      apply_loaded <= 1'b1;
+    end
+  end
+
+  a_apply_link_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) apply_loaded |->
+      apply_link_onehot == MAX_LINKS'(1) << apply_link)
+  else $error("one-hot copy of the vote's link differs from link %0d", apply_link);
 
   for (genvar l = 0; l < MAX_LINKS; l++) begin : g_link
     logic cp_open;
