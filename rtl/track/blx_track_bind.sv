@@ -3,7 +3,8 @@
 bind blx_tracking blx_tracking_checker #(
     .COMMIT_DEPTH  (COMMIT_DEPTH),
     .COMMIT_COUNT_W(COMMIT_COUNT_W),
-    .ANGLE_W       (ANGLE_W)
+    .ANGLE_W       (ANGLE_W),
+    .TAKE_COPIES   (TAKE_COPIES)
 ) u_checker (.*);
 
 bind blx_trk_cp_corr blx_trk_cp_corr_checker #(

@@ -98,7 +98,7 @@ module blx_tracking
   logic signed [PHASE_W-1:0] kick[MAX_LINKS];
   logic [PHASE_W-1:0] anchor_phase[MAX_LINKS];
   // The anchor count is held less the link's shift, so that a job's distance to it takes one
-  // subtraction at grant. A shift step moves it the other way.
+  // subtraction in the grant path. A shift step moves it the other way.
   logic [ANCHOR_W-1:0] anchor_base[MAX_LINKS];
   logic [PHASE_W-1:0] anchor_inc[MAX_LINKS];
   logic signed [MAX_LINKS-1:0][SHIFT_W-1:0] shift;
@@ -132,15 +132,21 @@ module blx_tracking
       job_pending.epoch == job.epoch;
   assign job_shift = job_first ? '0 : shift[job_link];
 
+  // Copies of the take flag for the CFO pick of stage 1, each selecting a quarter of the bits
+  localparam int TAKE_COPIES = 4;
+  localparam int TAKE_GROUP = CFO_W / TAKE_COPIES;
+
   logic grant_s1;
   blx_job_t job_s1;
   logic take_s1;
+  (* keep *) logic [TAKE_COPIES-1:0] take_cfo_s1;
   logic hit_s1;
   logic signed [SHIFT_W-1:0] shift_s1;
   logic signed [1:0] step_s1;
-  logic signed [CFO_W-1:0] cfo_s1;
+  logic signed [CFO_W-1:0] result_cfo_s1;
+  logic signed [CFO_W-1:0] link_cfo_s1;
   logic [FREQ_SCALE_W-1:0] scale_s1;
-  logic [ANCHOR_W-1:0] delta_s1;
+  logic [ANCHOR_W-1:0] base_s1;
   logic [PHASE_W-1:0] inc_s1;
   logic [PHASE_W-1:0] phase_s1;
   logic signed [PHASE_W-1:0] kick_s1;
@@ -159,13 +165,14 @@ module blx_tracking
       job_s1   <= job;
       job_s1.first_of_hop <= job_first;
       take_s1  <= take_result;
+      take_cfo_s1 <= {TAKE_COPIES{take_result}};
       hit_s1   <= take_result && job_pending.hit;
       shift_s1 <= job_shift;
       step_s1  <= job_first ? '0 : 2'(job_shift - last_shift[job_link]);
-      cfo_s1   <= take_result ? job_pending.cfo : cfo[job_link];
+      result_cfo_s1 <= job_pending.cfo;
+      link_cfo_s1 <= cfo[job_link];
       scale_s1 <= FREQ_SCALE_W'(FREQ_SCALE[job.freq]);
-      // A first job's delta is multiplied by a zero increment, so it may ignore first_of_hop
-      delta_s1 <= job.win_start_a[ANCHOR_W-1:0] - anchor_base[job_link];
+      base_s1  <= anchor_base[job_link];
       inc_s1   <= job_first ? '0 : anchor_inc[job_link];
       phase_s1 <= job_first ? '0 : anchor_phase[job_link];
       kick_s1  <= job_first ? '0 : kick[job_link];
@@ -176,7 +183,11 @@ module blx_tracking
   // Grant stage 1: frequency scaling and phase advance. Both products leave this stage as a
   // sum word and a carry word, and their last add is made in the next stage with the other terms.
   // Of the scaling only the bits from SCALE_SHIFT up go on, with the carry of the bits below and
-  // the rounding half step.
+  // the rounding half step. We pick the CFO and take the distance to the anchor here, from the
+  // link's values registered at grant, so that neither waits behind the link selects and the
+  // result compare of stage 0.
+  logic signed [CFO_W-1:0] cfo_s1;
+  logic [ANCHOR_W-1:0] delta_s1;
   logic [FREQ_SCALE_W-1:0][SCALE_SUM_W-1:0] scale_rows;
   logic [SCALE_SUM_W-1:0] scale_row_sum;
   logic [SCALE_SUM_W-1:0] scale_row_carry;
@@ -184,6 +195,14 @@ module blx_tracking
   logic [ANCHOR_W-1:0][PHASE_W-1:0] advance_rows;
   logic [PHASE_W-1:0] advance_row_sum;
   logic [PHASE_W-1:0] advance_row_carry;
+
+  for (genvar bit_index = 0; bit_index < CFO_W; bit_index++) begin : g_cfo_pick
+    assign cfo_s1[bit_index] = take_cfo_s1[bit_index/TAKE_GROUP] ? result_cfo_s1[bit_index] :
+        link_cfo_s1[bit_index];
+  end
+
+  // A first job's delta is multiplied by a zero increment, so it may ignore first_of_hop
+  assign delta_s1 = job_s1.win_start_a[ANCHOR_W-1:0] - base_s1;
 
   for (genvar row = 0; row < FREQ_SCALE_W; row++) begin : g_scale_row
     assign scale_rows[row] = scale_s1[row] ? SCALE_SUM_W'(cfo_s1) << row : '0;

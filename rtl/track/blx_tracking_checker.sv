@@ -6,7 +6,8 @@ module blx_tracking_checker
 #(
     parameter int COMMIT_DEPTH = 3,
     parameter int COMMIT_COUNT_W = 2,
-    parameter int ANGLE_W = 16
+    parameter int ANGLE_W = 16,
+    parameter int TAKE_COPIES = 4
 ) (
     input logic                                            clk,
     input logic                                            rst_n,
@@ -24,6 +25,8 @@ module blx_tracking_checker
     input logic                                            est_trk_cpe_valid,
     input blx_cpe_t                                        est_trk_cpe,
     input logic                                            take_result,
+    input logic                                            take_s1,
+    input logic               [TAKE_COPIES-1:0]            take_cfo_s1,
     input logic                                            cp_current,
     input logic                                            cpe_busy,
     input logic                                            cp_vote_valid,
@@ -187,6 +190,22 @@ module blx_tracking_checker
   a_loop_error_copy :
   assert property (@(posedge clk) disable iff (!rst_n) error_valid |-> loop_error == error)
   else $error("loop copy of the phase error of link %0d differs", error_link);
+
+  // The CFO pick of grant stage 1 reads copies of the take flag, loaded beside it at every grant
+  logic take_loaded;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      take_loaded <= 1'b0;
+    end else if (sched_trk_job_valid) begin
+      take_loaded <= 1'b1;
+    end
+  end
+
+  a_take_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) take_loaded |->
+      take_cfo_s1 == {TAKE_COPIES{take_s1}})
+  else $error("a copy of the take flag differs from take_s1");
 
   // The vote's write enables come from a one-hot copy of apply_link, loaded beside it. Neither has
   // a reset, so the two are compared once a CPE has loaded them.
