@@ -98,7 +98,7 @@ module blx_tracking
   logic signed [PHASE_W-1:0] kick[MAX_LINKS];
   logic [PHASE_W-1:0] anchor_phase[MAX_LINKS];
   // The anchor count is held less the link's shift, so that a job's distance to it takes one
-  // subtraction at grant. A shift step moves it the other way.
+  // subtraction in the grant path. A shift step moves it the other way.
   logic [ANCHOR_W-1:0] anchor_base[MAX_LINKS];
   logic [PHASE_W-1:0] anchor_inc[MAX_LINKS];
   logic signed [MAX_LINKS-1:0][SHIFT_W-1:0] shift;
@@ -132,15 +132,21 @@ module blx_tracking
       job_pending.epoch == job.epoch;
   assign job_shift = job_first ? '0 : shift[job_link];
 
+  // Copies of the take flag for the CFO pick of stage 1, each selecting a quarter of the bits
+  localparam int TAKE_COPIES = 4;
+  localparam int TAKE_GROUP = CFO_W / TAKE_COPIES;
+
   logic grant_s1;
   blx_job_t job_s1;
   logic take_s1;
+  (* keep *) logic [TAKE_COPIES-1:0] take_cfo_s1;
   logic hit_s1;
   logic signed [SHIFT_W-1:0] shift_s1;
   logic signed [1:0] step_s1;
-  logic signed [CFO_W-1:0] cfo_s1;
+  logic signed [CFO_W-1:0] result_cfo_s1;
+  logic signed [CFO_W-1:0] link_cfo_s1;
   logic [FREQ_SCALE_W-1:0] scale_s1;
-  logic [ANCHOR_W-1:0] delta_s1;
+  logic [ANCHOR_W-1:0] base_s1;
   logic [PHASE_W-1:0] inc_s1;
   logic [PHASE_W-1:0] phase_s1;
   logic signed [PHASE_W-1:0] kick_s1;
@@ -159,13 +165,14 @@ module blx_tracking
       job_s1   <= job;
       job_s1.first_of_hop <= job_first;
       take_s1  <= take_result;
+      take_cfo_s1 <= {TAKE_COPIES{take_result}};
       hit_s1   <= take_result && job_pending.hit;
       shift_s1 <= job_shift;
       step_s1  <= job_first ? '0 : 2'(job_shift - last_shift[job_link]);
-      cfo_s1   <= take_result ? job_pending.cfo : cfo[job_link];
+      result_cfo_s1 <= job_pending.cfo;
+      link_cfo_s1 <= cfo[job_link];
       scale_s1 <= FREQ_SCALE_W'(FREQ_SCALE[job.freq]);
-      // A first job's delta is multiplied by a zero increment, so it may ignore first_of_hop
-      delta_s1 <= job.win_start_a[ANCHOR_W-1:0] - anchor_base[job_link];
+      base_s1  <= anchor_base[job_link];
       inc_s1   <= job_first ? '0 : anchor_inc[job_link];
       phase_s1 <= job_first ? '0 : anchor_phase[job_link];
       kick_s1  <= job_first ? '0 : kick[job_link];
@@ -176,7 +183,11 @@ module blx_tracking
   // Grant stage 1: frequency scaling and phase advance. Both products leave this stage as a
   // sum word and a carry word, and their last add is made in the next stage with the other terms.
   // Of the scaling only the bits from SCALE_SHIFT up go on, with the carry of the bits below and
-  // the rounding half step.
+  // the rounding half step. We pick the CFO and take the distance to the anchor here, from the
+  // link's values registered at grant, so that neither waits behind the link selects and the
+  // result compare of stage 0.
+  logic signed [CFO_W-1:0] cfo_s1;
+  logic [ANCHOR_W-1:0] delta_s1;
   logic [FREQ_SCALE_W-1:0][SCALE_SUM_W-1:0] scale_rows;
   logic [SCALE_SUM_W-1:0] scale_row_sum;
   logic [SCALE_SUM_W-1:0] scale_row_carry;
@@ -184,6 +195,14 @@ module blx_tracking
   logic [ANCHOR_W-1:0][PHASE_W-1:0] advance_rows;
   logic [PHASE_W-1:0] advance_row_sum;
   logic [PHASE_W-1:0] advance_row_carry;
+
+  for (genvar bit_index = 0; bit_index < CFO_W; bit_index++) begin : g_cfo_pick
+    assign cfo_s1[bit_index] = take_cfo_s1[bit_index/TAKE_GROUP] ? result_cfo_s1[bit_index] :
+        link_cfo_s1[bit_index];
+  end
+
+  // A first job's delta is multiplied by a zero increment, so it may ignore first_of_hop
+  assign delta_s1 = job_s1.win_start_a[ANCHOR_W-1:0] - base_s1;
 
   for (genvar row = 0; row < FREQ_SCALE_W; row++) begin : g_scale_row
     assign scale_rows[row] = scale_s1[row] ? SCALE_SUM_W'(cfo_s1) << row : '0;
@@ -576,6 +595,7 @@ module blx_tracking
   logic cpe_link_held;
   logic apply_valid;
   logic [LINK_W-1:0] apply_link;
+  logic [MAX_LINKS-1:0] apply_link_onehot;
   logic apply_early;
   logic apply_late;
 
@@ -592,29 +612,33 @@ module blx_tracking
 
   always_ff @(posedge clk) begin
     if (est_trk_cpe_valid) begin
-      apply_link  <= est_trk_cpe.link;
-      apply_early <= held_early[est_trk_cpe.link];
-      apply_late  <= held_late[est_trk_cpe.link];
+      apply_link        <= est_trk_cpe.link;
+      apply_link_onehot <= MAX_LINKS'(1) << est_trk_cpe.link;
+      apply_early       <= held_early[est_trk_cpe.link];
+      apply_late        <= held_late[est_trk_cpe.link];
     end
   end
 
   // CP vote with hysteresis
-  vote_e vote;
-  logic vote_repeat;
-  logic signed [SHIFT_W-1:0] vote_shift;
+  // Every link forms its own vote and next state from its own registers, and the one-hot copy of
+  // apply_link only enables the writes. This keeps the 32-to-1 selects and the write decode out
+  // of the anchor's add.
+  vote_e vote[MAX_LINKS];
+  logic [MAX_LINKS-1:0] vote_repeat;
+  logic [MAX_LINKS-1:0] vote_move;
+  logic [MAX_LINKS-1:0] vote_write;
 
-  assign vote_shift = shift[apply_link];
+  for (genvar l = 0; l < MAX_LINKS; l++) begin : g_vote
+    logic signed [SHIFT_W-1:0] vote_shift;
 
-  always_comb begin
-    vote = VOTE_NONE;
-    if (apply_early && vote_shift > SHIFT_MIN) begin
-      vote = VOTE_EARLY;
-    end else if (apply_late && vote_shift < SHIFT_LATEST) begin
-      vote = VOTE_LATE;
-    end
+    assign vote_shift = shift[l];
+    assign vote[l] = (apply_early && vote_shift > SHIFT_MIN) ? VOTE_EARLY :
+        (apply_late && vote_shift < SHIFT_LATEST) ? VOTE_LATE : VOTE_NONE;
+    assign vote_repeat[l] = vote[l] != VOTE_NONE && vote[l] == hyst_vote[l];
+    assign vote_move[l] = vote_repeat[l] && hyst_count[l] == HYST_W'(HYST_SYMBOLS - 1);
   end
 
-  assign vote_repeat = vote != VOTE_NONE && vote == hyst_vote[apply_link];
+  assign vote_write = {MAX_LINKS{apply_valid}} & apply_link_onehot;
 
   // Commit queue
   // A job's anchor, previous shift, first-of-hop results and kick clear wait here from the cycle
@@ -725,21 +749,23 @@ module blx_tracking
       end
 
       // Fine-timing votes, once the job's CPE has shown no burst
-      if (apply_valid) begin
-        if (vote == VOTE_NONE) begin
-          hyst_vote[apply_link]  <= VOTE_NONE;
-          hyst_count[apply_link] <= '0;
-        end else if (vote_repeat && hyst_count[apply_link] == HYST_W'(HYST_SYMBOLS - 1)) begin
-          shift[apply_link] <= (vote == VOTE_EARLY) ? vote_shift - 1'b1 : vote_shift + 1'b1;
-          anchor_base[apply_link] <= (vote == VOTE_EARLY) ? anchor_base[apply_link] + 1'b1 :
-              anchor_base[apply_link] - 1'b1;
-          hyst_vote[apply_link] <= VOTE_NONE;
-          hyst_count[apply_link] <= '0;
-        end else if (vote_repeat) begin
-          hyst_count[apply_link] <= hyst_count[apply_link] + 1'b1;
-        end else begin
-          hyst_vote[apply_link]  <= vote;
-          hyst_count[apply_link] <= HYST_W'(1);
+      for (int l = 0; l < MAX_LINKS; l++) begin
+        if (vote_write[l]) begin
+          if (vote[l] == VOTE_NONE) begin
+            hyst_vote[l]  <= VOTE_NONE;
+            hyst_count[l] <= '0;
+          end else if (vote_move[l]) begin
+            shift[l] <= (vote[l] == VOTE_EARLY) ? shift[l] - 1'b1 : shift[l] + 1'b1;
+            anchor_base[l] <= (vote[l] == VOTE_EARLY) ? anchor_base[l] + 1'b1 :
+                anchor_base[l] - 1'b1;
+            hyst_vote[l] <= VOTE_NONE;
+            hyst_count[l] <= '0;
+          end else if (vote_repeat[l]) begin
+            hyst_count[l] <= hyst_count[l] + 1'b1;
+          end else begin
+            hyst_vote[l]  <= vote[l];
+            hyst_count[l] <= HYST_W'(1);
+          end
         end
       end
 
