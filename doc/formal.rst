@@ -440,6 +440,13 @@ build alone, on the shared machine at a load average of about 50 on eight cores.
 builds takes about twice as long, and M050's time includes the engine proof of both builds. The
 M054 miter did not finish with smtbmc and yices in 10 minutes, so it runs on PDR.
 
+On the RTL with the stages cut for margin (commit 853eb80), ``make mutant-proofs
+MUTANT_PROOF=M040,M019,M096`` passed M019 and M096 and failed M040, and M122 passed on its own.
+M040 fails at its rule's assertion that a link's reference bit agrees once the link has had a
+CPE, and it fails the same way on the RTL before the stages were cut (commit 0a9c44b). Its rule
+was written before tracking's commit queue and has not been examined since, so M040 is not
+proved on this RTL. M006, M050, M054 and M066 were not run again.
+
 Row M072 left the mutant table when the demapper's stage-2 sums were split in two parts and its
 line was rewritten, and its partial proof left with it. The same fault on the new sign select is
 row M112 (verification plan, Mutants).

@@ -91,29 +91,78 @@ the same SDC:
      - Failing endpoints
    * - ``make synth``
      - single
-     - 730,393
-     - 157,375
-     - 127,422
-     - +72.5
-     - +14
+     - 733,301
+     - 157,607
+     - 127,725
+     - +218.7
+     - +119
      - 0
    * - ``make synth``
      - diversity
-     - 685,055
-     - 148,731
-     - 119,435
-     - +106.2
-     - +130
+     - 686,356
+     - 148,953
+     - 119,619
+     - +313.7
+     - +8
+     - 0
+   * - ``SYN_SEED=1``
+     - single
+     - 732,861
+     - 157,607
+     - 127,715
+     - +268.0
+     - +8
+     - 0
+   * - ``SYN_SEED=1``
+     - diversity
+     - 685,871
+     - 148,953
+     - 119,644
+     - +289.2
+     - +88
+     - 0
+   * - ``SYN_SEED=2``
+     - single
+     - 733,155
+     - 157,607
+     - 127,716
+     - +240.9
+     - +118
+     - 0
+   * - ``SYN_SEED=2``
+     - diversity
+     - 685,647
+     - 148,953
+     - 119,639
+     - +304.4
+     - +31
+     - 0
+   * - ``SYN_BUILD_PERIOD=1000000``
+     - single
+     - 738,350
+     - 157,607
+     - 127,648
+     - +310.5
+     - not timed
+     - 0
+   * - ``SYN_BUILD_PERIOD=1000000``
+     - diversity
+     - 691,023
+     - 148,953
+     - 119,609
+     - +278.5
+     - not timed
      - 0
 
-Both builds meet with no failing endpoint. The single build's worst endpoints are tracking's
-fine-timing anchors (``u_tracking.anchor_base`` from ``apply_link``, +72.5 ps), followed by the
-register file's shadow registers from the AXI4-Lite write address (``shadow_q`` from
-``s_axil_awaddr``, +147.9 ps). The diversity build's worst endpoint is the hop-set quality's level
-product (``u_quality.level_product_d6`` from ``size_copy_d5``, +106.2 ps), followed by the
-equalizer's pilot turn (``u_turn.turn_re_high_e2`` from ``sine_im_e1``, +173.4 ps). These figures
-come from ``make synth SYN_PATHS=3000`` on the RTL of this section. The three probes have not been
-run on it yet, and the three paths named here are still being given more room.
+Both builds meet with no failing endpoint in every run, and every endpoint of every run has at
+least +218.7 ps. The closest paths are the decision unit's level product
+(``u_equalizer.u_decision.inner_d3`` from ``test_d2``, +218.7 ps in the single build's plain run,
++268.0 and +310.5 ps in two probes), the window move of channel tracking
+(``u_track.u_read.aligned_s9`` from the smoothing's pilot exponent, +240.9 ps in one probe), the
+demapper's error energy (``u_demapper.u_llr.energy``, +289.2 ps and up) and the combiner's MMSE
+term (``u_combiner.comb_mmse_term``, +278.5 ps and up) in the diversity build. The area-only
+build has no timing goal, so its estimate slack is left out. Every run was made on commit
+853eb80, whose RTL is that of every unit row below.
 
 The stages were cut as follows. Every change is exact in value and in cycle, adds no cycle at a
 port, and is checked by the unit benches and top-level tests as they were. Where a register copy
@@ -135,13 +184,19 @@ was added, the unit's checker asserts that it equals its original.
      - The position less the hop's offset has its own register, so the data close and the late
        apply bound compare a flop with constants, and the slot length keeps flags for its two
        lengths. The count difference to the slot base is split in three parts, each formed for
-       both borrows. The event port and the set select keep their rotation as a mask.
+       both borrows. The event port and the set select keep their rotation as a mask. The tick
+       stage registers one strobe per stream, and each link forms its next positions, later
+       stream and skew verdict for both outcomes of the tick from its registers, so the tick
+       only picks among finished values.
    * - tracking
      - The NCO advance, the frequency scaling and the residual product are reduced to a sum
        and a carry word in one stage and added in the next. The loop sum reads its own copy of
        the phase error. The CP correlator keeps each product as two parts and each window sum
        in two halves with a registered carry, with the add and clear flags kept in one copy
-       per sum.
+       per sum. Every link forms its own fine-timing vote, shift and anchor step from its own
+       registers, and a one-hot copy of the link number only enables the writes. The grant
+       stage registers both CFO candidates and the selected anchor before it picks and
+       subtracts.
    * - acquisition pool
      - Stage 7 also adds both lags of each pair, and stage 8 only picks the sum, one lag or
        zero. The window sums are added in halves over stages 8 and 9, the cross products in
@@ -157,7 +212,8 @@ was added, the unit's checker asserts that it equals its original.
        weight, signal and CSI products, the capture's squares, the turn, the step's agreement,
        the decision's squares and limit, the MMSE's signal product, and tracking's implied,
        angle and window-move products), and each low half's carry joins in the next stage that
-       already exists. The noise mean and the CPE sums are added in halves over two stages,
+       already exists. The pilot turn keeps the step or its complement and forms each turned
+       component in four parts. The noise mean and the CPE sums are added in halves over two stages,
        and the CPE accumulators are loaded a cycle before their first pilot. The reciprocal's
        two multiplies are eight small products each, and the phasor starts its products as the
        reciprocal arrives.
@@ -169,7 +225,10 @@ was added, the unit's checker asserts that it equals its original.
        data is an OR tree of gated words. The hop-set gather keeps its owed count as last
        cycle's value and two registered flags. The quality side subtracts the score inside the
        mean's product sum, forms the score step for both outcomes of the mean test, and reads
-       kept copies of its operands. Each link registers its own EVM filter hit.
+       kept copies of its operands, and its level and margin products are formed in halves.
+       Each link registers its own EVM filter hit. A register write meets its index once, in a
+       strobe per register that every link gates with its page match, and the AXI4-Lite slave
+       loads its held address and data whenever the channel is ready.
    * - shared CORDIC
      - Each stage selects its adds from kept copies of the direction bit, each driving a few
        loads, and a subtraction adds the inverted step with a carry in.
@@ -689,107 +748,104 @@ which that section gives on their own.
      - timed
    * - ``blx_hop_seq`` (single)
      - pass
-     - 80.1
-     - 109.0
-     - 855.1
-     - 28.5
+     - 148.4
+     - 99.9
+     - 887.0
+     - 25.0
      - timed
    * - ``blx_hop_seq`` (diversity)
      - pass
-     - 170.4
-     - 112.5
-     - 888.8
-     - 28.2
+     - 31.6
+     - 99.3
+     - 837.3
+     - 22.8
      - timed
    * - ``blx_scheduler`` (single)
      - pass
-     - 68.4
-     - 112.7
-     - 863.0
-     - 27.0
+     - 28.8
+     - 99.6
+     - 838.2
+     - 26.8
      - timed
    * - ``blx_scheduler`` (diversity)
      - pass
-     - 181.8
-     - 90.2
-     - 904.8
-     - 20.1
+     - 45.8
+     - 105.5
+     - 846.3
+     - 25.4
      - timed
    * - ``blx_acq_pool`` (single)
      - pass
-     - 304.8
-     - 84.1
-     - 420.4
-     - 22.2
+     - 286.6
+     - 87.0
+     - 395.9
+     - 18.3
      - timed
    * - ``blx_acq_pool`` (diversity)
      - pass
-     - 363.7
-     - 86.5
-     - 419.6
-     - 18.9
+     - 302.1
+     - 95.9
+     - 402.4
+     - 17.8
      - timed
    * - ``blx_tracking``
      - pass
-     - 57.5
-     - 101.4
-     - 842.3
-     - 24.9
+     - 122.7
+     - 97.9
+     - 863.3
+     - 25.3
      - timed
    * - ``blx_fft`` (single)
      - pass
-     - 123.7
-     - 74.1
-     - 418.7
-     - 21.7
+     - 110.9
+     - 74.6
+     - 417.4
+     - 26.5
      - timed
    * - ``blx_fft`` (diversity)
      - pass
-     - 158.9
-     - 79.0
-     - 417.1
-     - 27.0
+     - 122.9
+     - 77.0
+     - 417.2
+     - 25.9
      - timed
    * - ``blx_equalizer`` (single)
      - pass
-     - 197.9
-     - 44.9
-     - 905.0
-     - 22.1
+     - 366.4
+     - 48.9
+     - 1005.6
+     - 22.4
      - timed
    * - ``blx_equalizer`` (diversity)
      - pass
-     - 164.7
-     - 49.8
-     - 910.7
-     - 15.0
+     - 308.3
+     - 47.3
+     - 966.7
+     - 16.4
      - timed
    * - ``blx_demapper``
      - pass
-     - 109.7
-     - 66.0
-     - 305.2
-     - 25.6
+     - 350.9
+     - 57.4
+     - 414.5
+     - 24.5
      - timed
    * - ``blx_regfile`` (single)
      - pass
-     - 134.0
-     - 66.2
-     - 363.5
-     - 17.6
+     - 109.9
+     - 91.7
+     - 369.3
+     - 22.5
      - timed
    * - ``blx_regfile`` (diversity)
      - pass
-     - 163.9
-     - 100.4
-     - 381.3
-     - 22.8
+     - 163.4
+     - 82.3
+     - 383.6
+     - 21.7
      - timed
 
-Every unit passes. The rows of the scheduler, hop sequencer, tracking, acquisition pool, FFT,
-equalizer, demapper and register file come from their RTL before the stages were cut for margin
-(Whole design), and those units have not been laid out again on the RTL of this section yet. The
-rows come from these runs:
+Every unit passes. The rows come from these runs:
 
 .. list-table::
    :header-rows: 1
@@ -797,22 +853,15 @@ rows come from these runs:
    * - Rows
      - RTL and netlist
      - Command
-   * - hop sequencer, scheduler, equalizer and register file (both builds), tracking and
-       demapper
-     - the RTL of the stop's tail, the lost symbols and the owed count, netlists and commits of
-       the table in Stop edges and lost symbols (below)
-     - ``make pnr JOBS=2`` or ``JOBS=3``, two to four runs side by side
-   * - acquisition pool, both builds
-     - commit a1f1e02, netlists of the changed-units table (Reset release, below)
-     - ``make pnr JOBS=2`` or ``JOBS=3`` with two to three runs side by side (Reset release,
-       Changed units)
+   * - scheduler, hop sequencer, acquisition pool, FFT, equalizer and register file (both
+       builds), tracking and demapper
+     - commit 853eb80, the stages cut for margin, netlists of the table in Stages cut for margin
+       (below)
+     - ``make -j4 pnr JOBS=2`` or ``make -j5 pnr JOBS=2``, four or five runs side by side
    * - ingest and sample buffer
      - commit 63d973f, whose RTL and unit constraints are those of f599219, netlists of the Reset
        release table
      - ``make pnr JOBS=3 PNR_RUNS=<run>``, three runs side by side (Reset release, below)
-   * - FFT, both builds
-     - commit 441ec4c, with the FFT feed's read check, netlists of Reset release
-     - ``make pnr PNR_RUNS="unit-fft-single unit-fft-diversity" JOBS=3``
 
 Every row now comes from a run that times the reset release. The paragraphs below give the
 figures of earlier runs on the way to these rows, all of them with ``rst_n`` false-pathed. On the
@@ -1401,88 +1450,68 @@ column says so (``dont_care``). Only a proof passes: a difference or an open res
      - free
    * - ``blx_hop_seq`` (single)
      - pass
-     - 30
+     - 54
      - dont_care
    * - ``blx_hop_seq`` (diversity)
      - pass
-     - 15
+     - 33
      - dont_care
    * - ``blx_scheduler`` (single)
      - pass
-     - 23
+     - 38
      - free
    * - ``blx_scheduler`` (diversity)
      - pass
-     - 14
+     - 48
      - free
    * - ``blx_acq_pool`` (single)
      - pass
-     - 365
+     - 97
      - dont_care
    * - ``blx_acq_pool`` (diversity)
      - pass
-     - 261
+     - 155
      - dont_care
    * - ``blx_tracking``
      - pass
-     - 18
+     - 33
      - free
    * - ``blx_fft`` (single)
      - pass
-     - 7
+     - 21
      - dont_care
    * - ``blx_fft`` (diversity)
      - pass
-     - 9
+     - 22
      - dont_care
    * - ``blx_equalizer`` (single)
      - pass
-     - 68
+     - 139
      - dont_care
    * - ``blx_equalizer`` (diversity)
      - pass
-     - 86
+     - 155
      - dont_care
    * - ``blx_demapper``
      - pass
-     - 8
+     - 14
      - free
    * - ``blx_regfile`` (single)
      - pass
-     - 135
+     - 115
      - dont_care
    * - ``blx_regfile`` (diversity)
      - pass
-     - 35
+     - 64
      - dont_care
 
-Every routed netlist is equal to its RTL. The hop sequencer, scheduler, tracking, equalizer,
-demapper and register file rows come from ``make equiv EQ_RUNS=<runs>`` on the layouts of Stop
-edges and lost symbols (below), started as the layouts finished, with layouts and syntheses
-beside them. The acquisition pool rows come from ``make equiv JOBS=3
-EQ_RUNS=<run>`` on the two layouts of the RTL with the equal-halves correlation, each started as
-its layout finished, under a load of about 40 on the eight cores. On the RTL of release 1.1 they
-took 276 s and 400 s, and on the RTL before the lags +17 and +18 counted 513 s and 289 s. The
-scheduler and hop sequencer rows come from ``make equiv JOBS=2 EQ_RUNS=<run>`` on each of
-their layouts, on the RTL of the layout table, started as each layout finished while the next one
-ran. The ingest, sample buffer, equalizer and demapper rows come from ``make equiv JOBS=3
-EQ_RUNS=<run>`` on the layouts of Reset release, each started when its layout finished, and the
-FFT rows from ``make equiv EQ_RUNS="unit-fft-single unit-fft-diversity" JOBS=3`` on the layouts of
-commit 441ec4c. With the
-equalizer's split prep stage its pair took 205 s and 251 s under a load of 40 to 55 on the eight
-cores, and on the unsplit final equalizer RTL 141 s and 140 s while the CI script ran beside
-them. On the RTL before
-the job descriptor grew the scheduler took 140 s and 68 s and the FFT 7 s and 10 s, and with the
-strong-lag search before cold searches were ranked by M the acquisition pool took 365 s and 433 s.
-The tracking rows come from ``make equiv`` with ``EQ_RUNS`` set to the four layouts of the RTL
-with erasure and the register stages (the diversity run of tracking took 47 s), where the register
-file took 52 s and 19 s with ``free``. The register file rows come from one ``make equiv
-JOBS=3`` on the two layouts of Reset release, Register file, after both had finished. Its reference on that RTL names an x index and the padded read data of the quality
-table's macros, so it is checked with ``dont_care``.
-Before its link index became a
-constant input, the hop sequencer took 61 s and 39 s, and the equalizer took 310 s and 297 s on the
-RTL with LLR erasure before its two kept copies, and 110 s each at release 1.0. The diversity
-acquisition pool, the largest unit at 213,000 cells, needs the longest. The acquisition pool, hop
+Every routed netlist is equal to its RTL. The rows of the fourteen changed runs come from ``make
+-j3 equiv EQ_RUNS=<runs> JOBS=2`` on the layouts of Stages cut for margin (below), started as the
+layouts finished, with layouts and syntheses beside them. The ingest and sample buffer rows come
+from ``make equiv JOBS=3 EQ_RUNS=<run>`` on the layouts of Reset release, each started when its
+layout finished. The register file's reference names an x index and the padded read data of
+the quality table's macros, so it is checked with ``dont_care``. The diversity
+acquisition pool and equalizer, the largest units, took the longest (155 s each). The acquisition pool, hop
 sequencer, FFT and equalizer hold ``'x`` constants or reads past the end of an array, so they are
 checked with ``dont_care``. The equalizer now reads its factor and coefficient tables and the
 combiner's buffer through bounded indices, but the reference that synthesis writes for it still
@@ -1595,115 +1624,132 @@ start's first hop, and ACTIVE_SET would show the start set a cycle later than th
 gives, so that change was not made. Counting the start set in the register file when START_SET is
 written would keep the timing, and has not been tried.
 
-Stop edges and lost symbols
----------------------------
+Stages cut for margin
+---------------------
 
-Six units changed for the stop's tail (a start flag beside the apply strobe, a cold restart kept
-pending through the tail), for symbols that the FFT feed loses (no equalizer, tracking or
-statistics state, counted as dropped), for the hop-set gather's owed count and for two netlist
-paths (the scheduler's run count and the CP correlator's restart). Each was synthesized alone
-with ``make synth-units SYN_UNIT_FILTER=<units> JOBS=4``, laid out with ``make pnr`` and proved
-with ``make equiv``. The ingest, sample buffer, acquisition pool and FFT are unchanged, and their
-rows stand. The commit names the RTL that each netlist was built from, which for that unit is
-the RTL of the final commit.
+Every unit but the ingest and the sample buffer changed when the stages were cut for margin (Whole
+design, above), and the fourteen unit runs were made again on commit 853eb80: synthesized alone
+with ``make synth-units`` and ``SYN_UNIT_FILTER`` set to the unit, laid out with ``make pnr
+JOBS=2`` as full runs from these netlists, four or five runs side by side, and proved with ``make
+equiv``. The netlists of the scheduler, hop sequencer, acquisition pool, FFT and demapper were
+built on an earlier commit of the same work and built again on 853eb80, byte for byte the same.
+The unit constraints give every port 40 percent of the period, so the worst endpoint of a unit run
+often starts at a port.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit (build)
-     - Commit
      - Cells
      - Registers
      - Area (um2)
      - Netlist slack (ps)
      - Estimate slack (ps)
      - Failing endpoints
-   * - ``blx_hop_seq`` (single)
-     - 132771f
-     - 83,752
-     - 17,147
-     - 12,783
-     - -139.5
-     - +30
-     - 16
-   * - ``blx_hop_seq`` (diversity)
-     - 132771f
-     - 56,045
-     - 10,339
-     - 8,141
-     - +40.8
-     - +20
-     - 0
    * - ``blx_scheduler`` (single)
-     - a45089b
-     - 61,453
-     - 14,025
-     - 10,237
-     - +98.0
-     - +12
+     - 65,667
+     - 16,198
+     - 11,303
+     - +256.0
+     - +200
      - 0
    * - ``blx_scheduler`` (diversity)
-     - a45089b
-     - 37,375
-     - 8,565
-     - 6,311
-     - +104.5
+     - 40,712
+     - 10,319
+     - 7,121
+     - +48.1
+     - +147
+     - 0
+   * - ``blx_hop_seq`` (single)
+     - 86,185
+     - 17,699
+     - 13,229
+     - -64.1
+     - +8
+     - 12
+   * - ``blx_hop_seq`` (diversity)
+     - 59,356
+     - 10,654
+     - 8,619
+     - +84.1
      - +8
      - 0
+   * - ``blx_acq_pool`` (single)
+     - 135,591
+     - 29,921
+     - 20,361
+     - +454.0
+     - +151
+     - 0
+   * - ``blx_acq_pool`` (diversity)
+     - 196,503
+     - 41,500
+     - 29,252
+     - +426.4
+     - +120
+     - 0
    * - ``blx_tracking``
-     - 9f4ee2a
-     - 58,208
-     - 14,227
-     - 9,385
-     - -40.3
-     - +50
-     - 2
+     - 61,436
+     - 14,810
+     - 9,832
+     - +44.0
+     - +180
+     - 0
+   * - ``blx_fft`` (single)
+     - 20,266
+     - 3,960
+     - 3,091
+     - +69.2
+     - +181
+     - 0
+   * - ``blx_fft`` (diversity)
+     - 21,119
+     - 4,126
+     - 3,200
+     - +85.0
+     - +217
+     - 0
    * - ``blx_equalizer`` (single)
-     - 132771f
-     - 187,561
-     - 34,854
-     - 28,466
-     - +16.4
-     - +109
+     - 199,673
+     - 37,161
+     - 30,086
+     - +406.9
+     - +186
      - 0
    * - ``blx_equalizer`` (diversity)
-     - 132771f
-     - 213,579
-     - 46,897
-     - 34,423
-     - +95.0
-     - +77
+     - 226,064
+     - 49,250
+     - 36,102
+     - +347.1
+     - +213
      - 0
    * - ``blx_demapper``
-     - d595af1
-     - 9,799
-     - 1,738
-     - 1,869
-     - +241.6
-     - +325
+     - 11,322
+     - 1,917
+     - 2,034
+     - +373.2
+     - +324
      - 0
    * - ``blx_regfile`` (single)
-     - b487160
-     - 171,528
-     - 40,735
-     - 30,746
-     - +102.7
-     - +47
+     - 171,527
+     - 41,052
+     - 30,739
+     - +238.6
+     - +46
      - 0
    * - ``blx_regfile`` (diversity)
-     - b487160
-     - 93,735
-     - 21,805
-     - 17,798
-     - +8.4
-     - +31
+     - 94,093
+     - 22,074
+     - 17,847
+     - +220.5
+     - +76
      - 0
 
-The unit runs that miss start at ports under the unit constraints' 40 percent input budget: the
-hop sequencer's drift register from ``init_busy`` (-139.5 ps, 16 endpoints, against -109.8 ps on
-132 endpoints before) and tracking's ``delta_s1`` from ``sched_trk_job`` (-40.3 ps, 2 endpoints,
-against -70.8 ps on 338 before). Both meet after routing. The register file's diversity netlist,
-which missed by 113.8 ps on the owed count, now meets.
+The single hop sequencer misses in its unit netlist on 12 endpoints that start at ports under the
+40 percent input budget: the drift registers of links 20 and 29 from ``init_busy`` and the command
+port (-64.1 ps), where the start command fans out to hundreds of loads in each link. In the whole
+design those inputs come from registers of the register file, and the unit's layout meets at both
+corners.
 
 The layouts gave these recovery and removal slacks (ps), which the setup and hold figures of the
 layout table include:
@@ -1716,69 +1762,85 @@ layout table include:
      - WC removal
      - BC recovery
      - BC removal
-   * - ``blx_hop_seq`` (single)
-     - 584.5
-     - 263.8
-     - 1,080.2
-     - 99.3
-   * - ``blx_hop_seq`` (diversity)
-     - 451.6
-     - 196.5
-     - 1,012.2
-     - 65.6
    * - ``blx_scheduler`` (single)
-     - 580.8
-     - 182.2
-     - 1,078.4
-     - 60.7
-   * - ``blx_scheduler`` (diversity)
-     - 605.8
-     - 184.9
-     - 1,077.6
-     - 67.1
-   * - ``blx_tracking``
-     - 557.1
+     - 534.7
      - 255.9
-     - 1,067.8
-     - 94.5
+     - 1,056.2
+     - 95.0
+   * - ``blx_scheduler`` (diversity)
+     - 501.0
+     - 180.6
+     - 1,037.8
+     - 61.3
+   * - ``blx_hop_seq`` (single)
+     - 549.9
+     - 237.6
+     - 1,058.2
+     - 87.0
+   * - ``blx_hop_seq`` (diversity)
+     - 712.4
+     - 213.7
+     - 1,130.6
+     - 77.3
+   * - ``blx_acq_pool`` (single)
+     - 827.2
+     - 307.8
+     - 1,192.9
+     - 114.3
+   * - ``blx_acq_pool`` (diversity)
+     - 481.6
+     - 312.8
+     - 1,030.5
+     - 117.8
+   * - ``blx_tracking``
+     - 551.4
+     - 283.0
+     - 1,069.2
+     - 105.9
+   * - ``blx_fft`` (single)
+     - 1,149.4
+     - 165.7
+     - 1,349.8
+     - 54.1
+   * - ``blx_fft`` (diversity)
+     - 1,152.7
+     - 160.2
+     - 1,345.8
+     - 51.9
    * - ``blx_equalizer`` (single)
-     - 396.3
-     - 310.1
-     - 988.7
-     - 128.4
+     - 517.3
+     - 426.1
+     - 1,051.9
+     - 171.6
    * - ``blx_equalizer`` (diversity)
-     - 496.0
-     - 479.8
-     - 1,034.4
-     - 197.7
+     - 384.4
+     - 465.1
+     - 978.7
+     - 198.5
    * - ``blx_demapper``
-     - 1,204.0
-     - 189.3
-     - 1,369.5
-     - 67.9
+     - 930.0
+     - 185.9
+     - 1,229.6
+     - 70.1
    * - ``blx_regfile`` (single)
-     - 290.9
-     - 320.4
-     - 945.8
-     - 117.1
+     - 447.3
+     - 221.7
+     - 1,024.2
+     - 76.3
    * - ``blx_regfile`` (diversity)
-     - 470.2
-     - 251.4
-     - 999.7
-     - 86.1
+     - 519.3
+     - 243.6
+     - 1,045.6
+     - 83.4
 
-Every layout was a full run from its netlist, and every run reached GDS with all nets routed and
-no router DRC violation. The register file runs keep their 100 ps setup margin in hold repair.
-The tracking layout was run twice: on its netlist of commit d595af1, before the CP correlator's change,
-it gave +112.8 / +98.5 / +865.1 / +25.5 ps, and on the final netlist the
-figures of the layout table. With up to eight runs of layout, synthesis and simulation on the
-eight cores, the two register file layouts took about 11 minutes side by side and the others 3 to
-8 minutes each.
+Every layout reached GDS with all nets routed and no router DRC violation. The register file
+runs keep their 100 ps setup margin in hold repair. There are no ECO or metal-change scripts,
+since every run is a full layout of its netlist.
 
 Netlist simulation
 ------------------
 
-Measured by ``make gate`` on a clean clone. Both tests run the synthesized netlist of the single build from ``make
+Measured by ``make gate``. Both tests run the synthesized netlist of the single build from ``make
 synth-single`` in the simulator, with the cell models of the platform and no delays, so every
 flip-flop and macro word starts at x.
 
@@ -1795,27 +1857,19 @@ flip-flop and macro word starts at x.
        readies must rise at the 35th edge after release, and ID, GLOBAL_STATUS and a write and
        read of SCRATCH must give their values.
      - pass
-     - 11 s
+     - 6 s
    * - ``gate-e2e``
      - One link over two hops at one sample every 64 cycles, scored by the top-level scoreboard
        against the reference model, every LLR packet bit for bit, with the reset port checker
        of the top-level tests bound to the netlist's ports.
      - pass: 21 of 21 packets, none differing from the reference model
-     - 227 s
+     - 51 s
 
-Both tests were run again on the single-build netlist of ``make synth`` above, with the two
-register stages, and passed: ``gate-xstart`` in 29 s and ``gate-e2e`` in 349 s with 21 of 21
-packets equal to the model, beside other jobs. ``make gate`` reads the netlist from
-``build/gate`` whatever ``BUILD`` says, because the file lists in ``dv/gate`` name that path, so
-that run used copies of the lists that name the work tree's build folder.
-
-With the synchronized reset taken from the synchronizer's flop alone, both tests passed again on
-the single-build netlist of ``make synth-single JOBS=2`` on commit a1f1e02 (671,439 cells, before
-the hop-set gather's reclaim and the FFT feed's read check): ``gate-xstart`` in 6 s and
-``gate-e2e`` in 53 s. Their benches give ``rst_n`` a falling edge at time zero. On the
-single-build netlist of the final RTL of Stop edges and lost symbols (``make synth-single``,
-699,456 cells, the netlist that misses by 50.5 ps) both passed again, ``gate-xstart`` in 4 s and
-``gate-e2e`` in 55 s.
+Both tests were run last on the single-build netlist of ``make synth`` in Whole design (commit
+853eb80, 733,301 cells) and passed: ``gate-xstart`` in 6 s and ``gate-e2e`` in 51 s, with 21 of
+21 packets equal to the model, beside layouts and syntheses. Their benches give ``rst_n`` a
+falling edge at time zero. ``make gate`` reads the netlist from ``build/gate`` whatever ``BUILD``
+says, because the file lists in ``dv/gate`` name that path.
 
 The netlist has no equalizer boundary, so ``gate-e2e`` runs with ``+EQ_TAP=0`` and the
 equalized bins inside the block are not compared. Its LLR packets are. To check that

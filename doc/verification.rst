@@ -2008,7 +2008,7 @@ M109  blx_hop_link.sv:701                M008, the stream that ages a retune
 M110  blx_eq_phasor.sv:204               M067, the join of the imaginary sum
 M111  blx_scheduler.sv:335               M071, the next symbol of a run
 M112  blx_demap_llr.sv:312               M072, the sign bit of the level metric
-M113  blx_regs_hopset_quality.sv:306     M085, the read error of SCORE_DATA
+M113  blx_regs_hopset_quality.sv:323     M085, the read error of SCORE_DATA
 M114  blx_acq_peak.sv:89                 M090, the warm guard's pass
 M115  blx_scheduler.sv:280               M102, the last window of a run
 M116  blx_scheduler.sv:270               M107, the pop taken off the run count
@@ -2022,7 +2022,9 @@ Rows M117 to M130 were drawn with ``scripts/draw_mutants.py UNIT 2 --changed-sin
 the lines changed for margin in the scheduler, hop sequencer, acquisition pool, FFT, demapper,
 shared blocks and register file (``--test`` where the file named no test). M126 did not build
 and left the table. The rows placed again and the drawn rows were run with
-``scripts/run_mutants.py --ids M108,...,M131 --jobs 2``:
+``scripts/run_mutants.py --ids M108,...,M131 --jobs 2`` on commit 66db35e, whose RTL differs from
+the final one only in tracking's vote and grant stages and the equalizer's pilot turn, and M124
+again on 722f90e with the sequencer's new checker assertions:
 
 ===== ================================== ============= =====================================
 row   line                               test          outcome

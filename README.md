@@ -212,7 +212,7 @@ its reads misses, and a data symbol whose window is rewritten during the FFT fee
 as a dropped symbol, counted and reported as one and leaving no equalizer, tracking or statistics
 state), and the synchronized reset comes from the synchronizer's flop alone. Every stage of
 the block is cut with room for the synthesis tool's redraws of its cells, and both builds meet
-in the netlist (doc/synthesis.rst, Whole design). The
+in the netlist by more than 200 ps (doc/synthesis.rst, Whole design). The
 figures below are of this RTL, and the make target and test that measured each are named beside
 it.
 
@@ -294,9 +294,9 @@ doc/synthesis.rst names row by row.
 | RTL line and branch coverage, unit and top-level tests together, as verilator_coverage counts them | 90% | not run on this RTL (release 1.1: lines 93.9%, branches 94.6%) | | `make coverage` |
 | formal proofs (FIFO, ingest, scheduler at 2 links) | all pass | 8 of 8 | | `make formal` |
 | CI (`bash .ci/run`) on a clean clone, eight cores | 15 minutes | 638 s (5,070 s of test run time), 264 passed, 0 failed, on commit 789b7a5. Not run on two cores, where 90 minutes are aimed at | | `bash .ci/run` |
-| mutants killed, proved equal to the RTL or waived | all rows, at most 2 waived | 89 rows: 79 killed, 7 proved, 2 waived, 1 known survivor (M087), in three parts on commits cf8187a, 40a1e7d and dc53757, before the mends of the start, stop, run-count, window-watch, lost-symbol, hop-set booking and reset rules changed the RTL of most units. Not run whole on this RTL. The gather's rows M076, M077, M080, M084 to M086 and M097 were moved to its new line numbers and run on it, and all were killed, and M096's proof passes. Rows whose lines moved with the later mends of the stop's tail, the lost symbols and the netlist paths were placed on their lines again (where a row's text stands several times in its file, on the nearest) and have not been run there. Ten rows drawn among the lines of those mends, M098 to M107, were all killed (doc/verification.rst, Rows of the stop's tail and the lost symbols). When the stages were cut for margin, the rows were placed on their moved lines by each file's diff, and ten rows whose lines were rewritten left the table, nine of them coming back as M108 to M116 on the lines that now do the same job (M029's select is gone). None of this has been run on this RTL, and the proofs of M019, M040 and M096 name the new files but have not been run again | | `make mutants`, `make mutant-proofs` |
-| setup slack in the netlist, slow corner, 2,604 ps | 0 ps | +72.5 ps, no failing endpoint (730,393 cells) | +106.2 ps, no failing endpoint (685,055 cells) | `make synth-single`, `make synth-diversity` |
-| unit layouts at sign-off, both corners (setup, hold, recovery, removal), and routed netlists proved equal to their RTL | 16 of 16 | 16 of 16 on the RTL before the stages were cut for margin. The ingest and the sample buffer did not change; the other fourteen runs (every other unit) have not been laid out or proved again on this RTL yet (known issues) | | `make pnr`, `make equiv` |
+| mutants killed, proved equal to the RTL or waived | all rows, at most 2 waived | Not run whole on this RTL. 89 rows ran in three parts on commits cf8187a, 40a1e7d and dc53757 (79 killed, 7 proved, 2 waived, 1 known survivor, M087), before later mends changed most units, and M098 to M107, drawn among the lines of the stop's tail and the lost symbols, were all killed. When the stages were cut for margin, every row was placed on its moved line by its file's diff. Eleven rows whose lines were rewritten or removed left the table, ten came back on the lines that now do the same job (M108 to M116, M131), and M117 to M130 were drawn among the changed lines (M126 did not build and left). Of those 24: 22 killed (M124 once the hop sequencer's checker held its difference strobes to the tick strobes from reset on), M122 proved equal by a new miter, M112 waived on the argument of M072, whose place it takes. Rows whose lines only moved have not been run on this RTL. Of the earlier proofs, M019's and M096's pass on this RTL and M040's fails (known issues); M006, M050, M054 and M066 were not run again (doc/verification.rst, Rows of the stages cut for margin) | | `make mutants`, `make mutant-proofs` |
+| setup slack in the netlist, slow corner, 2,604 ps | 0 ps | +218.7 ps, no failing endpoint (733,301 cells); +268.0, +240.9 and +310.5 ps in the three probes of the margin | +313.7 ps, no failing endpoint (686,356 cells); +289.2, +304.4 and +278.5 ps in the probes | `make synth-single`, `make synth-diversity`; probes `make synth SYN_SEED=1`, `SYN_SEED=2`, `SYN_BUILD_PERIOD=1000000` |
+| unit layouts at sign-off, both corners (setup, hold, recovery, removal), and routed netlists proved equal to their RTL | 16 of 16 | 16 of 16 on this RTL, with the release of the synchronized reset timed; the fourteen runs of every unit but the ingest and the sample buffer laid out again after the stages were cut for margin | | `make pnr`, `make equiv` |
 
 doc/verification.rst, doc/coverage.rst, doc/formal.rst and doc/synthesis.rst give the detail.
 
@@ -371,7 +371,7 @@ directed test holds that skew, and the testbench cannot place an apply point in 
   cycles). The float model's tracking-off figures now share most of their code with the release
   model they are compared with, so that comparison can catch less than before.
 - Hop-set blacklisting is connected but not complete (coverage and mutants not run). The register
-  file, which holds the quality slots and each link's reclaimed hop in flops, has 171,528 cells in
+  file, which holds the quality slots and each link's reclaimed hop in flops, has 171,527 cells in
   the single build's unit synthesis, and its layout needs a setup margin of 100 ps in hold repair
   (doc/synthesis.rst).
 - With the reset value of bad_level (0x8000) an interferer at the signal's power is never proposed
@@ -389,25 +389,29 @@ directed test holds that skew, and the testbench cannot place an apply point in 
   tell the hop's own set from all 40 in the table's update, since a hop's frequency is always in
   its own set. The transmitter rolls each hop's guard noise from a generator shared by all links,
   so top_hopset_load sends no guard noise.
-- Every stage of the block was cut with room to spare for the synthesis tool's redraws, and both
-  builds now meet in the netlist (+72.5 ps single, +106.2 ps diversity, `make synth`). The three
-  probes of that margin (doc/synthesis.rst, Whole design) have not been run on this RTL yet, and
-  tracking's fine-timing anchors (+72.5 ps), the hop-set quality's level product (+106.2 ps) and
-  the equalizer's pilot turn (+173.4 ps) are the closest paths left, within the redraws' reach.
-- Unit layouts and equivalence: the ingest and the sample buffer keep their runs, since their RTL
-  did not change. The other fourteen unit runs (scheduler, hop sequencer, acquisition pool, FFT,
-  equalizer and register file in both builds, tracking and demapper) have not been laid out or
-  proved equal again since the stages were cut for margin, so their sign-off figures are those of
-  the RTL before, and the netlist simulation (`make gate`) has not been run on this RTL either.
+- Netlist timing rests on margin shown by probes, not on a bound. Both builds meet in the netlist
+  with every endpoint at +218.7 ps or more (`make synth`: +218.7 ps single, +313.7 ps diversity)
+  and in three probes of the synthesis tool's redraws (`SYN_SEED=1`, `SYN_SEED=2` and an
+  area-only build: +240.9 ps at least), so a change elsewhere is not expected to take a path
+  below zero, but a change that adds logic to a stage can. The closest path is the decision
+  unit's level product (doc/synthesis.rst, Whole design). The single hop sequencer's unit netlist
+  misses on 12 port paths under the unit constraints' input budget (-64.1 ps), and its layout
+  meets.
+- Unit layouts and equivalence: all sixteen runs are on the RTL of this commit. The fourteen runs
+  of the units that changed when the stages were cut for margin were laid out from netlists of
+  their final RTL, and the ingest and sample buffer, whose RTL did not change, keep their runs.
   The register file's layout needs a setup margin of 100 ps in hold repair, which no other unit
   uses. The whole design has not been laid out.
 - `make coverage` has not been run whole on this RTL, so none of the features is tagged as a
   release. A run was started and stopped for machine time. A partial run over the equalizer's
   unit tests and four tracking lines gave 93.7 % of lines and 92.7 % of branches there, with the
   saturation branches and out-of-table guards of blx_eq_track*.sv never hit.
-- Mutants: M064 (extra writes of the diversity build's hold buffer) is waived on an argument.
-  M072 (the 16-QAM sign metric's select read one bit low), waived before, left the table with its
-  line, and its fault on the new select (M112) has not been run.
+- Mutants: M064 (extra writes of the diversity build's hold buffer) and M112 (the 16-QAM sign
+  metric's select read one bit low, in the place of M072) are waived on arguments, neither of
+  them proved. The proof of M040 (tracking's first-CPE rule) fails on this RTL, and already failed
+  on the RTL before the stages were cut, at its rule's assertion that a link's reference bit
+  agrees once the link has had a CPE. Its rule was written before tracking's commit queue and has
+  not been examined since.
   M087 (the warm peak's rank compare taking ties) is a known survivor: windows that tie in the
   tests hold the same strong lags, and a test with ties from different strong lags has not been
   built. The mutant proofs take x as 0 in both copies and are not part of CI. The rule behind
