@@ -15,7 +15,7 @@ include $(sort $(wildcard tools/*.mk))
 include formal/formal.mk
 
 COMMON_MODULES := blx_ram_1r1w blx_ram_1rw blx_sync_fifo blx_rr_arbiter blx_reset_sync \
-  blx_init_seq blx_cordic_vec blx_axis_checker blx_axil_checker
+  blx_init_seq blx_rx_ctrl blx_cordic_vec blx_axis_checker blx_axil_checker
 COMMON_LIST := rtl/blx_pkg.sv -F rtl/common/common.f
 # Hop-set sub-units, also linted and read alone from the short list that their unit benches read
 HOPSET_MODULES := blx_hop_set_select blx_hop_quality

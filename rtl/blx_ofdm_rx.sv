@@ -60,20 +60,6 @@ module blx_ofdm_rx
   logic init_clear_valid;
   logic [LINK_W-1:0] init_clear_index;
 
-  blx_reset_sync u_reset_sync (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .rst_sync_n(rst_sync_n)
-  );
-
-  blx_init_seq u_init_seq (
-      .clk             (clk),
-      .rst_n           (rst_sync_n),
-      .init_busy       (init_busy),
-      .init_clear_valid(init_clear_valid),
-      .init_clear_index(init_clear_index)
-  );
-
   // Register file outputs
   blx_link_cfg_t [MAX_LINKS-1:0] regs_cfg_shadow;
   logic regs_hop_cmd_valid;
@@ -197,15 +183,22 @@ module blx_ofdm_rx
   logic regs_port_rvalid;
   logic regs_port_irq;
 
-  // Every handshake output is low while the synchronized reset is, whatever the units' flops hold
-  assign m_axis_llr_tvalid    = rst_sync_n && demap_port_llr_tvalid;
-  assign m_axis_retune_tvalid = rst_sync_n && hop_port_retune_tvalid;
-  assign s_axil_awready       = rst_sync_n && regs_port_awready;
-  assign s_axil_wready        = rst_sync_n && regs_port_wready;
-  assign s_axil_bvalid        = rst_sync_n && regs_port_bvalid;
-  assign s_axil_arready       = rst_sync_n && regs_port_arready;
-  assign s_axil_rvalid        = rst_sync_n && regs_port_rvalid;
-  assign irq                  = rst_sync_n && regs_port_irq;
+  // Reset synchronizer, context clear and the reset gate of every handshake output
+  blx_rx_ctrl #(
+      .NUM_GATED(8)
+  ) u_ctrl (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .rst_sync_n      (rst_sync_n),
+      .init_busy       (init_busy),
+      .init_clear_valid(init_clear_valid),
+      .init_clear_index(init_clear_index),
+      .gate_in         ({demap_port_llr_tvalid, hop_port_retune_tvalid, regs_port_awready,
+                         regs_port_wready, regs_port_bvalid, regs_port_arready, regs_port_rvalid,
+                         regs_port_irq}),
+      .gate_out        ({m_axis_llr_tvalid, m_axis_retune_tvalid, s_axil_awready, s_axil_wready,
+                         s_axil_bvalid, s_axil_arready, s_axil_rvalid, irq})
+  );
 
   // Erasure report of each job, from the equalizer to link statistics
   logic                    eq_stats_erase_valid;

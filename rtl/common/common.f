@@ -5,6 +5,7 @@ blx_sync_fifo.sv
 blx_rr_arbiter.sv
 blx_reset_sync.sv
 blx_init_seq.sv
+blx_rx_ctrl.sv
 blx_cordic_vec.sv
 blx_ram_1r1w_checker.sv
 blx_ram_1rw_checker.sv
