@@ -11,7 +11,8 @@ TOP := blx_ofdm_rx
 JOBS ?= $(shell nproc)
 TEST_TIMEOUT ?= 900
 
-include $(sort $(wildcard tools/*.mk))
+# The synthesis include comes first, since the others take their default runs from its lists
+include tools/synth.mk $(filter-out tools/synth.mk,$(sort $(wildcard tools/*.mk)))
 include formal/formal.mk
 
 COMMON_MODULES := blx_ram_1r1w blx_ram_1rw blx_sync_fifo blx_rr_arbiter blx_reset_sync \
