@@ -19,7 +19,7 @@ equiv: $(addprefix equiv-,$(EQ_RUNS))
 # eqcheck refuses inputs in its working folder and paths through links, so the run works in the
 # real folder with copies of its inputs one folder below. Only exit 0 passes.
 $(addprefix equiv-,$(EQ_RUNS)): equiv-%:
-	@netlist=$(call pnr_results,$*)/6_final.v; synthesis=$(SYN_BUILD)/$*; \
+	@rm -f $(EQ_BUILD)/$*/figures; netlist=$(call pnr_results,$*)/6_final.v; synthesis=$(SYN_BUILD)/$*; \
 	for file in $$netlist $$synthesis/ref.v $$synthesis/ref.v.boxes $$synthesis/ref.findings $$synthesis/stages/hints.lec; do \
 	  [ -s $$file ] || { echo "equiv $*: $$file missing, run make synth-units and make pnr first"; exit 1; }; \
 	done; \

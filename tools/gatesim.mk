@@ -23,6 +23,7 @@ gate: gate-xstart gate-e2e
 
 # The netlist takes another name, so that a shell with the top's name and parameter can hold it
 gate-netlist:
+	@rm -f $(GATE_RUNS:gate-%=$(GATE_BUILD)/%/result)
 	@[ -s $(GATE_NETLIST) ] || { echo "no netlist $(GATE_NETLIST): run make synth-single first"; exit 1; }
 	@mkdir -p $(GATE_BUILD)
 	@sed -e 's/^module $(TOP)(/module $(TOP)_netlist(/' $(GATE_NETLIST) > $(GATE_BUILD)/$(TOP)_netlist.v

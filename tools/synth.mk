@@ -39,7 +39,7 @@ SYN_UNIT_RUNS := $(foreach name,$(SYN_UNIT_FILTER),$(if $(filter $(name),$(SYN_A
 
 # One run (folder, top, sources and options). A report that lacks a section or a figure fails the run.
 define syn_run
-	@mkdir -p $(1)
+	@mkdir -p $(1) && rm -f $(1)/figures
 	@echo "synth $(2) in $(1)"
 	@status=0; TMPDIR=/tmp timeout --kill-after=30 $(SYN_TIMEOUT) gatesyn tools/synth.tcl -top $(2) -out $(1) \
 	  $(3) $(SYN_COMMON_ARGS) > $(1)/synth.rpt 2> $(1)/synth.log || status=$$?; \
@@ -77,13 +77,17 @@ SYN_HEADER := printf "%-22s %-16s %9s %9s %11s %11s %9s %8s\n" run top cells reg
 
 .PHONY: synth synth-units $(addprefix synth-,$(BUILDS)) $(addprefix synth-unit-,$(SYN_UNIT_RUNS))
 
-# Whole design, both builds
-synth: $(addprefix synth-,$(BUILDS))
-	@{ $(SYN_HEADER); cat $(foreach build,$(BUILDS),$(SYN_BUILD)/top-$(build)/figures); } \
-	  | tee $(SYN_BUILD)/summary.txt
+# Whole design, both builds, and every unit on its own, whose netlists make pnr lays out
+synth: $(addprefix synth-,$(BUILDS)) synth-units
+	@{ $(SYN_HEADER); cat $(foreach build,$(BUILDS),$(SYN_BUILD)/top-$(build)/figures) \
+	  $(foreach run,$(SYN_UNIT_RUNS),$(SYN_BUILD)/unit-$(run)/figures); } | tee $(SYN_BUILD)/summary.txt
 
+# The whole design must meet its clock in the netlist: negative slack or a failing endpoint fails
+# the run. A unit's netlist slack is timed against the harsher unit SDC, and its layout decides.
 $(addprefix synth-,$(BUILDS)): synth-%: filelists
 	$(call syn_run,$(SYN_BUILD)/top-$*,$(TOP),-f rtl/build_$*.f -sdc $(SYN_SDC))
+	@awk '{ if ($$6 !~ /^-?[0-9.]+$$/ || $$6 < 0 || $$8 != 0) exit 1 }' $(SYN_BUILD)/top-$*/figures \
+	  || { echo "synth top-$* FAILED: negative slack or failing endpoints in the netlist"; exit 1; }
 
 # Units one by one; SYN_UNIT_FILTER="fft eq" picks some
 synth-units: $(addprefix synth-unit-,$(SYN_UNIT_RUNS))
@@ -100,20 +104,45 @@ $(addprefix synth-unit-,$(SYN_UNIT_RUNS)): synth-unit-%:
 	  -F rtl/common/common.f $(foreach list,$(SYN_UNIT_LISTS),-F rtl/$(list)/$(list).f) -sdc $(SYN_UNIT_SDC) \
 	  $(if $(filter $(run_unit),$(SYN_ANTENNA_UNITS)),-param NUM_ANTENNAS=$(run_antennas)) -reference 1)
 
-# Layout in the stock OpenROAD-flow-scripts with the router in place of openroad. Each run takes a
-# netlist of make synth or make synth-units, e.g. PNR_RUNS="unit-fft-single unit-eq-single".
+# Layout in the stock OpenROAD-flow-scripts with the router in place of openroad. The whole design
+# is far over 40,000 cells, so make pnr lays out every unit run of make synth-units, each from its
+# own netlist, proves each routed netlist equal to its RTL (tools/equiv.mk) and runs the netlist of
+# make synth-single from x (tools/gatesim.mk). PNR_RUNS="unit-fft-single top-single" picks runs.
+# A run whose netlist is missing synthesizes it first. Every layout runs to its end, and make pnr
+# fails when one of them, one proof or one netlist test does not pass or leaves no figures.
 PNR_BUILD := $(BUILD)/pnr
-PNR_RUNS ?= unit-ingest-single unit-fft-single
+PNR_RUNS ?= $(addprefix unit-,$(SYN_UNIT_RUNS))
 PNR_TIMEOUT ?= 5400
 PNR_TOOLS := laypnr
 
-.PHONY: pnr $(addprefix pnr-,$(PNR_RUNS))
+.PHONY: pnr pnr-layouts $(addprefix pnr-,$(PNR_RUNS))
 
-pnr: $(addprefix pnr-,$(PNR_RUNS))
+pnr: pnr-layouts
+	@$(MAKE) --no-print-directory -k $(addprefix equiv-,$(PNR_RUNS)) $(GATE_RUNS) EQ_RUNS="$(PNR_RUNS)" || true
+	@{ cat $(PNR_BUILD)/layouts.txt; echo; printf "%-22s %6s %8s %-10s\n" run status seconds golden_x; \
+	  for run in $(PNR_RUNS); do cat $(EQ_BUILD)/$$run/figures 2>/dev/null || printf "%-22s %6s\n" $$run NONE; done; \
+	  echo; for test in $(GATE_RUNS:gate-%=%); do \
+	    cat $(GATE_BUILD)/$$test/result 2>/dev/null || printf "%-8s %8s\n" $$test NONE; done; } \
+	  | tee $(PNR_BUILD)/summary.txt
+	@failed=0; \
+	for file in $(foreach run,$(PNR_RUNS),$(PNR_BUILD)/$(run)/figures $(EQ_BUILD)/$(run)/figures) \
+	  $(foreach test,$(GATE_RUNS:gate-%=%),$(GATE_BUILD)/$(test)/result); do \
+	  grep -q " PASS " $$file 2>/dev/null || { echo "not passed: $$file"; failed=1; }; \
+	done; \
+	[ $$failed -eq 0 ] && echo "pnr: every layout, proof and netlist test passed"
+
+# Layouts alone, with their table
+pnr-layouts: $(addprefix pnr-,$(PNR_RUNS))
 	@{ printf "%-22s %6s %9s %6s %9s %9s %9s %9s %9s %9s %9s %9s\n" run status unrouted drc "WC setup" "WC hold" \
 	  "BC setup" "BC hold" "WC recov" "WC remov" "BC recov" "BC remov"; \
-	  cat $(foreach run,$(PNR_RUNS),$(PNR_BUILD)/$(run)/figures); } | tee $(PNR_BUILD)/summary.txt
-	@! grep -qv " PASS " $(foreach run,$(PNR_RUNS),$(PNR_BUILD)/$(run)/figures)
+	  for run in $(PNR_RUNS); do cat $(PNR_BUILD)/$$run/figures 2>/dev/null || printf "%-22s %6s\n" $$run NONE; done; } \
+	  | tee $(PNR_BUILD)/layouts.txt
+
+# A missing netlist is synthesized by its own target
+$(SYN_BUILD)/top-%/figures:
+	@$(MAKE) --no-print-directory synth-$*
+$(SYN_BUILD)/unit-%/figures:
+	@$(MAKE) --no-print-directory synth-unit-$* SYN_UNIT_FILTER=$(firstword $(subst -, ,$*))
 
 # The flow's synthesis step only copies the netlist, and -o keeps make from running it again. The
 # flow's make must not inherit this make's jobserver and command-line variables.
@@ -121,8 +150,7 @@ pnr_top = $(shell awk '{print $$2}' $(SYN_BUILD)/$(1)/figures 2>/dev/null)
 pnr_sdc = $(if $(filter top-%,$(1)),$(SYN_SDC),$(SYN_UNIT_SDC))
 pnr_results = $(abspath $(PNR_BUILD))/$(1)/results/asap7/$(1)/base
 
-$(addprefix pnr-,$(PNR_RUNS)): pnr-%:
-	@[ -s $(SYN_BUILD)/$*/figures ] || { echo "no netlist for $*: run make synth or synth-units first"; exit 1; }
+$(addprefix pnr-,$(PNR_RUNS)): pnr-%: $(SYN_BUILD)/%/figures
 	@rm -rf $(PNR_BUILD)/$* && mkdir -p $(call pnr_results,$*)
 	@cp $(SYN_BUILD)/$*/$(call pnr_top,$*).v $(call pnr_results,$*)/1_2_yosys.v
 	@cp $(call pnr_sdc,$*) $(call pnr_results,$*)/1_2_yosys.sdc
