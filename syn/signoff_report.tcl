@@ -23,6 +23,17 @@ foreach net [$block getNets] {
 puts $report "signal_nets $signal_nets"
 puts $report "unrouted_nets $unrouted_nets"
 
+# Constraint faults: a port without its minimum or its maximum delay, a register clock pin without
+# a clock, or a combinational loop. A missing minimum delay leaves that port's hold paths out of
+# the hold slack instead of failing them, so each such line is counted, and one fails the run.
+sta::redirect_string_begin
+check_setup -verbose -no_input_delay -no_output_delay -no_clock -loops
+set setup_text [sta::redirect_string_end]
+puts $report "constraint_faults [llength [regexp -all -inline -line {^.*\S.*$} $setup_text]]"
+if {$setup_text ne ""} {
+  puts $setup_text
+}
+
 # Worst slack per corner, of all paths and of register-to-register paths alone. The second set
 # leaves out the ports, whose budgets are estimates when a unit is laid out on its own.
 proc internal_slack {corner delay} {

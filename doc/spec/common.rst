@@ -224,8 +224,14 @@ and is released two edges after ``rst_n`` rises. A pulse too short to clear them
 A path from the pin to the block's clears would instead reach the branches of the reset tree
 with different delays and widths, and could clear some state and not the rest with no
 synchronized reset to follow. Every handshake output of the ports and the interrupt are also
-gated with ``rst_sync_n`` (sample TREADY in the ingest, the others at the top level), so they
+gated with ``rst_sync_n`` (sample TREADY in the ingest, the others in ``blx_rx_ctrl``), so they
 are low whatever the units' flops hold until the release.
+
+``blx_rx_ctrl`` holds all of the top's own logic: the synchronizer, the context clear below and
+the reset gate, which passes each of its ``NUM_GATED`` inputs (8 at the top: LLR TVALID, retune
+TVALID, the five AXI4-Lite ready and valid outputs and the interrupt) while ``rst_sync_n`` is high
+and drives 0 otherwise. The top is then wiring between units alone, so the units, laid out one by
+one, hold every cell of the design.
 
 In simulation a flop is cleared on the falling edge of its clear, not by the level, so flops that
 start at 1 while ``rst_n`` is already low stay set until the first clock edge. Every testbench
