@@ -22,7 +22,7 @@ gate: gate-xstart gate-e2e
 	@! grep -qv " PASS " $(GATE_BUILD)/summary.txt
 
 # The netlist takes another name, so that a shell with the top's name and parameter can hold it
-gate-netlist:
+gate-netlist: $(SYN_BUILD)/top-single/figures
 	@rm -f $(GATE_RUNS:gate-%=$(GATE_BUILD)/%/result)
 	@[ -s $(GATE_NETLIST) ] || { echo "no netlist $(GATE_NETLIST): run make synth-single first"; exit 1; }
 	@mkdir -p $(GATE_BUILD)

@@ -27,8 +27,9 @@ SYN_COMMON_ARGS := $(addprefix -lib ,$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS)) \
   $(foreach cell,$(SYN_DONT_USE),-dont_use '$(cell)') -define BLX_USE_MACROS -threads $(SYN_THREADS) -paths $(SYN_PATHS) \
   -seed $(SYN_SEED) $(if $(SYN_BUILD_PERIOD),-period $(SYN_BUILD_PERIOD))
 
-# Units as name:folder:top. Those with NUM_ANTENNAS are built for both builds.
-SYN_UNITS := ingest:ingest:blx_ingest sample_buf:ingest:blx_sample_buf hop:hop:blx_hop_seq \
+# Units as name:folder:top. Those with NUM_ANTENNAS are built for both builds. ctrl is the top's
+# own logic, so the units together hold every cell of the design.
+SYN_UNITS := ctrl:common:blx_rx_ctrl ingest:ingest:blx_ingest sample_buf:ingest:blx_sample_buf hop:hop:blx_hop_seq \
   sched:sched:blx_scheduler acq:acq:blx_acq_pool track:track:blx_tracking fft:fft:blx_fft \
   eq:eq:blx_equalizer out:out:blx_demapper regs:regs:blx_regfile
 SYN_ANTENNA_UNITS := hop sched acq track fft eq regs
@@ -133,8 +134,8 @@ pnr: pnr-layouts
 
 # Layouts alone, with their table
 pnr-layouts: $(addprefix pnr-,$(PNR_RUNS))
-	@{ printf "%-22s %6s %9s %6s %9s %9s %9s %9s %9s %9s %9s %9s\n" run status unrouted drc "WC setup" "WC hold" \
-	  "BC setup" "BC hold" "WC recov" "WC remov" "BC recov" "BC remov"; \
+	@{ printf "%-22s %6s %9s %6s %6s %9s %9s %9s %9s %9s %9s %9s %9s\n" run status unrouted drc faults \
+	  "WC setup" "WC hold" "BC setup" "BC hold" "WC recov" "WC remov" "BC recov" "BC remov"; \
 	  for run in $(PNR_RUNS); do cat $(PNR_BUILD)/$$run/figures 2>/dev/null || printf "%-22s %6s\n" $$run NONE; done; } \
 	  | tee $(PNR_BUILD)/layouts.txt
 
@@ -165,8 +166,9 @@ $(addprefix pnr-,$(PNR_RUNS)): pnr-%: $(SYN_BUILD)/%/figures
 	  > $(PNR_BUILD)/$*/flow.log 2>&1 || status=$$?; \
 	$(call pnr_figures,$*,$$status)
 
-# PASS needs a finished flow, every net routed, no router DRC and no negative slack at either corner,
-# recovery and removal of the asynchronous clears included. A figure missing from the report fails.
+# PASS needs a finished flow, every net routed, no router DRC, no constraint fault (a port without
+# its minimum or maximum delay, an unclocked register or a loop) and no negative slack at either
+# corner, recovery and removal of the asynchronous clears included. A missing figure fails.
 define pnr_figures
 	reports=$(PNR_BUILD)/$(1)/reports/asap7/$(1)/base; \
 	if [ $(2) -eq 124 ] || [ $(2) -eq 137 ]; then status=TIMEOUT; \
@@ -176,12 +178,12 @@ define pnr_figures
 	  $(PNR_BUILD)/$(1)/logs/asap7/$(1)/base/5_2_route.log 2>/dev/null | tail -1 || true); \
 	figure() { awk -v key="$$1" -v corner="$${2:-}" '$$1 == key && (corner == "" || $$2 == corner) {print $$NF}' \
 	  $$reports/blx_signoff.rpt 2>/dev/null || true; }; \
-	unrouted=$$(figure unrouted_nets); \
-	values="$${unrouted:-n/a} $${drc:-n/a} $$(for key in "setup_slack WC" "hold_slack WC" "setup_slack BC" "hold_slack BC" \
+	unrouted=$$(figure unrouted_nets); faults=$$(figure constraint_faults); \
+	values="$${unrouted:-n/a} $${drc:-n/a} $${faults:-n/a} $$(for key in "setup_slack WC" "hold_slack WC" "setup_slack BC" "hold_slack BC" \
 	  "recovery_slack WC" "removal_slack WC" "recovery_slack BC" "removal_slack BC"; do \
 	  value=$$(figure $$key); echo -n "$${value:-n/a} "; done)"; \
-	if [ $$status = PASS ] && ! echo "$$values" | awk '{ for (i = 3; i <= 10; i++) if ($$i !~ /^-?[0-9.]+$$/ || $$i < 0) exit 1; \
-	  exit !($$1 == 0 && $$2 == 0) }'; then \
+	if [ $$status = PASS ] && ! echo "$$values" | awk '{ for (i = 4; i <= 11; i++) if ($$i !~ /^-?[0-9.]+$$/ || $$i < 0) exit 1; \
+	  exit !($$1 == 0 && $$2 == 0 && $$3 == 0) }'; then \
 	  status=FAIL; fi; \
-	printf "%-22s %6s %9s %6s %9s %9s %9s %9s %9s %9s %9s %9s\n" $(1) $$status $$values | tee $(PNR_BUILD)/$(1)/figures
+	printf "%-22s %6s %9s %6s %6s %9s %9s %9s %9s %9s %9s %9s %9s\n" $(1) $$status $$values | tee $(PNR_BUILD)/$(1)/figures
 endef
