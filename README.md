@@ -96,28 +96,34 @@ as failed, and a run that passes again is printed as such so that it can be take
 
 ## Layout
 
-The block is laid out unit by unit, each unit from its own netlist of `make synth-units` but all
-of them with one flow configuration (syn/config.mk) and one constraint file (syn/blx_unit.sdc):
+The whole design is far over 40,000 cells, so the block is laid out unit by unit, each unit whole
+and at full size from its own netlist, and all of them with one flow configuration
+(syn/config.mk) and one constraint file (syn/blx_unit.sdc). The units are the ten blocks below
+the top and the top's control block (reset synchronizer, context clear and the reset gate of the
+handshake outputs), so they hold every cell of both builds: 18 runs, counting each unit once per
+build where it takes the number of antennas.
 
 ```
-make synth                    # both builds whole, timed at the slow corner
-make synth-units              # every unit alone; SYN_UNIT_FILTER="fft eq" picks some
-make pnr PNR_RUNS="unit-fft-single unit-eq-diversity"
-make equiv EQ_RUNS="unit-fft-single"
-make gate                     # the synthesized netlist from X and end to end
+make synth                    # both builds whole, timed at the slow corner, then every unit alone
+make pnr                      # every unit run laid out, proved equal to its RTL; netlist tests
+make pnr PNR_RUNS="unit-fft-single unit-eq-diversity"   # some runs only
+make -j4 pnr JOBS=2           # four layouts side by side, two cores each
 ```
 
-`PNR_RUNS` names folders under build/syn/, and without it `make pnr` lays out two small units
-only. A unit that changes can be laid out again alone, in half a minute to about an hour
-depending on its size and the machine's load, the units are cut where most signals are
-registered on at least one side, and the unit constraints give every port 40 percent of the
-period, which is harsher than the whole design. Inside the block every unit's rst_n is the
-synchronized reset, so every unit run times recovery and removal of its asynchronous clears at
-both corners. The top's rst_n pad keeps its false path, and the release from the synchronizer's
-flop to the clears of the whole block is timed only when the whole design is laid out, which has
-not been done. What a unit run cannot show is the wiring and clock skew between units. Every
-layout is a full run from its netlist, and the tree holds no ECO or metal-change script. syn/README.rst gives the settings, and doc/synthesis.rst the per-unit
-results, the equivalence checks of the routed netlists and the netlist simulations.
+`make pnr` fails unless every layout reaches GDS with every net routed, no router DRC violation,
+no constraint fault (a port without its minimum or maximum delay, an unclocked register, a loop)
+and no negative setup, hold, recovery or removal slack at the slow and fast corners, every routed
+netlist is proved equal to its RTL, and the synthesized single-build netlist passes its two tests
+(from X, and end to end). A run whose netlist is missing is synthesized first. `make equiv` and
+`make gate` run those steps alone. The unit constraints give every port 40 percent of the period,
+which is harsher than the whole design, where most unit outputs come straight from a register.
+Inside the block every unit's rst_n is the synchronized reset, so every unit run times recovery
+and removal of its asynchronous clears at both corners. The top's rst_n pad keeps its false path.
+What a unit run cannot show is the wiring and clock skew between units, and the release of the
+synchronized reset across the whole block, which only a layout of the whole design would time.
+Every layout is a full run from its netlist, and the tree holds no ECO or metal-change script.
+syn/README.rst gives the settings, and doc/synthesis.rst the per-unit results, the equivalence
+checks of the routed netlists and the netlist simulations.
 
 ## Status
 
