@@ -1,8 +1,4 @@
-// blx_rx_ctrl against the testbench's own reference of the specification: the reset gate on every
-// nanosecond (also between clock edges while rst_n is asserted asynchronously), rst_sync_n
-// asserted at once and released on the second edge with rst_n high, and the context clear after
-// every release, with resets before, during and after the clear. Two instances, of 8 and of 3
-// gated signals, share the clock and rst_n and take their own random gate inputs.
+// blx_rx_ctrl against the testbench's own reference, with 8 and 3 gated signals
 module tb_common_rx_ctrl;
 
   import blx_pkg::*;
