@@ -110,7 +110,9 @@ $(addprefix synth-unit-,$(SYN_UNIT_RUNS)): synth-unit-%:
 # own netlist, proves each routed netlist equal to its RTL (tools/equiv.mk) and runs the netlist of
 # make synth-single from x (tools/gatesim.mk). PNR_RUNS="unit-fft-single top-single" picks runs.
 # A run whose netlist is missing synthesizes it first. Every layout runs to its end, and make pnr
-# fails when one of them, one proof or one netlist test does not pass or leaves no figures.
+# fails when one of them, one proof or one netlist test does not pass or leaves no figures. A
+# passing layout keeps only its final results, since the stages' databases take about three
+# quarters of its disk (3.5 GB of 4.9 GB in the diversity acquisition pool).
 PNR_BUILD := $(BUILD)/pnr
 PNR_RUNS ?= $(addprefix unit-,$(SYN_UNIT_RUNS))
 PNR_TIMEOUT ?= 5400
@@ -165,6 +167,9 @@ $(addprefix pnr-,$(PNR_RUNS)): pnr-%: $(SYN_BUILD)/%/figures
 	  -o $(call pnr_results,$*)/1_2_yosys.v -o $(call pnr_results,$*)/1_2_yosys.sdc finish \
 	  > $(PNR_BUILD)/$*/flow.log 2>&1 || status=$$?; \
 	$(call pnr_figures,$*,$$status)
+	@! grep -q " PASS " $(PNR_BUILD)/$*/figures || rm -f $(call pnr_results,$*)/[1-5]_*.odb \
+	  $(call pnr_results,$*)/6_1_* $(call pnr_results,$*)/route.guide
+
 
 # PASS needs a finished flow, every net routed, no router DRC, no constraint fault (a port without
 # its minimum or maximum delay, an unclocked register or a loop) and no negative slack at either
