@@ -183,13 +183,18 @@ module blx_ofdm_rx
   logic regs_port_rvalid;
   logic regs_port_irq;
 
-  // Reset synchronizer, context clear and the reset gate of every handshake output
+  // Reset synchronizer, then the context clear and the reset gate of every handshake output
+  blx_reset_sync u_reset_sync (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rst_sync_n(rst_sync_n)
+  );
+
   blx_rx_ctrl #(
       .NUM_GATED(8)
   ) u_ctrl (
       .clk             (clk),
-      .rst_n           (rst_n),
-      .rst_sync_n      (rst_sync_n),
+      .rst_n           (rst_sync_n),
       .init_busy       (init_busy),
       .init_clear_valid(init_clear_valid),
       .init_clear_index(init_clear_index),

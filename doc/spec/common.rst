@@ -227,11 +227,11 @@ synchronized reset to follow. Every handshake output of the ports and the interr
 gated with ``rst_sync_n`` (sample TREADY in the ingest, the others in ``blx_rx_ctrl``), so they
 are low whatever the units' flops hold until the release.
 
-``blx_rx_ctrl`` holds all of the top's own logic: the synchronizer, the context clear below and
-the reset gate, which passes each of its ``NUM_GATED`` inputs (8 at the top: LLR TVALID, retune
-TVALID, the five AXI4-Lite ready and valid outputs and the interrupt) while ``rst_sync_n`` is high
-and drives 0 otherwise. The top is then wiring between units alone, so the units, laid out one by
-one, hold every cell of the design.
+``blx_rx_ctrl`` runs from ``rst_sync_n`` and holds the context clear below and the reset gate,
+which passes each of its ``NUM_GATED`` inputs (8 at the top: LLR TVALID, retune TVALID, the five
+AXI4-Lite ready and valid outputs and the interrupt) while ``rst_sync_n`` is high and drives 0
+otherwise. With ``blx_reset_sync`` it holds all of the top's own logic. The top is then wiring
+between blocks alone, so the units, laid out one by one, hold every cell of the design.
 
 In simulation a flop is cleared on the falling edge of its clear, not by the level, so flops that
 start at 1 while ``rst_n`` is already low stay set until the first clock edge. Every testbench

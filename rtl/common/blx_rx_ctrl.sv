@@ -1,5 +1,6 @@
-// Reset and context clear of the receiver, and the reset gate of its port handshakes. It holds all
-// of the top's own logic, so that a layout of the units one by one covers every cell of the design.
+// Context clear of the receiver and the reset gate of its port handshakes. With the reset
+// synchronizer, it holds all of the top's own logic, so that a layout of the units one by one
+// covers every cell of the design.
 module blx_rx_ctrl
   import blx_pkg::*;
 #(
@@ -7,7 +8,6 @@ module blx_rx_ctrl
 ) (
     input  logic                 clk,
     input  logic                 rst_n,
-    output logic                 rst_sync_n,
     output logic                 init_busy,
     output logic                 init_clear_valid,
     output logic [   LINK_W-1:0] init_clear_index,
@@ -16,21 +16,16 @@ module blx_rx_ctrl
     output logic [NUM_GATED-1:0] gate_out
 );
 
-  blx_reset_sync u_reset_sync (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .rst_sync_n(rst_sync_n)
-  );
-
   blx_init_seq u_init_seq (
       .clk             (clk),
-      .rst_n           (rst_sync_n),
+      .rst_n           (rst_n),
       .init_busy       (init_busy),
       .init_clear_valid(init_clear_valid),
       .init_clear_index(init_clear_index)
   );
 
-  // Every handshake output is low while the synchronized reset is, whatever the units' flops hold
-  assign gate_out = rst_sync_n ? gate_in : '0;
+  // rst_n is the synchronized reset. Every handshake output is low while it is, whatever the
+  // units' flops hold.
+  assign gate_out = rst_n ? gate_in : '0;
 
 endmodule

@@ -1,4 +1,4 @@
-// blx_rx_ctrl against the testbench's own reference, with 8 and 3 gated signals
+// blx_rx_ctrl behind blx_reset_sync, as at the top, against the testbench's own reference
 module tb_common_rx_ctrl;
 
   import blx_pkg::*;
@@ -50,12 +50,17 @@ module tb_common_rx_ctrl;
     forever #5 clk = ~clk;
   end
 
+  blx_reset_sync u_reset_sync_a (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rst_sync_n(rst_sync_n_a)
+  );
+
   blx_rx_ctrl #(
       .NUM_GATED(GATED_A)
   ) u_dut_a (
       .clk             (clk),
-      .rst_n           (rst_n),
-      .rst_sync_n      (rst_sync_n_a),
+      .rst_n           (rst_sync_n_a),
       .init_busy       (init_busy_a),
       .init_clear_valid(init_clear_valid_a),
       .init_clear_index(init_clear_index_a),
@@ -63,12 +68,17 @@ module tb_common_rx_ctrl;
       .gate_out        (gate_out_a)
   );
 
+  blx_reset_sync u_reset_sync_b (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rst_sync_n(rst_sync_n_b)
+  );
+
   blx_rx_ctrl #(
       .NUM_GATED(GATED_B)
   ) u_dut_b (
       .clk             (clk),
-      .rst_n           (rst_n),
-      .rst_sync_n      (rst_sync_n_b),
+      .rst_n           (rst_sync_n_b),
       .init_busy       (init_busy_b),
       .init_clear_valid(init_clear_valid_b),
       .init_clear_index(init_clear_index_b),

@@ -99,9 +99,9 @@ as failed, and a run that passes again is printed as such so that it can be take
 The whole design is far over 40,000 cells, so the block is laid out unit by unit, each unit whole
 and at full size from its own netlist, and all of them with one flow configuration
 (syn/config.mk) and one constraint file (syn/blx_unit.sdc). The units are the ten blocks below
-the top and the top's control block (reset synchronizer, context clear and the reset gate of the
-handshake outputs), so they hold every cell of both builds: 18 runs, counting each unit once per
-build where it takes the number of antennas.
+the top, the reset synchronizer and the top's control block (context clear and the reset gate of
+the handshake outputs), so they hold every cell of both builds: 19 runs, counting each unit once
+per build where it takes the number of antennas.
 
 ```
 make synth                    # both builds whole, timed at the slow corner, then every unit alone
