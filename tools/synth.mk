@@ -27,9 +27,9 @@ SYN_COMMON_ARGS := $(addprefix -lib ,$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS)) \
   $(foreach cell,$(SYN_DONT_USE),-dont_use '$(cell)') -define BLX_USE_MACROS -threads $(SYN_THREADS) -paths $(SYN_PATHS) \
   -seed $(SYN_SEED) $(if $(SYN_BUILD_PERIOD),-period $(SYN_BUILD_PERIOD))
 
-# Units as name:folder:top. Those with NUM_ANTENNAS are built for both builds. ctrl is the top's
-# own logic, so the units together hold every cell of the design.
-SYN_UNITS := ctrl:common:blx_rx_ctrl ingest:ingest:blx_ingest sample_buf:ingest:blx_sample_buf hop:hop:blx_hop_seq \
+# Units as name:folder:top. Those with NUM_ANTENNAS are built for both builds. rsync and ctrl hold
+# the top's own logic, so the units together hold every cell of the design.
+SYN_UNITS := rsync:common:blx_reset_sync ctrl:common:blx_rx_ctrl ingest:ingest:blx_ingest sample_buf:ingest:blx_sample_buf hop:hop:blx_hop_seq \
   sched:sched:blx_scheduler acq:acq:blx_acq_pool track:track:blx_tracking fft:fft:blx_fft \
   eq:eq:blx_equalizer out:out:blx_demapper regs:regs:blx_regfile
 SYN_ANTENNA_UNITS := hop sched acq track fft eq regs
