@@ -118,7 +118,10 @@ PNR_TOOLS := laypnr
 
 .PHONY: pnr pnr-layouts $(addprefix pnr-,$(PNR_RUNS))
 
+# The results of earlier proofs and netlist tests go first. A test whose netlist fails to
+# synthesize is then never run, and shows as NONE instead of its old PASS.
 pnr: pnr-layouts
+	@rm -f $(foreach run,$(PNR_RUNS),$(EQ_BUILD)/$(run)/figures) $(GATE_RUNS:gate-%=$(GATE_BUILD)/%/result)
 	@$(MAKE) --no-print-directory -k $(addprefix equiv-,$(PNR_RUNS)) $(GATE_RUNS) EQ_RUNS="$(PNR_RUNS)" || true
 	@{ cat $(PNR_BUILD)/layouts.txt; echo; printf "%-22s %6s %8s %-10s\n" run status seconds golden_x; \
 	  for run in $(PNR_RUNS); do cat $(EQ_BUILD)/$$run/figures 2>/dev/null || printf "%-22s %6s\n" $$run NONE; done; \
