@@ -25,6 +25,8 @@ module blx_hop_link
     /* verilator lint_off UNUSEDSIGNAL */
     input blx_cmd_t      cmd,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic [SEED_W-1:0] start_gen,
+    input logic [FREQ_W-1:0] start_freq,
     input blx_link_cfg_t cfg_shadow,
 
     input logic               result_valid,
@@ -115,8 +117,9 @@ module blx_hop_link
   logic                                idle_q;
   blx_link_events_t                    events_q;
 
-  // Commands
-  logic                                cmd_start;
+  // Commands. The start is kept as a net of its own, so that its many registers hang on one
+  // buffer tree and no partial decode is spread among them.
+  (* keep *)logic                      cmd_start;
   logic                                cmd_stop;
   logic                                cmd_cold;
 
@@ -286,24 +289,34 @@ module blx_hop_link
   assign new_closed = (close_enable && (closed_total > data_closed_q)) ?
       closed_total - data_closed_q : '0;
 
-  // Search outcome
+  // Search outcome. A start outranks a result in every register that both write, so those
+  // registers take the result without the start, which comes late from the command decode. Only
+  // the strobes wait for the start.
+  logic result_ready;
+  logic ready_hit;
+  logic ready_miss;
   logic result_take;
   logic result_hit;
   logic result_miss;
 
   assign result_match = result_valid && cur_q.valid && !cur_q.outcome_known &&
       (result.epoch == cur_q.epoch) && (result.hop == cur_q.hop);
-  assign result_take = result_match && !apply_fire && !cmd_start;
+  assign result_ready = result_match && !apply_fire;
+  assign ready_hit = result_ready && result.hit;
+  assign ready_miss = result_ready && !result.hit;
+  assign result_take = result_ready && !cmd_start;
   assign result_hit = result_take && result.hit;
   assign result_miss = result_take && !result.hit;
 
   // Consecutive misses
   logic [MISS_COUNT_W-1:0] miss_count_next;
+  logic                    miss_limit_reached;
   logic                    goes_cold;
 
   assign miss_count_next = (miss_count_q == '1) ? miss_count_q : miss_count_q + 1'b1;
-  assign goes_cold = result_miss && !cur_q.cold && (cur_q.cfg.miss_limit != '0) &&
+  assign miss_limit_reached = !cur_q.cold && (cur_q.cfg.miss_limit != '0) &&
       (miss_count_next >= cur_q.cfg.miss_limit);
+  assign goes_cold = result_miss && miss_limit_reached;
 
   // Drift filter
   logic signed [  DRIFT_W:0] drift_target;
@@ -344,8 +357,6 @@ module blx_hop_link
   logic                        next_cold;
   logic          [  HYP_W-1:0] next_cold_round;
   logic          [EPOCH_W-1:0] run_epoch;
-  logic          [ SEED_W-1:0] start_seed;
-  logic          [ SEED_W-1:0] start_gen;
   logic          [ SEED_W-1:0] apply_gen;
   blx_hop_info_t               start_info;
   blx_hop_info_t               apply_info;
@@ -365,8 +376,6 @@ module blx_hop_link
   // that hop still belongs to the run that ended
   assign run_epoch  = stop_tail_q ? epoch_q - 1'b1 : epoch_q;
 
-  assign start_seed = (cmd.seed == '0) ? SEED_W'(1) : cmd.seed;
-  assign start_gen  = blx_hop_gen_step(start_seed);
   assign apply_gen  = blx_hop_gen_step(gen_q);
 
   always_comb begin
@@ -374,7 +383,7 @@ module blx_hop_link
     start_info.valid         = 1'b1;
     start_info.hop           = cmd.hop;
     start_info.epoch         = epoch_q + 1'b1;
-    start_info.freq          = blx_hop_freq(start_gen[SEED_W-1:SEED_HALF_W]);
+    start_info.freq          = start_freq;
     start_info.cold          = 1'b1;
     start_info.slot_base_a   = cmd.boundary_a;
     start_info.slot_base_b   = (NUM_ANTENNAS == 2) ? cmd.boundary_b : '0;
@@ -410,7 +419,7 @@ module blx_hop_link
       cur_d = start_info;
     end else if (apply_fire) begin
       cur_d = apply_info;
-    end else if (result_take) begin
+    end else if (result_ready) begin
       cur_d.outcome_known = 1'b1;
       cur_d.acq_miss      = !result.hit;
       cur_d.offset        = result.hit ? result.offset : '0;
@@ -430,7 +439,7 @@ module blx_hop_link
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cur_q <= '0;
-    end else if (cmd_start || apply_fire || result_take || apply_q || set_start_freq_valid) begin
+    end else if (cmd_start || apply_fire || result_ready || apply_q || set_start_freq_valid) begin
       cur_q <= cur_d;
     end
   end
@@ -576,7 +585,7 @@ module blx_hop_link
       slot_long_q  <= next_slot_long;
       drift_q      <= drift_after_apply;
       gen_q        <= apply_gen;
-    end else if (result_hit) begin
+    end else if (ready_hit) begin
       drift_q <= drift_after_hit;
     end
   end
@@ -593,13 +602,13 @@ module blx_hop_link
       last_hit_q   <= 1'b0;
     end else if (apply_fire) begin
       cold_mode_q <= next_cold;
-    end else if (result_hit) begin
+    end else if (ready_hit) begin
       cold_mode_q  <= 1'b0;
       miss_count_q <= '0;
       last_hit_q   <= 1'b1;
-    end else if (result_miss) begin
+    end else if (ready_miss) begin
       last_hit_q <= 1'b0;
-      if (goes_cold) begin
+      if (miss_limit_reached) begin
         cold_mode_q  <= 1'b1;
         miss_count_q <= '0;
       end else if (!cur_q.cold) begin

@@ -246,6 +246,33 @@ module blx_hop_seq
     end
   end
 
+  // Count of the start set, and generator state and first frequency of a start. They are formed
+  // in one copy for each group of eight links, because a single copy would reach all links only
+  // through a buffer tree that takes as long as the count or the product before it.
+  localparam int GROUP_LINKS = 8;
+  localparam int LINK_GROUPS = NUM_LINKS / GROUP_LINKS;
+  localparam logic [SEED_W-1:0] SEED_ONE_GEN = blx_hop_gen_step(SEED_W'(1));
+  localparam logic [FREQ_W-1:0] SEED_ONE_FREQ = blx_hop_freq(SEED_ONE_GEN[SEED_W-1:SEED_HALF_W]);
+
+  (* dont_touch *)logic [SET_SIZE_W-1:0] start_count_copy[LINK_GROUPS];
+  (* dont_touch *)logic [    SEED_W-1:0] start_gen_copy  [LINK_GROUPS];
+  (* dont_touch *)logic [    FREQ_W-1:0] start_freq_copy [LINK_GROUPS];
+
+  for (genvar group = 0; group < LINK_GROUPS; group++) begin : g_start_group
+    logic              seed_zero;
+    logic [SEED_W-1:0] seed_gen;
+
+    assign start_count_copy[group] = blx_set_count(regs_hop_start_set);
+
+    // A seed of 0 runs as 1, whose state and frequency are picked last so that the zero check
+    // runs beside the generator rather than ahead of it
+    assign seed_zero = (regs_hop_cmd.seed == '0);
+    assign seed_gen = blx_hop_gen_step(regs_hop_cmd.seed);
+    assign start_gen_copy[group] = seed_zero ? SEED_ONE_GEN : seed_gen;
+    assign start_freq_copy[group] = seed_zero ? SEED_ONE_FREQ :
+        blx_hop_freq(seed_gen[SEED_W-1:SEED_HALF_W]);
+  end
+
   // Per-link timebases
   logic             [MAX_LINKS-1:0]                 event_pending;
   blx_event_t       [MAX_LINKS-1:0]                 event_head;
@@ -278,7 +305,7 @@ module blx_hop_seq
   for (genvar k = 0; k < MAX_LINKS; k++) begin : g_link
     if (k < NUM_LINKS) begin : g_present
       logic              event_presented;
-      logic              link_cmd_valid;
+      (* keep *)logic    link_cmd_valid;
       logic              start_full;
       logic              start_freq_valid;
       logic [FREQ_W-1:0] start_freq;
@@ -291,8 +318,11 @@ module blx_hop_seq
       logic              next_freq_ready;
       /* verilator lint_on UNUSEDSIGNAL */
 
+      // Each link decodes its command from the ports into a net of its own. A decode through
+      // one enable shared by every link reached the links' registers far too late.
       assign event_presented = hop_sched_event_valid && (hop_sched_event.link == LINK_W'(k));
-      assign link_cmd_valid  = cmd_valid && (regs_hop_cmd.link == LINK_W'(k));
+      assign link_cmd_valid  = regs_hop_cmd_valid && !init_busy &&
+          (regs_hop_cmd.link == LINK_W'(k));
 
       blx_hop_set_ctrl u_set_ctrl (
           .clk              (clk),
@@ -300,6 +330,7 @@ module blx_hop_seq
           .start_valid      (link_cmd_valid && (regs_hop_cmd.cmd == CMD_START)),
           .start_hop        (regs_hop_cmd.hop),
           .start_set        (regs_hop_start_set),
+          .start_count      (start_count_copy[k/GROUP_LINKS]),
           .arm_valid        (arm_valid_s1 && (arm_s1.link == LINK_W'(k))),
           .arm_set          (arm_s1.set),
           .arm_size         (arm_size_s1),
@@ -338,6 +369,8 @@ module blx_hop_seq
           .tick_diff           (tick_diff_s2),
           .cmd_valid           (link_cmd_valid),
           .cmd                 (regs_hop_cmd),
+          .start_gen           (start_gen_copy[k/GROUP_LINKS]),
+          .start_freq          (start_freq_copy[k/GROUP_LINKS]),
           .cfg_shadow          (regs_cfg_shadow[k]),
           .result_valid        (result_valid && (pool_result.link == LINK_W'(k))),
           .result              (pool_result),

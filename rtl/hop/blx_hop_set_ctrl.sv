@@ -14,6 +14,7 @@ module blx_hop_set_ctrl
     input logic                           start_valid,
     input logic          [     HOP_W-1:0] start_hop,
     input blx_freq_set_t                  start_set,
+    input logic          [SET_SIZE_W-1:0] start_count,
     input logic                           arm_valid,
     input blx_freq_set_t                  arm_set,
     input logic          [SET_SIZE_W-1:0] arm_size,
@@ -66,15 +67,13 @@ module blx_hop_set_ctrl
   logic                              active_ready_q;
   logic                              armed_ready_q;
 
-  // Start set, all 40 when it is too small to draw from
-  logic             [SET_SIZE_W-1:0] start_count;
+  // Start set, all 40 when it is too small to draw from. The parent counts it.
   logic                              start_small;
   blx_freq_set_t                     start_loaded;
   logic             [SET_SIZE_W-1:0] start_loaded_size;
   logic             [     HOP_W-1:0] start_ahead;
   logic                              start_keeps_arm;
 
-  assign start_count = blx_set_count(start_set);
   assign start_small = (start_count < SET_SIZE_W'(MIN_SET_SIZE));
   assign start_loaded = start_small ? FULL_SET : start_set;
   assign start_loaded_size = start_small ? SET_SIZE_W'(SET_W) : start_count;
