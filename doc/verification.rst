@@ -2059,7 +2059,29 @@ M130  blx_regs_hopset_quality.sv:341     regfile       killed
 M131  blx_regs_hopset_set.sv:108         regfile       killed
 ===== ================================== ============= =====================================
 
-No row whose line only moved has been run on this RTL.
+No row whose line only moved has been run on this RTL, except the hop sequencer's below.
+
+Rows of the hop sequencer's command decode
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+When each link came to decode its own command from the ports (synthesis notes, Units), eight rows
+of the hop sequencer moved with their lines and none lost its line. They were placed again
+through their files' diffs and run with ``scripts/run_mutants.py --ids ... --jobs 3`` on that RTL,
+with M124, whose line did not move:
+
+===== ================================== ============= =========
+row   line now                           test          outcome
+===== ================================== ============= =========
+M007  blx_hop_link.sv:532                hop_seq       killed
+M009  blx_hop_link.sv:632                hop_seq       killed
+M091  blx_hop_set_ctrl.sv:143            hop_set_ctrl  killed
+M092  blx_hop_set_ctrl.sv:156            hop_set_ctrl  killed
+M093  blx_hop_seq.sv:412                 hop_seq       killed
+M099  blx_hop_seq.sv:408                 hop_seq       killed
+M109  blx_hop_link.sv:710                hop_seq       killed
+M123  blx_hop_link.sv:513                hop_seq       killed
+M124  blx_hop_seq.sv:237                 hop_seq       killed
+===== ================================== ============= =========
 
 Run time of CI
 --------------
