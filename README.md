@@ -216,7 +216,10 @@ search, a link's run count cannot wrap before the stream's own sample count, no 
 sample-buffer word in its write cycle at any input rate (a search whose window is rewritten during
 its reads misses, and a data symbol whose window is rewritten during the FFT feed's reads leaves
 as a dropped symbol, counted and reported as one and leaving no equalizer, tracking or statistics
-state), and the synchronized reset comes from the synchronizer's flop alone. Every stage of
+state), and the synchronized reset comes from the synchronizer's flop alone. The top's own logic
+(context clear and the reset gate of the handshake outputs) sits in a block of its own beside the
+reset synchronizer, so the units hold every cell, and `make synth` then `make pnr` synthesize, lay
+out, prove and simulate all of them. Every stage of
 the block is cut with room for the synthesis tool's redraws of its cells, and both builds meet
 in the netlist by more than 200 ps (doc/synthesis.rst, Whole design). The
 figures below are of this RTL, and the make target and test that measured each are named beside
@@ -301,8 +304,8 @@ doc/synthesis.rst names row by row.
 | formal proofs (FIFO, ingest, scheduler at 2 links) | all pass | 8 of 8 | | `make formal` |
 | CI (`bash .ci/run`) on a clean clone, eight cores | 15 minutes | 783 s (6,234 s of test run time), 264 passed, 0 failed, 4 listed known failures on their listed messages, on commit 3cb84b7. Not run on two cores, where 90 minutes are aimed at | | `bash .ci/run` |
 | mutants killed, proved equal to the RTL or waived | all rows, at most 2 waived | Not run whole on this RTL. 89 rows ran in three parts on commits cf8187a, 40a1e7d and dc53757 (79 killed, 7 proved, 2 waived, 1 known survivor, M087), before later mends changed most units, and M098 to M107, drawn among the lines of the stop's tail and the lost symbols, were all killed. When the stages were cut for margin, every row was placed on its moved line by its file's diff. Eleven rows whose lines were rewritten or removed left the table, ten came back on the lines that now do the same job (M108 to M116, M131), and M117 to M130 were drawn among the changed lines (M126 did not build and left). Of those 24: 22 killed (M124 once the hop sequencer's checker held its difference strobes to the tick strobes from reset on), M122 proved equal by a new miter, M112 waived on the argument of M072, whose place it takes. Rows whose lines only moved have not been run on this RTL. Of the earlier proofs, M019's and M096's pass on this RTL and M040's fails (known issues); M006, M050, M054 and M066 were not run again (doc/verification.rst, Rows of the stages cut for margin) | | `make mutants`, `make mutant-proofs` |
-| setup slack in the netlist, slow corner, 2,604 ps | 0 ps | +218.7 ps, no failing endpoint (733,301 cells); +268.0, +240.9 and +310.5 ps in the three probes of the margin | +313.7 ps, no failing endpoint (686,356 cells); +289.2, +304.4 and +278.5 ps in the probes | `make synth-single`, `make synth-diversity`; probes `make synth SYN_SEED=1`, `SYN_SEED=2`, `SYN_BUILD_PERIOD=1000000` |
-| unit layouts at sign-off, both corners (setup, hold, recovery, removal), and routed netlists proved equal to their RTL | 16 of 16 | 16 of 16 on this RTL, with the release of the synchronized reset timed; the fourteen runs of every unit but the ingest and the sample buffer laid out again after the stages were cut for margin | | `make pnr`, `make equiv` |
+| setup slack in the netlist, slow corner, 2,604 ps | 0 ps | +257.2 ps, no failing endpoint (733,873 cells); +259.7, +296.6 and +280.3 ps in the three probes of the margin | +292.6 ps, no failing endpoint (687,223 cells); +296.3, +312.6 and +276.7 ps in the probes | `make synth-single`, `make synth-diversity`; probes `make synth SYN_SEED=1`, `SYN_SEED=2`, `SYN_BUILD_PERIOD=1000000` |
+| unit layouts at sign-off, both corners (setup, hold, recovery, removal, no constraint fault), routed netlists proved equal to their RTL, netlist tests | every unit run | 19 of 19 layouts and proofs, both netlist tests passed, on this RTL (doc/synthesis.rst, Layout) | | `make synth`, then `make pnr` |
 
 doc/verification.rst, doc/coverage.rst, doc/formal.rst and doc/synthesis.rst give the detail.
 
@@ -329,7 +332,7 @@ directed test holds that skew, and the testbench cannot place an apply point in 
 
 - Every unit layout times the release of the synchronized reset at both corners, but the whole
   design, where the release from the synchronizer's flop to about 83,000 flop bits is timed, has
-  not been laid out (doc/synthesis.rst, Reset release).
+  not been laid out.
 - The equal-halves sync body repeats every 16 samples, so its correlation has a sidelobe 16 lags
   either side of the true peak, and a search that takes one reports a timing 16 samples off with
   confident wrong LLRs for the whole hop. A warm search now passes over windows whose cross term
@@ -396,18 +399,16 @@ directed test holds that skew, and the testbench cannot place an apply point in 
   its own set. The transmitter rolls each hop's guard noise from a generator shared by all links,
   so top_hopset_load sends no guard noise.
 - Netlist timing rests on margin shown by probes, not on a bound. Both builds meet in the netlist
-  with every endpoint at +218.7 ps or more (`make synth`: +218.7 ps single, +313.7 ps diversity)
-  and in three probes of the synthesis tool's redraws (`SYN_SEED=1`, `SYN_SEED=2` and an
-  area-only build: +240.9 ps at least), so a change elsewhere is not expected to take a path
-  below zero, but a change that adds logic to a stage can. The closest path is the decision
-  unit's level product (doc/synthesis.rst, Whole design). The single hop sequencer's unit netlist
-  misses on 12 port paths under the unit constraints' input budget (-64.1 ps), and its layout
-  meets.
-- Unit layouts and equivalence: all sixteen runs are on the RTL of this commit. The fourteen runs
-  of the units that changed when the stages were cut for margin were laid out from netlists of
-  their final RTL, and the ingest and sample buffer, whose RTL did not change, keep their runs.
-  The register file's layout needs a setup margin of 100 ps in hold repair, which no other unit
-  uses. The whole design has not been laid out.
+  (`make synth`: +257.2 ps single, +292.6 ps diversity) and in three probes of the synthesis
+  tool's redraws (`SYN_SEED=1`, `SYN_SEED=2` and an area-only build), so a change elsewhere is
+  not expected to take a path below zero, but a change that adds logic to a stage can
+  (doc/synthesis.rst, Whole design). Every unit netlist also meets under the unit constraints'
+  port budgets.
+- The block is laid out unit by unit, as the requirements allow past 40,000 cells, and the whole
+  design has not been laid out, so the wiring and clock skew between units and the release of the
+  synchronized reset across the block are not timed. The register file's layout needs a setup
+  margin of 100 ps in hold repair, and the reset synchronizer a fixed core of 10 um square, which
+  no other unit uses.
 - `make coverage` has not been run whole on this RTL, so none of the features is tagged as a
   release. A run was started and stopped for machine time. A partial run over the equalizer's
   unit tests and four tracking lines gave 93.7 % of lines and 92.7 % of branches there, with the
