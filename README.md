@@ -258,10 +258,11 @@ against the model from X.
 
 Each figure names the make target and test that measured it. The simulation figures come from
 runs of this README's RTL: the CI script on a clean clone for the counts of tests and proofs, and
-the named lines for the rest, some of them from a run on the RTL just before the last two
-changes (the tracking RAM's checked enables and the rounding half decoded a stage early), which
-change no output after reset. The synthesis and layout figures are from the RTL that
-doc/synthesis.rst names row by row.
+the named lines for the rest, some of them from runs on earlier RTL whose later changes (the
+tracking RAM's checked enables, the rounding half decoded a stage early, the top's control block
+and the hop sequencer's per-link command decode) change no output after reset. The synthesis and
+layout figures are from one run of `make synth` and then `make pnr` on the commit that
+doc/synthesis.rst names.
 
 | quantity | target | single build | diversity build | make target (test) |
 |---|---|---|---|---|
