@@ -29,8 +29,8 @@ export BLX_PIN_KEEPOUT_MARGIN = 0.1
 export PRE_GLOBAL_ROUTE_TCL = $(dir $(DESIGN_CONFIG))macro_pin_keepout.tcl
 
 # Floorplan and placement. The reset synchronizer's two flops would fill a core of about 1 um,
-# narrower than one pitch of the M5 and M6 supply straps (5.4 um), where the grid cannot be built
-# (PDN-0185), so that unit takes a core of 10 um square with the same 2 um margin.
+# narrower than one pitch of the M5 and M6 supply straps (5.4 um), where the power grid cannot be
+# built, so that unit takes a core of 10 um square with the same 2 um margin.
 ifneq ($(filter unit-rsync-%,$(BLX_RUN)),)
 export DIE_AREA = 0 0 14 14
 export CORE_AREA = 2 2 12 12
