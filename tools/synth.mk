@@ -29,8 +29,8 @@ SYN_COMMON_ARGS := $(addprefix -lib ,$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS)) \
 
 # Units as name:folder:top. Those with NUM_ANTENNAS are built for both builds. rsync and ctrl hold
 # the top's own logic, so the units together hold every cell of the design.
-SYN_UNITS := rsync:common:blx_reset_sync ctrl:common:blx_rx_ctrl ingest:ingest:blx_ingest sample_buf:ingest:blx_sample_buf hop:hop:blx_hop_seq \
-  sched:sched:blx_scheduler acq:acq:blx_acq_pool track:track:blx_tracking fft:fft:blx_fft \
+SYN_UNITS := rsync:common:blx_reset_sync ctrl:common:blx_rx_ctrl ingest:ingest:blx_ingest \
+  sample_buf:ingest:blx_sample_buf hop:hop:blx_hop_seq sched:sched:blx_scheduler acq:acq:blx_acq_pool track:track:blx_tracking fft:fft:blx_fft \
   eq:eq:blx_equalizer out:out:blx_demapper regs:regs:blx_regfile
 SYN_ANTENNA_UNITS := hop sched acq track fft eq regs
 SYN_UNIT_FILTER ?= $(foreach unit,$(SYN_UNITS),$(word 1,$(subst :, ,$(unit))))
@@ -172,7 +172,6 @@ $(addprefix pnr-,$(PNR_RUNS)): pnr-%: $(SYN_BUILD)/%/figures
 	$(call pnr_figures,$*,$$status)
 	@! grep -q " PASS " $(PNR_BUILD)/$*/figures || rm -f $(call pnr_results,$*)/[1-5]_*.odb \
 	  $(call pnr_results,$*)/6_1_* $(call pnr_results,$*)/route.guide
-
 
 # PASS needs a finished flow, every net routed, no router DRC, no constraint fault (a port without
 # its minimum or maximum delay, an unclocked register or a loop) and no negative slack at either
