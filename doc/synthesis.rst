@@ -55,9 +55,15 @@ output register within the cycle. Neither the tile select nor the FFT buffer's r
 macro is among the slowest paths.
 
 The commands, the file layout and the flow settings are described in Synthesis and layout, and
-the tools that run each step in Tools. Every figure below was made on commit @FINAL_COMMIT@ and
-names the make target that measured it. The flow is deterministic, so the same commit gives the
-same figures.
+the tools that run each step in Tools. Every figure below but the three probes of the margin
+(Whole design), which were built from the same RTL with the variables they name, comes from one
+run of ``make synth``
+and then ``make pnr``, with no other options, on a clean checkout of commit 6612bfb on eight
+cores, and names the make target that measured it. ``make synth`` took 348 s and ``make pnr``
+3,658 s (the 19 layouts one after another in 2,641 s, then the proofs and the netlist tests). The
+RTL, constraints and flow settings of that commit are those of this document's commit. The flow
+is deterministic: earlier runs of the same netlists, four layouts side by side, gave the same
+figures to the last digit.
 
 Reading the slack
 -----------------
@@ -251,8 +257,8 @@ then proves each routed netlist equal to its RTL (Equivalence) and runs the two 
 an earlier one fails. We work unit by unit for three reasons:
 
 - A unit that changes can be laid out again on its own, and the runs fit the shared machine.
-  With four runs side by side and two cores each (``make -j4 pnr JOBS=2``), all of them take
-  about half an hour.
+  One after another on eight cores the 19 layouts take 44 minutes, and with four runs side by
+  side and two cores each (``make -j4 pnr JOBS=2``) about half an hour.
 - The units are cut where the RTL registers most signals on at least one side, so the paths that
   a unit run cannot see are short.
 - The unit constraints are stricter than the whole design at every port.
@@ -321,32 +327,33 @@ Results
 
 Measured by ``make pnr``. Slacks are in ps after extraction, over all paths with ports included.
 Every run routed every signal net and left no router DRC violation, and the constraint-fault
-check of every run is part of ``make pnr``. The time is the flow's own elapsed time in seconds.
+check of every run is part of ``make pnr``. The time is the wall time of each run in ``make pnr``,
+where the runs go one after another with eight cores each.
 
 .. table:: Unit layouts (``make pnr``), slacks in ps
 
    ==========================  ======  ========  =======  ========  =======  =======
    Run                         Result  WC setup  WC hold  BC setup  BC hold  Time (s)
    ==========================  ======  ========  =======  ========  =======  =======
-   ``unit-ingest-single``      pass        39.2     85.0     273.4     28.3       20
-   ``unit-sample_buf-single``  pass       165.3     92.2     879.7     33.9      112
-   ``unit-hop-single``         pass        56.9     97.0     844.9     24.3      180
-   ``unit-hop-diversity``      pass        96.0    103.7     862.7     22.7      105
-   ``unit-sched-single``       pass        28.8     99.6     838.2     26.8      585
-   ``unit-sched-diversity``    pass        45.8    105.5     846.3     25.4      371
-   ``unit-acq-single``         pass       286.6     87.0     395.9     18.3      377
-   ``unit-acq-diversity``      pass       302.1     95.9     402.4     17.8      508
-   ``unit-track-single``       pass       122.7     97.9     863.3     25.3      257
-   ``unit-track-diversity``    pass       122.7     97.9     863.3     25.3      246
-   ``unit-fft-single``         pass       110.9     74.6     417.4     26.5       92
-   ``unit-fft-diversity``      pass       122.9     77.0     417.2     25.9       76
-   ``unit-eq-single``          pass       366.4     48.9    1005.6     22.4      654
-   ``unit-eq-diversity``       pass       308.3     47.3     966.7     16.4      691
-   ``unit-out-single``         pass       350.9     57.4     414.5     24.5       55
-   ``unit-regs-single``        pass       109.9     91.7     369.3     22.5      809
-   ``unit-regs-diversity``     pass       163.4     82.3     383.6     21.7      457
-   ``unit-rsync-single``       pass      1363.7     97.4    1437.5     31.7        4
-   ``unit-ctrl-single``        pass       345.0     69.8     411.7     30.0        6
+   ``unit-ingest-single``      pass        39.2     85.0     273.4     28.3       44
+   ``unit-sample_buf-single``  pass       165.3     92.2     879.7     33.9       79
+   ``unit-hop-single``         pass        56.9     97.0     844.9     24.3      179
+   ``unit-hop-diversity``      pass        96.0    103.7     862.7     22.7      127
+   ``unit-sched-single``       pass        28.8     99.6     838.2     26.8      262
+   ``unit-sched-diversity``    pass        45.8    105.5     846.3     25.4      176
+   ``unit-acq-single``         pass       286.6     87.0     395.9     18.3      153
+   ``unit-acq-diversity``      pass       302.1     95.9     402.4     17.8      197
+   ``unit-track-single``       pass       122.7     97.9     863.3     25.3      110
+   ``unit-track-diversity``    pass       122.7     97.9     863.3     25.3      105
+   ``unit-fft-single``         pass       110.9     74.6     417.4     26.5       63
+   ``unit-fft-diversity``      pass       122.9     77.0     417.2     25.9       61
+   ``unit-eq-single``          pass       366.4     48.9    1005.6     22.4      213
+   ``unit-eq-diversity``       pass       308.3     47.3     966.7     16.4      232
+   ``unit-out-single``         pass       350.9     57.4     414.5     24.5       62
+   ``unit-regs-single``        pass       109.9     91.7     369.3     22.5      324
+   ``unit-regs-diversity``     pass       163.4     82.3     383.6     21.7      183
+   ``unit-rsync-single``       pass      1363.7     97.4    1437.5     31.7       36
+   ``unit-ctrl-single``        pass       345.0     69.8     411.7     30.0       35
    ==========================  ======  ========  =======  ========  =======  =======
 
 Every run passes. The smallest setup slacks (the scheduler, the ingest and the single hop
@@ -444,25 +451,25 @@ memory read. The other references have no x, so their proof is strict.
    ==========================  ======  =======  ===========
    Run                         Result  Seconds  x of the RTL
    ==========================  ======  =======  ===========
-   ``unit-ingest-single``      pass          6  none
-   ``unit-sample_buf-single``  pass          8  none
-   ``unit-hop-single``         pass         45  any value
-   ``unit-hop-diversity``      pass         29  any value
-   ``unit-sched-single``       pass         88  none
-   ``unit-sched-diversity``    pass         88  none
-   ``unit-acq-single``         pass        161  any value
-   ``unit-acq-diversity``      pass        255  any value
-   ``unit-track-single``       pass         60  none
-   ``unit-track-diversity``    pass         59  none
-   ``unit-fft-single``         pass         31  any value
-   ``unit-fft-diversity``      pass         32  any value
-   ``unit-eq-single``          pass        247  any value
-   ``unit-eq-diversity``       pass        281  any value
-   ``unit-out-single``         pass         20  none
-   ``unit-regs-single``        pass        148  any value
-   ``unit-regs-diversity``     pass         85  any value
-   ``unit-rsync-single``       pass          1  none
-   ``unit-ctrl-single``        pass          1  none
+   ``unit-ingest-single``      pass          3  none
+   ``unit-sample_buf-single``  pass          4  none
+   ``unit-hop-single``         pass         36  any value
+   ``unit-hop-diversity``      pass         21  any value
+   ``unit-sched-single``       pass         41  none
+   ``unit-sched-diversity``    pass         50  none
+   ``unit-acq-single``         pass         71  any value
+   ``unit-acq-diversity``      pass        115  any value
+   ``unit-track-single``       pass         32  none
+   ``unit-track-diversity``    pass         33  none
+   ``unit-fft-single``         pass         19  any value
+   ``unit-fft-diversity``      pass         27  any value
+   ``unit-eq-single``          pass        116  any value
+   ``unit-eq-diversity``       pass        135  any value
+   ``unit-out-single``         pass         13  none
+   ``unit-regs-single``        pass         60  any value
+   ``unit-regs-diversity``     pass         38  any value
+   ``unit-rsync-single``       pass          2  none
+   ``unit-ctrl-single``        pass          0  none
    ==========================  ======  =======  ===========
 
 Every routed netlist is equal to its RTL. The sample buffer's 32 macros are compared at their
@@ -489,13 +496,13 @@ and no delays, so every flip-flop and macro word starts at x. The benches drive 
        readies must rise at the 35th edge after release, and ID, GLOBAL_STATUS and a write and
        read of SCRATCH must give their values.
      - pass
-     - 8 s
+     - 6 s
    * - ``gate-e2e``
      - One link over two hops at one sample every 64 cycles, scored by the top-level scoreboard
        against the reference model, every LLR packet bit for bit, with the reset port checker
        of the top-level tests bound to the netlist's ports.
      - pass: 21 of 21 packets, none differing from the reference model
-     - 247 s
+     - 189 s
 
 The netlist has no equalizer boundary, so ``gate-e2e`` runs with ``+EQ_TAP=0`` and the equalized
 bins inside the block are not compared. Its LLR packets are. ``make gate`` reads the netlist from
