@@ -54,16 +54,15 @@ tiles take 8,806 um2. The sample buffer keeps its two-cycle read. The macro's re
 output register within the cycle. Neither the tile select nor the FFT buffer's rounding after its
 macro is among the slowest paths.
 
-The commands, the file layout and the flow settings are described in Synthesis and layout, and
-the tools that run each step in Tools. Every figure below but the three probes of the margin
-(Whole design), which were built from the same RTL with the variables they name, comes from one
-run of ``make synth``
-and then ``make pnr``, with no other options, on a clean checkout of commit 6612bfb on eight
-cores, and names the make target that measured it. ``make synth`` took 348 s and ``make pnr``
-3,658 s (the 19 layouts one after another in 2,641 s, then the proofs and the netlist tests). The
-RTL, constraints and flow settings of that commit are those of this document's commit. The flow
-is deterministic: earlier runs of the same netlists, four layouts side by side, gave the same
-figures to the last digit.
+The commands, the file layout and the flow settings are described in Synthesis and layout, and the
+tools that run each step in Tools. Every figure below but the three probes of the margin (Whole
+design), which were built from the same RTL with the variables they name, comes from one run of
+``make synth`` and then ``make pnr``, with no other options, on a clean checkout of commit 6612bfb
+on eight cores, and names the make target that measured it. ``make synth`` took 348 s and ``make
+pnr`` 3,658 s (the 19 layouts one after another in 2,641 s, then the proofs and the netlist tests).
+The RTL, constraints and flow settings of that commit are those of this document's commit, where
+only comments differ. The flow is deterministic: earlier runs of the same netlists, four layouts
+side by side, gave the same figures to the last digit.
 
 Reading the slack
 -----------------
