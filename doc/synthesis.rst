@@ -61,8 +61,8 @@ design), which were built from the same RTL with the variables they name, comes 
 on eight cores, and names the make target that measured it. ``make synth`` took 348 s and ``make
 pnr`` 3,658 s (the 19 layouts one after another in 2,641 s, then the proofs and the netlist tests).
 The RTL, constraints and flow settings of that commit are those of this document's commit, where
-only comments differ. The flow is deterministic: earlier runs of the same netlists, four layouts
-side by side, gave the same figures to the last digit.
+only comments and the wrapping of the unit list's line differ. The flow is deterministic: earlier
+runs of the same netlists, four layouts side by side, gave the same figures to the last digit.
 
 Reading the slack
 -----------------
