@@ -401,10 +401,10 @@ a second proof of the original RTL that does so, which the row's proof also runs
      - k-induction depth 2 (smtbmc yices), 177 s, 256 s
    * - M040
      - ``blx_tracking``, both builds
-     - the first CPE of every link after reset is a first-of-hop CPE (tracking section,
-       Common-phase loop), and no valid input during reset
-     - ``a_first_cpe_of_hop``
-     - k-induction depth 2 (smtbmc yices), 100 s, 143 s
+     - the first CPE of every link after reset whose job was not lost is a first-of-hop CPE
+       (tracking section, Common-phase loop and Lost jobs), and no valid input during reset
+     - ``a_first_cpe_of_hop``, for the first CPE of a link only (see below)
+     - k-induction depth 2 (smtbmc yices), 36 s, 132 s for both builds
    * - M050
      - ``blx_acq_metric`` as the engine instances it, both builds
      - no sample enters the correlators after reset before ``in_clear`` has been high, and no
@@ -442,18 +442,40 @@ M054 miter did not finish with smtbmc and yices in 10 minutes, so it runs on PDR
 
 On the RTL with the stages cut for margin (commit 853eb80), ``make mutant-proofs
 MUTANT_PROOF=M040,M019,M096`` passed M019 and M096 and failed M040, and M122 passed on its own.
-M040 fails at its rule's assertion that a link's reference bit agrees once the link has had a
-CPE, and it fails the same way on the RTL before the stages were cut (commit 0a9c44b). Its rule
-was written before tracking's commit queue and has not been examined since, so M040 is not
-proved on this RTL. M006, M050, M054 and M066 were not run again.
+M006, M050, M054 and M066 were not run again.
+
+M040 failed at its rule's assertion that a link's reference bit agrees once the link has had a
+CPE, on this RTL and on the RTL before the stages were cut (commit 0a9c44b). The counterexample
+is a link that has had no CPE since reset and whose job is marked lost (``job_lost``), with the
+two copies' reference bits at their reset values. The job's CPE arrives with ``first_of_hop``
+set, as the rule demands, but a lost job's CPE leaves the bit as it was (tracking section, Lost
+jobs), so the copies still differ after the rule has counted the link as done. This is a legal
+input, since the FFT feed can lose a link's first job after reset. The mutant still cannot be
+seen, because the lost first job hands the hop start to the link's next job, which goes to the
+FFT with ``first_of_hop`` set, and the equalizer copies that flag into its CPE. A link has one
+job in the FFT path at a time, so no other CPE of the link comes in between, and that CPE writes
+the bit without reading it.
+
+The rule was written before lost jobs were handled, and it now counts a link only after a CPE
+whose job was not lost, read from the original's ``job_lost``, which both copies share. It
+assumes that this CPE is first of hop and leaves the CPEs of lost jobs free. With this rule
+``make mutant-proofs MUTANT_PROOF=M040`` passed in both builds, in 86 s of proof and 132 s in
+all at a load average of about 12.
+
+The rule is only partly checked on the side that drives tracking. ``a_first_cpe_of_hop`` asserts
+in simulation that the first CPE of every link after reset is first of hop, whether its job was
+lost or not. After a lost first job, the next CPE of the link is first of hop only because
+tracking marks the next job so and the equalizer passes the flag on. The tracking unit test
+checks the first part for a lost first job in mid-run, and no assertion or proof covers the
+second. A checker whose ``cpe_seen`` ignored CPEs of lost jobs would assert the whole rule.
 
 Row M072 left the mutant table when the demapper's stage-2 sums were split in two parts and its
 line was rewritten, and its partial proof left with it. The same fault on the new sign select is
 row M112 (verification plan, Mutants).
 
 Every pass was checked against a proof that must fail. Without the first-of-hop assumption the
-M040 miter fails on ``cpe_reference`` in the induction step. The killed row M049
-(``lag_valid_p1`` reset to 1) fails the M050 miter on ``lag_index_p2``, and the killed row M055
+M040 miter fails at its assertion on ``cpe_reference``, in the base case and the induction step.
+The killed row M049 (``lag_valid_p1`` reset to 1) fails the M050 miter on ``lag_index_p2``, and the killed row M055
 (an ``&`` made ``|`` in the burst unit) fails the M054 miter on ``past_carried_j2`` of the
 burst unit. The killed row M108 fails the M122 miter in 2 s.
 

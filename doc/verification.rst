@@ -1726,6 +1726,12 @@ read enable was gated afterwards (blx_hop_quality.sv, which no row names). Outco
 ended with a proof error, because the engine had started to import the hop-set package, and the
 third part ran it again once its proof read that package. The three logs are not committed.
 
+The proof of M040 later failed, because its rule counted a link as done after any CPE, while a
+lost job's CPE leaves the reference bit as it was. Its rule now counts only CPEs of jobs that were
+not lost (Formal proofs, Mutant equivalence proofs). On commit 5c8f595,
+``scripts/run_mutants.py --ids M040 --jobs 1`` then ran the tracking test, which passed, and the
+proof of both builds, and reported the row proved (0 killed, 1 proved, 1 passed).
+
 Residual CFO of the equal-halves search
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
