@@ -404,7 +404,7 @@ a second proof of the original RTL that does so, which the row's proof also runs
      - the first CPE of every link after reset whose job was not lost is a first-of-hop CPE
        (tracking section, Common-phase loop and Lost jobs), and no valid input during reset
      - ``a_first_cpe_of_hop``, for the first CPE of a link only (see below)
-     - k-induction depth 2 (smtbmc yices), 36 s, 132 s for both builds
+     - k-induction depth 2 (smtbmc yices), 31 s, 97 s for both builds
    * - M050
      - ``blx_acq_metric`` as the engine instances it, both builds
      - no sample enters the correlators after reset before ``in_clear`` has been high, and no
@@ -459,8 +459,8 @@ the bit without reading it.
 The rule was written before lost jobs were handled, and it now counts a link only after a CPE
 whose job was not lost, read from the original's ``job_lost``, which both copies share. It
 assumes that this CPE is first of hop and leaves the CPEs of lost jobs free. With this rule
-``make mutant-proofs MUTANT_PROOF=M040`` passed in both builds, in 86 s of proof and 132 s in
-all at a load average of about 12.
+``make mutant-proofs MUTANT_PROOF=M040`` passed in both builds on commit 68f9bc2, in 62 s of
+proof and 97 s in all at a load average of about 8.
 
 The rule is only partly checked on the side that drives tracking. ``a_first_cpe_of_hop`` asserts
 in simulation that the first CPE of every link after reset is first of hop, whether its job was
