@@ -447,7 +447,7 @@ M006, M050, M054 and M066 were not run again.
 M040 failed at its rule's assertion that a link's reference bit agrees once the link has had a
 CPE, on this RTL and on the RTL before the stages were cut (commit 0a9c44b). The counterexample
 is a link that has had no CPE since reset and whose job is marked lost (``job_lost``), with the
-two copies' reference bits at their reset values. The job's CPE arrives with ``first_of_hop``
+two copies' reference bits different, as they are from reset. The job's CPE arrives with ``first_of_hop``
 set, as the rule demands, but a lost job's CPE leaves the bit as it was (tracking section, Lost
 jobs), so the copies still differ after the rule has counted the link as done. This is a legal
 input, since the FFT feed can lose a link's first job after reset. The mutant still cannot be
