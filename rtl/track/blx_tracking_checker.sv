@@ -281,13 +281,15 @@ module blx_tracking_checker
 
     // First CPE of the link after reset
     // The clean-symbol bit of the link keeps its reset as control state, but its reset value is
-    // never read, because a first-of-hop CPE writes the bit without reading it.
+    // never read, because a first-of-hop CPE writes the bit without reading it. A lost job's CPE
+    // leaves the bit alone, so every CPE up to the first of a job that was not lost must be first
+    // of hop.
     logic cpe_seen;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         cpe_seen <= 1'b0;
-      end else if (est_trk_cpe_valid && est_trk_cpe.link == LINK_W'(l)) begin
+      end else if (est_trk_cpe_valid && est_trk_cpe.link == LINK_W'(l) && !job_lost[l]) begin
         cpe_seen <= 1'b1;
       end
     end
@@ -295,7 +297,7 @@ module blx_tracking_checker
     a_first_cpe_of_hop :
     assert property (@(posedge clk) disable iff (!rst_n) est_trk_cpe_valid &&
         est_trk_cpe.link == LINK_W'(l) && !cpe_seen |-> est_trk_cpe.first_of_hop)
-    else $error("first CPE of link %0d after reset is not the first of a hop", l);
+    else $error("CPE of link %0d before its first written reference bit is not the first of a hop", l);
 
     a_feedback_before_grant :
     assert property (@(posedge clk) disable iff (!rst_n) sched_trk_job_valid &&
