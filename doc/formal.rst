@@ -403,7 +403,7 @@ a second proof of the original RTL that does so, which the row's proof also runs
      - ``blx_tracking``, both builds
      - the first CPE of every link after reset whose job was not lost is a first-of-hop CPE
        (tracking section, Common-phase loop and Lost jobs), and no valid input during reset
-     - ``a_first_cpe_of_hop``, for the first CPE of a link only (see below)
+     - ``a_first_cpe_of_hop`` (see below)
      - k-induction depth 2 (smtbmc yices), 31 s, 97 s for both builds
    * - M050
      - ``blx_acq_metric`` as the engine instances it, both builds
@@ -462,12 +462,14 @@ assumes that this CPE is first of hop and leaves the CPEs of lost jobs free. Wit
 ``make mutant-proofs MUTANT_PROOF=M040`` passed in both builds on commit 68f9bc2, in 62 s of
 proof and 97 s in all at a load average of about 8.
 
-The rule is only partly checked on the side that drives tracking. ``a_first_cpe_of_hop`` asserts
-in simulation that the first CPE of every link after reset is first of hop, whether its job was
-lost or not. After a lost first job, the next CPE of the link is first of hop only because
-tracking marks the next job so and the equalizer passes the flag on. The tracking unit test
-checks the first part for a lost first job in mid-run, and no assertion or proof covers the
-second. A checker whose ``cpe_seen`` ignored CPEs of lost jobs would assert the whole rule.
+The tracking checker asserts the rule in simulation. ``a_first_cpe_of_hop`` requires every CPE
+of a link up to its first CPE of a job that was not lost to be first of hop, so it also covers the
+CPE after a lost first job, which is first of hop only because tracking marks the next job so and
+the equalizer passes the flag on. top_lost_counts loses a link's first job after reset. On a copy
+of the tree where tracking no longer marked the job after a lost first job as first of hop, the
+assertion fired on link 27 in top_lost_counts, and the tracking unit test and top_lost_symbols and
+top_lost_symbols_div failed on their own checks. The rule is asserted, not proved, on the side
+that drives tracking.
 
 Row M072 left the mutant table when the demapper's stage-2 sums were split in two parts and its
 line was rewritten, and its partial proof left with it. The same fault on the new sign select is

@@ -1,8 +1,8 @@
 // Tracking specification, Common-phase loop and Lost jobs: the first CPE of a link after reset
 // whose job was not lost is a first-of-hop CPE. A link's first job after reset is first of hop
 // (scheduler section), and when it is lost the link's next job goes to the FFT with first_of_hop
-// set, which the equalizer copies into its CPE. Only the first CPE of a link is asserted in
-// simulation (a_first_cpe_of_hop), the part after a lost first job is not.
+// set, which the equalizer copies into its CPE. The tracking checker asserts the same rule in
+// simulation (a_first_cpe_of_hop).
 import blx_pkg::*;
 
 blx_cpe_t rule_cpe;

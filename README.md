@@ -422,9 +422,8 @@ directed test holds that skew, and the testbench cannot place an apply point in 
 - Mutants: M064 (extra writes of the diversity build's hold buffer) and M112 (the 16-QAM sign
   metric's select read one bit low, in the place of M072) are waived on arguments, neither of
   them proved. The proof of M040 assumes that a link's first CPE after reset whose job was not
-  lost is first of hop. Simulation asserts this only for the link's first CPE (a_first_cpe_of_hop),
-  and the case after a lost first job, where the equalizer must pass on the first_of_hop that
-  tracking set, is neither asserted nor proved (Formal proofs, Mutant equivalence proofs).
+  lost is first of hop. The tracking checker asserts that rule in simulation, but no proof covers
+  the side that drives tracking (Formal proofs, Mutant equivalence proofs).
   M087 (the warm peak's rank compare taking ties) is a known survivor: windows that tie in the
   tests hold the same strong lags, and a test with ties from different strong lags has not been
   built. The mutant proofs take x as 0 in both copies and are not part of CI. The rule behind
