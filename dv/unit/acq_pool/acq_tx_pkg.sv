@@ -9,6 +9,11 @@ package acq_tx_pkg;
   localparam int SYNC_BODY_START = 88;
   localparam real SIDELOBE_FADE = 0.75;
 
+  // The search's 13-sample reference q[0] to q[12], from the acquisition section's table
+  localparam int REFERENCE_TAPS = 13;
+  localparam int REFERENCE_RE[REFERENCE_TAPS] = '{4, -5, -5, 4, 2, 4, 2, -5, -4, -1, 5, 2, -2};
+  localparam int REFERENCE_IM[REFERENCE_TAPS] = '{7, 6, 3, -1, 0, 6, -4, -4, 7, -2, -7, -3, -4};
+
   // Sync body bins -12..-1 and 1..12, energy on the even bins only
   localparam int SYNC_RE[24] = '{
       1,
@@ -101,6 +106,10 @@ package acq_tx_pkg;
     // The ingest rewrites words of the window while the search reads it
     bit rewritten;
     bit noiseless;
+    // Three equal copies of the reference 16 samples apart instead of the sent symbols
+    // (build_repeated_body())
+    bit repeated_body;
+    real body_scale;
     // +1 or -1 plants a sidelobe 16 lags after or before the path that outranks it (build())
     int sidelobe;
     bit cold;
@@ -179,6 +188,35 @@ package acq_tx_pkg;
       end
     endfunction
 
+    // The window is silent except for three copies of the reference, scaled and turned by one
+    // random value per antenna, at window samples 16 + lag, 32 + lag and 48 + lag. Lag L reads
+    // its halves at 16 + L and 32 + L, so the lags lag - 3 to lag + 3 and the lags 16 later read
+    // the same samples bit for bit (the copies with the silent gaps and edges around them). Their
+    // lag metrics and cross terms are then equal, and the four windows around the path tie exactly
+    // on S with the four windows 16 lags later. The earliest window gives the timing lag + 1.
+    function void build_repeated_body(acq_case c);
+      for (int a = 0; a < c.num_antennas; a++) begin
+        real turn;
+        real scale;
+        logic [23:0] copy[REFERENCE_TAPS];
+        turn  = uniform(0.0, 2.0 * PI);
+        scale = c.body_scale * uniform(0.7, 1.0);
+        for (int n = 0; n < REFERENCE_TAPS; n++) begin
+          int re;
+          int im;
+          re = quantize(scale * ($cos(turn) * REFERENCE_RE[n] - $sin(turn) * REFERENCE_IM[n]));
+          im = quantize(scale * ($sin(turn) * REFERENCE_RE[n] + $cos(turn) * REFERENCE_IM[n]));
+          copy[n] = {12'(im), 12'(re)};
+        end
+        for (int i = 0; i < WINDOW; i++) c.window[a][i] = '0;
+        for (int copy_index = 0; copy_index < 3; copy_index++) begin
+          for (int n = 0; n < REFERENCE_TAPS; n++) begin
+            c.window[a][16+c.lag+16*copy_index+n] = copy[n];
+          end
+        end
+      end
+    endfunction
+
     // Fill the window of every antenna; window sample i sits at slot position 32 + i
     function void build(acq_case c);
       real tx_re[TX_LEN];
@@ -188,6 +226,10 @@ package acq_tx_pkg;
       real scale;
       real noise_sd;
       real raw;
+      if (c.repeated_body) begin
+        build_repeated_body(c);
+        return;
+      end
       // The engine applies the gain, so the tile holds the level before it
       raw = 256.0 / real'(c.gain);
       scale = raw * c.amplitude / $sqrt(24.0);

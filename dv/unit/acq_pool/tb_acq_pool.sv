@@ -85,6 +85,10 @@ module tb_acq_pool;
   localparam int FALSE_HITS_DIVERSITY_MAX = 0;
   localparam int WATCHDOG_CYCLES = 2_000_000;
 
+  // Warm searches on three copies of the reference 16 samples apart, whose windows tie on S
+  localparam int TIED_SEARCHES = 12;
+  localparam real TIED_BODY_SCALE = 200.0;
+
   logic   clk = 1'b0;
   logic   rst_n = 1'b0;
   logic   init_busy = 1'b1;
@@ -211,6 +215,7 @@ module tb_acq_pool;
   bit expect_acquired;
   int last_int_cfo;
   bit last_hit;
+  int last_offset;
   real last_cfo_error;
   bit last_unguarded_hit;
   int last_unguarded_offset;
@@ -379,6 +384,7 @@ module tb_acq_pool;
     good = r.hit && offset_allowed(c, int'(r.offset)) && error <= CFO_TOLERANCE_HZ &&
         error >= -CFO_TOLERANCE_HZ;
     last_hit = r.hit;
+    last_offset = int'($signed(r.offset));
     last_int_cfo = int'(r.int_cfo);
     last_cfo_error = error;
     checked[b]++;
@@ -1193,6 +1199,34 @@ module tb_acq_pool;
         failures++;
       end
     end
+    // Tied windows from different lags. The windows around the first copy pair and those 16
+    // lags later score the same S bit for bit, so only the rule that a tie keeps the earliest
+    // window gives the timing lag + 1. A later window would give min(lag + 17, +16).
+    for (int build = 0; build < BUILDS; build++) begin
+      int late;
+      late = 0;
+      start_group();
+      expect_acquired = 1'b1;
+      for (int i = 0; i < TIED_SEARCHES; i++) begin
+        c = new_case(build, 30.0, int'($urandom_range(13)) - 13, 0.0);
+        c.noiseless = 1'b1;
+        c.repeated_body = 1'b1;
+        c.body_scale = TIED_BODY_SCALE;
+        run_search(c);
+        drain();
+        if (!last_hit || last_offset != c.lag + 1) begin
+          late++;
+          $error("tied windows, build %0d, copies at lags %0d and %0d: hit %0d timing %0d, the earliest window gives timing %0d",
+                 build, c.lag, c.lag + 16, last_hit, last_offset, c.lag + 1);
+          failures++;
+        end
+      end
+      expect_group(build ? "tied windows 16 lags apart, diversity build" :
+                   "tied windows 16 lags apart, single build", TIED_SEARCHES);
+      $display("tied windows 16 lags apart, build %0d: %0d of %0d searches off the earliest timing",
+               build, late, TIED_SEARCHES);
+    end
+
     $display("reads in a write cycle: %0d", collisions);
 
     $display("latency: warm %0d to %0d cycles, cold %0d to %0d cycles, %0d searches outside",
