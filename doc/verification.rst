@@ -1726,6 +1726,18 @@ read enable was gated afterwards (blx_hop_quality.sv, which no row names). Outco
 ended with a proof error, because the engine had started to import the hop-set package, and the
 third part ran it again once its proof read that package. The three logs are not committed.
 
+M087 is now killed by the acquisition pool's unit test. Its fault lets a later window replace the
+warm peak on an equal S, and every tie in the earlier cases came from the same strong lag, so it
+gave the same timing. The new case fills a silent window with three copies of the 13-sample
+reference 16 samples apart, from a random lag of -13 to 0 and at a random phase and scale per
+antenna. The lags around the first copy and the lags 16 later then read the same samples, so the
+four windows around each pair of copies score exactly the same S. The earliest window must give
+the timing lag + 1, and the fault gives lag + 17 (limited to +16). The bench runs 12 such warm
+searches in each build, checks each result against the reference model and the timing against
+lag + 1, and every one of them passes on the RTL. ``scripts/run_mutants.py --ids M087 --jobs 1``
+reported the row killed on commit 88559c9, where the bench without the case had let it survive
+with all four runs passing, and the row has left dv/mutants/known_survivors.tsv.
+
 Residual CFO of the equal-halves search
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -304,7 +304,7 @@ doc/synthesis.rst names.
 | RTL line and branch coverage, unit and top-level tests together, as verilator_coverage counts them | 90% | not run on this RTL (release 1.1: lines 93.9%, branches 94.6%) | | `make coverage` |
 | formal proofs (FIFO, ingest, scheduler at 2 links) | all pass | 8 of 8 | | `make formal` |
 | CI (`bash .ci/run`) on a clean clone, eight cores | 15 minutes | 1,214 s (9,671 s of test run time), 268 passed, 0 failed, 4 listed known failures on their listed messages, on commit 66ed9ec (fails the aim, known issues). Not run on two cores, where 90 minutes are aimed at | | `bash .ci/run` |
-| mutants killed, proved equal to the RTL or waived | all rows, at most 2 waived | Not run whole on this RTL. 89 rows ran in three parts on commits cf8187a, 40a1e7d and dc53757 (79 killed, 7 proved, 2 waived, 1 known survivor, M087), before later mends changed most units, and M098 to M107, drawn among the lines of the stop's tail and the lost symbols, were all killed. When the stages were cut for margin, every row was placed on its moved line by its file's diff. Eleven rows whose lines were rewritten or removed left the table, ten came back on the lines that now do the same job (M108 to M116, M131), and M117 to M130 were drawn among the changed lines (M126 did not build and left). Of those 24: 22 killed (M124 once the hop sequencer's checker held its difference strobes to the tick strobes from reset on), M122 proved equal by a new miter, M112 waived on the argument of M072, whose place it takes. Rows whose lines only moved have not been run on this RTL, except the hop sequencer's eight moved rows and M124, all killed after each link came to decode its own command (doc/verification.rst, Rows of the hop sequencer's command decode). Of the earlier proofs, M019's and M096's pass on this RTL and M040's fails (known issues); M006, M050, M054 and M066 were not run again (doc/verification.rst, Rows of the stages cut for margin) | | `make mutants`, `make mutant-proofs` |
+| mutants killed, proved equal to the RTL or waived | all rows, at most 2 waived | Not run whole on this RTL. 89 rows ran in three parts on commits cf8187a, 40a1e7d and dc53757 (79 killed, 7 proved, 2 waived, 1 known survivor, M087, which a case of windows that tie on S from lags 16 apart now kills), before later mends changed most units, and M098 to M107, drawn among the lines of the stop's tail and the lost symbols, were all killed. When the stages were cut for margin, every row was placed on its moved line by its file's diff. Eleven rows whose lines were rewritten or removed left the table, ten came back on the lines that now do the same job (M108 to M116, M131), and M117 to M130 were drawn among the changed lines (M126 did not build and left). Of those 24: 22 killed (M124 once the hop sequencer's checker held its difference strobes to the tick strobes from reset on), M122 proved equal by a new miter, M112 waived on the argument of M072, whose place it takes. Rows whose lines only moved have not been run on this RTL, except the hop sequencer's eight moved rows and M124, all killed after each link came to decode its own command (doc/verification.rst, Rows of the hop sequencer's command decode). Of the earlier proofs, M019's and M096's pass on this RTL and M040's fails (known issues); M006, M050, M054 and M066 were not run again (doc/verification.rst, Rows of the stages cut for margin) | | `make mutants`, `make mutant-proofs` |
 | setup slack in the netlist, slow corner, 2,604 ps | 0 ps | +257.2 ps, no failing endpoint (733,873 cells); +259.7, +296.6 and +280.3 ps in the three probes of the margin | +292.6 ps, no failing endpoint (687,223 cells); +296.3, +312.6 and +276.7 ps in the probes | `make synth-single`, `make synth-diversity`; probes `make synth SYN_SEED=1`, `SYN_SEED=2`, `SYN_BUILD_PERIOD=1000000` |
 | unit layouts at sign-off, both corners (setup, hold, recovery, removal, no constraint fault), routed netlists proved equal to their RTL, netlist tests | every unit run | 19 of 19 layouts and proofs, both netlist tests passed, from a clean checkout of commit 6612bfb, whose RTL and flow are this README's (`make synth` 348 s, `make pnr` 3,658 s on eight cores; doc/synthesis.rst, Layout) | | `make synth`, then `make pnr` |
 
@@ -425,9 +425,7 @@ directed test holds that skew, and the testbench cannot place an apply point in 
   on the RTL before the stages were cut, at its rule's assertion that a link's reference bit
   agrees once the link has had a CPE. Its rule was written before tracking's commit queue and has
   not been examined since.
-  M087 (the warm peak's rank compare taking ties) is a known survivor: windows that tie in the
-  tests hold the same strong lags, and a test with ties from different strong lags has not been
-  built. The mutant proofs take x as 0 in both copies and are not part of CI. The rule behind
+  The mutant proofs take x as 0 in both copies and are not part of CI. The rule behind
   M050, that the engine clears the metric's counters before its first sample, is proved on the
   engine, but the metric checker's a_counters_cleared accepts a correlator output in the clear
   cycle. M075 places M046's fault on the first-bin load, a stronger fault, since the count that
