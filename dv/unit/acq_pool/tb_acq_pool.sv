@@ -1199,9 +1199,9 @@ module tb_acq_pool;
         failures++;
       end
     end
-    // Tied windows from different lags. The windows around the first copy pair and those 16
-    // lags later score the same S bit for bit, so only the rule that a tie keeps the earliest
-    // window gives the timing lag + 1. A later window would give min(lag + 17, +16).
+
+    // Windows that tie on S from lags 16 apart. The earliest window gives the timing lag + 1,
+    // and a later one would give min(lag + 17, +16).
     for (int build = 0; build < BUILDS; build++) begin
       int late;
       late = 0;
