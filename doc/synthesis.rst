@@ -417,8 +417,7 @@ What the unit runs cannot show
 A unit run sees its own wiring and clock tree only. The wiring and clock skew between units, and
 the release of the synchronized reset from the synchronizer's flop to the clears of the whole
 block (81,592 flops in the single build's netlist of ``make synth`` and 47,391 in the diversity
-build's), would be timed only
-by a layout of the whole design. Every layout here is a full run from its netlist, and the tree
+build's), would be timed only by a layout of the whole design. Every layout here is a full run from its netlist, and the tree
 holds no ECO or metal-change script.
 
 Equivalence

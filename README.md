@@ -54,9 +54,9 @@ doc/interface.rst, and sw/blx_ofdm_rx_regs.h gives the register map to software.
 ## Building and testing
 
 The flow needs Verilator 5.052 with Z3 (which its randomize() asks in the coverage runs), slang,
-Verible, SymbiYosys with Yices and Bitwuzla, Python 3, and
-the simulator, synthesis tool, router and equivalence checker named in tools/README.rst. Layout
-also needs OpenROAD-flow-scripts with its ASAP7 platform at `FLOW_HOME`. `make check-tools` says
+Verible, SymbiYosys with Yices and Bitwuzla, Python 3, and the simulator, synthesis tool, router
+and equivalence checker named in tools/README.rst. Layout also needs OpenROAD-flow-scripts with
+its ASAP7 platform at `FLOW_HOME`. `make check-tools` says
 which tool is missing.
 
 The test command, which CI runs on a clean clone, is:
@@ -65,18 +65,18 @@ The test command, which CI runs on a clean clone, is:
 bash .ci/run
 ```
 
-It runs `make lint` (Verilator -Wall and slang on both builds), `make test` (unit and top-level
-tests in the simulator), `make elab` (the synthesis tool's check for latches, loops and bad
-drivers on both builds) and `make formal` (SymbiYosys), and ends with a line `N passed, N failed`.
-The tests take every core, and lint, elaboration and the proofs run beside them at a lower
-priority. The script prints each step's time. `make lint` and `make elab` also check the hop-set
-sub-units alone (`lint-hopset`, `elab-hopset`), through the short file list that their unit
-benches read.
+It runs every step of `make lint` (Verilator -Wall and slang on the shared blocks, on the hop-set
+sub-units alone through the short file list that their unit benches read, and on both builds),
+`make test` (unit and top-level tests in the simulator), every step of `make elab` (the synthesis
+tool's check for latches, loops and bad drivers on the hop-set sub-units and both builds) and
+`make formal` (SymbiYosys), and ends with a line `N passed, N failed`. The tests take every core,
+and lint, elaboration and the proofs run beside them at a lower priority. The script prints each
+step's time.
 
 `make coverage` (Verilator line and branch coverage over the same tests), `make mutants` and
 `make mutant-proofs` (the SymbiYosys equivalence proofs of mutants that no test can kill, which
-`make mutants` also runs for the rows it needs) are not part of CI, because a CI run must finish within 120 minutes on a machine that may have only
-two cores. They are run by hand before a release is tagged and whenever a feature lands complete,
+`make mutants` also runs for the rows it needs) are not part of CI, because a CI run must finish
+within 120 minutes on a machine that may have only two cores. They are run by hand before a release is tagged and whenever a feature lands complete,
 and a release is not tagged while either fails (doc/verification.rst, Continuous integration).
 
 | Variable | Use |
@@ -219,11 +219,10 @@ as a dropped symbol, counted and reported as one and leaving no equalizer, track
 state), and the synchronized reset comes from the synchronizer's flop alone. The top's own logic
 (context clear and the reset gate of the handshake outputs) sits in a block of its own beside the
 reset synchronizer, so the units hold every cell, and `make synth` then `make pnr` synthesize, lay
-out, prove and simulate all of them. Every stage of
-the block is cut with room for the synthesis tool's redraws of its cells, and both builds meet
-in the netlist by more than 200 ps (doc/synthesis.rst, Whole design). The
-figures below are of this RTL, and the make target and test that measured each are named beside
-it.
+out, prove and simulate all of them. Every stage of the block is cut with room for the synthesis
+tool's redraws of its cells, and both builds meet in the netlist by more than 200 ps
+(doc/synthesis.rst, Whole design). The figures below are of this RTL, and the make target and
+test that measured each are named beside it.
 
 ### Release 1.1
 
@@ -300,11 +299,11 @@ doc/synthesis.rst names.
 | hop-set: refusals, edges and restarts against the testbench's model of the set | the specification's rules | 24 status reads and 36 retune requests, all as the model | the same | `make test` (top_hopset_edges, top_hopset_restart and their diversity lines) |
 | hop-set: a link alone and beside 31 loaded and interfered neighbours, proposal held at its floor of 20 | bit-identical | 0 of 775 packets differ, proposal of 20 | 0 of 775 packets differ, proposal of 20 | `make test` (top_hopset_load, top_hopset_load_div) |
 | hop-set: lone-link latency and latency with every link finishing together, quality update on | 200, 1,500 cycles | 154, 1,115 | 189, 1,119 | `make test` (top_latency_hopset, top_full_load_hopset and their diversity lines) |
-| tests passing | all | 251 of 255 runs pass, and the other four are the lines listed in dv/known_failures.txt, each failing on its listed messages alone | | `make test` (in `bash .ci/run`) |
+| tests passing | all | 255 of 259 runs pass, and the other four are the lines listed in dv/known_failures.txt, each failing on its listed messages alone (CI run of commit d0c019e) | | `make test` (in `bash .ci/run`) |
 | RTL line and branch coverage, unit and top-level tests together, as verilator_coverage counts them | 90% | not run on this RTL (release 1.1: lines 93.9%, branches 94.6%) | | `make coverage` |
-| formal proofs (FIFO, ingest, scheduler at 2 links) | all pass | 8 of 8 | | `make formal` |
+| formal proofs (FIFO, ingest, scheduler at 2 links) | all pass | 8 of 8 tasks (five proofs, three cover runs) | | `make formal` |
 | CI (`bash .ci/run`) on a clean clone, eight cores | 15 minutes | 1,214 s (9,671 s of test run time), 268 passed, 0 failed, 4 listed known failures on their listed messages, on commit 66ed9ec (fails the aim, known issues). Not run on two cores, where 90 minutes are aimed at | | `bash .ci/run` |
-| mutants killed, proved equal to the RTL or waived | all rows, at most 2 waived | Not run whole on this RTL. 89 rows ran in three parts on commits cf8187a, 40a1e7d and dc53757 (79 killed, 7 proved, 2 waived, 1 known survivor, M087, which a case of windows that tie on S from lags 16 apart now kills), before later mends changed most units, and M098 to M107, drawn among the lines of the stop's tail and the lost symbols, were all killed. When the stages were cut for margin, every row was placed on its moved line by its file's diff. Eleven rows whose lines were rewritten or removed left the table, ten came back on the lines that now do the same job (M108 to M116, M131), and M117 to M130 were drawn among the changed lines (M126 did not build and left). Of those 24: 22 killed (M124 once the hop sequencer's checker held its difference strobes to the tick strobes from reset on), M122 proved equal by a new miter, M112 waived on the argument of M072, whose place it takes. Rows whose lines only moved have not been run on this RTL, except the hop sequencer's eight moved rows and M124, all killed after each link came to decode its own command (doc/verification.rst, Rows of the hop sequencer's command decode). Of the earlier proofs, M019's and M096's pass on this RTL, and so does M040's once its rule leaves out the CPEs of lost jobs (known issues); M006, M050, M054 and M066 were not run again (doc/verification.rst, Rows of the stages cut for margin) | | `make mutants`, `make mutant-proofs` |
+| mutants killed, proved equal to the RTL or waived | all rows, at most 2 waived | Not run whole on this RTL. 89 rows ran in three parts on commits cf8187a, 40a1e7d and dc53757 (79 killed, 7 proved, 2 waived, 1 known survivor, M087, which a case of windows that tie on S from lags 16 apart now kills), before later mends changed most units, and M098 to M107, drawn among the lines of the stop's tail and the lost symbols, were all killed. When the stages were cut for margin, every row was placed on its moved line by its file's diff. Eleven rows whose lines were rewritten or removed left the table, ten came back on the lines that now do the same job (M108 to M116, M131), and M117 to M130 were drawn among the changed lines (M126 did not build and left). Of those 24: 22 killed (M124 once the hop sequencer's checker held its difference strobes to the tick strobes from reset on), M122 proved equal by a new miter, M112 waived on the argument of M072, whose place it takes. Rows whose lines only moved have not been run on this RTL, except the hop sequencer's eight moved rows and M124, all killed after each link came to decode its own command (doc/verification.rst, Rows of the hop sequencer's command decode). Of the earlier proofs, M019's and M096's pass on this RTL, and so does M040's once its rule leaves out the CPEs of lost jobs (known issues); M006, M050, M054 and M066 were not run again (doc/formal.rst, Mutant equivalence proofs) | | `make mutants`, `make mutant-proofs` |
 | setup slack in the netlist, slow corner, 2,604 ps | 0 ps | +257.2 ps, no failing endpoint (733,873 cells); +259.7, +296.6 and +280.3 ps in the three probes of the margin | +292.6 ps, no failing endpoint (687,223 cells); +296.3, +312.6 and +276.7 ps in the probes | `make synth-single`, `make synth-diversity`; probes `make synth SYN_SEED=1`, `SYN_SEED=2`, `SYN_BUILD_PERIOD=1000000` |
 | unit layouts at sign-off, both corners (setup, hold, recovery, removal, no constraint fault), routed netlists proved equal to their RTL, netlist tests | every unit run | 19 of 19 layouts and proofs, both netlist tests passed, from a clean checkout of commit 6612bfb, whose RTL and flow are this README's (`make synth` 348 s, `make pnr` 3,658 s on eight cores; doc/synthesis.rst, Layout) | | `make synth`, then `make pnr` |
 
@@ -332,8 +331,8 @@ which puts a diversity link's streams out of step raises a skew error on the sto
 directed test holds that skew, and the testbench cannot place an apply point in the second cycle.
 
 - Every unit layout times the release of the synchronized reset at both corners, but the whole
-  design, where the release from the synchronizer's flop to about 83,000 flop bits is timed, has
-  not been laid out.
+  design, where the release runs from the synchronizer's flop to 81,592 flops (single build,
+  `make synth`), has not been laid out.
 - The equal-halves sync body repeats every 16 samples, so its correlation has a sidelobe 16 lags
   either side of the true peak, and a search that takes one reports a timing 16 samples off with
   confident wrong LLRs for the whole hop. A warm search now passes over windows whose cross term
@@ -448,7 +447,7 @@ directed test holds that skew, and the testbench cannot place an apply point in 
 - The fine-timing shift of tracking is limited to -2 to +1 samples, since +2 would need the sample
   after the one that closed the symbol.
 - Two lines failed under Verilator's own random draws in `make coverage` at release 1.1 and pass
-  in the simulator, and dv/known_failures.txt lists them (top_pilot_null_div with paths at +16
+  in the simulator, and dv/known_failures_verilator.txt lists them (top_pilot_null_div with paths at +16
   and +17, and top_erase_burst with a CSI 1.04 dB low after a hop-start burst).
 - The environment self-test's derotator check fails under Verilator on seed 2, when one output
   rail saturates (9.0 to 9.3 LSB against a limit of 9). The simulator's seeds and Verilator's
