@@ -937,9 +937,11 @@ feature draw their stimulus as they did without it), the CI run's draws moved an
 restart pass in both builds, spread chi-square 17.06 and 42.43 (single) and 12.59 and 37.11
 (diversity), interferer all 8 out on 32 of 32 links by hop 56 (mean 51.5) in the single build and
 on 15 of 16 in the diversity build, where link 14 kept some and the line fails, and load 0 of 775
-packets differing in both builds, where the single build's line fails its sign bound of 30
-percent on an interfered neighbour (30.6 percent). Both failing lines are in
-dv/known_failures.txt. Latency 154 and 189 cycles, full load 1,115 and 1,119 cycles.
+packets differing in both builds, where the single build's line failed its sign bound of 30
+percent on an interfered neighbour (30.6 percent). The single build's load line has since passed
+with the sign bound left out for the interfered neighbours (Hop-set tests), and only the diversity
+build's interferer line is in dv/known_failures.txt. Latency 154 and 189 cycles, full load 1,115
+and 1,119 cycles.
 
 The interferer line's hops needed are figures of seeds chosen to visit every interfered
 frequency twice by hop 56, so they are set mostly by the seed choice. In the diversity build
@@ -1212,7 +1214,7 @@ time, and a pass after each of the RTL's two later timing changes (its products 
 pilot exponent of the realignment taken earlier) gave the same figures. The gain and float-model
 rows were taken again on the RTL with the equal-halves search and the warm guard. The rows of the
 tap outside the model and of 8 dB are from the RTL before the equal-halves search, and the
-README gives those lines' later figures.
+README's table of measured results gives those lines' later figures.
 Every packet and every equalized bin was identical to the model's in every line, and each line
 passed. Under Verilator's own draws (``make coverage COV_TESTS=...``) seven lines were run, and
 each passed:
@@ -1549,7 +1551,7 @@ busy, that compile takes CPU time from the other runs. Two kinds of line still r
 - The acq and acq_cfo lines (top_acq_8db and the four top_acq_cfo lines), because they took
   more CPU time apart.
 
-tools/README.rst gives the simulator's commands for both ways and the options that were tried and
+The tools' notes (Tools) give the simulator's commands for both ways and the options that were tried and
 left out. Nothing of a compile is kept from one run to the next, so a changed source is always
 compiled again. We checked this on a copy of the tree, where a counter of the shared FIFO was
 made to stop counting down. The next ``make test TEST=common_sync_fifo`` failed all four runs,
@@ -1667,7 +1669,7 @@ Mutants
 Seven rows of the mutant table were not killed by their tests: M006 and M019 waived as
 equivalent, and M040, M050, M054, M064 and M066 known survivors. We read each argument again and
 looked for a legal input that would show the fault, and found none, so six of them are now proved
-equal to the original RTL (doc/formal.rst, Mutant equivalence proofs). ``make mutants`` reports
+equal to the original RTL (Formal proofs, Mutant equivalence proofs). ``make mutants`` reports
 such a row as proved only when its proof runs and passes in the same run.
 
 One argument was incomplete. The reason given for M064 did not cover the mutant's writes in
@@ -1702,7 +1704,7 @@ M066    equalizer      proved      channel tracking, no input rule
 
 M096, the reset value of ``regs_hop_cmd`` made all ones, was the second waived row. It is now
 proved over the register file in both builds, with the command arguments compared at the port
-only while ``regs_hop_cmd_valid`` is high (doc/formal.rst, Mutant equivalence proofs), and it
+only while ``regs_hop_cmd_valid`` is high (Formal proofs, Mutant equivalence proofs), and it
 has left dv/mutants/waivers.tsv. ``make mutants MUTANT_IDS=M096 JOBS=2`` ran the regfile test
 with all its seeds, which passed, then the proof of both builds, and reported the row proved
 (0 killed, 1 proved, 1 passed) in about 8 minutes at a load average of about 18.
@@ -1718,9 +1720,8 @@ M096    regfile        proved      register file, arguments compared only with
 The whole table of 89 rows was then run with ``make mutants``, in three parts because rows went
 on being added: rows M001 to M025 on commit cf8187a (JOBS=3), every row of the units other than
 the hop sequencer and the register file that the first part had not reached on 40a1e7d (JOBS=5),
-and every row of those two units with M050, M072 and M087 again on dc53757 (JOBS=4). The RTL of
-every row's unit at its run is the RTL of this README's commit, except that the quality table's
-read enable was gated afterwards (blx_hop_quality.sv, which no row names). Outcome: 79 killed,
+and every row of those two units with M050, M072 and M087 again on dc53757 (JOBS=4). Most units
+have changed since those runs. Outcome: 79 killed,
 7 proved (M006, M019, M040, M050, M054, M066, and M096 in its own run), 2 waived (M064, M072) and
 1 known survivor (M087, the warm peak's rank compare taking ties). The second part's run of M050
 ended with a proof error, because the engine had started to import the hop-set package, and the
@@ -1967,7 +1968,7 @@ of seeds 1 and 2, all with equal clamped metrics. A C model of the stage's arith
 2^32 pairs of one axis value and CSI, found 498,202,882 pairs where the select differs and none
 where the clamped metric does.
 
-A proof of M072 is written (doc/formal.rst, Mutant equivalence proofs). Its rule states the
+A proof of M072 is written (Formal proofs, Mutant equivalence proofs). Its rule states the
 pipeline invariant that the argument above needs and proves it in the same miter. The proof does
 not finish, because the solver cannot show that the two multipliers of stage 1 agree (-\|z\| w
 against z w), and ``make mutant-proofs MUTANT_PROOF=M072`` timed out after 1,800 s. The row is
@@ -2041,7 +2042,8 @@ the lines changed for margin in the scheduler, hop sequencer, acquisition pool, 
 shared blocks and register file (``--test`` where the file named no test). M126 did not build
 and left the table. The rows placed again and the drawn rows were run with
 ``scripts/run_mutants.py --ids M108,...,M131 --jobs 2`` on commit 66db35e, whose RTL differs from
-the final one only in tracking's vote and grant stages and the equalizer's pilot turn, and M124
+this one's in tracking's vote and grant stages, the equalizer's pilot turn, the hop sequencer's
+command decode and the top's control block, and M124
 again on 722f90e with the sequencer's new checker assertions:
 
 ===== ================================== ============= =====================================
