@@ -905,11 +905,10 @@ The latency and full-load tests are also run with the quality update on every li
 as top_latency_hopset, top_latency_div_hopset, top_full_load_hopset and top_full_load_div_hopset,
 with the targets of 200 and 1,500 cycles.
 
-The hop-set lines were run on a merge of the tests with the active set and its registers
+The hop-set lines were run on a tree that joined the tests with the active set and its registers
 (commit 4c800ed) and the connected quality table (commit 297b840), and again on the later
-commits f3dd463 and 4f7ce4b with the same results. The register-file conflicts of the two were
-resolved by keeping both sides, and the quality table's set was still tied to all 40
-frequencies. Without the quality table the lines that use its registers fail, because
+commits f3dd463 and 4f7ce4b with the same results. That tree's register file held the registers
+of both, and the quality table's set was still tied to all 40 frequencies. Without the quality table the lines that use its registers fail, because
 those registers are not mapped. Latencies are the worst over every symbol, against targets of
 200 and 1,500 cycles.
 
@@ -945,10 +944,10 @@ and 1,119 cycles.
 
 The interferer line's hops needed are figures of seeds chosen to visit every interfered
 frequency twice by hop 56, so they are set mostly by the seed choice. In the diversity build
-the set of 20 came within 3 of its chi-square limit on this seed. On the second merge the 16
+the set of 20 came within 3 of its chi-square limit on this seed. On the second of those commits the 16
 lines took about 1,200 s in all, 17 to 218 s a line, with top_hopset_spread_div (218 s),
 top_hopset_spread (165 s) and top_hopset_load (163 s) the longest. On a more heavily shared
-machine the first merge took about 2,660 s, up to 440 s for top_hopset_interferer.
+machine the first tree took about 2,660 s, up to 440 s for top_hopset_interferer.
 
 Cover points
 ------------
