@@ -779,7 +779,7 @@ grant in the first ready cycle after a reset    acquired       acquired       ac
 =============================================== ============== ============== =================
 
 acq_pool passes on all four runs. The planted sidelobes are built so that the sidelobe's lag
-metric is 2 |C|^2 against the path's 1.125 |C|^2. The 13 samples that the sidelobe's other half
+metric is 2 \|C\|^2 against the path's 1.125 \|C\|^2. The 13 samples that the sidelobe's other half
 reads (data symbol 0 for the late one, the end of the guard symbol and the start of the sync
 prefix for the early one) carry a negated copy of the samples that its shared half reads, and the
 path's own half on that side is faded to 0.75. The sidelobe's cross term then lies half a turn

@@ -296,7 +296,7 @@ The weight G = H / s2 is formed from H and y_n, and then both terms of the bin:
    u_{int} = G^* \, m
 
 with m the data bin's mantissa. G has the sign of H in each component, so c_int >= 0. In real
-terms, |H|^2/s2 = c_int 2^(2 e_P + 3 - L_n) and H* Y/s2 = u_int 2^(e_P + E + 3 - L_n).
+terms, \|H\|^2/s2 = c_int 2^(2 e_P + 3 - L_n) and H* Y/s2 = u_int 2^(e_P + E + 3 - L_n).
 
 Both are brought to 12 fraction bits. With q the bit length of c_int,
 a_c = 2 e_P + 15 - L_n and a_u = e_P + E + 15 - L_n, a bin whose csi would reach 2^16 is scaled
@@ -400,13 +400,13 @@ QPSK, v < 0                      -Q        v + x_Q
 and e_s = sat_14(d) per component. The modulation is mod16 of the job. In real units e_s is
 (n - c X) 2^-g, and c_s 2^(2g - 12) is c, so the factors 2^g cancel in the test below. The class
 m of the point is the number of components decided as O (0, 1 or 2) in 16-QAM and 1 in QPSK,
-which gives |X|^2 = 1/5, 1 and 9/5 for m = 0, 1, 2.
+which gives \|X\|^2 = 1/5, 1 and 9/5 for m = 0, 1, 2.
 
 Bin test
 ~~~~~~~~
 
 Under noise alone e = H^*(w - dH X) / s2 per antenna, with w the noise of the data bin and dH the
-error of the interpolated channel, so |e|^2 / c has the mean 1 + g_j |X|^2. The noise gain of
+error of the interpolated channel, so \|e\|^2 / c has the mean 1 + g_j \|X\|^2. The noise gain of
 the interpolation at data bin j is
 
 .. math::
@@ -429,7 +429,7 @@ F = 5034, 8785 and 12537. With t = cfg.erase_bin_shift, the squared error and it
    \Lambda = (c_s \, F[j][m] \, 2^t) \gg 12
 
 and the bin fails the test when A > Lambda and the test is on for the symbol. This is the test
-|e|^2 > T c (1 + g_j |X|^2) with T = 2^t. Lambda stays below 2^25, and a saturated component
+\|e\|^2 > T c (1 + g_j \|X\|^2) with T = 2^t. Lambda stays below 2^25, and a saturated component
 gives A >= 2^26, so such a bin always fails (any saturation from 14 bits up gives the same
 verdict). The test is on when erase_en is set and c' >= 2, where
 c' is the stream's symbol count after the noise update (in the diversity build, of both antennas'
@@ -438,7 +438,7 @@ case on the first data symbol of a hop.
 
 The factor assumes the pilots are not smoothed. With smoothing on, the channel error is smaller
 and the test is a little stricter than T says. Above 48 dB, where the per-bin terms are scaled
-down by 2^t (see the per-bin terms), |e|^2 / c shrinks by the same factor and the test loses
+down by 2^t (see the per-bin terms), \|e\|^2 / c shrinks by the same factor and the test loses
 sensitivity. An interferer that moves a point close to another point leaves a small error, so
 the bin is not caught. This happens in 16-QAM when the interferer's amplitude is near a multiple
 of the point spacing, and in either modulation in a faded bin, where a tone of a given power over
