@@ -1452,22 +1452,46 @@ strong-lag search.
 Continuous integration
 ----------------------
 
-CI (``bash .ci/run``) runs ``make lint``, ``make test``, ``make elab`` and ``make formal`` on a
-clean clone with an empty home folder, and ends with one line ``N passed, N failed`` in which a
-step that cannot run counts as a failure. The tests take every core of the machine, and lint,
-elaboration and the proofs run one after another beside them at a lower priority, so that they
-fill the slots the tests leave idle as the last runs finish. The script prints each step's wall
-time and when it started, and the sum of the wall times of the test runs, by which the tests are
-bound.
+CI (``bash .ci/run``) runs every step of ``make lint`` and ``make elab`` (the shared blocks, the
+hop-set sub-units and both builds), ``make test`` and ``make formal`` on a clean clone with an
+empty home folder, and ends with one line ``N passed, N failed`` in which a step that cannot run
+counts as a failure. The tests take every core of the machine, and lint, elaboration and the
+proofs run one after another beside them at a lower priority, so that they fill the slots the
+tests leave idle as the last runs finish. The script prints each step's wall time and when it
+started, and the sum of the wall times of the test runs, by which the tests are bound. The runs
+start longest first by scripts/run_times.txt, which scripts/run_times.py writes from the seconds
+files of a full run.
 
-``make coverage`` and ``make mutants`` are not part of CI. They run exactly as before, every test,
-line and mutant row included, and they are run by hand before a release is tagged and whenever a
-feature lands complete. A release is not tagged while either of them fails. They were taken out
-because a CI run has a limit of 120 minutes and may land on a machine with only two cores. In
-the release's CI run coverage held five cores for 3,340 s, up to 16,700 CPU seconds, which two
-cores could not finish within the limit even alone. The figures of their last runs are these:
+The aim is 15 minutes on eight cores and 90 on two, and a run must end within 120 minutes on a
+machine that may have only two cores. The latest runs, both on clean clones of commit d0c019e
+(before the hop-set lint and elaboration steps were added, which take a few seconds), were these:
 
-=================== ============================================ =====================
+================================ ============= =========== ============ ======== ============
+cores                            wall time     test step   run time     formal   result
+================================ ============= =========== ============ ======== ============
+eight, little else running       1,154 s       1,154 s     9,189 s      371 s    268 passed,
+                                                                                 0 failed
+two (the script held to two      4,192 s       4,191 s     8,374 s      933 s    268 passed,
+cores, other work on the other                                                   0 failed
+six)
+================================ ============= =========== ============ ======== ============
+
+Both runs ran 259 tests, of which the four lines of dv/known_failures.txt failed on their listed
+messages alone and were not counted. On eight cores the test step is bound by its total run time
+(9,189 s over eight slots), and the longest run, top_hopset_spread_div, took 446 s, so the aim of
+15 minutes is missed by about four minutes. On two cores the whole script took 70 minutes,
+within the 90 aimed at. Earlier whole runs on eight cores took 1,094 s (206 passed, RTL with the
+equal-halves search and tracking), 977 s (235 passed, commit 59e08b4, the hop-set lines added),
+783 s (264 passed, commit 3cb84b7) and 1,214 s (268 passed, commit 66ed9ec), so the time moves by
+a few minutes with the load of the shared machine.
+
+``make coverage`` and ``make mutants`` are not part of CI. They are run by hand before a release
+is tagged and whenever a feature lands complete, and a release is not tagged while either of them
+fails. They were taken out because in the CI run of release 1.1 coverage held five cores for
+3,340 s, up to 16,700 CPU seconds, which two cores could not finish within the limit even alone.
+At release 1.1 they gave these figures:
+
+=================== ============================================ ============================
 make target         result                                       tree
 =================== ============================================ ============================
 ``make coverage``   lines 93.9 % (2,995 of 3,189), branches      final RTL of release 1.1
@@ -1478,61 +1502,6 @@ make target         result                                       tree
                     equivalent, 3 known survivors (M040, M050,
                     M054), 945 s on three of eight cores
 =================== ============================================ ============================
-
-The new script has not been run whole yet. Its steps were timed one by one on the shared
-eight-core machine while other work kept it busy. ``make test JOBS=3`` ran its 158 runs in 2,964 s
-of wall time (155 passed, and 3 known failures were not counted), at a load average of 15 to 60
-(42 on average), so a run took about two to three times its CPU time. The CPU time of the simulator
-processes was sampled every 3 s for the 43 runs that started after the sampling did (2,208 s in
-all), and the other 117 runs, with the two runs of env_selftest, were run again under ``time``
-(2,355 s of user and system time, at a load average of 25 to 65). make test therefore takes about
-4,600 CPU seconds, or about 38 minutes of two cores. The runs were then started longest first from
-scripts/run_times.txt, which scripts/run_times.py wrote from this run.
-
-==================================== ============ ============
-step or run                          wall time    CPU time
-==================================== ============ ============
-``make test JOBS=3``, 158 runs       2,964 s      about 4,600 s
-top_acq_8db                          578 s        180 s
-top_erase_tone_qam                   516 s        not sampled
-top_latency_erase                    412 s        not sampled
-top_latency_middle                   397 s        189 s
-top_latency_div                      385 s        138 s
-top_latency_upper                    369 s        137 s
-top_latency                          358 s        149 s
-top_erase_tone                       356 s        not sampled
-top_latency_div_upper                333 s        154 s
-the 78 unit runs together            135 s        not sampled
-``make lint``                        76 s         one core
-``make elab``                        4 s          one core
-``make formal JOBS=2``               92 s         170 s
-==================================== ============ ============
-
-Lint, elaboration and the proofs were timed at a load average of 13 to 18, and the proofs' CPU
-time is the sum of their own times. With about 4,850 CPU seconds in all, the script should end in
-about 40 minutes on two idle cores, against the 90 aimed at, and in 10 to 12 minutes on eight,
-against 15, since the longest run needs only 3 minutes of a core. No line had to be made
-cheaper.
-
-The script was then run whole on a clean clone of the RTL with the equal-halves search and
-channel tracking, with nothing else running on the eight cores. It passed (206 passed, 0 failed,
-4 known failures not counted) in 1,094 s of wall time: test 1,001 s for 197 runs, lint 884 s at
-the lower priority beside it, elaboration 71 s and proofs 139 s. That misses the 15 minutes aimed
-at on eight cores by about 3 minutes. The longest run took only 208 s (top_latency_erase_track),
-so the tests are bound by their total, 7,942 s of run time for the 197 runs, and not by a long
-line. An earlier run of the same RTL less two later testbench lines took 959 s while other work
-shared the machine, so the figure moves by a few minutes from run to run. The script has not been
-run on two cores. With the tests' 7,942 s shared by two cores instead of eight, it should need
-about 70 minutes there, against the 90 aimed at, which is an estimate, not a measurement.
-
-With the runs compiled ahead, the warm guard, the finished tracking RTL and the hop-set lines,
-``bash .ci/run`` on a clean clone of commit 306cbac took 1,121 s on eight cores while a second
-job ran three hop-set lines at a time beside it. It ran 227 tests with 8,920 s of run time in all
-and ended 235 passed, 2 failed. The two failures were the new lines top_hopset_interferer_div and
-top_hopset_load, which dv/known_failures.txt then listed. On commit 59e08b4, with them listed, a
-clean clone took 977 s with the machine nearly idle (7,773 s of run time) and ended 235 passed,
-0 failed. It has still not been run on two cores, where 7,773 s shared by two cores would need
-about 70 minutes with the short steps, an estimate.
 
 Runs apart and in place
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1626,6 +1595,7 @@ wall time of the make               259 s          141 s
 CPU time, user and system           423 s          250 s
 sum of the runs' wall times         509 s          275 s
 =================================== ============== ==============
+
 On two cores we ran eight short runs (top_e2e_div, top_smooth, top_multi_div, top_reset_init_1,
 top_track_breaks_div, and the scheduler, acq_pool and equalizer units, 186 s of the CI run) with
 two jobs on cores 6 and 7, twice each way in turn. Other work shared those cores, at a load average

@@ -76,8 +76,9 @@ step's time.
 `make coverage` (Verilator line and branch coverage over the same tests), `make mutants` and
 `make mutant-proofs` (the SymbiYosys equivalence proofs of mutants that no test can kill, which
 `make mutants` also runs for the rows it needs) are not part of CI, because a CI run must finish
-within 120 minutes on a machine that may have only two cores. They are run by hand before a release is tagged and whenever a feature lands complete,
-and a release is not tagged while either fails (doc/verification.rst, Continuous integration).
+within 120 minutes on a machine that may have only two cores. They are run by hand before a
+release is tagged and whenever a feature lands complete, and a release is not tagged while either
+fails (doc/verification.rst, Continuous integration).
 
 | Variable | Use |
 |---|---|
@@ -302,7 +303,7 @@ doc/synthesis.rst names.
 | tests passing | all | 255 of 259 runs pass, and the other four are the lines listed in dv/known_failures.txt, each failing on its listed messages alone (CI run of commit d0c019e) | | `make test` (in `bash .ci/run`) |
 | RTL line and branch coverage, unit and top-level tests together, as verilator_coverage counts them | 90% | not run on this RTL (release 1.1: lines 93.9%, branches 94.6%) | | `make coverage` |
 | formal proofs (FIFO, ingest, scheduler at 2 links) | all pass | 8 of 8 tasks (five proofs, three cover runs) | | `make formal` |
-| CI (`bash .ci/run`) on a clean clone, eight cores | 15 minutes | 1,214 s (9,671 s of test run time), 268 passed, 0 failed, 4 listed known failures on their listed messages, on commit 66ed9ec (fails the aim, known issues). Not run on two cores, where 90 minutes are aimed at | | `bash .ci/run` |
+| CI (`bash .ci/run`) on a clean clone | 15 minutes on eight cores, 90 on two | eight cores: 1,154 s (9,189 s of test run time), 268 passed, 0 failed, 4 listed known failures on their listed messages, on commit d0c019e (fails the aim, known issues); two cores (the script held to two cores while other work used the other six): 4,192 s (8,374 s of run time), 268 passed, 0 failed, on the same commit | | `bash .ci/run` |
 | mutants killed, proved equal to the RTL or waived | all rows, at most 2 waived | Not run whole on this RTL. 89 rows ran in three parts on commits cf8187a, 40a1e7d and dc53757 (79 killed, 7 proved, 2 waived, 1 known survivor, M087, which a case of windows that tie on S from lags 16 apart now kills), before later mends changed most units, and M098 to M107, drawn among the lines of the stop's tail and the lost symbols, were all killed. When the stages were cut for margin, every row was placed on its moved line by its file's diff. Eleven rows whose lines were rewritten or removed left the table, ten came back on the lines that now do the same job (M108 to M116, M131), and M117 to M130 were drawn among the changed lines (M126 did not build and left). Of those 24: 22 killed (M124 once the hop sequencer's checker held its difference strobes to the tick strobes from reset on), M122 proved equal by a new miter, M112 waived on the argument of M072, whose place it takes. Rows whose lines only moved have not been run on this RTL, except the hop sequencer's eight moved rows and M124, all killed after each link came to decode its own command (doc/verification.rst, Rows of the hop sequencer's command decode). Of the earlier proofs, M019's and M096's pass on this RTL, and so does M040's once its rule leaves out the CPEs of lost jobs (known issues); M006, M050, M054 and M066 were not run again (doc/formal.rst, Mutant equivalence proofs) | | `make mutants`, `make mutant-proofs` |
 | setup slack in the netlist, slow corner, 2,604 ps | 0 ps | +257.2 ps, no failing endpoint (733,873 cells); +259.7, +296.6 and +280.3 ps in the three probes of the margin | +292.6 ps, no failing endpoint (687,223 cells); +296.3, +312.6 and +276.7 ps in the probes | `make synth-single`, `make synth-diversity`; probes `make synth SYN_SEED=1`, `SYN_SEED=2`, `SYN_BUILD_PERIOD=1000000` |
 | unit layouts at sign-off, both corners (setup, hold, recovery, removal, no constraint fault), routed netlists proved equal to their RTL, netlist tests | every unit run | 19 of 19 layouts and proofs, both netlist tests passed, from a clean checkout of commit 6612bfb, whose RTL and flow are this README's (`make synth` 348 s, `make pnr` 3,658 s on eight cores; doc/synthesis.rst, Layout) | | `make synth`, then `make pnr` |
@@ -398,11 +399,11 @@ directed test holds that skew, and the testbench cannot place an apply point in 
   tell the hop's own set from all 40 in the table's update, since a hop's frequency is always in
   its own set. The transmitter rolls each hop's guard noise from a generator shared by all links,
   so top_hopset_load sends no guard noise.
-- CI took 1,214 s on eight cores (and 1,358 s in an earlier run of the same RTL), over its
-  15-minute aim, where it took 783 s before. Single tests of the RTL before the last changes ran
-  as slowly on the same machine that day (top_blend 55 to 76 s against 54 to 66 s on this RTL),
-  so the machine rather than the change looks slower, but the aim is not met and no two-core run
-  was made.
+- CI took 1,154 s on eight cores on commit d0c019e, over its 15-minute aim, where it took 783 s
+  on commit 3cb84b7 and 1,214 s on commit 66ed9ec. The test step is bound by its total run time
+  (9,189 s over eight slots), most of it in the top-level lines, of which the 20 hop-set lines
+  take 2,410 s. On two cores the script took 4,192 s, within the 90 minutes aimed at
+  (verification plan, Continuous integration).
 - Netlist timing rests on margin shown by probes, not on a bound. Both builds meet in the netlist
   (`make synth`: +257.2 ps single, +292.6 ps diversity) and in three probes of the synthesis
   tool's redraws (`SYN_SEED=1`, `SYN_SEED=2` and an area-only build), so a change elsewhere is
