@@ -404,6 +404,15 @@ directed test holds that skew, and the testbench cannot place an apply point in 
   (9,189 s over eight slots), most of it in the top-level lines, of which the 20 hop-set lines
   take 2,410 s. On two cores the script took 4,192 s, within the 90 minutes aimed at
   (verification plan, Continuous integration).
+- The two netlist tests run the single build's netlist of `make synth` only, so the diversity
+  netlist is never simulated, and gate-e2e compares LLR packets but not the equalized bins, since
+  the netlist has no equalizer boundary. Where a unit's RTL holds an x (the acquisition pool, hop
+  sequencer, FFT, equalizer and register file), its equivalence proof lets that x take any value,
+  and every proof takes the RTL's register controls as given (doc/synthesis.rst, Equivalence).
+- The acquisition pool's tied-windows case, which kills M087, relies on the lag metrics of its
+  three copies of the reference being exactly equal. The bench checks the timing of the earliest
+  window but not that the windows tie, so a change to the metric that broke the tie would turn the
+  case into a plain single-path check without failing it.
 - Netlist timing rests on margin shown by probes, not on a bound. Both builds meet in the netlist
   (`make synth`: +257.2 ps single, +292.6 ps diversity) and in three probes of the synthesis
   tool's redraws (`SYN_SEED=1`, `SYN_SEED=2` and an area-only build), so a change elsewhere is
