@@ -977,9 +977,10 @@ The coverage of each run is printed at its end.
 Results
 -------
 
-The figures on this page come from one run of ``.ci/run`` on a clean clone of the design as
-released. All 132 runs of ``make test`` pass, the 12 top-level runs and 23 unit runs from a
-random initial state among them, and dv/known_failures.txt is empty.
+The next two paragraphs come from one run of ``.ci/run`` on a clean clone of the design as first
+released, when all 132 runs of ``make test`` passed, the 12 top-level runs and 23 unit runs from a
+random initial state among them, and dv/known_failures.txt was empty. The later sections name the
+RTL of their own runs.
 
 Every packet and every equalized symbol of every run was identical to the model's, dropped
 packets included. With the target of the load test in 16-QAM with smoothing, 1 of its 3,920 LLR

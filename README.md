@@ -260,7 +260,9 @@ Each figure names the make target and test that measured it. The simulation figu
 runs of this README's RTL: the CI script on a clean clone for the counts of tests and proofs, and
 the named lines for the rest, some of them from runs on earlier RTL whose later changes (the
 tracking RAM's checked enables, the rounding half decoded a stage early, the top's control block
-and the hop sequencer's per-link command decode) change no output after reset. The synthesis and
+and the hop sequencer's per-link command decode) are not expected to change any output after
+reset, since every top-level line compares each LLR packet bit for bit with the reference model
+and all of them pass on this RTL (`bash .ci/run` on commit d0c019e). The synthesis and
 layout figures are from one run of `make synth` and then `make pnr` on the commit that
 doc/synthesis.rst names.
 
