@@ -2049,7 +2049,7 @@ M130  blx_regs_hopset_quality.sv:341     regfile       killed
 M131  blx_regs_hopset_set.sv:108         regfile       killed
 ===== ================================== ============= =====================================
 
-No row whose line only moved has been run on this RTL, except the hop sequencer's below.
+The test cordic_vec is the shared CORDIC's unit test, common_cordic_vec. No row whose line only moved has been run on this RTL, except the hop sequencer's below.
 
 Rows of the hop sequencer's command decode
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
