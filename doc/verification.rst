@@ -1464,9 +1464,10 @@ line and mutant row included, and they are run by hand before a release is tagge
 feature lands complete. A release is not tagged while either of them fails. They were taken out
 because a CI run has a limit of 120 minutes and may land on a machine with only two cores. In
 the release's CI run coverage held five cores for 3,340 s, up to 16,700 CPU seconds, which two
-cores could not finish within the limit even alone. The figures of their last runs are these:
+cores could not finish within the limit even alone. The figures of their last runs are these,
+with the release's mutant run kept above the later one:
 
-=================== ============================================ =====================
+=================== ============================================ ============================
 make target         result                                       tree
 =================== ============================================ ============================
 ``make coverage``   lines 93.9 % (2,995 of 3,189), branches      final RTL of release 1.1
@@ -1476,6 +1477,12 @@ make target         result                                       tree
 ``make mutants``    43 of 48 rows killed, 2 waived as            the same
                     equivalent, 3 known survivors (M040, M050,
                     M054), 945 s on three of eight cores
+``make mutants``    111 rows: 99 killed, 6 proved, 2 waived,     commit d0c019e
+                    1 known survivor (M087), and 3 failed
+                    (M061 survived, the proofs of M040 and
+                    M054 failed), 2,572 s with ``JOBS=2`` on
+                    a shared machine (The whole mutant table
+                    on this RTL)
 =================== ============================================ ============================
 
 The new script has not been run whole yet. Its steps were timed one by one on the shared
@@ -1660,6 +1667,74 @@ scripts/run_times.txt, from which make test starts its runs longest first, was w
 scripts/run_times.py from the seconds files of the 1,094 s CI run, which holds every one of the
 197 runs. It still gives the seconds of runs in place. Once CI has run with the change, the table
 should be written again from that run's build folder.
+
+The whole mutant table on this RTL
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make mutants JOBS=2`` ran all 111 rows of the table on commit d0c019e, under
+``taskset -c 0-5`` on a machine that other work kept at a load average of 10 to 15. It took
+2,572 s of wall time. Every row ended with an outcome that the script reads, none was stale and
+every row built. The line of every row still holds the row's old text, so no row has left the
+table. The summary line was ``99 killed, 6 proved, 1 survived, 2 proofs not passed, 0 build
+errors, 0 timed out, 0 stale, 2 waived, 1 known survivors not counted`` and then ``107 passed,
+3 failed``. The rows that were not killed are these:
+
+======= ============== ================= ================================================
+row     unit test      outcome           note
+======= ============== ================= ================================================
+M006    sample_buf     proved
+M019    tracking       proved
+M040    tracking       proof failed      the rule's assertion that a link's reference bit
+                                         agrees once the link has had a CPE fails at the
+                                         first step of the single build
+M050    acq_pool       proved            the engine's rule proofs of both builds passed
+M054    equalizer      proof failed      the miter's comparison of the state RAM's word 0
+                                         fails in the single build
+M061    equalizer      survived          no proof and no waiver
+M064    equalizer      waived            argument in dv/mutants/waivers.tsv
+M066    equalizer      proved
+M087    acq_pool       known survivor    not counted, dv/mutants/known_survivors.tsv
+M096    regfile        proved
+M112    demapper       waived            argument in dv/mutants/waivers.tsv
+M122    cordic_vec     proved
+======= ============== ================= ================================================
+
+The target, every row killed, proved equal to the RTL or waived with at most two waived, is not
+met. M040 and M054 passed every run of their tests, but their proofs fail on this RTL, and M061
+survived with nothing to settle it. M087 is counted neither way and still needs a test. Both
+waivers are in use (M064, M112), so none of the three failing rows can be waived.
+
+M061 makes the read side of channel tracking load its turn registers (``turn_re_c6`` and the
+pieces of the window move) in every cycle in which ``lead_c0`` is high, not only at the sixth
+cycle after the exponent beat. Its last run, which killed it, was on commit 40a1e7d, before
+the window move's products were formed in four pieces and the registers under its condition
+were rewritten for them. We have not yet checked whether a legal input can tell the mutant from
+the RTL.
+
+The M054 failure has not been read either. The prep stage changed three times after the proof
+last passed, and its rule was written before all of them: a lost job now writes no state (in
+the diversity build antenna A's state write waits for antenna B's exponent beat), the lost flag
+goes into the bins' header, and the noise stage adds its running mean in two halves. The rule
+may no longer describe the stage, or the mutant may now be visible at the state RAM.
+
+``make mutant-proofs`` then ran the eight proofs of dv/mutants/proofs.tsv one after another on
+the same commit, after the mutant run had ended, in 1,328 s of wall time. It ended with ``6
+passed, 2 failed``, the same outcomes as the proofs that the mutant run made:
+
+======= ======= ======================================
+row     result  seconds, proof and with the netlists
+======= ======= ======================================
+M006    pass    160, 225
+M019    pass    63, 96
+M040    fail    32, 51
+M050    pass    48, 72
+M054    fail    102, 116
+M066    pass    186, 303
+M096    pass    315, 452
+M122    pass    8, 11
+======= ======= ======================================
+
+The earlier runs below were made on older RTL and are kept as they were reported.
 
 Mutants
 ~~~~~~~
