@@ -103,6 +103,78 @@ counted by ``--coverage-user``, and the script adds up their bins from ``merged.
 Results
 -------
 
+We ran ``make coverage JOBS=3`` whole on commit d0c019e, on six cores of the shared eight-core
+machine, and it took 11,888 s of wall time (20:40 to 23:58 UTC). All 174 runs started (144
+top-level lines and 30 unit tests, with the 15 tests of cov/exclusions.txt left out), and 173 left
+coverage data. top_hopset_spread_div reached the 2,400 s limit of a run and left none.
+
+.. list-table:: ``make coverage`` on commit d0c019e
+   :header-rows: 1
+
+   * - measure
+     - target
+     - result
+   * - lines, ``verilator_coverage``'s own summary
+     - 90 %
+     - 95.3 % (5,030 of 5,280), met
+   * - branches, the same summary
+     - 90 %
+     - 94.8 % (7,677 of 8,100), met
+   * - cover points of the test plan
+     - all hit
+     - all 80 hit, met
+   * - runs that fail under Verilator and are not excused
+     - none
+     - 31 (one of them a time-out), so the step fails
+
+Note that the summary also counts Verilator's own ``verilated_std.sv``, whose points the
+configuration does not turn off (20 of 52 lines and 3 of 24 branches hit). Without them the RTL
+reaches 5,010 of 5,228 lines (95.8 %) and 7,674 of 8,076 branches (95.0 %). The unreached points
+lie mostly in ``blx_fft_bfp.sv`` (24 annotated lines with a ``%00`` point), ``blx_trk_carry_save.sv``
+(14) and ``blx_acq_engine.sv`` (13), with six or fewer in each of nine other files. The rarest
+cover points were the shadow write within 40 samples of the apply point (hit once) and the cold
+restart one cycle before the apply strobe (hit once).
+
+The figures meet the target, but ``make coverage`` fails, because 30 runs fail under Verilator's
+draws and one reaches the time limit, and none of them is listed in dv/known_failures.txt or dv/known_failures_verilator.txt.
+Four listed lines failed as their lines state (top_acq_multipath, top_acq_multipath_div,
+top_erase_tone_fade, top_hopset_interferer_div), and the two lines of the Verilator list,
+top_pilot_null_div and top_erase_burst, passed. Whether the unlisted lines also fail in the
+simulator on this RTL has not been checked, so none of them has been added to either list.
+
+.. list-table:: Runs that fail under Verilator and are not listed
+   :header-rows: 1
+
+   * - runs
+     - message
+   * - top_load, top_load_div, top_load_track, top_load_quality, top_load_quality_div,
+       top_load_quality_set, top_erase_load, top_erase_load_div, top_track_erase_load, top_stall,
+       top_random_1 to top_random_4, top_random_div_1 to top_random_div_4,
+       top_random_quality_1, top_random_quality_div_1, and the four top_hopset_stall lines
+     - 1 to 290 scheduler waits over the scheduler section's bounds, all of them FFT waits
+       (for example 1,321 cycles against 1,064 in top_load_quality and 10,400 against 1,096 in
+       top_random_quality_div_1). The scheduler checker's own FFT wait assertion, which is
+       compiled into both models, raised no error in any of these runs. The port check was added
+       after the run that cov/run_times.txt was written from, so it had not run under
+       Verilator before.
+   * - top_hopset_spread
+     - packets of link 8, hop 12664, symbols 11 to 13, left before their symbol closed
+   * - top_overflow
+     - link 24 was overfed but dropped nothing
+   * - top_reset_glitch_div
+     - SAMPLE_COUNT reads 821 after the pulse and 821 before, while an LLR beat waited
+   * - hop_gather (unit)
+     - 22,714 assertion failures of ``blx_hop_gather_checker.sv`` (six assertions, most of
+       them at lines 51 and 59) and 20 errors of the bench
+   * - fft (unit)
+     - CP beats 16 to 18 of link 15, antenna 1, in the two-antenna build, flagged lost where the
+       model has them kept
+   * - top_hopset_spread_div
+     - none, stopped at the 2,400 s limit of a run before its end
+   * - env_selftest (unit)
+     - the derotator check on seed 1, (-975, -2048) against (-984.1, -2724.0), with the
+       output rail at -2048
+
 On the RTL of release 1.1, ``make coverage`` in the CI script on a clean clone (five job slots
 of eight cores) gave, by ``verilator_coverage``'s own summary, 93.9 % of the lines (2,995 of
 3,189) and 94.6 % of the branches (4,833 of 5,108), over all 90 runs, with 15 tests left out
