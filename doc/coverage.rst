@@ -271,17 +271,17 @@ Run time
 makefile, so the C++ files of all models and the runs share the ``JOBS`` slots. The top-level
 models split their long functions (``--output-split-cfuncs 2000``) and files, and the unit models
 wait for them, so that the two top-level models get the spare slots and their long runs start
-first. The runs start longest first, by the Verilator run times in ``cov/run_times.txt`` where
-that table exists, and otherwise in the order that ``make test`` takes from
-``scripts/run_times.txt``. ``make coverage-times`` writes the table from the ``seconds`` files
-that the runs of the last full ``make coverage`` left in the build folder. The simulator's order
-serves poorly, because the two tools' times of a line are far from proportional, and the erasure
-lines, which its table does not list, take the first slots. No table is committed yet, because
-the only full run so far used Yices (below), under which the random lines are much shorter. The
-top-level models are compiled at ``-O1``, which took a quarter of
-the CPU time of Verilator's ``-Os`` and simulated just as fast, with their run-once code at
-``-O0``. The unit models are not optimized, because their runs are short. The objects of a model
-(about 200 MB) are deleted once it links.
+first. The runs start longest first, by the Verilator run times in ``cov/run_times.txt`` where that
+table exists, and otherwise in the order that ``make test`` takes from ``scripts/run_times.txt``.
+``make coverage-times`` writes the table from the ``seconds`` files that the runs of the last full
+``make coverage`` left in the build folder. The simulator's order serves poorly, because the two
+tools' times of a line are far from proportional, and the erasure lines, which its table does not
+list, take the first slots. The committed cov/run_times.txt (commit b97bb7a) was written by
+``make coverage-times`` from the coverage runs of a full CI run when CI still ran coverage, so the
+lines added since then are missing from it and start first. The top-level models are compiled at
+``-O1``, which took a quarter of the CPU time of Verilator's ``-Os`` and simulated just as fast,
+with their run-once code at ``-O0``. The unit models are not optimized, because their runs are
+short. The objects of a model (about 200 MB) are deleted once it links.
 
 Built alone, the single-build top-level model compiled in 447 s of wall time with 4 jobs and
 615 CPU seconds, and again in 177 s with 3 jobs once the machine was less loaded. With the

@@ -1467,7 +1467,32 @@ The aim is 15 minutes on eight cores and 90 on two, and a run must end within 12
 machine that may have only two cores. The latest runs, both on clean clones of commit d0c019e
 (before the hop-set lint and elaboration steps were added, which take a few seconds), were these:
 
-================================ ============= =========== ============ ======== ======================== ============================================ ============================
+================================ ============= =========== ============ ======== ============
+cores                            wall time     test step   run time     formal   result
+================================ ============= =========== ============ ======== ============
+eight, little else running       1,154 s       1,154 s     9,189 s      371 s    268 passed,
+                                                                                 0 failed
+two (the script held to two      4,192 s       4,191 s     8,374 s      933 s    268 passed,
+cores, other work on the other                                                   0 failed
+six)
+================================ ============= =========== ============ ======== ============
+
+Both runs ran 259 tests, of which the four lines of dv/known_failures.txt failed on their listed
+messages alone and were not counted. On eight cores the test step is bound by its total run time
+(9,189 s over eight slots), and the longest run, top_hopset_spread_div, took 446 s, so the aim of
+15 minutes is missed by about four minutes. On two cores the whole script took 70 minutes,
+within the 90 aimed at. Earlier whole runs on eight cores took 1,094 s (206 passed, RTL with the
+equal-halves search and tracking), 977 s (235 passed, commit 59e08b4, the hop-set lines added),
+783 s (264 passed, commit 3cb84b7) and 1,214 s (268 passed, commit 66ed9ec), so the time moves by
+a few minutes with the load of the shared machine.
+
+``make coverage`` and ``make mutants`` are not part of CI. They are run by hand before a release
+is tagged and whenever a feature lands complete, and a release is not tagged while either of them
+fails. They were taken out because in the CI run of release 1.1 coverage held five cores for
+3,340 s, up to 16,700 CPU seconds, which two cores could not finish within the limit even alone.
+Their figures at release 1.1 and on this RTL are these:
+
+=================== ============================================ ============================
 make target         result                                       tree
 =================== ============================================ ============================
 ``make coverage``   lines 93.9 % (2,995 of 3,189), branches      final RTL of release 1.1
@@ -1480,9 +1505,9 @@ make target         result                                       tree
 ``make coverage``   lines 95.3 % (5,030 of 5,280), branches      commit d0c019e
                     94.8 % (7,677 of 8,100), every cover point
                     of the plan hit, but 31 runs fail under
-                    Verilator, so the target fails, about
-                    3 h 20 min with ``JOBS=3`` on a shared
-                    machine (README, known issues)
+                    Verilator, so the target fails, 11,888 s
+                    with ``JOBS=3`` on a shared machine
+                    (Coverage, Results)
 ``make mutants``    111 rows: 99 killed, 6 proved, 2 waived,     commit d0c019e
                     1 known survivor (M087), and 3 failed
                     (M061 survived, the proofs of M040 and
@@ -1655,6 +1680,11 @@ The target, every row killed, proved equal to the RTL or waived with at most two
 met. M040 and M054 passed every run of their tests, but their proofs fail on this RTL, and M061
 survived with nothing to settle it. M087 is counted neither way and still needs a test. Both
 waivers are in use (M064, M112), so none of the three failing rows can be waived.
+
+After this run, two of those rows were settled on later commits. M040's rule now leaves the CPEs
+of lost jobs free, and its proof passes in both builds (Formal proofs, Mutant equivalence proofs).
+M087 is killed by the acquisition pool's tied-windows case (Mutants). M054 and M061 remain, so the
+target is still not met.
 
 M061 makes the read side of channel tracking load its turn registers (``turn_re_c6`` and the
 pieces of the window move) in every cycle in which ``lead_c0`` is high, not only at the sixth
