@@ -180,7 +180,7 @@ settings, commands, backpressure and overflow on four seeds.
 ### Since release 1.1
 
 Three features of the later work have landed on main since release 1.1, none of them tagged yet
-as a release because `make coverage` has not been run whole on this RTL.
+as a release, because `make coverage` and `make mutants` both fail on this RTL (known issues).
 
 - The unbiased fractional CFO (acquisition and numerology sections). The sync body, the search's
   correlation and lag metric (twice the weaker half's power), the lags +17 and +18 now counted in
@@ -205,7 +205,7 @@ as a release because `make coverage` has not been run whole on this RTL.
   40 frequencies, the quality update off) every retune request and LLR is release 1.1's. A hop
   whose last packet leaves after its slot is reclaimed, two apply points later, is booked at the
   reclaim, so an output stall of any length books every hop once with its own inputs. The
-  feature is not complete: `make coverage` and `make mutants` have not been run on it (known
+  feature is not complete: `make coverage` and `make mutants` fail on this RTL (known
   issues).
 
 Beside them, CI runs lint, tests, elaboration and proofs only, most test runs are compiled before
@@ -303,10 +303,10 @@ doc/synthesis.rst names.
 | hop-set: a link alone and beside 31 loaded and interfered neighbours, proposal held at its floor of 20 | bit-identical | 0 of 775 packets differ, proposal of 20 | 0 of 775 packets differ, proposal of 20 | `make test` (top_hopset_load, top_hopset_load_div) |
 | hop-set: lone-link latency and latency with every link finishing together, quality update on | 200, 1,500 cycles | 154, 1,115 | 189, 1,119 | `make test` (top_latency_hopset, top_full_load_hopset and their diversity lines) |
 | tests passing | all | 255 of 259 runs pass, and the other four are the lines listed in dv/known_failures.txt, each failing on its listed messages alone (CI run of commit d0c019e) | | `make test` (in `bash .ci/run`) |
-| RTL line and branch coverage, unit and top-level tests together, as verilator_coverage counts them | 90% | not run on this RTL (release 1.1: lines 93.9%, branches 94.6%) | | `make coverage` |
+| RTL line and branch coverage, unit and top-level tests together, as verilator_coverage counts them | 90% | lines 95.3% (5,030 of 5,280), branches 94.8% (7,677 of 8,100), every cover point of the plan hit, over 173 runs on commit d0c019e, but `make coverage` fails: 31 runs fail under Verilator (known issues). Release 1.1: lines 93.9%, branches 94.6% | | `make coverage` |
 | formal proofs (FIFO, ingest, scheduler at 2 links) | all pass | 8 of 8 tasks (five proofs, three cover runs) | | `make formal` |
 | CI (`bash .ci/run`) on a clean clone | 15 minutes on eight cores, 90 on two | eight cores: 1,154 s (9,189 s of test run time), 268 passed, 0 failed, 4 listed known failures on their listed messages, on commit d0c019e (fails the aim, known issues); two cores (the script held to two cores while other work used the other six): 4,192 s (8,374 s of run time), 268 passed, 0 failed, on the same commit | | `bash .ci/run` |
-| mutants killed, proved equal to the RTL or waived | all rows, at most 2 waived | Not run whole on this RTL. 89 rows ran in three parts on commits cf8187a, 40a1e7d and dc53757 (79 killed, 7 proved, 2 waived, 1 known survivor, M087, which a case of windows that tie on S from lags 16 apart now kills), before later mends changed most units, and M098 to M107, drawn among the lines of the stop's tail and the lost symbols, were all killed. When the stages were cut for margin, every row was placed on its moved line by its file's diff. Eleven rows whose lines were rewritten or removed left the table, ten came back on the lines that now do the same job (M108 to M116, M131), and M117 to M130 were drawn among the changed lines (M126 did not build and left). Of those 24: 22 killed (M124 once the hop sequencer's checker held its difference strobes to the tick strobes from reset on), M122 proved equal by a new miter, M112 waived on the argument of M072, whose place it takes. Rows whose lines only moved have not been run on this RTL, except the hop sequencer's eight moved rows and M124, all killed after each link came to decode its own command (doc/verification.rst, Rows of the hop sequencer's command decode). Of the earlier proofs, M019's and M096's pass on this RTL, and so does M040's once its rule leaves out the CPEs of lost jobs (known issues); M006, M050, M054 and M066 were not run again (doc/formal.rst, Mutant equivalence proofs) | | `make mutants`, `make mutant-proofs` |
+| mutants killed, proved equal to the RTL or waived | all rows, at most 2 waived | fails. The whole table of 111 rows on commit d0c019e: 99 killed, 6 proved (M006, M019, M050, M066, M096, M122), 2 waived (M064, M112), M061 survived, the proofs of M040 and M054 failed, and M087 was a known survivor (doc/verification.rst, The whole mutant table on this RTL). Since then M040's proof passes with its rule restated to leave the CPEs of lost jobs free, and M087 is killed by the acquisition pool's tied-windows case, each run alone on the later commit (doc/formal.rst, Mutant equivalence proofs; doc/verification.rst, Mutants). M054 and M061 are not settled | | `make mutants`, `make mutant-proofs` |
 | setup slack in the netlist, slow corner, 2,604 ps | 0 ps | +257.2 ps, no failing endpoint (733,873 cells); +259.7, +296.6 and +280.3 ps in the three probes of the margin | +292.6 ps, no failing endpoint (687,223 cells); +296.3, +312.6 and +276.7 ps in the probes | `make synth-single`, `make synth-diversity`; probes `make synth SYN_SEED=1`, `SYN_SEED=2`, `SYN_BUILD_PERIOD=1000000` |
 | unit layouts at sign-off, both corners (setup, hold, recovery, removal, no constraint fault), routed netlists proved equal to their RTL, netlist tests | every unit run | 19 of 19 layouts and proofs, both netlist tests passed, from a clean checkout of commit 6612bfb, whose RTL and flow are this README's (`make synth` 348 s, `make pnr` 3,658 s on eight cores; doc/synthesis.rst, Layout) | | `make synth`, then `make pnr` |
 
@@ -426,10 +426,20 @@ directed test holds that skew, and the testbench cannot place an apply point in 
   synchronized reset across the block are not timed. The register file's layout needs a setup
   margin of 100 ps in hold repair, and the reset synchronizer a fixed core of 10 um square, which
   no other unit uses.
-- `make coverage` has not been run whole on this RTL, so none of the features is tagged as a
-  release. A run was started and stopped for machine time. A partial run over the equalizer's
-  unit tests and four tracking lines gave 93.7 % of lines and 92.7 % of branches there, with the
-  saturation branches and out-of-table guards of blx_eq_track*.sv never hit.
+- `make coverage` fails on commit d0c019e, so none of the features is tagged as a release. Its
+  figures meet the target (lines 95.3 %, branches 94.8 %, every cover point hit), but 31 runs that
+  pass in the simulator fail under Verilator, and none of them is listed: 24 lines report FFT
+  waits over the scheduler section's bounds (up to 10,400 cycles against 1,096; the scheduler
+  checker's own wait assertion did not fire), top_hopset_spread has packets leave before their
+  symbol closed, top_hopset_spread_div reached the 2,400 s limit, top_overflow, top_reset_glitch_div
+  and env_selftest fail their own checks, the fft unit test marks CP beats lost that the model
+  keeps, and the hop gather's checker fails thousands of times in its unit test. Whether each is
+  Verilator's ordering or a fault of the design or testbench has not been examined
+  (doc/coverage.rst, Results).
+- `make mutants` fails on this RTL. M061 (the tracking read side's turn registers loaded on every
+  lead_c0 cycle) survived its test, and the proof of M054 (the equalizer's prep stage) fails at
+  the state RAM's word 0. Both rows' code changed after their last kill or proof, and neither
+  has been examined.
 - Mutants: M064 (extra writes of the diversity build's hold buffer) and M112 (the 16-QAM sign
   metric's select read one bit low, in the place of M072) are waived on arguments, neither of
   them proved. The proof of M040 assumes that a link's first CPE after reset whose job was not
@@ -439,8 +449,8 @@ directed test holds that skew, and the testbench cannot place an apply point in 
   M050, that the engine clears the metric's counters before its first sample, is proved on the
   engine, but the metric checker's a_counters_cleared accepts a correlator output in the clear
   cycle. M075 places M046's fault on the first-bin load, a stronger fault, since the count that
-  M046 reset no longer has a reset. The whole table was run in three parts on three commits
-  (doc/verification.rst, Mutants).
+  M046 reset no longer has a reset. The whole table was last run on commit d0c019e
+  (doc/verification.rst, The whole mutant table on this RTL).
 - The RAM wrapper's checker leaves the first clock edge out of its address checks. A reset held
   from time zero takes effect only at that edge, and the lines that start from a random state
   then sampled the quality table's power-up address, which can lie past the end of its 1,280
