@@ -382,7 +382,7 @@ directed test holds that skew, and the testbench cannot place an apply point in 
   The lone-link latency is 2 cycles longer in both builds with tracking off too (154 and 189
   cycles). The float model's tracking-off figures now share most of their code with the release
   model they are compared with, so that comparison can catch less than before.
-- Hop-set blacklisting is connected but not complete (coverage and mutants not run). The register
+- Hop-set blacklisting is connected but not complete (`make coverage` and `make mutants` fail on this RTL). The register
   file, which holds the quality slots and each link's reclaimed hop in flops, has 171,527 cells in
   the single build's unit synthesis, and its layout needs a setup margin of 100 ps in hold repair
   (doc/synthesis.rst).
