@@ -405,7 +405,10 @@ directed test holds that skew, and the testbench cannot place an apply point in 
   on commit 3cb84b7 and 1,214 s on commit 66ed9ec. The test step is bound by its total run time
   (9,189 s over eight slots), most of it in the top-level lines, of which the 20 hop-set lines
   take 2,410 s. On two cores the script took 4,192 s, within the 90 minutes aimed at
-  (verification plan, Continuous integration).
+  (verification plan, Continuous integration). In a shortened top_hopset_spread, switching off
+  the admission monitor's per-cycle view of every link saved about a quarter of the CPU time, but
+  two rewrites of it that kept its output were slower, and the only change that kept every log
+  byte for byte saved 2.2 %, so none was made.
 - The two netlist tests run the single build's netlist of `make synth` only, so the diversity
   netlist is never simulated, and gate-e2e compares LLR packets but not the equalized bins, since
   the netlist has no equalizer boundary. Where a unit's RTL holds an x (the acquisition pool, hop
