@@ -136,11 +136,13 @@ cover points were the shadow write within 40 samples of the apply point (hit onc
 restart one cycle before the apply strobe (hit once).
 
 The figures meet the target, but ``make coverage`` fails, because 30 runs fail under Verilator's
-draws and one reaches the time limit, and none of them is listed in dv/known_failures.txt or dv/known_failures_verilator.txt.
-Four listed lines failed as their lines state (top_acq_multipath, top_acq_multipath_div,
-top_erase_tone_fade, top_hopset_interferer_div), and the two lines of the Verilator list,
-top_pilot_null_div and top_erase_burst, passed. Whether the unlisted lines also fail in the
-simulator on this RTL has not been checked, so none of them has been added to either list.
+draws and one reaches the time limit, and none of them is listed in dv/known_failures.txt or
+dv/known_failures_verilator.txt. Four listed lines failed as their lines state
+(top_acq_multipath, top_acq_multipath_div, top_erase_tone_fade, top_hopset_interferer_div), and
+the two lines of the Verilator list, top_pilot_null_div and top_erase_burst, passed. Every one of
+the 31 passed in the simulator in the CI run of the same commit. Why they fail under Verilator
+has not been examined, so none of them has been added to the Verilator list, which would let
+``make coverage`` pass over what may be faults of the design.
 
 .. list-table:: Runs that fail under Verilator and are not listed
    :header-rows: 1
