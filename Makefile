@@ -25,7 +25,7 @@ VERILATOR_LINT := verilator --lint-only --quiet -Wall lint/verilator.vlt
 SLANG_LINT := slang --quiet
 
 .PHONY: all check-tools filelists lint lint-common lint-hopset $(addprefix lint-,$(BUILDS)) test \
-  elab elab-hopset $(addprefix elab-,$(BUILDS)) mutants float-ddt clean
+  elab elab-hopset $(addprefix elab-,$(BUILDS)) mutants float-ddt float-erase clean
 
 all: lint test elab
 
@@ -193,6 +193,11 @@ mutants:
 float-ddt:
 	@mkdir -p $(BUILD)/float_ddt
 	python3 dv/model/float/blx_float_ddt.py --out $(BUILD)/float_ddt/results.txt $(FLOAT_ARGS)
+
+# Float calculation of the bin test against a tone on one data bin, the tone figures of the
+# equalizer section's defaults
+float-erase:
+	python3 scripts/erase_tone_stats.py $(FLOAT_ARGS)
 
 clean:
 	rm -rf $(BUILD)
