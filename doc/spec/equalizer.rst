@@ -440,9 +440,12 @@ The factor assumes the pilots are not smoothed. With smoothing on, the channel e
 and the test is a little stricter than T says. Above 48 dB, where the per-bin terms are scaled
 down by 2^t (see the per-bin terms), \|e\|^2 / c shrinks by the same factor and the test loses
 sensitivity. An interferer that moves a point close to another point leaves a small error, so
-the bin is not caught. This happens in 16-QAM when the interferer's amplitude is near a multiple
-of the point spacing, and in either modulation in a faded bin, where a tone of a given power over
-the noise moves the unbiased point further. In the diversity build the tone's copies at the two
+the bin is not caught. This happens in either modulation once the interferer's amplitude grows
+past about half the point spacing, because it then carries many received points over a decision
+boundary toward another point, and in 16-QAM it also happens whenever that amplitude is near a
+multiple of the point spacing. A tone of a given power over the noise is therefore often missed
+below an SNR that depends on the modulation (see the defaults below), and in a faded bin, where
+it moves the unbiased point further. In the diversity build the tone's copies at the two
 antennas add with the phase between their paths, and where they cancel the bin is not caught
 either.
 
@@ -529,9 +532,17 @@ The estimate of a hop's second symbol rests on 16 null bins, so the true noise i
 - With T = 8, about 0.07% of clean bins would fail averaged over a hop and 0.15% on a hop's
   second symbol. With T = 16 the rate is near 10^-6.
 - In a bin at the mean channel gain, a tone 20 dB over the noise fails the test with T = 16 on
-  99.6% of symbols for the points with two outer components (F near 12500), the hardest class,
-  and on 99.2% on the hop's second symbol. QPSK and the other classes fail on practically every
-  symbol.
+  99.6% of symbols for the points with two outer components (F from 10295 to 12537), the hardest
+  class, and on 99.2% on the hop's second symbol. QPSK and the other classes fail on practically
+  every symbol. The tone figures come from ``make float-erase``, which draws the tone's phase on
+  every symbol, for one antenna with the pilots unsmoothed. They hold while the tone leaves the
+  decision on the sent point, from about 21 dB of SNR in QPSK and 28.5 dB in 16-QAM, with the SNR
+  taken over the noise of the whole sample stream as in the testbench (the SNR of a used bin is
+  1.25 dB higher). Below that the tone carries many received points over a decision boundary,
+  where the error to the point decided is small, so the bin is often not caught. Counted over
+  every data bin and every point, the tone's bin still fails on at least 99% of the symbols after
+  a hop's first from 20.5 dB in QPSK and from 28 dB in 16-QAM, but on 97% at 20 dB and 57% at 15
+  dB in QPSK, and on 95% at 27 dB and about 30 to 35% from 15 to 22 dB in 16-QAM.
 - With b = 2, a clean second symbol (S and N each on 8 null bins) would be a burst 0.42% of the
   time. With b = 3 it is 0.007%, and later symbols are far lower. A burst 20 dB over the noise
   gives S / N near 100, well above 8.

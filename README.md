@@ -292,7 +292,7 @@ doc/synthesis.rst names.
 | tracking's state after hop starts, drops, bursts, window moves and hops with no valid step | the specification's rule | followed on every job | followed on every job | `make test` (top_track_breaks, top_track_breaks_div) |
 | clean bins erased, erasure on with the reset settings, 30 dB and 40 dB, QPSK and 16-QAM | 0.1% | 0 of 21,280 at 30 dB, 0 of 31,360 at 40 dB | 1 of 29,120 at 40 dB | `make test` (top_erase_clean_30db, top_erase_clean_40db, top_erase_clean_div_40db, and the 8 dB lines) |
 | clean symbols judged bursts, same runs, first hops after a start included | 0.1% | 0 of 1,064 at 30 dB, 0 of 1,568 at 40 dB | 0 of 1,456 at 40 dB | `make test` (same lines) |
-| tone 20 dB over the noise on one data bin, flat channel, symbols after the first of each hop erased | 99% | QPSK 513 of 513, 16-QAM 512 of 513 | 513 of 513 | `make test` (top_erase_tone, top_erase_tone_qam, top_erase_tone_div) |
+| tone 20 dB over the noise on one data bin, flat channel, symbols after the first of each hop erased, lines run in QPSK at 21 dB and 16-QAM at 28 dB | 99% from 20.5 dB in QPSK and from 28 dB in 16-QAM, the SNRs at which the float calculation for one antenna reaches it (`make float-erase`, equalizer section, Statistics and defaults) | QPSK 513 of 513, 16-QAM 512 of 513 | 513 of 513 (QPSK) | `make test` (top_erase_tone, top_erase_tone_qam, top_erase_tone_div) |
 | wrong-sign LLRs of magnitude 8 or more, same runs, erasure off against on | ten times fewer | 127 to 9, 198 to 18 | 122 to 8 | `make test` (same lines) |
 | the same tone over the two-path channel, where it can fade | 99% | 192 of 201 (fails) | | `make test` (top_erase_tone_fade) |
 | mean CSI of the clean symbols after the bursts against the run without them | within 1 dB | 0.50 dB | | `make test` (top_erase_burst) |
@@ -367,8 +367,9 @@ directed test holds that skew, and the testbench cannot place an apply point in 
   201 symbols in the simulator's runs and 182 of 201 under Verilator's draws, against 99%). Other
   limits of the erasure are stated in the equalizer section: a burst on one antenna alone in the
   diversity build mixes steps of one and two symbols in the next phase value, the bin test ignores
-  pilot smoothing and loses sensitivity above 48 dB, and raising a stream's gain by 2^b or more at
-  a hop boundary makes the hop's first symbols bursts.
+  pilot smoothing and loses sensitivity above 48 dB, a tone 20 dB over the noise is often missed
+  at SNRs below those of the tone lines, where it carries points over a decision boundary, and
+  raising a stream's gain by 2^b or more at a hop boundary makes the hop's first symbols bursts.
 - Clean links at 40 dB judge no symbol a burst (0 of 1,568 and 0 of 1,456 in top_erase_clean_40db
   and top_erase_clean_div_40db). The first hops after a start gave 0 of 448 and 0 of 224 symbols,
   which cannot resolve the rate of about 7 in 10,000 that a draw of the statistics gave at release
