@@ -11,7 +11,7 @@ DATA_SYMBOLS = 14
 NULL_BINS = 8
 PILOTS = 4
 USED_OVER_ALL = 24 / 32
-POINT_POWERS = np.array([0.2, 1.0, 1.8])
+POINT_POWERS = np.array([float(power) for power in gen_eq_tables.POINT_POWERS])
 QPSK_LEVEL = 1 / np.sqrt(2)
 QAM_LEVELS = np.array([-3, -1, 1, 3]) / np.sqrt(10)
 
@@ -28,7 +28,7 @@ def noise_estimates(rng, count, variance):
     running = null_power[:, 0]
     estimate[:, 0] = running
     for symbol in range(1, DATA_SYMBOLS):
-        symbols_seen = min(symbol + 1, 15)
+        symbols_seen = symbol + 1
         weight_shift = 1 if symbols_seen <= 3 else 2 if symbols_seen <= 7 else 3
         running = running + (null_power[:, symbol] - running) / (1 << weight_shift)
         estimate[:, symbol] = running
@@ -57,7 +57,7 @@ def sent_points(rng, shape, mod16):
 
 
 def run(rng, snr_db, tone_db, threshold, mod16, coefficients, hops, corners_only):
-    """Fail flags of the tone's bin for every hop and data symbol, and the sent points' classes."""
+    """Fail flags of the tone's bin for every hop and data symbol."""
     variance = USED_OVER_ALL * 10**(-snr_db / 10)
     shape = (hops, DATA_SYMBOLS)
     noise_gain = np.sum(np.abs(coefficients)**2, axis=1)
@@ -107,7 +107,7 @@ def main():
     print("percent of symbols whose tone bin fails the test, symbols 1 to 13 / symbol 1")
     print(f"{'SNR dB':>7} {'QPSK':>15} {'16-QAM':>15} {'16-QAM corners':>15}")
     first_met = {}
-    for snr_db in args.snr:
+    for snr_db in sorted(args.snr):
         columns = []
         for name, mod16, corners in (("QPSK", False, False), ("16-QAM", True, False),
                                      ("corners", True, True)):
