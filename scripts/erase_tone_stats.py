@@ -2,18 +2,21 @@
 """Float calculation of the bin test against a tone on one data bin of a flat channel."""
 
 import argparse
+import os
+import sys
 
 import numpy as np
 
-import gen_eq_tables
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "dv", "model",
+                                "float"))
+import blx_float_ddt  # noqa: E402
+import blx_float_rx as rx  # noqa: E402
 
 DATA_SYMBOLS = 14
 NULL_BINS = 8
 PILOTS = 4
 USED_OVER_ALL = 24 / 32
-POINT_POWERS = np.array([float(power) for power in gen_eq_tables.POINT_POWERS])
-QPSK_LEVEL = 1 / np.sqrt(2)
-QAM_LEVELS = np.array([-3, -1, 1, 3]) / np.sqrt(10)
+CORNER = rx.QAM16_LEVELS[-1]
 
 
 def complex_noise(rng, shape, variance):
@@ -35,50 +38,28 @@ def noise_estimates(rng, count, variance):
     return estimate / NULL_BINS
 
 
-def decide(values, mod16):
-    """Nearest point per component and the number of outer components."""
-    if not mod16:
-        return QPSK_LEVEL * (np.sign(values.real) + 1j * np.sign(values.imag)), np.ones(
-            values.shape, dtype=int)
-    outer_edge = 2 / np.sqrt(10)
-    parts = []
-    outer = np.zeros(values.shape, dtype=int)
-    for component in (values.real, values.imag):
-        is_outer = np.abs(component) >= outer_edge
-        parts.append(np.sign(component) * np.where(is_outer, QAM_LEVELS[3], QAM_LEVELS[2]))
-        outer += is_outer
-    return parts[0] + 1j * parts[1], outer
-
-
-def sent_points(rng, shape, mod16):
-    if not mod16:
-        return QPSK_LEVEL * (rng.choice([-1, 1], shape) + 1j * rng.choice([-1, 1], shape))
-    return rng.choice(QAM_LEVELS, shape) + 1j * rng.choice(QAM_LEVELS, shape)
-
-
-def run(rng, snr_db, tone_db, threshold, mod16, coefficients, hops, corners_only):
+def run(rng, snr_db, tone_db, threshold, mod16, hops, corners_only):
     """Fail flags of the tone's bin for every hop and data symbol."""
     variance = USED_OVER_ALL * 10**(-snr_db / 10)
     shape = (hops, DATA_SYMBOLS)
-    noise_gain = np.sum(np.abs(coefficients)**2, axis=1)
 
     # Channel estimate at the tone's bin, unit flat channel
-    bin_index = rng.integers(len(coefficients), size=shape)
+    bin_index = rng.integers(len(rx.INTERP), size=shape)
     pilot_noise = complex_noise(rng, shape + (PILOTS,), variance)
-    estimate = 1 + np.einsum("hsp,hsp->hs", coefficients[bin_index], pilot_noise)
+    estimate = 1 + np.einsum("hsp,hsp->hs", rx.INTERP[bin_index], pilot_noise)
 
     # Received bin with the tone at a random phase per symbol
-    sent = sent_points(rng, shape, mod16)
+    sent = blx_float_ddt.draw_points(rng, mod16, shape)
     if corners_only:
-        sent = np.sign(sent.real) * QAM_LEVELS[3] + 1j * np.sign(sent.imag) * QAM_LEVELS[3]
+        sent = CORNER * (np.sign(sent.real) + 1j * np.sign(sent.imag))
     tone = np.sqrt(variance * 10**(tone_db / 10)) * np.exp(2j * np.pi * rng.random(shape))
     received = sent + complex_noise(rng, shape, variance) + tone
 
     # Test on the zero-forcing decision, as |Y - H X|^2 > T s2 (1 + g |X|^2)
-    decided, outer = decide(received / estimate, mod16)
+    decided = rx.decide(received / estimate, mod16)
     error_power = np.abs(received - estimate * decided)**2
     limit = threshold * noise_estimates(rng, hops, variance) * (
-        1 + noise_gain[bin_index] * POINT_POWERS[outer])
+        1 + rx.NOISE_GAIN[bin_index] * np.abs(decided)**2)
     return error_power > limit
 
 
@@ -99,7 +80,6 @@ def main():
 
     rng = np.random.default_rng(args.seed)
     threshold = 1 << args.bin_shift
-    coefficients = gen_eq_tables.interpolation_matrix()
 
     print(f"tone {args.tone_db:g} dB over the per-bin noise, T = {threshold}, "
           f"{args.hops} hops per line, seed {args.seed}")
@@ -111,8 +91,8 @@ def main():
         columns = []
         for name, mod16, corners in (("QPSK", False, False), ("16-QAM", True, False),
                                      ("corners", True, True)):
-            later, second = rates(run(rng, snr_db, args.tone_db, threshold, mod16, coefficients,
-                                      args.hops, corners))
+            later, second = rates(run(rng, snr_db, args.tone_db, threshold, mod16, args.hops,
+                                      corners))
             columns.append(f"{later:6.2f} / {second:6.2f}")
             if later >= args.target:
                 first_met.setdefault(name, snr_db)

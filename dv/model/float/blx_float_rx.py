@@ -476,10 +476,7 @@ class Link:
         signal = np.sum(np.conj(channel) * data / job.variance, axis=0)
 
         # Decision on the zero-forcing value, and the bin test |e|^2 > T c (1 + g |X|^2)
-        levels = QAM16_LEVELS if settings.mod16 else QPSK_LEVELS
-        forced = signal / np.maximum(csi, 1e-30)
-        point = (levels[np.argmin(np.abs(forced.real[:, None] - levels), axis=1)]
-                 + 1j * levels[np.argmin(np.abs(forced.imag[:, None] - levels), axis=1)])
+        point = decide(signal / np.maximum(csi, 1e-30), settings.mod16)
         error = signal - csi * point
         limit = 2.0 ** settings.erase_bin_shift * csi * (1.0 + NOISE_GAIN * np.abs(point) ** 2)
         tested = settings.erase_en and bool(np.all(job.count >= 2))
@@ -488,6 +485,13 @@ class Link:
         self.burst = job.burst
         job.point = point
         return signal / (csi + 1.0), csi
+
+
+def decide(forced, mod16):
+    """Nearest constellation point to each zero-forcing value, component by component"""
+    levels = QAM16_LEVELS if mod16 else QPSK_LEVELS
+    return (levels[np.argmin(np.abs(forced.real[..., None] - levels), axis=-1)]
+            + 1j * levels[np.argmin(np.abs(forced.imag[..., None] - levels), axis=-1)])
 
 
 class Job:
